@@ -1,0 +1,46 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and implementation runs
+# ============================================================================
+
+SHELL        := /bin/bash
+BUILD        ?= build
+BUILDS       := full hash_flowlet hash_only
+JOBS         ?= $(shell nproc)
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+export TMPDIR ?= /tmp
+
+# Simulation flags shared by every Verilator test build.
+VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
+          --x-assign unique --x-initial unique \
+          -Irtl/include -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lz"
+
+.PHONY: all lint elab test coverage formal mutants synth pnr model clean
+all: lint elab test
+
+# ---------------------------------------------------------------- lint
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall dv/lint/waivers.vlt -f rtl/asl_$*.f --top-module asl_top
+	$(SLANG) -q --error-limit=20 -Wextra -f rtl/asl_$*.f --top asl_top
+
+# ---------------------------------------------------------------- elaboration
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	ASL_BUILD_F=rtl/asl_$*.f $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# ---------------------------------------------------------------- tests
+UNIT_TESTS :=
+TOP_TESTS  :=
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/tb/tb.mk
+
+test: $(UNIT_TESTS) $(TOP_TESTS)
+	@dv/scripts/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD)

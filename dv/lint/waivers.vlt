@@ -1,0 +1,4 @@
+`verilator_config
+// ============================================================================
+// waivers.vlt : Verilator lint waivers, each with its reason
+// ============================================================================

@@ -1,0 +1,26 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_test.sh : run one test command and record its result
+# ============================================================================
+# usage: run_test.sh RESULT_DIR NAME TIMEOUT_S COMMAND...
+set -u
+dir=$1 name=$2 limit=$3
+shift 3
+mkdir -p "$dir"
+log="$dir/$name.log"
+if timeout "$limit" "$@" >"$log" 2>&1; then
+  if grep -q "^TEST PASS" "$log"; then
+    echo PASS >"$dir/$name.result"
+  else
+    echo "FAIL no pass line" >"$dir/$name.result"
+  fi
+else
+  rc=$?
+  if [ "$rc" -eq 124 ]; then
+    echo "FAIL wall-clock time-out" >"$dir/$name.result"
+  else
+    echo "FAIL exit $rc" >"$dir/$name.result"
+  fi
+fi
+printf '%-40s %s\n' "$name" "$(cat "$dir/$name.result")"
+exit 0

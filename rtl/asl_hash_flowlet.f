@@ -1,0 +1,4 @@
++incdir+rtl/include
+-GASL_CONG=0
+-GASL_FLOWLET=1
+-f rtl/asl_sources.f

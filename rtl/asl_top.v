@@ -1,0 +1,511 @@
+// ============================================================================
+// asl_top.v : Asansol-LB flowlet load-balancing engine
+// ============================================================================
+
+module asl_top (
+    clk,
+    rst_n,
+    desc_valid,
+    desc_key,
+    desc_group,
+    desc_leaf,
+    desc_len,
+    dec_valid,
+    dec_uplink,
+    dec_kind,
+    uplink_up,
+    tx_valid,
+    tx_uplink,
+    tx_bytes,
+    arr_valid,
+    arr_shim,
+    pick_valid,
+    pick_ready,
+    pick_leaf,
+    pick_uplink,
+    rsp_valid,
+    rsp_shim,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    pready,
+    prdata,
+    pslverr,
+    irq
+);
+
+  `include "asl_defs.vh"
+  `include "asl_regs.vh"
+
+  parameter ASL_CONG    = 1;
+  parameter ASL_FLOWLET = 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // descriptors and decisions
+  input wire [ASL_LANES-1:0] desc_valid;
+  input wire [ASL_LANES*ASL_KEY_W-1:0] desc_key;
+  input wire [ASL_LANES*ASL_GROUP_W-1:0] desc_group;
+  input wire [ASL_LANES*ASL_LEAF_W-1:0] desc_leaf;
+  input wire [ASL_LANES*ASL_LEN_W-1:0] desc_len;
+  output wire [ASL_LANES-1:0] dec_valid;
+  output wire [ASL_LANES*ASL_UPLINK_W-1:0] dec_uplink;
+  output wire [ASL_LANES*ASL_KIND_W-1:0] dec_kind;
+
+  // uplink status and transmit events
+  input wire [ASL_UPLINKS-1:0] uplink_up;
+  input wire [ASL_LANES-1:0] tx_valid;
+  input wire [ASL_LANES*ASL_UPLINK_W-1:0] tx_uplink;
+  input wire [ASL_LANES*ASL_LEN_W-1:0] tx_bytes;
+
+  // fabric arrivals, pick requests and responses
+  input wire [ASL_LANES-1:0] arr_valid;
+  input wire [ASL_LANES*ASL_SHIM_W-1:0] arr_shim;
+  input wire [ASL_LANES-1:0] pick_valid;
+  output wire [ASL_LANES-1:0] pick_ready;
+  input wire [ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
+  input wire [ASL_LANES*ASL_UPLINK_W-1:0] pick_uplink;
+  output wire [ASL_LANES-1:0] rsp_valid;
+  output wire [ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
+
+  // APB4 and interrupt
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [ASL_APB_ADDR_W-1:0] paddr;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire pready;
+  output wire [31:0] prdata;
+  output wire pslverr;
+  output wire irq;
+
+  // ---------------------------------------------------------------- build check
+  generate
+    if (ASL_CONG != 0 && ASL_FLOWLET == 0) begin : g_bad_build
+      // Congestion choice needs the flowlet tables, so this build does not exist.
+      asl_build_error_cong_requires_flowlet u_stop ();
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- reset
+  wire rst_sync_n;
+
+  asl_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_sync_n)
+  );
+
+  // ---------------------------------------------------------------- nets
+  wire csr_cong_en;
+  wire [ASL_LEAF_W-1:0] csr_leaf_id;
+  wire [ASL_HASH_W-1:0] csr_seed0;
+  wire [ASL_HASH_W-1:0] csr_seed1;
+  wire [ASL_PERIOD_W-1:0] csr_clk_period;
+  wire [ASL_QUANT_W-1:0] csr_quantum;
+  wire [ASL_TS_W-1:0] csr_gap;
+  wire [ASL_UPLINKS-1:0] csr_admin_down;
+  wire [ASL_DRE_SHIFT_W-1:0] csr_dre_shift;
+  wire [ASL_DRE_THRESHOLDS*ASL_DRE_THR_W-1:0] csr_dre_thr;
+  wire [ASL_UPLINKS*ASL_SPEED_W-1:0] csr_speed;
+  wire [ASL_AGE_PERIOD_W-1:0] csr_age_period;
+  wire csr_flush;
+  wire csr_win_req;
+  wire csr_win_write;
+  wire [ASL_GROUP_W-1:0] csr_win_group;
+  wire [5:0] csr_win_quad;
+  wire [31:0] csr_win_wdata;
+  wire [3:0] csr_win_strb;
+  wire chg_win_ack;
+  wire [31:0] chg_win_rdata;
+  wire csr_commit_req;
+  wire [1:0] csr_commit_op;
+  wire [ASL_GROUP_W-1:0] csr_commit_group;
+  wire chg_commit_busy;
+  wire [ASL_GROUPS-1:0] chg_grp_valid;
+  wire chg_ev_commit;
+
+  wire [ASL_TS_W-1:0] age_now_q;
+  wire age_init_busy;
+  wire age_window;
+  wire age_seed_load;
+  wire age_clr_en;
+  wire [ASL_FLT_ROW_W-1:0] age_clr_row;
+  wire [ASL_RMT_STAMP_W-1:0] age_rmt_epoch;
+  wire age_ev_init_done;
+
+  wire [ASL_LANES-1:0] lane_valid_s1;
+  wire [ASL_LANES*ASL_KEY_W-1:0] lane_key_s1;
+  wire [ASL_LANES*ASL_HASH_W-1:0] hash_h0_s3;
+  wire [ASL_LANES*ASL_HASH_W-1:0] hash_h1_s3;
+
+  wire [ASL_LANES-1:0] lane_flt_valid_s3;
+  wire [ASL_LANES*ASL_FLT_INDEX_W-1:0] lane_index_s3;
+  wire [ASL_LANES*ASL_ENT_W-1:0] flt_entry_s8;
+  wire [ASL_LANES-1:0] flt_dep_s8;
+  wire [ASL_LANES*ASL_ENT_W-1:0] flt_entry_s15;
+  wire [ASL_LANES-1:0] lane_wr_en_s15;
+  wire [ASL_LANES*ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
+  wire [ASL_LANES*ASL_FEV_W-1:0] flt_events;
+  wire [ASL_LANES*ASL_FLT_WCNT_W-1:0] flt_wr_count;
+
+  wire [ASL_UPLINKS-1:0] chg_snap;
+  wire [ASL_LANES-1:0] lane_mem_valid_s8;
+  wire [ASL_LANES*ASL_GROUP_W-1:0] lane_group_s8;
+  wire [ASL_LANES*ASL_SLOT_W-1:0] lane_slot_s8;
+  wire [ASL_LANES*ASL_DIV_W-1:0] lane_div_s8;
+  wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
+  wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s15;
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] chg_hash_path_s15;
+  wire [ASL_LANES*ASL_KIND_W-1:0] chg_hash_kind_s15;
+  wire [ASL_LANES-1:0] chg_grp_ok_s15;
+
+  wire [ASL_LANES-1:0] lane_tile_req_s8;
+  wire [ASL_LANES*ASL_LEAF_W-1:0] lane_leaf_s8;
+  wire [ASL_LANES-1:0] sel_grant_s8;
+  wire [ASL_LANES-1:0] sel_found_s15;
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] sel_path_s15;
+  wire [ASL_TILES-1:0] sel_tile_use;
+  wire [ASL_TILES-1:0] sel_rd_en_s8;
+  wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s8;
+  wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s9;
+  wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
+  wire [1:0] ctb_perr_count;
+  wire [2:0] ctb_drop_count;
+  wire ctb_ev_scrub_ovr;
+
+  wire [ASL_LANES-1:0] fbrx_fl_valid;
+  wire [ASL_LANES*ASL_LEAF_W-1:0] fbrx_fl_leaf;
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] fbrx_fl_tag;
+  wire [ASL_LANES*ASL_METRIC_W-1:0] fbrx_fl_metric;
+  wire [ASL_LANES-1:0] fbrx_tl_valid;
+  wire [ASL_LANES*ASL_LEAF_W-1:0] fbrx_tl_leaf;
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] fbrx_tl_tag;
+  wire [ASL_LANES*ASL_METRIC_W-1:0] fbrx_tl_metric;
+  wire [ASL_LANES-1:0] fbrx_ev_bad;
+  wire [ASL_LANES-1:0] fbrx_ev_arrival;
+
+  wire [ASL_LANES*ASL_LEV_W-1:0] lane_events;
+  wire [ASL_LANES*ASL_LEN_W-1:0] lane_bytes;
+
+  // ---------------------------------------------------------------- registers
+  asl_csr #(
+      .ASL_CONG   (ASL_CONG),
+      .ASL_FLOWLET(ASL_FLOWLET)
+  ) u_csr (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .csr_cong_en     (csr_cong_en),
+      .csr_leaf_id     (csr_leaf_id),
+      .csr_seed0       (csr_seed0),
+      .csr_seed1       (csr_seed1),
+      .csr_clk_period  (csr_clk_period),
+      .csr_quantum     (csr_quantum),
+      .csr_gap         (csr_gap),
+      .csr_admin_down  (csr_admin_down),
+      .csr_dre_shift   (csr_dre_shift),
+      .csr_dre_thr     (csr_dre_thr),
+      .csr_speed       (csr_speed),
+      .csr_age_period  (csr_age_period),
+      .csr_flush       (csr_flush),
+      .csr_win_req     (csr_win_req),
+      .csr_win_write   (csr_win_write),
+      .csr_win_group   (csr_win_group),
+      .csr_win_quad    (csr_win_quad),
+      .csr_win_wdata   (csr_win_wdata),
+      .csr_win_strb    (csr_win_strb),
+      .chg_win_ack     (chg_win_ack),
+      .chg_win_rdata   (chg_win_rdata),
+      .csr_commit_req  (csr_commit_req),
+      .csr_commit_op   (csr_commit_op),
+      .csr_commit_group(csr_commit_group),
+      .chg_commit_busy (chg_commit_busy),
+      .chg_grp_valid   (chg_grp_valid),
+      .chg_ev_commit   (chg_ev_commit),
+      .age_init_busy   (age_init_busy),
+      .age_window      (age_window),
+      .age_ev_init_done(age_ev_init_done),
+      .lane_events     (lane_events),
+      .lane_bytes      (lane_bytes),
+      .flt_events      (flt_events),
+      .flt_wr_count    (flt_wr_count),
+      .sel_tile_use    (sel_tile_use),
+      .sel_rd_en_s8    (sel_rd_en_s8),
+      .ctb_perr_count  (ctb_perr_count),
+      .ctb_drop_count  (ctb_drop_count),
+      .ctb_ev_scrub_ovr(ctb_ev_scrub_ovr),
+      .fbrx_ev_bad     (fbrx_ev_bad),
+      .fbrx_ev_arrival (fbrx_ev_arrival)
+  );
+
+  // ---------------------------------------------------------------- timebase and init
+  asl_age u_age (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .csr_clk_period  (csr_clk_period),
+      .csr_quantum     (csr_quantum),
+      .csr_gap         (csr_gap),
+      .csr_age_period  (csr_age_period),
+      .csr_flush       (csr_flush),
+      .age_now_q       (age_now_q),
+      .age_init_busy   (age_init_busy),
+      .age_window      (age_window),
+      .age_seed_load   (age_seed_load),
+      .age_clr_en      (age_clr_en),
+      .age_clr_row     (age_clr_row),
+      .age_rmt_epoch   (age_rmt_epoch),
+      .age_ev_init_done(age_ev_init_done)
+  );
+
+  // ---------------------------------------------------------------- hashes
+  asl_hash u_hash (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .csr_seed0    (csr_seed0),
+      .csr_seed1    (csr_seed1),
+      .age_seed_load(age_seed_load),
+      .lane_valid_s1(lane_valid_s1),
+      .lane_key_s1  (lane_key_s1),
+      .hash_h0_s3   (hash_h0_s3),
+      .hash_h1_s3   (hash_h1_s3)
+  );
+
+  // ---------------------------------------------------------------- group tables
+  asl_chg u_chg (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .uplink_up        (uplink_up),
+      .csr_admin_down   (csr_admin_down),
+      .chg_snap         (chg_snap),
+      .lane_mem_valid_s8(lane_mem_valid_s8),
+      .lane_group_s8    (lane_group_s8),
+      .lane_slot_s8     (lane_slot_s8),
+      .lane_div_s8      (lane_div_s8),
+      .chg_live_s10     (chg_live_s10),
+      .chg_live_s15     (chg_live_s15),
+      .chg_hash_path_s15(chg_hash_path_s15),
+      .chg_hash_kind_s15(chg_hash_kind_s15),
+      .chg_grp_ok_s15   (chg_grp_ok_s15),
+      .csr_win_req      (csr_win_req),
+      .csr_win_write    (csr_win_write),
+      .csr_win_group    (csr_win_group),
+      .csr_win_quad     (csr_win_quad),
+      .csr_win_wdata    (csr_win_wdata),
+      .csr_win_strb     (csr_win_strb),
+      .chg_win_ack      (chg_win_ack),
+      .chg_win_rdata    (chg_win_rdata),
+      .csr_commit_req   (csr_commit_req),
+      .csr_commit_op    (csr_commit_op),
+      .csr_commit_group (csr_commit_group),
+      .chg_commit_busy  (chg_commit_busy),
+      .chg_grp_valid    (chg_grp_valid),
+      .chg_ev_commit    (chg_ev_commit)
+  );
+
+  // ---------------------------------------------------------------- lanes
+  genvar lane;
+  generate
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
+      asl_lane #(
+          .ASL_CONG   (ASL_CONG),
+          .ASL_FLOWLET(ASL_FLOWLET)
+      ) u_lane (
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .desc_valid       (desc_valid[lane]),
+          .desc_key         (desc_key[lane*ASL_KEY_W+:ASL_KEY_W]),
+          .desc_group       (desc_group[lane*ASL_GROUP_W+:ASL_GROUP_W]),
+          .desc_leaf        (desc_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W]),
+          .desc_len         (desc_len[lane*ASL_LEN_W+:ASL_LEN_W]),
+          .lane_valid_s1    (lane_valid_s1[lane]),
+          .lane_key_s1      (lane_key_s1[lane*ASL_KEY_W+:ASL_KEY_W]),
+          .hash_h0_s3       (hash_h0_s3[lane*ASL_HASH_W+:ASL_HASH_W]),
+          .hash_h1_s3       (hash_h1_s3[lane*ASL_HASH_W+:ASL_HASH_W]),
+          .age_now_q        (age_now_q),
+          .age_init_busy    (age_init_busy),
+          .age_window       (age_window),
+          .csr_gap          (csr_gap),
+          .csr_cong_en      (csr_cong_en),
+          .chg_snap         (chg_snap),
+          .lane_flt_valid_s3(lane_flt_valid_s3[lane]),
+          .lane_index_s3    (lane_index_s3[lane*ASL_FLT_INDEX_W+:ASL_FLT_INDEX_W]),
+          .flt_entry_s8     (flt_entry_s8[lane*ASL_ENT_W+:ASL_ENT_W]),
+          .flt_dep_s8       (flt_dep_s8[lane]),
+          .flt_entry_s15    (flt_entry_s15[lane*ASL_ENT_W+:ASL_ENT_W]),
+          .lane_wr_en_s15   (lane_wr_en_s15[lane]),
+          .lane_wr_entry_s15(lane_wr_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
+          .lane_mem_valid_s8(lane_mem_valid_s8[lane]),
+          .lane_group_s8    (lane_group_s8[lane*ASL_GROUP_W+:ASL_GROUP_W]),
+          .lane_slot_s8     (lane_slot_s8[lane*ASL_SLOT_W+:ASL_SLOT_W]),
+          .lane_div_s8      (lane_div_s8[lane*ASL_DIV_W+:ASL_DIV_W]),
+          .chg_live_s15     (chg_live_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
+          .chg_hash_path_s15(chg_hash_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
+          .chg_hash_kind_s15(chg_hash_kind_s15[lane*ASL_KIND_W+:ASL_KIND_W]),
+          .chg_grp_ok_s15   (chg_grp_ok_s15[lane]),
+          .lane_tile_req_s8 (lane_tile_req_s8[lane]),
+          .lane_leaf_s8     (lane_leaf_s8[lane*ASL_LEAF_W+:ASL_LEAF_W]),
+          .sel_grant_s8     (sel_grant_s8[lane]),
+          .sel_found_s15    (sel_found_s15[lane]),
+          .sel_path_s15     (sel_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
+          .dec_valid        (dec_valid[lane]),
+          .dec_uplink       (dec_uplink[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
+          .dec_kind         (dec_kind[lane*ASL_KIND_W+:ASL_KIND_W]),
+          .lane_events      (lane_events[lane*ASL_LEV_W+:ASL_LEV_W]),
+          .lane_bytes       (lane_bytes[lane*ASL_LEN_W+:ASL_LEN_W])
+      );
+
+      if (ASL_FLOWLET != 0) begin : g_flt
+        asl_flt u_flt (
+            .clk              (clk),
+            .rst_n            (rst_sync_n),
+            .lane_flt_valid_s3(lane_flt_valid_s3[lane]),
+            .lane_index_s3    (lane_index_s3[lane*ASL_FLT_INDEX_W+:ASL_FLT_INDEX_W]),
+            .flt_entry_s8     (flt_entry_s8[lane*ASL_ENT_W+:ASL_ENT_W]),
+            .flt_dep_s8       (flt_dep_s8[lane]),
+            .flt_entry_s15    (flt_entry_s15[lane*ASL_ENT_W+:ASL_ENT_W]),
+            .lane_wr_en_s15   (lane_wr_en_s15[lane]),
+            .lane_wr_entry_s15(lane_wr_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
+            .age_now_q        (age_now_q),
+            .csr_gap          (csr_gap),
+            .age_clr_en       (age_clr_en),
+            .age_clr_row      (age_clr_row),
+            .flt_events       (flt_events[lane*ASL_FEV_W+:ASL_FEV_W]),
+            .flt_wr_count     (flt_wr_count[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W])
+        );
+      end else begin : g_no_flt
+        assign flt_entry_s8[lane*ASL_ENT_W+:ASL_ENT_W]               = {ASL_ENT_W{1'b0}};
+        assign flt_dep_s8[lane]                                      = 1'b0;
+        assign flt_entry_s15[lane*ASL_ENT_W+:ASL_ENT_W]              = {ASL_ENT_W{1'b0}};
+        assign flt_events[lane*ASL_FEV_W+:ASL_FEV_W]                 = {ASL_FEV_W{1'b0}};
+        assign flt_wr_count[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W]     = {ASL_FLT_WCNT_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- congestion units
+  generate
+    if (ASL_CONG != 0) begin : g_cong
+      asl_dre u_dre (
+          .clk          (clk),
+          .rst_n        (rst_sync_n),
+          .tx_valid     (tx_valid),
+          .tx_uplink    (tx_uplink),
+          .tx_bytes     (tx_bytes),
+          .csr_dre_shift(csr_dre_shift),
+          .csr_dre_thr  (csr_dre_thr),
+          .csr_speed    (csr_speed),
+          .dre_metric   (dre_metric)
+      );
+
+      asl_fbrx u_fbrx (
+          .clk            (clk),
+          .rst_n          (rst_sync_n),
+          .arr_valid      (arr_valid),
+          .arr_shim       (arr_shim),
+          .fbrx_fl_valid  (fbrx_fl_valid),
+          .fbrx_fl_leaf   (fbrx_fl_leaf),
+          .fbrx_fl_tag    (fbrx_fl_tag),
+          .fbrx_fl_metric (fbrx_fl_metric),
+          .fbrx_tl_valid  (fbrx_tl_valid),
+          .fbrx_tl_leaf   (fbrx_tl_leaf),
+          .fbrx_tl_tag    (fbrx_tl_tag),
+          .fbrx_tl_metric (fbrx_tl_metric),
+          .fbrx_ev_bad    (fbrx_ev_bad),
+          .fbrx_ev_arrival(fbrx_ev_arrival)
+      );
+
+      asl_ctb u_ctb (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .fbrx_fl_valid   (fbrx_fl_valid),
+          .fbrx_fl_leaf    (fbrx_fl_leaf),
+          .fbrx_fl_tag     (fbrx_fl_tag),
+          .fbrx_fl_metric  (fbrx_fl_metric),
+          .fbrx_tl_valid   (fbrx_tl_valid),
+          .fbrx_tl_leaf    (fbrx_tl_leaf),
+          .fbrx_tl_tag     (fbrx_tl_tag),
+          .fbrx_tl_metric  (fbrx_tl_metric),
+          .sel_rd_en_s8    (sel_rd_en_s8),
+          .sel_rd_leaf_s8  (sel_rd_leaf_s8),
+          .ctb_row_s9      (ctb_row_s9),
+          .age_rmt_epoch   (age_rmt_epoch),
+          .age_clr_en      (age_clr_en),
+          .age_clr_row     (age_clr_row),
+          .ctb_perr_count  (ctb_perr_count),
+          .ctb_drop_count  (ctb_drop_count),
+          .ctb_ev_scrub_ovr(ctb_ev_scrub_ovr)
+      );
+
+      asl_sel u_sel (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .lane_tile_req_s8(lane_tile_req_s8),
+          .lane_leaf_s8    (lane_leaf_s8),
+          .sel_grant_s8    (sel_grant_s8),
+          .chg_live_s10    (chg_live_s10),
+          .dre_metric      (dre_metric),
+          .sel_rd_en_s8    (sel_rd_en_s8),
+          .sel_rd_leaf_s8  (sel_rd_leaf_s8),
+          .ctb_row_s9      (ctb_row_s9),
+          .sel_found_s15   (sel_found_s15),
+          .sel_path_s15    (sel_path_s15),
+          .sel_tile_use    (sel_tile_use)
+      );
+    end else begin : g_no_cong
+      assign dre_metric       = {ASL_UPLINKS * ASL_METRIC_W{1'b0}};
+      assign sel_grant_s8     = {ASL_LANES{1'b0}};
+      assign sel_found_s15    = {ASL_LANES{1'b0}};
+      assign sel_path_s15     = {ASL_LANES * ASL_UPLINK_W{1'b0}};
+      assign sel_tile_use     = {ASL_TILES{1'b0}};
+      assign sel_rd_en_s8     = {ASL_TILES{1'b0}};
+      assign sel_rd_leaf_s8   = {ASL_TILES * ASL_LEAF_W{1'b0}};
+      assign ctb_row_s9       = {ASL_TILES * ASL_UPLINKS * ASL_METRIC_W{1'b0}};
+      assign ctb_perr_count   = 2'd0;
+      assign ctb_drop_count   = 3'd0;
+      assign ctb_ev_scrub_ovr = 1'b0;
+      assign fbrx_fl_valid    = {ASL_LANES{1'b0}};
+      assign fbrx_fl_leaf     = {ASL_LANES * ASL_LEAF_W{1'b0}};
+      assign fbrx_fl_tag      = {ASL_LANES * ASL_UPLINK_W{1'b0}};
+      assign fbrx_fl_metric   = {ASL_LANES * ASL_METRIC_W{1'b0}};
+      assign fbrx_tl_valid    = {ASL_LANES{1'b0}};
+      assign fbrx_tl_leaf     = {ASL_LANES * ASL_LEAF_W{1'b0}};
+      assign fbrx_tl_tag      = {ASL_LANES * ASL_UPLINK_W{1'b0}};
+      assign fbrx_tl_metric   = {ASL_LANES * ASL_METRIC_W{1'b0}};
+      assign fbrx_ev_bad      = {ASL_LANES{1'b0}};
+      assign fbrx_ev_arrival  = {ASL_LANES{1'b0}};
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- feedback picks
+  asl_fbtx u_fbtx (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .pick_valid (pick_valid),
+      .pick_ready (pick_ready),
+      .pick_leaf  (pick_leaf),
+      .pick_uplink(pick_uplink),
+      .rsp_valid  (rsp_valid),
+      .rsp_shim   (rsp_shim),
+      .csr_leaf_id(csr_leaf_id),
+      .dre_metric (dre_metric)
+  );
+
+endmodule

@@ -1,0 +1,128 @@
+// ============================================================================
+// asl_defs.vh : shared widths, field layouts and codes
+// ============================================================================
+
+// ---------------------------------------------------------------- sizes
+localparam ASL_LANES       = 4;
+localparam ASL_LATENCY     = 16;
+localparam ASL_UPLINKS     = 64;
+localparam ASL_UPLINK_W    = 6;
+localparam ASL_GROUPS      = 256;
+localparam ASL_GROUP_W     = 8;
+localparam ASL_SLOTS       = 256;
+localparam ASL_SLOT_W      = 8;
+localparam ASL_LEAVES      = 1024;
+localparam ASL_LEAF_W      = 10;
+localparam ASL_KEY_W       = 128;
+localparam ASL_LEN_W       = 14;
+localparam ASL_HASH_W      = 32;
+localparam ASL_METRIC_W    = 3;
+localparam ASL_KIND_W      = 3;
+localparam ASL_TILES       = 2;
+
+// ---------------------------------------------------------------- decision kinds
+localparam [2:0] ASL_KIND_KEEP   = 3'd0;
+localparam [2:0] ASL_KIND_CONG   = 3'd1;
+localparam [2:0] ASL_KIND_HASH   = 3'd2;
+localparam [2:0] ASL_KIND_REMAP  = 3'd3;
+localparam [2:0] ASL_KIND_NOPATH = 3'd4;
+
+// ---------------------------------------------------------------- hash fields
+// H0 gives the flowlet index and tag, H1 the slot and remap dividend
+localparam ASL_FLT_BANKS     = 8;
+localparam ASL_FLT_BANK_W    = 3;
+localparam ASL_FLT_ROWS      = 2048;
+localparam ASL_FLT_ROW_W     = 11;
+localparam ASL_FLT_INDEX_W   = 14;
+localparam ASL_FLT_TAG_W     = 17;
+localparam ASL_H0_BANK_LSB   = 0;
+localparam ASL_H0_ROW_LSB    = 3;
+localparam ASL_H0_TAG_LSB    = 14;
+localparam ASL_H1_SLOT_LSB   = 0;
+localparam ASL_H1_DIV_LSB    = 16;
+localparam ASL_DIV_W         = 16;
+
+// ---------------------------------------------------------------- flowlet entry
+localparam ASL_TS_W          = 12;
+localparam ASL_ENT_TS_LSB    = 0;
+localparam ASL_ENT_PATH_LSB  = 12;
+localparam ASL_ENT_TAG_LSB   = 18;
+localparam ASL_ENT_INH_BIT   = 35;
+localparam ASL_ENT_CON_BIT   = 36;
+localparam ASL_ENT_VALID_BIT = 37;
+localparam ASL_ENT_PAR_BIT   = 38;
+localparam ASL_ENT_W         = 39;
+localparam ASL_ENT_DATA_W    = 38;
+
+// ---------------------------------------------------------------- member word
+// word {group, m} holds slots 32m to 32m+31 and the group's member mask
+localparam ASL_MEM_WORD_W    = 256;
+localparam ASL_MEM_SLOTS     = 32;
+localparam ASL_MEM_MACROS    = 8;
+localparam ASL_MEM_MASK_LSB  = 192;
+
+// ---------------------------------------------------------------- from-leaf entry
+// metric, age stamp and even parity, eight entries to a 64-bit column
+localparam ASL_RMT_METRIC_LSB = 0;
+localparam ASL_RMT_STAMP_LSB  = 3;
+localparam ASL_RMT_STAMP_W    = 4;
+localparam ASL_RMT_PAR_BIT    = 7;
+localparam ASL_RMT_W          = 8;
+localparam ASL_CTB_BANKS      = 8;
+localparam ASL_CTB_ROWS       = 128;
+localparam ASL_CTB_ROW_W      = 7;
+localparam ASL_CTB_COLS       = 8;
+localparam ASL_CTB_QUEUE      = 4;
+
+// ---------------------------------------------------------------- fabric shim
+localparam ASL_SHIM_W         = 32;
+localparam ASL_SHIM_PTAG_LSB  = 0;
+localparam ASL_SHIM_PCONG_LSB = 6;
+localparam ASL_SHIM_FBV_BIT   = 9;
+localparam ASL_SHIM_FTAG_LSB  = 10;
+localparam ASL_SHIM_FMET_LSB  = 16;
+localparam ASL_SHIM_LEAF_LSB  = 19;
+localparam ASL_SHIM_VER_LSB   = 29;
+localparam ASL_SHIM_VER_W     = 3;
+localparam [2:0] ASL_SHIM_VERSION = 3'd1;
+
+// ---------------------------------------------------------------- estimators
+localparam ASL_DRE_X_W        = 24;
+localparam ASL_DRE_THR_W      = 28;
+localparam ASL_DRE_THRESHOLDS = 7;
+localparam ASL_DRE_SHIFT_W    = 4;
+localparam ASL_SPEED_W        = 2;
+
+// ---------------------------------------------------------------- time
+localparam ASL_PERIOD_W       = 24;
+localparam ASL_PERIOD_FRAC    = 16;
+localparam ASL_NS_W           = 40;
+localparam ASL_QUANT_W        = 4;
+localparam ASL_QUANT_MIN      = 6;
+localparam ASL_QUANT_MAX      = 12;
+localparam ASL_GAP_MAX        = 3072;
+localparam ASL_AGE_PERIOD_W   = 16;
+localparam ASL_INIT_CYCLES    = 2048;
+
+// ---------------------------------------------------------------- events
+// lane event bits, valid with the decision
+localparam ASL_LEV_DECISION  = 0;
+localparam ASL_LEV_START     = 1;
+localparam ASL_LEV_HIT       = 2;
+localparam ASL_LEV_COLLISION = 3;
+localparam ASL_LEV_INHERITED = 4;
+localparam ASL_LEV_TILE_OVF  = 5;
+localparam ASL_LEV_NOPATH    = 6;
+localparam ASL_LEV_CONG      = 7;
+localparam ASL_LEV_REMAP     = 8;
+localparam ASL_LEV_W         = 9;
+
+// flowlet store event bits
+localparam ASL_FEV_PERR      = 0;
+localparam ASL_FEV_WB_DROP   = 1;
+localparam ASL_FEV_SWEEP_OVR = 2;
+localparam ASL_FEV_W         = 3;
+localparam ASL_FLT_WCNT_W    = 4;
+
+// pick response latency in cycles after acceptance
+localparam ASL_PICK_LATENCY  = 6;

@@ -1,0 +1,79 @@
+// ============================================================================
+// asl_regs.vh : register map
+// ============================================================================
+
+localparam ASL_APB_ADDR_W = 12;
+
+// ---------------------------------------------------------------- identity and control
+localparam [11:0] ASL_REG_ID           = 12'h000;
+localparam [11:0] ASL_REG_BUILD        = 12'h004;
+localparam [11:0] ASL_REG_CTRL         = 12'h008;
+localparam [11:0] ASL_REG_CMD          = 12'h00C;
+localparam [11:0] ASL_REG_STATUS       = 12'h010;
+localparam [11:0] ASL_REG_LEAF_ID      = 12'h014;
+localparam [11:0] ASL_REG_SEED0        = 12'h018;
+localparam [11:0] ASL_REG_SEED1        = 12'h01C;
+localparam [11:0] ASL_REG_CLK_PERIOD   = 12'h020;
+localparam [11:0] ASL_REG_QUANTUM      = 12'h024;
+localparam [11:0] ASL_REG_GAP          = 12'h028;
+localparam [11:0] ASL_REG_ADMIN_LO     = 12'h02C;
+localparam [11:0] ASL_REG_ADMIN_HI     = 12'h030;
+localparam [11:0] ASL_REG_DRE_CFG      = 12'h034;
+localparam [11:0] ASL_REG_DRE_THR0     = 12'h038;
+localparam [11:0] ASL_REG_SPEED0       = 12'h054;
+localparam [11:0] ASL_REG_AGE_PERIOD   = 12'h064;
+localparam [11:0] ASL_REG_WIN_ADDR     = 12'h068;
+localparam [11:0] ASL_REG_WIN_DATA     = 12'h06C;
+localparam [11:0] ASL_REG_COMMIT       = 12'h070;
+localparam [11:0] ASL_REG_COMMIT_STAT  = 12'h074;
+localparam [11:0] ASL_REG_GROUP_VALID0 = 12'h080;
+localparam [11:0] ASL_REG_IRQ_STATUS   = 12'h0A0;
+localparam [11:0] ASL_REG_IRQ_ENABLE   = 12'h0A4;
+
+// ---------------------------------------------------------------- counters
+localparam [11:0] ASL_REG_CNT_DECISIONS0 = 12'h100;
+localparam [11:0] ASL_REG_CNT_BYTES0     = 12'h110;
+localparam [11:0] ASL_REG_CNT_STARTS     = 12'h120;
+localparam [11:0] ASL_REG_CNT_HITS       = 12'h124;
+localparam [11:0] ASL_REG_CNT_COLLISIONS = 12'h128;
+localparam [11:0] ASL_REG_CNT_INHERITED  = 12'h12C;
+localparam [11:0] ASL_REG_CNT_TILE_OVF   = 12'h130;
+localparam [11:0] ASL_REG_CNT_NOPATH     = 12'h134;
+localparam [11:0] ASL_REG_CNT_FLT_PERR   = 12'h138;
+localparam [11:0] ASL_REG_CNT_WB_DROP    = 12'h13C;
+localparam [11:0] ASL_REG_CNT_SWEEP_OVR  = 12'h140;
+localparam [11:0] ASL_REG_CNT_COMMITS    = 12'h144;
+localparam [11:0] ASL_REG_CNT_CONG       = 12'h148;
+localparam [11:0] ASL_REG_CNT_REMAPS     = 12'h14C;
+localparam [11:0] ASL_REG_CNT_CTB_PERR   = 12'h150;
+localparam [11:0] ASL_REG_CNT_CTB_DROP   = 12'h154;
+localparam [11:0] ASL_REG_CNT_SHIM_BAD   = 12'h158;
+localparam [11:0] ASL_REG_CNT_SCRUB_OVR  = 12'h15C;
+localparam [11:0] ASL_REG_CNT_ROW_READS  = 12'h160;
+localparam [11:0] ASL_REG_CNT_FLT_WRITES = 12'h164;
+localparam [11:0] ASL_REG_CNT_TILE_USE   = 12'h168;
+localparam [11:0] ASL_REG_CNT_ARRIVALS   = 12'h16C;
+localparam [11:0] ASL_REG_CNT_LAST       = 12'h16C;
+
+// ---------------------------------------------------------------- fields
+localparam [31:0] ASL_ID_VALUE          = 32'h41534C01;
+localparam        ASL_CTRL_CONG_EN      = 0;
+localparam        ASL_CMD_FLUSH         = 0;
+localparam        ASL_CMD_CLEAR_CNT     = 1;
+localparam        ASL_STATUS_INIT_BUSY  = 0;
+localparam        ASL_STATUS_COMMIT_BUSY = 1;
+localparam        ASL_STATUS_WINDOW     = 2;
+localparam [1:0]  ASL_COMMIT_OP_COMMIT  = 2'd1;
+localparam [1:0]  ASL_COMMIT_OP_DISABLE = 2'd2;
+
+// ---------------------------------------------------------------- interrupt bits
+localparam ASL_IRQ_WB_DROP     = 0;
+localparam ASL_IRQ_SWEEP_OVR   = 1;
+localparam ASL_IRQ_FLT_PERR    = 2;
+localparam ASL_IRQ_CTB_PERR    = 3;
+localparam ASL_IRQ_CTB_DROP    = 4;
+localparam ASL_IRQ_SHIM_BAD    = 5;
+localparam ASL_IRQ_INIT_DONE   = 6;
+localparam ASL_IRQ_COMMIT_DONE = 7;
+localparam ASL_IRQ_SCRUB_OVR   = 8;
+localparam ASL_IRQ_W           = 9;
