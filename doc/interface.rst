@@ -1,0 +1,644 @@
+=====================================
+Asansol-LB interface specification
+=====================================
+
+1 Function
+==========
+
+Asansol-LB chooses one of 64 uplinks for each packet descriptor of one
+800 Gb/s ingress pipeline of a leaf switch. Four lanes each accept one
+descriptor per cycle and return a decision exactly 16 cycles later. No lane
+stalls and no descriptor is dropped. Lanes are independent: each owns its
+flowlet table, and they share the group tables, the congestion tables and the
+two congestion selector tiles.
+
+A descriptor whose flow is inside a live flowlet keeps the flowlet's path. A
+descriptor that starts a flowlet takes the least congested live member of its
+group when a selector tile is free, and the consistent-hash path otherwise.
+Congestion is the larger of a local estimate for the uplink and a remote metric
+for the destination leaf and path, learned from fabric feedback.
+
+The block has one clock, ``clk``, at 320 MHz, and the APB interface runs on it.
+
+1.1 Builds
+----------
+
+Two top-level parameters select the build. Three builds ship, with identical
+ports and latency.
+
+The builds are listed in the table below.
+
+=============  ===========  ==================================================
+ASL_CONG       ASL_FLOWLET  Build
+=============  ===========  ==================================================
+1              1            full build (file list ``rtl/asl_full.f``)
+0              1            flowlets and consistent hashing
+                            (``rtl/asl_hash_flowlet.f``)
+0              0            consistent hashing only (``rtl/asl_hash_only.f``)
+=============  ===========  ==================================================
+
+``ASL_CONG = 1`` with ``ASL_FLOWLET = 0`` stops elaboration. In a reduced
+build the inputs of removed units are ignored, the registers of removed units
+read as zero, and pick requests are answered with the feedback valid bit low.
+
+2 Ports
+=======
+
+The four lanes of each interface are packed into flat vectors with lane 0 in
+the low bits. All inputs are sampled on the rising edge of ``clk`` and all
+outputs are driven from registers.
+
+The ports are listed in the table below.
+
+==============  =====  =====  ===================================================
+Port            Dir    Width  Description
+==============  =====  =====  ===================================================
+clk             in     1      clock
+rst_n           in     1      asynchronous reset, active low
+desc_valid      in     4      descriptor valid, one a lane
+desc_key        in     512    flow key, 128 bits a lane
+desc_group      in     32     group, 8 bits a lane
+desc_leaf       in     40     destination leaf, 10 bits a lane
+desc_len        in     56     length in bytes, 14 bits a lane
+dec_valid       out    4      decision valid
+dec_uplink      out    24     uplink, 6 bits a lane
+dec_kind        out    12     decision kind, 3 bits a lane (section 7)
+uplink_up       in     64     uplink status, 1 = up
+tx_valid        in     4      transmit event valid
+tx_uplink       in     24     transmit event uplink
+tx_bytes        in     56     transmit event length in bytes
+arr_valid       in     4      fabric arrival valid
+arr_shim        in     128    arrival shim, 32 bits a lane
+pick_valid      in     4      pick request valid
+pick_ready      out    4      pick request ready
+pick_leaf       in     40     pick destination leaf
+pick_uplink     in     24     uplink that will carry the feedback
+rsp_valid       out    4      pick response valid
+rsp_shim        out    128    response shim
+psel .. pslverr               APB4 slave, 12-bit byte address, 32-bit data
+irq             out    1      interrupt, level, active high
+==============  =====  =====  ===================================================
+
+Descriptors, transmit events and arrivals are valid-only. ``pprot`` is
+ignored.
+
+3 Timing
+========
+
+3.1 Cycle numbering
+-------------------
+
+A descriptor is *in cycle t* when ``desc_valid`` is high at the rising edge
+that ends cycle t. Its decision is valid in cycle t+16, on the same lane.
+Every other rule below names cycles in the same way. A register written by an
+APB transfer whose access phase ends in cycle W holds the new value from cycle
+W+1, and the *value in cycle c* of a register is the one it holds during
+cycle c.
+
+3.2 Values taken per descriptor
+-------------------------------
+
+The values in the table below are fixed for each descriptor at the cycle
+shown.
+
+=====================  =======  ============================================
+Value                  Cycle    Source
+=====================  =======  ============================================
+timestamp T            t        timebase (section 5.6)
+gap G                  t        GAP register
+tracked                t        init not busy and ``ASL_FLOWLET = 1``
+window                 t        post-init window flag (section 5.7)
+congestion enable      t        CTRL.CONG_EN and ``ASL_CONG = 1``
+seeds                  t        active seeds (section 4)
+group contents         t        committed state (section 6.2)
+status snapshot S      t+7      ``uplink_up & ~ADMIN_DOWN``
+local metrics          t+9      estimator metric vector (section 8.3)
+remote metrics         t+8      from-leaf row read (section 8.4)
+=====================  =======  ============================================
+
+The snapshot S is the only uplink status that the descriptor uses. An uplink
+whose status bit falls in cycle f is therefore never chosen by a decision
+valid after cycle f+8.
+
+4 Hashes
+========
+
+Each lane computes two CRC-32 values of the 16 key bytes with the reflected
+polynomial 0xEDB88320, as zlib's ``crc32(seed, bytes, 16)`` does.
+
+* H0 = crc32(SEED0, b0 .. b15) with b0 = key[127:120] and b15 = key[7:0].
+* H1 = crc32(SEED1, b15 .. b0), the same bytes in reverse order.
+
+A CRC is affine in its seed, so two seeds over the same bytes would give hashes
+that differ by a constant. Reversing the bytes makes H1 another function of
+the key. The fields are used as follows.
+
+==============  ============  ================================================
+Field           Bits          Use
+==============  ============  ================================================
+bank            H0[2:0]       flowlet bank
+row             H0[13:3]      flowlet row
+index           H0[13:0]      flowlet entry of the lane
+tag             H0[30:14]     flowlet tag
+slot            H1[7:0]       member slot of the group
+dividend        H1[31:16]     remap dividend
+==============  ============  ================================================
+
+SEED0 and SEED1 are staging registers. Their values are copied to the active
+seeds at the start of every init (section 5.5), so a descriptor in cycle t uses
+the staging values of the last init that started at or before t.
+
+5 Flowlets
+==========
+
+5.1 Entry
+---------
+
+Each lane has 16,384 entries, one per index. An entry holds the fields in the
+table below. The table is cleared by every init.
+
+=========  ==========  =======================================================
+Bits       Field       Meaning
+=========  ==========  =======================================================
+11:0       ts          timestamp quantum of the last write
+17:12      path        uplink of the flowlet
+34:18      tag         H0[30:14] of the owning flow
+35         inherited   path was installed from the hash path
+36         contended   another flow collided with the entry
+37         valid       entry holds a flowlet
+38         parity      even parity over bits 38:0
+=========  ==========  =======================================================
+
+5.2 Processing order
+--------------------
+
+The tracked descriptors of one lane behave as if processed one at a time in
+cycle order. Each is classified against the entry as left by every older
+tracked descriptor of the lane. Lanes never share entries.
+
+5.3 Classification
+------------------
+
+For a tracked descriptor with timestamp T, gap G, snapshot S, tag and live
+vector L (section 6.3) the entry E is *fresh* when E.valid is set and
+(T - E.ts) mod 4096 <= G. The class is then:
+
+* *hit* when E is fresh, E.tag equals the tag, E.path is a member of the
+  group and S[E.path] is set;
+* *start* when E is fresh, E.tag equals the tag, E.path is a member of the
+  group and S[E.path] is clear;
+* *collision* when E is fresh and E.tag differs from the tag, or E is fresh
+  and E.tag equals the tag but E.path is not a member of the group;
+* *start* in every other case.
+
+A path that is not a member of the group can only come from another flow with
+the same 31 bits of H0, so it is treated as a collision and the packet takes
+its own group's hash path.
+
+The timestamp and the gap are in quanta and both times are rounded down, so a
+packet less than G quanta behind the previous one of its flow always finds
+the entry fresh.
+
+5.4 Writes
+----------
+
+The outcome of each class, and the write it makes, are given in the table
+below. A no-path decision never writes. A write replaces the whole entry and
+is visible to every younger descriptor of the lane.
+
+=========  ===============================  =================================
+Class      Decision                         Write
+=========  ===============================  =================================
+hit        E.path, kind keep                ts = T, only when E.ts differs
+collision  hash path (section 6.3)          contended = 1, only when clear
+start      tile result, kind congestion,    {valid, tag, path, ts = T},
+           when the congestion choice       contended = 0, inherited = 0
+           applies (section 8.1)
+start      hash path otherwise              {valid, tag, path, ts = T},
+                                            contended = 0, inherited = 1
+=========  ===============================  =================================
+
+5.5 Init and flush
+------------------
+
+An init starts in cycle 0, the first cycle after reset, and in cycle C+1
+after a flush command written in cycle C. For an init starting in cycle F:
+
+* descriptors in cycles F to F+2047 are not tracked. They read and write no
+  flowlet entry and their decision is the hash path;
+* descriptors before F are tracked against the table as it was, and their
+  writes after F are discarded;
+* the flowlet tables are empty for descriptors from cycle F+2048;
+* the active seeds and quantum are loaded from SEED0, SEED1 and QUANTUM as
+  they stand in cycle F-1 (their reset values for the init after reset);
+* the from-leaf table is cleared (section 8.4).
+
+STATUS.INIT_BUSY is set in cycles F to F+2047. A flush command while it is set
+is refused. The group tables are not touched by a flush. The member shadow is
+cleared after reset only.
+
+A flush and a commit are the only events that may move a flow to another
+path inside its gap while its path stays up.
+
+5.6 Timebase
+------------
+
+The timebase counts nanoseconds in fixed point with 16 fraction bits. It is
+zero in cycle 0 and grows each cycle by the CLK_PERIOD value of that cycle:
+A(c+1) = A(c) + CLK_PERIOD(c). The timestamp in cycle c is bits [q+11:q] of
+the integer nanosecond count A(c) >> 16, where q is the active quantum. The
+quantum is 2^q ns with q from 6 (64 ns) to 12 (4.096 us).
+
+5.7 Post-init window
+--------------------
+
+For a while after an init, flows still ride the hash paths that they took
+during it. The window flag is set in cycle F+2048, when the tables become
+usable, and records that cycle's timestamp T0. It stays set while
+(T(c) - T0) mod 4096 <= G(c) and clears in the first cycle where that fails,
+until the next init. A start in a cycle with the flag set takes the hash path
+and installs it inherited.
+
+5.8 Sweeper
+-----------
+
+Timestamps wrap every 4096 quanta. A sweeper visits every entry in bank
+cycles that the lane does not use and clears the valid bit (keeping the
+contended bit) of an entry whose age is greater than the gap. It never writes
+an entry that a descriptor of the lane has read or written since the sweeper
+read it, so it changes no decision. Each entry is visited at least once every
+(4095 - G) / 2 quanta. A pass over all entries that takes longer is counted
+in SWEEP_OVR and raises its interrupt.
+
+A pass finishes in about 2,048 idle cycles per bank, which hashed traffic at
+four descriptors per cycle leaves within 511 quanta of 64 ns. When the gap is
+raised, an entry whose idle time lies between the old and the new gap may
+already have been cleared and then reads as a start.
+
+5.9 Errors
+----------
+
+An entry with a parity error reads as an empty entry (all fields zero), is
+counted in FLT_PERR and raises its interrupt. Writes wait in a per-lane write
+buffer until their bank is free. A write that finds the buffer full is
+dropped, counted in WB_DROP and raises its interrupt. Hashed traffic does not
+fill the buffer.
+
+6 Groups and consistent hashing
+===============================
+
+6.1 Member tables
+-----------------
+
+Each of 256 groups has 256 slots, each naming one uplink. The members of a
+group are exactly the uplinks that its slots name. Software writes a shadow
+copy of the slots through the window registers and then commits a group, which
+copies its shadow slots to the tables that the lanes read.
+
+6.2 Commit and disable
+----------------------
+
+A COMMIT write in cycle C with op commit makes group g committed with the
+shadow slots as they stand at the end of cycle C. Every descriptor in cycle
+C+1 or later sees the new slots and members, and every descriptor before C+1
+sees the old ones. A disable makes the group uncommitted from descriptors in
+cycle C+1. Groups are uncommitted after reset. COMMIT_STAT.busy is set from
+cycle C+1 until the commit has reached every lane. A COMMIT write while busy
+is set is refused with PSLVERR.
+
+6.3 Hash path
+-------------
+
+The live vector of a descriptor is L = S & members. The hash path is:
+
+* the slot member s = slots[H1[7:0]] with kind hash when S[s] is set;
+* otherwise, when n = popcount(L) is not zero, the k-th set bit of L counted
+  from bit 0, with k = H1[31:16] mod n and kind remap;
+* no path, kind no-path, when L is empty.
+
+A descriptor of an uncommitted group gets a no-path decision.
+
+6.4 Member loss
+---------------
+
+A flow whose slot member is live keeps it whatever other member is lost. A
+flow whose slot member is down and that has no flowlet entry of its own (every
+flow of the hash-only build, and a flow that collides) is spread by the live
+count, so it can move again when another member of its group goes down. This
+follows from the live select and is a limit of the design. A tracked flow keeps
+its flowlet path while that path is up.
+
+7 Decision
+==========
+
+The decision of a descriptor is chosen in the order below; the first rule that
+applies decides.
+
+1. The group is uncommitted: no path.
+2. The descriptor is not tracked: the hash path.
+3. The class is hit: E.path, kind keep.
+4. The class is collision: the hash path.
+5. The class is start: the tile result when the congestion choice applies
+   and the tile found a member, else the hash path.
+
+The kinds are given in the table below.
+
+=====  ==========  ============================================================
+Code   Kind        Meaning
+=====  ==========  ============================================================
+0      keep        the flowlet path
+1      congestion  the congestion choice of a selector tile
+2      hash        the slot member
+3      remap       the k-th live member
+4      no path     uncommitted group or no live member; the uplink field is 0
+=====  ==========  ============================================================
+
+8 Congestion
+============
+
+8.1 Tile requests and arbitration
+---------------------------------
+
+A tracked descriptor requests a selector tile in cycle t+8 when all of these
+hold:
+
+* congestion is enabled for it and the window flag was clear in cycle t;
+* it is not *dependent*, which means that no tracked descriptor of the same
+  lane with the same index was in any of the cycles t-8 to t-1;
+* its class is start and the entry is not contended, where the class is taken
+  from section 5.3 without the group member check.
+
+A dependent descriptor is still classified exactly (section 5.2), but it
+never requests a tile, so when it starts it takes the hash path. The member
+check is left out of the request because the member word is read in the same
+cycle, so a request can come from a descriptor that ends as a collision, and
+its tile result is then unused.
+
+The congestion choice applies to a start when its request was granted. Two
+tiles serve the four lanes. In each cycle the requests are taken in a rotating
+lane order that starts at pointer R: the first request gets tile 0, the second
+tile 1 and the rest none. A request without a tile is counted in TILE_OVF.
+After a cycle with at least one grant, R moves to the lane after the last
+granted one. R is 0 after reset.
+
+8.2 Tile choice
+---------------
+
+For a granted descriptor with destination leaf D and live vector L the tile
+forms, for every uplink m in L, v[m] = max(local[m], remote[D][m]). It chooses
+the uplink with the smallest v. Among the uplinks with that value it takes the
+first at or after its own tie pointer P, counting upward and wrapping, and P
+then moves to the chosen uplink plus one. When L is empty it finds nothing and
+P stays. Each tile has its own pointer, 0 after reset, advanced in the order of
+its grants.
+
+8.3 Local estimators
+--------------------
+
+Each uplink p has a 24-bit byte count X[p] that saturates at its maximum. In
+cycle c the estimator of port r = c mod 64 (counted from cycle 0) decays. With
+the DRE_CFG shift value s of cycle c:
+
+* X[p](c+1) = X[p](c) - d[p] + a[p](c), saturated, where d[r] = X[r](c) >> s
+  and d[p] = 0 for the other ports, and a[p](c) is the sum of tx_bytes of the
+  transmit events for p in cycle c-1. Events in one cycle may name the same
+  uplink and are all added;
+* the metric of port r is loaded in cycle c with the number of thresholds
+  DRE_THR0 to DRE_THR6 (values of cycle c) that are less than or equal to
+  (X[r](c) - d[r]) << k, where k is 0, 1, 2 or 3 for a SPEED code of 800G,
+  400G, 200G or 100G. It holds that value from cycle c+1.
+
+The metrics of the other ports hold. All counts and metrics are zero after
+reset.
+
+8.4 From-leaf table
+-------------------
+
+The from-leaf table holds, for each destination leaf and uplink, the remote
+metric reported by that leaf, a 4-bit age stamp and parity. Leaf bits [2:0]
+select one of 8 banks, leaf bits [9:3] the row and uplink bits [5:3] the
+column macro. Each tile reads its own copy of the table and every update
+writes both copies.
+
+The remote metric of an entry decays as it ages. An age tick occurs in each
+cycle in which the integer nanosecond count passes a multiple of 1,024. The
+4-bit epoch advances on every AGE_PERIOD-th tick and is frozen when
+AGE_PERIOD is 0. An entry written with metric m in epoch e reads in epoch E
+with d = (E - e) mod 16 as m when d <= 1 and as max(0, m - (d - 1))
+otherwise, so a fresh value holds for at least one full age period. A scrub
+engine rewrites entries old enough to read as zero before the stamp can wrap,
+without changing what any read returns. It uses read and write cycles that the
+tiles and arrivals leave free. A scrub pass that cannot visit every row
+within 7 age periods is counted in SCRUB_OVR.
+
+An entry with a parity error reads as 0 and is counted in CTB_PERR, once per
+row read that finds one.
+
+Each column macro has a queue of up to four waiting writes, shared by both
+copies. In every cycle a queue first writes its oldest entry to the macros,
+and then takes that cycle's new writes in lane order. A new write to an entry
+that is still waiting replaces the waiting value in place. Any other write is
+added when fewer than four wait, and is otherwise dropped, counted in
+CTB_DROP and raises its interrupt. A write made to the macro in cycle c is
+seen by row reads in cycle c+1 and later.
+
+An init starting in cycle F clears the table. Reads up to cycle F+7 see the
+old contents, writes that would enter a queue in cycles F+8 to F+135 are
+discarded, and every entry reads as metric 0 from cycle F+136 until written
+again.
+
+8.5 Fabric shim
+---------------
+
+The shim carries the fields in the table below. Spines raise the path
+congestion to the maximum of their queue marks on the path.
+
+=======  ================  ===================================================
+Bits     Field             Meaning
+=======  ================  ===================================================
+5:0      path tag          uplink of the source leaf that carried the packet
+8:6      path congestion   largest congestion mark on the path
+9        feedback valid    bits 18:10 hold a feedback pair
+15:10    feedback tag      uplink of the receiving leaf that the pair is for
+18:16    feedback metric   remote metric for that uplink
+28:19    source leaf       leaf that sent the packet
+31:29    version           1
+=======  ================  ===================================================
+
+An arrival in cycle a with another version is dropped and counted in SHIM_BAD.
+A good arrival with feedback valid writes from-leaf[source leaf][feedback tag]
+with the feedback metric and the epoch of cycle a+1, entering the queue in
+cycle a+1. It is therefore seen at the earliest by a row read in cycle a+3.
+Every good arrival is counted in ARRIVALS.
+
+8.6 Pick port
+-------------
+
+Every pick request is accepted while the block is out of reset. The response
+for a request accepted in cycle a is valid in cycle a+6 on the same lane. It
+carries version 1, LEAF_ID, the request's uplink as path tag and that
+uplink's local metric as path congestion, both as they stand in cycle a+5, and
+the feedback valid bit clear. The to-leaf table that picks would read is not
+built yet.
+
+9 Registers
+===========
+
+9.1 Access
+----------
+
+Register accesses complete with no wait state, except WIN_DATA, which waits
+for the shadow table. Writes honour PSTRB on read-write registers. Command
+registers act on PWDATA as written. PSLVERR is raised, and nothing changes,
+for an unmapped address, a write to a read-only register, a refused command
+and a value out of range. A read of an unmapped address returns 0. While the
+block is in reset PREADY is low.
+
+The registers are listed in the table below. Offsets are byte addresses.
+
+=======  ==============  ====  ==========  ==================================
+Offset   Name            Type  Reset       Fields
+=======  ==============  ====  ==========  ==================================
+0x000    ID              RO    0x41534C01  identification
+0x004    BUILD           RO    build       [0] ASL_CONG, [1] ASL_FLOWLET
+0x008    CTRL            RW    0           [0] CONG_EN
+0x00C    CMD             WO    0           [0] FLUSH, [1] CLEAR_CNT
+0x010    STATUS          RO    -           [0] INIT_BUSY, [1] COMMIT_BUSY,
+                                           [2] WINDOW
+0x014    LEAF_ID         RW    0           [9:0] this leaf
+0x018    SEED0           RW    0           staged H0 seed
+0x01C    SEED1           RW    0           staged H1 seed
+0x020    CLK_PERIOD      RW    0x032000    [23:0] ns, 16 fraction bits,
+                                           not 0
+0x024    QUANTUM         RW    6           [3:0] staged q, 6 to 12
+0x028    GAP             RW    16          [11:0] quanta, 1 to 3072
+0x02C    ADMIN_LO        RW    0           admin-down uplinks 31:0
+0x030    ADMIN_HI        RW    0           admin-down uplinks 63:32
+0x034    DRE_CFG         RW    4           [3:0] decay shift
+0x038    DRE_THR0..6     RW    (i+1) x     [27:0] thresholds, 4 bytes
+                               0x9C40      apart up to 0x050
+0x054    SPEED0..3       RW    0           2 bits an uplink, uplink p at
+                                           register p/16, bits 2(p%16)+1:2(p%16);
+                                           0 800G, 1 400G, 2 200G, 3 100G
+0x064    AGE_PERIOD      RW    100         [15:0] ticks of 1.024 us, 0 off
+0x068    WIN_ADDR        RW    0           [15:8] group, [5:0] slot quad
+0x06C    WIN_DATA        RW    -           slot 4q+i in bits [8i+5:8i]
+0x070    COMMIT          WO    0           [7:0] group, [9:8] op,
+                                           1 commit, 2 disable
+0x074    COMMIT_STAT     RO    0           [0] busy, [15:8] last group
+0x080    GROUP_VALID0..7 RO    0           group g at register g/32,
+                                           bit g%32, up to 0x09C
+0x0A0    IRQ_STATUS      W1C   0           interrupt bits (section 9.3)
+0x0A4    IRQ_ENABLE      RW    0           interrupt bits
+0x100    counters        RO    0           section 9.2
+=======  ==============  ====  ==========  ==================================
+
+A WIN_DATA read returns four shadow slots of the addressed group and quad,
+with bits 7:6 of each byte zero. A write stores the slots whose PSTRB bit is
+set. Each completed WIN_DATA access advances the quad by one, wrapping within
+the group. WIN_DATA waits while the shadow is being cleared after reset.
+
+9.2 Counters
+------------
+
+Counters are 32 bits, saturate at their maximum and are cleared by
+CMD.CLEAR_CNT, which wins over an increment in the same cycle. Per-lane
+decision events are counted when the decision is valid.
+
+The counters are listed in the table below.
+
+=======  ==============  =====================================================
+Offset   Name            Counts
+=======  ==============  =====================================================
+0x100    DECISIONS0..3   decisions of lane 0 to 3, 4 bytes apart
+0x110    BYTES0..3       desc_len of the decisions of lane 0 to 3
+0x120    STARTS          tracked decisions of class start
+0x124    HITS            tracked decisions of class hit
+0x128    COLLISIONS      tracked decisions of class collision
+0x12C    INHERITED       writes with inherited set
+0x130    TILE_OVF        tile requests without a tile
+0x134    NOPATH          no-path decisions
+0x138    FLT_PERR        flowlet entries read with a parity error
+0x13C    WB_DROP         flowlet writes dropped at a full write buffer
+0x140    SWEEP_OVR       sweep passes over their time
+0x144    COMMITS         completed commits and disables
+0x148    CONG            congestion decisions
+0x14C    REMAPS          remap decisions
+0x150    CTB_PERR        row reads with a parity error
+0x154    CTB_DROP        from-leaf writes dropped at a full queue
+0x158    SHIM_BAD        arrivals with a bad version
+0x15C    SCRUB_OVR       scrub passes over their time
+0x160    ROW_READS       from-leaf row reads by the tiles
+0x164    FLT_WRITES      flowlet bank write enables, sweeper and init included
+0x168    TILE_USE        tile-enable cycles of both tiles, summed
+0x16C    ARRIVALS        good arrivals
+=======  ==============  =====================================================
+
+9.3 Interrupts
+--------------
+
+Each interrupt bit is set by its event, cleared by writing 1, and a set in
+the same cycle as a clear wins. ``irq`` is high while any bit set in
+IRQ_STATUS is also set in IRQ_ENABLE, from the cycle after.
+
+The interrupt bits are listed in the table below.
+
+===  ============  ===========================================================
+Bit  Name          Event
+===  ============  ===========================================================
+0    WB_DROP       a flowlet write dropped
+1    SWEEP_OVR     a sweep pass over its time
+2    FLT_PERR      a flowlet parity error
+3    CTB_PERR      a from-leaf parity error
+4    CTB_DROP      a from-leaf write dropped
+5    SHIM_BAD      an arrival with a bad version
+6    INIT_DONE     an init finished
+7    COMMIT_DONE   a commit or disable reached every lane
+8    SCRUB_OVR     a scrub pass over its time
+===  ============  ===========================================================
+
+10 Reset
+========
+
+``rst_n`` is asserted asynchronously and released through a two-stage
+synchronizer. While it is asserted, and in the two cycles after it rises,
+every output valid, PREADY, ``pick_ready`` and ``irq`` are low, and no
+descriptor, event, arrival, pick request or APB transfer is taken. Cycle 0
+is the cycle after the second rising edge of ``clk`` with ``rst_n`` high.
+Descriptors in flight when reset is asserted get no decision. All state is
+reset; the flowlet and from-leaf tables are cleared by the init that starts in
+cycle 0, and the member shadow by a clear that holds WIN_DATA accesses for
+at most 300 cycles. The block has one clock domain, so there is no partial
+reset.
+
+11 Requests that meet
+=====================
+
+The outcome wherever two requests meet on one entry, register or resource is
+given in the table below.
+
+================================  ===========================================
+Requests                          Outcome
+================================  ===========================================
+two descriptors of one lane on    in cycle order (section 5.2)
+one flowlet entry
+descriptors of different lanes    no shared flowlet state
+more than two tile requests in    rotating lane order, rest counted
+one cycle                         (section 8.1)
+commit and a member read          new contents from descriptors in C+1
+window write and commit           writes completed before the COMMIT
+                                  write are included
+commit while busy                 refused with PSLVERR
+flush while init busy             refused with PSLVERR
+flush and descriptors in flight   section 5.5
+sweeper and a lane write          the lane wins, the sweep write is cancelled
+two arrivals to one from-leaf     the higher lane's value remains
+entry in one cycle
+arrival and a row read            seen when written before the read's cycle
+transmit events to one uplink     all added in the same cycle
+interrupt set and W1C clear       the set wins
+counter increment and clear       the clear wins
+ADMIN_DOWN write and snapshot     the value in cycle t+7
+seed or quantum write             used from the next init
+gap write                         used by descriptors from the next cycle
+================================  ===========================================
