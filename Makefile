@@ -23,7 +23,7 @@ all: lint elab test
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	$(VERILATOR) --lint-only -Wall dv/lint/waivers.vlt -f rtl/asl_$*.f --top-module asl_top
+	$(VERILATOR) --lint-only -Wall $(sort $(wildcard dv/lint/*.vlt)) -f rtl/asl_$*.f --top-module asl_top
 	$(SLANG) -q --error-limit=20 -Wextra -f rtl/asl_$*.f --top asl_top
 
 # ---------------------------------------------------------------- elaboration
@@ -34,6 +34,8 @@ elab-%:
 	ASL_BUILD_F=rtl/asl_$*.f $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
 # ---------------------------------------------------------------- tests
+# Bound SVA checkers, compiled into every simulation of the units they bind to.
+SVA_FILES  := $(sort $(wildcard dv/sva/*.sv))
 UNIT_TESTS :=
 TOP_TESTS  :=
 -include $(wildcard dv/unit/*/unit.mk)

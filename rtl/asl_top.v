@@ -163,6 +163,7 @@ module asl_top (
   wire [ASL_LANES*ASL_DIV_W-1:0] lane_div_s8;
   wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
   wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s15;
+  wire [ASL_LANES*ASL_UPLINKS-1:0] chg_mask_s15;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] chg_hash_path_s15;
   wire [ASL_LANES*ASL_KIND_W-1:0] chg_hash_kind_s15;
   wire [ASL_LANES-1:0] chg_grp_ok_s15;
@@ -301,6 +302,7 @@ module asl_top (
       .lane_div_s8      (lane_div_s8),
       .chg_live_s10     (chg_live_s10),
       .chg_live_s15     (chg_live_s15),
+      .chg_mask_s15     (chg_mask_s15),
       .chg_hash_path_s15(chg_hash_path_s15),
       .chg_hash_kind_s15(chg_hash_kind_s15),
       .chg_grp_ok_s15   (chg_grp_ok_s15),
@@ -357,6 +359,7 @@ module asl_top (
           .lane_slot_s8     (lane_slot_s8[lane*ASL_SLOT_W+:ASL_SLOT_W]),
           .lane_div_s8      (lane_div_s8[lane*ASL_DIV_W+:ASL_DIV_W]),
           .chg_live_s15     (chg_live_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
+          .chg_mask_s15     (chg_mask_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_hash_path_s15(chg_hash_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
           .chg_hash_kind_s15(chg_hash_kind_s15[lane*ASL_KIND_W+:ASL_KIND_W]),
           .chg_grp_ok_s15   (chg_grp_ok_s15[lane]),

@@ -14,6 +14,7 @@ module asl_chg (
     lane_div_s8,
     chg_live_s10,
     chg_live_s15,
+    chg_mask_s15,
     chg_hash_path_s15,
     chg_hash_kind_s15,
     chg_grp_ok_s15,
@@ -50,6 +51,7 @@ module asl_chg (
   input wire [ASL_LANES*ASL_DIV_W-1:0] lane_div_s8;
   output wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
   output wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s15;
+  output wire [ASL_LANES*ASL_UPLINKS-1:0] chg_mask_s15;
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] chg_hash_path_s15;
   output wire [ASL_LANES*ASL_KIND_W-1:0] chg_hash_kind_s15;
   output wire [ASL_LANES-1:0] chg_grp_ok_s15;
@@ -76,6 +78,7 @@ module asl_chg (
   assign chg_snap          = {ASL_UPLINKS{1'b0}};
   assign chg_live_s10      = {ASL_LANES * ASL_UPLINKS{1'b0}};
   assign chg_live_s15      = {ASL_LANES * ASL_UPLINKS{1'b0}};
+  assign chg_mask_s15      = {ASL_LANES * ASL_UPLINKS{1'b0}};
   assign chg_hash_path_s15 = {ASL_LANES * ASL_UPLINK_W{1'b0}};
   assign chg_hash_kind_s15 = {ASL_LANES{ASL_KIND_NOPATH}};
   assign chg_grp_ok_s15    = {ASL_LANES{1'b0}};

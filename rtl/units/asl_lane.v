@@ -32,6 +32,7 @@ module asl_lane (
     lane_slot_s8,
     lane_div_s8,
     chg_live_s15,
+    chg_mask_s15,
     chg_hash_path_s15,
     chg_hash_kind_s15,
     chg_grp_ok_s15,
@@ -91,6 +92,7 @@ module asl_lane (
   output wire [ASL_SLOT_W-1:0] lane_slot_s8;
   output wire [ASL_DIV_W-1:0] lane_div_s8;
   input wire [ASL_UPLINKS-1:0] chg_live_s15;
+  input wire [ASL_UPLINKS-1:0] chg_mask_s15;
   input wire [ASL_UPLINK_W-1:0] chg_hash_path_s15;
   input wire [ASL_KIND_W-1:0] chg_hash_kind_s15;
   input wire chg_grp_ok_s15;
