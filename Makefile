@@ -16,8 +16,14 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
           --x-assign unique --x-initial unique \
           -Irtl/include -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lz"
 
-.PHONY: all lint elab test coverage formal mutants synth pnr model clean
+.PHONY: all ci lint elab test formal synth pnr clean
 all: lint elab test
+
+# The continuous-integration set, run by .ci/run.
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
 
 # ---------------------------------------------------------------- lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -44,5 +50,23 @@ TOP_TESTS  :=
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@dv/scripts/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
 
+# ---------------------------------------------------------------- formal
+FORMAL_TARGETS :=
+-include $(wildcard dv/formal/*/formal.mk)
+
+formal: $(FORMAL_TARGETS)
+	@dv/scripts/summary.sh $(BUILD)/results $(FORMAL_TARGETS)
+
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- implementation
+# Not part of CI: the stock OpenROAD flow on ASAP7.
+FLOW_HOME ?= /opt/orfs/flow
+ORFS      := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             WORK_HOME=$(CURDIR)/$(BUILD)/syn NUM_CORES=$(JOBS)
+
+synth:
+	$(ORFS) synth
+	ASL_NETLIST=$(BUILD)/syn/results/asap7/asl_top/base/1_2_yosys.v \
+	  sta -no_init -exit syn/sta_report.tcl | tee $(BUILD)/syn/sta_wc.txt

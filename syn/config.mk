@@ -1,0 +1,41 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for asl_top on ASAP7
+# ============================================================================
+
+ASL_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ASL_UNIT_LISTS        := $(shell sed -n 's/^-f //p' $(ASL_ROOT)/rtl/asl_sources.f)
+ASL_SOURCES           := $(shell cd $(ASL_ROOT) && grep -hv '^-f' rtl/asl_sources.f $(ASL_UNIT_LISTS))
+
+export PLATFORM              = asap7
+export DESIGN_NAME           = asl_top
+export DESIGN_NICKNAME       = asl_top
+export VERILOG_FILES         = $(addprefix $(ASL_ROOT)/,$(ASL_SOURCES))
+export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
+export VERILOG_DEFINES       = -DASL_MACROS
+export SDC_FILE              = $(ASL_ROOT)/syn/constraints.sdc
+
+# ---------------------------------------------------------------- synthesis
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc
+export SYNTH_HIERARCHICAL    = 1
+export ADDER_MAP_FILE        =
+
+# ---------------------------------------------------------------- macros
+ASL_PLATFORM_DIR             = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS       = $(ASL_PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                               $(ASL_PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                               $(ASL_PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS       = $(ASL_PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                               $(ASL_PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                               $(ASL_PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY       = fake.*
+export MACRO_PLACE_HALO      = 2 2
+
+# ---------------------------------------------------------------- corners
+export CORNER                = WC
+export CORNERS               = WC BC
+export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(WC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(BC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION      = 40
+export PLACE_DENSITY         = 0.55

@@ -1,0 +1,26 @@
+# ============================================================================
+# constraints.sdc : clock and port timing for asl_top
+# ============================================================================
+# ASAP7 libraries are in picoseconds.
+
+set clk_period   3125
+set in_max       800
+set in_min       50
+set out_max      800
+set out_min      -50
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# ---------------------------------------------------------------- data ports
+# Reset is asynchronous and released through the synchronizer, so it is not timed here.
+set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
+set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_n]]
+set_input_delay  -max $in_max  -clock clk $data_inputs
+set_input_delay  -min $in_min  -clock clk $data_inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+set_false_path -from [get_ports rst_n]
+
+set_load 2 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
