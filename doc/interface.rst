@@ -479,7 +479,10 @@ for a request accepted in cycle a is valid in cycle a+6 on the same lane. It
 carries version 1, LEAF_ID, the request's uplink as path tag and that
 uplink's local metric as path congestion, both as they stand in cycle a+5, and
 the feedback valid bit clear. The to-leaf table that picks would read is not
-built yet.
+built yet. When it is, a pick's clear of a change bit is cancelled when any
+arrival for that entry was not visible to the pick's read, including one that
+still waits in a write queue at the time of the read, so a change is never
+lost.
 
 9 Registers
 ===========
