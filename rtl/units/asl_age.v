@@ -38,14 +38,164 @@ module asl_age (
   output wire [ASL_RMT_STAMP_W-1:0] age_rmt_epoch;
   output wire age_ev_init_done;
 
-  // STUB
-  assign age_now_q        = {ASL_TS_W{1'b0}};
-  assign age_init_busy    = 1'b0;
-  assign age_window       = 1'b0;
-  assign age_seed_load    = 1'b0;
-  assign age_clr_en       = 1'b0;
-  assign age_clr_row      = {ASL_FLT_ROW_W{1'b0}};
-  assign age_rmt_epoch    = {ASL_RMT_STAMP_W{1'b0}};
-  assign age_ev_init_done = 1'b0;
+  // ---------------------------------------------------------------- constants
+  localparam AGE_STEP_W = 12;
+  localparam [AGE_STEP_W-1:0] AGE_STEP_DONE = ASL_INIT_CYCLES - 1;
+  localparam [AGE_STEP_W-1:0] AGE_STEP_CLR = 2;
+  localparam [AGE_STEP_W-1:0] AGE_STEP_LAST = ASL_INIT_CYCLES + 2;
+  localparam [ASL_FLT_ROW_W-1:0] AGE_ROW_LAST = {ASL_FLT_ROW_W{1'b1}};
+  localparam [ASL_QUANT_W-1:0] AGE_QUANT_RESET = ASL_QUANT_MIN;
+  // integer ns from bit 6, the smallest quantum
+  localparam AGE_NS_LSB = ASL_PERIOD_FRAC + ASL_QUANT_MIN;
+  localparam AGE_NS_W = ASL_NS_W - AGE_NS_LSB;
+  // integer ns bit 10 flips once per 1.024 us, and CLK_PERIOD stays below 256 ns
+  localparam AGE_TICK_BIT = ASL_PERIOD_FRAC + 10;
+
+  // ---------------------------------------------------------------- timebase
+  reg  [ASL_NS_W-1:0] age_time_q;
+  wire [ASL_NS_W-1:0] age_time_next;
+
+  assign age_time_next = age_time_q + {{(ASL_NS_W - ASL_PERIOD_W) {1'b0}}, csr_clk_period};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age_time_q <= {ASL_NS_W{1'b0}};
+    else age_time_q <= age_time_next;
+  end
+
+  // ---------------------------------------------------------------- active quantum
+  // The flush pulse marks the init start cycle F, in which the new quantum
+  // already applies, so the staged value is selected for that one cycle.
+  reg  [ASL_QUANT_W-1:0] age_quant_q;
+  wire [ASL_QUANT_W-1:0] age_quant;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age_quant_q <= AGE_QUANT_RESET;
+    else if (csr_flush) age_quant_q <= csr_quantum;
+  end
+
+  assign age_quant = csr_flush ? csr_quantum : age_quant_q;
+
+  // ---------------------------------------------------------------- timestamp
+  wire [AGE_NS_W-1:0] age_ns;
+  reg  [ASL_TS_W-1:0] age_now;
+
+  assign age_ns = age_time_q[ASL_NS_W-1:AGE_NS_LSB];
+
+  always @(*) begin
+    case (age_quant)
+      4'd7:    age_now = age_ns[1+:ASL_TS_W];
+      4'd8:    age_now = age_ns[2+:ASL_TS_W];
+      4'd9:    age_now = age_ns[3+:ASL_TS_W];
+      4'd10:   age_now = age_ns[4+:ASL_TS_W];
+      4'd11:   age_now = age_ns[5+:ASL_TS_W];
+      4'd12:   age_now = age_ns[6+:ASL_TS_W];
+      default: age_now = age_ns[0+:ASL_TS_W];
+    endcase
+  end
+
+  // ---------------------------------------------------------------- init sequencer
+  // Reset leaves the start flag set, so cycle 0 is the first init start.
+  reg                      age_start_q;
+  wire                     age_start;
+  reg  [   AGE_STEP_W-1:0] age_step_q;
+  reg                      age_busy_q;
+  reg                      age_done_q;
+  reg                      age_clr_en_q;
+  reg  [ASL_FLT_ROW_W-1:0] age_clr_row_q;
+
+  assign age_start = age_start_q | csr_flush;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age_start_q <= 1'b1;
+    else age_start_q <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age_step_q <= {AGE_STEP_W{1'b0}};
+    else if (age_start) age_step_q <= {{(AGE_STEP_W - 1) {1'b0}}, 1'b1};
+    else if (age_step_q == AGE_STEP_LAST) age_step_q <= {AGE_STEP_W{1'b0}};
+    else if (age_step_q != {AGE_STEP_W{1'b0}}) age_step_q <= age_step_q + 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_busy_q <= 1'b0;
+      age_done_q <= 1'b0;
+    end else begin
+      age_busy_q <= age_start | (age_busy_q & (age_step_q != AGE_STEP_DONE));
+      age_done_q <= ~age_start & (age_step_q == AGE_STEP_DONE);
+    end
+  end
+
+  // row clear, three cycles behind the start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_clr_en_q  <= 1'b0;
+      age_clr_row_q <= {ASL_FLT_ROW_W{1'b0}};
+    end else if (age_step_q == AGE_STEP_CLR) begin
+      age_clr_en_q  <= 1'b1;
+      age_clr_row_q <= {ASL_FLT_ROW_W{1'b0}};
+    end else if (age_clr_en_q) begin
+      age_clr_en_q  <= (age_clr_row_q != AGE_ROW_LAST);
+      age_clr_row_q <= age_clr_row_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- post-init window
+  // The flag is low from the init start and is set when the tables open.
+  reg                 age_win_q;
+  reg  [ASL_TS_W-1:0] age_win_t0_q;
+  wire [ASL_TS_W-1:0] age_win_age;
+  wire                age_window_next;
+
+  assign age_win_age = age_now - age_win_t0_q;
+  assign age_window_next = ~age_start & (age_done_q | (age_win_q & (age_win_age <= csr_gap)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_win_q    <= 1'b0;
+      age_win_t0_q <= {ASL_TS_W{1'b0}};
+    end else begin
+      age_win_q <= age_window_next;
+      if (age_done_q) age_win_t0_q <= age_now;
+    end
+  end
+
+  // ---------------------------------------------------------------- age ticks and epoch
+  // A tick in cycle c moves the epoch seen from cycle c+1. The tick count
+  // compares against the AGE_PERIOD of the tick cycle, so a period lowered
+  // below the running count advances the epoch on the next tick. Ticks are
+  // not counted while AGE_PERIOD is 0.
+  reg  [ASL_AGE_PERIOD_W-1:0] age_tick_cnt_q;
+  reg  [ ASL_RMT_STAMP_W-1:0] age_epoch_q;
+  wire                        age_tick;
+  wire                        age_tick_live;
+  wire                        age_epoch_step;
+
+  assign age_tick = age_time_next[AGE_TICK_BIT] ^ age_time_q[AGE_TICK_BIT];
+  assign age_tick_live = age_tick & (csr_age_period != {ASL_AGE_PERIOD_W{1'b0}});
+  assign age_epoch_step = age_tick_live & (age_tick_cnt_q >= csr_age_period - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_tick_cnt_q <= {ASL_AGE_PERIOD_W{1'b0}};
+      age_epoch_q    <= {ASL_RMT_STAMP_W{1'b0}};
+    end else if (age_epoch_step) begin
+      age_tick_cnt_q <= {ASL_AGE_PERIOD_W{1'b0}};
+      age_epoch_q    <= age_epoch_q + 1'b1;
+    end else if (age_tick_live) begin
+      age_tick_cnt_q <= age_tick_cnt_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- outputs
+  assign age_now_q        = age_now;
+  assign age_init_busy    = age_start | age_busy_q;
+  assign age_window       = age_window_next;
+  assign age_seed_load    = age_start;
+  assign age_clr_en       = age_clr_en_q;
+  assign age_clr_row      = age_clr_row_q;
+  assign age_rmt_epoch    = age_epoch_q;
+  assign age_ev_init_done = age_done_q;
 
 endmodule

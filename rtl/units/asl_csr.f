@@ -1,1 +1,2 @@
+rtl/units/asl_csr_cnt.v
 rtl/units/asl_csr.v

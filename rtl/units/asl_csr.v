@@ -62,8 +62,9 @@ module asl_csr (
   `include "asl_defs.vh"
   `include "asl_regs.vh"
 
-  parameter ASL_CONG    = 1;
+  parameter ASL_CONG = 1;
   parameter ASL_FLOWLET = 1;
+  parameter ASL_CNT_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -128,32 +129,593 @@ module asl_csr (
   input wire [ASL_LANES-1:0] fbrx_ev_bad;
   input wire [ASL_LANES-1:0] fbrx_ev_arrival;
 
-  // STUB
-  assign pready           = rst_n;
-  assign prdata           = 32'd0;
-  assign pslverr          = 1'b0;
-  assign irq              = 1'b0;
-  assign csr_cong_en      = 1'b0;
-  assign csr_leaf_id      = {ASL_LEAF_W{1'b0}};
-  assign csr_seed0        = {ASL_HASH_W{1'b0}};
-  assign csr_seed1        = {ASL_HASH_W{1'b0}};
-  assign csr_clk_period   = 24'h032000;
-  assign csr_quantum      = 4'd6;
-  assign csr_gap          = 12'd16;
-  assign csr_admin_down   = {ASL_UPLINKS{1'b0}};
-  assign csr_dre_shift    = 4'd4;
-  assign csr_dre_thr      = {ASL_DRE_THRESHOLDS * ASL_DRE_THR_W{1'b0}};
-  assign csr_speed        = {ASL_UPLINKS * ASL_SPEED_W{1'b0}};
-  assign csr_age_period   = {ASL_AGE_PERIOD_W{1'b0}};
-  assign csr_flush        = 1'b0;
-  assign csr_win_req      = 1'b0;
-  assign csr_win_write    = 1'b0;
-  assign csr_win_group    = {ASL_GROUP_W{1'b0}};
-  assign csr_win_quad     = 6'd0;
-  assign csr_win_wdata    = 32'd0;
-  assign csr_win_strb     = 4'd0;
-  assign csr_commit_req   = 1'b0;
-  assign csr_commit_op    = 2'd0;
-  assign csr_commit_group = {ASL_GROUP_W{1'b0}};
+  // ---------------------------------------------------------------- constants
+  localparam CSR_CNT_NUM = 28;
+  localparam CSR_CNT_INC_W = 14;
+  localparam CSR_THR_NUM = ASL_DRE_THRESHOLDS;
+  localparam CSR_SPEED_NUM = ASL_UPLINKS * ASL_SPEED_W / 32;
+  localparam CSR_GV_NUM = ASL_GROUPS / 32;
+
+  localparam [ASL_PERIOD_W-1:0] CSR_CLK_PERIOD_RESET = 24'h032000;
+  localparam [ASL_QUANT_W-1:0] CSR_QUANTUM_RESET = 4'd6;
+  localparam [ASL_TS_W-1:0] CSR_GAP_RESET = 12'd16;
+  localparam [ASL_DRE_SHIFT_W-1:0] CSR_DRE_SHIFT_RESET = 4'd4;
+  localparam [ASL_DRE_THR_W-1:0] CSR_DRE_THR_STEP = 28'h0009C40;
+  localparam [ASL_AGE_PERIOD_W-1:0] CSR_AGE_PERIOD_RESET = 16'd100;
+  localparam [ASL_TS_W-1:0] CSR_GAP_MAX = ASL_GAP_MAX;
+  localparam [ASL_QUANT_W-1:0] CSR_QUANT_MIN = ASL_QUANT_MIN;
+  localparam [ASL_QUANT_W-1:0] CSR_QUANT_MAX = ASL_QUANT_MAX;
+
+  localparam [ASL_APB_ADDR_W-1:0] CSR_REG_GV_LAST = ASL_REG_GROUP_VALID0 + 4 * (CSR_GV_NUM - 1);
+  localparam CSR_CNT_IDX_W = 5;
+
+  genvar idx;
+  integer lane;
+  integer entry;
+
+  // ---------------------------------------------------------------- address decode
+  wire csr_aligned = (paddr[1:0] == 2'b00);
+  wire csr_hit_id = (paddr == ASL_REG_ID);
+  wire csr_hit_build = (paddr == ASL_REG_BUILD);
+  wire csr_hit_ctrl = (paddr == ASL_REG_CTRL);
+  wire csr_hit_cmd = (paddr == ASL_REG_CMD);
+  wire csr_hit_status = (paddr == ASL_REG_STATUS);
+  wire csr_hit_leaf = (paddr == ASL_REG_LEAF_ID);
+  wire csr_hit_seed0 = (paddr == ASL_REG_SEED0);
+  wire csr_hit_seed1 = (paddr == ASL_REG_SEED1);
+  wire csr_hit_clk = (paddr == ASL_REG_CLK_PERIOD);
+  wire csr_hit_quant = (paddr == ASL_REG_QUANTUM);
+  wire csr_hit_gap = (paddr == ASL_REG_GAP);
+  wire csr_hit_admin_lo = (paddr == ASL_REG_ADMIN_LO);
+  wire csr_hit_admin_hi = (paddr == ASL_REG_ADMIN_HI);
+  wire csr_hit_dre_cfg = (paddr == ASL_REG_DRE_CFG);
+  wire csr_hit_age = (paddr == ASL_REG_AGE_PERIOD);
+  wire csr_hit_win_addr = (paddr == ASL_REG_WIN_ADDR);
+  wire csr_hit_win_data = (paddr == ASL_REG_WIN_DATA);
+  wire csr_hit_commit = (paddr == ASL_REG_COMMIT);
+  wire csr_hit_commit_stat = (paddr == ASL_REG_COMMIT_STAT);
+  wire csr_hit_irq_status = (paddr == ASL_REG_IRQ_STATUS);
+  wire csr_hit_irq_enable = (paddr == ASL_REG_IRQ_ENABLE);
+  wire csr_hit_gv = csr_aligned & (paddr >= ASL_REG_GROUP_VALID0) & (paddr <= CSR_REG_GV_LAST);
+  wire csr_hit_cnt = csr_aligned & (paddr >= ASL_REG_CNT_DECISIONS0) & (paddr <= ASL_REG_CNT_LAST);
+  wire [CSR_THR_NUM-1:0] csr_hit_thr;
+  wire [CSR_SPEED_NUM-1:0] csr_hit_speed;
+
+  generate
+    for (idx = 0; idx < CSR_THR_NUM; idx = idx + 1) begin : g_hit_thr
+      assign csr_hit_thr[idx] = (paddr == ASL_REG_DRE_THR0 + 4 * idx);
+    end
+    for (idx = 0; idx < CSR_SPEED_NUM; idx = idx + 1) begin : g_hit_speed
+      assign csr_hit_speed[idx] = (paddr == ASL_REG_SPEED0 + 4 * idx);
+    end
+  endgenerate
+
+  wire [2:0] csr_gv_idx = paddr[4:2];
+  wire [CSR_CNT_IDX_W-1:0] csr_cnt_idx = paddr[6:2];
+
+  wire csr_hit_read_only = csr_hit_id | csr_hit_build | csr_hit_status | csr_hit_commit_stat
+      | csr_hit_gv | csr_hit_cnt;
+  wire csr_mapped = csr_hit_read_only | csr_hit_ctrl | csr_hit_cmd | csr_hit_leaf | csr_hit_seed0
+      | csr_hit_seed1 | csr_hit_clk | csr_hit_quant | csr_hit_gap | csr_hit_admin_lo
+      | csr_hit_admin_hi | csr_hit_dre_cfg | (|csr_hit_thr) | (|csr_hit_speed) | csr_hit_age
+      | csr_hit_win_addr | csr_hit_win_data | csr_hit_commit | csr_hit_irq_status
+      | csr_hit_irq_enable;
+
+  // ---------------------------------------------------------------- write data
+  wire [31:0] csr_strb_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  reg [ASL_PERIOD_W-1:0] csr_clk_period_q;
+  reg [ASL_QUANT_W-1:0] csr_quant_q;
+  reg [ASL_TS_W-1:0] csr_gap_q;
+
+  wire [ASL_PERIOD_W-1:0] csr_clk_merged = (csr_clk_period_q & ~csr_strb_mask[ASL_PERIOD_W-1:0])
+      | (pwdata[ASL_PERIOD_W-1:0] & csr_strb_mask[ASL_PERIOD_W-1:0]);
+  wire [ASL_QUANT_W-1:0] csr_quant_merged = (csr_quant_q & ~csr_strb_mask[ASL_QUANT_W-1:0])
+      | (pwdata[ASL_QUANT_W-1:0] & csr_strb_mask[ASL_QUANT_W-1:0]);
+  wire [ASL_TS_W-1:0] csr_gap_merged = (csr_gap_q & ~csr_strb_mask[ASL_TS_W-1:0])
+      | (pwdata[ASL_TS_W-1:0] & csr_strb_mask[ASL_TS_W-1:0]);
+
+  // ---------------------------------------------------------------- error check
+  // Busy flags are taken in the first cycle of the transfer, as a STATUS
+  // read in that cycle would return them.
+  wire [1:0] csr_op = pwdata[9:8];
+  wire csr_op_ok = (csr_op == ASL_COMMIT_OP_COMMIT) | (csr_op == ASL_COMMIT_OP_DISABLE);
+  wire csr_flush_refused = pwdata[ASL_CMD_FLUSH] & age_init_busy;
+  wire csr_commit_refused = chg_commit_busy | ~csr_op_ok;
+  wire csr_clk_bad = (csr_clk_merged == {ASL_PERIOD_W{1'b0}});
+  wire csr_quant_bad = (csr_quant_merged < CSR_QUANT_MIN) | (csr_quant_merged > CSR_QUANT_MAX);
+  wire csr_gap_bad = (csr_gap_merged == {ASL_TS_W{1'b0}}) | (csr_gap_merged > CSR_GAP_MAX);
+
+  wire csr_err = ~csr_mapped | (pwrite & (csr_hit_read_only
+      | (csr_hit_cmd & csr_flush_refused)
+      | (csr_hit_commit & csr_commit_refused)
+      | (csr_hit_clk & csr_clk_bad)
+      | (csr_hit_quant & csr_quant_bad)
+      | (csr_hit_gap & csr_gap_bad)));
+
+  // ---------------------------------------------------------------- transfer control
+  // A transfer is taken in its first cycle with PSEL high and completes in the
+  // next one, or after the shadow acknowledge for WIN_DATA.
+  reg csr_open_q;
+  reg csr_pready_q;
+  reg csr_pslverr_q;
+  reg [31:0] csr_prdata_q;
+  reg csr_wr_ok_q;
+  reg csr_win_req_q;
+  reg csr_win_write_q;
+  reg [31:0] csr_win_wdata_q;
+  reg [3:0] csr_win_strb_q;
+  reg [31:0] csr_rdata;
+
+  wire csr_take = psel & ~csr_open_q;
+  wire csr_done = psel & penable & csr_pready_q;
+  wire csr_win_take = csr_take & csr_hit_win_data;
+  wire csr_win_ack = csr_win_req_q & chg_win_ack;
+  wire csr_write = csr_done & csr_wr_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_open_q    <= 1'b0;
+      csr_pready_q  <= 1'b0;
+      csr_pslverr_q <= 1'b0;
+      csr_prdata_q  <= 32'd0;
+      csr_wr_ok_q   <= 1'b0;
+    end else if (csr_take) begin
+      csr_open_q    <= 1'b1;
+      csr_pready_q  <= ~csr_hit_win_data;
+      csr_pslverr_q <= csr_err;
+      csr_prdata_q  <= (pwrite | csr_err) ? 32'd0 : csr_rdata;
+      csr_wr_ok_q   <= pwrite & ~csr_err & ~csr_hit_win_data;
+    end else if (csr_win_ack) begin
+      csr_pready_q <= 1'b1;
+      csr_prdata_q <= csr_win_write_q ? 32'd0 : chg_win_rdata;
+    end else if (csr_done) begin
+      csr_open_q    <= 1'b0;
+      csr_pready_q  <= 1'b0;
+      csr_pslverr_q <= 1'b0;
+      csr_prdata_q  <= 32'd0;
+      csr_wr_ok_q   <= 1'b0;
+    end
+  end
+
+  // shadow window request, held until the acknowledge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_win_req_q   <= 1'b0;
+      csr_win_write_q <= 1'b0;
+      csr_win_wdata_q <= 32'd0;
+      csr_win_strb_q  <= 4'd0;
+    end else if (csr_win_take) begin
+      csr_win_req_q   <= 1'b1;
+      csr_win_write_q <= pwrite;
+      csr_win_wdata_q <= pwdata;
+      csr_win_strb_q  <= pstrb;
+    end else if (csr_win_ack) begin
+      csr_win_req_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------- configuration
+  // Every configuration register changes only on a write, so the group runs
+  // on one gated clock. The enable is a register to keep the gate off the
+  // APB input paths.
+  wire csr_cfg_clk;
+
+  asl_cg u_cfg_cg (
+      .clk    (clk),
+      .en     (csr_wr_ok_q),
+      .test_en(1'b0),
+      .gclk   (csr_cfg_clk)
+  );
+
+  reg [ASL_LEAF_W-1:0] csr_leaf_q;
+  reg [ASL_HASH_W-1:0] csr_seed0_q;
+  reg [ASL_HASH_W-1:0] csr_seed1_q;
+  reg [ASL_UPLINKS/2-1:0] csr_admin_lo_q;
+  reg [ASL_UPLINKS/2-1:0] csr_admin_hi_q;
+  reg [ASL_IRQ_W-1:0] csr_irq_enable_q;
+  reg [1:0] csr_commit_op_q;
+  reg [ASL_GROUP_W-1:0] csr_commit_group_q;
+
+  always @(posedge csr_cfg_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_leaf_q         <= {ASL_LEAF_W{1'b0}};
+      csr_seed0_q        <= {ASL_HASH_W{1'b0}};
+      csr_seed1_q        <= {ASL_HASH_W{1'b0}};
+      csr_clk_period_q   <= CSR_CLK_PERIOD_RESET;
+      csr_quant_q        <= CSR_QUANTUM_RESET;
+      csr_gap_q          <= CSR_GAP_RESET;
+      csr_admin_lo_q     <= {ASL_UPLINKS / 2{1'b0}};
+      csr_admin_hi_q     <= {ASL_UPLINKS / 2{1'b0}};
+      csr_irq_enable_q   <= {ASL_IRQ_W{1'b0}};
+      csr_commit_op_q    <= 2'd0;
+      csr_commit_group_q <= {ASL_GROUP_W{1'b0}};
+    end else if (csr_write) begin
+      if (csr_hit_leaf)
+        csr_leaf_q <= (csr_leaf_q & ~csr_strb_mask[ASL_LEAF_W-1:0])
+            | (pwdata[ASL_LEAF_W-1:0] & csr_strb_mask[ASL_LEAF_W-1:0]);
+      if (csr_hit_seed0) csr_seed0_q <= (csr_seed0_q & ~csr_strb_mask) | (pwdata & csr_strb_mask);
+      if (csr_hit_seed1) csr_seed1_q <= (csr_seed1_q & ~csr_strb_mask) | (pwdata & csr_strb_mask);
+      if (csr_hit_clk) csr_clk_period_q <= csr_clk_merged;
+      if (csr_hit_quant) csr_quant_q <= csr_quant_merged;
+      if (csr_hit_gap) csr_gap_q <= csr_gap_merged;
+      if (csr_hit_admin_lo)
+        csr_admin_lo_q <= (csr_admin_lo_q & ~csr_strb_mask) | (pwdata & csr_strb_mask);
+      if (csr_hit_admin_hi)
+        csr_admin_hi_q <= (csr_admin_hi_q & ~csr_strb_mask) | (pwdata & csr_strb_mask);
+      if (csr_hit_irq_enable)
+        csr_irq_enable_q <= (csr_irq_enable_q & ~csr_strb_mask[ASL_IRQ_W-1:0])
+            | (pwdata[ASL_IRQ_W-1:0] & csr_strb_mask[ASL_IRQ_W-1:0]);
+      if (csr_hit_commit) begin
+        csr_commit_op_q    <= csr_op;
+        csr_commit_group_q <= pwdata[ASL_GROUP_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- congestion registers
+  // Registers of the congestion units read as zero and ignore writes in
+  // builds without them.
+  wire csr_ctrl_rd;
+  wire [ASL_DRE_SHIFT_W-1:0] csr_dre_shift_rd;
+  wire [CSR_THR_NUM*ASL_DRE_THR_W-1:0] csr_dre_thr_rd;
+  wire [ASL_UPLINKS*ASL_SPEED_W-1:0] csr_speed_rd;
+  wire [ASL_AGE_PERIOD_W-1:0] csr_age_period_rd;
+
+  generate
+    if (ASL_CONG != 0) begin : g_cong
+      reg csr_ctrl_q;
+      reg [ASL_DRE_SHIFT_W-1:0] csr_dre_shift_q;
+      reg [CSR_THR_NUM*ASL_DRE_THR_W-1:0] csr_dre_thr_q;
+      reg [ASL_UPLINKS*ASL_SPEED_W-1:0] csr_speed_q;
+      reg [ASL_AGE_PERIOD_W-1:0] csr_age_period_q;
+
+      always @(posedge csr_cfg_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          csr_ctrl_q       <= 1'b0;
+          csr_dre_shift_q  <= CSR_DRE_SHIFT_RESET;
+          csr_age_period_q <= CSR_AGE_PERIOD_RESET;
+        end else if (csr_write) begin
+          if (csr_hit_ctrl & pstrb[0]) csr_ctrl_q <= pwdata[ASL_CTRL_CONG_EN];
+          if (csr_hit_dre_cfg)
+            csr_dre_shift_q <= (csr_dre_shift_q & ~csr_strb_mask[ASL_DRE_SHIFT_W-1:0])
+                | (pwdata[ASL_DRE_SHIFT_W-1:0] & csr_strb_mask[ASL_DRE_SHIFT_W-1:0]);
+          if (csr_hit_age)
+            csr_age_period_q <= (csr_age_period_q & ~csr_strb_mask[ASL_AGE_PERIOD_W-1:0])
+                | (pwdata[ASL_AGE_PERIOD_W-1:0] & csr_strb_mask[ASL_AGE_PERIOD_W-1:0]);
+        end
+      end
+
+      for (idx = 0; idx < CSR_THR_NUM; idx = idx + 1) begin : g_thr
+        always @(posedge csr_cfg_clk or negedge rst_n) begin
+          if (!rst_n)
+            csr_dre_thr_q[idx*ASL_DRE_THR_W+:ASL_DRE_THR_W] <= CSR_DRE_THR_STEP * (idx + 1);
+          else if (csr_write & csr_hit_thr[idx])
+            csr_dre_thr_q[idx*ASL_DRE_THR_W+:ASL_DRE_THR_W] <=
+                (csr_dre_thr_q[idx*ASL_DRE_THR_W+:ASL_DRE_THR_W]
+                & ~csr_strb_mask[ASL_DRE_THR_W-1:0])
+                | (pwdata[ASL_DRE_THR_W-1:0] & csr_strb_mask[ASL_DRE_THR_W-1:0]);
+        end
+      end
+
+      for (idx = 0; idx < CSR_SPEED_NUM; idx = idx + 1) begin : g_speed
+        always @(posedge csr_cfg_clk or negedge rst_n) begin
+          if (!rst_n) csr_speed_q[idx*32+:32] <= 32'd0;
+          else if (csr_write & csr_hit_speed[idx])
+            csr_speed_q[idx*32+:32] <= (csr_speed_q[idx*32+:32] & ~csr_strb_mask)
+                | (pwdata & csr_strb_mask);
+        end
+      end
+
+      assign csr_ctrl_rd       = csr_ctrl_q;
+      assign csr_dre_shift_rd  = csr_dre_shift_q;
+      assign csr_dre_thr_rd    = csr_dre_thr_q;
+      assign csr_speed_rd      = csr_speed_q;
+      assign csr_age_period_rd = csr_age_period_q;
+    end else begin : g_no_cong
+      assign csr_ctrl_rd       = 1'b0;
+      assign csr_dre_shift_rd  = {ASL_DRE_SHIFT_W{1'b0}};
+      assign csr_dre_thr_rd    = {CSR_THR_NUM * ASL_DRE_THR_W{1'b0}};
+      assign csr_speed_rd      = {ASL_UPLINKS * ASL_SPEED_W{1'b0}};
+      assign csr_age_period_rd = {ASL_AGE_PERIOD_W{1'b0}};
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- shadow window address
+  // The quad advances after every completed WIN_DATA access.
+  reg [ASL_GROUP_W-1:0] csr_win_group_q;
+  reg [5:0] csr_win_quad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_win_group_q <= {ASL_GROUP_W{1'b0}};
+      csr_win_quad_q  <= 6'd0;
+    end else if (csr_write & csr_hit_win_addr) begin
+      if (pstrb[1]) csr_win_group_q <= pwdata[8+:ASL_GROUP_W];
+      if (pstrb[0]) csr_win_quad_q <= pwdata[5:0];
+    end else if (csr_done & csr_hit_win_data) begin
+      csr_win_quad_q <= csr_win_quad_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- commands
+  reg  csr_flush_q;
+  reg  csr_commit_req_q;
+  wire csr_cnt_clear = csr_write & csr_hit_cmd & pwdata[ASL_CMD_CLEAR_CNT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_flush_q      <= 1'b0;
+      csr_commit_req_q <= 1'b0;
+    end else begin
+      csr_flush_q      <= csr_write & csr_hit_cmd & pwdata[ASL_CMD_FLUSH];
+      csr_commit_req_q <= csr_write & csr_hit_commit;
+    end
+  end
+
+  // ---------------------------------------------------------------- event staging
+  // Events are registered before the adders. The clear also drops the events
+  // of its own cycle, so it still wins over them one cycle later.
+  reg [ASL_LANES*ASL_LEV_W-1:0] csr_lane_ev_q;
+  reg [ASL_LANES*ASL_LEN_W-1:0] csr_lane_bytes_q;
+  reg [ASL_LANES*ASL_FEV_W-1:0] csr_flt_ev_q;
+  reg [ASL_LANES*ASL_FLT_WCNT_W-1:0] csr_flt_wr_q;
+  reg [ASL_TILES-1:0] csr_tile_use_q;
+  reg [ASL_TILES-1:0] csr_row_read_q;
+  reg [1:0] csr_ctb_perr_q;
+  reg [2:0] csr_ctb_drop_q;
+  reg csr_scrub_ovr_q;
+  reg [ASL_LANES-1:0] csr_shim_bad_q;
+  reg [ASL_LANES-1:0] csr_arrival_q;
+  reg csr_commit_ev_q;
+  reg [ASL_LANES*ASL_LEN_W-1:0] csr_lane_bytes;
+
+  always @(*) begin
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
+      csr_lane_bytes[lane*ASL_LEN_W+:ASL_LEN_W] = lane_bytes[lane*ASL_LEN_W+:ASL_LEN_W]
+          & {ASL_LEN_W{lane_events[lane*ASL_LEV_W+ASL_LEV_DECISION]}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_lane_ev_q    <= {ASL_LANES * ASL_LEV_W{1'b0}};
+      csr_lane_bytes_q <= {ASL_LANES * ASL_LEN_W{1'b0}};
+      csr_flt_ev_q     <= {ASL_LANES * ASL_FEV_W{1'b0}};
+      csr_flt_wr_q     <= {ASL_LANES * ASL_FLT_WCNT_W{1'b0}};
+      csr_tile_use_q   <= {ASL_TILES{1'b0}};
+      csr_row_read_q   <= {ASL_TILES{1'b0}};
+      csr_ctb_perr_q   <= 2'd0;
+      csr_ctb_drop_q   <= 3'd0;
+      csr_scrub_ovr_q  <= 1'b0;
+      csr_shim_bad_q   <= {ASL_LANES{1'b0}};
+      csr_arrival_q    <= {ASL_LANES{1'b0}};
+      csr_commit_ev_q  <= 1'b0;
+    end else if (csr_cnt_clear) begin
+      csr_lane_ev_q    <= {ASL_LANES * ASL_LEV_W{1'b0}};
+      csr_lane_bytes_q <= {ASL_LANES * ASL_LEN_W{1'b0}};
+      csr_flt_ev_q     <= {ASL_LANES * ASL_FEV_W{1'b0}};
+      csr_flt_wr_q     <= {ASL_LANES * ASL_FLT_WCNT_W{1'b0}};
+      csr_tile_use_q   <= {ASL_TILES{1'b0}};
+      csr_row_read_q   <= {ASL_TILES{1'b0}};
+      csr_ctb_perr_q   <= 2'd0;
+      csr_ctb_drop_q   <= 3'd0;
+      csr_scrub_ovr_q  <= 1'b0;
+      csr_shim_bad_q   <= {ASL_LANES{1'b0}};
+      csr_arrival_q    <= {ASL_LANES{1'b0}};
+      csr_commit_ev_q  <= 1'b0;
+    end else begin
+      csr_lane_ev_q    <= lane_events;
+      csr_lane_bytes_q <= csr_lane_bytes;
+      csr_flt_ev_q     <= flt_events;
+      csr_flt_wr_q     <= flt_wr_count;
+      csr_tile_use_q   <= sel_tile_use;
+      csr_row_read_q   <= sel_rd_en_s8;
+      csr_ctb_perr_q   <= ctb_perr_count;
+      csr_ctb_drop_q   <= ctb_drop_count;
+      csr_scrub_ovr_q  <= ctb_ev_scrub_ovr;
+      csr_shim_bad_q   <= fbrx_ev_bad;
+      csr_arrival_q    <= fbrx_ev_arrival;
+      csr_commit_ev_q  <= chg_ev_commit;
+    end
+  end
+
+  // ---------------------------------------------------------------- counter increments
+  // lane event count over the four lanes
+  function [2:0] csr_lane_sum;
+    input [ASL_LANES*ASL_LEV_W-1:0] events;
+    input integer bit_pos;
+    integer l;
+    begin
+      csr_lane_sum = 3'd0;
+      for (l = 0; l < ASL_LANES; l = l + 1) begin
+        csr_lane_sum = csr_lane_sum + {2'd0, events[l*ASL_LEV_W+bit_pos]};
+      end
+    end
+  endfunction
+
+  function [2:0] csr_flt_sum;
+    input [ASL_LANES*ASL_FEV_W-1:0] events;
+    input integer bit_pos;
+    integer l;
+    begin
+      csr_flt_sum = 3'd0;
+      for (l = 0; l < ASL_LANES; l = l + 1) begin
+        csr_flt_sum = csr_flt_sum + {2'd0, events[l*ASL_FEV_W+bit_pos]};
+      end
+    end
+  endfunction
+
+  function [2:0] csr_bit_sum;
+    input [ASL_LANES-1:0] events;
+    integer l;
+    begin
+      csr_bit_sum = 3'd0;
+      for (l = 0; l < ASL_LANES; l = l + 1) begin
+        csr_bit_sum = csr_bit_sum + {2'd0, events[l]};
+      end
+    end
+  endfunction
+
+  reg [CSR_CNT_NUM*CSR_CNT_INC_W-1:0] csr_cnt_inc;
+  reg [6:0] csr_flt_wr_sum;
+
+  always @(*) begin
+    csr_cnt_inc = {CSR_CNT_NUM * CSR_CNT_INC_W{1'b0}};
+    csr_flt_wr_sum = 7'd0;
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
+      csr_cnt_inc[lane*CSR_CNT_INC_W] = csr_lane_ev_q[lane*ASL_LEV_W+ASL_LEV_DECISION];
+      csr_cnt_inc[(4+lane)*CSR_CNT_INC_W+:CSR_CNT_INC_W] =
+          csr_lane_bytes_q[lane*ASL_LEN_W+:ASL_LEN_W];
+      csr_flt_wr_sum = csr_flt_wr_sum + {3'd0, csr_flt_wr_q[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W]};
+    end
+    csr_cnt_inc[8*CSR_CNT_INC_W+:3]  = csr_lane_sum(csr_lane_ev_q, ASL_LEV_START);
+    csr_cnt_inc[9*CSR_CNT_INC_W+:3]  = csr_lane_sum(csr_lane_ev_q, ASL_LEV_HIT);
+    csr_cnt_inc[10*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_COLLISION);
+    csr_cnt_inc[11*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_INHERITED);
+    csr_cnt_inc[12*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_TILE_OVF);
+    csr_cnt_inc[13*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_NOPATH);
+    csr_cnt_inc[14*CSR_CNT_INC_W+:3] = csr_flt_sum(csr_flt_ev_q, ASL_FEV_PERR);
+    csr_cnt_inc[15*CSR_CNT_INC_W+:3] = csr_flt_sum(csr_flt_ev_q, ASL_FEV_WB_DROP);
+    csr_cnt_inc[16*CSR_CNT_INC_W+:3] = csr_flt_sum(csr_flt_ev_q, ASL_FEV_SWEEP_OVR);
+    csr_cnt_inc[17*CSR_CNT_INC_W]    = csr_commit_ev_q;
+    csr_cnt_inc[18*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_CONG);
+    csr_cnt_inc[19*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_REMAP);
+    csr_cnt_inc[20*CSR_CNT_INC_W+:2] = csr_ctb_perr_q;
+    csr_cnt_inc[21*CSR_CNT_INC_W+:3] = csr_ctb_drop_q;
+    csr_cnt_inc[22*CSR_CNT_INC_W+:3] = csr_bit_sum(csr_shim_bad_q);
+    csr_cnt_inc[23*CSR_CNT_INC_W]    = csr_scrub_ovr_q;
+    csr_cnt_inc[24*CSR_CNT_INC_W+:2] = {1'b0, csr_row_read_q[0]} + {1'b0, csr_row_read_q[1]};
+    csr_cnt_inc[25*CSR_CNT_INC_W+:7] = csr_flt_wr_sum;
+    csr_cnt_inc[26*CSR_CNT_INC_W+:2] = {1'b0, csr_tile_use_q[0]} + {1'b0, csr_tile_use_q[1]};
+    csr_cnt_inc[27*CSR_CNT_INC_W+:3] = csr_bit_sum(csr_arrival_q);
+  end
+
+  // ---------------------------------------------------------------- counters
+  wire [31:0] csr_cnt_rd[0:(1<<CSR_CNT_IDX_W)-1];
+
+  generate
+    for (idx = 0; idx < CSR_CNT_NUM; idx = idx + 1) begin : g_cnt
+      wire [ASL_CNT_W-1:0] csr_cnt_value;
+
+      asl_csr_cnt #(
+          .CNT_W(ASL_CNT_W),
+          .INC_W(CSR_CNT_INC_W)
+      ) u_cnt (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .cnt_clear(csr_cnt_clear),
+          .cnt_inc  (csr_cnt_inc[idx*CSR_CNT_INC_W+:CSR_CNT_INC_W]),
+          .cnt_value(csr_cnt_value)
+      );
+
+      assign csr_cnt_rd[idx] = {{(32 - ASL_CNT_W) {1'b0}}, csr_cnt_value};
+    end
+    for (idx = CSR_CNT_NUM; idx < (1 << CSR_CNT_IDX_W); idx = idx + 1) begin : g_cnt_none
+      assign csr_cnt_rd[idx] = 32'd0;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- interrupts
+  // Events set their bit in the cycle they occur. A set wins over a clear.
+  reg [ASL_IRQ_W-1:0] csr_irq_status_q;
+  reg csr_irq_q;
+  reg [ASL_IRQ_W-1:0] csr_irq_set;
+  wire [ASL_IRQ_W-1:0] csr_irq_clear = {ASL_IRQ_W{csr_write & csr_hit_irq_status}}
+      & pwdata[ASL_IRQ_W-1:0] & csr_strb_mask[ASL_IRQ_W-1:0];
+
+  always @(*) begin
+    csr_irq_set = {ASL_IRQ_W{1'b0}};
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
+      csr_irq_set[ASL_IRQ_WB_DROP] = csr_irq_set[ASL_IRQ_WB_DROP]
+          | flt_events[lane*ASL_FEV_W+ASL_FEV_WB_DROP];
+      csr_irq_set[ASL_IRQ_SWEEP_OVR] = csr_irq_set[ASL_IRQ_SWEEP_OVR]
+          | flt_events[lane*ASL_FEV_W+ASL_FEV_SWEEP_OVR];
+      csr_irq_set[ASL_IRQ_FLT_PERR] = csr_irq_set[ASL_IRQ_FLT_PERR]
+          | flt_events[lane*ASL_FEV_W+ASL_FEV_PERR];
+    end
+    csr_irq_set[ASL_IRQ_CTB_PERR]    = |ctb_perr_count;
+    csr_irq_set[ASL_IRQ_CTB_DROP]    = |ctb_drop_count;
+    csr_irq_set[ASL_IRQ_SHIM_BAD]    = |fbrx_ev_bad;
+    csr_irq_set[ASL_IRQ_INIT_DONE]   = age_ev_init_done;
+    csr_irq_set[ASL_IRQ_COMMIT_DONE] = chg_ev_commit;
+    csr_irq_set[ASL_IRQ_SCRUB_OVR]   = ctb_ev_scrub_ovr;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_irq_status_q <= {ASL_IRQ_W{1'b0}};
+      csr_irq_q        <= 1'b0;
+    end else begin
+      csr_irq_status_q <= (csr_irq_status_q & ~csr_irq_clear) | csr_irq_set;
+      csr_irq_q        <= |(csr_irq_status_q & csr_irq_enable_q);
+    end
+  end
+
+  // ---------------------------------------------------------------- read data
+  wire [31:0] csr_build_value = {30'd0, ASL_FLOWLET != 0, ASL_CONG != 0};
+
+  always @(*) begin
+    case (paddr)
+      ASL_REG_ID:          csr_rdata = ASL_ID_VALUE;
+      ASL_REG_BUILD:       csr_rdata = csr_build_value;
+      ASL_REG_CTRL:        csr_rdata = {31'd0, csr_ctrl_rd};
+      ASL_REG_STATUS:      csr_rdata = {29'd0, age_window, chg_commit_busy, age_init_busy};
+      ASL_REG_LEAF_ID:     csr_rdata = {{(32 - ASL_LEAF_W) {1'b0}}, csr_leaf_q};
+      ASL_REG_SEED0:       csr_rdata = csr_seed0_q;
+      ASL_REG_SEED1:       csr_rdata = csr_seed1_q;
+      ASL_REG_CLK_PERIOD:  csr_rdata = {{(32 - ASL_PERIOD_W) {1'b0}}, csr_clk_period_q};
+      ASL_REG_QUANTUM:     csr_rdata = {{(32 - ASL_QUANT_W) {1'b0}}, csr_quant_q};
+      ASL_REG_GAP:         csr_rdata = {{(32 - ASL_TS_W) {1'b0}}, csr_gap_q};
+      ASL_REG_ADMIN_LO:    csr_rdata = csr_admin_lo_q;
+      ASL_REG_ADMIN_HI:    csr_rdata = csr_admin_hi_q;
+      ASL_REG_DRE_CFG:     csr_rdata = {{(32 - ASL_DRE_SHIFT_W) {1'b0}}, csr_dre_shift_rd};
+      ASL_REG_AGE_PERIOD:  csr_rdata = {{(32 - ASL_AGE_PERIOD_W) {1'b0}}, csr_age_period_rd};
+      ASL_REG_WIN_ADDR:    csr_rdata = {16'd0, csr_win_group_q, 2'd0, csr_win_quad_q};
+      ASL_REG_COMMIT_STAT: csr_rdata = {16'd0, csr_commit_group_q, 7'd0, chg_commit_busy};
+      ASL_REG_IRQ_STATUS:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_status_q};
+      ASL_REG_IRQ_ENABLE:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_enable_q};
+      default:             csr_rdata = 32'd0;
+    endcase
+    for (entry = 0; entry < CSR_THR_NUM; entry = entry + 1) begin
+      if (csr_hit_thr[entry])
+        csr_rdata = {
+          {(32 - ASL_DRE_THR_W) {1'b0}}, csr_dre_thr_rd[entry*ASL_DRE_THR_W+:ASL_DRE_THR_W]
+        };
+    end
+    for (entry = 0; entry < CSR_SPEED_NUM; entry = entry + 1) begin
+      if (csr_hit_speed[entry]) csr_rdata = csr_speed_rd[entry*32+:32];
+    end
+    if (csr_hit_gv) csr_rdata = chg_grp_valid[csr_gv_idx*32+:32];
+    if (csr_hit_cnt) csr_rdata = csr_cnt_rd[csr_cnt_idx];
+  end
+
+  // ---------------------------------------------------------------- outputs
+  assign pready           = csr_pready_q;
+  assign prdata           = csr_prdata_q;
+  assign pslverr          = csr_pslverr_q;
+  assign irq              = csr_irq_q;
+  assign csr_cong_en      = csr_ctrl_rd;
+  assign csr_leaf_id      = csr_leaf_q;
+  assign csr_seed0        = csr_seed0_q;
+  assign csr_seed1        = csr_seed1_q;
+  assign csr_clk_period   = csr_clk_period_q;
+  assign csr_quantum      = csr_quant_q;
+  assign csr_gap          = csr_gap_q;
+  assign csr_admin_down   = {csr_admin_hi_q, csr_admin_lo_q};
+  assign csr_dre_shift    = csr_dre_shift_rd;
+  assign csr_dre_thr      = csr_dre_thr_rd;
+  assign csr_speed        = csr_speed_rd;
+  assign csr_age_period   = csr_age_period_rd;
+  assign csr_flush        = csr_flush_q;
+  assign csr_win_req      = csr_win_req_q;
+  assign csr_win_write    = csr_win_write_q;
+  assign csr_win_group    = csr_win_group_q;
+  assign csr_win_quad     = csr_win_quad_q;
+  assign csr_win_wdata    = csr_win_wdata_q;
+  assign csr_win_strb     = csr_win_strb_q;
+  assign csr_commit_req   = csr_commit_req_q;
+  assign csr_commit_op    = csr_commit_op_q;
+  assign csr_commit_group = csr_commit_group_q;
 
 endmodule

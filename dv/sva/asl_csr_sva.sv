@@ -1,0 +1,151 @@
+// ============================================================================
+// asl_csr_sva.sv : bound checker for the APB slave and commands
+// ============================================================================
+
+module asl_csr_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        psel,
+    input wire        penable,
+    input wire        pwrite,
+    input wire [11:0] paddr,
+    input wire [31:0] pwdata,
+    input wire [ 3:0] pstrb,
+    input wire        pready,
+    input wire [31:0] prdata,
+    input wire        pslverr,
+    input wire        irq,
+    input wire [ 8:0] csr_irq_status_q,
+    input wire [ 8:0] csr_irq_enable_q,
+    input wire [23:0] csr_clk_period,
+    input wire [ 3:0] csr_quantum,
+    input wire [11:0] csr_gap,
+    input wire        csr_flush,
+    input wire        csr_win_req,
+    input wire        csr_win_write,
+    input wire [ 7:0] csr_win_group,
+    input wire [ 5:0] csr_win_quad,
+    input wire [31:0] csr_win_wdata,
+    input wire [ 3:0] csr_win_strb,
+    input wire        chg_win_ack,
+    input wire        csr_commit_req,
+    input wire [ 1:0] csr_commit_op,
+    input wire        chg_commit_busy,
+    input wire        age_init_busy
+);
+
+  `include "asl_defs.vh"
+  `include "asl_regs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire apb_done = psel && penable && pready;
+
+  // ---------------------------------------------------------------- APB master rules
+  a_setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+
+  // write data and strobes only matter for writes
+  wire [48:0] apb_request = {paddr, pwrite, pwrite ? {pwdata, pstrb} : 36'd0};
+
+  a_access_stable :
+  assert property (psel && penable && !pready |=> psel && penable && $stable(apb_request));
+
+  // ---------------------------------------------------------------- APB slave
+  a_ready_in_access :
+  assert property (pready |-> psel && penable);
+
+  a_error_with_ready :
+  assert property (pslverr |-> pready);
+
+  a_no_read_data_on_error :
+  assert property (pslverr |-> prdata == 32'd0);
+
+  // ---------------------------------------------------------------- shadow window
+  a_win_hold :
+  assert property (csr_win_req && !chg_win_ack |=> csr_win_req && $stable(
+      {csr_win_write, csr_win_group, csr_win_quad, csr_win_wdata, csr_win_strb}
+  ));
+
+  a_win_ack_with_req :
+  assert property (chg_win_ack |-> csr_win_req);
+
+  a_win_release :
+  assert property (csr_win_req && chg_win_ack |=> !csr_win_req);
+
+  // ---------------------------------------------------------------- commands
+  a_flush_pulse :
+  assert property (csr_flush |=> !csr_flush);
+
+  a_flush_source :
+  assert property (csr_flush |-> $past(
+      apb_done && pwrite && !pslverr && paddr == ASL_REG_CMD && pwdata[ASL_CMD_FLUSH]
+  ));
+
+  a_flush_not_busy :
+  assert property (csr_flush |-> !$past(age_init_busy, 2));
+
+  a_commit_pulse :
+  assert property (csr_commit_req |=> !csr_commit_req);
+
+  a_commit_source :
+  assert property (csr_commit_req |-> $past(
+      apb_done && pwrite && !pslverr && paddr == ASL_REG_COMMIT
+  ));
+
+  a_commit_op :
+  assert property (csr_commit_req |->
+      csr_commit_op == ASL_COMMIT_OP_COMMIT || csr_commit_op == ASL_COMMIT_OP_DISABLE);
+
+  a_commit_not_busy :
+  assert property (csr_commit_req |-> !$past(chg_commit_busy, 2));
+
+  // ---------------------------------------------------------------- configuration
+  a_clk_period_legal :
+  assert property (csr_clk_period != {ASL_PERIOD_W{1'b0}});
+
+  a_quantum_legal :
+  assert property (csr_quantum >= ASL_QUANT_MIN && csr_quantum <= ASL_QUANT_MAX);
+
+  a_gap_legal :
+  assert property (csr_gap != {ASL_TS_W{1'b0}} && csr_gap <= ASL_GAP_MAX);
+
+  // ---------------------------------------------------------------- interrupt
+  a_irq_level :
+  assert property (irq == $past(|(csr_irq_status_q & csr_irq_enable_q)));
+
+endmodule
+
+bind asl_csr asl_csr_sva u_csr_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .pwdata          (pwdata),
+    .pstrb           (pstrb),
+    .pready          (pready),
+    .prdata          (prdata),
+    .pslverr         (pslverr),
+    .irq             (irq),
+    .csr_irq_status_q(csr_irq_status_q),
+    .csr_irq_enable_q(csr_irq_enable_q),
+    .csr_clk_period  (csr_clk_period),
+    .csr_quantum     (csr_quantum),
+    .csr_gap         (csr_gap),
+    .csr_flush       (csr_flush),
+    .csr_win_req     (csr_win_req),
+    .csr_win_write   (csr_win_write),
+    .csr_win_group   (csr_win_group),
+    .csr_win_quad    (csr_win_quad),
+    .csr_win_wdata   (csr_win_wdata),
+    .csr_win_strb    (csr_win_strb),
+    .chg_win_ack     (chg_win_ack),
+    .csr_commit_req  (csr_commit_req),
+    .csr_commit_op   (csr_commit_op),
+    .chg_commit_busy (chg_commit_busy),
+    .age_init_busy   (age_init_busy)
+);

@@ -1,0 +1,914 @@
+// ============================================================================
+// tb_csr.cpp : asl_csr against a register model, with APB driver
+// ============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "Vasl_csr.h"
+#include "asl_regs.h"
+#include "verilated.h"
+
+#ifndef TB_CONG
+#define TB_CONG 1
+#endif
+#ifndef TB_FLOWLET
+#define TB_FLOWLET 1
+#endif
+#ifndef TB_CNT_W
+#define TB_CNT_W 32
+#endif
+
+static const uint64_t CNT_MAX = (TB_CNT_W >= 32) ? 0xFFFFFFFFull : ((1ull << TB_CNT_W) - 1);
+static const int N_CNT = 28;
+
+// ---------------------------------------------------------------- register table
+enum Kind { RO, RW, WO, W1C, WIN };
+
+struct Reg {
+  uint32_t addr;
+  Kind kind;
+  uint32_t mask;   // implemented bits
+  uint32_t reset;
+  bool cong;       // register of the congestion units
+};
+
+static std::vector<Reg> reg_table() {
+  std::vector<Reg> t = {
+      {ASL_REG_ID, RO, 0xFFFFFFFFu, ASL_ID_VALUE, false},
+      {ASL_REG_BUILD, RO, 0x3u, (TB_CONG ? 1u : 0u) | (TB_FLOWLET ? 2u : 0u), false},
+      {ASL_REG_CTRL, RW, 0x1u, 0, true},
+      {ASL_REG_CMD, WO, 0, 0, false},
+      {ASL_REG_STATUS, RO, 0x7u, 0, false},
+      {ASL_REG_LEAF_ID, RW, 0x3FFu, 0, false},
+      {ASL_REG_SEED0, RW, 0xFFFFFFFFu, 0, false},
+      {ASL_REG_SEED1, RW, 0xFFFFFFFFu, 0, false},
+      {ASL_REG_CLK_PERIOD, RW, 0xFFFFFFu, 0x032000u, false},
+      {ASL_REG_QUANTUM, RW, 0xFu, 6, false},
+      {ASL_REG_GAP, RW, 0xFFFu, 16, false},
+      {ASL_REG_ADMIN_LO, RW, 0xFFFFFFFFu, 0, false},
+      {ASL_REG_ADMIN_HI, RW, 0xFFFFFFFFu, 0, false},
+      {ASL_REG_DRE_CFG, RW, 0xFu, 4, true},
+      {ASL_REG_AGE_PERIOD, RW, 0xFFFFu, 100, true},
+      {ASL_REG_WIN_ADDR, RW, 0xFF3Fu, 0, false},
+      {ASL_REG_WIN_DATA, WIN, 0, 0, false},
+      {ASL_REG_COMMIT, WO, 0, 0, false},
+      {ASL_REG_COMMIT_STAT, RO, 0xFF01u, 0, false},
+      {ASL_REG_IRQ_STATUS, W1C, 0x1FFu, 0, false},
+      {ASL_REG_IRQ_ENABLE, RW, 0x1FFu, 0, false},
+  };
+  for (unsigned i = 0; i < 7; i++) t.push_back({ASL_REG_DRE_THR(i), RW, 0x0FFFFFFFu, (i + 1) * 0x9C40u, true});
+  for (unsigned i = 0; i < 4; i++) t.push_back({ASL_REG_SPEED(i), RW, 0xFFFFFFFFu, 0, true});
+  for (unsigned i = 0; i < 8; i++) t.push_back({ASL_REG_GROUP_VALID(i), RO, 0xFFFFFFFFu, 0, false});
+  for (unsigned i = 0; i < (unsigned)N_CNT; i++) t.push_back({ASL_REG_CNT_DECISIONS0 + 4 * i, RO, 0xFFFFFFFFu, 0, false});
+  return t;
+}
+
+// ---------------------------------------------------------------- model
+struct Model {
+  std::map<uint32_t, uint32_t> rw;  // read-write registers that exist in this build
+  uint32_t irq_status = 0;
+  bool irq = false;
+  uint64_t cnt[N_CNT] = {};
+  uint32_t last_group = 0;
+  uint32_t commit_op = 0;
+
+  void reset(const std::vector<Reg>& table) {
+    rw.clear();
+    for (const Reg& r : table) {
+      if (r.kind == RW && (!r.cong || TB_CONG)) rw[r.addr] = r.reset;
+    }
+    irq_status = 0;
+    irq = false;
+    for (auto& c : cnt) c = 0;
+    last_group = 0;
+    commit_op = 0;
+  }
+  uint32_t get(uint32_t a) const {
+    auto it = rw.find(a);
+    return it == rw.end() ? 0 : it->second;
+  }
+};
+
+static uint32_t strb_mask(unsigned strb) {
+  uint32_t m = 0;
+  for (int b = 0; b < 4; b++) {
+    if (strb & (1u << b)) m |= 0xFFu << (8 * b);
+  }
+  return m;
+}
+
+static uint32_t wide_bits(const uint32_t* w, unsigned lsb, unsigned width) {
+  uint64_t v = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned b = lsb + i;
+    v |= (uint64_t)((w[b / 32] >> (b % 32)) & 1u) << i;
+  }
+  return (uint32_t)v;
+}
+
+// ---------------------------------------------------------------- testbench
+struct Xfer {
+  bool write;
+  uint32_t addr, data;
+  unsigned strb;
+  uint32_t rdata;
+  bool err;
+  int64_t first, done;
+};
+
+struct Events {
+  uint64_t lane_events = 0, lane_bytes = 0;
+  uint32_t flt_events = 0, flt_wr = 0;
+  uint32_t tile_use = 0, rd_en = 0, perr = 0, drop = 0, scrub = 0, bad = 0, arrival = 0;
+  uint32_t commit = 0, init_done = 0;
+};
+
+struct Tb {
+  VerilatedContext ctx;
+  Vasl_csr* dut;
+  std::vector<Reg> table;
+  Model m;
+  std::mt19937_64 rng;
+  int64_t cycle = 0;
+  int errors = 0;
+
+  // transfer in progress, as the model sees it
+  bool open = false;
+  Xfer cur{};
+  uint32_t exp_rdata = 0;
+  bool exp_err = false;
+  int64_t exp_ready = -1;
+
+  // environment
+  bool init_busy = false, commit_busy = false, window = false;
+  uint32_t grp_valid[8] = {};
+  Events ev{};
+  bool traffic = false;
+  unsigned ack_wait = 0;
+  bool ack_pending = false;
+  unsigned ack_max = 6;
+  uint8_t shadow[256][256] = {};
+  int64_t flush_due = -1, commit_due = -1;
+  unsigned commit_due_op = 0, commit_due_group = 0;
+  unsigned win_xfers = 0, err_xfers = 0, irq_cycles = 0, set_wins = 0;
+
+  Tb(int argc, char** argv) : rng(0xC5A17ull) {
+    ctx.commandArgs(argc, argv);
+    dut = new Vasl_csr(&ctx);
+    table = reg_table();
+  }
+
+  unsigned rand(unsigned n) { return (unsigned)(rng() % n); }
+
+  void error(const char* what, uint64_t got, uint64_t exp) {
+    if (errors < 30)
+      printf("ERROR cycle %lld: %s = 0x%llx, expected 0x%llx\n", (long long)cycle, what,
+             (unsigned long long)got, (unsigned long long)exp);
+    errors++;
+  }
+
+  const Reg* find(uint32_t addr) const {
+    for (const Reg& r : table) {
+      if (r.addr == addr) return &r;
+    }
+    return nullptr;
+  }
+
+  // ---------------------------------------------------------------- expected read and error
+  uint32_t model_read(uint32_t addr) const {
+    const Reg* r = find(addr);
+    if (!r) return 0;
+    if (r->cong && !TB_CONG) return 0;
+    if (addr == ASL_REG_ID) return ASL_ID_VALUE;
+    if (addr == ASL_REG_BUILD) return r->reset;
+    if (addr == ASL_REG_STATUS) return (init_busy ? 1u : 0) | (commit_busy ? 2u : 0) | (window ? 4u : 0);
+    if (addr == ASL_REG_COMMIT_STAT) return (m.last_group << 8) | (commit_busy ? 1u : 0);
+    if (addr >= ASL_REG_GROUP_VALID0 && addr <= ASL_REG_GROUP_VALID(7)) return grp_valid[(addr - ASL_REG_GROUP_VALID0) / 4];
+    if (addr >= ASL_REG_CNT_DECISIONS0 && addr <= ASL_REG_CNT_LAST) return (uint32_t)m.cnt[(addr - ASL_REG_CNT_DECISIONS0) / 4];
+    if (addr == ASL_REG_IRQ_STATUS) return m.irq_status;
+    if (r->kind == RW) return m.get(addr);
+    return 0;
+  }
+
+  bool model_error(bool write, uint32_t addr, uint32_t data, unsigned strb) const {
+    const Reg* r = find(addr);
+    if (!r) return true;
+    if (!write) return false;
+    if (r->kind == RO) return true;
+    uint32_t merged = (m.get(addr) & ~strb_mask(strb)) | (data & strb_mask(strb));
+    if (addr == ASL_REG_CMD) return (data & ASL_CMD_FLUSH_MASK) && init_busy;
+    if (addr == ASL_REG_COMMIT) {
+      unsigned op = (data >> 8) & 3;
+      return commit_busy || (op != ASL_COMMIT_OP_COMMIT && op != ASL_COMMIT_OP_DISABLE);
+    }
+    if (addr == ASL_REG_QUANTUM) return (merged & 0xF) < 6 || (merged & 0xF) > 12;
+    if (addr == ASL_REG_GAP) return (merged & 0xFFF) == 0 || (merged & 0xFFF) > 3072;
+    if (addr == ASL_REG_CLK_PERIOD) return (merged & 0xFFFFFF) == 0;
+    return false;
+  }
+
+  // ---------------------------------------------------------------- per-cycle outputs
+  void check_config() {
+    Vasl_csr* d = dut;
+    uint32_t ctrl = TB_CONG ? m.get(ASL_REG_CTRL) : 0;
+    if (d->csr_cong_en != (ctrl & 1)) error("csr_cong_en", d->csr_cong_en, ctrl & 1);
+    if (d->csr_leaf_id != (m.get(ASL_REG_LEAF_ID) & 0x3FF)) error("csr_leaf_id", d->csr_leaf_id, m.get(ASL_REG_LEAF_ID));
+    if (d->csr_seed0 != m.get(ASL_REG_SEED0)) error("csr_seed0", d->csr_seed0, m.get(ASL_REG_SEED0));
+    if (d->csr_seed1 != m.get(ASL_REG_SEED1)) error("csr_seed1", d->csr_seed1, m.get(ASL_REG_SEED1));
+    if (d->csr_clk_period != (m.get(ASL_REG_CLK_PERIOD) & 0xFFFFFF)) error("csr_clk_period", d->csr_clk_period, m.get(ASL_REG_CLK_PERIOD));
+    if (d->csr_quantum != (m.get(ASL_REG_QUANTUM) & 0xF)) error("csr_quantum", d->csr_quantum, m.get(ASL_REG_QUANTUM));
+    if (d->csr_gap != (m.get(ASL_REG_GAP) & 0xFFF)) error("csr_gap", d->csr_gap, m.get(ASL_REG_GAP));
+    uint64_t admin = ((uint64_t)m.get(ASL_REG_ADMIN_HI) << 32) | m.get(ASL_REG_ADMIN_LO);
+    if (d->csr_admin_down != admin) error("csr_admin_down", d->csr_admin_down, admin);
+    if (d->csr_dre_shift != (m.get(ASL_REG_DRE_CFG) & 0xF)) error("csr_dre_shift", d->csr_dre_shift, m.get(ASL_REG_DRE_CFG));
+    if (d->csr_age_period != (m.get(ASL_REG_AGE_PERIOD) & 0xFFFF)) error("csr_age_period", d->csr_age_period, m.get(ASL_REG_AGE_PERIOD));
+    for (unsigned i = 0; i < 7; i++) {
+      uint32_t got = wide_bits(d->csr_dre_thr.data(), 28 * i, 28);
+      if (got != (m.get(ASL_REG_DRE_THR(i)) & 0x0FFFFFFF)) error("csr_dre_thr", got, m.get(ASL_REG_DRE_THR(i)));
+    }
+    for (unsigned i = 0; i < 4; i++) {
+      uint32_t got = d->csr_speed[i];
+      if (got != m.get(ASL_REG_SPEED(i))) error("csr_speed", got, m.get(ASL_REG_SPEED(i)));
+    }
+  }
+
+  // ---------------------------------------------------------------- one clock cycle
+  void step() {
+    Vasl_csr* d = dut;
+
+    // stand-in shadow window: acknowledge after a random delay
+    d->chg_win_ack = 0;
+    d->chg_win_rdata = rng();
+    if (d->csr_win_req && !ack_pending) {
+      ack_pending = true;
+      ack_wait = rand(ack_max + 1);
+    }
+    bool ack_now = false;
+    if (ack_pending) {
+      if (ack_wait == 0) {
+        ack_now = true;
+        ack_pending = false;
+        unsigned g = d->csr_win_group, q = d->csr_win_quad;
+        uint32_t rd = 0;
+        for (int b = 0; b < 4; b++) rd |= (uint32_t)shadow[g][4 * q + b] << (8 * b);
+        d->chg_win_ack = 1;
+        d->chg_win_rdata = rd;
+        if (g != (m.get(ASL_REG_WIN_ADDR) >> 8)) error("csr_win_group", g, m.get(ASL_REG_WIN_ADDR) >> 8);
+        if (q != (m.get(ASL_REG_WIN_ADDR) & 0x3F)) error("csr_win_quad", q, m.get(ASL_REG_WIN_ADDR) & 0x3F);
+        if (d->csr_win_write != cur.write) error("csr_win_write", d->csr_win_write, cur.write);
+        if (cur.write) {
+          if (d->csr_win_wdata != cur.data) error("csr_win_wdata", d->csr_win_wdata, cur.data);
+          if (d->csr_win_strb != cur.strb) error("csr_win_strb", d->csr_win_strb, cur.strb);
+          for (int b = 0; b < 4; b++) {
+            if (cur.strb & (1u << b)) shadow[g][4 * q + b] = (cur.data >> (8 * b)) & 0x3F;
+          }
+        }
+      } else {
+        ack_wait--;
+      }
+    }
+
+    // status inputs and events
+    d->age_init_busy = init_busy;
+    d->chg_commit_busy = commit_busy;
+    d->age_window = window;
+    for (int i = 0; i < 8; i++) d->chg_grp_valid[i] = grp_valid[i];
+    if (traffic) random_events();
+    apply_events();
+
+    d->clk = 0;
+    d->eval();
+
+    // ---------------------------------------------------------------- checks of cycle n
+    check_config();
+    if (d->irq != m.irq) error("irq", d->irq, m.irq);
+    if (m.irq) irq_cycles++;
+    bool flush_exp = cycle == flush_due;
+    if (d->csr_flush != flush_exp) error("csr_flush", d->csr_flush, flush_exp);
+    bool commit_exp = cycle == commit_due;
+    if (d->csr_commit_req != commit_exp) error("csr_commit_req", d->csr_commit_req, commit_exp);
+    if (commit_exp && (d->csr_commit_op != commit_due_op || d->csr_commit_group != commit_due_group))
+      error("csr_commit op and group", (d->csr_commit_op << 8) | d->csr_commit_group, (commit_due_op << 8) | commit_due_group);
+
+    // irq of n+1 follows status and enable of n, before any write of n lands
+    bool irq_next = (m.irq_status & m.get(ASL_REG_IRQ_ENABLE)) != 0;
+
+    // APB: take, then completion
+    bool take = d->psel && !open;
+    if (take) {
+      open = true;
+      cur.first = cycle;
+      exp_err = model_error(d->pwrite, d->paddr, d->pwdata, d->pstrb);
+      exp_rdata = (d->pwrite || exp_err) ? 0 : model_read(d->paddr);
+      exp_ready = d->paddr == ASL_REG_WIN_DATA ? -1 : cycle + 1;
+    }
+    if (open && d->paddr == ASL_REG_WIN_DATA && ack_now) {
+      exp_ready = cycle + 1;
+      exp_rdata = cur.write ? 0 : (uint32_t)d->chg_win_rdata;
+      win_xfers++;
+    }
+    bool ready_exp = open && cycle == exp_ready;
+    if (d->pready != ready_exp) error("pready", d->pready, ready_exp);
+    bool done = d->psel && d->penable && d->pready;
+    uint32_t clear_bits = 0;
+    bool clear_cnt = false;
+    if (done) {
+      if (d->pslverr != exp_err) error("pslverr", d->pslverr, exp_err);
+      if (d->prdata != exp_rdata) error("prdata", d->prdata, exp_rdata);
+      cur.rdata = d->prdata;
+      cur.err = d->pslverr;
+      cur.done = cycle;
+      open = false;
+      if (exp_err) err_xfers++;
+      if (!exp_err && cur.write) apply_write(cur.addr, cur.data, cur.strb, clear_bits, clear_cnt);
+      if (!exp_err && cur.addr == ASL_REG_WIN_DATA) {
+        uint32_t wa = m.get(ASL_REG_WIN_ADDR);
+        m.rw[ASL_REG_WIN_ADDR] = (wa & 0xFF00u) | ((wa + 1) & 0x3Fu);
+      }
+    } else if (d->pslverr) {
+      error("pslverr outside completion", 1, 0);
+    }
+
+    // ---------------------------------------------------------------- model state for n+1
+    m.irq = irq_next;
+    uint32_t set = irq_sets();
+    if (set & clear_bits) set_wins++;
+    m.irq_status = (m.irq_status & ~clear_bits) | set;
+    count_events(clear_cnt);
+
+    d->clk = 1;
+    d->eval();
+    cycle++;
+  }
+
+  void apply_write(uint32_t addr, uint32_t data, unsigned strb, uint32_t& clear_bits, bool& clear_cnt) {
+    const Reg* r = find(addr);
+    uint32_t sm = strb_mask(strb);
+    if (addr == ASL_REG_CMD) {
+      if (data & ASL_CMD_FLUSH_MASK) flush_due = cycle + 1;
+      if (data & ASL_CMD_CLEAR_CNT_MASK) clear_cnt = true;
+    } else if (addr == ASL_REG_COMMIT) {
+      commit_due = cycle + 1;
+      commit_due_op = (data >> 8) & 3;
+      commit_due_group = data & 0xFF;
+      m.last_group = data & 0xFF;
+    } else if (addr == ASL_REG_IRQ_STATUS) {
+      clear_bits = data & sm & 0x1FF;
+    } else if (r && r->kind == RW && m.rw.count(addr)) {
+      m.rw[addr] = ((m.rw[addr] & ~sm) | (data & sm)) & r->mask;
+    }
+  }
+
+  // ---------------------------------------------------------------- events
+  void random_events() {
+    Events e{};
+    for (int l = 0; l < 4; l++) {
+      uint64_t le = 0;
+      for (int b = 0; b < 9; b++) {
+        if (rand(3) == 0) le |= 1ull << b;
+      }
+      e.lane_events |= le << (9 * l);
+      e.lane_bytes |= (uint64_t)rand(1 << 14) << (14 * l);
+      for (int b = 0; b < 3; b++) {
+        if (rand(8) == 0) e.flt_events |= 1u << (3 * l + b);
+      }
+      e.flt_wr |= rand(16) << (4 * l);
+    }
+    e.tile_use = rand(4);
+    e.rd_en = rand(4);
+    e.perr = rand(3);
+    e.drop = rand(5);
+    e.scrub = rand(16) == 0;
+    e.bad = rand(16);
+    e.arrival = rand(16);
+    e.commit = rand(16) == 0;
+    e.init_done = rand(32) == 0;
+    ev = e;
+  }
+
+  void apply_events() {
+    Vasl_csr* d = dut;
+    d->lane_events = ev.lane_events;
+    d->lane_bytes = ev.lane_bytes;
+    d->flt_events = ev.flt_events;
+    d->flt_wr_count = ev.flt_wr;
+    d->sel_tile_use = ev.tile_use;
+    d->sel_rd_en_s8 = ev.rd_en;
+    d->ctb_perr_count = ev.perr;
+    d->ctb_drop_count = ev.drop;
+    d->ctb_ev_scrub_ovr = ev.scrub;
+    d->fbrx_ev_bad = ev.bad;
+    d->fbrx_ev_arrival = ev.arrival;
+    d->chg_ev_commit = ev.commit;
+    d->age_ev_init_done = ev.init_done;
+  }
+
+  static unsigned pop(uint32_t v) { return __builtin_popcount(v); }
+
+  uint32_t irq_sets() const {
+    uint32_t s = 0;
+    for (int l = 0; l < 4; l++) {
+      uint32_t f = (ev.flt_events >> (3 * l)) & 7;
+      if (f & 2) s |= ASL_IRQ_WB_DROP;
+      if (f & 4) s |= ASL_IRQ_SWEEP_OVR;
+      if (f & 1) s |= ASL_IRQ_FLT_PERR;
+    }
+    if (ev.perr) s |= ASL_IRQ_CTB_PERR;
+    if (ev.drop) s |= ASL_IRQ_CTB_DROP;
+    if (ev.bad) s |= ASL_IRQ_SHIM_BAD;
+    if (ev.init_done) s |= ASL_IRQ_INIT_DONE;
+    if (ev.commit) s |= ASL_IRQ_COMMIT_DONE;
+    if (ev.scrub) s |= ASL_IRQ_SCRUB_OVR;
+    return s;
+  }
+
+  void count_events(bool clear) {
+    uint64_t inc[N_CNT] = {};
+    for (int l = 0; l < 4; l++) {
+      uint32_t le = (ev.lane_events >> (9 * l)) & 0x1FF;
+      bool dec = le & 1;
+      inc[l] += dec;
+      inc[4 + l] += dec ? (ev.lane_bytes >> (14 * l)) & 0x3FFF : 0;
+      inc[8] += (le >> 1) & 1;   // starts
+      inc[9] += (le >> 2) & 1;   // hits
+      inc[10] += (le >> 3) & 1;  // collisions
+      inc[11] += (le >> 4) & 1;  // inherited
+      inc[12] += (le >> 5) & 1;  // tile overflow
+      inc[13] += (le >> 6) & 1;  // no path
+      inc[18] += (le >> 7) & 1;  // congestion
+      inc[19] += (le >> 8) & 1;  // remaps
+      uint32_t f = (ev.flt_events >> (3 * l)) & 7;
+      inc[14] += f & 1;
+      inc[15] += (f >> 1) & 1;
+      inc[16] += (f >> 2) & 1;
+      inc[25] += (ev.flt_wr >> (4 * l)) & 15;
+    }
+    inc[17] = ev.commit;
+    inc[20] = ev.perr;
+    inc[21] = ev.drop;
+    inc[22] = pop(ev.bad);
+    inc[23] = ev.scrub;
+    inc[24] = pop(ev.rd_en);
+    inc[26] = pop(ev.tile_use);
+    inc[27] = pop(ev.arrival);
+    for (int i = 0; i < N_CNT; i++) {
+      if (clear) m.cnt[i] = 0;
+      else m.cnt[i] = m.cnt[i] + inc[i] > CNT_MAX ? CNT_MAX : m.cnt[i] + inc[i];
+    }
+  }
+
+  // ---------------------------------------------------------------- APB driver
+  Xfer apb(bool write, uint32_t addr, uint32_t data = 0, unsigned strb = 0xF, unsigned idle = 0) {
+    Vasl_csr* d = dut;
+    cur = Xfer{write, addr, data, write ? strb : 0, 0, false, -1, -1};
+    d->psel = 1;
+    d->penable = 0;
+    d->pwrite = write;
+    d->paddr = addr;
+    d->pwdata = write ? data : 0;
+    d->pstrb = write ? strb : 0;
+    d->pprot = rand(8);
+    step();
+    d->penable = 1;
+    int guard = 0;
+    while (cur.done < 0 && guard++ < 400) step();
+    if (cur.done < 0) error("APB transfer never completed", addr, 0);
+    d->psel = 0;
+    d->penable = 0;
+    d->pwrite = rand(2);
+    d->paddr = rand(4096);
+    d->pwdata = rng();
+    d->pstrb = 0;
+    for (unsigned i = 0; i < idle; i++) step();
+    return cur;
+  }
+
+  uint32_t rd(uint32_t addr) { return apb(false, addr).rdata; }
+  void wr(uint32_t addr, uint32_t data, unsigned strb = 0xF) { apb(true, addr, data, strb); }
+
+  void idle(unsigned n) {
+    for (unsigned i = 0; i < n; i++) step();
+  }
+
+  void quiet() {
+    traffic = false;
+    ev = Events{};
+  }
+
+  // Reset with PSEL held, so PREADY must stay low while reset is asserted.
+  void reset(unsigned cycles) {
+    Vasl_csr* d = dut;
+    d->rst_n = 1;
+    d->eval();
+    d->rst_n = 0;
+    d->psel = 1;
+    d->penable = 1;
+    d->paddr = ASL_REG_ID;
+    d->pwrite = 0;
+    for (unsigned i = 0; i < cycles; i++) {
+      d->clk = 0;
+      d->eval();
+      if (d->pready) error("pready in reset", 1, 0);
+      if (d->irq) error("irq in reset", 1, 0);
+      if (d->csr_flush || d->csr_commit_req || d->csr_win_req) error("command in reset", 1, 0);
+      d->clk = 1;
+      d->eval();
+    }
+    d->clk = 0;
+    d->psel = 0;
+    d->penable = 0;
+    d->eval();
+    d->rst_n = 1;
+    d->eval();
+    m.reset(table);
+    cycle = 0;
+    open = false;
+    ack_pending = false;
+    flush_due = commit_due = -1;
+  }
+};
+
+// ---------------------------------------------------------------- phases
+static void phase_first_access(Tb& tb) {
+  tb.reset(4);
+  Xfer x = tb.apb(false, ASL_REG_ID);
+  if (x.first != 0 || x.done != 1) tb.error("first access cycles", (x.first << 8) | x.done, 1);
+  if (x.rdata != ASL_ID_VALUE) tb.error("ID in the first access", x.rdata, ASL_ID_VALUE);
+  // a write in the first cycle after reset
+  tb.reset(2);
+  x = tb.apb(true, ASL_REG_GAP, 100);
+  if (x.first != 0 || x.done != 1) tb.error("first write cycles", (x.first << 8) | x.done, 1);
+  tb.idle(1);
+  if (tb.dut->csr_gap != 100) tb.error("GAP after the first write", tb.dut->csr_gap, 100);
+}
+
+static void phase_reset_values(Tb& tb) {
+  tb.reset(3);
+  for (int i = 0; i < 8; i++) tb.grp_valid[i] = (uint32_t)tb.rng();
+  tb.idle(2);
+  // rdata is compared with the model on completion; WIN_DATA would move WIN_ADDR
+  for (const Reg& r : tb.table) {
+    if (r.kind != WIN) tb.rd(r.addr);
+  }
+  for (const Reg& r : tb.table) {
+    if (r.kind == RO || r.kind == WIN) continue;
+    uint32_t exp = (r.kind == RW && (!r.cong || TB_CONG)) ? r.reset : 0;
+    uint32_t got = tb.rd(r.addr);
+    if (got != exp) tb.error("reset value", got, exp);
+  }
+  // STATUS bits one at a time
+  for (int b = 0; b < 3; b++) {
+    tb.init_busy = b == 0;
+    tb.commit_busy = b == 1;
+    tb.window = b == 2;
+    uint32_t got = tb.rd(ASL_REG_STATUS);
+    if (got != (1u << b)) tb.error("STATUS bit", got, 1u << b);
+  }
+  tb.init_busy = tb.commit_busy = tb.window = false;
+  if (tb.rd(ASL_REG_WIN_DATA) != 0) tb.error("shadow after reset", 1, 0);
+}
+
+static uint32_t legal_value(Tb& tb, uint32_t addr, uint32_t v) {
+  if (addr == ASL_REG_QUANTUM) return (v & ~0xFu) | (6 + tb.rand(7));
+  if (addr == ASL_REG_GAP) return (v & ~0xFFFu) | (1 + tb.rand(3072));
+  if (addr == ASL_REG_CLK_PERIOD) return (v & ~0xFFFFFFu) | (1 + tb.rand(0xFFFFFF));
+  return v;
+}
+
+static void phase_read_write(Tb& tb) {
+  std::vector<uint32_t> rw;
+  for (const Reg& r : tb.table) {
+    if (r.kind == RW) rw.push_back(r.addr);
+  }
+  for (int i = 0; i < 3000; i++) {
+    uint32_t a = rw[tb.rand(rw.size())];
+    if (tb.rand(3)) {
+      unsigned strb = tb.rand(16);
+      uint32_t v = (uint32_t)tb.rng();
+      // a full-strobe legal value, or any value with partial strobes that
+      // keeps the merged field legal
+      if (a == ASL_REG_QUANTUM || a == ASL_REG_GAP || a == ASL_REG_CLK_PERIOD) {
+        v = legal_value(tb, a, v);
+        strb = 0xF;
+      }
+      tb.apb(true, a, v, strb, tb.rand(3));
+    } else {
+      tb.apb(false, a, 0, 0, tb.rand(3));
+    }
+  }
+}
+
+static void phase_errors(Tb& tb) {
+  tb.reset(2);
+  // unmapped, unaligned and reserved addresses
+  const uint32_t unmapped[] = {0x078, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x170, 0x174, 0x1FC, 0x200, 0x400,
+                               0x800, 0xFFC, 0x001, 0x002, 0x003, 0x105, 0x16E, 0x0A1, 0x06D};
+  for (uint32_t a : unmapped) {
+    Xfer r = tb.apb(false, a);
+    Xfer w = tb.apb(true, a, 0xFFFFFFFF);
+    if (!r.err || !w.err || r.rdata != 0) tb.error("unmapped access", a, 1);
+  }
+  for (int i = 0; i < 300; i++) {
+    uint32_t a = tb.rand(4096);
+    tb.apb(tb.rand(2), a, (uint32_t)tb.rng(), tb.rand(16));
+  }
+  // writes to read-only registers
+  for (const Reg& r : tb.table) {
+    if (r.kind != RO) continue;
+    Xfer x = tb.apb(true, r.addr, (uint32_t)tb.rng());
+    if (!x.err) tb.error("read-only write accepted", r.addr, 1);
+  }
+  // out-of-range values, full and partial strobes
+  const uint32_t bad_quant[] = {0, 5, 13, 15};
+  for (uint32_t v : bad_quant) tb.apb(true, ASL_REG_QUANTUM, v);
+  tb.apb(true, ASL_REG_QUANTUM, 0x105, 0x2);  // byte 0 untouched, merged value stays 6
+  tb.apb(true, ASL_REG_QUANTUM, 0x0D, 0x1);
+  const uint32_t bad_gap[] = {0, 3073, 4095, 0x1000};
+  for (uint32_t v : bad_gap) tb.apb(true, ASL_REG_GAP, v);
+  tb.apb(true, ASL_REG_GAP, 0x0C01, 0x2);  // merged 0xC10, above 3072
+  tb.apb(true, ASL_REG_GAP, 3072);
+  tb.apb(true, ASL_REG_GAP, 1);
+  tb.apb(true, ASL_REG_CLK_PERIOD, 0);
+  tb.apb(true, ASL_REG_CLK_PERIOD, 0xFF000000);
+  tb.apb(true, ASL_REG_CLK_PERIOD, 0x00000100, 0x3);  // merged 0x030100, legal
+  tb.apb(true, ASL_REG_CLK_PERIOD, 0x00000000, 0x6);  // merged 0x000000, refused
+  tb.apb(true, ASL_REG_CLK_PERIOD, 0x00000000, 0x7);
+  // refused commands
+  tb.init_busy = true;
+  tb.apb(true, ASL_REG_CMD, ASL_CMD_FLUSH_MASK);
+  tb.apb(true, ASL_REG_CMD, ASL_CMD_FLUSH_MASK | ASL_CMD_CLEAR_CNT_MASK);
+  tb.apb(true, ASL_REG_CMD, ASL_CMD_CLEAR_CNT_MASK);  // accepted, no flush asked
+  tb.init_busy = false;
+  tb.commit_busy = true;
+  tb.apb(true, ASL_REG_COMMIT, 0x100 | 7);
+  tb.apb(true, ASL_REG_COMMIT, 0x200 | 8);
+  tb.commit_busy = false;
+  for (unsigned op = 0; op < 4; op++) tb.apb(true, ASL_REG_COMMIT, (op << 8) | (10 + op));
+  tb.apb(true, ASL_REG_COMMIT, 0xFFFFFC00u | 0x100 | 0x55);  // upper bits ignored
+  // write-only registers read as zero without error
+  Xfer c = tb.apb(false, ASL_REG_CMD);
+  Xfer k = tb.apb(false, ASL_REG_COMMIT);
+  if (c.err || k.err || c.rdata || k.rdata) tb.error("write-only read", c.rdata | k.rdata, 0);
+  tb.idle(3);
+}
+
+// Commands take effect in C+1; busy flags count in the first cycle of the transfer.
+static void phase_commands(Tb& tb) {
+  tb.reset(2);
+  for (int i = 0; i < 40; i++) {
+    tb.init_busy = false;
+    Xfer x = tb.apb(true, ASL_REG_CMD, ASL_CMD_FLUSH_MASK, 0x0, tb.rand(3));
+    if (x.err) tb.error("flush refused", 1, 0);
+    tb.commit_busy = false;
+    tb.apb(true, ASL_REG_COMMIT, ((1 + tb.rand(2)) << 8) | tb.rand(256), tb.rand(16), tb.rand(3));
+    uint32_t cs = tb.rd(ASL_REG_COMMIT_STAT);
+    if ((cs >> 8) != tb.m.last_group) tb.error("COMMIT_STAT group", cs >> 8, tb.m.last_group);
+  }
+  // busy high only in the first cycle: refused
+  Vasl_csr* d = tb.dut;
+  d->psel = 1;
+  d->penable = 0;
+  d->pwrite = 1;
+  d->paddr = ASL_REG_CMD;
+  d->pwdata = ASL_CMD_FLUSH_MASK;
+  d->pstrb = 0xF;
+  tb.cur = Xfer{true, ASL_REG_CMD, ASL_CMD_FLUSH_MASK, 0xF, 0, false, -1, -1};
+  tb.init_busy = true;
+  tb.step();
+  tb.init_busy = false;
+  d->penable = 1;
+  tb.step();
+  d->psel = 0;
+  d->penable = 0;
+  if (!tb.cur.err) tb.error("flush with busy in the first cycle", 0, 1);
+  tb.idle(3);
+  // busy low in the first cycle only: accepted
+  d->psel = 1;
+  d->penable = 0;
+  tb.cur = Xfer{true, ASL_REG_CMD, ASL_CMD_FLUSH_MASK, 0xF, 0, false, -1, -1};
+  tb.step();
+  tb.init_busy = true;
+  d->penable = 1;
+  tb.step();
+  d->psel = 0;
+  d->penable = 0;
+  tb.init_busy = false;
+  if (tb.cur.err) tb.error("flush with busy clear in the first cycle", 1, 0);
+  tb.idle(3);
+}
+
+static void phase_counters(Tb& tb) {
+  tb.reset(2);
+  tb.traffic = true;
+  tb.idle(5000);
+  tb.quiet();
+  tb.idle(3);
+  for (int i = 0; i < N_CNT; i++) tb.rd(ASL_REG_CNT_DECISIONS0 + 4 * i);
+  // clear against increments in the cycles around the CMD access cycle
+  for (int off = -2; off <= 2; off++) {
+    tb.traffic = true;
+    tb.idle(50 + tb.rand(50));
+    Vasl_csr* d = tb.dut;
+    tb.cur = Xfer{true, ASL_REG_CMD, ASL_CMD_CLEAR_CNT_MASK, 0xF, 0, false, -1, -1};
+    d->psel = 1;
+    d->penable = 0;
+    d->pwrite = 1;
+    d->paddr = ASL_REG_CMD;
+    d->pwdata = ASL_CMD_CLEAR_CNT_MASK;
+    d->pstrb = 0xF;
+    // events stop at C+off; C is the cycle after the setup cycle
+    for (int c = -1; c <= 3; c++) {
+      if (c > off) tb.quiet();
+      if (c == 0) d->penable = 1;
+      if (c == 1) {
+        d->psel = 0;
+        d->penable = 0;
+      }
+      tb.step();
+    }
+    tb.quiet();
+    tb.idle(3);
+    for (int i = 0; i < N_CNT; i++) tb.rd(ASL_REG_CNT_DECISIONS0 + 4 * i);
+  }
+}
+
+static void phase_saturation(Tb& tb) {
+  tb.reset(2);
+  tb.traffic = true;
+  unsigned cycles = TB_CNT_W < 32 ? 2000 : 200;
+  tb.idle(cycles);
+  tb.quiet();
+  tb.idle(3);
+  unsigned saturated = 0;
+  for (int i = 0; i < N_CNT; i++) {
+    if (tb.rd(ASL_REG_CNT_DECISIONS0 + 4 * i) == CNT_MAX) saturated++;
+  }
+  printf("counters at their maximum: %u of %d\n", saturated, N_CNT);
+  if (TB_CNT_W < 32 && saturated != (unsigned)N_CNT) tb.error("counters not saturated", saturated, N_CNT);
+  tb.wr(ASL_REG_CMD, ASL_CMD_CLEAR_CNT_MASK);
+  tb.traffic = true;
+  tb.idle(5);
+  tb.quiet();
+  tb.idle(3);
+  for (int i = 0; i < N_CNT; i++) tb.rd(ASL_REG_CNT_DECISIONS0 + 4 * i);
+}
+
+static void phase_interrupts(Tb& tb) {
+  tb.reset(2);
+  for (int i = 0; i < 400; i++) {
+    tb.traffic = tb.rand(4) == 0;
+    if (!tb.traffic) tb.quiet();
+    unsigned r = tb.rand(4);
+    if (r == 0) tb.wr(ASL_REG_IRQ_ENABLE, (uint32_t)tb.rng(), tb.rand(16));
+    else if (r == 1) tb.wr(ASL_REG_IRQ_STATUS, (uint32_t)tb.rng(), tb.rand(16));
+    else if (r == 2) tb.rd(ASL_REG_IRQ_STATUS);
+    else tb.idle(tb.rand(4));
+  }
+  // set and clear of one bit in the same cycle
+  tb.quiet();
+  for (int bit = 0; bit < 9; bit++) {
+    tb.wr(ASL_REG_IRQ_ENABLE, 0x1FF);
+    Vasl_csr* d = tb.dut;
+    tb.cur = Xfer{true, ASL_REG_IRQ_STATUS, 0x1FFu, 0xF, 0, false, -1, -1};
+    d->psel = 1;
+    d->penable = 0;
+    d->pwrite = 1;
+    d->paddr = ASL_REG_IRQ_STATUS;
+    d->pwdata = 0x1FF;
+    d->pstrb = 0xF;
+    tb.step();
+    d->penable = 1;
+    Events e{};
+    switch (bit) {
+      case 0: e.flt_events = 2u << 9; break;
+      case 1: e.flt_events = 4u << 3; break;
+      case 2: e.flt_events = 1u; break;
+      case 3: e.perr = 2; break;
+      case 4: e.drop = 3; break;
+      case 5: e.bad = 8; break;
+      case 6: e.init_done = 1; break;
+      case 7: e.commit = 1; break;
+      default: e.scrub = 1; break;
+    }
+    tb.ev = e;
+    tb.step();
+    tb.quiet();
+    d->psel = 0;
+    d->penable = 0;
+    tb.idle(2);
+    uint32_t st = tb.rd(ASL_REG_IRQ_STATUS);
+    if (st != (1u << bit)) tb.error("set wins over clear", st, 1u << bit);
+    if (!tb.dut->irq) tb.error("irq after set", 0, 1);
+  }
+  tb.wr(ASL_REG_IRQ_STATUS, 0x1FF);
+  tb.idle(2);
+  if (tb.dut->irq) tb.error("irq after clear", 1, 0);
+}
+
+static void phase_window(Tb& tb) {
+  tb.reset(2);
+  for (int i = 0; i < 600; i++) {
+    unsigned r = tb.rand(8);
+    if (r == 0) {
+      tb.wr(ASL_REG_WIN_ADDR, (uint32_t)tb.rng(), tb.rand(16));
+    } else if (r < 5) {
+      tb.ack_max = tb.rand(2) ? 3 : 12;
+      tb.apb(true, ASL_REG_WIN_DATA, (uint32_t)tb.rng(), tb.rand(16), tb.rand(2));
+    } else if (r < 7) {
+      tb.apb(false, ASL_REG_WIN_DATA, 0, 0, tb.rand(2));
+    } else {
+      tb.rd(ASL_REG_WIN_ADDR);
+    }
+  }
+  // the quad wraps within the group
+  tb.wr(ASL_REG_WIN_ADDR, (5u << 8) | 62);
+  for (int i = 0; i < 4; i++) tb.rd(ASL_REG_WIN_DATA);
+  uint32_t wa = tb.rd(ASL_REG_WIN_ADDR);
+  if (wa != ((5u << 8) | 2)) tb.error("WIN_ADDR after wrap", wa, (5u << 8) | 2);
+  // reset while a window access waits
+  tb.ack_max = 40;
+  Vasl_csr* d = tb.dut;
+  d->psel = 1;
+  d->penable = 0;
+  d->pwrite = 0;
+  d->paddr = ASL_REG_WIN_DATA;
+  tb.cur = Xfer{false, ASL_REG_WIN_DATA, 0, 0, 0, false, -1, -1};
+  tb.ack_pending = true;
+  tb.ack_wait = 100;
+  tb.step();
+  d->penable = 1;
+  tb.step();
+  tb.step();
+  tb.reset(3);
+  tb.ack_max = 6;
+  tb.apb(false, ASL_REG_WIN_ADDR);
+  tb.apb(false, ASL_REG_WIN_DATA);
+}
+
+static void phase_mixed(Tb& tb) {
+  tb.reset(2);
+  std::vector<uint32_t> addrs;
+  for (const Reg& r : tb.table) addrs.push_back(r.addr);
+  for (int i = 0; i < 3000; i++) {
+    tb.traffic = tb.rand(2);
+    if (!tb.traffic) tb.quiet();
+    if (tb.rand(50) == 0) tb.init_busy = !tb.init_busy;
+    if (tb.rand(50) == 0) tb.commit_busy = !tb.commit_busy;
+    if (tb.rand(50) == 0) tb.window = !tb.window;
+    uint32_t a = addrs[tb.rand(addrs.size())];
+    bool counter = a >= ASL_REG_CNT_DECISIONS0;
+    if (counter) {
+      tb.quiet();
+      tb.idle(2);
+    }
+    bool write = !counter && tb.rand(2);
+    uint32_t v = (uint32_t)tb.rng();
+    if (tb.rand(4)) v = legal_value(tb, a, v);
+    tb.apb(write, a, v, tb.rand(16), tb.rand(3));
+  }
+  tb.init_busy = tb.commit_busy = tb.window = false;
+  tb.quiet();
+  tb.idle(3);
+}
+
+int main(int argc, char** argv) {
+  Tb tb(argc, argv);
+  tb.dut->clk = 0;
+  tb.quiet();
+  tb.apply_events();
+
+  struct Phase {
+    const char* name;
+    void (*run)(Tb&);
+  };
+  const Phase phases[] = {
+      {"first access after reset", phase_first_access},
+      {"reset values", phase_reset_values},
+      {"read and write with strobes", phase_read_write},
+      {"error responses", phase_errors},
+      {"command pulses", phase_commands},
+      {"counters and clear", phase_counters},
+      {"saturation", phase_saturation},
+      {"interrupts", phase_interrupts},
+      {"shadow window", phase_window},
+      {"mixed traffic", phase_mixed},
+  };
+  for (const Phase& p : phases) {
+    int before = tb.errors;
+    p.run(tb);
+    printf("%-30s %s\n", p.name, tb.errors == before ? "ok" : "FAILED");
+  }
+  printf("window transfers %u, error responses %u, irq cycles %u, same-cycle set and clear %u\n",
+         tb.win_xfers, tb.err_xfers, tb.irq_cycles, tb.set_wins);
+  tb.dut->final();
+  if (tb.errors) {
+    printf("TEST FAIL %d errors\n", tb.errors);
+    return 1;
+  }
+  printf("TEST PASS\n");
+  return 0;
+}

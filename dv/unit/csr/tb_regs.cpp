@@ -1,0 +1,199 @@
+// ============================================================================
+// tb_regs.cpp : software header against the RTL register map
+// ============================================================================
+
+#include <cstdio>
+#include <cstdint>
+#include <fstream>
+#include <regex>
+#include <set>
+#include <string>
+
+#include "Vasl_regs_check.h"
+#include "verilated.h"
+#include "asl_regs.h"
+
+struct Check {
+  const char* vh_name;  // localparam, or a derived value for the shared sizes
+  const char* h_name;
+  uint32_t h_value;
+};
+
+#define C(vh, h) {#vh, #h, (uint32_t)(h)}
+
+// ---------------------------------------------------------------- table, in the order of asl_regs_check.sv
+static const Check checks[] = {
+    C(ASL_APB_ADDR_W, ASL_APB_ADDR_W),
+    C(ASL_REG_ID, ASL_REG_ID),
+    C(ASL_REG_BUILD, ASL_REG_BUILD),
+    C(ASL_REG_CTRL, ASL_REG_CTRL),
+    C(ASL_REG_CMD, ASL_REG_CMD),
+    C(ASL_REG_STATUS, ASL_REG_STATUS),
+    C(ASL_REG_LEAF_ID, ASL_REG_LEAF_ID),
+    C(ASL_REG_SEED0, ASL_REG_SEED0),
+    C(ASL_REG_SEED1, ASL_REG_SEED1),
+    C(ASL_REG_CLK_PERIOD, ASL_REG_CLK_PERIOD),
+    C(ASL_REG_QUANTUM, ASL_REG_QUANTUM),
+    C(ASL_REG_GAP, ASL_REG_GAP),
+    C(ASL_REG_ADMIN_LO, ASL_REG_ADMIN_LO),
+    C(ASL_REG_ADMIN_HI, ASL_REG_ADMIN_HI),
+    C(ASL_REG_DRE_CFG, ASL_REG_DRE_CFG),
+    C(ASL_REG_DRE_THR0, ASL_REG_DRE_THR0),
+    C(ASL_REG_SPEED0, ASL_REG_SPEED0),
+    C(ASL_REG_AGE_PERIOD, ASL_REG_AGE_PERIOD),
+    C(ASL_REG_WIN_ADDR, ASL_REG_WIN_ADDR),
+    C(ASL_REG_WIN_DATA, ASL_REG_WIN_DATA),
+    C(ASL_REG_COMMIT, ASL_REG_COMMIT),
+    C(ASL_REG_COMMIT_STAT, ASL_REG_COMMIT_STAT),
+    C(ASL_REG_GROUP_VALID0, ASL_REG_GROUP_VALID0),
+    C(ASL_REG_IRQ_STATUS, ASL_REG_IRQ_STATUS),
+    C(ASL_REG_IRQ_ENABLE, ASL_REG_IRQ_ENABLE),
+    C(ASL_REG_CNT_DECISIONS0, ASL_REG_CNT_DECISIONS0),
+    C(ASL_REG_CNT_BYTES0, ASL_REG_CNT_BYTES0),
+    C(ASL_REG_CNT_STARTS, ASL_REG_CNT_STARTS),
+    C(ASL_REG_CNT_HITS, ASL_REG_CNT_HITS),
+    C(ASL_REG_CNT_COLLISIONS, ASL_REG_CNT_COLLISIONS),
+    C(ASL_REG_CNT_INHERITED, ASL_REG_CNT_INHERITED),
+    C(ASL_REG_CNT_TILE_OVF, ASL_REG_CNT_TILE_OVF),
+    C(ASL_REG_CNT_NOPATH, ASL_REG_CNT_NOPATH),
+    C(ASL_REG_CNT_FLT_PERR, ASL_REG_CNT_FLT_PERR),
+    C(ASL_REG_CNT_WB_DROP, ASL_REG_CNT_WB_DROP),
+    C(ASL_REG_CNT_SWEEP_OVR, ASL_REG_CNT_SWEEP_OVR),
+    C(ASL_REG_CNT_COMMITS, ASL_REG_CNT_COMMITS),
+    C(ASL_REG_CNT_CONG, ASL_REG_CNT_CONG),
+    C(ASL_REG_CNT_REMAPS, ASL_REG_CNT_REMAPS),
+    C(ASL_REG_CNT_CTB_PERR, ASL_REG_CNT_CTB_PERR),
+    C(ASL_REG_CNT_CTB_DROP, ASL_REG_CNT_CTB_DROP),
+    C(ASL_REG_CNT_SHIM_BAD, ASL_REG_CNT_SHIM_BAD),
+    C(ASL_REG_CNT_SCRUB_OVR, ASL_REG_CNT_SCRUB_OVR),
+    C(ASL_REG_CNT_ROW_READS, ASL_REG_CNT_ROW_READS),
+    C(ASL_REG_CNT_FLT_WRITES, ASL_REG_CNT_FLT_WRITES),
+    C(ASL_REG_CNT_TILE_USE, ASL_REG_CNT_TILE_USE),
+    C(ASL_REG_CNT_ARRIVALS, ASL_REG_CNT_ARRIVALS),
+    C(ASL_REG_CNT_LAST, ASL_REG_CNT_LAST),
+    C(ASL_ID_VALUE, ASL_ID_VALUE),
+    C(ASL_CTRL_CONG_EN, ASL_CTRL_CONG_EN_SHIFT),
+    C(ASL_CMD_FLUSH, ASL_CMD_FLUSH_SHIFT),
+    C(ASL_CMD_CLEAR_CNT, ASL_CMD_CLEAR_CNT_SHIFT),
+    C(ASL_STATUS_INIT_BUSY, ASL_STATUS_INIT_BUSY_SHIFT),
+    C(ASL_STATUS_COMMIT_BUSY, ASL_STATUS_COMMIT_BUSY_SHIFT),
+    C(ASL_STATUS_WINDOW, ASL_STATUS_WINDOW_SHIFT),
+    C(ASL_COMMIT_OP_COMMIT, ASL_COMMIT_OP_COMMIT),
+    C(ASL_COMMIT_OP_DISABLE, ASL_COMMIT_OP_DISABLE),
+    C(ASL_IRQ_WB_DROP, ASL_IRQ_WB_DROP_SHIFT),
+    C(ASL_IRQ_SWEEP_OVR, ASL_IRQ_SWEEP_OVR_SHIFT),
+    C(ASL_IRQ_FLT_PERR, ASL_IRQ_FLT_PERR_SHIFT),
+    C(ASL_IRQ_CTB_PERR, ASL_IRQ_CTB_PERR_SHIFT),
+    C(ASL_IRQ_CTB_DROP, ASL_IRQ_CTB_DROP_SHIFT),
+    C(ASL_IRQ_SHIM_BAD, ASL_IRQ_SHIM_BAD_SHIFT),
+    C(ASL_IRQ_INIT_DONE, ASL_IRQ_INIT_DONE_SHIFT),
+    C(ASL_IRQ_COMMIT_DONE, ASL_IRQ_COMMIT_DONE_SHIFT),
+    C(ASL_IRQ_SCRUB_OVR, ASL_IRQ_SCRUB_OVR_SHIFT),
+    C(ASL_IRQ_W, ASL_IRQ_W),
+    C(ASL_QUANT_MIN, ASL_QUANTUM_MIN),
+    C(ASL_QUANT_MAX, ASL_QUANTUM_MAX),
+    C(ASL_GAP_MAX, ASL_GAP_MAX),
+    C(ASL_PERIOD_FRAC, ASL_CLK_PERIOD_FRAC_BITS),
+    C(ASL_DRE_THRESHOLDS, ASL_DRE_THR_COUNT),
+    C(ASL_SPEED_W, ASL_SPEED_BITS),
+    C(ASL_PERIOD_W mask, ASL_CLK_PERIOD_MASK),
+    C(ASL_TS_W mask, ASL_GAP_MASK),
+    C(ASL_LEAF_W mask, ASL_LEAF_ID_MASK),
+    C(ASL_DRE_THR_W mask, ASL_DRE_THR_MASK),
+    C(ASL_AGE_PERIOD_W mask, ASL_AGE_PERIOD_MASK),
+    C(ASL_QUANT_W mask, ASL_QUANTUM_MASK),
+    C(ASL_DRE_SHIFT_W mask, ASL_DRE_CFG_SHIFT_MASK),
+};
+
+static const unsigned n_checks = sizeof(checks) / sizeof(checks[0]);
+
+int main(int argc, char** argv) {
+  VerilatedContext ctx;
+  ctx.commandArgs(argc, argv);
+  Vasl_regs_check top(&ctx);
+  top.eval();
+  int errors = 0;
+
+  // ---------------------------------------------------------------- values
+  const unsigned n_values = sizeof(top.regs_value) / sizeof(top.regs_value[0]);
+  if (n_values != n_checks) {
+    printf("ERROR table has %u entries, the SystemVerilog module %u\n", n_checks, n_values);
+    errors++;
+  }
+  for (unsigned i = 0; i < n_checks && i < n_values; i++) {
+    uint32_t rtl = top.regs_value[i];
+    if (rtl != checks[i].h_value) {
+      printf("ERROR %s = 0x%x in the RTL, %s = 0x%x in asl_regs.h\n", checks[i].vh_name, rtl,
+             checks[i].h_name, checks[i].h_value);
+      errors++;
+    }
+  }
+
+  // ---------------------------------------------------------------- every localparam of the map
+  const char* vh_path = argc > 1 && argv[1][0] != '+' ? argv[1] : "rtl/include/asl_regs.vh";
+  std::ifstream vh(vh_path);
+  if (!vh) {
+    printf("ERROR cannot open %s\n", vh_path);
+    errors++;
+  }
+  std::set<std::string> listed;
+  for (unsigned i = 0; i < n_checks; i++) listed.insert(checks[i].vh_name);
+  std::regex decl("^\\s*localparam\\b[^=]*?\\b(ASL_\\w+)\\s*=");
+  std::string line;
+  unsigned found = 0;
+  while (std::getline(vh, line)) {
+    std::smatch m;
+    if (!std::regex_search(line, m, decl)) continue;
+    found++;
+    if (!listed.count(m[1].str())) {
+      printf("ERROR %s of asl_regs.vh is not checked against asl_regs.h\n", m[1].str().c_str());
+      errors++;
+    }
+  }
+  if (found == 0) {
+    printf("ERROR no localparam parsed from %s\n", vh_path);
+    errors++;
+  }
+
+  // ---------------------------------------------------------------- header consistency
+  struct Pair {
+    const char* name;
+    uint32_t mask;
+    uint32_t shift;
+    uint32_t width;
+  };
+  const Pair pairs[] = {
+      {"BUILD_CONG", ASL_BUILD_CONG_MASK, ASL_BUILD_CONG_SHIFT, 1},
+      {"BUILD_FLOWLET", ASL_BUILD_FLOWLET_MASK, ASL_BUILD_FLOWLET_SHIFT, 1},
+      {"CTRL_CONG_EN", ASL_CTRL_CONG_EN_MASK, ASL_CTRL_CONG_EN_SHIFT, 1},
+      {"CMD_FLUSH", ASL_CMD_FLUSH_MASK, ASL_CMD_FLUSH_SHIFT, 1},
+      {"CMD_CLEAR_CNT", ASL_CMD_CLEAR_CNT_MASK, ASL_CMD_CLEAR_CNT_SHIFT, 1},
+      {"STATUS_INIT_BUSY", ASL_STATUS_INIT_BUSY_MASK, ASL_STATUS_INIT_BUSY_SHIFT, 1},
+      {"STATUS_COMMIT_BUSY", ASL_STATUS_COMMIT_BUSY_MASK, ASL_STATUS_COMMIT_BUSY_SHIFT, 1},
+      {"STATUS_WINDOW", ASL_STATUS_WINDOW_MASK, ASL_STATUS_WINDOW_SHIFT, 1},
+      {"WIN_ADDR_QUAD", ASL_WIN_ADDR_QUAD_MASK, ASL_WIN_ADDR_QUAD_SHIFT, 6},
+      {"WIN_ADDR_GROUP", ASL_WIN_ADDR_GROUP_MASK, ASL_WIN_ADDR_GROUP_SHIFT, 8},
+      {"COMMIT_GROUP", ASL_COMMIT_GROUP_MASK, ASL_COMMIT_GROUP_SHIFT, 8},
+      {"COMMIT_OP", ASL_COMMIT_OP_MASK, ASL_COMMIT_OP_SHIFT, 2},
+      {"COMMIT_STAT_GROUP", ASL_COMMIT_STAT_GROUP_MASK, ASL_COMMIT_STAT_GROUP_SHIFT, 8},
+  };
+  for (const Pair& p : pairs) {
+    if (p.mask != (((1u << p.width) - 1u) << p.shift)) {
+      printf("ERROR asl_regs.h %s mask 0x%x does not match shift %u\n", p.name, p.mask, p.shift);
+      errors++;
+    }
+  }
+  if (ASL_REG_DRE_THR(ASL_DRE_THR_COUNT - 1) != 0x050u || ASL_REG_SPEED(ASL_SPEED_COUNT - 1) != 0x060u ||
+      ASL_REG_GROUP_VALID(ASL_GROUP_VALID_COUNT - 1) != 0x09Cu) {
+    printf("ERROR asl_regs.h register arrays do not end where the map says\n");
+    errors++;
+  }
+
+  printf("%u values compared, %u localparams found in %s\n", n_checks, found, vh_path);
+  if (errors) {
+    printf("TEST FAIL %d errors\n", errors);
+    return 1;
+  }
+  printf("TEST PASS\n");
+  return 0;
+}

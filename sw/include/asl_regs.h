@@ -1,0 +1,156 @@
+/* ============================================================================
+ * asl_regs.h : Asansol-LB register map for software
+ * ============================================================================
+ */
+
+#ifndef ASL_REGS_H
+#define ASL_REGS_H
+
+#include <stdint.h>
+
+#define ASL_APB_ADDR_W              12u
+
+/* ---------------------------------------------------------------- identity and control */
+#define ASL_REG_ID                  0x000u
+#define ASL_REG_BUILD               0x004u
+#define ASL_REG_CTRL                0x008u
+#define ASL_REG_CMD                 0x00Cu
+#define ASL_REG_STATUS              0x010u
+#define ASL_REG_LEAF_ID             0x014u
+#define ASL_REG_SEED0               0x018u
+#define ASL_REG_SEED1               0x01Cu
+#define ASL_REG_CLK_PERIOD          0x020u
+#define ASL_REG_QUANTUM             0x024u
+#define ASL_REG_GAP                 0x028u
+#define ASL_REG_ADMIN_LO            0x02Cu
+#define ASL_REG_ADMIN_HI            0x030u
+#define ASL_REG_DRE_CFG             0x034u
+#define ASL_REG_DRE_THR0            0x038u
+#define ASL_REG_DRE_THR(i)          (ASL_REG_DRE_THR0 + 4u * (uint32_t)(i))
+#define ASL_DRE_THR_COUNT           7u
+#define ASL_REG_SPEED0              0x054u
+#define ASL_REG_SPEED(i)            (ASL_REG_SPEED0 + 4u * (uint32_t)(i))
+#define ASL_SPEED_COUNT             4u
+#define ASL_REG_AGE_PERIOD          0x064u
+#define ASL_REG_WIN_ADDR            0x068u
+#define ASL_REG_WIN_DATA            0x06Cu
+#define ASL_REG_COMMIT              0x070u
+#define ASL_REG_COMMIT_STAT         0x074u
+#define ASL_REG_GROUP_VALID0        0x080u
+#define ASL_REG_GROUP_VALID(i)      (ASL_REG_GROUP_VALID0 + 4u * (uint32_t)(i))
+#define ASL_GROUP_VALID_COUNT       8u
+#define ASL_REG_IRQ_STATUS          0x0A0u
+#define ASL_REG_IRQ_ENABLE          0x0A4u
+
+/* ---------------------------------------------------------------- counters */
+#define ASL_REG_CNT_DECISIONS0      0x100u
+#define ASL_REG_CNT_DECISIONS(lane) (ASL_REG_CNT_DECISIONS0 + 4u * (uint32_t)(lane))
+#define ASL_REG_CNT_BYTES0          0x110u
+#define ASL_REG_CNT_BYTES(lane)     (ASL_REG_CNT_BYTES0 + 4u * (uint32_t)(lane))
+#define ASL_REG_CNT_STARTS          0x120u
+#define ASL_REG_CNT_HITS            0x124u
+#define ASL_REG_CNT_COLLISIONS      0x128u
+#define ASL_REG_CNT_INHERITED       0x12Cu
+#define ASL_REG_CNT_TILE_OVF        0x130u
+#define ASL_REG_CNT_NOPATH          0x134u
+#define ASL_REG_CNT_FLT_PERR        0x138u
+#define ASL_REG_CNT_WB_DROP         0x13Cu
+#define ASL_REG_CNT_SWEEP_OVR       0x140u
+#define ASL_REG_CNT_COMMITS         0x144u
+#define ASL_REG_CNT_CONG            0x148u
+#define ASL_REG_CNT_REMAPS          0x14Cu
+#define ASL_REG_CNT_CTB_PERR        0x150u
+#define ASL_REG_CNT_CTB_DROP        0x154u
+#define ASL_REG_CNT_SHIM_BAD        0x158u
+#define ASL_REG_CNT_SCRUB_OVR       0x15Cu
+#define ASL_REG_CNT_ROW_READS       0x160u
+#define ASL_REG_CNT_FLT_WRITES      0x164u
+#define ASL_REG_CNT_TILE_USE        0x168u
+#define ASL_REG_CNT_ARRIVALS        0x16Cu
+#define ASL_REG_CNT_LAST            0x16Cu
+
+/* ---------------------------------------------------------------- ID and BUILD */
+#define ASL_ID_VALUE                0x41534C01u
+#define ASL_BUILD_CONG_SHIFT        0u
+#define ASL_BUILD_CONG_MASK         0x00000001u
+#define ASL_BUILD_FLOWLET_SHIFT     1u
+#define ASL_BUILD_FLOWLET_MASK      0x00000002u
+
+/* ---------------------------------------------------------------- CTRL and CMD */
+#define ASL_CTRL_CONG_EN_SHIFT      0u
+#define ASL_CTRL_CONG_EN_MASK       0x00000001u
+#define ASL_CMD_FLUSH_SHIFT         0u
+#define ASL_CMD_FLUSH_MASK          0x00000001u
+#define ASL_CMD_CLEAR_CNT_SHIFT     1u
+#define ASL_CMD_CLEAR_CNT_MASK      0x00000002u
+
+/* ---------------------------------------------------------------- STATUS */
+#define ASL_STATUS_INIT_BUSY_SHIFT   0u
+#define ASL_STATUS_INIT_BUSY_MASK    0x00000001u
+#define ASL_STATUS_COMMIT_BUSY_SHIFT 1u
+#define ASL_STATUS_COMMIT_BUSY_MASK  0x00000002u
+#define ASL_STATUS_WINDOW_SHIFT      2u
+#define ASL_STATUS_WINDOW_MASK       0x00000004u
+
+/* ---------------------------------------------------------------- configuration fields */
+#define ASL_LEAF_ID_MASK            0x000003FFu
+#define ASL_CLK_PERIOD_MASK         0x00FFFFFFu
+#define ASL_CLK_PERIOD_FRAC_BITS    16u
+#define ASL_CLK_PERIOD_RESET        0x00032000u
+#define ASL_QUANTUM_MASK            0x0000000Fu
+#define ASL_QUANTUM_MIN             6u
+#define ASL_QUANTUM_MAX             12u
+#define ASL_GAP_MASK                0x00000FFFu
+#define ASL_GAP_MIN                 1u
+#define ASL_GAP_MAX                 3072u
+#define ASL_GAP_RESET               16u
+#define ASL_DRE_CFG_SHIFT_MASK      0x0000000Fu
+#define ASL_DRE_THR_MASK            0x0FFFFFFFu
+#define ASL_SPEED_BITS              2u
+#define ASL_SPEED_800G              0u
+#define ASL_SPEED_400G              1u
+#define ASL_SPEED_200G              2u
+#define ASL_SPEED_100G              3u
+#define ASL_AGE_PERIOD_MASK         0x0000FFFFu
+#define ASL_AGE_PERIOD_RESET        100u
+
+/* ---------------------------------------------------------------- shadow window and commit */
+#define ASL_WIN_ADDR_QUAD_SHIFT     0u
+#define ASL_WIN_ADDR_QUAD_MASK      0x0000003Fu
+#define ASL_WIN_ADDR_GROUP_SHIFT    8u
+#define ASL_WIN_ADDR_GROUP_MASK     0x0000FF00u
+#define ASL_WIN_DATA_SLOT_MASK      0x3Fu
+#define ASL_COMMIT_GROUP_SHIFT      0u
+#define ASL_COMMIT_GROUP_MASK       0x000000FFu
+#define ASL_COMMIT_OP_SHIFT         8u
+#define ASL_COMMIT_OP_MASK          0x00000300u
+#define ASL_COMMIT_OP_COMMIT        1u
+#define ASL_COMMIT_OP_DISABLE       2u
+#define ASL_COMMIT_STAT_BUSY_MASK   0x00000001u
+#define ASL_COMMIT_STAT_GROUP_SHIFT 8u
+#define ASL_COMMIT_STAT_GROUP_MASK  0x0000FF00u
+
+/* ---------------------------------------------------------------- interrupt bits */
+#define ASL_IRQ_WB_DROP_SHIFT       0u
+#define ASL_IRQ_SWEEP_OVR_SHIFT     1u
+#define ASL_IRQ_FLT_PERR_SHIFT      2u
+#define ASL_IRQ_CTB_PERR_SHIFT      3u
+#define ASL_IRQ_CTB_DROP_SHIFT      4u
+#define ASL_IRQ_SHIM_BAD_SHIFT      5u
+#define ASL_IRQ_INIT_DONE_SHIFT     6u
+#define ASL_IRQ_COMMIT_DONE_SHIFT   7u
+#define ASL_IRQ_SCRUB_OVR_SHIFT     8u
+#define ASL_IRQ_W                   9u
+
+#define ASL_IRQ_WB_DROP             (1u << ASL_IRQ_WB_DROP_SHIFT)
+#define ASL_IRQ_SWEEP_OVR           (1u << ASL_IRQ_SWEEP_OVR_SHIFT)
+#define ASL_IRQ_FLT_PERR            (1u << ASL_IRQ_FLT_PERR_SHIFT)
+#define ASL_IRQ_CTB_PERR            (1u << ASL_IRQ_CTB_PERR_SHIFT)
+#define ASL_IRQ_CTB_DROP            (1u << ASL_IRQ_CTB_DROP_SHIFT)
+#define ASL_IRQ_SHIM_BAD            (1u << ASL_IRQ_SHIM_BAD_SHIFT)
+#define ASL_IRQ_INIT_DONE           (1u << ASL_IRQ_INIT_DONE_SHIFT)
+#define ASL_IRQ_COMMIT_DONE         (1u << ASL_IRQ_COMMIT_DONE_SHIFT)
+#define ASL_IRQ_SCRUB_OVR           (1u << ASL_IRQ_SCRUB_OVR_SHIFT)
+#define ASL_IRQ_ALL                 ((1u << ASL_IRQ_W) - 1u)
+
+#endif /* ASL_REGS_H */
