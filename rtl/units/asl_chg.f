@@ -1,1 +1,4 @@
+rtl/units/asl_chg_mod.v
+rtl/units/asl_chg_kth.v
+rtl/units/asl_chg_lane.v
 rtl/units/asl_chg.v

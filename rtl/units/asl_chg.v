@@ -35,6 +35,7 @@ module asl_chg (
 );
 
   `include "asl_defs.vh"
+  `include "asl_regs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -74,18 +75,299 @@ module asl_chg (
   output wire [ASL_GROUPS-1:0] chg_grp_valid;
   output wire chg_ev_commit;
 
-  // STUB
-  assign chg_snap          = {ASL_UPLINKS{1'b0}};
-  assign chg_live_s10      = {ASL_LANES * ASL_UPLINKS{1'b0}};
-  assign chg_live_s15      = {ASL_LANES * ASL_UPLINKS{1'b0}};
-  assign chg_mask_s15      = {ASL_LANES * ASL_UPLINKS{1'b0}};
-  assign chg_hash_path_s15 = {ASL_LANES * ASL_UPLINK_W{1'b0}};
-  assign chg_hash_kind_s15 = {ASL_LANES{ASL_KIND_NOPATH}};
-  assign chg_grp_ok_s15    = {ASL_LANES{1'b0}};
-  assign chg_win_ack       = csr_win_req;
-  assign chg_win_rdata     = 32'd0;
-  assign chg_commit_busy   = 1'b0;
-  assign chg_grp_valid     = {ASL_GROUPS{1'b0}};
-  assign chg_ev_commit     = 1'b0;
+  localparam MACRO_W = 3;
+  localparam QUAD_W = 6;
+  localparam SLOTS_W = ASL_MEM_SLOTS * ASL_UPLINK_W;
+  localparam TABLE_W = ASL_SLOTS * ASL_UPLINK_W;
+  localparam PAD_W = ASL_MEM_WORD_W - SLOTS_W;
+  localparam REPLICAS = ASL_LANES * ASL_MEM_MACROS;
+  localparam STEP_W = 3;
+  localparam [STEP_W-1:0] STEP_SWITCH = 3'd7;
+  localparam [1:0] WIN_IDLE = 2'd0;
+  localparam [1:0] WIN_CAPTURE = 2'd1;
+  localparam [1:0] WIN_FINISH = 2'd2;
+
+  // ---------------------------------------------------------------- status snapshot
+  reg [ASL_UPLINKS-1:0] chg_snap_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chg_snap_q <= {ASL_UPLINKS{1'b0}};
+    else chg_snap_q <= uplink_up & ~csr_admin_down;
+  end
+
+  assign chg_snap = chg_snap_q;
+
+  // ---------------------------------------------------------------- shadow clear
+  reg                   chg_clr_busy_q;
+  reg [ASL_GROUP_W-1:0] chg_clr_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_clr_busy_q <= 1'b1;
+      chg_clr_addr_q <= {ASL_GROUP_W{1'b0}};
+    end else if (chg_clr_busy_q) begin
+      chg_clr_addr_q <= chg_clr_addr_q + 1'b1;
+      if (chg_clr_addr_q == {ASL_GROUP_W{1'b1}}) chg_clr_busy_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------- commit command
+  reg chg_cmt_busy_q;
+  reg chg_cmt_commit_q;
+  reg [ASL_GROUP_W-1:0] chg_cmt_group_q;
+  reg [STEP_W-1:0] chg_cmt_step_q;
+  reg chg_cmt_wait_q;
+  reg chg_cmt_rd_pend_q;
+  reg chg_cmt_load_q;
+  reg chg_cmt_zero_q;
+  reg chg_cmt_build_q;
+  reg chg_serve_q;
+  reg [REPLICAS-1:0] chg_done_q;
+  reg chg_ev_q;
+  reg [ASL_GROUPS-1:0] chg_grp_valid_q;
+
+  wire chg_op_commit = csr_commit_op == ASL_COMMIT_OP_COMMIT;
+  wire chg_op_disable = csr_commit_op == ASL_COMMIT_OP_DISABLE;
+  wire chg_cmd = csr_commit_req & ~chg_cmt_busy_q & (chg_op_commit | chg_op_disable);
+  wire chg_cmd_commit = chg_cmd & chg_op_commit;
+
+  // ---------------------------------------------------------------- window state
+  reg [1:0] chg_win_state_q;
+  reg [SLOTS_W-1:0] chg_win_word_q;
+  reg [31:0] chg_win_rdata_q;
+  reg chg_win_write_q;
+  reg [ASL_GROUP_W-1:0] chg_win_group_q;
+  reg [MACRO_W-1:0] chg_win_macro_q;
+
+  wire chg_win_wr_now = (chg_win_state_q == WIN_FINISH) & chg_win_write_q;
+  wire [MACRO_W-1:0] chg_win_macro = csr_win_quad[QUAD_W-1:QUAD_W-MACRO_W];
+  wire [QUAD_W-MACRO_W-1:0] chg_win_sub = csr_win_quad[QUAD_W-MACRO_W-1:0];
+
+  // ---------------------------------------------------------------- shadow arbitration
+  // The commit read takes every shadow macro for one cycle. It yields only to
+  // a window write already in its last cycle and then follows one cycle later.
+  wire chg_cmt_rd_now = (chg_cmd_commit & ~chg_clr_busy_q & ~chg_win_wr_now) | chg_cmt_rd_pend_q;
+  wire chg_win_start = (chg_win_state_q == WIN_IDLE) & csr_win_req & ~chg_clr_busy_q & ~chg_cmt_rd_now;
+
+  wire [ASL_MEM_MACROS-1:0] chg_sh_ce;
+  wire [ASL_MEM_MACROS-1:0] chg_sh_we;
+  wire [ASL_GROUP_W-1:0] chg_sh_addr =
+      chg_clr_busy_q ? chg_clr_addr_q :
+      chg_cmt_rd_pend_q ? chg_cmt_group_q :
+      chg_cmt_rd_now ? csr_commit_group :
+      chg_win_wr_now ? chg_win_group_q : csr_win_group;
+  wire [ASL_MEM_WORD_W-1:0] chg_sh_wdata =
+      chg_clr_busy_q ? {ASL_MEM_WORD_W{1'b0}} : {{PAD_W{1'b0}}, chg_win_word_q};
+  wire [ASL_MEM_WORD_W*ASL_MEM_MACROS-1:0] chg_sh_rdata;
+
+  genvar m;
+  generate
+    for (m = 0; m < ASL_MEM_MACROS; m = m + 1) begin : g_shadow
+      wire chg_win_rd = chg_win_start & (chg_win_macro == m);
+      wire chg_win_wr = chg_win_wr_now & (chg_win_macro_q == m);
+
+      assign chg_sh_ce[m] = chg_clr_busy_q | chg_cmt_rd_now | chg_win_rd | chg_win_wr;
+      assign chg_sh_we[m] = chg_clr_busy_q | chg_win_wr;
+
+      asl_ram_sp #(
+          .DEPTH (ASL_GROUPS),
+          .WIDTH (ASL_MEM_WORD_W),
+          .ADDR_W(ASL_GROUP_W)
+      ) u_shadow (
+          .clk  (clk),
+          .ce   (chg_sh_ce[m]),
+          .we   (chg_sh_we[m]),
+          .addr (chg_sh_addr),
+          .wdata(chg_sh_wdata),
+          .rdata(chg_sh_rdata[m*ASL_MEM_WORD_W+:ASL_MEM_WORD_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- window access
+  wire [ASL_MEM_WORD_W-1:0] chg_win_rword = chg_sh_rdata[chg_win_macro_q*ASL_MEM_WORD_W+:ASL_MEM_WORD_W];
+
+  reg [SLOTS_W-1:0] chg_win_merge;
+  reg [31:0] chg_win_rbyte;
+
+  integer j;
+
+  always @(*) begin
+    chg_win_merge = chg_win_rword[SLOTS_W-1:0];
+    chg_win_rbyte = 32'd0;
+    for (j = 0; j < ASL_MEM_SLOTS; j = j + 1) begin
+      if (j[4:2] == chg_win_sub) begin
+        chg_win_rbyte[8*j[1:0]+:ASL_UPLINK_W] = chg_win_rword[ASL_UPLINK_W*j+:ASL_UPLINK_W];
+        if (csr_win_strb[j[1:0]])
+          chg_win_merge[ASL_UPLINK_W*j+:ASL_UPLINK_W] = csr_win_wdata[8*j[1:0]+:ASL_UPLINK_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_win_state_q <= WIN_IDLE;
+      chg_win_write_q <= 1'b0;
+    end else begin
+      if (chg_win_start) chg_win_write_q <= csr_win_write;
+      case (chg_win_state_q)
+        WIN_IDLE: if (chg_win_start) chg_win_state_q <= WIN_CAPTURE;
+        WIN_CAPTURE: chg_win_state_q <= WIN_FINISH;
+        default: chg_win_state_q <= WIN_IDLE;
+      endcase
+    end
+  end
+
+  // The write goes to the word that was read, whatever the request shows in
+  // its acknowledge cycle.
+  always @(posedge clk) begin
+    if (chg_win_start) begin
+      chg_win_group_q <= csr_win_group;
+      chg_win_macro_q <= chg_win_macro;
+    end
+    if (chg_win_state_q == WIN_CAPTURE) begin
+      chg_win_word_q  <= chg_win_merge;
+      chg_win_rdata_q <= chg_win_rbyte;
+    end
+  end
+
+  assign chg_win_ack   = chg_win_state_q == WIN_FINISH;
+  assign chg_win_rdata = chg_win_rdata_q;
+
+  // ---------------------------------------------------------------- commit sequence
+  // The group state switches at the end of cycle R+7, so reads issued from
+  // R+8 see the new state and reads up to R+7 the old one.
+  wire                chg_switch = chg_cmt_wait_q & (chg_cmt_step_q == STEP_SWITCH);
+  wire [REPLICAS-1:0] chg_wr_done;
+  wire [REPLICAS-1:0] chg_done_next = chg_done_q | chg_wr_done;
+  wire                chg_release = chg_serve_q & (&chg_done_next);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_cmt_busy_q    <= 1'b0;
+      chg_cmt_commit_q  <= 1'b0;
+      chg_cmt_group_q   <= {ASL_GROUP_W{1'b0}};
+      chg_cmt_step_q    <= {STEP_W{1'b0}};
+      chg_cmt_wait_q    <= 1'b0;
+      chg_cmt_rd_pend_q <= 1'b0;
+      chg_cmt_load_q    <= 1'b0;
+      chg_cmt_zero_q    <= 1'b0;
+      chg_cmt_build_q   <= 1'b0;
+      chg_serve_q       <= 1'b0;
+      chg_done_q        <= {REPLICAS{1'b0}};
+      chg_ev_q          <= 1'b0;
+      chg_grp_valid_q   <= {ASL_GROUPS{1'b0}};
+    end else begin
+      chg_cmt_rd_pend_q <= chg_cmd_commit & ~chg_clr_busy_q & chg_win_wr_now;
+      chg_cmt_load_q    <= chg_cmt_rd_now | (chg_cmd_commit & chg_clr_busy_q);
+      chg_cmt_zero_q    <= chg_cmd_commit & chg_clr_busy_q;
+      chg_cmt_build_q   <= chg_cmt_load_q;
+      chg_ev_q          <= 1'b0;
+
+      if (chg_cmd) begin
+        chg_cmt_busy_q   <= 1'b1;
+        chg_cmt_commit_q <= chg_op_commit;
+        chg_cmt_group_q  <= csr_commit_group;
+        chg_cmt_step_q   <= {{(STEP_W - 1) {1'b0}}, 1'b1};
+        chg_cmt_wait_q   <= 1'b1;
+        chg_done_q       <= {REPLICAS{1'b0}};
+      end else if (chg_cmt_wait_q) begin
+        chg_cmt_step_q <= chg_cmt_step_q + 1'b1;
+      end
+
+      if (chg_switch) begin
+        chg_cmt_wait_q                   <= 1'b0;
+        chg_grp_valid_q[chg_cmt_group_q] <= chg_cmt_commit_q;
+        chg_serve_q                      <= chg_cmt_commit_q;
+        if (!chg_cmt_commit_q) begin
+          chg_cmt_busy_q <= 1'b0;
+          chg_ev_q       <= 1'b1;
+        end
+      end
+
+      if (chg_serve_q) chg_done_q <= chg_done_next;
+
+      if (chg_release) begin
+        chg_serve_q    <= 1'b0;
+        chg_cmt_busy_q <= 1'b0;
+        chg_ev_q       <= 1'b1;
+      end
+    end
+  end
+
+  assign chg_commit_busy = chg_cmt_busy_q | chg_cmd;
+  assign chg_grp_valid   = chg_grp_valid_q;
+  assign chg_ev_commit   = chg_ev_q;
+
+  // ---------------------------------------------------------------- commit buffer
+  // The slots load in the cycle after the shadow read, zero when the commit
+  // came during the post-reset clear, and the mask is built from them a
+  // cycle later. Both are steady from R+4 until the buffer is released.
+  wire chg_buf_gclk;
+
+  asl_cg u_buf_cg (
+      .clk    (clk),
+      .en     (chg_cmt_load_q),
+      .test_en(1'b0),
+      .gclk   (chg_buf_gclk)
+  );
+
+  reg [TABLE_W-1:0] chg_buf_slots_q;
+  reg [ASL_UPLINKS-1:0] chg_buf_mask_q;
+  reg [TABLE_W-1:0] chg_sh_slots;
+  reg [ASL_UPLINKS-1:0] chg_buf_build;
+
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < ASL_MEM_MACROS; k = k + 1) begin
+      chg_sh_slots[k*SLOTS_W+:SLOTS_W] = chg_sh_rdata[k*ASL_MEM_WORD_W+:SLOTS_W];
+    end
+  end
+
+  always @(posedge chg_buf_gclk) begin
+    chg_buf_slots_q <= chg_cmt_zero_q ? {TABLE_W{1'b0}} : chg_sh_slots;
+  end
+
+  always @(*) begin
+    chg_buf_build = {ASL_UPLINKS{1'b0}};
+    for (k = 0; k < ASL_SLOTS; k = k + 1) begin
+      chg_buf_build[chg_buf_slots_q[k*ASL_UPLINK_W+:ASL_UPLINK_W]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chg_cmt_build_q) chg_buf_mask_q <= chg_buf_build;
+  end
+
+  // ---------------------------------------------------------------- lanes
+  genvar lane;
+  generate
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
+      asl_chg_lane u_lane (
+          .clk(clk),
+          .rst_n(rst_n),
+          .chg_snap(chg_snap_q),
+          .lane_mem_valid_s8(lane_mem_valid_s8[lane]),
+          .lane_group_s8(lane_group_s8[lane*ASL_GROUP_W+:ASL_GROUP_W]),
+          .lane_slot_s8(lane_slot_s8[lane*ASL_SLOT_W+:ASL_SLOT_W]),
+          .lane_div_s8(lane_div_s8[lane*ASL_DIV_W+:ASL_DIV_W]),
+          .chg_grp_valid(chg_grp_valid_q),
+          .chg_serve_q(chg_serve_q),
+          .chg_buf_group_q(chg_cmt_group_q),
+          .chg_buf_slots_q(chg_buf_slots_q),
+          .chg_buf_mask_q(chg_buf_mask_q),
+          .chg_wr_pend      (chg_serve_q ? ~chg_done_q[lane*ASL_MEM_MACROS+:ASL_MEM_MACROS] :
+                                           {ASL_MEM_MACROS{1'b0}}),
+          .chg_wr_done(chg_wr_done[lane*ASL_MEM_MACROS+:ASL_MEM_MACROS]),
+          .chg_live_s10(chg_live_s10[lane*ASL_UPLINKS+:ASL_UPLINKS]),
+          .chg_live_s15(chg_live_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
+          .chg_mask_s15(chg_mask_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
+          .chg_hash_path_s15(chg_hash_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
+          .chg_hash_kind_s15(chg_hash_kind_s15[lane*ASL_KIND_W+:ASL_KIND_W]),
+          .chg_grp_ok_s15(chg_grp_ok_s15[lane])
+      );
+    end
+  endgenerate
 
 endmodule

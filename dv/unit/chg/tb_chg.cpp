@@ -1,0 +1,613 @@
+// ============================================================================
+// tb_chg.cpp : group tables, commit and hash path against a model
+// ============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <algorithm>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vasl_chg.h"
+#include "verilated.h"
+
+namespace {
+
+// ---------------------------------------------------------------- constants
+constexpr int kLanes = 4;
+constexpr int kGroups = 256;
+constexpr int kSlots = 256;
+constexpr int kQuads = 64;
+constexpr int kKindHash = 2;
+constexpr int kKindRemap = 3;
+constexpr int kKindNopath = 4;
+constexpr int kOpCommit = 1;
+constexpr int kOpDisable = 2;
+constexpr uint64_t kSwitchDelay = 8;     // reads issued from R+8 see a command
+constexpr uint64_t kClearLimit = 300;    // window wait after reset
+constexpr uint64_t kWindowLimit = 4;     // window wait otherwise
+constexpr uint64_t kCommitWatchdog = 2000;
+constexpr int kResetCycles = 16;
+constexpr int kHotGroups[] = {3, 77, 128, 255, 5};
+
+// ---------------------------------------------------------------- expected read
+struct Expect {
+  uint64_t live = 0;
+  uint64_t mask = 0;
+  int path = 0;
+  int kind = kKindNopath;
+  bool ok = false;
+};
+
+struct Change {
+  uint64_t apply;
+  int group;
+  bool commit;
+  uint8_t slots[kSlots];
+};
+
+struct Window {
+  bool active = false;
+  bool write = false;
+  int group = 0;
+  int quad = 0;
+  uint32_t wdata = 0;
+  int strb = 0;
+  uint64_t start = 0;
+  int remaining = 0;  // accesses left in an auto-increment run
+};
+
+struct Commit {
+  bool active = false;
+  bool commit = false;
+  int group = 0;
+  uint64_t request = 0;
+  bool hammered = false;
+  bool blocking = false;
+  int block_macro[kLanes] = {};
+  int block_length[kLanes] = {};
+};
+
+struct Stats {
+  uint64_t reads = 0;
+  uint64_t kinds[8] = {};
+  uint64_t boundary_old = 0;
+  uint64_t boundary_new = 0;
+  uint64_t blocking_reads = 0;
+  uint64_t window_reads = 0;
+  uint64_t window_writes = 0;
+  uint64_t partial_writes = 0;
+  uint64_t commits = 0;
+  uint64_t disables = 0;
+  uint64_t ignored = 0;
+  uint64_t commit_on_write_ack = 0;
+  uint64_t commit_in_clear = 0;
+  uint64_t longest_commit = 0;
+  uint64_t longest_window = 0;
+};
+
+uint64_t LaneWord(const VlWide<8>& wide, int lane) {
+  return uint64_t(wide[2 * lane]) | (uint64_t(wide[2 * lane + 1]) << 32);
+}
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed)
+      : context_(context), dut_(std::make_unique<Vasl_chg>(context)), rng_(seed) {}
+
+  // ---------------------------------------------------------------- model state
+  uint8_t shadow_[kGroups][kSlots] = {};
+  uint8_t visible_[kGroups][kSlots] = {};
+  bool valid_[kGroups] = {};
+  uint64_t members_[kGroups] = {};
+  std::deque<Change> pending_;
+  std::deque<std::pair<uint64_t, Expect>> due_s10_[kLanes];
+  std::deque<std::pair<uint64_t, Expect>> due_s15_[kLanes];
+  uint64_t snap_ = 0;
+  uint64_t up_ = ~0ull;
+  uint64_t admin_ = 0;
+  uint64_t cycle_ = 0;
+  uint64_t errors_ = 0;
+  Window win_;
+  Window held_;
+  bool hold_ = false;
+  Commit cmt_;
+  Stats stats_;
+  uint64_t next_window_ = 0;
+  int member_pool_[kGroups][64];
+  int pool_size_[kGroups] = {};
+
+  // Directed stimulus knobs.
+  int hammer_lane_ = -1;
+  int hammer_group_ = 0;
+  double commit_rate_ = 1.0 / 120;
+  int force_op_ = -1;
+  int force_group_ = 0;
+  uint64_t total_cycles_ = 0;
+
+  void Error(const char* what) {
+    if (errors_ < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, what);
+    ++errors_;
+  }
+
+  // ---------------------------------------------------------------- clocking
+  void Edge() {
+    context_->timeInc(1);
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    dut_->clk = 0;
+    dut_->eval();
+  }
+
+  void Reset() {
+    dut_->rst_n = 0;
+    dut_->lane_mem_valid_s8 = 0;
+    dut_->csr_win_req = 0;
+    dut_->csr_commit_req = 0;
+    dut_->uplink_up = 0;
+    dut_->csr_admin_down = 0;
+    dut_->clk = 0;
+    dut_->eval();
+    for (int i = 0; i < kResetCycles; ++i) Edge();
+    dut_->rst_n = 1;
+    dut_->eval();
+
+    std::memset(shadow_, 0, sizeof(shadow_));
+    std::memset(valid_, 0, sizeof(valid_));
+    pending_.clear();
+    for (int lane = 0; lane < kLanes; ++lane) {
+      due_s10_[lane].clear();
+      due_s15_[lane].clear();
+      for (uint64_t c = 0; c < 2; ++c) due_s10_[lane].push_back({c, Expect{}});
+      for (uint64_t c = 0; c < 7; ++c) due_s15_[lane].push_back({c, Expect{}});
+    }
+    snap_ = 0;
+    cycle_ = 0;
+    win_ = Window{};
+    hold_ = false;
+    cmt_ = Commit{};
+    next_window_ = 0;
+  }
+
+  // ---------------------------------------------------------------- reference
+  Expect Predict(bool valid, int group, int slot, uint32_t dividend) const {
+    Expect e;
+    if (!valid || !valid_[group]) return e;
+    e.ok = true;
+    e.mask = members_[group];
+    e.live = snap_ & e.mask;
+    const int member = visible_[group][slot];
+    if ((snap_ >> member) & 1) {
+      e.kind = kKindHash;
+      e.path = member;
+      return e;
+    }
+    const int count = __builtin_popcountll(e.live);
+    if (count == 0) return e;
+    int rank = int(dividend % uint32_t(count));
+    for (int bit = 0; bit < 64; ++bit) {
+      if ((e.live >> bit) & 1) {
+        if (rank == 0) {
+          e.path = bit;
+          break;
+        }
+        --rank;
+      }
+    }
+    e.kind = kKindRemap;
+    return e;
+  }
+
+  void ApplyPending() {
+    while (!pending_.empty() && pending_.front().apply <= cycle_) {
+      const Change& ch = pending_.front();
+      valid_[ch.group] = ch.commit;
+      if (ch.commit) {
+        std::memcpy(visible_[ch.group], ch.slots, kSlots);
+        members_[ch.group] = 0;
+        for (int s = 0; s < kSlots; ++s) members_[ch.group] |= 1ull << ch.slots[s];
+      }
+      pending_.pop_front();
+    }
+  }
+
+  // ---------------------------------------------------------------- output checks
+  void CheckOutputs() {
+    if (dut_->chg_snap != snap_) Error("snapshot differs");
+
+    for (int g = 0; g < kGroups; ++g) {
+      const bool bit = (dut_->chg_grp_valid[g / 32] >> (g % 32)) & 1;
+      if (bit != valid_[g]) {
+        char text[96];
+        std::snprintf(text, sizeof(text), "group valid %d is %d, expected %d", g, int(bit),
+                      int(valid_[g]));
+        Error(text);
+      }
+    }
+
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (due_s10_[lane].empty() || due_s10_[lane].front().first != cycle_) {
+        Error("s10 expectation queue out of step");
+      } else {
+        const Expect& e = due_s10_[lane].front().second;
+        if (LaneWord(dut_->chg_live_s10, lane) != e.live) Error("live s10 differs");
+        due_s10_[lane].pop_front();
+      }
+      if (due_s15_[lane].empty() || due_s15_[lane].front().first != cycle_) {
+        Error("s15 expectation queue out of step");
+        continue;
+      }
+      const Expect& e = due_s15_[lane].front().second;
+      const uint64_t live = LaneWord(dut_->chg_live_s15, lane);
+      const uint64_t mask = LaneWord(dut_->chg_mask_s15, lane);
+      const int path = (dut_->chg_hash_path_s15 >> (6 * lane)) & 0x3f;
+      const int kind = (dut_->chg_hash_kind_s15 >> (3 * lane)) & 0x7;
+      const bool ok = (dut_->chg_grp_ok_s15 >> lane) & 1;
+      if (live != e.live || mask != e.mask || path != e.path || kind != e.kind || ok != e.ok) {
+        char text[200];
+        std::snprintf(text, sizeof(text),
+                      "lane %d s15: live %016llx mask %016llx path %d kind %d ok %d, expected "
+                      "%016llx %016llx %d %d %d",
+                      lane, (unsigned long long)live, (unsigned long long)mask, path, kind,
+                      int(ok), (unsigned long long)e.live, (unsigned long long)e.mask, e.path,
+                      e.kind, int(e.ok));
+        Error(text);
+      }
+      due_s15_[lane].pop_front();
+    }
+  }
+
+  // ---------------------------------------------------------------- window
+  uint32_t PackQuad(int group, int quad) const {
+    uint32_t word = 0;
+    for (int i = 0; i < 4; ++i) word |= uint32_t(shadow_[group][4 * quad + i] & 0x3f) << (8 * i);
+    return word;
+  }
+
+  int DrawMember(int group) {
+    if (pool_size_[group] == 0) return int(rng_() % 64);
+    return member_pool_[group][rng_() % pool_size_[group]];
+  }
+
+  void NewPool(int group) {
+    static const int kSizes[] = {1, 2, 3, 4, 5, 8, 17, 33, 64};
+    const int size = kSizes[rng_() % (sizeof(kSizes) / sizeof(kSizes[0]))];
+    std::vector<int> all(64);
+    for (int i = 0; i < 64; ++i) all[i] = i;
+    std::shuffle(all.begin(), all.end(), rng_);
+    pool_size_[group] = size;
+    for (int i = 0; i < size; ++i) member_pool_[group][i] = all[i];
+  }
+
+  uint32_t DrawWord(int group) {
+    uint32_t word = 0;
+    for (int i = 0; i < 4; ++i) {
+      word |= uint32_t(DrawMember(group)) << (8 * i);
+      word |= uint32_t(rng_() & 3) << (8 * i + 6);  // bits 7:6 are ignored
+    }
+    return word;
+  }
+
+  int HotGroup() {
+    return kHotGroups[rng_() % (sizeof(kHotGroups) / sizeof(kHotGroups[0]))];
+  }
+
+  void WindowAck() {
+    if (!dut_->chg_win_ack) return;
+    if (!win_.active) {
+      Error("window acknowledge without a request");
+      return;
+    }
+    const uint64_t wait = cycle_ - win_.start;
+    if (win_.start < kClearLimit) {
+      if (cycle_ > std::max(kClearLimit, win_.start + kWindowLimit))
+        Error("window access held past the reset clear limit");
+    } else {
+      if (wait > kWindowLimit) Error("window access waited too long");
+      if (wait > stats_.longest_window) stats_.longest_window = wait;
+    }
+    if (win_.write) {
+      for (int i = 0; i < 4; ++i) {
+        if ((win_.strb >> i) & 1)
+          shadow_[win_.group][4 * win_.quad + i] = (win_.wdata >> (8 * i)) & 0x3f;
+      }
+      ++stats_.window_writes;
+      if (win_.strb != 0xf) ++stats_.partial_writes;
+    } else {
+      if (dut_->chg_win_rdata != PackQuad(win_.group, win_.quad)) {
+        char text[120];
+        std::snprintf(text, sizeof(text), "window read group %d quad %d: %08x, expected %08x",
+                      win_.group, win_.quad, dut_->chg_win_rdata,
+                      PackQuad(win_.group, win_.quad));
+        Error(text);
+      }
+      ++stats_.window_reads;
+    }
+    // The request stays up through its acknowledge cycle.
+    held_ = win_;
+    hold_ = true;
+    win_.active = false;
+    win_.quad = (win_.quad + 1) % kQuads;
+    next_window_ = cycle_ + 2 + rng_() % 3;
+  }
+
+  void WindowIssue() {
+    if (win_.active || cycle_ < next_window_) return;
+    if (win_.remaining > 0) {
+      --win_.remaining;
+      if (win_.write) win_.wdata = DrawWord(win_.group);
+    } else {
+      const int choice = int(rng_() % 10);
+      win_.group = rng_() % 4 != 0 ? HotGroup() : int(rng_() % kGroups);
+      win_.quad = int(rng_() % kQuads);
+      win_.strb = 0xf;
+      if (choice < 3) {
+        // fill the whole group from a fresh member pool
+        NewPool(win_.group);
+        win_.write = true;
+        win_.remaining = kQuads - 1;
+        win_.wdata = DrawWord(win_.group);
+      } else if (choice < 5) {
+        // read back a run of quads, wrapping within the group
+        win_.write = false;
+        win_.remaining = int(rng_() % 80);
+      } else if (choice < 8) {
+        win_.write = true;
+        win_.strb = int(rng_() % 16);
+        win_.wdata = DrawWord(win_.group);
+      } else {
+        win_.write = false;
+      }
+    }
+    win_.active = true;
+    win_.start = cycle_;
+  }
+
+  void DriveWindow() {
+    const Window& w = hold_ ? held_ : win_;
+    hold_ = false;
+    dut_->csr_win_req = w.active;
+    dut_->csr_win_write = w.write;
+    dut_->csr_win_group = w.group;
+    dut_->csr_win_quad = w.quad;
+    dut_->csr_win_wdata = w.wdata;
+    dut_->csr_win_strb = w.strb;
+  }
+
+  // ---------------------------------------------------------------- commit
+  void CommitEvent() {
+    if (!dut_->chg_ev_commit) return;
+    if (!cmt_.active) {
+      Error("commit event without a command");
+      return;
+    }
+    const uint64_t length = cycle_ - cmt_.request;
+    if (cmt_.commit ? length < kSwitchDelay : length != kSwitchDelay)
+      Error("commit event at the wrong cycle");
+    if (length > stats_.longest_commit && !cmt_.hammered) stats_.longest_commit = length;
+    cmt_.active = false;
+  }
+
+  void CommitIssue() {
+    dut_->csr_commit_req = 0;
+    int op = force_op_;
+    int group = force_group_;
+    force_op_ = -1;
+    if (op < 0) {
+      const bool rude = cmt_.active && rng_() % 300 == 0;
+      const bool polite = !cmt_.active && std::uniform_real_distribution<>(0, 1)(rng_) < commit_rate_;
+      if (!rude && !polite) return;
+      const int draw = int(rng_() % 20);
+      op = draw < 15 ? kOpCommit : draw < 19 ? kOpDisable : (rng_() % 2 ? 0 : 3);
+      group = rng_() % 8 != 0 ? HotGroup() : int(rng_() % kGroups);
+    }
+    dut_->csr_commit_req = 1;
+    dut_->csr_commit_op = op;
+    dut_->csr_commit_group = group;
+    if (cmt_.active || (op != kOpCommit && op != kOpDisable)) {
+      ++stats_.ignored;
+      return;
+    }
+    cmt_.active = true;
+    cmt_.commit = op == kOpCommit;
+    cmt_.group = group;
+    cmt_.request = cycle_;
+    cmt_.hammered = hammer_lane_ >= 0;
+    cmt_.blocking = rng_() % 2 == 0;
+    const int victim = int(rng_() % kLanes);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      cmt_.block_macro[lane] = int(rng_() % 8);
+      cmt_.block_length[lane] = lane == victim ? 2 + int(rng_() % 8) : int(rng_() % 4);
+    }
+    Change ch;
+    ch.apply = cycle_ + kSwitchDelay;
+    ch.group = group;
+    ch.commit = cmt_.commit;
+    std::memcpy(ch.slots, shadow_[group], kSlots);
+    pending_.push_back(ch);
+    if (cmt_.commit) ++stats_.commits;
+    else ++stats_.disables;
+    if (dut_->chg_win_ack && win_.write) ++stats_.commit_on_write_ack;
+    if (cycle_ < 256) ++stats_.commit_in_clear;
+  }
+
+  // ---------------------------------------------------------------- lanes and status
+  void DriveLanes() {
+    uint32_t valid = 0, groups = 0, slots = 0;
+    uint64_t dividends = 0;
+    // Around the switch, lanes either race reads of the committed group or
+    // hold one replica macro each with reads of other groups, which delays
+    // the replica writes of that lane and macro.
+    const bool near = cmt_.active && cycle_ >= cmt_.request + 5 && cycle_ <= cmt_.request + 10;
+    const bool racing = near && !cmt_.blocking;
+    const uint64_t block_from = cmt_.request + kSwitchDelay;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      bool v = near || rng_() % 10 != 0;
+      int group, slot;
+      uint32_t dividend = uint32_t(rng_() & 0xffff);
+      if (rng_() % 50 == 0) dividend = rng_() % 2 ? 0 : 0xffff;
+      if (lane == hammer_lane_) {
+        v = true;
+        group = hammer_group_;
+        slot = int(rng_() % 32);  // always replica macro 0
+      } else if (cmt_.active && cmt_.blocking && cycle_ >= block_from &&
+                 cycle_ < block_from + uint64_t(cmt_.block_length[lane])) {
+        v = true;
+        group = HotGroup();
+        if (group == cmt_.group) group = (group + 1) % kGroups;
+        slot = cmt_.block_macro[lane] * 32 + int(rng_() % 32);
+        ++stats_.blocking_reads;
+      } else {
+        if (racing && rng_() % 4 != 0) group = cmt_.group;
+        else if (rng_() % 10 < 7) group = HotGroup();
+        else group = int(rng_() % kGroups);
+        slot = int(rng_() % kSlots);
+      }
+      if (v) valid |= 1u << lane;
+      groups |= uint32_t(group) << (8 * lane);
+      slots |= uint32_t(slot) << (8 * lane);
+      dividends |= uint64_t(dividend) << (16 * lane);
+
+      const Expect e = Predict(v, group, slot, dividend);
+      due_s10_[lane].push_back({cycle_ + 2, e});
+      due_s15_[lane].push_back({cycle_ + 7, e});
+      if (v && valid_[group]) {
+        ++stats_.reads;
+        ++stats_.kinds[e.kind];
+      }
+      if (v && cmt_.active && group == cmt_.group) {
+        if (cycle_ == cmt_.request + kSwitchDelay - 1) ++stats_.boundary_old;
+        if (cycle_ == cmt_.request + kSwitchDelay) ++stats_.boundary_new;
+      }
+    }
+    dut_->lane_mem_valid_s8 = valid;
+    dut_->lane_group_s8 = groups;
+    dut_->lane_slot_s8 = slots;
+    dut_->lane_div_s8 = dividends;
+  }
+
+  void DriveStatus() {
+    const int draw = int(rng_() % 1000);
+    if (draw == 0) up_ = ~0ull;
+    else if (draw == 1) up_ = 0;
+    else if (draw == 2) up_ = rng_() & rng_() & rng_();
+    else if (draw < 10) up_ = rng_();
+    else for (int i = int(rng_() % 3); i > 0; --i) up_ ^= 1ull << (rng_() % 64);
+    if (rng_() % 500 == 0) admin_ = rng_() % 3 == 0 ? 0 : (rng_() & rng_() & rng_());
+    dut_->uplink_up = up_;
+    dut_->csr_admin_down = admin_;
+  }
+
+  // ---------------------------------------------------------------- one cycle
+  void Step() {
+    ApplyPending();
+    CheckOutputs();
+    WindowAck();
+    CommitEvent();
+
+    WindowIssue();
+    DriveWindow();
+    CommitIssue();
+    DriveLanes();
+    DriveStatus();
+    dut_->eval();
+
+    if (bool(dut_->chg_commit_busy) != cmt_.active) Error("commit busy differs");
+    if (cmt_.active && cycle_ - cmt_.request > kCommitWatchdog) {
+      Error("commit watchdog expired");
+      cmt_.active = false;
+    }
+
+    Edge();
+    snap_ = up_ & ~admin_;
+    ++cycle_;
+    ++total_cycles_;
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vasl_chg> dut_;
+  std::mt19937_64 rng_;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  Bench bench(context.get(), 0x63686775u);
+
+  // ---------------------------------------------------------------- reset and clear
+  // A window read is pending from cycle 0 and group 5 is committed in cycle 2.
+  // The read must wait for the clear and the commit loads the cleared shadow.
+  for (int pass = 0; pass < 2; ++pass) {
+    bench.Reset();
+    bench.win_ = Window{true, false, 5, 9, 0, 0xf, 0, 0};
+    bench.Step();
+    bench.Step();
+    bench.force_op_ = kOpCommit;
+    bench.force_group_ = 5;
+    bench.Step();
+
+    // ---------------------------------------------------------------- random traffic
+    for (int i = 0; i < (pass == 0 ? 150000 : 60000); ++i) bench.Step();
+    if (pass == 1) break;
+
+    // ---------------------------------------------------------------- starved replica write
+    // Lane 0 reads group 77 in replica macro 0 every cycle while group 3 is
+    // committed, so the macro 0 write of lane 0 has to wait for it to stop.
+    bench.commit_rate_ = 0;
+    while (bench.cmt_.active) bench.Step();
+    bench.hammer_lane_ = 0;
+    bench.hammer_group_ = 77;
+    bench.force_op_ = kOpCommit;
+    bench.force_group_ = 3;
+    bench.Step();
+    for (int i = 0; i < 100; ++i) bench.Step();
+    std::printf("commit with lane 0 on one macro for 100 cycles: %s\n",
+                bench.cmt_.active ? "still busy" : "complete");
+    bench.hammer_lane_ = -1;
+    const uint64_t stop = bench.cycle_;
+    while (bench.cmt_.active && bench.cycle_ < stop + 20) bench.Step();
+    if (bench.cmt_.active) bench.Error("commit did not finish after the lane moved on");
+    bench.commit_rate_ = 1.0 / 120;
+  }
+
+  // ---------------------------------------------------------------- summary
+  const Stats& s = bench.stats_;
+  std::printf("reads %llu (hash %llu, remap %llu, no path %llu)\n", (unsigned long long)s.reads,
+              (unsigned long long)s.kinds[kKindHash], (unsigned long long)s.kinds[kKindRemap],
+              (unsigned long long)s.kinds[kKindNopath]);
+  std::printf("boundary reads R+7 %llu, R+8 %llu, macro-holding reads %llu\n",
+              (unsigned long long)s.boundary_old, (unsigned long long)s.boundary_new,
+              (unsigned long long)s.blocking_reads);
+  std::printf("window reads %llu, writes %llu (partial %llu), longest wait %llu\n",
+              (unsigned long long)s.window_reads, (unsigned long long)s.window_writes,
+              (unsigned long long)s.partial_writes, (unsigned long long)s.longest_window);
+  std::printf("commits %llu, disables %llu, ignored %llu, on write ack %llu, in clear %llu\n",
+              (unsigned long long)s.commits, (unsigned long long)s.disables,
+              (unsigned long long)s.ignored, (unsigned long long)s.commit_on_write_ack,
+              (unsigned long long)s.commit_in_clear);
+  std::printf("longest commit outside the starved case %llu cycles\n",
+              (unsigned long long)s.longest_commit);
+
+  // Every stimulus class must have occurred for the run to count.
+  const bool covered = s.kinds[kKindHash] > 1000 && s.kinds[kKindRemap] > 1000 &&
+                       s.kinds[kKindNopath] > 100 && s.boundary_old > 50 &&
+                       s.boundary_new > 50 && s.blocking_reads > 1000 && s.partial_writes > 100 && s.disables > 20 &&
+                       s.ignored > 5 && s.commit_on_write_ack > 0 && s.commit_in_clear >= 2;
+  if (!covered) bench.Error("stimulus did not reach every case");
+
+  bench.dut_->final();
+  std::printf("%llu cycles, %llu errors\n", (unsigned long long)bench.total_cycles_,
+              (unsigned long long)bench.errors_);
+  if (bench.errors_ != 0) {
+    std::printf("TEST FAIL\n");
+    return 1;
+  }
+  std::printf("TEST PASS\n");
+  return 0;
+}

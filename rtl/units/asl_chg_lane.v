@@ -1,0 +1,268 @@
+// ============================================================================
+// asl_chg_lane.v : member replica and live select of one lane
+// ============================================================================
+
+module asl_chg_lane (
+    clk,
+    rst_n,
+    chg_snap,
+    lane_mem_valid_s8,
+    lane_group_s8,
+    lane_slot_s8,
+    lane_div_s8,
+    chg_grp_valid,
+    chg_serve_q,
+    chg_buf_group_q,
+    chg_buf_slots_q,
+    chg_buf_mask_q,
+    chg_wr_pend,
+    chg_wr_done,
+    chg_live_s10,
+    chg_live_s15,
+    chg_mask_s15,
+    chg_hash_path_s15,
+    chg_hash_kind_s15,
+    chg_grp_ok_s15
+);
+
+  `include "asl_defs.vh"
+
+  localparam MACRO_W = 3;
+  localparam SLOT_IN_W = ASL_SLOT_W - MACRO_W;
+  localparam SLOTS_W = ASL_MEM_SLOTS * ASL_UPLINK_W;
+  localparam TABLE_W = ASL_SLOTS * ASL_UPLINK_W;
+  localparam COUNT_W = ASL_UPLINK_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [ASL_UPLINKS-1:0] chg_snap;
+  input wire lane_mem_valid_s8;
+  input wire [ASL_GROUP_W-1:0] lane_group_s8;
+  input wire [ASL_SLOT_W-1:0] lane_slot_s8;
+  input wire [ASL_DIV_W-1:0] lane_div_s8;
+  input wire [ASL_GROUPS-1:0] chg_grp_valid;
+
+  // commit buffer and replica writes
+  input wire chg_serve_q;
+  input wire [ASL_GROUP_W-1:0] chg_buf_group_q;
+  input wire [TABLE_W-1:0] chg_buf_slots_q;
+  input wire [ASL_UPLINKS-1:0] chg_buf_mask_q;
+  input wire [ASL_MEM_MACROS-1:0] chg_wr_pend;
+  output wire [ASL_MEM_MACROS-1:0] chg_wr_done;
+
+  output reg [ASL_UPLINKS-1:0] chg_live_s10;
+  output reg [ASL_UPLINKS-1:0] chg_live_s15;
+  output reg [ASL_UPLINKS-1:0] chg_mask_s15;
+  output reg [ASL_UPLINK_W-1:0] chg_hash_path_s15;
+  output reg [ASL_KIND_W-1:0] chg_hash_kind_s15;
+  output reg chg_grp_ok_s15;
+
+  // ---------------------------------------------------------------- replica access
+  // A read of the group held in the commit buffer is served from the buffer,
+  // so it leaves its macro free for the replica write.
+  wire chg_hit_s8 = chg_serve_q & (lane_group_s8 == chg_buf_group_q);
+  wire chg_read_s8 = lane_mem_valid_s8 & ~chg_hit_s8;
+  wire [MACRO_W-1:0] chg_macro_s8 = lane_slot_s8[ASL_SLOT_W-1:SLOT_IN_W];
+
+  wire [ASL_MEM_MACROS-1:0] chg_rd_en_s8;
+  wire [ASL_MEM_WORD_W*ASL_MEM_MACROS-1:0] chg_rdata_s9;
+
+  genvar m;
+  generate
+    for (m = 0; m < ASL_MEM_MACROS; m = m + 1) begin : g_macro
+      assign chg_rd_en_s8[m] = chg_read_s8 & (chg_macro_s8 == m);
+      assign chg_wr_done[m]  = chg_wr_pend[m] & ~chg_rd_en_s8[m];
+
+      asl_ram_sp #(
+          .DEPTH (ASL_GROUPS),
+          .WIDTH (ASL_MEM_WORD_W),
+          .ADDR_W(ASL_GROUP_W)
+      ) u_replica (
+          .clk  (clk),
+          .ce   (chg_rd_en_s8[m] | chg_wr_done[m]),
+          .we   (chg_wr_done[m]),
+          .addr (chg_wr_done[m] ? chg_buf_group_q : lane_group_s8),
+          .wdata({chg_buf_mask_q, chg_buf_slots_q[m*SLOTS_W+:SLOTS_W]}),
+          .rdata(chg_rdata_s9[m*ASL_MEM_WORD_W+:ASL_MEM_WORD_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- s9 member word
+  reg                   chg_ok_s9;
+  reg                   chg_hit_s9;
+  reg [ ASL_SLOT_W-1:0] chg_slot_s9;
+  reg [  ASL_DIV_W-1:0] chg_div_s9;
+  reg [ASL_UPLINKS-1:0] chg_snap_s9;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_ok_s9  <= 1'b0;
+      chg_hit_s9 <= 1'b0;
+    end else begin
+      chg_ok_s9  <= lane_mem_valid_s8 & chg_grp_valid[lane_group_s8];
+      chg_hit_s9 <= chg_hit_s8;
+    end
+  end
+
+  always @(posedge clk) begin
+    chg_slot_s9 <= lane_slot_s8;
+    chg_div_s9  <= lane_div_s8;
+    chg_snap_s9 <= chg_snap;
+  end
+
+  wire [ASL_MEM_WORD_W-1:0] chg_word_s9 =
+      chg_rdata_s9[chg_slot_s9[ASL_SLOT_W-1:SLOT_IN_W]*ASL_MEM_WORD_W+:ASL_MEM_WORD_W];
+  wire [ASL_UPLINK_W-1:0] chg_rep_member_s9 =
+      chg_word_s9[chg_slot_s9[SLOT_IN_W-1:0]*ASL_UPLINK_W+:ASL_UPLINK_W];
+  wire [ASL_UPLINK_W-1:0] chg_buf_member_s9 =
+      chg_buf_slots_q[chg_slot_s9*ASL_UPLINK_W+:ASL_UPLINK_W];
+
+  // Reads of uncommitted groups and idle cycles give an empty word, so the
+  // never-written replica rows do not reach the outputs.
+  wire [ASL_UPLINKS-1:0] chg_mask_s9 =
+      !chg_ok_s9 ? {ASL_UPLINKS{1'b0}} :
+      chg_hit_s9 ? chg_buf_mask_q : chg_word_s9[ASL_MEM_WORD_W-1:ASL_MEM_MASK_LSB];
+  wire [ASL_UPLINK_W-1:0] chg_member_s9 =
+      !chg_ok_s9 ? {ASL_UPLINK_W{1'b0}} : chg_hit_s9 ? chg_buf_member_s9 : chg_rep_member_s9;
+
+  // ---------------------------------------------------------------- s10 live vector
+  reg [ASL_UPLINKS-1:0] chg_mask_s10;
+  reg [ASL_UPLINK_W-1:0] chg_member_s10;
+  reg [ASL_DIV_W-1:0] chg_div_s10;
+  reg chg_ok_s10;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chg_ok_s10 <= 1'b0;
+    else chg_ok_s10 <= chg_ok_s9;
+  end
+
+  always @(posedge clk) begin
+    chg_live_s10   <= chg_snap_s9 & chg_mask_s9;
+    chg_mask_s10   <= chg_mask_s9;
+    chg_member_s10 <= chg_member_s9;
+    chg_div_s10    <= chg_div_s9;
+  end
+
+  // live count as a tree of byte counts
+  reg [3:0] chg_bytecnt_s10[0:7];
+  reg [COUNT_W-1:0] chg_count_s10;
+
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < 8; b = b + 1) begin
+      chg_bytecnt_s10[b] = (({3'd0, chg_live_s10[8*b]} + {3'd0, chg_live_s10[8*b+1]})
+          + ({3'd0, chg_live_s10[8*b+2]} + {3'd0, chg_live_s10[8*b+3]}))
+          + (({3'd0, chg_live_s10[8*b+4]} + {3'd0, chg_live_s10[8*b+5]})
+          + ({3'd0, chg_live_s10[8*b+6]} + {3'd0, chg_live_s10[8*b+7]}));
+    end
+    chg_count_s10 = (({3'd0, chg_bytecnt_s10[0]} + {3'd0, chg_bytecnt_s10[1]})
+        + ({3'd0, chg_bytecnt_s10[2]} + {3'd0, chg_bytecnt_s10[3]}))
+        + (({3'd0, chg_bytecnt_s10[4]} + {3'd0, chg_bytecnt_s10[5]})
+        + ({3'd0, chg_bytecnt_s10[6]} + {3'd0, chg_bytecnt_s10[7]}));
+  end
+
+  // ---------------------------------------------------------------- s11 to s13 carry
+  reg [ASL_UPLINKS-1:0] chg_live_s11;
+  reg [ASL_UPLINKS-1:0] chg_live_s12;
+  reg [ASL_UPLINKS-1:0] chg_live_s13;
+  reg [ASL_UPLINKS-1:0] chg_live_s14;
+  reg [ASL_UPLINKS-1:0] chg_mask_s11;
+  reg [ASL_UPLINKS-1:0] chg_mask_s12;
+  reg [ASL_UPLINKS-1:0] chg_mask_s13;
+  reg [ASL_UPLINKS-1:0] chg_mask_s14;
+  reg [ASL_UPLINK_W-1:0] chg_member_s11;
+  reg [ASL_UPLINK_W-1:0] chg_member_s12;
+  reg [ASL_UPLINK_W-1:0] chg_member_s13;
+  reg [ASL_UPLINK_W-1:0] chg_member_s14;
+  reg [ASL_DIV_W-1:0] chg_div_s11;
+  reg [COUNT_W-1:0] chg_count_s11;
+  reg [3:0] chg_ok_pipe;
+  reg [3:0] chg_slive_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_ok_pipe    <= 4'd0;
+      chg_slive_pipe <= 4'd0;
+    end else begin
+      chg_ok_pipe    <= {chg_ok_pipe[2:0], chg_ok_s10};
+      chg_slive_pipe <= {chg_slive_pipe[2:0], chg_live_s10[chg_member_s10]};
+    end
+  end
+
+  always @(posedge clk) begin
+    chg_live_s11   <= chg_live_s10;
+    chg_live_s12   <= chg_live_s11;
+    chg_live_s13   <= chg_live_s12;
+    chg_live_s14   <= chg_live_s13;
+    chg_mask_s11   <= chg_mask_s10;
+    chg_mask_s12   <= chg_mask_s11;
+    chg_mask_s13   <= chg_mask_s12;
+    chg_mask_s14   <= chg_mask_s13;
+    chg_member_s11 <= chg_member_s10;
+    chg_member_s12 <= chg_member_s11;
+    chg_member_s13 <= chg_member_s12;
+    chg_member_s14 <= chg_member_s13;
+    chg_div_s11    <= chg_div_s10;
+    chg_count_s11  <= chg_count_s10;
+  end
+
+  // ---------------------------------------------------------------- s11 to s13 modulo
+  wire [ASL_UPLINK_W-1:0] chg_rank_s13;
+
+  asl_chg_mod #(
+      .PATHS(ASL_UPLINKS)
+  ) u_mod (
+      .clk          (clk),
+      .chg_div_s11  (chg_div_s11),
+      .chg_count_s11(chg_count_s11),
+      .chg_rank_s13 (chg_rank_s13)
+  );
+
+  // ---------------------------------------------------------------- s13 to s14 k-th live
+  wire [ASL_UPLINK_W-1:0] chg_path_s14;
+  wire                    chg_found_s14;
+
+  asl_chg_kth #(
+      .PATHS(ASL_UPLINKS)
+  ) u_kth (
+      .clk          (clk),
+      .chg_live_s13 (chg_live_s13),
+      .chg_rank_s13 (chg_rank_s13),
+      .chg_path_s14 (chg_path_s14),
+      .chg_found_s14(chg_found_s14)
+  );
+
+  // ---------------------------------------------------------------- s15 hash path
+  // bit 0 of each pipe is s11, bit 3 is s14
+  wire chg_ok_s14 = chg_ok_pipe[3];
+  wire chg_slive_s14 = chg_slive_pipe[3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_grp_ok_s15    <= 1'b0;
+      chg_hash_kind_s15 <= ASL_KIND_NOPATH;
+      chg_hash_path_s15 <= {ASL_UPLINK_W{1'b0}};
+    end else begin
+      chg_grp_ok_s15 <= chg_ok_s14;
+      if (chg_slive_s14) begin
+        chg_hash_kind_s15 <= ASL_KIND_HASH;
+        chg_hash_path_s15 <= chg_member_s14;
+      end else if (chg_found_s14) begin
+        chg_hash_kind_s15 <= ASL_KIND_REMAP;
+        chg_hash_path_s15 <= chg_path_s14;
+      end else begin
+        chg_hash_kind_s15 <= ASL_KIND_NOPATH;
+        chg_hash_path_s15 <= {ASL_UPLINK_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    chg_live_s15 <= chg_live_s14;
+    chg_mask_s15 <= chg_mask_s14;
+  end
+
+endmodule
