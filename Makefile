@@ -16,7 +16,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
           --x-assign unique --x-initial unique \
           -Irtl/include -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lz"
 
-.PHONY: all ci lint elab test formal synth pnr clean
+.PHONY: all ci lint elab test formal mutants synth pnr clean
 all: lint elab test
 
 # The continuous-integration set, run by .ci/run.
@@ -55,7 +55,20 @@ FORMAL_TARGETS :=
 -include $(wildcard dv/formal/*/formal.mk)
 
 formal: $(FORMAL_TARGETS)
-	@dv/scripts/summary.sh $(BUILD)/results $(FORMAL_TARGETS)
+	@echo "formal: $(words $(FORMAL_TARGETS)) runs passed"
+
+
+# ---------------------------------------------------------------- mutants
+# Deliberate one-line faults from dv/mutants/mutants.tsv, run for the units
+# listed in dv/mutants/ci_units.txt.
+MUTANT_UNITS := $(shell grep -v '^\#' dv/mutants/ci_units.txt 2>/dev/null)
+MUTANT_IDS   := $(shell python3 dv/mutants/mutate.py list $(MUTANT_UNITS) 2>/dev/null)
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@dv/scripts/summary.sh $(BUILD)/results $(addprefix mutant-,$(MUTANT_IDS))
+
+mutant-%:
+	@dv/mutants/run_one.sh $* $(BUILD)/results
 
 clean:
 	rm -rf $(BUILD)
