@@ -1,1 +1,2 @@
 rtl/units/asl_lane.v
+rtl/units/asl_lane_delay.v

@@ -1,0 +1,161 @@
+// ============================================================================
+// asl_lane_sva.sv : bound checker for the lane pipeline
+// ============================================================================
+
+module asl_lane_sva #(
+    parameter int ASL_CONG    = 1,
+    parameter int ASL_FLOWLET = 1
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        desc_valid,
+    input logic        lane_valid_s3,
+    input logic        lane_valid_s8,
+    input logic        lane_valid_s15,
+    input logic        lane_tracked_s15,
+    input logic        lane_granted_s15,
+    input logic        lane_flt_valid_s3,
+    input logic        lane_mem_valid_s8,
+    input logic        lane_tile_req_s8,
+    input logic        sel_grant_s8,
+    input logic        sel_found_s15,
+    input logic        chg_grp_ok_s15,
+    input logic        lane_wr_en_s15,
+    input logic [37:0] lane_wr_entry_s15,
+    input logic        dec_valid,
+    input logic [ 5:0] dec_uplink,
+    input logic [ 2:0] dec_kind,
+    input logic [ 8:0] lane_events,
+    input logic [13:0] lane_bytes
+);
+
+  `include "asl_defs.vh"
+
+  // ---------------------------------------------------------------- cycles since reset
+  localparam int LATENCY = ASL_LATENCY;
+  logic [4:0] sva_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_cycle_q <= '0;
+    else if (sva_cycle_q != 5'(LATENCY)) sva_cycle_q <= sva_cycle_q + 5'd1;
+  end
+
+  // ---------------------------------------------------------------- latency
+  // Simulation flops keep their random start value until the first edge, so
+  // the reset check is armed from the second edge on.
+  logic sva_armed;
+
+  initial sva_armed = 1'b0;
+
+  always @(posedge clk) sva_armed <= 1'b1;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) sva_armed && !rst_n |-> !dec_valid && lane_events == '0);
+
+  a_no_early_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_cycle_q != 5'(LATENCY) |-> !dec_valid);
+
+  logic [LATENCY-1:0] sva_desc_history_q;
+
+  always_ff @(posedge clk) sva_desc_history_q <= {sva_desc_history_q[LATENCY-2:0], desc_valid};
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_cycle_q == 5'(LATENCY) |-> dec_valid == sva_desc_history_q[LATENCY-1]);
+
+  // ---------------------------------------------------------------- unit requests
+  a_flt_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_flt_valid_s3 |-> lane_valid_s3 && ASL_FLOWLET != 0);
+
+  a_mem_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_mem_valid_s8 == lane_valid_s8);
+
+  a_tile_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_tile_req_s8 |-> lane_valid_s8 && ASL_CONG != 0);
+
+  a_grant_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_grant_s8 |-> lane_tile_req_s8);
+
+  a_found_needs_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_found_s15 |-> lane_valid_s15 && lane_granted_s15);
+
+  // ---------------------------------------------------------------- flowlet writes
+  a_write_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_wr_en_s15 |-> lane_valid_s15 && lane_tracked_s15 && chg_grp_ok_s15);
+
+  a_write_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_wr_en_s15 |-> lane_wr_entry_s15[ASL_ENT_VALID_BIT]);
+
+  // ---------------------------------------------------------------- decision and events
+  a_event_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_events[ASL_LEV_DECISION] == dec_valid);
+
+  a_event_class_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lane_events[ASL_LEV_START], lane_events[ASL_LEV_HIT], lane_events[ASL_LEV_COLLISION]}
+  ));
+
+  a_event_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dec_valid |-> lane_events == '0 && lane_bytes == '0);
+
+  a_event_nopath :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_events[ASL_LEV_NOPATH] == (dec_valid && dec_kind == ASL_KIND_NOPATH));
+
+  a_event_cong :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_events[ASL_LEV_CONG] == (dec_valid && dec_kind == ASL_KIND_CONG));
+
+  a_event_remap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_events[ASL_LEV_REMAP] == (dec_valid && dec_kind == ASL_KIND_REMAP));
+
+  a_kind_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec_kind <= ASL_KIND_NOPATH);
+
+  a_nopath_uplink :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && dec_kind == ASL_KIND_NOPATH |-> dec_uplink == '0);
+
+  a_keep_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && dec_kind == ASL_KIND_KEEP |-> lane_events[ASL_LEV_HIT]);
+
+  a_cong_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && dec_kind == ASL_KIND_CONG |-> ASL_CONG != 0 && lane_events[ASL_LEV_START]);
+
+endmodule
+
+bind asl_lane asl_lane_sva #(
+    .ASL_CONG   (ASL_CONG),
+    .ASL_FLOWLET(ASL_FLOWLET)
+) u_lane_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .desc_valid       (desc_valid),
+    .lane_valid_s3    (lane_valid_s3),
+    .lane_valid_s8    (lane_valid_s8),
+    .lane_valid_s15   (lane_valid_s15),
+    .lane_tracked_s15 (lane_tracked_s15),
+    .lane_granted_s15 (lane_granted_s15),
+    .lane_flt_valid_s3(lane_flt_valid_s3),
+    .lane_mem_valid_s8(lane_mem_valid_s8),
+    .lane_tile_req_s8 (lane_tile_req_s8),
+    .sel_grant_s8     (sel_grant_s8),
+    .sel_found_s15    (sel_found_s15),
+    .chg_grp_ok_s15   (chg_grp_ok_s15),
+    .lane_wr_en_s15   (lane_wr_en_s15),
+    .lane_wr_entry_s15(lane_wr_entry_s15),
+    .dec_valid        (dec_valid),
+    .dec_uplink       (dec_uplink),
+    .dec_kind         (dec_kind),
+    .lane_events      (lane_events),
+    .lane_bytes       (lane_bytes)
+);
