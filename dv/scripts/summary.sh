@@ -11,6 +11,7 @@ pass=0 fail=0 xfail=0 xpass=0
 for target in "$@"; do
   name=${target#test-}
   name=${name#formal-}
+  name=${name/mutant-/mutant_}
   result=$(cat "$dir/$name.result" 2>/dev/null || echo "FAIL no result")
   listed=0
   grep -q "^$name " "$known" 2>/dev/null && listed=1

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutate.py : draw, apply and run one-line RTL faults
+# ============================================================================
+"""Mutant table tool.
+
+draw N:   append N rows drawn with shuf from the unit RTL, half from control lines
+apply ID DIR: write the mutated copy of the row's file into DIR (a tree copy)
+list UNITS: print the row ids of the given units
+"""
+import csv
+import os
+import re
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("le-to-lt", r"<=(?=\s*[^=])", "<"),
+    ("ge-to-gt", r">=", ">"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("bitand-to-bitor", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-to-bitand", r"(?<=\s)\|(?=\s)", "&"),
+    ("drop-invert", r"!(?=[a-z(])", ""),
+    ("drop-bitnot", r"~(?=[a-z(])", ""),
+]
+
+CONTROL = re.compile(r"\bif\s*\(|\bcase\b|valid|_en\b|_en_|ready|grant|busy|state|_req|ack")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the\n")
+        handle.write("# RTL and run against the named test, which must fail. Generated rows come\n")
+        handle.write("# from dv/mutants/mutate.py draw; the status column is filled by hand.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def unit_of(path):
+    match = re.match(r"rtl/units/asl_([a-z]+)", path)
+    return match.group(1) if match else None
+
+
+def candidates():
+    control, data = [], []
+    files = sorted(f for f in os.listdir("rtl/units") if f.endswith(".v"))
+    for name in files:
+        path = os.path.join("rtl/units", name)
+        for number, text in enumerate(open(path), 1):
+            body = text.split("//")[0]
+            stripped = body.strip()
+            if not stripped or stripped.startswith(("input", "output", "wire", "reg", "localparam",
+                                                    "parameter", "`include", "module", "genvar",
+                                                    "integer", ".", "//")):
+                continue
+            for operator, pattern, replacement in OPERATORS:
+                if re.search(pattern, body):
+                    entry = f"{path}:{number}"
+                    (control if CONTROL.search(body) else data).append(entry)
+                    break
+    return control, data
+
+
+def shuf(entries, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 100000"], capture_output=True).stdout
+    with open("/tmp/asl_mutant_seed", "wb") as handle:
+        handle.write(source)
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/asl_mutant_seed"],
+                         input="\n".join(entries), capture_output=True, text=True, check=True)
+    return [l for l in out.stdout.splitlines() if l]
+
+
+def make_row(ident, entry, kind, tests):
+    path, number = entry.rsplit(":", 1)
+    text = open(path).read().splitlines()[int(number) - 1]
+    body = text.split("//")[0]
+    for operator, pattern, replacement in OPERATORS:
+        if re.search(pattern, body):
+            new = re.sub(pattern, replacement, body, count=1) + text[len(body):]
+            unit = unit_of(path)
+            return {"id": ident, "unit": unit, "file": path, "line": number, "class": kind,
+                    "operator": operator, "old": text.strip(), "new": new.strip(),
+                    "test": tests.get(unit, ""), "status": "not run"}
+    return None
+
+
+def load_tests():
+    tests = {}
+    for line in open("dv/mutants/tests.map"):
+        if line.strip() and not line.startswith("#"):
+            unit, target = line.split()
+            tests[unit] = target
+    return tests
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    control, data = candidates()
+    control = [e for e in control if tuple(e.rsplit(":", 1)) not in taken]
+    data = [e for e in data if tuple(e.rsplit(":", 1)) not in taken]
+    tests = load_tests()
+    picked = [(e, "control") for e in shuf(control, count // 2, seed)]
+    picked += [(e, "data") for e in shuf(data, count - count // 2, seed)]
+    next_id = len(rows) + 1
+    for entry, kind in picked:
+        row = make_row(f"M{next_id:02d}", entry, kind, tests)
+        if row:
+            rows.append(row)
+            next_id += 1
+    write_table(rows)
+
+
+def apply(ident, tree):
+    row = next(r for r in read_table() if r["id"] == ident)
+    path = os.path.join(tree, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        matches = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
+        if len(matches) != 1:
+            sys.exit(f"{ident}: line gone")
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+
+
+if __name__ == "__main__":
+    command = sys.argv[1]
+    if command == "draw":
+        draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else "asansol")
+    elif command == "apply":
+        apply(sys.argv[2], sys.argv[3])
+    elif command == "list":
+        units = set(sys.argv[2:])
+        print(" ".join(r["id"] for r in read_table() if r["unit"] in units))
+    else:
+        sys.exit(__doc__)
