@@ -41,7 +41,7 @@ module asl_top (
   `include "asl_defs.vh"
   `include "asl_regs.vh"
 
-  parameter ASL_CONG    = 1;
+  parameter ASL_CONG = 1;
   parameter ASL_FLOWLET = 1;
 
   input wire clk;
@@ -394,11 +394,18 @@ module asl_top (
             .flt_wr_count     (flt_wr_count[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W])
         );
       end else begin : g_no_flt
-        assign flt_entry_s8[lane*ASL_ENT_W+:ASL_ENT_W]               = {ASL_ENT_W{1'b0}};
-        assign flt_dep_s8[lane]                                      = 1'b0;
-        assign flt_entry_s15[lane*ASL_ENT_W+:ASL_ENT_W]              = {ASL_ENT_W{1'b0}};
-        assign flt_events[lane*ASL_FEV_W+:ASL_FEV_W]                 = {ASL_FEV_W{1'b0}};
-        assign flt_wr_count[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W]     = {ASL_FLT_WCNT_W{1'b0}};
+        wire unused_flt = ^{
+          lane_flt_valid_s3[lane],
+          lane_index_s3[lane*ASL_FLT_INDEX_W+:ASL_FLT_INDEX_W],
+          lane_wr_en_s15[lane],
+          lane_wr_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]
+        };
+
+        assign flt_entry_s8[lane*ASL_ENT_W+:ASL_ENT_W]           = {ASL_ENT_W{1'b0}};
+        assign flt_dep_s8[lane]                                  = 1'b0;
+        assign flt_entry_s15[lane*ASL_ENT_W+:ASL_ENT_W]          = {ASL_ENT_W{1'b0}};
+        assign flt_events[lane*ASL_FEV_W+:ASL_FEV_W]             = {ASL_FEV_W{1'b0}};
+        assign flt_wr_count[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W] = {ASL_FLT_WCNT_W{1'b0}};
       end
     end
   endgenerate
@@ -473,6 +480,31 @@ module asl_top (
           .sel_tile_use    (sel_tile_use)
       );
     end else begin : g_no_cong
+      wire unused_cong = ^{
+        tx_valid,
+        tx_uplink,
+        tx_bytes,
+        arr_valid,
+        arr_shim,
+        csr_dre_shift,
+        csr_dre_thr,
+        csr_speed,
+        age_rmt_epoch,
+        chg_live_s10,
+        lane_tile_req_s8,
+        lane_leaf_s8,
+        sel_rd_leaf_s8,
+        ctb_row_s9,
+        fbrx_fl_valid,
+        fbrx_fl_leaf,
+        fbrx_fl_tag,
+        fbrx_fl_metric,
+        fbrx_tl_valid,
+        fbrx_tl_leaf,
+        fbrx_tl_tag,
+        fbrx_tl_metric
+      };
+
       assign dre_metric       = {ASL_UPLINKS * ASL_METRIC_W{1'b0}};
       assign sel_grant_s8     = {ASL_LANES{1'b0}};
       assign sel_found_s15    = {ASL_LANES{1'b0}};
@@ -494,6 +526,13 @@ module asl_top (
       assign fbrx_tl_metric   = {ASL_LANES * ASL_METRIC_W{1'b0}};
       assign fbrx_ev_bad      = {ASL_LANES{1'b0}};
       assign fbrx_ev_arrival  = {ASL_LANES{1'b0}};
+    end
+  endgenerate
+
+  // Without flowlets and congestion tables nothing is cleared by an init.
+  generate
+    if (ASL_FLOWLET == 0) begin : g_no_clear
+      wire unused_clear = ^{age_clr_en, age_clr_row};
     end
   endgenerate
 
