@@ -1,1 +1,4 @@
+rtl/units/asl_ctb_queue.v
+rtl/units/asl_ctb_decode.v
+rtl/units/asl_ctb_scrub.v
 rtl/units/asl_ctb.v

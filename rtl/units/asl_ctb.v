@@ -26,6 +26,24 @@ module asl_ctb (
 
   `include "asl_defs.vh"
 
+  // ---------------------------------------------------------------- local sizes
+  localparam BANK_W = 3;
+  localparam COL_W = 3;
+  localparam PATH_W = 3;
+  localparam ENTRIES = 8;
+  localparam WORD_W = ENTRIES * ASL_RMT_W;
+  localparam ROW_W = ASL_CTB_COLS * WORD_W;
+  localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
+  localparam PORTS = ASL_TILES * ASL_CTB_BANKS;
+  localparam VALUE_W = ASL_RMT_STAMP_W + ASL_METRIC_W;
+  localparam STAMPS = 1 << ASL_RMT_STAMP_W;
+  localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
+
+  // The from-leaf table clears row r - 5 while the init row counter is r.
+  localparam [ASL_FLT_ROW_W-1:0] CLR_FIRST = 11'd5;
+  localparam [ASL_FLT_ROW_W-1:0] CLR_LAST = CLR_FIRST + ASL_CTB_ROWS - 1;
+  localparam [ASL_CTB_ROW_W-1:0] CLR_OFFSET = CLR_FIRST[ASL_CTB_ROW_W-1:0] - 7'd1;
+
   input wire clk;
   input wire rst_n;
 
@@ -54,10 +72,326 @@ module asl_ctb (
   output wire [2:0] ctb_drop_count;
   output wire ctb_ev_scrub_ovr;
 
-  // STUB
-  assign ctb_row_s9       = {ASL_TILES * ASL_UPLINKS * ASL_METRIC_W{1'b0}};
-  assign ctb_perr_count   = 2'd0;
-  assign ctb_drop_count   = 3'd0;
-  assign ctb_ev_scrub_ovr = 1'b0;
+  // ---------------------------------------------------------------- clear window
+  // The window is decoded a cycle early from the init row counter, which
+  // steps by one, so that the wide clear fan-out starts at a register.
+  reg ctb_clr_q;
+  reg [ASL_CTB_ROW_W-1:0] ctb_clr_row_q;
+
+  wire [ASL_CTB_ROW_W-1:0] ctb_clr_offset = age_clr_row[ASL_CTB_ROW_W-1:0] - CLR_OFFSET;
+  wire ctb_clr_next = age_clr_en &
+      (age_clr_row >= CLR_FIRST - 11'd1) &
+      (age_clr_row <= CLR_LAST - 11'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctb_clr_q     <= 1'b0;
+      ctb_clr_row_q <= {ASL_CTB_ROW_W{1'b0}};
+    end else begin
+      ctb_clr_q     <= ctb_clr_next;
+      ctb_clr_row_q <= ctb_clr_offset;
+    end
+  end
+
+  // ---------------------------------------------------------------- from-leaf updates
+  wire [ASL_LANES-1:0] ctb_lane_take = fbrx_fl_valid & {ASL_LANES{~ctb_clr_q}};
+  wire [ASL_LANES*BANK_W-1:0] ctb_lane_bank;
+  wire [ASL_LANES*COL_W-1:0] ctb_lane_col;
+  wire [ASL_LANES*ASL_CTB_ROW_W-1:0] ctb_lane_row;
+  wire [ASL_LANES*PATH_W-1:0] ctb_lane_path;
+  wire [ASL_LANES*VALUE_W-1:0] ctb_lane_value;
+  wire [PAIRS-1:0] ctb_lane_same;
+
+  genvar lane;
+  genvar other;
+  generate
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
+      wire [  ASL_LEAF_W-1:0] ctb_leaf = fbrx_fl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W];
+      wire [ASL_UPLINK_W-1:0] ctb_tag = fbrx_fl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W];
+
+      assign ctb_lane_bank[lane*BANK_W+:BANK_W] = ctb_leaf[BANK_W-1:0];
+      assign ctb_lane_row[lane*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_leaf[BANK_W+:ASL_CTB_ROW_W];
+      assign ctb_lane_col[lane*COL_W+:COL_W] = ctb_tag[PATH_W+:COL_W];
+      assign ctb_lane_path[lane*PATH_W+:PATH_W] = ctb_tag[PATH_W-1:0];
+      assign ctb_lane_value[lane*VALUE_W+:VALUE_W] = {
+        age_rmt_epoch, fbrx_fl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W]
+      };
+
+      // same entry as an earlier lane
+      for (other = 0; other < lane; other = other + 1) begin : g_pair
+        assign ctb_lane_same[lane*(lane-1)/2+other] =
+            (ctb_leaf == fbrx_fl_leaf[other*ASL_LEAF_W+:ASL_LEAF_W]) &
+            (ctb_tag == fbrx_fl_tag[other*ASL_UPLINK_W+:ASL_UPLINK_W]);
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- write queues
+  wire [MACROS-1:0] ctb_head_valid;
+  wire [MACROS*ASL_CTB_ROW_W-1:0] ctb_head_row;
+  wire [MACROS*PATH_W-1:0] ctb_head_path;
+  wire [MACROS*VALUE_W-1:0] ctb_head_value;
+  wire [MACROS*ASL_LANES-1:0] ctb_queue_drop;
+
+  genvar bank;
+  genvar col;
+  generate
+    for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_qbank
+      for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_queue
+        localparam MACRO = bank * ASL_CTB_COLS + col;
+        wire [ASL_LANES-1:0] ctb_hit;
+
+        for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_hit
+          assign ctb_hit[lane] = ctb_lane_take[lane] &
+              (ctb_lane_bank[lane*BANK_W+:BANK_W] == bank) &
+              (ctb_lane_col[lane*COL_W+:COL_W] == col);
+        end
+
+        asl_ctb_queue u_queue (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .ctb_flush_q   (ctb_clr_q),
+            .ctb_lane_hit  (ctb_hit),
+            .ctb_lane_row  (ctb_lane_row),
+            .ctb_lane_path (ctb_lane_path),
+            .ctb_lane_value(ctb_lane_value),
+            .ctb_lane_same (ctb_lane_same),
+            .ctb_head_valid(ctb_head_valid[MACRO]),
+            .ctb_head_row  (ctb_head_row[MACRO*ASL_CTB_ROW_W+:ASL_CTB_ROW_W]),
+            .ctb_head_path (ctb_head_path[MACRO*PATH_W+:PATH_W]),
+            .ctb_head_value(ctb_head_value[MACRO*VALUE_W+:VALUE_W]),
+            .ctb_lane_drop (ctb_queue_drop[MACRO*ASL_LANES+:ASL_LANES])
+        );
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- drop count
+  // Each lane lands in one queue, so a lane bit ORed over the queues counts once.
+  reg [ASL_LANES-1:0] ctb_lane_drop;
+  reg [2:0] ctb_drop_sum;
+  reg [2:0] ctb_drop_q;
+  integer queue;
+  integer drop_lane;
+
+  always @(*) begin
+    ctb_lane_drop = {ASL_LANES{1'b0}};
+    for (queue = 0; queue < MACROS; queue = queue + 1) begin
+      ctb_lane_drop = ctb_lane_drop | ctb_queue_drop[queue*ASL_LANES+:ASL_LANES];
+    end
+    ctb_drop_sum = 3'd0;
+    for (drop_lane = 0; drop_lane < ASL_LANES; drop_lane = drop_lane + 1) begin
+      ctb_drop_sum = ctb_drop_sum + {2'd0, ctb_lane_drop[drop_lane]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctb_drop_q <= 3'd0;
+    else ctb_drop_q <= ctb_drop_sum;
+  end
+
+  assign ctb_drop_count = ctb_drop_q;
+
+  // ---------------------------------------------------------------- tile read requests
+  wire [PORTS-1:0] ctb_tile_hit;
+  wire [ASL_TILES*ASL_CTB_ROW_W-1:0] ctb_tile_row;
+  wire [ASL_TILES*BANK_W-1:0] ctb_tile_bank;
+
+  genvar tile;
+  generate
+    for (tile = 0; tile < ASL_TILES; tile = tile + 1) begin : g_tile_req
+      wire [ASL_LEAF_W-1:0] ctb_leaf = sel_rd_leaf_s8[tile*ASL_LEAF_W+:ASL_LEAF_W];
+
+      assign ctb_tile_bank[tile*BANK_W+:BANK_W] = ctb_leaf[BANK_W-1:0];
+      assign ctb_tile_row[tile*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_leaf[BANK_W+:ASL_CTB_ROW_W];
+
+      for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_bank
+        assign ctb_tile_hit[tile*ASL_CTB_BANKS+bank] =
+            sel_rd_en_s8[tile] & (ctb_leaf[BANK_W-1:0] == bank);
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- decay table
+  // Decay of each stamp value for the epoch of the read cycle, capped at the
+  // largest metric, loaded each cycle for the reads of that cycle.
+  reg [STAMPS*ASL_METRIC_W-1:0] ctb_decay_q;
+  reg [STAMPS*ASL_METRIC_W-1:0] ctb_decay_next;
+  reg [ASL_RMT_STAMP_W-1:0] ctb_age;
+  integer stamp;
+
+  always @(*) begin
+    for (stamp = 0; stamp < STAMPS; stamp = stamp + 1) begin
+      ctb_age = age_rmt_epoch - stamp[ASL_RMT_STAMP_W-1:0];
+      if (ctb_age <= 4'd1) begin
+        ctb_decay_next[stamp*ASL_METRIC_W+:ASL_METRIC_W] = {ASL_METRIC_W{1'b0}};
+      end else if (ctb_age >= 4'd8) begin
+        ctb_decay_next[stamp*ASL_METRIC_W+:ASL_METRIC_W] = {ASL_METRIC_W{1'b1}};
+      end else begin
+        ctb_decay_next[stamp*ASL_METRIC_W+:ASL_METRIC_W] = ctb_age[ASL_METRIC_W-1:0] - 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctb_decay_q <= {STAMPS * ASL_METRIC_W{1'b0}};
+    else ctb_decay_q <= ctb_decay_next;
+  end
+
+  // ---------------------------------------------------------------- scrub
+  wire [PORTS-1:0] ctb_scrub_rd_en;
+  wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] ctb_scrub_rd_row;
+  wire [MACROS-1:0] ctb_scrub_wr_en;
+  wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] ctb_scrub_wr_row;
+  wire [MACROS*ENTRIES-1:0] ctb_scrub_wr_mask;
+  wire [ASL_RMT_W-1:0] ctb_scrub_wr_entry;
+  wire [PORTS*ROW_W-1:0] ctb_rdata;
+
+  asl_ctb_scrub u_scrub (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctb_clr_q         (ctb_clr_q),
+      .age_rmt_epoch     (age_rmt_epoch),
+      .ctb_decay_q       (ctb_decay_q),
+      .ctb_tile_hit      (ctb_tile_hit),
+      .ctb_rdata         (ctb_rdata),
+      .ctb_head_valid    (ctb_head_valid),
+      .ctb_head_row      (ctb_head_row),
+      .ctb_head_path     (ctb_head_path),
+      .ctb_scrub_rd_en   (ctb_scrub_rd_en),
+      .ctb_scrub_rd_row  (ctb_scrub_rd_row),
+      .ctb_scrub_wr_en   (ctb_scrub_wr_en),
+      .ctb_scrub_wr_row  (ctb_scrub_wr_row),
+      .ctb_scrub_wr_mask (ctb_scrub_wr_mask),
+      .ctb_scrub_wr_entry(ctb_scrub_wr_entry),
+      .ctb_scrub_ovr_q   (ctb_ev_scrub_ovr)
+  );
+
+  // ---------------------------------------------------------------- macro write ports
+  // Clear, queue head and scrub share one write port, in that order. The
+  // scrub asks only for cycles that the other two leave idle.
+  wire [MACROS-1:0] ctb_wr_en;
+  wire [MACROS*ASL_CTB_ROW_W-1:0] ctb_wr_addr;
+  wire [MACROS*WORD_W-1:0] ctb_wr_data;
+  wire [MACROS*WORD_W-1:0] ctb_wr_mask;
+
+  genvar macro;
+  generate
+    for (macro = 0; macro < MACROS; macro = macro + 1) begin : g_wport
+      localparam BANK = macro >> COL_W;
+      wire [VALUE_W-1:0] ctb_value = ctb_head_value[macro*VALUE_W+:VALUE_W];
+      wire [ASL_RMT_W-1:0] ctb_head_entry = {^ctb_value, ctb_value};
+      wire [PATH_W-1:0] ctb_path = ctb_head_path[macro*PATH_W+:PATH_W];
+      wire [ENTRIES-1:0] ctb_head_bytes = {{ENTRIES - 1{1'b0}}, 1'b1} << ctb_path;
+      wire [ENTRIES-1:0] ctb_scrub_bytes = ctb_scrub_wr_mask[macro*ENTRIES+:ENTRIES];
+      reg [WORD_W-1:0] ctb_mask;
+      reg [WORD_W-1:0] ctb_data;
+      reg [ASL_CTB_ROW_W-1:0] ctb_addr;
+      integer byte_index;
+
+      always @(*) begin
+        if (ctb_clr_q) begin
+          ctb_addr = ctb_clr_row_q;
+          ctb_data = {WORD_W{1'b0}};
+          ctb_mask = {WORD_W{1'b1}};
+        end else if (ctb_head_valid[macro]) begin
+          ctb_addr = ctb_head_row[macro*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+          ctb_data = {ENTRIES{ctb_head_entry}};
+          for (byte_index = 0; byte_index < ENTRIES; byte_index = byte_index + 1) begin
+            ctb_mask[byte_index*ASL_RMT_W+:ASL_RMT_W] = {ASL_RMT_W{ctb_head_bytes[byte_index]}};
+          end
+        end else begin
+          ctb_addr = ctb_scrub_wr_row[BANK*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+          ctb_data = {ENTRIES{ctb_scrub_wr_entry}};
+          for (byte_index = 0; byte_index < ENTRIES; byte_index = byte_index + 1) begin
+            ctb_mask[byte_index*ASL_RMT_W+:ASL_RMT_W] = {ASL_RMT_W{ctb_scrub_bytes[byte_index]}};
+          end
+        end
+      end
+
+      assign ctb_wr_en[macro] = ctb_clr_q | ctb_head_valid[macro] | ctb_scrub_wr_en[macro];
+      assign ctb_wr_addr[macro*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_addr;
+      assign ctb_wr_data[macro*WORD_W+:WORD_W] = ctb_data;
+      assign ctb_wr_mask[macro*WORD_W+:WORD_W] = ctb_mask;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- macros
+  // Copy k serves tile k and every write goes to both copies.
+  genvar copy;
+  generate
+    for (copy = 0; copy < ASL_TILES; copy = copy + 1) begin : g_copy
+      for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_bank
+        localparam PORT = copy * ASL_CTB_BANKS + bank;
+        wire ctb_ren = ctb_tile_hit[PORT] | ctb_scrub_rd_en[PORT];
+        wire [ASL_CTB_ROW_W-1:0] ctb_raddr = ctb_tile_hit[PORT] ?
+            ctb_tile_row[copy*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] :
+            ctb_scrub_rd_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+
+        for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_col
+          localparam MACRO = bank * ASL_CTB_COLS + col;
+
+          asl_ram_rf #(
+              .DEPTH (ASL_CTB_ROWS),
+              .WIDTH (WORD_W),
+              .ADDR_W(ASL_CTB_ROW_W)
+          ) u_ram (
+              .clk  (clk),
+              .ren  (ctb_ren),
+              .raddr(ctb_raddr),
+              .rdata(ctb_rdata[PORT*ROW_W+col*WORD_W+:WORD_W]),
+              .wen  (ctb_wr_en[MACRO]),
+              .waddr(ctb_wr_addr[MACRO*ASL_CTB_ROW_W+:ASL_CTB_ROW_W]),
+              .wdata(ctb_wr_data[MACRO*WORD_W+:WORD_W]),
+              .wmask(ctb_wr_mask[MACRO*WORD_W+:WORD_W])
+          );
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- tile rows
+  reg [ASL_TILES-1:0] ctb_rd_en_s9;
+  reg [ASL_TILES*BANK_W-1:0] ctb_rd_bank_s9;
+  wire [ASL_TILES-1:0] ctb_row_perr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctb_rd_en_s9   <= {ASL_TILES{1'b0}};
+      ctb_rd_bank_s9 <= {ASL_TILES * BANK_W{1'b0}};
+    end else begin
+      ctb_rd_en_s9   <= sel_rd_en_s8;
+      ctb_rd_bank_s9 <= ctb_tile_bank;
+    end
+  end
+
+  generate
+    for (tile = 0; tile < ASL_TILES; tile = tile + 1) begin : g_tile_row
+      wire [BANK_W-1:0] ctb_bank_sel = ctb_rd_bank_s9[tile*BANK_W+:BANK_W];
+      wire [ ROW_W-1:0] ctb_data = ctb_rdata[(tile*ASL_CTB_BANKS+ctb_bank_sel)*ROW_W+:ROW_W];
+
+      asl_ctb_decode u_decode (
+          .ctb_row_data  (ctb_data),
+          .ctb_decay_q   (ctb_decay_q),
+          .ctb_row_metric(ctb_row_s9[tile*ASL_UPLINKS*ASL_METRIC_W+:ASL_UPLINKS*ASL_METRIC_W]),
+          .ctb_row_perr  (ctb_row_perr[tile])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- parity count
+  reg [1:0] ctb_perr_s10;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctb_perr_s10 <= 2'd0;
+    else
+      ctb_perr_s10 <= {1'b0, ctb_rd_en_s9[0] & ctb_row_perr[0]} +
+          {1'b0, ctb_rd_en_s9[1] & ctb_row_perr[1]};
+  end
+
+  assign ctb_perr_count = ctb_perr_s10;
+
+  // ---------------------------------------------------------------- to-leaf updates
+  // The to-leaf table is not built yet, so its update inputs are not used.
 
 endmodule

@@ -36,16 +36,51 @@ module asl_fbrx (
   output wire [ASL_LANES-1:0] fbrx_ev_bad;
   output wire [ASL_LANES-1:0] fbrx_ev_arrival;
 
-  // STUB
-  assign fbrx_fl_valid   = {ASL_LANES{1'b0}};
-  assign fbrx_fl_leaf    = {ASL_LANES * ASL_LEAF_W{1'b0}};
-  assign fbrx_fl_tag     = {ASL_LANES * ASL_UPLINK_W{1'b0}};
-  assign fbrx_fl_metric  = {ASL_LANES * ASL_METRIC_W{1'b0}};
-  assign fbrx_tl_valid   = {ASL_LANES{1'b0}};
-  assign fbrx_tl_leaf    = {ASL_LANES * ASL_LEAF_W{1'b0}};
-  assign fbrx_tl_tag     = {ASL_LANES * ASL_UPLINK_W{1'b0}};
-  assign fbrx_tl_metric  = {ASL_LANES * ASL_METRIC_W{1'b0}};
-  assign fbrx_ev_bad     = {ASL_LANES{1'b0}};
-  assign fbrx_ev_arrival = {ASL_LANES{1'b0}};
+  // ---------------------------------------------------------------- arrival register
+  reg [ASL_LANES-1:0] fbrx_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fbrx_valid_q <= {ASL_LANES{1'b0}};
+    end else begin
+      fbrx_valid_q <= arr_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------- field split
+  genvar lane;
+  generate
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
+      reg [ASL_SHIM_W-1:0] fbrx_shim_q;
+
+      // Idle lanes hold their shim to save power.
+      always @(posedge clk) begin
+        if (arr_valid[lane]) fbrx_shim_q <= arr_shim[lane*ASL_SHIM_W+:ASL_SHIM_W];
+      end
+
+      wire [ASL_SHIM_W-1:0] fbrx_shim = fbrx_shim_q;
+      wire fbrx_version_ok = fbrx_shim[ASL_SHIM_VER_LSB+:ASL_SHIM_VER_W] == ASL_SHIM_VERSION;
+      wire fbrx_good = fbrx_valid_q[lane] & fbrx_version_ok;
+
+      assign fbrx_ev_bad[lane] = fbrx_valid_q[lane] & ~fbrx_version_ok;
+      assign fbrx_ev_arrival[lane] = fbrx_good;
+
+      // feedback pair
+      assign fbrx_fl_valid[lane] = fbrx_good & fbrx_shim[ASL_SHIM_FBV_BIT];
+      assign fbrx_fl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W] = fbrx_shim[ASL_SHIM_LEAF_LSB+:ASL_LEAF_W];
+      assign fbrx_fl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W] =
+          fbrx_shim[ASL_SHIM_FTAG_LSB+:ASL_UPLINK_W];
+      assign fbrx_fl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W] =
+          fbrx_shim[ASL_SHIM_FMET_LSB+:ASL_METRIC_W];
+
+      // path pair
+      assign fbrx_tl_valid[lane] = fbrx_good;
+      assign fbrx_tl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W] = fbrx_shim[ASL_SHIM_LEAF_LSB+:ASL_LEAF_W];
+      assign fbrx_tl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W] =
+          fbrx_shim[ASL_SHIM_PTAG_LSB+:ASL_UPLINK_W];
+      assign fbrx_tl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W] =
+          fbrx_shim[ASL_SHIM_PCONG_LSB+:ASL_METRIC_W];
+    end
+  endgenerate
 
 endmodule

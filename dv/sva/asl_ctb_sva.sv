@@ -1,0 +1,242 @@
+// ============================================================================
+// asl_ctb_sva.sv : bound assertions for the congestion tables
+// ============================================================================
+
+module asl_ctb_sva (
+    clk,
+    rst_n,
+    ctb_clr_q,
+    ctb_clr_row_q,
+    lane_take,
+    head_valid,
+    tile_hit,
+    scrub_rd_en,
+    scrub_wr_en,
+    ctb_drop_count,
+    ctb_perr_count
+);
+
+  `include "asl_defs.vh"
+
+  localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
+  localparam PORTS = ASL_TILES * ASL_CTB_BANKS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ctb_clr_q;
+  input logic [ASL_CTB_ROW_W-1:0] ctb_clr_row_q;
+  input logic [ASL_LANES-1:0] lane_take;
+  input logic [MACROS-1:0] head_valid;
+  input logic [PORTS-1:0] tile_hit;
+  input logic [PORTS-1:0] scrub_rd_en;
+  input logic [MACROS-1:0] scrub_wr_en;
+  input logic [2:0] ctb_drop_count;
+  input logic [1:0] ctb_perr_count;
+
+  // ---------------------------------------------------------------- clear window
+  a_clear_first_row :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ctb_clr_q) |-> ctb_clr_row_q == '0);
+
+  a_clear_row_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_clr_q && $past(
+      ctb_clr_q
+  ) |-> ctb_clr_row_q == $past(
+      ctb_clr_row_q
+  ) + 1'b1);
+
+  a_clear_owns_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctb_clr_q |-> head_valid == '0 && scrub_wr_en == '0 && scrub_rd_en == '0 && lane_take == '0);
+
+  // ---------------------------------------------------------------- port sharing
+  a_scrub_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (scrub_wr_en & head_valid) == '0);
+
+  a_scrub_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (scrub_rd_en & tile_hit) == '0);
+
+  a_scrub_read_one_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (scrub_rd_en[ASL_CTB_BANKS-1:0] & scrub_rd_en[PORTS-1:ASL_CTB_BANKS]) == '0);
+
+  a_tile_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      tile_hit[ASL_CTB_BANKS-1:0]
+  ) && $onehot0(
+      tile_hit[PORTS-1:ASL_CTB_BANKS]
+  ));
+
+  // ---------------------------------------------------------------- event counts
+  a_drop_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_drop_count <= 3'(ASL_LANES));
+
+  a_perr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_perr_count <= 2'(ASL_TILES));
+
+endmodule
+
+bind asl_ctb asl_ctb_sva u_ctb_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctb_clr_q     (ctb_clr_q),
+    .ctb_clr_row_q (ctb_clr_row_q),
+    .lane_take     (ctb_lane_take),
+    .head_valid    (ctb_head_valid),
+    .tile_hit      (ctb_tile_hit),
+    .scrub_rd_en   (ctb_scrub_rd_en),
+    .scrub_wr_en   (ctb_scrub_wr_en),
+    .ctb_drop_count(ctb_drop_count),
+    .ctb_perr_count(ctb_perr_count)
+);
+
+// ============================================================================
+// write queue
+// ============================================================================
+
+module asl_ctb_queue_sva (
+    clk,
+    rst_n,
+    ctb_flush_q,
+    ctb_first_q,
+    ctb_count_q,
+    key0,
+    key1,
+    key2,
+    key3,
+    ctb_head_valid,
+    ctb_lane_hit,
+    ctb_lane_drop
+);
+
+  `include "asl_defs.vh"
+
+  localparam KEY_W = ASL_CTB_ROW_W + 3;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ctb_flush_q;
+  input logic [1:0] ctb_first_q;
+  input logic [2:0] ctb_count_q;
+  input logic [KEY_W-1:0] key0;
+  input logic [KEY_W-1:0] key1;
+  input logic [KEY_W-1:0] key2;
+  input logic [KEY_W-1:0] key3;
+  input logic ctb_head_valid;
+  input logic [ASL_LANES-1:0] ctb_lane_hit;
+  input logic [ASL_LANES-1:0] ctb_lane_drop;
+
+  logic [KEY_W-1:0] keys[4];
+  logic [3:0] occupied;
+
+  always_comb begin
+    keys[0] = key0;
+    keys[1] = key1;
+    keys[2] = key2;
+    keys[3] = key3;
+    for (int slot = 0; slot < 4; slot++) begin
+      occupied[slot] = 3'(2'(slot - ctb_first_q)) < ctb_count_q;
+    end
+  end
+
+  // ---------------------------------------------------------------- occupancy
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_count_q <= 3'(ASL_CTB_QUEUE));
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(ctb_flush_q) |-> ctb_count_q == '0);
+
+  a_head_when_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctb_head_valid |-> ctb_count_q != '0 && !ctb_flush_q);
+
+  // A drop leaves the queue full.
+  a_drop_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctb_flush_q && ctb_lane_drop != '0 |=> ctb_count_q == 3'(ASL_CTB_QUEUE));
+
+  a_drop_only_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctb_lane_drop & ~ctb_lane_hit) == '0);
+
+  // ---------------------------------------------------------------- merge
+  // Writes to one entry merge, so no two waiting slots share a key.
+  generate
+    for (genvar a = 0; a < 4; a++) begin : g_a
+      for (genvar b = a + 1; b < 4; b++) begin : g_b
+        a_unique_key :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            occupied[a] && occupied[b] |-> keys[a] != keys[b]);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind asl_ctb_queue asl_ctb_queue_sva u_queue_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctb_flush_q   (ctb_flush_q),
+    .ctb_first_q   (ctb_first_q),
+    .ctb_count_q   (ctb_count_q),
+    .key0          (ctb_key_q[0]),
+    .key1          (ctb_key_q[1]),
+    .key2          (ctb_key_q[2]),
+    .key3          (ctb_key_q[3]),
+    .ctb_head_valid(ctb_head_valid),
+    .ctb_lane_hit  (ctb_lane_hit),
+    .ctb_lane_drop (ctb_lane_drop)
+);
+
+// ============================================================================
+// scrub
+// ============================================================================
+
+module asl_ctb_scrub_sva (
+    clk,
+    rst_n,
+    ctb_clr_q,
+    ctb_run_q,
+    ctb_scrub_rd_en,
+    ctb_scrub_wr_en,
+    ctb_scrub_ovr_q
+);
+
+  `include "asl_defs.vh"
+
+  localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
+  localparam PORTS = ASL_TILES * ASL_CTB_BANKS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ctb_clr_q;
+  input logic ctb_run_q;
+  input logic [PORTS-1:0] ctb_scrub_rd_en;
+  input logic [MACROS-1:0] ctb_scrub_wr_en;
+  input logic ctb_scrub_ovr_q;
+
+  // ---------------------------------------------------------------- pass
+  a_clear_stops_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(ctb_clr_q) |-> !ctb_run_q);
+
+  a_read_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_scrub_rd_en != '0 |-> ctb_run_q);
+
+  a_write_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_scrub_wr_en != '0 |-> ctb_run_q);
+
+  a_overrun_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_scrub_ovr_q |-> $past(ctb_run_q));
+
+  a_overrun_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_scrub_ovr_q |=> !ctb_scrub_ovr_q);
+
+endmodule
+
+bind asl_ctb_scrub asl_ctb_scrub_sva u_scrub_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctb_clr_q      (ctb_clr_q),
+    .ctb_run_q      (ctb_run_q),
+    .ctb_scrub_rd_en(ctb_scrub_rd_en),
+    .ctb_scrub_wr_en(ctb_scrub_wr_en),
+    .ctb_scrub_ovr_q(ctb_scrub_ovr_q)
+);

@@ -1,0 +1,39 @@
+# ============================================================================
+# unit.mk : from-leaf table unit tests
+# ============================================================================
+
+CTB_DIR  := $(BUILD)/ctb
+CTB_BIN  := $(CTB_DIR)/Vasl_ctb
+CTB_RTL  := rtl/lib/asl_ram_rf.v $(shell cat rtl/units/asl_ctb.f)
+CTB_DEPS := $(CTB_RTL) rtl/include/asl_defs.vh dv/sva/asl_ctb_sva.sv \
+            dv/unit/ctb/ctb_tb.vlt dv/unit/ctb/tb_ctb.cpp
+CTB_RUN  := +verilator+rand+reset+2
+
+UNIT_TESTS += test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun
+.PHONY: test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun
+
+$(CTB_BIN): $(CTB_DEPS)
+	@mkdir -p $(CTB_DIR)
+	$(VERILATOR) $(VFLAGS) --vpi --Mdir $(CTB_DIR) --top-module asl_ctb -o Vasl_ctb \
+	  dv/unit/ctb/ctb_tb.vlt $(CTB_RTL) dv/sva/asl_ctb_sva.sv dv/unit/ctb/tb_ctb.cpp \
+	  >$(CTB_DIR)/build.log 2>&1 || { cat $(CTB_DIR)/build.log; exit 1; }
+
+test-ctb_random: $(CTB_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_random 90 $(CTB_BIN) \
+	  $(CTB_RUN) +verilator+seed+31 +mode=random +seed=31
+
+test-ctb_queue: $(CTB_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_queue 90 $(CTB_BIN) \
+	  $(CTB_RUN) +verilator+seed+32 +mode=queue +seed=32
+
+test-ctb_scrub: $(CTB_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_scrub 90 $(CTB_BIN) \
+	  $(CTB_RUN) +verilator+seed+33 +mode=scrub +seed=33
+
+test-ctb_race: $(CTB_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_race 90 $(CTB_BIN) \
+	  $(CTB_RUN) +verilator+seed+34 +mode=race +seed=34
+
+test-ctb_overrun: $(CTB_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_overrun 90 $(CTB_BIN) \
+	  $(CTB_RUN) +verilator+seed+35 +mode=overrun +seed=35

@@ -1,0 +1,224 @@
+// ============================================================================
+// asl_ctb_scrub.v : from-leaf scrub engines, one per bank
+// ============================================================================
+
+module asl_ctb_scrub (
+    clk,
+    rst_n,
+    ctb_clr_q,
+    age_rmt_epoch,
+    ctb_decay_q,
+    ctb_tile_hit,
+    ctb_rdata,
+    ctb_head_valid,
+    ctb_head_row,
+    ctb_head_path,
+    ctb_scrub_rd_en,
+    ctb_scrub_rd_row,
+    ctb_scrub_wr_en,
+    ctb_scrub_wr_row,
+    ctb_scrub_wr_mask,
+    ctb_scrub_wr_entry,
+    ctb_scrub_ovr_q
+);
+
+  `include "asl_defs.vh"
+
+  // ---------------------------------------------------------------- local sizes
+  localparam PATH_W = 3;
+  localparam ENTRIES = 8;
+  localparam WORD_W = ENTRIES * ASL_RMT_W;
+  localparam ROW_W = ASL_CTB_COLS * WORD_W;
+  localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
+  localparam PORTS = ASL_TILES * ASL_CTB_BANKS;
+  localparam STAMPS = 1 << ASL_RMT_STAMP_W;
+  localparam AGES_W = 3;
+  localparam [ASL_CTB_ROW_W-1:0] LAST_ROW = {ASL_CTB_ROW_W{1'b1}};
+  localparam [ASL_METRIC_W-1:0] DECAY_MAX = {ASL_METRIC_W{1'b1}};
+
+  // A pass that sees this many epoch advances is over its time. Two passes
+  // back to back then span at most seven advances, which bounds the gap
+  // between two visits of any row and keeps stamps from wrapping.
+  localparam [AGES_W-1:0] OVR_AGES = 3'd4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctb_clr_q;
+  input wire [ASL_RMT_STAMP_W-1:0] age_rmt_epoch;
+  input wire [STAMPS*ASL_METRIC_W-1:0] ctb_decay_q;
+  input wire [PORTS-1:0] ctb_tile_hit;
+  input wire [PORTS*ROW_W-1:0] ctb_rdata;
+  input wire [MACROS-1:0] ctb_head_valid;
+  input wire [MACROS*ASL_CTB_ROW_W-1:0] ctb_head_row;
+  input wire [MACROS*PATH_W-1:0] ctb_head_path;
+  output wire [PORTS-1:0] ctb_scrub_rd_en;
+  output wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] ctb_scrub_rd_row;
+  output wire [MACROS-1:0] ctb_scrub_wr_en;
+  output wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] ctb_scrub_wr_row;
+  output wire [MACROS*ENTRIES-1:0] ctb_scrub_wr_mask;
+  output wire [ASL_RMT_W-1:0] ctb_scrub_wr_entry;
+  output reg ctb_scrub_ovr_q;
+
+  // ---------------------------------------------------------------- pass control
+  reg [ASL_RMT_STAMP_W-1:0] ctb_epoch_q;
+  reg ctb_pend_q;
+  reg ctb_run_q;
+  reg [AGES_W-1:0] ctb_ages_q;
+  wire [ASL_CTB_BANKS-1:0] ctb_bank_idle;
+
+  wire ctb_advance = age_rmt_epoch != ctb_epoch_q;
+  wire ctb_pass_done = ctb_run_q & (&ctb_bank_idle);
+  wire ctb_pass_start = ~ctb_run_q & ctb_pend_q & ~ctb_clr_q;
+  wire ctb_pass_late = ctb_run_q & ~ctb_pass_done & ctb_advance & (ctb_ages_q == OVR_AGES - 3'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctb_epoch_q     <= {ASL_RMT_STAMP_W{1'b0}};
+      ctb_pend_q      <= 1'b0;
+      ctb_run_q       <= 1'b0;
+      ctb_ages_q      <= {AGES_W{1'b0}};
+      ctb_scrub_ovr_q <= 1'b0;
+    end else begin
+      ctb_epoch_q     <= age_rmt_epoch;
+      ctb_scrub_ovr_q <= ctb_pass_late & ~ctb_clr_q;
+
+      // The table reads as zero after a clear, so a clear drops the pass.
+      if (ctb_clr_q) begin
+        ctb_pend_q <= 1'b0;
+        ctb_run_q  <= 1'b0;
+        ctb_ages_q <= {AGES_W{1'b0}};
+      end else begin
+        ctb_pend_q <= (ctb_pend_q & ~ctb_pass_start) | ctb_advance;
+        if (ctb_pass_start) begin
+          ctb_run_q  <= 1'b1;
+          ctb_ages_q <= {AGES_W{1'b0}};
+        end else if (ctb_pass_done) begin
+          ctb_run_q <= 1'b0;
+        end else if (ctb_run_q & ctb_advance & (ctb_ages_q != OVR_AGES)) begin
+          ctb_ages_q <= ctb_ages_q + 3'd1;
+        end
+      end
+    end
+  end
+
+  assign ctb_scrub_wr_entry = {^age_rmt_epoch, age_rmt_epoch, {ASL_METRIC_W{1'b0}}};
+
+  // ---------------------------------------------------------------- bank engines
+  genvar bank;
+  genvar col;
+  genvar entry;
+  generate
+    for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_bank
+      reg [ASL_CTB_ROW_W-1:0] ctb_row_q;
+      reg ctb_active_q;
+      reg ctb_rd_q;
+      reg ctb_rd_copy_q;
+      reg [ASL_CTB_ROW_W-1:0] ctb_rd_row_q;
+      reg [ASL_CTB_COLS-1:0] ctb_kill_valid_q;
+      reg [ASL_CTB_COLS*PATH_W-1:0] ctb_kill_path_q;
+      reg [ASL_CTB_COLS*ENTRIES-1:0] ctb_mask_q;
+      reg [ASL_CTB_ROW_W-1:0] ctb_wr_row_q;
+
+      // read port choice
+      wire ctb_free0 = ~ctb_tile_hit[bank];
+      wire ctb_free1 = ~ctb_tile_hit[ASL_CTB_BANKS+bank];
+      wire ctb_want = ctb_run_q & ctb_active_q & ~ctb_rd_q & ~(|ctb_mask_q) & ~ctb_clr_q;
+      wire ctb_issue = ctb_want & (ctb_free0 | ctb_free1);
+
+      assign ctb_scrub_rd_en[bank] = ctb_want & ctb_free0;
+      assign ctb_scrub_rd_en[ASL_CTB_BANKS+bank] = ctb_want & ~ctb_free0 & ctb_free1;
+      assign ctb_scrub_rd_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_row_q;
+      assign ctb_scrub_wr_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_wr_row_q;
+
+      // row data of the copy that was read
+      wire [ROW_W-1:0] ctb_data0 = ctb_rdata[bank*ROW_W+:ROW_W];
+      wire [ROW_W-1:0] ctb_data1 = ctb_rdata[(ASL_CTB_BANKS+bank)*ROW_W+:ROW_W];
+      wire [ROW_W-1:0] ctb_data = ctb_rd_copy_q ? ctb_data1 : ctb_data0;
+
+      wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_need;
+      wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_kill;
+      wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_cancel;
+      wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_written;
+      wire [ASL_CTB_COLS-1:0] ctb_hit_read;
+
+      for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_col
+        localparam MACRO = bank * ASL_CTB_COLS + col;
+        wire ctb_head = ctb_head_valid[MACRO];
+        wire [ASL_CTB_ROW_W-1:0] ctb_col_row = ctb_head_row[MACRO*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+        wire [PATH_W-1:0] ctb_col_path = ctb_head_path[MACRO*PATH_W+:PATH_W];
+        wire [ENTRIES-1:0] ctb_head_bit = {{ENTRIES - 1{1'b0}}, 1'b1} << ctb_col_path;
+        wire [PATH_W-1:0] ctb_kill_path = ctb_kill_path_q[col*PATH_W+:PATH_W];
+        wire [ENTRIES-1:0] ctb_kill_bit = {{ENTRIES - 1{1'b0}}, 1'b1} << ctb_kill_path;
+        wire [ENTRIES-1:0] ctb_pending = ctb_mask_q[col*ENTRIES+:ENTRIES];
+        wire ctb_port_free = ~ctb_head & ~ctb_clr_q;
+
+        // Macro writes after the read cancel the rewrite of their entry.
+        assign ctb_hit_read[col] = ctb_head & (ctb_col_row == ctb_row_q);
+        assign ctb_kill[col*ENTRIES+:ENTRIES] =
+            ({ENTRIES{ctb_head & (ctb_col_row == ctb_rd_row_q)}} & ctb_head_bit) |
+            ({ENTRIES{ctb_kill_valid_q[col]}} & ctb_kill_bit);
+        assign ctb_cancel[col*ENTRIES+:ENTRIES] =
+            {ENTRIES{ctb_head & (ctb_col_row == ctb_wr_row_q)}} & ctb_head_bit;
+
+        // Rewrites use only cycles in which the queue leaves the port idle.
+        assign ctb_scrub_wr_en[MACRO] = (|ctb_pending) & ctb_port_free;
+        assign ctb_scrub_wr_mask[MACRO*ENTRIES+:ENTRIES] = ctb_pending;
+        assign ctb_written[col*ENTRIES+:ENTRIES] = {ENTRIES{ctb_port_free}};
+      end
+
+      // entries that already read as zero but hold a metric
+      for (entry = 0; entry < ASL_CTB_COLS * ENTRIES; entry = entry + 1) begin : g_entry
+        wire [ASL_RMT_W-1:0] ctb_value = ctb_data[entry*ASL_RMT_W+:ASL_RMT_W];
+        wire [ASL_RMT_STAMP_W-1:0] ctb_stamp = ctb_value[ASL_RMT_STAMP_LSB+:ASL_RMT_STAMP_W];
+        wire ctb_aged = ctb_decay_q[ctb_stamp*ASL_METRIC_W+:ASL_METRIC_W] == DECAY_MAX;
+        assign ctb_need[entry] =
+            ~(^ctb_value) & (|ctb_value[ASL_RMT_METRIC_LSB+:ASL_METRIC_W]) & ctb_aged;
+      end
+
+      assign ctb_bank_idle[bank] = ~ctb_active_q & ~ctb_rd_q & ~(|ctb_mask_q);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ctb_row_q        <= {ASL_CTB_ROW_W{1'b0}};
+          ctb_active_q     <= 1'b0;
+          ctb_rd_q         <= 1'b0;
+          ctb_rd_copy_q    <= 1'b0;
+          ctb_rd_row_q     <= {ASL_CTB_ROW_W{1'b0}};
+          ctb_kill_valid_q <= {ASL_CTB_COLS{1'b0}};
+          ctb_kill_path_q  <= {ASL_CTB_COLS * PATH_W{1'b0}};
+          ctb_mask_q       <= {ASL_CTB_COLS * ENTRIES{1'b0}};
+          ctb_wr_row_q     <= {ASL_CTB_ROW_W{1'b0}};
+        end else if (ctb_clr_q) begin
+          ctb_active_q <= 1'b0;
+          ctb_rd_q     <= 1'b0;
+          ctb_mask_q   <= {ASL_CTB_COLS * ENTRIES{1'b0}};
+        end else begin
+          ctb_rd_q <= ctb_issue;
+
+          if (ctb_pass_start) begin
+            ctb_row_q    <= {ASL_CTB_ROW_W{1'b0}};
+            ctb_active_q <= 1'b1;
+          end else if (ctb_issue) begin
+            ctb_row_q    <= ctb_row_q + {{ASL_CTB_ROW_W - 1{1'b0}}, 1'b1};
+            ctb_active_q <= ctb_row_q != LAST_ROW;
+          end
+
+          if (ctb_issue) begin
+            ctb_rd_copy_q    <= ~ctb_free0;
+            ctb_rd_row_q     <= ctb_row_q;
+            ctb_kill_valid_q <= ctb_hit_read;
+            ctb_kill_path_q  <= ctb_head_path[bank*ASL_CTB_COLS*PATH_W+:ASL_CTB_COLS*PATH_W];
+          end
+
+          if (ctb_rd_q) begin
+            ctb_mask_q   <= ctb_need & ~ctb_kill;
+            ctb_wr_row_q <= ctb_rd_row_q;
+          end else begin
+            ctb_mask_q <= ctb_mask_q & ~ctb_cancel & ~ctb_written;
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
