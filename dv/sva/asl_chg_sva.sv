@@ -162,8 +162,10 @@ module asl_chg_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       chg_hash_kind_s15 == KIND_NOPATH |-> chg_live_s15 == 64'd0);
 
+  // live and mask hold no reset, so only reads of committed groups are checked
   a_live_in_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) (chg_live_s15 & ~chg_mask_s15) == 64'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_grp_ok_s15 |-> (chg_live_s15 & ~chg_mask_s15) == 64'd0);
 
 endmodule
 

@@ -298,12 +298,13 @@ module asl_csr (
   // ---------------------------------------------------------------- configuration
   // Every configuration register changes only on a write, so the group runs
   // on one gated clock. The enable is a register to keep the gate off the
-  // APB input paths.
+  // APB input paths. The clock also runs during reset so that the group is
+  // reset even when the reset net never sees an edge.
   wire csr_cfg_clk;
 
   asl_cg u_cfg_cg (
       .clk    (clk),
-      .en     (csr_wr_ok_q),
+      .en     (csr_wr_ok_q | ~rst_n),
       .test_en(1'b0),
       .gclk   (csr_cfg_clk)
   );

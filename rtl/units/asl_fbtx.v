@@ -29,16 +29,10 @@ module asl_fbtx (
   input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
 
   // ---------------------------------------------------------------- acceptance
-  // Every request is taken while out of reset; no table pick is made yet, so
-  // each response carries the path pair with the feedback valid bit low.
-  reg ready_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ready_q <= 1'b0;
-    else ready_q <= 1'b1;
-  end
-
-  assign pick_ready = {ASL_LANES{ready_q}};
+  // Every request is taken while out of reset, so ready is the synchronized
+  // reset itself. No table pick is made yet, so each response carries the
+  // path pair with the feedback valid bit low.
+  assign pick_ready = {ASL_LANES{rst_n}};
 
   // ---------------------------------------------------------------- response pipeline
   reg  [ASL_LANES-1:0] pipe_valid_q  [0:ASL_PICK_LATENCY-1];
