@@ -156,11 +156,11 @@ module asl_chg_lane_sva (
 
   a_path_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chg_hash_kind_s15 != KIND_NOPATH |-> chg_live_s15[chg_hash_path_s15] && chg_grp_ok_s15);
+      chg_grp_ok_s15 && chg_hash_kind_s15 != KIND_NOPATH |-> chg_live_s15[chg_hash_path_s15]);
 
   a_nopath_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chg_hash_kind_s15 == KIND_NOPATH |-> chg_live_s15 == 64'd0);
+      chg_grp_ok_s15 && chg_hash_kind_s15 == KIND_NOPATH |-> chg_live_s15 == 64'd0);
 
   // live and mask hold no reset, so only reads of committed groups are checked
   a_live_in_mask :

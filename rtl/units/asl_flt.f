@@ -1,1 +1,3 @@
+rtl/units/asl_flt_wbuf.v
+rtl/units/asl_flt_sweep.v
 rtl/units/asl_flt.v

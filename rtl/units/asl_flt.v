@@ -22,8 +22,20 @@ module asl_flt (
 
   `include "asl_defs.vh"
 
-  parameter ROWS  = ASL_FLT_ROWS;
+  parameter ROWS = ASL_FLT_ROWS;
   parameter ROW_W = ASL_FLT_ROW_W;
+  parameter WB_DEPTH = 16;
+
+  localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
+  localparam BANK_W = ASL_FLT_BANK_W;
+  localparam HALF = ASL_FLT_BANKS / 2;
+
+  // tracked stages s4..s15, entry state held for s5..s16
+  localparam FIRST = 4;
+  localparam LAST = 15;
+  localparam FLIGHT = LAST - FIRST + 1;
+  localparam DEP_LAST = 11;
+  localparam OUT8 = 8;
 
   input wire clk;
   input wire rst_n;
@@ -41,11 +53,315 @@ module asl_flt (
   output wire [ASL_FEV_W-1:0] flt_events;
   output wire [ASL_FLT_WCNT_W-1:0] flt_wr_count;
 
-  // STUB
-  assign flt_entry_s8  = {ASL_ENT_W{1'b0}};
-  assign flt_dep_s8    = 1'b0;
-  assign flt_entry_s15 = {ASL_ENT_W{1'b0}};
-  assign flt_events    = {ASL_FEV_W{1'b0}};
-  assign flt_wr_count  = {ASL_FLT_WCNT_W{1'b0}};
+  integer k;
+  genvar b;
+
+  // ---------------------------------------------------------------- stage registers
+  reg [LAST:FIRST] flt_v_q;
+  reg [ IDX_W-1:0] flt_idx_q [LAST:FIRST];
+  reg [OUT8:FIRST] flt_dep_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_v_q <= {FLIGHT{1'b0}};
+    end else begin
+      flt_v_q <= {flt_v_q[LAST-1:FIRST], lane_flt_valid_s3};
+    end
+  end
+
+  always @(posedge clk) begin
+    flt_idx_q[FIRST] <= lane_index_s3;
+    for (k = FIRST; k < LAST; k = k + 1) begin
+      flt_idx_q[k+1] <= flt_idx_q[k];
+    end
+  end
+
+  // ---------------------------------------------------------------- write register s16
+  reg                       flt_wr_v_s16;
+  reg  [         IDX_W-1:0] flt_wr_idx_s16;
+  reg  [ASL_ENT_DATA_W-1:0] flt_wr_data_s16;
+  wire [     ASL_ENT_W-1:0] flt_wr_ent_s16 = {^flt_wr_data_s16, flt_wr_data_s16};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_wr_v_s16 <= 1'b0;
+    end else begin
+      flt_wr_v_s16 <= lane_wr_en_s15 & flt_v_q[LAST];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_wr_en_s15) begin
+      flt_wr_idx_s16  <= flt_idx_q[LAST];
+      flt_wr_data_s16 <= lane_wr_entry_s15;
+    end
+  end
+
+  // broadcast hits, one per tracked stage
+  reg [LAST:FIRST] flt_bc_hit;
+
+  always @(*) begin
+    for (k = FIRST; k <= LAST; k = k + 1) begin
+      flt_bc_hit[k] = flt_wr_v_s16 & (flt_wr_idx_s16 == flt_idx_q[k]);
+    end
+  end
+
+  // ---------------------------------------------------------------- lookup s3
+  reg [LAST:FIRST] flt_fl_hit_s3;
+  reg [LAST:FIRST] flt_fsel_s3;
+  reg              flt_fl_seen;
+
+  always @(*) begin
+    flt_fl_seen = 1'b0;
+    for (k = FIRST; k <= LAST; k = k + 1) begin
+      flt_fl_hit_s3[k] = flt_v_q[k] & (flt_idx_q[k] == lane_index_s3);
+      flt_fsel_s3[k]   = flt_fl_hit_s3[k] & ~flt_fl_seen;
+      flt_fl_seen      = flt_fl_seen | flt_fl_hit_s3[k];
+    end
+  end
+
+  wire                 flt_fwd_s3 = |flt_fl_hit_s3;
+  wire                 flt_dep_s3 = |flt_fl_hit_s3[DEP_LAST:FIRST];
+  wire                 flt_bc_s3 = flt_wr_v_s16 & (flt_wr_idx_s16 == lane_index_s3);
+
+  wire                 flt_wb_hit_s3;
+  wire [ASL_ENT_W-1:0] flt_wb_ent_s3;
+
+  // The bank is read only when no newer copy exists in the lane.
+  wire                 flt_rd_s3 = lane_flt_valid_s3 & ~flt_fwd_s3 & ~flt_wb_hit_s3 & ~flt_bc_s3;
+
+  reg                  flt_rd_s4;
+  reg                  flt_use_data_s4;
+  reg  [ASL_ENT_W-1:0] flt_data_s4;
+  reg  [   LAST:FIRST] flt_fsel_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_rd_s4       <= 1'b0;
+      flt_use_data_s4 <= 1'b0;
+      flt_fsel_s4     <= {FLIGHT{1'b0}};
+    end else begin
+      flt_rd_s4       <= flt_rd_s3;
+      flt_use_data_s4 <= lane_flt_valid_s3 & (flt_bc_s3 | (~flt_fwd_s3 & flt_wb_hit_s3));
+      flt_fsel_s4     <= {FLIGHT{lane_flt_valid_s3 & ~flt_bc_s3}} & flt_fsel_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_flt_valid_s3) begin
+      flt_data_s4 <= flt_bc_s3 ? flt_wr_ent_s16 : flt_wb_ent_s3;
+    end
+  end
+
+  // ---------------------------------------------------------------- dependence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_dep_q <= {(OUT8 - FIRST + 1) {1'b0}};
+    end else begin
+      flt_dep_q <= {flt_dep_q[OUT8-1:FIRST], lane_flt_valid_s3 & flt_dep_s3};
+    end
+  end
+
+  // ---------------------------------------------------------------- banks
+  wire [ASL_FLT_BANKS*ASL_ENT_W-1:0] flt_ram_rdata;
+  wire [          ASL_FLT_BANKS-1:0] flt_lane_rd;
+  wire [          ASL_FLT_BANKS-1:0] flt_bank_busy;
+  wire [          ASL_FLT_BANKS-1:0] flt_drain_go;
+  wire [          ASL_FLT_BANKS-1:0] flt_bank_we;
+  wire [          ASL_FLT_BANKS-1:0] flt_sw_ce;
+  wire [          ASL_FLT_BANKS-1:0] flt_sw_we;
+  wire [    ASL_FLT_BANKS*ROW_W-1:0] flt_sw_row;
+  wire [ASL_FLT_BANKS*ASL_ENT_W-1:0] flt_sw_ent;
+  wire [                  ROW_W-1:0] flt_drain_row_lo;
+  wire [                  ROW_W-1:0] flt_drain_row_hi;
+  wire [              ASL_ENT_W-1:0] flt_drain_ent_lo;
+  wire [              ASL_ENT_W-1:0] flt_drain_ent_hi;
+  wire [                  ROW_W-1:0] flt_clr_row = age_clr_row[ROW_W-1:0];
+  wire [                  ROW_W-1:0] flt_row_s3 = lane_index_s3[IDX_W-1:BANK_W];
+  wire [                 BANK_W-1:0] flt_bank_s3 = lane_index_s3[BANK_W-1:0];
+
+  generate
+    for (b = 0; b < ASL_FLT_BANKS; b = b + 1) begin : g_bank
+      wire                 flt_drain_hi = b >= HALF;
+      wire [    ROW_W-1:0] flt_drain_row = flt_drain_hi ? flt_drain_row_hi : flt_drain_row_lo;
+      wire [ASL_ENT_W-1:0] flt_drain_ent = flt_drain_hi ? flt_drain_ent_hi : flt_drain_ent_lo;
+      wire                 flt_ce;
+      wire [    ROW_W-1:0] flt_addr;
+      wire [ASL_ENT_W-1:0] flt_wdata;
+
+      assign flt_lane_rd[b] = flt_rd_s3 & (flt_bank_s3 == b);
+      assign flt_bank_busy[b] = age_clr_en | flt_lane_rd[b];
+      assign flt_ce = flt_bank_busy[b] | flt_drain_go[b] | flt_sw_ce[b];
+      assign flt_bank_we[b] = age_clr_en | flt_drain_go[b] | flt_sw_we[b];
+
+      assign flt_addr = age_clr_en ? flt_clr_row
+          : flt_lane_rd[b] ? flt_row_s3
+          : flt_drain_go[b] ? flt_drain_row
+          : flt_sw_row[b*ROW_W+:ROW_W];
+
+      assign flt_wdata = age_clr_en ? {ASL_ENT_W{1'b0}}
+          : flt_drain_go[b] ? flt_drain_ent
+          : flt_sw_ent[b*ASL_ENT_W+:ASL_ENT_W];
+
+      asl_ram_sp #(
+          .DEPTH (ROWS),
+          .WIDTH (ASL_ENT_W),
+          .ADDR_W(ROW_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (flt_ce),
+          .we   (flt_bank_we[b]),
+          .addr (flt_addr),
+          .wdata(flt_wdata),
+          .rdata(flt_ram_rdata[b*ASL_ENT_W+:ASL_ENT_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- write buffer
+  // Lane writes are discarded for the whole clear, and the buffer is emptied.
+  wire flt_push_v = flt_wr_v_s16 & ~age_clr_en;
+  wire flt_drop;
+  wire [WB_DEPTH-1:0] flt_wb_v;
+  wire [WB_DEPTH*IDX_W-1:0] flt_wb_idx;
+
+  asl_flt_wbuf #(
+      .ROW_W(ROW_W),
+      .DEPTH(WB_DEPTH)
+  ) u_wbuf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (age_clr_en),
+      .push_v      (flt_push_v),
+      .push_idx    (flt_wr_idx_s16),
+      .push_ent    (flt_wr_ent_s16),
+      .push_drop   (flt_drop),
+      .look_idx    (lane_index_s3),
+      .look_hit    (flt_wb_hit_s3),
+      .look_ent    (flt_wb_ent_s3),
+      .bank_busy   (flt_bank_busy),
+      .drain_go    (flt_drain_go),
+      .drain_row_lo(flt_drain_row_lo),
+      .drain_ent_lo(flt_drain_ent_lo),
+      .drain_row_hi(flt_drain_row_hi),
+      .drain_ent_hi(flt_drain_ent_hi),
+      .wb_v        (flt_wb_v),
+      .wb_idx      (flt_wb_idx)
+  );
+
+  // ---------------------------------------------------------------- sweeper
+  wire [FLIGHT-1:0] flt_fl_v;
+  wire [FLIGHT*IDX_W-1:0] flt_fl_idx;
+  wire flt_sw_ovr;
+
+  generate
+    for (b = FIRST; b <= LAST; b = b + 1) begin : g_flight
+      assign flt_fl_v[b-FIRST] = flt_v_q[b];
+      assign flt_fl_idx[(b-FIRST)*IDX_W+:IDX_W] = flt_idx_q[b];
+    end
+  endgenerate
+
+  asl_flt_sweep #(
+      .ROWS    (ROWS),
+      .ROW_W   (ROW_W),
+      .WB_DEPTH(WB_DEPTH),
+      .FLIGHT  (FLIGHT)
+  ) u_sweep (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clr         (age_clr_en),
+      .age_now_q   (age_now_q),
+      .csr_gap     (csr_gap),
+      .bank_free   (~flt_bank_busy & ~flt_drain_go),
+      .ram_rdata   (flt_ram_rdata),
+      .look_v      (lane_flt_valid_s3),
+      .look_idx    (lane_index_s3),
+      .drain_go    (flt_drain_go),
+      .drain_row_lo(flt_drain_row_lo),
+      .drain_row_hi(flt_drain_row_hi),
+      .fl_v        (flt_fl_v),
+      .fl_idx      (flt_fl_idx),
+      .wr_v        (flt_wr_v_s16),
+      .wr_idx      (flt_wr_idx_s16),
+      .wb_v        (flt_wb_v),
+      .wb_idx      (flt_wb_idx),
+      .sw_ce       (flt_sw_ce),
+      .sw_we       (flt_sw_we),
+      .sw_row      (flt_sw_row),
+      .sw_ent      (flt_sw_ent),
+      .sw_ovr      (flt_sw_ovr)
+  );
+
+  // ---------------------------------------------------------------- merge s4
+  wire [BANK_W-1:0] flt_bank_s4 = flt_idx_q[FIRST][BANK_W-1:0];
+  reg [ASL_ENT_W-1:0] flt_ram_s4;
+
+  always @(*) begin
+    flt_ram_s4 = {ASL_ENT_W{1'b0}};
+    for (k = 0; k < ASL_FLT_BANKS; k = k + 1) begin
+      if (flt_bank_s4 == k[BANK_W-1:0]) flt_ram_s4 = flt_ram_rdata[k*ASL_ENT_W+:ASL_ENT_W];
+    end
+  end
+
+  wire flt_bad_s4 = ^flt_ram_s4;
+  wire flt_perr_s4 = flt_rd_s4 & flt_bad_s4;
+
+  reg [ASL_ENT_W-1:0] flt_st_q[FIRST+1:LAST+1];
+  reg [ASL_ENT_W-1:0] flt_fwd_s4;
+
+  always @(*) begin
+    flt_fwd_s4 = {ASL_ENT_W{1'b0}};
+    for (k = FIRST; k <= LAST; k = k + 1) begin
+      flt_fwd_s4 = flt_fwd_s4 | ({ASL_ENT_W{flt_fsel_s4[k]}} & flt_st_q[k+1]);
+    end
+  end
+
+  wire [ASL_ENT_W-1:0] flt_ent_s4 = flt_use_data_s4 ? flt_data_s4
+      : (|flt_fsel_s4) ? flt_fwd_s4
+      : flt_bad_s4 ? {ASL_ENT_W{1'b0}}
+      : flt_ram_s4;
+
+  // ---------------------------------------------------------------- entry state s5..s16
+  always @(posedge clk) begin
+    if (flt_v_q[FIRST]) begin
+      flt_st_q[FIRST+1] <= flt_bc_hit[FIRST] ? flt_wr_ent_s16 : flt_ent_s4;
+    end
+    for (k = FIRST + 1; k <= LAST; k = k + 1) begin
+      if (flt_v_q[k]) begin
+        flt_st_q[k+1] <= flt_bc_hit[k] ? flt_wr_ent_s16 : flt_st_q[k];
+      end
+    end
+  end
+
+  assign flt_entry_s8  = flt_st_q[OUT8];
+  assign flt_dep_s8    = flt_dep_q[OUT8];
+  assign flt_entry_s15 = flt_bc_hit[LAST] ? flt_wr_ent_s16 : flt_st_q[LAST];
+
+  // ---------------------------------------------------------------- events
+  reg [ASL_FEV_W-1:0] flt_events_q;
+  reg [ASL_FLT_WCNT_W-1:0] flt_wr_count_q;
+  reg [ASL_FLT_WCNT_W-1:0] flt_wr_sum;
+
+  always @(*) begin
+    flt_wr_sum = {ASL_FLT_WCNT_W{1'b0}};
+    for (k = 0; k < ASL_FLT_BANKS; k = k + 1) begin
+      flt_wr_sum = flt_wr_sum + {{(ASL_FLT_WCNT_W - 1) {1'b0}}, flt_bank_we[k]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_events_q   <= {ASL_FEV_W{1'b0}};
+      flt_wr_count_q <= {ASL_FLT_WCNT_W{1'b0}};
+    end else begin
+      flt_events_q[ASL_FEV_PERR]      <= flt_v_q[FIRST] & flt_perr_s4;
+      flt_events_q[ASL_FEV_WB_DROP]   <= flt_drop;
+      flt_events_q[ASL_FEV_SWEEP_OVR] <= flt_sw_ovr;
+      flt_wr_count_q                  <= flt_wr_sum;
+    end
+  end
+
+  assign flt_events   = flt_events_q;
+  assign flt_wr_count = flt_wr_count_q;
 
 endmodule

@@ -1,0 +1,156 @@
+// ============================================================================
+// asl_flt_sva.sv : bound assertions for the flowlet store
+// ============================================================================
+
+module asl_flt_sva (
+    clk,
+    rst_n,
+    lane_flt_valid_s3,
+    lane_wr_en_s15,
+    age_clr_en,
+    flt_v_q,
+    flt_fsel_s4,
+    flt_lane_rd,
+    flt_drain_go,
+    flt_sw_ce,
+    flt_sw_we,
+    flt_sw_row,
+    flt_bank_we,
+    flt_wb_v,
+    flt_wb_idx,
+    flt_drop,
+    flt_wr_v_s16,
+    flt_wr_idx_s16,
+    flt_fl_idx,
+    flt_perr_s4,
+    flt_rd_s4
+);
+
+  `include "asl_defs.vh"
+
+  parameter ROW_W = ASL_FLT_ROW_W;
+  parameter WB_DEPTH = 16;
+  parameter FLIGHT = 12;
+
+  localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
+  localparam BANKS = ASL_FLT_BANKS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic lane_flt_valid_s3;
+  input logic lane_wr_en_s15;
+  input logic age_clr_en;
+  input logic [FLIGHT+3:4] flt_v_q;
+  input logic [FLIGHT+3:4] flt_fsel_s4;
+  input logic [BANKS-1:0] flt_lane_rd;
+  input logic [BANKS-1:0] flt_drain_go;
+  input logic [BANKS-1:0] flt_sw_ce;
+  input logic [BANKS-1:0] flt_sw_we;
+  input logic [BANKS*ROW_W-1:0] flt_sw_row;
+  input logic [BANKS-1:0] flt_bank_we;
+  input logic [WB_DEPTH-1:0] flt_wb_v;
+  input logic [WB_DEPTH*IDX_W-1:0] flt_wb_idx;
+  input logic flt_drop;
+  input logic flt_wr_v_s16;
+  input logic [IDX_W-1:0] flt_wr_idx_s16;
+  input logic [FLIGHT*IDX_W-1:0] flt_fl_idx;
+  input logic flt_perr_s4;
+  input logic flt_rd_s4;
+
+  // ---------------------------------------------------------------- helpers
+  function automatic logic wb_dup();
+    logic dup;
+    dup = 1'b0;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      for (int j = i + 1; j < WB_DEPTH; j++) begin
+        if (flt_wb_v[i] && flt_wb_v[j] && flt_wb_idx[i*IDX_W+:IDX_W] == flt_wb_idx[j*IDX_W+:IDX_W])
+          dup = 1'b1;
+      end
+    end
+    return dup;
+  endfunction
+
+  function automatic logic pending(input logic [IDX_W-1:0] idx);
+    logic hit;
+    hit = flt_wr_v_s16 && flt_wr_idx_s16 == idx;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      if (flt_wb_v[i] && flt_wb_idx[i*IDX_W+:IDX_W] == idx) hit = 1'b1;
+    end
+    for (int k = 0; k < FLIGHT; k++) begin
+      if (flt_v_q[k+4] && flt_fl_idx[k*IDX_W+:IDX_W] == idx) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // ---------------------------------------------------------------- lane contract
+  a_no_lookup_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) age_clr_en |-> !lane_flt_valid_s3);
+
+  a_write_is_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_en_s15 |-> flt_v_q[FLIGHT+3]);
+
+  // ---------------------------------------------------------------- forwarding
+  a_fsel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(flt_fsel_s4));
+
+  a_perr_needs_read :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_perr_s4 |-> flt_rd_s4);
+
+  // ---------------------------------------------------------------- bank ports
+  generate
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      a_one_access :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {age_clr_en, flt_lane_rd[b], flt_drain_go[b], flt_sw_ce[b]}
+      ));
+
+      // A sweep write never lands on an entry that the lane still holds.
+      a_sweep_not_pending :
+      assert property (@(posedge clk) disable iff (!rst_n) flt_sw_we[b] |-> !pending(
+          {flt_sw_row[b*ROW_W+:ROW_W], 3'(b)}
+      ));
+    end
+  endgenerate
+
+  a_clear_all_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) age_clr_en |-> &flt_bank_we);
+
+  // ---------------------------------------------------------------- write buffer
+  a_wb_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !wb_dup());
+
+  a_wb_drop_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_drop |-> &flt_wb_v);
+
+  a_wb_empty_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(age_clr_en) |-> flt_wb_v == '0);
+
+endmodule
+
+bind asl_flt asl_flt_sva #(
+    .ROW_W   (ROW_W),
+    .WB_DEPTH(WB_DEPTH),
+    .FLIGHT  (FLIGHT)
+) u_flt_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lane_flt_valid_s3(lane_flt_valid_s3),
+    .lane_wr_en_s15   (lane_wr_en_s15),
+    .age_clr_en       (age_clr_en),
+    .flt_v_q          (flt_v_q),
+    .flt_fsel_s4      (flt_fsel_s4),
+    .flt_lane_rd      (flt_lane_rd),
+    .flt_drain_go     (flt_drain_go),
+    .flt_sw_ce        (flt_sw_ce),
+    .flt_sw_we        (flt_sw_we),
+    .flt_sw_row       (flt_sw_row),
+    .flt_bank_we      (flt_bank_we),
+    .flt_wb_v         (flt_wb_v),
+    .flt_wb_idx       (flt_wb_idx),
+    .flt_drop         (flt_drop),
+    .flt_wr_v_s16     (flt_wr_v_s16),
+    .flt_wr_idx_s16   (flt_wr_idx_s16),
+    .flt_fl_idx       (flt_fl_idx),
+    .flt_perr_s4      (flt_perr_s4),
+    .flt_rd_s4        (flt_rd_s4)
+);

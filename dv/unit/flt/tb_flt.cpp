@@ -1,0 +1,608 @@
+// ============================================================================
+// tb_flt.cpp : flowlet store testbench against a one-at-a-time model
+// ============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vasl_flt.h"
+#include "Vasl_flt___024root.h"
+#include "verilated.h"
+
+// ---------------------------------------------------------------- sizes and fields
+static const int kBanks = 8;
+static const int kRows = 2048;
+static const int kEntries = kBanks * kRows;
+static const int kWbDepth = 16;
+static const int kClearCycles = 2048;
+static const int kTsMod = 4096;
+static const uint32_t kSlotRandom = 0xFFFFFFFFu;
+static const uint32_t kSlotIdle = 0xFFFFFFFEu;
+
+static const int kTsLsb = 0;
+static const int kPathLsb = 12;
+static const int kTagLsb = 18;
+static const int kInhBit = 35;
+static const int kConBit = 36;
+static const int kValidBit = 37;
+static const int kParBit = 38;
+static const uint64_t kDataMask = (1ull << 38) - 1;
+
+static const int kEvPerr = 0;
+static const int kEvDrop = 1;
+static const int kEvOvr = 2;
+
+// ---------------------------------------------------------------- entry helpers
+static uint64_t with_parity(uint64_t data) {
+  data &= kDataMask;
+  return data | (static_cast<uint64_t>(__builtin_parityll(data)) << kParBit);
+}
+
+static bool is_valid(uint64_t ent) { return (ent >> kValidBit) & 1; }
+
+static uint64_t swept(uint64_t ent) { return with_parity(ent & ~(1ull << kValidBit)); }
+
+// ---------------------------------------------------------------- traffic settings
+struct Mode {
+  double look_rate = 0.9;           // lookup probability per cycle
+  double write_rate = 0.6;          // write probability per descriptor
+  std::vector<uint32_t> pool;       // indices to draw from, empty for all
+  int gap = 16;                     // csr_gap
+  int quantum_cycles = 20;          // cycles per timestamp quantum
+};
+
+// ---------------------------------------------------------------- testbench
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    dut_.reset(new Vasl_flt);
+    model_.assign(kEntries, 0);
+    wtime_.assign(kEntries, 0);
+    known_.assign(kEntries, true);
+    lastlook_.assign(kEntries, -1);
+    corrupt_.assign(kEntries, false);
+    touch_.assign(kEntries, -100000);
+  }
+
+  // ---------------------------------------------------------------- phases
+  void reset() {
+    dut_->clk = 0;
+    dut_->rst_n = 0;
+    dut_->lane_flt_valid_s3 = 0;
+    dut_->lane_index_s3 = 0;
+    dut_->lane_wr_en_s15 = 0;
+    dut_->lane_wr_entry_s15 = 0;
+    dut_->age_now_q = 0;
+    dut_->csr_gap = mode_.gap;
+    dut_->age_clr_en = 0;
+    dut_->age_clr_row = 0;
+    dut_->eval();
+    for (int i = 0; i < 4; ++i) {
+      dut_->clk = !dut_->clk;
+      dut_->eval();
+    }
+    dut_->rst_n = 1;
+    dut_->eval();
+  }
+
+  // Clear of 2048 rows starting in the current cycle; lookups stop for it.
+  void clear_now() {
+    clear_start_ = cycle_;
+    clear_writes_ = 0;
+  }
+
+  bool clearing() const { return clear_start_ >= 0 && cycle_ - clear_start_ < kClearCycles; }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; ++i) step();
+  }
+
+  // Hammer bank 0 with reads of fresh rows so the buffer cannot drain.
+  void hammer(int cycles) {
+    forced_.assign(24, kSlotIdle);
+    for (int i = 0; i < cycles; ++i) {
+      uint32_t row = 1 + (hammer_row_++ % (kRows - 1));
+      forced_.push_back(row * kBanks);
+    }
+    Mode saved = mode_;
+    mode_.write_rate = 1.0;
+    drops_window_start_ = drops_;
+    hammer_first_ = cycle_ + 24;
+    hammer_len_ = cycles;
+    run(cycles + 24 + 40);
+    mode_ = saved;
+  }
+
+  // Pairs and triples of one index at every spacing from 1 to 15 cycles.
+  void spacing_sweep() {
+    Mode saved = mode_;
+    mode_.write_rate = 0.85;
+    for (int rep = 0; rep < 24; ++rep) {
+      for (int sp = 1; sp <= 15; ++sp) {
+        uint32_t idx = rng_() % kEntries;
+        std::vector<int> slot(40, -1);
+        slot[0] = idx;
+        slot[sp] = idx;
+        if (rep % 3 == 0) slot[sp + 1 + rng_() % 15] = idx;
+        if (rep % 4 == 1) slot[1 + rng_() % 8] = idx ^ 8;  // same bank, other row
+        forced_.clear();
+        for (int s : slot) forced_.push_back(s < 0 ? kSlotRandom : static_cast<uint32_t>(s));
+        run(static_cast<int>(slot.size()));
+      }
+    }
+    mode_ = saved;
+  }
+
+  void inject_parity(int count) {
+    int done = 0;
+    for (int tries = 0; done < count && tries < 100000; ++tries) {
+      uint32_t idx = pick_index();
+      if (cycle_ - touch_[idx] < 256 || corrupt_[idx] || !known_[idx]) continue;
+      bool fresh = is_valid(model_[idx]) && now_ - wtime_[idx] + 8 < static_cast<int64_t>(mode_.gap);
+      if (is_valid(model_[idx]) && !fresh) continue;
+      flip_ram_bit(idx, rng_() % 39);
+      corrupt_[idx] = true;
+      model_[idx] = 0;
+      ++injected_;
+      ++done;
+    }
+  }
+
+  // Entries written from now on must be swept before their timestamp wraps.
+  void require_sweep(bool on) { must_from_ = on ? now_ : -1; }
+
+  void set_mode(const Mode& mode) {
+    mode_ = mode;
+    gaps_.push_back({now_, mode.gap});
+  }
+
+  // ---------------------------------------------------------------- results
+  int errors() const { return errors_; }
+  int64_t cycle() const { return cycle_; }
+  int drops() const { return drops_; }
+  int ovr() const { return ovr_; }
+  int perr() const { return perr_; }
+  int sweeps() const { return sweeps_; }
+  int max_wb() const { return max_wb_; }
+  void clear_max_wb() { max_wb_ = 0; }
+  int64_t clear_writes() const { return clear_writes_; }
+  int hammer_drops() const { return drops_ - drops_window_start_; }
+  int first_drop_push() const { return first_drop_push_; }
+  int perr_lo() const { return perr_lo_; }
+  int perr_hi() const { return perr_hi_; }
+  int injected() const { return injected_; }
+  int must_checks() const { return must_checks_; }
+
+  void error(const char* what, uint32_t idx, uint64_t got, uint64_t want) {
+    if (errors_ < 20) {
+      std::printf("ERROR cycle %lld %s idx %u got %010llx want %010llx\n",
+                  static_cast<long long>(cycle_), what, idx, static_cast<unsigned long long>(got),
+                  static_cast<unsigned long long>(want));
+    }
+    ++errors_;
+  }
+
+ private:
+  struct Desc {
+    bool v = false;
+    uint32_t idx = 0;
+    bool dep = false;
+    bool must_sweep = false;
+    bool perr_first = false;
+  };
+
+  // ---------------------------------------------------------------- ram access
+  void flip_ram_bit(uint32_t idx, int bit) {
+    uint32_t bank = idx % kBanks;
+    uint32_t row = idx / kBanks;
+    auto* root = dut_->rootp;
+    QData* cell = nullptr;
+    switch (bank) {
+      case 0: cell = &root->asl_flt__DOT__g_bank__BRA__0__KET____DOT__u_ram__DOT__mem_q[row]; break;
+      case 1: cell = &root->asl_flt__DOT__g_bank__BRA__1__KET____DOT__u_ram__DOT__mem_q[row]; break;
+      case 2: cell = &root->asl_flt__DOT__g_bank__BRA__2__KET____DOT__u_ram__DOT__mem_q[row]; break;
+      case 3: cell = &root->asl_flt__DOT__g_bank__BRA__3__KET____DOT__u_ram__DOT__mem_q[row]; break;
+      case 4: cell = &root->asl_flt__DOT__g_bank__BRA__4__KET____DOT__u_ram__DOT__mem_q[row]; break;
+      case 5: cell = &root->asl_flt__DOT__g_bank__BRA__5__KET____DOT__u_ram__DOT__mem_q[row]; break;
+      case 6: cell = &root->asl_flt__DOT__g_bank__BRA__6__KET____DOT__u_ram__DOT__mem_q[row]; break;
+      default: cell = &root->asl_flt__DOT__g_bank__BRA__7__KET____DOT__u_ram__DOT__mem_q[row]; break;
+    }
+    *cell ^= 1ull << bit;
+  }
+
+  int wb_used() const {
+    return __builtin_popcount(dut_->rootp->asl_flt__DOT__u_wbuf__DOT__wb_v_q);
+  }
+
+  // ---------------------------------------------------------------- sweep rules
+  // An entry may read swept when its age passed the gap at some time since
+  // it was written, under the gap of that time.
+  bool may_sweep(uint32_t idx) const {
+    if (!is_valid(model_[idx])) return false;
+    int64_t w = wtime_[idx];
+    for (size_t i = 0; i < gaps_.size(); ++i) {
+      int64_t end = (i + 1 < gaps_.size()) ? gaps_[i + 1].first : now_;
+      if (end < w) continue;
+      if (end - w > gaps_[i].second) return true;
+    }
+    return false;
+  }
+
+  void check(const char* what, uint32_t idx, uint64_t got, bool must_sweep) {
+    if (!known_[idx]) return;
+    uint64_t want = model_[idx];
+    if (must_sweep && is_valid(got)) error("entry kept past the timestamp wrap", idx, got, swept(want));
+    if (got == want) return;
+    if (may_sweep(idx) && got == swept(want)) {
+      model_[idx] = got;
+      ++sweeps_;
+      return;
+    }
+    error(what, idx, got, want);
+  }
+
+  // ---------------------------------------------------------------- one cycle
+  uint32_t pick_index() {
+    if (!mode_.pool.empty()) return mode_.pool[rng_() % mode_.pool.size()];
+    return rng_() % kEntries;
+  }
+
+  void step() {
+    // time and configuration of this cycle
+    if (cycle_ % mode_.quantum_cycles == 0 && cycle_ > 0) ++now_;
+    dut_->age_now_q = static_cast<uint16_t>(now_ % kTsMod);
+    dut_->csr_gap = static_cast<uint16_t>(mode_.gap);
+
+    bool clr = clearing();
+    dut_->age_clr_en = clr;
+    dut_->age_clr_row = clr ? static_cast<uint16_t>(cycle_ - clear_start_) : 0;
+    if (clear_start_ >= 0 && cycle_ - clear_start_ == kClearCycles) {
+      std::fill(model_.begin(), model_.end(), 0);
+      std::fill(wtime_.begin(), wtime_.end(), now_);
+      std::fill(known_.begin(), known_.end(), true);
+      std::fill(corrupt_.begin(), corrupt_.end(), false);
+      std::fill(lastlook_.begin(), lastlook_.end(), -1);
+    }
+
+    // registered events of the previous cycle
+    uint8_t ev = dut_->flt_events;
+    if ((ev >> kEvDrop) & 1) {
+      ++drops_;
+      if (first_drop_push_ < 0 && hammer_first_ >= 0) first_drop_push_ = pushes_in_hammer_;
+      known_[last_push_idx_] = false;
+    }
+    if ((ev >> kEvPerr) & 1) ++perr_;
+    if ((ev >> kEvOvr) & 1) ++ovr_;
+    if (clear_start_ >= 0 && cycle_ - clear_start_ >= 1 && cycle_ - clear_start_ <= kClearCycles) {
+      clear_writes_ += dut_->flt_wr_count;
+    }
+    if (dut_->flt_wr_count > kBanks) error("write count above bank count", 0, dut_->flt_wr_count, 8);
+
+    // s8 output, before this cycle's broadcast
+    const Desc& d8 = pipe_[(cycle_ - 5) & 31];
+    if (d8.v) {
+      if (dut_->flt_dep_s8 != d8.dep) error("flt_dep_s8", d8.idx, dut_->flt_dep_s8, d8.dep);
+      check("flt_entry_s8", d8.idx, dut_->flt_entry_s8, d8.must_sweep);
+    }
+
+    // broadcast of the write decided last cycle
+    if (bc_v_) {
+      model_[bc_idx_] = bc_ent_;
+      wtime_[bc_idx_] = bc_time_;
+      known_[bc_idx_] = true;
+      corrupt_[bc_idx_] = false;
+      touch_[bc_idx_] = cycle_;
+      if (!clr) {
+        last_push_idx_ = bc_idx_;
+        if (cycle_ >= hammer_first_ && cycle_ < hammer_first_ + hammer_len_) ++pushes_in_hammer_;
+      }
+    }
+    bc_v_ = false;
+
+    // s15 output and the stand-in write decision
+    const Desc& d15 = pipe_[(cycle_ - 12) & 31];
+    dut_->lane_wr_en_s15 = 0;
+    if (d15.v) {
+      uint64_t got = dut_->flt_entry_s15;
+      check("flt_entry_s15", d15.idx, got, d15.must_sweep);
+      if (std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.write_rate) {
+        uint64_t data = got & kDataMask;
+        uint64_t path = ((data >> kPathLsb) + 1) & 63;
+        data &= ~(63ull << kPathLsb);
+        data |= path << kPathLsb;
+        data &= ~0xFFFull;
+        data |= static_cast<uint64_t>(now_ % kTsMod) << kTsLsb;
+        if (rng_() % 4 == 0) {
+          data &= ~(0x1FFFFull << kTagLsb);
+          data |= static_cast<uint64_t>(rng_() & 0x1FFFF) << kTagLsb;
+        }
+        if (rng_() % 5 == 0) data ^= 1ull << kConBit;
+        if (rng_() % 3 == 0) data ^= 1ull << kInhBit;
+        if (rng_() % 10 == 0) {
+          data &= ~(1ull << kValidBit);
+        } else {
+          data |= 1ull << kValidBit;
+        }
+        dut_->lane_wr_en_s15 = 1;
+        dut_->lane_wr_entry_s15 = data;
+        bc_v_ = true;
+        bc_idx_ = d15.idx;
+        bc_ent_ = with_parity(data);
+        bc_time_ = now_;
+      }
+    }
+
+    // new lookup at s3
+    Desc& d3 = pipe_[cycle_ & 31];
+    d3 = Desc();
+    bool want = false;
+    uint32_t idx = 0;
+    uint32_t slot = kSlotRandom;
+    if (!forced_.empty()) {
+      slot = forced_.front();
+      forced_.erase(forced_.begin());
+    }
+    if (slot != kSlotRandom) {
+      want = slot != kSlotIdle;
+      idx = slot;
+    } else if (std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.look_rate) {
+      want = true;
+      idx = pick_index();
+    }
+    if (clr) want = false;
+    if (want) {
+      d3.v = true;
+      d3.idx = idx;
+      for (int back = 1; back <= 8; ++back) {
+        const Desc& older = pipe_[(cycle_ - back) & 31];
+        if (older.v && older.idx == idx) d3.dep = true;
+      }
+      // must read swept: valid, past the wrap, and not looked up once stale
+      int64_t age = now_ - wtime_[idx];
+      if (must_from_ >= 0 && wtime_[idx] >= must_from_ && known_[idx] &&
+          is_valid(model_[idx]) && age >= kTsMod + 2 &&
+          lastlook_[idx] <= wtime_[idx] + mode_.gap) {
+        d3.must_sweep = true;
+        ++must_checks_;
+      }
+      lastlook_[idx] = now_;
+      touch_[idx] = cycle_;
+      if (corrupt_[idx]) {
+        if (!corrupt_seen_[idx]) ++perr_lo_;
+        corrupt_seen_[idx] = true;
+        ++perr_hi_;
+      }
+    }
+    dut_->lane_flt_valid_s3 = d3.v;
+    dut_->lane_index_s3 = d3.idx;
+
+    // clock edge
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+
+    int used = wb_used();
+    if (used > max_wb_) max_wb_ = used;
+    ++cycle_;
+  }
+
+ public:
+  std::vector<bool> corrupt_seen_ = std::vector<bool>(kEntries, false);
+
+ private:
+  std::unique_ptr<Vasl_flt> dut_;
+  std::mt19937 rng_;
+  Mode mode_;
+  std::vector<std::pair<int64_t, int>> gaps_{{0, 16}};
+  std::vector<uint64_t> model_;
+  std::vector<int64_t> wtime_;
+  std::vector<bool> known_;
+  std::vector<int64_t> lastlook_;
+  std::vector<bool> corrupt_;
+  std::vector<int64_t> touch_;
+  std::vector<uint32_t> forced_;
+  Desc pipe_[32];
+
+  int64_t cycle_ = 0;
+  int64_t now_ = 0;
+  int64_t clear_start_ = -1;
+  int64_t must_from_ = -1;
+  int64_t clear_writes_ = 0;
+
+  bool bc_v_ = false;
+  uint32_t bc_idx_ = 0;
+  uint64_t bc_ent_ = 0;
+  int64_t bc_time_ = 0;
+  uint32_t last_push_idx_ = 0;
+
+  int64_t hammer_first_ = -1;
+  int hammer_len_ = 0;
+  uint32_t hammer_row_ = 0;
+  int pushes_in_hammer_ = 0;
+  int first_drop_push_ = -1;
+  int drops_window_start_ = 0;
+
+  int errors_ = 0;
+  int drops_ = 0;
+  int perr_ = 0;
+  int ovr_ = 0;
+  int sweeps_ = 0;
+  int max_wb_ = 0;
+  int perr_lo_ = 0;
+  int perr_hi_ = 0;
+  int injected_ = 0;
+  int must_checks_ = 0;
+};
+
+// ---------------------------------------------------------------- helpers
+static std::vector<uint32_t> make_pool(std::mt19937& rng, int count, int banks) {
+  std::vector<uint32_t> pool;
+  for (int i = 0; i < count; ++i) {
+    uint32_t row = rng() % kRows;
+    uint32_t bank = rng() % banks;
+    pool.push_back(row * kBanks + bank);
+  }
+  return pool;
+}
+
+static int fails = 0;
+
+static void expect(bool cond, const char* what) {
+  std::printf("%-52s %s\n", what, cond ? "ok" : "FAILED");
+  if (!cond) ++fails;
+}
+
+// ---------------------------------------------------------------- main
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  const char* arg = Verilated::commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = static_cast<uint32_t>(std::strtoul(arg + 6, nullptr, 10));
+  std::mt19937 rng(seed ^ 0x5EEDu);
+
+  Bench bench(seed);
+  Mode base;
+  Mode quiet = base;
+  quiet.look_rate = 0.0;
+  bench.set_mode(quiet);
+  bench.reset();
+
+  // init clear after reset
+  bench.run(3);
+  bench.set_mode(base);
+  bench.clear_now();
+  bench.run(kClearCycles + 8);
+  expect(bench.clear_writes() == kClearCycles * kBanks, "init clear writes every row of every bank");
+
+  // spacing sweep over a random background
+  bench.spacing_sweep();
+  std::printf("spacing sweep done at cycle %lld\n", static_cast<long long>(bench.cycle()));
+
+  // few indices, heavy forwarding
+  Mode few = base;
+  few.look_rate = 0.95;
+  few.write_rate = 0.7;
+  few.pool = make_pool(rng, 6, 8);
+  few.pool.push_back(few.pool[0] ^ 8);
+  few.pool.push_back(few.pool[1] ^ 16);
+  bench.set_mode(few);
+  bench.run(30000);
+
+  // one bank under pressure
+  Mode pressure = base;
+  pressure.look_rate = 0.6;
+  pressure.write_rate = 0.7;
+  pressure.pool = make_pool(rng, 64, 1);
+  bench.set_mode(pressure);
+  bench.clear_max_wb();
+  int drops_before = bench.drops();
+  bench.run(20000);
+  std::printf("one-bank pressure: buffer peak %d of %d, %d drops\n", bench.max_wb(), kWbDepth,
+              bench.drops() - drops_before);
+
+  // hashed traffic, every descriptor writes
+  Mode hashed = base;
+  hashed.look_rate = 1.0;
+  hashed.write_rate = 1.0;
+  bench.set_mode(hashed);
+  bench.run(200);
+  bench.clear_max_wb();
+  drops_before = bench.drops();
+  bench.run(100000);
+  std::printf("hashed traffic: buffer peak %d of %d\n", bench.max_wb(), kWbDepth);
+  expect(bench.drops() == drops_before, "hashed traffic never drops a write");
+
+  // full buffer: bank 0 read every cycle
+  bench.set_mode(base);
+  bench.hammer(100);
+  std::printf("hammer drops %d, first drop at push %d\n", bench.hammer_drops(),
+              bench.first_drop_push());
+  expect(bench.hammer_drops() >= 1, "full write buffer drops and pulses WB_DROP");
+  expect(bench.first_drop_push() == kWbDepth + 1, "first drop is the write after a full buffer");
+  bench.set_mode(base);
+  bench.run(20000);
+
+  // parity errors on idle entries
+  bench.run(2000);
+  Mode perr = base;
+  perr.look_rate = 0.95;
+  perr.gap = 200;
+  perr.pool = make_pool(rng, 512, 8);
+  bench.set_mode(perr);
+  bench.run(6000);
+  bench.inject_parity(120);
+  bench.run(30000);
+  std::printf("parity: injected %d, events %d, expected %d to %d\n", bench.injected(),
+              bench.perr(), bench.perr_lo(), bench.perr_hi());
+  expect(bench.perr_lo() > 0, "injected entries were looked up");
+  expect(bench.perr() >= bench.perr_lo() && bench.perr() <= bench.perr_hi(),
+         "FLT_PERR events match the corrupted reads");
+
+  // sweeper against pending writes
+  Mode sweep = base;
+  sweep.look_rate = 0.5;
+  sweep.write_rate = 0.5;
+  sweep.gap = 6;
+  sweep.quantum_cycles = 2;
+  sweep.pool = make_pool(rng, 256, 8);
+  bench.set_mode(sweep);
+  int sweeps_before = bench.sweeps();
+  bench.run(40000);
+  std::printf("sweeper: %d swept entries seen\n", bench.sweeps() - sweeps_before);
+  expect(bench.sweeps() > sweeps_before, "sweeper cleared stale entries under traffic");
+
+  // timestamp wrap with a small gap
+  Mode wrap = base;
+  wrap.look_rate = 0.03;
+  wrap.write_rate = 0.6;
+  wrap.gap = 16;
+  wrap.quantum_cycles = 4;
+  wrap.pool = make_pool(rng, 1024, 8);
+  bench.set_mode(wrap);
+  bench.run(12000);
+  bench.require_sweep(true);
+  int ovr_before = bench.ovr();
+  bench.run(80000);
+  bench.require_sweep(false);
+  std::printf("wrap: %d lookups past the wrap checked\n", bench.must_checks());
+  expect(bench.must_checks() > 0, "entries idle past the wrap were looked up");
+  expect(bench.ovr() == ovr_before, "no sweep pass over its time");
+
+  // init clear under traffic
+  bench.set_mode(base);
+  bench.run(500);
+  bench.clear_now();
+  bench.run(kClearCycles + 8);
+  expect(bench.clear_writes() == kClearCycles * kBanks, "clear under traffic writes every row");
+  bench.run(20000);
+
+  // pass over its time
+  Mode fast = base;
+  fast.look_rate = 0.0;
+  fast.gap = 3072;
+  fast.quantum_cycles = 1;
+  bench.set_mode(fast);
+  ovr_before = bench.ovr();
+  bench.run(12000);
+  std::printf("overrun: %d events\n", bench.ovr() - ovr_before);
+  expect(bench.ovr() - ovr_before >= 2 && bench.ovr() - ovr_before <= 4,
+         "SWEEP_OVR once for each late pass");
+
+  std::printf("cycles %lld, check errors %d\n", static_cast<long long>(bench.cycle()),
+              bench.errors());
+  expect(bench.errors() == 0, "every delivered entry matches the model");
+  if (fails == 0) {
+    std::printf("TEST PASS flt_unit\n");
+    return 0;
+  }
+  std::printf("TEST FAIL flt_unit (%d checks)\n", fails);
+  return 1;
+}

@@ -1,0 +1,23 @@
+# ============================================================================
+# unit.mk : flowlet store unit test
+# ============================================================================
+
+FLT_DIR  := $(BUILD)/flt
+FLT_BIN  := $(FLT_DIR)/Vasl_flt
+FLT_RTL  := rtl/lib/asl_ram_sp.v $(shell cat rtl/units/asl_flt.f)
+FLT_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt.cpp
+
+UNIT_TESTS += test-flt_unit
+.PHONY: test-flt_unit
+
+# The testbench corrupts bank words directly, so the model is built with
+# public access to the RAM arrays.
+$(FLT_BIN): $(FLT_DEPS)
+	@mkdir -p $(FLT_DIR)
+	$(VERILATOR) $(VFLAGS) --public-flat-rw --Mdir $(FLT_DIR) --top-module asl_flt -o Vasl_flt \
+	  $(FLT_RTL) dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt.cpp >$(FLT_DIR)/build.log 2>&1 \
+	  || { cat $(FLT_DIR)/build.log; exit 1; }
+
+test-flt_unit: $(FLT_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results flt_unit 120 $(FLT_BIN) \
+	  +verilator+rand+reset+2 +verilator+seed+21 +seed=21
