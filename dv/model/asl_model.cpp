@@ -1,0 +1,790 @@
+// ============================================================================
+// asl_model.cpp : transaction-level reference model of Asansol-LB
+// ============================================================================
+#include "asl_model.h"
+
+#include <zlib.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+
+namespace asl {
+
+// -------------------------------------------------------------- names
+const char* counter_name(int index) {
+  static const char* const names[kNumCounters] = {
+      "DECISIONS0", "DECISIONS1", "DECISIONS2", "DECISIONS3", "BYTES0",
+      "BYTES1",     "BYTES2",     "BYTES3",     "STARTS",     "HITS",
+      "COLLISIONS", "INHERITED",  "TILE_OVF",   "NOPATH",     "FLT_PERR",
+      "WB_DROP",    "SWEEP_OVR",  "COMMITS",    "CONG",       "REMAPS",
+      "CTB_PERR",   "CTB_DROP",   "SHIM_BAD",   "SCRUB_OVR",  "ROW_READS",
+      "FLT_WRITES", "TILE_USE",   "ARRIVALS"};
+  return (index >= 0 && index < kNumCounters) ? names[index] : "?";
+}
+
+std::string describe(const DescTrace& trace) {
+  static const char* const classes[] = {"untracked", "hit", "start", "collision"};
+  static const char* const kinds[]   = {"keep", "cong", "hash", "remap", "nopath", "?", "?", "?"};
+  char text[512];
+  snprintf(text, sizeof(text),
+           "t=%lld lane=%d key=%08x%08x%08x%08x group=%u leaf=%u h0=%08x h1=%08x "
+           "tracked=%d window=%d committed=%d members=%016llx slot_member=%u snap=%016llx "
+           "class=%s request=%d dependent=%d granted=%d tile=%d gap=%u T=%lld -> uplink=%u kind=%s",
+           static_cast<long long>(trace.t), trace.lane, trace.key.word[3], trace.key.word[2],
+           trace.key.word[1], trace.key.word[0], trace.group, trace.leaf, trace.h0, trace.h1,
+           trace.tracked, trace.window, trace.committed,
+           static_cast<unsigned long long>(trace.members), trace.slot_member,
+           static_cast<unsigned long long>(trace.snap), classes[trace.cls & 3], trace.request,
+           trace.dependent, trace.granted, trace.tile, trace.gap,
+           static_cast<long long>(trace.tq & 0xFFF), trace.result.uplink,
+           kinds[trace.result.kind & 7]);
+  return text;
+}
+
+// -------------------------------------------------------------- hashes
+uint32_t hash_h0(uint32_t seed, const Key& key) {
+  unsigned char bytes[16];
+  for (int i = 0; i < 16; i++) {
+    int bit = 127 - 8 * i;
+    bytes[i] = static_cast<unsigned char>(key.word[bit / 32] >> ((bit % 32) - 7));
+  }
+  return static_cast<uint32_t>(crc32(seed, bytes, 16));
+}
+
+uint32_t hash_h1(uint32_t seed, const Key& key) {
+  unsigned char bytes[16];
+  for (int i = 0; i < 16; i++) {
+    int bit = 8 * i + 7;
+    bytes[i] = static_cast<unsigned char>(key.word[bit / 32] >> ((bit % 32) - 7));
+  }
+  return static_cast<uint32_t>(crc32(seed, bytes, 16));
+}
+
+Decision Model::hash_path(uint64_t live, uint8_t slot_member, uint32_t h1) {
+  Decision decision;
+  decision.valid = true;
+  if (live == 0) {
+    decision.uplink = 0;
+    decision.kind   = kNoPath;
+    return decision;
+  }
+  if ((live >> slot_member) & 1) {
+    decision.uplink = slot_member;
+    decision.kind   = kHash;
+    return decision;
+  }
+  int count = __builtin_popcountll(live);
+  int k     = static_cast<int>((h1 >> 16) % static_cast<uint32_t>(count));
+  for (int m = 0; m < kUplinks; m++) {
+    if ((live >> m) & 1) {
+      if (k == 0) {
+        decision.uplink = static_cast<uint8_t>(m);
+        break;
+      }
+      k--;
+    }
+  }
+  decision.kind = kRemap;
+  return decision;
+}
+
+// -------------------------------------------------------------- construction
+Model::Model(bool cong, bool flowlet)
+    : cong_(cong),
+      flowlet_(flowlet),
+      shadow_(kGroups),
+      slots_(kGroups),
+      members_(kGroups, 0),
+      committed_(kGroups, false),
+      table_(kLanes, std::vector<Entry>(kFltEntries)),
+      ctb_(static_cast<size_t>(kLeaves) * kUplinks) {
+  for (int i = 0; i < 7; i++) dre_thr_[i] = static_cast<uint32_t>((i + 1) * 0x9C40);
+  for (auto& group : shadow_) group.fill(0);
+  for (auto& group : slots_) group.fill(0);
+  counter_event_.fill(-1000);
+  irq_event_.fill(-1000);
+  table_init_.fill(0);
+}
+
+bool Model::init_busy(int64_t c) const {
+  return c >= init_start_ && c < init_start_ + kInitCycles;
+}
+
+void Model::count(int index, uint32_t amount) {
+  uint64_t sum = static_cast<uint64_t>(counters_[index]) + amount;
+  counters_[index] = sum > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(sum);
+  counter_event_[index] = cycle_;
+}
+
+void Model::set_irq(int bit) {
+  irq_set_now_ |= 1u << bit;
+  irq_event_[bit] = cycle_;
+}
+
+bool Model::counter_settled(int index) const {
+  if (index == kCntFltWrites || index == kCntSweepOvr || index == kCntScrubOvr) return false;
+  if (counter_tainted_[index]) return false;
+  if (index == kCntCommits && !commit_idle_seen_) return false;
+  return cycle_ - counter_event_[index] > 40;
+}
+
+bool Model::irq_settled(int bit) const {
+  if (bit == kIrqCommitDone) return commit_idle_seen_ && cycle_ - last_commit_ > 40 &&
+                                    cycle_ - irq_event_[bit] > 40;
+  return cycle_ - irq_event_[bit] > 40;
+}
+
+// -------------------------------------------------------------- one cycle
+ApbExpect Model::step(const CycleIn& in) {
+  const int64_t c = cycle_;
+  irq_set_now_    = 0;
+  clear_now_      = false;
+
+  // init start
+  if (init_pending_ == c) {
+    init_start_    = c;
+    seed0_active_  = pending_seed0_;
+    seed1_active_  = pending_seed1_;
+    q_active_      = pending_q_;
+    window_        = false;
+    init_pending_  = -1;
+  }
+
+  // post-init window
+  if (c == init_start_ + kInitCycles) {
+    window_    = true;
+    window_t0_ = stamp();
+    set_irq(kIrqInitDone);
+  } else if (window_ && ((stamp() - window_t0_) & 0xFFF) > gap_) {
+    window_ = false;
+  }
+
+  // age tick and epoch
+  uint64_t ns = acc_ >> 16;
+  if (c > 0 && (ns >> 10) != (prev_ns_ >> 10) && age_period_ != 0) {
+    age_ticks_++;
+    if (age_ticks_ >= age_period_) {
+      age_ticks_ = 0;
+      epoch_++;
+    }
+  }
+
+  ApbExpect expect;
+  if (in.apb.done) expect = apb_read(in.apb);
+
+  // decision pipeline, oldest stage first
+  finish_descriptors(c - 9);
+  classify_descriptors(c - 8);
+  snapshot_descriptors(c - 7, in.uplink_up);
+  accept_descriptors(in);
+
+  // decision counters
+  for (int lane = 0; lane < kLanes; lane++) {
+    const DescTrace& trace = out_trace_[slot(c)][lane];
+    if (!out_ring_[slot(c)].dec[lane].valid) continue;
+    count(kCntDecisions0 + lane);
+    count(kCntBytes0 + lane, trace.len);
+
+    // Class counters follow the rule that decided, so rule 1 (uncommitted
+    // group) counts in NOPATH only.
+    if (trace.committed && trace.cls == kClassStart) count(kCntStarts);
+    if (trace.committed && trace.cls == kClassHit) count(kCntHits);
+    if (trace.committed && trace.cls == kClassCollision) count(kCntCollisions);
+    if (trace.wrote_inherited) count(kCntInherited);
+    if (trace.result.kind == kCong) count(kCntCong);
+    if (trace.result.kind == kRemap) count(kCntRemaps);
+    if (trace.result.kind == kNoPath) count(kCntNoPath);
+  }
+
+  run_pick(in);
+  run_ctb_queues();
+  run_arrivals(in);
+  run_estimators(in);
+
+  if (in.apb.done && in.apb.write) apb_write(in.apb, expect);
+
+  // counter clear wins over this cycle's increments
+  if (clear_now_) {
+    for (int i = 0; i < kNumCounters; i++) {
+      if (i != kCntDecisions0 && i != kCntDecisions0 + 1 && i != kCntDecisions0 + 2 &&
+          i != kCntDecisions0 + 3 && i != kCntBytes0 && i != kCntBytes0 + 1 &&
+          i != kCntBytes0 + 2 && i != kCntBytes0 + 3 && i != kCntStarts && i != kCntHits &&
+          i != kCntCollisions && i != kCntCong && i != kCntRemaps && i != kCntNoPath &&
+          c - counter_event_[i] < 40)
+        counter_tainted_[i] = true;
+      else
+        counter_tainted_[i] = false;
+      counters_[i] = 0;
+    }
+  }
+  irq_status_ |= irq_set_now_;
+
+  // timebase
+  prev_ns_ = ns;
+  acc_ += clk_period_;
+
+  out_ring_[slot(c)]  = CycleOut();
+  out_trace_[slot(c)] = std::array<DescTrace, kLanes>();
+  cycle_++;
+  return expect;
+}
+
+// -------------------------------------------------------------- descriptors
+void Model::accept_descriptors(const CycleIn& in) {
+  const int64_t c = cycle_;
+  for (int lane = 0; lane < kLanes; lane++) {
+    Flight& flight = flight_[slot(c)][lane];
+    flight         = Flight();
+    const DescIn& desc = in.desc[lane];
+    if (!desc.valid) continue;
+    flight.valid   = true;
+    flight.cong_en = cong_ && (ctrl_ & 1);
+    flight.init_id = init_start_;
+    DescTrace& trace = flight.trace;
+    trace.t       = c;
+    trace.lane    = lane;
+    trace.key     = desc.key;
+    trace.group   = desc.group;
+    trace.leaf    = desc.leaf & 0x3FF;
+    trace.len     = desc.len & 0x3FFF;
+    trace.h0      = hash_h0(seed0_active_, desc.key);
+    trace.h1      = hash_h1(seed1_active_, desc.key);
+    trace.tracked = flowlet_ && !init_busy(c);
+    trace.window  = window_;
+    trace.gap     = gap_;
+    trace.tq      = quanta();
+    trace.committed   = committed_[desc.group];
+    trace.members     = committed_[desc.group] ? members_[desc.group] : 0;
+    trace.slot_member = slots_[desc.group][trace.h1 & 0xFF];
+    flight.index = trace.h0 & 0x3FFF;
+    flight.tag   = (trace.h0 >> 14) & 0x1FFFF;
+  }
+}
+
+void Model::snapshot_descriptors(int64_t t, uint64_t uplink_up) {
+  if (t < 0) return;
+  for (int lane = 0; lane < kLanes; lane++) {
+    Flight& flight = flight_[slot(t)][lane];
+    if (flight.valid && flight.trace.t == t) flight.trace.snap = uplink_up & ~admin_;
+  }
+}
+
+void Model::classify_descriptors(int64_t t) {
+  if (t < 0) return;
+
+  // classification per lane
+  for (int lane = 0; lane < kLanes; lane++) {
+    Flight& flight = flight_[slot(t)][lane];
+    if (!flight.valid || flight.trace.t != t || !flight.trace.tracked) continue;
+    DescTrace& trace = flight.trace;
+
+    if (table_init_[lane] != flight.init_id) {
+      std::fill(table_[lane].begin(), table_[lane].end(), Entry());
+      table_init_[lane] = flight.init_id;
+    }
+    const Entry& entry = table_[lane][flight.index];
+    flight.before      = entry;
+
+    bool fresh   = entry.valid && (trace.tq - entry.ts) <= static_cast<int64_t>(trace.gap);
+    bool tag_eq  = entry.tag == flight.tag;
+    bool up      = (trace.snap >> entry.path) & 1;
+    bool member  = (trace.members >> entry.path) & 1;
+    if (fresh && tag_eq && member)
+      trace.cls = up ? kClassHit : kClassStart;
+    else if (fresh)
+      trace.cls = kClassCollision;
+    else
+      trace.cls = kClassStart;
+    uint8_t unchecked = fresh ? (tag_eq ? (up ? kClassHit : kClassStart) : kClassCollision)
+                              : kClassStart;
+
+    for (int back = 1; back <= 8; back++) {
+      const Flight& older = flight_[slot(t - back)][lane];
+      if (older.valid && older.trace.t == t - back && older.trace.tracked &&
+          older.index == flight.index)
+        trace.dependent = true;
+    }
+    trace.request = flight.cong_en && !trace.window && !trace.dependent &&
+                    unchecked == kClassStart && !entry.contended;
+  }
+
+  // tile arbitration
+  int next_tile = 0;
+  int last      = -1;
+  for (int i = 0; i < kLanes; i++) {
+    int lane       = (rotate_ + i) % kLanes;
+    Flight& flight = flight_[slot(t)][lane];
+    if (!flight.valid || flight.trace.t != t || !flight.trace.request) continue;
+    if (next_tile < 2) {
+      flight.trace.granted = true;
+      flight.trace.tile    = next_tile++;
+      last                 = lane;
+      count(kCntRowReads);
+      count(kCntTileUse);
+      for (int m = 0; m < kUplinks; m++) flight.remote[m] = remote_read(flight.trace.leaf, m);
+    } else {
+      count(kCntTileOvf);
+    }
+  }
+  if (last >= 0) rotate_ = (last + 1) % kLanes;
+}
+
+void Model::finish_descriptors(int64_t t) {
+  if (t < 0) return;
+  for (int lane = 0; lane < kLanes; lane++) {
+    Flight& flight = flight_[slot(t)][lane];
+    if (!flight.valid || flight.trace.t != t) continue;
+    DescTrace& trace = flight.trace;
+
+    uint64_t live     = trace.snap & trace.members;
+    Decision hash     = hash_path(live, trace.slot_member, trace.h1);
+    Decision decision = hash;
+
+    // tile choice, whether or not the class uses it
+    bool found  = false;
+    uint8_t choice = 0;
+    if (trace.granted && live != 0) {
+      choice = tile_choose(trace.tile, live, flight);
+      found  = true;
+    }
+
+    if (!trace.committed) {
+      decision        = Decision();
+      decision.valid  = true;
+      decision.kind   = kNoPath;
+      decision.uplink = 0;
+    } else if (!trace.tracked) {
+      decision = hash;
+    } else if (trace.cls == kClassHit) {
+      decision.uplink = flight.before.path;
+      decision.kind   = kKeep;
+    } else if (trace.cls == kClassCollision) {
+      decision = hash;
+    } else if (found) {
+      decision.uplink = choice;
+      decision.kind   = kCong;
+    }
+    decision.valid = true;
+
+    // flowlet write
+    if (trace.tracked && decision.kind != kNoPath) {
+      Entry entry = flight.before;
+      bool write  = false;
+      if (trace.cls == kClassHit) {
+        if (entry.ts != trace.tq) {
+          entry.ts = trace.tq;
+          write    = true;
+        }
+      } else if (trace.cls == kClassCollision) {
+        if (!entry.contended) {
+          entry.contended = true;
+          write           = true;
+        }
+      } else {
+        entry.valid     = true;
+        entry.tag       = flight.tag;
+        entry.path      = decision.uplink;
+        entry.ts        = trace.tq;
+        entry.contended = false;
+        entry.inherited = decision.kind != kCong;
+        write           = true;
+      }
+      if (write) {
+        if (table_init_[lane] != flight.init_id) {
+          std::fill(table_[lane].begin(), table_[lane].end(), Entry());
+          table_init_[lane] = flight.init_id;
+        }
+        table_[lane][flight.index] = entry;
+        trace.wrote           = true;
+        trace.wrote_inherited = trace.cls == kClassStart && entry.inherited;
+      }
+    }
+
+    trace.result = decision;
+    out_ring_[slot(t + kLatency)].dec[lane]   = decision;
+    out_trace_[slot(t + kLatency)][lane]      = trace;
+  }
+}
+
+const DescTrace* Model::trace_of(int64_t t, int lane) const {
+  const DescTrace& trace = out_trace_[slot(t + kLatency)][lane];
+  if (!out_ring_[slot(t + kLatency)].dec[lane].valid || trace.t != t) return nullptr;
+  return &trace;
+}
+
+// -------------------------------------------------------------- selector tiles
+uint8_t Model::tile_choose(int tile, uint64_t live, const Flight& flight) {
+  std::array<uint8_t, kUplinks> value{};
+  uint8_t best = 0xFF;
+  for (int m = 0; m < kUplinks; m++) {
+    if (!((live >> m) & 1)) continue;
+    value[m] = std::max(metric_[m], flight.remote[m]);
+    best     = std::min(best, value[m]);
+  }
+  int start = tie_[tile];
+  for (int i = 0; i < kUplinks; i++) {
+    int m = (start + i) % kUplinks;
+    if (((live >> m) & 1) && value[m] == best) {
+      tie_[tile] = (m + 1) % kUplinks;
+      return static_cast<uint8_t>(m);
+    }
+  }
+  return 0;
+}
+
+// -------------------------------------------------------------- from-leaf table
+uint8_t Model::remote_read(uint16_t leaf, int uplink) const {
+  const CtbEntry& entry = ctb_[static_cast<size_t>(leaf) * kUplinks + uplink];
+  if (!entry.written) return 0;
+  int64_t age = epoch_ - entry.epoch;
+  if (age <= 1) return entry.metric;
+  int64_t value = static_cast<int64_t>(entry.metric) - (age - 1);
+  return static_cast<uint8_t>(value < 0 ? 0 : value);
+}
+
+void Model::run_ctb_queues() {
+  const int64_t c = cycle_;
+  if (!cong_) return;
+
+  if (c == init_start_ + 8) {
+    std::fill(ctb_.begin(), ctb_.end(), CtbEntry());
+    for (auto& queue : ctb_queue_) queue.clear();
+  }
+
+  // drain the oldest write of every queue
+  for (auto& queue : ctb_queue_) {
+    if (queue.empty()) continue;
+    const CtbWrite& write = queue.front();
+    CtbEntry& entry = ctb_[static_cast<size_t>(write.leaf) * kUplinks + write.uplink];
+    entry.metric  = write.metric;
+    entry.epoch   = write.epoch;
+    entry.written = true;
+    queue.pop_front();
+  }
+
+  // then take this cycle's writes in lane order
+  bool discard = c >= init_start_ + 8 && c <= init_start_ + 135;
+  for (CtbWrite write : ctb_entering_) {
+    if (discard) continue;
+    write.epoch = epoch_;
+    auto& queue = ctb_queue_[(write.leaf & 7) * 8 + (write.uplink >> 3)];
+    bool merged = false;
+    for (auto& waiting : queue) {
+      if (waiting.leaf == write.leaf && waiting.uplink == write.uplink) {
+        waiting = write;
+        merged  = true;
+      }
+    }
+    if (merged) continue;
+    if (queue.size() < static_cast<size_t>(kCtbQueueMax)) {
+      queue.push_back(write);
+    } else {
+      count(kCntCtbDrop);
+      set_irq(kIrqCtbDrop);
+    }
+  }
+  ctb_entering_.clear();
+}
+
+void Model::run_arrivals(const CycleIn& in) {
+  if (!cong_) return;
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!in.arr[lane].valid) continue;
+    uint32_t shim = in.arr[lane].shim;
+    if ((shim >> 29) != 1) {
+      count(kCntShimBad);
+      set_irq(kIrqShimBad);
+      continue;
+    }
+    count(kCntArrivals);
+    if (!((shim >> 9) & 1)) continue;
+    CtbWrite write;
+    write.leaf   = static_cast<uint16_t>((shim >> 19) & 0x3FF);
+    write.uplink = static_cast<uint8_t>((shim >> 10) & 0x3F);
+    write.metric = static_cast<uint8_t>((shim >> 16) & 0x7);
+    ctb_entering_.push_back(write);
+  }
+}
+
+// -------------------------------------------------------------- pick port
+void Model::run_pick(const CycleIn& in) {
+  const int64_t c = cycle_;
+  while (!picks_.empty() && picks_.front().accepted <= c - (kPickLatency - 1)) {
+    const PickPending& pick = picks_.front();
+    if (pick.accepted == c - (kPickLatency - 1)) {
+      uint32_t word = (1u << 29) | ((leaf_id_ & 0x3FF) << 19) |
+                      (static_cast<uint32_t>(metric_[pick.uplink] & 7) << 6) |
+                      (pick.uplink & 0x3F);
+      out_ring_[slot(c + 1)].rsp_valid[pick.lane] = true;
+      out_ring_[slot(c + 1)].rsp[pick.lane]       = word;
+    }
+    picks_.pop_front();
+  }
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!in.pick[lane].valid) continue;
+    PickPending pick;
+    pick.accepted = c;
+    pick.lane     = lane;
+    pick.uplink   = in.pick[lane].uplink & 0x3F;
+    picks_.push_back(pick);
+  }
+}
+
+// -------------------------------------------------------------- estimators
+void Model::run_estimators(const CycleIn& in) {
+  if (!cong_) return;
+  const int64_t c = cycle_;
+  int port   = static_cast<int>(c % kUplinks);
+  int shift  = static_cast<int>(dre_cfg_ & 0xF);
+  uint32_t decay = bytes_[port] >> shift;
+  int speed  = static_cast<int>((speed_[port / 16] >> (2 * (port % 16))) & 3);
+  uint64_t scaled = static_cast<uint64_t>(bytes_[port] - decay) << speed;
+  uint8_t level = 0;
+  for (int i = 0; i < 7; i++)
+    if (dre_thr_[i] <= scaled) level++;
+
+  std::array<uint64_t, kUplinks> added{};
+  for (const TxIn& tx : tx_prev_)
+    if (tx.valid) added[tx.uplink & 0x3F] += tx.bytes & 0x3FFF;
+  for (int p = 0; p < kUplinks; p++) {
+    uint64_t next = static_cast<uint64_t>(bytes_[p]) - (p == port ? decay : 0) + added[p];
+    bytes_[p]     = next > 0xFFFFFFull ? 0xFFFFFFu : static_cast<uint32_t>(next);
+  }
+  metric_[port] = level;
+  tx_prev_      = in.tx;
+}
+
+// -------------------------------------------------------------- registers
+uint32_t Model::reg_value(uint16_t addr) const {
+  switch (addr) {
+    case reg::kCtrl: return ctrl_;
+    case reg::kLeafId: return leaf_id_;
+    case reg::kSeed0: return seed0_;
+    case reg::kSeed1: return seed1_;
+    case reg::kClkPeriod: return clk_period_;
+    case reg::kQuantum: return quantum_;
+    case reg::kGap: return gap_;
+    case reg::kAdminLo: return static_cast<uint32_t>(admin_);
+    case reg::kAdminHi: return static_cast<uint32_t>(admin_ >> 32);
+    case reg::kDreCfg: return dre_cfg_;
+    case reg::kAgePeriod: return age_period_;
+    case reg::kWinAddr: return (win_group_ << 8) | win_quad_;
+    case reg::kIrqEnable: return irq_enable_;
+    case reg::kIrqStatus: return irq_status_;
+    default: break;
+  }
+  if (addr >= reg::kDreThr0 && addr < reg::kDreThr0 + 28) return dre_thr_[(addr - reg::kDreThr0) / 4];
+  if (addr >= reg::kSpeed0 && addr < reg::kSpeed0 + 16) return speed_[(addr - reg::kSpeed0) / 4];
+  if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters)
+    return counters_[(addr - reg::kCounters) / 4];
+  return 0;
+}
+
+ApbExpect Model::apb_read(const ApbIn& apb) {
+  ApbExpect expect;
+  const int64_t c = cycle_;
+  uint16_t addr   = apb.addr & 0xFFC;
+  if (apb.write) return expect;
+
+  auto rw = [&](uint32_t value, uint32_t mask, bool known) {
+    expect.rdata      = value & mask;
+    expect.rdata_mask = known ? mask : 0;
+  };
+
+  if (addr == reg::kId) {
+    rw(0x41534C01u, 0xFFFFFFFFu, true);
+  } else if (addr == reg::kBuild) {
+    rw((cong_ ? 1u : 0u) | (flowlet_ ? 2u : 0u), 0x3, true);
+  } else if (addr == reg::kCtrl) {
+    rw(ctrl_, 0x1, true);
+  } else if (addr == reg::kCmd || addr == reg::kCommit) {
+    expect.err_known = false;
+  } else if (addr == reg::kStatus) {
+    uint32_t value = (init_busy(c) ? 1u : 0u) | (window_ ? 4u : 0u);
+    uint32_t mask  = flowlet_ ? 0x5u : 0u;
+    if (commit_idle_seen_) mask |= 0x2;
+    rw(value, mask, true);
+  } else if (addr == reg::kLeafId) {
+    rw(leaf_id_, 0x3FF, cong_);
+  } else if (addr == reg::kSeed0 || addr == reg::kSeed1) {
+    rw(addr == reg::kSeed0 ? seed0_ : seed1_, 0xFFFFFFFFu, true);
+  } else if (addr == reg::kClkPeriod) {
+    rw(clk_period_, 0xFFFFFF, true);
+  } else if (addr == reg::kQuantum) {
+    rw(quantum_, 0xF, flowlet_);
+  } else if (addr == reg::kGap) {
+    rw(gap_, 0xFFF, flowlet_);
+  } else if (addr == reg::kAdminLo || addr == reg::kAdminHi) {
+    rw(reg_value(addr), 0xFFFFFFFFu, true);
+  } else if (addr == reg::kDreCfg) {
+    rw(dre_cfg_, 0xF, cong_);
+  } else if (addr >= reg::kDreThr0 && addr < reg::kDreThr0 + 28) {
+    rw(reg_value(addr), 0xFFFFFFF, cong_);
+  } else if (addr >= reg::kSpeed0 && addr < reg::kSpeed0 + 16) {
+    rw(reg_value(addr), 0xFFFFFFFFu, cong_);
+  } else if (addr == reg::kAgePeriod) {
+    rw(age_period_, 0xFFFF, cong_);
+  } else if (addr == reg::kWinAddr) {
+    rw((win_group_ << 8) | win_quad_, 0xFF3F, true);
+  } else if (addr == reg::kWinData) {
+    uint32_t value = 0;
+    for (int i = 0; i < 4; i++)
+      value |= static_cast<uint32_t>(shadow_[win_group_][win_quad_ * 4 + i] & 0x3F) << (8 * i);
+    rw(value, 0xFFFFFFFFu, true);
+    win_quad_ = (win_quad_ + 1) & 0x3F;
+  } else if (addr == reg::kCommitStat) {
+    rw(commit_last_group_ << 8, 0xFF01, commit_idle_seen_);
+  } else if (addr >= reg::kGroupValid0 && addr < reg::kGroupValid0 + 32) {
+    int base       = (addr - reg::kGroupValid0) / 4 * 32;
+    uint32_t value = 0;
+    for (int i = 0; i < 32; i++)
+      if (committed_[base + i]) value |= 1u << i;
+    rw(value, 0xFFFFFFFFu, commit_idle_seen_);
+  } else if (addr == reg::kIrqStatus) {
+    uint32_t mask = 0;
+    for (int bit = 0; bit < kNumIrq; bit++)
+      if (irq_settled(bit)) mask |= 1u << bit;
+    rw(irq_status_, mask, true);
+  } else if (addr == reg::kIrqEnable) {
+    rw(irq_enable_, 0x1FF, true);
+  } else if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) {
+    int index = (addr - reg::kCounters) / 4;
+    rw(counters_[index], 0xFFFFFFFFu, counter_settled(index));
+  } else {
+    expect.rdata      = 0;
+    expect.rdata_mask = 0xFFFFFFFFu;
+    expect.err        = true;
+  }
+  return expect;
+}
+
+void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
+  const int64_t c = cycle_;
+  uint16_t addr   = apb.addr & 0xFFC;
+  uint32_t bytes  = 0;
+  for (int i = 0; i < 4; i++)
+    if ((apb.strb >> i) & 1) bytes |= 0xFFu << (8 * i);
+  auto merged = [&](uint32_t old) { return (old & ~bytes) | (apb.wdata & bytes); };
+  expect.err       = false;
+  expect.err_known = true;
+
+  // read-only and unmapped
+  bool read_only = addr == reg::kId || addr == reg::kBuild || addr == reg::kStatus ||
+                   addr == reg::kCommitStat ||
+                   (addr >= reg::kGroupValid0 && addr < reg::kGroupValid0 + 32) ||
+                   (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters);
+  if (read_only) {
+    expect.err = true;
+    return;
+  }
+
+  switch (addr) {
+    case reg::kCtrl: ctrl_ = merged(ctrl_) & 1; return;
+    case reg::kLeafId: leaf_id_ = merged(leaf_id_) & 0x3FF; return;
+    case reg::kSeed0: seed0_ = merged(seed0_); return;
+    case reg::kSeed1: seed1_ = merged(seed1_); return;
+    case reg::kClkPeriod: {
+      uint32_t value = merged(clk_period_) & 0xFFFFFF;
+      if (value == 0) expect.err = true;
+      else clk_period_ = value;
+      return;
+    }
+    case reg::kQuantum: {
+      uint32_t value = merged(quantum_) & 0xF;
+      if (value < 6 || value > 12) expect.err = true;
+      else quantum_ = value;
+      return;
+    }
+    case reg::kGap: {
+      uint32_t value = merged(gap_) & 0xFFF;
+      if (value < 1 || value > 3072) expect.err = true;
+      else gap_ = value;
+      return;
+    }
+    case reg::kAdminLo:
+      admin_ = (admin_ & 0xFFFFFFFF00000000ull) | merged(static_cast<uint32_t>(admin_));
+      return;
+    case reg::kAdminHi:
+      admin_ = (admin_ & 0xFFFFFFFFull) |
+               (static_cast<uint64_t>(merged(static_cast<uint32_t>(admin_ >> 32))) << 32);
+      return;
+    case reg::kDreCfg: dre_cfg_ = merged(dre_cfg_) & 0xF; return;
+    case reg::kAgePeriod: age_period_ = merged(age_period_) & 0xFFFF; return;
+    case reg::kWinAddr: {
+      uint32_t value = merged((win_group_ << 8) | win_quad_);
+      win_group_     = (value >> 8) & 0xFF;
+      win_quad_      = value & 0x3F;
+      return;
+    }
+    case reg::kWinData:
+      for (int i = 0; i < 4; i++)
+        if ((apb.strb >> i) & 1)
+          shadow_[win_group_][win_quad_ * 4 + i] = static_cast<uint8_t>((apb.wdata >> (8 * i)) & 0x3F);
+      win_quad_ = (win_quad_ + 1) & 0x3F;
+      return;
+    case reg::kIrqStatus: {
+      uint32_t clear = apb.wdata & 0x1FF;
+      irq_status_ &= ~clear;
+      return;
+    }
+    case reg::kIrqEnable: irq_enable_ = merged(irq_enable_) & 0x1FF; return;
+    case reg::kCmd: {
+      bool flush = apb.wdata & 1;
+      if (flush && (init_busy(c) || init_pending_ > c)) {
+        expect.err = true;
+        return;
+      }
+      if (flush) {
+        init_pending_  = c + 1;
+        pending_seed0_ = seed0_;
+        pending_seed1_ = seed1_;
+        pending_q_     = quantum_;
+      }
+      if (apb.wdata & 2) clear_now_ = true;
+      return;
+    }
+    case reg::kCommit: {
+      uint32_t op    = (apb.wdata >> 8) & 3;
+      uint32_t group = apb.wdata & 0xFF;
+      if (op != 1 && op != 2) {
+        expect.err = true;
+        return;
+      }
+      if (!commit_idle_seen_) {
+        expect.err_known = false;
+        if (apb.observed_err) return;
+      }
+      if (op == 1) {
+        slots_[group]     = shadow_[group];
+        uint64_t members  = 0;
+        for (int s = 0; s < kSlots; s++) members |= 1ull << (slots_[group][s] & 0x3F);
+        members_[group]   = members;
+        committed_[group] = true;
+      } else {
+        committed_[group] = false;
+      }
+      commit_last_group_ = group;
+      last_commit_       = c;
+      commit_idle_seen_  = false;
+      count(kCntCommits);
+      irq_event_[kIrqCommitDone] = c;
+      irq_set_now_ |= 1u << kIrqCommitDone;
+      return;
+    }
+    default: break;
+  }
+  if (addr >= reg::kDreThr0 && addr < reg::kDreThr0 + 28) {
+    uint32_t& value = dre_thr_[(addr - reg::kDreThr0) / 4];
+    value           = merged(value) & 0xFFFFFFF;
+    return;
+  }
+  if (addr >= reg::kSpeed0 && addr < reg::kSpeed0 + 16) {
+    uint32_t& value = speed_[(addr - reg::kSpeed0) / 4];
+    value           = merged(value);
+    return;
+  }
+  expect.err = true;
+}
+
+}  // namespace asl

@@ -1,0 +1,388 @@
+// ============================================================================
+// asl_model.h : transaction-level reference model of Asansol-LB
+// ============================================================================
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "asl_regs.h"
+
+namespace asl {
+
+// -------------------------------------------------------------- sizes
+constexpr int kLanes       = 4;
+constexpr int kUplinks     = 64;
+constexpr int kGroups      = 256;
+constexpr int kSlots       = 256;
+constexpr int kLeaves      = 1024;
+constexpr int kLatency     = 16;
+constexpr int kPickLatency = 6;
+constexpr int kInitCycles  = 2048;
+constexpr int kFltEntries  = 16384;
+constexpr int kCtbQueues   = 64;
+constexpr int kCtbQueueMax = 4;
+constexpr int kRing        = 32;
+
+// -------------------------------------------------------------- decision kinds
+enum Kind : uint8_t {
+  kKeep   = 0,
+  kCong   = 1,
+  kHash   = 2,
+  kRemap  = 3,
+  kNoPath = 4,
+};
+
+enum FlowClass : uint8_t {
+  kClassNone      = 0,
+  kClassHit       = 1,
+  kClassStart     = 2,
+  kClassCollision = 3,
+};
+
+// -------------------------------------------------------------- register map
+namespace reg {
+constexpr uint16_t kId          = ASL_REG_ID;
+constexpr uint16_t kBuild       = ASL_REG_BUILD;
+constexpr uint16_t kCtrl        = ASL_REG_CTRL;
+constexpr uint16_t kCmd         = ASL_REG_CMD;
+constexpr uint16_t kStatus      = ASL_REG_STATUS;
+constexpr uint16_t kLeafId      = ASL_REG_LEAF_ID;
+constexpr uint16_t kSeed0       = ASL_REG_SEED0;
+constexpr uint16_t kSeed1       = ASL_REG_SEED1;
+constexpr uint16_t kClkPeriod   = ASL_REG_CLK_PERIOD;
+constexpr uint16_t kQuantum     = ASL_REG_QUANTUM;
+constexpr uint16_t kGap         = ASL_REG_GAP;
+constexpr uint16_t kAdminLo     = ASL_REG_ADMIN_LO;
+constexpr uint16_t kAdminHi     = ASL_REG_ADMIN_HI;
+constexpr uint16_t kDreCfg      = ASL_REG_DRE_CFG;
+constexpr uint16_t kDreThr0     = ASL_REG_DRE_THR0;
+constexpr uint16_t kSpeed0      = ASL_REG_SPEED0;
+constexpr uint16_t kAgePeriod   = ASL_REG_AGE_PERIOD;
+constexpr uint16_t kWinAddr     = ASL_REG_WIN_ADDR;
+constexpr uint16_t kWinData     = ASL_REG_WIN_DATA;
+constexpr uint16_t kCommit      = ASL_REG_COMMIT;
+constexpr uint16_t kCommitStat  = ASL_REG_COMMIT_STAT;
+constexpr uint16_t kGroupValid0 = ASL_REG_GROUP_VALID0;
+constexpr uint16_t kIrqStatus   = ASL_REG_IRQ_STATUS;
+constexpr uint16_t kIrqEnable   = ASL_REG_IRQ_ENABLE;
+constexpr uint16_t kCounters    = ASL_REG_CNT_DECISIONS0;
+}  // namespace reg
+
+// counter indices, offset 0x100 + 4 * index
+enum Counter : int {
+  kCntDecisions0 = 0,
+  kCntBytes0     = 4,
+  kCntStarts     = 8,
+  kCntHits       = 9,
+  kCntCollisions = 10,
+  kCntInherited  = 11,
+  kCntTileOvf    = 12,
+  kCntNoPath     = 13,
+  kCntFltPerr    = 14,
+  kCntWbDrop     = 15,
+  kCntSweepOvr   = 16,
+  kCntCommits    = 17,
+  kCntCong       = 18,
+  kCntRemaps     = 19,
+  kCntCtbPerr    = 20,
+  kCntCtbDrop    = 21,
+  kCntShimBad    = 22,
+  kCntScrubOvr   = 23,
+  kCntRowReads   = 24,
+  kCntFltWrites  = 25,
+  kCntTileUse    = 26,
+  kCntArrivals   = 27,
+  kNumCounters   = 28,
+};
+
+const char* counter_name(int index);
+
+enum IrqBit : int {
+  kIrqWbDrop     = 0,
+  kIrqSweepOvr   = 1,
+  kIrqFltPerr    = 2,
+  kIrqCtbPerr    = 3,
+  kIrqCtbDrop    = 4,
+  kIrqShimBad    = 5,
+  kIrqInitDone   = 6,
+  kIrqCommitDone = 7,
+  kIrqScrubOvr   = 8,
+  kNumIrq        = 9,
+};
+
+// -------------------------------------------------------------- port records
+struct Key {
+  uint32_t word[4] = {0, 0, 0, 0};  // word[3] holds key[127:96]
+  bool operator==(const Key& other) const {
+    return word[0] == other.word[0] && word[1] == other.word[1] &&
+           word[2] == other.word[2] && word[3] == other.word[3];
+  }
+};
+
+struct DescIn {
+  bool     valid = false;
+  Key      key;
+  uint8_t  group = 0;
+  uint16_t leaf  = 0;
+  uint16_t len   = 0;
+};
+
+struct TxIn {
+  bool     valid  = false;
+  uint8_t  uplink = 0;
+  uint16_t bytes  = 0;
+};
+
+struct ArrIn {
+  bool     valid = false;
+  uint32_t shim  = 0;
+};
+
+struct PickIn {
+  bool     valid  = false;  // accepted this cycle
+  uint16_t leaf   = 0;
+  uint8_t  uplink = 0;
+};
+
+struct ApbIn {
+  bool     done  = false;  // access phase ends this cycle
+  bool     write = false;
+  uint16_t addr  = 0;
+  uint32_t wdata = 0;
+  uint8_t  strb  = 0xF;
+  bool     observed_err = false;  // used only where the model cannot predict
+};
+
+struct ApbExpect {
+  uint32_t rdata      = 0;
+  uint32_t rdata_mask = 0;  // bits of rdata the model predicts
+  bool     err        = false;
+  bool     err_known  = true;
+};
+
+struct CycleIn {
+  std::array<DescIn, kLanes> desc{};
+  uint64_t                   uplink_up = ~0ull;
+  std::array<TxIn, kLanes>   tx{};
+  std::array<ArrIn, kLanes>  arr{};
+  std::array<PickIn, kLanes> pick{};
+  ApbIn                      apb{};
+};
+
+struct Decision {
+  bool    valid  = false;
+  uint8_t uplink = 0;
+  uint8_t kind   = 0;
+};
+
+struct CycleOut {
+  std::array<Decision, kLanes> dec{};
+  std::array<bool, kLanes>     rsp_valid{};
+  std::array<uint32_t, kLanes> rsp{};
+};
+
+// per-descriptor trace, kept for checkers and case reports
+struct DescTrace {
+  int64_t  t       = 0;
+  int      lane    = 0;
+  Key      key;
+  uint8_t  group   = 0;
+  uint16_t leaf    = 0;
+  uint16_t len     = 0;
+  uint32_t h0      = 0;
+  uint32_t h1      = 0;
+  bool     tracked = false;
+  bool     window  = false;
+  bool     committed = false;
+  uint64_t members = 0;
+  uint8_t  slot_member = 0;
+  uint64_t snap    = 0;
+  uint8_t  cls     = kClassNone;
+  bool     request = false;
+  bool     dependent = false;
+  bool     granted = false;
+  int      tile    = -1;
+  uint32_t gap     = 0;
+  int64_t  tq      = 0;
+  bool     wrote   = false;
+  bool     wrote_inherited = false;
+  Decision result;
+};
+
+std::string describe(const DescTrace& trace);
+
+// -------------------------------------------------------------- hashes
+uint32_t hash_h0(uint32_t seed, const Key& key);
+uint32_t hash_h1(uint32_t seed, const Key& key);
+
+// -------------------------------------------------------------- model
+class Model {
+ public:
+  Model(bool cong, bool flowlet);
+
+  // expected outputs in the current cycle, before step()
+  const CycleOut& outputs() const { return out_ring_[slot(cycle_)]; }
+  const DescTrace* trace_of(int64_t t, int lane) const;
+
+  // advance one cycle with the inputs sampled at its closing edge
+  ApbExpect step(const CycleIn& in);
+
+  int64_t  cycle() const { return cycle_; }
+  uint32_t counter(int index) const { return counters_[index]; }
+  bool     counter_settled(int index) const;
+  uint32_t reg_value(uint16_t addr) const;
+  bool     init_busy(int64_t c) const;
+  int64_t  last_init() const { return init_start_; }
+  int64_t  last_commit_cycle() const { return last_commit_; }
+  uint64_t admin_down() const { return admin_; }
+  uint32_t gap() const { return gap_; }
+  uint32_t quantum() const { return q_active_; }
+  uint64_t now_ns() const { return acc_ >> 16; }
+  uint8_t  local_metric(int uplink) const { return metric_[uplink]; }
+  uint32_t active_seed(int which) const { return which ? seed1_active_ : seed0_active_; }
+  uint64_t group_members(int group) const { return committed_[group] ? members_[group] : 0; }
+  bool     group_committed(int group) const { return committed_[group]; }
+  uint8_t  group_slot(int group, int slot) const { return slots_[group][slot]; }
+  uint8_t  shadow_slot(int group, int slot) const { return shadow_[group][slot]; }
+  void     note_commit_idle() { commit_idle_seen_ = true; }
+
+  // hash-path helper shared with the checkers
+  static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
+
+ private:
+  struct Entry {
+    bool     valid     = false;
+    bool     contended = false;
+    bool     inherited = false;
+    uint8_t  path      = 0;
+    uint32_t tag       = 0;
+    int64_t  ts        = 0;  // unwrapped quanta
+  };
+
+  struct Flight {
+    bool      valid = false;
+    uint32_t  index = 0;
+    uint32_t  tag   = 0;
+    bool      cong_en = false;
+    int64_t   init_id = 0;
+    Entry     before;
+    std::array<uint8_t, kUplinks> remote{};
+    DescTrace trace;
+  };
+
+  struct CtbEntry {
+    uint8_t metric  = 0;
+    int64_t epoch   = 0;
+    bool    written = false;
+  };
+
+  struct CtbWrite {
+    uint16_t leaf   = 0;
+    uint8_t  uplink = 0;
+    uint8_t  metric = 0;
+    int64_t  epoch  = 0;
+  };
+
+  struct PickPending {
+    int64_t accepted = 0;
+    int     lane     = 0;
+    uint8_t uplink   = 0;
+  };
+
+  static int slot(int64_t c) { return static_cast<int>(((c % kRing) + kRing) % kRing); }
+
+  // cycle stages
+  void finish_descriptors(int64_t t);
+  void classify_descriptors(int64_t t);
+  void snapshot_descriptors(int64_t t, uint64_t uplink_up);
+  void accept_descriptors(const CycleIn& in);
+  void run_pick(const CycleIn& in);
+  void run_arrivals(const CycleIn& in);
+  void run_ctb_queues();
+  void run_estimators(const CycleIn& in);
+  void run_timebase();
+  ApbExpect apb_read(const ApbIn& apb);
+  void apb_write(const ApbIn& apb, ApbExpect& expect);
+  void count(int index, uint32_t amount = 1);
+  void set_irq(int bit);
+  bool irq_settled(int bit) const;
+
+  uint8_t remote_read(uint16_t leaf, int uplink) const;
+  uint8_t tile_choose(int tile, uint64_t live, const Flight& flight);
+  int64_t quanta() const { return static_cast<int64_t>((acc_ >> 16) >> q_active_); }
+  uint32_t stamp() const { return static_cast<uint32_t>(quanta() & 0xFFF); }
+
+  bool cong_;
+  bool flowlet_;
+  int64_t cycle_ = 0;
+
+  // registers
+  uint32_t ctrl_ = 0, leaf_id_ = 0, seed0_ = 0, seed1_ = 0;
+  uint32_t clk_period_ = 0x032000, quantum_ = 6, gap_ = 16;
+  uint64_t admin_ = 0;
+  uint32_t dre_cfg_ = 4;
+  std::array<uint32_t, 7> dre_thr_{};
+  std::array<uint32_t, 4> speed_{};
+  uint32_t age_period_ = 100;
+  uint32_t win_group_ = 0, win_quad_ = 0;
+  uint32_t irq_status_ = 0, irq_enable_ = 0;
+  uint32_t commit_last_group_ = 0;
+  std::array<uint32_t, kNumCounters> counters_{};
+  std::array<int64_t, kNumCounters> counter_event_{};
+  std::array<int64_t, kNumIrq> irq_event_{};
+  std::array<bool, kNumCounters> counter_tainted_{};
+  uint32_t irq_set_now_ = 0;
+  bool clear_now_ = false;
+
+  // timebase, init and window
+  uint64_t acc_ = 0;
+  uint32_t q_active_ = 6;
+  uint32_t seed0_active_ = 0, seed1_active_ = 0;
+  int64_t  init_start_ = 0;
+  int64_t  init_pending_ = -1;
+  uint32_t pending_seed0_ = 0, pending_seed1_ = 0, pending_q_ = 6;
+  bool     window_ = false;
+  uint32_t window_t0_ = 0;
+  int64_t  age_ticks_ = 0;
+  int64_t  epoch_ = 0;
+  uint64_t prev_ns_ = 0;
+
+  // groups
+  std::vector<std::array<uint8_t, kSlots>> shadow_;
+  std::vector<std::array<uint8_t, kSlots>> slots_;
+  std::vector<uint64_t> members_;
+  std::vector<bool> committed_;
+  int64_t last_commit_ = -100000;
+  bool commit_idle_seen_ = true;
+
+  // flowlet tables
+  std::vector<std::vector<Entry>> table_;
+  std::array<int64_t, kLanes> table_init_{};
+
+  // selection
+  int rotate_ = 0;
+  std::array<int, 2> tie_{};
+
+  // estimators
+  std::array<uint32_t, kUplinks> bytes_{};
+  std::array<uint8_t, kUplinks> metric_{};
+  std::array<TxIn, kLanes> tx_prev_{};
+
+  // from-leaf table
+  std::vector<CtbEntry> ctb_;
+  std::array<std::deque<CtbWrite>, kCtbQueues> ctb_queue_;
+  std::vector<CtbWrite> ctb_entering_;
+  std::vector<CtbWrite> ctb_arriving_;
+
+  // pipelines
+  std::array<std::array<Flight, kLanes>, kRing> flight_{};
+  std::array<CycleOut, kRing> out_ring_{};
+  std::array<std::array<DescTrace, kLanes>, kRing> out_trace_{};
+  std::deque<PickPending> picks_;
+};
+
+}  // namespace asl

@@ -1,0 +1,51 @@
+# ============================================================================
+# tb.mk : top-level testbench builds and tests
+# ============================================================================
+
+TB_DIR      := dv/tb
+TB_MODEL    := dv/model
+TB_SOURCES  := $(abspath $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_env.cpp $(TB_DIR)/tb_tests.cpp \
+                $(TB_MODEL)/asl_model.cpp)
+TB_HEADERS  := $(wildcard $(TB_DIR)/*.h $(TB_MODEL)/*.h sw/include/asl_regs.h)
+TB_RTL      := $(wildcard rtl/*.v rtl/*.f rtl/units/*.v rtl/lib/*.v rtl/include/*.vh)
+
+TB_CONG_full          := 1
+TB_FLOWLET_full       := 1
+TB_CONG_hash_flowlet  := 0
+TB_FLOWLET_hash_flowlet := 1
+TB_CONG_hash_only     := 0
+TB_FLOWLET_hash_only  := 0
+
+# ---------------------------------------------------------------- builds
+tb-build: $(foreach b,$(BUILDS),$(BUILD)/tb/$(b)/Vasl_top)
+
+$(BUILD)/tb/%/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_FILES) $(TB_DIR)/tb.mk
+	@mkdir -p $(BUILD)/tb/$*
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb/$* -f rtl/asl_$*.f $(SVA_FILES) \
+	  --top-module asl_top -o Vasl_top \
+	  -CFLAGS "-I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL)) -I$(abspath sw/include)" \
+	  -CFLAGS "-DASL_TB_CONG=$(TB_CONG_$*) -DASL_TB_FLOWLET=$(TB_FLOWLET_$*) -DVL_USER_STOP" \
+	  $(TB_SOURCES) >$(BUILD)/tb/$*.build.log 2>&1 || \
+	  { tail -40 $(BUILD)/tb/$*.build.log; exit 1; }
+
+# ---------------------------------------------------------------- tests
+# name, build, time-out in seconds, seed
+define TB_TEST
+TOP_TESTS += test-top_$(1)_$(2)
+.PHONY: test-top_$(1)_$(2)
+test-top_$(1)_$(2): $(BUILD)/tb/$(2)/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results top_$(1)_$(2) $(3) $(BUILD)/tb/$(2)/Vasl_top \
+	  +test=$(1) +verilator+rand+reset+2 +verilator+seed+$(4)
+endef
+
+$(foreach b,$(BUILDS),$(eval $(call TB_TEST,smoke,$(b),120,11)))
+$(foreach b,$(BUILDS),$(eval $(call TB_TEST,random,$(b),300,23)))
+$(foreach b,$(BUILDS),$(eval $(call TB_TEST,reset,$(b),120,37)))
+$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,burst,$(b),200,41)))
+$(foreach b,$(BUILDS),$(eval $(call TB_TEST,commit_traffic,$(b),200,53)))
+$(eval $(call TB_TEST,t1,full,200,67))
+$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,gap_edge,$(b),200,71)))
+$(eval $(call TB_TEST,wrap,full,300,79))
+
+.PHONY: tb-build tb-tests
+tb-tests: $(filter test-top_%,$(TOP_TESTS))

@@ -1,0 +1,511 @@
+// ============================================================================
+// tb_env.cpp : top-level testbench environment for asl_top
+// ============================================================================
+#include "tb_env.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <limits>
+
+#include "Vasl_top.h"
+#include "verilated.h"
+
+namespace tb {
+
+using asl::kLanes;
+using asl::kLatency;
+using asl::kUplinks;
+namespace reg = asl::reg;
+
+std::string hex(uint64_t value) {
+  char text[32];
+  snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// -------------------------------------------------------------- construction
+Env::Env(VerilatedContext* context, bool cong, bool flowlet, uint64_t seed)
+    : rng(seed),
+      context_(context),
+      top_(new Vasl_top(context)),
+      model_(new asl::Model(cong, flowlet)),
+      cong_(cong),
+      flowlet_(flowlet),
+      snap_hist_(kHist, ~0ull),
+      valid_hist_(kHist, 0),
+      down_spans_(kUplinks) {
+  top_->clk   = 0;
+  top_->rst_n = 1;
+  top_->eval();
+}
+
+Env::~Env() { top_->final(); }
+
+void Env::fail(const std::string& text) {
+  errors_++;
+  if (reported_ < report_limit) {
+    printf("ERROR cycle %lld: %s\n", static_cast<long long>(cycle_), text.c_str());
+    reported_++;
+  } else if (reported_ == report_limit) {
+    printf("ERROR further errors not printed\n");
+    reported_++;
+  }
+}
+
+Key Env::random_key() {
+  Key key;
+  for (auto& word : key.word) word = static_cast<uint32_t>(rng());
+  return key;
+}
+
+Flow Env::new_flow(int lane, const std::vector<uint8_t>& groups, uint16_t leaves) {
+  Flow flow;
+  flow.key   = random_key();
+  flow.group = groups[rand_below(static_cast<uint32_t>(groups.size()))];
+  flow.leaf  = static_cast<uint16_t>(rand_below(leaves));
+  flow.lane  = lane;
+  return flow;
+}
+
+// -------------------------------------------------------------- reset
+void Env::assert_reset_now() {
+  top_->clk   = 0;
+  top_->rst_n = 0;
+  top_->eval();
+
+  // At power-up the random state may already hold the internal reset low, so
+  // no edge reaches the output registers until the first clock edge.
+  if (cycle_ == -1000 && sim_cycles_ == 0) return;
+  if (top_->dec_valid || top_->rsp_valid || top_->pready || top_->pick_ready || top_->irq)
+    fail("outputs not low right after asynchronous reset assertion: dec_valid=" +
+         hex(top_->dec_valid) + " rsp_valid=" + hex(top_->rsp_valid) + " pready=" +
+         hex(top_->pready) + " pick_ready=" + hex(top_->pick_ready) + " irq=" + hex(top_->irq));
+}
+
+void Env::reset(int low_cycles) {
+  assert_reset_now();
+  apb_state_  = 0;
+  apb_queued_ = false;
+  for (int i = 0; i < low_cycles; i++) {
+    cycle_ = -1000;
+    tick();
+  }
+
+  // release between edges, then two synchronizer cycles
+  top_->rst_n = 1;
+  top_->eval();
+  model_.reset(new asl::Model(cong_, flowlet_));
+  flows_.clear();
+  std::fill(snap_hist_.begin(), snap_hist_.end(), ~0ull);
+  std::fill(valid_hist_.begin(), valid_hist_.end(), 0);
+  for (auto& spans : down_spans_) spans.clear();
+  status_changes_.clear();
+  init_starts_.assign(1, 0);
+  commit_cycles_.clear();
+  admin_           = 0;
+  admin_next_      = 0;
+  admin_effective_ = -1;
+  last_snap_       = ~0ull;
+  cycle_           = -2;
+}
+
+// -------------------------------------------------------------- port drive
+void Env::drive(const CycleIn& in) {
+  uint32_t valid = 0, tx_valid = 0, arr_valid = 0, pick_valid = 0;
+  uint32_t group = 0, uplinks = 0, pick_uplink = 0;
+  uint64_t leaf = 0, len = 0, tx_bytes = 0, pick_leaf = 0;
+  for (int lane = 0; lane < kLanes; lane++) {
+    const asl::DescIn& desc = in.desc[lane];
+    if (desc.valid) valid |= 1u << lane;
+    for (int w = 0; w < 4; w++) top_->desc_key[lane * 4 + w] = desc.key.word[w];
+    group |= static_cast<uint32_t>(desc.group) << (8 * lane);
+    leaf |= static_cast<uint64_t>(desc.leaf & 0x3FF) << (10 * lane);
+    len |= static_cast<uint64_t>(desc.len & 0x3FFF) << (14 * lane);
+
+    if (in.tx[lane].valid) tx_valid |= 1u << lane;
+    uplinks |= static_cast<uint32_t>(in.tx[lane].uplink & 0x3F) << (6 * lane);
+    tx_bytes |= static_cast<uint64_t>(in.tx[lane].bytes & 0x3FFF) << (14 * lane);
+
+    if (in.arr[lane].valid) arr_valid |= 1u << lane;
+    top_->arr_shim[lane] = in.arr[lane].shim;
+
+    if (in.pick[lane].valid) pick_valid |= 1u << lane;
+    pick_leaf |= static_cast<uint64_t>(in.pick[lane].leaf & 0x3FF) << (10 * lane);
+    pick_uplink |= static_cast<uint32_t>(in.pick[lane].uplink & 0x3F) << (6 * lane);
+  }
+  top_->desc_valid  = valid;
+  top_->desc_group  = group;
+  top_->desc_leaf   = leaf;
+  top_->desc_len    = len;
+  top_->uplink_up   = in.uplink_up;
+  top_->tx_valid    = tx_valid;
+  top_->tx_uplink   = uplinks;
+  top_->tx_bytes    = tx_bytes;
+  top_->arr_valid   = arr_valid;
+  top_->pick_valid  = pick_valid;
+  top_->pick_leaf   = pick_leaf;
+  top_->pick_uplink = pick_uplink;
+}
+
+// -------------------------------------------------------------- output checks
+void Env::check_outputs() {
+  if (cycle_ < 0 && sim_cycles_ == 0) return;
+  if (cycle_ < 0) {
+    if (top_->dec_valid || top_->rsp_valid || top_->pready || top_->pick_ready || top_->irq)
+      fail("output high in reset or its two release cycles: dec_valid=" + hex(top_->dec_valid) +
+           " rsp_valid=" + hex(top_->rsp_valid) + " pready=" + hex(top_->pready) +
+           " pick_ready=" + hex(top_->pick_ready) + " irq=" + hex(top_->irq));
+    return;
+  }
+  if (top_->pick_ready != 0xF) fail("pick_ready not high out of reset: " + hex(top_->pick_ready));
+
+  const asl::CycleOut& expect = model_->outputs();
+  for (int lane = 0; lane < kLanes; lane++) {
+    bool valid     = (top_->dec_valid >> lane) & 1;
+    uint8_t uplink = static_cast<uint8_t>((top_->dec_uplink >> (6 * lane)) & 0x3F);
+    uint8_t kind   = static_cast<uint8_t>((top_->dec_kind >> (3 * lane)) & 0x7);
+    int64_t t      = cycle_ - kLatency;
+
+    // latency, independent of the model
+    bool sent = t >= 0 && ((valid_hist_[t % kHist] >> lane) & 1);
+    if (valid != sent)
+      fail("lane " + std::to_string(lane) + " decision valid " + std::to_string(valid) +
+           " but descriptor 16 cycles before " + std::to_string(sent));
+
+    const asl::Decision& want = expect.dec[lane];
+    const asl::DescTrace* trace = want.valid ? model_->trace_of(t, lane) : nullptr;
+    if (valid != want.valid) {
+      fail("lane " + std::to_string(lane) + " decision valid " + std::to_string(valid) +
+           ", model " + std::to_string(want.valid));
+    } else if (valid && (uplink != want.uplink || kind != want.kind)) {
+      fail("lane " + std::to_string(lane) + " decision uplink " + std::to_string(uplink) +
+           " kind " + std::to_string(kind) + ", model uplink " + std::to_string(want.uplink) +
+           " kind " + std::to_string(want.kind) + " | " +
+           (trace ? asl::describe(*trace) : std::string("no trace")));
+    }
+    if (!valid) continue;
+    stats_.decisions++;
+    stats_.kinds[kind & 7]++;
+    if (trace && trace->tracked) stats_.classes[trace->cls & 3]++;
+    if (trace && trace->dependent) stats_.dependent++;
+    if (trace && trace->window && trace->cls == asl::kClassStart) stats_.window_starts++;
+    if (trace && trace->granted) stats_.granted++;
+    check_decision_invariants(lane, t, uplink, kind);
+    if (on_decision && trace) on_decision(*this, lane, *trace, uplink, kind);
+  }
+
+  for (int lane = 0; lane < kLanes; lane++) {
+    bool valid    = (top_->rsp_valid >> lane) & 1;
+    uint32_t shim = top_->rsp_shim[lane];
+    if (valid != expect.rsp_valid[lane]) {
+      fail("lane " + std::to_string(lane) + " pick response valid " + std::to_string(valid) +
+           ", model " + std::to_string(expect.rsp_valid[lane]));
+    } else if (valid && shim != expect.rsp[lane]) {
+      fail("lane " + std::to_string(lane) + " pick response " + hex(shim) + ", model " +
+           hex(expect.rsp[lane]));
+    }
+    if (valid) stats_.picks++;
+  }
+}
+
+// -------------------------------------------------------------- invariants
+uint64_t Env::snapshot_at(int64_t c) const { return snap_hist_[c % kHist]; }
+
+bool Env::uplink_down_between(int uplink, int64_t from, int64_t to) const {
+  for (const auto& span : down_spans_[uplink])
+    if (span.first <= to && span.second >= from) return true;
+  return false;
+}
+
+bool Env::status_change_between(int64_t from, int64_t to) const {
+  auto it = std::lower_bound(status_changes_.begin(), status_changes_.end(), from);
+  return it != status_changes_.end() && *it <= to;
+}
+
+void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t kind) {
+  if (kind > asl::kNoPath) {
+    fail("lane " + std::to_string(lane) + " undefined kind " + std::to_string(kind));
+    return;
+  }
+  if (kind == asl::kNoPath && uplink != 0) fail("no-path decision with uplink " + std::to_string(uplink));
+  if (kind != asl::kNoPath && !((snapshot_at(t + 7) >> uplink) & 1))
+    fail("lane " + std::to_string(lane) + " decision for t=" + std::to_string(t) +
+         " to uplink " + std::to_string(uplink) + " that was down in its snapshot");
+
+  const asl::DescTrace* trace = model_->trace_of(t, lane);
+  if (!trace) return;
+  FlowKey flow{lane, trace->key};
+  uint64_t ns  = static_cast<uint64_t>(ns_hist_[t % kHist]);
+  auto found   = flows_.find(flow);
+  if (found != flows_.end()) {
+    const LastDecision& prev = found->second;
+    bool init_between = false;
+    for (int64_t start : init_starts_)
+      if (start > prev.t && start <= t) init_between = true;
+    bool commit_between = false;
+    for (const auto& commit : commit_cycles_)
+      if (commit.first >= prev.t && commit.first < t && commit.second == trace->group)
+        commit_between = true;
+    bool usable = prev.kind != asl::kNoPath && kind != asl::kNoPath && prev.group == trace->group;
+
+    // reorder invariant
+    uint64_t limit = static_cast<uint64_t>(trace->gap) << model_->quantum();
+    if (usable && ns - prev.ns < limit && uplink != prev.uplink) {
+      stats_.flow_pairs++;
+      bool excused = init_between || commit_between ||
+                     uplink_down_between(prev.uplink, prev.t + 7, t + 7) ||
+                     (prev.kind == asl::kRemap && status_change_between(prev.t + 7, t + 7));
+      if (excused)
+        stats_.flow_pairs_excused++;
+      else
+        fail("reorder: lane " + std::to_string(lane) + " flow moved from uplink " +
+             std::to_string(prev.uplink) + " (t=" + std::to_string(prev.t) + ") to " +
+             std::to_string(uplink) + " within the gap with its path up | " + asl::describe(*trace));
+    } else if (usable && ns - prev.ns < limit) {
+      stats_.flow_pairs++;
+    }
+
+    // member loss, scoped to flows on their slot member
+    if (usable && !init_between && !commit_between && prev.kind == asl::kHash &&
+        (kind == asl::kHash || kind == asl::kRemap) && ((snapshot_at(t + 7) >> prev.uplink) & 1) &&
+        (kind != asl::kHash || uplink != prev.uplink))
+      fail("member loss: flow on live slot member " + std::to_string(prev.uplink) +
+           " moved to " + std::to_string(uplink) + " | " + asl::describe(*trace));
+  }
+  flows_[flow] = LastDecision{t, ns, uplink, kind, trace->group, trace->tracked};
+}
+
+void Env::record_cycle(const CycleIn& in) {
+  const int64_t c = cycle_;
+  if (admin_effective_ == c) admin_ = admin_next_;
+  uint64_t snap          = in.uplink_up & ~admin_;
+  snap_hist_[c % kHist]  = snap;
+  uint32_t valid = 0;
+  for (int lane = 0; lane < kLanes; lane++)
+    if (in.desc[lane].valid) valid |= 1u << lane;
+  valid_hist_[c % kHist] = static_cast<uint8_t>(valid);
+
+  if (snap != last_snap_) {
+    status_changes_.push_back(c);
+    for (int m = 0; m < kUplinks; m++) {
+      bool was = (last_snap_ >> m) & 1, now = (snap >> m) & 1;
+      if (was && !now) down_spans_[m].push_back({c, std::numeric_limits<int64_t>::max()});
+      if (!was && now && !down_spans_[m].empty()) down_spans_[m].back().second = c - 1;
+    }
+    last_snap_ = snap;
+  }
+}
+
+// -------------------------------------------------------------- one cycle
+void Env::tick() {
+  check_outputs();
+
+  CycleIn in;
+  in.uplink_up = uplink_up;
+  if (traffic && (cycle_ >= 0 || traffic_in_reset)) traffic(*this, in);
+
+  // APB master
+  if (apb_state_ == 0 && apb_queued_) {
+    apb_state_  = 1;
+    apb_queued_ = false;
+    apb_wait_   = 0;
+  } else if (apb_state_ == 1) {
+    apb_state_ = 2;
+  }
+  top_->psel    = apb_state_ != 0;
+  top_->penable = apb_state_ == 2;
+  top_->pwrite  = apb_write_;
+  top_->paddr   = apb_addr_;
+  top_->pwdata  = apb_write_ ? apb_wdata_ : static_cast<uint32_t>(rng());
+  top_->pstrb   = apb_write_ ? apb_strb_ : 0;
+  top_->pprot   = static_cast<uint8_t>(rng() & 7);
+  drive(in);
+  top_->eval();
+
+  for (int lane = 0; lane < kLanes; lane++)
+    if (!((top_->pick_ready >> lane) & 1)) in.pick[lane].valid = false;
+
+  bool completed = false;
+  if (apb_state_ == 2 && top_->pready) {
+    completed        = true;
+    apb_rdata_       = top_->prdata;
+    apb_err_         = top_->pslverr;
+    in.apb.done      = cycle_ >= 0;
+    in.apb.write     = apb_write_;
+    in.apb.addr      = apb_addr_;
+    in.apb.wdata     = apb_wdata_;
+    in.apb.strb      = apb_strb_;
+    in.apb.observed_err = apb_err_;
+  } else if (apb_state_ == 2 && ++apb_wait_ > 2000) {
+    fail("APB access to " + hex(apb_addr_) + " waited 2000 cycles for pready");
+    apb_state_ = 0;
+    apb_done_  = true;
+    apb_err_   = true;
+  }
+
+  if (cycle_ >= 0) {
+    ns_hist_[cycle_ % kHist] = static_cast<int64_t>(model_->now_ns());
+    asl::ApbExpect expect = model_->step(in);
+    if (cycle_ == model_->last_init() && (init_starts_.empty() || init_starts_.back() != cycle_))
+      init_starts_.push_back(cycle_);
+    if (completed) {
+      stats_.apb_reads += apb_write_ ? 0 : 1;
+      if (expect.err_known && expect.err != apb_err_)
+        fail(std::string(apb_write_ ? "write " : "read ") + hex(apb_addr_) + " pslverr " +
+             std::to_string(apb_err_) + ", model " + std::to_string(expect.err));
+      if (!apb_write_ && ((apb_rdata_ ^ expect.rdata) & expect.rdata_mask))
+        fail("read " + hex(apb_addr_) + " returned " + hex(apb_rdata_) + ", model " +
+             hex(expect.rdata) + " under mask " + hex(expect.rdata_mask));
+      stats_.apb_checked_bits += __builtin_popcount(expect.rdata_mask);
+
+      // bookkeeping the harness keeps for itself
+      if (apb_write_ && !apb_err_) {
+        if (apb_addr_ == reg::kAdminLo || apb_addr_ == reg::kAdminHi) {
+          uint64_t base  = admin_effective_ > cycle_ ? admin_next_ : admin_;
+          uint64_t value = apb_wdata_;
+          if (apb_addr_ == reg::kAdminLo)
+            admin_next_ = (base & 0xFFFFFFFF00000000ull) | value;
+          else
+            admin_next_ = (base & 0xFFFFFFFFull) | (value << 32);
+          admin_effective_ = cycle_ + 1;
+        }
+        if (apb_addr_ == reg::kCommit) commit_cycles_.push_back({cycle_, apb_wdata_ & 0xFF});
+      }
+      if (apb_write_ && apb_addr_ == reg::kCommit && apb_err_) stats_.commits_refused++;
+      if (!apb_write_ && !apb_err_ && apb_addr_ == reg::kCommitStat && !(apb_rdata_ & 1))
+        model_->note_commit_idle();
+      if (!apb_write_ && !apb_err_ && apb_addr_ == reg::kStatus && !(apb_rdata_ & 2))
+        model_->note_commit_idle();
+    }
+    record_cycle(in);
+  }
+  if (completed) {
+    apb_state_ = 0;
+    apb_done_  = true;
+  }
+
+  top_->clk = 1;
+  top_->eval();
+  top_->clk = 0;
+  top_->eval();
+  if (cycle_ > -1000) cycle_++;
+  if (++sim_cycles_ > watchdog) {
+    printf("ERROR cycle watchdog expired after %lld cycles\n", static_cast<long long>(sim_cycles_));
+    printf("TEST FAIL watchdog\n");
+    fflush(stdout);
+    exit(1);
+  }
+}
+
+void Env::run(int64_t cycles) {
+  for (int64_t i = 0; i < cycles; i++) tick();
+}
+
+// -------------------------------------------------------------- APB helpers
+void Env::apb_start(bool write, uint16_t addr, uint32_t data, uint8_t strb) {
+  apb_queued_ = true;
+  apb_write_  = write;
+  apb_addr_   = addr;
+  apb_wdata_  = data;
+  apb_strb_   = strb;
+  apb_done_   = false;
+}
+
+uint32_t Env::apb_read(uint16_t addr, bool* err) {
+  while (apb_busy()) tick();
+  apb_start(false, addr, 0, 0);
+  while (!apb_done_) tick();
+  if (err) *err = apb_err_;
+  return apb_rdata_;
+}
+
+bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strb) {
+  while (apb_busy()) tick();
+  apb_start(true, addr, data, strb);
+  while (!apb_done_) tick();
+  return !apb_err_;
+}
+
+void Env::write_group_shadow(int group, const std::vector<uint8_t>& slots) {
+  apb_write(reg::kWinAddr, static_cast<uint32_t>(group) << 8);
+  for (int quad = 0; quad < 64; quad++) {
+    uint32_t word = 0;
+    for (int i = 0; i < 4; i++) word |= static_cast<uint32_t>(slots[quad * 4 + i] & 0x3F) << (8 * i);
+    apb_write(reg::kWinData, word);
+  }
+}
+
+void Env::wait_commit_idle() {
+  for (int i = 0; i < 2000; i++) {
+    if (!(apb_read(reg::kCommitStat) & 1)) return;
+  }
+  fail("COMMIT_STAT.busy did not clear");
+}
+
+bool Env::commit(int group, int op) {
+  wait_commit_idle();
+  return apb_write(reg::kCommit, static_cast<uint32_t>(group & 0xFF) | (static_cast<uint32_t>(op) << 8));
+}
+
+void Env::program_group(int group, const std::vector<uint8_t>& slots) {
+  write_group_shadow(group, slots);
+  if (!commit(group, 1)) fail("commit of group " + std::to_string(group) + " refused");
+  wait_commit_idle();
+}
+
+void Env::wait_init_done() {
+  run(2);  // a flush written last cycle starts its init now
+  int64_t end = model_->last_init() + asl::kInitCycles;
+  while (cycle_ < end) tick();
+  if (flowlet_ && (apb_read(reg::kStatus) & 1)) fail("STATUS.INIT_BUSY still set after the init");
+}
+
+void Env::set_admin(uint64_t mask) {
+  apb_write(reg::kAdminLo, static_cast<uint32_t>(mask));
+  apb_write(reg::kAdminHi, static_cast<uint32_t>(mask >> 32));
+}
+
+bool Env::flush() { return apb_write(reg::kCmd, 1); }
+
+void Env::check_counters(const char* where) {
+  printf("counters %s:", where);
+  for (int i = 0; i < asl::kNumCounters; i++) {
+    uint32_t value = apb_read(static_cast<uint16_t>(reg::kCounters + 4 * i));
+    printf(" %s=%u", asl::counter_name(i), value);
+    if (!model_->counter_settled(i)) printf("(unchecked)");
+  }
+  printf("\n");
+  apb_read(reg::kIrqStatus);
+  for (int i = 0; i < 8; i++) apb_read(static_cast<uint16_t>(reg::kGroupValid0 + 4 * i));
+}
+
+// -------------------------------------------------------------- end of test
+bool Env::finish(const char* test_name) {
+  traffic = nullptr;
+  uplink_up = ~0ull;
+  run(80);
+  wait_commit_idle();
+  check_counters("at end");
+  run(4);
+  printf("stats: cycles=%lld decisions=%llu keep=%llu cong=%llu hash=%llu remap=%llu nopath=%llu "
+         "hit=%llu start=%llu collision=%llu picks=%llu flow_pairs=%llu excused=%llu "
+         "apb_reads=%llu commits_refused=%llu dependent=%llu window_starts=%llu granted=%llu\n",
+         static_cast<long long>(sim_cycles_), (unsigned long long)stats_.decisions,
+         (unsigned long long)stats_.kinds[0], (unsigned long long)stats_.kinds[1],
+         (unsigned long long)stats_.kinds[2], (unsigned long long)stats_.kinds[3],
+         (unsigned long long)stats_.kinds[4], (unsigned long long)stats_.classes[1],
+         (unsigned long long)stats_.classes[2], (unsigned long long)stats_.classes[3],
+         (unsigned long long)stats_.picks, (unsigned long long)stats_.flow_pairs,
+         (unsigned long long)stats_.flow_pairs_excused, (unsigned long long)stats_.apb_reads,
+         (unsigned long long)stats_.commits_refused, (unsigned long long)stats_.dependent,
+         (unsigned long long)stats_.window_starts, (unsigned long long)stats_.granted);
+  if (context_->gotError()) fail("simulation reported an error");
+  if (errors_ == 0) {
+    printf("TEST PASS %s\n", test_name);
+    return true;
+  }
+  printf("TEST FAIL %s errors=%d\n", test_name, errors_);
+  return false;
+}
+
+}  // namespace tb

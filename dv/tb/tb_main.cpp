@@ -1,0 +1,73 @@
+// ============================================================================
+// tb_main.cpp : test selection for the asl_top testbench
+// ============================================================================
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <string>
+
+#include "Vasl_top.h"
+#include "tb_env.h"
+#include "tb_tests.h"
+#include "verilated.h"
+
+#ifndef ASL_TB_CONG
+#define ASL_TB_CONG 1
+#endif
+#ifndef ASL_TB_FLOWLET
+#define ASL_TB_FLOWLET 1
+#endif
+
+// -------------------------------------------------------------- assertion stop
+static tb::Env* g_env = nullptr;
+
+// A failed bound assertion ends the test here so that the log names the cycle.
+void vl_stop(const char* filename, int linenum, const char* hier) {
+  printf("ERROR cycle %lld: assertion stop at %s:%d (%s)\n",
+         static_cast<long long>(g_env ? g_env->cycle() : -1), filename, linenum, hier);
+  printf("TEST FAIL assertion\n");
+  fflush(stdout);
+  std::exit(1);
+}
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+
+  std::string test = "smoke";
+  if (const char* arg = context->commandArgsPlusMatch("test=")) {
+    if (*arg) test = std::string(arg).substr(6);
+  }
+  uint64_t seed = 1;
+  if (const char* arg = context->commandArgsPlusMatch("verilator+seed+")) {
+    if (*arg) seed = std::strtoull(arg + 16, nullptr, 10);
+  }
+
+  static const std::map<std::string, bool (*)(tb::Env&)> tests = {
+      {"smoke", tb::test_smoke},
+      {"random", tb::test_random},
+      {"burst", tb::test_burst},
+      {"commit_traffic", tb::test_commit_traffic},
+      {"t1", tb::test_t1},
+      {"reset", tb::test_reset},
+      {"gap_edge", tb::test_gap_edge},
+      {"wrap", tb::test_wrap},
+  };
+  auto found = tests.find(test);
+  if (found == tests.end()) {
+    printf("TEST FAIL unknown test %s\n", test.c_str());
+    return 1;
+  }
+
+  printf("test %s build cong=%d flowlet=%d seed %llu\n", test.c_str(), ASL_TB_CONG, ASL_TB_FLOWLET,
+         static_cast<unsigned long long>(seed));
+  tb::Env env(context.get(), ASL_TB_CONG, ASL_TB_FLOWLET, seed);
+  g_env = &env;
+  if (const char* arg = context->commandArgsPlusMatch("report=")) {
+    if (*arg) env.report_limit = std::atoi(arg + 8);
+  }
+  bool pass = found->second(env);
+  fflush(stdout);
+  return pass ? 0 : 1;
+}

@@ -1,0 +1,603 @@
+// ============================================================================
+// tb_tests.cpp : top-level tests of asl_top
+// ============================================================================
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+
+#include "tb_env.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace reg = asl::reg;
+using asl::kLanes;
+using asl::kUplinks;
+
+// -------------------------------------------------------------- group contents
+static std::vector<uint8_t> members_to_slots(Env& env, const std::vector<uint8_t>& members) {
+  std::vector<uint8_t> slots(asl::kSlots);
+  for (int s = 0; s < asl::kSlots; s++) slots[s] = members[s % members.size()];
+  std::shuffle(slots.begin(), slots.end(), env.rng);
+  return slots;
+}
+
+static std::vector<uint8_t> random_members(Env& env, int count) {
+  std::vector<uint8_t> all(kUplinks);
+  for (int m = 0; m < kUplinks; m++) all[m] = static_cast<uint8_t>(m);
+  std::shuffle(all.begin(), all.end(), env.rng);
+  all.resize(static_cast<size_t>(std::max(1, std::min(count, kUplinks))));
+  return all;
+}
+
+// -------------------------------------------------------------- traffic generator
+struct TrafficGen {
+  double   load         = 0.9;
+  double   continuation = 0.9;
+  int      pool_size    = 256;
+  uint16_t leaves       = 32;
+  std::vector<uint8_t> groups{1};
+  std::array<std::vector<Flow>, kLanes> pool;
+
+  double   tx_rate      = 0.0;
+  std::vector<double> tx_weight = std::vector<double>(kUplinks, 1.0);
+  double   arr_rate     = 0.0;
+  double   bad_shim     = 0.02;
+  double   pick_rate    = 0.0;
+
+  double   flap_rate    = 0.0;
+  int      flap_max     = 400;
+  int      flap_limit   = 4;
+  std::array<int64_t, kUplinks> down_until{};
+
+  void operator()(Env& env, CycleIn& in) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!env.chance(load)) continue;
+      auto& flows = pool[lane];
+      Flow flow;
+      if (!flows.empty() && env.chance(continuation)) {
+        flow = flows[env.rand_below(static_cast<uint32_t>(flows.size()))];
+      } else {
+        flow = env.new_flow(lane, groups, leaves);
+        if (static_cast<int>(flows.size()) < pool_size)
+          flows.push_back(flow);
+        else if (pool_size > 0)
+          flows[env.rand_below(static_cast<uint32_t>(flows.size()))] = flow;
+      }
+      asl::DescIn& desc = in.desc[lane];
+      desc.valid = true;
+      desc.key   = flow.key;
+      desc.group = flow.group;
+      desc.leaf  = flow.leaf;
+      desc.len   = static_cast<uint16_t>(64 + env.rand_below(9000));
+    }
+
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (tx_rate > 0 && env.chance(tx_rate)) {
+        std::discrete_distribution<int> pick(tx_weight.begin(), tx_weight.end());
+        in.tx[lane].valid  = true;
+        in.tx[lane].uplink = static_cast<uint8_t>(pick(env.rng));
+        in.tx[lane].bytes  = static_cast<uint16_t>(64 + env.rand_below(16320));
+      }
+      if (arr_rate > 0 && env.chance(arr_rate)) {
+        uint32_t version = env.chance(bad_shim) ? (2 + env.rand_below(6)) : 1;
+        uint32_t shim    = version << 29;
+        shim |= (env.rand_below(leaves) & 0x3FF) << 19;
+        shim |= env.rand_below(8) << 16;
+        shim |= env.rand_below(kUplinks) << 10;
+        shim |= (env.chance(0.8) ? 1u : 0u) << 9;
+        shim |= env.rand_below(8) << 6;
+        shim |= env.rand_below(kUplinks);
+        in.arr[lane].valid = true;
+        in.arr[lane].shim  = shim;
+      }
+      if (pick_rate > 0 && env.chance(pick_rate)) {
+        in.pick[lane].valid  = true;
+        in.pick[lane].leaf   = static_cast<uint16_t>(env.rand_below(1024));
+        in.pick[lane].uplink = static_cast<uint8_t>(env.rand_below(kUplinks));
+      }
+    }
+
+    // uplink flaps
+    if (flap_rate > 0) {
+      int down = 0;
+      for (int m = 0; m < kUplinks; m++)
+        if (down_until[m] > env.cycle()) down++;
+      if (down < flap_limit && env.chance(flap_rate)) {
+        int m         = static_cast<int>(env.rand_below(kUplinks));
+        down_until[m] = env.cycle() + 1 + env.rand_below(static_cast<uint32_t>(flap_max));
+      }
+      uint64_t up = ~0ull;
+      for (int m = 0; m < kUplinks; m++)
+        if (down_until[m] > env.cycle()) up &= ~(1ull << m);
+      env.uplink_up = up;
+    }
+    in.uplink_up = env.uplink_up;
+  }
+};
+
+// -------------------------------------------------------------- bring-up
+static void check_identity(Env& env) {
+  uint32_t id    = env.apb_read(reg::kId);
+  uint32_t build = env.apb_read(reg::kBuild);
+  printf("ID=%s BUILD=%s\n", hex(id).c_str(), hex(build).c_str());
+}
+
+static void start_block(Env& env) {
+  env.reset(3 + static_cast<int>(env.rand_below(4)));
+  env.run(2);
+  check_identity(env);
+}
+
+static void program_random_groups(Env& env, const std::vector<uint8_t>& groups, int max_members) {
+  for (uint8_t group : groups) {
+    int count = 1 + static_cast<int>(env.rand_below(static_cast<uint32_t>(max_members)));
+    env.program_group(group, members_to_slots(env, random_members(env, count)));
+  }
+}
+
+static void setup_congestion(Env& env, bool randomize) {
+  env.apb_write(reg::kCtrl, 1);
+  if (!randomize) return;
+  env.apb_write(reg::kDreCfg, 2 + env.rand_below(5));
+  for (int i = 0; i < 7; i++)
+    env.apb_write(static_cast<uint16_t>(reg::kDreThr0 + 4 * i), (i + 1) * (2000 + env.rand_below(6000)));
+  for (int i = 0; i < 4; i++) env.apb_write(static_cast<uint16_t>(reg::kSpeed0 + 4 * i), static_cast<uint32_t>(env.rand64()));
+  env.apb_write(reg::kAgePeriod, 1 + env.rand_below(3));
+  env.apb_write(reg::kLeafId, env.rand_below(1024));
+}
+
+// -------------------------------------------------------------- smoke
+bool test_smoke(Env& env) {
+  start_block(env);
+  env.program_group(1, members_to_slots(env, {3}));
+  env.program_group(2, members_to_slots(env, {5, 9}));
+  env.program_group(3, members_to_slots(env, {0, 1, 2, 3, 4, 5, 6, 7}));
+  env.program_group(4, members_to_slots(env, random_members(env, 32)));
+
+  // read back one quad of the shadow
+  env.apb_write(reg::kWinAddr, (2u << 8) | 5);
+  env.apb_read(reg::kWinData);
+  env.apb_read(reg::kWinAddr);
+
+  env.wait_init_done();
+  env.apb_write(reg::kCtrl, 1);
+  env.apb_read(reg::kStatus);
+
+  auto gen        = std::make_shared<TrafficGen>();
+  gen->groups     = {1, 2, 3, 4};
+  gen->load       = 1.0;
+  gen->pool_size  = 64;
+  gen->pick_rate  = 0.2;
+  env.traffic     = [gen](Env& e, CycleIn& in) { (*gen)(e, in); };
+  env.run(3000);
+  return env.finish("smoke");
+}
+
+// -------------------------------------------------------------- random
+bool test_random(Env& env) {
+  start_block(env);
+  std::vector<uint8_t> groups;
+  for (int g = 0; g < 16; g++) groups.push_back(static_cast<uint8_t>(g * 13 + 1));
+  program_random_groups(env, groups, 16);
+  setup_congestion(env, true);
+  env.apb_write(reg::kGap, 24);
+  env.apb_write(reg::kIrqEnable, 0x1FF);
+
+  auto gen          = std::make_shared<TrafficGen>();
+  gen->groups       = groups;
+  gen->groups.push_back(250);  // never committed
+  gen->load         = 0.85;
+  gen->continuation = 0.9;
+  gen->pool_size    = 200;
+  gen->tx_rate      = 0.7;
+  for (auto& weight : gen->tx_weight) weight = 0.2 + env.rand_below(100) / 20.0;
+  gen->arr_rate     = 0.5;
+  gen->pick_rate    = 0.3;
+  gen->flap_rate    = 0.01;
+  env.traffic       = [gen](Env& e, CycleIn& in) { (*gen)(e, in); };
+
+  env.wait_init_done();
+  uint32_t gap = 24;
+  int64_t end  = env.cycle() + 60000;
+  int flushes  = 0;
+  while (env.cycle() < end) {
+    uint32_t event = env.rand_below(100);
+    if (event < 20) {
+      // edit a few slots and commit
+      uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
+      env.apb_write(reg::kWinAddr, (static_cast<uint32_t>(group) << 8) | env.rand_below(64));
+      for (int i = 0; i < 3; i++) env.apb_write(reg::kWinData, static_cast<uint32_t>(env.rand64()), static_cast<uint8_t>(1 + env.rand_below(15)));
+      env.commit(group, 1);
+    } else if (event < 25) {
+      uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
+      env.commit(group, 2);
+      env.run(100 + env.rand_below(400));
+      env.commit(group, 1);
+    } else if (event < 40) {
+      uint64_t mask = 0;
+      for (int i = 0; i < 3; i++)
+        if (env.chance(0.5)) mask |= 1ull << env.rand_below(kUplinks);
+      env.set_admin(mask);
+    } else if (event < 45 && gap > 2) {
+      gap -= 1 + env.rand_below(std::min<uint32_t>(gap - 1, 4));
+      env.apb_write(reg::kGap, gap);
+    } else if (event < 47 && flushes < 2) {
+      env.apb_write(reg::kSeed0, static_cast<uint32_t>(env.rand64()));
+      env.apb_write(reg::kSeed1, static_cast<uint32_t>(env.rand64()));
+      env.flush();
+      env.flush();  // refused while the init runs
+      flushes++;
+    } else if (event < 49) {
+      env.apb_write(reg::kCmd, 2);
+    } else if (event < 55) {
+      env.apb_write(reg::kIrqStatus, 0x1FF);
+      env.apb_read(reg::kIrqStatus);
+    } else if (event < 60) {
+      env.apb_read(reg::kStatus);
+      env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * env.rand_below(asl::kNumCounters)));
+    } else if (event < 62) {
+      env.apb_write(reg::kGap, 0);        // out of range
+      env.apb_write(reg::kQuantum, 13);   // out of range
+      env.apb_write(reg::kId, 0);         // read-only
+      env.apb_read(0x0FC);                // unmapped
+    } else if (event < 64) {
+      env.apb_write(reg::kDreCfg, 2 + env.rand_below(5));
+    }
+    env.run(100 + env.rand_below(1500));
+  }
+  env.set_admin(0);
+  return env.finish("random");
+}
+
+// -------------------------------------------------------------- burst
+bool test_burst(Env& env) {
+  start_block(env);
+  env.program_group(1, members_to_slots(env, random_members(env, 6)));
+  env.apb_write(reg::kCtrl, 1);
+  env.wait_init_done();
+
+  // bursts of new flows, one per lane at a time
+  struct Burst {
+    Flow flow;
+    int left = 0;
+    int spacing = 1;
+    int64_t next = 0;
+  };
+  auto bursts = std::make_shared<std::array<Burst, kLanes>>();
+  auto plan   = std::make_shared<std::vector<std::pair<int, int>>>();
+  for (int count = 2; count <= 16; count++)
+    for (int gap = 0; gap <= 14; gap++) plan->push_back({count, gap});
+  auto cursor = std::make_shared<size_t>(0);
+
+  env.traffic = [bursts, plan, cursor](Env& e, CycleIn& in) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      Burst& burst = (*bursts)[lane];
+      if (burst.left == 0 && e.cycle() >= burst.next && *cursor < plan->size()) {
+        auto [count, gap] = (*plan)[(*cursor)++];
+        burst.flow    = e.new_flow(lane, {1}, 8);
+        burst.left    = count;
+        burst.spacing = gap + 1;
+        burst.next    = e.cycle();
+      }
+      if (burst.left > 0 && e.cycle() >= burst.next) {
+        in.desc[lane].valid = true;
+        in.desc[lane].key   = burst.flow.key;
+        in.desc[lane].group = 1;
+        in.desc[lane].leaf  = burst.flow.leaf;
+        in.desc[lane].len   = 64;
+        burst.left--;
+        burst.next = e.cycle() + (burst.left ? burst.spacing : 24 + lane);
+      }
+    }
+  };
+  while (*cursor < plan->size()) env.run(100);
+  env.run(100);
+
+  // uplink flaps against bursts of one known flow
+  if (!env.flowlet()) return env.finish("burst");
+  env.traffic = nullptr;
+  std::map<int, uint8_t> seen_path;
+  int trials = 0;
+  for (int length : {1, 2, 8}) {
+    for (int offset = -12; offset <= 26; offset++) {
+      Flow flow = env.new_flow(0, {1}, 8);
+      int lane  = trials % kLanes;
+      trials++;
+
+      // prime the entry and learn its path
+      uint8_t path = 0xFF;
+      env.on_decision = [&](Env&, int l, const asl::DescTrace& trace, uint8_t uplink, uint8_t) {
+        if (l == lane && trace.key == flow.key) path = uplink;
+      };
+      int64_t sent = env.cycle();
+      env.traffic  = [&, sent](Env& e, CycleIn& in) {
+        if (e.cycle() == sent) {
+          in.desc[lane].valid = true;
+          in.desc[lane].key   = flow.key;
+          in.desc[lane].group = 1;
+          in.desc[lane].leaf  = flow.leaf;
+        }
+      };
+      env.run(24);
+      if (path == 0xFF) {
+        env.fail("flap trial got no decision for its priming packet");
+        continue;
+      }
+
+      int64_t start = env.cycle() + 4;
+      env.traffic   = [&, start, path, length, offset](Env& e, CycleIn& in) {
+        int64_t rel = e.cycle() - start;
+        if (rel >= 0 && rel < 8) {
+          in.desc[lane].valid = true;
+          in.desc[lane].key   = flow.key;
+          in.desc[lane].group = 1;
+          in.desc[lane].leaf  = flow.leaf;
+        }
+        bool down    = rel >= offset && rel < offset + length;
+        in.uplink_up = down ? ~(1ull << path) : ~0ull;
+      };
+      env.run(70);
+      env.on_decision = nullptr;
+    }
+  }
+  env.traffic = nullptr;
+  return env.finish("burst");
+}
+
+// -------------------------------------------------------------- commits and failover under traffic
+bool test_commit_traffic(Env& env) {
+  start_block(env);
+  std::vector<uint8_t> groups{2, 7, 40, 41, 99, 200};
+  program_random_groups(env, groups, 12);
+  env.apb_write(reg::kCtrl, 1);
+  env.wait_init_done();
+
+  auto gen          = std::make_shared<TrafficGen>();
+  gen->groups       = groups;
+  gen->load         = 1.0;
+  gen->continuation = 0.95;
+  gen->pool_size    = 300;
+  env.traffic       = [gen](Env& e, CycleIn& in) { (*gen)(e, in); };
+
+  // whole-group rewrites and one-slot edits under traffic
+  for (int i = 0; i < 30; i++) {
+    uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
+    if (i % 3 == 0) {
+      env.write_group_shadow(group, members_to_slots(env, random_members(env, 1 + static_cast<int>(env.rand_below(10)))));
+    } else {
+      env.apb_write(reg::kWinAddr, (static_cast<uint32_t>(group) << 8) | env.rand_below(64));
+      env.apb_write(reg::kWinData, static_cast<uint32_t>(env.rand64()), 0x1);
+    }
+    env.commit(group, 1);
+    env.run(env.rand_below(300));
+  }
+  env.wait_commit_idle();
+
+  // T4: a status bit falling at every offset against continuous traffic
+  int worst_status = -1, worst_admin = -1;
+  int64_t fall     = 0;
+  int target       = -1;
+  int* worst       = &worst_status;
+  env.on_decision  = [&](Env& e, int, const asl::DescTrace&, uint8_t uplink, uint8_t kind) {
+    if (target < 0 || uplink != target || kind == asl::kNoPath || e.cycle() < fall) return;
+    int late = static_cast<int>(e.cycle() - fall);
+    *worst   = std::max(*worst, late);
+    if (late > 8) e.fail("T4: decision to uplink " + std::to_string(target) + " " + std::to_string(late) + " cycles after it fell");
+  };
+  for (int offset = 0; offset < 32; offset++) {
+    uint8_t group = groups[offset % groups.size()];
+    uint64_t members = env.model().group_members(group);
+    if (!members) continue;
+    int choice = __builtin_ctzll(members);
+    env.run(offset % 16);
+    target        = choice;
+    fall          = env.cycle();
+    env.uplink_up = ~(1ull << choice);
+    env.run(60);
+    target        = -1;
+    env.uplink_up = ~0ull;
+    env.run(40);
+  }
+  worst = &worst_admin;
+  for (int offset = 0; offset < 16; offset++) {
+    uint8_t group    = groups[offset % groups.size()];
+    uint64_t members = env.model().group_members(group);
+    if (!members) continue;
+    int choice = 63 - __builtin_clzll(members);
+    env.run(offset);
+    uint16_t addr = choice < 32 ? reg::kAdminLo : reg::kAdminHi;
+    env.apb_write(addr, 1u << (choice % 32));
+    target = choice;
+    fall   = env.cycle();  // ADMIN_DOWN holds from the cycle after the access
+    env.run(60);
+    target = -1;
+    env.apb_write(addr, 0);
+    env.run(40);
+  }
+  env.on_decision = nullptr;
+  printf("T4: latest decision to a fallen uplink %d cycles after the fall (status), %d (ADMIN_DOWN), bound 8\n",
+         worst_status, worst_admin);
+  return env.finish("commit_traffic");
+}
+
+// -------------------------------------------------------------- T1 all new flows
+bool test_t1(Env& env) {
+  start_block(env);
+  std::vector<uint8_t> groups;
+  for (int g = 0; g < 8; g++) groups.push_back(static_cast<uint8_t>(g + 10));
+  for (uint8_t group : groups) env.program_group(group, members_to_slots(env, random_members(env, 16 + 6 * (group % 8))));
+  setup_congestion(env, true);
+  env.wait_init_done();
+  env.apb_write(reg::kCmd, 2);
+
+  auto gen          = std::make_shared<TrafficGen>();
+  gen->groups       = groups;
+  gen->load         = 1.0;
+  gen->continuation = 0.0;
+  gen->pool_size    = 0;
+  gen->leaves       = 1024;
+  gen->tx_rate      = 1.0;
+  gen->arr_rate     = 1.0;
+  gen->bad_shim     = 0.0;
+  env.traffic       = [gen](Env& e, CycleIn& in) { (*gen)(e, in); };
+  const int64_t cycles = 20000;
+  int64_t begin        = env.cycle();
+  env.run(cycles);
+  env.traffic = nullptr;
+  env.run(40);
+  uint64_t decisions = 0;
+  for (int lane = 0; lane < kLanes; lane++)
+    decisions += env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * lane));
+  uint32_t cong = env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * asl::kCntCong));
+  uint32_t ovf  = env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * asl::kCntTileOvf));
+  printf("T1: %llu decisions in %lld cycles of traffic, %.3f per cycle (target 4), congestion %u, tile overflow %u\n",
+         static_cast<unsigned long long>(decisions), static_cast<long long>(cycles),
+         static_cast<double>(decisions) / cycles, cong, ovf);
+  (void)begin;
+  if (decisions != static_cast<uint64_t>(4 * cycles)) env.fail("T1: decision count short of four per cycle");
+  return env.finish("t1");
+}
+
+// -------------------------------------------------------------- reset
+bool test_reset(Env& env) {
+  // descriptors and an APB access in cycle 0 after the first reset
+  auto gen         = std::make_shared<TrafficGen>();
+  gen->groups      = {1, 2};
+  gen->load        = 1.0;
+  gen->pick_rate   = 0.5;
+  gen->arr_rate    = 0.5;
+  gen->tx_rate     = 0.5;
+  env.traffic      = [gen](Env& e, CycleIn& in) { (*gen)(e, in); };
+  env.traffic_in_reset = true;
+
+  for (int round = 0; round < 4; round++) {
+    env.reset(1 + round);
+    env.run(2);
+    if (env.cycle() != 0) env.fail("cycle numbering after reset");
+    env.apb_start(true, reg::kGap, 40 + round);  // setup phase in cycle 0
+    env.run(3);
+    env.apb_read(reg::kGap);
+    env.apb_read(reg::kGroupValid0);
+    env.apb_write(reg::kWinAddr, 1u << 8);
+    env.apb_read(reg::kWinData);  // held while the shadow clears
+    env.program_group(1, members_to_slots(env, random_members(env, 4)));
+    env.program_group(2, members_to_slots(env, random_members(env, 9)));
+    env.apb_write(reg::kCtrl, 1);
+    env.run(env.flowlet() ? 2600 + env.rand_below(500) : 500);
+    env.check_counters("before reset");
+
+    // reset asserted between edges in mid-traffic
+    env.run(env.rand_below(20));
+  }
+  env.reset(2);
+  env.run(2);
+  env.apb_start(false, reg::kId, 0);
+  env.run(300);
+  return env.finish("reset");
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// -------------------------------------------------------------- spacing around the gap
+// Pairs of packets of one flow spaced from gap - 1 to gap + 1 quanta, at
+// every phase within the quantum, for 64 ns and 1.024 us quanta.
+bool test_gap_edge(Env& env) {
+  start_block(env);
+  env.program_group(1, members_to_slots(env, random_members(env, 8)));
+  env.wait_init_done();
+
+  struct Pair {
+    Flow flow;
+    int64_t first = 0;
+    int64_t second = 0;
+  };
+  for (uint32_t quantum : {6u, 10u}) {
+    uint32_t gap = quantum == 6 ? 4 : 10;
+    env.apb_write(reg::kQuantum, quantum);
+    env.apb_write(reg::kGap, gap);
+    env.flush();
+    env.wait_init_done();
+    env.run(static_cast<int64_t>(gap + 2) * (1 << quantum) * 16 / 50 + 100);
+
+    // quantum in cycles of 3.125 ns
+    double cycles_per_quantum = (1 << quantum) / 3.125;
+    auto pairs = std::make_shared<std::vector<Pair>>();
+    int64_t base = env.cycle() + 10;
+    for (int i = 0; i < 160; i++) {
+      Pair pair;
+      pair.flow   = env.new_flow(i % kLanes, {1}, 4);
+      pair.first  = base + i * 3 + env.rand_below(static_cast<uint32_t>(cycles_per_quantum));
+      double low  = (gap - 1) * cycles_per_quantum;
+      double high = (gap + 1) * cycles_per_quantum;
+      pair.second = pair.first + static_cast<int64_t>(low + (high - low) * i / 160.0);
+      pairs->push_back(pair);
+    }
+    int64_t end = 0;
+    for (const Pair& pair : *pairs) end = std::max(end, pair.second);
+    env.traffic = [pairs](Env& e, CycleIn& in) {
+      for (const Pair& pair : *pairs) {
+        if (pair.first != e.cycle() && pair.second != e.cycle()) continue;
+        int lane = pair.flow.lane;
+        if (in.desc[lane].valid) continue;  // a collided slot is skipped
+        in.desc[lane].valid = true;
+        in.desc[lane].key   = pair.flow.key;
+        in.desc[lane].group = 1;
+        in.desc[lane].leaf  = pair.flow.leaf;
+        in.desc[lane].len   = 100;
+      }
+    };
+    env.run(end - env.cycle() + 40);
+    env.traffic = nullptr;
+  }
+  return env.finish("gap_edge");
+}
+
+// -------------------------------------------------------------- idle longer than the wrap
+// Quantum 64 ns and gap 3072: flows idle for about one wrap of the timestamp
+// must start again, while hashed traffic keeps the other entries busy.
+bool test_wrap(Env& env) {
+  start_block(env);
+  env.program_group(1, members_to_slots(env, random_members(env, 12)));
+  env.apb_write(reg::kGap, 3072);
+  env.apb_write(reg::kCtrl, 1);
+  env.wait_init_done();
+
+  auto sleepers = std::make_shared<std::vector<std::pair<Flow, std::vector<int64_t>>>>();
+  double wrap = 4096 * 64 / 3.125;
+  int64_t base = env.cycle() + 20;
+  for (int i = 0; i < 64; i++) {
+    Flow flow = env.new_flow(i % kLanes, {1}, 4);
+    int64_t first = base + i * 7;
+    std::vector<int64_t> times{first, first + static_cast<int64_t>(wrap) - 400 + i * 13};
+    sleepers->push_back({flow, times});
+  }
+  auto gen          = std::make_shared<TrafficGen>();
+  gen->groups       = {1};
+  gen->load         = 0.9;
+  gen->continuation = 0.3;
+  gen->pool_size    = 64;
+  env.traffic = [gen, sleepers](Env& e, CycleIn& in) {
+    (*gen)(e, in);
+    for (const auto& sleeper : *sleepers) {
+      for (int64_t when : sleeper.second) {
+        if (when != e.cycle()) continue;
+        int lane = sleeper.first.lane;
+        in.desc[lane].valid = true;
+        in.desc[lane].key   = sleeper.first.key;
+        in.desc[lane].group = 1;
+        in.desc[lane].leaf  = sleeper.first.leaf;
+        in.desc[lane].len   = 100;
+      }
+    }
+  };
+  int64_t end = base + static_cast<int64_t>(wrap) + 1000;
+  env.run(end - env.cycle());
+  env.apb_read(reg::kStatus);
+  return env.finish("wrap");
+}
+
+}  // namespace tb
