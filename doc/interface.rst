@@ -253,8 +253,8 @@ quantum is 2^q ns with q from 6 (64 ns) to 12 (4.096 us).
 --------------------
 
 For a while after an init, flows still ride the hash paths that they took
-during it. The window flag is set in cycle F+2048, when the tables become
-usable, and records that cycle's timestamp T0. It stays set while
+during it. The window flag is cleared at every init start, is set in cycle F+2048,
+when the tables become usable, and records that cycle's timestamp T0. It stays set while
 (T(c) - T0) mod 4096 <= G(c) and clears in the first cycle where that fails,
 until the next init. A start in a cycle with the flag set takes the hash path
 and installs it inherited.
@@ -267,8 +267,11 @@ cycles that the lane does not use and clears the valid bit (keeping the
 contended bit) of an entry whose age is greater than the gap. It never writes
 an entry that a descriptor of the lane has read or written since the sweeper
 read it, so it changes no decision. Each entry is visited at least once every
-(4095 - G) / 2 quanta. A pass over all entries that takes longer is counted
-in SWEEP_OVR and raises its interrupt.
+(4095 - G) / 2 quanta. A pass covers the eight banks of a lane together and
+restarts at every init. Its time is counted in timestamp changes since it
+began, and a pass whose count exceeds (4095 - G) / 2 is counted once in
+SWEEP_OVR and raises its interrupt. The sweeper skips an entry with a parity
+error.
 
 A pass finishes in about 2,048 idle cycles per bank, which hashed traffic at
 four descriptors per cycle leaves within 511 quanta of 64 ns. When the gap is
@@ -279,9 +282,12 @@ already have been cleared and then reads as a start.
 ----------
 
 An entry with a parity error reads as an empty entry (all fields zero), is
-counted in FLT_PERR and raises its interrupt. Writes wait in a per-lane write
+counted in FLT_PERR and raises its interrupt. Only lookups that read the bank
+are counted, because a lookup served from the write buffer or from a younger
+write never sees the bank's copy. Writes wait in a per-lane write
 buffer until their bank is free. A write that finds the buffer full is
-dropped, counted in WB_DROP and raises its interrupt. Hashed traffic does not
+dropped, counted in WB_DROP and raises its interrupt, even when an entry
+drains in the same cycle. Hashed traffic does not
 fill the buffer.
 
 6 Groups and consistent hashing
@@ -303,8 +309,16 @@ shadow slots as they stand at the end of cycle C. Every descriptor in cycle
 C+1 or later sees the new slots and members, and every descriptor before C+1
 sees the old ones. A disable makes the group uncommitted from descriptors in
 cycle C+1. Groups are uncommitted after reset. COMMIT_STAT.busy is set from
-cycle C+1 until the commit has reached every lane. A COMMIT write while busy
-is set is refused with PSLVERR.
+cycle C+1 until the commit has reached every lane, and GROUP_VALID shows the
+change from cycle C+9. A COMMIT write while busy is set is refused with
+PSLVERR. A commit made while the shadow is still being cleared after reset
+loads the cleared slots, which all name uplink 0.
+
+The time a commit stays busy depends on traffic, because the copy for each
+lane is written in cycles in which that lane does not read the same table
+macro. Under hashed traffic a commit ends within about 20 cycles, but a lane
+that reads other groups from one macro in every cycle holds it busy for as
+long as it does so.
 
 6.3 Hash path
 -------------
@@ -325,8 +339,9 @@ A flow whose slot member is live keeps it whatever other member is lost. A
 flow whose slot member is down and that has no flowlet entry of its own (every
 flow of the hash-only build, and a flow that collides) is spread by the live
 count, so it can move again when another member of its group goes down. This
-follows from the live select and is a limit of the design. A tracked flow keeps
-its flowlet path while that path is up.
+follows from the live select and is a limit of the design. Such a flow also
+returns to its slot member when that member comes back up. A tracked flow
+keeps its flowlet path while that path is up.
 
 7 Decision
 ==========
@@ -420,16 +435,21 @@ select one of 8 banks, leaf bits [9:3] the row and uplink bits [5:3] the
 column macro. Each tile reads its own copy of the table and every update
 writes both copies.
 
-The remote metric of an entry decays as it ages. An age tick occurs in each
-cycle in which the integer nanosecond count passes a multiple of 1,024. The
-4-bit epoch advances on every AGE_PERIOD-th tick and is frozen when
-AGE_PERIOD is 0. An entry written with metric m in epoch e reads in epoch E
+The remote metric of an entry decays as it ages. An age tick occurs in cycle c when
+bit 10 of the integer nanosecond count differs between A(c) and A(c+1), and
+the epoch it advances is seen from cycle c+1. Ticks are counted while
+AGE_PERIOD is not 0. A tick that brings the count to AGE_PERIOD (of the tick's
+cycle) or beyond advances the 4-bit epoch and restarts the count, so a period
+lowered below the running count advances the epoch on the next tick. While
+AGE_PERIOD is 0 the count and the epoch hold. Only reset clears them. An entry written with metric m in epoch e reads in epoch E
 with d = (E - e) mod 16 as m when d <= 1 and as max(0, m - (d - 1))
 otherwise, so a fresh value holds for at least one full age period. A scrub
 engine rewrites entries old enough to read as zero before the stamp can wrap,
 without changing what any read returns. It uses read and write cycles that the
-tiles and arrivals leave free. A scrub pass that cannot visit every row
-within 7 age periods is counted in SCRUB_OVR.
+tiles and arrivals leave free. A scrub pass starts at every epoch advance
+and visits every row of every bank. A pass that sees a fourth advance before
+it finishes is counted in SCRUB_OVR, so two passes in a row span at most
+seven periods. The scrub skips an entry with a parity error.
 
 An entry with a parity error reads as 0 and is counted in CTB_PERR, once per
 row read that finds one.
@@ -478,7 +498,7 @@ Every pick request is accepted while the block is out of reset. The response
 for a request accepted in cycle a is valid in cycle a+6 on the same lane. It
 carries version 1, LEAF_ID, the request's uplink as path tag and that
 uplink's local metric as path congestion, both as they stand in cycle a+5, and
-the feedback valid bit clear. The to-leaf table that picks would read is not
+the feedback valid bit clear with bits 18:10 zero. The to-leaf table that picks would read is not
 built yet. When it is, a pick's clear of a change bit is cancelled when any
 arrival for that entry was not visible to the pick's read, including one that
 still waits in a write queue at the time of the read, so a change is never
@@ -491,11 +511,18 @@ lost.
 ----------
 
 Register accesses complete with no wait state, except WIN_DATA, which waits
-for the shadow table. Writes honour PSTRB on read-write registers. Command
-registers act on PWDATA as written. PSLVERR is raised, and nothing changes,
+at least one cycle for the shadow table. The read data, PSLVERR and the busy
+checks of a refused command are taken in the setup cycle of the transfer, so
+a read returns the register as it stood in that cycle. Writes honour PSTRB on read-write registers and on the write-one-to-clear
+bits of IRQ_STATUS. Command registers act on PWDATA as written. Range checks
+apply to the field after the PSTRB merge, and bits outside a field are
+ignored. An unaligned address is unmapped. A refused FLUSH also drops a
+CLEAR_CNT in the same write. PSLVERR is raised, and nothing changes,
 for an unmapped address, a write to a read-only register, a refused command
 and a value out of range. A read of an unmapped address returns 0. While the
-block is in reset PREADY is low.
+block is in reset PREADY is low. In a build without congestion, CTRL.CONG_EN,
+DRE_CFG, DRE_THR0..6, SPEED0..3 and AGE_PERIOD read as zero and ignore writes
+without error.
 
 The registers are listed in the table below. Offsets are byte addresses.
 
@@ -528,7 +555,7 @@ Offset   Name            Type  Reset       Fields
 0x06C    WIN_DATA        RW    -           slot 4q+i in bits [8i+5:8i]
 0x070    COMMIT          WO    0           [7:0] group, [9:8] op,
                                            1 commit, 2 disable
-0x074    COMMIT_STAT     RO    0           [0] busy, [15:8] last group
+0x074    COMMIT_STAT     RO    0           [0] busy, [15:8] last accepted group
 0x080    GROUP_VALID0..7 RO    0           group g at register g/32,
                                            bit g%32, up to 0x09C
 0x0A0    IRQ_STATUS      W1C   0           interrupt bits (section 9.3)
@@ -546,7 +573,8 @@ the group. WIN_DATA waits while the shadow is being cleared after reset.
 
 Counters are 32 bits, saturate at their maximum and are cleared by
 CMD.CLEAR_CNT, which wins over an increment in the same cycle. Per-lane
-decision events are counted when the decision is valid.
+decision events are counted when the decision is valid. An event is seen by
+reads whose setup cycle is at least four cycles after it.
 
 The counters are listed in the table below.
 
@@ -555,10 +583,11 @@ Offset   Name            Counts
 =======  ==============  =====================================================
 0x100    DECISIONS0..3   decisions of lane 0 to 3, 4 bytes apart
 0x110    BYTES0..3       desc_len of the decisions of lane 0 to 3
-0x120    STARTS          tracked decisions of class start
-0x124    HITS            tracked decisions of class hit
-0x128    COLLISIONS      tracked decisions of class collision
-0x12C    INHERITED       writes with inherited set
+0x120    STARTS          tracked decisions of committed groups, class start
+0x124    HITS            tracked decisions of committed groups, class hit
+0x128    COLLISIONS      tracked decisions of committed groups, class
+                         collision
+0x12C    INHERITED       starts that install the hash path
 0x130    TILE_OVF        tile requests without a tile
 0x134    NOPATH          no-path decisions
 0x138    FLT_PERR        flowlet entries read with a parity error
@@ -571,9 +600,9 @@ Offset   Name            Counts
 0x154    CTB_DROP        from-leaf writes dropped at a full queue
 0x158    SHIM_BAD        arrivals with a bad version
 0x15C    SCRUB_OVR       scrub passes over their time
-0x160    ROW_READS       from-leaf row reads by the tiles
+0x160    ROW_READS       from-leaf row reads, one per granted tile request
 0x164    FLT_WRITES      flowlet bank write enables, sweeper and init included
-0x168    TILE_USE        tile-enable cycles of both tiles, summed
+0x168    TILE_USE        granted tile requests, one tile-enable each
 0x16C    ARRIVALS        good arrivals
 =======  ==============  =====================================================
 
