@@ -88,6 +88,12 @@ module asl_flt_sweep (
   reg                      sw_over_q;
 
   wire [     ASL_TS_W-1:0] sw_limit = (TS_MAX - csr_gap) >> 1;
+
+  // Entries are visited at least once every sw_limit quanta, so one that is
+  // younger than TS_MAX - sw_limit now cannot wrap before the next visit. Only
+  // older entries are cleared, which saves the writes of flowlets that end and
+  // are overwritten before their timestamps could wrap.
+  wire [     ASL_TS_W-1:0] sw_clear_age = TS_MAX - sw_limit;
   wire                     sw_tick = age_now_q != sw_prev_q;
   wire                     sw_over = sw_quanta_q > sw_limit;
 
@@ -124,7 +130,7 @@ module asl_flt_sweep (
       wire [IDX_W-1:0] sw_idx = {sw_row_q, b[ASL_FLT_BANK_W-1:0]};
       wire [ASL_ENT_W-1:0] sw_rd = ram_rdata[b*ASL_ENT_W+:ASL_ENT_W];
       wire [ASL_TS_W-1:0] sw_age = age_now_q - sw_rd[ASL_ENT_TS_LSB+:ASL_TS_W];
-      wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > csr_gap);
+      wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > sw_clear_age);
       wire [ROW_W-1:0] sw_drain_row = (b < HALF) ? drain_row_lo : drain_row_hi;
 
       // staled entry, valid cleared and parity redone

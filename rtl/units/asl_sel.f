@@ -1,1 +1,3 @@
 rtl/units/asl_sel.v
+rtl/units/asl_sel_tile.v
+rtl/units/asl_sel_first.v

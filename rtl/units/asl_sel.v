@@ -34,12 +34,123 @@ module asl_sel (
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] sel_path_s15;
   output wire [ASL_TILES-1:0] sel_tile_use;
 
-  // STUB
-  assign sel_grant_s8   = {ASL_LANES{1'b0}};
-  assign sel_rd_en_s8   = {ASL_TILES{1'b0}};
-  assign sel_rd_leaf_s8 = {ASL_TILES * ASL_LEAF_W{1'b0}};
-  assign sel_found_s15  = {ASL_LANES{1'b0}};
-  assign sel_path_s15   = {ASL_LANES * ASL_UPLINK_W{1'b0}};
-  assign sel_tile_use   = {ASL_TILES{1'b0}};
+  // ---------------------------------------------------------------- widths
+  localparam SEL_LANE_W = $clog2(ASL_LANES);
+  localparam SEL_COUNT_W = $clog2(ASL_TILES + 1);
+  localparam SEL_ROW_W = ASL_UPLINKS * ASL_METRIC_W;
+
+  // ---------------------------------------------------------------- arbitration
+  // Lanes are taken in order from the rotating pointer, and the k-th request
+  // found gets tile k.
+  reg [SEL_LANE_W-1:0] sel_rr_q;
+  reg [ASL_LANES-1:0] sel_grant;
+  reg [ASL_TILES-1:0] sel_start_s8;
+  reg [ASL_TILES*SEL_LANE_W-1:0] sel_lane_s8;
+  reg [SEL_LANE_W-1:0] sel_last_lane;
+  reg [SEL_LANE_W-1:0] sel_lane;
+  reg [SEL_COUNT_W-1:0] sel_count;
+  integer position;
+  integer tile_slot;
+
+  always @(*) begin
+    sel_grant     = {ASL_LANES{1'b0}};
+    sel_start_s8  = {ASL_TILES{1'b0}};
+    sel_lane_s8   = {ASL_TILES * SEL_LANE_W{1'b0}};
+    sel_last_lane = sel_rr_q;
+    sel_count     = {SEL_COUNT_W{1'b0}};
+    for (position = 0; position < ASL_LANES; position = position + 1) begin
+      sel_lane = sel_rr_q + position[SEL_LANE_W-1:0];
+      if (lane_tile_req_s8[sel_lane] && sel_count < ASL_TILES[SEL_COUNT_W-1:0]) begin
+        for (tile_slot = 0; tile_slot < ASL_TILES; tile_slot = tile_slot + 1) begin
+          if (sel_count == tile_slot[SEL_COUNT_W-1:0]) begin
+            sel_start_s8[tile_slot] = 1'b1;
+            sel_lane_s8[tile_slot*SEL_LANE_W+:SEL_LANE_W] = sel_lane;
+          end
+        end
+        sel_grant[sel_lane] = 1'b1;
+        sel_last_lane = sel_lane;
+        sel_count = sel_count + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sel_rr_q <= {SEL_LANE_W{1'b0}};
+    else if (|sel_grant) sel_rr_q <= sel_last_lane + 1'b1;
+  end
+
+  assign sel_grant_s8 = sel_grant;
+  assign sel_rd_en_s8 = sel_start_s8;
+  assign sel_tile_use = sel_start_s8;
+
+  // ---------------------------------------------------------------- tiles
+  wire [ASL_TILES-1:0] sel_vld_s14;
+  wire [ASL_TILES*SEL_LANE_W-1:0] sel_lane_s14;
+  wire [ASL_TILES-1:0] sel_found_s14;
+  wire [ASL_TILES*ASL_UPLINK_W-1:0] sel_path_s14;
+
+  genvar tile;
+  generate
+    for (tile = 0; tile < ASL_TILES; tile = tile + 1) begin : g_tile
+      wire [SEL_LANE_W-1:0] sel_tile_lane_s8 = sel_lane_s8[tile*SEL_LANE_W+:SEL_LANE_W];
+
+      assign sel_rd_leaf_s8[tile*ASL_LEAF_W+:ASL_LEAF_W] =
+          sel_start_s8[tile] ? lane_leaf_s8[sel_tile_lane_s8*ASL_LEAF_W+:ASL_LEAF_W]
+                             : {ASL_LEAF_W{1'b0}};
+
+      asl_sel_tile u_tile (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .sel_start_s8 (sel_start_s8[tile]),
+          .sel_lane_s8  (sel_tile_lane_s8),
+          .dre_metric   (dre_metric),
+          .ctb_row_s9   (ctb_row_s9[tile*SEL_ROW_W+:SEL_ROW_W]),
+          .chg_live_s10 (chg_live_s10),
+          .sel_vld_s14  (sel_vld_s14[tile]),
+          .sel_lane_s14 (sel_lane_s14[tile*SEL_LANE_W+:SEL_LANE_W]),
+          .sel_found_s14(sel_found_s14[tile]),
+          .sel_path_s14 (sel_path_s14[tile*ASL_UPLINK_W+:ASL_UPLINK_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- results to lanes
+  // Tiles granted in one cycle serve different lanes, so at most one tile
+  // matches each lane.
+  reg [ASL_LANES-1:0] sel_found_next;
+  reg [ASL_LANES*ASL_UPLINK_W-1:0] sel_path_next;
+  reg [ASL_LANES-1:0] sel_found_q;
+  reg [ASL_LANES*ASL_UPLINK_W-1:0] sel_path_q;
+  integer result_lane;
+  integer result_tile;
+
+  always @(*) begin
+    sel_found_next = {ASL_LANES{1'b0}};
+    sel_path_next  = {ASL_LANES * ASL_UPLINK_W{1'b0}};
+    for (result_lane = 0; result_lane < ASL_LANES; result_lane = result_lane + 1) begin
+      for (result_tile = 0; result_tile < ASL_TILES; result_tile = result_tile + 1) begin
+        if (sel_vld_s14[result_tile] && sel_found_s14[result_tile]
+            && sel_lane_s14[result_tile*SEL_LANE_W+:SEL_LANE_W]
+               == result_lane[SEL_LANE_W-1:0]) begin
+          sel_found_next[result_lane] = 1'b1;
+          sel_path_next[result_lane*ASL_UPLINK_W+:ASL_UPLINK_W] =
+              sel_path_s14[result_tile*ASL_UPLINK_W+:ASL_UPLINK_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_found_q <= {ASL_LANES{1'b0}};
+      sel_path_q  <= {ASL_LANES * ASL_UPLINK_W{1'b0}};
+    end else begin
+      sel_found_q <= sel_found_next;
+      sel_path_q  <= sel_path_next;
+    end
+  end
+
+  assign sel_found_s15 = sel_found_q;
+  assign sel_path_s15  = sel_path_q;
 
 endmodule

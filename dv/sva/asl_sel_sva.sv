@@ -1,0 +1,171 @@
+// ============================================================================
+// asl_sel_sva.sv : bound assertions for arbitration and selector tiles
+// ============================================================================
+
+module asl_sel_sva (
+    clk,
+    rst_n,
+    lane_tile_req_s8,
+    sel_grant_s8,
+    sel_rd_en_s8,
+    sel_tile_use,
+    sel_found_s15,
+    sel_rr_q,
+    sel_vld_s14,
+    sel_lane_s14
+);
+
+  `include "asl_defs.vh"
+
+  localparam SEL_LANE_W = $clog2(ASL_LANES);
+
+  input logic clk;
+  input logic rst_n;
+  input logic [ASL_LANES-1:0] lane_tile_req_s8;
+  input logic [ASL_LANES-1:0] sel_grant_s8;
+  input logic [ASL_TILES-1:0] sel_rd_en_s8;
+  input logic [ASL_TILES-1:0] sel_tile_use;
+  input logic [ASL_LANES-1:0] sel_found_s15;
+  input logic [SEL_LANE_W-1:0] sel_rr_q;
+  input logic [ASL_TILES-1:0] sel_vld_s14;
+  input logic [ASL_TILES*SEL_LANE_W-1:0] sel_lane_s14;
+
+  // ---------------------------------------------------------------- grants
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (sel_grant_s8 & ~lane_tile_req_s8) == '0);
+
+  a_grant_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      sel_grant_s8
+  ) == ($countones(
+      lane_tile_req_s8
+  ) < ASL_TILES ? $countones(
+      lane_tile_req_s8
+  ) : ASL_TILES));
+
+  // Tiles fill from tile 0 upward, so the enables form a low mask.
+  a_tiles_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sel_rd_en_s8 & (sel_rd_en_s8 + 1'b1)) == '0);
+
+  a_tiles_match_grants :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      sel_rd_en_s8
+  ) == $countones(
+      sel_grant_s8
+  ) && sel_tile_use == sel_rd_en_s8);
+
+  a_pointer_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_grant_s8 == '0 |=> $stable(sel_rr_q));
+
+  // ---------------------------------------------------------------- results
+  a_result_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 7
+  ) |-> (sel_found_s15 & ~$past(
+      sel_grant_s8, 7
+  )) == '0);
+
+  genvar first;
+  genvar second;
+  generate
+    for (first = 0; first < ASL_TILES; first = first + 1) begin : g_first
+      for (second = first + 1; second < ASL_TILES; second = second + 1) begin : g_second
+        a_tile_lanes_differ :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            sel_vld_s14[first] && sel_vld_s14[second] |->
+            sel_lane_s14[first*SEL_LANE_W+:SEL_LANE_W] != sel_lane_s14[second*SEL_LANE_W+:SEL_LANE_W]);
+      end
+    end
+  endgenerate
+
+endmodule
+
+module asl_sel_tile_sva (
+    clk,
+    rst_n,
+    sel_vld_s9,
+    sel_vld_s10,
+    sel_vld_s11,
+    sel_value_s10,
+    sel_tie_s11,
+    sel_found_s11,
+    sel_path_s11,
+    sel_ptr_q
+);
+
+  `include "asl_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic sel_vld_s9;
+  input logic sel_vld_s10;
+  input logic sel_vld_s11;
+  input logic [ASL_UPLINKS*ASL_METRIC_W-1:0] sel_value_s10;
+  input logic [ASL_UPLINKS-1:0] sel_tie_s11;
+  input logic sel_found_s11;
+  input logic [ASL_UPLINK_W-1:0] sel_path_s11;
+  input logic [ASL_UPLINK_W-1:0] sel_ptr_q;
+
+  // Ties seen from the pointer, and the winner's distance from it.
+  logic [ ASL_UPLINKS-1:0] rotated;
+  logic [ASL_UPLINK_W-1:0] distance;
+
+  assign rotated  = (sel_tie_s11 >> sel_ptr_q) | (sel_tie_s11 << (ASL_UPLINKS - sel_ptr_q));
+  assign distance = sel_path_s11 - sel_ptr_q;
+
+  // ---------------------------------------------------------------- gated stages
+  a_value_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) !sel_vld_s9 |=> $stable(sel_value_s10));
+
+  a_tie_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) !sel_vld_s10 |=> $stable(sel_tie_s11));
+
+  // ---------------------------------------------------------------- tie pointer
+  a_winner_tied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_vld_s11 && sel_found_s11 |-> sel_tie_s11[sel_path_s11]);
+
+  a_winner_first_from_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_vld_s11 && sel_found_s11 |->
+      (rotated & ((64'd1 << distance) - 64'd1)) == '0);
+
+  a_pointer_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_vld_s11 && sel_found_s11 |=> sel_ptr_q == $past(
+      sel_path_s11
+  ) + 1'b1);
+
+  a_pointer_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sel_vld_s11 && sel_found_s11) |=> $stable(
+      sel_ptr_q
+  ));
+
+endmodule
+
+bind asl_sel asl_sel_sva u_sel_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .lane_tile_req_s8(lane_tile_req_s8),
+    .sel_grant_s8    (sel_grant_s8),
+    .sel_rd_en_s8    (sel_rd_en_s8),
+    .sel_tile_use    (sel_tile_use),
+    .sel_found_s15   (sel_found_s15),
+    .sel_rr_q        (sel_rr_q),
+    .sel_vld_s14     (sel_vld_s14),
+    .sel_lane_s14    (sel_lane_s14)
+);
+
+bind asl_sel_tile asl_sel_tile_sva u_sel_tile_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sel_vld_s9   (sel_vld_s9),
+    .sel_vld_s10  (sel_vld_s10),
+    .sel_vld_s11  (sel_vld_s11),
+    .sel_value_s10(sel_value_s10),
+    .sel_tie_s11  (sel_tie_s11),
+    .sel_found_s11(sel_found_s11),
+    .sel_path_s11 (sel_path_s11),
+    .sel_ptr_q    (sel_ptr_q)
+);
