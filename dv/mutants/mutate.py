@@ -38,6 +38,21 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\bif\s*\(|\bcase\b|valid|_en\b|_en_|ready|grant|busy|state|_req|ack")
 
+# The left side of an assignment is never mutated, so "<=" as a nonblocking
+# assignment is not taken for a comparison.
+ASSIGN = re.compile(r"^\s*(assign\s+)?[A-Za-z_][\w\[\]:+\-*\s{},.']*?\s*(<=|=)(?!=)\s*")
+
+
+NONBLOCKING = re.compile(r"(?:\)|\belse)\s*[A-Za-z_][\w\[\]:+\-*']*\s*<=(?!=)\s*")
+
+
+def expression_start(body):
+    match = ASSIGN.match(body)
+    if match:
+        return match.end()
+    match = NONBLOCKING.search(body)
+    return match.end() if match else 0
+
 
 def read_table():
     if not os.path.exists(TABLE):
@@ -56,6 +71,13 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def applies(operator, pattern, text):
+    # A sum inside a replication count only changes a width.
+    if operator in ("plus-to-minus", "minus-to-plus") and re.search(r"\{\s*\(", text):
+        return False
+    return re.search(pattern, text) is not None
+
+
 def unit_of(path):
     match = re.match(r"rtl/units/asl_([a-z]+)", path)
     return match.group(1) if match else None
@@ -71,10 +93,16 @@ def candidates():
             stripped = body.strip()
             if not stripped or stripped.startswith(("input", "output", "wire", "reg", "localparam",
                                                     "parameter", "`include", "module", "genvar",
-                                                    "integer", ".", "//")):
+                                                    "integer", ".", "//", "for ", "for(")):
                 continue
+            # Loop headers and reset branches are left out: a loop bound
+            # changes the structure, not the logic, and an inverted reset
+            # is caught by any test.
+            if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)", stripped):
+                continue
+            start = expression_start(body)
             for operator, pattern, replacement in OPERATORS:
-                if re.search(pattern, body):
+                if applies(operator, pattern, body[start:]):
                     entry = f"{path}:{number}"
                     (control if CONTROL.search(body) else data).append(entry)
                     break
@@ -94,9 +122,10 @@ def make_row(ident, entry, kind, tests):
     path, number = entry.rsplit(":", 1)
     text = open(path).read().splitlines()[int(number) - 1]
     body = text.split("//")[0]
+    start = expression_start(body)
     for operator, pattern, replacement in OPERATORS:
-        if re.search(pattern, body):
-            new = re.sub(pattern, replacement, body, count=1) + text[len(body):]
+        if applies(operator, pattern, body[start:]):
+            new = body[:start] + re.sub(pattern, replacement, body[start:], count=1) + text[len(body):]
             unit = unit_of(path)
             return {"id": ident, "unit": unit, "file": path, "line": number, "class": kind,
                     "operator": operator, "old": text.strip(), "new": new.strip(),
