@@ -46,6 +46,7 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
+-include dv/tb/tb_corner.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@dv/scripts/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)

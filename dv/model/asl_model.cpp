@@ -151,7 +151,8 @@ ApbExpect Model::step(const CycleIn& in) {
     init_pending_  = -1;
   }
 
-  // post-init window
+  // post-init window; reads see the flag of their setup cycle
+  window_setup_ = window_;
   if (c == init_start_ + kInitCycles) {
     window_    = true;
     window_t0_ = stamp();
@@ -601,7 +602,7 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   } else if (addr == reg::kCmd || addr == reg::kCommit) {
     expect.err_known = false;
   } else if (addr == reg::kStatus) {
-    uint32_t value = (init_busy(c) ? 1u : 0u) | (window_ ? 4u : 0u);
+    uint32_t value = (init_busy(c - 1) ? 1u : 0u) | (window_setup_ ? 4u : 0u);
     uint32_t mask  = flowlet_ ? 0x5u : 0u;
     if (commit_idle_seen_) mask |= 0x2;
     rw(value, mask, true);

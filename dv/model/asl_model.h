@@ -346,6 +346,7 @@ class Model {
   int64_t  init_pending_ = -1;
   uint32_t pending_seed0_ = 0, pending_seed1_ = 0, pending_q_ = 6;
   bool     window_ = false;
+  bool     window_setup_ = false;
   uint32_t window_t0_ = 0;
   int64_t  age_ticks_ = 0;
   int64_t  epoch_ = 0;

@@ -8,6 +8,7 @@
 #include <string>
 
 #include "Vasl_top.h"
+#include "tb_corner.h"
 #include "tb_env.h"
 #include "tb_tests.h"
 #include "verilated.h"
@@ -51,6 +52,16 @@ int main(int argc, char** argv) {
       {"commit_traffic", tb::test_commit_traffic},
       {"t1", tb::test_t1},
       {"reset", tb::test_reset},
+      {"review_cases", tb::test_review_cases},
+      {"idle_wrap", tb::test_idle_wrap},
+      {"gap_phase", tb::test_gap_phase},
+      {"seed_flush", tb::test_seed_flush},
+      {"shadow_flush", tb::test_shadow_flush},
+      {"member_loss", tb::test_member_loss},
+      {"collision_inherited", tb::test_collision_inherited},
+      {"bank_conflict", tb::test_bank_conflict},
+      {"cong_cases", tb::test_cong_cases},
+      {"t3", tb::test_t3},
       {"gap_edge", tb::test_gap_edge},
       {"wrap", tb::test_wrap},
   };
