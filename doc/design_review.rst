@@ -36,7 +36,8 @@ high where a flow is reordered or a decision is wrong in normal traffic.
        every older packet of the lane, taken from the write broadcast.
        Packets with an older packet of the same index within 8 cycles never
        request a tile. Writes are whole entries.
-     - ``top_burst`` (all gaps 0 to 14), ``flt_unit`` spacing sweep,
+     - ``top_burst`` (all gaps 0 to 14), ``top_review_cases`` (every
+       spacing 1 to 9), ``flt_unit`` (every spacing 1 to 15),
        ``formal-flt``
    * - DR2
      - A hit whose path fell at t+6 became a start and took uplink 9 while
@@ -55,13 +56,15 @@ high where a flow is reordered or a decision is wrong in normal traffic.
        and the move is listed as a limit. Flowlet entries protect tracked
        flows.
      - member-loss checker in every top-level test, ``top_member_loss``
+       (shows the listed move and a tracked flow that stays)
    * - DR4
      - Four arrivals in one cycle to one bank and column of the to-leaf
        table lost three writes and their change bits.
      - high
      - A merging queue of four writes in front of every column macro. Only
        a full queue drops, and the drop is counted.
-     - ``ctb_unit`` (random four writes a cycle, queue fill)
+     - ``ctb_random`` (four writes a cycle, every read checked),
+       ``ctb_queue`` (one queue filled, drops counted)
    * - DR5
      - A pick cleared a change bit set by an arrival one cycle after the
        pick read the entry, so the new value waited for a refresh.
@@ -74,14 +77,16 @@ high where a flow is reordered or a decision is wrong in normal traffic.
        the second took the hash path.
      - medium
      - One from-leaf copy per tile, both written by every update.
-     - ``sel_unit``, ``top_t1``
+     - ``top_cong_cases`` (two starts a cycle to one leaf bank),
+       ``sel_directed``, ``top_t1``
    * - DR7
      - The remap modulo as a 16-step remainder chain took about 9.6 ns in a
        5.8 ns budget.
      - high
      - Quotient from a reciprocal table, one multiply, subtract and
        correction.
-     - ``chg_mod`` (every dividend and count), ``make synth``
+     - ``chg_mod`` (every dividend and count), ``formal-chg_select``,
+       ``make synth``
    * - DR8
      - At a 64 ns quantum and a gap of 3072 an entry visited at age 3071 was
        not visited again before its age wrapped, so a flow idle for 262 us
@@ -89,20 +94,22 @@ high where a flow is reordered or a decision is wrong in normal traffic.
      - medium
      - Every entry is visited within (4095 - gap) / 2 quanta, and an
        overrun is counted and raised.
-     - ``flt_unit`` wrap case, ``top_idle_wrap``
+     - ``flt_unit`` wrap case, ``top_idle_wrap`` (idle past the wrap at
+       64 ns and gap 3072 under full traffic), ``top_wrap``
    * - DR9
      - At a 1.024 us quantum and a gap of 10, a packet 9.3 us behind the
        previous one computed age 10 and started a new flowlet.
      - medium
      - A hit needs age <= gap and the sweeper clears at age > gap.
-     - ``top_gap_edge``
+     - ``top_gap_phase`` (gap - 1 to gap + 1 quanta at 16 phases),
+       ``top_gap_edge``
    * - DR10
      - A seed write under traffic changed every flow's index and slot. A
        flush moves flows too.
      - medium
      - Seeds and quantum are staged and used from the next init. Flush and
        commit are the documented exceptions to the reorder invariant.
-     - ``hash_unit`` seed-load boundary, ``top_seed_flush``
+     - ``hash`` (seed-load boundary), ``top_seed_flush``
    * - DR11
      - A flush cleared the member shadow, so the next one-slot edit and
        commit loaded 255 zero slots.
