@@ -9,6 +9,7 @@ module asl_flt_sva (
     lane_wr_en_s15,
     age_clr_en,
     flt_v_q,
+    flt_dep_q,
     flt_fsel_s4,
     flt_lane_rd,
     flt_drain_go,
@@ -41,6 +42,7 @@ module asl_flt_sva (
   input logic lane_wr_en_s15;
   input logic age_clr_en;
   input logic [FLIGHT+3:4] flt_v_q;
+  input logic [8:4] flt_dep_q;
   input logic [FLIGHT+3:4] flt_fsel_s4;
   input logic [BANKS-1:0] flt_lane_rd;
   input logic [BANKS-1:0] flt_drain_go;
@@ -119,6 +121,13 @@ module asl_flt_sva (
   a_wb_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !wb_dup());
 
+  // in-flight state out of reset: no descriptor and no dependence
+  a_flight_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> flt_v_q == '0 && flt_dep_q == '0);
+
+  a_dep_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (flt_dep_q & ~flt_v_q[8:4]) == '0);
+
   a_wb_drop_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) flt_drop |-> &flt_wb_v);
 
@@ -138,6 +147,7 @@ bind asl_flt asl_flt_sva #(
     .lane_wr_en_s15   (lane_wr_en_s15),
     .age_clr_en       (age_clr_en),
     .flt_v_q          (flt_v_q),
+    .flt_dep_q        (flt_dep_q),
     .flt_fsel_s4      (flt_fsel_s4),
     .flt_lane_rd      (flt_lane_rd),
     .flt_drain_go     (flt_drain_go),
