@@ -66,6 +66,7 @@ MUTANT_UNITS := $(shell grep -v '^\#' dv/mutants/ci_units.txt 2>/dev/null)
 MUTANT_IDS   := $(shell python3 dv/mutants/mutate.py list $(MUTANT_UNITS) 2>/dev/null)
 
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@python3 dv/mutants/mutate.py waived | sed 's/^/not run, /'
 	@dv/scripts/summary.sh $(BUILD)/results $(addprefix mutant-,$(MUTANT_IDS))
 
 mutant-%:

@@ -6,7 +6,9 @@
 
 draw N:   append N rows drawn with shuf from the unit RTL, half from control lines
 apply ID DIR: write the mutated copy of the row's file into DIR (a tree copy)
-list UNITS: print the row ids of the given units
+list UNITS: print the row ids of the given units, waived rows left out
+waived:   print the waived rows with their reasons
+status ID TEXT: set the status column of a row
 """
 import csv
 import os
@@ -183,6 +185,18 @@ if __name__ == "__main__":
         apply(sys.argv[2], sys.argv[3])
     elif command == "list":
         units = set(sys.argv[2:])
-        print(" ".join(r["id"] for r in read_table() if r["unit"] in units))
+        print(" ".join(r["id"] for r in read_table()
+                       if r["unit"] in units and not r["status"].startswith("waived")))
+    elif command == "waived":
+        for r in read_table():
+            if r["status"].startswith("waived"):
+                print(f"{r['id']} {r['status']}")
+    elif command == "status":
+        ident, text = sys.argv[2], " ".join(sys.argv[3:])
+        rows = read_table()
+        for r in rows:
+            if r["id"] == ident:
+                r["status"] = text
+        write_table(rows)
     else:
         sys.exit(__doc__)
