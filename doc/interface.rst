@@ -264,8 +264,12 @@ and installs it inherited.
 
 Timestamps wrap every 4096 quanta. A sweeper visits every entry in bank
 cycles that the lane does not use and clears the valid bit (keeping the
-contended bit) of an entry whose age is greater than the gap. It never writes
-an entry that a descriptor of the lane has read or written since the sweeper
+contended bit) of an entry whose age is greater than 4095 - (4095 - G) / 2
+quanta. Such an entry is already stale, and it would wrap before the next
+visit. Younger stale entries are left alone, because a lookup finds them
+stale by itself and most are overwritten by new flowlets, so the sweeper
+spends no write on them. It never writes an entry that a descriptor of the
+lane has read or written, or that left the write buffer, since the sweeper
 read it, so it changes no decision. Each entry is visited at least once every
 (4095 - G) / 2 quanta. A pass covers the eight banks of a lane together and
 restarts at every init. Its time is counted in timestamp changes since it
@@ -275,8 +279,9 @@ error.
 
 A pass finishes in about 2,048 idle cycles per bank, which hashed traffic at
 four descriptors per cycle leaves within 511 quanta of 64 ns. When the gap is
-raised, an entry whose idle time lies between the old and the new gap may
-already have been cleared and then reads as a start.
+raised above 4095 - (4095 - G) / 2 of the old gap, an entry whose idle time
+lies between the two may already have been cleared and then reads as a
+start.
 
 5.9 Errors
 ----------

@@ -1,0 +1,85 @@
+# Asansol-LB
+
+Asansol-LB is a flowlet load-balancing engine for one 800 Gb/s ingress
+pipeline of a leaf switch. Four lanes each take one packet descriptor per
+cycle and return one of 64 uplinks exactly 16 cycles later, with no stall and
+no drop. A flow keeps its path inside a flowlet. A new flowlet takes the least
+congested live member of its group, judged by local byte-rate estimators and
+by congestion fed back from the destination leaf, and otherwise the resilient
+consistent-hash path. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
+
+```
+ desc x4 ──> asl_hash ──> asl_flt (8 banks, write buffer, sweeper) ──┐   per lane
+                                                                     v
+ uplink_up, ADMIN_DOWN ──> asl_chg (snapshot, group tables, k-th live) ──> asl_lane x4 ──> decision x4
+                                                                     ^
+ tx events x4 ──> asl_dre ──> asl_sel (2 tiles: max-merge, min tree) ─┘
+ arrivals x4 ──> asl_fbrx ──> asl_ctb (from-leaf table, queues, ageing) ──> asl_sel
+ pick req x4 ──> asl_fbtx ──> pick rsp x4
+ APB4 <──> asl_csr (registers, counters, irq)        asl_age: timebase, init, epochs
+```
+
+## Features
+
+- Four lanes, one decision per lane per cycle, fixed 16-cycle latency.
+- 16K flowlet entries per lane in eight 2048x39 single-port banks, with a
+  write buffer, in-flight forwarding and a sweeper that keeps timestamps from
+  wrapping. Packets of one lane behave as if processed one at a time.
+- Programmable gap (1 to 3072 quanta) and quantum (64 ns to 4.096 us).
+- 256 groups of 256 slots with atomic per-group commit from a shadow copy, and
+  the k-th live member select for slots whose member is down.
+- 64 byte-rate estimators with round-robin decay, speed normalization for
+  100G to 800G uplinks and seven thresholds.
+- A from-leaf table of remote metrics per leaf and path, fed by a 32-bit
+  fabric shim, with merging write queues and exact ageing by epoch.
+- Two selector tiles with rotating lane arbitration and rotating tie pointers.
+- APB4 registers, 28 saturating counters and a level interrupt. The register
+  header is `sw/include/asl_regs.h`.
+- Three shipped builds from one source: full, flowlets with hashing
+  (`ASL_CONG=0`), and hashing only (`ASL_CONG=0`, `ASL_FLOWLET=0`).
+
+The specification is `doc/interface.rst`. The review record is
+`doc/design_review.rst` and the test plan `doc/testplan.rst`.
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | top, units under `rtl/units/`, wrappers under `rtl/lib/`, localparam include files under `rtl/include/`, one `.f` file list per build |
+| `dv/` | reference model (`dv/model/`), top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), bound SVA checkers (`dv/sva/`), formal harnesses (`dv/formal/`), mutant table (`dv/mutants/`), lint waivers (`dv/lint/`) |
+| `doc/` | specification, design review, test plan |
+| `syn/` | OpenROAD flow configuration, constraints and timing script |
+| `sw/include/` | register header |
+
+## Running
+
+The test command, which `.ci/run` calls after installing its packages, is
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on each build), `make elab`
+(Yosys structural checks on each build) and `make test` (unit and top-level
+tests, with the bound assertions on, from random initial state, on fixed
+seeds). `make formal`, `make mutants` and `make synth` run the proofs, the
+mutant table and slow-corner synthesis timing.
+
+## Measured results
+
+The figures below were measured by the make target named in each row.
+
+| Target | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| T1 decisions per cycle, every packet a new flow | 4 | 4.000 | `make test-top_t1_full` |
+| Latency | exactly 16 cycles | 16 on every decision of every test | `make test` |
+| T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | `make test-top_t3_full` |
+| T3 flowlet writes per packet | at most 0.25 | 0.234 | `make test-top_t3_full` |
+| T3 selector use | at most 10% of cycles | 9.93% | `make test-top_t3_full` |
+| T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
+
+## Known issues
+
+- The to-leaf table and the feedback pick of `asl_fbtx` are not built. Pick
+  requests are accepted and answered with the feedback valid bit clear, so
+  the design review cases DR5 and R2.6 have no test yet.
