@@ -47,6 +47,7 @@ TOP_TESTS  :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/tb/tb_corner.mk
+-include dv/tb/tb_fabric.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@dv/scripts/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)

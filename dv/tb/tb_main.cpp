@@ -10,6 +10,7 @@
 #include "Vasl_top.h"
 #include "tb_corner.h"
 #include "tb_env.h"
+#include "tb_fabric.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -62,6 +63,8 @@ int main(int argc, char** argv) {
       {"bank_conflict", tb::test_bank_conflict},
       {"cong_cases", tb::test_cong_cases},
       {"t3", tb::test_t3},
+      {"t2", tb::test_t2},
+      {"t2_speed400", tb::test_t2_speed400},
       {"gap_edge", tb::test_gap_edge},
       {"wrap", tb::test_wrap},
   };

@@ -1,0 +1,652 @@
+// ============================================================================
+// tb_fabric.cpp : leaf-spine fabric model and T2 balance test
+// ============================================================================
+#include "tb_fabric.h"
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <queue>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+
+namespace tb {
+
+namespace reg = asl::reg;
+using asl::kLanes;
+using asl::kUplinks;
+
+namespace {
+
+// -------------------------------------------------------------- fabric shape
+// Rates are in bytes per cycle of the 320 MHz clock (3.125 ns).
+constexpr int      kSpines       = 8;
+constexpr int      kPerSpine     = kUplinks / kSpines;  // uplink u reaches spine u / 8
+constexpr int      kRemoteLeaves = 48;
+constexpr uint16_t kOurLeaf      = 100;
+constexpr int      kWeakUplink   = 13;
+constexpr double   kWeakShare    = 0.4;
+constexpr double   kFullCap      = 36.0;
+constexpr double   kLoad         = 0.7;
+constexpr int64_t  kHop          = 32;
+constexpr double   kUplinkBuffer = 2e6;
+constexpr double   kMarkDepth[7] = {4e3, 8e3, 16e3, 32e3, 64e3, 128e3, 256e3};
+constexpr double   kBgLow        = 0.2;
+constexpr double   kBgHigh       = 0.7;
+constexpr int64_t  kBgEpoch      = 50000;
+constexpr double   kReverseRate  = 1.0;
+constexpr double   kReverseLarge = 0.3;
+
+// -------------------------------------------------------------- flow mix
+constexpr double kAlpha     = 1.2;
+constexpr double kSizeMin   = 2e3;
+constexpr double kSizeMax   = 4e6;
+constexpr int    kMtu       = 1500;
+constexpr double kHostRate  = 18.0;
+constexpr int    kBurst     = 32768;
+constexpr int    kIdleMin   = 500;
+constexpr int    kIdleMax   = 1500;
+constexpr int    kNumGroups = 4;
+constexpr uint8_t kGroupBase = 8;
+
+// -------------------------------------------------------------- block configuration
+constexpr uint32_t kQuantum   = 6;  // 64 ns
+constexpr uint32_t kGapQuanta = 8;  // 512 ns, above the 83-cycle packet spacing of a burst
+constexpr uint32_t kDreShift  = 6;
+constexpr uint32_t kAgePeriod = 8;
+constexpr double   kThrLoad[7] = {0.40, 0.50, 0.58, 0.66, 0.74, 0.82, 0.92};
+
+// -------------------------------------------------------------- run shape
+constexpr int64_t kPreroll = 400000;  // above the 345k-cycle life of a 4 MB flow
+constexpr int64_t kWarmup  = 60000;
+constexpr int64_t kMeasure = 480000;
+constexpr double  kTarget  = 1.15;
+
+// -------------------------------------------------------------- helpers
+int mark_of(double depth) {
+  int mark = 0;
+  for (double limit : kMarkDepth)
+    if (depth >= limit) mark++;
+  return mark;
+}
+
+// bounded Pareto
+double pareto_mean() {
+  double a = kAlpha, l = kSizeMin, h = kSizeMax;
+  return std::pow(l, a) / (1 - std::pow(l / h, a)) * a / (a - 1) *
+         (1 / std::pow(l, a - 1) - 1 / std::pow(h, a - 1));
+}
+
+double pareto_sample(double u) {
+  double a = kAlpha, l = kSizeMin, h = kSizeMax;
+  return l / std::pow(1 - u * (1 - std::pow(l / h, a)), 1 / a);
+}
+
+// queue drained at cap and filled by a background fraction of cap
+struct FluidQueue {
+  double  depth = 0;
+  int64_t last  = 0;
+  double  bg    = 0;
+  double  cap   = 1;
+  void advance(int64_t now) {
+    depth = std::max(0.0, depth + (bg - 1.0) * cap * static_cast<double>(now - last));
+    last  = now;
+  }
+};
+
+struct RemoteLeaf {
+  uint16_t id = 0;
+  std::array<uint8_t, kUplinks> metric{};
+  std::array<bool, kUplinks> seen{};
+  std::array<bool, kUplinks> changed{};
+  int rr_changed = 0;
+  int rr_refresh = 0;
+};
+
+struct FlowState {
+  Key      key;
+  uint8_t  group     = 0;
+  uint16_t leaf      = 0;  // remote leaf index
+  uint8_t  lane      = 0;
+  int64_t  left      = 0;
+  int64_t  burst_left = 0;
+};
+
+struct PacketIn {
+  Key      key;
+  uint8_t  group = 0;
+  uint16_t leaf  = 0;
+  uint16_t len   = 0;
+};
+
+enum EventType { kEvTx, kEvSpine, kEvRemote, kEvArrive };
+
+struct Event {
+  int64_t  at     = 0;
+  uint64_t seq    = 0;
+  int      type   = 0;
+  uint8_t  uplink = 0;
+  uint16_t leaf   = 0;  // remote leaf index
+  uint16_t len    = 0;
+  uint8_t  ce     = 0;
+  uint32_t shim   = 0;
+  bool operator>(const Event& other) const {
+    return at != other.at ? at > other.at : seq > other.seq;
+  }
+};
+
+struct TxPending {
+  uint8_t  uplink = 0;
+  uint16_t leaf   = 0;
+  uint16_t len    = 0;
+};
+
+// -------------------------------------------------------------- fabric model
+class Fabric {
+ public:
+  Fabric(uint64_t seed, int weak_speed) : rng_(seed), weak_speed_(weak_speed) {
+    for (int u = 0; u < kUplinks; u++) cap_[u] = u == kWeakUplink ? kFullCap * kWeakShare : kFullCap;
+    for (double c : cap_) total_cap_ += c;
+    flow_rate_ = kLoad * total_cap_ / pareto_mean();
+
+    std::vector<uint16_t> ids;
+    for (int id = 0; id < asl::kLeaves; id++)
+      if (id != kOurLeaf) ids.push_back(static_cast<uint16_t>(id));
+    std::shuffle(ids.begin(), ids.end(), rng_);
+    leaf_index_.assign(asl::kLeaves, -1);
+    for (int i = 0; i < kRemoteLeaves; i++) {
+      remote_[i].id       = ids[i];
+      leaf_index_[ids[i]] = i;
+    }
+    for (int s = 0; s < kSpines; s++) {
+      for (int i = 0; i < kRemoteLeaves; i++) down_[s][i].cap = kFullCap;
+      for (int k = 0; k < kPerSpine; k++) up_[s].cap += cap_[s * kPerSpine + k];
+    }
+  }
+
+  // every time of the source is counted from here, so all builds see one mix;
+  // the source first runs unseen long enough for the largest flows to be in progress
+  void start(int64_t now) {
+    draw_background(now);
+    next_flow_ = static_cast<double>(now - kPreroll) + exponential(flow_rate_);
+    for (int64_t c = now - kPreroll; c < now; c++) {
+      new_flows(c);
+      flow_packets(c);
+      for (auto& lane : lanes_) lane.clear();
+    }
+    flows_preroll_ = flows_started_;
+    next_reverse_  = static_cast<double>(now) + exponential(kReverseRate);
+  }
+
+  // -------------------------------------------------------------- block setup
+  void configure(Env& env) {
+    env.apb_write(reg::kLeafId, kOurLeaf);
+    env.apb_write(reg::kSeed0, static_cast<uint32_t>(rng_()));
+    env.apb_write(reg::kSeed1, static_cast<uint32_t>(rng_()));
+    env.apb_write(reg::kQuantum, kQuantum);
+    env.apb_write(reg::kGap, kGapQuanta);
+    env.apb_write(reg::kDreCfg, kDreShift);
+    for (int i = 0; i < 7; i++) env.apb_write(static_cast<uint16_t>(reg::kDreThr0 + 4 * i), threshold(i));
+    std::array<uint32_t, 4> speed{};
+    speed[kWeakUplink / 16] |= static_cast<uint32_t>(weak_speed_) << (2 * (kWeakUplink % 16));
+    for (int i = 0; i < 4; i++) env.apb_write(static_cast<uint16_t>(reg::kSpeed0 + 4 * i), speed[i]);
+    env.apb_write(reg::kAgePeriod, kAgePeriod);
+
+    // every group names all 64 uplinks four times each, in its own order
+    for (int g = 0; g < kNumGroups; g++) {
+      std::vector<uint8_t> slots(asl::kSlots);
+      for (int s = 0; s < asl::kSlots; s++) slots[s] = static_cast<uint8_t>(s % kUplinks);
+      std::shuffle(slots.begin(), slots.end(), rng_);
+      env.program_group(kGroupBase + g, slots);
+    }
+    env.apb_write(reg::kCtrl, 1);
+
+    // the seeds are taken by the next init
+    env.wait_init_done();
+    if (!env.flush()) env.fail("T2: flush refused");
+    env.wait_init_done();
+  }
+
+  // DRE steady state at rate R: X - d = 64 R (2^s - 1) just after the decay of the port
+  static uint32_t threshold(int i) {
+    double full = 64.0 * kFullCap * ((1u << kDreShift) - 1);
+    return static_cast<uint32_t>(std::lround(full * kThrLoad[i]));
+  }
+
+  // -------------------------------------------------------------- decisions
+  void place(Env& env, const asl::DescTrace& trace, uint8_t uplink, uint8_t kind) {
+    int64_t now = env.cycle();
+    if (kind == asl::kNoPath) {
+      nopath_++;
+      return;
+    }
+    int li = leaf_index_[trace.leaf & 0x3FF];
+    if (li < 0) {
+      env.fail("T2: decision for a leaf the fabric does not know");
+      return;
+    }
+    if (in_window(now)) {
+      placed_[uplink] += trace.len;
+      window_decisions_++;
+      kinds_[kind & 7]++;
+    }
+    if (queued_[uplink] + trace.len > kUplinkBuffer) {
+      drops_[uplink]++;
+      return;
+    }
+    queued_[uplink] += trace.len;
+    max_queued_[uplink] = std::max(max_queued_[uplink], queued_[uplink]);
+    double start  = std::max(static_cast<double>(now), free_[uplink]);
+    double finish = start + trace.len / cap_[uplink];
+    free_[uplink] = finish;
+    Event ev;
+    ev.at     = static_cast<int64_t>(std::ceil(finish));
+    ev.type   = kEvTx;
+    ev.uplink = uplink;
+    ev.leaf   = static_cast<uint16_t>(li);
+    ev.len    = trace.len;
+    push(ev);
+  }
+
+  // -------------------------------------------------------------- one cycle
+  void step(Env& env, CycleIn& in) {
+    int64_t now = env.cycle();
+    if (now >= next_bg_) draw_background(now);
+    new_flows(now);
+    flow_packets(now);
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (lanes_[lane].empty()) continue;
+      const PacketIn& pkt = lanes_[lane].front();
+      asl::DescIn& desc   = in.desc[lane];
+      desc.valid = true;
+      desc.key   = pkt.key;
+      desc.group = pkt.group;
+      desc.leaf  = remote_[pkt.leaf].id;
+      desc.len   = pkt.len;
+      if (in_window(now)) offered_ += pkt.len;
+      lanes_[lane].pop_front();
+    }
+    while (!events_.empty() && events_.top().at <= now) {
+      Event ev = events_.top();
+      events_.pop();
+      handle(env, ev, now);
+    }
+    for (int lane = 0; lane < kLanes && !tx_fifo_.empty(); lane++) {
+      TxPending tx = tx_fifo_.front();
+      tx_fifo_.pop_front();
+      in.tx[lane].valid    = true;
+      in.tx[lane].uplink   = tx.uplink;
+      in.tx[lane].bytes    = tx.len;
+      // the pick gives the packet its shim: our local metric as first mark
+      in.pick[lane].valid  = true;
+      in.pick[lane].leaf   = remote_[tx.leaf].id;
+      in.pick[lane].uplink = tx.uplink;
+      Event ev;
+      ev.at     = now + kHop;
+      ev.type   = kEvSpine;
+      ev.uplink = tx.uplink;
+      ev.leaf   = tx.leaf;
+      ev.len    = tx.len;
+      ev.ce     = env.model().local_metric(tx.uplink);
+      push(ev);
+    }
+    reverse_packets(now);
+    for (int lane = 0; lane < kLanes && !arr_fifo_.empty(); lane++) {
+      in.arr[lane].valid = true;
+      in.arr[lane].shim  = arr_fifo_.front();
+      arr_fifo_.pop_front();
+      arrivals_++;
+    }
+    if (in_window(now) && now % 256 == 0) {
+      for (int u = 0; u < kUplinks; u++) {
+        int m = env.model().local_metric(u) & 7;
+        (u == kWeakUplink ? metric_weak_ : metric_full_)[m]++;
+      }
+    }
+    if (in_window(now) && now % 4096 == 0) {
+      for (const RemoteLeaf& leaf : remote_)
+        for (int u = 0; u < kUplinks; u++)
+          if (leaf.seen[u]) (u == kWeakUplink ? remote_weak_ : remote_full_)[leaf.metric[u] & 7]++;
+    }
+  }
+
+  // -------------------------------------------------------------- report
+  bool report(Env& env, const char* build, const char* variant) {
+    double window = static_cast<double>(kMeasure);
+    std::array<double, kUplinks> norm{};
+    double mean = 0, high = 0, placed_total = 0;
+    int argmax = 0;
+    for (int u = 0; u < kUplinks; u++) {
+      norm[u] = static_cast<double>(placed_[u]) / (cap_[u] * window);
+      mean += norm[u] / kUplinks;
+      placed_total += static_cast<double>(placed_[u]);
+      if (norm[u] > high) {
+        high   = norm[u];
+        argmax = u;
+      }
+    }
+    double offered = static_cast<double>(offered_) / (total_cap_ * window);
+    printf("T2 fabric: %d spines x %d uplinks, uplink %d at %.0f%% capacity, %d remote leaves, "
+           "%.1f bytes/cycle full link, SPEED code %d on the weak uplink\n",
+           kSpines, kPerSpine, kWeakUplink, 100 * kWeakShare, kRemoteLeaves, kFullCap, weak_speed_);
+    printf("T2 block: QUANTUM %u GAP %u DRE_CFG %u AGE_PERIOD %u DRE_THR", kQuantum, kGapQuanta,
+           kDreShift, kAgePeriod);
+    for (int i = 0; i < 7; i++) printf(" %u", threshold(i));
+    printf(" (load");
+    for (double load : kThrLoad) printf(" %.2f", load);
+    printf(" of a full link), %d groups of all 64 uplinks\n", kNumGroups);
+    printf("T2 flow mix: %llu flows (%llu before traffic start), Poisson arrivals, bounded Pareto alpha "
+           "%.2f %.0f..%.0f bytes (mean %.0f), %d-byte bursts at %.0f bytes/cycle, offered %.3f of uplink "
+           "capacity in the window (target %.2f)\n",
+           static_cast<unsigned long long>(flows_started_), static_cast<unsigned long long>(flows_preroll_),
+           kAlpha, kSizeMin, kSizeMax, pareto_mean(), kBurst, kHostRate, offered, kLoad);
+    printf("T2 window: cycles %lld..%lld, %llu decisions (keep %llu cong %llu hash %llu remap %llu), "
+           "no-path %llu, uplink drops %llu, arrivals %llu, feedback changed %llu refresh %llu none %llu\n",
+           static_cast<long long>(begin_), static_cast<long long>(begin_ + kMeasure),
+           (unsigned long long)window_decisions_, (unsigned long long)kinds_[0], (unsigned long long)kinds_[1],
+           (unsigned long long)kinds_[2], (unsigned long long)kinds_[3], (unsigned long long)nopath_,
+           (unsigned long long)total_drops(), (unsigned long long)arrivals_,
+           (unsigned long long)fb_changed_, (unsigned long long)fb_refresh_, (unsigned long long)fb_none_);
+    printf("T2 spine marks on forward packets:");
+    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)marks_[m]);
+    printf("\nT2 local metric samples full links:");
+    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)metric_full_[m]);
+    printf(" weak link:");
+    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)metric_weak_[m]);
+    printf("\nT2 remote leaf entries for us, full links:");
+    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)remote_full_[m]);
+    printf(" weak link:");
+    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)remote_weak_[m]);
+    printf("\nT2 normalized utilization per uplink:");
+    for (int u = 0; u < kUplinks; u++) printf("%s%.3f", u % 16 ? " " : "\n  ", norm[u]);
+    printf("\nT2 weak uplink %d: normalized %.3f, largest queue %.0f bytes\n", kWeakUplink,
+           norm[kWeakUplink], max_queued_[kWeakUplink]);
+
+    double figure = mean > 0 ? high / mean : 0;
+    if (variant)
+      printf("T2 variant %s build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, "
+             "mean %.4f), not the T2 configuration\n", variant, build, figure, high, argmax, mean);
+    else if (std::string(build) == "full")
+      printf("T2 build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, mean %.4f) "
+             "target <= %.2f %s\n", build, figure, high, argmax, mean, kTarget, figure <= kTarget ? "MET" : "MISSED");
+    else
+      printf("T2 build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, mean %.4f) "
+             "comparison figure\n", build, figure, high, argmax, mean);
+
+    bool ok = true;
+    if (placed_total <= 0 || window_decisions_ == 0) {
+      env.fail("T2: no decisions in the measurement window");
+      ok = false;
+    }
+    if (offered < kLoad - 0.05 || offered > kLoad + 0.05) {
+      env.fail("T2: offered load " + std::to_string(offered) + " outside 0.65..0.75");
+      ok = false;
+    }
+    return ok;
+  }
+
+  void open_window(int64_t now) { begin_ = now; }
+  int64_t window_end() const { return begin_ + kMeasure; }
+
+ private:
+  double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
+  double exponential(double rate) { return -std::log(1 - uniform()) / rate; }
+  bool in_window(int64_t c) const { return begin_ >= 0 && c >= begin_ && c < begin_ + kMeasure; }
+
+  void push(Event ev) {
+    ev.seq = seq_++;
+    events_.push(ev);
+  }
+
+  uint64_t total_drops() const {
+    uint64_t sum = 0;
+    for (uint64_t d : drops_) sum += d;
+    return sum;
+  }
+
+  void draw_background(int64_t now) {
+    for (auto& spine : down_)
+      for (FluidQueue& q : spine) {
+        q.advance(now);
+        q.bg = kBgLow + (kBgHigh - kBgLow) * uniform();
+      }
+    next_bg_ = now + kBgEpoch;
+  }
+
+  // -------------------------------------------------------------- traffic source
+  void new_flows(int64_t now) {
+    while (next_flow_ <= static_cast<double>(now)) {
+      FlowState flow;
+      for (auto& word : flow.key.word) word = static_cast<uint32_t>(rng_());
+      flow.group      = static_cast<uint8_t>(kGroupBase + rng_() % kNumGroups);
+      flow.leaf       = static_cast<uint16_t>(rng_() % kRemoteLeaves);
+      flow.lane       = static_cast<uint8_t>(rng_() % kLanes);
+      flow.left       = static_cast<int64_t>(pareto_sample(uniform()));
+      flow.burst_left = kBurst;
+      uint32_t id;
+      if (!free_ids_.empty()) {
+        id = free_ids_.back();
+        free_ids_.pop_back();
+        flows_[id] = flow;
+      } else {
+        id = static_cast<uint32_t>(flows_.size());
+        flows_.push_back(flow);
+      }
+      schedule_.push({now, id});
+      flows_started_++;
+      next_flow_ += exponential(flow_rate_);
+    }
+  }
+
+  void flow_packets(int64_t now) {
+    while (!schedule_.empty() && schedule_.top().first <= now) {
+      uint32_t id = schedule_.top().second;
+      schedule_.pop();
+      FlowState& flow = flows_[id];
+      PacketIn pkt;
+      pkt.key   = flow.key;
+      pkt.group = flow.group;
+      pkt.leaf  = flow.leaf;
+      pkt.len   = static_cast<uint16_t>(std::max<int64_t>(64, std::min<int64_t>(kMtu, flow.left)));
+      lanes_[flow.lane].push_back(pkt);
+      flow.left -= pkt.len;
+      flow.burst_left -= pkt.len;
+      if (flow.left <= 0) {
+        free_ids_.push_back(id);
+        continue;
+      }
+      int64_t next;
+      if (flow.burst_left <= 0) {
+        flow.burst_left = kBurst;
+        next = now + kIdleMin + static_cast<int64_t>(rng_() % (kIdleMax - kIdleMin + 1));
+      } else {
+        double spacing = pkt.len / kHostRate * (0.9 + 0.2 * uniform());
+        next = now + std::max<int64_t>(1, std::lround(spacing));
+      }
+      schedule_.push({next, id});
+    }
+  }
+
+  // -------------------------------------------------------------- fabric events
+  void handle(Env& env, const Event& ev, int64_t now) {
+    (void)env;
+    switch (ev.type) {
+      case kEvTx: {
+        queued_[ev.uplink] -= ev.len;
+        tx_fifo_.push_back({ev.uplink, ev.leaf, ev.len});
+        break;
+      }
+      case kEvSpine: {
+        FluidQueue& q = down_[ev.uplink / kPerSpine][ev.leaf];
+        q.advance(now);
+        int mark = mark_of(q.depth);
+        marks_[mark]++;
+        q.depth += ev.len;
+        Event next = ev;
+        next.type = kEvRemote;
+        next.ce   = static_cast<uint8_t>(std::max<int>(ev.ce, mark));
+        next.at   = now + static_cast<int64_t>(std::ceil(q.depth / q.cap)) + kHop;
+        push(next);
+        break;
+      }
+      case kEvRemote: {
+        RemoteLeaf& leaf = remote_[ev.leaf];
+        if (!leaf.seen[ev.uplink] || leaf.metric[ev.uplink] != ev.ce) {
+          leaf.metric[ev.uplink]  = ev.ce;
+          leaf.seen[ev.uplink]    = true;
+          leaf.changed[ev.uplink] = true;
+        }
+        break;
+      }
+      case kEvArrive:
+        arr_fifo_.push_back(ev.shim);
+        break;
+      default:
+        break;
+    }
+  }
+
+  // a remote leaf piggybacks a changed entry, else the next entry it knows
+  void reverse_packets(int64_t now) {
+    while (next_reverse_ <= static_cast<double>(now)) {
+      next_reverse_ += exponential(kReverseRate);
+      RemoteLeaf& leaf = remote_[rng_() % kRemoteLeaves];
+      int pick = -1;
+      for (int i = 0; i < kUplinks && pick < 0; i++) {
+        int u = (leaf.rr_changed + i) % kUplinks;
+        if (leaf.changed[u]) pick = u;
+      }
+      if (pick >= 0) {
+        leaf.changed[pick] = false;
+        leaf.rr_changed    = (pick + 1) % kUplinks;
+        fb_changed_++;
+      } else {
+        for (int i = 0; i < kUplinks && pick < 0; i++) {
+          int u = (leaf.rr_refresh + i) % kUplinks;
+          if (leaf.seen[u]) pick = u;
+        }
+        if (pick >= 0) {
+          leaf.rr_refresh = (pick + 1) % kUplinks;
+          fb_refresh_++;
+        } else {
+          fb_none_++;
+        }
+      }
+
+      // reverse path: the remote leaf's uplink, then the spine's queue toward us
+      uint32_t tag  = static_cast<uint32_t>(rng_() % kUplinks);
+      FluidQueue& q = up_[tag / kPerSpine];
+      q.advance(now);
+      uint32_t mark = static_cast<uint32_t>(mark_of(q.depth));
+      q.depth += uniform() < kReverseLarge ? kMtu : 64;
+
+      uint32_t shim = (1u << 29) | (static_cast<uint32_t>(leaf.id & 0x3FF) << 19) | (mark << 6) | tag;
+      if (pick >= 0)
+        shim |= (1u << 9) | (static_cast<uint32_t>(pick) << 10) |
+                (static_cast<uint32_t>(leaf.metric[pick] & 7) << 16);
+      Event ev;
+      ev.type = kEvArrive;
+      ev.shim = shim;
+      ev.at   = now + 2 * kHop + static_cast<int64_t>(std::ceil(q.depth / q.cap));
+      push(ev);
+    }
+  }
+
+  std::mt19937_64 rng_;
+  int weak_speed_;
+  std::array<double, kUplinks> cap_{};
+  double total_cap_ = 0;
+  double flow_rate_ = 0;
+
+  // source
+  std::vector<FlowState> flows_;
+  std::vector<uint32_t> free_ids_;
+  std::priority_queue<std::pair<int64_t, uint32_t>, std::vector<std::pair<int64_t, uint32_t>>,
+                      std::greater<std::pair<int64_t, uint32_t>>>
+      schedule_;
+  std::array<std::deque<PacketIn>, kLanes> lanes_;
+  double next_flow_ = 0;
+  uint64_t flows_started_ = 0;
+  uint64_t flows_preroll_ = 0;
+
+  // fabric
+  std::array<double, kUplinks> free_{};
+  std::array<double, kUplinks> queued_{};
+  std::array<double, kUplinks> max_queued_{};
+  std::array<uint64_t, kUplinks> drops_{};
+  std::array<std::array<FluidQueue, kRemoteLeaves>, kSpines> down_{};
+  std::array<FluidQueue, kSpines> up_{};
+  std::array<RemoteLeaf, kRemoteLeaves> remote_{};
+  std::vector<int> leaf_index_;
+  std::priority_queue<Event, std::vector<Event>, std::greater<Event>> events_;
+  uint64_t seq_ = 0;
+  std::deque<TxPending> tx_fifo_;
+  std::deque<uint32_t> arr_fifo_;
+  double next_reverse_ = 0;
+  int64_t next_bg_ = 0;
+
+  // measurement
+  int64_t begin_ = -1;
+  std::array<uint64_t, kUplinks> placed_{};
+  uint64_t offered_ = 0;
+  uint64_t window_decisions_ = 0;
+  std::array<uint64_t, 8> kinds_{};
+  uint64_t nopath_ = 0;
+  uint64_t arrivals_ = 0;
+  uint64_t fb_changed_ = 0, fb_refresh_ = 0, fb_none_ = 0;
+  std::array<uint64_t, 8> marks_{};
+  std::array<uint64_t, 8> metric_full_{};
+  std::array<uint64_t, 8> metric_weak_{};
+  std::array<uint64_t, 8> remote_full_{};
+  std::array<uint64_t, 8> remote_weak_{};
+};
+
+const char* build_name(const Env& env) {
+  if (env.cong()) return "full";
+  return env.flowlet() ? "hash_flowlet" : "hash_only";
+}
+
+// -------------------------------------------------------------- T2 run
+bool run_t2(Env& env, int weak_speed, const char* name, const char* variant) {
+  // traffic comes from its own generator so that every build sees the same mix
+  uint64_t seed = env.rng() ^ 0x5A17F00Dull;
+  auto fabric   = std::make_shared<Fabric>(seed, weak_speed);
+
+  env.reset(4);
+  env.run(2);
+  fabric->configure(env);
+
+  env.on_decision = [fabric](Env& e, int, const asl::DescTrace& trace, uint8_t uplink, uint8_t kind) {
+    fabric->place(e, trace, uplink, kind);
+  };
+  env.traffic = [fabric](Env& e, CycleIn& in) { fabric->step(e, in); };
+  fabric->start(env.cycle());
+  env.run(kWarmup);
+  fabric->open_window(env.cycle());
+  env.run(kMeasure);
+  env.traffic = nullptr;
+  env.run(40);
+  env.on_decision = nullptr;
+
+  fabric->report(env, build_name(env), variant);
+  return env.finish(name);
+}
+
+}  // namespace
+
+// -------------------------------------------------------------- tests
+// SPEED codes are powers of two; the 40% link takes 200G (25%), the largest
+// code that does not exceed its capacity.
+bool test_t2(Env& env) { return run_t2(env, 2, "t2", nullptr); }
+
+// the rounded-up code, 400G (50%), for comparison
+bool test_t2_speed400(Env& env) { return run_t2(env, 1, "t2_speed400", "speed400"); }
+
+}  // namespace tb
