@@ -153,7 +153,7 @@ def draw(count, seed):
     tests = load_tests()
     picked = [(e, "control") for e in shuf(control, count // 2, seed)]
     picked += [(e, "data") for e in shuf(data, count - count // 2, seed)]
-    next_id = len(rows) + 1
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for entry, kind in picked:
         row = make_row(f"M{next_id:02d}", entry, kind, tests)
         if row:

@@ -274,8 +274,6 @@ module asl_flt (
       .csr_gap     (csr_gap),
       .bank_free   (~flt_bank_busy & ~flt_drain_go),
       .ram_rdata   (flt_ram_rdata),
-      .look_v      (lane_flt_valid_s3),
-      .look_idx    (lane_index_s3),
       .drain_go    (flt_drain_go),
       .drain_row_lo(flt_drain_row_lo),
       .drain_row_hi(flt_drain_row_hi),

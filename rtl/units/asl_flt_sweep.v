@@ -10,8 +10,6 @@ module asl_flt_sweep (
     csr_gap,
     bank_free,
     ram_rdata,
-    look_v,
-    look_idx,
     drain_go,
     drain_row_lo,
     drain_row_hi,
@@ -57,8 +55,6 @@ module asl_flt_sweep (
   input wire [ASL_FLT_BANKS*ASL_ENT_W-1:0] ram_rdata;
 
   // lane lookups and drains since the sweep read
-  input wire look_v;
-  input wire [IDX_W-1:0] look_idx;
   input wire [ASL_FLT_BANKS-1:0] drain_go;
   input wire [ROW_W-1:0] drain_row_lo;
   input wire [ROW_W-1:0] drain_row_hi;
@@ -150,7 +146,6 @@ module asl_flt_sweep (
         end
       end
 
-      wire sw_look = look_v & (look_idx == sw_idx);
       wire sw_drain = drain_go[b] & (sw_drain_row == sw_row_q);
       wire sw_write_ok = ~sw_touch_q & ~sw_pending;
       wire sw_cancel = (sw_state_q == SW_WRITE) & ~sw_write_ok;
@@ -170,10 +165,13 @@ module asl_flt_sweep (
           sw_row_q   <= {ROW_W{1'b0}};
           sw_touch_q <= 1'b0;
         end else begin
+          // Only drains are recorded. A lookup of the entry is in flight
+          // from the next cycle, so the pending check already cancels the
+          // write.
           if (sw_state_q == SW_READ) begin
-            sw_touch_q <= sw_look;
+            sw_touch_q <= 1'b0;
           end else begin
-            sw_touch_q <= sw_touch_q | sw_look | sw_drain;
+            sw_touch_q <= sw_touch_q | sw_drain;
           end
 
           if (sw_advance) begin

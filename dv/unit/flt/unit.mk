@@ -21,3 +21,23 @@ $(FLT_BIN): $(FLT_DEPS)
 test-flt_unit: $(FLT_BIN)
 	@dv/scripts/run_test.sh $(BUILD)/results flt_unit 120 $(FLT_BIN) \
 	  +verilator+rand+reset+2 +verilator+seed+21 +seed=21
+
+# ---------------------------------------------------------------- sweeper window
+FLT_SWEEP_DIR  := $(BUILD)/flt/sweep
+FLT_SWEEP_BIN  := $(FLT_SWEEP_DIR)/Vasl_flt
+FLT_SWEEP_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt_sweep.cpp
+
+UNIT_TESTS += test-flt_sweep
+.PHONY: test-flt_sweep
+
+# Two rows per bank, so the sweeper comes back to a row every few cycles.
+$(FLT_SWEEP_BIN): $(FLT_SWEEP_DEPS)
+	@mkdir -p $(FLT_SWEEP_DIR)
+	$(VERILATOR) $(VFLAGS) --public-flat-rw --Mdir $(FLT_SWEEP_DIR) --top-module asl_flt -o Vasl_flt \
+	  -GROWS=2 -GROW_W=1 \
+	  $(FLT_RTL) dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt_sweep.cpp >$(FLT_SWEEP_DIR)/build.log 2>&1 \
+	  || { cat $(FLT_SWEEP_DIR)/build.log; exit 1; }
+
+test-flt_sweep: $(FLT_SWEEP_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results flt_sweep 60 $(FLT_SWEEP_BIN) \
+	  +verilator+rand+reset+2 +verilator+seed+23 +seed=23
