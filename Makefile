@@ -48,6 +48,7 @@ TOP_TESTS  :=
 -include dv/tb/tb.mk
 -include dv/tb/tb_corner.mk
 -include dv/tb/tb_fabric.mk
+-include dv/tb/tb_errors.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@dv/scripts/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)

@@ -237,8 +237,10 @@ STATUS.INIT_BUSY is set in cycles F to F+2047. A flush command while it is set
 is refused. The group tables are not touched by a flush. The member shadow is
 cleared after reset only.
 
-A flush and a commit are the only events that may move a flow to another
-path inside its gap while its path stays up.
+A flush, a commit and a parity error in the flow's entry are the only events
+that may move a flow to another path inside its gap while its path stays up.
+Raising the gap adds one more case: a flow whose last packet came before the
+raise and more than the old gap before its next one is started afresh.
 
 5.6 Timebase
 ------------

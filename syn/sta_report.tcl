@@ -15,7 +15,11 @@ read_verilog $::env(ASL_NETLIST)
 link_design asl_top
 read_sdc syn/constraints.sdc
 
-report_checks -path_delay max -group_path_count 20 -format end
-report_checks -path_delay max -group_path_count 5 -fields {slew cap fanout}
-report_wns
+# Reset is not buffered before placement, so only the clocked data paths are
+# reported here, and the reset synchronizer's fan-out (about 6,600 pins, also
+# into clock-gate enables) is left to the reset tree built at placement.
+set_false_path -from [get_cells u_rst_sync*]
+report_checks -path_delay max -path_group clk -group_path_count 30 -format end
+report_checks -path_delay max -path_group clk -group_path_count 3 -fields {slew cap fanout}
+report_worst_slack -max
 report_tns

@@ -98,7 +98,9 @@ Model::Model(bool cong, bool flowlet)
       members_(kGroups, 0),
       committed_(kGroups, false),
       table_(kLanes, std::vector<Entry>(kFltEntries)),
+      flt_bad_(kLanes, std::vector<bool>(kFltEntries, false)),
       ctb_(static_cast<size_t>(kLeaves) * kUplinks) {
+  for (auto& copy : ctb_bad_) copy.assign(static_cast<size_t>(kLeaves) * kUplinks, false);
   for (int i = 0; i < 7; i++) dre_thr_[i] = static_cast<uint32_t>((i + 1) * 0x9C40);
   for (auto& group : shadow_) group.fill(0);
   for (auto& group : slots_) group.fill(0);
@@ -282,10 +284,16 @@ void Model::classify_descriptors(int64_t t) {
 
     if (table_init_[lane] != flight.init_id) {
       std::fill(table_[lane].begin(), table_[lane].end(), Entry());
+      std::fill(flt_bad_[lane].begin(), flt_bad_[lane].end(), false);
       table_init_[lane] = flight.init_id;
     }
-    const Entry& entry = table_[lane][flight.index];
-    flight.before      = entry;
+    flight.before = table_[lane][flight.index];
+    if (flt_bad_[lane][flight.index]) {
+      flight.before = Entry();
+      count(kCntFltPerr);
+      set_irq(kIrqFltPerr);
+    }
+    const Entry& entry = flight.before;
 
     bool fresh   = entry.valid && (trace.tq - entry.ts) <= static_cast<int64_t>(trace.gap);
     bool tag_eq  = entry.tag == flight.tag;
@@ -323,7 +331,19 @@ void Model::classify_descriptors(int64_t t) {
       last                 = lane;
       count(kCntRowReads);
       count(kCntTileUse);
-      for (int m = 0; m < kUplinks; m++) flight.remote[m] = remote_read(flight.trace.leaf, m);
+      bool perr = false;
+      for (int m = 0; m < kUplinks; m++) {
+        if (ctb_bad_[flight.trace.tile][static_cast<size_t>(flight.trace.leaf) * kUplinks + m]) {
+          flight.remote[m] = 0;
+          perr             = true;
+        } else {
+          flight.remote[m] = remote_read(flight.trace.leaf, m);
+        }
+      }
+      if (perr) {
+        count(kCntCtbPerr);
+        set_irq(kIrqCtbPerr);
+      }
     } else {
       count(kCntTileOvf);
     }
@@ -394,9 +414,11 @@ void Model::finish_descriptors(int64_t t) {
       if (write) {
         if (table_init_[lane] != flight.init_id) {
           std::fill(table_[lane].begin(), table_[lane].end(), Entry());
+          std::fill(flt_bad_[lane].begin(), flt_bad_[lane].end(), false);
           table_init_[lane] = flight.init_id;
         }
-        table_[lane][flight.index] = entry;
+        table_[lane][flight.index]   = entry;
+        flt_bad_[lane][flight.index] = false;
         trace.wrote           = true;
         trace.wrote_inherited = trace.cls == kClassStart && entry.inherited;
       }
@@ -412,6 +434,20 @@ const DescTrace* Model::trace_of(int64_t t, int lane) const {
   const DescTrace& trace = out_trace_[slot(t + kLatency)][lane];
   if (!out_ring_[slot(t + kLatency)].dec[lane].valid || trace.t != t) return nullptr;
   return &trace;
+}
+
+// -------------------------------------------------------------- injected errors
+void Model::inject_flt_error(int lane, uint32_t index) {
+  if (table_init_[lane] != init_start_) {
+    std::fill(table_[lane].begin(), table_[lane].end(), Entry());
+    std::fill(flt_bad_[lane].begin(), flt_bad_[lane].end(), false);
+    table_init_[lane] = init_start_;
+  }
+  flt_bad_[lane][index & (kFltEntries - 1)] = true;
+}
+
+void Model::inject_ctb_error(int copy, uint16_t leaf, int uplink) {
+  ctb_bad_[copy & 1][static_cast<size_t>(leaf & 0x3FF) * kUplinks + (uplink & 0x3F)] = true;
 }
 
 // -------------------------------------------------------------- selector tiles
@@ -450,6 +486,7 @@ void Model::run_ctb_queues() {
 
   if (c == init_start_ + 8) {
     std::fill(ctb_.begin(), ctb_.end(), CtbEntry());
+    for (auto& copy : ctb_bad_) std::fill(copy.begin(), copy.end(), false);
     for (auto& queue : ctb_queue_) queue.clear();
   }
 
@@ -457,7 +494,9 @@ void Model::run_ctb_queues() {
   for (auto& queue : ctb_queue_) {
     if (queue.empty()) continue;
     const CtbWrite& write = queue.front();
-    CtbEntry& entry = ctb_[static_cast<size_t>(write.leaf) * kUplinks + write.uplink];
+    size_t index    = static_cast<size_t>(write.leaf) * kUplinks + write.uplink;
+    CtbEntry& entry = ctb_[index];
+    for (auto& copy : ctb_bad_) copy[index] = false;
     entry.metric  = write.metric;
     entry.epoch   = write.epoch;
     entry.written = true;
@@ -725,7 +764,7 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
       win_quad_ = (win_quad_ + 1) & 0x3F;
       return;
     case reg::kIrqStatus: {
-      uint32_t clear = apb.wdata & 0x1FF;
+      uint32_t clear = apb.wdata & bytes & 0x1FF;
       irq_status_ &= ~clear;
       return;
     }

@@ -250,6 +250,16 @@ class Model {
   uint8_t  shadow_slot(int group, int slot) const { return shadow_[group][slot]; }
   void     note_commit_idle() { commit_idle_seen_ = true; }
 
+  // injected storage errors, applied from the current cycle on
+  // A flowlet entry with a parity error reads as empty and is counted by
+  // every lookup that reads the bank (section 5.9) until a write replaces it;
+  // call only when no write to the entry is waiting.
+  void inject_flt_error(int lane, uint32_t index);
+  // A from-leaf entry of one copy with a parity error reads as metric 0, and
+  // every row read of that copy that finds one counts once (section 8.4),
+  // until an update or an init rewrites it.
+  void inject_ctb_error(int copy, uint16_t leaf, int uplink);
+
   // hash-path helper shared with the checkers
   static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
 
@@ -363,6 +373,7 @@ class Model {
   // flowlet tables
   std::vector<std::vector<Entry>> table_;
   std::array<int64_t, kLanes> table_init_{};
+  std::vector<std::vector<bool>> flt_bad_;
 
   // selection
   int rotate_ = 0;
@@ -375,6 +386,7 @@ class Model {
 
   // from-leaf table
   std::vector<CtbEntry> ctb_;
+  std::array<std::vector<bool>, 2> ctb_bad_;
   std::array<std::deque<CtbWrite>, kCtbQueues> ctb_queue_;
   std::vector<CtbWrite> ctb_entering_;
   std::vector<CtbWrite> ctb_arriving_;

@@ -5,7 +5,8 @@
 TB_DIR      := dv/tb
 TB_MODEL    := dv/model
 TB_SOURCES  := $(abspath $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_env.cpp $(TB_DIR)/tb_tests.cpp \
-                $(TB_DIR)/tb_corner.cpp $(TB_DIR)/tb_fabric.cpp $(TB_MODEL)/asl_model.cpp)
+                $(TB_DIR)/tb_corner.cpp $(TB_DIR)/tb_fabric.cpp $(TB_DIR)/tb_errors.cpp \
+                $(TB_MODEL)/asl_model.cpp)
 TB_HEADERS  := $(wildcard $(TB_DIR)/*.h $(TB_MODEL)/*.h sw/include/asl_regs.h)
 TB_RTL      := $(wildcard rtl/*.v rtl/*.f rtl/units/*.v rtl/lib/*.v rtl/include/*.vh)
 
@@ -19,9 +20,12 @@ TB_FLOWLET_hash_only  := 0
 # ---------------------------------------------------------------- builds
 tb-build: $(foreach b,$(BUILDS),$(BUILD)/tb/$(b)/Vasl_top)
 
-$(BUILD)/tb/%/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_FILES) $(TB_DIR)/tb.mk
+# The error tests reach the RAM arrays through VPI to flip stored bits.
+$(BUILD)/tb/%/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_FILES) $(TB_DIR)/tb.mk \
+                        $(TB_DIR)/tb_errors.vlt
 	@mkdir -p $(BUILD)/tb/$*
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb/$* -f rtl/asl_$*.f $(SVA_FILES) \
+	$(VERILATOR) $(VFLAGS) --vpi --Mdir $(BUILD)/tb/$* $(TB_DIR)/tb_errors.vlt \
+	  -f rtl/asl_$*.f $(SVA_FILES) \
 	  --top-module asl_top -o Vasl_top \
 	  -CFLAGS "-I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL)) -I$(abspath sw/include)" \
 	  -CFLAGS "-DASL_TB_CONG=$(TB_CONG_$*) -DASL_TB_FLOWLET=$(TB_FLOWLET_$*) -DVL_USER_STOP" \

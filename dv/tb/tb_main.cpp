@@ -10,6 +10,7 @@
 #include "Vasl_top.h"
 #include "tb_corner.h"
 #include "tb_env.h"
+#include "tb_errors.h"
 #include "tb_fabric.h"
 #include "tb_tests.h"
 #include "verilated.h"
@@ -65,6 +66,9 @@ int main(int argc, char** argv) {
       {"t3", tb::test_t3},
       {"t2", tb::test_t2},
       {"t2_speed400", tb::test_t2_speed400},
+      {"flt_parity", tb::test_flt_parity},
+      {"ctb_parity", tb::test_ctb_parity},
+      {"irq", tb::test_irq},
       {"gap_edge", tb::test_gap_edge},
       {"wrap", tb::test_wrap},
   };
