@@ -16,7 +16,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
           --x-assign unique --x-initial unique \
           -Irtl/include -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lz"
 
-.PHONY: all ci lint elab test formal mutants synth pnr clean
+.PHONY: all ci lint elab test coverage formal mutants synth pnr clean
 all: lint elab test
 
 # The continuous-integration set, run by .ci/run.
@@ -49,6 +49,7 @@ TOP_TESTS  :=
 -include dv/tb/tb_corner.mk
 -include dv/tb/tb_fabric.mk
 -include dv/tb/tb_errors.mk
+-include dv/cov/cov.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@dv/scripts/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)

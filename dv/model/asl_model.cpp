@@ -627,6 +627,14 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   uint16_t addr   = apb.addr & 0xFFC;
   if (apb.write) return expect;
 
+  // section 9.1: an unaligned address is unmapped
+  if (apb.addr & 3) {
+    expect.rdata      = 0;
+    expect.rdata_mask = 0xFFFFFFFFu;
+    expect.err        = true;
+    return expect;
+  }
+
   auto rw = [&](uint32_t value, uint32_t mask, bool known) {
     expect.rdata      = value & mask;
     expect.rdata_mask = known ? mask : 0;
@@ -637,7 +645,7 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   } else if (addr == reg::kBuild) {
     rw((cong_ ? 1u : 0u) | (flowlet_ ? 2u : 0u), 0x3, true);
   } else if (addr == reg::kCtrl) {
-    rw(ctrl_, 0x1, true);
+    rw(cong_ ? ctrl_ : 0u, 0x1, true);
   } else if (addr == reg::kCmd || addr == reg::kCommit) {
     expect.err_known = false;
   } else if (addr == reg::kStatus) {
@@ -709,7 +717,11 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
   expect.err       = false;
   expect.err_known = true;
 
-  // read-only and unmapped
+  // unaligned, read-only and unmapped
+  if (apb.addr & 3) {
+    expect.err = true;
+    return;
+  }
   bool read_only = addr == reg::kId || addr == reg::kBuild || addr == reg::kStatus ||
                    addr == reg::kCommitStat ||
                    (addr >= reg::kGroupValid0 && addr < reg::kGroupValid0 + 32) ||

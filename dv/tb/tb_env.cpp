@@ -102,6 +102,8 @@ void Env::reset(int low_cycles) {
   status_changes_.clear();
   init_starts_.assign(1, 0);
   commit_cycles_.clear();
+  gap_raises_.clear();
+  gap_seen_ = 16;
   admin_           = 0;
   admin_next_      = 0;
   admin_effective_ = -1;
@@ -248,11 +250,20 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
         commit_between = true;
     bool usable = prev.kind != asl::kNoPath && kind != asl::kNoPath && prev.group == trace->group;
 
+    // a gap raised after the previous packet does not cover an idle time
+    // already longer than the old gap (section 5.5)
+    bool raised_between = false;
+    for (const auto& raise : gap_raises_)
+      if (raise.first > prev.t && raise.first <= t &&
+          ns - prev.ns >= (static_cast<uint64_t>(raise.second) << q_hist_[t % kHist]))
+        raised_between = true;
+
     // reorder invariant
-    uint64_t limit = static_cast<uint64_t>(trace->gap) << model_->quantum();
+    // the quantum in force when the descriptor was on the pins
+    uint64_t limit = static_cast<uint64_t>(trace->gap) << q_hist_[t % kHist];
     if (usable && ns - prev.ns < limit && uplink != prev.uplink) {
       stats_.flow_pairs++;
-      bool excused = init_between || commit_between ||
+      bool excused = init_between || commit_between || raised_between ||
                      uplink_down_between(prev.uplink, prev.t + 7, t + 7) ||
                      (prev.kind == asl::kRemap && status_change_between(prev.t + 7, t + 7));
       if (excused)
@@ -260,7 +271,9 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
       else
         fail("reorder: lane " + std::to_string(lane) + " flow moved from uplink " +
              std::to_string(prev.uplink) + " (t=" + std::to_string(prev.t) + ") to " +
-             std::to_string(uplink) + " within the gap with its path up | " + asl::describe(*trace));
+             std::to_string(uplink) + " within the gap with its path up (" +
+             std::to_string(ns - prev.ns) + " ns apart, gap " + std::to_string(limit) +
+             " ns, previous kind " + std::to_string(prev.kind) + ") | " + asl::describe(*trace));
     } else if (usable && ns - prev.ns < limit) {
       stats_.flow_pairs++;
     }
@@ -345,6 +358,8 @@ void Env::tick() {
 
   if (cycle_ >= 0) {
     ns_hist_[cycle_ % kHist] = static_cast<int64_t>(model_->now_ns());
+    q_hist_[cycle_ % kHist]  = model_->quantum();
+    q_hist_[cycle_ % kHist]  = model_->quantum();
     asl::ApbExpect expect = model_->step(in);
     if (cycle_ == model_->last_init() && (init_starts_.empty() || init_starts_.back() != cycle_))
       init_starts_.push_back(cycle_);
@@ -360,14 +375,21 @@ void Env::tick() {
 
       // bookkeeping the harness keeps for itself
       if (apb_write_ && !apb_err_) {
+        uint32_t bytes = 0;
+        for (int i = 0; i < 4; i++)
+          if ((apb_strb_ >> i) & 1) bytes |= 0xFFu << (8 * i);
         if (apb_addr_ == reg::kAdminLo || apb_addr_ == reg::kAdminHi) {
           uint64_t base  = admin_effective_ > cycle_ ? admin_next_ : admin_;
-          uint64_t value = apb_wdata_;
-          if (apb_addr_ == reg::kAdminLo)
-            admin_next_ = (base & 0xFFFFFFFF00000000ull) | value;
-          else
-            admin_next_ = (base & 0xFFFFFFFFull) | (value << 32);
+          uint64_t mask  = apb_addr_ == reg::kAdminLo ? uint64_t{bytes} : uint64_t{bytes} << 32;
+          uint64_t value = apb_addr_ == reg::kAdminLo ? uint64_t{apb_wdata_}
+                                                      : uint64_t{apb_wdata_} << 32;
+          admin_next_      = (base & ~mask) | (value & mask);
           admin_effective_ = cycle_ + 1;
+        }
+        if (apb_addr_ == reg::kGap) {
+          uint32_t value = ((gap_seen_ & ~bytes) | (apb_wdata_ & bytes)) & 0xFFF;
+          if (value > gap_seen_) gap_raises_.push_back({cycle_, gap_seen_});
+          gap_seen_ = value;
         }
         if (apb_addr_ == reg::kCommit) commit_cycles_.push_back({cycle_, apb_wdata_ & 0xFF});
       }

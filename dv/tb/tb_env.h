@@ -154,6 +154,7 @@ class Env {
   std::vector<uint64_t> snap_hist_;     // uplink_up & ~admin per cycle
   std::vector<uint8_t> valid_hist_;     // desc_valid per cycle
   std::vector<int64_t> ns_hist_ = std::vector<int64_t>(kHist, 0);
+  std::vector<uint32_t> q_hist_ = std::vector<uint32_t>(kHist, 6);
   uint64_t admin_ = 0;
   int64_t admin_effective_ = 0;
   uint64_t admin_next_ = 0;
@@ -161,6 +162,8 @@ class Env {
   std::vector<int64_t> status_changes_;
   std::vector<int64_t> init_starts_;
   std::vector<std::pair<int64_t, int>> commit_cycles_;
+  std::vector<std::pair<int64_t, uint32_t>> gap_raises_;
+  uint32_t gap_seen_ = 16;
   uint64_t last_snap_ = ~0ull;
 
   struct LastDecision {

@@ -9,6 +9,7 @@
 
 #include "Vasl_top.h"
 #include "tb_corner.h"
+#include "tb_cover.h"
 #include "tb_env.h"
 #include "tb_errors.h"
 #include "tb_fabric.h"
@@ -69,6 +70,9 @@ int main(int argc, char** argv) {
       {"flt_parity", tb::test_flt_parity},
       {"ctb_parity", tb::test_ctb_parity},
       {"irq", tb::test_irq},
+      {"cov_regs", tb::test_cov_regs},
+      {"cov_points", tb::test_cov_points},
+      {"cov_reg_edges", tb::test_cov_reg_edges},
       {"gap_edge", tb::test_gap_edge},
       {"wrap", tb::test_wrap},
   };

@@ -19,21 +19,21 @@ $(CTB_BIN): $(CTB_DEPS)
 	  >$(CTB_DIR)/build.log 2>&1 || { cat $(CTB_DIR)/build.log; exit 1; }
 
 test-ctb_random: $(CTB_BIN)
-	@dv/scripts/run_test.sh $(BUILD)/results ctb_random 90 $(CTB_BIN) \
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_random 240 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+31 +mode=random +seed=31
 
 test-ctb_queue: $(CTB_BIN)
-	@dv/scripts/run_test.sh $(BUILD)/results ctb_queue 90 $(CTB_BIN) \
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_queue 240 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+32 +mode=queue +seed=32
 
 test-ctb_scrub: $(CTB_BIN)
-	@dv/scripts/run_test.sh $(BUILD)/results ctb_scrub 90 $(CTB_BIN) \
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_scrub 240 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+33 +mode=scrub +seed=33
 
 test-ctb_race: $(CTB_BIN)
-	@dv/scripts/run_test.sh $(BUILD)/results ctb_race 90 $(CTB_BIN) \
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_race 240 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+34 +mode=race +seed=34
 
 test-ctb_overrun: $(CTB_BIN)
-	@dv/scripts/run_test.sh $(BUILD)/results ctb_overrun 90 $(CTB_BIN) \
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_overrun 240 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+35 +mode=overrun +seed=35
