@@ -9,6 +9,8 @@ The top-level testbench drives ``asl_top`` through Verilator from C++. One
 binary is built for each shipped build (``rtl/asl_full.f``,
 ``rtl/asl_hash_flowlet.f`` and ``rtl/asl_hash_only.f``) with the bound
 checkers of ``dv/sva`` compiled in, and the test is chosen with ``+test=``.
+The binaries are built with VPI access, through which the error tests flip
+bits of the RAM arrays.
 
 Every test starts from random initial state (``+verilator+rand+reset+2``)
 with a fixed seed. A failed bound assertion ends the test with the cycle
@@ -43,11 +45,16 @@ decision               valid, uplink and kind equal the model in every cycle
 latency                a decision is valid exactly 16 cycles after its
                        descriptor, counted without the model
 snapshot               no decision names an uplink that was down, or
-                       ADMIN_DOWN, in cycle t+7
+                       ADMIN_DOWN, in cycle t+7. ADMIN_DOWN writes are
+                       followed byte by byte as their strobes select
 reorder                two packets of one flow less than the gap apart take
                        one path unless that path went down, a flush or a
-                       commit of the group came between, or the first was a
-                       remap and some status changed
+                       commit of the group came between, the first was a
+                       remap and some status changed, or the gap was raised
+                       between them when the idle time had already reached
+                       the old gap (specification section 5.5). The gap is
+                       counted in the quantum in force in the cycle of the
+                       later descriptor
 member loss            a flow on its live slot member keeps it while it
                        takes the hash path
 pick response          valid and shim word equal the model
@@ -65,83 +72,322 @@ stay meaningful after a first mismatch with the model.
 2 Tests
 =======
 
+The top-level tests, the unit tests and the formal runs are described in
+this section, together with the coverage flow.
+
+2.1 Top-level tests
+-------------------
+
 Each test runs on the builds listed and is added to ``make test`` as
 ``test-top_<test>_<build>``. The tests are listed in the table below.
 
-===============  ===================  =========================================
-Test             Builds               Stimulus
-===============  ===================  =========================================
-smoke            all                  ID and BUILD reads, four groups written
-                                      through WIN_ADDR and WIN_DATA and
-                                      committed, the init awaited, then 3,000
-                                      cycles of traffic on all lanes with picks
-random           all                  60,000 cycles at 85% load and 90%
-                                      continuation with slot edits and commits,
-                                      disables, ADMIN_DOWN writes, uplink
-                                      flaps, gap changes downward, a flush with
-                                      new seeds, counter clears, refused and
-                                      out-of-range writes, transmit events,
-                                      arrivals with good and bad versions,
-                                      picks, and an uncommitted group
-reset            all                  five resets, four of them asserted
-                                      between edges under traffic. Descriptors,
-                                      events, arrivals and picks are driven in
-                                      reset, and a descriptor and an APB
-                                      access are placed in cycle 0
-burst            full, hash_flowlet   bursts of 2 to 16 packets of a new flow
-                                      at every spacing of 0 to 14 idle cycles
-                                      with equal metrics, then the path of a
-                                      primed flow pulsed low for 1, 2 and 8
-                                      cycles at offsets -12 to 26 against a
-                                      burst of eight packets
-commit_traffic   all                  30 commits (whole groups and single
-                                      slots) under full load, then an uplink
-                                      falling at 32 offsets and an ADMIN_DOWN
-                                      bit set at 16 offsets, each measured
-                                      against the 8-cycle bound (T4)
-t1               full                 20,000 cycles of a new flow on every lane
-                                      in every cycle with transmit events and
-                                      arrivals. The decision rate, congestion
-                                      decisions and tile overflows are printed
-gap_edge         full, hash_flowlet   pairs of packets of one flow spaced from
-                                      gap - 1 to gap + 1 quanta at every phase
-                                      of the quantum, at 64 ns with gap 4 and
-                                      at 1.024 us with gap 10 (DR9)
-wrap             full                 quantum 64 ns and gap 3072 under 90%
-                                      load, with 64 flows idle for about one
-                                      timestamp wrap (DR8)
-===============  ===================  =========================================
+=====================  ===================  =========================================
+Test                   Builds               Stimulus
+=====================  ===================  =========================================
+smoke                  all                  ID and BUILD reads, four groups written
+                                            through WIN_ADDR and WIN_DATA and
+                                            committed, the init awaited, then 3,000
+                                            cycles of traffic on all lanes with picks
+random                 all                  60,000 cycles at 85% load and 90%
+                                            continuation with slot edits and commits,
+                                            disables, ADMIN_DOWN writes, uplink
+                                            flaps, gap changes downward, a flush with
+                                            new seeds, counter clears, refused and
+                                            out-of-range writes, transmit events,
+                                            arrivals with good and bad versions,
+                                            picks, and an uncommitted group
+reset                  all                  five resets, four of them asserted
+                                            between edges under traffic. Descriptors,
+                                            events, arrivals and picks are driven in
+                                            reset, and a descriptor and an APB
+                                            access are placed in cycle 0
+burst                  full, hash_flowlet   bursts of 2 to 16 packets of a new flow
+                                            at every spacing of 0 to 14 idle cycles
+                                            with equal metrics, then the path of a
+                                            primed flow pulsed low for 1, 2 and 8
+                                            cycles at offsets -12 to 26 against a
+                                            burst of eight packets
+commit_traffic         all                  30 commits (whole groups and single
+                                            slots) under full load, then an uplink
+                                            falling at 32 offsets and an ADMIN_DOWN
+                                            bit set at 16 offsets, each measured
+                                            against the 8-cycle bound (T4)
+t1                     full                 20,000 cycles of a new flow on every lane
+                                            in every cycle with transmit events and
+                                            arrivals. The decision rate, congestion
+                                            decisions and tile overflows are printed
+gap_edge               full, hash_flowlet   pairs of packets of one flow spaced from
+                                            gap - 1 to gap + 1 quanta at every phase
+                                            of the quantum, at 64 ns with gap 4 and
+                                            at 1.024 us with gap 10 (DR9)
+wrap                   full                 quantum 64 ns and gap 3072 under 90%
+                                            load, with 64 flows idle for about one
+                                            timestamp wrap (DR8)
+review_cases           full, hash_flowlet   the cases R2.1 to R2.5 of the second
+                                            design review are driven with flows that
+                                            share an index or H0[30:0] and with
+                                            uplinks taken down around them, and case
+                                            R2.1 is repeated at every spacing of 1 to
+                                            9 cycles, each decision and the class
+                                            counters being checked directly
+idle_wrap              full, hash_flowlet   16 flows on all lanes are left idle for
+                                            one timestamp wrap and 40 to 1,548 more
+                                            quanta at 64 ns and gap 3072, under new
+                                            flows on every lane in every cycle, and
+                                            each must start afresh on return while
+                                            SWEEP_OVR stays zero (DR8)
+gap_phase              full, hash_flowlet   at 64 ns with gap 3 and at 1.024 us with
+                                            gap 10, flows start just before and as an
+                                            init ends and on both sides of the
+                                            post-init window clear, STATUS is read in
+                                            those cycles, and pairs of packets spaced
+                                            gap - 1 to gap + 1 quanta (and 9.3 us)
+                                            are sent at 16 phases (DR9)
+seed_flush             full, hash_flowlet   new seeds and a new quantum are written
+                                            under full traffic of 192 flows, every
+                                            decision is checked against the slot
+                                            member under the seeds of its init, the
+                                            flows that move at the flush must be
+                                            those whose slot member changed, and a
+                                            flush during the init must be refused
+                                            (DR10)
+shadow_flush           all                  the member shadow of a group is read back
+                                            after a flush, and a one-slot edit is
+                                            committed under traffic, which must move
+                                            only the flows of that slot, the tracked
+                                            ones at their next flowlet (DR11)
+member_loss            all                  uplinks 2 and then 1 of a four-member
+                                            group go down and recover under periodic
+                                            traffic of 43 flows, every decision is
+                                            checked against its expected path, and a
+                                            colliding flow must take the listed move
+                                            through uplinks 2, 3, 4 and 2, while in
+                                            the flowlet builds a tracked flow stays
+                                            on uplink 3 (DR3)
+collision_inherited    full, hash_flowlet   a flow collides with another flow's fresh
+                                            entry, installs its hash path inherited
+                                            once that entry is stale and keeps it,
+                                            and STARTS, HITS, COLLISIONS, INHERITED
+                                            and CONG must grow by the expected counts
+bank_conflict          full, hash_flowlet   bursts of 2 to 64 packets on all lanes,
+                                            with the flows of each lane hashed to one
+                                            bank, at gap 2000, where every flow must
+                                            keep the path of its first packet and
+                                            FLT_PERR must stay zero
+cong_cases             full                 feedback arrivals set remote metrics for
+                                            tags inside and outside a group, and
+                                            single, paired and fourfold starts in one
+                                            cycle, two of them to leaves of one leaf
+                                            bank, and ties of equal metrics are
+                                            checked against the tile arbitration, the
+                                            tile choice and TILE_OVF (DR6)
+t3                     full                 30,000 cycles at full rate with four
+                                            interleaved flows a lane, 95%
+                                            continuation, transmit events and
+                                            feedback arrivals, with row reads and
+                                            flowlet writes per packet and selector
+                                            use printed against their T3 targets
+                                            (DR12)
+t2                     full, hash_only      the fabric model of 8 spines and 48
+                                            remote leaves, with uplink 13 at 40%
+                                            capacity, carries flows of bounded Pareto
+                                            size at 70% load, and the max/mean
+                                            normalized uplink utilization is printed
+                                            against the T2 target in the full build
+                                            and as a comparison figure in the
+                                            hash-only build
+t2_speed400            full                 the traffic of t2 with the SPEED code of
+                                            the 40% uplink rounded up to 400G, whose
+                                            figure is printed as a variant
+flt_parity             full, hash_flowlet   in 16 rounds a bit of a quiet flow's
+                                            flowlet entry is flipped through VPI
+                                            under 70% load, and the flow's next
+                                            packet must start, count once in FLT_PERR
+                                            and raise IRQ_STATUS and the ``irq`` pin,
+                                            and the entry rewritten by that start
+                                            must then be kept
+ctb_parity             full                 from-leaf entries of one leaf holding
+                                            metric 7 are flipped in both copies, in
+                                            copy 1 only and ahead of scrub passes,
+                                            and starts to that leaf must choose an
+                                            uplink flipped in both copies, count each
+                                            row read of a flipped entry in CTB_PERR
+                                            and raise the interrupt, while an arrival
+                                            must clear the error and scrub passes
+                                            must leave it
+irq                    full, hash_flowlet   the ``irq`` pin is checked cycle by cycle
+                                            against IRQ_STATUS and IRQ_ENABLE of the
+                                            cycle before through enable writes,
+                                            partial strobes and W1C, INIT_DONE after
+                                            a flush, COMMIT_DONE after commits and a
+                                            disable, SHIM_BAD after bad versions, and
+                                            a W1C in, before and after the cycle of a
+                                            set
+cov_regs               all                  every word offset below 0x200 is read,
+                                            writable fields are written with every
+                                            strobe pattern, read-only registers and
+                                            out-of-range values are written,
+                                            commands and commits are sent while busy,
+                                            and each quantum from 6 to 12 and three
+                                            clock periods are used under traffic
+cov_points             all                  one scenario for each cover point of
+                                            section 3 under 90% load, each scenario
+                                            counting itself in a ``cover`` line of
+                                            the log
+cov_reg_edges          full, hash_only      reads and writes at unaligned addresses,
+                                            which the specification makes unmapped,
+                                            and CTRL written and read in a build
+                                            without congestion
+=====================  ===================  =========================================
 
-A test is added by writing a function in ``dv/tb/tb_tests.cpp``, naming it in
-the table of ``dv/tb/tb_main.cpp``, and adding one ``TB_TEST`` line to
-``dv/tb/tb.mk`` with its builds, time-out and seed.
+A test is added by writing a function in one of the test files
+(``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
+``tb_errors.cpp`` or ``tb_cover.cpp``), declaring it in the header of that
+file and naming it in the table of ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line
+with its builds, time-out and seed is then added to the make fragment of that
+file (``dv/tb/tb.mk``, ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk`` or
+``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+``dv/tb/tb.mk``.
+
+2.2 Unit tests
+--------------
+
+The unit tests drive single units, and ``asl_top`` in the latency tests,
+through Verilator from C++ against models of their own. Each is added to
+``make test`` as ``test-<test>``. The unit tests are listed in the table
+below.
+
+======================  ==============  ==========================================
+Test                    Unit            Check
+======================  ==============  ==========================================
+age                     asl_age         timebase, tick, epoch and init start
+                                        against a cycle model
+chg_mod                 asl_chg_mod     the remap modulo for every dividend and
+                                        every count (DR7)
+chg_kth                 asl_chg_kth     the k-th live select against a reference,
+                                        including ranks at or above the live
+                                        count
+chg_tables              asl_chg         group tables, window accesses, commits
+                                        and the hash path against a model, with
+                                        reads racing a commit
+csr                     asl_csr         registers, APB responses, commands, busy
+                                        refusals, counters and ``irq`` against a
+                                        register model in the full build
+csr_sat                 asl_csr         the same with counters cut to 6 bits, so
+                                        that they saturate
+csr_hash_only           asl_csr         the same without congestion or flowlets
+csr_header              register map    the values of ``sw/include/asl_regs.h``
+                                        against ``rtl/include/asl_regs.vh``
+ctb_random              asl_ctb         four writes a cycle and every row read
+                                        against a queue and decay model, with
+                                        parity flips, an init and a reset (DR4)
+ctb_queue               asl_ctb         one column queue written in every cycle,
+                                        with its drops counted (DR4)
+ctb_scrub               asl_ctb         scrub passes under sparse writes with
+                                        parity flips
+ctb_race                asl_ctb         writes and reads aimed at the rows that
+                                        the scrub visits after an epoch advance
+ctb_overrun             asl_ctb         an epoch fast enough that a scrub pass
+                                        must overrun
+dre_directed            asl_dre         saturation, decay at several shifts and
+                                        the quantizer for every speed code and
+                                        threshold pattern against a cycle model
+dre_random              asl_dre         1,000,000 random cycles against the model
+fbrx                    asl_fbrx        shim fields of arrivals against a field
+                                        model, with resets in mid-traffic
+flt_unit                asl_flt         lookups, forwarding at every spacing of 1
+                                        to 15 cycles, the write buffer, the
+                                        sweeper, the timestamp wrap, parity
+                                        errors and the init clear against a
+                                        one-at-a-time model (DR1, DR8)
+flt_sweep               asl_flt         sweeper writes against drains and lookups
+                                        in its window, at 2 rows a bank
+hash                    asl_hash        H0 and H1 against zlib's ``crc32``
+                                        around seed loads and a reset (DR10)
+latency_<build>         asl_top         decision latency and reset behaviour,
+                                        with a descriptor and an ID read in
+                                        cycle 0, in each build
+sel_directed            asl_sel         tile arbitration and choice in directed
+                                        phases against a model (DR6)
+sel_random              asl_sel         300,000 random cycles against the model
+======================  ==============  ==========================================
+
+In the latest results ctb_scrub and ctb_race ended at their wall-clock
+time-out without a ``TEST PASS`` line.
+
+2.3 Formal runs
+---------------
+
+The formal runs are started by ``make formal`` and use SymbiYosys with the
+smtbmc engine and bitwuzla. They are listed in the table below.
+
+==================  =============================================  ==================
+Target              Property                                       Bound
+==================  =============================================  ==================
+formal-chg_select   at 4 paths, the k-th select finds the live     unbounded proof,
+                    path of the given rank and nothing when the    k-induction at
+                    rank is not below the live count, the modulo   depth 4
+                    equals the dividend modulo counts 1 to 4, and
+                    the modulo feeding the select from a
+                    non-empty live vector always finds a live
+                    path
+formal-flt          at 16 entries (2 rows a bank) and a 16-entry   unbounded proof,
+                    write buffer, the entries read at s8 and s15   k-induction at
+                    equal a reference memory updated in            depth 1 in 25
+                    descriptor order, the dependence flag is set   tasks that must
+                    exactly when an older tracked descriptor of    all pass
+                    the index entered 1 to 8 cycles before, and
+                    an entry cleared by the sweeper is accepted
+                    only while it is stale (DR1)
+==================  =============================================  ==================
+
+The flowlet-store proof assumes no init clear, no write-buffer drop, lane
+writes stamped with the current timestamp, a constant gap and no timestamp
+wrap.
+
+2.4 Coverage
+------------
+
+``make coverage`` rebuilds the top-level tests and the unit tests with
+Verilator line coverage, which also counts the arms of if, case and ?:, runs
+them with the commands and seeds of their ordinary targets, and merges the
+data over tests and builds. Line and branch coverage of the files under
+``rtl/`` must each reach 90%. Points that no test can reach are excluded, and
+each exclusion is listed with its reason in ``dv/cov/exclusions.txt``. The
+unit tests csr_header, flt_unit and flt_sweep and the latency tests are not
+part of the run.
 
 3 Cover points
 ==============
 
-The cover points below are counted from the test logs (the ``stats`` line and
-the counters printed at the end). They are not yet collected as functional
-coverage.
+The cover points below are counted from the test logs, that is from the
+``stats`` line, the counters printed at the end and the T4 line, and from
+the ``cover`` counters that the cov_points test prints for each scenario it
+completed. ``make coverage`` reports each point as hit or missed from these
+logs. They are not collected as functional coverage in the simulator.
 
-=============================  ============================================
-Cover point                    Test
-=============================  ============================================
-every decision kind            random, t1
-hit, start and collision       random, burst
-dependent descriptor           burst
-tile overflow                  t1, random
-commit under traffic           commit_traffic, random
-disable and recommit           random
-post-init window               smoke, random
-flush refused while busy       random
-seeds changed at a flush       random
-from-leaf queue merge          random, t1
-bad shim version               random, reset
-uplink flap inside a burst     burst
-status and ADMIN_DOWN falls    commit_traffic
-reset under traffic            reset
-access in cycle 0              reset
-=============================  ============================================
+=============================  ==================================================
+Cover point                    Tests
+=============================  ==================================================
+every decision kind            random, t1, review_cases, cov_points
+hit, start and collision       random, burst, review_cases, collision_inherited,
+                               cov_points
+dependent descriptor           burst, review_cases, bank_conflict, flt_parity,
+                               cov_points
+tile overflow                  t1, random, cong_cases, t3, cov_points
+commit under traffic           commit_traffic, random, shadow_flush, irq,
+                               cov_points
+disable and recommit           random, irq, cov_points
+post-init window               smoke, random, gap_phase, seed_flush, cov_points
+flush refused while busy       random, seed_flush, cov_regs, cov_points
+seeds changed at a flush       random, seed_flush, cov_points
+from-leaf queue merge          random, t1, cov_points
+bad shim version               random, reset, irq, cov_regs, cov_points
+uplink flap inside a burst     burst, cov_points
+status and ADMIN_DOWN falls    commit_traffic, cov_points
+reset under traffic            reset, cov_points
+access in cycle 0              reset, cov_points
+=============================  ==================================================
 
 4 Model decisions
 =================
@@ -177,17 +423,16 @@ The items below are not modelled or not tested at the top level.
   STATUS flags in the hash-only build), because the specification does not
   name which registers belong to a removed unit.
 * FLT_WRITES, SWEEP_OVR and SCRUB_OVR are printed and not compared. The
-  model has no sweeper or scrub engine.
+  model has no sweeper or scrub engine. The idle_wrap test checks by itself
+  that SWEEP_OVR stays zero under hashed traffic.
 * COMMIT_STAT.busy, COMMITS and GROUP_VALID are compared only after a read has
   shown busy clear, because the commit duration is not specified.
-* The ``irq`` pin is checked only in reset. IRQ_STATUS bits are compared 40
-  cycles after their last event.
-* Parity errors and write-buffer drops cannot be caused from the ports, so
-  FLT_PERR, CTB_PERR and WB_DROP are only checked to stay zero.
-* The design review cases DR4 and DR5 (to-leaf table and change bits) wait
-  for that table. DR8 (an idle time longer than the wrap at the largest gap)
-  and DR9 (spacings around the gap) are covered by the wrap and gap_edge
-  tests at one seed each. DR10 and DR11 are exercised by random traffic but
-  have no directed test.
-* The spine and remote-leaf fabric model and the T2 and T3 figures are not
-  built yet.
+* WB_DROP has no top-level test, because the model does not predict the
+  timing of the write buffer. It is only checked to stay zero, and the
+  flowlet-store proof assumes that no drop occurs.
+* The remote leaves of the fabric model keep a metric for each uplink and
+  return feedback from it. They run only this table and feedback behaviour,
+  not the full reference model.
+* The to-leaf table and the feedback picks are not built, so the design
+  review cases DR5 and R2.6 have no test, and the model gives pick responses
+  a zero feedback tag and metric (section 4).

@@ -129,9 +129,8 @@ bool test_cov_regs(Env& env) {
                         static_cast<uint16_t>(reg::kCounters + 4 * 27)})
     env.apb_write(addr, 0xFFFFFFFFu);
 
-  // read-write fields with every strobe pattern. The harness keeps its own
-  // ADMIN_DOWN history from whole-word writes, so descriptors are held off
-  // while these partial writes land.
+  // read-write fields with every strobe pattern, with descriptors held off
+  // while the partial writes land
   env.traffic = nullptr;
   env.run(20);
   std::vector<uint16_t> rw = {
