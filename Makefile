@@ -24,6 +24,8 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) mutants
+	$(MAKE) coverage
 
 # ---------------------------------------------------------------- lint
 lint: $(addprefix lint-,$(BUILDS))

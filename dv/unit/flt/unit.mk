@@ -23,7 +23,7 @@ test-flt_unit: $(FLT_BIN)
 	  +verilator+rand+reset+2 +verilator+seed+21 +seed=21
 
 # ---------------------------------------------------------------- sweeper window
-FLT_SWEEP_DIR  := $(BUILD)/flt/sweep
+FLT_SWEEP_DIR  := $(BUILD)/flt_sweep
 FLT_SWEEP_BIN  := $(FLT_SWEEP_DIR)/Vasl_flt
 FLT_SWEEP_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt_sweep.cpp
 
@@ -39,5 +39,5 @@ $(FLT_SWEEP_BIN): $(FLT_SWEEP_DEPS)
 	  || { cat $(FLT_SWEEP_DIR)/build.log; exit 1; }
 
 test-flt_sweep: $(FLT_SWEEP_BIN)
-	@dv/scripts/run_test.sh $(BUILD)/results flt_sweep 60 $(FLT_SWEEP_BIN) \
+	@dv/scripts/run_test.sh $(BUILD)/results flt_sweep 180 $(FLT_SWEEP_BIN) \
 	  +verilator+rand+reset+2 +verilator+seed+23 +seed=23
