@@ -17,11 +17,22 @@ module asl_flt_formal (
   `include "asl_defs.vh"
 
   parameter WB_DEPTH = 16;
+`ifndef FLT_CHECK
+`define FLT_CHECK 1023
+`endif
+`ifndef FLT_SEL
+`define FLT_SEL -1
+`endif
+  localparam [9:0] CHECK = `FLT_CHECK;
+  localparam integer SEL = `FLT_SEL;
 
   localparam ROWS = 2;
   localparam ROW_W = 1;
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam ENTRIES = ROWS * ASL_FLT_BANKS;
+  localparam [1:0] SW_WAIT = 2'd1;
+  localparam [1:0] SW_WRITE = 2'd2;
+  localparam [ASL_TS_W-1:0] TS_MAX = {ASL_TS_W{1'b1}};
 
   input wire clk;
   input wire lane_flt_valid_s3;
@@ -99,6 +110,57 @@ module asl_flt_formal (
     end
   end
 
+  // ---------------------------------------------------------------- entry functions
+  function automatic [ASL_ENT_W-1:0] full;
+    input [ASL_ENT_DATA_W-1:0] data;
+    full = {^data, data};
+  endfunction
+
+  function automatic [ASL_ENT_DATA_W-1:0] cleared;
+    input [ASL_ENT_DATA_W-1:0] data;
+    begin
+      cleared = data;
+      cleared[ASL_ENT_VALID_BIT] = 1'b0;
+    end
+  endfunction
+
+  function automatic [ASL_TS_W-1:0] age;
+    input [ASL_ENT_DATA_W-1:0] data;
+    age = age_now_q - data[ASL_ENT_TS_LSB+:ASL_TS_W];
+  endfunction
+
+  function automatic stale;
+    input [ASL_ENT_DATA_W-1:0] data;
+    stale = data[ASL_ENT_VALID_BIT] && age(data) > csr_gap;
+  endfunction
+
+  // The sweeper may have cleared valid on an entry older than the gap.
+  function automatic accept;
+    input [ASL_ENT_W-1:0] got;
+    input [ASL_ENT_DATA_W-1:0] want;
+    accept = (got == full(want)) || (stale(want) && got == full(cleared(want)));
+  endfunction
+
+  // As accept, with staleness taken from the old flag of the entry.
+  function automatic accept_old;
+    input [ASL_ENT_W-1:0] got;
+    input [ASL_ENT_DATA_W-1:0] want;
+    input old;
+    accept_old = (got == full(want)) || (old && got == full(cleared(want)));
+  endfunction
+
+  // ---------------------------------------------------------------- old flags
+  // An entry is old once it has been stale since its last write. Proofs
+  // carry this flag instead of redoing timestamp arithmetic in every stage.
+  reg [ENTRIES-1:0] ref_old = {ENTRIES{1'b0}};
+
+  always @(posedge clk) begin
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      if (ref_wr_v && ref_wr_idx == k) ref_old[k] <= 1'b0;
+      else ref_old[k] <= ref_old[k] | stale(ref_mem[k]);
+    end
+  end
+
   // ---------------------------------------------------------------- environment
   reg [ASL_TS_W-1:0] prev_now;
   reg [ASL_TS_W-1:0] prev_gap;
@@ -122,27 +184,17 @@ module asl_flt_formal (
     end
   end
 
-  // ---------------------------------------------------------------- expected entries
-  function [ASL_ENT_W-1:0] full;
-    input [ASL_ENT_DATA_W-1:0] data;
-    full = {^data, data};
-  endfunction
-
-  // The sweeper may have cleared valid on an entry older than the gap.
-  function accept;
-    input [ASL_ENT_W-1:0] got;
-    input [ASL_ENT_DATA_W-1:0] want;
-    reg [ASL_ENT_DATA_W-1:0] cleared;
-    reg [ASL_TS_W-1:0] age;
-    begin
-      cleared = want;
-      cleared[ASL_ENT_VALID_BIT] = 1'b0;
-      age = age_now_q - want[ASL_ENT_TS_LSB+:ASL_TS_W];
-      accept = (got == full(want)) ||
-          (want[ASL_ENT_VALID_BIT] && age > csr_gap && got == full(cleared));
+  // No valid entry of the reference reaches age 4095, so its age never wraps.
+  genvar gi;
+  generate
+    for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_nowrap
+      always @(*) begin
+        if (ref_known[gi] && ref_mem[gi][ASL_ENT_VALID_BIT]) assume (age(ref_mem[gi]) != TS_MAX);
+      end
     end
-  endfunction
+  endgenerate
 
+  // ---------------------------------------------------------------- expected entries
   wire                      bc15 = ref_wr_v && ref_wr_idx == h_idx[15];
   wire [ASL_ENT_DATA_W-1:0] want15 = bc15 ? ref_wr_data : ref_mem[h_idx[15]];
   wire                      known15 = bc15 || ref_known[h_idx[15]];
@@ -159,9 +211,252 @@ module asl_flt_formal (
 
   // ---------------------------------------------------------------- properties
   always @(*) begin
-    if (rst_n && h_v[15] && known15) assert (accept(flt_entry_s15, want15));
-    if (rst_n && h_v[8] && known8) assert (accept(flt_entry_s8, want8));
-    if (rst_n && h_v[8]) assert (flt_dep_s8 == dep8);
+    if (CHECK[0]) begin
+      if (rst_n && h_v[15] && known15) assert (accept(flt_entry_s15, want15));
+      if (rst_n && h_v[8] && known8) assert (accept(flt_entry_s8, want8));
+      if (rst_n && h_v[8]) assert (flt_dep_s8 == dep8);
+    end
   end
+
+  // ---------------------------------------------------------------- invariants
+  // Strengthening for k-induction in nine groups, t a c w d m s l g. Every
+  // group is asserted in its own task, which assumes all groups in the
+  // previous cycle and the groups before it in the current cycle; the
+  // properties assume all of them. The order is acyclic, so the tasks
+  // together make one induction proof. The basecase of each task checks its
+  // group from reset. The reference is indexed with constants only, which
+  // keeps the induction step easy for the solvers.
+  wire [ENTRIES-1:0] ok_t;
+  wire ok_a;
+  wire ok_c;
+  wire [WB_DEPTH-1:0] ok_w;
+  wire [ASL_FLT_BANKS:0] ok_d;
+  wire [ENTRIES-1:0] ok_m;
+  wire [ENTRIES-1:0] ok_s;
+  wire [ENTRIES-1:0] ok_l;
+  wire [ASL_FLT_BANKS-1:0] ok_g;
+  wire [9:1] ok_now = {&ok_g, &ok_l, &ok_s, &ok_m, &ok_d, &ok_w, ok_c, ok_a, &ok_t};
+  reg ok_q = 1'b1;
+
+  localparam [9:1] LOW = CHECK[9:1] & (~CHECK[9:1] + 1'b1);
+  localparam [9:1] PRIOR = (CHECK == 10'd1) ? 9'h1ff : LOW - 1'b1;
+
+  always @(posedge clk) ok_q <= &ok_now;
+
+  always @(*) begin
+    assume (ok_q);
+    assume ((ok_now & PRIOR) == PRIOR);
+    if (CHECK[2]) assert (ok_a);
+    if (CHECK[3]) assert (ok_c);
+  end
+
+  wire [ASL_ENT_W-1:0] wb_ent[0:WB_DEPTH-1];
+  wire [IDX_W-1:0] wb_idx[0:WB_DEPTH-1];
+  wire [WB_DEPTH-1:0] wb_v = u_dut.u_wbuf.wb_v_q;
+  wire [15:4] fsel4 = u_dut.flt_fsel_s4;
+  wire rd4 = u_dut.flt_rd_s4;
+  wire use4 = u_dut.flt_use_data_s4;
+  wire [IDX_W-1:0] idx4 = h_idx[4];
+  wire [ASL_FLT_BANK_W-1:0] bank4 = idx4[ASL_FLT_BANK_W-1:0];
+  reg [ENTRIES-1:0] in_wb;
+  integer e;
+
+  generate
+    for (gi = 0; gi < WB_DEPTH; gi = gi + 1) begin : g_wbv
+      assign wb_ent[gi] = u_dut.u_wbuf.wb_ent_q[gi];
+      assign wb_idx[gi] = u_dut.u_wbuf.wb_idx_q[gi];
+    end
+  endgenerate
+
+  always @(*) begin
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      in_wb[k] = 1'b0;
+      for (e = 0; e < WB_DEPTH; e = e + 1) begin
+        if (wb_v[e] && wb_idx[e] == k) in_wb[k] = 1'b1;
+      end
+    end
+  end
+
+  // group t, per entry: an old entry is stale
+  generate
+    for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_old
+      wire ok = !rst_n || !ref_known[gi] || !ref_old[gi] || stale(ref_mem[gi]);
+      always @(*) begin
+        if (CHECK[1] && (SEL < 0 || SEL == gi)) assert (ok);
+      end
+      assign ok_t[gi] = ok;
+    end
+  endgenerate
+
+  // group a: reset, stage registers, s16 write, dependence flags
+  reg a_ok;
+  always @(*) begin
+    a_ok = rst_n || (h_v == 13'd0 && !ref_wr_v && ref_known == {ENTRIES{1'b0}});
+    for (k = 4; k <= 15; k = k + 1) begin
+      if (rst_n && h_v[k] != u_dut.flt_v_q[k]) a_ok = 1'b0;
+      if (rst_n && h_v[k] && h_idx[k] != u_dut.flt_idx_q[k]) a_ok = 1'b0;
+    end
+    if (rst_n && ref_wr_v != u_dut.flt_wr_v_s16) a_ok = 1'b0;
+    if (rst_n && ref_wr_v && !(ref_wr_idx == u_dut.flt_wr_idx_s16
+        && ref_wr_data == u_dut.flt_wr_data_s16 && h_v[16] && h_idx[16] == ref_wr_idx)) a_ok = 1'b0;
+  end
+
+  generate
+    for (gi = 4; gi <= 8; gi = gi + 1) begin : g_dep
+      reg dep;
+      integer jj;
+      always @(*) begin
+        dep = 1'b0;
+        for (jj = gi + 1; jj <= gi + 8; jj = jj + 1) begin
+          if (h_v[jj] && h_idx[jj] == h_idx[gi]) dep = 1'b1;
+        end
+      end
+      wire ok = !rst_n || u_dut.flt_dep_q[gi] == (h_v[gi] && dep);
+    end
+  endgenerate
+
+  assign ok_a = a_ok && g_dep[4].ok && g_dep[5].ok && g_dep[6].ok && g_dep[7].ok && g_dep[8].ok;
+
+  // group c: the s4 source is one of bank read, buffered or broadcast data,
+  // forward; a bank read has no newer copy in flight or in the buffer
+  reg c_ok;
+  always @(*) begin
+    c_ok = 1'b1;
+    if (rst_n) begin
+      if ((fsel4 & (fsel4 - 1'b1)) != 12'd0) c_ok = 1'b0;
+      if ({1'b0, rd4} + {1'b0, use4} + {1'b0, |fsel4} != {1'b0, h_v[4]}) c_ok = 1'b0;
+      for (k = 4; k <= 15; k = k + 1) begin
+        if (fsel4[k] && !(h_v[k+1] && h_idx[k+1] == idx4)) c_ok = 1'b0;
+      end
+      for (k = 5; k <= 16; k = k + 1) begin
+        if (rd4 && h_v[k] && h_idx[k] == idx4) c_ok = 1'b0;
+      end
+      if (rd4 && in_wb[idx4]) c_ok = 1'b0;
+    end
+  end
+  assign ok_c = c_ok;
+
+  // group w, per slot: one slot per entry, holding the latest write
+  generate
+    for (gi = 0; gi < WB_DEPTH; gi = gi + 1) begin : g_wb
+      reg ok;
+      integer f;
+      always @(*) begin
+        ok = 1'b1;
+        for (f = gi + 1; f < WB_DEPTH; f = f + 1) begin
+          if (wb_v[gi] && wb_v[f] && wb_idx[f] == wb_idx[gi]) ok = 1'b0;
+        end
+        for (f = 0; f < ENTRIES; f = f + 1) begin
+          if (wb_v[gi] && wb_idx[gi] == f && !(ref_known[f] && wb_ent[gi] == full(ref_mem[f]))) ok = 1'b0;
+        end
+        ok = ok || !rst_n;
+        if (CHECK[4]) assert (ok);
+      end
+      assign ok_w[gi] = ok;
+    end
+  endgenerate
+
+  // group d: a drain writes, and a buffer lookup returns, the reference
+  generate
+    for (gi = 0; gi < ASL_FLT_BANKS; gi = gi + 1) begin : g_drain
+      wire go = u_dut.flt_drain_go[gi];
+      wire [ROW_W-1:0] row = u_dut.g_bank[gi].flt_addr;
+      wire [ASL_ENT_W-1:0] wdata = u_dut.g_bank[gi].flt_wdata;
+      wire [IDX_W-1:0] I0 = gi;
+      wire [IDX_W-1:0] I1 = gi + ASL_FLT_BANKS;
+      wire ok = !rst_n || !go
+          || (row == 1'b0 ? (ref_known[I0] && in_wb[I0] && wdata == full(ref_mem[I0]))
+                          : (ref_known[I1] && in_wb[I1] && wdata == full(ref_mem[I1])));
+      always @(*) begin
+        if (CHECK[5]) assert (ok);
+      end
+      assign ok_d[gi] = ok;
+    end
+  endgenerate
+
+  reg look_ok;
+  always @(*) begin
+    look_ok = 1'b1;
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      if (u_dut.flt_wb_hit_s3 && lane_index_s3 == k
+          && !(ref_known[k] && u_dut.flt_wb_ent_s3 == full(ref_mem[k]))) look_ok = 1'b0;
+    end
+    look_ok = look_ok || !rst_n;
+    if (CHECK[5]) assert (look_ok);
+  end
+  assign ok_d[ASL_FLT_BANKS] = look_ok;
+
+  // groups m, s and l, per entry: bank word and s4 data against the
+  // reference (m), the state of every descriptor in flight (s) and the s4
+  // entry (l)
+  generate
+    for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_ent
+      localparam [IDX_W-1:0] I = gi;
+      localparam B = gi % ASL_FLT_BANKS;
+      localparam R = gi / ASL_FLT_BANKS;
+      wire [ASL_ENT_DATA_W-1:0] want = ref_mem[gi];
+      wire known = ref_known[gi];
+      wire old = ref_old[gi];
+      wire [ASL_ENT_W-1:0] mem = u_dut.g_bank[B].u_ram.mem_q[R];
+      reg s_ok;
+      integer jj;
+
+      wire m_ok = !rst_n || ((!known || in_wb[gi] || accept_old(mem, want, old))
+          && !(use4 && idx4 == I && !(known && u_dut.flt_data_s4 == full(want))));
+      wire l_ok = !rst_n || !(h_v[4] && idx4 == I && known) || accept_old(u_dut.flt_ent_s4, want, old);
+
+      always @(*) begin
+        s_ok = 1'b1;
+        for (jj = 5; jj <= 16; jj = jj + 1) begin
+          if (h_v[jj] && h_idx[jj] == I && known && !accept_old(u_dut.flt_st_q[jj], want, old)) s_ok = 1'b0;
+        end
+        s_ok = s_ok || !rst_n;
+      end
+
+      always @(*) begin
+        if (CHECK[6] && (SEL < 0 || SEL == gi)) assert (m_ok);
+        if (CHECK[7] && (SEL < 0 || SEL == gi)) assert (s_ok);
+        if (CHECK[8] && (SEL < 0 || SEL == gi)) assert (l_ok);
+      end
+
+      assign ok_m[gi] = m_ok;
+      assign ok_s[gi] = s_ok;
+      assign ok_l[gi] = l_ok;
+    end
+  endgenerate
+
+  // group g, per bank: read data and the sweep engine
+  generate
+    for (gi = 0; gi < ASL_FLT_BANKS; gi = gi + 1) begin : g_bank
+      wire [ROW_W-1:0] sw_row = u_dut.u_sweep.g_eng[gi].sw_row_q;
+      wire [1:0] sw_state = u_dut.u_sweep.g_eng[gi].sw_state_q;
+      wire sw_touch = u_dut.u_sweep.g_eng[gi].sw_touch_q;
+      wire [ASL_ENT_W-1:0] sw_ent = u_dut.u_sweep.g_eng[gi].sw_ent_q;
+      wire [ASL_ENT_W-1:0] rdata = u_dut.g_bank[gi].u_ram.rdata_q;
+      wire lane_rd4 = rd4 && bank4 == gi;
+      wire [ASL_ENT_W-1:0] mem0 = u_dut.g_bank[gi].u_ram.mem_q[0];
+      wire [ASL_ENT_W-1:0] mem1 = u_dut.g_bank[gi].u_ram.mem_q[1];
+      wire [ASL_ENT_W-1:0] sw_mem = sw_row ? mem1 : mem0;
+      wire [ASL_ENT_W-1:0] rd_mem = idx4[ASL_FLT_BANK_W] ? mem1 : mem0;
+      wire known = sw_row ? ref_known[gi+ASL_FLT_BANKS] : ref_known[gi];
+      wire wb = sw_row ? in_wb[gi+ASL_FLT_BANKS] : in_wb[gi];
+      wire old = sw_row ? ref_old[gi+ASL_FLT_BANKS] : ref_old[gi];
+      reg ok;
+
+      always @(*) begin
+        ok = 1'b1;
+        if (lane_rd4 && rdata != rd_mem) ok = 1'b0;
+        if (sw_state == SW_WAIT && (lane_rd4 || rdata != sw_mem)) ok = 1'b0;
+        if (sw_state == SW_WRITE && !sw_touch) begin
+          if (!sw_mem[ASL_ENT_VALID_BIT] || (^sw_mem)) ok = 1'b0;
+          if (sw_ent != full(cleared(sw_mem[ASL_ENT_DATA_W-1:0]))) ok = 1'b0;
+          if (known && !wb && !old) ok = 1'b0;
+        end
+        ok = ok || !rst_n;
+        if (CHECK[9] && (SEL < 0 || SEL == gi)) assert (ok);
+      end
+      assign ok_g[gi] = ok;
+    end
+  endgenerate
 
 endmodule

@@ -1,22 +1,108 @@
 # ============================================================================
-# flt.sby : flowlet store order proof at 16 entries
+# flt.sby : flowlet store forwarding rule, k-induction at 16 entries
 # ============================================================================
-# Bounded model check from reset with the init clear and write-buffer drops
-# assumed away, lane timestamps equal to the current quantum and a constant
-# gap. The run for depth 24 with abc bmc3 had passed steps 0 to 21 after
-# 7.5 minutes and needs well over 30 minutes for the last steps.
+# Result: unbounded. Every task is a k-induction proof at depth 1 (smtbmc
+# with bitwuzla), with a basecase from reset over the same depth. Run all
+# tasks; the proof holds only when every one reports PASS.
+#
+# Checked, at ROWS = 2 (8 banks x 2 rows = 16 entries) and WB_DEPTH = 16:
+#   prop    flt_entry_s15 and flt_entry_s8 equal a reference memory updated
+#           in descriptor order at the s16 broadcast, and flt_dep_s8 is set
+#           exactly when an older tracked descriptor with the same index
+#           entered 1 to 8 cycles before. An entry whose valid bit the
+#           sweeper cleared is accepted only while it is stale (age > gap).
+#   inv_*   strengthening invariants in the order t a c w d m s l g; each
+#           task assumes all groups in the previous cycle and the earlier
+#           groups in the current cycle, and prop assumes them all:
+#           t old entries stay stale, a stage and s16 registers track the
+#           descriptors, c the s4 source, w one buffer slot per entry
+#           holding the latest write, d drains and buffer lookups return the
+#           reference, m bank words and buffered s4 data, s the entry state
+#           of every descriptor in flight (one task per entry), l the s4
+#           entry, g bank read data and the sweep engines.
+# The write buffer path (s16 register, buffer, drain to the bank, later read
+# from the bank or from the buffer) and the sweeper lie inside the proof for
+# any number of cycles.
+#
+# Assumptions (environment):
+#   - no init clear (age_clr_en low): the clear, the discarded writes after
+#     F and the buffer flush are not proved;
+#   - no write-buffer drop (flt_events WB_DROP low). At 16 entries a full
+#     buffer holds every index (one slot per entry, group w), so a push
+#     always merges and no drop can occur; drop handling and WB_DROP
+#     accounting are therefore not exercised or proved;
+#   - the lane writes only for a tracked descriptor at s15, with timestamp
+#     equal to age_now_q;
+#   - age_now_q moves by 0 or 1 per cycle and csr_gap is constant;
+#   - no valid reference entry reaches age 4095, so no timestamp wraps.
+#     The sweep period of section 5.8 that makes this hold in the design is
+#     not proved, and a gap change is not covered.
+# Only ROWS = 2 is proved, not the 2048-row banks. The lane and its
+# classification are outside this proof.
+
+[tasks]
+prop
+inv_t
+inv_a
+inv_c
+inv_w
+inv_d
+inv_m
+inv_s0
+inv_s1
+inv_s2
+inv_s3
+inv_s4
+inv_s5
+inv_s6
+inv_s7
+inv_s8
+inv_s9
+inv_s10
+inv_s11
+inv_s12
+inv_s13
+inv_s14
+inv_s15
+inv_l
+inv_g
 
 [options]
-mode bmc
-depth 24
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read -formal -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v
-read -formal -I . asl_flt_formal.sv
+prop: read_slang -D FLT_CHECK=1 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_t: read_slang -D FLT_CHECK=2 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_a: read_slang -D FLT_CHECK=4 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_c: read_slang -D FLT_CHECK=8 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_w: read_slang -D FLT_CHECK=16 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_d: read_slang -D FLT_CHECK=32 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_m: read_slang -D FLT_CHECK=64 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s0: read_slang -D FLT_CHECK=128 -D FLT_SEL=0 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s1: read_slang -D FLT_CHECK=128 -D FLT_SEL=1 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s2: read_slang -D FLT_CHECK=128 -D FLT_SEL=2 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s3: read_slang -D FLT_CHECK=128 -D FLT_SEL=3 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s4: read_slang -D FLT_CHECK=128 -D FLT_SEL=4 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s5: read_slang -D FLT_CHECK=128 -D FLT_SEL=5 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s6: read_slang -D FLT_CHECK=128 -D FLT_SEL=6 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s7: read_slang -D FLT_CHECK=128 -D FLT_SEL=7 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s8: read_slang -D FLT_CHECK=128 -D FLT_SEL=8 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s9: read_slang -D FLT_CHECK=128 -D FLT_SEL=9 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s10: read_slang -D FLT_CHECK=128 -D FLT_SEL=10 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s11: read_slang -D FLT_CHECK=128 -D FLT_SEL=11 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s12: read_slang -D FLT_CHECK=128 -D FLT_SEL=12 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s13: read_slang -D FLT_CHECK=128 -D FLT_SEL=13 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s14: read_slang -D FLT_CHECK=128 -D FLT_SEL=14 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s15: read_slang -D FLT_CHECK=128 -D FLT_SEL=15 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_l: read_slang -D FLT_CHECK=256 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_g: read_slang -D FLT_CHECK=512 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
 prep -top asl_flt_formal
+memory_map
+opt -fast
 
 [files]
 rtl/include/asl_defs.vh

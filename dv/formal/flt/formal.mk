@@ -1,17 +1,27 @@
 # ============================================================================
-# formal.mk : flowlet store order proof
+# formal.mk : flowlet store forwarding proof, all tasks
 # ============================================================================
 
 SBY ?= sby
+FLT_JOBS ?= 8
+FLT_TIMEOUT ?= 900
+FLT_DIR = $(BUILD)/formal_flt2
 
 FORMAL_TARGETS += formal-flt
 .PHONY: formal-flt
 
-# A bounded run passes only when sby reports PASS for the whole depth.
+# Passes only when every task reports PASS; a failed, undecided or timed-out
+# task fails the target.
 formal-flt:
-	@mkdir -p $(BUILD)/results $(BUILD)/formal_flt
-	@rm -rf $(BUILD)/formal_flt/flt
-	@$(SBY) -f -d $(BUILD)/formal_flt/flt dv/formal/flt/flt.sby >$(BUILD)/results/flt.log 2>&1; \
-	  if [ -f $(BUILD)/formal_flt/flt/PASS ]; then echo PASS; else echo "FAIL sby did not pass"; fi \
-	  >$(BUILD)/results/flt.result
-	@printf '%-40s %s\n' flt "$$(cat $(BUILD)/results/flt.result)"
+	@mkdir -p $(BUILD)/results $(FLT_DIR)
+	@rm -rf $(FLT_DIR)/flt_*
+	@timeout $(FLT_TIMEOUT) $(SBY) -f -j $(FLT_JOBS) --prefix $(FLT_DIR)/flt \
+	  dv/formal/flt/flt.sby >$(BUILD)/results/flt.log 2>&1; \
+	  bad=""; \
+	  for t in $$($(SBY) --dumptasks dv/formal/flt/flt.sby); do \
+	    [ -f $(FLT_DIR)/flt_$$t/PASS ] || bad="$$bad $$t"; \
+	  done; \
+	  if [ -z "$$bad" ]; then echo PASS; else echo "FAIL not passed:$$bad"; fi \
+	  >$(BUILD)/results/flt.result; \
+	  printf '%-40s %s\n' flt "$$(cat $(BUILD)/results/flt.result)"; \
+	  [ -z "$$bad" ]
