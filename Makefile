@@ -24,6 +24,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) formal
 	$(MAKE) mutants
 	$(MAKE) coverage
 

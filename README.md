@@ -67,19 +67,56 @@ mutant table and slow-corner synthesis timing.
 
 ## Measured results
 
-The figures below were measured by the make target named in each row.
+The figures below were measured by the make target named in each row. Each
+top-level figure comes from one fixed seed.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | `make test` |
+| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.060 (hash-only build 2.796) | `make test-top_t2_full test-top_t2_hash_only` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | `make test-top_t3_full` |
 | T3 flowlet writes per packet | at most 0.25 | 0.234 | `make test-top_t3_full` |
 | T3 selector use | at most 10% of cycles | 9.93% | `make test-top_t3_full` |
 | T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,179 lines and 440 branches, 6 exclusions with reasons | `make coverage` |
+| Mutant table | 30 faults killed, at most 2 waived | 28 killed, 2 waived with reasons | `make mutants` |
+| k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
+| Synthesis, full build, slow corner | timing met at 320 MHz | 399,551 cells, 302,016 um2; unplaced timing not met (see known issues) | `make synth` |
+
+In the T2 run the fabric model spreads 64 uplinks over eight spines with
+marking queues, and 48 remote leaves return feedback pairs in the shim of
+their reverse traffic. The flow mix is bounded Pareto (alpha 1.2, 2 KB to
+4 MB) with Poisson arrivals.
 
 ## Known issues
 
 - The to-leaf table and the feedback pick of `asl_fbtx` are not built. Pick
   requests are accepted and answered with the feedback valid bit clear, so
   the design review cases DR5 and R2.6 have no test yet.
+- Timing at 320 MHz is not shown. `make synth` completes, but the timing of
+  the unplaced netlist is dominated by unbuffered high-fanout nets (the
+  worst path crosses a 997-sink epoch net into the from-leaf decay table, at
+  -2.34 ns), and the design (about 400,000 cells) was not placed. Placement
+  with buffer repair and `make pnr` were not run.
+- The gate-level check (the synthesized netlist through one top-level test,
+  and out of reset from X in Icarus) and the OpenSTA power figures of T3 at
+  10% and 100% load were not run.
+- In the T2 fabric the 40% uplink must be given the SPEED code at or below
+  its capacity (200G). With the code rounded up to 400G the saturated link
+  reads as lightly loaded and draws traffic: max/mean 17.2
+  (`make test-top_t2_speed400_full`).
+- The T3 selector figure sits at the 10% limit by construction: at 95%
+  continuation four lanes start 0.2 flowlets a cycle, which fill two tiles
+  10% of the time. One seed measured 10.04%.
+- A commit stays busy for as long as a lane keeps reading other groups from
+  one member-table macro in every cycle, because the lane's copy is written
+  only in cycles that lane leaves the macro free.
+- A from-leaf column whose queue writes in every cycle starves the scrub of
+  that column, so a stamp can wrap and an old metric reappear. The overrun is
+  counted in SCRUB_OVR.
+- The remote leaves of the fabric model run only the to-leaf table and the
+  feedback pick, not the whole reference model.
+- The write buffer's drop (WB_DROP) has no top-level test, because the
+  reference model does not predict the buffer's timing. The unit test
+  `make test-flt_unit` fills the buffer and checks the drop.
