@@ -5,7 +5,7 @@
 SBY ?= sby
 FLT_JOBS ?= 8
 FLT_TIMEOUT ?= 900
-FLT_DIR = $(BUILD)/formal_flt2
+FLT_PROOF_DIR = $(BUILD)/formal_flt2
 
 FORMAL_TARGETS += formal-flt
 .PHONY: formal-flt
@@ -13,15 +13,15 @@ FORMAL_TARGETS += formal-flt
 # Passes only when every task reports PASS; a failed, undecided or timed-out
 # task fails the target.
 formal-flt:
-	@mkdir -p $(BUILD)/results $(FLT_DIR)
-	@rm -rf $(FLT_DIR)/flt_*
-	@timeout $(FLT_TIMEOUT) $(SBY) -f -j $(FLT_JOBS) --prefix $(FLT_DIR)/flt \
-	  dv/formal/flt/flt.sby >$(BUILD)/results/flt.log 2>&1; \
+	@mkdir -p $(BUILD)/results $(FLT_PROOF_DIR)
+	@rm -rf $(FLT_PROOF_DIR)/flt_*
+	@timeout $(FLT_TIMEOUT) $(SBY) -f -j $(FLT_JOBS) --prefix $(FLT_PROOF_DIR)/flt \
+	  dv/formal/flt/flt.sby >$(BUILD)/results/formal_flt.log 2>&1; \
 	  bad=""; \
 	  for t in $$($(SBY) --dumptasks dv/formal/flt/flt.sby); do \
-	    [ -f $(FLT_DIR)/flt_$$t/PASS ] || bad="$$bad $$t"; \
+	    [ -f $(FLT_PROOF_DIR)/flt_$$t/PASS ] || bad="$$bad $$t"; \
 	  done; \
 	  if [ -z "$$bad" ]; then echo PASS; else echo "FAIL not passed:$$bad"; fi \
-	  >$(BUILD)/results/flt.result; \
-	  printf '%-40s %s\n' flt "$$(cat $(BUILD)/results/flt.result)"; \
+	  >$(BUILD)/results/formal_flt.result; \
+	  printf '%-40s %s\n' formal_flt "$$(cat $(BUILD)/results/formal_flt.result)"; \
 	  [ -z "$$bad" ]

@@ -2,51 +2,23 @@
 // tb_flt.cpp : flowlet store testbench against a one-at-a-time model
 // ============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
-#include <memory>
 #include <random>
-#include <string>
 #include <vector>
 
 #include "Vasl_flt.h"
 #include "Vasl_flt___024root.h"
+#include "flt_bench.h"
 #include "verilated.h"
 
-// ---------------------------------------------------------------- sizes and fields
-static const int kBanks = 8;
+// ---------------------------------------------------------------- sizes
 static const int kRows = 2048;
 static const int kEntries = kBanks * kRows;
 static const int kWbDepth = 16;
-static const int kClearCycles = 2048;
-static const int kTsMod = 4096;
 static const uint32_t kSlotRandom = 0xFFFFFFFFu;
 static const uint32_t kSlotIdle = 0xFFFFFFFEu;
-
-static const int kTsLsb = 0;
-static const int kPathLsb = 12;
-static const int kTagLsb = 18;
-static const int kInhBit = 35;
-static const int kConBit = 36;
-static const int kValidBit = 37;
-static const int kParBit = 38;
-static const uint64_t kDataMask = (1ull << 38) - 1;
-
-static const int kEvPerr = 0;
-static const int kEvDrop = 1;
-static const int kEvOvr = 2;
-
-// ---------------------------------------------------------------- entry helpers
-static uint64_t with_parity(uint64_t data) {
-  data &= kDataMask;
-  return data | (static_cast<uint64_t>(__builtin_parityll(data)) << kParBit);
-}
-
-static bool is_valid(uint64_t ent) { return (ent >> kValidBit) & 1; }
-
-static uint64_t swept(uint64_t ent) { return with_parity(ent & ~(1ull << kValidBit)); }
 
 // ---------------------------------------------------------------- traffic settings
 struct Mode {
@@ -58,39 +30,15 @@ struct Mode {
 };
 
 // ---------------------------------------------------------------- testbench
-class Bench {
+class Bench : public FltBench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
-    dut_.reset(new Vasl_flt);
-    model_.assign(kEntries, 0);
-    wtime_.assign(kEntries, 0);
-    known_.assign(kEntries, true);
+  explicit Bench(uint32_t seed) : FltBench(seed, kEntries) {
     lastlook_.assign(kEntries, -1);
     corrupt_.assign(kEntries, false);
     touch_.assign(kEntries, -100000);
   }
 
   // ---------------------------------------------------------------- phases
-  void reset() {
-    dut_->clk = 0;
-    dut_->rst_n = 0;
-    dut_->lane_flt_valid_s3 = 0;
-    dut_->lane_index_s3 = 0;
-    dut_->lane_wr_en_s15 = 0;
-    dut_->lane_wr_entry_s15 = 0;
-    dut_->age_now_q = 0;
-    dut_->csr_gap = mode_.gap;
-    dut_->age_clr_en = 0;
-    dut_->age_clr_row = 0;
-    dut_->eval();
-    for (int i = 0; i < 4; ++i) {
-      dut_->clk = !dut_->clk;
-      dut_->eval();
-    }
-    dut_->rst_n = 1;
-    dut_->eval();
-  }
-
   // Clear of 2048 rows starting in the current cycle; lookups stop for it.
   void clear_now() {
     clear_start_ = cycle_;
@@ -100,7 +48,7 @@ class Bench {
   bool clearing() const { return clear_start_ >= 0 && cycle_ - clear_start_ < kClearCycles; }
 
   void run(int cycles) {
-    for (int i = 0; i < cycles; ++i) step();
+    for (int i = 0; i < cycles; ++i) tick();
   }
 
   // Hammer bank 0 with reads of fresh rows so the buffer cannot drain.
@@ -162,13 +110,11 @@ class Bench {
     gaps_.push_back({now_, mode.gap});
   }
 
+  int gap() const override { return mode_.gap; }
+
   // ---------------------------------------------------------------- results
-  int errors() const { return errors_; }
-  int64_t cycle() const { return cycle_; }
-  int drops() const { return drops_; }
   int ovr() const { return ovr_; }
   int perr() const { return perr_; }
-  int sweeps() const { return sweeps_; }
   int max_wb() const { return max_wb_; }
   void clear_max_wb() { max_wb_ = 0; }
   int64_t clear_writes() const { return clear_writes_; }
@@ -179,24 +125,7 @@ class Bench {
   int injected() const { return injected_; }
   int must_checks() const { return must_checks_; }
 
-  void error(const char* what, uint32_t idx, uint64_t got, uint64_t want) {
-    if (errors_ < 20) {
-      std::printf("ERROR cycle %lld %s idx %u got %010llx want %010llx\n",
-                  static_cast<long long>(cycle_), what, idx, static_cast<unsigned long long>(got),
-                  static_cast<unsigned long long>(want));
-    }
-    ++errors_;
-  }
-
  private:
-  struct Desc {
-    bool v = false;
-    uint32_t idx = 0;
-    bool dep = false;
-    bool must_sweep = false;
-    bool perr_first = false;
-  };
-
   // ---------------------------------------------------------------- ram access
   void flip_ram_bit(uint32_t idx, int bit) {
     uint32_t bank = idx % kBanks;
@@ -220,48 +149,14 @@ class Bench {
     return __builtin_popcount(dut_->rootp->asl_flt__DOT__u_wbuf__DOT__wb_v_q);
   }
 
-  // ---------------------------------------------------------------- sweep rules
-  // An entry may read swept when its age passed the gap at some time since
-  // it was written, under the gap of that time.
-  bool may_sweep(uint32_t idx) const {
-    if (!is_valid(model_[idx])) return false;
-    int64_t w = wtime_[idx];
-    for (size_t i = 0; i < gaps_.size(); ++i) {
-      int64_t end = (i + 1 < gaps_.size()) ? gaps_[i + 1].first : now_;
-      if (end < w) continue;
-      if (end - w > gaps_[i].second) return true;
-    }
-    return false;
-  }
-
-  void check(const char* what, uint32_t idx, uint64_t got, bool must_sweep) {
-    if (!known_[idx]) return;
-    uint64_t want = model_[idx];
-    if (must_sweep && is_valid(got)) error("entry kept past the timestamp wrap", idx, got, swept(want));
-    if (got == want) return;
-    if (may_sweep(idx) && got == swept(want)) {
-      model_[idx] = got;
-      ++sweeps_;
-      return;
-    }
-    error(what, idx, got, want);
-  }
-
-  // ---------------------------------------------------------------- one cycle
   uint32_t pick_index() {
     if (!mode_.pool.empty()) return mode_.pool[rng_() % mode_.pool.size()];
     return rng_() % kEntries;
   }
 
-  void step() {
-    // time and configuration of this cycle
+  // ---------------------------------------------------------------- cycle hooks
+  void begin_cycle() override {
     if (cycle_ % mode_.quantum_cycles == 0 && cycle_ > 0) ++now_;
-    dut_->age_now_q = static_cast<uint16_t>(now_ % kTsMod);
-    dut_->csr_gap = static_cast<uint16_t>(mode_.gap);
-
-    bool clr = clearing();
-    dut_->age_clr_en = clr;
-    dut_->age_clr_row = clr ? static_cast<uint16_t>(cycle_ - clear_start_) : 0;
     if (clear_start_ >= 0 && cycle_ - clear_start_ == kClearCycles) {
       std::fill(model_.begin(), model_.end(), 0);
       std::fill(wtime_.begin(), wtime_.end(), now_);
@@ -269,13 +164,13 @@ class Bench {
       std::fill(corrupt_.begin(), corrupt_.end(), false);
       std::fill(lastlook_.begin(), lastlook_.end(), -1);
     }
+  }
 
-    // registered events of the previous cycle
-    uint8_t ev = dut_->flt_events;
-    if ((ev >> kEvDrop) & 1) {
-      ++drops_;
-      if (first_drop_push_ < 0 && hammer_first_ >= 0) first_drop_push_ = pushes_in_hammer_;
-      known_[last_push_idx_] = false;
+  int64_t clear_row() const override { return clearing() ? cycle_ - clear_start_ : -1; }
+
+  void on_events(uint8_t ev) override {
+    if (((ev >> kEvDrop) & 1) && first_drop_push_ < 0 && hammer_first_ >= 0) {
+      first_drop_push_ = pushes_in_hammer_;
     }
     if ((ev >> kEvPerr) & 1) ++perr_;
     if ((ev >> kEvOvr) & 1) ++ovr_;
@@ -283,64 +178,35 @@ class Bench {
       clear_writes_ += dut_->flt_wr_count;
     }
     if (dut_->flt_wr_count > kBanks) error("write count above bank count", 0, dut_->flt_wr_count, 8);
+  }
 
-    // s8 output, before this cycle's broadcast
-    const Desc& d8 = pipe_[(cycle_ - 5) & 31];
-    if (d8.v) {
-      if (dut_->flt_dep_s8 != d8.dep) error("flt_dep_s8", d8.idx, dut_->flt_dep_s8, d8.dep);
-      check("flt_entry_s8", d8.idx, dut_->flt_entry_s8, d8.must_sweep);
+  void on_broadcast(uint32_t idx, bool clr) override {
+    corrupt_[idx] = false;
+    touch_[idx] = cycle_;
+    bool in_hammer = cycle_ >= hammer_first_ && cycle_ < hammer_first_ + hammer_len_;
+    if (!clr && in_hammer) ++pushes_in_hammer_;
+  }
+
+  bool write_now(const Desc&) override {
+    return std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.write_rate;
+  }
+
+  uint64_t write_fields(uint64_t data, const Desc&) override {
+    if (rng_() % 4 == 0) {
+      data &= ~(0x1FFFFull << kTagLsb);
+      data |= static_cast<uint64_t>(rng_() & 0x1FFFF) << kTagLsb;
     }
-
-    // broadcast of the write decided last cycle
-    if (bc_v_) {
-      model_[bc_idx_] = bc_ent_;
-      wtime_[bc_idx_] = bc_time_;
-      known_[bc_idx_] = true;
-      corrupt_[bc_idx_] = false;
-      touch_[bc_idx_] = cycle_;
-      if (!clr) {
-        last_push_idx_ = bc_idx_;
-        if (cycle_ >= hammer_first_ && cycle_ < hammer_first_ + hammer_len_) ++pushes_in_hammer_;
-      }
+    if (rng_() % 5 == 0) data ^= 1ull << kConBit;
+    if (rng_() % 3 == 0) data ^= 1ull << kInhBit;
+    if (rng_() % 10 == 0) {
+      data &= ~(1ull << kValidBit);
+    } else {
+      data |= 1ull << kValidBit;
     }
-    bc_v_ = false;
+    return data;
+  }
 
-    // s15 output and the stand-in write decision
-    const Desc& d15 = pipe_[(cycle_ - 12) & 31];
-    dut_->lane_wr_en_s15 = 0;
-    if (d15.v) {
-      uint64_t got = dut_->flt_entry_s15;
-      check("flt_entry_s15", d15.idx, got, d15.must_sweep);
-      if (std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.write_rate) {
-        uint64_t data = got & kDataMask;
-        uint64_t path = ((data >> kPathLsb) + 1) & 63;
-        data &= ~(63ull << kPathLsb);
-        data |= path << kPathLsb;
-        data &= ~0xFFFull;
-        data |= static_cast<uint64_t>(now_ % kTsMod) << kTsLsb;
-        if (rng_() % 4 == 0) {
-          data &= ~(0x1FFFFull << kTagLsb);
-          data |= static_cast<uint64_t>(rng_() & 0x1FFFF) << kTagLsb;
-        }
-        if (rng_() % 5 == 0) data ^= 1ull << kConBit;
-        if (rng_() % 3 == 0) data ^= 1ull << kInhBit;
-        if (rng_() % 10 == 0) {
-          data &= ~(1ull << kValidBit);
-        } else {
-          data |= 1ull << kValidBit;
-        }
-        dut_->lane_wr_en_s15 = 1;
-        dut_->lane_wr_entry_s15 = data;
-        bc_v_ = true;
-        bc_idx_ = d15.idx;
-        bc_ent_ = with_parity(data);
-        bc_time_ = now_;
-      }
-    }
-
-    // new lookup at s3
-    Desc& d3 = pipe_[cycle_ & 31];
-    d3 = Desc();
+  bool next_lookup(bool clr, Desc& d) override {
     bool want = false;
     uint32_t idx = 0;
     uint32_t slot = kSlotRandom;
@@ -356,72 +222,44 @@ class Bench {
       idx = pick_index();
     }
     if (clr) want = false;
-    if (want) {
-      d3.v = true;
-      d3.idx = idx;
-      for (int back = 1; back <= 8; ++back) {
-        const Desc& older = pipe_[(cycle_ - back) & 31];
-        if (older.v && older.idx == idx) d3.dep = true;
-      }
-      // must read swept: valid, past the wrap, and not looked up once stale
-      int64_t age = now_ - wtime_[idx];
-      if (must_from_ >= 0 && wtime_[idx] >= must_from_ && known_[idx] &&
-          is_valid(model_[idx]) && age >= kTsMod + 2 &&
-          lastlook_[idx] <= wtime_[idx] + mode_.gap) {
-        d3.must_sweep = true;
-        ++must_checks_;
-      }
-      lastlook_[idx] = now_;
-      touch_[idx] = cycle_;
-      if (corrupt_[idx]) {
-        if (!corrupt_seen_[idx]) ++perr_lo_;
-        corrupt_seen_[idx] = true;
-        ++perr_hi_;
-      }
+    if (!want) return false;
+    d.idx = idx;
+    // must read swept: valid, past the wrap, and not looked up once stale
+    int64_t age = now_ - wtime_[idx];
+    if (must_from_ >= 0 && wtime_[idx] >= must_from_ && known_[idx] &&
+        is_valid(model_[idx]) && age >= kTsMod + 2 &&
+        lastlook_[idx] <= wtime_[idx] + mode_.gap) {
+      d.must_sweep = true;
+      ++must_checks_;
     }
-    dut_->lane_flt_valid_s3 = d3.v;
-    dut_->lane_index_s3 = d3.idx;
+    lastlook_[idx] = now_;
+    touch_[idx] = cycle_;
+    if (corrupt_[idx]) {
+      if (!corrupt_seen_[idx]) ++perr_lo_;
+      corrupt_seen_[idx] = true;
+      ++perr_hi_;
+    }
+    return true;
+  }
 
-    // clock edge
-    dut_->eval();
-    dut_->clk = 1;
-    dut_->eval();
-    dut_->clk = 0;
-    dut_->eval();
-
+  void after_edge() override {
     int used = wb_used();
     if (used > max_wb_) max_wb_ = used;
-    ++cycle_;
   }
 
  public:
   std::vector<bool> corrupt_seen_ = std::vector<bool>(kEntries, false);
 
  private:
-  std::unique_ptr<Vasl_flt> dut_;
-  std::mt19937 rng_;
   Mode mode_;
-  std::vector<std::pair<int64_t, int>> gaps_{{0, 16}};
-  std::vector<uint64_t> model_;
-  std::vector<int64_t> wtime_;
-  std::vector<bool> known_;
   std::vector<int64_t> lastlook_;
   std::vector<bool> corrupt_;
   std::vector<int64_t> touch_;
   std::vector<uint32_t> forced_;
-  Desc pipe_[32];
 
-  int64_t cycle_ = 0;
-  int64_t now_ = 0;
   int64_t clear_start_ = -1;
   int64_t must_from_ = -1;
   int64_t clear_writes_ = 0;
-
-  bool bc_v_ = false;
-  uint32_t bc_idx_ = 0;
-  uint64_t bc_ent_ = 0;
-  int64_t bc_time_ = 0;
-  uint32_t last_push_idx_ = 0;
 
   int64_t hammer_first_ = -1;
   int hammer_len_ = 0;
@@ -430,11 +268,8 @@ class Bench {
   int first_drop_push_ = -1;
   int drops_window_start_ = 0;
 
-  int errors_ = 0;
-  int drops_ = 0;
   int perr_ = 0;
   int ovr_ = 0;
-  int sweeps_ = 0;
   int max_wb_ = 0;
   int perr_lo_ = 0;
   int perr_hi_ = 0;
@@ -453,19 +288,11 @@ static std::vector<uint32_t> make_pool(std::mt19937& rng, int count, int banks) 
   return pool;
 }
 
-static int fails = 0;
-
-static void expect(bool cond, const char* what) {
-  std::printf("%-52s %s\n", what, cond ? "ok" : "FAILED");
-  if (!cond) ++fails;
-}
-
 // ---------------------------------------------------------------- main
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = 1;
-  const char* arg = Verilated::commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = static_cast<uint32_t>(std::strtoul(arg + 6, nullptr, 10));
+  uint32_t seed = plusarg_seed();
+  Checks checks(52);
   std::mt19937 rng(seed ^ 0x5EEDu);
 
   Bench bench(seed);
@@ -480,7 +307,8 @@ int main(int argc, char** argv) {
   bench.set_mode(base);
   bench.clear_now();
   bench.run(kClearCycles + 8);
-  expect(bench.clear_writes() == kClearCycles * kBanks, "init clear writes every row of every bank");
+  checks.expect(bench.clear_writes() == kClearCycles * kBanks,
+                "init clear writes every row of every bank");
 
   // spacing sweep over a random background
   bench.spacing_sweep();
@@ -518,15 +346,16 @@ int main(int argc, char** argv) {
   drops_before = bench.drops();
   bench.run(100000);
   std::printf("hashed traffic: buffer peak %d of %d\n", bench.max_wb(), kWbDepth);
-  expect(bench.drops() == drops_before, "hashed traffic never drops a write");
+  checks.expect(bench.drops() == drops_before, "hashed traffic never drops a write");
 
   // full buffer: bank 0 read every cycle
   bench.set_mode(base);
   bench.hammer(100);
   std::printf("hammer drops %d, first drop at push %d\n", bench.hammer_drops(),
               bench.first_drop_push());
-  expect(bench.hammer_drops() >= 1, "full write buffer drops and pulses WB_DROP");
-  expect(bench.first_drop_push() == kWbDepth + 1, "first drop is the write after a full buffer");
+  checks.expect(bench.hammer_drops() >= 1, "full write buffer drops and pulses WB_DROP");
+  checks.expect(bench.first_drop_push() == kWbDepth + 1,
+                "first drop is the write after a full buffer");
   bench.set_mode(base);
   bench.run(20000);
 
@@ -542,9 +371,9 @@ int main(int argc, char** argv) {
   bench.run(30000);
   std::printf("parity: injected %d, events %d, expected %d to %d\n", bench.injected(),
               bench.perr(), bench.perr_lo(), bench.perr_hi());
-  expect(bench.perr_lo() > 0, "injected entries were looked up");
-  expect(bench.perr() >= bench.perr_lo() && bench.perr() <= bench.perr_hi(),
-         "FLT_PERR events match the corrupted reads");
+  checks.expect(bench.perr_lo() > 0, "injected entries were looked up");
+  checks.expect(bench.perr() >= bench.perr_lo() && bench.perr() <= bench.perr_hi(),
+                "FLT_PERR events match the corrupted reads");
 
   // sweeper against pending writes
   Mode sweep = base;
@@ -557,7 +386,7 @@ int main(int argc, char** argv) {
   int sweeps_before = bench.sweeps();
   bench.run(40000);
   std::printf("sweeper: %d swept entries seen\n", bench.sweeps() - sweeps_before);
-  expect(bench.sweeps() > sweeps_before, "sweeper cleared stale entries under traffic");
+  checks.expect(bench.sweeps() > sweeps_before, "sweeper cleared stale entries under traffic");
 
   // timestamp wrap with a small gap
   Mode wrap = base;
@@ -573,15 +402,16 @@ int main(int argc, char** argv) {
   bench.run(80000);
   bench.require_sweep(false);
   std::printf("wrap: %d lookups past the wrap checked\n", bench.must_checks());
-  expect(bench.must_checks() > 0, "entries idle past the wrap were looked up");
-  expect(bench.ovr() == ovr_before, "no sweep pass over its time");
+  checks.expect(bench.must_checks() > 0, "entries idle past the wrap were looked up");
+  checks.expect(bench.ovr() == ovr_before, "no sweep pass over its time");
 
   // init clear under traffic
   bench.set_mode(base);
   bench.run(500);
   bench.clear_now();
   bench.run(kClearCycles + 8);
-  expect(bench.clear_writes() == kClearCycles * kBanks, "clear under traffic writes every row");
+  checks.expect(bench.clear_writes() == kClearCycles * kBanks,
+                "clear under traffic writes every row");
   bench.run(20000);
 
   // pass over its time
@@ -593,16 +423,11 @@ int main(int argc, char** argv) {
   ovr_before = bench.ovr();
   bench.run(12000);
   std::printf("overrun: %d events\n", bench.ovr() - ovr_before);
-  expect(bench.ovr() - ovr_before >= 2 && bench.ovr() - ovr_before <= 4,
-         "SWEEP_OVR once for each late pass");
+  checks.expect(bench.ovr() - ovr_before >= 2 && bench.ovr() - ovr_before <= 4,
+                "SWEEP_OVR once for each late pass");
 
   std::printf("cycles %lld, check errors %d\n", static_cast<long long>(bench.cycle()),
               bench.errors());
-  expect(bench.errors() == 0, "every delivered entry matches the model");
-  if (fails == 0) {
-    std::printf("TEST PASS flt_unit\n");
-    return 0;
-  }
-  std::printf("TEST FAIL flt_unit (%d checks)\n", fails);
-  return 1;
+  checks.expect(bench.errors() == 0, "every delivered entry matches the model");
+  return checks.finish("flt_unit");
 }

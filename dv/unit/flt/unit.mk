@@ -5,7 +5,8 @@
 FLT_DIR  := $(BUILD)/flt
 FLT_BIN  := $(FLT_DIR)/Vasl_flt
 FLT_RTL  := rtl/lib/asl_ram_sp.v $(shell cat rtl/units/asl_flt.f)
-FLT_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt.cpp
+FLT_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt.cpp \
+            dv/unit/flt/flt_bench.h
 
 UNIT_TESTS += test-flt_unit
 .PHONY: test-flt_unit
@@ -25,7 +26,8 @@ test-flt_unit: $(FLT_BIN)
 # ---------------------------------------------------------------- sweeper window
 FLT_SWEEP_DIR  := $(BUILD)/flt_sweep
 FLT_SWEEP_BIN  := $(FLT_SWEEP_DIR)/Vasl_flt
-FLT_SWEEP_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt_sweep.cpp
+FLT_SWEEP_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt_sweep.cpp \
+                  dv/unit/flt/flt_bench.h
 
 UNIT_TESTS += test-flt_sweep
 .PHONY: test-flt_sweep

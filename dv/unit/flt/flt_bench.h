@@ -1,0 +1,282 @@
+// ============================================================================
+// flt_bench.h : flowlet store reference model, port driver and checks
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+#include <utility>
+#include <vector>
+
+#include "Vasl_flt.h"
+#include "verilated.h"
+
+// ---------------------------------------------------------------- sizes and fields
+static const int kBanks = 8;
+static const int kClearCycles = 2048;
+static const int kTsMod = 4096;
+
+static const int kTsLsb = 0;
+static const int kPathLsb = 12;
+static const int kTagLsb = 18;
+static const int kInhBit = 35;
+static const int kConBit = 36;
+static const int kValidBit = 37;
+static const int kParBit = 38;
+static const uint64_t kDataMask = (1ull << 38) - 1;
+
+static const int kEvPerr = 0;
+static const int kEvDrop = 1;
+static const int kEvOvr = 2;
+
+// ---------------------------------------------------------------- entry helpers
+inline uint64_t with_parity(uint64_t data) {
+  data &= kDataMask;
+  return data | (static_cast<uint64_t>(__builtin_parityll(data)) << kParBit);
+}
+
+inline bool is_valid(uint64_t ent) { return (ent >> kValidBit) & 1; }
+
+inline uint64_t swept(uint64_t ent) { return with_parity(ent & ~(1ull << kValidBit)); }
+
+// ---------------------------------------------------------------- bench core
+// One lane into the store, checked against an in-order model: lookups at s3,
+// entries out at s8 and s15, the stand-in write at s15 broadcast a cycle later.
+class FltBench {
+ public:
+  FltBench(uint32_t seed, int entries) : rng_(seed) {
+    dut_.reset(new Vasl_flt);
+    model_.assign(entries, 0);
+    wtime_.assign(entries, 0);
+    known_.assign(entries, true);
+  }
+  virtual ~FltBench() = default;
+
+  void reset() {
+    dut_->clk = 0;
+    dut_->rst_n = 0;
+    dut_->lane_flt_valid_s3 = 0;
+    dut_->lane_index_s3 = 0;
+    dut_->lane_wr_en_s15 = 0;
+    dut_->lane_wr_entry_s15 = 0;
+    dut_->age_now_q = 0;
+    dut_->csr_gap = gap();
+    dut_->age_clr_en = 0;
+    dut_->age_clr_row = 0;
+    dut_->eval();
+    for (int i = 0; i < 4; ++i) {
+      dut_->clk = !dut_->clk;
+      dut_->eval();
+    }
+    dut_->rst_n = 1;
+    dut_->eval();
+  }
+
+  virtual int gap() const = 0;
+
+  int errors() const { return errors_; }
+  int64_t cycle() const { return cycle_; }
+  int drops() const { return drops_; }
+  int sweeps() const { return sweeps_; }
+
+  void error(const char* what, uint32_t idx, uint64_t got, uint64_t want) {
+    if (errors_ < 20) {
+      std::printf("ERROR cycle %lld %s idx %u got %010llx want %010llx\n",
+                  static_cast<long long>(cycle_), what, idx, static_cast<unsigned long long>(got),
+                  static_cast<unsigned long long>(want));
+    }
+    ++errors_;
+  }
+
+ protected:
+  struct Desc {
+    bool v = false;
+    uint32_t idx = 0;
+    bool write = false;
+    bool dep = false;
+    bool must_sweep = false;
+  };
+
+  // ---------------------------------------------------------------- per-bench hooks
+  // Time and model updates at the start of a cycle.
+  virtual void begin_cycle() = 0;
+  // Row of the init clear in this cycle, -1 when none runs.
+  virtual int64_t clear_row() const = 0;
+  virtual void on_events(uint8_t) {}
+  virtual void on_broadcast(uint32_t, bool) {}
+  virtual bool write_now(const Desc& d) = 0;
+  // Tag, flag and valid bits of the stand-in write.
+  virtual uint64_t write_fields(uint64_t data, const Desc& d) = 0;
+  // Index (and write intent) of a new lookup; false for an idle lane.
+  virtual bool next_lookup(bool clr, Desc& d) = 0;
+  virtual void before_edge() {}
+  virtual void after_edge() {}
+
+  // ---------------------------------------------------------------- sweep rules
+  // An entry may read swept when its age passed the gap at some time since
+  // it was written, under the gap of that time.
+  bool may_sweep(uint32_t idx) const {
+    if (!is_valid(model_[idx])) return false;
+    int64_t w = wtime_[idx];
+    for (size_t i = 0; i < gaps_.size(); ++i) {
+      int64_t end = (i + 1 < gaps_.size()) ? gaps_[i + 1].first : now_;
+      if (end < w) continue;
+      if (end - w > gaps_[i].second) return true;
+    }
+    return false;
+  }
+
+  void check(const char* what, uint32_t idx, uint64_t got, bool must_sweep) {
+    if (!known_[idx]) return;
+    uint64_t want = model_[idx];
+    if (must_sweep && is_valid(got)) error("entry kept past the timestamp wrap", idx, got, swept(want));
+    if (got == want) return;
+    if (may_sweep(idx) && got == swept(want)) {
+      model_[idx] = got;
+      ++sweeps_;
+      return;
+    }
+    error(what, idx, got, want);
+  }
+
+  // ---------------------------------------------------------------- one cycle
+  void tick() {
+    // time and configuration of this cycle
+    begin_cycle();
+    int64_t row = clear_row();
+    bool clr = row >= 0;
+    dut_->age_now_q = static_cast<uint16_t>(now_ % kTsMod);
+    dut_->csr_gap = static_cast<uint16_t>(gap());
+    dut_->age_clr_en = clr;
+    dut_->age_clr_row = clr ? static_cast<uint16_t>(row) : 0;
+
+    // registered events of the previous cycle
+    uint8_t ev = dut_->flt_events;
+    if ((ev >> kEvDrop) & 1) {
+      ++drops_;
+      known_[last_push_idx_] = false;
+    }
+    on_events(ev);
+
+    // s8 output, before this cycle's broadcast
+    const Desc& d8 = pipe_[(cycle_ - 5) & 31];
+    if (d8.v) {
+      if (dut_->flt_dep_s8 != d8.dep) error("flt_dep_s8", d8.idx, dut_->flt_dep_s8, d8.dep);
+      check("flt_entry_s8", d8.idx, dut_->flt_entry_s8, d8.must_sweep);
+    }
+
+    // broadcast of the write decided last cycle
+    if (bc_v_) {
+      model_[bc_idx_] = bc_ent_;
+      wtime_[bc_idx_] = bc_time_;
+      known_[bc_idx_] = true;
+      if (!clr) last_push_idx_ = bc_idx_;
+      on_broadcast(bc_idx_, clr);
+    }
+    bc_v_ = false;
+
+    // s15 output and the stand-in write decision
+    const Desc& d15 = pipe_[(cycle_ - 12) & 31];
+    dut_->lane_wr_en_s15 = 0;
+    if (d15.v) {
+      uint64_t got = dut_->flt_entry_s15;
+      check("flt_entry_s15", d15.idx, got, d15.must_sweep);
+      if (write_now(d15)) {
+        uint64_t data = got & kDataMask;
+        uint64_t path = ((data >> kPathLsb) + 1) & 63;
+        data &= ~(63ull << kPathLsb);
+        data |= path << kPathLsb;
+        data &= ~0xFFFull;
+        data |= static_cast<uint64_t>(now_ % kTsMod) << kTsLsb;
+        data = write_fields(data, d15);
+        dut_->lane_wr_en_s15 = 1;
+        dut_->lane_wr_entry_s15 = data;
+        bc_v_ = true;
+        bc_idx_ = d15.idx;
+        bc_ent_ = with_parity(data);
+        bc_time_ = now_;
+      }
+    }
+
+    // new lookup at s3
+    Desc& d3 = pipe_[cycle_ & 31];
+    d3 = Desc();
+    Desc next;
+    if (next_lookup(clr, next)) {
+      d3 = next;
+      d3.v = true;
+      for (int back = 1; back <= 8; ++back) {
+        const Desc& older = pipe_[(cycle_ - back) & 31];
+        if (older.v && older.idx == d3.idx) d3.dep = true;
+      }
+    }
+    dut_->lane_flt_valid_s3 = d3.v;
+    dut_->lane_index_s3 = d3.idx;
+
+    // clock edge
+    dut_->eval();
+    before_edge();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    after_edge();
+    ++cycle_;
+  }
+
+  std::unique_ptr<Vasl_flt> dut_;
+  std::mt19937 rng_;
+  std::vector<std::pair<int64_t, int>> gaps_{{0, 16}};
+  std::vector<uint64_t> model_;
+  std::vector<int64_t> wtime_;
+  std::vector<bool> known_;
+  Desc pipe_[32];
+
+  int64_t cycle_ = 0;
+  int64_t now_ = 0;
+
+  bool bc_v_ = false;
+  uint32_t bc_idx_ = 0;
+  uint64_t bc_ent_ = 0;
+  int64_t bc_time_ = 0;
+  uint32_t last_push_idx_ = 0;
+
+  int errors_ = 0;
+  int drops_ = 0;
+  int sweeps_ = 0;
+};
+
+// ---------------------------------------------------------------- run helpers
+inline uint32_t plusarg_seed() {
+  uint32_t seed = 1;
+  const char* arg = Verilated::commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = static_cast<uint32_t>(std::strtoul(arg + 6, nullptr, 10));
+  return seed;
+}
+
+// Named checks, one line each, and the closing verdict.
+class Checks {
+ public:
+  explicit Checks(int width) : width_(width) {}
+
+  void expect(bool cond, const char* what) {
+    std::printf("%-*s %s\n", width_, what, cond ? "ok" : "FAILED");
+    if (!cond) ++fails_;
+  }
+
+  int finish(const char* test) const {
+    if (fails_ == 0) {
+      std::printf("TEST PASS %s\n", test);
+      return 0;
+    }
+    std::printf("TEST FAIL %s (%d checks)\n", test, fails_);
+    return 1;
+  }
+
+ private:
+  int width_;
+  int fails_ = 0;
+};
