@@ -60,10 +60,13 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on each build), `make elab`
-(Yosys structural checks on each build) and `make test` (unit and top-level
+(Yosys structural checks on each build), `make test` (unit and top-level
 tests, with the bound assertions on, from random initial state, on fixed
-seeds). `make formal`, `make mutants` and `make synth` run the proofs, the
-mutant table and slow-corner synthesis timing.
+seeds), `make formal` (SymbiYosys proofs), `make mutants` (the deliberate
+faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of
+the tree) and `make coverage`. A clean run takes about 25 minutes on 8 cores.
+`make synth` runs the OpenROAD flow's synthesis and slow-corner timing and is
+not part of CI.
 
 ## Measured results
 
@@ -82,6 +85,7 @@ top-level figure comes from one fixed seed.
 | Line and branch coverage of `rtl/` | 90% | 100% of 1,179 lines and 440 branches, 6 exclusions with reasons | `make coverage` |
 | Mutant table | 30 faults killed, at most 2 waived | 28 killed, 2 waived with reasons | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
+| Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 399,551 cells, 302,016 um2; unplaced timing not met (see known issues) | `make synth` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
@@ -99,6 +103,10 @@ their reverse traffic. The flow mix is bounded Pareto (alpha 1.2, 2 KB to
   worst path crosses a 997-sink epoch net into the from-leaf decay table, at
   -2.34 ns), and the design (about 400,000 cells) was not placed. Placement
   with buffer repair and `make pnr` were not run.
+- The flowlet-store proof assumes no init clear, no write-buffer drop, a
+  timestamp that moves by at most one quantum a cycle, a constant gap and no
+  timestamp wrap, and runs at 16 entries. Those cases are covered by
+  simulation only.
 - The gate-level check (the synthesized netlist through one top-level test,
   and out of reset from X in Icarus) and the OpenSTA power figures of T3 at
   10% and 100% load were not run.
