@@ -522,41 +522,29 @@ module asl_csr (
   end
 
   // ---------------------------------------------------------------- counter increments
-  // lane event count over the four lanes
+  // count of one event bit over the four lanes, lane l at bit l*stride+bit_pos
   function [2:0] csr_lane_sum;
     input [ASL_LANES*ASL_LEV_W-1:0] events;
+    input integer stride;
     input integer bit_pos;
     integer l;
     begin
       csr_lane_sum = 3'd0;
       for (l = 0; l < ASL_LANES; l = l + 1) begin
-        csr_lane_sum = csr_lane_sum + {2'd0, events[l*ASL_LEV_W+bit_pos]};
+        csr_lane_sum = csr_lane_sum + {2'd0, events[l*stride+bit_pos]};
       end
     end
   endfunction
 
-  function [2:0] csr_flt_sum;
-    input [ASL_LANES*ASL_FEV_W-1:0] events;
-    input integer bit_pos;
-    integer l;
-    begin
-      csr_flt_sum = 3'd0;
-      for (l = 0; l < ASL_LANES; l = l + 1) begin
-        csr_flt_sum = csr_flt_sum + {2'd0, events[l*ASL_FEV_W+bit_pos]};
-      end
-    end
-  endfunction
-
-  function [2:0] csr_bit_sum;
-    input [ASL_LANES-1:0] events;
-    integer l;
-    begin
-      csr_bit_sum = 3'd0;
-      for (l = 0; l < ASL_LANES; l = l + 1) begin
-        csr_bit_sum = csr_bit_sum + {2'd0, events[l]};
-      end
-    end
-  endfunction
+  wire [ASL_LANES*ASL_LEV_W-1:0] csr_flt_ev_wide = {
+    {(ASL_LANES * (ASL_LEV_W - ASL_FEV_W)) {1'b0}}, csr_flt_ev_q
+  };
+  wire [ASL_LANES*ASL_LEV_W-1:0] csr_shim_bad_wide = {
+    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_shim_bad_q
+  };
+  wire [ASL_LANES*ASL_LEV_W-1:0] csr_arrival_wide = {
+    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_arrival_q
+  };
 
   reg [CSR_CNT_NUM*CSR_CNT_INC_W-1:0] csr_cnt_inc;
   reg [6:0] csr_flt_wr_sum;
@@ -570,26 +558,26 @@ module asl_csr (
           csr_lane_bytes_q[lane*ASL_LEN_W+:ASL_LEN_W];
       csr_flt_wr_sum = csr_flt_wr_sum + {3'd0, csr_flt_wr_q[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W]};
     end
-    csr_cnt_inc[8*CSR_CNT_INC_W+:3]  = csr_lane_sum(csr_lane_ev_q, ASL_LEV_START);
-    csr_cnt_inc[9*CSR_CNT_INC_W+:3]  = csr_lane_sum(csr_lane_ev_q, ASL_LEV_HIT);
-    csr_cnt_inc[10*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_COLLISION);
-    csr_cnt_inc[11*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_INHERITED);
-    csr_cnt_inc[12*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_TILE_OVF);
-    csr_cnt_inc[13*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_NOPATH);
-    csr_cnt_inc[14*CSR_CNT_INC_W+:3] = csr_flt_sum(csr_flt_ev_q, ASL_FEV_PERR);
-    csr_cnt_inc[15*CSR_CNT_INC_W+:3] = csr_flt_sum(csr_flt_ev_q, ASL_FEV_WB_DROP);
-    csr_cnt_inc[16*CSR_CNT_INC_W+:3] = csr_flt_sum(csr_flt_ev_q, ASL_FEV_SWEEP_OVR);
+    csr_cnt_inc[8*CSR_CNT_INC_W+:3]  = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_START);
+    csr_cnt_inc[9*CSR_CNT_INC_W+:3]  = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_HIT);
+    csr_cnt_inc[10*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_COLLISION);
+    csr_cnt_inc[11*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_INHERITED);
+    csr_cnt_inc[12*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_TILE_OVF);
+    csr_cnt_inc[13*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_NOPATH);
+    csr_cnt_inc[14*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_flt_ev_wide, ASL_FEV_W, ASL_FEV_PERR);
+    csr_cnt_inc[15*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_flt_ev_wide, ASL_FEV_W, ASL_FEV_WB_DROP);
+    csr_cnt_inc[16*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_flt_ev_wide, ASL_FEV_W, ASL_FEV_SWEEP_OVR);
     csr_cnt_inc[17*CSR_CNT_INC_W]    = csr_commit_ev_q;
-    csr_cnt_inc[18*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_CONG);
-    csr_cnt_inc[19*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_REMAP);
+    csr_cnt_inc[18*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_CONG);
+    csr_cnt_inc[19*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_REMAP);
     csr_cnt_inc[20*CSR_CNT_INC_W+:2] = csr_ctb_perr_q;
     csr_cnt_inc[21*CSR_CNT_INC_W+:3] = csr_ctb_drop_q;
-    csr_cnt_inc[22*CSR_CNT_INC_W+:3] = csr_bit_sum(csr_shim_bad_q);
+    csr_cnt_inc[22*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_shim_bad_wide, 1, 0);
     csr_cnt_inc[23*CSR_CNT_INC_W]    = csr_scrub_ovr_q;
     csr_cnt_inc[24*CSR_CNT_INC_W+:2] = {1'b0, csr_row_read_q[0]} + {1'b0, csr_row_read_q[1]};
     csr_cnt_inc[25*CSR_CNT_INC_W+:7] = csr_flt_wr_sum;
     csr_cnt_inc[26*CSR_CNT_INC_W+:2] = {1'b0, csr_tile_use_q[0]} + {1'b0, csr_tile_use_q[1]};
-    csr_cnt_inc[27*CSR_CNT_INC_W+:3] = csr_bit_sum(csr_arrival_q);
+    csr_cnt_inc[27*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_arrival_wide, 1, 0);
   end
 
   // ---------------------------------------------------------------- counters
