@@ -1,6 +1,6 @@
-=======================
+========================
 Asansol-LB design review
-=======================
+========================
 
 1 Scope
 =======

@@ -75,7 +75,7 @@ pick_leaf       in     40     pick destination leaf
 pick_uplink     in     24     uplink that will carry the feedback
 rsp_valid       out    4      pick response valid
 rsp_shim        out    128    response shim
-psel .. pslverr               APB4 slave, 12-bit byte address, 32-bit data
+psel..pslverr                 APB4 slave, 12-bit byte address, 32-bit data
 irq             out    1      interrupt, level, active high
 ==============  =====  =====  ===================================================
 
@@ -533,42 +533,42 @@ without error.
 
 The registers are listed in the table below. Offsets are byte addresses.
 
-=======  ==============  ====  ==========  ==================================
-Offset   Name            Type  Reset       Fields
-=======  ==============  ====  ==========  ==================================
-0x000    ID              RO    0x41534C01  identification
-0x004    BUILD           RO    build       [0] ASL_CONG, [1] ASL_FLOWLET
-0x008    CTRL            RW    0           [0] CONG_EN
-0x00C    CMD             WO    0           [0] FLUSH, [1] CLEAR_CNT
-0x010    STATUS          RO    -           [0] INIT_BUSY, [1] COMMIT_BUSY,
-                                           [2] WINDOW
-0x014    LEAF_ID         RW    0           [9:0] this leaf
-0x018    SEED0           RW    0           staged H0 seed
-0x01C    SEED1           RW    0           staged H1 seed
-0x020    CLK_PERIOD      RW    0x032000    [23:0] ns, 16 fraction bits,
-                                           not 0
-0x024    QUANTUM         RW    6           [3:0] staged q, 6 to 12
-0x028    GAP             RW    16          [11:0] quanta, 1 to 3072
-0x02C    ADMIN_LO        RW    0           admin-down uplinks 31:0
-0x030    ADMIN_HI        RW    0           admin-down uplinks 63:32
-0x034    DRE_CFG         RW    4           [3:0] decay shift
-0x038    DRE_THR0..6     RW    (i+1) x     [27:0] thresholds, 4 bytes
-                               0x9C40      apart up to 0x050
-0x054    SPEED0..3       RW    0           2 bits an uplink, uplink p at
-                                           register p/16, bits 2(p%16)+1:2(p%16);
-                                           0 800G, 1 400G, 2 200G, 3 100G
-0x064    AGE_PERIOD      RW    100         [15:0] ticks of 1.024 us, 0 off
-0x068    WIN_ADDR        RW    0           [15:8] group, [5:0] slot quad
-0x06C    WIN_DATA        RW    -           slot 4q+i in bits [8i+5:8i]
-0x070    COMMIT          WO    0           [7:0] group, [9:8] op,
-                                           1 commit, 2 disable
-0x074    COMMIT_STAT     RO    0           [0] busy, [15:8] last accepted group
-0x080    GROUP_VALID0..7 RO    0           group g at register g/32,
-                                           bit g%32, up to 0x09C
-0x0A0    IRQ_STATUS      W1C   0           interrupt bits (section 9.3)
-0x0A4    IRQ_ENABLE      RW    0           interrupt bits
-0x100    counters        RO    0           section 9.2
-=======  ==============  ====  ==========  ==================================
+=======  ================  ====  ==========  ==================================
+Offset   Name              Type  Reset       Fields
+=======  ================  ====  ==========  ==================================
+0x000    ID                RO    0x41534C01  identification
+0x004    BUILD             RO    build       [0] ASL_CONG, [1] ASL_FLOWLET
+0x008    CTRL              RW    0           [0] CONG_EN
+0x00C    CMD               WO    0           [0] FLUSH, [1] CLEAR_CNT
+0x010    STATUS            RO    -           [0] INIT_BUSY, [1] COMMIT_BUSY,
+                                             [2] WINDOW
+0x014    LEAF_ID           RW    0           [9:0] this leaf
+0x018    SEED0             RW    0           staged H0 seed
+0x01C    SEED1             RW    0           staged H1 seed
+0x020    CLK_PERIOD        RW    0x032000    [23:0] ns, 16 fraction bits,
+                                             not 0
+0x024    QUANTUM           RW    6           [3:0] staged q, 6 to 12
+0x028    GAP               RW    16          [11:0] quanta, 1 to 3072
+0x02C    ADMIN_LO          RW    0           admin-down uplinks 31:0
+0x030    ADMIN_HI          RW    0           admin-down uplinks 63:32
+0x034    DRE_CFG           RW    4           [3:0] decay shift
+0x038    DRE_THR0..6       RW    (i+1) x     [27:0] thresholds, 4 bytes
+                                 0x9C40      apart up to 0x050
+0x054    SPEED0..3         RW    0           2 bits an uplink, uplink p at
+                                             register p/16, bits 2(p%16)+1:2(p%16);
+                                             0 800G, 1 400G, 2 200G, 3 100G
+0x064    AGE_PERIOD        RW    100         [15:0] ticks of 1.024 us, 0 off
+0x068    WIN_ADDR          RW    0           [15:8] group, [5:0] slot quad
+0x06C    WIN_DATA          RW    -           slot 4q+i in bits [8i+5:8i]
+0x070    COMMIT            WO    0           [7:0] group, [9:8] op,
+                                             1 commit, 2 disable
+0x074    COMMIT_STAT       RO    0           [0] busy, [15:8] last accepted group
+0x080    GROUP_VALID0..7   RO    0           group g at register g/32,
+                                             bit g%32, up to 0x09C
+0x0A0    IRQ_STATUS        W1C   0           interrupt bits (section 9.3)
+0x0A4    IRQ_ENABLE        RW    0           interrupt bits
+0x100    counters          RO    0           section 9.2
+=======  ================  ====  ==========  ==================================
 
 A WIN_DATA read returns four shadow slots of the addressed group and quad,
 with bits 7:6 of each byte zero. A write stores the slots whose PSTRB bit is
