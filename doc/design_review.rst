@@ -100,7 +100,8 @@ high where a flow is reordered or a decision is wrong in normal traffic.
      - At a 1.024 us quantum and a gap of 10, a packet 9.3 us behind the
        previous one computed age 10 and started a new flowlet.
      - medium
-     - A hit needs age <= gap and the sweeper clears at age > gap.
+     - A hit needs age <= gap. The sweeper clears only entries that could
+       wrap before its next visit, and those are stale under any gap.
      - ``top_gap_phase`` (gap - 1 to gap + 1 quanta at 16 phases),
        ``top_gap_edge``
    * - DR10
