@@ -64,7 +64,7 @@ It runs `make lint` (Verilator `-Wall` and slang on each build), `make elab`
 tests, with the bound assertions on, from random initial state, on fixed
 seeds), `make formal` (SymbiYosys proofs), `make mutants` (the deliberate
 faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of
-the tree) and `make coverage`. A clean run takes about 25 minutes on 8 cores.
+the tree) and `make coverage`. A clean run takes about 18 minutes on 8 cores.
 `make synth` runs the OpenROAD flow's synthesis and slow-corner timing and is
 not part of CI.
 
@@ -82,7 +82,7 @@ top-level figure comes from one fixed seed.
 | T3 flowlet writes per packet | at most 0.25 | 0.234 | `make test-top_t3_full` |
 | T3 selector use | at most 10% of cycles | 9.93% | `make test-top_t3_full` |
 | T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,179 lines and 440 branches, 6 exclusions with reasons | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,167 lines and 440 branches, 6 exclusions with reasons | `make coverage` |
 | Mutant table | 30 faults killed, at most 2 waived | 28 killed, 2 waived with reasons | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
