@@ -359,7 +359,6 @@ void Env::tick() {
   if (cycle_ >= 0) {
     ns_hist_[cycle_ % kHist] = static_cast<int64_t>(model_->now_ns());
     q_hist_[cycle_ % kHist]  = model_->quantum();
-    q_hist_[cycle_ % kHist]  = model_->quantum();
     asl::ApbExpect expect = model_->step(in);
     if (cycle_ == model_->last_init() && (init_starts_.empty() || init_starts_.back() != cycle_))
       init_starts_.push_back(cycle_);
