@@ -46,7 +46,8 @@ read as zero, and pick requests are answered with the feedback valid bit low.
 
 The four lanes of each interface are packed into flat vectors with lane 0 in
 the low bits. All inputs are sampled on the rising edge of ``clk`` and all
-outputs are driven from registers.
+outputs except ``pick_ready`` are driven from registers. ``pick_ready``
+depends on the pick requests of the same cycle (section 8.7).
 
 The ports are listed in the table below.
 
@@ -462,8 +463,11 @@ An entry with a parity error reads as 0 and is counted in CTB_PERR, once per
 row read that finds one.
 
 Each column macro has a queue of up to four waiting writes, shared by both
-copies. In every cycle a queue first writes its oldest entry to the macros,
-and then takes that cycle's new writes in lane order. A new write to an entry
+copies. In every cycle except a scrub cycle a queue first writes its oldest
+entry to the macros, and then takes that cycle's new writes in lane order. A
+cycle c is a scrub cycle when c mod 8 is 7, counting from cycle 0. In a scrub
+cycle no from-leaf queue writes, and the write ports are left to the scrub, so
+that a column that receives a write in every cycle is still scrubbed. A new write to an entry
 that is still waiting replaces the waiting value in place. Any other write is
 added when fewer than four wait, and is otherwise dropped, counted in
 CTB_DROP and raises its interrupt. A write made to the macro in cycle c is
@@ -498,18 +502,114 @@ with the feedback metric and the epoch of cycle a+1, entering the queue in
 cycle a+1. It is therefore seen at the earliest by a row read in cycle a+3.
 Every good arrival is counted in ARRIVALS.
 
-8.6 Pick port
+8.6 To-leaf table
+-----------------
+
+The to-leaf table holds, for each source leaf and path tag, the path
+congestion that the last arrival from that leaf on that path carried, a change
+bit and parity, and for each source leaf a 6-bit pick pointer. It uses the
+bank, row and column layout of the from-leaf table with the path tag in place
+of the uplink, and one more macro per bank holds the pointers. An entry is 8
+bits, laid out as in the table below. The pointer has no parity, because a
+wrong pointer only changes the order of later picks.
+
+=====  ==========  ====================================================
+Bits   Field       Meaning
+=====  ==========  ====================================================
+2:0    metric      path congestion of the last arrival
+3      change      set by an arrival, cleared by the pick that reports it
+6:4    zero
+7      parity      even parity over bits 7:0
+=====  ==========  ====================================================
+
+A good arrival in cycle a writes to-leaf[source leaf][path tag] with its path
+congestion and the change bit set, entering the queue of its column macro in
+cycle a+1. The queues follow the rules of the from-leaf queues in section 8.4,
+except that they have no scrub cycles. A full queue drops the write, counts it
+in TL_DROP and raises its interrupt.
+
+Picks write the table directly. In a cycle in which a pick clear (section 8.7)
+writes a column macro, the queue of that macro does not write, and its oldest
+entry waits for the next cycle. A write made to a macro in cycle c is seen by
+pick reads in cycle c+1 and later.
+
+An init starting in cycle F clears the table and the pointers in the same
+cycles as the from-leaf table. Writes waiting in a queue at the start of cycle
+F+8, writes that would enter a queue in cycles F+8 to F+135, and pick clears
+and pointer writes in those cycles are discarded. From cycle F+136 every entry
+reads as metric 0 with the change bit clear, and every pointer as 0, until
+written again.
+
+8.7 Pick port
 -------------
 
-Every pick request is accepted while the block is out of reset. The response
-for a request accepted in cycle a is valid in cycle a+6 on the same lane. It
-carries version 1, LEAF_ID, the request's uplink as path tag and that
-uplink's local metric as path congestion, both as they stand in cycle a+5, and
-the feedback valid bit clear with bits 18:10 zero. The to-leaf table that picks would read is not
-built yet. When it is, a pick's clear of a change bit is cancelled when any
-arrival for that entry was not visible to the pick's read, including one that
-still waits in a write queue at the time of the read, so a change is never
-lost.
+A pick request names a destination leaf and the uplink that will carry the
+feedback. The pick reads the to-leaf row of that leaf and returns one entry:
+the first changed entry at or after the leaf's pointer, whose change bit it
+then clears, or, when no entry has changed, the entry at the pointer as a
+refresh. The pointer moves past the returned entry in both cases.
+
+Acceptance. A request on lane i is accepted in cycle a when ``pick_valid`` and
+``pick_ready`` of that lane are high. The lanes are ranked each cycle in the
+order R, R+1, R+2, R+3 (modulo 4), where R is 0 in cycle 0 and advances by one
+every cycle. ``pick_ready`` of lane i is high, while the block is out of reset,
+unless the first lane ranked before i that has a valid request for a leaf of
+the same bank (leaf bits [2:0]) names a different leaf. It does not depend on
+``pick_valid`` of lane i. All accepted requests of one bank in one cycle
+therefore name one leaf. In the builds without congestion ``pick_ready`` is
+high whenever the block is out of reset.
+
+Read. The row of an accepted request is read in cycle a+1. The read sees the
+pointer and every entry as written to the macros up to cycle a, with these
+changes for the requests of the same leaf accepted in cycles a-3 to a-1 whose
+reads were valid:
+
+* the pointer is the one left by the latest of those requests;
+* an entry that one of them returned as changed reads as unchanged, whether
+  or not its clear was later cancelled.
+
+An entry with a parity error reads as unchanged. A read in cycles F+8 to F+135
+of an init is not valid (section 8.6).
+
+Choice. The accepted requests of one leaf in one cycle take entries in lane
+order, from lane 0 up. A position Q starts at the pointer. Each request takes
+the first entry at or after Q, cyclically over the 64 tags, that reads as
+changed and that no earlier request of the cycle took, and is then a changed
+pick. When there is none it takes the entry at Q and is a refresh pick. Q then
+moves to the taken tag plus 1, modulo 64, and the pointer of the leaf becomes
+the last Q.
+
+Clear and pointer write. In cycle a+4 each changed pick writes its entry with
+the metric that it read and the change bit clear, and the pointer of each leaf
+that was read is written. A clear is cancelled when an arrival for that entry
+was written to the macro in cycles a+1 to a+3, or still waits in the queue at
+the start of cycle a+4. So a pick never clears a change that it did not report,
+and every arrival not seen by its read leaves the change bit set. A request
+whose read was not valid writes nothing.
+
+Response. The response of a request accepted in cycle a is valid in cycle a+6
+on the same lane. It carries the fields in the table below. LEAF_ID and the
+local metric are taken as they stand in cycle a+5.
+
+=======  ================  ===================================================
+Bits     Field             Value
+=======  ================  ===================================================
+5:0      path tag          the request's uplink
+8:6      path congestion   the local metric of that uplink (section 8.3)
+9        feedback valid    1 when the read was valid and the taken entry had
+                           no parity error, and 0 otherwise
+15:10    feedback tag      the taken tag, or 0 when feedback valid is 0
+18:16    feedback metric   the metric read for the taken tag, or 0 when
+                           feedback valid is 0
+28:19    source leaf       LEAF_ID
+31:29    version           1
+=======  ================  ===================================================
+
+Every response is counted in PICKS. A response with feedback valid set is
+counted in PICK_CHANGED or PICK_REFRESH by its kind. A taken entry with a
+parity error is counted in TL_PERR and raises its interrupt. Its pointer still
+moves. In the builds without congestion every response has feedback valid 0,
+and the counters of this section read as zero.
 
 9 Registers
 ===========
@@ -611,6 +711,13 @@ Offset   Name            Counts
 0x164    FLT_WRITES      flowlet bank write enables, sweeper and init included
 0x168    TILE_USE        granted tile requests, one tile-enable each
 0x16C    ARRIVALS        good arrivals
+0x170    PICKS           pick responses
+0x174    PICK_CHANGED    responses with feedback valid, changed picks
+0x178    PICK_REFRESH    responses with feedback valid, refresh picks
+0x17C    TL_PERR         picks whose taken entry had a parity error
+0x180    TL_DROP         to-leaf writes dropped at a full queue
+0x184    COMMIT_WAIT     cycles of a busy commit with a replica write held
+                         back by a lane read (section 6.2)
 =======  ==============  =====================================================
 
 9.3 Interrupts
@@ -634,6 +741,8 @@ Bit  Name          Event
 6    INIT_DONE     an init finished
 7    COMMIT_DONE   a commit or disable reached every lane
 8    SCRUB_OVR     a scrub pass over its time
+9    TL_PERR       a to-leaf parity error on a pick
+10   TL_DROP       a to-leaf write dropped
 ===  ============  ===========================================================
 
 10 Reset
@@ -673,6 +782,19 @@ flush and descriptors in flight   section 5.5
 sweeper and a lane write          the lane wins, the sweep write is cancelled
 two arrivals to one from-leaf     the higher lane's value remains
 entry in one cycle
+two arrivals to one to-leaf       the higher lane's value remains
+entry in one cycle
+queue write and scrub cycle       the queue waits (section 8.4)
+pick requests of one cycle to     accepted in rank order, one leaf a bank
+leaves of one bank                (section 8.7)
+pick requests of one cycle to     successive entries in lane order
+one leaf
+picks of one leaf in successive   pointer and reported changes forwarded
+cycles                            (section 8.7)
+arrival and a pick on one         the pick's clear is cancelled unless the
+to-leaf entry                     arrival was written before the pick's read
+pick clear and a to-leaf queue    the clear writes, the queue waits
+write on one macro
 arrival and a row read            seen when written before the read's cycle
 transmit events to one uplink     all added in the same cycle
 interrupt set and W1C clear       the set wins

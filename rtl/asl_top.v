@@ -193,6 +193,26 @@ module asl_top (
   wire [ASL_LANES-1:0] fbrx_ev_bad;
   wire [ASL_LANES-1:0] fbrx_ev_arrival;
 
+  // to-leaf table and picks
+  wire ctb_tl_clr_q;
+  wire [ASL_CTB_BANKS-1:0] fbtx_tl_rd_en;
+  wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
+  wire [ASL_CTB_BANKS*ASL_TL_LEAF_W-1:0] ctb_tl_rd_data;
+  wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
+  wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
+  wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
+  wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
+  wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
+  wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  wire [2:0] ctb_tl_drop_count;
+  wire [ASL_LANES-1:0] fbtx_ev_pick;
+  wire [ASL_LANES-1:0] fbtx_ev_changed;
+  wire [ASL_LANES-1:0] fbtx_ev_refresh;
+  wire [ASL_LANES-1:0] fbtx_ev_perr;
+  wire chg_ev_commit_wait = 1'b0;
+
   wire [ASL_LANES*ASL_LEV_W-1:0] lane_events;
   wire [ASL_LANES*ASL_LEN_W-1:0] lane_bytes;
 
@@ -254,7 +274,13 @@ module asl_top (
       .ctb_drop_count  (ctb_drop_count),
       .ctb_ev_scrub_ovr(ctb_ev_scrub_ovr),
       .fbrx_ev_bad     (fbrx_ev_bad),
-      .fbrx_ev_arrival (fbrx_ev_arrival)
+      .fbrx_ev_arrival (fbrx_ev_arrival),
+      .fbtx_ev_pick      (fbtx_ev_pick),
+      .fbtx_ev_changed   (fbtx_ev_changed),
+      .fbtx_ev_refresh   (fbtx_ev_refresh),
+      .fbtx_ev_perr      (fbtx_ev_perr),
+      .ctb_tl_drop_count (ctb_tl_drop_count),
+      .chg_ev_commit_wait(chg_ev_commit_wait)
   );
 
   // ---------------------------------------------------------------- timebase and init
@@ -461,7 +487,20 @@ module asl_top (
           .age_clr_row     (age_clr_row),
           .ctb_perr_count  (ctb_perr_count),
           .ctb_drop_count  (ctb_drop_count),
-          .ctb_ev_scrub_ovr(ctb_ev_scrub_ovr)
+          .ctb_ev_scrub_ovr(ctb_ev_scrub_ovr),
+          .ctb_tl_clr_q      (ctb_tl_clr_q),
+          .fbtx_tl_rd_en     (fbtx_tl_rd_en),
+          .fbtx_tl_rd_row    (fbtx_tl_rd_row),
+          .ctb_tl_rd_data    (ctb_tl_rd_data),
+          .ctb_tl_rd_ptr     (ctb_tl_rd_ptr),
+          .fbtx_tl_clr_valid (fbtx_tl_clr_valid),
+          .fbtx_tl_clr_leaf  (fbtx_tl_clr_leaf),
+          .fbtx_tl_clr_tag   (fbtx_tl_clr_tag),
+          .fbtx_tl_clr_metric(fbtx_tl_clr_metric),
+          .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
+          .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
+          .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+          .ctb_tl_drop_count (ctb_tl_drop_count)
       );
 
       asl_sel u_sel (
@@ -502,7 +541,16 @@ module asl_top (
         fbrx_tl_valid,
         fbrx_tl_leaf,
         fbrx_tl_tag,
-        fbrx_tl_metric
+        fbrx_tl_metric,
+        fbtx_tl_rd_en,
+        fbtx_tl_rd_row,
+        fbtx_tl_clr_valid,
+        fbtx_tl_clr_leaf,
+        fbtx_tl_clr_tag,
+        fbtx_tl_clr_metric,
+        fbtx_tl_ptr_wen,
+        fbtx_tl_ptr_row,
+        fbtx_tl_ptr_value
       };
 
       assign dre_metric       = {ASL_UPLINKS * ASL_METRIC_W{1'b0}};
@@ -526,6 +574,10 @@ module asl_top (
       assign fbrx_tl_metric   = {ASL_LANES * ASL_METRIC_W{1'b0}};
       assign fbrx_ev_bad      = {ASL_LANES{1'b0}};
       assign fbrx_ev_arrival  = {ASL_LANES{1'b0}};
+      assign ctb_tl_clr_q      = 1'b0;
+      assign ctb_tl_rd_data    = {ASL_CTB_BANKS * ASL_TL_LEAF_W{1'b0}};
+      assign ctb_tl_rd_ptr     = {ASL_CTB_BANKS * ASL_PTR_W{1'b0}};
+      assign ctb_tl_drop_count = 3'd0;
     end
   endgenerate
 
@@ -537,17 +589,35 @@ module asl_top (
   endgenerate
 
   // ---------------------------------------------------------------- feedback picks
-  asl_fbtx u_fbtx (
-      .clk        (clk),
-      .rst_n      (rst_sync_n),
-      .pick_valid (pick_valid),
-      .pick_ready (pick_ready),
-      .pick_leaf  (pick_leaf),
-      .pick_uplink(pick_uplink),
-      .rsp_valid  (rsp_valid),
-      .rsp_shim   (rsp_shim),
-      .csr_leaf_id(csr_leaf_id),
-      .dre_metric (dre_metric)
+  asl_fbtx #(
+      .PICK_TABLE(ASL_CONG)
+  ) u_fbtx (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .pick_valid        (pick_valid),
+      .pick_ready        (pick_ready),
+      .pick_leaf         (pick_leaf),
+      .pick_uplink       (pick_uplink),
+      .rsp_valid         (rsp_valid),
+      .rsp_shim          (rsp_shim),
+      .csr_leaf_id       (csr_leaf_id),
+      .dre_metric        (dre_metric),
+      .ctb_tl_clr_q      (ctb_tl_clr_q),
+      .fbtx_tl_rd_en     (fbtx_tl_rd_en),
+      .fbtx_tl_rd_row    (fbtx_tl_rd_row),
+      .ctb_tl_rd_data    (ctb_tl_rd_data),
+      .ctb_tl_rd_ptr     (ctb_tl_rd_ptr),
+      .fbtx_tl_clr_valid (fbtx_tl_clr_valid),
+      .fbtx_tl_clr_leaf  (fbtx_tl_clr_leaf),
+      .fbtx_tl_clr_tag   (fbtx_tl_clr_tag),
+      .fbtx_tl_clr_metric(fbtx_tl_clr_metric),
+      .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
+      .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
+      .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+      .fbtx_ev_pick      (fbtx_ev_pick),
+      .fbtx_ev_changed   (fbtx_ev_changed),
+      .fbtx_ev_refresh   (fbtx_ev_refresh),
+      .fbtx_ev_perr      (fbtx_ev_perr)
   );
 
 endmodule

@@ -74,6 +74,16 @@ localparam ASL_CTB_ROW_W      = 7;
 localparam ASL_CTB_COLS       = 8;
 localparam ASL_CTB_QUEUE      = 4;
 
+// ---------------------------------------------------------------- to-leaf entry
+// metric, change bit and even parity, eight entries to a 64-bit column, and
+// one pick pointer word per leaf in a pointer macro of each bank
+localparam ASL_TL_METRIC_LSB  = 0;
+localparam ASL_TL_CHANGE_BIT  = 3;
+localparam ASL_TL_PAR_BIT     = 7;
+localparam ASL_TL_W           = 8;
+localparam ASL_TL_LEAF_W      = ASL_UPLINKS * ASL_TL_W;
+localparam ASL_PTR_W          = 6;
+
 // ---------------------------------------------------------------- fabric shim
 localparam ASL_SHIM_W         = 32;
 localparam ASL_SHIM_PTAG_LSB  = 0;
@@ -124,5 +134,8 @@ localparam ASL_FEV_SWEEP_OVR = 2;
 localparam ASL_FEV_W         = 3;
 localparam ASL_FLT_WCNT_W    = 4;
 
-// pick response latency in cycles after acceptance
+// pick pipeline, in cycles after acceptance: row read, clear and pointer
+// write, response
+localparam ASL_PICK_READ     = 1;
+localparam ASL_PICK_CLEAR    = 4;
 localparam ASL_PICK_LATENCY  = 6;

@@ -53,7 +53,13 @@ localparam [11:0] ASL_REG_CNT_ROW_READS  = 12'h160;
 localparam [11:0] ASL_REG_CNT_FLT_WRITES = 12'h164;
 localparam [11:0] ASL_REG_CNT_TILE_USE   = 12'h168;
 localparam [11:0] ASL_REG_CNT_ARRIVALS   = 12'h16C;
-localparam [11:0] ASL_REG_CNT_LAST       = 12'h16C;
+localparam [11:0] ASL_REG_CNT_PICKS        = 12'h170;
+localparam [11:0] ASL_REG_CNT_PICK_CHANGED = 12'h174;
+localparam [11:0] ASL_REG_CNT_PICK_REFRESH = 12'h178;
+localparam [11:0] ASL_REG_CNT_TL_PERR      = 12'h17C;
+localparam [11:0] ASL_REG_CNT_TL_DROP      = 12'h180;
+localparam [11:0] ASL_REG_CNT_COMMIT_WAIT  = 12'h184;
+localparam [11:0] ASL_REG_CNT_LAST         = 12'h184;
 
 // ---------------------------------------------------------------- fields
 localparam [31:0] ASL_ID_VALUE          = 32'h41534C01;
@@ -76,4 +82,6 @@ localparam ASL_IRQ_SHIM_BAD    = 5;
 localparam ASL_IRQ_INIT_DONE   = 6;
 localparam ASL_IRQ_COMMIT_DONE = 7;
 localparam ASL_IRQ_SCRUB_OVR   = 8;
-localparam ASL_IRQ_W           = 9;
+localparam ASL_IRQ_TL_PERR     = 9;
+localparam ASL_IRQ_TL_DROP     = 10;
+localparam ASL_IRQ_W           = 11;

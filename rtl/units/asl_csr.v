@@ -56,7 +56,13 @@ module asl_csr (
     ctb_drop_count,
     ctb_ev_scrub_ovr,
     fbrx_ev_bad,
-    fbrx_ev_arrival
+    fbrx_ev_arrival,
+    fbtx_ev_pick,
+    fbtx_ev_changed,
+    fbtx_ev_refresh,
+    fbtx_ev_perr,
+    ctb_tl_drop_count,
+    chg_ev_commit_wait
 );
 
   `include "asl_defs.vh"
@@ -112,6 +118,7 @@ module asl_csr (
   input wire chg_commit_busy;
   input wire [ASL_GROUPS-1:0] chg_grp_valid;
   input wire chg_ev_commit;
+  input wire chg_ev_commit_wait;
 
   // status and events
   input wire age_init_busy;
@@ -128,9 +135,14 @@ module asl_csr (
   input wire ctb_ev_scrub_ovr;
   input wire [ASL_LANES-1:0] fbrx_ev_bad;
   input wire [ASL_LANES-1:0] fbrx_ev_arrival;
+  input wire [ASL_LANES-1:0] fbtx_ev_pick;
+  input wire [ASL_LANES-1:0] fbtx_ev_changed;
+  input wire [ASL_LANES-1:0] fbtx_ev_refresh;
+  input wire [ASL_LANES-1:0] fbtx_ev_perr;
+  input wire [2:0] ctb_tl_drop_count;
 
   // ---------------------------------------------------------------- constants
-  localparam CSR_CNT_NUM = 28;
+  localparam CSR_CNT_NUM = 34;
   localparam CSR_CNT_INC_W = 14;
   localparam CSR_THR_NUM = ASL_DRE_THRESHOLDS;
   localparam CSR_SPEED_NUM = ASL_UPLINKS * ASL_SPEED_W / 32;
@@ -147,7 +159,7 @@ module asl_csr (
   localparam [ASL_QUANT_W-1:0] CSR_QUANT_MAX = ASL_QUANT_MAX;
 
   localparam [ASL_APB_ADDR_W-1:0] CSR_REG_GV_LAST = ASL_REG_GROUP_VALID0 + 4 * (CSR_GV_NUM - 1);
-  localparam CSR_CNT_IDX_W = 5;
+  localparam CSR_CNT_IDX_W = 6;
 
   genvar idx;
   integer lane;
@@ -191,7 +203,7 @@ module asl_csr (
   endgenerate
 
   wire [2:0] csr_gv_idx = paddr[4:2];
-  wire [CSR_CNT_IDX_W-1:0] csr_cnt_idx = paddr[6:2];
+  wire [CSR_CNT_IDX_W-1:0] csr_cnt_idx = paddr[7:2];
 
   wire csr_hit_read_only = csr_hit_id | csr_hit_build | csr_hit_status | csr_hit_commit_stat
       | csr_hit_gv | csr_hit_cnt;
@@ -469,6 +481,12 @@ module asl_csr (
   reg [ASL_LANES-1:0] csr_shim_bad_q;
   reg [ASL_LANES-1:0] csr_arrival_q;
   reg csr_commit_ev_q;
+  reg csr_commit_wait_q;
+  reg [ASL_LANES-1:0] csr_pick_q;
+  reg [ASL_LANES-1:0] csr_pick_changed_q;
+  reg [ASL_LANES-1:0] csr_pick_refresh_q;
+  reg [ASL_LANES-1:0] csr_tl_perr_q;
+  reg [2:0] csr_tl_drop_q;
   reg [ASL_LANES*ASL_LEN_W-1:0] csr_lane_bytes;
 
   always @(*) begin
@@ -492,6 +510,12 @@ module asl_csr (
       csr_shim_bad_q   <= {ASL_LANES{1'b0}};
       csr_arrival_q    <= {ASL_LANES{1'b0}};
       csr_commit_ev_q  <= 1'b0;
+      csr_commit_wait_q  <= 1'b0;
+      csr_pick_q         <= {ASL_LANES{1'b0}};
+      csr_pick_changed_q <= {ASL_LANES{1'b0}};
+      csr_pick_refresh_q <= {ASL_LANES{1'b0}};
+      csr_tl_perr_q      <= {ASL_LANES{1'b0}};
+      csr_tl_drop_q      <= 3'd0;
     end else if (csr_cnt_clear) begin
       csr_lane_ev_q    <= {ASL_LANES * ASL_LEV_W{1'b0}};
       csr_lane_bytes_q <= {ASL_LANES * ASL_LEN_W{1'b0}};
@@ -505,6 +529,12 @@ module asl_csr (
       csr_shim_bad_q   <= {ASL_LANES{1'b0}};
       csr_arrival_q    <= {ASL_LANES{1'b0}};
       csr_commit_ev_q  <= 1'b0;
+      csr_commit_wait_q  <= 1'b0;
+      csr_pick_q         <= {ASL_LANES{1'b0}};
+      csr_pick_changed_q <= {ASL_LANES{1'b0}};
+      csr_pick_refresh_q <= {ASL_LANES{1'b0}};
+      csr_tl_perr_q      <= {ASL_LANES{1'b0}};
+      csr_tl_drop_q      <= 3'd0;
     end else begin
       csr_lane_ev_q    <= lane_events;
       csr_lane_bytes_q <= csr_lane_bytes;
@@ -518,6 +548,12 @@ module asl_csr (
       csr_shim_bad_q   <= fbrx_ev_bad;
       csr_arrival_q    <= fbrx_ev_arrival;
       csr_commit_ev_q  <= chg_ev_commit;
+      csr_commit_wait_q  <= chg_ev_commit_wait;
+      csr_pick_q         <= fbtx_ev_pick;
+      csr_pick_changed_q <= fbtx_ev_changed;
+      csr_pick_refresh_q <= fbtx_ev_refresh;
+      csr_tl_perr_q      <= fbtx_ev_perr;
+      csr_tl_drop_q      <= ctb_tl_drop_count;
     end
   end
 
@@ -544,6 +580,19 @@ module asl_csr (
   };
   wire [ASL_LANES*ASL_LEV_W-1:0] csr_arrival_wide = {
     {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_arrival_q
+  };
+
+  wire [ASL_LANES*ASL_LEV_W-1:0] csr_pick_wide = {
+    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_pick_q
+  };
+  wire [ASL_LANES*ASL_LEV_W-1:0] csr_pick_changed_wide = {
+    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_pick_changed_q
+  };
+  wire [ASL_LANES*ASL_LEV_W-1:0] csr_pick_refresh_wide = {
+    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_pick_refresh_q
+  };
+  wire [ASL_LANES*ASL_LEV_W-1:0] csr_tl_perr_wide = {
+    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_tl_perr_q
   };
 
   reg [CSR_CNT_NUM*CSR_CNT_INC_W-1:0] csr_cnt_inc;
@@ -578,6 +627,12 @@ module asl_csr (
     csr_cnt_inc[25*CSR_CNT_INC_W+:7] = csr_flt_wr_sum;
     csr_cnt_inc[26*CSR_CNT_INC_W+:2] = {1'b0, csr_tile_use_q[0]} + {1'b0, csr_tile_use_q[1]};
     csr_cnt_inc[27*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_arrival_wide, 1, 0);
+    csr_cnt_inc[28*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_pick_wide, 1, 0);
+    csr_cnt_inc[29*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_pick_changed_wide, 1, 0);
+    csr_cnt_inc[30*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_pick_refresh_wide, 1, 0);
+    csr_cnt_inc[31*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_tl_perr_wide, 1, 0);
+    csr_cnt_inc[32*CSR_CNT_INC_W+:3] = csr_tl_drop_q;
+    csr_cnt_inc[33*CSR_CNT_INC_W]    = csr_commit_wait_q;
   end
 
   // ---------------------------------------------------------------- counters
@@ -629,6 +684,8 @@ module asl_csr (
     csr_irq_set[ASL_IRQ_INIT_DONE]   = age_ev_init_done;
     csr_irq_set[ASL_IRQ_COMMIT_DONE] = chg_ev_commit;
     csr_irq_set[ASL_IRQ_SCRUB_OVR]   = ctb_ev_scrub_ovr;
+    csr_irq_set[ASL_IRQ_TL_PERR]     = |fbtx_ev_perr;
+    csr_irq_set[ASL_IRQ_TL_DROP]     = |ctb_tl_drop_count;
   end
 
   always @(posedge clk or negedge rst_n) begin

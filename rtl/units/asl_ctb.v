@@ -21,7 +21,20 @@ module asl_ctb (
     age_clr_row,
     ctb_perr_count,
     ctb_drop_count,
-    ctb_ev_scrub_ovr
+    ctb_ev_scrub_ovr,
+    ctb_tl_clr_q,
+    fbtx_tl_rd_en,
+    fbtx_tl_rd_row,
+    ctb_tl_rd_data,
+    ctb_tl_rd_ptr,
+    fbtx_tl_clr_valid,
+    fbtx_tl_clr_leaf,
+    fbtx_tl_clr_tag,
+    fbtx_tl_clr_metric,
+    fbtx_tl_ptr_wen,
+    fbtx_tl_ptr_row,
+    fbtx_tl_ptr_value,
+    ctb_tl_drop_count
 );
 
   `include "asl_defs.vh"
@@ -71,6 +84,21 @@ module asl_ctb (
   output wire [1:0] ctb_perr_count;
   output wire [2:0] ctb_drop_count;
   output wire ctb_ev_scrub_ovr;
+
+  // to-leaf picks
+  output wire ctb_tl_clr_q;
+  input wire [ASL_CTB_BANKS-1:0] fbtx_tl_rd_en;
+  input wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
+  output wire [ASL_CTB_BANKS*ASL_TL_LEAF_W-1:0] ctb_tl_rd_data;
+  output wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  input wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
+  input wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
+  input wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
+  input wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
+  input wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
+  input wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
+  input wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  output wire [2:0] ctb_tl_drop_count;
 
   // ---------------------------------------------------------------- clear window
   // The window is decoded a cycle early from the init row counter, which
@@ -132,6 +160,8 @@ module asl_ctb (
   wire [MACROS*PATH_W-1:0] ctb_head_path;
   wire [MACROS*VALUE_W-1:0] ctb_head_value;
   wire [MACROS*ASL_LANES-1:0] ctb_queue_drop;
+  wire [MACROS*ASL_CTB_QUEUE-1:0] ctb_queue_wait;
+  wire [MACROS*ASL_CTB_QUEUE*(ASL_CTB_ROW_W+PATH_W)-1:0] ctb_queue_key;
 
   genvar bank;
   genvar col;
@@ -151,6 +181,7 @@ module asl_ctb (
             .clk           (clk),
             .rst_n         (rst_n),
             .ctb_flush_q   (ctb_clr_q),
+            .ctb_hold      (1'b0),
             .ctb_lane_hit  (ctb_hit),
             .ctb_lane_row  (ctb_lane_row),
             .ctb_lane_path (ctb_lane_path),
@@ -160,7 +191,9 @@ module asl_ctb (
             .ctb_head_row  (ctb_head_row[MACRO*ASL_CTB_ROW_W+:ASL_CTB_ROW_W]),
             .ctb_head_path (ctb_head_path[MACRO*PATH_W+:PATH_W]),
             .ctb_head_value(ctb_head_value[MACRO*VALUE_W+:VALUE_W]),
-            .ctb_lane_drop (ctb_queue_drop[MACRO*ASL_LANES+:ASL_LANES])
+            .ctb_lane_drop (ctb_queue_drop[MACRO*ASL_LANES+:ASL_LANES]),
+            .ctb_wait_valid(ctb_queue_wait[MACRO*ASL_CTB_QUEUE+:ASL_CTB_QUEUE]),
+            .ctb_wait_key  (ctb_queue_key[MACRO*ASL_CTB_QUEUE*(ASL_CTB_ROW_W+PATH_W)+:ASL_CTB_QUEUE*(ASL_CTB_ROW_W+PATH_W)])
         );
       end
     end
@@ -391,7 +424,33 @@ module asl_ctb (
 
   assign ctb_perr_count = ctb_perr_s10;
 
-  // ---------------------------------------------------------------- to-leaf updates
-  // The to-leaf table is not built yet, so its update inputs are not used.
+  // The from-leaf queues are never probed.
+  wire unused_queue_wait = ^{ctb_queue_wait, ctb_queue_key};
+
+  // ---------------------------------------------------------------- to-leaf table
+  assign ctb_tl_clr_q = ctb_clr_q;
+
+  asl_ctb_tol u_tol (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctb_clr_q         (ctb_clr_q),
+      .ctb_clr_row_q     (ctb_clr_row_q),
+      .fbrx_tl_valid     (fbrx_tl_valid),
+      .fbrx_tl_leaf      (fbrx_tl_leaf),
+      .fbrx_tl_tag       (fbrx_tl_tag),
+      .fbrx_tl_metric    (fbrx_tl_metric),
+      .fbtx_tl_rd_en     (fbtx_tl_rd_en),
+      .fbtx_tl_rd_row    (fbtx_tl_rd_row),
+      .ctb_tl_rd_data    (ctb_tl_rd_data),
+      .ctb_tl_rd_ptr     (ctb_tl_rd_ptr),
+      .fbtx_tl_clr_valid (fbtx_tl_clr_valid),
+      .fbtx_tl_clr_leaf  (fbtx_tl_clr_leaf),
+      .fbtx_tl_clr_tag   (fbtx_tl_clr_tag),
+      .fbtx_tl_clr_metric(fbtx_tl_clr_metric),
+      .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
+      .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
+      .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+      .ctb_tl_drop_count (ctb_tl_drop_count)
+  );
 
 endmodule

@@ -6,6 +6,7 @@ module asl_ctb_queue (
     clk,
     rst_n,
     ctb_flush_q,
+    ctb_hold,
     ctb_lane_hit,
     ctb_lane_row,
     ctb_lane_path,
@@ -15,15 +16,18 @@ module asl_ctb_queue (
     ctb_head_row,
     ctb_head_path,
     ctb_head_value,
-    ctb_lane_drop
+    ctb_lane_drop,
+    ctb_wait_valid,
+    ctb_wait_key
 );
 
   `include "asl_defs.vh"
 
+  parameter VALUE_W = ASL_RMT_STAMP_W + ASL_METRIC_W;
+
   // ---------------------------------------------------------------- local sizes
   localparam PATH_W = 3;
   localparam KEY_W = ASL_CTB_ROW_W + PATH_W;
-  localparam VALUE_W = ASL_RMT_STAMP_W + ASL_METRIC_W;
   localparam SLOT_W = 2;
   localparam COUNT_W = 3;
   localparam [COUNT_W-1:0] DEPTH = ASL_CTB_QUEUE;
@@ -33,6 +37,7 @@ module asl_ctb_queue (
   input wire clk;
   input wire rst_n;
   input wire ctb_flush_q;
+  input wire ctb_hold;
   input wire [ASL_LANES-1:0] ctb_lane_hit;
   input wire [ASL_LANES*ASL_CTB_ROW_W-1:0] ctb_lane_row;
   input wire [ASL_LANES*PATH_W-1:0] ctb_lane_path;
@@ -43,6 +48,8 @@ module asl_ctb_queue (
   output wire [PATH_W-1:0] ctb_head_path;
   output wire [VALUE_W-1:0] ctb_head_value;
   output wire [ASL_LANES-1:0] ctb_lane_drop;
+  output wire [ASL_CTB_QUEUE-1:0] ctb_wait_valid;
+  output wire [ASL_CTB_QUEUE*KEY_W-1:0] ctb_wait_key;
 
   // ---------------------------------------------------------------- slots
   // Slots form a ring. Slot ctb_first_q is the oldest and ctb_count_q slots wait.
@@ -52,7 +59,8 @@ module asl_ctb_queue (
   reg [COUNT_W-1:0] ctb_count_q;
 
   // ---------------------------------------------------------------- head write
-  wire ctb_pop = (ctb_count_q != {COUNT_W{1'b0}}) & ~ctb_flush_q;
+  // A held head waits while another writer owns the macro's write port.
+  wire ctb_pop = (ctb_count_q != {COUNT_W{1'b0}}) & ~ctb_flush_q & ~ctb_hold;
   wire [KEY_W-1:0] ctb_head_key = ctb_key_q[ctb_first_q];
 
   assign ctb_head_valid = ctb_pop;
@@ -75,6 +83,17 @@ module asl_ctb_queue (
           ~(ctb_pop & (ctb_offset == {SLOT_W{1'b0}}));
     end
   end
+
+  // ---------------------------------------------------------------- slots held at the cycle start
+  genvar held;
+  generate
+    for (held = 0; held < ASL_CTB_QUEUE; held = held + 1) begin : g_held
+      wire [SLOT_W-1:0] ctb_held_offset = held[SLOT_W-1:0] - ctb_first_q;
+
+      assign ctb_wait_valid[held] = {1'b0, ctb_held_offset} < ctb_count_q;
+      assign ctb_wait_key[held*KEY_W+:KEY_W] = ctb_key_q[held];
+    end
+  endgenerate
 
   // ---------------------------------------------------------------- merge
   // A lane either replaces a waiting value, follows an earlier lane of the

@@ -67,7 +67,13 @@
 #define ASL_REG_CNT_FLT_WRITES      0x164u
 #define ASL_REG_CNT_TILE_USE        0x168u
 #define ASL_REG_CNT_ARRIVALS        0x16Cu
-#define ASL_REG_CNT_LAST            0x16Cu
+#define ASL_REG_CNT_PICKS           0x170u
+#define ASL_REG_CNT_PICK_CHANGED    0x174u
+#define ASL_REG_CNT_PICK_REFRESH    0x178u
+#define ASL_REG_CNT_TL_PERR         0x17Cu
+#define ASL_REG_CNT_TL_DROP         0x180u
+#define ASL_REG_CNT_COMMIT_WAIT     0x184u
+#define ASL_REG_CNT_LAST            0x184u
 
 /* ---------------------------------------------------------------- ID and BUILD */
 #define ASL_ID_VALUE                0x41534C01u
@@ -140,7 +146,9 @@
 #define ASL_IRQ_INIT_DONE_SHIFT     6u
 #define ASL_IRQ_COMMIT_DONE_SHIFT   7u
 #define ASL_IRQ_SCRUB_OVR_SHIFT     8u
-#define ASL_IRQ_W                   9u
+#define ASL_IRQ_TL_PERR_SHIFT       9u
+#define ASL_IRQ_TL_DROP_SHIFT       10u
+#define ASL_IRQ_W                   11u
 
 #define ASL_IRQ_WB_DROP             (1u << ASL_IRQ_WB_DROP_SHIFT)
 #define ASL_IRQ_SWEEP_OVR           (1u << ASL_IRQ_SWEEP_OVR_SHIFT)
@@ -151,6 +159,8 @@
 #define ASL_IRQ_INIT_DONE           (1u << ASL_IRQ_INIT_DONE_SHIFT)
 #define ASL_IRQ_COMMIT_DONE         (1u << ASL_IRQ_COMMIT_DONE_SHIFT)
 #define ASL_IRQ_SCRUB_OVR           (1u << ASL_IRQ_SCRUB_OVR_SHIFT)
+#define ASL_IRQ_TL_PERR             (1u << ASL_IRQ_TL_PERR_SHIFT)
+#define ASL_IRQ_TL_DROP             (1u << ASL_IRQ_TL_DROP_SHIFT)
 #define ASL_IRQ_ALL                 ((1u << ASL_IRQ_W) - 1u)
 
 #endif /* ASL_REGS_H */
