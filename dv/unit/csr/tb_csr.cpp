@@ -23,7 +23,7 @@
 #endif
 
 static const uint64_t CNT_MAX = (TB_CNT_W >= 32) ? 0xFFFFFFFFull : ((1ull << TB_CNT_W) - 1);
-static const int N_CNT = 28;
+static const int N_CNT = 34;
 
 // ---------------------------------------------------------------- register table
 enum Kind { RO, RW, WO, W1C, WIN };
@@ -57,8 +57,8 @@ static std::vector<Reg> reg_table() {
       {ASL_REG_WIN_DATA, WIN, 0, 0, false},
       {ASL_REG_COMMIT, WO, 0, 0, false},
       {ASL_REG_COMMIT_STAT, RO, 0xFF01u, 0, false},
-      {ASL_REG_IRQ_STATUS, W1C, 0x1FFu, 0, false},
-      {ASL_REG_IRQ_ENABLE, RW, 0x1FFu, 0, false},
+      {ASL_REG_IRQ_STATUS, W1C, ASL_IRQ_ALL, 0, false},
+      {ASL_REG_IRQ_ENABLE, RW, ASL_IRQ_ALL, 0, false},
   };
   for (unsigned i = 0; i < 7; i++) t.push_back({ASL_REG_DRE_THR(i), RW, 0x0FFFFFFFu, (i + 1) * 0x9C40u, true});
   for (unsigned i = 0; i < 4; i++) t.push_back({ASL_REG_SPEED(i), RW, 0xFFFFFFFFu, 0, true});
@@ -125,6 +125,7 @@ struct Events {
   uint32_t flt_events = 0, flt_wr = 0;
   uint32_t tile_use = 0, rd_en = 0, perr = 0, drop = 0, scrub = 0, bad = 0, arrival = 0;
   uint32_t commit = 0, init_done = 0;
+  uint32_t pick = 0, changed = 0, refresh = 0, tl_perr = 0, tl_drop = 0, commit_wait = 0;
 };
 
 struct Tb {
@@ -357,7 +358,7 @@ struct Tb {
       commit_due_group = data & 0xFF;
       m.last_group = data & 0xFF;
     } else if (addr == ASL_REG_IRQ_STATUS) {
-      clear_bits = data & sm & 0x1FF;
+      clear_bits = data & sm & ASL_IRQ_ALL;
     } else if (r && r->kind == RW && m.rw.count(addr)) {
       m.rw[addr] = ((m.rw[addr] & ~sm) | (data & sm)) & r->mask;
     }
@@ -387,6 +388,18 @@ struct Tb {
     e.arrival = rand(16);
     e.commit = rand(16) == 0;
     e.init_done = rand(32) == 0;
+
+    // pick responses: a changed or refresh kind only with a pick
+    e.pick = rand(16);
+    for (int l = 0; l < 4; l++) {
+      if (!((e.pick >> l) & 1)) continue;
+      unsigned kind = rand(4);
+      if (kind == 1) e.changed |= 1u << l;
+      if (kind == 2) e.refresh |= 1u << l;
+      if (kind == 3) e.tl_perr |= 1u << l;
+    }
+    e.tl_drop = rand(4) == 0 ? rand(8) : 0;
+    e.commit_wait = rand(2);
     ev = e;
   }
 
@@ -405,6 +418,12 @@ struct Tb {
     d->fbrx_ev_arrival = ev.arrival;
     d->chg_ev_commit = ev.commit;
     d->age_ev_init_done = ev.init_done;
+    d->fbtx_ev_pick = ev.pick;
+    d->fbtx_ev_changed = ev.changed;
+    d->fbtx_ev_refresh = ev.refresh;
+    d->fbtx_ev_perr = ev.tl_perr;
+    d->ctb_tl_drop_count = ev.tl_drop;
+    d->chg_ev_commit_wait = ev.commit_wait;
   }
 
   static unsigned pop(uint32_t v) { return __builtin_popcount(v); }
@@ -423,6 +442,8 @@ struct Tb {
     if (ev.init_done) s |= ASL_IRQ_INIT_DONE;
     if (ev.commit) s |= ASL_IRQ_COMMIT_DONE;
     if (ev.scrub) s |= ASL_IRQ_SCRUB_OVR;
+    if (ev.tl_perr) s |= ASL_IRQ_TL_PERR;
+    if (ev.tl_drop) s |= ASL_IRQ_TL_DROP;
     return s;
   }
 
@@ -455,6 +476,12 @@ struct Tb {
     inc[24] = pop(ev.rd_en);
     inc[26] = pop(ev.tile_use);
     inc[27] = pop(ev.arrival);
+    inc[28] = pop(ev.pick);
+    inc[29] = pop(ev.changed);
+    inc[30] = pop(ev.refresh);
+    inc[31] = pop(ev.tl_perr);
+    inc[32] = ev.tl_drop;
+    inc[33] = ev.commit_wait;
     for (int i = 0; i < N_CNT; i++) {
       if (clear) m.cnt[i] = 0;
       else m.cnt[i] = m.cnt[i] + inc[i] > CNT_MAX ? CNT_MAX : m.cnt[i] + inc[i];
@@ -605,8 +632,8 @@ static void phase_read_write(Tb& tb) {
 static void phase_errors(Tb& tb) {
   tb.reset(2);
   // unmapped, unaligned and reserved addresses
-  const uint32_t unmapped[] = {0x078, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x170, 0x174, 0x1FC, 0x200, 0x400,
-                               0x800, 0xFFC, 0x001, 0x002, 0x003, 0x105, 0x16E, 0x0A1, 0x06D};
+  const uint32_t unmapped[] = {0x078, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x188, 0x18C, 0x1FC, 0x200, 0x400,
+                               0x800, 0xFFC, 0x001, 0x002, 0x003, 0x105, 0x16E, 0x0A1, 0x06D, 0x186};
   for (uint32_t a : unmapped) {
     Xfer r = tb.apb(false, a);
     Xfer w = tb.apb(true, a, 0xFFFFFFFF);
@@ -770,15 +797,15 @@ static void phase_interrupts(Tb& tb) {
   }
   // set and clear of one bit in the same cycle
   tb.quiet();
-  for (int bit = 0; bit < 9; bit++) {
-    tb.wr(ASL_REG_IRQ_ENABLE, 0x1FF);
+  for (int bit = 0; bit < (int)ASL_IRQ_W; bit++) {
+    tb.wr(ASL_REG_IRQ_ENABLE, ASL_IRQ_ALL);
     Vasl_csr* d = tb.dut;
-    tb.cur = Xfer{true, ASL_REG_IRQ_STATUS, 0x1FFu, 0xF, 0, false, -1, -1};
+    tb.cur = Xfer{true, ASL_REG_IRQ_STATUS, ASL_IRQ_ALL, 0xF, 0, false, -1, -1};
     d->psel = 1;
     d->penable = 0;
     d->pwrite = 1;
     d->paddr = ASL_REG_IRQ_STATUS;
-    d->pwdata = 0x1FF;
+    d->pwdata = ASL_IRQ_ALL;
     d->pstrb = 0xF;
     tb.step();
     d->penable = 1;
@@ -792,7 +819,9 @@ static void phase_interrupts(Tb& tb) {
       case 5: e.bad = 8; break;
       case 6: e.init_done = 1; break;
       case 7: e.commit = 1; break;
-      default: e.scrub = 1; break;
+      case 8: e.scrub = 1; break;
+      case 9: e.pick = 4u; e.tl_perr = 4u; break;
+      default: e.tl_drop = 5; break;
     }
     tb.ev = e;
     tb.step();
@@ -804,7 +833,7 @@ static void phase_interrupts(Tb& tb) {
     if (st != (1u << bit)) tb.error("set wins over clear", st, 1u << bit);
     if (!tb.dut->irq) tb.error("irq after set", 0, 1);
   }
-  tb.wr(ASL_REG_IRQ_STATUS, 0x1FF);
+  tb.wr(ASL_REG_IRQ_STATUS, ASL_IRQ_ALL);
   tb.idle(2);
   if (tb.dut->irq) tb.error("irq after clear", 1, 0);
 }

@@ -70,6 +70,12 @@ static const Check checks[] = {
     C(ASL_REG_CNT_FLT_WRITES, ASL_REG_CNT_FLT_WRITES),
     C(ASL_REG_CNT_TILE_USE, ASL_REG_CNT_TILE_USE),
     C(ASL_REG_CNT_ARRIVALS, ASL_REG_CNT_ARRIVALS),
+    C(ASL_REG_CNT_PICKS, ASL_REG_CNT_PICKS),
+    C(ASL_REG_CNT_PICK_CHANGED, ASL_REG_CNT_PICK_CHANGED),
+    C(ASL_REG_CNT_PICK_REFRESH, ASL_REG_CNT_PICK_REFRESH),
+    C(ASL_REG_CNT_TL_PERR, ASL_REG_CNT_TL_PERR),
+    C(ASL_REG_CNT_TL_DROP, ASL_REG_CNT_TL_DROP),
+    C(ASL_REG_CNT_COMMIT_WAIT, ASL_REG_CNT_COMMIT_WAIT),
     C(ASL_REG_CNT_LAST, ASL_REG_CNT_LAST),
     C(ASL_ID_VALUE, ASL_ID_VALUE),
     C(ASL_CTRL_CONG_EN, ASL_CTRL_CONG_EN_SHIFT),
@@ -89,6 +95,8 @@ static const Check checks[] = {
     C(ASL_IRQ_INIT_DONE, ASL_IRQ_INIT_DONE_SHIFT),
     C(ASL_IRQ_COMMIT_DONE, ASL_IRQ_COMMIT_DONE_SHIFT),
     C(ASL_IRQ_SCRUB_OVR, ASL_IRQ_SCRUB_OVR_SHIFT),
+    C(ASL_IRQ_TL_PERR, ASL_IRQ_TL_PERR_SHIFT),
+    C(ASL_IRQ_TL_DROP, ASL_IRQ_TL_DROP_SHIFT),
     C(ASL_IRQ_W, ASL_IRQ_W),
     C(ASL_QUANT_MIN, ASL_QUANTUM_MIN),
     C(ASL_QUANT_MAX, ASL_QUANTUM_MAX),
@@ -186,6 +194,51 @@ int main(int argc, char** argv) {
   if (ASL_REG_DRE_THR(ASL_DRE_THR_COUNT - 1) != 0x050u || ASL_REG_SPEED(ASL_SPEED_COUNT - 1) != 0x060u ||
       ASL_REG_GROUP_VALID(ASL_GROUP_VALID_COUNT - 1) != 0x09Cu) {
     printf("ERROR asl_regs.h register arrays do not end where the map says\n");
+    errors++;
+  }
+
+  // counters one word apart, in the order of the specification
+  const uint32_t counters[] = {
+      ASL_REG_CNT_DECISIONS(0), ASL_REG_CNT_DECISIONS(1), ASL_REG_CNT_DECISIONS(2), ASL_REG_CNT_DECISIONS(3),
+      ASL_REG_CNT_BYTES(0),     ASL_REG_CNT_BYTES(1),     ASL_REG_CNT_BYTES(2),     ASL_REG_CNT_BYTES(3),
+      ASL_REG_CNT_STARTS,       ASL_REG_CNT_HITS,         ASL_REG_CNT_COLLISIONS,   ASL_REG_CNT_INHERITED,
+      ASL_REG_CNT_TILE_OVF,     ASL_REG_CNT_NOPATH,       ASL_REG_CNT_FLT_PERR,     ASL_REG_CNT_WB_DROP,
+      ASL_REG_CNT_SWEEP_OVR,    ASL_REG_CNT_COMMITS,      ASL_REG_CNT_CONG,         ASL_REG_CNT_REMAPS,
+      ASL_REG_CNT_CTB_PERR,     ASL_REG_CNT_CTB_DROP,     ASL_REG_CNT_SHIM_BAD,     ASL_REG_CNT_SCRUB_OVR,
+      ASL_REG_CNT_ROW_READS,    ASL_REG_CNT_FLT_WRITES,   ASL_REG_CNT_TILE_USE,     ASL_REG_CNT_ARRIVALS,
+      ASL_REG_CNT_PICKS,        ASL_REG_CNT_PICK_CHANGED, ASL_REG_CNT_PICK_REFRESH, ASL_REG_CNT_TL_PERR,
+      ASL_REG_CNT_TL_DROP,      ASL_REG_CNT_COMMIT_WAIT,
+  };
+  const unsigned n_counters = sizeof(counters) / sizeof(counters[0]);
+  for (unsigned i = 0; i < n_counters; i++) {
+    if (counters[i] != ASL_REG_CNT_DECISIONS0 + 4u * i) {
+      printf("ERROR asl_regs.h counter %u at 0x%x, expected 0x%x\n", i, counters[i], ASL_REG_CNT_DECISIONS0 + 4u * i);
+      errors++;
+    }
+  }
+  if (ASL_REG_CNT_LAST != counters[n_counters - 1]) {
+    printf("ERROR asl_regs.h ASL_REG_CNT_LAST 0x%x is not the last counter 0x%x\n", ASL_REG_CNT_LAST,
+           counters[n_counters - 1]);
+    errors++;
+  }
+
+  // interrupt masks against their shifts
+  const uint32_t irq_masks[] = {
+      ASL_IRQ_WB_DROP,   ASL_IRQ_SWEEP_OVR, ASL_IRQ_FLT_PERR,    ASL_IRQ_CTB_PERR,  ASL_IRQ_CTB_DROP, ASL_IRQ_SHIM_BAD,
+      ASL_IRQ_INIT_DONE, ASL_IRQ_COMMIT_DONE, ASL_IRQ_SCRUB_OVR, ASL_IRQ_TL_PERR,   ASL_IRQ_TL_DROP,
+  };
+  const unsigned n_irq = sizeof(irq_masks) / sizeof(irq_masks[0]);
+  uint32_t irq_union = 0;
+  for (unsigned i = 0; i < n_irq; i++) {
+    if (irq_masks[i] != 1u << i) {
+      printf("ERROR asl_regs.h interrupt bit %u has mask 0x%x\n", i, irq_masks[i]);
+      errors++;
+    }
+    irq_union |= irq_masks[i];
+  }
+  if (n_irq != ASL_IRQ_W || irq_union != ASL_IRQ_ALL) {
+    printf("ERROR asl_regs.h lists %u interrupt bits, ASL_IRQ_W is %u, ASL_IRQ_ALL 0x%x\n", n_irq, ASL_IRQ_W,
+           ASL_IRQ_ALL);
     errors++;
   }
 
