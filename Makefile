@@ -52,6 +52,7 @@ TOP_TESTS  :=
 -include dv/tb/tb_corner.mk
 -include dv/tb/tb_fabric.mk
 -include dv/tb/tb_errors.mk
+-include dv/tb/tb_review.mk
 -include dv/cov/cov.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
@@ -61,18 +62,33 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 FORMAL_TARGETS :=
 -include $(wildcard dv/formal/*/formal.mk)
 
+# Every folder under dv/formal must bring its own runs, and zero runs fail.
+FORMAL_DIRS := $(wildcard dv/formal/*/)
+FORMAL_MKS  := $(wildcard dv/formal/*/formal.mk)
+
 formal: $(FORMAL_TARGETS)
+	@[ $(words $(FORMAL_TARGETS)) -gt 0 ] || { echo "formal: no runs found"; exit 1; }
+	@[ $(words $(FORMAL_DIRS)) -eq $(words $(FORMAL_MKS)) ] || \
+	  { echo "formal: $(words $(FORMAL_DIRS)) folders under dv/formal, $(words $(FORMAL_MKS)) formal.mk files"; exit 1; }
 	@echo "formal: $(words $(FORMAL_TARGETS)) runs passed"
 
 
 # ---------------------------------------------------------------- mutants
 # Deliberate one-line faults from dv/mutants/mutants.tsv, run for the units
-# listed in dv/mutants/ci_units.txt.
-MUTANT_UNITS := $(shell grep -v '^\#' dv/mutants/ci_units.txt 2>/dev/null)
-MUTANT_IDS   := $(shell python3 dv/mutants/mutate.py list $(MUTANT_UNITS) 2>/dev/null)
+# listed in dv/mutants/ci_units.txt. A table that does not parse runs no
+# mutant and fails the target, as does a run count that differs from the
+# table's rows for those units less the waived ones.
+MUTANT_TABLE  := dv/mutants/mutants.tsv
+MUTANT_UNITS  := $(shell grep -v '^\#' dv/mutants/ci_units.txt)
+MUTANT_IDS    := $(shell python3 dv/mutants/mutate.py list $(MUTANT_UNITS))
+MUTANT_STATUS := $(.SHELLSTATUS)
 
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
-	@python3 dv/mutants/mutate.py waived | sed 's/^/not run, /'
+	@[ "$(MUTANT_STATUS)" = 0 ] || { echo "mutants: no mutant list from $(MUTANT_TABLE) and the CI units, nothing run"; exit 1; }
+	@rows=$$(python3 dv/mutants/mutate.py rows $(MUTANT_UNITS)) || exit 1; \
+	  [ "$$rows" -eq $(words $(MUTANT_IDS)) ] || \
+	  { echo "mutants: $(words $(MUTANT_IDS)) run, $$rows rows in $(MUTANT_TABLE) for the CI units less the waived ones"; exit 1; }
+	@set -o pipefail; python3 dv/mutants/mutate.py waived | sed 's/^/not run, /'
 	@dv/scripts/summary.sh $(BUILD)/results $(addprefix mutant-,$(MUTANT_IDS))
 
 mutant-%:

@@ -16,7 +16,8 @@ field of block, if, else, elsif and case points), hit when any point naming
 the line counted. Branch figure: every arm of an if, else-if chain, case and
 ?: (points of type branch, and line points of kind case and elsif), hit when
 it counted. Points are merged over instances, builds and tests by file, line,
-column and kind. Only files under rtl/ enter the figures.
+column and kind. Only files under rtl/ enter the figures. A missed cover
+point, or a top-level log without its stats or counters line, fails the run.
 """
 
 import argparse
@@ -277,9 +278,11 @@ def log_facts(path):
     with open(path, errors="replace") as handle:
         for line in handle:
             if line.startswith("stats:"):
+                facts[("section", "stats")] += 1
                 for key, value in re.findall(r"(\w+)=(\d+)", line):
                     facts[("stats", key)] += int(value)
             elif line.startswith("counters at end:"):
+                facts[("section", "counters")] += 1
                 for key, value in re.findall(r"(\w+)=(\d+)", line):
                     facts[("counter", key)] += int(value)
             elif line.startswith("cover "):
@@ -294,12 +297,24 @@ def log_facts(path):
     return facts
 
 
-def cover_points(out, names):
+def cover_points(out, names, known):
+    """Cover-point lines and errors. A top-level log that is missing, or that
+    lacks its stats or counters section, is an error unless the test is a
+    listed known failure, and so is a cover point that no log hits."""
     per_test = {}
+    errors = []
+    if not names:
+        errors.append("no top-level tests for the cover points")
     for name in names:
         log = os.path.join(out, "results", name + ".log")
-        if os.path.exists(log):
-            per_test[name] = log_facts(log)
+        if not os.path.exists(log):
+            if name not in known:
+                errors.append(f"missing log {log}")
+            continue
+        per_test[name] = log_facts(log)
+        for section in ("stats", "counters"):
+            if not per_test[name].get(("section", section)) and name not in known:
+                errors.append(f"{log}: no {section} line")
     lines = ["test-plan cover points (from the top-level test logs):"]
     missed = 0
     for point, needs in COVER_POINTS:
@@ -312,9 +327,11 @@ def cover_points(out, names):
             parts.append(f"{need[1]}={total}" + (f" [{where}]" if tests else ""))
             all_hit &= total > 0
         missed += not all_hit
+        if not all_hit:
+            errors.append(f"cover point missed: {point}")
         lines.append(f"  {'hit ' if all_hit else 'MISS'} {point:30s} {'; '.join(parts)}")
     lines.append(f"cover points hit: {len(COVER_POINTS) - missed} of {len(COVER_POINTS)}")
-    return lines
+    return lines, errors
 
 
 # -------------------------------------------------------------- report
@@ -398,7 +415,9 @@ def report(out, groups, exclusions, threshold):
         errors.append(f"line coverage {line_pct:.2f}% below {threshold:.0f}%")
     if branch_pct < threshold:
         errors.append(f"branch coverage {branch_pct:.2f}% below {threshold:.0f}%")
-    lines += cover_points(out, groups.get("top", []))
+    point_lines, point_errors = cover_points(out, groups.get("top", []), known_failures())
+    lines += point_lines
+    errors += point_errors
     with open(os.path.join(out, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines + [f"ERROR {e}" for e in errors]) + "\n")
     print("\n".join(lines))

@@ -7,6 +7,7 @@
 draw N:   append N rows drawn with shuf from the unit RTL, half from control lines
 apply ID DIR: write the mutated copy of the row's file into DIR (a tree copy)
 list UNITS: print the row ids of the given units, waived rows left out
+rows UNITS: count the raw table lines of the given units less the waived ones
 waived:   print the waived rows with their reasons
 status ID TEXT: set the status column of a row
 """
@@ -56,11 +57,45 @@ def expression_start(body):
     return match.end() if match else 0
 
 
+class TableError(Exception):
+    pass
+
+
 def read_table():
+    """Rows of the table; any row that does not parse in full is an error."""
     if not os.path.exists(TABLE):
-        return []
+        raise TableError(f"{TABLE}: no such file")
     with open(TABLE, newline="") as handle:
-        return list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+        reader = csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t")
+        rows = list(reader)
+        if reader.fieldnames != FIELDS:
+            raise TableError(f"{TABLE}: header {reader.fieldnames}, expected {FIELDS}")
+    seen = set()
+    for number, row in enumerate(rows, 1):
+        where = f"{TABLE}: row {number}"
+        if None in row or any(value is None for value in row.values()):
+            raise TableError(f"{where}: {len(FIELDS)} tab-separated fields expected")
+        if not re.fullmatch(r"M\d+", row["id"]) or row["id"] in seen:
+            raise TableError(f"{where}: bad or repeated id {row['id']!r}")
+        seen.add(row["id"])
+        if not row["line"].isdigit() or unit_of(row["file"]) != row["unit"]:
+            raise TableError(f"{where} ({row['id']}): file, line and unit do not agree")
+        if not row["test"].startswith("test-") or not row["status"] or not row["old"] or not row["new"]:
+            raise TableError(f"{where} ({row['id']}): empty test, status or line text")
+    if not rows:
+        raise TableError(f"{TABLE}: no rows")
+    return rows
+
+
+def raw_rows(units):
+    """Rows of the given units less the waived ones, counted on the raw lines."""
+    lines = [l.rstrip("\n") for l in open(TABLE) if l.strip() and not l.startswith("#")]
+    count = 0
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if len(fields) > 1 and fields[1] in units and not fields[-1].startswith("waived"):
+            count += 1
+    return count
 
 
 def write_table(rows):
@@ -177,16 +212,23 @@ def apply(ident, tree):
     open(path, "w").write("\n".join(lines))
 
 
-if __name__ == "__main__":
-    command = sys.argv[1]
+def main():
+    command = sys.argv[1] if len(sys.argv) > 1 else ""
     if command == "draw":
         draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else "asansol")
     elif command == "apply":
         apply(sys.argv[2], sys.argv[3])
     elif command == "list":
         units = set(sys.argv[2:])
-        print(" ".join(r["id"] for r in read_table()
-                       if r["unit"] in units and not r["status"].startswith("waived")))
+        if not units:
+            raise TableError("no units given")
+        ids = [r["id"] for r in read_table()
+               if r["unit"] in units and not r["status"].startswith("waived")]
+        if not ids:
+            raise TableError(f"no rows for units {' '.join(sorted(units))}")
+        print(" ".join(ids))
+    elif command == "rows":
+        print(raw_rows(set(sys.argv[2:])))
     elif command == "waived":
         for r in read_table():
             if r["status"].startswith("waived"):
@@ -200,3 +242,10 @@ if __name__ == "__main__":
         write_table(rows)
     else:
         sys.exit(__doc__)
+
+
+if __name__ == "__main__":
+    try:
+        main()
+    except (TableError, OSError, ValueError) as error:
+        sys.exit(f"mutate.py: {error}")

@@ -9,6 +9,12 @@ tree=build/mutants/$id
 rm -rf "$tree" && mkdir -p "$tree" "$results"
 tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$tree"
 test=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' dv/mutants/mutants.tsv)
+case "$test" in
+  test-?*) ;;
+  *) echo "FAIL no test named for $id" >"$results/mutant_$id.result"
+     printf '%-12s %s\n' "mutant_$id" "$(cat "$results/mutant_$id.result")"
+     exit 0 ;;
+esac
 if ! python3 dv/mutants/mutate.py apply "$id" "$tree"; then
   echo "FAIL line gone" >"$results/mutant_$id.result"
   exit 0

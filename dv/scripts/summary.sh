@@ -7,6 +7,11 @@ set -u
 dir=$1
 shift
 known=dv/known_failures.txt
+if [ $# -eq 0 ]; then
+  echo "no targets to summarise"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 pass=0 fail=0 xfail=0 xpass=0
 for target in "$@"; do
   name=${target#test-}

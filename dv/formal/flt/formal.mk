@@ -11,14 +11,15 @@ FORMAL_TARGETS += formal-flt
 .PHONY: formal-flt
 
 # Passes only when every task reports PASS; a failed, undecided or timed-out
-# task fails the target.
+# task fails the target, and so does a task list that comes back empty.
 formal-flt:
 	@mkdir -p $(BUILD)/results $(FLT_PROOF_DIR)
 	@rm -rf $(FLT_PROOF_DIR)/flt_*
 	@timeout $(FLT_TIMEOUT) $(SBY) -f -j $(FLT_JOBS) --prefix $(FLT_PROOF_DIR)/flt \
 	  dv/formal/flt/flt.sby >$(BUILD)/results/formal_flt.log 2>&1; \
-	  bad=""; \
-	  for t in $$($(SBY) --dumptasks dv/formal/flt/flt.sby); do \
+	  tasks=$$($(SBY) --dumptasks dv/formal/flt/flt.sby); \
+	  bad=""; [ -n "$$tasks" ] || bad=" no tasks listed"; \
+	  for t in $$tasks; do \
 	    [ -f $(FLT_PROOF_DIR)/flt_$$t/PASS ] || bad="$$bad $$t"; \
 	  done; \
 	  if [ -z "$$bad" ]; then echo PASS; else echo "FAIL not passed:$$bad"; fi \
