@@ -186,3 +186,79 @@ the present design.
        arrival for the entry was not visible to the pick's read, queued
        ones included.
      - not built yet: entered in the test plan
+
+4 Findings in the built design
+==============================
+
+The findings below were shown on the built design and its checks rather
+than on the plan. Each is given with the case that fails without its fix and
+with the test that must fail on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3.1
+     - Each lane repeats one flow in every cycle, in a group other than the
+       committed one and with its slot in member macro 3. The replica write
+       of macro 3 never finds a cycle that the lane leaves free, so
+       COMMIT_STAT.busy stays set and every later COMMIT is refused.
+     - high
+     - A lane that reads the group and macro of its previous descriptor
+       reuses that member word and leaves the macro free. Busy then ends by
+       cycle C+N+9 when every lane leaves every macro free once in N cycles
+       (section 6.2 of the specification).
+     - ``top_commit_elephant`` (16 commits with one flow a lane, N = 1, and
+       two flows in two macros, N = 2), which ends at its cycle watchdog on
+       the design before the fix
+   * - R3.2
+     - One arrival a cycle to leaf bank 5 and column 2 keeps that queue
+       writing in every cycle, so the scrub never gets the macro. A metric 7
+       left in the column reads as fresh again 16 epochs after its write, and
+       SCRUB_OVR counts.
+     - high
+     - Scrub cycles (c mod 8 = 7) in which no from-leaf queue writes
+       (section 8.4). The model holds its queues in the same cycles.
+     - ``top_scrub_saturate`` (26 epochs at AGE_PERIOD 2, every choice
+       checked by the model, rotation over the column at ages 16 to 23,
+       SCRUB_OVR zero)
+   * - R3.3
+     - The T3 workload chose new flows at random, so the 9.93% selector
+       figure came from a run with slightly fewer starts than 95%
+       continuation gives. At exactly 95% four lanes start 0.2 flowlets a
+       cycle, which fill two tiles 10% of the time, and a tile enabled for
+       a hit or a follower would have passed unseen.
+     - medium
+     - The workload opens exactly one new flow in 20 descriptors of each
+       lane, and prints the continuation and the tile cycles per start.
+       TILE_USE and ROW_READS must equal the starts granted by the model.
+       The figure has no margin below the 10% target at this load.
+     - ``top_t3``
+   * - R3.4
+     - A mutant table that did not parse gave an empty mutant list, and
+       ``make mutants`` printed "0 passed, 0 failed" and passed. ``make
+       formal`` passed with no runs and ``formal-flt`` with an empty task
+       list, ``make coverage`` passed with missed cover points and missing
+       logs, and ``summary.sh`` passed with no results.
+     - medium
+     - Each of these fails. ``make mutants`` also fails when the number of
+       mutants run differs from the table's rows for the CI units less the
+       waived ones.
+     - broken copies of the mutant table, the unit list and the formal files
+       in a scratch tree (not part of CI)
+   * - R3.5
+     - The counters at 0x170 to 0x184 and interrupt bits 9 and 10 were
+       missing from the register unit test and the header check, which still
+       expected 0x170 and 0x174 to be unmapped. The bound checker compared
+       the ``irq`` pin against 9 of the 11 interrupt bits.
+     - low
+     - The register model counts the pick, to-leaf and commit-wait inputs
+       and sets bits 9 and 10, the header check lists the new names and
+       checks the counter and interrupt layout, and the checker uses all 11
+       bits.
+     - ``csr``, ``csr_sat``, ``csr_hash_only``, ``csr_header``

@@ -182,12 +182,15 @@ cong_cases             full                 feedback arrivals set remote metrics
                                             checked against the tile arbitration, the
                                             tile choice and TILE_OVF (DR6)
 t3                     full                 30,000 cycles at full rate with four
-                                            interleaved flows a lane, 95%
-                                            continuation, transmit events and
-                                            feedback arrivals, with row reads and
-                                            flowlet writes per packet and selector
-                                            use printed against their T3 targets
-                                            (DR12)
+                                            flows a lane in turn and exactly one new
+                                            flow in 20 descriptors of each lane,
+                                            transmit events and feedback arrivals.
+                                            Row reads and flowlet writes per packet
+                                            and selector use are printed against
+                                            their T3 targets with the continuation
+                                            and the tile cycles per start, and
+                                            TILE_USE and ROW_READS must equal the
+                                            starts granted by the model (DR12, R3.3)
 t2                     full, hash_only      the fabric model of 8 spines and 48
                                             remote leaves, with uplink 13 at 40%
                                             capacity, carries flows of bounded Pareto
@@ -238,15 +241,33 @@ cov_reg_edges          full, hash_only      reads and writes at unaligned addres
                                             which the specification makes unmapped,
                                             and CTRL written and read in a build
                                             without congestion
+commit_elephant        full                 16 commits of a group while each lane
+                                            sends one flow of another group in every
+                                            cycle with its slot in one member macro,
+                                            and then two flows in two macros.
+                                            COMMIT_STAT is read on the parity that
+                                            reaches cycle C+N+9, busy must be set up
+                                            to C+9 and clear from C+N+9, COMMIT_WAIT
+                                            may grow by at most N-1, and new flows of
+                                            the group follow each commit (R3.1)
+scrub_saturate         full                 at AGE_PERIOD 2, metric 7 is left on
+                                            seven uplinks of one leaf in leaf bank 5
+                                            and column 2, and arrivals then write
+                                            other entries of that column in every
+                                            cycle for 26 epochs under new flows to
+                                            the leaf. Every choice is checked by the
+                                            model, the choices at ages 16 to 23
+                                            epochs must rotate over the column, and
+                                            SCRUB_OVR must stay zero (R3.2)
 =====================  ===================  =========================================
 
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
-``tb_errors.cpp`` or ``tb_cover.cpp``), declaring it in the header of that
-file and naming it in the table of ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line
-with its builds, time-out and seed is then added to the make fragment of that
-file (``dv/tb/tb.mk``, ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk`` or
-``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+``tb_errors.cpp``, ``tb_review.cpp`` or ``tb_cover.cpp``), declaring it in the
+header of that file and naming it in the table of ``dv/tb/tb_main.cpp``. One
+``TB_TEST`` line with its builds, time-out and seed is then added to the make
+fragment of that file (``dv/tb/tb.mk``, ``tb_corner.mk``, ``tb_fabric.mk``,
+``tb_errors.mk``, ``tb_review.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
 2.2 Unit tests
@@ -277,7 +298,9 @@ csr_sat                 asl_csr         the same with counters cut to 6 bits, so
                                         that they saturate
 csr_hash_only           asl_csr         the same without congestion or flowlets
 csr_header              register map    the values of ``sw/include/asl_regs.h``
-                                        against ``rtl/include/asl_regs.vh``
+                                        against ``rtl/include/asl_regs.vh``, the
+                                        counters one word apart up to
+                                        COMMIT_WAIT and the 11 interrupt masks
 ctb_random              asl_ctb         four writes a cycle and every row read
                                         against a queue and decay model, with
                                         parity flips, an init and a reset (DR4)
@@ -364,7 +387,9 @@ The cover points below are counted from the test logs, that is from the
 ``stats`` line, the counters printed at the end and the T4 line, and from
 the ``cover`` counters that the cov_points test prints for each scenario it
 completed. ``make coverage`` reports each point as hit or missed from these
-logs. They are not collected as functional coverage in the simulator.
+logs, and fails when a point is missed or when the log of a top-level test
+that is not a listed known failure is missing or lacks its ``stats`` or
+``counters at end`` line. They are not collected as functional coverage in the simulator.
 
 =============================  ==================================================
 Cover point                    Tests
@@ -407,7 +432,10 @@ uncommitted group              its member vector is empty for the tile and the
 age tick                       in cycle c when ``A(c) >> 26`` differs from
                                cycle c-1, and arrival writes take the epoch
                                of the cycle they enter the queue
-column queues                  one per leaf bank and column (64 in each copy)
+column queues                  one per leaf bank and column (64 in each copy),
+                               holding their oldest write in every scrub cycle
+COMMIT_WAIT                    not predicted, because it depends on the lanes'
+                               use of the member macros
 pick response                  feedback tag and metric bits are zero
 init in the hash-only build    seeds are loaded at every init as in the other
                                builds
@@ -424,9 +452,12 @@ The items below are not modelled or not tested at the top level.
   name which registers belong to a removed unit.
 * FLT_WRITES, SWEEP_OVR and SCRUB_OVR are printed and not compared. The
   model has no sweeper or scrub engine. The idle_wrap test checks by itself
-  that SWEEP_OVR stays zero under hashed traffic.
-* COMMIT_STAT.busy, COMMITS and GROUP_VALID are compared only after a read has
-  shown busy clear, because the commit duration is not specified.
+  that SWEEP_OVR stays zero under hashed traffic, and scrub_saturate that
+  SCRUB_OVR stays zero under a saturated column.
+* COMMIT_STAT.busy, COMMITS and GROUP_VALID are compared by the model only
+  after a read has shown busy clear, because the model does not keep the
+  lanes' use of the member macros. The commit_elephant test checks the busy
+  time of section 6.2 of the specification for its own traffic.
 * WB_DROP has no top-level test, because the model does not predict the
   timing of the write buffer. It is only checked to stay zero, and the
   flowlet-store proof assumes that no drop occurs.

@@ -490,9 +490,10 @@ void Model::run_ctb_queues() {
     for (auto& queue : ctb_queue_) queue.clear();
   }
 
-  // drain the oldest write of every queue
+  // drain the oldest write of every queue, except in scrub cycles
+  bool scrub_cycle = c % kCtbScrubSpacing == kCtbScrubSpacing - 1;
   for (auto& queue : ctb_queue_) {
-    if (queue.empty()) continue;
+    if (queue.empty() || scrub_cycle) continue;
     const CtbWrite& write = queue.front();
     size_t index    = static_cast<size_t>(write.leaf) * kUplinks + write.uplink;
     CtbEntry& entry = ctb_[index];
@@ -696,6 +697,9 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
     rw(irq_status_, mask, true);
   } else if (addr == reg::kIrqEnable) {
     rw(irq_enable_, 0x1FF, true);
+  } else if (addr == ASL_REG_CNT_COMMIT_WAIT) {
+    // depends on the lanes' use of the member macros, which the model does not keep
+    rw(0, 0xFFFFFFFFu, false);
   } else if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) {
     int index = (addr - reg::kCounters) / 4;
     rw(counters_[index], 0xFFFFFFFFu, counter_settled(index));
@@ -725,7 +729,8 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
   bool read_only = addr == reg::kId || addr == reg::kBuild || addr == reg::kStatus ||
                    addr == reg::kCommitStat ||
                    (addr >= reg::kGroupValid0 && addr < reg::kGroupValid0 + 32) ||
-                   (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters);
+                   (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) ||
+                   addr == ASL_REG_CNT_COMMIT_WAIT;
   if (read_only) {
     expect.err = true;
     return;

@@ -25,6 +25,7 @@ constexpr int kInitCycles  = 2048;
 constexpr int kFltEntries  = 16384;
 constexpr int kCtbQueues   = 64;
 constexpr int kCtbQueueMax = 4;
+constexpr int kCtbScrubSpacing = 8;  // cycle c is a scrub cycle when c mod 8 is 7
 constexpr int kRing        = 32;
 
 // -------------------------------------------------------------- decision kinds
@@ -242,6 +243,7 @@ class Model {
   uint32_t gap() const { return gap_; }
   uint32_t quantum() const { return q_active_; }
   uint64_t now_ns() const { return acc_ >> 16; }
+  int64_t  epoch() const { return epoch_; }  // unwrapped
   uint8_t  local_metric(int uplink) const { return metric_[uplink]; }
   uint32_t active_seed(int which) const { return which ? seed1_active_ : seed0_active_; }
   uint64_t group_members(int group) const { return committed_[group] ? members_[group] : 0; }

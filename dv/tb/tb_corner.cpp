@@ -1419,16 +1419,34 @@ bool test_t3(Env& env) {
   env.wait_init_done();
   wait_window_clear(env);
 
-  // trains: each lane interleaves a few active flows, 5% of packets open a new one
-  const double continuation = 0.95;
-  const int active          = 4;
+  // Each lane interleaves four live flows in turn and opens exactly one new
+  // flow in every 20 descriptors, in place of its oldest, at a phase of its
+  // own so that no two starts share a cycle. Keys have unused indices, so
+  // every new flow is a clean start and every other descriptor continues a
+  // flow a few cycles behind its last packet.
+  const int period = 20;
+  const int active = 4;
   std::array<std::vector<Flow>, kLanes> live;
+  std::array<int, kLanes> turn{}, oldest{};
+  auto fresh_flow = [&](int lane) {
+    Flow flow = env.new_flow(lane, groups, 1024);
+    flow.key  = bench.new_key(lane);
+    return flow;
+  };
+  auto starts_flow = [&](int64_t t, int lane) { return (t + 5 * lane) % period == 0; };
   for (int lane = 0; lane < kLanes; lane++)
-    for (int i = 0; i < active; i++) live[lane].push_back(env.new_flow(lane, groups, 1024));
+    for (int i = 0; i < active; i++) live[lane].push_back(fresh_flow(lane));
   bench.background = [&](Env& e, CycleIn& in) {
+    const int64_t c = e.cycle();
     for (int lane = 0; lane < kLanes; lane++) {
-      int pick = static_cast<int>(e.rand_below(active));
-      if (!e.chance(continuation)) live[lane][pick] = e.new_flow(lane, groups, 1024);
+      int pick = turn[lane];
+      if (starts_flow(c, lane)) {
+        pick         = oldest[lane];
+        oldest[lane] = (oldest[lane] + 1) % active;
+        live[lane][pick] = fresh_flow(lane);
+      } else {
+        turn[lane] = (turn[lane] + 1) % active;
+      }
       const Flow& flow  = live[lane][pick];
       asl::DescIn& desc = in.desc[lane];
       desc.valid = true;
@@ -1447,50 +1465,72 @@ bool test_t3(Env& env) {
                                                       static_cast<uint8_t>(e.rand_below(8)))};
     }
   };
-  int64_t window_from = INT64_MAX, window_to = INT64_MAX;
+
+  // The counters are cleared in cycle W and count the grants of descriptors
+  // from cycle W-7, whose requests come in t+8.
+  int64_t span_from = INT64_MAX, span_to = INT64_MAX;
   std::set<int64_t> granted_cycles;
-  uint64_t lane_writes = 0;
+  uint64_t descriptors = 0, new_flows = 0, granted_starts = 0, lane_writes = 0;
   bench.watch = [&](const Seen& seen) {
-    if (seen.t < window_from || seen.t >= window_to) return;
-    if (seen.trace.granted) granted_cycles.insert(seen.t);
+    if (seen.t < span_from || seen.t >= span_to) return;
+    bool scheduled = starts_flow(seen.t, seen.lane);
+    descriptors++;
+    if (scheduled) new_flows++;
     if (seen.trace.wrote) lane_writes++;
+    if (scheduled) bench.check(seen.trace.cls == asl::kClassStart && seen.trace.request,
+                               "new flow at t=" + std::to_string(seen.t) + " lane " + std::to_string(seen.lane) +
+                                   " did not request a tile as a start");
+    if (!seen.trace.granted) return;
+    granted_cycles.insert(seen.t);
+    if (seen.trace.cls == asl::kClassStart && scheduled) granted_starts++;
+    else bench.check(false, "tile granted to a descriptor that continues its flow at t=" + std::to_string(seen.t) +
+                                " lane " + std::to_string(seen.lane));
   };
   bench.attach();
   env.run(3000);
 
   const int64_t cycles = 30000;
   env.apb_write(reg::kCmd, ASL_CMD_CLEAR_CNT_MASK);
-  window_from = env.cycle();
-  window_to   = window_from + cycles;
-  env.run(cycles);
+  span_from = env.cycle() - 1 - 7;
+  span_to   = span_from + cycles;
+  while (env.cycle() < span_to) env.tick();
   bench.background = nullptr;
   env.run(40);
 
-  uint64_t packets = 0;
-  for (int lane = 0; lane < kLanes; lane++) packets += bench.counter(asl::kCntDecisions0 + lane);
   uint32_t row_reads  = bench.counter(asl::kCntRowReads);
   uint32_t flt_writes = bench.counter(asl::kCntFltWrites);
   uint32_t tile_use   = bench.counter(asl::kCntTileUse);
   uint32_t starts     = bench.counter(asl::kCntStarts);
   uint32_t hits       = bench.counter(asl::kCntHits);
 
-  double reads_per_packet  = static_cast<double>(row_reads) / packets;
-  double writes_per_packet = static_cast<double>(flt_writes) / packets;
+  // every tile enable must belong to a start that the test scheduled
+  bench.check(tile_use == granted_starts && row_reads == granted_starts && granted_starts == new_flows,
+              "TILE_USE " + std::to_string(tile_use) + ", ROW_READS " + std::to_string(row_reads) +
+                  ", granted starts of the model " + std::to_string(granted_starts) + ", new flows " +
+                  std::to_string(new_flows));
+
+  double packets           = static_cast<double>(descriptors);
+  double continuation      = 1.0 - static_cast<double>(new_flows) / packets;
+  double reads_per_packet  = row_reads / packets;
+  double writes_per_packet = flt_writes / packets;
   double selector_use      = static_cast<double>(tile_use) / (2.0 * cycles);
+  double tile_per_start    = new_flows ? static_cast<double>(tile_use) / new_flows : 0.0;
   double any_tile          = static_cast<double>(granted_cycles.size()) / cycles;
   auto verdict = [](bool met) { return met ? "met" : "missed"; };
-  printf("T3: %llu packets in %lld cycles at full rate, continuation %.2f, %d active flows a lane, "
-         "starts %u, hits %u\n",
-         static_cast<unsigned long long>(packets), static_cast<long long>(cycles), continuation, active, starts, hits);
+  printf("T3: %llu descriptors in %lld cycles at full rate, %d live flows a lane, %llu new flows, "
+         "continuation %.4f, STARTS %u, HITS %u\n",
+         static_cast<unsigned long long>(descriptors), static_cast<long long>(cycles), active,
+         static_cast<unsigned long long>(new_flows), continuation, starts, hits);
   printf("T3: row reads per packet      %.4f (ROW_READS %u, target <= 0.08) %s\n", reads_per_packet, row_reads,
          verdict(reads_per_packet <= 0.08));
   printf("T3: flowlet writes per packet %.4f (FLT_WRITES %u, target <= 0.25) %s\n", writes_per_packet, flt_writes,
          verdict(writes_per_packet <= 0.25));
-  printf("T3: selector use              %.2f%% (TILE_USE %u over 2 x cycles, target <= 10%%) %s\n",
-         100.0 * selector_use, tile_use, verdict(selector_use <= 0.10));
+  printf("T3: selector use              %.2f%% (TILE_USE %u over 2 x cycles, target <= 10%%) %s, "
+         "continuation %.4f, tile cycles per start %.3f\n",
+         100.0 * selector_use, tile_use, verdict(selector_use <= 0.10), continuation, tile_per_start);
   printf("T3: cycles with any tile enabled %.2f%% (grants of the reference model, no target)\n", 100.0 * any_tile);
   printf("T3: descriptor writes of the reference model %.4f a packet, the rest of FLT_WRITES is sweeper writes\n",
-         static_cast<double>(lane_writes) / packets);
+         lane_writes / packets);
   return bench.finish();
 }
 

@@ -13,6 +13,7 @@
 #include "tb_env.h"
 #include "tb_errors.h"
 #include "tb_fabric.h"
+#include "tb_review.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -75,6 +76,8 @@ int main(int argc, char** argv) {
       {"cov_reg_edges", tb::test_cov_reg_edges},
       {"gap_edge", tb::test_gap_edge},
       {"wrap", tb::test_wrap},
+      {"commit_elephant", tb::test_commit_elephant},
+      {"scrub_saturate", tb::test_scrub_saturate},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -1,0 +1,7 @@
+# ============================================================================
+# tb_review.mk : top-level tests of the later design review findings
+# ============================================================================
+
+# name, build, time-out in seconds, seed
+$(eval $(call TB_TEST,commit_elephant,full,200,137))
+$(eval $(call TB_TEST,scrub_saturate,full,300,139))
