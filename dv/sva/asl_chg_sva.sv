@@ -25,6 +25,7 @@ module asl_chg_sva (
     input wire         chg_switch,
     input wire         chg_serve_q,
     input wire         chg_ev_q,
+    input wire         chg_ev_wait_q,
     input wire [ 31:0] chg_done_q,
     input wire [ 31:0] chg_wr_done,
     input wire [255:0] chg_grp_valid_q,
@@ -102,6 +103,9 @@ module asl_chg_sva (
   a_replica_write_once :
   assert property (@(posedge clk) disable iff (!rst_n) (chg_wr_done & chg_done_q) == 32'd0);
 
+  a_wait_while_serving :
+  assert property (@(posedge clk) disable iff (!rst_n) chg_ev_wait_q |-> $past(chg_serve_q));
+
   a_event_at_release :
   assert property (@(posedge clk) disable iff (!rst_n) chg_ev_q |-> $fell(chg_cmt_busy_q));
 
@@ -118,11 +122,19 @@ module asl_chg_sva (
 endmodule
 
 module asl_chg_lane_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire [ 7:0] chg_rd_en_s8,
-    input wire [ 7:0] chg_wr_done,
-    input wire        chg_serve_q,
+    input wire          clk,
+    input wire          rst_n,
+    input wire [   7:0] lane_group_s8,
+    input wire [   2:0] chg_macro_s8,
+    input wire          chg_reuse_s8,
+    input wire          chg_reuse_s9,
+    input wire [   7:0] chg_rd_en_s8,
+    input wire [2047:0] chg_rdata_s9,
+    input wire [ 255:0] chg_word_s9,
+    input wire [   7:0] chg_wr_pend,
+    input wire [   7:0] chg_wr_done,
+    input wire [   7:0] chg_buf_group_q,
+    input wire          chg_serve_q,
     input wire [63:0] chg_live_s15,
     input wire [63:0] chg_mask_s15,
     input wire [ 5:0] chg_hash_path_s15,
@@ -143,6 +155,59 @@ module asl_chg_lane_sva (
 
   a_write_while_serving :
   assert property (@(posedge clk) disable iff (!rst_n) (chg_wr_done != 8'd0) |-> chg_serve_q);
+
+  // ---------------------------------------------------------------- word reuse
+  // The checker records the address of the lane's last replica read, the word
+  // at that macro's output a cycle later, and any replica write to that
+  // address since the read.
+  reg         last_valid_q;
+  reg         last_written_q;
+  reg         last_data_q;
+  reg [  7:0] last_group_q;
+  reg [  2:0] last_macro_q;
+  reg [255:0] last_word_q;
+
+  wire last_write_now = chg_wr_done[last_macro_q] && chg_buf_group_q == last_group_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q   <= 1'b0;
+      last_written_q <= 1'b0;
+      last_data_q    <= 1'b0;
+    end else begin
+      last_data_q <= chg_rd_en_s8 != 8'd0;
+      if (chg_rd_en_s8 != 8'd0) begin
+        last_valid_q   <= 1'b1;
+        last_written_q <= 1'b0;
+      end else if (last_write_now) begin
+        last_written_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chg_rd_en_s8 != 8'd0) begin
+      last_group_q <= lane_group_s8;
+      last_macro_q <= chg_macro_s8;
+    end
+    if (last_data_q) last_word_q <= chg_rdata_s9[256*last_macro_q+:256];
+  end
+
+  a_reuse_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_reuse_s8 |-> last_valid_q && lane_group_s8 == last_group_q
+      && chg_macro_s8 == last_macro_q);
+
+  a_reuse_not_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_reuse_s8 |-> !last_written_q && !last_write_now);
+
+  a_reuse_word :
+  assert property (@(posedge clk) disable iff (!rst_n) chg_reuse_s9 |-> chg_word_s9 == last_word_q);
+
+  a_reuse_frees_macros :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_reuse_s8 |-> chg_rd_en_s8 == 8'd0 && chg_wr_done == chg_wr_pend);
 
   // ---------------------------------------------------------------- hash path
   a_kind_code :
@@ -262,6 +327,7 @@ bind asl_chg asl_chg_sva u_chg_sva (
     .chg_switch       (chg_switch),
     .chg_serve_q      (chg_serve_q),
     .chg_ev_q         (chg_ev_q),
+    .chg_ev_wait_q    (chg_ev_wait_q),
     .chg_done_q       (chg_done_q),
     .chg_wr_done      (chg_wr_done),
     .chg_grp_valid_q  (chg_grp_valid_q),
@@ -271,8 +337,16 @@ bind asl_chg asl_chg_sva u_chg_sva (
 bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .clk              (clk),
     .rst_n            (rst_n),
+    .lane_group_s8    (lane_group_s8),
+    .chg_macro_s8     (chg_macro_s8),
+    .chg_reuse_s8     (chg_reuse_s8),
+    .chg_reuse_s9     (chg_reuse_s9),
     .chg_rd_en_s8     (chg_rd_en_s8),
+    .chg_rdata_s9     (chg_rdata_s9),
+    .chg_word_s9      (chg_word_s9),
+    .chg_wr_pend      (chg_wr_pend),
     .chg_wr_done      (chg_wr_done),
+    .chg_buf_group_q  (chg_buf_group_q),
     .chg_serve_q      (chg_serve_q),
     .chg_live_s15     (chg_live_s15),
     .chg_mask_s15     (chg_mask_s15),

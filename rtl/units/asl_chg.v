@@ -31,7 +31,8 @@ module asl_chg (
     csr_commit_group,
     chg_commit_busy,
     chg_grp_valid,
-    chg_ev_commit
+    chg_ev_commit,
+    chg_ev_commit_wait
 );
 
   `include "asl_defs.vh"
@@ -74,6 +75,7 @@ module asl_chg (
   output wire chg_commit_busy;
   output wire [ASL_GROUPS-1:0] chg_grp_valid;
   output wire chg_ev_commit;
+  output wire chg_ev_commit_wait;
 
   localparam MACRO_W = 3;
   localparam QUAD_W = 6;
@@ -124,6 +126,7 @@ module asl_chg (
   reg chg_serve_q;
   reg [REPLICAS-1:0] chg_done_q;
   reg chg_ev_q;
+  reg chg_ev_wait_q;
   reg [ASL_GROUPS-1:0] chg_grp_valid_q;
 
   wire chg_op_commit = csr_commit_op == ASL_COMMIT_OP_COMMIT;
@@ -238,9 +241,11 @@ module asl_chg (
   // The group state switches at the end of cycle R+7, so reads issued from
   // R+8 see the new state and reads up to R+7 the old one.
   wire                chg_switch = chg_cmt_wait_q & (chg_cmt_step_q == STEP_SWITCH);
+  wire [REPLICAS-1:0] chg_wr_pend = {REPLICAS{chg_serve_q}} & ~chg_done_q;
   wire [REPLICAS-1:0] chg_wr_done;
   wire [REPLICAS-1:0] chg_done_next = chg_done_q | chg_wr_done;
   wire                chg_release = chg_serve_q & (&chg_done_next);
+  wire                chg_wr_held = |(chg_wr_pend & ~chg_wr_done);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,6 +261,7 @@ module asl_chg (
       chg_serve_q       <= 1'b0;
       chg_done_q        <= {REPLICAS{1'b0}};
       chg_ev_q          <= 1'b0;
+      chg_ev_wait_q     <= 1'b0;
       chg_grp_valid_q   <= {ASL_GROUPS{1'b0}};
     end else begin
       chg_cmt_rd_pend_q <= chg_cmd_commit & ~chg_clr_busy_q & chg_win_wr_now;
@@ -263,6 +269,7 @@ module asl_chg (
       chg_cmt_zero_q    <= chg_cmd_commit & chg_clr_busy_q;
       chg_cmt_build_q   <= chg_cmt_load_q;
       chg_ev_q          <= 1'b0;
+      chg_ev_wait_q     <= chg_wr_held;
 
       if (chg_cmd) begin
         chg_cmt_busy_q   <= 1'b1;
@@ -295,9 +302,10 @@ module asl_chg (
     end
   end
 
-  assign chg_commit_busy = chg_cmt_busy_q | chg_cmd;
-  assign chg_grp_valid   = chg_grp_valid_q;
-  assign chg_ev_commit   = chg_ev_q;
+  assign chg_commit_busy    = chg_cmt_busy_q | chg_cmd;
+  assign chg_grp_valid      = chg_grp_valid_q;
+  assign chg_ev_commit      = chg_ev_q;
+  assign chg_ev_commit_wait = chg_ev_wait_q;
 
   // ---------------------------------------------------------------- commit buffer
   // The slots load in the cycle after the shadow read, zero when the commit
@@ -357,8 +365,7 @@ module asl_chg (
           .chg_buf_group_q(chg_cmt_group_q),
           .chg_buf_slots_q(chg_buf_slots_q),
           .chg_buf_mask_q(chg_buf_mask_q),
-          .chg_wr_pend      (chg_serve_q ? ~chg_done_q[lane*ASL_MEM_MACROS+:ASL_MEM_MACROS] :
-                                           {ASL_MEM_MACROS{1'b0}}),
+          .chg_wr_pend(chg_wr_pend[lane*ASL_MEM_MACROS+:ASL_MEM_MACROS]),
           .chg_wr_done(chg_wr_done[lane*ASL_MEM_MACROS+:ASL_MEM_MACROS]),
           .chg_live_s10(chg_live_s10[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_live_s15(chg_live_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),

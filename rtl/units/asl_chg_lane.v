@@ -65,13 +65,25 @@ module asl_chg_lane (
   wire chg_read_s8 = lane_mem_valid_s8 & ~chg_hit_s8;
   wire [MACRO_W-1:0] chg_macro_s8 = lane_slot_s8[ASL_SLOT_W-1:SLOT_IN_W];
 
+  // A read of the word that the lane took from its replicas in the previous
+  // cycle reuses the held copy and leaves the macro free. A buffer hit breaks
+  // the run, so a held word never spans a replica write of its own group.
+  reg chg_read_s9;
+  reg [ASL_GROUP_W-1:0] chg_group_s9;
+  reg [ASL_SLOT_W-1:0] chg_slot_s9;
+  wire [MACRO_W-1:0] chg_macro_s9 = chg_slot_s9[ASL_SLOT_W-1:SLOT_IN_W];
+
+  wire chg_reuse_s8 = chg_read_s8 & chg_read_s9 & (lane_group_s8 == chg_group_s9)
+      & (chg_macro_s8 == chg_macro_s9);
+  wire chg_fetch_s8 = chg_read_s8 & ~chg_reuse_s8;
+
   wire [ASL_MEM_MACROS-1:0] chg_rd_en_s8;
   wire [ASL_MEM_WORD_W*ASL_MEM_MACROS-1:0] chg_rdata_s9;
 
   genvar m;
   generate
     for (m = 0; m < ASL_MEM_MACROS; m = m + 1) begin : g_macro
-      assign chg_rd_en_s8[m] = chg_read_s8 & (chg_macro_s8 == m);
+      assign chg_rd_en_s8[m] = chg_fetch_s8 & (chg_macro_s8 == m);
       assign chg_wr_done[m]  = chg_wr_pend[m] & ~chg_rd_en_s8[m];
 
       asl_ram_sp #(
@@ -92,28 +104,42 @@ module asl_chg_lane (
   // ---------------------------------------------------------------- s9 member word
   reg                   chg_ok_s9;
   reg                   chg_hit_s9;
-  reg [ ASL_SLOT_W-1:0] chg_slot_s9;
+  reg                   chg_reuse_s9;
   reg [  ASL_DIV_W-1:0] chg_div_s9;
   reg [ASL_UPLINKS-1:0] chg_snap_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chg_ok_s9  <= 1'b0;
-      chg_hit_s9 <= 1'b0;
+      chg_ok_s9    <= 1'b0;
+      chg_hit_s9   <= 1'b0;
+      chg_read_s9  <= 1'b0;
+      chg_reuse_s9 <= 1'b0;
     end else begin
-      chg_ok_s9  <= lane_mem_valid_s8 & chg_grp_valid[lane_group_s8];
-      chg_hit_s9 <= chg_hit_s8;
+      chg_ok_s9    <= lane_mem_valid_s8 & chg_grp_valid[lane_group_s8];
+      chg_hit_s9   <= chg_hit_s8;
+      chg_read_s9  <= chg_read_s8;
+      chg_reuse_s9 <= chg_reuse_s8;
     end
   end
 
   always @(posedge clk) begin
-    chg_slot_s9 <= lane_slot_s8;
-    chg_div_s9  <= lane_div_s8;
-    chg_snap_s9 <= chg_snap;
+    chg_slot_s9  <= lane_slot_s8;
+    chg_group_s9 <= lane_group_s8;
+    chg_div_s9   <= lane_div_s8;
+    chg_snap_s9  <= chg_snap;
   end
 
-  wire [ASL_MEM_WORD_W-1:0] chg_word_s9 =
-      chg_rdata_s9[chg_slot_s9[ASL_SLOT_W-1:SLOT_IN_W]*ASL_MEM_WORD_W+:ASL_MEM_WORD_W];
+  // held word
+  wire chg_fetch_s9 = chg_read_s9 & ~chg_reuse_s9;
+  wire [ASL_MEM_WORD_W-1:0] chg_fetch_word_s9 =
+      chg_rdata_s9[chg_macro_s9*ASL_MEM_WORD_W+:ASL_MEM_WORD_W];
+  reg [ASL_MEM_WORD_W-1:0] chg_held_word_q;
+
+  always @(posedge clk) begin
+    if (chg_fetch_s9) chg_held_word_q <= chg_fetch_word_s9;
+  end
+
+  wire [ASL_MEM_WORD_W-1:0] chg_word_s9 = chg_reuse_s9 ? chg_held_word_q : chg_fetch_word_s9;
   wire [ASL_UPLINK_W-1:0] chg_rep_member_s9 =
       chg_word_s9[chg_slot_s9[SLOT_IN_W-1:0]*ASL_UPLINK_W+:ASL_UPLINK_W];
   wire [ASL_UPLINK_W-1:0] chg_buf_member_s9 =
