@@ -31,6 +31,8 @@ constexpr uint64_t kClearLimit = 300;    // window wait after reset
 constexpr uint64_t kWindowLimit = 4;     // window wait otherwise
 constexpr uint64_t kCommitWatchdog = 2000;
 constexpr int kResetCycles = 16;
+constexpr int kMacros = 8;
+constexpr int kSlotsPerMacro = 32;
 constexpr int kHotGroups[] = {3, 77, 128, 255, 5};
 
 // ---------------------------------------------------------------- expected read
@@ -71,8 +73,20 @@ struct Commit {
   int block_length[kLanes] = {};
 };
 
+// Replica writes of a commit as the lanes' reads allow them, from R+8.
+struct Replicas {
+  bool armed = false;
+  bool serving = false;
+  int group = 0;
+  uint64_t start = 0;
+  uint32_t done = 0;
+  uint64_t release = 0;
+};
+
 struct Stats {
   uint64_t reads = 0;
+  uint64_t reuses = 0;
+  uint64_t wait_cycles = 0;
   uint64_t kinds[8] = {};
   uint64_t boundary_old = 0;
   uint64_t boundary_new = 0;
@@ -115,14 +129,29 @@ class Bench {
   Window held_;
   bool hold_ = false;
   Commit cmt_;
+  Replicas rep_;
+  bool prev_read_[kLanes] = {};
+  int prev_group_[kLanes] = {};
+  int prev_macro_[kLanes] = {};
+  bool wait_next_ = false;
+  bool wait_now_ = false;
+  uint64_t last_release_ = 0;
   Stats stats_;
   uint64_t next_window_ = 0;
   int member_pool_[kGroups][64];
   int pool_size_[kGroups] = {};
 
-  // Directed stimulus knobs.
+  // Directed stimulus knobs. A lane with a word period of N reads one macro
+  // in every cycle and repeats its word once in every N cycles, on the
+  // cycles where (cycle + phase) % N is 0.
   int hammer_lane_ = -1;
   int hammer_group_ = 0;
+  int word_period_[kLanes] = {};
+  uint64_t word_phase_[kLanes] = {};
+  int word_groups_[kLanes][2] = {};
+  int word_slot_base_ = 0;
+  int word_slot_span_ = kSlotsPerMacro;
+  int word_toggle_[kLanes] = {};
   double commit_rate_ = 1.0 / 120;
   int force_op_ = -1;
   int force_group_ = 0;
@@ -170,6 +199,10 @@ class Bench {
     win_ = Window{};
     hold_ = false;
     cmt_ = Commit{};
+    rep_ = Replicas{};
+    for (int lane = 0; lane < kLanes; ++lane) prev_read_[lane] = false;
+    wait_next_ = false;
+    wait_now_ = false;
     next_window_ = 0;
   }
 
@@ -218,6 +251,7 @@ class Bench {
   // ---------------------------------------------------------------- output checks
   void CheckOutputs() {
     if (dut_->chg_snap != snap_) Error("snapshot differs");
+    if (bool(dut_->chg_ev_commit_wait) != wait_now_) Error("commit wait event differs");
 
     for (int g = 0; g < kGroups; ++g) {
       const bool bit = (dut_->chg_grp_valid[g / 32] >> (g % 32)) & 1;
@@ -388,6 +422,9 @@ class Bench {
     const uint64_t length = cycle_ - cmt_.request;
     if (cmt_.commit ? length < kSwitchDelay : length != kSwitchDelay)
       Error("commit event at the wrong cycle");
+    if (cmt_.commit && (rep_.armed || cycle_ != rep_.release + 1))
+      Error("commit event differs from the replica write prediction");
+    last_release_ = cycle_;
     if (length > stats_.longest_commit && !cmt_.hammered) stats_.longest_commit = length;
     cmt_.active = false;
   }
@@ -423,6 +460,12 @@ class Bench {
       cmt_.block_macro[lane] = int(rng_() % 8);
       cmt_.block_length[lane] = lane == victim ? 2 + int(rng_() % 8) : int(rng_() % 4);
     }
+    if (cmt_.commit) {
+      rep_ = Replicas{};
+      rep_.armed = true;
+      rep_.group = group;
+      rep_.start = cycle_ + kSwitchDelay;
+    }
     Change ch;
     ch.apply = cycle_ + kSwitchDelay;
     ch.group = group;
@@ -450,10 +493,16 @@ class Bench {
       int group, slot;
       uint32_t dividend = uint32_t(rng_() & 0xffff);
       if (rng_() % 50 == 0) dividend = rng_() % 2 ? 0 : 0xffff;
-      if (lane == hammer_lane_) {
+      if (word_period_[lane] > 0) {
         v = true;
-        group = hammer_group_;
-        slot = int(rng_() % 32);  // always replica macro 0
+        if ((cycle_ + word_phase_[lane]) % uint64_t(word_period_[lane]) != 0)
+          word_toggle_[lane] ^= 1;
+        group = word_groups_[lane][word_toggle_[lane]];
+        slot = word_slot_base_ + int(rng_() % uint64_t(word_slot_span_));
+      } else if (lane == hammer_lane_) {
+        v = true;
+        group = hammer_group_ + int(cycle_ % 2);  // a new word in every cycle
+        slot = int(rng_() % 32);                  // always replica macro 0
       } else if (cmt_.active && cmt_.blocking && cycle_ >= block_from &&
                  cycle_ < block_from + uint64_t(cmt_.block_length[lane])) {
         v = true;
@@ -484,10 +533,49 @@ class Bench {
         if (cycle_ == cmt_.request + kSwitchDelay) ++stats_.boundary_new;
       }
     }
+    ModelReplicas(valid, groups, slots);
     dut_->lane_mem_valid_s8 = valid;
     dut_->lane_group_s8 = groups;
     dut_->lane_slot_s8 = slots;
     dut_->lane_div_s8 = dividends;
+  }
+
+  // A lane leaves a macro free when it reads another macro, reads nothing,
+  // reads the buffered group or repeats the word it took from its replicas
+  // in the previous cycle. The commit ends in the cycle in which the last
+  // replica write goes, and a cycle in which one still waits raises the wait
+  // event a cycle later.
+  void ModelReplicas(uint32_t valid, uint32_t groups, uint32_t slots) {
+    if (rep_.armed && cycle_ == rep_.start) rep_.serving = true;
+    bool held = false;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const bool v = (valid >> lane) & 1;
+      const int group = int((groups >> (8 * lane)) & 0xff);
+      const int macro = int((slots >> (8 * lane)) & 0xff) / kSlotsPerMacro;
+      const bool hit = rep_.serving && group == rep_.group;
+      const bool reuse = v && !hit && prev_read_[lane] && prev_group_[lane] == group &&
+                         prev_macro_[lane] == macro;
+      if (reuse) ++stats_.reuses;
+      if (rep_.serving) {
+        for (int m = 0; m < kMacros; ++m) {
+          const uint32_t bit = 1u << (lane * kMacros + m);
+          if (rep_.done & bit) continue;
+          const bool busy_macro = v && !hit && !reuse && macro == m;
+          if (busy_macro) held = true;
+          else rep_.done |= bit;
+        }
+      }
+      prev_read_[lane] = v && !hit;
+      prev_group_[lane] = group;
+      prev_macro_[lane] = macro;
+    }
+    wait_next_ = held;
+    if (held) ++stats_.wait_cycles;
+    if (rep_.serving && rep_.done == 0xffffffffu) {
+      rep_.serving = false;
+      rep_.armed = false;
+      rep_.release = cycle_;
+    }
   }
 
   void DriveStatus() {
@@ -523,9 +611,88 @@ class Bench {
     }
 
     Edge();
+    wait_now_ = wait_next_;
     snap_ = up_ & ~admin_;
     ++cycle_;
     ++total_cycles_;
+  }
+
+  // ---------------------------------------------------------------- directed commits
+  void Quiet() {
+    commit_rate_ = 0;
+    while (cmt_.active) Step();
+  }
+
+  void StopWords() {
+    for (int lane = 0; lane < kLanes; ++lane) word_period_[lane] = 0;
+    commit_rate_ = 1.0 / 120;
+  }
+
+  // Every lane reads one macro at full rate and repeats its word once in
+  // every `period` cycles, while another group is committed. Lane 0 repeats
+  // in R+7 and R+7+period, so its write of that macro goes last, at the
+  // bound. Returns the cycles from the command to the commit event.
+  uint64_t WordPeriodCommit(int period, int macro, int group) {
+    Quiet();
+    const uint64_t request = cycle_ + 4;
+    word_slot_base_ = macro * kSlotsPerMacro;
+    word_slot_span_ = kSlotsPerMacro;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      word_period_[lane] = period;
+      word_groups_[lane][0] = (group + 17 + lane) % kGroups;
+      word_groups_[lane][1] = (group + 41 + lane) % kGroups;
+      word_phase_[lane] = lane == 0 ? (uint64_t(period) - (request + 7) % uint64_t(period)) %
+                                          uint64_t(period)
+                                    : rng_() % uint64_t(period);
+    }
+    while (cycle_ < request) Step();
+    force_op_ = kOpCommit;
+    force_group_ = group;
+    last_release_ = 0;
+    Step();
+    while (cmt_.active) Step();
+    StopWords();
+    if (last_release_ == 0) return kCommitWatchdog;
+    const uint64_t length = last_release_ - request;
+    if (length > uint64_t(period) + kSwitchDelay) Error("commit busy past its bound");
+    if (length != uint64_t(period) + kSwitchDelay) Error("commit did not reach its bound");
+    return length;
+  }
+
+  // Every lane reads four slots of one quad of the group while a changed copy
+  // of it is committed, from before the command until after the commit ends.
+  // A word held from before the commit must not be reused after it.
+  void SameWordThroughCommit(int group, int quad) {
+    Quiet();
+    force_op_ = kOpCommit;
+    force_group_ = group;
+    Step();
+    Quiet();
+    while (win_.active) Step();
+    uint32_t wdata = 0;
+    for (int i = 0; i < 4; ++i) {
+      const int member = (visible_[group][4 * quad + i] + 1 + int(rng_() % 63)) % 64;
+      wdata |= uint32_t(member) << (8 * i);
+    }
+    win_ = Window{true, true, group, quad, wdata, 0xf, cycle_, 0};
+    while (win_.active) Step();
+    Quiet();
+
+    word_slot_base_ = 4 * quad;
+    word_slot_span_ = 4;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      word_period_[lane] = 1;
+      word_phase_[lane] = 0;
+      word_groups_[lane][0] = group;
+      word_groups_[lane][1] = group;
+    }
+    for (int i = 0; i < 4; ++i) Step();
+    force_op_ = kOpCommit;
+    force_group_ = group;
+    Step();
+    while (cmt_.active) Step();
+    for (int i = 0; i < 20; ++i) Step();
+    StopWords();
   }
 
   VerilatedContext* context_;
@@ -556,11 +723,24 @@ int main(int argc, char** argv) {
     for (int i = 0; i < (pass == 0 ? 150000 : 60000); ++i) bench.Step();
     if (pass == 1) break;
 
+    // ---------------------------------------------------------------- one word at full rate
+    // Each lane reads one word of another group in one macro in every cycle,
+    // or changes its word in all but one cycle of every N.
+    static const int kPeriods[] = {1, 2, 5, 16};
+    for (int period : kPeriods) {
+      const int macro = int(bench.rng_() % kMacros);
+      const uint64_t length = bench.WordPeriodCommit(period, macro, 3);
+      std::printf("lanes repeat a word once in %d cycles on macro %d: busy %llu cycles, bound %llu\n",
+                  period, macro, (unsigned long long)length,
+                  (unsigned long long)(period + kSwitchDelay));
+    }
+    bench.SameWordThroughCommit(3, int(bench.rng_() % kQuads));
+    bench.SameWordThroughCommit(77, int(bench.rng_() % kQuads));
+
     // ---------------------------------------------------------------- starved replica write
-    // Lane 0 reads group 77 in replica macro 0 every cycle while group 3 is
-    // committed, so the macro 0 write of lane 0 has to wait for it to stop.
-    bench.commit_rate_ = 0;
-    while (bench.cmt_.active) bench.Step();
+    // Lane 0 reads groups 77 and 78 in turn from replica macro 0 while group 3
+    // is committed, so the macro 0 write of lane 0 has to wait for it to stop.
+    bench.Quiet();
     bench.hammer_lane_ = 0;
     bench.hammer_group_ = 77;
     bench.force_op_ = kOpCommit;
@@ -569,6 +749,7 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 100; ++i) bench.Step();
     std::printf("commit with lane 0 on one macro for 100 cycles: %s\n",
                 bench.cmt_.active ? "still busy" : "complete");
+    if (!bench.cmt_.active) bench.Error("commit ended while a lane held its macro");
     bench.hammer_lane_ = -1;
     const uint64_t stop = bench.cycle_;
     while (bench.cmt_.active && bench.cycle_ < stop + 20) bench.Step();
@@ -593,12 +774,15 @@ int main(int argc, char** argv) {
               (unsigned long long)s.commit_in_clear);
   std::printf("longest commit outside the starved case %llu cycles\n",
               (unsigned long long)s.longest_commit);
+  std::printf("reused words %llu, commit wait cycles %llu\n", (unsigned long long)s.reuses,
+              (unsigned long long)s.wait_cycles);
 
   // Every stimulus class must have occurred for the run to count.
   const bool covered = s.kinds[kKindHash] > 1000 && s.kinds[kKindRemap] > 1000 &&
                        s.kinds[kKindNopath] > 100 && s.boundary_old > 50 &&
                        s.boundary_new > 50 && s.blocking_reads > 1000 && s.partial_writes > 100 && s.disables > 20 &&
-                       s.ignored > 5 && s.commit_on_write_ack > 0 && s.commit_in_clear >= 2;
+                       s.ignored > 5 && s.commit_on_write_ack > 0 && s.commit_in_clear >= 2 &&
+                       s.reuses > 1000 && s.wait_cycles > 100;
   if (!covered) bench.Error("stimulus did not reach every case");
 
   bench.dut_->final();
