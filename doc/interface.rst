@@ -321,11 +321,33 @@ change from cycle C+9. A COMMIT write while busy is set is refused with
 PSLVERR. A commit made while the shadow is still being cleared after reset
 loads the cleared slots, which all name uplink 0.
 
-The time a commit stays busy depends on traffic, because the copy for each
-lane is written in cycles in which that lane does not read the same table
-macro. Under hashed traffic a commit ends within about 20 cycles, but a lane
-that reads other groups from one macro in every cycle holds it busy for as
-long as it does so.
+Each lane reads its own copy of the member tables, held in eight macros.
+Macro m holds slots 32m to 32m+31 of every group, so a descriptor with slot s
+reads macro s/32 (slot bits 7:5). A commit of group g writes each of the 32
+lane macros once, and descriptors of group g are answered from the commit
+buffer until the last write. The write to macro m of a lane goes in cycle t+8
+for the first cycle t, from C+1 on, in which that lane leaves macro m free.
+A lane leaves macro m free in cycle t when it has no descriptor in cycle t or
+its descriptor meets one of these conditions:
+
+* its slot lies in another macro;
+* it belongs to group g;
+* it has the group and macro of the lane's descriptor in cycle t-1, so it
+  reuses the member word of that descriptor.
+
+Let F be the latest of these first free cycles over all lanes and macros.
+COMMIT_STAT.busy is set from cycle C+1 to cycle F+8 and is clear from cycle
+F+9. Without descriptors F is C+1 and busy clears in cycle C+10. When every
+lane leaves every macro free at least once in every N cycles, F is at most
+C+N, so busy is clear by cycle C+N+9 at the latest and a commit is busy for
+at most N+8 cycles. COMMIT_WAIT counts the cycles from C+9 to F+7, in which
+at least one lane macro write waits for a read by its lane, which is F-C-1
+cycles for each commit and none for a disable.
+
+The bound does not hold for a lane that reads a different word of one macro
+in every cycle, for example a lane whose descriptors alternate between two
+groups whose slots lie in the same macro. Such traffic keeps the commit busy,
+and every later COMMIT write refused, for as long as it lasts.
 
 6.3 Hash path
 -------------

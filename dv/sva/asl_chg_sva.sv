@@ -135,11 +135,11 @@ module asl_chg_lane_sva (
     input wire [   7:0] chg_wr_done,
     input wire [   7:0] chg_buf_group_q,
     input wire          chg_serve_q,
-    input wire [63:0] chg_live_s15,
-    input wire [63:0] chg_mask_s15,
-    input wire [ 5:0] chg_hash_path_s15,
-    input wire [ 2:0] chg_hash_kind_s15,
-    input wire        chg_grp_ok_s15
+    input wire [  63:0] chg_live_s15,
+    input wire [  63:0] chg_mask_s15,
+    input wire [   5:0] chg_hash_path_s15,
+    input wire [   2:0] chg_hash_kind_s15,
+    input wire          chg_grp_ok_s15
 );
 
   localparam [2:0] KIND_HASH = 3'd2;
@@ -160,14 +160,14 @@ module asl_chg_lane_sva (
   // The checker records the address of the lane's last replica read, the word
   // at that macro's output a cycle later, and any replica write to that
   // address since the read.
-  reg         last_valid_q;
-  reg         last_written_q;
-  reg         last_data_q;
-  reg [  7:0] last_group_q;
-  reg [  2:0] last_macro_q;
-  reg [255:0] last_word_q;
+  reg          last_valid_q;
+  reg          last_written_q;
+  reg          last_data_q;
+  reg  [  7:0] last_group_q;
+  reg  [  2:0] last_macro_q;
+  reg  [255:0] last_word_q;
 
-  wire last_write_now = chg_wr_done[last_macro_q] && chg_buf_group_q == last_group_q;
+  wire         last_write_now = chg_wr_done[last_macro_q] && chg_buf_group_q == last_group_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

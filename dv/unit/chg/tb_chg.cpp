@@ -136,6 +136,7 @@ class Bench {
   bool wait_next_ = false;
   bool wait_now_ = false;
   uint64_t last_release_ = 0;
+  uint64_t wait_events_ = 0;
   Stats stats_;
   uint64_t next_window_ = 0;
   int member_pool_[kGroups][64];
@@ -252,6 +253,7 @@ class Bench {
   void CheckOutputs() {
     if (dut_->chg_snap != snap_) Error("snapshot differs");
     if (bool(dut_->chg_ev_commit_wait) != wait_now_) Error("commit wait event differs");
+    if (dut_->chg_ev_commit_wait) ++wait_events_;
 
     for (int g = 0; g < kGroups; ++g) {
       const bool bit = (dut_->chg_grp_valid[g / 32] >> (g % 32)) & 1;
@@ -424,6 +426,8 @@ class Bench {
       Error("commit event at the wrong cycle");
     if (cmt_.commit && (rep_.armed || cycle_ != rep_.release + 1))
       Error("commit event differs from the replica write prediction");
+    const uint64_t waits = cmt_.commit ? cycle_ - 1 - (cmt_.request + kSwitchDelay) : 0;
+    if (wait_events_ != waits) Error("commit wait events differ from the commit length");
     last_release_ = cycle_;
     if (length > stats_.longest_commit && !cmt_.hammered) stats_.longest_commit = length;
     cmt_.active = false;
@@ -453,6 +457,7 @@ class Bench {
     cmt_.commit = op == kOpCommit;
     cmt_.group = group;
     cmt_.request = cycle_;
+    wait_events_ = 0;
     cmt_.hammered = hammer_lane_ >= 0;
     cmt_.blocking = rng_() % 2 == 0;
     const int victim = int(rng_() % kLanes);
@@ -730,9 +735,11 @@ int main(int argc, char** argv) {
     for (int period : kPeriods) {
       const int macro = int(bench.rng_() % kMacros);
       const uint64_t length = bench.WordPeriodCommit(period, macro, 3);
-      std::printf("lanes repeat a word once in %d cycles on macro %d: busy %llu cycles, bound %llu\n",
-                  period, macro, (unsigned long long)length,
-                  (unsigned long long)(period + kSwitchDelay));
+      char busy[32];
+      if (length >= kCommitWatchdog) std::snprintf(busy, sizeof(busy), "watchdog expired");
+      else std::snprintf(busy, sizeof(busy), "busy %llu cycles", (unsigned long long)length);
+      std::printf("lanes repeat a word once in %d cycles on macro %d: %s, bound %llu\n", period,
+                  macro, busy, (unsigned long long)(period + kSwitchDelay));
     }
     bench.SameWordThroughCommit(3, int(bench.rng_() % kQuads));
     bench.SameWordThroughCommit(77, int(bench.rng_() % kQuads));
