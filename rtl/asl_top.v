@@ -211,7 +211,7 @@ module asl_top (
   wire [ASL_LANES-1:0] fbtx_ev_changed;
   wire [ASL_LANES-1:0] fbtx_ev_refresh;
   wire [ASL_LANES-1:0] fbtx_ev_perr;
-  wire chg_ev_commit_wait = 1'b0;
+  wire chg_ev_commit_wait;
 
   wire [ASL_LANES*ASL_LEV_W-1:0] lane_events;
   wire [ASL_LANES*ASL_LEN_W-1:0] lane_bytes;
@@ -345,7 +345,8 @@ module asl_top (
       .csr_commit_group (csr_commit_group),
       .chg_commit_busy  (chg_commit_busy),
       .chg_grp_valid    (chg_grp_valid),
-      .chg_ev_commit    (chg_ev_commit)
+      .chg_ev_commit    (chg_ev_commit),
+      .chg_ev_commit_wait(chg_ev_commit_wait)
   );
 
   // ---------------------------------------------------------------- lanes
