@@ -453,11 +453,21 @@ AGE_PERIOD is 0 the count and the epoch hold. Only reset clears them. An entry w
 with d = (E - e) mod 16 as m when d <= 1 and as max(0, m - (d - 1))
 otherwise, so a fresh value holds for at least one full age period. A scrub
 engine rewrites entries old enough to read as zero before the stamp can wrap,
-without changing what any read returns. It uses read and write cycles that the
-tiles and arrivals leave free. A scrub pass starts at every epoch advance
+without changing what any read returns. It reads in cycles that the tiles
+leave free and writes in cycles that the queues leave free, which include
+every scrub cycle (below). A scrub pass starts at every epoch advance
 and visits every row of every bank. A pass that sees a fourth advance before
 it finishes is counted in SCRUB_OVR, so two passes in a row span at most
 seven periods. The scrub skips an entry with a parity error.
+
+Each bank is scrubbed one row at a time, and a row waits for at most one scrub
+cycle. A pass therefore takes at most 1,040 cycles under any arrival load, as
+long as no bank is read by both tiles in six cycles in a row. SCRUB_OVR then
+stays zero whenever 3 x AGE_PERIOD x 1,024 ns is longer than 1,043 clock
+periods. At a CLK_PERIOD of 3.125 ns (320 MHz) this holds for every AGE_PERIOD
+of 2 or more. With AGE_PERIOD 1 it holds only for clock periods below 2.94 ns,
+so at 320 MHz a column that takes an arrival in nearly every cycle can
+overrun. A bank that both tiles read in every cycle is not scrubbed at all.
 
 An entry with a parity error reads as 0 and is counted in CTB_PERR, once per
 row read that finds one.

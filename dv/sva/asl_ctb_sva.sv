@@ -7,6 +7,8 @@ module asl_ctb_sva (
     rst_n,
     ctb_clr_q,
     ctb_clr_row_q,
+    phase,
+    scrub_cycle,
     lane_take,
     head_valid,
     tile_hit,
@@ -25,6 +27,8 @@ module asl_ctb_sva (
   input logic rst_n;
   input logic ctb_clr_q;
   input logic [ASL_CTB_ROW_W-1:0] ctb_clr_row_q;
+  input logic [2:0] phase;
+  input logic scrub_cycle;
   input logic [ASL_LANES-1:0] lane_take;
   input logic [MACROS-1:0] head_valid;
   input logic [PORTS-1:0] tile_hit;
@@ -47,6 +51,16 @@ module asl_ctb_sva (
   a_clear_owns_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctb_clr_q |-> head_valid == '0 && scrub_wr_en == '0 && scrub_rd_en == '0 && lane_take == '0);
+
+  // ---------------------------------------------------------------- scrub cycles
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> phase == $past(phase) + 3'd1);
+
+  a_scrub_cycle_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_cycle == (phase == 3'd7));
+
+  a_scrub_cycle_no_queue_write :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_cycle |-> head_valid == '0);
 
   // ---------------------------------------------------------------- port sharing
   a_scrub_write_idle :
@@ -80,6 +94,8 @@ bind asl_ctb asl_ctb_sva u_ctb_sva (
     .rst_n         (rst_n),
     .ctb_clr_q     (ctb_clr_q),
     .ctb_clr_row_q (ctb_clr_row_q),
+    .phase         (ctb_phase_q),
+    .scrub_cycle   (ctb_scrub_cycle_q),
     .lane_take     (ctb_lane_take),
     .head_valid    (ctb_head_valid),
     .tile_hit      (ctb_tile_hit),
@@ -97,6 +113,7 @@ module asl_ctb_queue_sva (
     clk,
     rst_n,
     ctb_flush_q,
+    ctb_hold,
     ctb_first_q,
     ctb_count_q,
     key0,
@@ -115,6 +132,7 @@ module asl_ctb_queue_sva (
   input logic clk;
   input logic rst_n;
   input logic ctb_flush_q;
+  input logic ctb_hold;
   input logic [1:0] ctb_first_q;
   input logic [2:0] ctb_count_q;
   input logic [KEY_W-1:0] key0;
@@ -141,6 +159,9 @@ module asl_ctb_queue_sva (
   // ---------------------------------------------------------------- occupancy
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) ctb_count_q <= 3'(ASL_CTB_QUEUE));
+
+  a_hold_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_hold |-> !ctb_head_valid);
 
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n) $past(ctb_flush_q) |-> ctb_count_q == '0);
@@ -175,6 +196,7 @@ bind asl_ctb_queue asl_ctb_queue_sva u_queue_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .ctb_flush_q   (ctb_flush_q),
+    .ctb_hold      (ctb_hold),
     .ctb_first_q   (ctb_first_q),
     .ctb_count_q   (ctb_count_q),
     .key0          (ctb_key_q[0]),

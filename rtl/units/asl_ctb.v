@@ -49,8 +49,9 @@ module asl_ctb (
   localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
   localparam PORTS = ASL_TILES * ASL_CTB_BANKS;
   localparam VALUE_W = ASL_RMT_STAMP_W + ASL_METRIC_W;
-  localparam STAMPS = 1 << ASL_RMT_STAMP_W;
   localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
+  localparam PHASE_W = 3;
+  localparam [PHASE_W-1:0] PHASE_BEFORE_SCRUB = 3'd6;
 
   // The from-leaf table clears row r - 5 while the init row counter is r.
   localparam [ASL_FLT_ROW_W-1:0] CLR_FIRST = 11'd5;
@@ -121,6 +122,22 @@ module asl_ctb (
     end
   end
 
+  // ---------------------------------------------------------------- scrub cycles
+  // Cycle c is a scrub cycle when c mod 8 is 7. The flag is registered so
+  // that the hold into the 64 queues starts at a flop.
+  reg [PHASE_W-1:0] ctb_phase_q;
+  reg ctb_scrub_cycle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctb_phase_q       <= {PHASE_W{1'b0}};
+      ctb_scrub_cycle_q <= 1'b0;
+    end else begin
+      ctb_phase_q       <= ctb_phase_q + {{PHASE_W - 1{1'b0}}, 1'b1};
+      ctb_scrub_cycle_q <= ctb_phase_q == PHASE_BEFORE_SCRUB;
+    end
+  end
+
   // ---------------------------------------------------------------- from-leaf updates
   wire [ASL_LANES-1:0] ctb_lane_take = fbrx_fl_valid & {ASL_LANES{~ctb_clr_q}};
   wire [ASL_LANES*BANK_W-1:0] ctb_lane_bank;
@@ -181,7 +198,7 @@ module asl_ctb (
             .clk           (clk),
             .rst_n         (rst_n),
             .ctb_flush_q   (ctb_clr_q),
-            .ctb_hold      (1'b0),
+            .ctb_hold      (ctb_scrub_cycle_q),
             .ctb_lane_hit  (ctb_hit),
             .ctb_lane_row  (ctb_lane_row),
             .ctb_lane_path (ctb_lane_path),
@@ -245,39 +262,12 @@ module asl_ctb (
     end
   endgenerate
 
-  // ---------------------------------------------------------------- decay table
-  // Decay of each stamp value for the epoch of the read cycle, capped at the
-  // largest metric, loaded each cycle for the reads of that cycle.
-  reg [STAMPS*ASL_METRIC_W-1:0] ctb_decay_q;
-  reg [STAMPS*ASL_METRIC_W-1:0] ctb_decay_next;
-  reg [ASL_RMT_STAMP_W-1:0] ctb_age;
-  integer stamp;
-
-  always @(*) begin
-    for (stamp = 0; stamp < STAMPS; stamp = stamp + 1) begin
-      ctb_age = age_rmt_epoch - stamp[ASL_RMT_STAMP_W-1:0];
-      if (ctb_age <= 4'd1) begin
-        ctb_decay_next[stamp*ASL_METRIC_W+:ASL_METRIC_W] = {ASL_METRIC_W{1'b0}};
-      end else if (ctb_age >= 4'd8) begin
-        ctb_decay_next[stamp*ASL_METRIC_W+:ASL_METRIC_W] = {ASL_METRIC_W{1'b1}};
-      end else begin
-        ctb_decay_next[stamp*ASL_METRIC_W+:ASL_METRIC_W] = ctb_age[ASL_METRIC_W-1:0] - 3'd1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ctb_decay_q <= {STAMPS * ASL_METRIC_W{1'b0}};
-    else ctb_decay_q <= ctb_decay_next;
-  end
-
   // ---------------------------------------------------------------- scrub
   wire [PORTS-1:0] ctb_scrub_rd_en;
   wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] ctb_scrub_rd_row;
   wire [MACROS-1:0] ctb_scrub_wr_en;
   wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] ctb_scrub_wr_row;
   wire [MACROS*ENTRIES-1:0] ctb_scrub_wr_mask;
-  wire [ASL_RMT_W-1:0] ctb_scrub_wr_entry;
   wire [PORTS*ROW_W-1:0] ctb_rdata;
 
   asl_ctb_scrub u_scrub (
@@ -285,7 +275,6 @@ module asl_ctb (
       .rst_n             (rst_n),
       .ctb_clr_q         (ctb_clr_q),
       .age_rmt_epoch     (age_rmt_epoch),
-      .ctb_decay_q       (ctb_decay_q),
       .ctb_tile_hit      (ctb_tile_hit),
       .ctb_rdata         (ctb_rdata),
       .ctb_head_valid    (ctb_head_valid),
@@ -296,13 +285,14 @@ module asl_ctb (
       .ctb_scrub_wr_en   (ctb_scrub_wr_en),
       .ctb_scrub_wr_row  (ctb_scrub_wr_row),
       .ctb_scrub_wr_mask (ctb_scrub_wr_mask),
-      .ctb_scrub_wr_entry(ctb_scrub_wr_entry),
       .ctb_scrub_ovr_q   (ctb_ev_scrub_ovr)
   );
 
   // ---------------------------------------------------------------- macro write ports
   // Clear, queue head and scrub share one write port, in that order. The
-  // scrub asks only for cycles that the other two leave idle.
+  // scrub asks only for cycles that the other two leave idle, which include
+  // every scrub cycle outside a clear. A scrubbed entry is written as all
+  // zeros, because metric 0 reads as 0 whatever its stamp.
   wire [MACROS-1:0] ctb_wr_en;
   wire [MACROS*ASL_CTB_ROW_W-1:0] ctb_wr_addr;
   wire [MACROS*WORD_W-1:0] ctb_wr_data;
@@ -335,7 +325,7 @@ module asl_ctb (
           end
         end else begin
           ctb_addr = ctb_scrub_wr_row[BANK*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
-          ctb_data = {ENTRIES{ctb_scrub_wr_entry}};
+          ctb_data = {WORD_W{1'b0}};
           for (byte_index = 0; byte_index < ENTRIES; byte_index = byte_index + 1) begin
             ctb_mask[byte_index*ASL_RMT_W+:ASL_RMT_W] = {ASL_RMT_W{ctb_scrub_bytes[byte_index]}};
           end
@@ -384,17 +374,21 @@ module asl_ctb (
   endgenerate
 
   // ---------------------------------------------------------------- tile rows
+  // Each decoder ages its row against its own copy of the read cycle's epoch.
   reg [ASL_TILES-1:0] ctb_rd_en_s9;
   reg [ASL_TILES*BANK_W-1:0] ctb_rd_bank_s9;
+  (* keep *) reg [ASL_TILES*ASL_RMT_STAMP_W-1:0] ctb_epoch_s9;
   wire [ASL_TILES-1:0] ctb_row_perr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctb_rd_en_s9   <= {ASL_TILES{1'b0}};
       ctb_rd_bank_s9 <= {ASL_TILES * BANK_W{1'b0}};
+      ctb_epoch_s9   <= {ASL_TILES * ASL_RMT_STAMP_W{1'b0}};
     end else begin
       ctb_rd_en_s9   <= sel_rd_en_s8;
       ctb_rd_bank_s9 <= ctb_tile_bank;
+      ctb_epoch_s9   <= {ASL_TILES{age_rmt_epoch}};
     end
   end
 
@@ -405,7 +399,7 @@ module asl_ctb (
 
       asl_ctb_decode u_decode (
           .ctb_row_data  (ctb_data),
-          .ctb_decay_q   (ctb_decay_q),
+          .ctb_epoch_s9  (ctb_epoch_s9[tile*ASL_RMT_STAMP_W+:ASL_RMT_STAMP_W]),
           .ctb_row_metric(ctb_row_s9[tile*ASL_UPLINKS*ASL_METRIC_W+:ASL_UPLINKS*ASL_METRIC_W]),
           .ctb_row_perr  (ctb_row_perr[tile])
       );

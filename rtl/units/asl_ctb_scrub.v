@@ -7,7 +7,6 @@ module asl_ctb_scrub (
     rst_n,
     ctb_clr_q,
     age_rmt_epoch,
-    ctb_decay_q,
     ctb_tile_hit,
     ctb_rdata,
     ctb_head_valid,
@@ -18,7 +17,6 @@ module asl_ctb_scrub (
     ctb_scrub_wr_en,
     ctb_scrub_wr_row,
     ctb_scrub_wr_mask,
-    ctb_scrub_wr_entry,
     ctb_scrub_ovr_q
 );
 
@@ -31,10 +29,8 @@ module asl_ctb_scrub (
   localparam ROW_W = ASL_CTB_COLS * WORD_W;
   localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
   localparam PORTS = ASL_TILES * ASL_CTB_BANKS;
-  localparam STAMPS = 1 << ASL_RMT_STAMP_W;
   localparam AGES_W = 3;
   localparam [ASL_CTB_ROW_W-1:0] LAST_ROW = {ASL_CTB_ROW_W{1'b1}};
-  localparam [ASL_METRIC_W-1:0] DECAY_MAX = {ASL_METRIC_W{1'b1}};
 
   // A pass that sees this many epoch advances is over its time. Two passes
   // back to back then span at most seven advances, which bounds the gap
@@ -45,7 +41,6 @@ module asl_ctb_scrub (
   input wire rst_n;
   input wire ctb_clr_q;
   input wire [ASL_RMT_STAMP_W-1:0] age_rmt_epoch;
-  input wire [STAMPS*ASL_METRIC_W-1:0] ctb_decay_q;
   input wire [PORTS-1:0] ctb_tile_hit;
   input wire [PORTS*ROW_W-1:0] ctb_rdata;
   input wire [MACROS-1:0] ctb_head_valid;
@@ -56,7 +51,6 @@ module asl_ctb_scrub (
   output wire [MACROS-1:0] ctb_scrub_wr_en;
   output wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] ctb_scrub_wr_row;
   output wire [MACROS*ENTRIES-1:0] ctb_scrub_wr_mask;
-  output wire [ASL_RMT_W-1:0] ctb_scrub_wr_entry;
   output reg ctb_scrub_ovr_q;
 
   // ---------------------------------------------------------------- pass control
@@ -101,8 +95,6 @@ module asl_ctb_scrub (
     end
   end
 
-  assign ctb_scrub_wr_entry = {^age_rmt_epoch, age_rmt_epoch, {ASL_METRIC_W{1'b0}}};
-
   // ---------------------------------------------------------------- bank engines
   genvar bank;
   genvar col;
@@ -118,6 +110,7 @@ module asl_ctb_scrub (
       reg [ASL_CTB_COLS*PATH_W-1:0] ctb_kill_path_q;
       reg [ASL_CTB_COLS*ENTRIES-1:0] ctb_mask_q;
       reg [ASL_CTB_ROW_W-1:0] ctb_wr_row_q;
+      (* keep *) reg [ASL_RMT_STAMP_W-1:0] ctb_rd_epoch_q;
 
       // read port choice
       wire ctb_free0 = ~ctb_tile_hit[bank];
@@ -160,22 +153,32 @@ module asl_ctb_scrub (
         assign ctb_cancel[col*ENTRIES+:ENTRIES] =
             {ENTRIES{ctb_head & (ctb_col_row == ctb_wr_row_q)}} & ctb_head_bit;
 
-        // Rewrites use only cycles in which the queue leaves the port idle.
+        // Rewrites use the cycles in which the queue leaves the port idle,
+        // which include every scrub cycle.
         assign ctb_scrub_wr_en[MACRO] = (|ctb_pending) & ctb_port_free;
         assign ctb_scrub_wr_mask[MACRO*ENTRIES+:ENTRIES] = ctb_pending;
         assign ctb_written[col*ENTRIES+:ENTRIES] = {ENTRIES{ctb_port_free}};
       end
 
-      // entries that already read as zero but hold a metric
+      // Entries that already read as zero but hold a metric. An age of 8 or
+      // more epochs, taken against the epoch of the read cycle, is the top bit
+      // of epoch - stamp.
       for (entry = 0; entry < ASL_CTB_COLS * ENTRIES; entry = entry + 1) begin : g_entry
         wire [ASL_RMT_W-1:0] ctb_value = ctb_data[entry*ASL_RMT_W+:ASL_RMT_W];
         wire [ASL_RMT_STAMP_W-1:0] ctb_stamp = ctb_value[ASL_RMT_STAMP_LSB+:ASL_RMT_STAMP_W];
-        wire ctb_aged = ctb_decay_q[ctb_stamp*ASL_METRIC_W+:ASL_METRIC_W] == DECAY_MAX;
+        wire [ASL_RMT_STAMP_W-1:0] ctb_age = ctb_rd_epoch_q - ctb_stamp;
+        wire ctb_aged = ctb_age[ASL_RMT_STAMP_W-1];
         assign ctb_need[entry] =
             ~(^ctb_value) & (|ctb_value[ASL_RMT_METRIC_LSB+:ASL_METRIC_W]) & ctb_aged;
       end
 
       assign ctb_bank_idle[bank] = ~ctb_active_q & ~ctb_rd_q & ~(|ctb_mask_q);
+
+      // epoch of the read cycle, one copy a bank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) ctb_rd_epoch_q <= {ASL_RMT_STAMP_W{1'b0}};
+        else ctb_rd_epoch_q <= age_rmt_epoch;
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -30,6 +30,9 @@ static const int kUplinkW = 6;
 static const int kMetricW = 3;
 static const int kClearFirst = 5;
 static const int kInitCycles = 2048;
+static const int kScrubEvery = 8;   // cycle c is a scrub cycle when c mod 8 is 7
+static const int kAgedEpochs = 8;   // any metric reads as 0 from this age on
+static const int kStampWrap = 16;
 
 // ---------------------------------------------------------------- model
 // The stamp is kept as an epoch count that never wraps, so the model reads
@@ -56,8 +59,11 @@ class Model {
   Entry table[kLeaves][kUplinks];
   std::deque<Waiting> queue[kBanks][kCols];
 
+  // entries read back with a metric that has aged out, and past the stamp wrap
+  long aged_reads = 0, wrapped_reads = 0;
+
   // Effective metrics of one row; false when the row holds an unknown entry.
-  bool read(int copy, int leaf, long epoch, int metric[kUplinks], bool* perr) const {
+  bool read(int copy, int leaf, long epoch, int metric[kUplinks], bool* perr) {
     bool known = true;
     *perr = false;
     for (int uplink = 0; uplink < kUplinks; ++uplink) {
@@ -69,6 +75,10 @@ class Model {
         continue;
       }
       long age = epoch - e.stamp;
+      if (e.known && e.metric != 0 && age >= kAgedEpochs) {
+        ++aged_reads;
+        if (age >= kStampWrap) ++wrapped_reads;
+      }
       if (age <= 1) {
         metric[uplink] = e.metric;
       } else {
@@ -79,8 +89,9 @@ class Model {
     return known;
   }
 
-  // One cycle of the queues: returns the number of dropped writes.
-  int step(const Write writes[kLanes], long epoch, bool clear, int clear_row) {
+  // One cycle of the queues: returns the number of dropped writes. In a
+  // scrub cycle no queue writes its head.
+  int step(const Write writes[kLanes], long epoch, bool clear, int clear_row, bool scrub_cycle) {
     if (clear) {
       for (int bank = 0; bank < kBanks; ++bank) {
         for (int col = 0; col < kCols; ++col) queue[bank][col].clear();
@@ -94,7 +105,7 @@ class Model {
     }
 
     std::vector<std::pair<int, Waiting>> heads;
-    for (int bank = 0; bank < kBanks; ++bank) {
+    for (int bank = 0; bank < kBanks && !scrub_cycle; ++bank) {
       for (int col = 0; col < kCols; ++col) {
         auto& q = queue[bank][col];
         if (q.empty()) continue;
@@ -193,8 +204,7 @@ static Settings settings_for(const std::string& mode) {
     s.inits = {60000};
     s.reset_at = 130000;
   } else if (mode == "queue") {
-    // A column written every cycle leaves the scrub no write port, so the
-    // epoch stays frozen here and the scrub has nothing to do.
+    // The epoch stays frozen, so the queues are checked without scrub writes.
     s.cycles = 30000;
     s.write_pct = 100;
     s.epoch_period = 0;
@@ -207,6 +217,12 @@ static Settings settings_for(const std::string& mode) {
   } else if (mode == "race") {
     s.cycles = 400000;
     s.epoch_period = 330;
+  } else if (mode == "saturate") {
+    // One column takes an arrival in every cycle for about 100 epochs, so
+    // only the scrub cycles can rewrite it. Three advances take 1,200 cycles
+    // or more, above the longest pass of 1,040 cycles.
+    s.cycles = 40000;
+    s.epoch_period = 400;
   } else if (mode == "overrun") {
     s.cycles = 40000;
     s.epoch_period = 30;
@@ -231,6 +247,8 @@ int main(int argc, char** argv) {
   Settings set = settings_for(mode);
   arg = context->commandArgsPlusMatch("cycles=");
   if (arg[0]) set.cycles = atol(arg + 8);
+  arg = context->commandArgsPlusMatch("epoch_period=");
+  if (arg[0]) set.epoch_period = atoi(arg + 14);
   std::mt19937_64 rng(seed);
   int trace_leaf = -1, trace_uplink = 0;
   arg = context->commandArgsPlusMatch("trace_leaf=");
@@ -316,6 +334,16 @@ int main(int argc, char** argv) {
         w.valid = pct(part == 2 ? 70 : set.write_pct);
         w.leaf = row * kBanks + q_bank;
         w.tag = q_col * 8 + path;
+      } else if (set.mode == "saturate" && lane == 0) {
+        // Sweep every entry of the column with a live metric, then hammer two
+        // keys of its last row, and start over every 16 epochs.
+        long window = static_cast<long>(kStampWrap) * set.epoch_period;
+        long step = ((phase % window) + window) % window;
+        int key = step < 1200 ? static_cast<int>(step % (kRows * 8)) : 127 * 8 + (step & 1);
+        w.valid = true;
+        w.leaf = (key / 8) * kBanks + q_bank;
+        w.tag = q_col * 8 + key % 8;
+        w.metric = 1 + static_cast<int>(rng() % 7);
       } else if (set.mode == "race") {
         // Aim at the rows that the scrub engines visit just after an advance.
         long step = cycle - last_advance;
@@ -344,7 +372,11 @@ int main(int argc, char** argv) {
     int rd_leaf[kTiles];
     for (int tile = 0; tile < kTiles; ++tile) {
       rd_en[tile] = pct(set.read_pct);
-      if (set.mode == "race") {
+      if (set.mode == "saturate") {
+        // tile 0 on the saturated bank, tile 1 anywhere
+        int row = static_cast<int>(rng() % kRows);
+        rd_leaf[tile] = tile == 0 ? row * kBanks + q_bank : static_cast<int>(rng() % kLeaves);
+      } else if (set.mode == "race") {
         long step = cycle - last_advance;
         int row = static_cast<int>((step / 2 + static_cast<long>(rng() % 5) - 2) & (kRows - 1));
         rd_leaf[tile] = row * kBanks + static_cast<int>(rng() % kBanks);
@@ -447,7 +479,8 @@ int main(int argc, char** argv) {
       model.reset();
       exp_drop = -1;
     } else {
-      exp_drop = model.step(writes, epoch, clear, clr_row - kClearFirst);
+      bool scrub_cycle = (cycle - reset_end) % kScrubEvery == kScrubEvery - 1;
+      exp_drop = model.step(writes, epoch, clear, clr_row - kClearFirst, scrub_cycle);
     }
 
     // ---- optional trace of one entry
@@ -498,6 +531,8 @@ int main(int argc, char** argv) {
 
   printf("mode %s cycles %ld reads %ld parity rows %ld flips %ld drops %ld overruns %ld\n",
          set.mode.c_str(), set.cycles, read_checks, perr_rows, injections, drops, overruns);
+  printf("aged metrics read %ld, of which past the stamp wrap %ld\n", model.aged_reads,
+         model.wrapped_reads);
   bool ok = errors == 0 && (read_checks > 0 || !set.check_reads);
   if (set.expect_overrun == 0 && overruns != 0) {
     printf("scrub overruns where none are allowed\n");
@@ -509,6 +544,10 @@ int main(int argc, char** argv) {
   }
   if (set.inject_every && perr_rows == 0) {
     printf("no parity error was read back\n");
+    ok = false;
+  }
+  if (set.mode == "saturate" && model.wrapped_reads == 0) {
+    printf("no metric past the stamp wrap was read back\n");
     ok = false;
   }
   if (set.mode == "queue" && drops == 0) {

@@ -9,8 +9,10 @@ CTB_DEPS := $(CTB_RTL) rtl/include/asl_defs.vh dv/sva/asl_ctb_sva.sv \
             dv/unit/ctb/ctb_tb.vlt dv/unit/ctb/tb_ctb.cpp
 CTB_RUN  := +verilator+rand+reset+2
 
-UNIT_TESTS += test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun
-.PHONY: test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun
+UNIT_TESTS += test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun \
+              test-ctb_saturate
+.PHONY: test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun \
+        test-ctb_saturate
 
 $(CTB_BIN): $(CTB_DEPS)
 	@mkdir -p $(CTB_DIR)
@@ -37,3 +39,7 @@ test-ctb_race: $(CTB_BIN)
 test-ctb_overrun: $(CTB_BIN)
 	@dv/scripts/run_test.sh $(BUILD)/results ctb_overrun 240 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+35 +mode=overrun +seed=35
+
+test-ctb_saturate: $(CTB_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_saturate 240 $(CTB_BIN) \
+	  $(CTB_RUN) +verilator+seed+36 +mode=saturate +seed=36
