@@ -245,11 +245,13 @@ commit_elephant        full                 16 commits of a group while each lan
                                             sends one flow of another group in every
                                             cycle with its slot in one member macro,
                                             and then two flows in two macros.
-                                            COMMIT_STAT is read on the parity that
-                                            reaches cycle C+N+9, busy must be set up
-                                            to C+9 and clear from C+N+9, COMMIT_WAIT
-                                            may grow by at most N-1, and new flows of
-                                            the group follow each commit (R3.1)
+                                            With N = 1 and 2 cycles between free
+                                            cycles of a macro, COMMIT_STAT is read on
+                                            the parity that reaches cycle C+N+9, busy
+                                            must be set up to C+N+8 and clear from
+                                            C+N+9, COMMIT_WAIT must grow by N-1, and
+                                            new flows of the group follow each
+                                            commit (R3.1)
 scrub_saturate         full                 at AGE_PERIOD 2, metric 7 is left on
                                             seven uplinks of one leaf in leaf bank 5
                                             and column 2, and arrivals then write

@@ -114,9 +114,10 @@ bool test_commit_elephant(Env& env) {
     }
   };
 
-  // N is the longest run of cycles in which a lane keeps one macro in use:
-  // 1 when each lane repeats one flow, 2 when it alternates between two
-  // macros. Section 6.2 then bounds busy to cycles C+1 .. C+N+8.
+  // Every lane repeats one flow, so each macro is free from C+1 and busy
+  // ends in C+9. With two flows in two macros, taken in turn by every lane
+  // on the same parity, the macro read in C+1 is free from C+2 and busy
+  // ends in C+10. N is 1 and 2, and busy is set from C+1 to C+N+8.
   int worst = 0;
   int rounds = 0;
   for (int round = 0; round < 16; round++) {
@@ -151,9 +152,9 @@ bool test_commit_elephant(Env& env) {
                  ", bound C+" + std::to_string(span + 8) + " with each macro free once in " +
                  std::to_string(span) + " cycles (round " + std::to_string(round) + ", macro " +
                  std::to_string(macro) + ")");
-      if (!busy && setup <= commit + 9)
+      if (!busy && setup <= commit + span + 8)
         env.fail(std::string(name) + ": COMMIT_STAT.busy clear in cycle C+" + std::to_string(setup - commit) +
-                 ", before the earliest end C+10");
+                 ", expected set up to C+" + std::to_string(span + 8));
       if (!busy) break;
       if (setup > commit + hang)
         watchdog_expired(env, "COMMIT_STAT.busy still set " + std::to_string(setup - commit) +
@@ -163,12 +164,12 @@ bool test_commit_elephant(Env& env) {
     worst = std::max(worst, static_cast<int>(last_busy - commit));
     rounds++;
 
-    // commit wait cycles: F - C - 1, none when every macro is free at C+1
+    // commit wait cycles: F - C - 1
     env.run(4);
     uint32_t waited = env.apb_read(ASL_REG_CNT_COMMIT_WAIT) - wait_before;
-    if (waited > static_cast<uint32_t>(span - 1))
+    if (waited != static_cast<uint32_t>(span - 1))
       env.fail(std::string(name) + ": COMMIT_WAIT grew by " + std::to_string(waited) + " in round " +
-               std::to_string(round) + ", at most " + std::to_string(span - 1) + " expected");
+               std::to_string(round) + ", expected " + std::to_string(span - 1));
 
     // new flows of the committed group, checked by the model against the new slots
     probe = true;
@@ -176,8 +177,8 @@ bool test_commit_elephant(Env& env) {
     probe = false;
   }
   env.traffic = nullptr;
-  printf("%s: %d commits under one flow a lane in one member macro, last busy read at C+%d "
-         "(bound C+9 for single flows, C+10 for two macros), %lld probe descriptors\n",
+  printf("%s: %d commits under one flow a lane in one member macro and under two flows in two macros, "
+         "last busy read at C+%d (busy to C+9 and C+10), %lld probe descriptors\n",
          name, rounds, worst, static_cast<long long>(probes));
   return env.finish(name);
 }
