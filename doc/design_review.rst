@@ -213,9 +213,9 @@ with the test that must fail on the design before the fix.
        reuses that member word and leaves the macro free. Busy then ends by
        cycle C+N+9 when every lane leaves every macro free once in N cycles
        (section 6.2 of the specification).
-     - ``top_commit_elephant`` (16 commits with one flow a lane, N = 1, and
-       two flows in two macros, N = 2), which ends at its cycle watchdog on
-       the design before the fix
+     - ``top_commit_elephant`` in every build (16 commits with one flow a
+       lane, N = 1, and two flows in two macros, N = 2), which ends at its
+       cycle watchdog on the design before the fix
    * - R3.2
      - One arrival a cycle to leaf bank 5 and column 2 keeps that queue
        writing in every cycle, so the scrub never gets the macro. A metric 7
@@ -228,11 +228,11 @@ with the test that must fail on the design before the fix.
        checked by the model, rotation over the column at ages 16 to 23,
        SCRUB_OVR zero)
    * - R3.3
-     - The T3 workload chose new flows at random, so the 9.93% selector
-       figure came from a run with slightly fewer starts than 95%
-       continuation gives. At exactly 95% four lanes start 0.2 flowlets a
-       cycle, which fill two tiles 10% of the time, and a tile enabled for
-       a hit or a follower would have passed unseen.
+     - The T3 workload drew new flows at random, so the continuation of the
+       run was not held at 95% and the 9.93% selector figure depended on the
+       draw. At exactly 95% four lanes start 0.2 flowlets a cycle, which fill
+       two tiles 10% of the time, and a tile enabled for a hit or a follower
+       would have passed unseen.
      - medium
      - The workload opens exactly one new flow in 20 descriptors of each
        lane, and prints the continuation and the tile cycles per start.

@@ -241,7 +241,7 @@ cov_reg_edges          full, hash_only      reads and writes at unaligned addres
                                             which the specification makes unmapped,
                                             and CTRL written and read in a build
                                             without congestion
-commit_elephant        full                 16 commits of a group while each lane
+commit_elephant        all                  16 commits of a group while each lane
                                             sends one flow of another group in every
                                             cycle with its slot in one member macro,
                                             and then two flows in two macros.

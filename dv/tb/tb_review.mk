@@ -3,5 +3,5 @@
 # ============================================================================
 
 # name, build, time-out in seconds, seed
-$(eval $(call TB_TEST,commit_elephant,full,200,137))
+$(foreach b,$(BUILDS),$(eval $(call TB_TEST,commit_elephant,$(b),200,137)))
 $(eval $(call TB_TEST,scrub_saturate,full,300,139))
