@@ -180,7 +180,7 @@ def load_tests():
 
 
 def draw(count, seed):
-    rows = read_table()
+    rows = read_table() if os.path.exists(TABLE) else []
     taken = {(r["file"], r["line"]) for r in rows}
     control, data = candidates()
     control = [e for e in control if tuple(e.rsplit(":", 1)) not in taken]
