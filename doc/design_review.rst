@@ -71,7 +71,10 @@ high where a flow is reordered or a decision is wrong in normal traffic.
      - medium
      - A pick's clear is cancelled when an arrival wrote the entry after the
        pick read it.
-     - not built yet: the to-leaf table and picks are not in the design
+     - ``top_pick_dr5`` (an arrival at every offset of -1 to 5 cycles from
+       the pick, followed by picks in every cycle or one later pick),
+       ``top_random`` (arrivals and picks on one entry in the same and
+       adjacent cycles)
    * - DR6
      - Two starts in one cycle to leaves 8 and 16 shared one read port, so
        the second took the hash path.
@@ -185,4 +188,5 @@ the present design.
      - Rule for the to-leaf table: a pick's clear is cancelled when any
        arrival for the entry was not visible to the pick's read, queued
        ones included.
-     - not built yet: entered in the test plan
+     - ``top_pick_queued`` (the arrival fourth of four in one column queue,
+       read by picks at every cycle of -3 to 5 from the arrivals)

@@ -57,8 +57,10 @@ reorder                two packets of one flow less than the gap apart take
                        later descriptor
 member loss            a flow on its live slot member keeps it while it
                        takes the hash path
-pick response          valid and shim word equal the model
-pick_ready             high in every cycle out of reset
+pick response          valid and shim word equal the model, feedback pair
+                       included
+pick_ready             equals the model's rank rule in every cycle, with the
+                       requests of that cycle
 APB                    PSLVERR and every read field that the model predicts
 reset                  valid outputs, PREADY, ``pick_ready`` and ``irq`` low
                        in reset and the two cycles after release
@@ -95,7 +97,10 @@ random                 all                  60,000 cycles at 85% load and 90%
                                             new seeds, counter clears, refused and
                                             out-of-range writes, transmit events,
                                             arrivals with good and bad versions,
-                                            picks, and an uncommitted group
+                                            picks held until pick_ready with bursts
+                                            of arrivals and picks on one to-leaf
+                                            entry, four lanes on one leaf, and an
+                                            uncommitted group
 reset                  all                  five resets, four of them asserted
                                             between edges under traffic. Descriptors,
                                             events, arrivals and picks are driven in
@@ -223,6 +228,44 @@ irq                    full, hash_flowlet   the ``irq`` pin is checked cycle by 
                                             disable, SHIM_BAD after bad versions, and
                                             a W1C in, before and after the cycle of a
                                             set
+tol_parity             full                 to-leaf entries holding a change are
+                                            flipped at every bit, a pick that takes
+                                            one must answer with feedback 0, count in
+                                            TL_PERR and raise the interrupt, and an
+                                            arrival must rewrite it. Pick pointers
+                                            are flipped and the next refresh must
+                                            take the flipped value
+pick_dr5               full                 an arrival to the picked entry at every
+                                            offset of -1 to 5 cycles after the pick,
+                                            followed by picks of the leaf in every
+                                            cycle or by one later pick, whose next
+                                            report of the entry must carry the new
+                                            value, with PICK_CHANGED grown by two
+                                            (DR5)
+pick_queued            full                 four arrivals to one column macro in one
+                                            cycle, the entry under test at each queue
+                                            position, and a pick of its leaf at every
+                                            cycle of -3 to 5 from them, after which
+                                            the queued change must still be reported
+                                            (R2.6)
+pick_queue_fill        full                 four new writes a cycle to one column
+                                            macro for 24 cycles, some merging in the
+                                            cycle, with TL_DROP checked against a
+                                            queue of four and the interrupt, then the
+                                            rows read back and picks whose clears
+                                            hold the queue
+pick_four              full                 four lanes picking one leaf in one cycle
+                                            and one or five cycles later, with 0 to 9
+                                            changed entries and the pointer at 0 to 3
+                                            or at the wrap, each tag and metric
+                                            checked from the changed set, then two
+                                            leaves of one bank on all lanes
+pick_init              full                 picks of one leaf in every cycle across a
+                                            flush, where reads in F+8 to F+135 must
+                                            answer with feedback 0 and later picks
+                                            refresh tags 0, 1, 2 and onward, while
+                                            arrivals inside the clear window are
+                                            discarded
 cov_regs               all                  every word offset below 0x200 is read,
                                             writable fields are written with every
                                             strobe pattern, read-only registers and
@@ -242,11 +285,11 @@ cov_reg_edges          full, hash_only      reads and writes at unaligned addres
 
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
-``tb_errors.cpp`` or ``tb_cover.cpp``), declaring it in the header of that
+``tb_errors.cpp``, ``tb_pick.cpp`` or ``tb_cover.cpp``), declaring it in the header of that
 file and naming it in the table of ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line
 with its builds, time-out and seed is then added to the make fragment of that
-file (``dv/tb/tb.mk``, ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk`` or
-``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+file (``dv/tb/tb.mk``, ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk``,
+``tb_pick.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
 2.2 Unit tests
@@ -408,7 +451,14 @@ age tick                       in cycle c when ``A(c) >> 26`` differs from
                                cycle c-1, and arrival writes take the epoch
                                of the cycle they enter the queue
 column queues                  one per leaf bank and column (64 in each copy)
-pick response                  feedback tag and metric bits are zero
+cancelled pick clear           writes nothing, so it does not hold its
+                               column queue
+pick counters                  PICKS, PICK_CHANGED, PICK_REFRESH and TL_PERR
+                               count in the cycle before the response
+picks after reset              a read before cycle 8 sees the power-up
+                               contents, so its feedback fields,
+                               PICK_CHANGED, PICK_REFRESH, TL_PERR and its
+                               interrupt bit are not compared
 init in the hash-only build    seeds are loaded at every init as in the other
                                builds
 =============================  ================================================
@@ -430,9 +480,7 @@ The items below are not modelled or not tested at the top level.
 * WB_DROP has no top-level test, because the model does not predict the
   timing of the write buffer. It is only checked to stay zero, and the
   flowlet-store proof assumes that no drop occurs.
-* The remote leaves of the fabric model keep a metric for each uplink and
-  return feedback from it. They run only this table and feedback behaviour,
-  not the full reference model.
-* The to-leaf table and the feedback picks are not built, so the design
-  review cases DR5 and R2.6 have no test, and the model gives pick responses
-  a zero feedback tag and metric (section 4).
+* The remote leaves of the fabric model keep a metric for each uplink, pick
+  feedback from it, and keep the feedback pairs of the block's responses,
+  from which they choose their uplinks toward the block. They run only this
+  table and feedback behaviour, not the full reference model.

@@ -19,7 +19,8 @@ const char* counter_name(int index) {
       "COLLISIONS", "INHERITED",  "TILE_OVF",   "NOPATH",     "FLT_PERR",
       "WB_DROP",    "SWEEP_OVR",  "COMMITS",    "CONG",       "REMAPS",
       "CTB_PERR",   "CTB_DROP",   "SHIM_BAD",   "SCRUB_OVR",  "ROW_READS",
-      "FLT_WRITES", "TILE_USE",   "ARRIVALS"};
+      "FLT_WRITES", "TILE_USE",   "ARRIVALS",   "PICKS",      "PICK_CHANGED",
+      "PICK_REFRESH", "TL_PERR",  "TL_DROP"};
   return (index >= 0 && index < kNumCounters) ? names[index] : "?";
 }
 
@@ -107,6 +108,7 @@ Model::Model(bool cong, bool flowlet)
   counter_event_.fill(-1000);
   irq_event_.fill(-1000);
   table_init_.fill(0);
+  tol_clear_all();
 }
 
 bool Model::init_busy(int64_t c) const {
@@ -547,30 +549,6 @@ void Model::run_arrivals(const CycleIn& in) {
   }
 }
 
-// -------------------------------------------------------------- pick port
-void Model::run_pick(const CycleIn& in) {
-  const int64_t c = cycle_;
-  while (!picks_.empty() && picks_.front().accepted <= c - (kPickLatency - 1)) {
-    const PickPending& pick = picks_.front();
-    if (pick.accepted == c - (kPickLatency - 1)) {
-      uint32_t word = (1u << 29) | ((leaf_id_ & 0x3FF) << 19) |
-                      (static_cast<uint32_t>(metric_[pick.uplink] & 7) << 6) |
-                      (pick.uplink & 0x3F);
-      out_ring_[slot(c + 1)].rsp_valid[pick.lane] = true;
-      out_ring_[slot(c + 1)].rsp[pick.lane]       = word;
-    }
-    picks_.pop_front();
-  }
-  for (int lane = 0; lane < kLanes; lane++) {
-    if (!in.pick[lane].valid) continue;
-    PickPending pick;
-    pick.accepted = c;
-    pick.lane     = lane;
-    pick.uplink   = in.pick[lane].uplink & 0x3F;
-    picks_.push_back(pick);
-  }
-}
-
 // -------------------------------------------------------------- estimators
 void Model::run_estimators(const CycleIn& in) {
   if (!cong_) return;
@@ -692,10 +670,10 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   } else if (addr == reg::kIrqStatus) {
     uint32_t mask = 0;
     for (int bit = 0; bit < kNumIrq; bit++)
-      if (irq_settled(bit)) mask |= 1u << bit;
+      if (irq_settled(bit) && !((irq_unknown_ >> bit) & 1)) mask |= 1u << bit;
     rw(irq_status_, mask, true);
   } else if (addr == reg::kIrqEnable) {
-    rw(irq_enable_, 0x1FF, true);
+    rw(irq_enable_, 0x7FF, true);
   } else if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) {
     int index = (addr - reg::kCounters) / 4;
     rw(counters_[index], 0xFFFFFFFFu, counter_settled(index));
@@ -776,11 +754,12 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
       win_quad_ = (win_quad_ + 1) & 0x3F;
       return;
     case reg::kIrqStatus: {
-      uint32_t clear = apb.wdata & bytes & 0x1FF;
+      uint32_t clear = apb.wdata & bytes & 0x7FF;
       irq_status_ &= ~clear;
+      irq_unknown_ &= ~clear;
       return;
     }
-    case reg::kIrqEnable: irq_enable_ = merged(irq_enable_) & 0x1FF; return;
+    case reg::kIrqEnable: irq_enable_ = merged(irq_enable_) & 0x7FF; return;
     case reg::kCmd: {
       bool flush = apb.wdata & 1;
       if (flush && (init_busy(c) || init_pending_ > c)) {

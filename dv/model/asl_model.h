@@ -96,7 +96,12 @@ enum Counter : int {
   kCntFltWrites  = 25,
   kCntTileUse    = 26,
   kCntArrivals   = 27,
-  kNumCounters   = 28,
+  kCntPicks      = 28,
+  kCntPickChanged = 29,
+  kCntPickRefresh = 30,
+  kCntTlPerr     = 31,
+  kCntTlDrop     = 32,
+  kNumCounters   = 33,
 };
 
 const char* counter_name(int index);
@@ -111,7 +116,9 @@ enum IrqBit : int {
   kIrqInitDone   = 6,
   kIrqCommitDone = 7,
   kIrqScrubOvr   = 8,
-  kNumIrq        = 9,
+  kIrqTlPerr     = 9,
+  kIrqTlDrop     = 10,
+  kNumIrq        = 11,
 };
 
 // -------------------------------------------------------------- port records
@@ -183,7 +190,29 @@ struct CycleOut {
   std::array<Decision, kLanes> dec{};
   std::array<bool, kLanes>     rsp_valid{};
   std::array<uint32_t, kLanes> rsp{};
+  std::array<uint32_t, kLanes> rsp_mask{};  // response bits the model predicts
+  std::array<bool, kLanes>     rsp_changed{};
 };
+
+// one accepted pick request, followed through read, clear and response
+struct PickTrace {
+  int64_t  accepted   = 0;
+  int      lane       = 0;
+  uint16_t leaf       = 0;
+  uint8_t  uplink     = 0;
+  bool     read_valid = false;
+  bool     changed    = false;
+  bool     bad        = false;
+  uint8_t  tag        = 0;
+  uint8_t  metric     = 0;
+  uint8_t  pointer_in = 0;   // pointer seen by the read, after forwarding
+  uint8_t  pointer_out = 0;  // pointer left by the requests of its leaf and cycle
+  bool     cleared    = false;
+  bool     cancelled  = false;
+  bool     unknown    = false;  // read the power-up contents before the first clear
+};
+
+std::string describe(const PickTrace& trace);
 
 // per-descriptor trace, kept for checkers and case reports
 struct DescTrace {
@@ -260,6 +289,19 @@ class Model {
   // until an update or an init rewrites it.
   void inject_ctb_error(int copy, uint16_t leaf, int uplink);
 
+  // to-leaf table and pick port (section 8.6 and 8.7)
+  uint8_t pick_ready(const CycleIn& in) const;
+  const PickTrace* pick_trace(int64_t accepted, int lane) const;
+  uint8_t tol_metric(uint16_t leaf, int tag) const;
+  bool    tol_change(uint16_t leaf, int tag) const;
+  uint8_t tol_pointer(uint16_t leaf) const;
+  int     tol_waiting(uint16_t leaf, int tag) const;
+  // A to-leaf entry with a parity error reads as unchanged and a pick that
+  // takes it answers without feedback, until an arrival or an init rewrites it.
+  void inject_tol_error(uint16_t leaf, int tag);
+  // The pointer has no parity, so a flipped pointer is simply a new value.
+  void inject_tol_pointer(uint16_t leaf, uint8_t value);
+
   // hash-path helper shared with the checkers
   static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
 
@@ -297,10 +339,15 @@ class Model {
     int64_t  epoch  = 0;
   };
 
-  struct PickPending {
-    int64_t accepted = 0;
-    int     lane     = 0;
-    uint8_t uplink   = 0;
+  struct TolEntry {
+    uint8_t metric = 0;
+    bool    change = false;
+  };
+
+  struct TolWrite {
+    uint16_t leaf   = 0;
+    uint8_t  tag    = 0;
+    uint8_t  metric = 0;
   };
 
   static int slot(int64_t c) { return static_cast<int>(((c % kRing) + kRing) % kRing); }
@@ -311,6 +358,17 @@ class Model {
   void snapshot_descriptors(int64_t t, uint64_t uplink_up);
   void accept_descriptors(const CycleIn& in);
   void run_pick(const CycleIn& in);
+  void tol_clear_all();
+  void tol_reads(int64_t c);
+  void tol_clears(int64_t c, std::array<bool, kCtbQueues>& held);
+  void tol_queues(int64_t c, const std::array<bool, kCtbQueues>& held);
+  void tol_responses(int64_t c);
+  void tol_accept(const CycleIn& in);
+  void tol_arrivals(const CycleIn& in);
+  static int tol_queue_of(uint16_t leaf, int tag) { return (leaf & 7) * 8 + ((tag >> 3) & 7); }
+  static size_t tol_index(uint16_t leaf, int tag) {
+    return static_cast<size_t>(leaf & 0x3FF) * kUplinks + (tag & 0x3F);
+  }
   void run_arrivals(const CycleIn& in);
   void run_ctb_queues();
   void run_estimators(const CycleIn& in);
@@ -346,6 +404,7 @@ class Model {
   std::array<int64_t, kNumIrq> irq_event_{};
   std::array<bool, kNumCounters> counter_tainted_{};
   uint32_t irq_set_now_ = 0;
+  uint32_t irq_unknown_ = 0;
   bool clear_now_ = false;
 
   // timebase, init and window
@@ -395,7 +454,16 @@ class Model {
   std::array<std::array<Flight, kLanes>, kRing> flight_{};
   std::array<CycleOut, kRing> out_ring_{};
   std::array<std::array<DescTrace, kLanes>, kRing> out_trace_{};
-  std::deque<PickPending> picks_;
+  std::deque<PickTrace> picks_;
+  std::deque<PickTrace> picks_done_;
+
+  // to-leaf table
+  std::vector<TolEntry> tol_;
+  std::vector<bool> tol_bad_;
+  std::vector<uint8_t> tol_ptr_;
+  std::vector<int64_t> tol_arrival_at_;
+  std::array<std::deque<TolWrite>, kCtbQueues> tol_queue_;
+  std::vector<TolWrite> tol_entering_;
 };
 
 }  // namespace asl

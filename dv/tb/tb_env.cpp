@@ -95,6 +95,7 @@ void Env::reset(int low_cycles) {
   top_->rst_n = 1;
   top_->eval();
   model_.reset(new asl::Model(cong_, flowlet_));
+  for (auto& queue : pick_queue_) queue.clear();
   flows_.clear();
   std::fill(snap_hist_.begin(), snap_hist_.end(), ~0ull);
   std::fill(valid_hist_.begin(), valid_hist_.end(), 0);
@@ -159,7 +160,6 @@ void Env::check_outputs() {
            " pick_ready=" + hex(top_->pick_ready) + " irq=" + hex(top_->irq));
     return;
   }
-  if (top_->pick_ready != 0xF) fail("pick_ready not high out of reset: " + hex(top_->pick_ready));
 
   const asl::CycleOut& expect = model_->outputs();
   for (int lane = 0; lane < kLanes; lane++) {
@@ -199,14 +199,24 @@ void Env::check_outputs() {
   for (int lane = 0; lane < kLanes; lane++) {
     bool valid    = (top_->rsp_valid >> lane) & 1;
     uint32_t shim = top_->rsp_shim[lane];
+    const asl::PickTrace* pick =
+        expect.rsp_valid[lane] ? model_->pick_trace(cycle_ - asl::kPickLatency, lane) : nullptr;
     if (valid != expect.rsp_valid[lane]) {
       fail("lane " + std::to_string(lane) + " pick response valid " + std::to_string(valid) +
            ", model " + std::to_string(expect.rsp_valid[lane]));
-    } else if (valid && shim != expect.rsp[lane]) {
+    } else if (valid && ((shim ^ expect.rsp[lane]) & expect.rsp_mask[lane])) {
       fail("lane " + std::to_string(lane) + " pick response " + hex(shim) + ", model " +
-           hex(expect.rsp[lane]));
+           hex(expect.rsp[lane]) + " | " + (pick ? asl::describe(*pick) : std::string("no trace")));
     }
-    if (valid) stats_.picks++;
+    if (!valid) continue;
+    stats_.picks++;
+    if (!((expect.rsp[lane] >> 9) & 1))
+      stats_.picks_without++;
+    else if (expect.rsp_changed[lane])
+      stats_.picks_changed++;
+    else
+      stats_.picks_refresh++;
+    if (on_response) on_response(*this, lane, shim, pick);
   }
 }
 
@@ -309,6 +319,52 @@ void Env::record_cycle(const CycleIn& in) {
   }
 }
 
+// -------------------------------------------------------------- pick driver
+void Env::queue_pick(int lane, uint16_t leaf, uint8_t uplink) {
+  pick_queue_[lane & 3].push_back(PickRequest{static_cast<uint16_t>(leaf & 0x3FF),
+                                              static_cast<uint8_t>(uplink & 0x3F)});
+}
+
+// pick_ready against the model, then the model's acceptance
+void Env::check_pick_ready(CycleIn& in) {
+  uint8_t seen   = static_cast<uint8_t>(top_->pick_ready & 0xF);
+  uint8_t expect = cycle_ >= 0 ? model_->pick_ready(in) : 0;
+  bool power_up  = cycle_ < 0 && sim_cycles_ == 0;
+  if (seen != expect && !power_up) {
+    std::string requests;
+    for (int lane = 0; lane < kLanes; lane++)
+      requests += " lane" + std::to_string(lane) + "=" +
+                  (in.pick[lane].valid ? std::to_string(in.pick[lane].leaf) : std::string("-"));
+    fail("pick_ready " + hex(seen) + ", model " + hex(expect) + " (rank from lane " +
+         std::to_string(cycle_ & 3) + ", requests" + requests + ")");
+  }
+
+  pick_accepted_ = 0;
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!in.pick[lane].valid) continue;
+    if (!((expect >> lane) & 1)) {
+      in.pick[lane].valid = false;
+      stats_.pick_held++;
+      continue;
+    }
+    pick_accepted_ |= static_cast<uint8_t>(1u << lane);
+    if (pick_from_queue_[lane]) pick_queue_[lane].pop_front();
+  }
+  if (cycle_ < 0) {
+    for (auto& pick : in.pick) pick.valid = false;
+    pick_accepted_ = 0;
+    return;
+  }
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!((pick_accepted_ >> lane) & 1)) continue;
+    int same = 0;
+    for (int other = 0; other < kLanes; other++)
+      if (((pick_accepted_ >> other) & 1) && in.pick[other].leaf == in.pick[lane].leaf) same++;
+    if (same >= 2 && lane == __builtin_ctz(pick_accepted_)) stats_.pick_shared++;
+    if (same == 4 && lane == 0) stats_.pick_four++;
+  }
+}
+
 // -------------------------------------------------------------- one cycle
 void Env::tick() {
   check_outputs();
@@ -332,11 +388,16 @@ void Env::tick() {
   top_->pwdata  = apb_write_ ? apb_wdata_ : static_cast<uint32_t>(rng());
   top_->pstrb   = apb_write_ ? apb_strb_ : 0;
   top_->pprot   = static_cast<uint8_t>(rng() & 7);
+  for (int lane = 0; lane < kLanes; lane++) {
+    pick_from_queue_[lane] = !in.pick[lane].valid && !pick_queue_[lane].empty();
+    if (!pick_from_queue_[lane]) continue;
+    in.pick[lane].valid  = true;
+    in.pick[lane].leaf   = pick_queue_[lane].front().leaf;
+    in.pick[lane].uplink = pick_queue_[lane].front().uplink;
+  }
   drive(in);
   top_->eval();
-
-  for (int lane = 0; lane < kLanes; lane++)
-    if (!((top_->pick_ready >> lane) & 1)) in.pick[lane].valid = false;
+  check_pick_ready(in);
 
   bool completed = false;
   if (apb_state_ == 2 && top_->pready) {
@@ -510,7 +571,9 @@ bool Env::finish(const char* test_name) {
   run(4);
   printf("stats: cycles=%lld decisions=%llu keep=%llu cong=%llu hash=%llu remap=%llu nopath=%llu "
          "hit=%llu start=%llu collision=%llu picks=%llu flow_pairs=%llu excused=%llu "
-         "apb_reads=%llu commits_refused=%llu dependent=%llu window_starts=%llu granted=%llu\n",
+         "apb_reads=%llu commits_refused=%llu dependent=%llu window_starts=%llu granted=%llu "
+         "pick_changed=%llu pick_refresh=%llu pick_without=%llu pick_held=%llu pick_shared=%llu "
+         "pick_four=%llu\n",
          static_cast<long long>(sim_cycles_), (unsigned long long)stats_.decisions,
          (unsigned long long)stats_.kinds[0], (unsigned long long)stats_.kinds[1],
          (unsigned long long)stats_.kinds[2], (unsigned long long)stats_.kinds[3],
@@ -519,7 +582,10 @@ bool Env::finish(const char* test_name) {
          (unsigned long long)stats_.picks, (unsigned long long)stats_.flow_pairs,
          (unsigned long long)stats_.flow_pairs_excused, (unsigned long long)stats_.apb_reads,
          (unsigned long long)stats_.commits_refused, (unsigned long long)stats_.dependent,
-         (unsigned long long)stats_.window_starts, (unsigned long long)stats_.granted);
+         (unsigned long long)stats_.window_starts, (unsigned long long)stats_.granted,
+         (unsigned long long)stats_.picks_changed, (unsigned long long)stats_.picks_refresh,
+         (unsigned long long)stats_.picks_without, (unsigned long long)stats_.pick_held,
+         (unsigned long long)stats_.pick_shared, (unsigned long long)stats_.pick_four);
   if (context_->gotError()) fail("simulation reported an error");
   if (errors_ == 0) {
     printf("TEST PASS %s\n", test_name);

@@ -3,7 +3,9 @@
 // ============================================================================
 #pragma once
 
+#include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -54,6 +56,19 @@ struct Stats {
   uint64_t dependent = 0;
   uint64_t window_starts = 0;
   uint64_t granted = 0;
+  uint64_t picks_changed = 0;
+  uint64_t picks_refresh = 0;
+  uint64_t picks_without = 0;
+  uint64_t pick_held = 0;       // lane cycles with a valid request and ready low
+  uint64_t pick_shared = 0;     // cycles with two or more accepted picks of one leaf
+  uint64_t pick_four = 0;       // cycles with four accepted picks of one leaf
+};
+
+// -------------------------------------------------------------- pick driver
+// Requests queued on a lane are presented until pick_ready accepts them.
+struct PickRequest {
+  uint16_t leaf   = 0;
+  uint8_t  uplink = 0;
 };
 
 // -------------------------------------------------------------- environment
@@ -111,6 +126,14 @@ class Env {
   bool cong() const { return cong_; }
   bool flowlet() const { return flowlet_; }
 
+  // pick requests held on their lane until accepted
+  void queue_pick(int lane, uint16_t leaf, uint8_t uplink);
+  size_t picks_queued(int lane) const { return pick_queue_[lane].size(); }
+  uint8_t pick_accepted() const { return pick_accepted_; }
+
+  // optional per-response hook for tests: lane, design word and the model's trace
+  std::function<void(Env&, int lane, uint32_t word, const asl::PickTrace*)> on_response;
+
   // optional per-decision hook for tests
   std::function<void(Env&, int lane, const asl::DescTrace&, uint8_t uplink, uint8_t kind)>
       on_decision;
@@ -120,6 +143,7 @@ class Env {
 
  private:
   void drive(const CycleIn& in);
+  void check_pick_ready(CycleIn& in);
   void check_outputs();
   void check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t kind);
   void record_cycle(const CycleIn& in);
@@ -165,6 +189,11 @@ class Env {
   std::vector<std::pair<int64_t, uint32_t>> gap_raises_;
   uint32_t gap_seen_ = 16;
   uint64_t last_snap_ = ~0ull;
+
+  // pick driver
+  std::array<std::deque<PickRequest>, asl::kLanes> pick_queue_;
+  std::array<bool, asl::kLanes> pick_from_queue_{};
+  uint8_t pick_accepted_ = 0;
 
   struct LastDecision {
     int64_t t;

@@ -282,7 +282,7 @@ struct Bench {
   // irq in cycle s+1 follows IRQ_STATUS & IRQ_ENABLE of cycle s (section 9.3)
   void check_irq_follows(int64_t s, uint32_t status, uint32_t enable) {
     while (env.cycle() <= s + 1) env.tick();
-    int want = (status & enable & 0x1FF) ? 1 : 0;
+    int want = (status & enable & 0x7FF) ? 1 : 0;
     if (irq_at(s + 1) != want)
       env.fail("irq in cycle " + std::to_string(s + 1) + " is " + std::to_string(irq_at(s + 1)) +
                " but IRQ_STATUS " + hex(status) + " in cycle " + std::to_string(s) + " with IRQ_ENABLE " +
@@ -924,6 +924,178 @@ bool test_irq(Env& env) {
   env.run(60);
   bench.write(reg::kIrqStatus, 0x1FF);
   return env.finish("irq");
+}
+
+// -------------------------------------------------------------- tol_parity
+// To-leaf entries and pointers are flipped in the macros. A flipped entry
+// reads as unchanged, a pick that takes it answers without feedback and
+// counts in TL_PERR, and a flipped pointer only moves later picks (section
+// 8.6 and 8.7).
+namespace {
+
+std::string tol_ram(int bank, int column) {
+  char name[160];
+  snprintf(name, sizeof(name), "%s.g_cong.u_ctb.u_tol.g_bank[%d].g_col[%d].u_ram.mem_q", kTop, bank, column);
+  return name;
+}
+
+std::string tol_pointer_ram(int bank) {
+  char name[160];
+  snprintf(name, sizeof(name), "%s.g_cong.u_ctb.u_tol.g_bank[%d].u_ptr_ram.mem_q", kTop, bank);
+  return name;
+}
+
+uint32_t tol_byte(uint8_t metric, bool change) {
+  uint32_t entry = (metric & 7u) | (change ? 8u : 0u);
+  return entry | (static_cast<uint32_t>(__builtin_popcount(entry) & 1) << 7);
+}
+
+}  // namespace
+
+bool test_tol_parity(Env& env) {
+  Bench bench(env);
+  if (!env.cong()) {
+    env.fail("tol_parity needs the full build");
+    return env.finish("tol_parity");
+  }
+  start_block(env);
+  bench.load = 0.0;
+  if (!bench.attach()) return env.finish("tol_parity");
+  std::map<int64_t, uint32_t> answers;
+  env.on_response = [&answers](Env& e, int lane, uint32_t word, const asl::PickTrace*) {
+    if (lane == 0) answers[e.cycle() - asl::kPickLatency] = word;
+  };
+  const uint32_t kBitTlPerr = 1u << asl::kIrqTlPerr;
+  env.apb_write(reg::kCtrl, 1);
+  env.apb_write(reg::kLeafId, env.rand_below(1024));
+  bench.write(reg::kIrqEnable, kBitTlPerr);
+  env.wait_init_done();
+
+  std::vector<uint16_t> leaves(asl::kLeaves);
+  for (int i = 0; i < asl::kLeaves; i++) leaves[i] = static_cast<uint16_t>(i);
+  std::shuffle(leaves.begin(), leaves.end(), env.rng);
+  size_t next_leaf = 0;
+
+  auto arrive = [&](int lane, uint16_t leaf, uint8_t tag, uint8_t metric) {
+    bench.arr[lane] = (1u << 29) | (static_cast<uint32_t>(leaf) << 19) |
+                      (static_cast<uint32_t>(metric & 7) << 6) | tag;
+  };
+  auto pick = [&](uint16_t leaf) {
+    int64_t accepted = env.cycle();
+    env.queue_pick(0, leaf, static_cast<uint8_t>(env.rand_below(kUplinks)));
+    env.run(asl::kPickLatency + 4);
+    auto found = answers.find(accepted);
+    if (found == answers.end()) {
+      env.fail("tol_parity: no response to the pick of cycle " + std::to_string(accepted));
+      return 0u;
+    }
+    return found->second;
+  };
+  auto fields = [](uint32_t word) {
+    return "feedback " + std::to_string((word >> 9) & 1) + " tag " + std::to_string((word >> 10) & 0x3F) +
+           " metric " + std::to_string((word >> 16) & 7);
+  };
+
+  // entry flips
+  uint32_t perr_expected = bench.read(counter_addr(asl::kCntTlPerr));
+  for (int round = 0; round < 12; round++) {
+    uint16_t leaf = leaves[next_leaf++];
+    int moves     = static_cast<int>(env.rand_below(64));
+    for (int i = 0; i < moves; i++) env.queue_pick(0, leaf, 0);
+    env.run(moves + 12);
+    uint8_t e = env.model().tol_pointer(leaf);
+    if (e != moves)
+      env.fail("round " + std::to_string(round) + ": pointer " + std::to_string(e) + " after " +
+               std::to_string(moves) + " refreshes of an empty row");
+    uint8_t other = static_cast<uint8_t>((e + 1 + env.rand_below(62)) & 0x3F);
+    bool second   = round % 3 == 2;
+    uint8_t metric = static_cast<uint8_t>(1 + env.rand_below(7));
+    arrive(0, leaf, e, metric);
+    if (second) arrive(1, leaf, other, 4);
+    env.run(20);
+
+    std::string ram = tol_ram(leaf & 7, e >> 3);
+    uint64_t word   = 0;
+    if (!read_word(ram, leaf >> 3, word)) {
+      env.fail("no VPI access to " + ram);
+      break;
+    }
+    uint32_t stored = static_cast<uint32_t>(word >> (8 * (e & 7))) & 0xFF;
+    if (stored != tol_byte(metric, true))
+      env.fail("round " + std::to_string(round) + ": to-leaf entry leaf " + std::to_string(leaf) + " tag " +
+               std::to_string(e) + " holds " + hex(stored) + ", expected " + hex(tol_byte(metric, true)));
+    int bit = round == 0 ? 3 : round == 1 ? 7 : static_cast<int>(env.rand_below(8));
+    write_word(ram, leaf >> 3, word ^ (1ull << (8 * (e & 7) + bit)));
+    env.model().inject_tol_error(leaf, e);
+    int64_t injected = env.cycle();
+    env.run(10 + env.rand_below(40));
+    bench.expect_irq_span(injected, env.cycle() - 1, 0, "entry flipped but not yet picked");
+
+    // the flipped entry reads as unchanged: a refresh at the pointer takes it,
+    // unless another entry has changed
+    uint32_t answer = pick(leaf);
+    if (second) {
+      if (!((answer >> 9) & 1) || ((answer >> 10) & 0x3F) != other)
+        env.fail("round " + std::to_string(round) + ": pick with tag " + std::to_string(e) +
+                 " flipped and tag " + std::to_string(other) + " changed answered " + fields(answer));
+    } else {
+      perr_expected++;
+      if (answer & (0x3FFu << 9))
+        env.fail("round " + std::to_string(round) + ": pick of flipped tag " + std::to_string(e) + " (bit " +
+                 std::to_string(bit) + ") answered " + fields(answer) + ", expected feedback 0 and zero fields");
+    }
+    env.run(20);
+    uint32_t perr = bench.read(counter_addr(asl::kCntTlPerr));
+    if (perr != perr_expected)
+      env.fail("round " + std::to_string(round) + ": TL_PERR " + std::to_string(perr) + ", expected " +
+               std::to_string(perr_expected));
+    int64_t setup   = 0;
+    uint32_t status = bench.read(reg::kIrqStatus, &setup);
+    if (((status & kBitTlPerr) != 0) != (perr_expected > 0))
+      env.fail("round " + std::to_string(round) + ": IRQ_STATUS " + hex(status) + " with TL_PERR " +
+               std::to_string(perr_expected));
+    bench.check_irq_follows(setup, status, kBitTlPerr);
+    if (status & kBitTlPerr) bench.clear_and_check(kBitTlPerr, "TL_PERR clear");
+
+    // an arrival rewrites the entry with good parity
+    uint8_t fresh = static_cast<uint8_t>(env.rand_below(8));
+    arrive(2, leaf, e, fresh);
+    env.run(10);
+    answer = pick(leaf);
+    if (!second && (!((answer >> 9) & 1) || ((answer >> 10) & 0x3F) != e || ((answer >> 16) & 7) != fresh))
+      env.fail("round " + std::to_string(round) + ": pick after the rewrite answered " + fields(answer) +
+               ", expected tag " + std::to_string(e) + " metric " + std::to_string(fresh));
+    env.run(20);
+  }
+
+  // pointer flips
+  for (int round = 0; round < 8; round++) {
+    uint16_t leaf = leaves[next_leaf++];
+    pick(leaf);
+    env.run(20);
+    std::string ram = tol_pointer_ram(leaf & 7);
+    uint64_t word   = 0;
+    if (!read_word(ram, leaf >> 3, word)) {
+      env.fail("no VPI access to " + ram);
+      break;
+    }
+    uint8_t pointer = env.model().tol_pointer(leaf);
+    if ((word & 0x3F) != pointer)
+      env.fail("pointer round " + std::to_string(round) + ": leaf " + std::to_string(leaf) + " pointer word " +
+               hex(word) + ", expected " + std::to_string(pointer));
+    int bit = static_cast<int>(env.rand_below(6));
+    write_word(ram, leaf >> 3, word ^ (1ull << bit));
+    env.model().inject_tol_pointer(leaf, static_cast<uint8_t>(pointer ^ (1u << bit)));
+    env.run(5);
+    uint32_t answer = pick(leaf);
+    uint8_t want    = static_cast<uint8_t>(pointer ^ (1u << bit));
+    if (!((answer >> 9) & 1) || ((answer >> 10) & 0x3F) != want)
+      env.fail("pointer round " + std::to_string(round) + ": pick after pointer flip " + std::to_string(pointer) +
+               " -> " + std::to_string(want) + " answered " + fields(answer));
+  }
+  env.on_response = nullptr;
+  printf("tol_parity: %u picks of flipped entries\n", perr_expected);
+  return env.finish("tol_parity");
 }
 
 }  // namespace tb

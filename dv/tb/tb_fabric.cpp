@@ -9,6 +9,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <queue>
 #include <random>
@@ -108,6 +109,10 @@ struct RemoteLeaf {
   std::array<bool, kUplinks> changed{};
   int rr_changed = 0;
   int rr_refresh = 0;
+
+  // from-leaf entries for our leaf, learned from the feedback pairs of our picks
+  std::array<uint8_t, kUplinks> remote{};
+  std::array<bool, kUplinks> remote_seen{};
 };
 
 struct FlowState {
@@ -136,7 +141,7 @@ struct Event {
   uint16_t leaf   = 0;  // remote leaf index
   uint16_t len    = 0;
   uint8_t  ce     = 0;
-  uint32_t shim   = 0;
+  uint32_t shim   = 0;  // arrival shim, or the response shim of a forward packet
   bool operator>(const Event& other) const {
     return at != other.at ? at > other.at : seq > other.seq;
   }
@@ -278,24 +283,31 @@ class Fabric {
       events_.pop();
       handle(env, ev, now);
     }
+    // Each transmitted packet waits on its lane for a pick, and the pick's
+    // response becomes its shim (see respond).
+    uint8_t accepted = env.pick_accepted();
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!picked_[lane]) continue;
+      picked_[lane] = false;
+      if (!((accepted >> lane) & 1)) continue;
+      in_pick_[{now - 1, lane}] = pick_wait_[lane].front();
+      pick_wait_[lane].pop_front();
+    }
     for (int lane = 0; lane < kLanes && !tx_fifo_.empty(); lane++) {
       TxPending tx = tx_fifo_.front();
       tx_fifo_.pop_front();
       in.tx[lane].valid    = true;
       in.tx[lane].uplink   = tx.uplink;
       in.tx[lane].bytes    = tx.len;
-      // the pick gives the packet its shim: our local metric as first mark
+      pick_wait_[lane].push_back(tx);
+    }
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (pick_wait_[lane].empty()) continue;
       in.pick[lane].valid  = true;
-      in.pick[lane].leaf   = remote_[tx.leaf].id;
-      in.pick[lane].uplink = tx.uplink;
-      Event ev;
-      ev.at     = now + kHop;
-      ev.type   = kEvSpine;
-      ev.uplink = tx.uplink;
-      ev.leaf   = tx.leaf;
-      ev.len    = tx.len;
-      ev.ce     = env.model().local_metric(tx.uplink);
-      push(ev);
+      in.pick[lane].leaf   = remote_[pick_wait_[lane].front().leaf].id;
+      in.pick[lane].uplink = pick_wait_[lane].front().uplink;
+      picked_[lane]        = true;
+      pick_wait_max_       = std::max(pick_wait_max_, pick_wait_[lane].size());
     }
     reverse_packets(now);
     for (int lane = 0; lane < kLanes && !arr_fifo_.empty(); lane++) {
@@ -315,6 +327,27 @@ class Fabric {
         for (int u = 0; u < kUplinks; u++)
           if (leaf.seen[u]) (u == kWeakUplink ? remote_weak_ : remote_full_)[leaf.metric[u] & 7]++;
     }
+  }
+
+  // the response of a packet's pick leaves with the packet
+  void respond(Env& env, int lane, uint32_t word) {
+    int64_t now = env.cycle();
+    auto found  = in_pick_.find({now - asl::kPickLatency, lane});
+    if (found == in_pick_.end()) {
+      env.fail("T2: response without a waiting packet on lane " + std::to_string(lane));
+      return;
+    }
+    const TxPending& tx = found->second;
+    Event ev;
+    ev.at     = now + kHop - asl::kPickLatency;
+    ev.type   = kEvSpine;
+    ev.uplink = tx.uplink;
+    ev.leaf   = tx.leaf;
+    ev.len    = tx.len;
+    ev.ce     = static_cast<uint8_t>((word >> 6) & 7);
+    ev.shim   = word;
+    push(ev);
+    in_pick_.erase(found);
   }
 
   // -------------------------------------------------------------- report
@@ -354,6 +387,10 @@ class Fabric {
            (unsigned long long)kinds_[2], (unsigned long long)kinds_[3], (unsigned long long)nopath_,
            (unsigned long long)total_drops(), (unsigned long long)arrivals_,
            (unsigned long long)fb_changed_, (unsigned long long)fb_refresh_, (unsigned long long)fb_none_);
+    printf("T2 forward feedback: %llu pairs from our picks reached remote leaves, %llu packets without one, "
+           "reverse tags chosen with a reported entry %llu (before any report %llu), longest pick wait %zu packets\n",
+           (unsigned long long)pairs_in_, (unsigned long long)pairs_none_, (unsigned long long)reverse_chosen_,
+           (unsigned long long)reverse_random_, pick_wait_max_);
     printf("T2 spine marks on forward packets:");
     for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)marks_[m]);
     printf("\nT2 local metric samples full links:");
@@ -498,6 +535,14 @@ class Fabric {
       }
       case kEvRemote: {
         RemoteLeaf& leaf = remote_[ev.leaf];
+        if ((ev.shim >> 9) & 1) {
+          uint32_t tag          = (ev.shim >> 10) & 0x3F;
+          leaf.remote[tag]      = static_cast<uint8_t>((ev.shim >> 16) & 7);
+          leaf.remote_seen[tag] = true;
+          pairs_in_++;
+        } else {
+          pairs_none_++;
+        }
         if (!leaf.seen[ev.uplink] || leaf.metric[ev.uplink] != ev.ce) {
           leaf.metric[ev.uplink]  = ev.ce;
           leaf.seen[ev.uplink]    = true;
@@ -540,8 +585,23 @@ class Fabric {
         }
       }
 
-      // reverse path: the remote leaf's uplink, then the spine's queue toward us
-      uint32_t tag  = static_cast<uint32_t>(rng_() % kUplinks);
+      // reverse path: the remote leaf's uplink, then the spine's queue toward
+      // us. The leaf takes the uplink whose entry from our feedback is least
+      // congested, unreported entries reading 0, ties broken at random.
+      uint32_t tag = 0;
+      uint8_t best = 8;
+      int ties     = 0;
+      bool known   = false;
+      for (int u = 0; u < kUplinks; u++) {
+        uint8_t value = leaf.remote_seen[u] ? leaf.remote[u] : 0;
+        known         = known || leaf.remote_seen[u];
+        if (value < best) {
+          best = value;
+          ties = 0;
+        }
+        if (value == best && rng_() % static_cast<uint64_t>(++ties) == 0) tag = static_cast<uint32_t>(u);
+      }
+      (known ? reverse_chosen_ : reverse_random_)++;
       FluidQueue& q = up_[tag / kPerSpine];
       q.advance(now);
       uint32_t mark = static_cast<uint32_t>(mark_of(q.depth));
@@ -588,6 +648,10 @@ class Fabric {
   std::priority_queue<Event, std::vector<Event>, std::greater<Event>> events_;
   uint64_t seq_ = 0;
   std::deque<TxPending> tx_fifo_;
+  std::array<std::deque<TxPending>, kLanes> pick_wait_;
+  std::array<bool, kLanes> picked_{};
+  std::map<std::pair<int64_t, int>, TxPending> in_pick_;
+  size_t pick_wait_max_ = 0;
   std::deque<uint32_t> arr_fifo_;
   double next_reverse_ = 0;
   int64_t next_bg_ = 0;
@@ -601,6 +665,7 @@ class Fabric {
   uint64_t nopath_ = 0;
   uint64_t arrivals_ = 0;
   uint64_t fb_changed_ = 0, fb_refresh_ = 0, fb_none_ = 0;
+  uint64_t pairs_in_ = 0, pairs_none_ = 0, reverse_chosen_ = 0, reverse_random_ = 0;
   std::array<uint64_t, 8> marks_{};
   std::array<uint64_t, 8> metric_full_{};
   std::array<uint64_t, 8> metric_weak_{};
@@ -627,6 +692,9 @@ bool run_t2(Env& env, int weak_speed, const char* name, const char* variant) {
     fabric->place(e, trace, uplink, kind);
   };
   env.traffic = [fabric](Env& e, CycleIn& in) { fabric->step(e, in); };
+  env.on_response = [fabric](Env& e, int lane, uint32_t word, const asl::PickTrace*) {
+    fabric->respond(e, lane, word);
+  };
   fabric->start(env.cycle());
   env.run(kWarmup);
   fabric->open_window(env.cycle());
@@ -634,6 +702,7 @@ bool run_t2(Env& env, int weak_speed, const char* name, const char* variant) {
   env.traffic = nullptr;
   env.run(40);
   env.on_decision = nullptr;
+  env.on_response = nullptr;
 
   fabric->report(env, build_name(env), variant);
   return env.finish(name);

@@ -13,6 +13,7 @@
 #include "tb_env.h"
 #include "tb_errors.h"
 #include "tb_fabric.h"
+#include "tb_pick.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -75,6 +76,12 @@ int main(int argc, char** argv) {
       {"cov_reg_edges", tb::test_cov_reg_edges},
       {"gap_edge", tb::test_gap_edge},
       {"wrap", tb::test_wrap},
+      {"pick_dr5", tb::test_pick_dr5},
+      {"pick_queued", tb::test_pick_queued},
+      {"pick_queue_fill", tb::test_pick_queue_fill},
+      {"pick_four", tb::test_pick_four},
+      {"pick_init", tb::test_pick_init},
+      {"tol_parity", tb::test_tol_parity},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <optional>
 #include <set>
 
 #include "tb_env.h"
@@ -45,6 +46,12 @@ struct TrafficGen {
   double   arr_rate     = 0.0;
   double   bad_shim     = 0.02;
   double   pick_rate    = 0.0;
+  double   pick_local   = 0.0;  // share of picks to the arrival leaves
+  double   storm_rate   = 0.0;  // picks and arrivals on one leaf and entry
+  std::array<std::optional<asl::PickIn>, kLanes> pick_pending;
+  int64_t  storm_until  = -1;
+  uint16_t storm_leaf   = 0;
+  uint8_t  storm_tag    = 0;
 
   double   flap_rate    = 0.0;
   int      flap_max     = 400;
@@ -92,12 +99,8 @@ struct TrafficGen {
         in.arr[lane].valid = true;
         in.arr[lane].shim  = shim;
       }
-      if (pick_rate > 0 && env.chance(pick_rate)) {
-        in.pick[lane].valid  = true;
-        in.pick[lane].leaf   = static_cast<uint16_t>(env.rand_below(1024));
-        in.pick[lane].uplink = static_cast<uint8_t>(env.rand_below(kUplinks));
-      }
     }
+    picks(env, in);
 
     // uplink flaps
     if (flap_rate > 0) {
@@ -115,7 +118,50 @@ struct TrafficGen {
     }
     in.uplink_up = env.uplink_up;
   }
+
+  void picks(Env& env, CycleIn& in);
 };
+
+// A request stays on its lane until pick_ready takes it. A storm aims
+// arrivals and picks at one to-leaf entry for a few cycles, sometimes with
+// all four lanes on its leaf.
+void TrafficGen::picks(Env& env, CycleIn& in) {
+  for (int lane = 0; lane < kLanes; lane++)
+    if ((env.pick_accepted() >> lane) & 1) pick_pending[lane].reset();
+  if (pick_rate <= 0) return;
+
+  bool storm = env.cycle() < storm_until;
+  if (!storm && storm_rate > 0 && env.chance(storm_rate)) {
+    storm_until = env.cycle() + 4 + env.rand_below(8);
+    storm_leaf  = static_cast<uint16_t>(env.rand_below(leaves));
+    storm_tag   = static_cast<uint8_t>(env.rand_below(kUplinks));
+    storm       = true;
+  }
+  bool all_four = storm && env.chance(0.3);
+
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!pick_pending[lane] && (all_four || env.chance(storm ? 0.6 : pick_rate))) {
+      asl::PickIn pick;
+      pick.valid  = true;
+      pick.uplink = static_cast<uint8_t>(env.rand_below(kUplinks));
+      if (storm)
+        pick.leaf = storm_leaf;
+      else if (env.chance(pick_local))
+        pick.leaf = static_cast<uint16_t>(env.rand_below(leaves));
+      else
+        pick.leaf = static_cast<uint16_t>(env.rand_below(1024));
+      pick_pending[lane] = pick;
+    }
+    if (pick_pending[lane]) in.pick[lane] = *pick_pending[lane];
+    if (storm && env.chance(0.4)) {
+      uint32_t shim = (1u << 29) | (static_cast<uint32_t>(storm_leaf) << 19) |
+                      (env.rand_below(8) << 16) | (env.rand_below(kUplinks) << 10) |
+                      (env.chance(0.5) ? 1u << 9 : 0u) | (env.rand_below(8) << 6) | storm_tag;
+      in.arr[lane].valid = true;
+      in.arr[lane].shim  = shim;
+    }
+  }
+}
 
 // -------------------------------------------------------------- bring-up
 static void check_identity(Env& env) {
@@ -183,7 +229,7 @@ bool test_random(Env& env) {
   program_random_groups(env, groups, 16);
   setup_congestion(env, true);
   env.apb_write(reg::kGap, 24);
-  env.apb_write(reg::kIrqEnable, 0x1FF);
+  env.apb_write(reg::kIrqEnable, 0x7FF);
 
   auto gen          = std::make_shared<TrafficGen>();
   gen->groups       = groups;
@@ -195,6 +241,8 @@ bool test_random(Env& env) {
   for (auto& weight : gen->tx_weight) weight = 0.2 + env.rand_below(100) / 20.0;
   gen->arr_rate     = 0.5;
   gen->pick_rate    = 0.3;
+  gen->pick_local   = 0.7;
+  gen->storm_rate   = 0.01;
   gen->flap_rate    = 0.01;
   env.traffic       = [gen](Env& e, CycleIn& in) { (*gen)(e, in); };
 
@@ -232,7 +280,7 @@ bool test_random(Env& env) {
     } else if (event < 49) {
       env.apb_write(reg::kCmd, 2);
     } else if (event < 55) {
-      env.apb_write(reg::kIrqStatus, 0x1FF);
+      env.apb_write(reg::kIrqStatus, 0x7FF);
       env.apb_read(reg::kIrqStatus);
     } else if (event < 60) {
       env.apb_read(reg::kStatus);
