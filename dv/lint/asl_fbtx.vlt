@@ -1,8 +1,9 @@
 `verilator_config
 // ============================================================================
-// asl_fbtx.vlt : lint waivers for the pick port
+// asl_fbtx.vlt : lint waivers for the pick port and the to-leaf table
 // ============================================================================
 
-// Picks carry no table pair until the to-leaf table exists, so the leaf of a
-// request is not read yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/asl_fbtx.v" -match "*'pick_leaf'*"
+// These flat copies of the per-macro pick writes and queue heads are read
+// only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/asl_ctb_tol.v" -match "*'tol_pick_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/asl_ctb_tol.v" -match "*'tol_head_key'*"

@@ -27,6 +27,17 @@ module asl_ctb_tol (
 
   `include "asl_defs.vh"
 
+  // ---------------------------------------------------------------- local sizes
+  localparam BANK_W = 3;
+  localparam COL_W = 3;
+  localparam PATH_W = 3;
+  localparam ENTRIES = 8;
+  localparam KEY_W = ASL_CTB_ROW_W + PATH_W;
+  localparam WORD_W = ENTRIES * ASL_TL_W;
+  localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
+  localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
+  localparam HISTORY = ASL_PICK_CLEAR - ASL_PICK_READ;
+
   input wire clk;
   input wire rst_n;
 
@@ -58,29 +69,305 @@ module asl_ctb_tol (
   // events
   output wire [2:0] ctb_tl_drop_count;
 
-  // ---------------------------------------------------------------- placeholder
-  wire unused_tol = ^{
-    clk,
-    rst_n,
-    ctb_clr_q,
-    ctb_clr_row_q,
-    fbrx_tl_valid,
-    fbrx_tl_leaf,
-    fbrx_tl_tag,
-    fbrx_tl_metric,
-    fbtx_tl_rd_en,
-    fbtx_tl_rd_row,
-    fbtx_tl_clr_valid,
-    fbtx_tl_clr_leaf,
-    fbtx_tl_clr_tag,
-    fbtx_tl_clr_metric,
-    fbtx_tl_ptr_wen,
-    fbtx_tl_ptr_row,
-    fbtx_tl_ptr_value
-  };
+  // ---------------------------------------------------------------- arrivals
+  wire [ASL_LANES-1:0] tol_lane_take = fbrx_tl_valid & {ASL_LANES{~ctb_clr_q}};
+  wire [ASL_LANES*BANK_W-1:0] tol_lane_bank;
+  wire [ASL_LANES*COL_W-1:0] tol_lane_col;
+  wire [ASL_LANES*ASL_CTB_ROW_W-1:0] tol_lane_row;
+  wire [ASL_LANES*PATH_W-1:0] tol_lane_path;
+  wire [PAIRS-1:0] tol_lane_same;
 
-  assign ctb_tl_rd_data    = {ASL_CTB_BANKS * ASL_TL_LEAF_W{1'b0}};
-  assign ctb_tl_rd_ptr     = {ASL_CTB_BANKS * ASL_PTR_W{1'b0}};
-  assign ctb_tl_drop_count = 3'd0;
+  genvar lane;
+  genvar other;
+  generate
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
+      wire [  ASL_LEAF_W-1:0] tol_leaf = fbrx_tl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W];
+      wire [ASL_UPLINK_W-1:0] tol_tag = fbrx_tl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W];
+
+      assign tol_lane_bank[lane*BANK_W+:BANK_W] = tol_leaf[BANK_W-1:0];
+      assign tol_lane_row[lane*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = tol_leaf[BANK_W+:ASL_CTB_ROW_W];
+      assign tol_lane_col[lane*COL_W+:COL_W] = tol_tag[PATH_W+:COL_W];
+      assign tol_lane_path[lane*PATH_W+:PATH_W] = tol_tag[PATH_W-1:0];
+
+      // same entry as an earlier lane
+      for (other = 0; other < lane; other = other + 1) begin : g_pair
+        assign tol_lane_same[lane*(lane-1)/2+other] =
+            (tol_leaf == fbrx_tl_leaf[other*ASL_LEAF_W+:ASL_LEAF_W]) &
+            (tol_tag == fbrx_tl_tag[other*ASL_UPLINK_W+:ASL_UPLINK_W]);
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- pick clears
+  // Clears are dropped with the pointer writes while the init clear owns the
+  // write ports.
+  wire [ASL_LANES-1:0] tol_clr_take = fbtx_tl_clr_valid & {ASL_LANES{~ctb_clr_q}};
+  wire [ASL_LANES*BANK_W-1:0] tol_clr_bank;
+  wire [ASL_LANES*COL_W-1:0] tol_clr_col;
+  wire [ASL_LANES*KEY_W-1:0] tol_clr_key;
+
+  generate
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_clr_lane
+      wire [  ASL_LEAF_W-1:0] tol_leaf = fbtx_tl_clr_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W];
+      wire [ASL_UPLINK_W-1:0] tol_tag = fbtx_tl_clr_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W];
+
+      assign tol_clr_bank[lane*BANK_W+:BANK_W] = tol_leaf[BANK_W-1:0];
+      assign tol_clr_col[lane*COL_W+:COL_W] = tol_tag[PATH_W+:COL_W];
+      assign tol_clr_key[lane*KEY_W+:KEY_W] = {tol_leaf[BANK_W+:ASL_CTB_ROW_W], tol_tag[PATH_W-1:0]};
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- banks
+  wire [MACROS*ASL_LANES-1:0] tol_queue_drop;
+  wire [MACROS-1:0] tol_head_valid;
+  wire [MACROS*KEY_W-1:0] tol_head_key;
+  wire [MACROS-1:0] tol_pick_wen;
+  wire [MACROS*ENTRIES-1:0] tol_pick_bytes;
+  wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] tol_pick_row;
+
+  genvar bank;
+  genvar col;
+  generate
+    for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_bank
+      wire [ASL_CTB_ROW_W-1:0] tol_rd_row = fbtx_tl_rd_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+      wire [ASL_LANES-1:0] tol_clr_bank_hit;
+      reg [ASL_CTB_ROW_W-1:0] tol_clr_row;
+      integer row_lane;
+
+      for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_bank_hit
+        assign tol_clr_bank_hit[lane] = tol_clr_take[lane] &
+            (tol_clr_bank[lane*BANK_W+:BANK_W] == bank);
+      end
+
+      // The clears of one bank in one cycle share a leaf, so their rows are
+      // merged by an OR.
+      always @(*) begin
+        tol_clr_row = {ASL_CTB_ROW_W{1'b0}};
+        for (row_lane = 0; row_lane < ASL_LANES; row_lane = row_lane + 1) begin
+          tol_clr_row = tol_clr_row | ({ASL_CTB_ROW_W{tol_clr_bank_hit[row_lane]}} &
+              tol_clr_key[row_lane*KEY_W+PATH_W+:ASL_CTB_ROW_W]);
+        end
+      end
+
+      assign tol_pick_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = tol_clr_row;
+
+      for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_col
+        localparam MACRO = bank * ASL_CTB_COLS + col;
+        wire [ASL_LANES-1:0] tol_hit;
+        wire [ASL_LANES-1:0] tol_clr_hit;
+        wire [ASL_LANES-1:0] tol_clr_keep;
+        wire [ASL_CTB_QUEUE-1:0] tol_wait_valid;
+        wire [ASL_CTB_QUEUE*KEY_W-1:0] tol_wait_key;
+        wire [ASL_CTB_ROW_W-1:0] tol_head_row;
+        wire [PATH_W-1:0] tol_head_path;
+        wire [ASL_METRIC_W-1:0] tol_head_metric;
+        reg [HISTORY-1:0] tol_hist_valid_q;
+        reg [KEY_W-1:0] tol_hist_key_q[0:HISTORY-1];
+        integer step;
+
+        for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_hit
+          assign tol_hit[lane] = tol_lane_take[lane] &
+              (tol_lane_bank[lane*BANK_W+:BANK_W] == bank) &
+              (tol_lane_col[lane*COL_W+:COL_W] == col);
+          assign tol_clr_hit[lane] = tol_clr_bank_hit[lane] &
+              (tol_clr_col[lane*COL_W+:COL_W] == col);
+        end
+
+        // ---------------------------------------------------------- clear cancel
+        // A clear is cancelled by an arrival to its entry that reached the
+        // macro after the pick's read, or that still waits in the queue.
+        for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_cancel
+          wire [KEY_W-1:0] tol_key = tol_clr_key[lane*KEY_W+:KEY_W];
+          reg tol_seen;
+          integer slot;
+          integer age;
+
+          always @(*) begin
+            tol_seen = 1'b0;
+            for (age = 0; age < HISTORY; age = age + 1) begin
+              tol_seen = tol_seen | (tol_hist_valid_q[age] & (tol_hist_key_q[age] == tol_key));
+            end
+            for (slot = 0; slot < ASL_CTB_QUEUE; slot = slot + 1) begin
+              tol_seen = tol_seen | (tol_wait_valid[slot] &
+                  (tol_wait_key[slot*KEY_W+:KEY_W] == tol_key));
+            end
+          end
+
+          assign tol_clr_keep[lane] = tol_clr_hit[lane] & ~tol_seen;
+        end
+
+        // A pick clear owns the write port, so the queue head waits.
+        wire tol_pick_write = |tol_clr_keep;
+        reg [ENTRIES-1:0] tol_bytes;
+        integer byte_lane;
+
+        always @(*) begin
+          tol_bytes = {ENTRIES{1'b0}};
+          for (byte_lane = 0; byte_lane < ASL_LANES; byte_lane = byte_lane + 1) begin
+            tol_bytes = tol_bytes | ({ENTRIES{tol_clr_keep[byte_lane]}} &
+                ({{ENTRIES - 1{1'b0}}, 1'b1} << tol_clr_key[byte_lane*KEY_W+:PATH_W]));
+          end
+        end
+
+        assign tol_pick_wen[MACRO] = tol_pick_write;
+        assign tol_pick_bytes[MACRO*ENTRIES+:ENTRIES] = tol_bytes;
+
+        // ---------------------------------------------------------- write queue
+        asl_ctb_queue #(
+            .VALUE_W(ASL_METRIC_W)
+        ) u_queue (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .ctb_flush_q   (ctb_clr_q),
+            .ctb_hold      (tol_pick_write),
+            .ctb_lane_hit  (tol_hit),
+            .ctb_lane_row  (tol_lane_row),
+            .ctb_lane_path (tol_lane_path),
+            .ctb_lane_value(fbrx_tl_metric),
+            .ctb_lane_same (tol_lane_same),
+            .ctb_head_valid(tol_head_valid[MACRO]),
+            .ctb_head_row  (tol_head_row),
+            .ctb_head_path (tol_head_path),
+            .ctb_head_value(tol_head_metric),
+            .ctb_lane_drop (tol_queue_drop[MACRO*ASL_LANES+:ASL_LANES]),
+            .ctb_wait_valid(tol_wait_valid),
+            .ctb_wait_key  (tol_wait_key)
+        );
+
+        assign tol_head_key[MACRO*KEY_W+:KEY_W] = {tol_head_row, tol_head_path};
+
+        // ---------------------------------------------------------- head history
+        // Entry k holds the head write of k + 1 cycles back.
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            tol_hist_valid_q <= {HISTORY{1'b0}};
+          end else begin
+            tol_hist_valid_q <= {tol_hist_valid_q[HISTORY-2:0], tol_head_valid[MACRO]};
+          end
+        end
+
+        always @(posedge clk) begin
+          tol_hist_key_q[0] <= {tol_head_row, tol_head_path};
+          for (step = 1; step < HISTORY; step = step + 1) begin
+            tol_hist_key_q[step] <= tol_hist_key_q[step-1];
+          end
+        end
+
+        // ---------------------------------------------------------- write port
+        // Init clear, pick clear and queue head share the port in that order.
+        wire [ASL_TL_W-1:0] tol_arrival_entry = {
+          ~^tol_head_metric, {ASL_TL_PAR_BIT - ASL_TL_CHANGE_BIT - 1{1'b0}}, 1'b1, tol_head_metric
+        };
+        wire [ENTRIES-1:0] tol_head_bytes = {{ENTRIES - 1{1'b0}}, 1'b1} << tol_head_path;
+        reg [WORD_W-1:0] tol_wr_data;
+        reg [WORD_W-1:0] tol_wr_mask;
+        reg [ASL_CTB_ROW_W-1:0] tol_wr_addr;
+        integer entry;
+
+        always @(*) begin
+          for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+            if (ctb_clr_q) begin
+              tol_wr_data[entry*ASL_TL_W+:ASL_TL_W] = {ASL_TL_W{1'b0}};
+              tol_wr_mask[entry*ASL_TL_W+:ASL_TL_W] = {ASL_TL_W{1'b1}};
+            end else if (tol_pick_write) begin
+              tol_wr_data[entry*ASL_TL_W+:ASL_TL_W] = 8'd0;
+              for (byte_lane = 0; byte_lane < ASL_LANES; byte_lane = byte_lane + 1) begin
+                if (tol_clr_keep[byte_lane] &&
+                    tol_clr_key[byte_lane*KEY_W+:PATH_W] == entry[PATH_W-1:0]) begin
+                  tol_wr_data[entry*ASL_TL_W+:ASL_TL_W] = {
+                    ^fbtx_tl_clr_metric[byte_lane*ASL_METRIC_W+:ASL_METRIC_W],
+                    {ASL_TL_PAR_BIT - ASL_TL_CHANGE_BIT{1'b0}},
+                    fbtx_tl_clr_metric[byte_lane*ASL_METRIC_W+:ASL_METRIC_W]
+                  };
+                end
+              end
+              tol_wr_mask[entry*ASL_TL_W+:ASL_TL_W] = {ASL_TL_W{tol_bytes[entry]}};
+            end else begin
+              tol_wr_data[entry*ASL_TL_W+:ASL_TL_W] = tol_arrival_entry;
+              tol_wr_mask[entry*ASL_TL_W+:ASL_TL_W] = {ASL_TL_W{tol_head_bytes[entry]}};
+            end
+          end
+
+          if (ctb_clr_q) begin
+            tol_wr_addr = ctb_clr_row_q;
+          end else if (tol_pick_write) begin
+            tol_wr_addr = tol_clr_row;
+          end else begin
+            tol_wr_addr = tol_head_row;
+          end
+        end
+
+        asl_ram_rf #(
+            .DEPTH (ASL_CTB_ROWS),
+            .WIDTH (WORD_W),
+            .ADDR_W(ASL_CTB_ROW_W)
+        ) u_ram (
+            .clk  (clk),
+            .ren  (fbtx_tl_rd_en[bank]),
+            .raddr(tol_rd_row),
+            .rdata(ctb_tl_rd_data[bank*ASL_TL_LEAF_W+col*WORD_W+:WORD_W]),
+            .wen  (ctb_clr_q | tol_pick_write | tol_head_valid[MACRO]),
+            .waddr(tol_wr_addr),
+            .wdata(tol_wr_data),
+            .wmask(tol_wr_mask)
+        );
+      end
+
+      // ------------------------------------------------------------ pointers
+      wire tol_ptr_write = fbtx_tl_ptr_wen[bank] & ~ctb_clr_q;
+      wire [WORD_W-1:0] tol_ptr_rdata;
+      wire [WORD_W-1:0] tol_ptr_wdata = ctb_clr_q ? {WORD_W{1'b0}} : {
+        {WORD_W - ASL_PTR_W{1'b0}}, fbtx_tl_ptr_value[bank*ASL_PTR_W+:ASL_PTR_W]
+      };
+      wire [ASL_CTB_ROW_W-1:0] tol_ptr_waddr = ctb_clr_q ?
+          ctb_clr_row_q : fbtx_tl_ptr_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+
+      asl_ram_rf #(
+          .DEPTH (ASL_CTB_ROWS),
+          .WIDTH (WORD_W),
+          .ADDR_W(ASL_CTB_ROW_W)
+      ) u_ptr_ram (
+          .clk  (clk),
+          .ren  (fbtx_tl_rd_en[bank]),
+          .raddr(tol_rd_row),
+          .rdata(tol_ptr_rdata),
+          .wen  (ctb_clr_q | tol_ptr_write),
+          .waddr(tol_ptr_waddr),
+          .wdata(tol_ptr_wdata),
+          .wmask({WORD_W{1'b1}})
+      );
+
+      assign ctb_tl_rd_ptr[bank*ASL_PTR_W+:ASL_PTR_W] = tol_ptr_rdata[ASL_PTR_W-1:0];
+
+      // Only the pointer bits of the word are used.
+      wire unused_ptr = ^tol_ptr_rdata[WORD_W-1:ASL_PTR_W];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- drop count
+  // Each lane lands in one queue, so a lane bit ORed over the queues counts once.
+  reg [ASL_LANES-1:0] tol_lane_drop;
+  reg [2:0] tol_drop_sum;
+  reg [2:0] tol_drop_q;
+  integer queue;
+  integer drop_lane;
+
+  always @(*) begin
+    tol_lane_drop = {ASL_LANES{1'b0}};
+    for (queue = 0; queue < MACROS; queue = queue + 1) begin
+      tol_lane_drop = tol_lane_drop | tol_queue_drop[queue*ASL_LANES+:ASL_LANES];
+    end
+    tol_drop_sum = 3'd0;
+    for (drop_lane = 0; drop_lane < ASL_LANES; drop_lane = drop_lane + 1) begin
+      tol_drop_sum = tol_drop_sum + {2'd0, tol_lane_drop[drop_lane]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tol_drop_q <= 3'd0;
+    else tol_drop_q <= tol_drop_sum;
+  end
+
+  assign ctb_tl_drop_count = tol_drop_q;
 
 endmodule

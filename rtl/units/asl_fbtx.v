@@ -33,6 +33,15 @@ module asl_fbtx (
 
   `include "asl_defs.vh"
 
+  // ---------------------------------------------------------------- local sizes
+  localparam BANK_W = 3;
+  localparam RANK_W = 2;
+  localparam COUNT_W = 3;
+  localparam TAGS = ASL_UPLINKS;
+  localparam TAG_W = ASL_UPLINK_W;
+  localparam TAKES = ASL_LANES;
+  localparam METRICS_W = TAGS * ASL_METRIC_W;
+
   input wire clk;
   input wire rst_n;
   input wire [ASL_LANES-1:0] pick_valid;
@@ -68,78 +77,463 @@ module asl_fbtx (
   output wire [ASL_LANES-1:0] fbtx_ev_refresh;
   output wire [ASL_LANES-1:0] fbtx_ev_perr;
 
-  // ---------------------------------------------------------------- placeholder
-  wire unused_table = ^{ctb_tl_clr_q, ctb_tl_rd_data, ctb_tl_rd_ptr, PICK_TABLE != 0};
-
-  assign fbtx_tl_rd_en      = {ASL_CTB_BANKS{1'b0}};
-  assign fbtx_tl_rd_row     = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
-  assign fbtx_tl_clr_valid  = {ASL_LANES{1'b0}};
-  assign fbtx_tl_clr_leaf   = {ASL_LANES * ASL_LEAF_W{1'b0}};
-  assign fbtx_tl_clr_tag    = {ASL_LANES * ASL_UPLINK_W{1'b0}};
-  assign fbtx_tl_clr_metric = {ASL_LANES * ASL_METRIC_W{1'b0}};
-  assign fbtx_tl_ptr_wen    = {ASL_CTB_BANKS{1'b0}};
-  assign fbtx_tl_ptr_row    = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
-  assign fbtx_tl_ptr_value  = {ASL_CTB_BANKS * ASL_PTR_W{1'b0}};
-  assign fbtx_ev_pick       = rsp_valid;
-  assign fbtx_ev_changed    = {ASL_LANES{1'b0}};
-  assign fbtx_ev_refresh    = {ASL_LANES{1'b0}};
-  assign fbtx_ev_perr       = {ASL_LANES{1'b0}};
-
-  // ---------------------------------------------------------------- acceptance
-  // Every request is taken while out of reset, so ready is the synchronized
-  // reset itself. No table pick is made yet, so each response carries the
-  // path pair with the feedback valid bit low.
-  assign pick_ready = {ASL_LANES{rst_n}};
-
-  // ---------------------------------------------------------------- response pipeline
-  reg  [ASL_LANES-1:0] pipe_valid_q  [0:ASL_PICK_LATENCY-1];
-  reg  [ASL_LANES*ASL_UPLINK_W-1:0] pipe_uplink_q [0:ASL_PICK_LATENCY-1];
-  wire [ASL_LANES-1:0] accept = pick_valid & pick_ready;
+  // ---------------------------------------------------------------- path pair
+  // Every build answers with the request's uplink and its local metric.
+  reg [ASL_LANES-1:0] fbtx_valid_q[1:ASL_PICK_LATENCY];
+  reg [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_uplink_q[1:ASL_PICK_LATENCY-1];
+  wire [ASL_LANES-1:0] fbtx_accept = pick_valid & pick_ready;
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (stage = 0; stage < ASL_PICK_LATENCY; stage = stage + 1) begin
-        pipe_valid_q[stage] <= {ASL_LANES{1'b0}};
+      for (stage = 1; stage <= ASL_PICK_LATENCY; stage = stage + 1) begin
+        fbtx_valid_q[stage] <= {ASL_LANES{1'b0}};
       end
     end else begin
-      pipe_valid_q[0] <= accept;
-      for (stage = 1; stage < ASL_PICK_LATENCY; stage = stage + 1) begin
-        pipe_valid_q[stage] <= pipe_valid_q[stage-1];
+      fbtx_valid_q[1] <= fbtx_accept;
+      for (stage = 2; stage <= ASL_PICK_LATENCY; stage = stage + 1) begin
+        fbtx_valid_q[stage] <= fbtx_valid_q[stage-1];
       end
     end
   end
 
   always @(posedge clk) begin
-    pipe_uplink_q[0] <= pick_uplink;
-    for (stage = 1; stage < ASL_PICK_LATENCY; stage = stage + 1) begin
-      pipe_uplink_q[stage] <= pipe_uplink_q[stage-1];
+    fbtx_uplink_q[1] <= pick_uplink;
+    for (stage = 2; stage < ASL_PICK_LATENCY; stage = stage + 1) begin
+      fbtx_uplink_q[stage] <= fbtx_uplink_q[stage-1];
     end
   end
 
-  // ---------------------------------------------------------------- shim assembly
+  assign rsp_valid = fbtx_valid_q[ASL_PICK_LATENCY];
+
+  // feedback pair of each lane, valid in the cycle before the response
+  wire [ASL_LANES-1:0] fbtx_fb_valid_s5;
+  wire [ASL_LANES*TAG_W-1:0] fbtx_fb_tag_s5;
+  wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_fb_metric_s5;
+
   genvar lane;
   generate
-    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
-      wire [ASL_UPLINK_W-1:0] path = pipe_uplink_q[ASL_PICK_LATENCY-2][lane*ASL_UPLINK_W+:ASL_UPLINK_W];
-      reg  [ASL_SHIM_W-1:0] shim_q;
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_shim
+      wire [ASL_UPLINK_W-1:0] fbtx_path =
+          fbtx_uplink_q[ASL_PICK_LATENCY-1][lane*ASL_UPLINK_W+:ASL_UPLINK_W];
+      reg [ASL_SHIM_W-1:0] fbtx_shim_q;
 
       always @(posedge clk) begin
-        shim_q <= {
+        fbtx_shim_q <= {
           ASL_SHIM_VERSION,
           csr_leaf_id,
-          {ASL_METRIC_W{1'b0}},
-          {ASL_UPLINK_W{1'b0}},
-          1'b0,
-          dre_metric[path*ASL_METRIC_W+:ASL_METRIC_W],
-          path
+          fbtx_fb_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W],
+          fbtx_fb_tag_s5[lane*TAG_W+:TAG_W],
+          fbtx_fb_valid_s5[lane],
+          dre_metric[fbtx_path*ASL_METRIC_W+:ASL_METRIC_W],
+          fbtx_path
         };
       end
 
-      assign rsp_shim[lane*ASL_SHIM_W+:ASL_SHIM_W] = shim_q;
+      assign rsp_shim[lane*ASL_SHIM_W+:ASL_SHIM_W] = fbtx_shim_q;
     end
   endgenerate
 
-  assign rsp_valid = pipe_valid_q[ASL_PICK_LATENCY-1];
+  generate
+    if (PICK_TABLE != 0) begin : g_table
+      // ============================================================ acceptance
+      // Lanes are ranked from R each cycle. A lane waits when the first
+      // earlier-ranked request to its bank names another leaf.
+      reg [RANK_W-1:0] fbtx_rank_q;
+      reg [ASL_LANES-1:0] fbtx_ready;
+      reg fbtx_seen;
+      reg [RANK_W-1:0] fbtx_place;
+      reg [RANK_W-1:0] fbtx_before;
+      integer ready_lane;
+      integer place;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) fbtx_rank_q <= {RANK_W{1'b0}};
+        else fbtx_rank_q <= fbtx_rank_q + {{RANK_W - 1{1'b0}}, 1'b1};
+      end
+
+      always @(*) begin
+        for (ready_lane = 0; ready_lane < ASL_LANES; ready_lane = ready_lane + 1) begin
+          fbtx_seen = 1'b0;
+          fbtx_ready[ready_lane] = rst_n;
+          fbtx_place = ready_lane[RANK_W-1:0] - fbtx_rank_q;
+          for (place = 0; place < ASL_LANES - 1; place = place + 1) begin
+            fbtx_before = fbtx_rank_q + place[RANK_W-1:0];
+            if (place[RANK_W-1:0] < fbtx_place && !fbtx_seen && pick_valid[fbtx_before] &&
+                pick_leaf[fbtx_before*ASL_LEAF_W+:BANK_W] ==
+                pick_leaf[ready_lane*ASL_LEAF_W+:BANK_W]) begin
+              fbtx_seen = 1'b1;
+              if (pick_leaf[fbtx_before*ASL_LEAF_W+:ASL_LEAF_W] !=
+                  pick_leaf[ready_lane*ASL_LEAF_W+:ASL_LEAF_W]) begin
+                fbtx_ready[ready_lane] = 1'b0;
+              end
+            end
+          end
+        end
+      end
+
+      assign pick_ready = fbtx_ready;
+
+      // ============================================================ request registers
+      reg [ASL_LANES*ASL_LEAF_W-1:0] fbtx_leaf_q[1:ASL_PICK_CLEAR];
+      reg [ASL_LANES-1:0] fbtx_read_ok_q[2:ASL_PICK_CLEAR];
+
+      always @(posedge clk) begin
+        fbtx_leaf_q[1] <= pick_leaf;
+        for (stage = 2; stage <= ASL_PICK_CLEAR; stage = stage + 1) begin
+          fbtx_leaf_q[stage] <= fbtx_leaf_q[stage-1];
+        end
+      end
+
+      // Reads in the init clear window are not valid.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (stage = 2; stage <= ASL_PICK_CLEAR; stage = stage + 1) begin
+            fbtx_read_ok_q[stage] <= {ASL_LANES{1'b0}};
+          end
+        end else begin
+          fbtx_read_ok_q[2] <= fbtx_valid_q[1] & {ASL_LANES{~ctb_tl_clr_q}};
+          for (stage = 3; stage <= ASL_PICK_CLEAR; stage = stage + 1) begin
+            fbtx_read_ok_q[stage] <= fbtx_read_ok_q[stage-1];
+          end
+        end
+      end
+
+      // ============================================================ a+1: row reads
+      reg [ASL_CTB_BANKS-1:0] fbtx_rd_en;
+      reg [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_rd_row;
+      integer read_bank;
+      integer read_lane;
+
+      always @(*) begin
+        fbtx_rd_en  = {ASL_CTB_BANKS{1'b0}};
+        fbtx_rd_row = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
+        for (read_bank = 0; read_bank < ASL_CTB_BANKS; read_bank = read_bank + 1) begin
+          for (read_lane = 0; read_lane < ASL_LANES; read_lane = read_lane + 1) begin
+            if (fbtx_valid_q[1][read_lane] &&
+                fbtx_leaf_q[1][read_lane*ASL_LEAF_W+:BANK_W] == read_bank[BANK_W-1:0]) begin
+              fbtx_rd_en[read_bank] = 1'b1;
+              fbtx_rd_row[read_bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] =
+                  fbtx_leaf_q[1][read_lane*ASL_LEAF_W+BANK_W+:ASL_CTB_ROW_W];
+            end
+          end
+        end
+      end
+
+      assign fbtx_tl_rd_en  = fbtx_rd_en;
+      assign fbtx_tl_rd_row = fbtx_rd_row;
+
+      // ============================================================ a+1: groups and forwarding
+      // The accepted requests of one bank name one leaf, so the bank decides
+      // the group. Each lane is matched against the picks of the same leaf
+      // from one, two and three cycles earlier whose reads were valid.
+      reg [COUNT_W-1:0] fbtx_group_s1[0:ASL_LANES-1];
+      reg [RANK_W-1:0] fbtx_rank_s1[0:ASL_LANES-1];
+      reg [ASL_LANES-1:0] fbtx_match_s1[1:3][0:ASL_LANES-1];
+      reg [COUNT_W-1:0] fbtx_group_q[2:3][0:ASL_LANES-1];
+      reg [RANK_W-1:0] fbtx_order_q[2:3][0:ASL_LANES-1];
+      reg [ASL_LANES-1:0] fbtx_match_q[1:3][0:ASL_LANES-1];
+      reg [ASL_LANES-1:0] fbtx_match1_s3[0:ASL_LANES-1];
+      integer group_lane;
+      integer other_lane;
+      integer back;
+
+      always @(*) begin
+        for (group_lane = 0; group_lane < ASL_LANES; group_lane = group_lane + 1) begin
+          fbtx_group_s1[group_lane] = {COUNT_W{1'b0}};
+          fbtx_rank_s1[group_lane]  = {RANK_W{1'b0}};
+          for (other_lane = 0; other_lane < ASL_LANES; other_lane = other_lane + 1) begin
+            if (fbtx_valid_q[1][other_lane] &&
+                fbtx_leaf_q[1][other_lane*ASL_LEAF_W+:BANK_W] ==
+                fbtx_leaf_q[1][group_lane*ASL_LEAF_W+:BANK_W]) begin
+              fbtx_group_s1[group_lane] = fbtx_group_s1[group_lane] + 3'd1;
+              if (other_lane < group_lane) begin
+                fbtx_rank_s1[group_lane] = fbtx_rank_s1[group_lane] + 2'd1;
+              end
+            end
+          end
+          for (back = 1; back <= 3; back = back + 1) begin
+            for (other_lane = 0; other_lane < ASL_LANES; other_lane = other_lane + 1) begin
+              fbtx_match_s1[back][group_lane][other_lane] =
+                  fbtx_read_ok_q[back+1][other_lane] &
+                  (fbtx_leaf_q[back+1][other_lane*ASL_LEAF_W+:ASL_LEAF_W] ==
+                   fbtx_leaf_q[1][group_lane*ASL_LEAF_W+:ASL_LEAF_W]);
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        for (group_lane = 0; group_lane < ASL_LANES; group_lane = group_lane + 1) begin
+          fbtx_group_q[2][group_lane] <= fbtx_group_s1[group_lane];
+          fbtx_group_q[3][group_lane] <= fbtx_group_q[2][group_lane];
+          fbtx_order_q[2][group_lane] <= fbtx_rank_s1[group_lane];
+          fbtx_order_q[3][group_lane] <= fbtx_order_q[2][group_lane];
+          for (back = 1; back <= 3; back = back + 1) begin
+            fbtx_match_q[back][group_lane] <= fbtx_match_s1[back][group_lane];
+          end
+          fbtx_match1_s3[group_lane] <= fbtx_match_q[1][group_lane];
+        end
+      end
+
+      // ============================================================ leaf results in flight
+      // Stage 4 holds the results of the picks of the previous cycle, stage 5
+      // those of the cycle before.
+      reg [TAG_W-1:0] fbtx_end_q[4:5][0:ASL_LANES-1];
+      reg [TAKES-1:0] fbtx_take_valid_s4[0:ASL_LANES-1];
+      reg [TAKES*TAG_W-1:0] fbtx_take_tag_s4[0:ASL_LANES-1];
+      reg [TAGS-1:0] fbtx_taken_s4[0:ASL_LANES-1];
+      reg [TAGS-1:0] fbtx_taken_s5[0:ASL_LANES-1];
+      integer taken_lane;
+      integer taken_slot;
+      integer taken_tag;
+
+      always @(*) begin
+        for (taken_lane = 0; taken_lane < ASL_LANES; taken_lane = taken_lane + 1) begin
+          for (taken_tag = 0; taken_tag < TAGS; taken_tag = taken_tag + 1) begin
+            fbtx_taken_s4[taken_lane][taken_tag] = 1'b0;
+            for (taken_slot = 0; taken_slot < TAKES; taken_slot = taken_slot + 1) begin
+              if (fbtx_take_valid_s4[taken_lane][taken_slot] &&
+                  fbtx_take_tag_s4[taken_lane][taken_slot*TAG_W+:TAG_W] ==
+                  taken_tag[TAG_W-1:0]) begin
+                fbtx_taken_s4[taken_lane][taken_tag] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      // ============================================================ a+2: row decode
+      reg [TAGS-1:0] fbtx_changed_s3[0:ASL_LANES-1];
+      reg [TAGS-1:0] fbtx_perr_q[3:4][0:ASL_LANES-1];
+      reg [METRICS_W-1:0] fbtx_metric_q[3:4][0:ASL_LANES-1];
+      reg [TAG_W-1:0] fbtx_base_s3[0:ASL_LANES-1];
+
+      genvar tag;
+      for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_decode
+        wire [BANK_W-1:0] fbtx_bank = fbtx_leaf_q[2][lane*ASL_LEAF_W+:BANK_W];
+        wire [ASL_TL_LEAF_W-1:0] fbtx_row = ctb_tl_rd_data[fbtx_bank*ASL_TL_LEAF_W+:ASL_TL_LEAF_W];
+        wire [ASL_PTR_W-1:0] fbtx_ptr = ctb_tl_rd_ptr[fbtx_bank*ASL_PTR_W+:ASL_PTR_W];
+        wire [TAGS-1:0] fbtx_change;
+        wire [TAGS-1:0] fbtx_perr;
+        wire [METRICS_W-1:0] fbtx_metric;
+        reg [TAGS-1:0] fbtx_reported;
+        reg [TAG_W-1:0] fbtx_base;
+        integer older;
+
+        for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_entry
+          wire [ASL_TL_W-1:0] fbtx_entry = fbtx_row[tag*ASL_TL_W+:ASL_TL_W];
+
+          assign fbtx_perr[tag] = ^fbtx_entry;
+          assign fbtx_change[tag] = fbtx_entry[ASL_TL_CHANGE_BIT] & ~fbtx_perr[tag];
+          assign fbtx_metric[tag*ASL_METRIC_W+:ASL_METRIC_W] =
+              fbtx_entry[ASL_TL_METRIC_LSB+:ASL_METRIC_W];
+        end
+
+        // forwarding from two and three cycles back
+        always @(*) begin
+          fbtx_reported = {TAGS{1'b0}};
+          fbtx_base = fbtx_ptr;
+          for (older = 0; older < ASL_LANES; older = older + 1) begin
+            if (fbtx_match_q[3][lane][older]) begin
+              fbtx_base = fbtx_end_q[5][older];
+              fbtx_reported = fbtx_reported | fbtx_taken_s5[older];
+            end
+          end
+          for (older = 0; older < ASL_LANES; older = older + 1) begin
+            if (fbtx_match_q[2][lane][older]) begin
+              fbtx_reported = fbtx_reported | fbtx_taken_s4[older];
+            end
+          end
+          for (older = 0; older < ASL_LANES; older = older + 1) begin
+            if (fbtx_match_q[2][lane][older]) begin
+              fbtx_base = fbtx_end_q[4][older];
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          fbtx_changed_s3[lane]  <= fbtx_change & ~fbtx_reported;
+          fbtx_perr_q[3][lane]   <= fbtx_perr;
+          fbtx_perr_q[4][lane]   <= fbtx_perr_q[3][lane];
+          fbtx_metric_q[3][lane] <= fbtx_metric;
+          fbtx_metric_q[4][lane] <= fbtx_metric_q[3][lane];
+          fbtx_base_s3[lane]     <= fbtx_base;
+        end
+      end
+
+      // ============================================================ a+3: choice
+      // Picks of one leaf in back-to-back cycles chain through the stage 4
+      // results, so the pointer select, mask, rotate and find of the previous
+      // cycle's picks form a one-cycle loop.
+      reg [TAG_W-1:0] fbtx_tag_s4[0:ASL_LANES-1];
+      reg [ASL_LANES-1:0] fbtx_hit_s4;
+
+      for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_choice
+        reg [TAGS-1:0] fbtx_recent;
+        reg [TAG_W-1:0] fbtx_start;
+        wire [TAG_W-1:0] fbtx_tag;
+        wire fbtx_hit;
+        wire [TAG_W-1:0] fbtx_end;
+        wire [TAKES-1:0] fbtx_take_valid;
+        wire [TAKES*TAG_W-1:0] fbtx_take_tag;
+        integer last;
+
+        always @(*) begin
+          fbtx_recent = {TAGS{1'b0}};
+          fbtx_start  = fbtx_base_s3[lane];
+          for (last = 0; last < ASL_LANES; last = last + 1) begin
+            if (fbtx_match1_s3[lane][last]) begin
+              fbtx_recent = fbtx_recent | fbtx_taken_s4[last];
+              fbtx_start  = fbtx_end_q[4][last];
+            end
+          end
+        end
+
+        asl_fbtx_pick #(
+            .TAGS (TAGS),
+            .TAG_W(TAG_W)
+        ) u_pick (
+            .pick_changed   (fbtx_changed_s3[lane] & ~fbtx_recent),
+            .pick_ptr       (fbtx_start),
+            .pick_group     (fbtx_group_q[3][lane]),
+            .pick_rank      (fbtx_order_q[3][lane]),
+            .pick_tag       (fbtx_tag),
+            .pick_hit       (fbtx_hit),
+            .pick_end       (fbtx_end),
+            .pick_take_valid(fbtx_take_valid),
+            .pick_take_tag  (fbtx_take_tag)
+        );
+
+        always @(posedge clk) begin
+          fbtx_tag_s4[lane]        <= fbtx_tag;
+          fbtx_hit_s4[lane]        <= fbtx_hit;
+          fbtx_end_q[4][lane]      <= fbtx_end;
+          fbtx_end_q[5][lane]      <= fbtx_end_q[4][lane];
+          fbtx_take_valid_s4[lane] <= fbtx_take_valid;
+          fbtx_take_tag_s4[lane]   <= fbtx_take_tag;
+          fbtx_taken_s5[lane]      <= fbtx_taken_s4[lane];
+        end
+      end
+
+      // ============================================================ a+4: clears and pointers
+      wire [ASL_LANES-1:0] fbtx_live_s4 = fbtx_read_ok_q[ASL_PICK_CLEAR];
+      wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_metric_s4;
+      wire [ASL_LANES-1:0] fbtx_perr_s4;
+      reg [ASL_CTB_BANKS-1:0] fbtx_ptr_wen;
+      reg [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_ptr_row;
+      reg [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_ptr_value;
+      integer ptr_bank;
+      integer ptr_lane;
+
+      for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_clear
+        wire [TAG_W-1:0] fbtx_tag = fbtx_tag_s4[lane];
+
+        assign fbtx_metric_s4[lane*ASL_METRIC_W+:ASL_METRIC_W] =
+            fbtx_metric_q[4][lane][fbtx_tag*ASL_METRIC_W+:ASL_METRIC_W];
+        assign fbtx_perr_s4[lane] = fbtx_perr_q[4][lane][fbtx_tag];
+        assign fbtx_tl_clr_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W] = fbtx_tag;
+      end
+
+      assign fbtx_tl_clr_valid  = fbtx_live_s4 & fbtx_hit_s4;
+      assign fbtx_tl_clr_leaf   = fbtx_leaf_q[ASL_PICK_CLEAR];
+      assign fbtx_tl_clr_metric = fbtx_metric_s4;
+
+      always @(*) begin
+        fbtx_ptr_wen   = {ASL_CTB_BANKS{1'b0}};
+        fbtx_ptr_row   = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
+        fbtx_ptr_value = {ASL_CTB_BANKS * ASL_PTR_W{1'b0}};
+        for (ptr_bank = 0; ptr_bank < ASL_CTB_BANKS; ptr_bank = ptr_bank + 1) begin
+          for (ptr_lane = 0; ptr_lane < ASL_LANES; ptr_lane = ptr_lane + 1) begin
+            if (fbtx_live_s4[ptr_lane] &&
+                fbtx_leaf_q[ASL_PICK_CLEAR][ptr_lane*ASL_LEAF_W+:BANK_W] ==
+                ptr_bank[BANK_W-1:0]) begin
+              fbtx_ptr_wen[ptr_bank] = 1'b1;
+              fbtx_ptr_row[ptr_bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] =
+                  fbtx_leaf_q[ASL_PICK_CLEAR][ptr_lane*ASL_LEAF_W+BANK_W+:ASL_CTB_ROW_W];
+              fbtx_ptr_value[ptr_bank*ASL_PTR_W+:ASL_PTR_W] = fbtx_end_q[4][ptr_lane];
+            end
+          end
+        end
+      end
+
+      assign fbtx_tl_ptr_wen   = fbtx_ptr_wen;
+      assign fbtx_tl_ptr_row   = fbtx_ptr_row;
+      assign fbtx_tl_ptr_value = fbtx_ptr_value;
+
+      // ============================================================ a+5: feedback pair
+      reg [ASL_LANES-1:0] fbtx_live_s5;
+      reg [ASL_LANES-1:0] fbtx_hit_s5;
+      reg [ASL_LANES-1:0] fbtx_perr_s5;
+      reg [ASL_LANES*TAG_W-1:0] fbtx_tag_s5;
+      reg [ASL_LANES*ASL_METRIC_W-1:0] fbtx_metric_s5;
+      integer pair_lane;
+
+      always @(posedge clk) begin
+        fbtx_live_s5   <= fbtx_live_s4;
+        fbtx_hit_s5    <= fbtx_hit_s4;
+        fbtx_perr_s5   <= fbtx_perr_s4;
+        fbtx_metric_s5 <= fbtx_metric_s4;
+        for (pair_lane = 0; pair_lane < ASL_LANES; pair_lane = pair_lane + 1) begin
+          fbtx_tag_s5[pair_lane*TAG_W+:TAG_W] <= fbtx_tag_s4[pair_lane];
+        end
+      end
+
+      wire [ASL_LANES-1:0] fbtx_good_s5 = fbtx_live_s5 & ~fbtx_perr_s5;
+
+      assign fbtx_fb_valid_s5 = fbtx_good_s5;
+      for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_pair
+        assign fbtx_fb_tag_s5[lane*TAG_W+:TAG_W] =
+            fbtx_tag_s5[lane*TAG_W+:TAG_W] & {TAG_W{fbtx_good_s5[lane]}};
+        assign fbtx_fb_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W] =
+            fbtx_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W] & {ASL_METRIC_W{fbtx_good_s5[lane]}};
+      end
+
+      // ============================================================ events
+      reg [ASL_LANES-1:0] fbtx_changed_q;
+      reg [ASL_LANES-1:0] fbtx_refresh_q;
+      reg [ASL_LANES-1:0] fbtx_tl_perr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fbtx_changed_q <= {ASL_LANES{1'b0}};
+          fbtx_refresh_q <= {ASL_LANES{1'b0}};
+          fbtx_tl_perr_q <= {ASL_LANES{1'b0}};
+        end else begin
+          fbtx_changed_q <= fbtx_good_s5 & fbtx_hit_s5;
+          fbtx_refresh_q <= fbtx_good_s5 & ~fbtx_hit_s5;
+          fbtx_tl_perr_q <= fbtx_live_s5 & fbtx_perr_s5;
+        end
+      end
+
+      assign fbtx_ev_pick    = rsp_valid;
+      assign fbtx_ev_changed = fbtx_changed_q;
+      assign fbtx_ev_refresh = fbtx_refresh_q;
+      assign fbtx_ev_perr    = fbtx_tl_perr_q;
+    end else begin : g_no_table
+      // ============================================================ no table
+      // Every request is taken while out of reset and answered with the
+      // feedback valid bit low.
+      assign pick_ready         = {ASL_LANES{rst_n}};
+      assign fbtx_tl_rd_en      = {ASL_CTB_BANKS{1'b0}};
+      assign fbtx_tl_rd_row     = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
+      assign fbtx_tl_clr_valid  = {ASL_LANES{1'b0}};
+      assign fbtx_tl_clr_leaf   = {ASL_LANES * ASL_LEAF_W{1'b0}};
+      assign fbtx_tl_clr_tag    = {ASL_LANES * ASL_UPLINK_W{1'b0}};
+      assign fbtx_tl_clr_metric = {ASL_LANES * ASL_METRIC_W{1'b0}};
+      assign fbtx_tl_ptr_wen    = {ASL_CTB_BANKS{1'b0}};
+      assign fbtx_tl_ptr_row    = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
+      assign fbtx_tl_ptr_value  = {ASL_CTB_BANKS * ASL_PTR_W{1'b0}};
+      assign fbtx_ev_pick       = {ASL_LANES{1'b0}};
+      assign fbtx_ev_changed    = {ASL_LANES{1'b0}};
+      assign fbtx_ev_refresh    = {ASL_LANES{1'b0}};
+      assign fbtx_ev_perr       = {ASL_LANES{1'b0}};
+      assign fbtx_fb_valid_s5   = {ASL_LANES{1'b0}};
+      assign fbtx_fb_tag_s5     = {ASL_LANES * TAG_W{1'b0}};
+      assign fbtx_fb_metric_s5  = {ASL_LANES * ASL_METRIC_W{1'b0}};
+
+      wire unused_table = ^{pick_leaf, ctb_tl_clr_q, ctb_tl_rd_data, ctb_tl_rd_ptr};
+    end
+  endgenerate
 
 endmodule
