@@ -1044,6 +1044,7 @@ bool test_tol_parity(Env& env) {
         env.fail("round " + std::to_string(round) + ": pick of flipped tag " + std::to_string(e) + " (bit " +
                  std::to_string(bit) + ") answered " + fields(answer) + ", expected feedback 0 and zero fields");
     }
+    bool raised = !second;
     env.run(20);
     uint32_t perr = bench.read(counter_addr(asl::kCntTlPerr));
     if (perr != perr_expected)
@@ -1051,9 +1052,9 @@ bool test_tol_parity(Env& env) {
                std::to_string(perr_expected));
     int64_t setup   = 0;
     uint32_t status = bench.read(reg::kIrqStatus, &setup);
-    if (((status & kBitTlPerr) != 0) != (perr_expected > 0))
-      env.fail("round " + std::to_string(round) + ": IRQ_STATUS " + hex(status) + " with TL_PERR " +
-               std::to_string(perr_expected));
+    if (((status & kBitTlPerr) != 0) != raised)
+      env.fail("round " + std::to_string(round) + ": IRQ_STATUS " + hex(status) + (raised ? " after" : " without") +
+               " a pick of a flipped entry since the last clear");
     bench.check_irq_follows(setup, status, kBitTlPerr);
     if (status & kBitTlPerr) bench.clear_and_check(kBitTlPerr, "TL_PERR clear");
 

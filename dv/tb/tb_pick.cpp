@@ -206,7 +206,7 @@ bool test_pick_queued(Env& env) {
   start(env, bench);
   int trial = 0;
   for (int position = 0; position < kLanes; position++) {
-    for (int delay = -3; delay <= 5; delay++, trial++) {
+    for (int delay = -3; delay <= 6; delay++, trial++) {
       uint16_t leaf = bench.fresh_leaf();
       int bank      = leaf & 7;
       uint8_t e     = static_cast<uint8_t>(env.rand_below(kUplinks));
@@ -232,10 +232,11 @@ bool test_pick_queued(Env& env) {
       bench.pick(later, 1, leaf);
       bench.run_until(later + asl::kPickLatency + 4);
 
-      // the arrival reaches the macro in x+1+position, seen by reads after that
+      // The writes enter the queue in x+1 after its drain, so the entry
+      // reaches the macro in x+2+position and is seen by reads after that.
       std::string name = where("pick_queued", trial) + " (arrival " + std::to_string(position) +
                          " of 4 in cycle " + std::to_string(x) + ", pick in " + std::to_string(a) + ")";
-      bool sees = a + 1 > x + 1 + position;
+      bool sees = a + 1 > x + 2 + position;
       Answer first = bench.answer(a, 0);
       uint8_t want = sees ? new_value : old_value;
       if (!first.feedback || first.tag != e || first.metric != want)
@@ -273,16 +274,28 @@ bool test_pick_queue_fill(Env& env) {
   // the writes, and the same writes through a queue of four
   std::deque<std::pair<uint16_t, uint8_t>> queue;
   uint32_t drops = 0, merges = 0;
+  int written     = 0;
   std::set<std::pair<uint16_t, uint8_t>> used;
   int64_t x = env.cycle() + 4;
   const int cycles = 24;
   for (int k = 0; k < cycles; k++) {
     if (!queue.empty()) queue.pop_front();
+
+    // Every fourth cycle carries two writes to one entry, and the cycle
+    // after it rewrites the newest waiting entry.
     std::vector<std::pair<uint16_t, uint8_t>> writes;
+    std::pair<uint16_t, uint8_t> newest{0, 0};
+    if (!queue.empty()) newest = queue.back();
     for (int lane = 0; lane < kLanes; lane++) {
       std::pair<uint16_t, uint8_t> entry;
-      if (lane == 3 && k % 5 == 2) {
+      if (k % 4 == 3 && lane < 2) {
+        writes.push_back({0, 0});
+        continue;
+      }
+      if (lane == 3 && k % 4 == 3) {
         entry = writes[2];
+      } else if (lane == 0 && k % 4 == 0 && !queue.empty()) {
+        entry = newest;
       } else {
         do {
           entry = {leaves[env.rand_below(static_cast<uint32_t>(leaves.size()))],
@@ -291,6 +304,7 @@ bool test_pick_queue_fill(Env& env) {
         used.insert(entry);
       }
       writes.push_back(entry);
+      written++;
       bench.arrive(x + k, lane, entry.first, entry.second, static_cast<uint8_t>(env.rand_below(8)));
       if (std::find(queue.begin(), queue.end(), entry) != queue.end())
         merges++;
@@ -303,7 +317,7 @@ bool test_pick_queue_fill(Env& env) {
   bench.run_until(x + cycles + 20);
   uint32_t counted = bench.counter(asl::kCntTlDrop) - drops_before;
   printf("pick_queue_fill: bank %d column %d, %d writes in %d cycles, %u merged, %u dropped\n", bank,
-         column, cycles * kLanes, cycles, merges, drops);
+         column, written, cycles, merges, drops);
   if (counted != drops)
     env.fail("TL_DROP grew by " + std::to_string(counted) + ", expected " + std::to_string(drops));
   if (!(env.apb_read(reg::kIrqStatus) & kBitTlDrop)) env.fail("IRQ_STATUS.TL_DROP clear after drops");
