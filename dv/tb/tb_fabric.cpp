@@ -285,14 +285,7 @@ class Fabric {
     }
     // Each transmitted packet waits on its lane for a pick, and the pick's
     // response becomes its shim (see respond).
-    uint8_t accepted = env.pick_accepted();
-    for (int lane = 0; lane < kLanes; lane++) {
-      if (!picked_[lane]) continue;
-      picked_[lane] = false;
-      if (!((accepted >> lane) & 1)) continue;
-      in_pick_[{now - 1, lane}] = pick_wait_[lane].front();
-      pick_wait_[lane].pop_front();
-    }
+    settle_picks(env);
     for (int lane = 0; lane < kLanes && !tx_fifo_.empty(); lane++) {
       TxPending tx = tx_fifo_.front();
       tx_fifo_.pop_front();
@@ -329,8 +322,21 @@ class Fabric {
     }
   }
 
+  // picks accepted in the last cycle
+  void settle_picks(Env& env) {
+    uint8_t accepted = env.pick_accepted();
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!picked_[lane]) continue;
+      picked_[lane] = false;
+      if (!((accepted >> lane) & 1)) continue;
+      in_pick_[{env.cycle() - 1, lane}] = pick_wait_[lane].front();
+      pick_wait_[lane].pop_front();
+    }
+  }
+
   // the response of a packet's pick leaves with the packet
   void respond(Env& env, int lane, uint32_t word) {
+    settle_picks(env);
     int64_t now = env.cycle();
     auto found  = in_pick_.find({now - asl::kPickLatency, lane});
     if (found == in_pick_.end()) {
