@@ -77,7 +77,7 @@ top-level figure comes from one fixed seed.
 | --- | --- | --- | --- |
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | `make test` |
-| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.060 (hash-only build 2.796) | `make test-top_t2_full test-top_t2_hash_only` |
+| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.071 (hash-only build 2.551) | `make test-top_t2_full test-top_t2_hash_only` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | `make test-top_t3_full` |
 | T3 flowlet writes per packet | at most 0.25 | 0.234 | `make test-top_t3_full` |
 | T3 selector use | at most 10% of cycles | 9.93% | `make test-top_t3_full` |
@@ -90,14 +90,13 @@ top-level figure comes from one fixed seed.
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
 marking queues, and 48 remote leaves return feedback pairs in the shim of
-their reverse traffic. The flow mix is bounded Pareto (alpha 1.2, 2 KB to
-4 MB) with Poisson arrivals.
+their reverse traffic. Each forward packet carries the block's own pick
+response as its shim, and a remote leaf sends its reverse traffic on the
+uplink that the block's feedback pairs show least congested. The flow mix is
+bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
 
 ## Known issues
 
-- The to-leaf table and the feedback pick of `asl_fbtx` are not built. Pick
-  requests are accepted and answered with the feedback valid bit clear, so
-  the design review cases DR5 and R2.6 have no test yet.
 - Timing at 320 MHz is not shown. `make synth` completes, but the timing of
   the unplaced netlist is dominated by unbuffered high-fanout nets (the
   worst path crosses a 997-sink epoch net into the from-leaf decay table, at
@@ -123,8 +122,9 @@ their reverse traffic. The flow mix is bounded Pareto (alpha 1.2, 2 KB to
 - A from-leaf column whose queue writes in every cycle starves the scrub of
   that column, so a stamp can wrap and an old metric reappear. The overrun is
   counted in SCRUB_OVR.
-- The remote leaves of the fabric model run only the to-leaf table and the
-  feedback pick, not the whole reference model.
+- The remote leaves of the fabric model run only the to-leaf table, the
+  feedback pick and a table of the pairs that the block's responses carry,
+  not the whole reference model.
 - The write buffer's drop (WB_DROP) has no top-level test, because the
   reference model does not predict the buffer's timing. The unit test
   `make test-flt_unit` fills the buffer and checks the drop.
