@@ -121,6 +121,8 @@ module asl_ctb_tol (
   wire [MACROS*ASL_LANES-1:0] tol_queue_drop;
   wire [MACROS-1:0] tol_head_valid;
   wire [MACROS*KEY_W-1:0] tol_head_key;
+  wire [MACROS*ASL_CTB_QUEUE-1:0] tol_queue_wait;
+  wire [MACROS*ASL_CTB_QUEUE*KEY_W-1:0] tol_queue_key;
   wire [MACROS-1:0] tol_pick_wen;
   wire [MACROS*ENTRIES-1:0] tol_pick_bytes;
   wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] tol_pick_row;
@@ -235,6 +237,8 @@ module asl_ctb_tol (
         );
 
         assign tol_head_key[MACRO*KEY_W+:KEY_W] = {tol_head_row, tol_head_path};
+        assign tol_queue_wait[MACRO*ASL_CTB_QUEUE+:ASL_CTB_QUEUE] = tol_wait_valid;
+        assign tol_queue_key[MACRO*ASL_CTB_QUEUE*KEY_W+:ASL_CTB_QUEUE*KEY_W] = tol_wait_key;
 
         // ---------------------------------------------------------- head history
         // Entry k holds the head write of k + 1 cycles back.

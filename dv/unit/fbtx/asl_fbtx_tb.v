@@ -1,0 +1,139 @@
+// ============================================================================
+// asl_fbtx_tb.v : to-leaf table and pick port under one testbench
+// ============================================================================
+
+module asl_fbtx_tb (
+    clk,
+    rst_n,
+    age_clr_en,
+    age_clr_row,
+    fbrx_tl_valid,
+    fbrx_tl_leaf,
+    fbrx_tl_tag,
+    fbrx_tl_metric,
+    pick_valid,
+    pick_ready,
+    pick_leaf,
+    pick_uplink,
+    rsp_valid,
+    rsp_shim,
+    csr_leaf_id,
+    dre_metric,
+    fbtx_ev_pick,
+    fbtx_ev_changed,
+    fbtx_ev_refresh,
+    fbtx_ev_perr,
+    ctb_tl_drop_count
+);
+
+  `include "asl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire age_clr_en;
+  input wire [ASL_FLT_ROW_W-1:0] age_clr_row;
+  input wire [ASL_LANES-1:0] fbrx_tl_valid;
+  input wire [ASL_LANES*ASL_LEAF_W-1:0] fbrx_tl_leaf;
+  input wire [ASL_LANES*ASL_UPLINK_W-1:0] fbrx_tl_tag;
+  input wire [ASL_LANES*ASL_METRIC_W-1:0] fbrx_tl_metric;
+  input wire [ASL_LANES-1:0] pick_valid;
+  output wire [ASL_LANES-1:0] pick_ready;
+  input wire [ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
+  input wire [ASL_LANES*ASL_UPLINK_W-1:0] pick_uplink;
+  output wire [ASL_LANES-1:0] rsp_valid;
+  output wire [ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
+  input wire [ASL_LEAF_W-1:0] csr_leaf_id;
+  input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
+  output wire [ASL_LANES-1:0] fbtx_ev_pick;
+  output wire [ASL_LANES-1:0] fbtx_ev_changed;
+  output wire [ASL_LANES-1:0] fbtx_ev_refresh;
+  output wire [ASL_LANES-1:0] fbtx_ev_perr;
+  output wire [2:0] ctb_tl_drop_count;
+
+  // ---------------------------------------------------------------- table links
+  wire ctb_tl_clr_q;
+  wire [ASL_CTB_BANKS-1:0] fbtx_tl_rd_en;
+  wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
+  wire [ASL_CTB_BANKS*ASL_TL_LEAF_W-1:0] ctb_tl_rd_data;
+  wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
+  wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
+  wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
+  wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
+  wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
+  wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+
+  // The from-leaf side stays idle.
+  wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s9;
+  wire [1:0] ctb_perr_count;
+  wire [2:0] ctb_drop_count;
+  wire ctb_ev_scrub_ovr;
+
+  asl_ctb u_ctb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fbrx_fl_valid     ({ASL_LANES{1'b0}}),
+      .fbrx_fl_leaf      ({ASL_LANES * ASL_LEAF_W{1'b0}}),
+      .fbrx_fl_tag       ({ASL_LANES * ASL_UPLINK_W{1'b0}}),
+      .fbrx_fl_metric    ({ASL_LANES * ASL_METRIC_W{1'b0}}),
+      .fbrx_tl_valid     (fbrx_tl_valid),
+      .fbrx_tl_leaf      (fbrx_tl_leaf),
+      .fbrx_tl_tag       (fbrx_tl_tag),
+      .fbrx_tl_metric    (fbrx_tl_metric),
+      .sel_rd_en_s8      ({ASL_TILES{1'b0}}),
+      .sel_rd_leaf_s8    ({ASL_TILES * ASL_LEAF_W{1'b0}}),
+      .ctb_row_s9        (ctb_row_s9),
+      .age_rmt_epoch     ({ASL_RMT_STAMP_W{1'b0}}),
+      .age_clr_en        (age_clr_en),
+      .age_clr_row       (age_clr_row),
+      .ctb_perr_count    (ctb_perr_count),
+      .ctb_drop_count    (ctb_drop_count),
+      .ctb_ev_scrub_ovr  (ctb_ev_scrub_ovr),
+      .ctb_tl_clr_q      (ctb_tl_clr_q),
+      .fbtx_tl_rd_en     (fbtx_tl_rd_en),
+      .fbtx_tl_rd_row    (fbtx_tl_rd_row),
+      .ctb_tl_rd_data    (ctb_tl_rd_data),
+      .ctb_tl_rd_ptr     (ctb_tl_rd_ptr),
+      .fbtx_tl_clr_valid (fbtx_tl_clr_valid),
+      .fbtx_tl_clr_leaf  (fbtx_tl_clr_leaf),
+      .fbtx_tl_clr_tag   (fbtx_tl_clr_tag),
+      .fbtx_tl_clr_metric(fbtx_tl_clr_metric),
+      .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
+      .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
+      .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+      .ctb_tl_drop_count (ctb_tl_drop_count)
+  );
+
+  asl_fbtx u_fbtx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pick_valid        (pick_valid),
+      .pick_ready        (pick_ready),
+      .pick_leaf         (pick_leaf),
+      .pick_uplink       (pick_uplink),
+      .rsp_valid         (rsp_valid),
+      .rsp_shim          (rsp_shim),
+      .csr_leaf_id       (csr_leaf_id),
+      .dre_metric        (dre_metric),
+      .ctb_tl_clr_q      (ctb_tl_clr_q),
+      .fbtx_tl_rd_en     (fbtx_tl_rd_en),
+      .fbtx_tl_rd_row    (fbtx_tl_rd_row),
+      .ctb_tl_rd_data    (ctb_tl_rd_data),
+      .ctb_tl_rd_ptr     (ctb_tl_rd_ptr),
+      .fbtx_tl_clr_valid (fbtx_tl_clr_valid),
+      .fbtx_tl_clr_leaf  (fbtx_tl_clr_leaf),
+      .fbtx_tl_clr_tag   (fbtx_tl_clr_tag),
+      .fbtx_tl_clr_metric(fbtx_tl_clr_metric),
+      .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
+      .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
+      .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+      .fbtx_ev_pick      (fbtx_ev_pick),
+      .fbtx_ev_changed   (fbtx_ev_changed),
+      .fbtx_ev_refresh   (fbtx_ev_refresh),
+      .fbtx_ev_perr      (fbtx_ev_perr)
+  );
+
+  wire unused_from_leaf = ^{ctb_row_s9, ctb_perr_count, ctb_drop_count, ctb_ev_scrub_ovr};
+
+endmodule

@@ -1,0 +1,635 @@
+// ============================================================================
+// tb_fbtx.cpp : to-leaf table and pick port against an entry-level model
+// ============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vasl_fbtx_tb.h"
+#include "verilated.h"
+#include "verilated_vpi.h"
+
+// ---------------------------------------------------------------- sizes
+static const int kLanes = 4;
+static const int kLeaves = 1024;
+static const int kTags = 64;
+static const int kBanks = 8;
+static const int kRows = 128;
+static const int kCols = 8;
+static const int kQueue = 4;
+static const int kLeafW = 10;
+static const int kTagW = 6;
+static const int kMetricW = 3;
+static const int kClearFirst = 5;
+static const int kInitCycles = 2048;
+static const int kLatency = 6;
+static const int kClear = 4;
+static const long kNever = -100;
+
+static int parity8(int v) { return __builtin_parity(static_cast<unsigned>(v & 0xff)); }
+
+// ---------------------------------------------------------------- model
+struct Waiting {
+  int row, path, metric;
+};
+
+struct Pick {
+  int lane = 0, leaf = 0, uplink = 0;
+  bool read_ok = false;
+  int tag = 0, metric = 0;
+  bool hit = false, perr = false;
+};
+
+// Results of the picks of one leaf in one cycle, forwarded to later reads.
+struct LeafResult {
+  int end = 0;
+  uint64_t taken = 0;
+};
+
+class Model {
+ public:
+  uint8_t table[kLeaves][kTags];
+  int ptr[kLeaves];
+  long written[kLeaves][kTags];
+  std::deque<Waiting> queue[kBanks][kCols];
+  std::map<long, std::vector<Pick>> picks;              // by acceptance cycle
+  std::map<long, std::map<int, LeafResult>> results;    // by acceptance cycle, leaf
+  long cancels = 0, clears = 0, changed = 0, refresh = 0, perrs = 0, forwards = 0;
+
+  Model() {
+    for (int l = 0; l < kLeaves; ++l) {
+      ptr[l] = 0;
+      for (int t = 0; t < kTags; ++t) {
+        table[l][t] = 0;
+        written[l][t] = kNever;
+      }
+    }
+  }
+
+  bool waiting(int leaf, int tag) const {
+    for (const auto& w : queue[leaf % kBanks][tag / 8]) {
+      if (w.row == leaf / kBanks && w.path == tag % 8) return true;
+    }
+    return false;
+  }
+
+  // Read at cycle c of the picks accepted at c - 1.
+  void read(long c, bool valid) {
+    auto it = picks.find(c - 1);
+    if (it == picks.end()) return;
+    std::map<int, std::vector<Pick*>> groups;
+    for (auto& p : it->second) groups[p.leaf].push_back(&p);
+    for (auto& g : groups) {
+      int leaf = g.first;
+      if (!valid) {
+        for (auto* p : g.second) p->read_ok = false;
+        continue;
+      }
+      int q = ptr[leaf];
+      uint64_t reported = 0;
+      for (long back = 3; back >= 1; --back) {
+        auto r = results.find(c - 1 - back);
+        if (r == results.end()) continue;
+        auto lr = r->second.find(leaf);
+        if (lr == r->second.end()) continue;
+        q = lr->second.end;
+        reported |= lr->second.taken;
+        ++forwards;
+      }
+      uint64_t taken = 0;
+      for (auto* p : g.second) {
+        p->read_ok = true;
+        int found = -1;
+        for (int i = 0; i < kTags; ++i) {
+          int t = (q + i) % kTags;
+          uint8_t e = table[leaf][t];
+          bool chg = (e & 8) && !parity8(e) && !((reported >> t) & 1) && !((taken >> t) & 1);
+          if (chg) {
+            found = t;
+            break;
+          }
+        }
+        p->hit = found >= 0;
+        p->tag = p->hit ? found : q;
+        uint8_t e = table[leaf][p->tag];
+        p->metric = e & 7;
+        p->perr = parity8(e) != 0;
+        if (p->hit) taken |= 1ull << p->tag;
+        q = (p->tag + 1) % kTags;
+      }
+      results[c - 1][leaf] = LeafResult{q, taken};
+    }
+  }
+
+  // Writes of cycle c: returns the number of dropped arrivals.
+  int write(long c, bool clear, int clear_row, const bool av[], const int al[], const int at[],
+            const int am[]) {
+    if (clear) {
+      for (int b = 0; b < kBanks; ++b) {
+        int leaf = clear_row * kBanks + b;
+        ptr[leaf] = 0;
+        for (int t = 0; t < kTags; ++t) table[leaf][t] = 0;
+        for (int col = 0; col < kCols; ++col) queue[b][col].clear();
+      }
+      return 0;
+    }
+
+    // pick clears and pointers of the picks accepted at c - 4
+    bool held[kBanks][kCols] = {};
+    auto it = picks.find(c - kClear);
+    if (it != picks.end()) {
+      for (auto& p : it->second) {
+        if (!p.read_ok) continue;
+        auto r = results[c - kClear].find(p.leaf);
+        if (r != results[c - kClear].end()) ptr[p.leaf] = r->second.end;
+        if (!p.hit) continue;
+        long w = written[p.leaf][p.tag];
+        if ((w >= c - 3 && w <= c - 1) || waiting(p.leaf, p.tag)) {
+          ++cancels;
+          continue;
+        }
+        ++clears;
+        table[p.leaf][p.tag] = static_cast<uint8_t>((p.metric & 7) | (parity8(p.metric) << 7));
+        held[p.leaf % kBanks][p.tag / 8] = true;
+      }
+    }
+
+    // queue heads
+    for (int b = 0; b < kBanks; ++b) {
+      for (int col = 0; col < kCols; ++col) {
+        auto& q = queue[b][col];
+        if (q.empty() || held[b][col]) continue;
+        Waiting w = q.front();
+        q.pop_front();
+        int leaf = w.row * kBanks + b, tag = col * 8 + w.path;
+        int e = (w.metric & 7) | 8;
+        table[leaf][tag] = static_cast<uint8_t>(e | (parity8(e) << 7));
+        written[leaf][tag] = c;
+      }
+    }
+
+    // new arrivals in lane order
+    int drops = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (!av[lane]) continue;
+      auto& q = queue[al[lane] % kBanks][at[lane] / 8];
+      int row = al[lane] / kBanks, path = at[lane] % 8;
+      bool merged = false;
+      for (auto& w : q) {
+        if (w.row == row && w.path == path) {
+          w.metric = am[lane];
+          merged = true;
+        }
+      }
+      if (merged) continue;
+      if (static_cast<int>(q.size()) < kQueue) {
+        q.push_back({row, path, am[lane]});
+      } else {
+        ++drops;
+      }
+    }
+    return drops;
+  }
+
+  void reset() {
+    for (int b = 0; b < kBanks; ++b) {
+      for (int col = 0; col < kCols; ++col) queue[b][col].clear();
+    }
+    picks.clear();
+    results.clear();
+    for (int l = 0; l < kLeaves; ++l) {
+      for (int t = 0; t < kTags; ++t) written[l][t] = kNever;
+    }
+  }
+};
+
+// ---------------------------------------------------------------- macro access
+// Test-only path into the RAM models through VPI.
+static vpiHandle word_handle(bool pointer, int leaf, int tag) {
+  char name[200];
+  if (pointer) {
+    snprintf(name, sizeof name, "TOP.asl_fbtx_tb.u_ctb.u_tol.g_bank[%d].u_ptr_ram.mem_q",
+             leaf % kBanks);
+  } else {
+    snprintf(name, sizeof name, "TOP.asl_fbtx_tb.u_ctb.u_tol.g_bank[%d].g_col[%d].u_ram.mem_q",
+             leaf % kBanks, tag / 8);
+  }
+  vpiHandle mem = vpi_handle_by_name(name, nullptr);
+  if (!mem) return nullptr;
+  return vpi_handle_by_index(mem, leaf / kBanks);
+}
+
+static bool read_word(bool pointer, int leaf, int tag, uint64_t* out) {
+  vpiHandle word = word_handle(pointer, leaf, tag);
+  if (!word) return false;
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(word, &value);
+  *out = value.value.vector[0].aval | (static_cast<uint64_t>(value.value.vector[1].aval) << 32);
+  return true;
+}
+
+static bool flip_bit(int leaf, int tag, int bit) {
+  vpiHandle word = word_handle(false, leaf, tag);
+  if (!word) return false;
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(word, &value);
+  s_vpi_vecval vec[2];
+  vec[0] = value.value.vector[0];
+  vec[1] = value.value.vector[1];
+  int pos = (tag % 8) * 8 + bit;
+  vec[pos / 32].aval ^= 1u << (pos % 32);
+  value.value.vector = vec;
+  vpi_put_value(word, &value, nullptr, vpiNoDelay);
+  return true;
+}
+
+// ---------------------------------------------------------------- test settings
+struct Settings {
+  std::string mode = "random";
+  long cycles = 60000;
+  int arrival_pct = 30;   // per lane and cycle
+  int pick_pct = 50;      // per lane and cycle
+  int same_pct = 20;      // cycles whose four lanes pick one leaf
+  int leaf_pool = 12;
+  int inject_every = 0;
+  std::vector<long> inits;
+  long reset_at = -1;
+};
+
+static Settings settings_for(const std::string& mode) {
+  Settings s;
+  s.mode = mode;
+  if (mode == "random") {
+    s.cycles = 60000;
+    s.inject_every = 211;
+    s.inits = {20000};
+    s.reset_at = 40000;
+  } else if (mode == "race") {
+    s.cycles = 40000;
+    s.arrival_pct = 10;
+    s.pick_pct = 20;
+  } else if (mode == "dense") {
+    s.cycles = 40000;
+    s.arrival_pct = 90;
+    s.pick_pct = 90;
+    s.same_pct = 50;
+    s.leaf_pool = 4;
+    s.inits = {15000};
+  }
+  return s;
+}
+
+// ---------------------------------------------------------------- test
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vasl_fbtx_tb>(context.get());
+
+  int seed = 1;
+  std::string mode = "random";
+  const char* arg = context->commandArgsPlusMatch("seed=");
+  if (arg[0]) seed = atoi(arg + 6);
+  arg = context->commandArgsPlusMatch("mode=");
+  if (arg[0]) mode = arg + 6;
+  Settings set = settings_for(mode);
+  arg = context->commandArgsPlusMatch("cycles=");
+  if (arg[0]) set.cycles = atol(arg + 8);
+  std::mt19937_64 rng(seed);
+  auto pct = [&](int p) { return static_cast<int>(rng() % 100) < p; };
+
+  static Model model;
+  std::vector<int> leaves;
+  for (int i = 0; i < set.leaf_pool; ++i) leaves.push_back(static_cast<int>(rng() % kLeaves));
+
+  // The race leaf is kept out of the random traffic: its picks and arrivals
+  // are placed by the trial schedule below.
+  const int race_leaf = 517;
+  const int race_period = 24;
+  long race_offsets[8] = {};  // trials per arrival offset -2 .. 5
+  long race_reports[8] = {};  // later picks that reported the second arrival
+
+  long init_start = 0, reset_end = 0;
+  size_t next_init = 0;
+  std::map<long, std::vector<int>> dre_history;
+  std::map<long, int> leaf_id_history;
+  int exp_drop = -1;
+  long errors = 0, responses = 0, injections = 0, drops = 0, four_same = 0, table_checks = 0;
+
+  top->clk = 0;
+  top->rst_n = 1;
+  top->eval();
+  top->rst_n = 0;
+  top->eval();
+
+  auto error = [&](long cycle, const char* what, long got, long want) {
+    if (errors < 20) printf("cycle %ld: %s %ld expected %ld\n", cycle, what, got, want);
+    ++errors;
+  };
+
+  long cycle_base = 0;  // cycle 0 of the model after the latest reset
+  for (long cycle = -3; cycle < set.cycles; ++cycle) {
+    bool reset = cycle < 0 || (cycle >= set.reset_at && cycle < set.reset_at + 3);
+    if (cycle == set.reset_at + 3) {
+      reset_end = cycle;
+      init_start = cycle;
+      cycle_base = cycle;
+    }
+    if (next_init < set.inits.size() && cycle == set.inits[next_init]) {
+      init_start = cycle;
+      ++next_init;
+    }
+    long rel = cycle - cycle_base;  // cycles since reset, for the rank
+
+    // ---- init row counter
+    long since = cycle - init_start;
+    bool clr_en = since >= 3 && since < 3 + kInitCycles;
+    int clr_row = clr_en ? static_cast<int>(since - 3) : static_cast<int>(rng() % kInitCycles);
+    bool clear = clr_en && clr_row >= kClearFirst && clr_row < kClearFirst + kRows;
+
+    // ---- arrivals
+    bool av[kLanes] = {};
+    int al[kLanes] = {}, at[kLanes] = {}, am[kLanes] = {};
+    for (int lane = 0; lane < kLanes; ++lane) {
+      av[lane] = pct(set.arrival_pct);
+      al[lane] = leaves[rng() % leaves.size()];
+      at[lane] = static_cast<int>(rng() % kTags);
+      if (set.mode == "dense") at[lane] = static_cast<int>(rng() % 24);
+      am[lane] = static_cast<int>(rng() % 8);
+      if (lane > 0 && pct(10)) {
+        int other = static_cast<int>(rng() % lane);
+        al[lane] = al[other];
+        at[lane] = at[other];
+      }
+    }
+
+    // ---- picks
+    bool pv[kLanes] = {};
+    int pl[kLanes] = {}, pu[kLanes] = {};
+    bool same = pct(set.same_pct);
+    int same_leaf = leaves[rng() % leaves.size()];
+    for (int lane = 0; lane < kLanes; ++lane) {
+      pv[lane] = same ? true : pct(set.pick_pct);
+      pl[lane] = same ? same_leaf : leaves[rng() % leaves.size()];
+      pu[lane] = static_cast<int>(rng() % kTags);
+    }
+
+    // ---- race trials: an arrival to (race_leaf, tag), a pick four cycles
+    // later, a second arrival to the entry at an offset of -2 to 5 cycles
+    // from the pick, and a pick that shows whether the change survived.
+    if (set.mode == "race" && rel > kClearFirst + kRows + 8) {
+      long trial = rel / race_period, step = rel % race_period;
+      int offset = static_cast<int>(trial % 8) - 2;
+      int tag = static_cast<int>((trial * 7) % kTags);
+      // Other picks stay out of the race leaf's bank, so the race picks are
+      // always ready.
+      for (int lane = 0; lane < kLanes; ++lane) {
+        if (pl[lane] % kBanks == race_leaf % kBanks) pv[lane] = false;
+        if (al[lane] == race_leaf) av[lane] = false;
+      }
+      if (step == 0 || step == 4 + offset) {
+        av[3] = true;
+        al[3] = race_leaf;
+        at[3] = tag;
+        am[3] = step == 0 ? 1 + static_cast<int>(trial % 3) : 5 + static_cast<int>(trial % 3);
+      }
+      if (step == 4 || step == 16) {
+        pv[1] = true;
+        pl[1] = race_leaf;
+        if (step == 4) ++race_offsets[offset + 2];
+      }
+      // The pick at step 16 reports the second arrival when its change
+      // survived the first pick's clear.
+      if (step == 16 + 2) {
+        auto it = model.picks.find(cycle - 2);
+        if (it != model.picks.end()) {
+          for (auto& p : it->second) {
+            if (p.leaf == race_leaf && p.read_ok && p.hit && p.tag == tag && p.metric >= 5) {
+              ++race_reports[offset + 2];
+            }
+          }
+        }
+      }
+    }
+
+    uint64_t dre = rng();
+    int leaf_id = static_cast<int>(rng() % kLeaves);
+
+    // The macros hold random words until the first init has cleared them, so
+    // the test sends nothing before then.
+    bool quiet = cycle < kClearFirst + kRows + 8;
+
+    // ---- drive
+    top->rst_n = reset ? 0 : 1;
+    uint32_t avb = 0, pvb = 0;
+    uint64_t alb = 0, atb = 0, amb = 0, plb = 0, pub = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (reset || quiet) {
+        av[lane] = false;
+        pv[lane] = false;
+      }
+      avb |= (av[lane] ? 1u : 0u) << lane;
+      alb |= static_cast<uint64_t>(al[lane]) << (lane * kLeafW);
+      atb |= static_cast<uint64_t>(at[lane]) << (lane * kTagW);
+      amb |= static_cast<uint64_t>(am[lane]) << (lane * kMetricW);
+      pvb |= (pv[lane] ? 1u : 0u) << lane;
+      plb |= static_cast<uint64_t>(pl[lane]) << (lane * kLeafW);
+      pub |= static_cast<uint64_t>(pu[lane]) << (lane * kTagW);
+    }
+    top->fbrx_tl_valid = avb;
+    top->fbrx_tl_leaf = alb;
+    top->fbrx_tl_tag = static_cast<uint32_t>(atb);
+    top->fbrx_tl_metric = static_cast<uint32_t>(amb);
+    top->pick_valid = pvb;
+    top->pick_leaf = plb;
+    top->pick_uplink = static_cast<uint32_t>(pub);
+    for (int w = 0; w < 6; ++w) {
+      top->dre_metric[w] = static_cast<uint32_t>(w % 2 ? (dre >> 32) : dre) ^ (w * 0x9e3779b9u);
+    }
+    int dre_of[kTags];
+    for (int t = 0; t < kTags; ++t) {
+      int pos = t * kMetricW;
+      uint64_t pair = top->dre_metric[pos / 32] |
+                      (static_cast<uint64_t>(top->dre_metric[(pos / 32 + 1) % 6]) << 32);
+      dre_of[t] = static_cast<int>((pair >> (pos % 32)) & 7);
+    }
+    top->csr_leaf_id = leaf_id;
+    top->age_clr_en = clr_en;
+    top->age_clr_row = static_cast<uint16_t>(clr_row);
+    top->clk = 0;
+    top->eval();
+
+    // ---- ready
+    bool ready[kLanes];
+    int rank = static_cast<int>(rel & 3);
+    for (int i = 0; i < kLanes; ++i) {
+      ready[i] = !reset;
+      int place = (i - rank) & 3;
+      for (int p = 0; p < place; ++p) {
+        int j = (rank + p) & 3;
+        if (pv[j] && pl[j] % kBanks == pl[i] % kBanks) {
+          if (pl[j] != pl[i]) ready[i] = false;
+          break;
+        }
+      }
+      if (((top->pick_ready >> i) & 1) != (ready[i] ? 1 : 0)) {
+        error(cycle, "pick_ready lane", i, ready[i]);
+      }
+    }
+
+    // ---- responses and events
+    if (!reset) {
+      auto it = model.picks.find(cycle - kLatency);
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const Pick* p = nullptr;
+        if (it != model.picks.end()) {
+          for (auto& q : it->second) {
+            if (q.lane == lane) p = &q;
+          }
+        }
+        bool rv = (top->rsp_valid >> lane) & 1;
+        if (rv != (p != nullptr)) {
+          error(cycle, "rsp_valid lane", lane, p != nullptr);
+          continue;
+        }
+        if (!p) continue;
+        ++responses;
+        bool fbv = p->read_ok && !p->perr;
+        uint32_t want = static_cast<uint32_t>(p->uplink) |
+                        static_cast<uint32_t>(dre_history[cycle - 1][p->uplink]) << 6 |
+                        (fbv ? 1u : 0u) << 9 | static_cast<uint32_t>(fbv ? p->tag : 0) << 10 |
+                        static_cast<uint32_t>(fbv ? p->metric : 0) << 16 |
+                        static_cast<uint32_t>(leaf_id_history[cycle - 1]) << 19 | 1u << 29;
+        uint32_t got = top->rsp_shim[lane];
+        if (got != want) {
+          if (errors < 20) {
+            printf("cycle %ld lane %d leaf %d: shim %08x expected %08x (hit %d read %d)\n", cycle,
+                   lane, p->leaf, got, want, p->hit, p->read_ok);
+          }
+          ++errors;
+        }
+        int ev = ((top->fbtx_ev_pick >> lane) & 1) | ((top->fbtx_ev_changed >> lane) & 1) << 1 |
+                 ((top->fbtx_ev_refresh >> lane) & 1) << 2 | ((top->fbtx_ev_perr >> lane) & 1) << 3;
+        int want_ev = 1 | (fbv && p->hit ? 2 : 0) | (fbv && !p->hit ? 4 : 0) |
+                      (p->read_ok && p->perr ? 8 : 0);
+        if (ev != want_ev) error(cycle, "events", ev, want_ev);
+        if (fbv && p->hit) ++model.changed;
+        if (fbv && !p->hit) ++model.refresh;
+        if (p->read_ok && p->perr) ++model.perrs;
+      }
+      if (exp_drop >= 0 && top->ctb_tl_drop_count != exp_drop) {
+        error(cycle, "drop count", top->ctb_tl_drop_count, exp_drop);
+      }
+      if (exp_drop > 0) drops += exp_drop;
+    }
+
+    // ---- model the cycle
+    dre_history[cycle] = std::vector<int>(dre_of, dre_of + kTags);
+    leaf_id_history[cycle] = leaf_id;
+    if (reset) {
+      model.reset();
+      exp_drop = -1;
+    } else {
+      model.read(cycle, !clear);
+      exp_drop = model.write(cycle, clear, clr_row - kClearFirst, av, al, at, am);
+      std::vector<Pick> accepted;
+      bool all_same = true;
+      int count = 0;
+      for (int lane = 0; lane < kLanes; ++lane) {
+        if (!pv[lane] || !ready[lane]) continue;
+        Pick p;
+        p.lane = lane;
+        p.leaf = pl[lane];
+        p.uplink = pu[lane];
+        accepted.push_back(p);
+        all_same &= pl[lane] == pl[0];
+        ++count;
+      }
+      if (count == kLanes && all_same) ++four_same;
+      if (!accepted.empty()) model.picks[cycle] = accepted;
+      model.picks.erase(cycle - 16);
+      model.results.erase(cycle - 16);
+      dre_history.erase(cycle - 16);
+      leaf_id_history.erase(cycle - 16);
+    }
+
+    top->clk = 1;
+    top->eval();
+
+    // ---- parity flips between cycles
+    if (set.inject_every && !reset && !quiet && cycle % set.inject_every == 0) {
+      int leaf = leaves[rng() % leaves.size()], tag = static_cast<int>(rng() % kTags);
+      int bit = static_cast<int>(rng() % 8);
+      if (!flip_bit(leaf, tag, bit)) {
+        printf("parity flip failed: no VPI access to the macro words\n");
+        printf("TEST FAIL\n");
+        return 1;
+      }
+      model.table[leaf][tag] ^= static_cast<uint8_t>(1 << bit);
+      ++injections;
+    }
+
+    // ---- table and pointers against the macros, now and then
+    if (!reset && !quiet && cycle % 997 == 0) {
+      for (int leaf : leaves) {
+        uint64_t word = 0;
+        for (int t = 0; t < kTags; ++t) {
+          if (t % 8 == 0 && !read_word(false, leaf, t, &word)) {
+            printf("no VPI access to the macro words\n");
+            printf("TEST FAIL\n");
+            return 1;
+          }
+          int got = static_cast<int>((word >> ((t % 8) * 8)) & 0xff);
+          if (got != model.table[leaf][t]) {
+            if (errors < 20) {
+              printf("cycle %ld: leaf %d tag %d entry %02x expected %02x\n", cycle, leaf, t, got,
+                     model.table[leaf][t]);
+            }
+            ++errors;
+          }
+        }
+        if (!read_word(true, leaf, 0, &word)) return 1;
+        if (static_cast<int>(word & 63) != model.ptr[leaf]) {
+          error(cycle, "pointer", static_cast<long>(word & 63), model.ptr[leaf]);
+        }
+        ++table_checks;
+      }
+    }
+  }
+  top->final();
+
+  printf("mode %s cycles %ld responses %ld changed %ld refresh %ld perr %ld clears %ld "
+         "cancels %ld forwards %ld drops %ld flips %ld four-lane picks %ld table checks %ld\n",
+         set.mode.c_str(), set.cycles, responses, model.changed, model.refresh, model.perrs,
+         model.clears, model.cancels, model.forwards, drops, injections, four_same, table_checks);
+  bool ok = errors == 0 && responses > 0 && model.changed > 0 && model.refresh > 0;
+  if (set.mode == "random" && (model.perrs == 0 || four_same == 0 || model.cancels == 0)) {
+    printf("random run missed parity errors, four-lane picks or cancelled clears\n");
+    ok = false;
+  }
+  if (set.mode == "dense" && drops == 0) {
+    printf("dense run saw no drop\n");
+    ok = false;
+  }
+  if (set.mode == "race") {
+    for (int k = 0; k < 8; ++k) {
+      printf("arrival offset %+d: trials %ld, change kept %ld\n", k - 2, race_offsets[k],
+             race_reports[k]);
+      // An arrival written before the pick's read is reported by that pick;
+      // one from the pick's cycle on keeps its change for the next pick.
+      bool kept_ok = k < 2 ? race_reports[k] == 0 : race_reports[k] + 1 >= race_offsets[k];
+      if (race_offsets[k] == 0 || !kept_ok) ok = false;
+    }
+  }
+  printf("errors %ld\n", errors);
+  printf(ok ? "TEST PASS\n" : "TEST FAIL\n");
+  return ok ? 0 : 1;
+}
