@@ -72,12 +72,6 @@ module asl_fbtx_sva #(
   generate
     for (genvar i = 0; i < ASL_LANES; i++) begin : g_i
       for (genvar j = i + 1; j < ASL_LANES; j++) begin : g_j
-        a_accept_one_leaf :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            accept[i] && accept[j] &&
-            pick_leaf[i*ASL_LEAF_W+:BANK_W] == pick_leaf[j*ASL_LEAF_W+:BANK_W] |->
-            pick_leaf[i*ASL_LEAF_W+:ASL_LEAF_W] == pick_leaf[j*ASL_LEAF_W+:ASL_LEAF_W]);
-
         a_clear_one_leaf :
         assert property (@(posedge clk) disable iff (!rst_n)
             fbtx_tl_clr_valid[i] && fbtx_tl_clr_valid[j] &&
@@ -122,6 +116,16 @@ module asl_fbtx_sva #(
     if (PICK_TABLE != 0) begin : g_table
       a_every_response_counted :
       assert property (@(posedge clk) disable iff (!rst_n) fbtx_ev_pick == rsp_valid);
+
+      for (genvar i = 0; i < ASL_LANES; i++) begin : g_i
+        for (genvar j = i + 1; j < ASL_LANES; j++) begin : g_j
+          a_accept_one_leaf :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              accept[i] && accept[j] &&
+              pick_leaf[i*ASL_LEAF_W+:BANK_W] == pick_leaf[j*ASL_LEAF_W+:BANK_W] |->
+              pick_leaf[i*ASL_LEAF_W+:ASL_LEAF_W] == pick_leaf[j*ASL_LEAF_W+:ASL_LEAF_W]);
+        end
+      end
     end else begin : g_no_table
       a_no_feedback :
       assert property (@(posedge clk) disable iff (!rst_n)

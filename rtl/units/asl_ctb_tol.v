@@ -113,7 +113,9 @@ module asl_ctb_tol (
 
       assign tol_clr_bank[lane*BANK_W+:BANK_W] = tol_leaf[BANK_W-1:0];
       assign tol_clr_col[lane*COL_W+:COL_W] = tol_tag[PATH_W+:COL_W];
-      assign tol_clr_key[lane*KEY_W+:KEY_W] = {tol_leaf[BANK_W+:ASL_CTB_ROW_W], tol_tag[PATH_W-1:0]};
+      assign tol_clr_key[lane*KEY_W+:KEY_W] = {
+        tol_leaf[BANK_W+:ASL_CTB_ROW_W], tol_tag[PATH_W-1:0]
+      };
     end
   endgenerate
 

@@ -39,7 +39,6 @@ module asl_fbtx (
   localparam COUNT_W = 3;
   localparam TAGS = ASL_UPLINKS;
   localparam TAG_W = ASL_UPLINK_W;
-  localparam TAKES = ASL_LANES;
   localparam METRICS_W = TAGS * ASL_METRIC_W;
 
   input wire clk;
@@ -280,28 +279,8 @@ module asl_fbtx (
       // Stage 4 holds the results of the picks of the previous cycle, stage 5
       // those of the cycle before.
       reg [TAG_W-1:0] fbtx_end_q[4:5][0:ASL_LANES-1];
-      reg [TAKES-1:0] fbtx_take_valid_s4[0:ASL_LANES-1];
-      reg [TAKES*TAG_W-1:0] fbtx_take_tag_s4[0:ASL_LANES-1];
       reg [TAGS-1:0] fbtx_taken_s4[0:ASL_LANES-1];
       reg [TAGS-1:0] fbtx_taken_s5[0:ASL_LANES-1];
-      integer taken_lane;
-      integer taken_slot;
-      integer taken_tag;
-
-      always @(*) begin
-        for (taken_lane = 0; taken_lane < ASL_LANES; taken_lane = taken_lane + 1) begin
-          for (taken_tag = 0; taken_tag < TAGS; taken_tag = taken_tag + 1) begin
-            fbtx_taken_s4[taken_lane][taken_tag] = 1'b0;
-            for (taken_slot = 0; taken_slot < TAKES; taken_slot = taken_slot + 1) begin
-              if (fbtx_take_valid_s4[taken_lane][taken_slot] &&
-                  fbtx_take_tag_s4[taken_lane][taken_slot*TAG_W+:TAG_W] ==
-                  taken_tag[TAG_W-1:0]) begin
-                fbtx_taken_s4[taken_lane][taken_tag] = 1'b1;
-              end
-            end
-          end
-        end
-      end
 
       // ============================================================ a+2: row decode
       reg [TAGS-1:0] fbtx_changed_s3[0:ASL_LANES-1];
@@ -375,8 +354,7 @@ module asl_fbtx (
         wire [TAG_W-1:0] fbtx_tag;
         wire fbtx_hit;
         wire [TAG_W-1:0] fbtx_end;
-        wire [TAKES-1:0] fbtx_take_valid;
-        wire [TAKES*TAG_W-1:0] fbtx_take_tag;
+        wire [TAGS-1:0] fbtx_taken;
         integer last;
 
         always @(*) begin
@@ -394,25 +372,23 @@ module asl_fbtx (
             .TAGS (TAGS),
             .TAG_W(TAG_W)
         ) u_pick (
-            .pick_changed   (fbtx_changed_s3[lane] & ~fbtx_recent),
-            .pick_ptr       (fbtx_start),
-            .pick_group     (fbtx_group_q[3][lane]),
-            .pick_rank      (fbtx_order_q[3][lane]),
-            .pick_tag       (fbtx_tag),
-            .pick_hit       (fbtx_hit),
-            .pick_end       (fbtx_end),
-            .pick_take_valid(fbtx_take_valid),
-            .pick_take_tag  (fbtx_take_tag)
+            .pick_changed(fbtx_changed_s3[lane] & ~fbtx_recent),
+            .pick_ptr    (fbtx_start),
+            .pick_group  (fbtx_group_q[3][lane]),
+            .pick_rank   (fbtx_order_q[3][lane]),
+            .pick_tag    (fbtx_tag),
+            .pick_hit    (fbtx_hit),
+            .pick_end    (fbtx_end),
+            .pick_taken  (fbtx_taken)
         );
 
         always @(posedge clk) begin
-          fbtx_tag_s4[lane]        <= fbtx_tag;
-          fbtx_hit_s4[lane]        <= fbtx_hit;
-          fbtx_end_q[4][lane]      <= fbtx_end;
-          fbtx_end_q[5][lane]      <= fbtx_end_q[4][lane];
-          fbtx_take_valid_s4[lane] <= fbtx_take_valid;
-          fbtx_take_tag_s4[lane]   <= fbtx_take_tag;
-          fbtx_taken_s5[lane]      <= fbtx_taken_s4[lane];
+          fbtx_tag_s4[lane]   <= fbtx_tag;
+          fbtx_hit_s4[lane]   <= fbtx_hit;
+          fbtx_end_q[4][lane] <= fbtx_end;
+          fbtx_end_q[5][lane] <= fbtx_end_q[4][lane];
+          fbtx_taken_s4[lane] <= fbtx_taken;
+          fbtx_taken_s5[lane] <= fbtx_taken_s4[lane];
         end
       end
 

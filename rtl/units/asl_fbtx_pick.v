@@ -14,8 +14,7 @@ module asl_fbtx_pick #(
     pick_tag,
     pick_hit,
     pick_end,
-    pick_take_valid,
-    pick_take_tag
+    pick_taken
 );
 
   `include "asl_defs.vh"
@@ -25,13 +24,13 @@ module asl_fbtx_pick #(
   localparam COUNT_W = 3;
   localparam RANK_W = 2;
   localparam LEVELS = TAG_W;
-  localparam [COUNT_W-1:0] FULL = TAKES;
+  localparam CHOICES = TAKES + 1;
 
   // entries that read as changed, pointer of the leaf
   input wire [TAGS-1:0] pick_changed;
   input wire [TAG_W-1:0] pick_ptr;
 
-  // requests of the leaf in this cycle, and this lane's place among them
+  // requests of the leaf in this cycle (1 to 4), and this lane's place among them
   input wire [COUNT_W-1:0] pick_group;
   input wire [RANK_W-1:0] pick_rank;
 
@@ -41,8 +40,7 @@ module asl_fbtx_pick #(
 
   // leaf results: next pointer and the changed entries taken
   output wire [TAG_W-1:0] pick_end;
-  output wire [TAKES-1:0] pick_take_valid;
-  output wire [TAKES*TAG_W-1:0] pick_take_tag;
+  output wire [TAGS-1:0] pick_taken;
 
   // ---------------------------------------------------------------- rotate
   // Bit i of the rotated vector is the entry i places after the pointer.
@@ -59,25 +57,37 @@ module asl_fbtx_pick #(
   end
 
   // ---------------------------------------------------------------- prefix counts
-  // Saturating counts of set bits in [0, i], Kogge-Stone over the levels.
-  reg [COUNT_W-1:0] pick_count[0:LEVELS][0:TAGS-1];
-  reg [COUNT_W:0] pick_sum;
+  // Counts of set bits in [0, i] as thermometer codes (bit k set for a count
+  // above k, saturating at four), merged Kogge-Stone style. A merge is one
+  // AND-OR level, where a binary adder would be several.
+  reg [TAKES-1:0] pick_therm[0:LEVELS][0:TAGS-1];
+  reg [TAKES-1:0] pick_low;
+  reg [TAKES-1:0] pick_high;
   integer level;
   integer bit_index;
+  integer above;
+  integer part;
 
   always @(*) begin
+    pick_low  = {TAKES{1'b0}};
+    pick_high = {TAKES{1'b0}};
     for (bit_index = 0; bit_index < TAGS; bit_index = bit_index + 1) begin
-      pick_count[0][bit_index] = {{COUNT_W - 1{1'b0}}, pick_rot[bit_index]};
+      pick_therm[0][bit_index] = {{TAKES - 1{1'b0}}, pick_rot[bit_index]};
     end
     for (level = 0; level < LEVELS; level = level + 1) begin
       for (bit_index = 0; bit_index < TAGS; bit_index = bit_index + 1) begin
         if (bit_index >= (1 << level)) begin
-          pick_sum = {1'b0, pick_count[level][bit_index]} +
-              {1'b0, pick_count[level][bit_index-(1<<level)]};
-          pick_count[level+1][bit_index] = (pick_sum > {1'b0, FULL}) ? FULL :
-              pick_sum[COUNT_W-1:0];
+          pick_low  = pick_therm[level][bit_index-(1<<level)];
+          pick_high = pick_therm[level][bit_index];
+          for (above = 0; above < TAKES; above = above + 1) begin
+            pick_therm[level+1][bit_index][above] = pick_low[above] | pick_high[above];
+            for (part = 0; part < above; part = part + 1) begin
+              pick_therm[level+1][bit_index][above] = pick_therm[level+1][bit_index][above] |
+                  (pick_low[part] & pick_high[above-1-part]);
+            end
+          end
         end else begin
-          pick_count[level+1][bit_index] = pick_count[level][bit_index];
+          pick_therm[level+1][bit_index] = pick_therm[level][bit_index];
         end
       end
     end
@@ -87,17 +97,23 @@ module asl_fbtx_pick #(
   reg [TAGS-1:0] pick_onehot[0:TAKES-1];
   reg [TAG_W-1:0] pick_pos[0:TAKES-1];
   reg [TAKES-1:0] pick_found;
-  reg [COUNT_W-1:0] pick_before;
+  reg [TAKES-1:0] pick_before;
+  reg [TAGS-1:0] pick_taken_rot;
   integer take;
 
   always @(*) begin
-    for (take = 0; take < TAKES; take = take + 1) begin
-      for (bit_index = 0; bit_index < TAGS; bit_index = bit_index + 1) begin
-        pick_before = (bit_index == 0) ? {COUNT_W{1'b0}} : pick_count[LEVELS][bit_index-1];
-        pick_onehot[take][bit_index] = pick_rot[bit_index] & (pick_before == take[COUNT_W-1:0]);
+    for (bit_index = 0; bit_index < TAGS; bit_index = bit_index + 1) begin
+      pick_before = (bit_index == 0) ? {TAKES{1'b0}} : pick_therm[LEVELS][bit_index-1];
+      pick_onehot[0][bit_index] = pick_rot[bit_index] & ~pick_before[0];
+      for (take = 1; take < TAKES; take = take + 1) begin
+        pick_onehot[take][bit_index] = pick_rot[bit_index] & pick_before[take-1] &
+            ~pick_before[take];
       end
+      pick_taken_rot[bit_index] = pick_rot[bit_index] & ~pick_before[pick_group[RANK_W-1:0]-2'd1];
+    end
+    for (take = 0; take < TAKES; take = take + 1) begin
       pick_found[take] = |pick_onehot[take];
-      pick_pos[take] = {TAG_W{1'b0}};
+      pick_pos[take]   = {TAG_W{1'b0}};
       for (bit_index = 0; bit_index < TAGS; bit_index = bit_index + 1) begin
         pick_pos[take] = pick_pos[take] |
             ({TAG_W{pick_onehot[take][bit_index]}} & bit_index[TAG_W-1:0]);
@@ -105,49 +121,63 @@ module asl_fbtx_pick #(
     end
   end
 
-  // ---------------------------------------------------------------- refresh positions
-  // After the changed entries run out, requests take the entries that follow
-  // the last one, counted from this offset.
-  reg [COUNT_W-1:0] pick_changes;
-  reg [TAG_W-1:0] pick_after;
+  // ---------------------------------------------------------------- taken entries
+  // Changed entries taken by the leaf's requests, rotated back to tag order.
+  reg [TAGS-1:0] pick_taken_tags;
 
   always @(*) begin
-    pick_changes = {COUNT_W{1'b0}};
-    pick_after   = {TAG_W{1'b0}};
-    for (take = 0; take < TAKES; take = take + 1) begin
-      if (pick_found[take]) begin
-        pick_changes = take[COUNT_W-1:0] + 3'd1;
-        pick_after   = pick_pos[take] + {{TAG_W - 1{1'b0}}, 1'b1};
+    pick_taken_tags = pick_taken_rot;
+    for (shift = 0; shift < TAG_W; shift = shift + 1) begin
+      if (pick_ptr[shift]) begin
+        pick_taken_tags = (pick_taken_tags << (1 << shift)) |
+            (pick_taken_tags >> (TAGS - (1 << shift)));
       end
     end
   end
 
-  // ---------------------------------------------------------------- this lane
+  assign pick_taken = pick_taken_tags;
+
+  // ---------------------------------------------------------------- positions
+  // A request of rank k takes the changed entry k when there is one, and
+  // otherwise the entry k - j places after the last changed entry j (the
+  // pointer itself when none has changed). The leaf's next pointer follows
+  // the same rule for rank = group size. Position -1 stands for "none", so
+  // the sums below start from the pointer and the last changed entry.
+  reg [COUNT_W-1:0] pick_changes;
+
+  always @(*) begin
+    pick_changes = {COUNT_W{1'b0}};
+    for (take = 0; take < TAKES; take = take + 1) begin
+      if (pick_found[take]) pick_changes = take[COUNT_W-1:0] + 3'd1;
+    end
+  end
+
   wire [COUNT_W-1:0] pick_rank_wide = {1'b0, pick_rank};
   wire pick_own_hit = pick_rank_wide < pick_changes;
-  wire [COUNT_W-1:0] pick_own_extra = pick_rank_wide - pick_changes;
-  wire [TAG_W-1:0] pick_own_offset = pick_own_hit ? pick_pos[pick_rank] :
-      pick_after + {{TAG_W - COUNT_W{1'b0}}, pick_own_extra};
+  wire [COUNT_W-1:0] pick_own_last = pick_own_hit ? pick_rank_wide + 3'd1 : pick_changes;
+  wire [COUNT_W-1:0] pick_end_last = (pick_group <= pick_changes) ? pick_group : pick_changes;
+
+  // The pointer plus the distance from position j, indexed by j + 1. These
+  // sums do not wait for the find.
+  reg [TAG_W-1:0] pick_end_base[0:CHOICES-1];
+  reg [TAG_W-1:0] pick_end_pos[0:CHOICES-1];
+  integer choice;
+
+  always @(*) begin
+    for (choice = 0; choice < CHOICES; choice = choice + 1) begin
+      pick_end_base[choice] = pick_ptr + {{TAG_W - COUNT_W{1'b0}}, pick_group} -
+          choice[TAG_W-1:0] + {{TAG_W - 1{1'b0}}, 1'b1};
+      pick_end_pos[choice] = (choice == 0) ? {TAG_W{1'b1}} : pick_pos[choice-1];
+    end
+  end
+
+  assign pick_end = pick_end_base[pick_end_last] + pick_end_pos[pick_end_last];
+
+  wire [TAG_W-1:0] pick_own_pos = (pick_own_last == 3'd0) ? {TAG_W{1'b1}} :
+      pick_pos[pick_own_last[RANK_W-1:0]-2'd1];
 
   assign pick_hit = pick_own_hit;
-  assign pick_tag = pick_ptr + pick_own_offset;
-
-  // ---------------------------------------------------------------- leaf results
-  wire [RANK_W-1:0] pick_last = pick_group[RANK_W-1:0] - 2'd1;
-  wire pick_all_hit = pick_group <= pick_changes;
-  wire [COUNT_W-1:0] pick_end_extra = pick_group - pick_changes;
-  wire [TAG_W-1:0] pick_end_offset = pick_all_hit ?
-      pick_pos[pick_last] + {{TAG_W - 1{1'b0}}, 1'b1} :
-      pick_after + {{TAG_W - COUNT_W{1'b0}}, pick_end_extra};
-
-  assign pick_end = pick_ptr + pick_end_offset;
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < TAKES; slot = slot + 1) begin : g_take
-      assign pick_take_valid[slot] = pick_found[slot] & (slot < pick_group);
-      assign pick_take_tag[slot*TAG_W+:TAG_W] = pick_ptr + pick_pos[slot];
-    end
-  endgenerate
+  assign pick_tag = pick_ptr + {{TAG_W - COUNT_W{1'b0}}, pick_rank_wide} -
+      {{TAG_W - COUNT_W{1'b0}}, pick_own_last} + {{TAG_W - 1{1'b0}}, 1'b1} + pick_own_pos;
 
 endmodule

@@ -389,11 +389,11 @@ int main(int argc, char** argv) {
       long trial = rel / race_period, step = rel % race_period;
       int offset = static_cast<int>(trial % 8) - 2;
       int tag = static_cast<int>((trial * 7) % kTags);
-      // Other picks stay out of the race leaf's bank, so the race picks are
-      // always ready.
+      // Other traffic stays out of the race leaf's bank, so the race picks
+      // are always ready and the race arrivals never wait behind others.
       for (int lane = 0; lane < kLanes; ++lane) {
         if (pl[lane] % kBanks == race_leaf % kBanks) pv[lane] = false;
-        if (al[lane] == race_leaf) av[lane] = false;
+        if (al[lane] % kBanks == race_leaf % kBanks) av[lane] = false;
       }
       if (step == 0 || step == 4 + offset) {
         av[3] = true;
