@@ -14,6 +14,7 @@
 #include "tb_errors.h"
 #include "tb_fabric.h"
 #include "tb_review.h"
+#include "tb_pick.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -78,6 +79,12 @@ int main(int argc, char** argv) {
       {"wrap", tb::test_wrap},
       {"commit_elephant", tb::test_commit_elephant},
       {"scrub_saturate", tb::test_scrub_saturate},
+      {"pick_dr5", tb::test_pick_dr5},
+      {"pick_queued", tb::test_pick_queued},
+      {"pick_queue_fill", tb::test_pick_queue_fill},
+      {"pick_four", tb::test_pick_four},
+      {"pick_init", tb::test_pick_init},
+      {"tol_parity", tb::test_tol_parity},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
