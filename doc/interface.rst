@@ -460,15 +460,6 @@ and visits every row of every bank. A pass that sees a fourth advance before
 it finishes is counted in SCRUB_OVR, so two passes in a row span at most
 seven periods. The scrub skips an entry with a parity error.
 
-Each bank is scrubbed one row at a time, and a row waits for at most one scrub
-cycle. A pass therefore takes at most 1,040 cycles under any arrival load, as
-long as no bank is read by both tiles in six cycles in a row. SCRUB_OVR then
-stays zero whenever 3 x AGE_PERIOD x 1,024 ns is longer than 1,043 clock
-periods. At a CLK_PERIOD of 3.125 ns (320 MHz) this holds for every AGE_PERIOD
-of 2 or more. With AGE_PERIOD 1 it holds only for clock periods below 2.94 ns,
-so at 320 MHz a column that takes an arrival in nearly every cycle can
-overrun. A bank that both tiles read in every cycle is not scrubbed at all.
-
 An entry with a parity error reads as 0 and is counted in CTB_PERR, once per
 row read that finds one.
 
@@ -482,6 +473,17 @@ that is still waiting replaces the waiting value in place. Any other write is
 added when fewer than four wait, and is otherwise dropped, counted in
 CTB_DROP and raises its interrupt. A write made to the macro in cycle c is
 seen by row reads in cycle c+1 and later.
+
+Each bank is scrubbed one row at a time, and a row waits for at most one scrub
+cycle. A pass therefore takes at most 1,040 cycles under any arrival load, as
+long as no bank is read by both tiles in six cycles in a row. SCRUB_OVR then
+stays zero whenever three age periods (3 x AGE_PERIOD x 1.024 us) are longer
+than 1,040 clock periods. At a CLK_PERIOD of 3.125 ns (320 MHz) this holds for
+every AGE_PERIOD of 2 or more. With AGE_PERIOD 1 it holds only for clock
+periods below 2.95 ns, so at 320 MHz a column that takes an arrival in nearly
+every cycle can overrun. A bank that both tiles read in every cycle is not
+scrubbed at all. The pass time is asserted in every simulation of the table,
+and ``make test-ctb_saturate`` holds one column at saturation for 100 epochs.
 
 An init starting in cycle F clears the table. Reads up to cycle F+7 see the
 old contents, writes that would enter a queue in cycles F+8 to F+135 are

@@ -217,6 +217,8 @@ module asl_ctb_scrub_sva (
     rst_n,
     ctb_clr_q,
     ctb_run_q,
+    ctb_pass_start,
+    ctb_tile_hit,
     ctb_scrub_rd_en,
     ctb_scrub_wr_en,
     ctb_scrub_ovr_q
@@ -231,6 +233,8 @@ module asl_ctb_scrub_sva (
   input logic rst_n;
   input logic ctb_clr_q;
   input logic ctb_run_q;
+  input logic ctb_pass_start;
+  input logic [PORTS-1:0] ctb_tile_hit;
   input logic [PORTS-1:0] ctb_scrub_rd_en;
   input logic [MACROS-1:0] ctb_scrub_wr_en;
   input logic ctb_scrub_ovr_q;
@@ -251,6 +255,42 @@ module asl_ctb_scrub_sva (
   a_overrun_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ctb_scrub_ovr_q |=> !ctb_scrub_ovr_q);
 
+  // ---------------------------------------------------------------- pass time
+  // A pass ends within 1,040 cycles under any arrival load unless some bank
+  // was read by both tiles in six cycles in a row.
+  localparam PASS_LIMIT = 1040;
+  localparam STREAK_LIMIT = 6;
+
+  int pass_cycles;
+  int streak[ASL_CTB_BANKS];
+  logic starved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_cycles <= 0;
+      starved <= 1'b0;
+      for (int bank = 0; bank < ASL_CTB_BANKS; bank++) streak[bank] <= 0;
+    end else if (ctb_pass_start) begin
+      pass_cycles <= 0;
+      starved <= 1'b0;
+      for (int bank = 0; bank < ASL_CTB_BANKS; bank++) streak[bank] <= 0;
+    end else if (ctb_run_q) begin
+      pass_cycles <= pass_cycles + 1;
+      for (int bank = 0; bank < ASL_CTB_BANKS; bank++) begin
+        if (ctb_tile_hit[bank] && ctb_tile_hit[ASL_CTB_BANKS+bank]) begin
+          streak[bank] <= streak[bank] + 1;
+          if (streak[bank] + 1 >= STREAK_LIMIT) starved <= 1'b1;
+        end else begin
+          streak[bank] <= 0;
+        end
+      end
+    end
+  end
+
+  a_pass_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctb_run_q && !starved |-> pass_cycles < PASS_LIMIT);
+
 endmodule
 
 bind asl_ctb_scrub asl_ctb_scrub_sva u_scrub_sva (
@@ -258,6 +298,8 @@ bind asl_ctb_scrub asl_ctb_scrub_sva u_scrub_sva (
     .rst_n          (rst_n),
     .ctb_clr_q      (ctb_clr_q),
     .ctb_run_q      (ctb_run_q),
+    .ctb_pass_start (ctb_pass_start),
+    .ctb_tile_hit   (ctb_tile_hit),
     .ctb_scrub_rd_en(ctb_scrub_rd_en),
     .ctb_scrub_wr_en(ctb_scrub_wr_en),
     .ctb_scrub_ovr_q(ctb_scrub_ovr_q)

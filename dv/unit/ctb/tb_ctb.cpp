@@ -218,9 +218,13 @@ static Settings settings_for(const std::string& mode) {
     s.cycles = 400000;
     s.epoch_period = 330;
   } else if (mode == "saturate") {
-    // One column takes an arrival in every cycle for about 100 epochs, so
-    // only the scrub cycles can rewrite it. Three advances take 1,200 cycles
-    // or more, above the longest pass of 1,040 cycles.
+    // Two columns take an arrival in every cycle for about 100 epochs, so
+    // only the scrub cycles can rewrite them. Three advances take 1,140
+    // cycles or more, above the longest pass of 1,040 cycles.
+    s.cycles = 40000;
+    s.epoch_period = 400;
+  } else if (mode == "read_starve") {
+    // Both tiles read one bank in every cycle, so its scrub finds no read.
     s.cycles = 40000;
     s.epoch_period = 400;
   } else if (mode == "overrun") {
@@ -334,15 +338,18 @@ int main(int argc, char** argv) {
         w.valid = pct(part == 2 ? 70 : set.write_pct);
         w.leaf = row * kBanks + q_bank;
         w.tag = q_col * 8 + path;
-      } else if (set.mode == "saturate" && lane == 0) {
-        // Sweep every entry of the column with a live metric, then hammer two
-        // keys of its last row, and start over every 16 epochs.
-        long window = static_cast<long>(kStampWrap) * set.epoch_period;
-        long step = ((phase % window) + window) % window;
-        int key = step < 1200 ? static_cast<int>(step % (kRows * 8)) : 127 * 8 + (step & 1);
+      } else if (set.mode == "saturate" && lane < 2) {
+        // Lanes 0 and 1 each keep one column of the bank busy in every cycle.
+        // After every advance one of their 16 paths takes a live metric in
+        // each row, so that every pass from the eighth epoch on finds each
+        // row aged in a busy column and needs a scrub cycle for it.
+        long step = cycle - last_advance;
+        int k = static_cast<int>(epoch % 16);
+        bool sweep = step < kRows && lane == k / 8;
+        int row = sweep ? static_cast<int>(step) : kRows - 1 - static_cast<int>(step & 1);
         w.valid = true;
-        w.leaf = (key / 8) * kBanks + q_bank;
-        w.tag = q_col * 8 + key % 8;
+        w.leaf = row * kBanks + q_bank;
+        w.tag = (q_col + lane) * 8 + (sweep ? k % 8 : 7);
         w.metric = 1 + static_cast<int>(rng() % 7);
       } else if (set.mode == "race") {
         // Aim at the rows that the scrub engines visit just after an advance.
@@ -358,7 +365,8 @@ int main(int argc, char** argv) {
         w.tag = set.tag_pool ? tags[rng() % tags.size()] : static_cast<int>(rng() % kUplinks);
       }
       // same entry as an earlier lane now and then
-      if (lane > 0 && pct(10)) {
+      bool busy_lane = set.mode == "saturate" && lane < 2;
+      if (lane > 0 && !busy_lane && pct(10)) {
         int other = static_cast<int>(rng() % lane);
         w.leaf = writes[other].leaf;
         w.tag = writes[other].tag;
@@ -372,10 +380,11 @@ int main(int argc, char** argv) {
     int rd_leaf[kTiles];
     for (int tile = 0; tile < kTiles; ++tile) {
       rd_en[tile] = pct(set.read_pct);
-      if (set.mode == "saturate") {
-        // tile 0 on the saturated bank, tile 1 anywhere
+      if (set.mode == "saturate" || set.mode == "read_starve") {
+        // tile 0 on the saturated bank, tile 1 anywhere or on the same bank
         int row = static_cast<int>(rng() % kRows);
-        rd_leaf[tile] = tile == 0 ? row * kBanks + q_bank : static_cast<int>(rng() % kLeaves);
+        bool same = tile == 0 || set.mode == "read_starve";
+        rd_leaf[tile] = same ? row * kBanks + q_bank : static_cast<int>(rng() % kLeaves);
       } else if (set.mode == "race") {
         long step = cycle - last_advance;
         int row = static_cast<int>((step / 2 + static_cast<long>(rng() % 5) - 2) & (kRows - 1));
@@ -546,7 +555,7 @@ int main(int argc, char** argv) {
     printf("no parity error was read back\n");
     ok = false;
   }
-  if (set.mode == "saturate" && model.wrapped_reads == 0) {
+  if ((set.mode == "saturate" || set.mode == "read_starve") && model.wrapped_reads == 0) {
     printf("no metric past the stamp wrap was read back\n");
     ok = false;
   }

@@ -10,9 +10,9 @@ CTB_DEPS := $(CTB_RTL) rtl/include/asl_defs.vh dv/sva/asl_ctb_sva.sv \
 CTB_RUN  := +verilator+rand+reset+2
 
 UNIT_TESTS += test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun \
-              test-ctb_saturate
+              test-ctb_saturate test-ctb_read_starve
 .PHONY: test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun \
-        test-ctb_saturate
+        test-ctb_saturate test-ctb_read_starve
 
 $(CTB_BIN): $(CTB_DEPS)
 	@mkdir -p $(CTB_DIR)
@@ -43,3 +43,7 @@ test-ctb_overrun: $(CTB_BIN)
 test-ctb_saturate: $(CTB_BIN)
 	@dv/scripts/run_test.sh $(BUILD)/results ctb_saturate 240 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+36 +mode=saturate +seed=36
+
+test-ctb_read_starve: $(CTB_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_read_starve 240 $(CTB_BIN) \
+	  $(CTB_RUN) +verilator+seed+37 +mode=read_starve +seed=37
