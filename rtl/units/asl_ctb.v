@@ -374,22 +374,27 @@ module asl_ctb (
   endgenerate
 
   // ---------------------------------------------------------------- tile rows
-  // Each decoder ages its row against its own copy of the read cycle's epoch.
   reg [ASL_TILES-1:0] ctb_rd_en_s9;
   reg [ASL_TILES*BANK_W-1:0] ctb_rd_bank_s9;
-  (* keep *) reg [ASL_TILES*ASL_RMT_STAMP_W-1:0] ctb_epoch_s9;
+  reg [ASL_TILES*ASL_RMT_STAMP_W-1:0] ctb_epoch_s9;
   wire [ASL_TILES-1:0] ctb_row_perr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctb_rd_en_s9   <= {ASL_TILES{1'b0}};
       ctb_rd_bank_s9 <= {ASL_TILES * BANK_W{1'b0}};
-      ctb_epoch_s9   <= {ASL_TILES * ASL_RMT_STAMP_W{1'b0}};
     end else begin
       ctb_rd_en_s9   <= sel_rd_en_s8;
       ctb_rd_bank_s9 <= ctb_tile_bank;
-      ctb_epoch_s9   <= {ASL_TILES{age_rmt_epoch}};
     end
+  end
+
+  // Each decoder ages its row against its own copy of the read cycle's
+  // epoch. The copies are kept apart in synthesis to split the fan-out.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctb_epoch_s9 <= {ASL_TILES * ASL_RMT_STAMP_W{1'b0}};
+    else ctb_epoch_s9 <= {ASL_TILES{age_rmt_epoch}};
   end
 
   generate

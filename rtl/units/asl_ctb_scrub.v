@@ -110,7 +110,7 @@ module asl_ctb_scrub (
       reg [ASL_CTB_COLS*PATH_W-1:0] ctb_kill_path_q;
       reg [ASL_CTB_COLS*ENTRIES-1:0] ctb_mask_q;
       reg [ASL_CTB_ROW_W-1:0] ctb_wr_row_q;
-      (* keep *) reg [ASL_RMT_STAMP_W-1:0] ctb_rd_epoch_q;
+      reg [ASL_RMT_STAMP_W-1:0] ctb_rd_epoch_q;
 
       // read port choice
       wire ctb_free0 = ~ctb_tile_hit[bank];
@@ -174,7 +174,8 @@ module asl_ctb_scrub (
 
       assign ctb_bank_idle[bank] = ~ctb_active_q & ~ctb_rd_q & ~(|ctb_mask_q);
 
-      // epoch of the read cycle, one copy a bank
+      // Epoch of the read cycle, one copy a bank, kept apart in synthesis.
+      (* keep *)
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) ctb_rd_epoch_q <= {ASL_RMT_STAMP_W{1'b0}};
         else ctb_rd_epoch_q <= age_rmt_epoch;
