@@ -483,7 +483,8 @@ every AGE_PERIOD of 2 or more. With AGE_PERIOD 1 it holds only for clock
 periods below 2.95 ns, so at 320 MHz a column that takes an arrival in nearly
 every cycle can overrun. A bank that both tiles read in every cycle is not
 scrubbed at all. The pass time is asserted in every simulation of the table,
-and ``make test-ctb_saturate`` holds one column at saturation for 100 epochs.
+and ``make test-ctb_saturate`` holds two columns of one bank at saturation for
+100 epochs.
 
 An init starting in cycle F clears the table. Reads up to cycle F+7 see the
 old contents, writes that would enter a queue in cycles F+8 to F+135 are
