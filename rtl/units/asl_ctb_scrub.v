@@ -105,11 +105,9 @@ module asl_ctb_scrub (
       reg ctb_active_q;
       reg ctb_rd_q;
       reg ctb_rd_copy_q;
-      reg [ASL_CTB_ROW_W-1:0] ctb_rd_row_q;
       reg [ASL_CTB_COLS-1:0] ctb_kill_valid_q;
       reg [ASL_CTB_COLS*PATH_W-1:0] ctb_kill_path_q;
       reg [ASL_CTB_COLS*ENTRIES-1:0] ctb_mask_q;
-      reg [ASL_CTB_ROW_W-1:0] ctb_wr_row_q;
       reg [ASL_RMT_STAMP_W-1:0] ctb_rd_epoch_q;
 
       // read port choice
@@ -121,7 +119,7 @@ module asl_ctb_scrub (
       assign ctb_scrub_rd_en[bank] = ctb_want & ctb_free0;
       assign ctb_scrub_rd_en[ASL_CTB_BANKS+bank] = ctb_want & ~ctb_free0 & ctb_free1;
       assign ctb_scrub_rd_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_row_q;
-      assign ctb_scrub_wr_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_wr_row_q;
+      assign ctb_scrub_wr_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_row_q;
 
       // row data of the copy that was read
       wire [ROW_W-1:0] ctb_data0 = ctb_rdata[bank*ROW_W+:ROW_W];
@@ -132,7 +130,7 @@ module asl_ctb_scrub (
       wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_kill;
       wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_cancel;
       wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_written;
-      wire [ASL_CTB_COLS-1:0] ctb_hit_read;
+      wire [ASL_CTB_COLS-1:0] ctb_same_row;
 
       for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_col
         localparam MACRO = bank * ASL_CTB_COLS + col;
@@ -145,13 +143,14 @@ module asl_ctb_scrub (
         wire [ENTRIES-1:0] ctb_pending = ctb_mask_q[col*ENTRIES+:ENTRIES];
         wire ctb_port_free = ~ctb_head & ~ctb_clr_q;
 
-        // Macro writes after the read cancel the rewrite of their entry.
-        assign ctb_hit_read[col] = ctb_head & (ctb_col_row == ctb_row_q);
+        // Macro writes from the read cycle on cancel the rewrite of their
+        // entry. One compare serves the read, the data and the write cycles,
+        // because the row pointer holds until the row is done.
+        assign ctb_same_row[col] = ctb_head & (ctb_col_row == ctb_row_q);
         assign ctb_kill[col*ENTRIES+:ENTRIES] =
-            ({ENTRIES{ctb_head & (ctb_col_row == ctb_rd_row_q)}} & ctb_head_bit) |
+            ({ENTRIES{ctb_same_row[col]}} & ctb_head_bit) |
             ({ENTRIES{ctb_kill_valid_q[col]}} & ctb_kill_bit);
-        assign ctb_cancel[col*ENTRIES+:ENTRIES] =
-            {ENTRIES{ctb_head & (ctb_col_row == ctb_wr_row_q)}} & ctb_head_bit;
+        assign ctb_cancel[col*ENTRIES+:ENTRIES] = {ENTRIES{ctb_same_row[col]}} & ctb_head_bit;
 
         // Rewrites use the cycles in which the queue leaves the port idle,
         // which include every scrub cycle.
@@ -174,6 +173,11 @@ module asl_ctb_scrub (
 
       assign ctb_bank_idle[bank] = ~ctb_active_q & ~ctb_rd_q & ~(|ctb_mask_q);
 
+      // row done: nothing to rewrite, or the last rewrite goes out
+      wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_rewrite = ctb_need & ~ctb_kill;
+      wire [ASL_CTB_COLS*ENTRIES-1:0] ctb_left = ctb_mask_q & ~ctb_cancel & ~ctb_written;
+      wire ctb_row_done = ctb_rd_q ? ~(|ctb_rewrite) : (|ctb_mask_q) & ~(|ctb_left);
+
       // Epoch of the read cycle, one copy a bank, kept apart in synthesis.
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
@@ -187,11 +191,9 @@ module asl_ctb_scrub (
           ctb_active_q     <= 1'b0;
           ctb_rd_q         <= 1'b0;
           ctb_rd_copy_q    <= 1'b0;
-          ctb_rd_row_q     <= {ASL_CTB_ROW_W{1'b0}};
           ctb_kill_valid_q <= {ASL_CTB_COLS{1'b0}};
           ctb_kill_path_q  <= {ASL_CTB_COLS * PATH_W{1'b0}};
           ctb_mask_q       <= {ASL_CTB_COLS * ENTRIES{1'b0}};
-          ctb_wr_row_q     <= {ASL_CTB_ROW_W{1'b0}};
         end else if (ctb_clr_q) begin
           ctb_active_q <= 1'b0;
           ctb_rd_q     <= 1'b0;
@@ -202,23 +204,21 @@ module asl_ctb_scrub (
           if (ctb_pass_start) begin
             ctb_row_q    <= {ASL_CTB_ROW_W{1'b0}};
             ctb_active_q <= 1'b1;
-          end else if (ctb_issue) begin
+          end else if (ctb_row_done) begin
             ctb_row_q    <= ctb_row_q + {{ASL_CTB_ROW_W - 1{1'b0}}, 1'b1};
             ctb_active_q <= ctb_row_q != LAST_ROW;
           end
 
           if (ctb_issue) begin
             ctb_rd_copy_q    <= ~ctb_free0;
-            ctb_rd_row_q     <= ctb_row_q;
-            ctb_kill_valid_q <= ctb_hit_read;
+            ctb_kill_valid_q <= ctb_same_row;
             ctb_kill_path_q  <= ctb_head_path[bank*ASL_CTB_COLS*PATH_W+:ASL_CTB_COLS*PATH_W];
           end
 
           if (ctb_rd_q) begin
-            ctb_mask_q   <= ctb_need & ~ctb_kill;
-            ctb_wr_row_q <= ctb_rd_row_q;
+            ctb_mask_q <= ctb_need & ~ctb_kill;
           end else begin
-            ctb_mask_q <= ctb_mask_q & ~ctb_cancel & ~ctb_written;
+            ctb_mask_q <= ctb_left;
           end
         end
       end
