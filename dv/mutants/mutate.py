@@ -4,7 +4,8 @@
 # ============================================================================
 """Mutant table tool.
 
-draw N:   append N rows drawn with shuf from the unit RTL, half from control lines
+draw N [SEED [FILE...]]: append N rows drawn with shuf from the unit RTL (or
+          from the named files only), half from control lines
 apply ID DIR: write the mutated copy of the row's file into DIR (a tree copy)
 list UNITS: print the row ids of the given units, waived rows left out
 rows UNITS: count the raw table lines of the given units less the waived ones
@@ -120,10 +121,12 @@ def unit_of(path):
     return match.group(1) if match else None
 
 
-def candidates():
+def candidates(only=None):
     control, data = [], []
     files = sorted(f for f in os.listdir("rtl/units") if f.endswith(".v"))
     for name in files:
+        if only and os.path.join("rtl/units", name) not in only:
+            continue
         path = os.path.join("rtl/units", name)
         for number, text in enumerate(open(path), 1):
             body = text.split("//")[0]
@@ -164,9 +167,10 @@ def make_row(ident, entry, kind, tests):
         if applies(operator, pattern, body[start:]):
             new = body[:start] + re.sub(pattern, replacement, body[start:], count=1) + text[len(body):]
             unit = unit_of(path)
+            stem = os.path.basename(path)[len("asl_"):-len(".v")]
             return {"id": ident, "unit": unit, "file": path, "line": number, "class": kind,
                     "operator": operator, "old": text.strip(), "new": new.strip(),
-                    "test": tests.get(unit, ""), "status": "not run"}
+                    "test": tests.get(stem, tests.get(unit, "")), "status": "not run"}
     return None
 
 
@@ -179,10 +183,10 @@ def load_tests():
     return tests
 
 
-def draw(count, seed):
+def draw(count, seed, only=None):
     rows = read_table() if os.path.exists(TABLE) else []
     taken = {(r["file"], r["line"]) for r in rows}
-    control, data = candidates()
+    control, data = candidates(only)
     control = [e for e in control if tuple(e.rsplit(":", 1)) not in taken]
     data = [e for e in data if tuple(e.rsplit(":", 1)) not in taken]
     tests = load_tests()
@@ -215,7 +219,7 @@ def apply(ident, tree):
 def main():
     command = sys.argv[1] if len(sys.argv) > 1 else ""
     if command == "draw":
-        draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else "asansol")
+        draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else "asansol", set(sys.argv[4:]))
     elif command == "apply":
         apply(sys.argv[2], sys.argv[3])
     elif command == "list":
