@@ -104,13 +104,14 @@ module asl_top (
   );
 
   // ---------------------------------------------------------------- nets
-  wire csr_cong_en;
+  wire [ASL_LANES-1:0] csr_cong_en_lane;
   wire [ASL_LEAF_W-1:0] csr_leaf_id;
   wire [ASL_HASH_W-1:0] csr_seed0;
   wire [ASL_HASH_W-1:0] csr_seed1;
   wire [ASL_PERIOD_W-1:0] csr_clk_period;
   wire [ASL_QUANT_W-1:0] csr_quantum;
   wire [ASL_TS_W-1:0] csr_gap;
+  wire [ASL_LANES*ASL_TS_W-1:0] csr_gap_lane;
   wire [ASL_UPLINKS-1:0] csr_admin_down;
   wire [ASL_DRE_SHIFT_W-1:0] csr_dre_shift;
   wire [ASL_DRE_THRESHOLDS*ASL_DRE_THR_W-1:0] csr_dre_thr;
@@ -138,6 +139,9 @@ module asl_top (
   wire age_seed_load;
   wire age_clr_en;
   wire [ASL_FLT_ROW_W-1:0] age_clr_row;
+  wire [ASL_LANES-1:0] age_clr_lane;
+  wire [ASL_LANES*ASL_FLT_BANKS-1:0] age_clr_bank;
+  wire [ASL_LANES*ASL_FLT_ROW_W-1:0] age_clr_lane_row;
   wire [ASL_RMT_STAMP_W-1:0] age_rmt_epoch;
   wire age_ev_init_done;
 
@@ -214,13 +218,14 @@ module asl_top (
       .prdata          (prdata),
       .pslverr         (pslverr),
       .irq             (irq),
-      .csr_cong_en     (csr_cong_en),
+      .csr_cong_en_lane(csr_cong_en_lane),
       .csr_leaf_id     (csr_leaf_id),
       .csr_seed0       (csr_seed0),
       .csr_seed1       (csr_seed1),
       .csr_clk_period  (csr_clk_period),
       .csr_quantum     (csr_quantum),
       .csr_gap         (csr_gap),
+      .csr_gap_lane    (csr_gap_lane),
       .csr_admin_down  (csr_admin_down),
       .csr_dre_shift   (csr_dre_shift),
       .csr_dre_thr     (csr_dre_thr),
@@ -272,6 +277,9 @@ module asl_top (
       .age_seed_load   (age_seed_load),
       .age_clr_en      (age_clr_en),
       .age_clr_row     (age_clr_row),
+      .age_clr_lane    (age_clr_lane),
+      .age_clr_bank    (age_clr_bank),
+      .age_clr_lane_row(age_clr_lane_row),
       .age_rmt_epoch   (age_rmt_epoch),
       .age_ev_init_done(age_ev_init_done)
   );
@@ -344,9 +352,10 @@ module asl_top (
           .age_now_q        (age_now_q),
           .age_init_busy    (age_init_busy),
           .age_window       (age_window),
-          .csr_gap          (csr_gap),
-          .csr_cong_en      (csr_cong_en),
-          .chg_snap         (chg_snap),
+          .csr_gap          (csr_gap_lane[lane*ASL_TS_W+:ASL_TS_W]),
+          .csr_cong_en      (csr_cong_en_lane[lane]),
+          .uplink_up        (uplink_up),
+          .csr_admin_down   (csr_admin_down),
           .lane_flt_valid_s3(lane_flt_valid_s3[lane]),
           .lane_index_s3    (lane_index_s3[lane*ASL_FLT_INDEX_W+:ASL_FLT_INDEX_W]),
           .flt_entry_s8     (flt_entry_s8[lane*ASL_ENT_W+:ASL_ENT_W]),
@@ -387,9 +396,10 @@ module asl_top (
             .lane_wr_en_s15   (lane_wr_en_s15[lane]),
             .lane_wr_entry_s15(lane_wr_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .age_now_q        (age_now_q),
-            .csr_gap          (csr_gap),
-            .age_clr_en       (age_clr_en),
-            .age_clr_row      (age_clr_row),
+            .csr_gap          (csr_gap_lane[lane*ASL_TS_W+:ASL_TS_W]),
+            .age_clr_en       (age_clr_lane[lane]),
+            .age_clr_bank     (age_clr_bank[lane*ASL_FLT_BANKS+:ASL_FLT_BANKS]),
+            .age_clr_row      (age_clr_lane_row[lane*ASL_FLT_ROW_W+:ASL_FLT_ROW_W]),
             .flt_events       (flt_events[lane*ASL_FEV_W+:ASL_FEV_W]),
             .flt_wr_count     (flt_wr_count[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W])
         );
@@ -489,6 +499,8 @@ module asl_top (
         csr_dre_shift,
         csr_dre_thr,
         csr_speed,
+        age_clr_en,
+        age_clr_row,
         age_rmt_epoch,
         chg_live_s10,
         lane_tile_req_s8,
@@ -529,12 +541,16 @@ module asl_top (
     end
   endgenerate
 
-  // Without flowlets and congestion tables nothing is cleared by an init.
+  // Without flowlets nothing reads the clear copies of the lanes.
   generate
     if (ASL_FLOWLET == 0) begin : g_no_clear
-      wire unused_clear = ^{age_clr_en, age_clr_row};
+      wire unused_clear = ^{age_clr_lane, age_clr_bank, age_clr_lane_row};
     end
   endgenerate
+
+  // Each lane registers its own snapshot, so the group tables' copy stays
+  // inside asl_chg.
+  wire unused_snap = ^chg_snap;
 
   // ---------------------------------------------------------------- feedback picks
   asl_fbtx u_fbtx (

@@ -12,6 +12,9 @@ module asl_age_sva (
     input wire        age_seed_load,
     input wire        age_clr_en,
     input wire [10:0] age_clr_row,
+    input wire [ 3:0] age_clr_lane,
+    input wire [31:0] age_clr_bank,
+    input wire [43:0] age_clr_lane_row,
     input wire [ 3:0] age_rmt_epoch,
     input wire        age_ev_init_done
 );
@@ -48,6 +51,11 @@ module asl_age_sva (
   a_clr_next_row :
   assert property (age_clr_en && $past(age_clr_en) |-> age_clr_row == $past(age_clr_row) + 11'd1);
 
+  a_clr_copies :
+  assert property (age_clr_lane == {ASL_LANES{age_clr_en}}
+      && age_clr_bank == {ASL_LANES * ASL_FLT_BANKS{age_clr_en}}
+      && age_clr_lane_row == {ASL_LANES{age_clr_row}});
+
   a_clr_last_row :
   assert property ($fell(age_clr_en) |-> $past(age_clr_row) == {ASL_FLT_ROW_W{1'b1}});
 
@@ -77,6 +85,9 @@ bind asl_age asl_age_sva u_age_sva (
     .age_seed_load   (age_seed_load),
     .age_clr_en      (age_clr_en),
     .age_clr_row     (age_clr_row),
+    .age_clr_lane    (age_clr_lane),
+    .age_clr_bank    (age_clr_bank),
+    .age_clr_lane_row(age_clr_lane_row),
     .age_rmt_epoch   (age_rmt_epoch),
     .age_ev_init_done(age_ev_init_done)
 );

@@ -20,6 +20,9 @@ module asl_csr_sva (
     input wire [23:0] csr_clk_period,
     input wire [ 3:0] csr_quantum,
     input wire [11:0] csr_gap,
+    input wire [47:0] csr_gap_lane,
+    input wire        csr_ctrl_rd,
+    input wire [ 3:0] csr_cong_en_lane,
     input wire        csr_flush,
     input wire        csr_win_req,
     input wire        csr_win_write,
@@ -112,6 +115,12 @@ module asl_csr_sva (
   a_gap_legal :
   assert property (csr_gap != {ASL_TS_W{1'b0}} && csr_gap <= ASL_GAP_MAX);
 
+  a_gap_copies :
+  assert property (csr_gap_lane == {ASL_LANES{csr_gap}});
+
+  a_cong_en_copies :
+  assert property (csr_cong_en_lane == {ASL_LANES{csr_ctrl_rd}});
+
   // ---------------------------------------------------------------- interrupt
   a_irq_level :
   assert property (irq == $past(|(csr_irq_status_q & csr_irq_enable_q)));
@@ -136,6 +145,9 @@ bind asl_csr asl_csr_sva u_csr_sva (
     .csr_clk_period  (csr_clk_period),
     .csr_quantum     (csr_quantum),
     .csr_gap         (csr_gap),
+    .csr_gap_lane    (csr_gap_lane),
+    .csr_ctrl_rd     (csr_ctrl_rd),
+    .csr_cong_en_lane(csr_cong_en_lane),
     .csr_flush       (csr_flush),
     .csr_win_req     (csr_win_req),
     .csr_win_write   (csr_win_write),

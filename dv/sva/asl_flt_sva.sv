@@ -8,6 +8,7 @@ module asl_flt_sva (
     lane_flt_valid_s3,
     lane_wr_en_s15,
     age_clr_en,
+    age_clr_bank,
     flt_v_q,
     flt_dep_q,
     flt_fsel_s4,
@@ -22,6 +23,8 @@ module asl_flt_sva (
     flt_drop,
     flt_wr_v_s16,
     flt_wr_idx_s16,
+    flt_bc_hit,
+    flt_bc_hit_s15,
     flt_fl_idx,
     flt_perr_s4,
     flt_rd_s4
@@ -41,6 +44,9 @@ module asl_flt_sva (
   input logic lane_flt_valid_s3;
   input logic lane_wr_en_s15;
   input logic age_clr_en;
+  input logic [BANKS-1:0] age_clr_bank;
+  input logic [FLIGHT+3:4] flt_bc_hit;
+  input logic flt_bc_hit_s15;
   input logic [FLIGHT+3:4] flt_v_q;
   input logic [8:4] flt_dep_q;
   input logic [FLIGHT+3:4] flt_fsel_s4;
@@ -87,6 +93,13 @@ module asl_flt_sva (
   // ---------------------------------------------------------------- lane contract
   a_no_lookup_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) age_clr_en |-> !lane_flt_valid_s3);
+
+  a_clr_bank_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) age_clr_bank == {BANKS{age_clr_en}});
+
+  // The registered s15 broadcast select agrees with the index compare.
+  a_bc_hit_s15 :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_bc_hit_s15 == flt_bc_hit[FLIGHT+3]);
 
   a_write_is_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) lane_wr_en_s15 |-> flt_v_q[FLIGHT+3]);
@@ -146,6 +159,9 @@ bind asl_flt asl_flt_sva #(
     .lane_flt_valid_s3(lane_flt_valid_s3),
     .lane_wr_en_s15   (lane_wr_en_s15),
     .age_clr_en       (age_clr_en),
+    .age_clr_bank     (age_clr_bank),
+    .flt_bc_hit       (flt_bc_hit),
+    .flt_bc_hit_s15   (flt_bc_hit_s15),
     .flt_v_q          (flt_v_q),
     .flt_dep_q        (flt_dep_q),
     .flt_fsel_s4      (flt_fsel_s4),

@@ -8,8 +8,8 @@ module asl_hash_sva (
     input logic            age_seed_load,
     input logic [     3:0] lane_valid_s1,
     input logic [     3:0] hash_valid_s2,
-    input logic [    31:0] seed0_term,
-    input logic [    31:0] seed1_term,
+    input logic [4*32-1:0] seed0_term,
+    input logic [4*32-1:0] seed1_term,
     input logic [4*32-1:0] hash_h0_s3,
     input logic [4*32-1:0] hash_h1_s3
 );
@@ -30,8 +30,8 @@ module asl_hash_sva (
   logic [LANES-1:0] sva_valid_s1_q;
   logic [LANES-1:0] sva_valid_s2_q;
   logic sva_load_q;
-  logic [HASH_W-1:0] sva_seed0_q;
-  logic [HASH_W-1:0] sva_seed1_q;
+  logic [LANES*HASH_W-1:0] sva_seed0_q;
+  logic [LANES*HASH_W-1:0] sva_seed1_q;
   logic [LANES*HASH_W-1:0] sva_h0_q;
   logic [LANES*HASH_W-1:0] sva_h1_q;
 
@@ -54,6 +54,13 @@ module asl_hash_sva (
   a_seed_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_running_q && !sva_load_q |-> seed0_term == sva_seed0_q && seed1_term == sva_seed1_q);
+
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_copy
+    a_seed_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seed0_term[lane*HASH_W+:HASH_W] == seed0_term[HASH_W-1:0]
+        && seed1_term[lane*HASH_W+:HASH_W] == seed1_term[HASH_W-1:0]);
+  end
 
   // ---------------------------------------------------------------- idle lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane

@@ -88,6 +88,10 @@ module asl_sel_tile_sva (
     sel_vld_s10,
     sel_vld_s11,
     sel_value_s10,
+    sel_lane_s10,
+    sel_lane_hot_s10,
+    sel_live_s10,
+    sel_tie_s10,
     sel_tie_s11,
     sel_found_s11,
     sel_path_s11,
@@ -96,12 +100,18 @@ module asl_sel_tile_sva (
 
   `include "asl_defs.vh"
 
+  localparam SEL_LANE_W = $clog2(ASL_LANES);
+
   input logic clk;
   input logic rst_n;
   input logic sel_vld_s9;
   input logic sel_vld_s10;
   input logic sel_vld_s11;
   input logic [ASL_UPLINKS*ASL_METRIC_W-1:0] sel_value_s10;
+  input logic [SEL_LANE_W-1:0] sel_lane_s10;
+  input logic [ASL_LANES-1:0] sel_lane_hot_s10;
+  input logic [ASL_UPLINKS-1:0] sel_live_s10;
+  input logic [ASL_UPLINKS-1:0] sel_tie_s10;
   input logic [ASL_UPLINKS-1:0] sel_tie_s11;
   input logic sel_found_s11;
   input logic [ASL_UPLINK_W-1:0] sel_path_s11;
@@ -113,6 +123,30 @@ module asl_sel_tile_sva (
 
   assign rotated  = (sel_tie_s11 >> sel_ptr_q) | (sel_tie_s11 << (ASL_UPLINKS - sel_ptr_q));
   assign distance = sel_path_s11 - sel_ptr_q;
+
+  // Ties by the definition: live uplinks whose value equals the smallest
+  // live value.
+  logic [ASL_UPLINKS-1:0] ref_tie;
+  logic [ASL_METRIC_W-1:0] ref_min;
+
+  always_comb begin
+    ref_min = '1;
+    for (int m = 0; m < ASL_UPLINKS; m++) begin
+      if (sel_live_s10[m] && sel_value_s10[m*ASL_METRIC_W+:ASL_METRIC_W] < ref_min)
+        ref_min = sel_value_s10[m*ASL_METRIC_W+:ASL_METRIC_W];
+    end
+    for (int m = 0; m < ASL_UPLINKS; m++) begin
+      ref_tie[m] = sel_live_s10[m] && sel_value_s10[m*ASL_METRIC_W+:ASL_METRIC_W] == ref_min;
+    end
+  end
+
+  // ---------------------------------------------------------------- s10 minimum
+  a_lane_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_vld_s10 |-> sel_lane_hot_s10 == ASL_LANES'(1) << sel_lane_s10);
+
+  a_ties_minimal :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_vld_s10 |-> sel_tie_s10 == ref_tie);
 
   // ---------------------------------------------------------------- gated stages
   a_value_gated :
@@ -158,14 +192,18 @@ bind asl_sel asl_sel_sva u_sel_sva (
 );
 
 bind asl_sel_tile asl_sel_tile_sva u_sel_tile_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .sel_vld_s9   (sel_vld_s9),
-    .sel_vld_s10  (sel_vld_s10),
-    .sel_vld_s11  (sel_vld_s11),
-    .sel_value_s10(sel_value_s10),
-    .sel_tie_s11  (sel_tie_s11),
-    .sel_found_s11(sel_found_s11),
-    .sel_path_s11 (sel_path_s11),
-    .sel_ptr_q    (sel_ptr_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sel_vld_s9      (sel_vld_s9),
+    .sel_vld_s10     (sel_vld_s10),
+    .sel_vld_s11     (sel_vld_s11),
+    .sel_value_s10   (sel_value_s10),
+    .sel_lane_s10    (sel_lane_s10),
+    .sel_lane_hot_s10(sel_lane_hot_s10),
+    .sel_live_s10    (sel_live_s10),
+    .sel_tie_s10     (sel_tie_s10),
+    .sel_tie_s11     (sel_tie_s11),
+    .sel_found_s11   (sel_found_s11),
+    .sel_path_s11    (sel_path_s11),
+    .sel_ptr_q       (sel_ptr_q)
 );

@@ -16,6 +16,9 @@ module asl_age (
     age_seed_load,
     age_clr_en,
     age_clr_row,
+    age_clr_lane,
+    age_clr_bank,
+    age_clr_lane_row,
     age_rmt_epoch,
     age_ev_init_done
 );
@@ -35,6 +38,9 @@ module asl_age (
   output wire age_seed_load;
   output wire age_clr_en;
   output wire [ASL_FLT_ROW_W-1:0] age_clr_row;
+  output wire [ASL_LANES-1:0] age_clr_lane;
+  output wire [ASL_LANES*ASL_FLT_BANKS-1:0] age_clr_bank;
+  output wire [ASL_LANES*ASL_FLT_ROW_W-1:0] age_clr_lane_row;
   output wire [ASL_RMT_STAMP_W-1:0] age_rmt_epoch;
   output wire age_ev_init_done;
 
@@ -128,18 +134,64 @@ module asl_age (
   end
 
   // row clear, three cycles behind the start
+  reg                     age_clr_en_next;
+  reg [ASL_FLT_ROW_W-1:0] age_clr_row_next;
+
+  always @(*) begin
+    age_clr_en_next  = age_clr_en_q;
+    age_clr_row_next = age_clr_row_q;
+    if (age_step_q == AGE_STEP_CLR) begin
+      age_clr_en_next  = 1'b1;
+      age_clr_row_next = {ASL_FLT_ROW_W{1'b0}};
+    end else if (age_clr_en_q) begin
+      age_clr_en_next  = (age_clr_row_q != AGE_ROW_LAST);
+      age_clr_row_next = age_clr_row_q + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_clr_en_q  <= 1'b0;
       age_clr_row_q <= {ASL_FLT_ROW_W{1'b0}};
-    end else if (age_step_q == AGE_STEP_CLR) begin
-      age_clr_en_q  <= 1'b1;
-      age_clr_row_q <= {ASL_FLT_ROW_W{1'b0}};
-    end else if (age_clr_en_q) begin
-      age_clr_en_q  <= (age_clr_row_q != AGE_ROW_LAST);
-      age_clr_row_q <= age_clr_row_q + 1'b1;
+    end else begin
+      age_clr_en_q  <= age_clr_en_next;
+      age_clr_row_q <= age_clr_row_next;
     end
   end
+
+  // ---------------------------------------------------------------- clear copies
+  // The clear enable reaches the address, data and enable pins of every
+  // flowlet bank, so each bank has its own copy and each lane its own copy
+  // for the write buffer, the sweeper and the row address. All copies load
+  // with the register above, and the keep attribute stops synthesis from
+  // merging them.
+  reg [ASL_LANES-1:0] age_clr_lane_q;
+  reg [ASL_LANES*ASL_FLT_BANKS-1:0] age_clr_bank_q;
+  reg [ASL_LANES*ASL_FLT_ROW_W-1:0] age_clr_lane_row_q;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < ASL_LANES; copy = copy + 1) begin : g_clr_lane
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_clr_lane_q[copy] <= 1'b0;
+          age_clr_lane_row_q[copy*ASL_FLT_ROW_W+:ASL_FLT_ROW_W] <= {ASL_FLT_ROW_W{1'b0}};
+        end else begin
+          age_clr_lane_q[copy] <= age_clr_en_next;
+          age_clr_lane_row_q[copy*ASL_FLT_ROW_W+:ASL_FLT_ROW_W] <= age_clr_row_next;
+        end
+      end
+    end
+
+    for (copy = 0; copy < ASL_LANES * ASL_FLT_BANKS; copy = copy + 1) begin : g_clr_bank
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) age_clr_bank_q[copy] <= 1'b0;
+        else age_clr_bank_q[copy] <= age_clr_en_next;
+      end
+    end
+  endgenerate
 
   // ---------------------------------------------------------------- post-init window
   // The flag is low from the init start and is set when the tables open.
@@ -195,6 +247,9 @@ module asl_age (
   assign age_seed_load    = age_start;
   assign age_clr_en       = age_clr_en_q;
   assign age_clr_row      = age_clr_row_q;
+  assign age_clr_lane     = age_clr_lane_q;
+  assign age_clr_bank     = age_clr_bank_q;
+  assign age_clr_lane_row = age_clr_lane_row_q;
   assign age_rmt_epoch    = age_epoch_q;
   assign age_ev_init_done = age_done_q;
 

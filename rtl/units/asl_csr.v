@@ -16,13 +16,14 @@ module asl_csr (
     prdata,
     pslverr,
     irq,
-    csr_cong_en,
+    csr_cong_en_lane,
     csr_leaf_id,
     csr_seed0,
     csr_seed1,
     csr_clk_period,
     csr_quantum,
     csr_gap,
+    csr_gap_lane,
     csr_admin_down,
     csr_dre_shift,
     csr_dre_thr,
@@ -83,13 +84,14 @@ module asl_csr (
   output wire irq;
 
   // configuration
-  output wire csr_cong_en;
+  output wire [ASL_LANES-1:0] csr_cong_en_lane;
   output wire [ASL_LEAF_W-1:0] csr_leaf_id;
   output wire [ASL_HASH_W-1:0] csr_seed0;
   output wire [ASL_HASH_W-1:0] csr_seed1;
   output wire [ASL_PERIOD_W-1:0] csr_clk_period;
   output wire [ASL_QUANT_W-1:0] csr_quantum;
   output wire [ASL_TS_W-1:0] csr_gap;
+  output wire [ASL_LANES*ASL_TS_W-1:0] csr_gap_lane;
   output wire [ASL_UPLINKS-1:0] csr_admin_down;
   output wire [ASL_DRE_SHIFT_W-1:0] csr_dre_shift;
   output wire [ASL_DRE_THRESHOLDS*ASL_DRE_THR_W-1:0] csr_dre_thr;
@@ -354,10 +356,27 @@ module asl_csr (
     end
   end
 
+  // ---------------------------------------------------------------- lane copies
+  // GAP and CTRL.CONG_EN feed every lane. Each lane takes its own copy,
+  // written by the same transfer as the register, so no single flop drives
+  // all of them. The keep attribute stops synthesis from merging the copies.
+  reg [ASL_LANES*ASL_TS_W-1:0] csr_gap_lane_q;
+
+  generate
+    for (idx = 0; idx < ASL_LANES; idx = idx + 1) begin : g_gap_lane
+      (* keep *)
+      always @(posedge csr_cfg_clk or negedge rst_n) begin
+        if (!rst_n) csr_gap_lane_q[idx*ASL_TS_W+:ASL_TS_W] <= CSR_GAP_RESET;
+        else if (csr_write & csr_hit_gap) csr_gap_lane_q[idx*ASL_TS_W+:ASL_TS_W] <= csr_gap_merged;
+      end
+    end
+  endgenerate
+
   // ---------------------------------------------------------------- congestion registers
   // Registers of the congestion units read as zero and ignore writes in
   // builds without them.
   wire csr_ctrl_rd;
+  wire [ASL_LANES-1:0] csr_ctrl_lane;
   wire [ASL_DRE_SHIFT_W-1:0] csr_dre_shift_rd;
   wire [CSR_THR_NUM*ASL_DRE_THR_W-1:0] csr_dre_thr_rd;
   wire [ASL_UPLINKS*ASL_SPEED_W-1:0] csr_speed_rd;
@@ -387,6 +406,17 @@ module asl_csr (
         end
       end
 
+      reg [ASL_LANES-1:0] csr_ctrl_lane_q;
+
+      for (idx = 0; idx < ASL_LANES; idx = idx + 1) begin : g_ctrl_lane
+        (* keep *)
+        always @(posedge csr_cfg_clk or negedge rst_n) begin
+          if (!rst_n) csr_ctrl_lane_q[idx] <= 1'b0;
+          else if (csr_write & csr_hit_ctrl & pstrb[0])
+            csr_ctrl_lane_q[idx] <= pwdata[ASL_CTRL_CONG_EN];
+        end
+      end
+
       for (idx = 0; idx < CSR_THR_NUM; idx = idx + 1) begin : g_thr
         always @(posedge csr_cfg_clk or negedge rst_n) begin
           if (!rst_n)
@@ -409,12 +439,14 @@ module asl_csr (
       end
 
       assign csr_ctrl_rd       = csr_ctrl_q;
+      assign csr_ctrl_lane     = csr_ctrl_lane_q;
       assign csr_dre_shift_rd  = csr_dre_shift_q;
       assign csr_dre_thr_rd    = csr_dre_thr_q;
       assign csr_speed_rd      = csr_speed_q;
       assign csr_age_period_rd = csr_age_period_q;
     end else begin : g_no_cong
       assign csr_ctrl_rd       = 1'b0;
+      assign csr_ctrl_lane     = {ASL_LANES{1'b0}};
       assign csr_dre_shift_rd  = {ASL_DRE_SHIFT_W{1'b0}};
       assign csr_dre_thr_rd    = {CSR_THR_NUM * ASL_DRE_THR_W{1'b0}};
       assign csr_speed_rd      = {ASL_UPLINKS * ASL_SPEED_W{1'b0}};
@@ -684,13 +716,14 @@ module asl_csr (
   assign prdata           = csr_prdata_q;
   assign pslverr          = csr_pslverr_q;
   assign irq              = csr_irq_q;
-  assign csr_cong_en      = csr_ctrl_rd;
+  assign csr_cong_en_lane = csr_ctrl_lane;
   assign csr_leaf_id      = csr_leaf_q;
   assign csr_seed0        = csr_seed0_q;
   assign csr_seed1        = csr_seed1_q;
   assign csr_clk_period   = csr_clk_period_q;
   assign csr_quantum      = csr_quant_q;
   assign csr_gap          = csr_gap_q;
+  assign csr_gap_lane     = csr_gap_lane_q;
   assign csr_admin_down   = {csr_admin_hi_q, csr_admin_lo_q};
   assign csr_dre_shift    = csr_dre_shift_rd;
   assign csr_dre_thr      = csr_dre_thr_rd;

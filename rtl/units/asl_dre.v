@@ -34,29 +34,6 @@ module asl_dre (
   localparam DRE_LEVEL_W = ASL_METRIC_W;
   localparam [ASL_DRE_X_W-1:0] DRE_X_MAX = {ASL_DRE_X_W{1'b1}};
 
-  // ---------------------------------------------------------------- transmit events
-  reg [ASL_LANES-1:0] dre_tx_valid_s1;
-  reg [ASL_LANES*ASL_UPLINK_W-1:0] dre_tx_uplink_s1;
-  reg [ASL_LANES*ASL_LEN_W-1:0] dre_tx_bytes_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) dre_tx_valid_s1 <= {ASL_LANES{1'b0}};
-    else dre_tx_valid_s1 <= tx_valid;
-  end
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_tx
-      always @(posedge clk) begin
-        if (tx_valid[lane]) begin
-          dre_tx_uplink_s1[lane*ASL_UPLINK_W+:ASL_UPLINK_W] <=
-              tx_uplink[lane*ASL_UPLINK_W+:ASL_UPLINK_W];
-          dre_tx_bytes_s1[lane*ASL_LEN_W+:ASL_LEN_W] <= tx_bytes[lane*ASL_LEN_W+:ASL_LEN_W];
-        end
-      end
-    end
-  endgenerate
-
   // ---------------------------------------------------------------- decay port
   // The port number drives the small selects, and a one-hot copy of it drives
   // the per-port enables and the wide count mux, so neither waits for a
@@ -78,9 +55,10 @@ module asl_dre (
 
   // ---------------------------------------------------------------- merged events
   // Events of one cycle to one uplink are summed once, on the lowest lane that
-  // names the uplink, so a port needs no adder of its own for them.
-  reg [ASL_LANES*DRE_ADD_W-1:0] dre_merge_s1;
-  reg [ASL_LANES-1:0] dre_first_s1;
+  // names the uplink, so a port needs no adder of its own for them. The merge
+  // works on the transmit inputs, ahead of the event register.
+  reg [ASL_LANES*DRE_ADD_W-1:0] dre_merge_in;
+  reg [ASL_LANES-1:0] dre_first_in;
   reg [DRE_ADD_W-1:0] dre_merge_sum;
   reg dre_same;
   integer merge_lane;
@@ -88,21 +66,50 @@ module asl_dre (
 
   always @(*) begin
     for (merge_lane = 0; merge_lane < ASL_LANES; merge_lane = merge_lane + 1) begin
-      dre_first_s1[merge_lane] = dre_tx_valid_s1[merge_lane];
+      dre_first_in[merge_lane] = tx_valid[merge_lane];
       dre_merge_sum = {DRE_ADD_W{1'b0}};
       for (other_lane = 0; other_lane < ASL_LANES; other_lane = other_lane + 1) begin
-        dre_same = dre_tx_valid_s1[other_lane]
-            && dre_tx_uplink_s1[other_lane*ASL_UPLINK_W+:ASL_UPLINK_W]
-               == dre_tx_uplink_s1[merge_lane*ASL_UPLINK_W+:ASL_UPLINK_W];
+        dre_same = tx_valid[other_lane]
+            && tx_uplink[other_lane*ASL_UPLINK_W+:ASL_UPLINK_W]
+               == tx_uplink[merge_lane*ASL_UPLINK_W+:ASL_UPLINK_W];
         if (dre_same) begin
           dre_merge_sum = dre_merge_sum
-              + {{DRE_ADD_W-ASL_LEN_W{1'b0}}, dre_tx_bytes_s1[other_lane*ASL_LEN_W+:ASL_LEN_W]};
+              + {{DRE_ADD_W-ASL_LEN_W{1'b0}}, tx_bytes[other_lane*ASL_LEN_W+:ASL_LEN_W]};
         end
-        if (dre_same && other_lane < merge_lane) dre_first_s1[merge_lane] = 1'b0;
+        if (dre_same && other_lane < merge_lane) dre_first_in[merge_lane] = 1'b0;
       end
-      dre_merge_s1[merge_lane*DRE_ADD_W+:DRE_ADD_W] = dre_merge_sum;
+      dre_merge_in[merge_lane*DRE_ADD_W+:DRE_ADD_W] = dre_merge_sum;
     end
   end
+
+  // ---------------------------------------------------------------- transmit events
+  reg [ASL_LANES-1:0] dre_tx_valid_s1;
+  reg [ASL_LANES-1:0] dre_first_s1;
+  reg [ASL_LANES*ASL_UPLINK_W-1:0] dre_tx_uplink_s1;
+  reg [ASL_LANES*DRE_ADD_W-1:0] dre_merge_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dre_tx_valid_s1 <= {ASL_LANES{1'b0}};
+      dre_first_s1    <= {ASL_LANES{1'b0}};
+    end else begin
+      dre_tx_valid_s1 <= tx_valid;
+      dre_first_s1    <= dre_first_in;
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_tx
+      always @(posedge clk) begin
+        if (tx_valid[lane]) begin
+          dre_tx_uplink_s1[lane*ASL_UPLINK_W+:ASL_UPLINK_W] <=
+              tx_uplink[lane*ASL_UPLINK_W+:ASL_UPLINK_W];
+          dre_merge_s1[lane*DRE_ADD_W+:DRE_ADD_W] <= dre_merge_in[lane*DRE_ADD_W+:DRE_ADD_W];
+        end
+      end
+    end
+  endgenerate
 
   // Merged bytes for one port
   function [DRE_ADD_W-1:0] dre_port_add;
@@ -147,9 +154,24 @@ module asl_dre (
   reg [ASL_DRE_X_W-1:0] dre_cur_q;
   wire [ASL_DRE_X_W-1:0] dre_decay = dre_cur_q >> csr_dre_shift;
   wire [ASL_DRE_X_W-1:0] dre_left = dre_cur_q - dre_decay;
-  wire [DRE_ADD_W-1:0] dre_cur_add = dre_port_add(
-      dre_port_q, dre_first_s1, dre_tx_uplink_s1, dre_merge_s1
-  );
+
+  // Bytes for the decaying port and for the port after it, taken from the
+  // transmit inputs one cycle ahead so that neither sum waits for a port
+  // compare.
+  reg [DRE_ADD_W-1:0] dre_cur_add;
+  reg [DRE_ADD_W-1:0] dre_next_add;
+  wire [ASL_UPLINK_W-1:0] dre_port_after = dre_port_q + 6'd2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dre_cur_add  <= {DRE_ADD_W{1'b0}};
+      dre_next_add <= {DRE_ADD_W{1'b0}};
+    end else begin
+      dre_cur_add  <= dre_port_add(dre_port_next, dre_first_in, tx_uplink, dre_merge_in);
+      dre_next_add <= dre_port_add(dre_port_after, dre_first_in, tx_uplink, dre_merge_in);
+    end
+  end
+
   wire [  DRE_SUM_W-1:0] dre_cur_sum = {1'b0, dre_left}
       + {{DRE_SUM_W-DRE_ADD_W{1'b0}}, dre_cur_add};
   wire [ASL_DRE_X_W-1:0] dre_cur_next =
@@ -220,9 +242,6 @@ module asl_dre (
     end
   end
 
-  wire [DRE_ADD_W-1:0] dre_next_add = dre_port_add(
-      dre_port_next, dre_first_s1, dre_tx_uplink_s1, dre_merge_s1
-  );
   wire [  DRE_SUM_W-1:0] dre_next_sum = {1'b0, dre_next_bytes}
       + {{DRE_SUM_W-DRE_ADD_W{1'b0}}, dre_next_add};
 

@@ -15,6 +15,7 @@ module asl_flt (
     age_now_q,
     csr_gap,
     age_clr_en,
+    age_clr_bank,
     age_clr_row,
     flt_events,
     flt_wr_count
@@ -49,6 +50,7 @@ module asl_flt (
   input wire [ASL_TS_W-1:0] age_now_q;
   input wire [ASL_TS_W-1:0] csr_gap;
   input wire age_clr_en;
+  input wire [ASL_FLT_BANKS-1:0] age_clr_bank;
   input wire [ASL_FLT_ROW_W-1:0] age_clr_row;
   output wire [ASL_FEV_W-1:0] flt_events;
   output wire [ASL_FLT_WCNT_W-1:0] flt_wr_count;
@@ -96,6 +98,19 @@ module asl_flt (
       flt_wr_data_s16 <= lane_wr_entry_s15;
     end
   end
+
+  // The write of s16 comes from the descriptor that was in s15 one cycle
+  // earlier, so its match with s15 is the s14 and s15 index compare of that
+  // cycle. Taking it from a register keeps the compare out of the lane's
+  // one-cycle class and write loop.
+  reg flt_bc_same_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flt_bc_same_q <= 1'b0;
+    else flt_bc_same_q <= flt_idx_q[LAST-1] == flt_idx_q[LAST];
+  end
+
+  wire flt_bc_hit_s15 = flt_wr_v_s16 & flt_bc_same_q;
 
   // broadcast hits, one per tracked stage
   reg [LAST:FIRST] flt_bc_hit;
@@ -190,16 +205,16 @@ module asl_flt (
       wire [ASL_ENT_W-1:0] flt_wdata;
 
       assign flt_lane_rd[b] = flt_rd_s3 & (flt_bank_s3 == b);
-      assign flt_bank_busy[b] = age_clr_en | flt_lane_rd[b];
+      assign flt_bank_busy[b] = age_clr_bank[b] | flt_lane_rd[b];
       assign flt_ce = flt_bank_busy[b] | flt_drain_go[b] | flt_sw_ce[b];
-      assign flt_bank_we[b] = age_clr_en | flt_drain_go[b] | flt_sw_we[b];
+      assign flt_bank_we[b] = age_clr_bank[b] | flt_drain_go[b] | flt_sw_we[b];
 
-      assign flt_addr = age_clr_en ? flt_clr_row
+      assign flt_addr = age_clr_bank[b] ? flt_clr_row
           : flt_lane_rd[b] ? flt_row_s3
           : flt_drain_go[b] ? flt_drain_row
           : flt_sw_row[b*ROW_W+:ROW_W];
 
-      assign flt_wdata = age_clr_en ? {ASL_ENT_W{1'b0}}
+      assign flt_wdata = age_clr_bank[b] ? {ASL_ENT_W{1'b0}}
           : flt_drain_go[b] ? flt_drain_ent
           : flt_sw_ent[b*ASL_ENT_W+:ASL_ENT_W];
 
@@ -239,7 +254,7 @@ module asl_flt (
       .look_idx    (lane_index_s3),
       .look_hit    (flt_wb_hit_s3),
       .look_ent    (flt_wb_ent_s3),
-      .bank_busy   (flt_bank_busy),
+      .look_rd     (flt_rd_s3),
       .drain_go    (flt_drain_go),
       .drain_row_lo(flt_drain_row_lo),
       .drain_ent_lo(flt_drain_ent_lo),
@@ -333,33 +348,37 @@ module asl_flt (
 
   assign flt_entry_s8  = flt_st_q[OUT8];
   assign flt_dep_s8    = flt_dep_q[OUT8];
-  assign flt_entry_s15 = flt_bc_hit[LAST] ? flt_wr_ent_s16 : flt_st_q[LAST];
+  assign flt_entry_s15 = flt_bc_hit_s15 ? flt_wr_ent_s16 : flt_st_q[LAST];
 
   // ---------------------------------------------------------------- events
+  // The bank write enables are registered as they are and counted after the
+  // register, so the count adds nothing to the drain and sweep paths into
+  // the banks. The count still reaches the register block one cycle after
+  // the writes.
   reg [ASL_FEV_W-1:0] flt_events_q;
-  reg [ASL_FLT_WCNT_W-1:0] flt_wr_count_q;
+  reg [ASL_FLT_BANKS-1:0] flt_bank_we_q;
   reg [ASL_FLT_WCNT_W-1:0] flt_wr_sum;
-
-  always @(*) begin
-    flt_wr_sum = {ASL_FLT_WCNT_W{1'b0}};
-    for (k = 0; k < ASL_FLT_BANKS; k = k + 1) begin
-      flt_wr_sum = flt_wr_sum + {{(ASL_FLT_WCNT_W - 1) {1'b0}}, flt_bank_we[k]};
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flt_events_q   <= {ASL_FEV_W{1'b0}};
-      flt_wr_count_q <= {ASL_FLT_WCNT_W{1'b0}};
+      flt_events_q  <= {ASL_FEV_W{1'b0}};
+      flt_bank_we_q <= {ASL_FLT_BANKS{1'b0}};
     end else begin
       flt_events_q[ASL_FEV_PERR]      <= flt_v_q[FIRST] & flt_perr_s4;
       flt_events_q[ASL_FEV_WB_DROP]   <= flt_drop;
       flt_events_q[ASL_FEV_SWEEP_OVR] <= flt_sw_ovr;
-      flt_wr_count_q                  <= flt_wr_sum;
+      flt_bank_we_q                   <= flt_bank_we;
+    end
+  end
+
+  always @(*) begin
+    flt_wr_sum = {ASL_FLT_WCNT_W{1'b0}};
+    for (k = 0; k < ASL_FLT_BANKS; k = k + 1) begin
+      flt_wr_sum = flt_wr_sum + {{(ASL_FLT_WCNT_W - 1) {1'b0}}, flt_bank_we_q[k]};
     end
   end
 
   assign flt_events   = flt_events_q;
-  assign flt_wr_count = flt_wr_count_q;
+  assign flt_wr_count = flt_wr_sum;
 
 endmodule

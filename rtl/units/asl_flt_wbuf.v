@@ -13,7 +13,7 @@ module asl_flt_wbuf (
     look_idx,
     look_hit,
     look_ent,
-    bank_busy,
+    look_rd,
     drain_go,
     drain_row_lo,
     drain_ent_lo,
@@ -46,8 +46,10 @@ module asl_flt_wbuf (
   output wire look_hit;
   output reg [ASL_ENT_W-1:0] look_ent;
 
+  // lane bank read of this cycle, at the lookup index
+  input wire look_rd;
+
   // drain, one port for banks 0-3 and one for banks 4-7
-  input wire [ASL_FLT_BANKS-1:0] bank_busy;
   output wire [ASL_FLT_BANKS-1:0] drain_go;
   output reg [ROW_W-1:0] drain_row_lo;
   output reg [ASL_ENT_W-1:0] drain_ent_lo;
@@ -66,8 +68,6 @@ module asl_flt_wbuf (
   // ---------------------------------------------------------------- compares
   reg     [    DEPTH-1:0] wb_push_match;
   reg     [    DEPTH-1:0] wb_look_match;
-  reg     [    DEPTH-1:0] wb_elig_lo;
-  reg     [    DEPTH-1:0] wb_elig_hi;
   wire                    wb_push_hit;
   wire                    wb_full;
 
@@ -86,13 +86,24 @@ module asl_flt_wbuf (
   assign look_hit    = |wb_look_match;
 
   // An entry updated by this cycle's push is held back from draining, so
-  // the bank never receives the value that the push replaces.
+  // the bank never receives the value that the push replaces. An entry in
+  // the bank that the lane reads is held back too, which is only known late
+  // in the cycle, so the drain picks are made both ways and chosen last.
+  reg [DEPTH-1:0] wb_free_lo;
+  reg [DEPTH-1:0] wb_free_hi;
+  reg [DEPTH-1:0] wb_avoid_lo;
+  reg [DEPTH-1:0] wb_avoid_hi;
+  reg wb_ready;
+  reg wb_lane_bank;
+
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      wb_elig_lo[e] = wb_v_q[e] & ~bank_busy[wb_idx_q[e][ASL_FLT_BANK_W-1:0]]
-          & ~wb_idx_q[e][ASL_FLT_BANK_W-1] & ~(push_v & wb_push_match[e]);
-      wb_elig_hi[e] = wb_v_q[e] & ~bank_busy[wb_idx_q[e][ASL_FLT_BANK_W-1:0]]
-          & wb_idx_q[e][ASL_FLT_BANK_W-1] & ~(push_v & wb_push_match[e]);
+      wb_ready = wb_v_q[e] & ~flush & ~(push_v & wb_push_match[e]);
+      wb_lane_bank = wb_idx_q[e][ASL_FLT_BANK_W-1:0] == look_idx[ASL_FLT_BANK_W-1:0];
+      wb_free_lo[e] = wb_ready & ~wb_idx_q[e][ASL_FLT_BANK_W-1];
+      wb_free_hi[e] = wb_ready & wb_idx_q[e][ASL_FLT_BANK_W-1];
+      wb_avoid_lo[e] = wb_free_lo[e] & ~wb_lane_bank;
+      wb_avoid_hi[e] = wb_free_hi[e] & ~wb_lane_bank;
     end
   end
 
@@ -105,23 +116,31 @@ module asl_flt_wbuf (
   end
 
   // ---------------------------------------------------------------- drain select
-  reg [DEPTH-1:0] wb_sel_lo;
-  reg [DEPTH-1:0] wb_sel_hi;
+  // First eligible entry of each half, with and without the lane's bank.
+  function [DEPTH-1:0] wb_first;
+    input [DEPTH-1:0] eligible;
+    integer entry;
+    reg seen;
+    begin
+      seen = 1'b0;
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        wb_first[entry] = eligible[entry] & ~seen;
+        seen = seen | eligible[entry];
+      end
+    end
+  endfunction
+
+  wire [DEPTH-1:0] wb_sel_lo = look_rd ? wb_first(wb_avoid_lo) : wb_first(wb_free_lo);
+  wire [DEPTH-1:0] wb_sel_hi = look_rd ? wb_first(wb_avoid_hi) : wb_first(wb_free_hi);
+  wire wb_seen_lo = look_rd ? |wb_avoid_lo : |wb_free_lo;
+  wire wb_seen_hi = look_rd ? |wb_avoid_hi : |wb_free_hi;
   reg [DEPTH-1:0] wb_alloc;
-  reg             wb_seen_lo;
-  reg             wb_seen_hi;
-  reg             wb_seen_free;
+  reg wb_seen_free;
 
   always @(*) begin
-    wb_seen_lo   = 1'b0;
-    wb_seen_hi   = 1'b0;
     wb_seen_free = 1'b0;
     for (e = 0; e < DEPTH; e = e + 1) begin
-      wb_sel_lo[e] = wb_elig_lo[e] & ~wb_seen_lo;
-      wb_sel_hi[e] = wb_elig_hi[e] & ~wb_seen_hi;
       wb_alloc[e]  = ~wb_v_q[e] & ~wb_seen_free;
-      wb_seen_lo   = wb_seen_lo | wb_elig_lo[e];
-      wb_seen_hi   = wb_seen_hi | wb_elig_hi[e];
       wb_seen_free = wb_seen_free | ~wb_v_q[e];
     end
   end

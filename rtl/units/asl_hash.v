@@ -107,8 +107,6 @@ module asl_hash (
   // descriptors of cycle F reach in F+1, so older descriptors keep the old term.
   reg [ASL_HASH_W-1:0] hash_seed0_term;
   reg [ASL_HASH_W-1:0] hash_seed1_term;
-  reg [ASL_HASH_W-1:0] hash_seed0_term_q;
-  reg [ASL_HASH_W-1:0] hash_seed1_term_q;
   integer seed_row;
 
   always @(*) begin
@@ -120,16 +118,28 @@ module asl_hash (
     end
   end
 
-  // reset value matches the SEED0 and SEED1 reset values of zero
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hash_seed0_term_q <= HASH_SEED_CONST;
-      hash_seed1_term_q <= HASH_SEED_CONST;
-    end else if (age_seed_load) begin
-      hash_seed0_term_q <= hash_seed0_term;
-      hash_seed1_term_q <= hash_seed1_term;
+  // Each lane holds its own copy of the terms, since every term bit feeds
+  // about half the rows of both hashes. The keep attribute stops synthesis
+  // from merging the copies. The reset value matches the SEED0 and SEED1
+  // reset values of zero.
+  reg [ASL_LANES*ASL_HASH_W-1:0] hash_seed0_term_q;
+  reg [ASL_LANES*ASL_HASH_W-1:0] hash_seed1_term_q;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < ASL_LANES; copy = copy + 1) begin : g_seed
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hash_seed0_term_q[copy*ASL_HASH_W+:ASL_HASH_W] <= HASH_SEED_CONST;
+          hash_seed1_term_q[copy*ASL_HASH_W+:ASL_HASH_W] <= HASH_SEED_CONST;
+        end else if (age_seed_load) begin
+          hash_seed0_term_q[copy*ASL_HASH_W+:ASL_HASH_W] <= hash_seed0_term;
+          hash_seed1_term_q[copy*ASL_HASH_W+:ASL_HASH_W] <= hash_seed1_term;
+        end
+      end
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------- lanes
   reg [ASL_LANES-1:0] hash_valid_s2;
@@ -153,6 +163,8 @@ module asl_hash (
       reg [ASL_HASH_W-1:0] hash_h1_lower_s2;
       reg [ASL_HASH_W-1:0] hash_h0_q;
       reg [ASL_HASH_W-1:0] hash_h1_q;
+      wire [ASL_HASH_W-1:0] hash_seed0_s1 = hash_seed0_term_q[lane*ASL_HASH_W+:ASL_HASH_W];
+      wire [ASL_HASH_W-1:0] hash_seed1_s1 = hash_seed1_term_q[lane*ASL_HASH_W+:ASL_HASH_W];
       integer row;
 
       // key halves, seed term folded into the lower half
@@ -160,11 +172,11 @@ module asl_hash (
         for (row = 0; row < ASL_HASH_W; row = row + 1) begin
           hash_h0_upper_s1[row] = ^(hash_key_s1[ASL_KEY_W-1:HASH_HALF_W]
               & HASH_H0_ROWS[ASL_KEY_W*row+HASH_HALF_W+:HASH_HALF_W]);
-          hash_h0_lower_s1[row] = hash_seed0_term_q[row]
+          hash_h0_lower_s1[row] = hash_seed0_s1[row]
               ^ (^(hash_key_s1[HASH_HALF_W-1:0] & HASH_H0_ROWS[ASL_KEY_W*row+:HASH_HALF_W]));
           hash_h1_upper_s1[row] = ^(hash_key_s1[ASL_KEY_W-1:HASH_HALF_W]
               & HASH_H1_ROWS[ASL_KEY_W*row+HASH_HALF_W+:HASH_HALF_W]);
-          hash_h1_lower_s1[row] = hash_seed1_term_q[row]
+          hash_h1_lower_s1[row] = hash_seed1_s1[row]
               ^ (^(hash_key_s1[HASH_HALF_W-1:0] & HASH_H1_ROWS[ASL_KEY_W*row+:HASH_HALF_W]));
         end
       end

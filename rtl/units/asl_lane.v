@@ -19,7 +19,8 @@ module asl_lane (
     age_window,
     csr_gap,
     csr_cong_en,
-    chg_snap,
+    uplink_up,
+    csr_admin_down,
     lane_flt_valid_s3,
     lane_index_s3,
     flt_entry_s8,
@@ -75,7 +76,8 @@ module asl_lane (
   input wire age_window;
   input wire [ASL_TS_W-1:0] csr_gap;
   input wire csr_cong_en;
-  input wire [ASL_UPLINKS-1:0] chg_snap;
+  input wire [ASL_UPLINKS-1:0] uplink_up;
+  input wire [ASL_UPLINKS-1:0] csr_admin_down;
 
   // flowlet store
   output wire lane_flt_valid_s3;
@@ -123,6 +125,19 @@ module asl_lane (
   wire lane_valid_s3 = lane_stage_valid[3];
   wire lane_valid_s8 = lane_stage_valid[8];
   wire lane_valid_s15 = lane_stage_valid[15];
+
+  // ---------------------------------------------------------------- status snapshot
+  // The lane keeps its own copy of the snapshot, loaded in the same cycle as
+  // the group tables' copy, so the s8 status select does not share a flop
+  // with the other lanes. The keep attribute stops synthesis from merging
+  // the copies.
+  reg [ASL_UPLINKS-1:0] lane_snap_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_snap_q <= {ASL_UPLINKS{1'b0}};
+    else lane_snap_q <= uplink_up & ~csr_admin_down;
+  end
 
   // ---------------------------------------------------------------- stage s1
   wire lane_tracked_s0 = (ASL_FLOWLET != 0) & ~age_init_busy;
@@ -245,7 +260,7 @@ module asl_lane (
   wire [ASL_TS_W-1:0] lane_age_s8 = lane_ts_s8 - lane_e8_ts;
   wire lane_fresh_s8 = lane_e8_valid & (lane_age_s8 <= lane_gap_s8);
   wire lane_tag_hit_s8 = lane_e8_tag == lane_tag_s8;
-  wire lane_path_up_s8 = chg_snap[lane_e8_path];
+  wire lane_path_up_s8 = lane_snap_q[lane_e8_path];
   wire lane_early_start_s8 = ~lane_fresh_s8 | (lane_tag_hit_s8 & ~lane_path_up_s8);
 
   assign lane_tile_req_s8 = lane_valid_s8 & lane_tracked_s8 & lane_cong_s8 & ~lane_window_s8

@@ -33,10 +33,8 @@ module asl_sel_tile (
   output reg [ASL_UPLINK_W-1:0] sel_path_s14;
 
   // ---------------------------------------------------------------- widths
-  // A key is {not live, metric}, so every dead uplink sorts above every live one.
   localparam SEL_VEC_W = ASL_UPLINKS * ASL_METRIC_W;
-  localparam SEL_KEY_W = ASL_METRIC_W + 1;
-  localparam SEL_NODES = 2 * ASL_UPLINKS - 1;
+  localparam SEL_LEVELS = 1 << ASL_METRIC_W;
 
   // ---------------------------------------------------------------- stage valids
   reg sel_vld_s9;
@@ -92,6 +90,7 @@ module asl_sel_tile (
   wire [SEL_VEC_W-1:0] sel_merge_s9;
 
   genvar uplink;
+  genvar value;
   generate
     for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_merge
       wire [ASL_METRIC_W-1:0] sel_local_s9 = dre_metric[uplink*ASL_METRIC_W+:ASL_METRIC_W];
@@ -116,31 +115,70 @@ module asl_sel_tile (
     sel_value_s10 <= sel_merge_s9;
   end
 
-  // ---------------------------------------------------------------- s10 mask and min tree
-  wire [ASL_UPLINKS-1:0] sel_live_s10 = chg_live_s10[sel_lane_s10*ASL_UPLINKS+:ASL_UPLINKS];
-  wire [SEL_KEY_W-1:0] sel_node_s10[0:SEL_NODES-1];
+  // ---------------------------------------------------------------- s10 live mask
+  // The lane tag is kept one-hot so that each tag bit drives one AND-OR
+  // column of the live select.
+  reg [ASL_LANES-1:0] sel_lane_hot_s10;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sel_lane_hot_s10 <= {ASL_LANES{1'b0}};
+    else if (sel_vld_s9) sel_lane_hot_s10 <= {{(ASL_LANES - 1) {1'b0}}, 1'b1} << sel_lane_s9;
+  end
+
+  reg [ASL_UPLINKS-1:0] sel_live_s10;
+  integer live_lane;
+
+  always @(*) begin
+    sel_live_s10 = {ASL_UPLINKS{1'b0}};
+    for (live_lane = 0; live_lane < ASL_LANES; live_lane = live_lane + 1) begin
+      sel_live_s10 = sel_live_s10 | ({ASL_UPLINKS{sel_lane_hot_s10[live_lane]}}
+          & chg_live_s10[live_lane*ASL_UPLINKS+:ASL_UPLINKS]);
+    end
+  end
+
+  // ---------------------------------------------------------------- s10 minimum and ties
+  // The minimum is found by value rather than by a compare tree. Each live
+  // uplink marks its metric in a one-hot column, the columns are OR-reduced
+  // over the uplinks, and the lowest marked value is the minimum. This keeps
+  // the stage to a wide OR and a short priority pick.
+  wire [SEL_LEVELS*ASL_UPLINKS-1:0] sel_mark_s10;
+  reg [SEL_LEVELS-1:0] sel_present_s10;
+  reg [SEL_LEVELS-1:0] sel_min_hot_s10;
+  reg sel_lower_s10;
+  integer level;
 
   generate
-    for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_key
-      assign sel_node_s10[ASL_UPLINKS-1+uplink] = {
-        ~sel_live_s10[uplink], sel_value_s10[uplink*ASL_METRIC_W+:ASL_METRIC_W]
-      };
-    end
+    for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_mark
+      wire [ASL_METRIC_W-1:0] sel_metric_s10 = sel_value_s10[uplink*ASL_METRIC_W+:ASL_METRIC_W];
+      wire [SEL_LEVELS-1:0] sel_metric_hot_s10 = {{(SEL_LEVELS - 1) {1'b0}}, sel_live_s10[uplink]}
+          << sel_metric_s10;
 
-    for (uplink = 0; uplink < ASL_UPLINKS - 1; uplink = uplink + 1) begin : g_min
-      wire [SEL_KEY_W-1:0] sel_left_s10 = sel_node_s10[2*uplink+1];
-      wire [SEL_KEY_W-1:0] sel_right_s10 = sel_node_s10[2*uplink+2];
-      assign sel_node_s10[uplink] = sel_right_s10 < sel_left_s10 ? sel_right_s10 : sel_left_s10;
+      for (value = 0; value < SEL_LEVELS; value = value + 1) begin : g_value
+        assign sel_mark_s10[value*ASL_UPLINKS+uplink] = sel_metric_hot_s10[value];
+      end
     end
   endgenerate
 
-  wire [  SEL_KEY_W-1:0] sel_min_s10 = sel_node_s10[0];
+  always @(*) begin
+    sel_lower_s10 = 1'b0;
+    for (level = 0; level < SEL_LEVELS; level = level + 1) begin
+      sel_present_s10[level] = |sel_mark_s10[level*ASL_UPLINKS+:ASL_UPLINKS];
+      sel_min_hot_s10[level] = sel_present_s10[level] & ~sel_lower_s10;
+      sel_lower_s10          = sel_lower_s10 | sel_present_s10[level];
+    end
+  end
+
   wire [ASL_UPLINKS-1:0] sel_tie_s10;
 
   generate
     for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_tie
-      assign sel_tie_s10[uplink] = sel_live_s10[uplink]
-          && sel_node_s10[ASL_UPLINKS-1+uplink] == sel_min_s10;
+      wire [SEL_LEVELS-1:0] sel_own_s10;
+
+      for (value = 0; value < SEL_LEVELS; value = value + 1) begin : g_value
+        assign sel_own_s10[value] = sel_mark_s10[value*ASL_UPLINKS+uplink];
+      end
+
+      assign sel_tie_s10[uplink] = |(sel_own_s10 & sel_min_hot_s10);
     end
   endgenerate
 

@@ -72,6 +72,7 @@ module asl_flt_formal (
       .age_now_q        (age_now_q),
       .csr_gap          (csr_gap),
       .age_clr_en       (age_clr_en),
+      .age_clr_bank     ({ASL_FLT_BANKS{age_clr_en}}),
       .age_clr_row      (age_clr_row),
       .flt_events       (flt_events),
       .flt_wr_count     (flt_wr_count)

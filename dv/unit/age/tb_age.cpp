@@ -137,6 +137,14 @@ struct Tb {
     if (dut->age_ev_init_done != e.done) error("age_ev_init_done", dut->age_ev_init_done, e.done);
     if (dut->age_clr_en != e.clr) error("age_clr_en", dut->age_clr_en, e.clr);
     if (e.clr && dut->age_clr_row != e.row) error("age_clr_row", dut->age_clr_row, e.row);
+    uint32_t clr_lanes = e.clr ? 0xF : 0;
+    uint32_t clr_banks = e.clr ? 0xFFFFFFFFu : 0;
+    if (dut->age_clr_lane != clr_lanes) error("age_clr_lane", dut->age_clr_lane, clr_lanes);
+    if (dut->age_clr_bank != clr_banks) error("age_clr_bank", dut->age_clr_bank, clr_banks);
+    for (unsigned i = 0; e.clr && i < 4; i++) {
+      uint32_t copy = (dut->age_clr_lane_row >> (11 * i)) & 0x7FF;
+      if (copy != e.row) error("age_clr_lane_row", copy, e.row);
+    }
     if (dut->age_window != e.window) error("age_window", dut->age_window, e.window);
     if (dut->age_rmt_epoch != e.epoch) error("age_rmt_epoch", dut->age_rmt_epoch, e.epoch);
 

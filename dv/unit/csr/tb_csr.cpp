@@ -215,13 +215,18 @@ struct Tb {
   void check_config() {
     Vasl_csr* d = dut;
     uint32_t ctrl = TB_CONG ? m.get(ASL_REG_CTRL) : 0;
-    if (d->csr_cong_en != (ctrl & 1)) error("csr_cong_en", d->csr_cong_en, ctrl & 1);
+    uint32_t cong_lanes = (ctrl & 1) ? 0xF : 0;
+    if (d->csr_cong_en_lane != cong_lanes) error("csr_cong_en_lane", d->csr_cong_en_lane, cong_lanes);
     if (d->csr_leaf_id != (m.get(ASL_REG_LEAF_ID) & 0x3FF)) error("csr_leaf_id", d->csr_leaf_id, m.get(ASL_REG_LEAF_ID));
     if (d->csr_seed0 != m.get(ASL_REG_SEED0)) error("csr_seed0", d->csr_seed0, m.get(ASL_REG_SEED0));
     if (d->csr_seed1 != m.get(ASL_REG_SEED1)) error("csr_seed1", d->csr_seed1, m.get(ASL_REG_SEED1));
     if (d->csr_clk_period != (m.get(ASL_REG_CLK_PERIOD) & 0xFFFFFF)) error("csr_clk_period", d->csr_clk_period, m.get(ASL_REG_CLK_PERIOD));
     if (d->csr_quantum != (m.get(ASL_REG_QUANTUM) & 0xF)) error("csr_quantum", d->csr_quantum, m.get(ASL_REG_QUANTUM));
     if (d->csr_gap != (m.get(ASL_REG_GAP) & 0xFFF)) error("csr_gap", d->csr_gap, m.get(ASL_REG_GAP));
+    for (unsigned i = 0; i < 4; i++) {
+      uint32_t copy = (d->csr_gap_lane >> (12 * i)) & 0xFFF;
+      if (copy != (m.get(ASL_REG_GAP) & 0xFFF)) error("csr_gap_lane", copy, m.get(ASL_REG_GAP));
+    }
     uint64_t admin = ((uint64_t)m.get(ASL_REG_ADMIN_HI) << 32) | m.get(ASL_REG_ADMIN_LO);
     if (d->csr_admin_down != admin) error("csr_admin_down", d->csr_admin_down, admin);
     if (d->csr_dre_shift != (m.get(ASL_REG_DRE_CFG) & 0xF)) error("csr_dre_shift", d->csr_dre_shift, m.get(ASL_REG_DRE_CFG));

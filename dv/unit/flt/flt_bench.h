@@ -65,6 +65,7 @@ class FltBench {
     dut_->age_now_q = 0;
     dut_->csr_gap = gap();
     dut_->age_clr_en = 0;
+    dut_->age_clr_bank = 0;
     dut_->age_clr_row = 0;
     dut_->eval();
     for (int i = 0; i < 4; ++i) {
@@ -151,6 +152,7 @@ class FltBench {
     dut_->age_now_q = static_cast<uint16_t>(now_ % kTsMod);
     dut_->csr_gap = static_cast<uint16_t>(gap());
     dut_->age_clr_en = clr;
+    dut_->age_clr_bank = clr ? 0xFF : 0;
     dut_->age_clr_row = clr ? static_cast<uint16_t>(row) : 0;
 
     // registered events of the previous cycle
