@@ -180,6 +180,7 @@ module asl_dre (
   // ---------------------------------------------------------------- per-port counts
   wire [ASL_UPLINKS*ASL_DRE_X_W-1:0] dre_bytes_all;
   wire [ASL_UPLINKS*DRE_LEVEL_W-1:0] dre_metric_all;
+  wire [ASL_UPLINKS-1:0] dre_settle = {dre_turn_q[0], dre_turn_q[ASL_UPLINKS-1:1]};
   reg [DRE_LEVEL_W-1:0] dre_level;
 
   genvar port;
@@ -215,15 +216,18 @@ module asl_dre (
         else dre_bytes_q <= dre_sum[ASL_DRE_X_W-1:0];
       end
 
+      // The port that decayed in the last cycle shows the level straight
+      // from the threshold register and stores it in the same cycle.
       reg [DRE_LEVEL_W-1:0] dre_metric_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) dre_metric_q <= {DRE_LEVEL_W{1'b0}};
-        else if (dre_decaying) dre_metric_q <= dre_level;
+        else if (dre_settle[port]) dre_metric_q <= dre_level;
       end
 
       assign dre_bytes_all[port*ASL_DRE_X_W+:ASL_DRE_X_W]  = dre_bytes_q;
-      assign dre_metric_all[port*DRE_LEVEL_W+:DRE_LEVEL_W] = dre_metric_q;
+      assign dre_metric_all[port*DRE_LEVEL_W+:DRE_LEVEL_W] =
+          dre_settle[port] ? dre_level : dre_metric_q;
     end
   endgenerate
 
@@ -252,18 +256,33 @@ module asl_dre (
   end
 
   // ---------------------------------------------------------------- quantizer
+  // The threshold compares are registered and counted in the next cycle, so
+  // the compares do not also carry the count and its fan-out to 64 ports.
+  // The decaying port's metric still reads the new level from the next
+  // cycle on.
   wire [ASL_SPEED_W-1:0] dre_speed = csr_speed[dre_port_q*ASL_SPEED_W+:ASL_SPEED_W];
   wire [ASL_DRE_THR_W-1:0] dre_scaled = {
     {ASL_DRE_THR_W - DRE_SCALED_W{1'b0}}, {{DRE_SPEED_MAX{1'b0}}, dre_left} << dre_speed
   };
+  reg [ASL_DRE_THRESHOLDS-1:0] dre_reached;
+  reg [ASL_DRE_THRESHOLDS-1:0] dre_reached_q;
   integer thr;
+
+  always @(*) begin
+    for (thr = 0; thr < ASL_DRE_THRESHOLDS; thr = thr + 1) begin
+      dre_reached[thr] = csr_dre_thr[thr*ASL_DRE_THR_W+:ASL_DRE_THR_W] <= dre_scaled;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dre_reached_q <= {ASL_DRE_THRESHOLDS{1'b0}};
+    else dre_reached_q <= dre_reached;
+  end
 
   always @(*) begin
     dre_level = {DRE_LEVEL_W{1'b0}};
     for (thr = 0; thr < ASL_DRE_THRESHOLDS; thr = thr + 1) begin
-      if (csr_dre_thr[thr*ASL_DRE_THR_W+:ASL_DRE_THR_W] <= dre_scaled) begin
-        dre_level = dre_level + 1'b1;
-      end
+      dre_level = dre_level + {{DRE_LEVEL_W - 1{1'b0}}, dre_reached_q[thr]};
     end
   end
 
