@@ -118,10 +118,9 @@ module asl_hash (
     end
   end
 
-  // Each lane holds its own copy of the terms, since every term bit feeds
-  // about half the rows of both hashes. The keep attribute stops synthesis
-  // from merging the copies. The reset value matches the SEED0 and SEED1
-  // reset values of zero.
+  // Each lane holds its own copy of the terms, placed with its key matrix,
+  // and the keep attribute stops synthesis from merging the copies. The
+  // reset value matches the SEED0 and SEED1 reset values of zero.
   reg [ASL_LANES*ASL_HASH_W-1:0] hash_seed0_term_q;
   reg [ASL_LANES*ASL_HASH_W-1:0] hash_seed1_term_q;
 
