@@ -27,6 +27,12 @@ module asl_ctb_tol (
 
   `include "asl_defs.vh"
 
+  // Table size. The defaults are the built table, and the formal harness
+  // shrinks it.
+  parameter BANKS = ASL_CTB_BANKS;
+  parameter COLS = ASL_CTB_COLS;
+  parameter ROWS = ASL_CTB_ROWS;
+
   // ---------------------------------------------------------------- local sizes
   localparam BANK_W = 3;
   localparam COL_W = 3;
@@ -34,7 +40,8 @@ module asl_ctb_tol (
   localparam ENTRIES = 8;
   localparam KEY_W = ASL_CTB_ROW_W + PATH_W;
   localparam WORD_W = ENTRIES * ASL_TL_W;
-  localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
+  localparam MACROS = BANKS * COLS;
+  localparam BANK_ROW_W = COLS * WORD_W;
   localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
   localparam HISTORY = ASL_PICK_CLEAR - ASL_PICK_READ;
 
@@ -52,19 +59,19 @@ module asl_ctb_tol (
   input wire [ASL_LANES*ASL_METRIC_W-1:0] fbrx_tl_metric;
 
   // pick row reads, one leaf a bank
-  input wire [ASL_CTB_BANKS-1:0] fbtx_tl_rd_en;
-  input wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
-  output wire [ASL_CTB_BANKS*ASL_TL_LEAF_W-1:0] ctb_tl_rd_data;
-  output wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  input wire [BANKS-1:0] fbtx_tl_rd_en;
+  input wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
+  output wire [BANKS*BANK_ROW_W-1:0] ctb_tl_rd_data;
+  output wire [BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
 
   // pick clears and pointer writes
   input wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
   input wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   input wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
   input wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
-  input wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
-  input wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
-  input wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  input wire [BANKS-1:0] fbtx_tl_ptr_wen;
+  input wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
+  input wire [BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
 
   // events
   output wire [2:0] ctb_tl_drop_count;
@@ -127,12 +134,12 @@ module asl_ctb_tol (
   wire [MACROS*ASL_CTB_QUEUE*KEY_W-1:0] tol_queue_key;
   wire [MACROS-1:0] tol_pick_wen;
   wire [MACROS*ENTRIES-1:0] tol_pick_bytes;
-  wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] tol_pick_row;
+  wire [BANKS*ASL_CTB_ROW_W-1:0] tol_pick_row;
 
   genvar bank;
   genvar col;
   generate
-    for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_bank
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire [ASL_CTB_ROW_W-1:0] tol_rd_row = fbtx_tl_rd_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
       wire [ASL_LANES-1:0] tol_clr_bank_hit;
       reg [ASL_CTB_ROW_W-1:0] tol_clr_row;
@@ -155,8 +162,8 @@ module asl_ctb_tol (
 
       assign tol_pick_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = tol_clr_row;
 
-      for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_col
-        localparam MACRO = bank * ASL_CTB_COLS + col;
+      for (col = 0; col < COLS; col = col + 1) begin : g_col
+        localparam MACRO = bank * COLS + col;
         wire [ASL_LANES-1:0] tol_hit;
         wire [ASL_LANES-1:0] tol_clr_hit;
         wire [ASL_LANES-1:0] tol_clr_keep;
@@ -304,14 +311,14 @@ module asl_ctb_tol (
         end
 
         asl_ram_rf #(
-            .DEPTH (ASL_CTB_ROWS),
+            .DEPTH (ROWS),
             .WIDTH (WORD_W),
             .ADDR_W(ASL_CTB_ROW_W)
         ) u_ram (
             .clk  (clk),
             .ren  (fbtx_tl_rd_en[bank]),
             .raddr(tol_rd_row),
-            .rdata(ctb_tl_rd_data[bank*ASL_TL_LEAF_W+col*WORD_W+:WORD_W]),
+            .rdata(ctb_tl_rd_data[bank*BANK_ROW_W+col*WORD_W+:WORD_W]),
             .wen  (ctb_clr_q | tol_pick_write | tol_head_valid[MACRO]),
             .waddr(tol_wr_addr),
             .wdata(tol_wr_data),
@@ -329,7 +336,7 @@ module asl_ctb_tol (
           ctb_clr_row_q : fbtx_tl_ptr_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
 
       asl_ram_rf #(
-          .DEPTH (ASL_CTB_ROWS),
+          .DEPTH (ROWS),
           .WIDTH (WORD_W),
           .ADDR_W(ASL_CTB_ROW_W)
       ) u_ptr_ram (

@@ -33,12 +33,17 @@ module asl_fbtx (
 
   `include "asl_defs.vh"
 
+  // Table size. The defaults are the built table, and the formal harness
+  // shrinks it.
+  parameter BANKS = ASL_CTB_BANKS;
+  parameter TAGS = ASL_UPLINKS;
+  parameter TAG_W = ASL_UPLINK_W;
+
   // ---------------------------------------------------------------- local sizes
   localparam BANK_W = 3;
   localparam RANK_W = 2;
   localparam COUNT_W = 3;
-  localparam TAGS = ASL_UPLINKS;
-  localparam TAG_W = ASL_UPLINK_W;
+  localparam BANK_ROW_W = TAGS * ASL_TL_W;
   localparam METRICS_W = TAGS * ASL_METRIC_W;
 
   input wire clk;
@@ -58,17 +63,17 @@ module asl_fbtx (
 
   // to-leaf table
   input wire ctb_tl_clr_q;
-  output wire [ASL_CTB_BANKS-1:0] fbtx_tl_rd_en;
-  output wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
-  input wire [ASL_CTB_BANKS*ASL_TL_LEAF_W-1:0] ctb_tl_rd_data;
-  input wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  output wire [BANKS-1:0] fbtx_tl_rd_en;
+  output wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
+  input wire [BANKS*BANK_ROW_W-1:0] ctb_tl_rd_data;
+  input wire [BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
   output wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
   output wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
   output wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
-  output wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
-  output wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
-  output wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  output wire [BANKS-1:0] fbtx_tl_ptr_wen;
+  output wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
+  output wire [BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
 
   // events, valid with the response
   output wire [ASL_LANES-1:0] fbtx_ev_pick;
@@ -107,7 +112,7 @@ module asl_fbtx (
 
   // feedback pair of each lane, valid in the cycle before the response
   wire [ASL_LANES-1:0] fbtx_fb_valid_s5;
-  wire [ASL_LANES*TAG_W-1:0] fbtx_fb_tag_s5;
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_fb_tag_s5;
   wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_fb_metric_s5;
 
   genvar lane;
@@ -122,7 +127,7 @@ module asl_fbtx (
           ASL_SHIM_VERSION,
           csr_leaf_id,
           fbtx_fb_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W],
-          fbtx_fb_tag_s5[lane*TAG_W+:TAG_W],
+          fbtx_fb_tag_s5[lane*ASL_UPLINK_W+:ASL_UPLINK_W],
           fbtx_fb_valid_s5[lane],
           dre_metric[fbtx_path*ASL_METRIC_W+:ASL_METRIC_W],
           fbtx_path
@@ -199,15 +204,15 @@ module asl_fbtx (
       end
 
       // ============================================================ a+1: row reads
-      reg [ASL_CTB_BANKS-1:0] fbtx_rd_en;
-      reg [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_rd_row;
+      reg [BANKS-1:0] fbtx_rd_en;
+      reg [BANKS*ASL_CTB_ROW_W-1:0] fbtx_rd_row;
       integer read_bank;
       integer read_lane;
 
       always @(*) begin
-        fbtx_rd_en  = {ASL_CTB_BANKS{1'b0}};
-        fbtx_rd_row = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
-        for (read_bank = 0; read_bank < ASL_CTB_BANKS; read_bank = read_bank + 1) begin
+        fbtx_rd_en  = {BANKS{1'b0}};
+        fbtx_rd_row = {BANKS * ASL_CTB_ROW_W{1'b0}};
+        for (read_bank = 0; read_bank < BANKS; read_bank = read_bank + 1) begin
           for (read_lane = 0; read_lane < ASL_LANES; read_lane = read_lane + 1) begin
             if (fbtx_valid_q[1][read_lane] &&
                 fbtx_leaf_q[1][read_lane*ASL_LEAF_W+:BANK_W] == read_bank[BANK_W-1:0]) begin
@@ -291,7 +296,7 @@ module asl_fbtx (
       genvar tag;
       for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_decode
         wire [BANK_W-1:0] fbtx_bank = fbtx_leaf_q[2][lane*ASL_LEAF_W+:BANK_W];
-        wire [ASL_TL_LEAF_W-1:0] fbtx_row = ctb_tl_rd_data[fbtx_bank*ASL_TL_LEAF_W+:ASL_TL_LEAF_W];
+        wire [BANK_ROW_W-1:0] fbtx_row = ctb_tl_rd_data[fbtx_bank*BANK_ROW_W+:BANK_ROW_W];
         wire [ASL_PTR_W-1:0] fbtx_ptr = ctb_tl_rd_ptr[fbtx_bank*ASL_PTR_W+:ASL_PTR_W];
         wire [TAGS-1:0] fbtx_change;
         wire [TAGS-1:0] fbtx_perr;
@@ -312,7 +317,7 @@ module asl_fbtx (
         // forwarding from two and three cycles back
         always @(*) begin
           fbtx_reported = {TAGS{1'b0}};
-          fbtx_base = fbtx_ptr;
+          fbtx_base = fbtx_ptr[TAG_W-1:0];
           for (older = 0; older < ASL_LANES; older = older + 1) begin
             if (fbtx_match_q[3][lane][older]) begin
               fbtx_base = fbtx_end_q[5][older];
@@ -396,9 +401,9 @@ module asl_fbtx (
       wire [ASL_LANES-1:0] fbtx_live_s4 = fbtx_read_ok_q[ASL_PICK_CLEAR];
       wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_metric_s4;
       wire [ASL_LANES-1:0] fbtx_perr_s4;
-      reg [ASL_CTB_BANKS-1:0] fbtx_ptr_wen;
-      reg [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_ptr_row;
-      reg [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_ptr_value;
+      reg [BANKS-1:0] fbtx_ptr_wen;
+      reg [BANKS*ASL_CTB_ROW_W-1:0] fbtx_ptr_row;
+      reg [BANKS*ASL_PTR_W-1:0] fbtx_ptr_value;
       integer ptr_bank;
       integer ptr_lane;
 
@@ -416,10 +421,10 @@ module asl_fbtx (
       assign fbtx_tl_clr_metric = fbtx_metric_s4;
 
       always @(*) begin
-        fbtx_ptr_wen   = {ASL_CTB_BANKS{1'b0}};
-        fbtx_ptr_row   = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
-        fbtx_ptr_value = {ASL_CTB_BANKS * ASL_PTR_W{1'b0}};
-        for (ptr_bank = 0; ptr_bank < ASL_CTB_BANKS; ptr_bank = ptr_bank + 1) begin
+        fbtx_ptr_wen   = {BANKS{1'b0}};
+        fbtx_ptr_row   = {BANKS * ASL_CTB_ROW_W{1'b0}};
+        fbtx_ptr_value = {BANKS * ASL_PTR_W{1'b0}};
+        for (ptr_bank = 0; ptr_bank < BANKS; ptr_bank = ptr_bank + 1) begin
           for (ptr_lane = 0; ptr_lane < ASL_LANES; ptr_lane = ptr_lane + 1) begin
             if (fbtx_live_s4[ptr_lane] &&
                 fbtx_leaf_q[ASL_PICK_CLEAR][ptr_lane*ASL_LEAF_W+:BANK_W] ==
@@ -459,7 +464,7 @@ module asl_fbtx (
 
       assign fbtx_fb_valid_s5 = fbtx_good_s5;
       for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_pair
-        assign fbtx_fb_tag_s5[lane*TAG_W+:TAG_W] =
+        assign fbtx_fb_tag_s5[lane*ASL_UPLINK_W+:ASL_UPLINK_W] =
             fbtx_tag_s5[lane*TAG_W+:TAG_W] & {TAG_W{fbtx_good_s5[lane]}};
         assign fbtx_fb_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W] =
             fbtx_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W] & {ASL_METRIC_W{fbtx_good_s5[lane]}};
@@ -491,21 +496,21 @@ module asl_fbtx (
       // Every request is taken while out of reset and answered with the
       // feedback valid bit low.
       assign pick_ready         = {ASL_LANES{rst_n}};
-      assign fbtx_tl_rd_en      = {ASL_CTB_BANKS{1'b0}};
-      assign fbtx_tl_rd_row     = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
+      assign fbtx_tl_rd_en      = {BANKS{1'b0}};
+      assign fbtx_tl_rd_row     = {BANKS * ASL_CTB_ROW_W{1'b0}};
       assign fbtx_tl_clr_valid  = {ASL_LANES{1'b0}};
       assign fbtx_tl_clr_leaf   = {ASL_LANES * ASL_LEAF_W{1'b0}};
       assign fbtx_tl_clr_tag    = {ASL_LANES * ASL_UPLINK_W{1'b0}};
       assign fbtx_tl_clr_metric = {ASL_LANES * ASL_METRIC_W{1'b0}};
-      assign fbtx_tl_ptr_wen    = {ASL_CTB_BANKS{1'b0}};
-      assign fbtx_tl_ptr_row    = {ASL_CTB_BANKS * ASL_CTB_ROW_W{1'b0}};
-      assign fbtx_tl_ptr_value  = {ASL_CTB_BANKS * ASL_PTR_W{1'b0}};
+      assign fbtx_tl_ptr_wen    = {BANKS{1'b0}};
+      assign fbtx_tl_ptr_row    = {BANKS * ASL_CTB_ROW_W{1'b0}};
+      assign fbtx_tl_ptr_value  = {BANKS * ASL_PTR_W{1'b0}};
       assign fbtx_ev_pick       = {ASL_LANES{1'b0}};
       assign fbtx_ev_changed    = {ASL_LANES{1'b0}};
       assign fbtx_ev_refresh    = {ASL_LANES{1'b0}};
       assign fbtx_ev_perr       = {ASL_LANES{1'b0}};
       assign fbtx_fb_valid_s5   = {ASL_LANES{1'b0}};
-      assign fbtx_fb_tag_s5     = {ASL_LANES * TAG_W{1'b0}};
+      assign fbtx_fb_tag_s5     = {ASL_LANES * ASL_UPLINK_W{1'b0}};
       assign fbtx_fb_metric_s5  = {ASL_LANES * ASL_METRIC_W{1'b0}};
 
       wire unused_table = ^{pick_leaf, ctb_tl_clr_q, ctb_tl_rd_data, ctb_tl_rd_ptr};
