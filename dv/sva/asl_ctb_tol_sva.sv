@@ -50,7 +50,7 @@ module asl_ctb_tol_sva (
     end else begin
       if (since_reset < HISTORY) since_reset <= since_reset + 1;
       for (int m = 0; m < MACROS; m++) begin
-        seen_valid[m] <= {seen_valid[m][HISTORY-2:0], head_valid[m]};
+        seen_valid[m]  <= {seen_valid[m][HISTORY-2:0], head_valid[m]};
         seen_key[m][0] <= head_key[m*KEY_W+:KEY_W];
         for (int age = 1; age < HISTORY; age++) seen_key[m][age] <= seen_key[m][age-1];
       end
@@ -144,14 +144,19 @@ module asl_ctb_tol_queue_sva (
 
   // ---------------------------------------------------------------- occupancy
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(ctb_wait_valid) <= ASL_CTB_QUEUE);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ctb_wait_valid) <= ASL_CTB_QUEUE);
 
   // Waiting slots grow by at most the lanes of a cycle.
   a_occupancy_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(ctb_flush_q) |-> $countones(ctb_wait_valid) <= $countones($past(ctb_wait_valid)) +
-      $countones($past(ctb_lane_hit)));
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      ctb_flush_q
+  ) |-> $countones(
+      ctb_wait_valid
+  ) <= $countones(
+      $past(ctb_wait_valid)
+  ) + $countones(
+      $past(ctb_lane_hit)
+  ));
 
   // A drop happens only at four waiting writes, and leaves the queue full.
   a_drop_only_full :

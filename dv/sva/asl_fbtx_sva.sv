@@ -62,7 +62,9 @@ module asl_fbtx_sva #(
   // cycles earlier.
   a_response_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= ASL_PICK_LATENCY |-> rsp_valid == $past(accept, ASL_PICK_LATENCY));
+      since_reset >= ASL_PICK_LATENCY |-> rsp_valid == $past(
+      accept, ASL_PICK_LATENCY
+  ));
 
   a_no_early_response :
   assert property (@(posedge clk) disable iff (!rst_n)
