@@ -354,10 +354,13 @@ module asl_pick_formal (
   endgenerate
 
   // ---------------------------------------------------------------- reach
-  // The run must reach a clear, a cancelled clear and four picks of one leaf.
+  // The run must reach a clear, one of the watched entry and its response,
+  // a cancelled clear and four picks of one leaf.
   always @(*) begin
     if (rst_n) begin
       c_clear : cover (|cleared);
+      c_watch_clear : cover (|cleared_watch);
+      c_watch_response : cover (|expect_q[2]);
       c_cancelled : cover (|(clr_valid & ~cleared));
       c_four_picks : cover (&(pick_valid & pick_ready) && pick_row == 4'd0);
     end
