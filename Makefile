@@ -16,7 +16,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
           --x-assign unique --x-initial unique \
           -Irtl/include -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lz"
 
-.PHONY: all ci lint elab test coverage formal mutants synth pnr clean
+.PHONY: all ci lint elab test coverage formal mutants synth timing pnr clean
 all: lint elab test
 
 # The continuous-integration set, run by .ci/run.
@@ -91,3 +91,15 @@ synth:
 	$(ORFS) synth
 	ASL_NETLIST=$(BUILD)/syn/results/asap7/asl_top/base/1_2_yosys.v \
 	  sta -no_init -exit syn/sta_report.tcl | tee $(BUILD)/syn/sta_wc.txt
+
+# Floorplan, global placement and the flow's own repair_design on the netlist
+# that synth leaves, then slow-corner timing with placement parasitics.
+ORFS_LOGS := $(BUILD)/syn/logs/asap7/asl_top/base
+
+timing:
+	$(ORFS) floorplan
+	$(ORFS) 3_4_place_resized
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing_report.tcl RUN_LOG_NAME_STEM=3_9_timing_wc
+	cp $(ORFS_LOGS)/3_9_timing_wc.log $(BUILD)/syn/timing_wc.txt
+	@grep -q '^failing endpoints:' $(BUILD)/syn/timing_wc.txt || \
+	  { echo "timing: report incomplete, see $(BUILD)/syn/timing_wc.txt"; exit 1; }

@@ -39,3 +39,14 @@ export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(BC_NLDM_DFF_LIB_FILE) $(AD
 
 export CORE_UTILIZATION      = 40
 export PLACE_DENSITY         = 0.55
+
+# ---------------------------------------------------------------- placement
+# Floorplan timing repair is skipped. It sizes gates before any wire exists,
+# which hides the logic depth that the placed timing report is meant to show.
+export REMOVE_ABC_BUFFERS    ?= 1
+
+# Global placement runs without its timing and routability passes to keep a
+# run of about 400,000 cells near an hour. High-fanout nets are still
+# buffered, by repair_design in the resize step.
+export GPL_TIMING_DRIVEN     ?= 0
+export GPL_ROUTABILITY_DRIVEN ?= 0

@@ -1,0 +1,75 @@
+# ============================================================================
+# timing_report.tcl : slow-corner timing after placement and repair_design
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 3_4_place_resized.odb 2_floorplan.sdc
+estimate_parasitics -placement
+
+# Reset is kept out of data timing. The synchronizer output is the reset net
+# of every unit and is only timed once the reset tree is built with the clock
+# tree; until then its recovery and removal checks and its load on clock-gate
+# enables would bury the data paths.
+set reset_cells [get_cells u_rst_sync*]
+if { [llength $reset_cells] == 0 } {
+  error "reset synchronizer cells u_rst_sync* not found"
+}
+set_false_path -from $reset_cells
+
+set corner  WC
+set digits  3
+
+# ---------------------------------------------------------------- summary
+puts "\n== Slow corner ($corner), placement parasitics, ideal clock"
+report_worst_slack -max -digits $digits
+report_tns -digits $digits
+report_design_area
+
+# ---------------------------------------------------------------- endpoints
+puts "\n== 30 worst endpoints"
+report_checks -path_delay max -corner $corner -group_path_count 30 \
+  -endpoint_path_count 1 -format end -digits $digits
+
+# ---------------------------------------------------------------- full paths
+puts "\n== 5 worst paths"
+report_checks -path_delay max -corner $corner -group_path_count 5 \
+  -endpoint_path_count 1 -fields {slew cap fanout input_pin} -digits $digits
+
+# ---------------------------------------------------------------- per unit
+# Failing endpoints and worst slack, grouped by the top-level instance of the
+# start point and of the end point.
+proc unit_of { pin_name } {
+  if { [regexp {^\\?([^/.]+)[/.]} $pin_name match unit] } {
+    return $unit
+  }
+  return "(top)"
+}
+
+set paths [find_timing_paths -path_delay max -corner $corner \
+  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+array set count {}
+array set worst {}
+foreach path $paths {
+  set slack [get_property $path slack]
+  set from  [unit_of [get_full_name [get_property $path startpoint]]]
+  set to    [unit_of [get_full_name [get_property $path endpoint]]]
+  set key   "$from -> $to"
+  if { ![info exists count($key)] } {
+    set count($key) 0
+    set worst($key) $slack
+  }
+  incr count($key)
+  if { $slack < $worst($key) } {
+    set worst($key) $slack
+  }
+}
+
+puts "\n== Failing endpoints by start and end unit"
+puts [format "%-48s %9s %12s" "start -> end" "endpoints" "worst (ps)"]
+foreach key [lsort -command {apply {{a b} {
+  upvar #0 worst worst
+  expr { $worst($a) < $worst($b) ? -1 : ($worst($a) > $worst($b) ? 1 : 0) }
+}}} [array names count]] {
+  puts [format "%-48s %9d %12.3f" $key $count($key) $worst($key)]
+}
+puts "failing endpoints: [llength $paths]"
