@@ -36,10 +36,11 @@ report_checks -path_delay max -corner $corner -group_path_count 5 \
   -endpoint_path_count 1 -fields {slew cap fanout input_pin} -digits $digits
 
 # ---------------------------------------------------------------- per unit
-# Failing endpoints and worst slack, grouped by the top-level instance of the
-# start point and of the end point.
+# Failing endpoints and worst slack, grouped by the unit instance (the first
+# u_ name in the path, so that generate scopes and lane copies fold together)
+# of the start point and of the end point.
 proc unit_of { pin_name } {
-  if { [regexp {^\\?([^/.]+)[/.]} $pin_name match unit] } {
+  if { [regexp {(?:^|[/.])(u_[A-Za-z0-9_]+)} $pin_name match unit] } {
     return $unit
   }
   return "(top)"
