@@ -50,3 +50,7 @@ export REMOVE_ABC_BUFFERS    ?= 1
 # buffered, by repair_design in the resize step.
 export GPL_TIMING_DRIVEN     ?= 0
 export GPL_ROUTABILITY_DRIVEN ?= 0
+
+# The per-stage metric reports are skipped. Their power report alone runs for
+# many minutes at this size, and syn/timing_report.tcl prints the timing.
+export SKIP_REPORT_METRICS   ?= 1
