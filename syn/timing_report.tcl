@@ -50,27 +50,45 @@ set paths [find_timing_paths -path_delay max -corner $corner \
   -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
 array set count {}
 array set worst {}
+array set worst_pins {}
 foreach path $paths {
   set slack [get_property $path slack]
-  set from  [unit_of [get_full_name [get_property $path startpoint]]]
-  set to    [unit_of [get_full_name [get_property $path endpoint]]]
+  set start [get_property $path startpoint]
+  set end   [get_property $path endpoint]
+  set from  [unit_of [get_full_name $start]]
+  set to    [unit_of [get_full_name $end]]
   set key   "$from -> $to"
   if { ![info exists count($key)] } {
     set count($key) 0
     set worst($key) $slack
   }
   incr count($key)
-  if { $slack < $worst($key) } {
+  if { $slack <= $worst($key) } {
     set worst($key) $slack
+    set worst_pins($key) [list $start $end]
   }
 }
 
 puts "\n== Failing endpoints by start and end unit"
 puts [format "%-48s %9s %12s" "start -> end" "endpoints" "worst (ps)"]
-foreach key [lsort -command {apply {{a b} {
+set keys [lsort -command {apply {{a b} {
   upvar #0 worst worst
   expr { $worst($a) < $worst($b) ? -1 : ($worst($a) > $worst($b) ? 1 : 0) }
-}}} [array names count]] {
+}}} [array names count]]
+foreach key $keys {
   puts [format "%-48s %9d %12.3f" $key $count($key) $worst($key)]
 }
-puts "failing endpoints: [llength $paths]"
+
+set failing [llength $paths]
+
+# ---------------------------------------------------------------- unit pairs
+# Path ends die with the next search, so only their pins are kept.
+puts "\n== Worst path of the 10 worst unit pairs"
+foreach key [lrange $keys 0 9] {
+  lassign $worst_pins($key) start end
+  puts "\n-- $key"
+  report_checks -path_delay max -corner $corner -from $start -to $end \
+    -fields {slew cap fanout} -digits $digits
+}
+
+puts "\nfailing endpoints: $failing"
