@@ -16,7 +16,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
           --x-assign unique --x-initial unique \
           -Irtl/include -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lz"
 
-.PHONY: all ci lint elab test coverage formal mutants synth timing pnr clean
+.PHONY: all ci lint elab test coverage formal mutants synth timing timing-quick pnr clean
 all: lint elab test
 
 # The continuous-integration set, run by .ci/run.
@@ -103,3 +103,12 @@ timing:
 	cp $(ORFS_LOGS)/3_9_timing_wc.log $(BUILD)/syn/timing_wc.txt
 	@grep -q '^failing endpoints:' $(BUILD)/syn/timing_wc.txt || \
 	  { echo "timing: report incomplete, see $(BUILD)/syn/timing_wc.txt"; exit 1; }
+
+# Fallback when macro and global placement do not fit the run time: coarse
+# global placement with the macros left movable, then repair_design.
+timing-quick:
+	$(ORFS) 2_1_floorplan
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing_quick.tcl RUN_LOG_NAME_STEM=3_9_timing_quick
+	cp $(ORFS_LOGS)/3_9_timing_quick.log $(BUILD)/syn/timing_quick.txt
+	@grep -q '^failing endpoints:' $(BUILD)/syn/timing_quick.txt || \
+	  { echo "timing-quick: report incomplete, see $(BUILD)/syn/timing_quick.txt"; exit 1; }
