@@ -358,6 +358,13 @@ ctb_race                asl_ctb         writes and reads aimed at the rows that
                                         the scrub visits after an epoch advance
 ctb_overrun             asl_ctb         an epoch fast enough that a scrub pass
                                         must overrun
+ctb_saturate            asl_ctb         two columns of one bank written in every
+                                        cycle for 100 epochs, every row read
+                                        against the model and SCRUB_OVR zero
+                                        (scrub cycles)
+ctb_read_starve         asl_ctb         one bank read by both tiles in every
+                                        cycle, so the scrub never reads it
+                                        (listed in ``dv/known_failures.txt``)
 dre_directed            asl_dre         saturation, decay at several shifts and
                                         the quantizer for every speed code and
                                         threshold pattern against a cycle model
