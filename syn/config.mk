@@ -45,12 +45,12 @@ export PLACE_DENSITY         = 0.55
 # which hides the logic depth that the placed timing report is meant to show.
 export REMOVE_ABC_BUFFERS    ?= 1
 
-# Global placement runs without its timing and routability passes to keep a
-# run of about 400,000 cells near an hour. High-fanout nets are still
-# buffered, by repair_design in the resize step.
+# Global placement runs without its timing and routability passes, which
+# would repeat buffering and congestion estimates over about 400,000 cells.
+# High-fanout nets are still buffered, by repair_design in the resize step.
 export GPL_TIMING_DRIVEN     ?= 0
 export GPL_ROUTABILITY_DRIVEN ?= 0
 
-# The per-stage metric reports are skipped. Their power report alone runs for
-# many minutes at this size, and syn/timing_report.tcl prints the timing.
+# The per-stage metric reports are skipped. Their power report alone ran for
+# over seven minutes at floorplan, and syn/timing_report.tcl prints the timing.
 export SKIP_REPORT_METRICS   ?= 1
