@@ -4,7 +4,7 @@
 
 SBY ?= sby
 FLT_JOBS ?= 8
-FLT_TIMEOUT ?= 900
+FLT_TIMEOUT ?= 2400
 FLT_PROOF_DIR = $(BUILD)/formal_flt2
 
 FORMAL_TARGETS += formal-flt

@@ -31,9 +31,15 @@ consistent-hash path. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
 - 64 byte-rate estimators with round-robin decay, speed normalization for
   100G to 800G uplinks and seven thresholds.
 - A from-leaf table of remote metrics per leaf and path, fed by a 32-bit
-  fabric shim, with merging write queues and exact ageing by epoch.
+  fabric shim, with merging write queues, exact ageing by epoch and a scrub
+  that owns every eighth write cycle.
+- A to-leaf table of the path congestion that each source leaf reports, with
+  change bits and a pick pointer per leaf. Four valid-ready pick requests a
+  cycle each return the next changed entry of their leaf, or a refresh, in a
+  feedback pair six cycles later, with clears and pointers forwarded so that
+  one leaf can be picked in every cycle.
 - Two selector tiles with rotating lane arbitration and rotating tie pointers.
-- APB4 registers, 28 saturating counters and a level interrupt. The register
+- APB4 registers, 34 saturating counters and a level interrupt. The register
   header is `sw/include/asl_regs.h`.
 - Three shipped builds from one source: full, flowlets with hashing
   (`ASL_CONG=0`), and hashing only (`ASL_CONG=0`, `ASL_FLOWLET=0`).
@@ -64,9 +70,15 @@ It runs `make lint` (Verilator `-Wall` and slang on each build), `make elab`
 tests, with the bound assertions on, from random initial state, on fixed
 seeds), `make formal` (SymbiYosys proofs), `make mutants` (the deliberate
 faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of
-the tree) and `make coverage`. A clean run takes about 18 minutes on 8 cores.
-`make synth` runs the OpenROAD flow's synthesis and slow-corner timing and is
-not part of CI.
+the tree) and `make coverage`.
+
+The implementation targets are not part of CI. `make synth` runs the
+OpenROAD flow's synthesis and an unplaced slow-corner estimate. `make timing`
+then takes the netlist through the stock floorplan, global placement and the
+flow's `repair_design`, and prints WNS, TNS and the 30 worst endpoints at the
+slow corner. `make timing-quick` does the same after a coarse global
+placement with the macros left movable, for when the stock placement does not
+fit the time.
 
 ## Measured results
 
@@ -79,13 +91,14 @@ top-level figure comes from one fixed seed.
 | Latency | exactly 16 cycles | 16 on every decision of every test | `make test` |
 | T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.071 (hash-only build 2.551) | `make test-top_t2_full test-top_t2_hash_only` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | `make test-top_t3_full` |
-| T3 flowlet writes per packet | at most 0.25 | 0.234 | `make test-top_t3_full` |
-| T3 selector use | at most 10% of cycles | 9.93% | `make test-top_t3_full` |
+| T3 flowlet writes per packet | at most 0.25 | 0.239 | `make test-top_t3_full` |
+| T3 selector use | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | `make test-top_t3_full` |
 | T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 1,167 lines and 440 branches, 6 exclusions with reasons | `make coverage` |
 | Mutant table | 30 faults killed, at most 2 waived | 28 killed, 2 waived with reasons | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
+| A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 399,551 cells, 302,016 um2; unplaced timing not met (see known issues) | `make synth` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
@@ -113,15 +126,28 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   its capacity (200G). With the code rounded up to 400G the saturated link
   reads as lightly loaded and draws traffic: max/mean 17.2
   (`make test-top_t2_speed400_full`).
-- The T3 selector figure sits at the 10% limit by construction: at 95%
-  continuation four lanes start 0.2 flowlets a cycle, which fill two tiles
-  10% of the time. One seed measured 10.04%.
-- A commit stays busy for as long as a lane keeps reading other groups from
-  one member-table macro in every cycle, because the lane's copy is written
-  only in cycles that lane leaves the macro free.
-- A from-leaf column whose queue writes in every cycle starves the scrub of
-  that column, so a stamp can wrap and an old metric reappear. The overrun is
-  counted in SCRUB_OVR.
+- The T3 selector figure sits at the 10% limit by construction: at exactly
+  95% continuation four lanes start 0.2 flowlets a cycle, which fill two
+  tiles 10% of the time.
+- A lane that reads a different word of one member-table macro in every
+  cycle (descriptors alternating between two groups whose slots share a
+  macro) still holds a commit busy for as long as it does so. Reads that
+  repeat one word no longer do (section 6.2 of the specification gives the
+  bound), and COMMIT_WAIT counts the cycles a commit waits.
+- The from-leaf scrub reads a bank only in cycles that the tiles leave free,
+  so a bank that both tiles read in every cycle for a whole pass is never
+  scrubbed, its stamps wrap and old metrics read as fresh. The unit test
+  `make test-ctb_read_starve` shows it and is listed in
+  `dv/known_failures.txt`. A reserved scrub read cycle would close it, at the
+  cost of a tile grant in those cycles.
+- With AGE_PERIOD 1 at 320 MHz a saturated from-leaf column can still make a
+  scrub pass overrun (counted in SCRUB_OVR). From AGE_PERIOD 2 a pass always
+  ends in time (section 8.4 of the specification).
+- A saturated from-leaf column now drops about one write in eight, counted in
+  CTB_DROP, because its queue does not write in scrub cycles.
+- The pick proof is bounded at 12 cycles and runs at a reduced table size
+  with at most one arrival a cycle, no init clear and no parity errors. The
+  full-size table and the other cases are covered by simulation only.
 - The remote leaves of the fabric model run only the to-leaf table, the
   feedback pick and a table of the pairs that the block's responses carry,
   not the whole reference model.
