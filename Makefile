@@ -16,7 +16,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
           --x-assign unique --x-initial unique \
           -Irtl/include -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lz"
 
-.PHONY: all ci lint elab test coverage formal mutants synth pnr clean
+.PHONY: all ci lint elab test coverage formal mutants synth pnr gate-xstart gate-smoke power clean
 all: lint elab test
 
 # The continuous-integration set, run by .ci/run.
@@ -91,3 +91,20 @@ synth:
 	$(ORFS) synth
 	ASL_NETLIST=$(BUILD)/syn/results/asap7/asl_top/base/1_2_yosys.v \
 	  sta -no_init -exit syn/sta_report.tcl | tee $(BUILD)/syn/sta_wc.txt
+
+# ---------------------------------------------------------------- layout
+# The block is too large to route here in one piece, so layout runs one unit
+# at a time from the same config.mk and SDC, with ASL_UNIT naming the top.
+# Each run ends with a check of its reports, and fails on any violation.
+PNR_UNITS := hash fbrx fbtx dre age sel_tile sel csr lane chg ctb flt
+PNR_WORK  := $(CURDIR)/$(BUILD)/pnr
+PNR_ORFS   = nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 syn/pnr_table.py $(PNR_WORK) $(addprefix asl_,$(PNR_UNITS))
+
+pnr-%:
+	$(PNR_ORFS) ASL_UNIT=asl_$* finish
+	$(PNR_ORFS) ASL_UNIT=asl_$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners
+	python3 syn/pnr_table.py $(PNR_WORK) asl_$*

@@ -6,9 +6,14 @@ ASL_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 ASL_UNIT_LISTS        := $(shell sed -n 's/^-f //p' $(ASL_ROOT)/rtl/asl_sources.f)
 ASL_SOURCES           := $(shell cd $(ASL_ROOT) && grep -hv '^-f' rtl/asl_sources.f $(ASL_UNIT_LISTS))
 
+# ASL_UNIT picks the top of a run: asl_top for the block, or one unit for a
+# layout run. Every unit has the block's clk and rst_n, so it takes the same
+# constraints, and it keeps its full datapath widths and table depths.
+ASL_UNIT                    ?= asl_top
+
 export PLATFORM              = asap7
-export DESIGN_NAME           = asl_top
-export DESIGN_NICKNAME       = asl_top
+export DESIGN_NAME           = $(ASL_UNIT)
+export DESIGN_NICKNAME       = $(ASL_UNIT)
 export VERILOG_FILES         = $(addprefix $(ASL_ROOT)/,$(ASL_SOURCES))
 export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DASL_MACROS
@@ -37,5 +42,16 @@ export CORNERS               = WC BC
 export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(WC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(BC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION      = 40
+# ---------------------------------------------------------------- floorplan
+# Units with macros start sparser so the macros and their halos fit.
+ASL_UTIL_asl_top             = 40
+ASL_UTIL_asl_flt             = 25
+ASL_UTIL_asl_chg             = 25
+ASL_UTIL_asl_ctb             = 25
+ASL_UTIL_asl_csr             = 35
+ASL_UTIL_asl_dre             = 35
+ASL_UTIL_asl_sel_tile        = 30
+ASL_UTIL_asl_sel             = 30
+
+export CORE_UTILIZATION      = $(or $(ASL_UTIL_$(ASL_UNIT)),45)
 export PLACE_DENSITY         = 0.55
