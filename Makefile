@@ -108,3 +108,6 @@ pnr-%:
 	$(PNR_ORFS) ASL_UNIT=asl_$* finish
 	$(PNR_ORFS) ASL_UNIT=asl_$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners
 	python3 syn/pnr_table.py $(PNR_WORK) asl_$*
+
+# ---------------------------------------------------------------- gate level
+-include dv/gate/gate.mk
