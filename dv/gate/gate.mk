@@ -38,3 +38,34 @@ gate-xstart-csr: $(GATE_CSR_NETLIST)
 
 gate-xstart-top:
 	$(call GATE_XSTART,top,$(GATE_NETLIST))
+
+# ---------------------------------------------------------------- smoke test
+# The top-level testbench runs against the netlist, with the reference model
+# checking every decision. Verilator takes no UDP tables, so the cells are
+# modelled from their Liberty functions, and the bound checkers, which name
+# RTL signals, are left out.
+GATE_LIBERTY := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+                  AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
+                  OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib \
+                  SIMPLE_RVT_TT_nldm_211120.lib.gz)
+
+$(BUILD)/gate/asap7_cells.v: dv/gate/liberty_models.py
+	@mkdir -p $(BUILD)/gate
+	python3 dv/gate/liberty_models.py -o $@ $(GATE_LIBERTY)
+
+$(BUILD)/gate/smoke/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) $(GATE_NETLIST)
+	@mkdir -p $(BUILD)/gate/smoke
+	$(VERILATOR) $(VFLAGS) --vpi --Mdir $(BUILD)/gate/smoke \
+	  -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	  $(GATE_NETLIST) $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) \
+	  --top-module asl_top -o Vasl_top \
+	  -CFLAGS "-I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL)) -I$(abspath sw/include)" \
+	  -CFLAGS "-DASL_TB_CONG=1 -DASL_TB_FLOWLET=1 -DVL_USER_STOP" \
+	  $(TB_SOURCES) >$(BUILD)/gate/smoke.build.log 2>&1 || \
+	  { tail -40 $(BUILD)/gate/smoke.build.log; exit 1; }
+
+.PHONY: gate-smoke
+gate-smoke: $(BUILD)/gate/smoke/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results gate_smoke_full 3600 $(BUILD)/gate/smoke/Vasl_top \
+	  +test=smoke +verilator+rand+reset+2 +verilator+seed+11
+	@grep -qx PASS $(BUILD)/results/gate_smoke_full.result

@@ -9,6 +9,7 @@ module gate_xstart_csr;
 `include "asl_defs.vh"
 `include "asl_regs.vh"
 
+  localparam APB_WAIT_MAX = 16;
   localparam HALF_PERIOD  = 1600;
   localparam RESET_CYCLES = 8;
   localparam RUN_CYCLES   = 64;
@@ -123,6 +124,7 @@ module gate_xstart_csr;
   task apb_read;
     input [ASL_APB_ADDR_W-1:0] address;
     output [31:0] data;
+    integer wait_cycles;
     begin
       @(posedge clk);
       psel    <= 1'b1;
@@ -132,7 +134,15 @@ module gate_xstart_csr;
       @(posedge clk);
       penable <= 1'b1;
       @(posedge clk);
-      while (pready !== 1'b1) @(posedge clk);
+      wait_cycles = 0;
+      while (pready !== 1'b1 && wait_cycles < APB_WAIT_MAX) begin
+        @(posedge clk);
+        wait_cycles = wait_cycles + 1;
+      end
+      if (pready !== 1'b1) begin
+        errors = errors + 1;
+        $display("ERROR read of %h had no PREADY in %0d cycles", address, APB_WAIT_MAX);
+      end
       data = prdata;
       if (^prdata === 1'bx) begin
         errors = errors + 1;

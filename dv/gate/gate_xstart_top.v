@@ -9,6 +9,7 @@ module gate_xstart_top;
 `include "asl_defs.vh"
 `include "asl_regs.vh"
 
+  localparam APB_WAIT_MAX  = 16;
   localparam HALF_PERIOD   = 1600;
   localparam RESET_CYCLES  = 8;
   localparam QUIET_CYCLES  = 2;
@@ -129,6 +130,7 @@ module gate_xstart_top;
   task apb_read;
     input [ASL_APB_ADDR_W-1:0] address;
     output [31:0] data;
+    integer wait_cycles;
     begin
       @(posedge clk);
       psel    <= 1'b1;
@@ -138,7 +140,15 @@ module gate_xstart_top;
       @(posedge clk);
       penable <= 1'b1;
       @(posedge clk);
-      while (pready !== 1'b1) @(posedge clk);
+      wait_cycles = 0;
+      while (pready !== 1'b1 && wait_cycles < APB_WAIT_MAX) begin
+        @(posedge clk);
+        wait_cycles = wait_cycles + 1;
+      end
+      if (pready !== 1'b1) begin
+        errors = errors + 1;
+        $display("ERROR read of %h had no PREADY in %0d cycles", address, APB_WAIT_MAX);
+      end
       data = prdata;
       if (^prdata === 1'bx) begin
         errors = errors + 1;

@@ -284,8 +284,6 @@ def main():
         "// " + "=" * 76,
         "// Generated from " + ", ".join(p.name for p in args.liberty) + ".",
         "",
-        "`timescale 1ps / 1ps",
-        "",
     ]
     args.output.write_text("\n".join(header) + "\n\n".join(models) + "\n")
     print(f"liberty_models: {len(models)} cells to {args.output}")
