@@ -69,3 +69,28 @@ gate-smoke: $(BUILD)/gate/smoke/Vasl_top
 	@dv/scripts/run_test.sh $(BUILD)/results gate_smoke_full 3600 $(BUILD)/gate/smoke/Vasl_top \
 	  +test=smoke +verilator+rand+reset+2 +verilator+seed+11
 	@grep -qx PASS $(BUILD)/results/gate_smoke_full.result
+
+# ---------------------------------------------------------------- T3 power
+# The T3 test runs against the block netlist with SAIF tracing, and OpenSTA
+# reads the activity of the window onto the netlist's cell pins.
+POWER_DIR := $(BUILD)/gate/power
+
+$(POWER_DIR)/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) $(GATE_NETLIST) \
+                       dv/gate/asl_power_dump.v dv/gate/gate_trace_on.cpp
+	@mkdir -p $(POWER_DIR)
+	$(VERILATOR) $(VFLAGS) --vpi --trace-saif --trace-underscore --Mdir $(POWER_DIR) \
+	  -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	  $(GATE_NETLIST) $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) dv/gate/asl_power_dump.v \
+	  --top-module asl_top -o Vasl_top \
+	  -CFLAGS "-I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL)) -I$(abspath sw/include)" \
+	  -CFLAGS "-DASL_TB_CONG=1 -DASL_TB_FLOWLET=1 -DVL_USER_STOP" \
+	  $(TB_SOURCES) $(abspath dv/gate/gate_trace_on.cpp) >$(POWER_DIR).build.log 2>&1 || \
+	  { tail -40 $(POWER_DIR).build.log; exit 1; }
+
+.PHONY: power
+power: $(POWER_DIR)/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results power_t3_full 14400 $(POWER_DIR)/Vasl_top \
+	  +test=t3 +verilator+rand+reset+2 +verilator+seed+101 +saif=$(POWER_DIR)/t3.saif
+	python3 dv/gate/saif_window.py $(BUILD)/results/power_t3_full.log $(POWER_DIR)/t3.saif $(POWER_DIR)/t3_window.saif
+	ASL_NETLIST=$(GATE_NETLIST) ASL_SAIF=$(POWER_DIR)/t3_window.saif ASL_SAIF_SCOPE=TOP/asl_top \
+	  sta -no_init -exit syn/pnr_power.tcl | tee $(POWER_DIR)/t3_power.txt

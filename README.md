@@ -68,6 +68,48 @@ the tree) and `make coverage`. A clean run takes about 18 minutes on 8 cores.
 `make synth` runs the OpenROAD flow's synthesis and slow-corner timing and is
 not part of CI.
 
+### Place and route
+
+The block (about 400,000 cells) is laid out one unit at a time, because a
+run of that size does not fit the memory of the build machines. Every run
+takes `syn/config.mk` and `syn/constraints.sdc`, with `ASL_UNIT` naming the
+top, and keeps the unit's full widths and table depths. Every unit has the
+block's `clk` and `rst_n`, so the constraints apply unchanged.
+
+```
+make pnr-hash JOBS=2     # one unit, asl_hash
+make pnr JOBS=2          # every unit in PNR_UNITS
+```
+
+Each run goes through the flow's `finish` step, then `syn/pnr_corners.tcl`
+reads the routed database with its extracted parasitics and writes the cell
+count, area, routed and unrouted nets, setup and hold slack at the WC and BC
+corners and vectorless power into `7_corners.rpt`. `syn/pnr_table.py` turns
+those reports into the table below. It exits with status 1 if a report,
+section or line cannot be read, and with status 2 if a run has an unrouted
+net, a router DRC violation or a negative slack.
+
+### Gate level
+
+`make gate-xstart` simulates synthesized netlists in Icarus from unknown
+state and checks that every control output (`dec_valid`, `pick_ready`,
+`rsp_valid`, PREADY, PSLVERR, `irq`) is low in reset and in the two cycles
+after, and known in every cycle. The block run then reads ID, STATUS and
+IRQ_STATUS, sends 16 cycles of descriptors on every lane and counts the
+decisions. The register unit `asl_csr` is checked the same way on its own
+netlist. The standard cells use the ASAP7 platform's Verilog models in the
+flow installation. The platform's RAM models do not match the macros'
+Liberty views, so `dv/gate/asl_gate_macros.v` models the three macros as the
+RAM wrappers' RTL models behave. The block netlist is taken from
+`GATE_NETLIST`, by default the output of `make synth`.
+
+`make gate-smoke` builds the top-level testbench against the block netlist
+in Verilator and runs the smoke test, with the reference model checking
+every decision. Verilator does not take the UDP tables of the platform's
+models, so `dv/gate/liberty_models.py` writes cell models from the Liberty
+functions at build time. The bound checkers name RTL signals and are left
+out of this build.
+
 ## Measured results
 
 The figures below were measured by the make target named in each row. Each
