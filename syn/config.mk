@@ -19,6 +19,26 @@ export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DASL_MACROS
 export SDC_FILE              = $(ASL_ROOT)/syn/constraints.sdc
 
+# ---------------------------------------------------------------- unit runs
+# A unit sets its own utilization, and the override keeps the block's value
+# further down from replacing it. Units with macros start sparser so the
+# macros and their halos fit.
+ASL_UTIL_asl_chg             = 25
+ASL_UTIL_asl_ctb             = 25
+ASL_UTIL_asl_flt             = 25
+ASL_UTIL_asl_csr             = 35
+ASL_UTIL_asl_dre             = 35
+ASL_UTIL_asl_sel             = 30
+ASL_UTIL_asl_sel_tile        = 30
+
+# Unit runs keep timing-driven placement and the per-stage reports.
+ifneq ($(ASL_UNIT),asl_top)
+override export CORE_UTILIZATION = $(or $(ASL_UTIL_$(ASL_UNIT)),45)
+export GPL_TIMING_DRIVEN     = 1
+export GPL_ROUTABILITY_DRIVEN = 1
+export SKIP_REPORT_METRICS   = 0
+endif
+
 # ---------------------------------------------------------------- synthesis
 export SYNTH_HDL_FRONTEND    = slang
 export SYNTH_ARGS            = -noabc
@@ -42,16 +62,5 @@ export CORNERS               = WC BC
 export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(WC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(BC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
 
-# ---------------------------------------------------------------- floorplan
-# Units with macros start sparser so the macros and their halos fit.
-ASL_UTIL_asl_top             = 40
-ASL_UTIL_asl_flt             = 25
-ASL_UTIL_asl_chg             = 25
-ASL_UTIL_asl_ctb             = 25
-ASL_UTIL_asl_csr             = 35
-ASL_UTIL_asl_dre             = 35
-ASL_UTIL_asl_sel_tile        = 30
-ASL_UTIL_asl_sel             = 30
-
-export CORE_UTILIZATION      = $(or $(ASL_UTIL_$(ASL_UNIT)),45)
+export CORE_UTILIZATION      = 40
 export PLACE_DENSITY         = 0.55
