@@ -96,7 +96,7 @@ synth:
 # The block is too large to route here in one piece, so layout runs one unit
 # at a time from the same config.mk and SDC, with ASL_UNIT naming the top.
 # Each run ends with a check of its reports, and fails on any violation.
-PNR_UNITS := hash fbrx fbtx dre age sel_tile sel csr lane chg ctb flt
+PNR_UNITS := hash fbrx fbtx age lane sel csr dre flt ctb chg
 PNR_WORK  := $(CURDIR)/$(BUILD)/pnr
 PNR_ORFS   = nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
              WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS)

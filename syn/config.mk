@@ -29,7 +29,6 @@ ASL_UTIL_asl_flt             = 25
 ASL_UTIL_asl_csr             = 35
 ASL_UTIL_asl_dre             = 35
 ASL_UTIL_asl_sel             = 30
-ASL_UTIL_asl_sel_tile        = 30
 
 # Unit runs keep timing-driven placement and the per-stage reports.
 ifneq ($(ASL_UNIT),asl_top)
