@@ -89,6 +89,18 @@ those reports into the table below. It exits with status 1 if a report,
 section or line cannot be read, and with status 2 if a run has an unrouted
 net, a router DRC violation or a negative slack.
 
+The runs so far are listed in the table below. Slack and power are read from
+the routed database with extracted parasitics, and power uses the tool's
+default activity (0.1 toggles a cycle on inputs). Run time and peak memory
+cover the flow's steps, at two cores.
+
+| Unit | Cells | Cell area um2 | Routed nets | Unrouted | DRC | WC setup slack ps | WC hold slack ps | BC setup slack ps | BC hold slack ps | Power WC mW | Run time | Peak GB | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `asl_hash` | 13,363 | 2,011.7 | 13,899 | 0 | 0 | 1,641.9 | 52.7 | 2,011.2 | 0.8 | 3.87 | 1:33 | 4.5 | met | `make pnr-hash` |
+
+The other units (`PNR_UNITS` in the Makefile) have not been laid out yet.
+Synthesis gives 11,384 cells for `asl_hash` and 11,194 for `asl_csr`.
+
 ### Gate level
 
 `make gate-xstart` simulates synthesized netlists in Icarus from unknown
@@ -128,6 +140,8 @@ top-level figure comes from one fixed seed.
 | Mutant table | 30 faults killed, at most 2 waived | 28 killed, 2 waived with reasons | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
+| Layout of `asl_hash`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,641.9 ps (WC), worst hold slack 0.8 ps (BC) | `make pnr-hash` |
+| Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist (397,133 cells) and on `asl_csr` (11,194 cells) | `make gate-xstart` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 399,551 cells, 302,016 um2; unplaced timing not met (see known issues) | `make synth` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
