@@ -24,3 +24,17 @@ set_false_path -from [get_ports rst_n]
 
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# ---------------------------------------------------------------- unit tops
+# In a unit run the ports face flops of sibling units on the same clock
+# tree. Port delays are therefore taken from one of the unit's register clock
+# pins, so that after clock tree synthesis both ends carry the insertion
+# delay. Without this, every input that goes straight to a flop fails hold
+# by the whole insertion delay.
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "asl_top"} {
+  set reference [lindex [all_registers -clock_pins] 0]
+  set_input_delay  -max $in_max  -clock clk -reference_pin $reference $data_inputs
+  set_input_delay  -min $in_min  -clock clk -reference_pin $reference $data_inputs
+  set_output_delay -max $out_max -clock clk -reference_pin $reference [all_outputs]
+  set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs]
+}
