@@ -74,7 +74,13 @@ The block (about 400,000 cells) is laid out one unit at a time, because a
 run of that size does not fit the memory of the build machines. Every run
 takes `syn/config.mk` and `syn/constraints.sdc`, with `ASL_UNIT` naming the
 top, and keeps the unit's full widths and table depths. Every unit has the
-block's `clk` and `rst_n`, so the constraints apply unchanged.
+block's `clk` and `rst_n`, so the block's clock, uncertainty and port delays
+apply. In a unit run the port delays are referred to one of the unit's
+register clock pins, because the ports face flops of sibling units on the
+same clock tree. Referred to the ideal clock, every input that goes straight
+to a flop misses hold by the whole insertion delay, and the first run of
+`asl_fbrx` stopped in clock tree synthesis when hold repair reached the
+resizer's buffer limit.
 
 ```
 make pnr-hash JOBS=2     # one unit, asl_hash
@@ -98,8 +104,15 @@ cover the flow's steps, at two cores.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `asl_hash` | 13,363 | 2,011.7 | 13,899 | 0 | 0 | 1,641.9 | 52.7 | 2,011.2 | 0.8 | 3.87 | 1:33 | 4.5 | met | `make pnr-hash` |
 
+`asl_hash` was laid out before the port delays of unit runs were referred
+to a register clock pin, so its figures are for port delays referred to the
+ideal clock.
+
 The other units (`PNR_UNITS` in the Makefile) have not been laid out yet.
-Synthesis gives 11,384 cells for `asl_hash` and 11,194 for `asl_csr`.
+Synthesis gives 11,384 cells for `asl_hash`, 11,194 for `asl_csr` and
+161,717 for `asl_ctb`. A unit of that size does not route here (about 60,000
+cells need 18 GB), so `asl_ctb` will have to be laid out in parts, its queues, scrub
+and decode as separate runs.
 
 ### Gate level
 
