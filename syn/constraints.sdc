@@ -30,11 +30,14 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # tree. Port delays are therefore taken from one of the unit's register clock
 # pins, so that after clock tree synthesis both ends carry the insertion
 # delay. Without this, every input that goes straight to a flop fails hold
-# by the whole insertion delay.
+# by the whole insertion delay. An output's minimum delay is the hold time of
+# the receiving flop (about 12 ps) rather than the block's 50 ps.
+set unit_out_min -15
+
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "asl_top"} {
   set reference [lindex [all_registers -clock_pins] 0]
-  set_input_delay  -max $in_max  -clock clk -reference_pin $reference $data_inputs
-  set_input_delay  -min $in_min  -clock clk -reference_pin $reference $data_inputs
-  set_output_delay -max $out_max -clock clk -reference_pin $reference [all_outputs]
-  set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs]
+  set_input_delay  -max $in_max       -clock clk -reference_pin $reference $data_inputs
+  set_input_delay  -min $in_min       -clock clk -reference_pin $reference $data_inputs
+  set_output_delay -max $out_max      -clock clk -reference_pin $reference [all_outputs]
+  set_output_delay -min $unit_out_min -clock clk -reference_pin $reference [all_outputs]
 }
