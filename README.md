@@ -109,10 +109,20 @@ to a register clock pin, so its figures are for port delays referred to the
 ideal clock.
 
 The other units (`PNR_UNITS` in the Makefile) have not been laid out yet.
-Synthesis gives 11,384 cells for `asl_hash`, 11,194 for `asl_csr` and
-161,717 for `asl_ctb`. A unit of that size does not route here (about 60,000
-cells need 18 GB), so `asl_ctb` will have to be laid out in parts, its queues, scrub
-and decode as separate runs.
+Their synthesized sizes are given in the table below.
+
+| Unit | Instances in the block | Cells, one instance | Macros, one instance |
+| --- | --- | --- | --- |
+| `asl_hash` | 1 | 11,384 | 0 |
+| `asl_csr` | 1 | 11,194 | 0 |
+| `asl_sel` | 1 | 8,929 | 0 |
+| `asl_flt` | 4 | 20,162 | 8 of 2048x39 |
+| `asl_chg` | 1 | 79,173 | 40 of 256x256 |
+| `asl_ctb` | 1 | 161,717 | 128 of 128x64 |
+
+About 60,000 cells need 18 GB to route, so `asl_chg` and `asl_ctb` will have
+to be laid out in parts (for example `asl_chg_lane`, `asl_ctb_queue` and
+`asl_ctb_scrub` as their own runs).
 
 ### Gate level
 
