@@ -180,15 +180,21 @@ their reverse traffic. The flow mix is bounded Pareto (alpha 1.2, 2 KB to
 - Timing at 320 MHz is not shown. `make synth` completes, but the timing of
   the unplaced netlist is dominated by unbuffered high-fanout nets (the
   worst path crosses a 997-sink epoch net into the from-leaf decay table, at
-  -2.34 ns), and the design (about 400,000 cells) was not placed. Placement
-  with buffer repair and `make pnr` were not run.
+  -2.34 ns), and the design (about 400,000 cells) was not placed whole.
+  `make pnr` has laid out one unit so far, `asl_hash` (see Place and route).
 - The flowlet-store proof assumes no init clear, no write-buffer drop, a
   timestamp that moves by at most one quantum a cycle, a constant gap and no
   timestamp wrap, and runs at 16 entries. Those cases are covered by
   simulation only.
-- The gate-level check (the synthesized netlist through one top-level test,
-  and out of reset from X in Icarus) and the OpenSTA power figures of T3 at
-  10% and 100% load were not run.
+- The block netlist has not been through a top-level test. `make
+  gate-smoke` is written, but its Verilator build of the 397,133-cell
+  netlist took about 70 minutes to convert on one core and had not finished
+  compiling, so the smoke test was not run on it.
+- The OpenSTA power figures of T3 at 10% and 100% load were not measured.
+  `make power` (the T3 test on the block netlist with SAIF tracing, read by
+  `syn/pnr_power.tcl`) is written and has not been run. The T3 test drives
+  every lane in every cycle and has no load setting, so the 10% figure also
+  needs a load setting in the test.
 - In the T2 fabric the 40% uplink must be given the SPEED code at or below
   its capacity (200G). With the code rounded up to 400G the saturated link
   reads as lightly loaded and draws traffic: max/mean 17.2
