@@ -30,9 +30,13 @@ ASL_UTIL_asl_csr             = 35
 ASL_UTIL_asl_dre             = 35
 ASL_UTIL_asl_sel             = 30
 
-# Unit runs keep timing-driven placement and the per-stage reports.
+# Unit runs keep timing-driven placement and the per-stage reports. Hold is
+# repaired on estimated parasitics and is not repaired after detailed route,
+# so it is repaired with a 10 ps margin (asl_fbrx missed by 1.7 ps at BC
+# without it).
 ifneq ($(ASL_UNIT),asl_top)
 override export CORE_UTILIZATION = $(or $(ASL_UTIL_$(ASL_UNIT)),45)
+export HOLD_SLACK_MARGIN     = 10
 export GPL_TIMING_DRIVEN     = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 export SKIP_REPORT_METRICS   = 0
