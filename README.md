@@ -105,8 +105,13 @@ cover the flow's steps, at two cores.
 | `asl_hash` | 13,363 | 2,011.7 | 13,899 | 0 | 0 | 1,641.9 | 52.7 | 2,011.2 | 0.8 | 3.87 | 1:33 | 4.5 | met | `make pnr-hash` |
 
 `asl_hash` was laid out before the port delays of unit runs were referred
-to a register clock pin, so its figures are for port delays referred to the
-ideal clock.
+to a register clock pin and before hold was repaired with a margin, so its
+figures are for port delays referred to the ideal clock. Its BC hold slack
+of 0.8 ps is thin for the same reason. The second run of `asl_fbrx`, with
+the port delays referred to a register clock pin and no hold margin, routed
+with no DRC violation but missed hold by 1.7 ps at BC (`make pnr-fbrx` exits
+with status 2 on it), which is why unit runs now repair hold with a 10 ps
+margin.
 
 The other units (`PNR_UNITS` in the Makefile) have not been laid out yet.
 Their synthesized sizes are given in the table below.
