@@ -12,7 +12,7 @@ module asl_power_dump (
     desc_valid
 );
 
-`include "asl_defs.vh"
+  `include "asl_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -22,7 +22,7 @@ module asl_power_dump (
   import "DPI-C" function void asl_gate_time_step(input int step);
 
   localparam HIGH_PS = 1563;
-  localparam LOW_PS  = 1562;
+  localparam LOW_PS = 1562;
 
   reg     [8*256-1:0] saif_path;
   reg                 enabled;

@@ -6,31 +6,31 @@
 
 module gate_xstart_csr;
 
-`include "asl_defs.vh"
-`include "asl_regs.vh"
+  `include "asl_defs.vh"
+  `include "asl_regs.vh"
 
   localparam APB_WAIT_MAX = 16;
-  localparam HALF_PERIOD  = 1600;
+  localparam HALF_PERIOD = 1600;
   localparam RESET_CYCLES = 8;
-  localparam RUN_CYCLES   = 64;
-  localparam CONTROL_W    = 6;
+  localparam RUN_CYCLES = 64;
+  localparam CONTROL_W = 6;
 
   // ---------------------------------------------------------------- ports
-  reg                                      clk;
-  reg                                      rst_n;
-  reg                                      psel;
-  reg                                      penable;
-  reg                                      pwrite;
-  reg  [                ASL_APB_ADDR_W-1:0] paddr;
-  reg  [                              31:0] pwdata;
-  reg  [                               3:0] pstrb;
-  wire                                     pready;
-  wire [                              31:0] prdata;
-  wire                                     pslverr;
-  wire                                     irq;
-  wire                                     csr_flush;
-  wire                                     csr_win_req;
-  wire                                     csr_commit_req;
+  reg                       clk;
+  reg                       rst_n;
+  reg                       psel;
+  reg                       penable;
+  reg                       pwrite;
+  reg  [ASL_APB_ADDR_W-1:0] paddr;
+  reg  [              31:0] pwdata;
+  reg  [               3:0] pstrb;
+  wire                      pready;
+  wire [              31:0] prdata;
+  wire                      pslverr;
+  wire                      irq;
+  wire                      csr_flush;
+  wire                      csr_win_req;
+  wire                      csr_commit_req;
 
   // Unit inputs from the rest of the block are held idle.
   asl_csr u_dut (
@@ -112,8 +112,16 @@ module gate_xstart_csr;
     if (^control === 1'bx) begin
       errors = errors + 1;
       if (errors <= 10)
-        $display("ERROR cycle %0d: unknown control pready=%b pslverr=%b irq=%b flush=%b win_req=%b commit_req=%b",
-                 cycle, pready, pslverr, irq, csr_flush, csr_win_req, csr_commit_req);
+        $display(
+            "ERROR cycle %0d: unknown control pready=%b pslverr=%b irq=%b flush=%b win_req=%b commit_req=%b",
+            cycle,
+            pready,
+            pslverr,
+            irq,
+            csr_flush,
+            csr_win_req,
+            csr_commit_req
+        );
     end else if (!rst_n && control != {CONTROL_W{1'b0}}) begin
       errors = errors + 1;
       if (errors <= 10) $display("ERROR cycle %0d: control %b asserted in reset", cycle, control);

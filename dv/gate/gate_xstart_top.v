@@ -6,52 +6,52 @@
 
 module gate_xstart_top;
 
-`include "asl_defs.vh"
-`include "asl_regs.vh"
+  `include "asl_defs.vh"
+  `include "asl_regs.vh"
 
-  localparam APB_WAIT_MAX  = 16;
-  localparam HALF_PERIOD   = 1600;
-  localparam RESET_CYCLES  = 8;
-  localparam QUIET_CYCLES  = 2;
-  localparam INIT_CYCLES   = 2200;
-  localparam DESC_CYCLES   = 16;
-  localparam DRAIN_CYCLES  = 40;
-  localparam CONTROL_W     = 4 * ASL_LANES + 3;
+  localparam APB_WAIT_MAX = 16;
+  localparam HALF_PERIOD = 1600;
+  localparam RESET_CYCLES = 8;
+  localparam QUIET_CYCLES = 2;
+  localparam INIT_CYCLES = 2200;
+  localparam DESC_CYCLES = 16;
+  localparam DRAIN_CYCLES = 40;
+  localparam CONTROL_W = 4 * ASL_LANES + 3;
 
   // ---------------------------------------------------------------- ports
-  reg                                clk;
-  reg                                rst_n;
-  reg  [           ASL_LANES-1:0]    desc_valid;
-  reg  [ASL_LANES*ASL_KEY_W-1:0]     desc_key;
-  reg  [ASL_LANES*ASL_GROUP_W-1:0]   desc_group;
-  reg  [ASL_LANES*ASL_LEAF_W-1:0]    desc_leaf;
-  reg  [ASL_LANES*ASL_LEN_W-1:0]     desc_len;
-  wire [           ASL_LANES-1:0]    dec_valid;
-  wire [ASL_LANES*ASL_UPLINK_W-1:0]  dec_uplink;
-  wire [ASL_LANES*ASL_KIND_W-1:0]    dec_kind;
-  reg  [         ASL_UPLINKS-1:0]    uplink_up;
-  reg  [           ASL_LANES-1:0]    tx_valid;
-  reg  [ASL_LANES*ASL_UPLINK_W-1:0]  tx_uplink;
-  reg  [ASL_LANES*ASL_LEN_W-1:0]     tx_bytes;
-  reg  [           ASL_LANES-1:0]    arr_valid;
-  reg  [ASL_LANES*ASL_SHIM_W-1:0]    arr_shim;
-  reg  [           ASL_LANES-1:0]    pick_valid;
-  wire [           ASL_LANES-1:0]    pick_ready;
-  reg  [ASL_LANES*ASL_LEAF_W-1:0]    pick_leaf;
-  reg  [ASL_LANES*ASL_UPLINK_W-1:0]  pick_uplink;
-  wire [           ASL_LANES-1:0]    rsp_valid;
-  wire [ASL_LANES*ASL_SHIM_W-1:0]    rsp_shim;
-  reg                                psel;
-  reg                                penable;
-  reg                                pwrite;
-  reg  [      ASL_APB_ADDR_W-1:0]    paddr;
-  reg  [                    31:0]    pwdata;
-  reg  [                     3:0]    pstrb;
-  reg  [                     2:0]    pprot;
-  wire                               pready;
-  wire [                    31:0]    prdata;
-  wire                               pslverr;
-  wire                               irq;
+  reg                               clk;
+  reg                               rst_n;
+  reg  [             ASL_LANES-1:0] desc_valid;
+  reg  [   ASL_LANES*ASL_KEY_W-1:0] desc_key;
+  reg  [ ASL_LANES*ASL_GROUP_W-1:0] desc_group;
+  reg  [  ASL_LANES*ASL_LEAF_W-1:0] desc_leaf;
+  reg  [   ASL_LANES*ASL_LEN_W-1:0] desc_len;
+  wire [             ASL_LANES-1:0] dec_valid;
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] dec_uplink;
+  wire [  ASL_LANES*ASL_KIND_W-1:0] dec_kind;
+  reg  [           ASL_UPLINKS-1:0] uplink_up;
+  reg  [             ASL_LANES-1:0] tx_valid;
+  reg  [ASL_LANES*ASL_UPLINK_W-1:0] tx_uplink;
+  reg  [   ASL_LANES*ASL_LEN_W-1:0] tx_bytes;
+  reg  [             ASL_LANES-1:0] arr_valid;
+  reg  [  ASL_LANES*ASL_SHIM_W-1:0] arr_shim;
+  reg  [             ASL_LANES-1:0] pick_valid;
+  wire [             ASL_LANES-1:0] pick_ready;
+  reg  [  ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
+  reg  [ASL_LANES*ASL_UPLINK_W-1:0] pick_uplink;
+  wire [             ASL_LANES-1:0] rsp_valid;
+  wire [  ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
+  reg                               psel;
+  reg                               penable;
+  reg                               pwrite;
+  reg  [        ASL_APB_ADDR_W-1:0] paddr;
+  reg  [                      31:0] pwdata;
+  reg  [                       3:0] pstrb;
+  reg  [                       2:0] pprot;
+  wire                              pready;
+  wire [                      31:0] prdata;
+  wire                              pslverr;
+  wire                              irq;
 
   asl_top u_dut (
       .clk        (clk),
@@ -99,11 +99,11 @@ module gate_xstart_top;
   // ---------------------------------------------------------------- control checks
   // Sampled mid-cycle, from the first cycle of reset. Outputs must be low in
   // reset and in the two cycles after it, and known in every cycle.
-  wire [CONTROL_W-1:0] control = {dec_valid, pick_ready, rsp_valid, pready, pslverr, irq};
-  integer cycle;
-  integer errors;
-  integer decisions;
-  reg     quiet;
+  wire    [CONTROL_W-1:0] control = {dec_valid, pick_ready, rsp_valid, pready, pslverr, irq};
+  integer                 cycle;
+  integer                 errors;
+  integer                 decisions;
+  reg                     quiet;
 
   initial begin
     cycle     = 0;
@@ -117,8 +117,16 @@ module gate_xstart_top;
     if (^control === 1'bx) begin
       errors = errors + 1;
       if (errors <= 10)
-        $display("ERROR cycle %0d: unknown control dec_valid=%b pick_ready=%b rsp_valid=%b pready=%b pslverr=%b irq=%b",
-                 cycle, dec_valid, pick_ready, rsp_valid, pready, pslverr, irq);
+        $display(
+            "ERROR cycle %0d: unknown control dec_valid=%b pick_ready=%b rsp_valid=%b pready=%b pslverr=%b irq=%b",
+            cycle,
+            dec_valid,
+            pick_ready,
+            rsp_valid,
+            pready,
+            pslverr,
+            irq
+        );
     end else if (quiet && control != {CONTROL_W{1'b0}}) begin
       errors = errors + 1;
       if (errors <= 10) $display("ERROR cycle %0d: control %b asserted in reset", cycle, control);
