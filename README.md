@@ -98,11 +98,12 @@ net, a router DRC violation or a negative slack.
 The runs so far are listed in the table below. Slack and power are read from
 the routed database with extracted parasitics, and power uses the tool's
 default activity (0.1 toggles a cycle on inputs). Run time and peak memory
-cover the flow's steps, at two cores.
+cover the flow's steps, with `asl_hash` at two cores and `asl_fbrx` at one.
 
 | Unit | Cells | Cell area um2 | Routed nets | Unrouted | DRC | WC setup slack ps | WC hold slack ps | BC setup slack ps | BC hold slack ps | Power WC mW | Run time | Peak GB | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `asl_hash` | 13,363 | 2,011.7 | 13,899 | 0 | 0 | 1,641.9 | 52.7 | 2,011.2 | 0.8 | 3.87 | 1:33 | 4.5 | met | `make pnr-hash` |
+| `asl_fbrx` | 884 | 110.7 | 1,004 | 0 | 0 | 1,979.2 | 39.6 | 2,142.6 | 8.2 | 0.11 | 0:08 | 0.9 | met | `make pnr-fbrx` |
 
 `asl_hash` was laid out before the port delays of unit runs were referred
 to a register clock pin and before hold was repaired with a margin, so its
@@ -169,6 +170,7 @@ top-level figure comes from one fixed seed.
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
 | Layout of `asl_hash`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,641.9 ps (WC), worst hold slack 0.8 ps (BC) | `make pnr-hash` |
+| Layout of `asl_fbrx`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,979.2 ps (WC), worst hold slack 8.2 ps (BC) | `make pnr-fbrx` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist (397,133 cells) and on `asl_csr` (11,194 cells) | `make gate-xstart` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 399,551 cells, 302,016 um2; unplaced timing not met (see known issues) | `make synth` |
 
@@ -186,7 +188,8 @@ their reverse traffic. The flow mix is bounded Pareto (alpha 1.2, 2 KB to
   the unplaced netlist is dominated by unbuffered high-fanout nets (the
   worst path crosses a 997-sink epoch net into the from-leaf decay table, at
   -2.34 ns), and the design (about 400,000 cells) was not placed whole.
-  `make pnr` has laid out one unit so far, `asl_hash` (see Place and route).
+  `make pnr` has laid out two units so far, `asl_hash` and `asl_fbrx` (see
+  Place and route).
 - The flowlet-store proof assumes no init clear, no write-buffer drop, a
   timestamp that moves by at most one quantum a cycle, a constant gap and no
   timestamp wrap, and runs at 16 entries. Those cases are covered by
