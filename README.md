@@ -196,14 +196,13 @@ their reverse traffic. The flow mix is bounded Pareto (alpha 1.2, 2 KB to
   simulation only.
 - The block netlist has not been through a top-level test. `make
   gate-smoke` is written, but its Verilator build of the 397,133-cell
-  netlist took about 70 minutes to convert on one core and had not finished
-  compiling, so the smoke test was not run on it.
+  netlist took about 70 minutes to convert on one core, and its C++ compile
+  takes hours more, so the smoke test has not been run on it.
 - The OpenSTA power figures of T3 at 10% and 100% load were not measured.
   `make power` (the T3 test on the block netlist with SAIF tracing, read by
-  `syn/pnr_power.tcl`) is written and has not been run on the block; its
+  `syn/pnr_power.tcl`) is written and has not been run on the block. Its
   SAIF window and time stepping were tried on a small model only, because a
-  second Verilator build of the block netlist did not fit the time. The T3
-  test drives
+  Verilator build of the block netlist takes hours here. The T3 test drives
   every lane in every cycle and has no load setting, so the 10% figure also
   needs a load setting in the test.
 - In the T2 fabric the 40% uplink must be given the SPEED code at or below
