@@ -6,13 +6,41 @@ ASL_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 ASL_UNIT_LISTS        := $(shell sed -n 's/^-f //p' $(ASL_ROOT)/rtl/asl_sources.f)
 ASL_SOURCES           := $(shell cd $(ASL_ROOT) && grep -hv '^-f' rtl/asl_sources.f $(ASL_UNIT_LISTS))
 
+# ASL_UNIT picks the top of a run: asl_top for the block, or one unit for a
+# layout run. Every unit has the block's clk and rst_n, so it takes the same
+# constraints, and it keeps its full datapath widths and table depths.
+ASL_UNIT                    ?= asl_top
+
 export PLATFORM              = asap7
-export DESIGN_NAME           = asl_top
-export DESIGN_NICKNAME       = asl_top
+export DESIGN_NAME           = $(ASL_UNIT)
+export DESIGN_NICKNAME       = $(ASL_UNIT)
 export VERILOG_FILES         = $(addprefix $(ASL_ROOT)/,$(ASL_SOURCES))
 export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DASL_MACROS
 export SDC_FILE              = $(ASL_ROOT)/syn/constraints.sdc
+
+# ---------------------------------------------------------------- unit runs
+# A unit sets its own utilization, and the override keeps the block's value
+# further down from replacing it. Units with macros start sparser so the
+# macros and their halos fit.
+ASL_UTIL_asl_chg             = 25
+ASL_UTIL_asl_ctb             = 25
+ASL_UTIL_asl_flt             = 25
+ASL_UTIL_asl_csr             = 35
+ASL_UTIL_asl_dre             = 35
+ASL_UTIL_asl_sel             = 30
+
+# Unit runs keep timing-driven placement and the per-stage reports. Hold is
+# repaired on estimated parasitics and is not repaired after detailed route,
+# so it is repaired with a 10 ps margin (asl_fbrx missed by 1.7 ps at BC
+# without it).
+ifneq ($(ASL_UNIT),asl_top)
+override export CORE_UTILIZATION = $(or $(ASL_UTIL_$(ASL_UNIT)),45)
+export HOLD_SLACK_MARGIN     = 10
+export GPL_TIMING_DRIVEN     = 1
+export GPL_ROUTABILITY_DRIVEN = 1
+export SKIP_REPORT_METRICS   = 0
+endif
 
 # ---------------------------------------------------------------- synthesis
 export SYNTH_HDL_FRONTEND    = slang

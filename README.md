@@ -80,6 +80,89 @@ slow corner. `make timing-quick` does the same after a coarse global
 placement with the macros left movable, for when the stock placement does not
 fit the time.
 
+### Place and route
+
+The block (about 400,000 cells) is laid out one unit at a time, because a
+run of that size does not fit the memory of the build machines. Every run
+takes `syn/config.mk` and `syn/constraints.sdc`, with `ASL_UNIT` naming the
+top, and keeps the unit's full widths and table depths. Every unit has the
+block's `clk` and `rst_n`, so the block's clock, uncertainty and port delays
+apply. In a unit run the port delays are referred to one of the unit's
+register clock pins, because the ports face flops of sibling units on the
+same clock tree. Referred to the ideal clock, every input that goes straight
+to a flop misses hold by the whole insertion delay, and the first run of
+`asl_fbrx` stopped in clock tree synthesis when hold repair reached the
+resizer's buffer limit.
+
+```
+make pnr-hash JOBS=2     # one unit, asl_hash
+make pnr JOBS=2          # every unit in PNR_UNITS
+```
+
+Each run goes through the flow's `finish` step, then `syn/pnr_corners.tcl`
+reads the routed database with its extracted parasitics and writes the cell
+count, area, routed and unrouted nets, setup and hold slack at the WC and BC
+corners and vectorless power into `7_corners.rpt`. `syn/pnr_table.py` turns
+those reports into the table below. It exits with status 1 if a report,
+section or line cannot be read, and with status 2 if a run has an unrouted
+net, a router DRC violation or a negative slack.
+
+The runs so far are listed in the table below. Slack and power are read from
+the routed database with extracted parasitics, and power uses the tool's
+default activity (0.1 toggles a cycle on inputs). Run time and peak memory
+cover the flow's steps, with `asl_hash` at two cores and `asl_fbrx` at one.
+
+| Unit | Cells | Cell area um2 | Routed nets | Unrouted | DRC | WC setup slack ps | WC hold slack ps | BC setup slack ps | BC hold slack ps | Power WC mW | Run time | Peak GB | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `asl_hash` | 13,363 | 2,011.7 | 13,899 | 0 | 0 | 1,641.9 | 52.7 | 2,011.2 | 0.8 | 3.87 | 1:33 | 4.5 | met | `make pnr-hash` |
+| `asl_fbrx` | 884 | 110.7 | 1,004 | 0 | 0 | 1,979.2 | 39.6 | 2,142.6 | 8.2 | 0.11 | 0:08 | 0.9 | met | `make pnr-fbrx` |
+
+`asl_hash` was laid out before the port delays of unit runs were referred
+to a register clock pin and before hold was repaired with a margin, so its
+figures are for port delays referred to the ideal clock. Its BC hold slack
+of 0.8 ps is thin for the same reason. The second run of `asl_fbrx`, with
+the port delays referred to a register clock pin and no hold margin, routed
+with no DRC violation but missed hold by 1.7 ps at BC (`make pnr-fbrx` exits
+with status 2 on it), which is why unit runs now repair hold with a 10 ps
+margin.
+
+The other units (`PNR_UNITS` in the Makefile) have not been laid out yet.
+Their synthesized sizes are given in the table below.
+
+| Unit | Instances in the block | Cells, one instance | Macros, one instance |
+| --- | --- | --- | --- |
+| `asl_hash` | 1 | 11,384 | 0 |
+| `asl_csr` | 1 | 11,194 | 0 |
+| `asl_sel` | 1 | 8,929 | 0 |
+| `asl_flt` | 4 | 20,162 | 8 of 2048x39 |
+| `asl_chg` | 1 | 79,173 | 40 of 256x256 |
+| `asl_ctb` | 1 | 161,717 | 128 of 128x64 |
+
+About 60,000 cells need 18 GB to route, so `asl_chg` and `asl_ctb` will have
+to be laid out in parts (for example `asl_chg_lane`, `asl_ctb_queue` and
+`asl_ctb_scrub` as their own runs).
+
+### Gate level
+
+`make gate-xstart` simulates synthesized netlists in Icarus from unknown
+state and checks that every control output (`dec_valid`, `pick_ready`,
+`rsp_valid`, PREADY, PSLVERR, `irq`) is low in reset and in the two cycles
+after, and known in every cycle. The block run then reads ID, STATUS and
+IRQ_STATUS, sends 16 cycles of descriptors on every lane and counts the
+decisions. The register unit `asl_csr` is checked the same way on its own
+netlist. The standard cells use the ASAP7 platform's Verilog models in the
+flow installation. The platform's RAM models do not match the macros'
+Liberty views, so `dv/gate/asl_gate_macros.v` models the three macros as the
+RAM wrappers' RTL models behave. The block netlist is taken from
+`GATE_NETLIST`, by default the output of `make synth`.
+
+`make gate-smoke` builds the top-level testbench against the block netlist
+in Verilator and runs the smoke test, with the reference model checking
+every decision. Verilator does not take the UDP tables of the platform's
+models, so `dv/gate/liberty_models.py` writes cell models from the Liberty
+functions at build time. The bound checkers name RTL signals and are left
+out of this build.
+
 ## Measured results
 
 The figures below were measured by the make target named in each row. Each
@@ -99,6 +182,9 @@ top-level figure comes from one fixed seed.
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
+| Layout of `asl_hash`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,641.9 ps (WC), worst hold slack 0.8 ps (BC) | `make pnr-hash` |
+| Layout of `asl_fbrx`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,979.2 ps (WC), worst hold slack 8.2 ps (BC) | `make pnr-fbrx` |
+| Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist (397,133 cells) and on `asl_csr` (11,194 cells) | `make gate-xstart` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 399,551 cells, 302,016 um2; unplaced timing not met (see known issues) | `make synth` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
@@ -110,18 +196,44 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
 
 ## Known issues
 
-- Timing at 320 MHz is not shown. `make synth` completes, but the timing of
-  the unplaced netlist is dominated by unbuffered high-fanout nets (the
-  worst path crosses a 997-sink epoch net into the from-leaf decay table, at
-  -2.34 ns), and the design (about 400,000 cells) was not placed. Placement
-  with buffer repair and `make pnr` were not run.
+- Timing at 320 MHz is not met. On the netlist of the RTL before the
+  fan-out and depth changes of this release (397,133 cells), `make
+  timing-quick` (stock floorplan, coarse global placement with the macros
+  movable, then the flow's `repair_design`, which added 51,909 buffers)
+  measured WNS -814.8 ps and TNS -440,860 ps at the slow corner, over 1,515
+  endpoints. The failing path families, worst first, are: the lane's early
+  class at t+8 into the tile arbitration, the leaf mux, the from-leaf read
+  port and the scrub's port choice in one cycle (-815 ps, about 1,390
+  endpoints); the flowlet write loop from the s16 index compare through the
+  s15 class back into the write enables (-421 ps); the t+3 lookup through
+  the write buffer into the drain choice and the bank write count (-221 ps);
+  and the from-leaf drop count (-151 ps). The RTL since then registers the
+  s16 index match a cycle early, restructures the drain choice, the min tree
+  and the estimator quantizer, gives each consumer its own copy of the
+  snapshot, gap, enable, seeds and init clear, and replaces the from-leaf
+  decay table by per-entry ageing from local epoch copies. Its full-size
+  timing has not been measured (see the synthesis row). The first family
+  needs the tile arbitration registered and the row read moved to t+9,
+  which changes the cycle of the remote metrics in section 3.2 of the
+  specification, and is not done. The stock `make timing` run (macro
+  placement and full global placement) did not finish in the time
+  available. `make pnr` has laid out two units so far, `asl_hash` and
+  `asl_fbrx` (see Place and route).
 - The flowlet-store proof assumes no init clear, no write-buffer drop, a
   timestamp that moves by at most one quantum a cycle, a constant gap and no
   timestamp wrap, and runs at 16 entries. Those cases are covered by
   simulation only.
-- The gate-level check (the synthesized netlist through one top-level test,
-  and out of reset from X in Icarus) and the OpenSTA power figures of T3 at
-  10% and 100% load were not run.
+- The block netlist has not been through a top-level test. `make
+  gate-smoke` is written, but its Verilator build of the 397,133-cell
+  netlist took about 70 minutes to convert on one core, and its C++ compile
+  takes hours more, so the smoke test has not been run on it.
+- The OpenSTA power figures of T3 at 10% and 100% load were not measured.
+  `make power` (the T3 test on the block netlist with SAIF tracing, read by
+  `syn/pnr_power.tcl`) is written and has not been run on the block. Its
+  SAIF window and time stepping were tried on a small model only, because a
+  Verilator build of the block netlist takes hours here. The T3 test drives
+  every lane in every cycle and has no load setting, so the 10% figure also
+  needs a load setting in the test.
 - In the T2 fabric the 40% uplink must be given the SPEED code at or below
   its capacity (200G). With the code rounded up to 400G the saturated link
   reads as lightly loaded and draws traffic: max/mean 17.2
