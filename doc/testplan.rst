@@ -365,6 +365,14 @@ ctb_saturate            asl_ctb         two columns of one bank written in every
 ctb_read_starve         asl_ctb         one bank read by both tiles in every
                                         cycle, so the scrub never reads it
                                         (listed in ``dv/known_failures.txt``)
+fbtx_random             asl_ctb and     random arrivals and picks against a model
+                        asl_fbtx        of the to-leaf table and the pick port,
+                                        with parity flips, an init and a reset
+fbtx_race               asl_ctb and     an arrival at every offset of -2 to 5
+                        asl_fbtx        cycles from a pick of the same entry
+                                        (DR5, second review case 6)
+fbtx_dense              asl_ctb and     arrivals and picks in 90% of cycles on a
+                        asl_fbtx        pool of four leaves, with an init
 dre_directed            asl_dre         saturation, decay at several shifts and
                                         the quantizer for every speed code and
                                         threshold pattern against a cycle model
@@ -387,9 +395,6 @@ sel_directed            asl_sel         tile arbitration and choice in directed
                                         phases against a model (DR6)
 sel_random              asl_sel         300,000 random cycles against the model
 ======================  ==============  ==========================================
-
-In the latest results ctb_scrub and ctb_race ended at their wall-clock
-time-out without a ``TEST PASS`` line.
 
 2.3 Formal runs
 ---------------
@@ -415,11 +420,17 @@ formal-flt          at 16 entries (2 rows a bank) and a 16-entry   unbounded pro
                     the index entered 1 to 8 cycles before, and
                     an entry cleared by the sweeper is accepted
                     only while it is stale (DR1)
+formal-pick         at 1 bank of 2 rows by 16 tags, with the       bounded, 12
+                    queue depth as built, a change set by an       cycles from
+                    arrival is cleared only by a pick whose        reset
+                    response carries that arrival's metric or a
+                    later one (DR5)
 ==================  =============================================  ==================
 
 The flowlet-store proof assumes no init clear, no write-buffer drop, lane
 writes stamped with the current timestamp, a constant gap and no timestamp
-wrap.
+wrap. The pick proof assumes no init clear, a cleared table at reset, at most
+one arrival a cycle and no parity error.
 
 2.4 Coverage
 ------------
