@@ -358,29 +358,13 @@ module asl_ctb_tol (
   endgenerate
 
   // ---------------------------------------------------------------- drop count
-  // Each lane lands in one queue, so a lane bit ORed over the queues counts once.
-  reg [ASL_LANES-1:0] tol_lane_drop;
-  reg [2:0] tol_drop_sum;
-  reg [2:0] tol_drop_q;
-  integer queue;
-  integer drop_lane;
-
-  always @(*) begin
-    tol_lane_drop = {ASL_LANES{1'b0}};
-    for (queue = 0; queue < MACROS; queue = queue + 1) begin
-      tol_lane_drop = tol_lane_drop | tol_queue_drop[queue*ASL_LANES+:ASL_LANES];
-    end
-    tol_drop_sum = 3'd0;
-    for (drop_lane = 0; drop_lane < ASL_LANES; drop_lane = drop_lane + 1) begin
-      tol_drop_sum = tol_drop_sum + {2'd0, tol_lane_drop[drop_lane]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tol_drop_q <= 3'd0;
-    else tol_drop_q <= tol_drop_sum;
-  end
-
-  assign ctb_tl_drop_count = tol_drop_q;
+  asl_ctb_drop #(
+      .QUEUES(MACROS)
+  ) u_drop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctb_queue_drop(tol_queue_drop),
+      .ctb_drop_count(ctb_tl_drop_count)
+  );
 
 endmodule

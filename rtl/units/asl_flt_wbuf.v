@@ -122,6 +122,7 @@ module asl_flt_wbuf (
     integer entry;
     reg seen;
     begin
+      wb_first = {DEPTH{1'b0}};
       seen = 1'b0;
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         wb_first[entry] = eligible[entry] & ~seen;
