@@ -177,15 +177,16 @@ top-level figure comes from one fixed seed.
 | T3 flowlet writes per packet | at most 0.25 | 0.239 | `make test-top_t3_full` |
 | T3 selector use | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | `make test-top_t3_full` |
 | T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,167 lines and 440 branches, 6 exclusions with reasons | `make coverage` |
-| Mutant table | 30 faults killed, at most 2 waived | 28 killed, 2 waived with reasons | `make mutants` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,501 lines and 535 branches, 6 exclusions with reasons | `make coverage` |
+| Mutant table | 30 faults killed, at most 2 waived | 35 rows: 33 killed, 2 waived with reasons (one row left the table because its line is gone) | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
 | Layout of `asl_hash`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,641.9 ps (WC), worst hold slack 0.8 ps (BC) | `make pnr-hash` |
 | Layout of `asl_fbrx`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,979.2 ps (WC), worst hold slack 8.2 ps (BC) | `make pnr-fbrx` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist (397,133 cells) and on `asl_csr` (11,194 cells) | `make gate-xstart` |
-| Synthesis, full build, slow corner | timing met at 320 MHz | 399,551 cells, 302,016 um2; unplaced timing not met (see known issues) | `make synth` |
+| Synthesis, full build, slow corner | timing met at 320 MHz | 588,087 cells, 345,941 um2 with the egress; unplaced estimate WNS -2.17 ns, TNS -3,475 ns, dominated by the unbuffered epoch net into the from-leaf queue values; placed timing of this netlist not measured (see known issues) | `make synth` |
+| Placed timing, full build before the fan-out and depth changes, slow corner | timing met at 320 MHz | 397,133 cells; after `repair_design` WNS -814.8 ps, TNS -440,860 ps, 1,515 failing endpoints | `make timing-quick` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
 marking queues, and 48 remote leaves return feedback pairs in the shim of
@@ -211,8 +212,11 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   s16 index match a cycle early, restructures the drain choice, the min tree
   and the estimator quantizer, gives each consumer its own copy of the
   snapshot, gap, enable, seeds and init clear, and replaces the from-leaf
-  decay table by per-entry ageing from local epoch copies. Its full-size
-  timing has not been measured (see the synthesis row). The first family
+  decay table by per-entry ageing from local epoch copies. Its netlist
+  (588,087 cells with the egress) was synthesized, but its placed timing
+  (`make timing-quick`) did not finish in the time available, so the second
+  attempt has no placed figure yet. The epoch still reaches every from-leaf
+  queue slot through the arrival value and heads the unplaced report. The first family
   needs the tile arbitration registered and the row read moved to t+9,
   which changes the cycle of the remote metrics in section 3.2 of the
   specification, and is not done. The stock `make timing` run (macro
