@@ -72,19 +72,9 @@ module asl_ctb_queue (
   wire [SLOT_W-1:0] ctb_tail = ctb_first_q + ctb_count_q[SLOT_W-1:0];
 
   // ---------------------------------------------------------------- waiting slots
-  reg [ASL_CTB_QUEUE-1:0] ctb_waiting;
-  reg [SLOT_W-1:0] ctb_offset;
-  integer wait_slot;
+  // Slots held at the cycle start, and those still waiting after the head write.
+  wire [ASL_CTB_QUEUE-1:0] ctb_waiting;
 
-  always @(*) begin
-    for (wait_slot = 0; wait_slot < ASL_CTB_QUEUE; wait_slot = wait_slot + 1) begin
-      ctb_offset = wait_slot[SLOT_W-1:0] - ctb_first_q;
-      ctb_waiting[wait_slot] = ({1'b0, ctb_offset} < ctb_count_q) &
-          ~(ctb_pop & (ctb_offset == {SLOT_W{1'b0}}));
-    end
-  end
-
-  // ---------------------------------------------------------------- slots held at the cycle start
   genvar held;
   generate
     for (held = 0; held < ASL_CTB_QUEUE; held = held + 1) begin : g_held
@@ -92,6 +82,8 @@ module asl_ctb_queue (
 
       assign ctb_wait_valid[held] = {1'b0, ctb_held_offset} < ctb_count_q;
       assign ctb_wait_key[held*KEY_W+:KEY_W] = ctb_key_q[held];
+      assign ctb_waiting[held] = ctb_wait_valid[held] &
+          ~(ctb_pop & (ctb_held_offset == {SLOT_W{1'b0}}));
     end
   endgenerate
 
