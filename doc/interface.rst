@@ -114,7 +114,7 @@ seeds                  t        active seeds (section 4)
 group contents         t        committed state (section 6.2)
 status snapshot S      t+7      ``uplink_up & ~ADMIN_DOWN``
 local metrics          t+9      estimator metric vector (section 8.3)
-remote metrics         t+8      from-leaf row read (section 8.4)
+remote metrics         t+9      from-leaf row read (section 8.4)
 =====================  =======  ============================================
 
 The snapshot S is the only uplink status that the descriptor uses. An uplink
@@ -420,11 +420,13 @@ cycle, so a request can come from a descriptor that ends as a collision, and
 its tile result is then unused.
 
 The congestion choice applies to a start when its request was granted. Two
-tiles serve the four lanes. In each cycle the requests are taken in a rotating
-lane order that starts at pointer R: the first request gets tile 0, the second
-tile 1 and the rest none. A request without a tile is counted in TILE_OVF.
-After a cycle with at least one grant, R moves to the lane after the last
-granted one. R is 0 after reset.
+tiles serve the four lanes. The requests of cycle t+8 are arbitrated in cycle
+t+9, and each granted request reads the from-leaf row of its destination leaf
+in that cycle. The requests of one cycle are taken in a rotating lane order
+that starts at pointer R: the first request gets tile 0, the second tile 1
+and the rest none. A request without a tile is counted in TILE_OVF. After a
+cycle with at least one grant, R moves to the lane after the last granted
+one. R is 0 after reset.
 
 8.2 Tile choice
 ---------------
@@ -508,7 +510,7 @@ scrubbed at all. The pass time is asserted in every simulation of the table,
 and ``make test-ctb_saturate`` holds two columns of one bank at saturation for
 100 epochs.
 
-An init starting in cycle F clears the table. Reads up to cycle F+7 see the
+An init starting in cycle F clears the table. Reads up to cycle F+8 see the
 old contents, writes that would enter a queue in cycles F+8 to F+135 are
 discarded, and every entry reads as metric 0 from cycle F+136 until written
 again.
