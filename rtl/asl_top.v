@@ -172,15 +172,15 @@ module asl_top (
   wire [ASL_LANES*ASL_KIND_W-1:0] chg_hash_kind_s15;
   wire [ASL_LANES-1:0] chg_grp_ok_s15;
 
-  wire [ASL_LANES-1:0] lane_tile_req_s8;
-  wire [ASL_LANES*ASL_LEAF_W-1:0] lane_leaf_s8;
-  wire [ASL_LANES-1:0] sel_grant_s8;
+  wire [ASL_LANES-1:0] lane_tile_req_s9;
+  wire [ASL_LANES*ASL_LEAF_W-1:0] lane_leaf_s9;
+  wire [ASL_LANES-1:0] sel_grant_s9;
   wire [ASL_LANES-1:0] sel_found_s15;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] sel_path_s15;
   wire [ASL_TILES-1:0] sel_tile_use;
-  wire [ASL_TILES-1:0] sel_rd_en_s8;
-  wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s8;
-  wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s9;
+  wire [ASL_TILES-1:0] sel_rd_en_s9;
+  wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s9;
+  wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s10;
   wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
   wire [1:0] ctb_perr_count;
   wire [2:0] ctb_drop_count;
@@ -274,7 +274,7 @@ module asl_top (
       .flt_events      (flt_events),
       .flt_wr_count    (flt_wr_count),
       .sel_tile_use    (sel_tile_use),
-      .sel_rd_en_s8    (sel_rd_en_s8),
+      .sel_rd_en_s8    (sel_rd_en_s9),
       .ctb_perr_count  (ctb_perr_count),
       .ctb_drop_count  (ctb_drop_count),
       .ctb_ev_scrub_ovr(ctb_ev_scrub_ovr),
@@ -399,9 +399,9 @@ module asl_top (
           .chg_hash_path_s15(chg_hash_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
           .chg_hash_kind_s15(chg_hash_kind_s15[lane*ASL_KIND_W+:ASL_KIND_W]),
           .chg_grp_ok_s15   (chg_grp_ok_s15[lane]),
-          .lane_tile_req_s8 (lane_tile_req_s8[lane]),
-          .lane_leaf_s8     (lane_leaf_s8[lane*ASL_LEAF_W+:ASL_LEAF_W]),
-          .sel_grant_s8     (sel_grant_s8[lane]),
+          .lane_tile_req_s9 (lane_tile_req_s9[lane]),
+          .lane_leaf_s9     (lane_leaf_s9[lane*ASL_LEAF_W+:ASL_LEAF_W]),
+          .sel_grant_s9     (sel_grant_s9[lane]),
           .sel_found_s15    (sel_found_s15[lane]),
           .sel_path_s15     (sel_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
           .dec_valid        (dec_valid[lane]),
@@ -490,9 +490,9 @@ module asl_top (
           .fbrx_tl_leaf    (fbrx_tl_leaf),
           .fbrx_tl_tag     (fbrx_tl_tag),
           .fbrx_tl_metric  (fbrx_tl_metric),
-          .sel_rd_en_s8    (sel_rd_en_s8),
-          .sel_rd_leaf_s8  (sel_rd_leaf_s8),
-          .ctb_row_s9      (ctb_row_s9),
+          .sel_rd_en_s9    (sel_rd_en_s9),
+          .sel_rd_leaf_s9  (sel_rd_leaf_s9),
+          .ctb_row_s10     (ctb_row_s10),
           .age_rmt_epoch   (age_rmt_epoch),
           .age_clr_en      (age_clr_en),
           .age_clr_row     (age_clr_row),
@@ -517,14 +517,14 @@ module asl_top (
       asl_sel u_sel (
           .clk             (clk),
           .rst_n           (rst_sync_n),
-          .lane_tile_req_s8(lane_tile_req_s8),
-          .lane_leaf_s8    (lane_leaf_s8),
-          .sel_grant_s8    (sel_grant_s8),
+          .lane_tile_req_s9(lane_tile_req_s9),
+          .lane_leaf_s9    (lane_leaf_s9),
+          .sel_grant_s9    (sel_grant_s9),
           .chg_live_s10    (chg_live_s10),
           .dre_metric      (dre_metric),
-          .sel_rd_en_s8    (sel_rd_en_s8),
-          .sel_rd_leaf_s8  (sel_rd_leaf_s8),
-          .ctb_row_s9      (ctb_row_s9),
+          .sel_rd_en_s9    (sel_rd_en_s9),
+          .sel_rd_leaf_s9  (sel_rd_leaf_s9),
+          .ctb_row_s10     (ctb_row_s10),
           .sel_found_s15   (sel_found_s15),
           .sel_path_s15    (sel_path_s15),
           .sel_tile_use    (sel_tile_use)
@@ -543,10 +543,10 @@ module asl_top (
         age_clr_row,
         age_rmt_epoch,
         chg_live_s10,
-        lane_tile_req_s8,
-        lane_leaf_s8,
-        sel_rd_leaf_s8,
-        ctb_row_s9,
+        lane_tile_req_s9,
+        lane_leaf_s9,
+        sel_rd_leaf_s9,
+        ctb_row_s10,
         fbrx_fl_valid,
         fbrx_fl_leaf,
         fbrx_fl_tag,
@@ -567,13 +567,13 @@ module asl_top (
       };
 
       assign dre_metric       = {ASL_UPLINKS * ASL_METRIC_W{1'b0}};
-      assign sel_grant_s8     = {ASL_LANES{1'b0}};
+      assign sel_grant_s9     = {ASL_LANES{1'b0}};
       assign sel_found_s15    = {ASL_LANES{1'b0}};
       assign sel_path_s15     = {ASL_LANES * ASL_UPLINK_W{1'b0}};
       assign sel_tile_use     = {ASL_TILES{1'b0}};
-      assign sel_rd_en_s8     = {ASL_TILES{1'b0}};
-      assign sel_rd_leaf_s8   = {ASL_TILES * ASL_LEAF_W{1'b0}};
-      assign ctb_row_s9       = {ASL_TILES * ASL_UPLINKS * ASL_METRIC_W{1'b0}};
+      assign sel_rd_en_s9     = {ASL_TILES{1'b0}};
+      assign sel_rd_leaf_s9   = {ASL_TILES * ASL_LEAF_W{1'b0}};
+      assign ctb_row_s10      = {ASL_TILES * ASL_UPLINKS * ASL_METRIC_W{1'b0}};
       assign ctb_perr_count   = 2'd0;
       assign ctb_drop_count   = 3'd0;
       assign ctb_ev_scrub_ovr = 1'b0;

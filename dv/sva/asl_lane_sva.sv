@@ -17,7 +17,8 @@ module asl_lane_sva #(
     input logic        lane_flt_valid_s3,
     input logic        lane_mem_valid_s8,
     input logic        lane_tile_req_s8,
-    input logic        sel_grant_s8,
+    input logic        lane_tile_req_s9,
+    input logic        sel_grant_s9,
     input logic        sel_found_s15,
     input logic        chg_grp_ok_s15,
     input logic        lane_wr_en_s15,
@@ -75,8 +76,11 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_tile_req_s8 |-> lane_valid_s8 && ASL_CONG != 0);
 
+  a_req_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_tile_req_s8 |=> lane_tile_req_s9);
+
   a_grant_needs_req :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_grant_s8 |-> lane_tile_req_s8);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_grant_s9 |-> lane_tile_req_s9);
 
   a_found_needs_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,7 +152,8 @@ bind asl_lane asl_lane_sva #(
     .lane_flt_valid_s3(lane_flt_valid_s3),
     .lane_mem_valid_s8(lane_mem_valid_s8),
     .lane_tile_req_s8 (lane_tile_req_s8),
-    .sel_grant_s8     (sel_grant_s8),
+    .lane_tile_req_s9 (lane_tile_req_s9),
+    .sel_grant_s9     (sel_grant_s9),
     .sel_found_s15    (sel_found_s15),
     .chg_grp_ok_s15   (chg_grp_ok_s15),
     .lane_wr_en_s15   (lane_wr_en_s15),

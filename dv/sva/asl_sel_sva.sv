@@ -5,9 +5,9 @@
 module asl_sel_sva (
     clk,
     rst_n,
-    lane_tile_req_s8,
-    sel_grant_s8,
-    sel_rd_en_s8,
+    lane_tile_req_s9,
+    sel_grant_s9,
+    sel_rd_en_s9,
     sel_tile_use,
     sel_found_s15,
     sel_rr_q,
@@ -21,9 +21,9 @@ module asl_sel_sva (
 
   input logic clk;
   input logic rst_n;
-  input logic [ASL_LANES-1:0] lane_tile_req_s8;
-  input logic [ASL_LANES-1:0] sel_grant_s8;
-  input logic [ASL_TILES-1:0] sel_rd_en_s8;
+  input logic [ASL_LANES-1:0] lane_tile_req_s9;
+  input logic [ASL_LANES-1:0] sel_grant_s9;
+  input logic [ASL_TILES-1:0] sel_rd_en_s9;
   input logic [ASL_TILES-1:0] sel_tile_use;
   input logic [ASL_LANES-1:0] sel_found_s15;
   input logic [SEL_LANE_W-1:0] sel_rr_q;
@@ -32,38 +32,38 @@ module asl_sel_sva (
 
   // ---------------------------------------------------------------- grants
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (sel_grant_s8 & ~lane_tile_req_s8) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (sel_grant_s9 & ~lane_tile_req_s9) == '0);
 
   a_grant_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      sel_grant_s8
+      sel_grant_s9
   ) == ($countones(
-      lane_tile_req_s8
+      lane_tile_req_s9
   ) < ASL_TILES ? $countones(
-      lane_tile_req_s8
+      lane_tile_req_s9
   ) : ASL_TILES));
 
   // Tiles fill from tile 0 upward, so the enables form a low mask.
   a_tiles_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sel_rd_en_s8 & (sel_rd_en_s8 + 1'b1)) == '0);
+      (sel_rd_en_s9 & (sel_rd_en_s9 + 1'b1)) == '0);
 
   a_tiles_match_grants :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      sel_rd_en_s8
+      sel_rd_en_s9
   ) == $countones(
-      sel_grant_s8
-  ) && sel_tile_use == sel_rd_en_s8);
+      sel_grant_s9
+  ) && sel_tile_use == sel_rd_en_s9);
 
   a_pointer_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_grant_s8 == '0 |=> $stable(sel_rr_q));
+  assert property (@(posedge clk) disable iff (!rst_n) sel_grant_s9 == '0 |=> $stable(sel_rr_q));
 
   // ---------------------------------------------------------------- results
   a_result_granted :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, 7
+      rst_n, 6
   ) |-> (sel_found_s15 & ~$past(
-      sel_grant_s8, 7
+      sel_grant_s9, 6
   )) == '0);
 
   genvar first;
@@ -84,17 +84,17 @@ endmodule
 module asl_sel_tile_sva (
     clk,
     rst_n,
-    sel_vld_s9,
     sel_vld_s10,
     sel_vld_s11,
-    sel_value_s10,
+    sel_vld_s12,
+    sel_value_s11,
     sel_lane_s10,
     sel_lane_hot_s10,
-    sel_live_s10,
-    sel_tie_s10,
+    sel_live_s11,
     sel_tie_s11,
-    sel_found_s11,
-    sel_path_s11,
+    sel_tie_s12,
+    sel_found_s12,
+    sel_path_s12,
     sel_ptr_q
 );
 
@@ -104,25 +104,25 @@ module asl_sel_tile_sva (
 
   input logic clk;
   input logic rst_n;
-  input logic sel_vld_s9;
   input logic sel_vld_s10;
   input logic sel_vld_s11;
-  input logic [ASL_UPLINKS*ASL_METRIC_W-1:0] sel_value_s10;
+  input logic sel_vld_s12;
+  input logic [ASL_UPLINKS*ASL_METRIC_W-1:0] sel_value_s11;
   input logic [SEL_LANE_W-1:0] sel_lane_s10;
   input logic [ASL_LANES-1:0] sel_lane_hot_s10;
-  input logic [ASL_UPLINKS-1:0] sel_live_s10;
-  input logic [ASL_UPLINKS-1:0] sel_tie_s10;
+  input logic [ASL_UPLINKS-1:0] sel_live_s11;
   input logic [ASL_UPLINKS-1:0] sel_tie_s11;
-  input logic sel_found_s11;
-  input logic [ASL_UPLINK_W-1:0] sel_path_s11;
+  input logic [ASL_UPLINKS-1:0] sel_tie_s12;
+  input logic sel_found_s12;
+  input logic [ASL_UPLINK_W-1:0] sel_path_s12;
   input logic [ASL_UPLINK_W-1:0] sel_ptr_q;
 
   // Ties seen from the pointer, and the winner's distance from it.
   logic [ ASL_UPLINKS-1:0] rotated;
   logic [ASL_UPLINK_W-1:0] distance;
 
-  assign rotated  = (sel_tie_s11 >> sel_ptr_q) | (sel_tie_s11 << (ASL_UPLINKS - sel_ptr_q));
-  assign distance = sel_path_s11 - sel_ptr_q;
+  assign rotated  = (sel_tie_s12 >> sel_ptr_q) | (sel_tie_s12 << (ASL_UPLINKS - sel_ptr_q));
+  assign distance = sel_path_s12 - sel_ptr_q;
 
   // Ties by the definition: live uplinks whose value equals the smallest
   // live value.
@@ -132,47 +132,51 @@ module asl_sel_tile_sva (
   always_comb begin
     ref_min = '1;
     for (int m = 0; m < ASL_UPLINKS; m++) begin
-      if (sel_live_s10[m] && sel_value_s10[m*ASL_METRIC_W+:ASL_METRIC_W] < ref_min)
-        ref_min = sel_value_s10[m*ASL_METRIC_W+:ASL_METRIC_W];
+      if (sel_live_s11[m] && sel_value_s11[m*ASL_METRIC_W+:ASL_METRIC_W] < ref_min)
+        ref_min = sel_value_s11[m*ASL_METRIC_W+:ASL_METRIC_W];
     end
     for (int m = 0; m < ASL_UPLINKS; m++) begin
-      ref_tie[m] = sel_live_s10[m] && sel_value_s10[m*ASL_METRIC_W+:ASL_METRIC_W] == ref_min;
+      ref_tie[m] = sel_live_s11[m] && sel_value_s11[m*ASL_METRIC_W+:ASL_METRIC_W] == ref_min;
     end
   end
 
-  // ---------------------------------------------------------------- s10 minimum
+  // ---------------------------------------------------------------- s10 live select
   a_lane_hot :
   assert property (@(posedge clk) disable iff (!rst_n)
       sel_vld_s10 |-> sel_lane_hot_s10 == ASL_LANES'(1) << sel_lane_s10);
 
+  // ---------------------------------------------------------------- s11 minimum
   a_ties_minimal :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_vld_s10 |-> sel_tie_s10 == ref_tie);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_vld_s11 |-> sel_tie_s11 == ref_tie);
 
   // ---------------------------------------------------------------- gated stages
   a_value_gated :
-  assert property (@(posedge clk) disable iff (!rst_n) !sel_vld_s9 |=> $stable(sel_value_s10));
+  assert property (@(posedge clk) disable iff (!rst_n) !sel_vld_s10 |=> $stable(sel_value_s11));
+
+  a_live_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) !sel_vld_s10 |=> $stable(sel_live_s11));
 
   a_tie_gated :
-  assert property (@(posedge clk) disable iff (!rst_n) !sel_vld_s10 |=> $stable(sel_tie_s11));
+  assert property (@(posedge clk) disable iff (!rst_n) !sel_vld_s11 |=> $stable(sel_tie_s12));
 
   // ---------------------------------------------------------------- tie pointer
   a_winner_tied :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sel_vld_s11 && sel_found_s11 |-> sel_tie_s11[sel_path_s11]);
+      sel_vld_s12 && sel_found_s12 |-> sel_tie_s12[sel_path_s12]);
 
   a_winner_first_from_pointer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sel_vld_s11 && sel_found_s11 |->
+      sel_vld_s12 && sel_found_s12 |->
       (rotated & ((64'd1 << distance) - 64'd1)) == '0);
 
   a_pointer_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sel_vld_s11 && sel_found_s11 |=> sel_ptr_q == $past(
-      sel_path_s11
+      sel_vld_s12 && sel_found_s12 |=> sel_ptr_q == $past(
+      sel_path_s12
   ) + 1'b1);
 
   a_pointer_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sel_vld_s11 && sel_found_s11) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !(sel_vld_s12 && sel_found_s12) |=> $stable(
       sel_ptr_q
   ));
 
@@ -181,9 +185,9 @@ endmodule
 bind asl_sel asl_sel_sva u_sel_sva (
     .clk             (clk),
     .rst_n           (rst_n),
-    .lane_tile_req_s8(lane_tile_req_s8),
-    .sel_grant_s8    (sel_grant_s8),
-    .sel_rd_en_s8    (sel_rd_en_s8),
+    .lane_tile_req_s9(lane_tile_req_s9),
+    .sel_grant_s9    (sel_grant_s9),
+    .sel_rd_en_s9    (sel_rd_en_s9),
     .sel_tile_use    (sel_tile_use),
     .sel_found_s15   (sel_found_s15),
     .sel_rr_q        (sel_rr_q),
@@ -194,16 +198,16 @@ bind asl_sel asl_sel_sva u_sel_sva (
 bind asl_sel_tile asl_sel_tile_sva u_sel_tile_sva (
     .clk             (clk),
     .rst_n           (rst_n),
-    .sel_vld_s9      (sel_vld_s9),
     .sel_vld_s10     (sel_vld_s10),
     .sel_vld_s11     (sel_vld_s11),
-    .sel_value_s10   (sel_value_s10),
+    .sel_vld_s12     (sel_vld_s12),
+    .sel_value_s11   (sel_value_s11),
     .sel_lane_s10    (sel_lane_s10),
     .sel_lane_hot_s10(sel_lane_hot_s10),
-    .sel_live_s10    (sel_live_s10),
-    .sel_tie_s10     (sel_tie_s10),
+    .sel_live_s11    (sel_live_s11),
     .sel_tie_s11     (sel_tie_s11),
-    .sel_found_s11   (sel_found_s11),
-    .sel_path_s11    (sel_path_s11),
+    .sel_tie_s12     (sel_tie_s12),
+    .sel_found_s12   (sel_found_s12),
+    .sel_path_s12    (sel_path_s12),
     .sel_ptr_q       (sel_ptr_q)
 );

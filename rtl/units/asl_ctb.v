@@ -13,9 +13,9 @@ module asl_ctb (
     fbrx_tl_leaf,
     fbrx_tl_tag,
     fbrx_tl_metric,
-    sel_rd_en_s8,
-    sel_rd_leaf_s8,
-    ctb_row_s9,
+    sel_rd_en_s9,
+    sel_rd_leaf_s9,
+    ctb_row_s10,
     age_rmt_epoch,
     age_clr_en,
     age_clr_row,
@@ -72,9 +72,9 @@ module asl_ctb (
   input wire [ASL_LANES*ASL_METRIC_W-1:0] fbrx_tl_metric;
 
   // tile row reads
-  input wire [ASL_TILES-1:0] sel_rd_en_s8;
-  input wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s8;
-  output wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s9;
+  input wire [ASL_TILES-1:0] sel_rd_en_s9;
+  input wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s9;
+  output wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s10;
 
   // ageing and init
   input wire [ASL_RMT_STAMP_W-1:0] age_rmt_epoch;
@@ -234,14 +234,14 @@ module asl_ctb (
   genvar tile;
   generate
     for (tile = 0; tile < ASL_TILES; tile = tile + 1) begin : g_tile_req
-      wire [ASL_LEAF_W-1:0] ctb_leaf = sel_rd_leaf_s8[tile*ASL_LEAF_W+:ASL_LEAF_W];
+      wire [ASL_LEAF_W-1:0] ctb_leaf = sel_rd_leaf_s9[tile*ASL_LEAF_W+:ASL_LEAF_W];
 
       assign ctb_tile_bank[tile*BANK_W+:BANK_W] = ctb_leaf[BANK_W-1:0];
       assign ctb_tile_row[tile*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_leaf[BANK_W+:ASL_CTB_ROW_W];
 
       for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_bank
         assign ctb_tile_hit[tile*ASL_CTB_BANKS+bank] =
-            sel_rd_en_s8[tile] & (ctb_leaf[BANK_W-1:0] == bank);
+            sel_rd_en_s9[tile] & (ctb_leaf[BANK_W-1:0] == bank);
       end
     end
   endgenerate
@@ -358,18 +358,18 @@ module asl_ctb (
   endgenerate
 
   // ---------------------------------------------------------------- tile rows
-  reg [ASL_TILES-1:0] ctb_rd_en_s9;
-  reg [ASL_TILES*BANK_W-1:0] ctb_rd_bank_s9;
-  reg [ASL_TILES*ASL_RMT_STAMP_W-1:0] ctb_epoch_s9;
+  reg [ASL_TILES-1:0] ctb_rd_en_s10;
+  reg [ASL_TILES*BANK_W-1:0] ctb_rd_bank_s10;
+  reg [ASL_TILES*ASL_RMT_STAMP_W-1:0] ctb_epoch_s10;
   wire [ASL_TILES-1:0] ctb_row_perr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctb_rd_en_s9   <= {ASL_TILES{1'b0}};
-      ctb_rd_bank_s9 <= {ASL_TILES * BANK_W{1'b0}};
+      ctb_rd_en_s10   <= {ASL_TILES{1'b0}};
+      ctb_rd_bank_s10 <= {ASL_TILES * BANK_W{1'b0}};
     end else begin
-      ctb_rd_en_s9   <= sel_rd_en_s8;
-      ctb_rd_bank_s9 <= ctb_tile_bank;
+      ctb_rd_en_s10   <= sel_rd_en_s9;
+      ctb_rd_bank_s10 <= ctb_tile_bank;
     end
   end
 
@@ -377,35 +377,35 @@ module asl_ctb (
   // epoch. The copies are kept apart in synthesis to split the fan-out.
   (* keep *)
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ctb_epoch_s9 <= {ASL_TILES * ASL_RMT_STAMP_W{1'b0}};
-    else ctb_epoch_s9 <= {ASL_TILES{age_rmt_epoch}};
+    if (!rst_n) ctb_epoch_s10 <= {ASL_TILES * ASL_RMT_STAMP_W{1'b0}};
+    else ctb_epoch_s10 <= {ASL_TILES{age_rmt_epoch}};
   end
 
   generate
     for (tile = 0; tile < ASL_TILES; tile = tile + 1) begin : g_tile_row
-      wire [BANK_W-1:0] ctb_bank_sel = ctb_rd_bank_s9[tile*BANK_W+:BANK_W];
+      wire [BANK_W-1:0] ctb_bank_sel = ctb_rd_bank_s10[tile*BANK_W+:BANK_W];
       wire [ ROW_W-1:0] ctb_data = ctb_rdata[(tile*ASL_CTB_BANKS+ctb_bank_sel)*ROW_W+:ROW_W];
 
       asl_ctb_decode u_decode (
           .ctb_row_data  (ctb_data),
-          .ctb_epoch_s9  (ctb_epoch_s9[tile*ASL_RMT_STAMP_W+:ASL_RMT_STAMP_W]),
-          .ctb_row_metric(ctb_row_s9[tile*ASL_UPLINKS*ASL_METRIC_W+:ASL_UPLINKS*ASL_METRIC_W]),
+          .ctb_epoch_s10  (ctb_epoch_s10[tile*ASL_RMT_STAMP_W+:ASL_RMT_STAMP_W]),
+          .ctb_row_metric(ctb_row_s10[tile*ASL_UPLINKS*ASL_METRIC_W+:ASL_UPLINKS*ASL_METRIC_W]),
           .ctb_row_perr  (ctb_row_perr[tile])
       );
     end
   endgenerate
 
   // ---------------------------------------------------------------- parity count
-  reg [1:0] ctb_perr_s10;
+  reg [1:0] ctb_perr_s11;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ctb_perr_s10 <= 2'd0;
+    if (!rst_n) ctb_perr_s11 <= 2'd0;
     else
-      ctb_perr_s10 <= {1'b0, ctb_rd_en_s9[0] & ctb_row_perr[0]} +
-          {1'b0, ctb_rd_en_s9[1] & ctb_row_perr[1]};
+      ctb_perr_s11 <= {1'b0, ctb_rd_en_s10[0] & ctb_row_perr[0]} +
+          {1'b0, ctb_rd_en_s10[1] & ctb_row_perr[1]};
   end
 
-  assign ctb_perr_count = ctb_perr_s10;
+  assign ctb_perr_count = ctb_perr_s11;
 
   // The from-leaf queues are never probed.
   wire unused_queue_wait = ^{ctb_queue_wait, ctb_queue_key};

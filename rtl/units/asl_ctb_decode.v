@@ -4,7 +4,7 @@
 
 module asl_ctb_decode (
     ctb_row_data,
-    ctb_epoch_s9,
+    ctb_epoch_s10,
     ctb_row_metric,
     ctb_row_perr
 );
@@ -17,7 +17,7 @@ module asl_ctb_decode (
   localparam [DECAY_W-1:0] ONE = 1;
 
   input wire [ROW_W-1:0] ctb_row_data;
-  input wire [ASL_RMT_STAMP_W-1:0] ctb_epoch_s9;
+  input wire [ASL_RMT_STAMP_W-1:0] ctb_epoch_s10;
   output wire [ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_metric;
   output wire ctb_row_perr;
 
@@ -31,7 +31,7 @@ module asl_ctb_decode (
       wire [ASL_RMT_W-1:0] ctb_entry = ctb_row_data[uplink*ASL_RMT_W+:ASL_RMT_W];
       wire [ASL_METRIC_W-1:0] ctb_metric = ctb_entry[ASL_RMT_METRIC_LSB+:ASL_METRIC_W];
       wire [ASL_RMT_STAMP_W-1:0] ctb_stamp = ctb_entry[ASL_RMT_STAMP_LSB+:ASL_RMT_STAMP_W];
-      wire [ASL_RMT_STAMP_W-1:0] ctb_age = ctb_epoch_s9 - ctb_stamp;
+      wire [ASL_RMT_STAMP_W-1:0] ctb_age = ctb_epoch_s10 - ctb_stamp;
       wire ctb_fresh = ctb_age[ASL_RMT_STAMP_W-1:1] == {ASL_RMT_STAMP_W - 1{1'b0}};
       wire [DECAY_W-1:0] ctb_left =
           {{DECAY_W - ASL_METRIC_W{1'b0}}, ctb_metric} + ONE - {1'b0, ctb_age};

@@ -37,9 +37,9 @@ module asl_lane (
     chg_hash_path_s15,
     chg_hash_kind_s15,
     chg_grp_ok_s15,
-    lane_tile_req_s8,
-    lane_leaf_s8,
-    sel_grant_s8,
+    lane_tile_req_s9,
+    lane_leaf_s9,
+    sel_grant_s9,
     sel_found_s15,
     sel_path_s15,
     dec_valid,
@@ -100,9 +100,9 @@ module asl_lane (
   input wire chg_grp_ok_s15;
 
   // selector tiles
-  output wire lane_tile_req_s8;
-  output wire [ASL_LEAF_W-1:0] lane_leaf_s8;
-  input wire sel_grant_s8;
+  output wire lane_tile_req_s9;
+  output wire [ASL_LEAF_W-1:0] lane_leaf_s9;
+  input wire sel_grant_s9;
   input wire sel_found_s15;
   input wire [ASL_UPLINK_W-1:0] sel_path_s15;
 
@@ -248,7 +248,6 @@ module asl_lane (
   // ---------------------------------------------------------------- stage s8 requests
   assign lane_mem_valid_s8 = lane_valid_s8;
   assign lane_group_s8 = lane_grp_s8;
-  assign lane_leaf_s8 = lane_dest_s8;
 
   // early class against the entry of s8, without the member check
   wire lane_e8_valid = flt_entry_s8[ASL_ENT_VALID_BIT];
@@ -263,23 +262,48 @@ module asl_lane (
   wire lane_path_up_s8 = lane_snap_q[lane_e8_path];
   wire lane_early_start_s8 = ~lane_fresh_s8 | (lane_tag_hit_s8 & ~lane_path_up_s8);
 
-  assign lane_tile_req_s8 = lane_valid_s8 & lane_tracked_s8 & lane_cong_s8 & ~lane_window_s8
+  wire lane_tile_req_s8 = lane_valid_s8 & lane_tracked_s8 & lane_cong_s8 & ~lane_window_s8
       & ~flt_dep_s8 & lane_early_start_s8 & ~lane_e8_contended;
 
-  wire lane_granted_s8 = lane_tile_req_s8 & sel_grant_s8;
-  wire lane_tile_ovf_s8 = lane_tile_req_s8 & ~sel_grant_s8;
+  // ---------------------------------------------------------------- stage s9 grant
+  // The request and its leaf leave the lane from registers, so that the early
+  // class and the tile arbitration fall in different cycles.
+  reg lane_tile_req_q;
+  reg [ASL_LEAF_W-1:0] lane_leaf_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_tile_req_q <= 1'b0;
+    else lane_tile_req_q <= lane_tile_req_s8;
+  end
+
+  always @(posedge clk) begin
+    if (lane_tile_req_s8) lane_leaf_q <= lane_dest_s8;
+  end
+
+  assign lane_tile_req_s9 = lane_tile_req_q;
+  assign lane_leaf_s9     = lane_leaf_q;
+
+  wire lane_granted_s9 = lane_tile_req_q & sel_grant_s9;
+  wire lane_tile_ovf_s9 = lane_tile_req_q & ~sel_grant_s9;
+
+  wire [1:0] lane_tile_s9 = {lane_granted_s9, lane_tile_ovf_s9};
+  wire [1:0] lane_tile_s15;
+
+  asl_lane_delay #(
+      .WIDTH (2),
+      .STAGES(6)
+  ) u_delay_tile_s15 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[14:9]),
+      .data_in (lane_tile_s9),
+      .data_out(lane_tile_s15)
+  );
 
   // ---------------------------------------------------------------- stages s8 to s15
-  localparam LANE_LATE_W = ASL_LEN_W + 2 * ASL_TS_W + ASL_FLT_TAG_W + 3;
+  localparam LANE_LATE_W = ASL_LEN_W + 2 * ASL_TS_W + ASL_FLT_TAG_W + 1;
 
   wire [LANE_LATE_W-1:0] lane_late_s8 = {
-    lane_len_s8,
-    lane_ts_s8,
-    lane_gap_s8,
-    lane_tag_s8,
-    lane_tracked_s8,
-    lane_granted_s8,
-    lane_tile_ovf_s8
+    lane_len_s8, lane_ts_s8, lane_gap_s8, lane_tag_s8, lane_tracked_s8
   };
   wire [LANE_LATE_W-1:0] lane_late_s15;
 
@@ -298,18 +322,11 @@ module asl_lane (
   wire [ASL_TS_W-1:0] lane_gap_s15;
   wire [ASL_FLT_TAG_W-1:0] lane_tag_s15;
   wire lane_tracked_s15;
-  wire lane_granted_s15;
-  wire lane_tile_ovf_s15;
 
-  assign {
-    lane_len_s15,
-    lane_ts_s15,
-    lane_gap_s15,
-    lane_tag_s15,
-    lane_tracked_s15,
-    lane_granted_s15,
-    lane_tile_ovf_s15
-  } = lane_late_s15;
+  assign {lane_len_s15, lane_ts_s15, lane_gap_s15, lane_tag_s15, lane_tracked_s15} = lane_late_s15;
+
+  wire lane_granted_s15 = lane_tile_s15[1];
+  wire lane_tile_ovf_s15 = lane_tile_s15[0];
 
   // ---------------------------------------------------------------- stage s15 class
   wire lane_e15_valid = flt_entry_s15[ASL_ENT_VALID_BIT];

@@ -5,14 +5,14 @@
 module asl_sel (
     clk,
     rst_n,
-    lane_tile_req_s8,
-    lane_leaf_s8,
-    sel_grant_s8,
+    lane_tile_req_s9,
+    lane_leaf_s9,
+    sel_grant_s9,
     chg_live_s10,
     dre_metric,
-    sel_rd_en_s8,
-    sel_rd_leaf_s8,
-    ctb_row_s9,
+    sel_rd_en_s9,
+    sel_rd_leaf_s9,
+    ctb_row_s10,
     sel_found_s15,
     sel_path_s15,
     sel_tile_use
@@ -22,14 +22,14 @@ module asl_sel (
 
   input wire clk;
   input wire rst_n;
-  input wire [ASL_LANES-1:0] lane_tile_req_s8;
-  input wire [ASL_LANES*ASL_LEAF_W-1:0] lane_leaf_s8;
-  output wire [ASL_LANES-1:0] sel_grant_s8;
+  input wire [ASL_LANES-1:0] lane_tile_req_s9;
+  input wire [ASL_LANES*ASL_LEAF_W-1:0] lane_leaf_s9;
+  output wire [ASL_LANES-1:0] sel_grant_s9;
   input wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
   input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
-  output wire [ASL_TILES-1:0] sel_rd_en_s8;
-  output wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s8;
-  input wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s9;
+  output wire [ASL_TILES-1:0] sel_rd_en_s9;
+  output wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s9;
+  input wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s10;
   output wire [ASL_LANES-1:0] sel_found_s15;
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] sel_path_s15;
   output wire [ASL_TILES-1:0] sel_tile_use;
@@ -44,8 +44,8 @@ module asl_sel (
   // found gets tile k.
   reg [SEL_LANE_W-1:0] sel_rr_q;
   reg [ASL_LANES-1:0] sel_grant;
-  reg [ASL_TILES-1:0] sel_start_s8;
-  reg [ASL_TILES*SEL_LANE_W-1:0] sel_lane_s8;
+  reg [ASL_TILES-1:0] sel_start_s9;
+  reg [ASL_TILES*SEL_LANE_W-1:0] sel_lane_s9;
   reg [SEL_LANE_W-1:0] sel_last_lane;
   reg [SEL_LANE_W-1:0] sel_lane;
   reg [SEL_COUNT_W-1:0] sel_count;
@@ -54,17 +54,17 @@ module asl_sel (
 
   always @(*) begin
     sel_grant     = {ASL_LANES{1'b0}};
-    sel_start_s8  = {ASL_TILES{1'b0}};
-    sel_lane_s8   = {ASL_TILES * SEL_LANE_W{1'b0}};
+    sel_start_s9  = {ASL_TILES{1'b0}};
+    sel_lane_s9   = {ASL_TILES * SEL_LANE_W{1'b0}};
     sel_last_lane = sel_rr_q;
     sel_count     = {SEL_COUNT_W{1'b0}};
     for (position = 0; position < ASL_LANES; position = position + 1) begin
       sel_lane = sel_rr_q + position[SEL_LANE_W-1:0];
-      if (lane_tile_req_s8[sel_lane] && sel_count < ASL_TILES[SEL_COUNT_W-1:0]) begin
+      if (lane_tile_req_s9[sel_lane] && sel_count < ASL_TILES[SEL_COUNT_W-1:0]) begin
         for (tile_slot = 0; tile_slot < ASL_TILES; tile_slot = tile_slot + 1) begin
           if (sel_count == tile_slot[SEL_COUNT_W-1:0]) begin
-            sel_start_s8[tile_slot] = 1'b1;
-            sel_lane_s8[tile_slot*SEL_LANE_W+:SEL_LANE_W] = sel_lane;
+            sel_start_s9[tile_slot] = 1'b1;
+            sel_lane_s9[tile_slot*SEL_LANE_W+:SEL_LANE_W] = sel_lane;
           end
         end
         sel_grant[sel_lane] = 1'b1;
@@ -79,9 +79,19 @@ module asl_sel (
     else if (|sel_grant) sel_rr_q <= sel_last_lane + 1'b1;
   end
 
-  assign sel_grant_s8 = sel_grant;
-  assign sel_rd_en_s8 = sel_start_s8;
-  assign sel_tile_use = sel_start_s8;
+  assign sel_grant_s9 = sel_grant;
+  assign sel_rd_en_s9 = sel_start_s9;
+  assign sel_tile_use = sel_start_s9;
+
+  // ---------------------------------------------------------------- local metrics
+  // The tiles merge in s10, when the row read of s9 returns, and use the
+  // metrics of s9 from this shared copy.
+  reg [SEL_ROW_W-1:0] sel_local_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sel_local_q <= {SEL_ROW_W{1'b0}};
+    else sel_local_q <= dre_metric;
+  end
 
   // ---------------------------------------------------------------- tiles
   wire [ASL_TILES-1:0] sel_vld_s14;
@@ -92,19 +102,19 @@ module asl_sel (
   genvar tile;
   generate
     for (tile = 0; tile < ASL_TILES; tile = tile + 1) begin : g_tile
-      wire [SEL_LANE_W-1:0] sel_tile_lane_s8 = sel_lane_s8[tile*SEL_LANE_W+:SEL_LANE_W];
+      wire [SEL_LANE_W-1:0] sel_tile_lane_s9 = sel_lane_s9[tile*SEL_LANE_W+:SEL_LANE_W];
 
-      assign sel_rd_leaf_s8[tile*ASL_LEAF_W+:ASL_LEAF_W] =
-          sel_start_s8[tile] ? lane_leaf_s8[sel_tile_lane_s8*ASL_LEAF_W+:ASL_LEAF_W]
+      assign sel_rd_leaf_s9[tile*ASL_LEAF_W+:ASL_LEAF_W] =
+          sel_start_s9[tile] ? lane_leaf_s9[sel_tile_lane_s9*ASL_LEAF_W+:ASL_LEAF_W]
                              : {ASL_LEAF_W{1'b0}};
 
       asl_sel_tile u_tile (
           .clk          (clk),
           .rst_n        (rst_n),
-          .sel_start_s8 (sel_start_s8[tile]),
-          .sel_lane_s8  (sel_tile_lane_s8),
-          .dre_metric   (dre_metric),
-          .ctb_row_s9   (ctb_row_s9[tile*SEL_ROW_W+:SEL_ROW_W]),
+          .sel_start_s9 (sel_start_s9[tile]),
+          .sel_lane_s9  (sel_tile_lane_s9),
+          .sel_local_s10(sel_local_q),
+          .ctb_row_s10  (ctb_row_s10[tile*SEL_ROW_W+:SEL_ROW_W]),
           .chg_live_s10 (chg_live_s10),
           .sel_vld_s14  (sel_vld_s14[tile]),
           .sel_lane_s14 (sel_lane_s14[tile*SEL_LANE_W+:SEL_LANE_W]),

@@ -5,10 +5,10 @@
 module asl_sel_tile (
     clk,
     rst_n,
-    sel_start_s8,
-    sel_lane_s8,
-    dre_metric,
-    ctb_row_s9,
+    sel_start_s9,
+    sel_lane_s9,
+    sel_local_s10,
+    ctb_row_s10,
     chg_live_s10,
     sel_vld_s14,
     sel_lane_s14,
@@ -22,10 +22,10 @@ module asl_sel_tile (
 
   input wire clk;
   input wire rst_n;
-  input wire sel_start_s8;
-  input wire [SEL_LANE_W-1:0] sel_lane_s8;
-  input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
-  input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s9;
+  input wire sel_start_s9;
+  input wire [SEL_LANE_W-1:0] sel_lane_s9;
+  input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] sel_local_s10;
+  input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s10;
   input wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
   output reg sel_vld_s14;
   output reg [SEL_LANE_W-1:0] sel_lane_s14;
@@ -37,7 +37,6 @@ module asl_sel_tile (
   localparam SEL_LEVELS = 1 << ASL_METRIC_W;
 
   // ---------------------------------------------------------------- stage valids
-  reg sel_vld_s9;
   reg sel_vld_s10;
   reg sel_vld_s11;
   reg sel_vld_s12;
@@ -45,15 +44,13 @@ module asl_sel_tile (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_vld_s9  <= 1'b0;
       sel_vld_s10 <= 1'b0;
       sel_vld_s11 <= 1'b0;
       sel_vld_s12 <= 1'b0;
       sel_vld_s13 <= 1'b0;
       sel_vld_s14 <= 1'b0;
     end else begin
-      sel_vld_s9  <= sel_start_s8;
-      sel_vld_s10 <= sel_vld_s9;
+      sel_vld_s10 <= sel_start_s9;
       sel_vld_s11 <= sel_vld_s10;
       sel_vld_s12 <= sel_vld_s11;
       sel_vld_s13 <= sel_vld_s12;
@@ -62,7 +59,6 @@ module asl_sel_tile (
   end
 
   // ---------------------------------------------------------------- lane tags
-  reg [SEL_LANE_W-1:0] sel_lane_s9;
   reg [SEL_LANE_W-1:0] sel_lane_s10;
   reg [SEL_LANE_W-1:0] sel_lane_s11;
   reg [SEL_LANE_W-1:0] sel_lane_s12;
@@ -70,15 +66,13 @@ module asl_sel_tile (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_lane_s9  <= {SEL_LANE_W{1'b0}};
       sel_lane_s10 <= {SEL_LANE_W{1'b0}};
       sel_lane_s11 <= {SEL_LANE_W{1'b0}};
       sel_lane_s12 <= {SEL_LANE_W{1'b0}};
       sel_lane_s13 <= {SEL_LANE_W{1'b0}};
       sel_lane_s14 <= {SEL_LANE_W{1'b0}};
     end else begin
-      if (sel_start_s8) sel_lane_s9 <= sel_lane_s8;
-      if (sel_vld_s9) sel_lane_s10 <= sel_lane_s9;
+      if (sel_start_s9) sel_lane_s10 <= sel_lane_s9;
       if (sel_vld_s10) sel_lane_s11 <= sel_lane_s10;
       if (sel_vld_s11) sel_lane_s12 <= sel_lane_s11;
       if (sel_vld_s12) sel_lane_s13 <= sel_lane_s12;
@@ -86,43 +80,28 @@ module asl_sel_tile (
     end
   end
 
-  // ---------------------------------------------------------------- s9 max-merge
-  wire [SEL_VEC_W-1:0] sel_merge_s9;
+  // ---------------------------------------------------------------- s10 max-merge
+  wire [SEL_VEC_W-1:0] sel_merge_s10;
 
   genvar uplink;
   genvar value;
   generate
     for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_merge
-      wire [ASL_METRIC_W-1:0] sel_local_s9 = dre_metric[uplink*ASL_METRIC_W+:ASL_METRIC_W];
-      wire [ASL_METRIC_W-1:0] sel_remote_s9 = ctb_row_s9[uplink*ASL_METRIC_W+:ASL_METRIC_W];
-      assign sel_merge_s9[uplink*ASL_METRIC_W+:ASL_METRIC_W] =
-          sel_local_s9 > sel_remote_s9 ? sel_local_s9 : sel_remote_s9;
+      wire [ASL_METRIC_W-1:0] sel_local = sel_local_s10[uplink*ASL_METRIC_W+:ASL_METRIC_W];
+      wire [ASL_METRIC_W-1:0] sel_remote = ctb_row_s10[uplink*ASL_METRIC_W+:ASL_METRIC_W];
+      assign sel_merge_s10[uplink*ASL_METRIC_W+:ASL_METRIC_W] =
+          sel_local > sel_remote ? sel_local : sel_remote;
     end
   endgenerate
 
-  wire sel_gclk_s9;
-
-  asl_cg u_cg_s9 (
-      .clk    (clk),
-      .en     (sel_vld_s9),
-      .test_en(1'b0),
-      .gclk   (sel_gclk_s9)
-  );
-
-  reg [SEL_VEC_W-1:0] sel_value_s10;
-
-  always @(posedge sel_gclk_s9) begin
-    sel_value_s10 <= sel_merge_s9;
-  end
-
-  // ---------------------------------------------------------------- s10 live mask
+  // ---------------------------------------------------------------- s10 live select
   // The lane tag is kept one-hot so that each tag bit drives one AND-OR
   // column of the live select.
   reg [ASL_LANES-1:0] sel_lane_hot_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sel_lane_hot_s10 <= {ASL_LANES{1'b0}};
-    else if (sel_vld_s9) sel_lane_hot_s10 <= {{(ASL_LANES - 1) {1'b0}}, 1'b1} << sel_lane_s9;
+    else if (sel_start_s9) sel_lane_hot_s10 <= {{(ASL_LANES - 1) {1'b0}}, 1'b1} << sel_lane_s9;
   end
 
   reg [ASL_UPLINKS-1:0] sel_live_s10;
@@ -136,52 +115,6 @@ module asl_sel_tile (
     end
   end
 
-  // ---------------------------------------------------------------- s10 minimum and ties
-  // The minimum is found by value rather than by a compare tree. Each live
-  // uplink marks its metric in a one-hot column, the columns are OR-reduced
-  // over the uplinks, and the lowest marked value is the minimum. This keeps
-  // the stage to a wide OR and a short priority pick.
-  wire [SEL_LEVELS*ASL_UPLINKS-1:0] sel_mark_s10;
-  reg [SEL_LEVELS-1:0] sel_present_s10;
-  reg [SEL_LEVELS-1:0] sel_min_hot_s10;
-  reg sel_lower_s10;
-  integer level;
-
-  generate
-    for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_mark
-      wire [ASL_METRIC_W-1:0] sel_metric_s10 = sel_value_s10[uplink*ASL_METRIC_W+:ASL_METRIC_W];
-      wire [SEL_LEVELS-1:0] sel_metric_hot_s10 = {{(SEL_LEVELS - 1) {1'b0}}, sel_live_s10[uplink]}
-          << sel_metric_s10;
-
-      for (value = 0; value < SEL_LEVELS; value = value + 1) begin : g_value
-        assign sel_mark_s10[value*ASL_UPLINKS+uplink] = sel_metric_hot_s10[value];
-      end
-    end
-  endgenerate
-
-  always @(*) begin
-    sel_lower_s10 = 1'b0;
-    for (level = 0; level < SEL_LEVELS; level = level + 1) begin
-      sel_present_s10[level] = |sel_mark_s10[level*ASL_UPLINKS+:ASL_UPLINKS];
-      sel_min_hot_s10[level] = sel_present_s10[level] & ~sel_lower_s10;
-      sel_lower_s10          = sel_lower_s10 | sel_present_s10[level];
-    end
-  end
-
-  wire [ASL_UPLINKS-1:0] sel_tie_s10;
-
-  generate
-    for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_tie
-      wire [SEL_LEVELS-1:0] sel_own_s10;
-
-      for (value = 0; value < SEL_LEVELS; value = value + 1) begin : g_value
-        assign sel_own_s10[value] = sel_mark_s10[value*ASL_UPLINKS+uplink];
-      end
-
-      assign sel_tie_s10[uplink] = |(sel_own_s10 & sel_min_hot_s10);
-    end
-  endgenerate
-
   wire sel_gclk_s10;
 
   asl_cg u_cg_s10 (
@@ -191,69 +124,124 @@ module asl_sel_tile (
       .gclk   (sel_gclk_s10)
   );
 
-  reg [ASL_UPLINKS-1:0] sel_tie_s11;
+  reg [  SEL_VEC_W-1:0] sel_value_s11;
+  reg [ASL_UPLINKS-1:0] sel_live_s11;
 
   always @(posedge sel_gclk_s10) begin
-    sel_tie_s11 <= sel_tie_s10;
+    sel_value_s11 <= sel_merge_s10;
+    sel_live_s11  <= sel_live_s10;
   end
 
-  // ---------------------------------------------------------------- s11 tie pointer
+  // ---------------------------------------------------------------- s11 minimum and ties
+  // The minimum is found by value rather than by a compare tree. Each live
+  // uplink marks its metric in a one-hot column, the columns are OR-reduced
+  // over the uplinks, and the lowest marked value is the minimum. This keeps
+  // the stage to a wide OR and a short priority pick.
+  wire [SEL_LEVELS*ASL_UPLINKS-1:0] sel_mark_s11;
+  reg [SEL_LEVELS-1:0] sel_present_s11;
+  reg [SEL_LEVELS-1:0] sel_min_hot_s11;
+  reg sel_lower_s11;
+  integer level;
+
+  generate
+    for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_mark
+      wire [ASL_METRIC_W-1:0] sel_metric_s11 = sel_value_s11[uplink*ASL_METRIC_W+:ASL_METRIC_W];
+      wire [SEL_LEVELS-1:0] sel_metric_hot_s11 = {{(SEL_LEVELS - 1) {1'b0}}, sel_live_s11[uplink]}
+          << sel_metric_s11;
+
+      for (value = 0; value < SEL_LEVELS; value = value + 1) begin : g_value
+        assign sel_mark_s11[value*ASL_UPLINKS+uplink] = sel_metric_hot_s11[value];
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    sel_lower_s11 = 1'b0;
+    for (level = 0; level < SEL_LEVELS; level = level + 1) begin
+      sel_present_s11[level] = |sel_mark_s11[level*ASL_UPLINKS+:ASL_UPLINKS];
+      sel_min_hot_s11[level] = sel_present_s11[level] & ~sel_lower_s11;
+      sel_lower_s11          = sel_lower_s11 | sel_present_s11[level];
+    end
+  end
+
+  wire [ASL_UPLINKS-1:0] sel_tie_s11;
+
+  generate
+    for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_tie
+      wire [SEL_LEVELS-1:0] sel_own_s11;
+
+      for (value = 0; value < SEL_LEVELS; value = value + 1) begin : g_value
+        assign sel_own_s11[value] = sel_mark_s11[value*ASL_UPLINKS+uplink];
+      end
+
+      assign sel_tie_s11[uplink] = |(sel_own_s11 & sel_min_hot_s11);
+    end
+  endgenerate
+
+  wire sel_gclk_s11;
+
+  asl_cg u_cg_s11 (
+      .clk    (clk),
+      .en     (sel_vld_s11),
+      .test_en(1'b0),
+      .gclk   (sel_gclk_s11)
+  );
+
+  reg [ASL_UPLINKS-1:0] sel_tie_s12;
+
+  always @(posedge sel_gclk_s11) begin
+    sel_tie_s12 <= sel_tie_s11;
+  end
+
+  // ---------------------------------------------------------------- s12 tie pointer
   // The pointer is read and written in this one stage, so a grant in the next
   // cycle already sees the move.
   reg [ASL_UPLINK_W-1:0] sel_ptr_q;
-  wire [ASL_UPLINKS-1:0] sel_from_ptr_s11 = {ASL_UPLINKS{1'b1}} << sel_ptr_q;
-  wire [ASL_UPLINKS-1:0] sel_upper_s11 = sel_tie_s11 & sel_from_ptr_s11;
+  wire [ASL_UPLINKS-1:0] sel_from_ptr_s12 = {ASL_UPLINKS{1'b1}} << sel_ptr_q;
+  wire [ASL_UPLINKS-1:0] sel_upper_s12 = sel_tie_s12 & sel_from_ptr_s12;
 
-  wire sel_upper_found_s11;
-  wire [ASL_UPLINK_W-1:0] sel_upper_index_s11;
-  wire sel_found_s11;
-  wire [ASL_UPLINK_W-1:0] sel_first_index_s11;
+  wire sel_upper_found_s12;
+  wire [ASL_UPLINK_W-1:0] sel_upper_index_s12;
+  wire sel_found_s12;
+  wire [ASL_UPLINK_W-1:0] sel_first_index_s12;
 
   asl_sel_first #(
       .WIDTH  (ASL_UPLINKS),
       .INDEX_W(ASL_UPLINK_W)
   ) u_first_upper (
-      .bits (sel_upper_s11),
-      .found(sel_upper_found_s11),
-      .index(sel_upper_index_s11)
+      .bits (sel_upper_s12),
+      .found(sel_upper_found_s12),
+      .index(sel_upper_index_s12)
   );
 
   asl_sel_first #(
       .WIDTH  (ASL_UPLINKS),
       .INDEX_W(ASL_UPLINK_W)
   ) u_first_all (
-      .bits (sel_tie_s11),
-      .found(sel_found_s11),
-      .index(sel_first_index_s11)
+      .bits (sel_tie_s12),
+      .found(sel_found_s12),
+      .index(sel_first_index_s12)
   );
 
-  wire [ASL_UPLINK_W-1:0] sel_path_s11 =
-      sel_upper_found_s11 ? sel_upper_index_s11 : sel_first_index_s11;
+  wire [ASL_UPLINK_W-1:0] sel_path_s12 =
+      sel_upper_found_s12 ? sel_upper_index_s12 : sel_first_index_s12;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sel_ptr_q <= {ASL_UPLINK_W{1'b0}};
-    else if (sel_vld_s11 && sel_found_s11) sel_ptr_q <= sel_path_s11 + 1'b1;
+    else if (sel_vld_s12 && sel_found_s12) sel_ptr_q <= sel_path_s12 + 1'b1;
   end
 
   // ---------------------------------------------------------------- result delay
-  reg sel_found_s12;
   reg sel_found_s13;
-  reg [ASL_UPLINK_W-1:0] sel_path_s12;
   reg [ASL_UPLINK_W-1:0] sel_path_s13;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_found_s12 <= 1'b0;
       sel_found_s13 <= 1'b0;
       sel_found_s14 <= 1'b0;
-      sel_path_s12  <= {ASL_UPLINK_W{1'b0}};
       sel_path_s13  <= {ASL_UPLINK_W{1'b0}};
       sel_path_s14  <= {ASL_UPLINK_W{1'b0}};
     end else begin
-      if (sel_vld_s11) begin
-        sel_found_s12 <= sel_found_s11;
-        sel_path_s12  <= sel_path_s11;
-      end
       if (sel_vld_s12) begin
         sel_found_s13 <= sel_found_s12;
         sel_path_s13  <= sel_path_s12;

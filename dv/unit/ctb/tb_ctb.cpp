@@ -414,8 +414,8 @@ int main(int argc, char** argv) {
     top->fbrx_tl_leaf = rng() & ((1ull << 40) - 1);
     top->fbrx_tl_tag = static_cast<uint32_t>(rng() & 0xffffff);
     top->fbrx_tl_metric = static_cast<uint32_t>(rng() & 0xfff);
-    top->sel_rd_en_s8 = (rd_en[0] ? 1 : 0) | (rd_en[1] ? 2 : 0);
-    top->sel_rd_leaf_s8 = static_cast<uint32_t>(rd_leaf[0] | (rd_leaf[1] << kLeafW));
+    top->sel_rd_en_s9 = (rd_en[0] ? 1 : 0) | (rd_en[1] ? 2 : 0);
+    top->sel_rd_leaf_s9 = static_cast<uint32_t>(rd_leaf[0] | (rd_leaf[1] << kLeafW));
     top->age_rmt_epoch = static_cast<uint8_t>(epoch & 15);
     top->age_clr_en = clr_en;
     top->age_clr_row = static_cast<uint16_t>(clr_row);
@@ -429,8 +429,8 @@ int main(int argc, char** argv) {
         ++read_checks;
         for (int uplink = 0; uplink < kUplinks; ++uplink) {
           int pos = tile * kUplinks * kMetricW + uplink * kMetricW;
-          uint32_t word = top->ctb_row_s9[pos / 32];
-          uint32_t next = top->ctb_row_s9[(pos / 32 + 1) % 12];
+          uint32_t word = top->ctb_row_s10[pos / 32];
+          uint32_t next = top->ctb_row_s10[(pos / 32 + 1) % 12];
           uint64_t pair = word | (static_cast<uint64_t>(next) << 32);
           int got = static_cast<int>((pair >> (pos % 32)) & 7);
           if (got != exp_metric[tile][uplink]) {

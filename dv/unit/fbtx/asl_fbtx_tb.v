@@ -65,7 +65,7 @@ module asl_fbtx_tb (
   wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
 
   // The from-leaf side stays idle.
-  wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s9;
+  wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s10;
   wire [1:0] ctb_perr_count;
   wire [2:0] ctb_drop_count;
   wire ctb_ev_scrub_ovr;
@@ -81,9 +81,9 @@ module asl_fbtx_tb (
       .fbrx_tl_leaf      (fbrx_tl_leaf),
       .fbrx_tl_tag       (fbrx_tl_tag),
       .fbrx_tl_metric    (fbrx_tl_metric),
-      .sel_rd_en_s8      ({ASL_TILES{1'b0}}),
-      .sel_rd_leaf_s8    ({ASL_TILES * ASL_LEAF_W{1'b0}}),
-      .ctb_row_s9        (ctb_row_s9),
+      .sel_rd_en_s9      ({ASL_TILES{1'b0}}),
+      .sel_rd_leaf_s9    ({ASL_TILES * ASL_LEAF_W{1'b0}}),
+      .ctb_row_s10        (ctb_row_s10),
       .age_rmt_epoch     ({ASL_RMT_STAMP_W{1'b0}}),
       .age_clr_en        (age_clr_en),
       .age_clr_row       (age_clr_row),
@@ -134,6 +134,6 @@ module asl_fbtx_tb (
       .fbtx_ev_perr      (fbtx_ev_perr)
   );
 
-  wire unused_from_leaf = ^{ctb_row_s9, ctb_perr_count, ctb_drop_count, ctb_ev_scrub_ovr};
+  wire unused_from_leaf = ^{ctb_row_s10, ctb_perr_count, ctb_drop_count, ctb_ev_scrub_ovr};
 
 endmodule

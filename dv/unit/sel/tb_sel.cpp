@@ -24,7 +24,7 @@ static const int kLeafW = 10;
 static const int kUplinkW = 6;
 static const int kMetricW = 3;
 static const int kRowW = kUplinks * kMetricW;
-static const int kResultDelay = 7;  // grant in t+8, result on the pins in t+15
+static const int kResultDelay = 6;  // grant in t+9, result on the pins in t+15
 
 using Row = std::array<uint8_t, kUplinks>;
 
@@ -69,8 +69,8 @@ class Model {
  public:
   int rotate = 0;
   int pointer[kTiles] = {};
-  Job stage9[kTiles];
   Job stage10[kTiles];
+  Row prev_local = {};
   Result pending[16][kLanes];
 
   // outputs of the current cycle
@@ -92,9 +92,9 @@ class Model {
     rotate = 0;
     for (int tile = 0; tile < kTiles; ++tile) {
       pointer[tile] = 0;
-      stage9[tile] = Job();
       stage10[tile] = Job();
     }
+    prev_local = Row();
     for (auto& slot : pending) {
       for (auto& result : slot) result = Result();
     }
@@ -157,28 +157,28 @@ class Model {
     return result;
   }
 
-  // Everything that happens in cycle c after arbitration.
+  // Everything that happens in cycle c after arbitration. A job granted in
+  // the previous cycle merges the row that returns now with the local metrics
+  // of its grant cycle, and takes the live vector of this cycle.
   void advance(uint64_t cycle, const Cycle& in) {
     for (int tile = 0; tile < kTiles; ++tile) {
       if (stage10[tile].valid) {
-        const Job& job = stage10[tile];
+        Job& job = stage10[tile];
+        for (int m = 0; m < kUplinks; ++m) {
+          job.value[m] = std::max(prev_local[m], in.row[tile][m]);
+        }
         Result result = choose(tile, job, in.live[job.lane]);
-        pending[(cycle + kResultDelay - 2) % 16][job.lane] = result;
+        pending[(cycle + kResultDelay - 1) % 16][job.lane] = result;
         ++lane_results[job.lane];
       }
-      stage10[tile] = stage9[tile];
-      if (stage9[tile].valid) {
-        for (int m = 0; m < kUplinks; ++m) {
-          stage10[tile].value[m] = std::max(in.local[m], in.row[tile][m]);
-        }
-      }
-      stage9[tile] = Job();
+      stage10[tile] = Job();
       if ((tile_enable >> tile) & 1) {
-        stage9[tile].valid = true;
-        stage9[tile].lane = tile_lane[tile];
-        stage9[tile].leaf = in.leaf[tile_lane[tile]];
+        stage10[tile].valid = true;
+        stage10[tile].lane = tile_lane[tile];
+        stage10[tile].leaf = in.leaf[tile_lane[tile]];
       }
     }
+    prev_local = in.local;
   }
 };
 
@@ -281,17 +281,17 @@ class Bench {
   }
 
   void drive(const Cycle& in) {
-    dut_->lane_tile_req_s8 = in.request;
+    dut_->lane_tile_req_s9 = in.request;
     uint64_t leaves = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
       leaves |= static_cast<uint64_t>(in.leaf[lane]) << (lane * kLeafW);
       put_field(dut_->chg_live_s10, lane * kUplinks, kUplinks, in.live[lane]);
     }
-    dut_->lane_leaf_s8 = leaves;
+    dut_->lane_leaf_s9 = leaves;
     for (int m = 0; m < kUplinks; ++m) {
       put_field(dut_->dre_metric, m * kMetricW, kMetricW, in.local[m]);
       for (int tile = 0; tile < kTiles; ++tile) {
-        put_field(dut_->ctb_row_s9, tile * kRowW + m * kMetricW, kMetricW, in.row[tile][m]);
+        put_field(dut_->ctb_row_s10, tile * kRowW + m * kMetricW, kMetricW, in.row[tile][m]);
       }
     }
   }
@@ -327,16 +327,16 @@ class Bench {
 
     // grants, read enables and read leaves of this cycle
     model_.arbitrate(in);
-    if (dut_->sel_grant_s8 != model_.grant) error("grant", 0, dut_->sel_grant_s8, model_.grant);
-    if (dut_->sel_rd_en_s8 != model_.tile_enable) {
-      error("rd_en", 0, dut_->sel_rd_en_s8, model_.tile_enable);
+    if (dut_->sel_grant_s9 != model_.grant) error("grant", 0, dut_->sel_grant_s9, model_.grant);
+    if (dut_->sel_rd_en_s9 != model_.tile_enable) {
+      error("rd_en", 0, dut_->sel_rd_en_s9, model_.tile_enable);
     }
     if (dut_->sel_tile_use != model_.tile_enable) {
       error("tile_use", 0, dut_->sel_tile_use, model_.tile_enable);
     }
     for (int tile = 0; tile < kTiles; ++tile) {
       if ((model_.tile_enable >> tile) & 1) {
-        unsigned got = (dut_->sel_rd_leaf_s8 >> (tile * kLeafW)) & (kLeaves - 1);
+        unsigned got = (dut_->sel_rd_leaf_s9 >> (tile * kLeafW)) & (kLeaves - 1);
         unsigned expected = in.leaf[model_.tile_lane[tile]];
         if (got != expected) error("rd_leaf", tile, got, expected);
         last_leaf_[tile] = expected;
