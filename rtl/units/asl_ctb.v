@@ -388,7 +388,7 @@ module asl_ctb (
 
       asl_ctb_decode u_decode (
           .ctb_row_data  (ctb_data),
-          .ctb_epoch_s10  (ctb_epoch_s10[tile*ASL_RMT_STAMP_W+:ASL_RMT_STAMP_W]),
+          .ctb_epoch_s10 (ctb_epoch_s10[tile*ASL_RMT_STAMP_W+:ASL_RMT_STAMP_W]),
           .ctb_row_metric(ctb_row_s10[tile*ASL_UPLINKS*ASL_METRIC_W+:ASL_UPLINKS*ASL_METRIC_W]),
           .ctb_row_perr  (ctb_row_perr[tile])
       );

@@ -83,7 +83,7 @@ module asl_fbtx_tb (
       .fbrx_tl_metric    (fbrx_tl_metric),
       .sel_rd_en_s9      ({ASL_TILES{1'b0}}),
       .sel_rd_leaf_s9    ({ASL_TILES * ASL_LEAF_W{1'b0}}),
-      .ctb_row_s10        (ctb_row_s10),
+      .ctb_row_s10       (ctb_row_s10),
       .age_rmt_epoch     ({ASL_RMT_STAMP_W{1'b0}}),
       .age_clr_en        (age_clr_en),
       .age_clr_row       (age_clr_row),
