@@ -179,8 +179,10 @@ ApbExpect Model::step(const CycleIn& in) {
   if (in.apb.done) expect = apb_read(in.apb);
 
   // decision pipeline, oldest stage first
-  finish_descriptors(c - 9);
-  classify_descriptors(c - 8);
+  tile_stages(c, kFinishCycle);
+  finish_descriptors(c - kFinishCycle);
+  classify_descriptors(c - kTileRequestCycle);
+  tile_stages(c, kTileRequestCycle);
   snapshot_descriptors(c - 7, in.uplink_up);
   accept_descriptors(in);
 
@@ -319,6 +321,18 @@ void Model::classify_descriptors(int64_t t) {
     trace.request = flight.cong_en && !trace.window && !trace.dependent &&
                     unchecked == kClassStart && !entry.contended;
   }
+}
+
+// A stage in the finish cycle runs before the finish and one in the request
+// cycle after the classification, so both see the macros and the epoch of
+// their own cycle.
+void Model::tile_stages(int64_t c, int after) {
+  if (kTileGrantCycle == after) grant_descriptors(c - after);
+  if (kRemoteReadCycle == after) read_remote(c - after);
+}
+
+void Model::grant_descriptors(int64_t t) {
+  if (t < 0) return;
 
   // tile arbitration
   int next_tile = 0;
@@ -331,26 +345,34 @@ void Model::classify_descriptors(int64_t t) {
       flight.trace.granted = true;
       flight.trace.tile    = next_tile++;
       last                 = lane;
-      count(kCntRowReads);
       count(kCntTileUse);
-      bool perr = false;
-      for (int m = 0; m < kUplinks; m++) {
-        if (ctb_bad_[flight.trace.tile][static_cast<size_t>(flight.trace.leaf) * kUplinks + m]) {
-          flight.remote[m] = 0;
-          perr             = true;
-        } else {
-          flight.remote[m] = remote_read(flight.trace.leaf, m);
-        }
-      }
-      if (perr) {
-        count(kCntCtbPerr);
-        set_irq(kIrqCtbPerr);
-      }
     } else {
       count(kCntTileOvf);
     }
   }
   if (last >= 0) rotate_ = (last + 1) % kLanes;
+}
+
+void Model::read_remote(int64_t t) {
+  if (t < 0) return;
+  for (int lane = 0; lane < kLanes; lane++) {
+    Flight& flight = flight_[slot(t)][lane];
+    if (!flight.valid || flight.trace.t != t || !flight.trace.granted) continue;
+    count(kCntRowReads);
+    bool perr = false;
+    for (int m = 0; m < kUplinks; m++) {
+      if (ctb_bad_[flight.trace.tile][static_cast<size_t>(flight.trace.leaf) * kUplinks + m]) {
+        flight.remote[m] = 0;
+        perr             = true;
+      } else {
+        flight.remote[m] = remote_read(flight.trace.leaf, m);
+      }
+    }
+    if (perr) {
+      count(kCntCtbPerr);
+      set_irq(kIrqCtbPerr);
+    }
+  }
 }
 
 void Model::finish_descriptors(int64_t t) {

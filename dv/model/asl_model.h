@@ -28,6 +28,18 @@ constexpr int kCtbQueueMax = 4;
 constexpr int kCtbScrubSpacing = 8;  // cycle c is a scrub cycle when c mod 8 is 7
 constexpr int kRing        = 32;
 
+// -------------------------------------------------------------- tile stages
+// cycles after t of the congestion steps (sections 3.2 and 8.1)
+constexpr int kTileRequestCycle = 8;
+constexpr int kTileGrantCycle   = 8;
+constexpr int kRemoteReadCycle  = 8;
+constexpr int kFinishCycle      = 9;
+static_assert(kFinishCycle == kTileRequestCycle + 1, "tile stages out of order");
+static_assert(kTileGrantCycle == kTileRequestCycle || kTileGrantCycle == kFinishCycle,
+              "tile stages out of order");
+static_assert(kRemoteReadCycle >= kTileGrantCycle && kRemoteReadCycle <= kFinishCycle,
+              "tile stages out of order");
+
 // -------------------------------------------------------------- decision kinds
 enum Kind : uint8_t {
   kKeep   = 0,
@@ -357,6 +369,9 @@ class Model {
   // cycle stages
   void finish_descriptors(int64_t t);
   void classify_descriptors(int64_t t);
+  void grant_descriptors(int64_t t);
+  void read_remote(int64_t t);
+  void tile_stages(int64_t c, int after);
   void snapshot_descriptors(int64_t t, uint64_t uplink_up);
   void accept_descriptors(const CycleIn& in);
   void run_pick(const CycleIn& in);
