@@ -15,3 +15,4 @@ $(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,collision_inherited,$(b),120
 $(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,bank_conflict,$(b),120,89)))
 $(eval $(call TB_TEST,cong_cases,full,120,97))
 $(eval $(call TB_TEST,t3,full,200,101))
+$(eval $(call TB_TEST,remote_read_cycle,full,120,173))

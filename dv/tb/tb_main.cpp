@@ -15,6 +15,7 @@
 #include "tb_fabric.h"
 #include "tb_review.h"
 #include "tb_pick.h"
+#include "tb_tile.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -85,6 +86,7 @@ int main(int argc, char** argv) {
       {"pick_four", tb::test_pick_four},
       {"pick_init", tb::test_pick_init},
       {"tol_parity", tb::test_tol_parity},
+      {"remote_read_cycle", tb::test_remote_read_cycle},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

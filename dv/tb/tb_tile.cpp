@@ -1,0 +1,299 @@
+// ============================================================================
+// tb_tile.cpp : cycle of the remote-metric row read
+// ============================================================================
+#include "tb_tile.h"
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "tb_env.h"
+
+namespace tb {
+
+namespace reg = asl::reg;
+using asl::kLanes;
+using asl::kSlots;
+using asl::kUplinks;
+
+namespace {
+
+// -------------------------------------------------------------- read cycle
+// remote metrics of a descriptor in cycle t come from the row read in t+8
+constexpr int kReadCycle = 8;
+
+// -------------------------------------------------------------- timebase
+// CLK_PERIOD keeps its reset value and AGE_PERIOD is 1, so every age tick
+// advances the epoch.
+constexpr uint64_t kPeriod = 0x032000;
+
+uint64_t ns_at(int64_t cycle) { return (static_cast<uint64_t>(cycle) * kPeriod) >> 16; }
+bool tick_in(int64_t cycle) { return (ns_at(cycle) >> 10) != (ns_at(cycle + 1) >> 10); }
+bool scrub_cycle(int64_t cycle) { return cycle % 8 == 7; }
+
+int ticks_between(int64_t from, int64_t to) {
+  int count = 0;
+  for (int64_t c = from; c < to; c++) count += tick_in(c);
+  return count;
+}
+
+// Macro write of an arrival in cycle a that finds its column queue empty.
+int64_t macro_write(int64_t arrival) {
+  int64_t cycle = arrival + 2;
+  while (scrub_cycle(cycle)) cycle++;
+  return cycle;
+}
+
+uint32_t feedback_shim(uint16_t source_leaf, uint8_t tag, uint8_t metric) {
+  return (1u << 29) | (static_cast<uint32_t>(source_leaf & 0x3FF) << 19) |
+         (static_cast<uint32_t>(metric & 7) << 16) | (static_cast<uint32_t>(tag & 0x3F) << 10) | (1u << 9);
+}
+
+std::vector<uint8_t> spread_slots(Env& env, const std::vector<uint8_t>& members) {
+  std::vector<uint8_t> slots(kSlots);
+  for (int s = 0; s < kSlots; s++) slots[s] = members[s % members.size()];
+  std::shuffle(slots.begin(), slots.end(), env.rng);
+  return slots;
+}
+
+void wait_window_clear(Env& env) {
+  for (int i = 0; i < 2000; i++) {
+    if (!(env.apb_read(reg::kStatus) & ASL_STATUS_WINDOW_MASK)) return;
+    env.run(40);
+  }
+  env.fail("STATUS.WINDOW stayed set");
+}
+
+// -------------------------------------------------------------- stimulus plan
+struct Write {
+  int64_t  arrival = 0;
+  uint16_t leaf    = 0;
+  uint8_t  uplink  = 0;
+  uint8_t  metric  = 0;
+};
+
+struct Start {
+  int64_t     t    = 0;
+  int         lane = 0;
+  uint16_t    leaf = 0;
+  Key         key;
+  std::string label;
+  int         offset = 0;  // cycle after t of the event under test
+  bool        probe  = false;
+};
+
+struct Outcome {
+  bool    seen   = false;
+  uint8_t uplink = 0;
+  uint8_t kind   = 0;
+  bool    granted = false;
+  int     tile    = -1;
+};
+
+// Remote metric of one entry as a row read in cycle `read` returns it, from
+// the writes alone.
+uint8_t remote_at(const std::vector<Write>& writes, uint16_t leaf, int uplink, int64_t read) {
+  const Write* last = nullptr;
+  for (const Write& write : writes) {
+    if (write.leaf != leaf || write.uplink != uplink) continue;
+    if (macro_write(write.arrival) >= read) continue;
+    if (!last || write.arrival > last->arrival) last = &write;
+  }
+  if (!last) return 0;
+  int age = ticks_between(last->arrival + 1, read);
+  if (age <= 1) return last->metric;
+  return static_cast<uint8_t>(std::max(0, last->metric - (age - 1)));
+}
+
+// Choices of tile 0 for the starts in order, every start alone in its cycle.
+std::vector<uint8_t> choices(const std::vector<Write>& writes, const std::vector<Start>& starts,
+                             uint64_t members, int read_cycle) {
+  std::vector<uint8_t> chosen;
+  int pointer = 0;
+  for (const Start& start : starts) {
+    std::array<uint8_t, kUplinks> value{};
+    uint8_t best = 0xFF;
+    for (int m = 0; m < kUplinks; m++) {
+      if (!((members >> m) & 1)) continue;
+      value[m] = remote_at(writes, start.leaf, m, start.t + read_cycle);
+      best     = std::min(best, value[m]);
+    }
+    for (int i = 0; i < kUplinks; i++) {
+      int m = (pointer + i) % kUplinks;
+      if (((members >> m) & 1) && value[m] == best) {
+        pointer = (m + 1) % kUplinks;
+        chosen.push_back(static_cast<uint8_t>(m));
+        break;
+      }
+    }
+  }
+  return chosen;
+}
+
+}  // namespace
+
+// -------------------------------------------------------------- remote read cycle
+bool test_remote_read_cycle(Env& env) {
+  const char* name = "remote_read_cycle";
+  env.reset(4);
+  env.run(2);
+  if (!env.cong()) {
+    env.fail(std::string(name) + ": this test needs the full build");
+    return env.finish(name);
+  }
+
+  // Uplink 20 is the low member and 40 the high one, so a tie taken with the
+  // pointer at 21 goes to 40.
+  const uint8_t group = 60;
+  const uint8_t low   = 20;
+  const uint8_t high  = 40;
+  const uint64_t members = (1ull << low) | (1ull << high);
+  env.program_group(group, spread_slots(env, {low, high}));
+  env.apb_write(reg::kAgePeriod, 1);
+  env.apb_write(reg::kCtrl, 1);
+  env.wait_init_done();
+  wait_window_clear(env);
+
+  std::vector<Write> writes;
+  std::vector<Start> starts;
+  std::array<std::set<uint32_t>, kLanes> used;
+  auto fresh_key = [&](int lane) {
+    for (;;) {
+      Key key        = env.random_key();
+      uint32_t index = asl::hash_h0(env.model().active_seed(0), key) & 0x3FFF;
+      if (used[lane].insert(index).second) return key;
+    }
+  };
+  auto plan_start = [&](int64_t t, uint16_t leaf, const std::string& label, int offset, bool probe) {
+    Start start;
+    start.t      = t;
+    start.lane   = static_cast<int>(starts.size() % kLanes);
+    start.leaf   = leaf;
+    start.key    = fresh_key(start.lane);
+    start.label  = label;
+    start.offset = offset;
+    start.probe  = probe;
+    starts.push_back(start);
+  };
+
+  // Update probes. Leaf L holds metric 3 on the low member, and an update
+  // sets the high member to 6 with its macro write in cycle t+k of a start
+  // to L. Before the read the high member reads 0 and wins, after it the low
+  // one does. The scrub variant puts a scrub cycle between the queue entry and
+  // the macro write.
+  int64_t base   = env.cycle() + 100;
+  uint16_t leaf  = 200;
+  for (int offset = 5; offset <= 11; offset++) {
+    for (bool delayed : {false, true}) {
+      writes.push_back({base, leaf, low, 3});
+      int64_t t = base + 60;
+      while ((t + offset) % 8 != (delayed ? 0 : 3)) t++;
+      int64_t write_cycle = t + offset;
+      writes.push_back({write_cycle - (delayed ? 3 : 2), leaf, high, 6});
+      if (macro_write(writes.back().arrival) != write_cycle)
+        env.fail(std::string(name) + ": update plan does not land in t+" + std::to_string(offset));
+      plan_start(t, leaf, std::string("update lands t+") + std::to_string(offset) +
+                              (delayed ? " after a scrub cycle" : ""), offset, true);
+      base = t + 40;
+      leaf++;
+    }
+  }
+
+  // Age probes. Leaf L holds metric 2 on the high member from the epoch
+  // before tick T' and metric 1 on the low member from the epoch after it.
+  // A start at t = T - k, where T is the next tick, reads 2 and 1 before T
+  // is seen and a tie of 1 and 1 after it, which the pointer left at 21 by a
+  // calibration start gives to the high member.
+  std::vector<int64_t> ticks;
+  for (int64_t c = base + 400; ticks.size() < 40; c++)
+    if (tick_in(c)) ticks.push_back(c);
+  uint16_t calibration = 600;
+  leaf                 = 400;
+  size_t next          = 0;
+  for (int offset = 5; offset <= 11; offset++, next += 2, leaf++, calibration++) {
+    int64_t before = ticks[next];
+    int64_t tick   = ticks[next + 1];
+    writes.push_back({before - 40, leaf, high, 2});
+    writes.push_back({before + 20, leaf, low, 1});
+    writes.push_back({before + 30, calibration, high, 7});
+    plan_start(tick - 60, calibration, "calibration", 0, false);
+    plan_start(tick - offset, leaf, "age tick in t+" + std::to_string(offset), offset, true);
+  }
+  std::sort(writes.begin(), writes.end(), [](const Write& a, const Write& b) { return a.arrival < b.arrival; });
+
+  // drive the plan
+  std::map<std::pair<int64_t, int>, const Start*> by_cycle;
+  for (const Start& start : starts) by_cycle[{start.t, start.lane}] = &start;
+  std::map<int64_t, const Write*> arrivals;
+  for (const Write& write : writes) {
+    if (!arrivals.emplace(write.arrival, &write).second)
+      env.fail(std::string(name) + ": two updates planned in cycle " + std::to_string(write.arrival));
+  }
+  env.traffic = [&](Env& e, CycleIn& in) {
+    const int64_t c = e.cycle();
+    for (int lane = 0; lane < kLanes; lane++) {
+      auto found = by_cycle.find({c, lane});
+      if (found == by_cycle.end()) continue;
+      asl::DescIn& desc = in.desc[lane];
+      desc.valid = true;
+      desc.key   = found->second->key;
+      desc.group = group;
+      desc.leaf  = found->second->leaf;
+      desc.len   = 64;
+    }
+    auto arrival = arrivals.find(c);
+    if (arrival != arrivals.end())
+      in.arr[c % kLanes] = asl::ArrIn{true, feedback_shim(arrival->second->leaf, arrival->second->uplink,
+                                                         arrival->second->metric)};
+  };
+  std::map<std::pair<int64_t, int>, Outcome> outcome;
+  env.on_decision = [&](Env&, int lane, const asl::DescTrace& trace, uint8_t uplink, uint8_t kind) {
+    if (!by_cycle.count({trace.t, lane})) return;
+    outcome[{trace.t, lane}] = Outcome{true, uplink, kind, trace.granted, trace.tile};
+  };
+
+  int64_t last = std::max(starts.back().t, writes.back().arrival);
+  if (last <= env.cycle() + 10 || starts.front().t <= env.cycle() || writes.front().arrival <= env.cycle())
+    env.fail(std::string(name) + ": plan starts in the past");
+  while (env.cycle() < last + asl::kLatency + 8) env.tick();
+  env.traffic     = nullptr;
+  env.on_decision = nullptr;
+
+  // Expected choices for the read cycle of the specification, and for the
+  // neighbouring cycles to show that the probes tell them apart.
+  std::vector<uint8_t> want = choices(writes, starts, members, kReadCycle);
+  bool apart_early = choices(writes, starts, members, kReadCycle - 1) != want;
+  bool apart_late  = choices(writes, starts, members, kReadCycle + 1) != want;
+  if (!apart_early || !apart_late)
+    env.fail(std::string(name) + ": the plan does not separate the read in t+" + std::to_string(kReadCycle) +
+             " from t+" + std::to_string(apart_early ? kReadCycle + 1 : kReadCycle - 1));
+
+  int checked = 0, mismatched = 0;
+  for (size_t i = 0; i < starts.size() && i < want.size(); i++) {
+    const Start& start = starts[i];
+    const Outcome& got = outcome[{start.t, start.lane}];
+    bool ok = got.seen && got.granted && got.tile == 0 && got.kind == asl::kCong && got.uplink == want[i];
+    checked++;
+    if (!ok) {
+      mismatched++;
+      env.fail(std::string(name) + ": " + start.label + ", start t=" + std::to_string(start.t) + " lane " +
+               std::to_string(start.lane) + " leaf " + std::to_string(start.leaf) + (got.seen ? "" : " no decision") +
+               " granted " + std::to_string(got.granted) + " tile " + std::to_string(got.tile) + " got " +
+               std::to_string(got.uplink) + " kind " + std::to_string(got.kind) + ", expected " +
+               std::to_string(want[i]) + " kind 1");
+    }
+    if (start.probe)
+      printf("%s: %-36s t=%-6lld read t+%d -> %s, uplink %u (expected %u)\n", name, start.label.c_str(),
+             static_cast<long long>(start.t), kReadCycle,
+             start.offset < kReadCycle ? "seen" : "not seen", got.uplink, want[i]);
+  }
+  printf("%s: %d starts checked, %d mismatched, %zu updates\n", name, checked, mismatched, writes.size());
+  return env.finish(name);
+}
+
+}  // namespace tb
