@@ -188,6 +188,11 @@ the present design.
      - Rule for the to-leaf table: a pick's clear is cancelled when any
        arrival for the entry was not visible to the pick's read, queued
        ones included.
+     - ``top_pick_queued`` (the arrival fourth of four in one column queue,
+       read by picks at every cycle of -3 to 5 from the arrivals)
+
+4 Findings in the built design
+==============================
 
 The findings below were shown on the built design and its checks rather
 than on the plan. Each is given with the case that fails without its fix and
@@ -261,9 +266,3 @@ with the test that must fail on the design before the fix.
        checks the counter and interrupt layout, and the checker uses all 11
        bits.
      - ``csr``, ``csr_sat``, ``csr_hash_only``, ``csr_header``
-=======
-     - ``top_pick_queued`` (the arrival fourth of four in one column queue,
-       read by picks at every cycle of -3 to 5 from the arrivals)
-
-4 Findings in the built design
-=======================
