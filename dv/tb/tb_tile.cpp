@@ -224,6 +224,16 @@ bool test_remote_read_cycle(Env& env) {
     plan_start(tick - 60, calibration, "calibration", 0, false);
     plan_start(tick - offset, leaf, "age tick in t+" + std::to_string(offset), offset, true);
   }
+
+  // Init probe. A flush queued in cycle c is written in c+1 and starts its
+  // init in F = c+2. The start in F-1 is still tracked and its row read must
+  // see the old contents (metric 5 on the high member), while a cleared row
+  // would tie at 0 and go to the high member.
+  const int64_t flush_queued = ticks[next] + 100;
+  writes.push_back({flush_queued - 200, calibration, high, 7});
+  writes.push_back({flush_queued - 190, leaf, high, 5});
+  plan_start(flush_queued - 60, calibration, "calibration", 0, false);
+  plan_start(flush_queued + 1, leaf, "start in F-1, row written before F", kReadCycle - 1, true);
   std::sort(writes.begin(), writes.end(), [](const Write& a, const Write& b) { return a.arrival < b.arrival; });
 
   // drive the plan
@@ -246,6 +256,7 @@ bool test_remote_read_cycle(Env& env) {
       desc.leaf  = found->second->leaf;
       desc.len   = 64;
     }
+    if (c == flush_queued) e.apb_start(true, reg::kCmd, 1);
     auto arrival = arrivals.find(c);
     if (arrival != arrivals.end())
       in.arr[c % kLanes] = asl::ArrIn{true, feedback_shim(arrival->second->leaf, arrival->second->uplink,
@@ -263,6 +274,9 @@ bool test_remote_read_cycle(Env& env) {
   while (env.cycle() < last + asl::kLatency + 8) env.tick();
   env.traffic     = nullptr;
   env.on_decision = nullptr;
+  if (env.model().last_init() != flush_queued + 2)
+    env.fail(std::string(name) + ": the flush started its init in cycle " + std::to_string(env.model().last_init()) +
+             ", planned " + std::to_string(flush_queued + 2));
 
   // Expected choices for the read cycle of the specification, and for the
   // neighbouring cycles to show that the probes tell them apart.
@@ -288,9 +302,9 @@ bool test_remote_read_cycle(Env& env) {
                std::to_string(want[i]) + " kind 1");
     }
     if (start.probe)
-      printf("%s: %-36s t=%-6lld read t+%d -> %s, uplink %u (expected %u)\n", name, start.label.c_str(),
-             static_cast<long long>(start.t), kReadCycle,
-             start.offset < kReadCycle ? "seen" : "not seen", got.uplink, want[i]);
+      printf("%s: %-36s t=%-6lld read in t+%d, event %s, uplink %u (expected %u)\n", name, start.label.c_str(),
+             static_cast<long long>(start.t), kReadCycle, start.offset < kReadCycle ? "seen" : "not seen",
+             got.uplink, want[i]);
   }
   printf("%s: %d starts checked, %d mismatched, %zu updates\n", name, checked, mismatched, writes.size());
   return env.finish(name);
