@@ -304,11 +304,26 @@ scrub_saturate         full                 at AGE_PERIOD 2, metric 7 is left on
                                             model, the choices at ages 16 to 23
                                             epochs must rotate over the column, and
                                             SCRUB_OVR must stay zero (R3.2)
+remote_read_cycle      full                 single starts to a group of uplinks 20
+                                            and 40, each with a from-leaf update to
+                                            its leaf whose macro write lands in
+                                            cycle t+5 to t+11, once directly and
+                                            once behind a scrub cycle, with an age
+                                            tick (AGE_PERIOD 1) in cycle t+5 to
+                                            t+11, and a start in the last cycle
+                                            before an init. Each choice must show
+                                            whether the row read of cycle t+9 saw
+                                            the event, as worked out from the
+                                            write, scrub, tick and init rules
+                                            without the model, and the plan must
+                                            give other choices for a read in t+8
+                                            or t+10 (T1 to T4)
 =====================  ===================  =========================================
 
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
-``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp`` or ``tb_cover.cpp``),
+``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp`` or
+``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
@@ -490,7 +505,8 @@ Point                          Reading in the model
 class counters                 STARTS, HITS and COLLISIONS count only
                                descriptors of a committed group
 INHERITED                      counts starts that install the hash path
-ROW_READS and TILE_USE         one each per granted tile request
+ROW_READS and TILE_USE         one each per granted tile request, counted
+                               with TILE_OVF in the arbitration cycle t+9
 uncommitted group              its member vector is empty for the tile and the
                                class
 age tick                       in cycle c when ``A(c) >> 26`` differs from

@@ -29,10 +29,10 @@ constexpr int kCtbScrubSpacing = 8;  // cycle c is a scrub cycle when c mod 8 is
 constexpr int kRing        = 32;
 
 // -------------------------------------------------------------- tile stages
-// cycles after t of the congestion steps (sections 3.2 and 8.1)
+// cycles after t of the tile steps
 constexpr int kTileRequestCycle = 8;
-constexpr int kTileGrantCycle   = 8;
-constexpr int kRemoteReadCycle  = 8;
+constexpr int kTileGrantCycle   = 9;
+constexpr int kRemoteReadCycle  = 9;
 constexpr int kFinishCycle      = 9;
 static_assert(kFinishCycle == kTileRequestCycle + 1, "tile stages out of order");
 static_assert(kTileGrantCycle == kTileRequestCycle || kTileGrantCycle == kFinishCycle,

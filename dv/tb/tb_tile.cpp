@@ -24,8 +24,8 @@ using asl::kUplinks;
 namespace {
 
 // -------------------------------------------------------------- read cycle
-// remote metrics of a descriptor in cycle t come from the row read in t+8
-constexpr int kReadCycle = 8;
+// remote metrics of a descriptor in cycle t come from the row read in t+9
+constexpr int kReadCycle = 9;
 
 // -------------------------------------------------------------- timebase
 // CLK_PERIOD keeps its reset value and AGE_PERIOD is 1, so every age tick
