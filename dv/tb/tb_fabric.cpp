@@ -705,8 +705,12 @@ bool run_t2(Env& env, int weak_speed, const char* name, const char* variant) {
   env.run(kWarmup);
   fabric->open_window(env.cycle());
   env.run(kMeasure);
-  env.traffic = nullptr;
+
+  // Picks of the last traffic cycle are settled against the next cycle's
+  // acceptance, so the fabric keeps settling while the responses drain.
+  env.traffic = [fabric](Env& e, CycleIn&) { fabric->settle_picks(e); };
   env.run(40);
+  env.traffic = nullptr;
   env.on_decision = nullptr;
   env.on_response = nullptr;
 
