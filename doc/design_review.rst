@@ -266,3 +266,86 @@ with the test that must fail on the design before the fix.
        checks the counter and interrupt layout, and the checker uses all 11
        bits.
      - ``csr``, ``csr_sat``, ``csr_hash_only``, ``csr_header``
+
+5 Tile request timing
+=====================
+
+The tile requests formed in cycle t+8 are arbitrated in cycle t+9, and each
+granted request reads the from-leaf row of its leaf in that cycle (sections
+3.2, 8.1 and 8.4 of the specification). Reads in cycle F+8 of an init still
+see the old contents. The change was reviewed by working the cases below
+through the changed specification cycle by cycle, and only faults that could
+be shown with a failing case are reported as such.
+
+The cases are given in the table below. A case with severity "none" was
+checked and found consistent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - T1
+     - A feedback update and the row read of a start meet on one row. An
+       arrival in cycle a enters its column queue in a+1 and reaches the
+       macros in a+2, or in a+3 when a+2 is a scrub cycle. The read in t+9
+       sees a macro write of t+8 and not one of t+9, so the last arrival
+       seen is the one in t+6, or in t+5 when t+8 is a scrub cycle.
+     - none
+     - Agrees with section 8.5 (seen at the earliest by a read in a+3) and
+       with the arrival and row read rule of section 11.
+     - ``top_remote_read_cycle`` (macro writes in t+5 to t+11, directly
+       and behind a scrub cycle)
+   * - T2
+     - A grant in the last cycle before an age tick. A tick in cycle c is
+       seen from c+1, so a tick in t+8 is seen by the read in t+9 and one
+       in t+9 is not. An entry written with metric 2 one epoch before the
+       previous tick reads 2 before the tick and 1 after it.
+     - none
+     - The read takes the epoch of its own cycle, and local metrics are
+       taken in the same cycle t+9.
+     - ``top_remote_read_cycle`` (ticks in t+5 to t+11 at AGE_PERIOD 1)
+   * - T3
+     - A parity error on the row read. The tile, and with it the copy that
+       is read, is known from the arbitration in t+9, the cycle of the
+       read, so an error in one copy is seen only by starts granted that
+       tile, and CTB_PERR counts once in t+9 for each such read.
+     - none
+     - A macro write of the entry in t+8 replaces the bad entry before the
+       read, as for any other write.
+     - ``top_ctb_parity`` (flips in one and in both copies, CTB_PERR and
+       the interrupt checked), model-checked
+   * - T4
+     - An init that starts in cycle F. The descriptor in F-1 is still
+       tracked, requests in F+7 and reads in F+8. With the earlier limit of
+       F+7 this read fell into cycles F+8 to F+135, for which section 8.4
+       gives no contents.
+     - none
+     - Section 8.4 now gives the old contents to reads up to F+8, and no
+       tracked request is granted between F+9 and the end of the init.
+     - ``top_remote_read_cycle`` (a start in F-1 whose row holds metric 5
+       on one member, where a cleared row would tie at 0 and choose the
+       other)
+   * - T5
+     - A reset while requests wait for arbitration. Descriptors in flight
+       get no decision (section 10), so a request formed in t+8 and not yet
+       arbitrated ends with its descriptor, and R and both tie pointers
+       are 0 after the reset.
+     - none
+     - The extra stage holds no state that outlives its descriptor.
+     - ``top_reset`` (full build), model-checked
+   * - T6
+     - A counter clear next to a grant. TILE_USE and ROW_READS now count in
+       the arbitration cycle t+9, so a clear in cycle W keeps the grants of
+       descriptors from W-8. The T3 test opens its window at W-7, as for a
+       grant in t+8, and would count one start less than TILE_USE when a
+       start falls in W-8. It passed with seeds 101 and 1 to 5, so no
+       start fell in W-8 in those runs.
+     - low
+     - Test only. The T3 window should start at W+1 less the arbitration
+       cycle. No design change.
+     - ``top_t3`` (passes, the boundary cycle is not exercised)
