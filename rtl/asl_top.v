@@ -274,7 +274,7 @@ module asl_top (
       .flt_events      (flt_events),
       .flt_wr_count    (flt_wr_count),
       .sel_tile_use    (sel_tile_use),
-      .sel_rd_en_s8    (sel_rd_en_s9),
+      .sel_rd_en_s9    (sel_rd_en_s9),
       .ctb_perr_count  (ctb_perr_count),
       .ctb_drop_count  (ctb_drop_count),
       .ctb_ev_scrub_ovr(ctb_ev_scrub_ovr),

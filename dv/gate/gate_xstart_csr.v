@@ -82,7 +82,7 @@ module gate_xstart_csr;
       .flt_events      ({ASL_LANES * ASL_FEV_W{1'b0}}),
       .flt_wr_count    ({ASL_LANES * ASL_FLT_WCNT_W{1'b0}}),
       .sel_tile_use    ({ASL_TILES{1'b0}}),
-      .sel_rd_en_s8    ({ASL_TILES{1'b0}}),
+      .sel_rd_en_s9    ({ASL_TILES{1'b0}}),
       .ctb_perr_count  (2'd0),
       .ctb_drop_count  (3'd0),
       .ctb_ev_scrub_ovr(1'b0),

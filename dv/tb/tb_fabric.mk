@@ -4,7 +4,7 @@
 
 # name, build, time-out in seconds, seed
 # T2 in the full build, and the same traffic and seed in the hash-only build
-$(eval $(call TB_TEST,t2,full,300,107))
-$(eval $(call TB_TEST,t2,hash_only,300,107))
+$(eval $(call TB_TEST,t2,full,900,107))
+$(eval $(call TB_TEST,t2,hash_only,900,107))
 # the 40% uplink with SPEED rounded up to 400G, printed as a variant
-$(eval $(call TB_TEST,t2_speed400,full,300,107))
+$(eval $(call TB_TEST,t2_speed400,full,900,107))

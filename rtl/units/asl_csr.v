@@ -52,7 +52,7 @@ module asl_csr (
     flt_events,
     flt_wr_count,
     sel_tile_use,
-    sel_rd_en_s8,
+    sel_rd_en_s9,
     ctb_perr_count,
     ctb_drop_count,
     ctb_ev_scrub_ovr,
@@ -131,7 +131,7 @@ module asl_csr (
   input wire [ASL_LANES*ASL_FEV_W-1:0] flt_events;
   input wire [ASL_LANES*ASL_FLT_WCNT_W-1:0] flt_wr_count;
   input wire [ASL_TILES-1:0] sel_tile_use;
-  input wire [ASL_TILES-1:0] sel_rd_en_s8;
+  input wire [ASL_TILES-1:0] sel_rd_en_s9;
   input wire [1:0] ctb_perr_count;
   input wire [2:0] ctb_drop_count;
   input wire ctb_ev_scrub_ovr;
@@ -573,7 +573,7 @@ module asl_csr (
       csr_flt_ev_q     <= flt_events;
       csr_flt_wr_q     <= flt_wr_count;
       csr_tile_use_q   <= sel_tile_use;
-      csr_row_read_q   <= sel_rd_en_s8;
+      csr_row_read_q   <= sel_rd_en_s9;
       csr_ctb_perr_q   <= ctb_perr_count;
       csr_ctb_drop_q   <= ctb_drop_count;
       csr_scrub_ovr_q  <= ctb_ev_scrub_ovr;

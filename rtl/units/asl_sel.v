@@ -85,12 +85,12 @@ module asl_sel (
 
   // ---------------------------------------------------------------- local metrics
   // The tiles merge in s10, when the row read of s9 returns, and use the
-  // metrics of s9 from this shared copy.
+  // metrics of s9 from this shared copy. It loads only in cycles with a grant.
   reg [SEL_ROW_W-1:0] sel_local_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sel_local_q <= {SEL_ROW_W{1'b0}};
-    else sel_local_q <= dre_metric;
+    else if (|sel_start_s9) sel_local_q <= dre_metric;
   end
 
   // ---------------------------------------------------------------- tiles

@@ -415,7 +415,7 @@ struct Tb {
     d->flt_events = ev.flt_events;
     d->flt_wr_count = ev.flt_wr;
     d->sel_tile_use = ev.tile_use;
-    d->sel_rd_en_s8 = ev.rd_en;
+    d->sel_rd_en_s9 = ev.rd_en;
     d->ctb_perr_count = ev.perr;
     d->ctb_drop_count = ev.drop;
     d->ctb_ev_scrub_ovr = ev.scrub;

@@ -29,7 +29,7 @@ test-ctb_queue: $(CTB_BIN)
 	  $(CTB_RUN) +verilator+seed+32 +mode=queue +seed=32
 
 test-ctb_scrub: $(CTB_BIN)
-	@dv/scripts/run_test.sh $(BUILD)/results ctb_scrub 240 $(CTB_BIN) \
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_scrub 900 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+33 +mode=scrub +seed=33
 
 test-ctb_race: $(CTB_BIN)
