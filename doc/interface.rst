@@ -511,9 +511,9 @@ and ``make test-ctb_saturate`` holds two columns of one bank at saturation for
 100 epochs.
 
 An init starting in cycle F clears the table. Reads up to cycle F+8 see the
-old contents, writes that would enter a queue in cycles F+8 to F+135 are
-discarded, and every entry reads as metric 0 from cycle F+136 until written
-again.
+old contents. Writes waiting in a queue at the start of cycle F+8 and writes
+that would enter a queue in cycles F+8 to F+135 are discarded, and every entry
+reads as metric 0 from cycle F+136 until written again.
 
 8.5 Fabric shim
 ---------------
