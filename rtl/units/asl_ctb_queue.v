@@ -30,7 +30,6 @@ module asl_ctb_queue (
   localparam KEY_W = ASL_CTB_ROW_W + PATH_W;
   localparam SLOT_W = 2;
   localparam COUNT_W = 3;
-  localparam [COUNT_W-1:0] DEPTH = ASL_CTB_QUEUE;
   // lane pair (l, j) with j < l at bit l*(l-1)/2 + j
   localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
 
@@ -61,19 +60,34 @@ module asl_ctb_queue (
   // ---------------------------------------------------------------- head write
   // A held head waits while another writer owns the macro's write port.
   wire ctb_pop = (ctb_count_q != {COUNT_W{1'b0}}) & ~ctb_flush_q & ~ctb_hold;
-  wire [KEY_W-1:0] ctb_head_key = ctb_key_q[ctb_first_q];
+  reg [KEY_W-1:0] ctb_first_key;
+  reg [VALUE_W-1:0] ctb_first_value;
+  integer head_slot;
+
+  always @(*) begin
+    ctb_first_key   = {KEY_W{1'b0}};
+    ctb_first_value = {VALUE_W{1'b0}};
+    for (head_slot = 0; head_slot < ASL_CTB_QUEUE; head_slot = head_slot + 1) begin
+      if (ctb_first_q == head_slot[SLOT_W-1:0]) begin
+        ctb_first_key   = ctb_first_key | ctb_key_q[head_slot];
+        ctb_first_value = ctb_first_value | ctb_value_q[head_slot];
+      end
+    end
+  end
 
   assign ctb_head_valid = ctb_pop;
-  assign ctb_head_row   = ctb_head_key[PATH_W+:ASL_CTB_ROW_W];
-  assign ctb_head_path  = ctb_head_key[0+:PATH_W];
-  assign ctb_head_value = ctb_value_q[ctb_first_q];
+  assign ctb_head_row   = ctb_first_key[PATH_W+:ASL_CTB_ROW_W];
+  assign ctb_head_path  = ctb_first_key[0+:PATH_W];
+  assign ctb_head_value = ctb_first_value;
 
   wire [COUNT_W-1:0] ctb_count_after_pop = ctb_count_q - {{COUNT_W - 1{1'b0}}, ctb_pop};
   wire [SLOT_W-1:0] ctb_tail = ctb_first_q + ctb_count_q[SLOT_W-1:0];
 
   // ---------------------------------------------------------------- waiting slots
-  // Slots held at the cycle start, and those still waiting after the head write.
+  // Slots held at the cycle start, and those still waiting after the head
+  // write. A free slot takes the new write of its rank from the tail.
   wire [ASL_CTB_QUEUE-1:0] ctb_waiting;
+  wire [ASL_CTB_QUEUE*SLOT_W-1:0] ctb_free_rank;
 
   genvar held;
   generate
@@ -84,87 +98,115 @@ module asl_ctb_queue (
       assign ctb_wait_key[held*KEY_W+:KEY_W] = ctb_key_q[held];
       assign ctb_waiting[held] = ctb_wait_valid[held] &
           ~(ctb_pop & (ctb_held_offset == {SLOT_W{1'b0}}));
+      assign ctb_free_rank[held*SLOT_W+:SLOT_W] = held[SLOT_W-1:0] - ctb_tail;
     end
   endgenerate
 
   // ---------------------------------------------------------------- merge
-  // A lane either replaces a waiting value, follows an earlier lane of the
-  // cycle with the same key, takes the next free slot or is dropped.
+  // Lanes of one key form a group. The group replaces a waiting value, or
+  // its first lane takes a free slot when it is a new write, and the last
+  // lane of the group leaves its value in the slot. Drops follow from that.
+  reg [KEY_W-1:0] ctb_lane_key[0:ASL_LANES-1];
   reg [ASL_CTB_QUEUE-1:0] ctb_lane_match[0:ASL_LANES-1];
+  reg [ASL_CTB_QUEUE-1:0] ctb_lane_fresh[0:ASL_LANES-1];
   reg [ASL_CTB_QUEUE-1:0] ctb_lane_target[0:ASL_LANES-1];
   reg [ASL_LANES-1:0] ctb_lane_new;
-  reg [ASL_LANES-1:0] ctb_lane_append;
+  reg [ASL_LANES-1:0] ctb_lane_last;
   reg [ASL_LANES-1:0] ctb_lane_placed;
-  reg [COUNT_W-1:0] ctb_rank;
-  reg [COUNT_W-1:0] ctb_appended;
-  reg [SLOT_W-1:0] ctb_new_slot;
+  reg [SLOT_W-1:0] ctb_rank;
   reg ctb_earlier_same;
+  reg ctb_later_same;
   integer slot;
   integer lane;
   integer other;
 
   always @(*) begin
-    ctb_rank = {COUNT_W{1'b0}};
     for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
+      ctb_lane_key[lane] = {
+        ctb_lane_row[lane*ASL_CTB_ROW_W+:ASL_CTB_ROW_W], ctb_lane_path[lane*PATH_W+:PATH_W]
+      };
       for (slot = 0; slot < ASL_CTB_QUEUE; slot = slot + 1) begin
-        ctb_lane_match[lane][slot] = ctb_lane_hit[lane] & ctb_waiting[slot] &
-            (ctb_key_q[slot] == {ctb_lane_row[lane*ASL_CTB_ROW_W+:ASL_CTB_ROW_W],
-                                 ctb_lane_path[lane*PATH_W+:PATH_W]});
+        ctb_lane_match[lane][slot] = ctb_waiting[slot] & (ctb_key_q[slot] == ctb_lane_key[lane]);
       end
+    end
 
+    // first and last lane of each group
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
       ctb_earlier_same = 1'b0;
+      ctb_later_same   = 1'b0;
       for (other = 0; other < lane; other = other + 1) begin
         ctb_earlier_same = ctb_earlier_same |
             (ctb_lane_hit[other] & ctb_lane_same[lane*(lane-1)/2+other]);
       end
-
-      ctb_lane_new[lane]    = ctb_lane_hit[lane] & ~ctb_earlier_same & ~(|ctb_lane_match[lane]);
-      ctb_lane_append[lane] = ctb_lane_new[lane] & (ctb_count_after_pop + ctb_rank < DEPTH);
-      ctb_new_slot          = ctb_tail + ctb_rank[SLOT_W-1:0];
-      ctb_rank              = ctb_rank + {{COUNT_W - 1{1'b0}}, ctb_lane_new[lane]};
-
-      if (|ctb_lane_match[lane]) begin
-        ctb_lane_target[lane] = ctb_lane_match[lane];
-      end else if (ctb_lane_append[lane]) begin
-        ctb_lane_target[lane] = {{ASL_CTB_QUEUE - 1{1'b0}}, 1'b1} << ctb_new_slot;
-      end else begin
-        ctb_lane_target[lane] = {ASL_CTB_QUEUE{1'b0}};
+      for (other = lane + 1; other < ASL_LANES; other = other + 1) begin
+        ctb_later_same = ctb_later_same |
+            (ctb_lane_hit[other] & ctb_lane_same[other*(other-1)/2+lane]);
       end
-
-      // Follow the lowest earlier lane with the same key.
-      for (other = lane - 1; other >= 0; other = other - 1) begin
-        if (ctb_lane_hit[lane] & ctb_lane_hit[other] & ctb_lane_same[lane*(lane-1)/2+other] &
-            ~(|ctb_lane_match[lane])) begin
-          ctb_lane_target[lane] = ctb_lane_target[other];
-        end
-      end
-
-      ctb_lane_placed[lane] = |ctb_lane_target[lane];
+      ctb_lane_new[lane]  = ctb_lane_hit[lane] & ~ctb_earlier_same & ~(|ctb_lane_match[lane]);
+      ctb_lane_last[lane] = ctb_lane_hit[lane] & ~ctb_later_same;
     end
 
-    ctb_appended = {COUNT_W{1'b0}};
+    // new writes take free slots in lane order
+    ctb_rank = {SLOT_W{1'b0}};
     for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
-      ctb_appended = ctb_appended + {{COUNT_W - 1{1'b0}}, ctb_lane_append[lane]};
+      for (slot = 0; slot < ASL_CTB_QUEUE; slot = slot + 1) begin
+        ctb_lane_fresh[lane][slot] = ctb_lane_new[lane] & ~ctb_waiting[slot] &
+            (ctb_free_rank[slot*SLOT_W+:SLOT_W] == ctb_rank);
+      end
+      ctb_rank = ctb_rank + {{SLOT_W - 1{1'b0}}, ctb_lane_new[lane]};
+    end
+
+    // Only the first lane of a group can be new, so the group's fresh slot
+    // is an OR over its lanes.
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
+      ctb_lane_target[lane] = ctb_lane_match[lane] | ctb_lane_fresh[lane];
+      for (other = 0; other < lane; other = other + 1) begin
+        ctb_lane_target[lane] = ctb_lane_target[lane] | ({ASL_CTB_QUEUE{
+            ctb_lane_hit[other] & ctb_lane_same[lane*(lane-1)/2+other]
+        }} & ctb_lane_fresh[other]);
+      end
+      ctb_lane_placed[lane] = |ctb_lane_target[lane];
     end
   end
 
   assign ctb_lane_drop = ctb_lane_hit & ~ctb_lane_placed;
 
   // ---------------------------------------------------------------- slot update
-  // The highest lane aimed at a slot leaves its value there.
+  // At most one last lane aims at a slot, so the lanes are merged by an OR.
+  reg [ASL_CTB_QUEUE-1:0] ctb_slot_write;
+  reg [ASL_CTB_QUEUE-1:0] ctb_slot_fresh;
+  reg [KEY_W-1:0] ctb_slot_key[0:ASL_CTB_QUEUE-1];
+  reg [VALUE_W-1:0] ctb_slot_value[0:ASL_CTB_QUEUE-1];
+  reg [COUNT_W-1:0] ctb_appended;
   integer fill_slot;
   integer fill_lane;
 
+  always @(*) begin
+    ctb_appended = {COUNT_W{1'b0}};
+    for (fill_slot = 0; fill_slot < ASL_CTB_QUEUE; fill_slot = fill_slot + 1) begin
+      ctb_slot_write[fill_slot] = 1'b0;
+      ctb_slot_fresh[fill_slot] = 1'b0;
+      ctb_slot_key[fill_slot]   = {KEY_W{1'b0}};
+      ctb_slot_value[fill_slot] = {VALUE_W{1'b0}};
+      for (fill_lane = 0; fill_lane < ASL_LANES; fill_lane = fill_lane + 1) begin
+        ctb_slot_fresh[fill_slot] = ctb_slot_fresh[fill_slot] |
+            ctb_lane_fresh[fill_lane][fill_slot];
+        if (ctb_lane_last[fill_lane] & ctb_lane_target[fill_lane][fill_slot]) begin
+          ctb_slot_write[fill_slot] = 1'b1;
+          ctb_slot_key[fill_slot] = ctb_slot_key[fill_slot] | ctb_lane_key[fill_lane];
+          ctb_slot_value[fill_slot] = ctb_slot_value[fill_slot] |
+              ctb_lane_value[fill_lane*VALUE_W+:VALUE_W];
+        end
+      end
+      ctb_appended = ctb_appended + {{COUNT_W - 1{1'b0}}, ctb_slot_fresh[fill_slot]};
+    end
+  end
+
   always @(posedge clk) begin
     for (fill_slot = 0; fill_slot < ASL_CTB_QUEUE; fill_slot = fill_slot + 1) begin
-      for (fill_lane = 0; fill_lane < ASL_LANES; fill_lane = fill_lane + 1) begin
-        if (ctb_lane_target[fill_lane][fill_slot]) begin
-          ctb_key_q[fill_slot] <= {
-            ctb_lane_row[fill_lane*ASL_CTB_ROW_W+:ASL_CTB_ROW_W],
-            ctb_lane_path[fill_lane*PATH_W+:PATH_W]
-          };
-          ctb_value_q[fill_slot] <= ctb_lane_value[fill_lane*VALUE_W+:VALUE_W];
-        end
+      if (ctb_slot_write[fill_slot]) begin
+        ctb_key_q[fill_slot]   <= ctb_slot_key[fill_slot];
+        ctb_value_q[fill_slot] <= ctb_slot_value[fill_slot];
       end
     end
   end
