@@ -106,6 +106,8 @@ module asl_ctb_queue (
   // Lanes of one key form a group. The group replaces a waiting value, or
   // its first lane takes a free slot when it is a new write, and the last
   // lane of the group leaves its value in the slot. Drops follow from that.
+  // Match and target are not gated by the lane's hit, because the new, last
+  // and drop terms that use them are.
   reg [KEY_W-1:0] ctb_lane_key[0:ASL_LANES-1];
   reg [ASL_CTB_QUEUE-1:0] ctb_lane_match[0:ASL_LANES-1];
   reg [ASL_CTB_QUEUE-1:0] ctb_lane_fresh[0:ASL_LANES-1];
