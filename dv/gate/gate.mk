@@ -71,26 +71,42 @@ gate-smoke: $(BUILD)/gate/smoke/Vasl_top
 	@grep -qx PASS $(BUILD)/results/gate_smoke_full.result
 
 # ---------------------------------------------------------------- T3 power
-# The T3 test runs against the block netlist with SAIF tracing, and OpenSTA
-# reads the activity of the window onto the netlist's cell pins.
-POWER_DIR := $(BUILD)/gate/power
+# The T3 test runs on the RTL with a SAIF trace of its counted span, once a
+# load, and OpenSTA reads each trace onto the block netlist. Synthesis renames
+# the register output nets but keeps each register bit's RTL name in its
+# flop's instance name, so syn/power_map.py rewrites the trace onto flop
+# output pins, macro pins and ports, and OpenSTA propagates activity from
+# there through the logic between them.
+NETLIST     ?= $(BUILD)/syn/results/asap7/asl_top/base/1_2_yosys.v
+POWER_DIR   := $(BUILD)/power
+POWER_LOADS := 10 100
 
-$(POWER_DIR)/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) $(GATE_NETLIST) \
-                       dv/gate/asl_power_dump.v dv/gate/gate_trace_on.cpp
+$(POWER_DIR)/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_FILES) $(TB_DIR)/tb_errors.vlt \
+                       dv/gate/power_saif.cpp
 	@mkdir -p $(POWER_DIR)
 	$(VERILATOR) $(VFLAGS) --vpi --trace-saif --trace-underscore --Mdir $(POWER_DIR) \
-	  -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-	  $(GATE_NETLIST) $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) dv/gate/asl_power_dump.v \
+	  $(TB_DIR)/tb_errors.vlt -f rtl/asl_full.f $(SVA_FILES) \
 	  --top-module asl_top -o Vasl_top \
 	  -CFLAGS "-I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL)) -I$(abspath sw/include)" \
 	  -CFLAGS "-DASL_TB_CONG=1 -DASL_TB_FLOWLET=1 -DVL_USER_STOP" \
-	  $(TB_SOURCES) $(abspath dv/gate/gate_trace_on.cpp) >$(POWER_DIR).build.log 2>&1 || \
+	  $(TB_SOURCES) $(abspath dv/gate/power_saif.cpp) >$(POWER_DIR).build.log 2>&1 || \
 	  { tail -40 $(POWER_DIR).build.log; exit 1; }
 
-.PHONY: power
-power: $(POWER_DIR)/Vasl_top
-	@dv/scripts/run_test.sh $(BUILD)/results power_t3_full 14400 $(POWER_DIR)/Vasl_top \
-	  +test=t3 +verilator+rand+reset+2 +verilator+seed+101 +saif=$(POWER_DIR)/t3.saif
-	python3 dv/gate/saif_window.py $(BUILD)/results/power_t3_full.log $(POWER_DIR)/t3.saif $(POWER_DIR)/t3_window.saif
-	ASL_NETLIST=$(GATE_NETLIST) ASL_SAIF=$(POWER_DIR)/t3_window.saif ASL_SAIF_SCOPE=TOP/asl_top \
-	  sta -no_init -exit syn/pnr_power.tcl | tee $(POWER_DIR)/t3_power.txt
+# A failed test leaves no trace behind, so no figure is read from it.
+$(POWER_DIR)/t3_load%.saif: $(POWER_DIR)/Vasl_top
+	rm -f $@
+	@dv/scripts/run_test.sh $(BUILD)/results power_t3_load$* 1800 $(POWER_DIR)/Vasl_top \
+	  +test=t3 +load=$* +verilator+rand+reset+2 +verilator+seed+101 +saif=$@
+	@grep -qx PASS $(BUILD)/results/power_t3_load$*.result || { rm -f $@; exit 1; }
+
+$(POWER_DIR)/t3_load%.rpt: $(POWER_DIR)/t3_load%.saif $(NETLIST) syn/power_map.py syn/power_t3.tcl
+	python3 syn/power_map.py $< TOP/asl_top $(NETLIST) asl_top $(POWER_DIR)/t3_load$*_netlist.saif >$@.tmp
+	ASL_NETLIST=$(NETLIST) ASL_SAIF=$(POWER_DIR)/t3_load$*_netlist.saif \
+	  sta -no_init -exit syn/power_t3.tcl >>$@.tmp 2>&1 || { tail -20 $@.tmp; exit 1; }
+	mv $@.tmp $@
+
+.SECONDARY: $(foreach load,$(POWER_LOADS),$(POWER_DIR)/t3_load$(load).saif)
+
+power: $(foreach load,$(POWER_LOADS),$(POWER_DIR)/t3_load$(load).rpt)
+	set -o pipefail; python3 syn/power_table.py $(foreach load,$(POWER_LOADS),$(load)=$(POWER_DIR)/t3_load$(load).rpt) \
+	  $(foreach load,$(POWER_LOADS),$(BUILD)/results/power_t3_load$(load).log) | tee $(POWER_DIR)/t3_power.txt

@@ -8,6 +8,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <map>
 #include <set>
@@ -17,6 +18,7 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "verilated.h"
 
 namespace tb {
 
@@ -1397,11 +1399,37 @@ bool test_cong_cases(Env& env) {
 }
 
 // -------------------------------------------------------------- T3 activity figures
+// The power build links dv/gate/power_saif.cpp, which records the switching
+// activity of the counted span. The test builds have no trace, so the hooks
+// are weak and stay null there.
+extern "C" bool asl_power_open(const char* path) __attribute__((weak));
+extern "C" void asl_power_sample(int64_t cycles) __attribute__((weak));
+extern "C" bool asl_power_close() __attribute__((weak));
+
 bool test_t3(Env& env) {
   Bench bench(env, "t3");
+  VerilatedContext* context = Verilated::threadContextp();
+
+  // load in percent of lane cycles that carry a descriptor
+  int load = 100;
+  if (const char* arg = context->commandArgsPlusMatch("load=")) {
+    if (*arg) load = std::atoi(arg + 6);
+  }
+  std::string saif;
+  if (const char* arg = context->commandArgsPlusMatch("saif=")) {
+    if (*arg) saif = arg + 6;
+  }
   bring_up(bench);
   if (!env.cong()) {
     bench.check(false, "this test needs the full build");
+    return bench.finish();
+  }
+  if (load < 1 || load > 100) {
+    bench.check(false, "+load must be 1 to 100, got " + std::to_string(load));
+    return bench.finish();
+  }
+  if (!saif.empty() && !asl_power_open) {
+    bench.check(false, "+saif needs the power build, this build has no activity trace");
     return bench.finish();
   }
 
@@ -1423,7 +1451,9 @@ bool test_t3(Env& env) {
   // flow in every 20 descriptors, in place of its oldest, at a phase of its
   // own so that no two starts share a cycle. Keys have unused indices, so
   // every new flow is a clean start and every other descriptor continues a
-  // flow a few cycles behind its last packet.
+  // flow a few descriptors behind its last packet. Below full load a lane
+  // sends in evenly spaced cycles, and its tx events and feedback arrivals
+  // are drawn only in those cycles, so they scale with the load too.
   const int period = 20;
   const int active = 4;
   std::array<std::vector<Flow>, kLanes> live;
@@ -1433,12 +1463,16 @@ bool test_t3(Env& env) {
     flow.key  = bench.new_key(lane);
     return flow;
   };
-  auto starts_flow = [&](int64_t t, int lane) { return (t + 5 * lane) % period == 0; };
+  auto sends = [&](int64_t t, int lane) { return (t + 5 * lane) * load % 100 < load; };
+  auto starts_flow = [&](int64_t t, int lane) {
+    return sends(t, lane) && (t + 5 * lane) * load / 100 % period == 0;
+  };
   for (int lane = 0; lane < kLanes; lane++)
     for (int i = 0; i < active; i++) live[lane].push_back(fresh_flow(lane));
   bench.background = [&](Env& e, CycleIn& in) {
     const int64_t c = e.cycle();
     for (int lane = 0; lane < kLanes; lane++) {
+      if (!sends(c, lane)) continue;
       int pick = turn[lane];
       if (starts_flow(c, lane)) {
         pick         = oldest[lane];
@@ -1493,7 +1527,23 @@ bool test_t3(Env& env) {
   env.apb_write(reg::kCmd, ASL_CMD_CLEAR_CNT_MASK);
   span_from = env.cycle() - 1 - 7;
   span_to   = span_from + cycles;
-  while (env.cycle() < span_to) env.tick();
+
+  // activity window, from the counter clear to the last loaded cycle
+  const int64_t window_from = env.cycle();
+  if (!saif.empty() && !asl_power_open(saif.c_str())) {
+    bench.check(false, "cannot open activity file " + saif);
+    return bench.finish();
+  }
+  while (env.cycle() < span_to) {
+    env.tick();
+    if (!saif.empty()) asl_power_sample(env.cycle() - window_from);
+  }
+  if (!saif.empty()) {
+    bench.check(asl_power_close(), "activity file " + saif + " was not written");
+    printf("T3: activity window from cycle %lld to %lld, %lld cycles, in %s\n",
+           static_cast<long long>(window_from), static_cast<long long>(span_to),
+           static_cast<long long>(span_to - window_from), saif.c_str());
+  }
   bench.background = nullptr;
   env.run(40);
 
@@ -1516,10 +1566,11 @@ bool test_t3(Env& env) {
   double selector_use      = static_cast<double>(tile_use) / (2.0 * cycles);
   double tile_per_start    = new_flows ? static_cast<double>(tile_use) / new_flows : 0.0;
   double any_tile          = static_cast<double>(granted_cycles.size()) / cycles;
+  double planned_use       = kLanes * load / 100.0 / period / 2.0;
   auto verdict = [](bool met) { return met ? "met" : "missed"; };
-  printf("T3: %llu descriptors in %lld cycles at full rate, %d live flows a lane, %llu new flows, "
+  printf("T3: %llu descriptors in %lld cycles at %d%% load, %d live flows a lane, %llu new flows, "
          "continuation %.4f, STARTS %u, HITS %u\n",
-         static_cast<unsigned long long>(descriptors), static_cast<long long>(cycles), active,
+         static_cast<unsigned long long>(descriptors), static_cast<long long>(cycles), load, active,
          static_cast<unsigned long long>(new_flows), continuation, starts, hits);
   printf("T3: row reads per packet      %.4f (ROW_READS %u, target <= 0.08) %s\n", reads_per_packet, row_reads,
          verdict(reads_per_packet <= 0.08));
@@ -1528,6 +1579,8 @@ bool test_t3(Env& env) {
   printf("T3: selector use              %.2f%% (TILE_USE %u over 2 x cycles, target <= 10%%) %s, "
          "continuation %.4f, tile cycles per start %.3f\n",
          100.0 * selector_use, tile_use, verdict(selector_use <= 0.10), continuation, tile_per_start);
+  printf("T3: selector use of the workload %.2f%% (one tile cycle for each of %d lanes x %d%% load / %d)\n",
+         100.0 * planned_use, kLanes, load, period);
   printf("T3: cycles with any tile enabled %.2f%% (grants of the reference model, no target)\n", 100.0 * any_tile);
   printf("T3: descriptor writes of the reference model %.4f a packet, the rest of FLT_WRITES is sweeper writes\n",
          lane_writes / packets);

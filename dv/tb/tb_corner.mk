@@ -15,3 +15,10 @@ $(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,collision_inherited,$(b),120
 $(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,bank_conflict,$(b),120,89)))
 $(eval $(call TB_TEST,cong_cases,full,120,97))
 $(eval $(call TB_TEST,t3,full,200,101))
+
+# T3 at 10% load, same seed
+TOP_TESTS += test-top_t3_load10_full
+.PHONY: test-top_t3_load10_full
+test-top_t3_load10_full: $(BUILD)/tb/full/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results top_t3_load10_full 200 $(BUILD)/tb/full/Vasl_top \
+	  +test=t3 +load=10 +verilator+rand+reset+2 +verilator+seed+101

@@ -1,0 +1,43 @@
+// ============================================================================
+// power_saif.cpp : SAIF activity window of the T3 power build
+// ============================================================================
+#include <cstdint>
+#include <memory>
+
+#include "verilated.h"
+#include "verilated_saif_c.h"
+
+namespace {
+
+// one clock period of 320 MHz in the trace's 1 ps unit
+constexpr uint64_t kPeriodPs = 3125;
+
+std::unique_ptr<VerilatedSaifC> saif;
+
+}  // namespace
+
+// The trace starts at time zero, because the SAIF writer takes its duration
+// from time zero rather than from the open. Every sample is taken after the
+// cycle's last evaluation, so each register output toggles at most once a
+// sample and the clock itself is not seen.
+extern "C" bool asl_power_open(const char* path) {
+  if (saif) return false;
+  Verilated::threadContextp()->traceEverOn(true);
+  saif = std::make_unique<VerilatedSaifC>();
+  Verilated::threadContextp()->trace(saif.get(), 99);
+  saif->open(path);
+  if (!saif->isOpen()) return false;
+  saif->dump(0);
+  return true;
+}
+
+extern "C" void asl_power_sample(int64_t cycles) {
+  if (saif) saif->dump(static_cast<uint64_t>(cycles) * kPeriodPs);
+}
+
+extern "C" bool asl_power_close() {
+  if (!saif || !saif->isOpen()) return false;
+  saif->close();
+  saif.reset();
+  return true;
+}
