@@ -75,12 +75,97 @@ def split_path(name):
     return parts
 
 
+# ---------------------------------------------------------------- RTL signals
+# Verilator names an array element name[e] and a vector bit name\[b\], and
+# numbers vector bits from 0 whatever the declared range.
+RAW_RE = re.compile(r"^([A-Za-z_][A-Za-z0-9_$]*)((?:\[\d+\])*)(?:\\\[(\d+)\\\])?$")
+INDEX_RE = re.compile(r"\[(\d+)\]")
+FLOP_NAME_RE = re.compile(r"^([A-Za-z_][A-Za-z0-9_$]*)((?:\[\d+\])*)$")
+
+
+class Signals:
+    """RTL signal bits by scope and base name."""
+
+    def __init__(self):
+        self.scopes = defaultdict(dict)
+
+    def add(self, scope, raw, counts):
+        match = RAW_RE.match(raw)
+        if not match:
+            return
+        base, elements, bit = match.group(1), INDEX_RE.findall(match.group(2)), match.group(3)
+        signal = self.scopes[scope].setdefault(base, {"elements": defaultdict(dict), "width": 0})
+        element = int(elements[0]) if len(elements) == 1 else None
+        if len(elements) > 1:
+            return
+        index = int(bit) if bit is not None else 0
+        signal["elements"][element][index] = counts
+        signal["width"] = max(signal["width"], index + 1)
+
+
+class FlopMapper:
+    """Finds the RTL bit of a flop from its netlist name.
+
+    A vector declared with a nonzero low index keeps that index in the
+    netlist, so the offset of each vector is taken from the lowest and
+    highest bit that its flops carry. An unpacked array becomes a memory of
+    equal words (name[word][bit]) whose words may hold several elements
+    side by side, the lowest element in the lowest bits.
+    """
+
+    def __init__(self, signals):
+        self.signals = signals
+        self.bits = defaultdict(set)
+        self.words = defaultdict(set)
+
+    def note(self, scope, name):
+        match = FLOP_NAME_RE.match(name)
+        if match:
+            indices = [int(i) for i in INDEX_RE.findall(match.group(2))]
+            if len(indices) == 1:
+                self.bits[(scope, match.group(1))].add(indices[0])
+            elif len(indices) == 2:
+                self.words[(scope, match.group(1))].add(indices[0])
+
+    def offset(self, scope, base, width):
+        bits = self.bits.get((scope, base))
+        if not bits:
+            return 0
+        low, high = max(0, max(bits) - width + 1), min(bits)
+        if low > high:
+            return None
+        return 0 if low == 0 else low
+
+    def find(self, scope, name):
+        match = FLOP_NAME_RE.match(name)
+        signal = self.signals.scopes.get(scope, {}).get(match.group(1)) if match else None
+        if signal is None:
+            return None
+        indices = [int(i) for i in INDEX_RE.findall(match.group(2))]
+        elements, width = signal["elements"], signal["width"]
+        if not indices:
+            return elements.get(None, {}).get(0)
+        if len(indices) == 1 and None in elements:
+            offset = self.offset(scope, match.group(1), width)
+            return None if offset is None else elements[None].get(indices[0] - offset)
+        if len(indices) == 1:
+            return elements.get(indices[0], {}).get(0)
+        if len(indices) == 2 and None not in elements:
+            words = len(self.words[(scope, match.group(1))])
+            if (width * len(elements)) % words:
+                return None
+            flat = indices[0] * (width * len(elements) // words) + indices[1]
+            return elements.get(min(elements) + flat // width, {}).get(flat % width)
+        return None
+
+
 # ---------------------------------------------------------------- RTL activity
 def read_rtl(path, scope):
-    """Return duration, timescale and {(scope..., bit name): (T0, T1, TC)} below scope."""
+    """Return duration, timescale, {(scope..., bit name): (T0, T1, TC)} below scope and the signals."""
     want = scope.split("/")
     stack, blocks = [], []
     activity = {}
+    signals = Signals()
     duration = timescale = None
     with open(path) as handle:
         for line in handle:
@@ -103,13 +188,14 @@ def read_rtl(path, scope):
                     fail(f"unparsed line in {path}: {text}")
                 if stack[: len(want)] != want:
                     continue
-                key = tuple(stack[len(want) :]) + (unescape(match.group(1)),)
-                activity[key] = (int(match.group(2)), int(match.group(3)), int(match.group(4)))
+                counts = (int(match.group(2)), int(match.group(3)), int(match.group(4)))
+                activity[tuple(stack[len(want) :]) + (unescape(match.group(1)),)] = counts
+                signals.add(tuple(stack[len(want) :]), match.group(1), counts)
     if duration is None or timescale is None:
         fail(f"no DURATION or TIMESCALE in {path}")
     if not activity:
         fail(f"no activity below {scope} in {path}")
-    return duration, timescale, activity
+    return duration, timescale, activity, signals
 
 
 # ---------------------------------------------------------------- netlist
@@ -171,7 +257,7 @@ def main():
         print(__doc__, file=sys.stderr)
         return 1
     rtl_path, scope, netlist_path, top, out_path = sys.argv[1:]
-    duration, timescale, activity = read_rtl(rtl_path, scope)
+    duration, timescale, activity, signals = read_rtl(rtl_path, scope)
     modules = read_netlist(netlist_path)
     if top not in modules:
         fail(f"no module {top} in {netlist_path}")
@@ -183,6 +269,19 @@ def main():
 
     count = defaultdict(int)
     missed = []
+    flops = FlopMapper(signals)
+
+    def note(module, rtl_scope):
+        for cell_type, instance, _ in modules[module][1]:
+            path = rtl_scope + tuple(split_path(instance))
+            if cell_type in modules:
+                note(cell_type, path)
+            elif cell_type.startswith("DFF"):
+                flop = FLOP_RE.match(path[-1])
+                if flop:
+                    flops.note(path[:-1], flop.group(1))
+
+    note(top, ())
 
     # Every netlist instance path maps to an RTL scope by splitting its
     # dotted names, which the flattened levels of the netlist carry.
@@ -204,7 +303,7 @@ def main():
                 count["registers"] += 1
                 flop = FLOP_RE.match(path[-1])
                 output = "QN" if "QN" in pins else "Q"
-                counts = activity.get(path[:-1] + (flop.group(1),)) if flop else None
+                counts = flops.find(path[:-1], flop.group(1)) if flop else None
                 if counts:
                     count["registers mapped"] += 1
                     nets.append(entry(output, counts, duration, invert=output == "QN"))
