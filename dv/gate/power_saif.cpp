@@ -16,10 +16,11 @@ std::unique_ptr<VerilatedSaifC> saif;
 
 }  // namespace
 
-// The trace starts at time zero, because the SAIF writer takes its duration
-// from time zero rather than from the open. Every sample is taken after the
-// cycle's last evaluation, so each register output toggles at most once a
-// sample and the clock itself is not seen.
+// Time restarts at zero for the window, because the SAIF writer measures its
+// duration from time zero rather than from the open. The first sample counts
+// one toggle on every bit that is high when the window opens. Every sample is
+// taken after the cycle's last evaluation, so a register output toggles at
+// most once a sample and the clock itself is never seen.
 extern "C" bool asl_power_open(const char* path) {
   if (saif) return false;
   Verilated::threadContextp()->traceEverOn(true);
