@@ -234,7 +234,8 @@ def read_netlist(path):
             if cell is not None:
                 pin = PIN_RE.match(line)
                 if pin:
-                    cell[2].append(pin.group(1))
+                    if cell[0].startswith("DFF"):
+                        cell[2].append(pin.group(1))
                 elif line.strip() == ");":
                     cell = None
     return modules
