@@ -143,6 +143,8 @@ class FlopMapper:
             return None
         indices = [int(i) for i in INDEX_RE.findall(match.group(2))]
         elements, width = signal["elements"], signal["width"]
+        if not elements:
+            return None
         if not indices:
             return elements.get(None, {}).get(0)
         if len(indices) == 1 and None in elements:
@@ -152,7 +154,7 @@ class FlopMapper:
             return elements.get(indices[0], {}).get(0)
         if len(indices) == 2 and None not in elements:
             words = len(self.words[(scope, match.group(1))])
-            if (width * len(elements)) % words:
+            if not words or (width * len(elements)) % words:
                 return None
             flat = indices[0] * (width * len(elements) // words) + indices[1]
             return elements.get(min(elements) + flat // width, {}).get(flat % width)
