@@ -11,6 +11,7 @@ section, a line that does not parse or an absent annotation exits with
 status 1.
 """
 
+import math
 import re
 import sys
 
@@ -91,8 +92,13 @@ def read_log(path):
     return int(loads[0].group(3)), [int(value) for value in windows[0].groups()], figures
 
 
+# OpenSTA prints three significant digits, and the table keeps to them.
 def milliwatts(value):
-    return f"{value * 1e3:.3f}"
+    value *= 1e3
+    if value == 0:
+        return "0"
+    decimals = max(0, 2 - math.floor(math.log10(abs(value))))
+    return f"{value:.{decimals}f}"
 
 
 def main():
