@@ -1501,7 +1501,7 @@ bool test_t3(Env& env) {
   };
 
   // The counters are cleared in cycle W and count the grants of descriptors
-  // from cycle W-7, whose requests come in t+8.
+  // from cycle W-8, whose grants come in t+9.
   int64_t span_from = INT64_MAX, span_to = INT64_MAX;
   std::set<int64_t> granted_cycles;
   uint64_t descriptors = 0, new_flows = 0, granted_starts = 0, lane_writes = 0;
@@ -1525,7 +1525,7 @@ bool test_t3(Env& env) {
 
   const int64_t cycles = 30000;
   env.apb_write(reg::kCmd, ASL_CMD_CLEAR_CNT_MASK);
-  span_from = env.cycle() - 1 - 7;
+  span_from = env.cycle() - 1 - 8;
   span_to   = span_from + cycles;
 
   // activity window, from the counter clear to the last loaded cycle
