@@ -196,6 +196,11 @@ t3                     full                 30,000 cycles at full rate with four
                                             and the tile cycles per start, and
                                             TILE_USE and ROW_READS must equal the
                                             starts granted by the model (DR12, R3.3)
+t3_load10              full                 the t3 workload with descriptors on 10% of
+                                            lane cycles (+load=10), transmit events and
+                                            feedback arrivals in those cycles only,
+                                            with the same checks; its activity and
+                                            that of t3 give the power figures
 t2                     full, hash_only      the fabric model of 8 spines and 48
                                             remote leaves, with uplink 13 at 40%
                                             capacity, carries flows of bounded Pareto
