@@ -133,7 +133,17 @@ timing-quick:
 # The block is too large to route here in one piece, so layout runs one unit
 # at a time from the same config.mk and SDC, with ASL_UNIT naming the top.
 # Each run ends with a check of its reports, and fails on any violation.
-PNR_UNITS := hash fbrx fbtx age lane sel csr dre flt ctb chg
+#
+# Units over about 20,000 cells are laid out in parts, each part a submodule
+# at full width and depth:
+#   asl_fbtx  fbtx_pick
+#   asl_ctb   ctb_queue ctb_decode ctb_scrub, and ctb_tol_queue for asl_ctb_tol
+#   asl_chg   chg_lane
+#   asl_flt   flt, one instance with its eight macros
+# The parent logic of asl_fbtx, asl_ctb, asl_ctb_tol and asl_chg outside
+# these parts has no layout run.
+PNR_UNITS := hash fbrx age lane sel csr dre \
+             fbtx_pick ctb_queue ctb_tol_queue ctb_decode ctb_scrub chg_lane flt
 PNR_WORK  := $(CURDIR)/$(BUILD)/pnr
 PNR_ORFS   = nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
              WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS)

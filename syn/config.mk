@@ -11,9 +11,18 @@ ASL_SOURCES           := $(shell cd $(ASL_ROOT) && grep -hv '^-f' rtl/asl_source
 # constraints, and it keeps its full datapath widths and table depths.
 ASL_UNIT                    ?= asl_top
 
+# ---------------------------------------------------------------- parts
+# A part is a submodule laid out on its own, and it takes the parameter values
+# of its instances in the block. Every part's defaults match its instances
+# except asl_ctb_queue inside asl_ctb_tol, which holds a metric only and is
+# run as asl_ctb_tol_queue with VALUE_W set to ASL_METRIC_W (3).
+ASL_TOP_asl_ctb_tol_queue    = asl_ctb_queue
+ASL_PARAMS_asl_ctb_tol_queue = VALUE_W 3
+
 export PLATFORM              = asap7
-export DESIGN_NAME           = $(ASL_UNIT)
+export DESIGN_NAME           = $(or $(ASL_TOP_$(ASL_UNIT)),$(ASL_UNIT))
 export DESIGN_NICKNAME       = $(ASL_UNIT)
+export VERILOG_TOP_PARAMS    = $(ASL_PARAMS_$(ASL_UNIT))
 export VERILOG_FILES         = $(addprefix $(ASL_ROOT)/,$(ASL_SOURCES))
 export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DASL_MACROS

@@ -34,8 +34,13 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # the receiving flop (about 12 ps) rather than the block's 50 ps.
 set unit_out_min -15
 
-if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "asl_top"} {
-  set reference [lindex [all_registers -clock_pins] 0]
+# A combinational part (asl_fbtx_pick, asl_ctb_decode) has no clk port and
+# no register, so clk is a virtual clock and the block's port delays stand.
+set unit_registers [all_registers -clock_pins]
+
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "asl_top" \
+    && [llength $unit_registers] > 0} {
+  set reference [lindex $unit_registers 0]
   set_input_delay  -max $in_max       -clock clk -reference_pin $reference $data_inputs
   set_input_delay  -min $in_min       -clock clk -reference_pin $reference $data_inputs
   set_output_delay -max $out_max      -clock clk -reference_pin $reference [all_outputs]
