@@ -35,6 +35,7 @@ export SDC_FILE              = $(ASL_ROOT)/syn/constraints.sdc
 ASL_UTIL_asl_chg             = 25
 ASL_UTIL_asl_ctb             = 25
 ASL_UTIL_asl_flt             = 25
+ASL_UTIL_asl_chg_lane        = 30
 ASL_UTIL_asl_csr             = 35
 ASL_UTIL_asl_dre             = 35
 ASL_UTIL_asl_sel             = 30
