@@ -19,10 +19,17 @@ ASL_UNIT                    ?= asl_top
 ASL_TOP_asl_ctb_tol_queue    = asl_ctb_queue
 ASL_PARAMS_asl_ctb_tol_queue = VALUE_W 3
 
+# Port delays of a part, input then output maximum in ps, where the block's
+# 800 ps each way does not hold. The pick inputs leave stage 3 and stage 4
+# flops of asl_fbtx through one select, and its outputs go straight to
+# stage 4 flops, so 400 ps and 100 ps are taken.
+ASL_PORT_DELAY_asl_fbtx_pick = 400 100
+
 export PLATFORM              = asap7
 export DESIGN_NAME           = $(or $(ASL_TOP_$(ASL_UNIT)),$(ASL_UNIT))
 export DESIGN_NICKNAME       = $(ASL_UNIT)
 export VERILOG_TOP_PARAMS    = $(ASL_PARAMS_$(ASL_UNIT))
+export ASL_PORT_DELAY        = $(ASL_PORT_DELAY_$(ASL_UNIT))
 export VERILOG_FILES         = $(addprefix $(ASL_ROOT)/,$(ASL_SOURCES))
 export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DASL_MACROS

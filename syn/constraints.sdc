@@ -9,6 +9,13 @@ set in_min       50
 set out_max      800
 set out_min      -50
 
+# A part whose ports face its parent's own flops rather than a sibling unit
+# takes its maximum port delays from config.mk (ASL_PORT_DELAY, input then
+# output, in ps).
+if {[info exists ::env(ASL_PORT_DELAY)] && [llength $::env(ASL_PORT_DELAY)] == 2} {
+  lassign $::env(ASL_PORT_DELAY) in_max out_max
+}
+
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
