@@ -156,5 +156,11 @@ pnr-%:
 	$(PNR_ORFS) ASL_UNIT=asl_$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners
 	python3 syn/pnr_table.py $(PNR_WORK) asl_$*
 
+# LEF and one timing model a corner of a finished part, for a parent run that
+# keeps the part as a macro. The flow's own generate_abstract target is not
+# used, because it reruns the part when the SDC or RTL is newer than its netlist.
+pnr-abstract-%:
+	$(PNR_ORFS) ASL_UNIT=asl_$* do-generate_abstract
+
 # ---------------------------------------------------------------- gate level
 -include dv/gate/gate.mk
