@@ -40,35 +40,94 @@ gate-xstart-top:
 	$(call GATE_XSTART,top,$(GATE_NETLIST))
 
 # ---------------------------------------------------------------- smoke test
-# The top-level testbench runs against the netlist, with the reference model
+# The top-level testbench runs against netlists, with the reference model
 # checking every decision. Verilator takes no UDP tables, so the cells are
-# modelled from their Liberty functions, and the bound checkers, which name
-# RTL signals, are left out.
+# modelled from their Liberty functions, and tap, fill and decap cells from
+# the cell LEF get empty models.
 GATE_LIBERTY := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
                   AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
                   OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib \
                   SIMPLE_RVT_TT_nldm_211120.lib.gz)
+GATE_CELL_LEF := $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef
+GATE_TIME     ?= /usr/bin/time
 
 $(BUILD)/gate/asap7_cells.v: dv/gate/liberty_models.py
 	@mkdir -p $(BUILD)/gate
-	python3 dv/gate/liberty_models.py -o $@ $(GATE_LIBERTY)
+	python3 dv/gate/liberty_models.py -o $@ --lef $(GATE_CELL_LEF) $(GATE_LIBERTY)
+
+GATE_SMOKE_FLAGS := +test=smoke +verilator+rand+reset+2 +verilator+seed+11
+GATE_SMOKE_CFLAGS = -CFLAGS "-I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL)) -I$(abspath sw/include)" \
+                    -CFLAGS "-DASL_TB_CONG=1 -DASL_TB_FLOWLET=1 -DVL_USER_STOP"
+
+# ---------------------------------------------------------------- unit netlists
+# Each unit's layout netlist stands in for every instance of that unit in the
+# full build, and the other units stay RTL. Bound checkers of the swapped
+# module are left out of that build only (see swap.txt in its folder). The
+# Verilator flags are those of the RTL tests, so X start is exercised. Width
+# and missing-pin warnings stay on and fail the build, except for the clock
+# tree's dummy loads, whose outputs are left open in the netlist.
+GATE_UNITS       := $(patsubst rtl/units/asl_%.v,%,$(wildcard rtl/units/asl_*.v))
+GATE_UNIT_NETLIST = $(PNR_WORK)/results/asap7/asl_$(1)/base/6_final.v
+GATE_FOUND        = $(strip $(foreach u,$(GATE_UNITS),$(if $(wildcard $(call GATE_UNIT_NETLIST,$(u))),$(u))))
+GATE_UNIT_DIR     = $(BUILD)/gate/smoke_$(1)
+
+# The to-leaf table sets its merge queues' VALUE_W to 3, and the netlist of
+# asl_ctb_queue has the default of 7, so those queues stay RTL.
+GATE_KEEP_RTL_ctb_queue := asl_ctb_tol
+
+$(BUILD)/gate/smoke_%/obj/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_FILES) $(BUILD)/gate/asap7_cells.v \
+                                $(GATE_MACROS) dv/gate/gate_swap.py $(PNR_WORK)/results/asap7/asl_%/base/6_final.v
+	python3 dv/gate/gate_swap.py --unit asl_$* --netlist $(call GATE_UNIT_NETLIST,$*) \
+	  --sva $(SVA_FILES) --keep-rtl $(GATE_KEEP_RTL_$*) --out $(call GATE_UNIT_DIR,$*)
+	$(GATE_TIME) -f "build %e s, largest process %M KiB" -o $(call GATE_UNIT_DIR,$*)/build_time.txt \
+	  $(VERILATOR) $(VFLAGS) --vpi --Mdir $(call GATE_UNIT_DIR,$*)/obj \
+	  -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wwarn-WIDTH -Wwarn-PINMISSING \
+	  -f $(call GATE_UNIT_DIR,$*)/sources.f $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) \
+	  --top-module asl_top -o Vasl_top $(GATE_SMOKE_CFLAGS) \
+	  $(TB_SOURCES) >$(call GATE_UNIT_DIR,$*)/build.log 2>&1 || \
+	  { tail -40 $(call GATE_UNIT_DIR,$*)/build.log; exit 1; }
+	@cat $(call GATE_UNIT_DIR,$*)/build_time.txt
+	@! grep -E '%Warning-(WIDTH|PINMISSING)' $(call GATE_UNIT_DIR,$*)/build.log | grep -v '_netlist\.v:.*missing pin' || \
+	  { echo "gate-smoke-$*: port width or connection warnings, see $(call GATE_UNIT_DIR,$*)/build.log"; \
+	    rm -f $@; exit 1; }
+
+# A missing netlist fails here with its path, before any build starts.
+gate-smoke-%:
+	@test -f $(call GATE_UNIT_NETLIST,$*) || { echo "gate-smoke-$*: no netlist $(call GATE_UNIT_NETLIST,$*)"; exit 1; }
+	@$(MAKE) --no-print-directory $(call GATE_UNIT_DIR,$*)/obj/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results gate_smoke_$* 3600 $(call GATE_UNIT_DIR,$*)/obj/Vasl_top $(GATE_SMOKE_FLAGS)
+	@echo "gate-smoke-$*: netlist in $$(grep -c '^gate netlist' $(BUILD)/results/gate_smoke_$*.log) instances," \
+	  "$$(grep -o 'decisions=[0-9]*' $(BUILD)/results/gate_smoke_$*.log) checked against the model"
+	@grep -qx PASS $(BUILD)/results/gate_smoke_$*.result
+
+# Every unit with a layout netlist under PNR_WORK runs, and one failing does
+# not stop the others. No netlist at all fails.
+.PHONY: gate-smoke
+gate-smoke:
+	@echo "gate-smoke: netlists under $(PNR_WORK)"
+	@echo "gate-smoke: run     $(or $(GATE_FOUND),none)"
+	@echo "gate-smoke: missing $(or $(filter-out $(GATE_FOUND),$(GATE_UNITS)),none)"
+	@[ -n "$(GATE_FOUND)" ] || { echo "gate-smoke: no unit netlist found"; exit 1; }
+	@status=0; for unit in $(GATE_FOUND); do \
+	  $(MAKE) --no-print-directory gate-smoke-$$unit || status=1; \
+	done; \
+	dv/scripts/summary.sh $(BUILD)/results $(addprefix gate_smoke_,$(GATE_FOUND)); exit $$status
+
+# The block netlist from synth, with every checker left out. It needs far
+# more time and memory than the unit runs.
+.PHONY: gate-smoke-block
+gate-smoke-block: $(BUILD)/gate/smoke/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results gate_smoke_block 3600 $(BUILD)/gate/smoke/Vasl_top $(GATE_SMOKE_FLAGS)
+	@grep -qx PASS $(BUILD)/results/gate_smoke_block.result
 
 $(BUILD)/gate/smoke/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) $(GATE_NETLIST)
 	@mkdir -p $(BUILD)/gate/smoke
 	$(VERILATOR) $(VFLAGS) --vpi --Mdir $(BUILD)/gate/smoke \
 	  -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  $(GATE_NETLIST) $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) \
-	  --top-module asl_top -o Vasl_top \
-	  -CFLAGS "-I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL)) -I$(abspath sw/include)" \
-	  -CFLAGS "-DASL_TB_CONG=1 -DASL_TB_FLOWLET=1 -DVL_USER_STOP" \
+	  --top-module asl_top -o Vasl_top $(GATE_SMOKE_CFLAGS) \
 	  $(TB_SOURCES) >$(BUILD)/gate/smoke.build.log 2>&1 || \
 	  { tail -40 $(BUILD)/gate/smoke.build.log; exit 1; }
-
-.PHONY: gate-smoke
-gate-smoke: $(BUILD)/gate/smoke/Vasl_top
-	@dv/scripts/run_test.sh $(BUILD)/results gate_smoke_full 3600 $(BUILD)/gate/smoke/Vasl_top \
-	  +test=smoke +verilator+rand+reset+2 +verilator+seed+11
-	@grep -qx PASS $(BUILD)/results/gate_smoke_full.result
 
 # ---------------------------------------------------------------- T3 power
 # The T3 test runs against the block netlist with SAIF tracing, and OpenSTA

@@ -7,7 +7,8 @@
 The platform's own Verilog models are built on UDP tables, which Verilator
 does not take, so the functions, flip-flop, latch and clock-gate groups of
 the Liberty views are turned into plain assignments and always blocks. A
-cell whose view holds anything else stops the script.
+cell whose view holds anything else stops the script. Cells of the LEF files
+whose pins are all supplies (tap, fill, decap) get empty models.
 """
 
 import argparse
@@ -254,13 +255,30 @@ def cell_model(cell):
     return "\n".join(lines)
 
 
-def physical_model(cell):
-    return f"module {cell.args[0]};\nendmodule"
+def physical_model(name):
+    return f"module {name};\nendmodule"
+
+
+# ---------------------------------------------------------------- physical cells
+MACRO_RE = re.compile(r"^MACRO\s+(\S+)\s*$(.*?)^END\s+\1\s*$", re.M | re.S)
+PIN_RE = re.compile(r"^\s*PIN\s+(\S+)\s*$(.*?)^\s*END\s+\1\s*$", re.M | re.S)
+
+
+def physical_cells(path):
+    """Names of LEF macros whose every pin is a supply (tap, fill, decap)."""
+    names = []
+    for match in MACRO_RE.finditer(path.read_text()):
+        uses = [re.search(r"\bUSE\s+(\w+)", body) for _, body in PIN_RE.findall(match.group(2))]
+        if all(use and use.group(1) in ("POWER", "GROUND") for use in uses):
+            names.append(match.group(1))
+    return names
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-o", "--output", type=pathlib.Path, required=True)
+    parser.add_argument("--lef", action="append", default=[], type=pathlib.Path,
+                        help="cell LEF file, for empty models of tap, fill and decap cells")
     parser.add_argument("liberty", nargs="+", type=pathlib.Path)
     args = parser.parse_args()
 
@@ -276,13 +294,19 @@ def main():
                 continue
             seen.add(name)
             has_signal_pins = any(p.attrs.get("direction") in ("input", "output") for p in cell.children("pin"))
-            models.append(cell_model(cell) if has_signal_pins else physical_model(cell))
+            models.append(cell_model(cell) if has_signal_pins else physical_model(name))
+
+    for path in args.lef:
+        for name in physical_cells(path):
+            if name not in seen:
+                seen.add(name)
+                models.append(physical_model(name))
 
     header = [
         "// " + "=" * 76,
         f"// {args.output.name} : cell models written by dv/gate/liberty_models.py",
         "// " + "=" * 76,
-        "// Generated from " + ", ".join(p.name for p in args.liberty) + ".",
+        "// Generated from " + ", ".join(p.name for p in args.liberty + args.lef) + ".",
         "",
     ]
     args.output.write_text("\n".join(header) + "\n\n".join(models) + "\n")
