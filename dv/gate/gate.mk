@@ -56,6 +56,11 @@ $(BUILD)/gate/asap7_cells.v: dv/gate/liberty_models.py
 	python3 dv/gate/liberty_models.py -o $@ --lef $(GATE_CELL_LEF) $(GATE_LIBERTY)
 
 GATE_SMOKE_FLAGS := +test=smoke +verilator+rand+reset+2 +verilator+seed+11
+
+# The unit runs compile the generated C++ at the -O1 of the test flags,
+# in place of the -Os that Verilator's makefile adds. At -Os none of the
+# block's four class files had compiled after 20 minutes on a loaded machine.
+GATE_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 GATE_SMOKE_CFLAGS = -CFLAGS "-I$(abspath $(TB_DIR)) -I$(abspath $(TB_MODEL)) -I$(abspath sw/include)" \
                     -CFLAGS "-DASL_TB_CONG=1 -DASL_TB_FLOWLET=1 -DVL_USER_STOP"
 
@@ -80,7 +85,7 @@ $(BUILD)/gate/smoke_%/obj/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_
 	python3 dv/gate/gate_swap.py --unit asl_$* --netlist $(call GATE_UNIT_NETLIST,$*) \
 	  --sva $(SVA_FILES) --keep-rtl $(GATE_KEEP_RTL_$*) --out $(call GATE_UNIT_DIR,$*)
 	$(GATE_TIME) -f "build %e s, largest process %M KiB" -o $(call GATE_UNIT_DIR,$*)/build_time.txt \
-	  $(VERILATOR) $(VFLAGS) --vpi --Mdir $(call GATE_UNIT_DIR,$*)/obj \
+	  $(VERILATOR) $(VFLAGS) $(GATE_OPT) --vpi --Mdir $(call GATE_UNIT_DIR,$*)/obj \
 	  -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wwarn-WIDTH -Wwarn-PINMISSING \
 	  -f $(call GATE_UNIT_DIR,$*)/sources.f $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) \
 	  --top-module asl_top -o Vasl_top $(GATE_SMOKE_CFLAGS) \
