@@ -77,13 +77,19 @@ GATE_FOUND        = $(strip $(foreach u,$(GATE_UNITS),$(if $(wildcard $(call GAT
 GATE_UNIT_DIR     = $(BUILD)/gate/smoke_$(1)
 
 # The to-leaf table sets its merge queues' VALUE_W to 3, and the netlist of
-# asl_ctb_queue has the default of 7, so those queues stay RTL.
-GATE_KEEP_RTL_ctb_queue := asl_ctb_tol
+# asl_ctb_queue has the default of 7, so those queues stay RTL. They take
+# the netlist of their own run, asl_ctb_tol_queue.
+GATE_UNITS                += ctb_tol_queue
+GATE_SWAP_ctb_queue       := --keep-rtl asl_ctb_tol
+GATE_SWAP_ctb_tol_queue   := --module asl_ctb_queue --params VALUE_W=3 --only-in asl_ctb_tol
 
-$(BUILD)/gate/smoke_%/obj/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_FILES) $(BUILD)/gate/asap7_cells.v \
-                                $(GATE_MACROS) dv/gate/gate_swap.py $(PNR_WORK)/results/asap7/asl_%/base/6_final.v
-	python3 dv/gate/gate_swap.py --unit asl_$* --netlist $(call GATE_UNIT_NETLIST,$*) \
-	  --sva $(SVA_FILES) --keep-rtl $(GATE_KEEP_RTL_$*) --out $(call GATE_UNIT_DIR,$*)
+.PRECIOUS: $(BUILD)/gate/smoke_%/swap.sum
+$(BUILD)/gate/smoke_%/swap.sum: dv/gate/gate_swap.py $(TB_RTL) $(SVA_FILES) $(PNR_WORK)/results/asap7/asl_%/base/6_final.v
+	python3 dv/gate/gate_swap.py --unit asl_$* --netlist $(call GATE_UNIT_NETLIST,$*) $(GATE_SWAP_$*) \
+	  --sva $(SVA_FILES) --out $(call GATE_UNIT_DIR,$*)
+
+$(BUILD)/gate/smoke_%/obj/Vasl_top: $(BUILD)/gate/smoke_%/swap.sum $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) \
+                                    $(BUILD)/gate/asap7_cells.v $(GATE_MACROS)
 	$(GATE_TIME) -f "build %e s, largest process %M KiB" -o $(call GATE_UNIT_DIR,$*)/build_time.txt \
 	  $(VERILATOR) $(VFLAGS) $(GATE_OPT) --vpi --Mdir $(call GATE_UNIT_DIR,$*)/obj \
 	  -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wwarn-WIDTH -Wwarn-PINMISSING \
@@ -100,6 +106,7 @@ $(BUILD)/gate/smoke_%/obj/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_
 gate-smoke-%:
 	@test -f $(call GATE_UNIT_NETLIST,$*) || { echo "gate-smoke-$*: no netlist $(call GATE_UNIT_NETLIST,$*)"; exit 1; }
 	@$(MAKE) --no-print-directory $(call GATE_UNIT_DIR,$*)/obj/Vasl_top
+	@cat $(call GATE_UNIT_DIR,$*)/swap.txt
 	@dv/scripts/run_test.sh $(BUILD)/results gate_smoke_$* 3600 $(call GATE_UNIT_DIR,$*)/obj/Vasl_top $(GATE_SMOKE_FLAGS)
 	@echo "gate-smoke-$*: netlist in $$(grep -c '^gate netlist' $(BUILD)/results/gate_smoke_$*.log) instances," \
 	  "$$(grep -o 'decisions=[0-9]*' $(BUILD)/results/gate_smoke_$*.log) checked against the model"
