@@ -112,6 +112,16 @@ gate-smoke-%:
 	  "$$(grep -o 'decisions=[0-9]*' $(BUILD)/results/gate_smoke_$*.log) checked against the model"
 	@grep -qx PASS $(BUILD)/results/gate_smoke_$*.result
 
+# The smoke test sends no fabric arrivals, so the random test runs on the
+# same build for the units that arrivals reach (asl_fbrx, asl_ctb).
+GATE_RANDOM_FLAGS := +test=random +verilator+rand+reset+2 +verilator+seed+23
+
+gate-random-%:
+	@test -f $(call GATE_UNIT_NETLIST,$*) || { echo "gate-random-$*: no netlist $(call GATE_UNIT_NETLIST,$*)"; exit 1; }
+	@$(MAKE) --no-print-directory $(call GATE_UNIT_DIR,$*)/obj/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results gate_random_$* 3600 $(call GATE_UNIT_DIR,$*)/obj/Vasl_top $(GATE_RANDOM_FLAGS)
+	@grep -qx PASS $(BUILD)/results/gate_random_$*.result
+
 # Every unit with a layout netlist under PNR_WORK runs, and one failing does
 # not stop the others. No netlist at all fails.
 .PHONY: gate-smoke
