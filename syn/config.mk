@@ -25,6 +25,11 @@ ASL_PARAMS_asl_ctb_tol_queue = VALUE_W 3
 # stage 4 flops, so 400 ps and 100 ps are taken.
 ASL_PORT_DELAY_asl_fbtx_pick = 400 100
 
+# The member-write done flags of a lane reach an asl_chg flop through one OR,
+# so the lane's outputs take 400 ps. At 800 ps the port-to-port path from
+# lane_group_s8 to chg_wr_done missed by 110 ps on wire buffers alone.
+ASL_PORT_DELAY_asl_chg_lane  = 800 400
+
 export PLATFORM              = asap7
 export DESIGN_NAME           = $(or $(ASL_TOP_$(ASL_UNIT)),$(ASL_UNIT))
 export DESIGN_NICKNAME       = $(ASL_UNIT)

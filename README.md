@@ -156,12 +156,63 @@ Liberty views, so `dv/gate/asl_gate_macros.v` models the three macros as the
 RAM wrappers' RTL models behave. The block netlist is taken from
 `GATE_NETLIST`, by default the output of `make synth`.
 
-`make gate-smoke` builds the top-level testbench against the block netlist
-in Verilator and runs the smoke test, with the reference model checking
-every decision. Verilator does not take the UDP tables of the platform's
-models, so `dv/gate/liberty_models.py` writes cell models from the Liberty
-functions at build time. The bound checkers name RTL signals and are left
-out of this build.
+The block netlist is too large for a Verilator build here, so the top-level
+test runs on the layout netlists of the units instead. `make gate-smoke-UNIT`
+swaps the `6_final.v` that `make pnr-UNIT` leaves under `PNR_WORK` into the
+full build at every instance of that unit, keeps the other units in RTL, and
+runs the top-level smoke test with the reference model checking every
+decision. `make gate-smoke` runs every unit that has a netlist and lists the
+rest. Verilator does not take the UDP tables of the platform's models, so
+`dv/gate/liberty_models.py` writes cell models from the Liberty functions at
+build time. `dv/gate/gate_swap.py` declares the unit's parameters on the
+netlist at the values of its run, so an instance with other values stops the
+build, and it leaves out the bound checkers of the swapped module only. The
+to-leaf merge queues set VALUE_W to 3, so the `asl_ctb_queue` netlist
+replaces the 64 from-leaf queues only. The smoke test sends no fabric
+arrivals, so `make gate-random-UNIT` runs the random test on the same build.
+The generated C++ is compiled at -O1, because at Verilator's default -Os the
+block's largest class files had not compiled after 20 minutes.
+`make gate-smoke-block` builds the whole block netlist and has not been run.
+
+The results are given in the table below (smoke seed 11 with 12,000
+decisions, random seed 23).
+
+GATE_TABLE
+
+### Power
+
+`make power` runs the T3 test on the RTL at 10% and 100% load and prints the
+OpenSTA power of the block netlist (`NETLIST`, by default the output of `make
+synth`) for both loads side by side. Load is the share of lane cycles that
+carry a descriptor (`+load=10`), and transmit events and feedback arrivals
+come in those cycles only. A SAIF trace covers the counted span of 29,992
+cycles after init and warm-up, sampled once a cycle. Synthesis renames the
+register output nets but keeps each register bit's name in its flop instance,
+so `syn/power_map.py` writes the activity of each bit onto its flop's output
+pin, that of each RAM wrapper's ports onto its macro's pins, and that of the
+block's ports onto the top-level ports. OpenSTA reads the result with
+`read_saif` at the typical corner and propagates activity from those pins
+through the logic between them. The clock is ideal and the netlist is
+unplaced, so switching power counts pin capacitance only.
+
+The figures below were measured on the netlist of `make synth` (584,975
+cells) of the RTL before the tile-request change and the smaller merge
+queues of this release, with the activity of that RTL.
+
+| T3, OpenSTA TT corner, unplaced | 10% load | 100% load | Make target |
+| --- | --- | --- | --- |
+| Total mW (internal / switching / leakage) | 460 (423 / 2.26 / 35.1) | 489 (442 / 12.2 / 35.1) | `make power` |
+| Sequential / combinational / clock mW | 14.0 / 4.94 / 0.0195 | 18.2 / 29.5 / 0.0325 | `make power` |
+| 272 RAM macros mW (internal / switching / leakage) | 441 (406 / 0 / 35.1) | 441 (406 / 0 / 35.1) | `make power` |
+| Register bits with activity from the RTL | 39,259 of 41,592 (94.4%) | same | `make power` |
+| Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins) | 105,909 of 2,162,460 (4.9%), the rest propagated | same | `make power` |
+| T3 row reads / flowlet writes per packet, selector use | 0.0500 / 0.9936 / 1.00% | 0.0500 / 0.2386 / 10.00% | `make test-top_t3_load10_full`, `make test-top_t3_full` |
+
+The 2,333 register bits without RTL activity are the `asl_fbtx` tables
+(two-dimensional and flattened arrays that the mapper does not follow, idle
+in T3, which sends no pick requests), 128 sweeper state bits that synthesis
+re-encoded and three bits of `chg_win_state_q`. They take the activity that
+OpenSTA propagates to them.
 
 ## Measured results
 
