@@ -76,7 +76,7 @@ foreach corner $::env(CORNERS) {
   set setup_tns [sta::total_negative_slack_scene_cmd $scene max]
   set hold_ws   [sta::worst_slack_scene $scene min]
   set hold_tns  [sta::total_negative_slack_scene_cmd $scene min]
-  puts $report [format "timing %s setup_ws_ps %.1f setup_tns_ps %.1f hold_ws_ps %.1f hold_tns_ps %.1f" \
+  puts $report [format "timing %s setup_ws_ps %.3f setup_tns_ps %.3f hold_ws_ps %.3f hold_tns_ps %.3f" \
     $corner [expr { $setup_ws * 1e12 }] [expr { $setup_tns * 1e12 }] \
     [expr { $hold_ws * 1e12 }] [expr { $hold_tns * 1e12 }]]
 }

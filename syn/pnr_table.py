@@ -9,6 +9,7 @@ exit status 2 means every run was read but at least one fails a limit.
 """
 
 import argparse
+import math
 import pathlib
 import re
 import sys
@@ -123,12 +124,17 @@ def failures(record, drc):
     if drc > 0:
         found.append(f"{drc} DRC violations")
     for corner in CORNERS:
-        setup_ws, _, hold_ws, _ = record["timing"][corner]
-        if setup_ws < 0:
-            found.append(f"setup {setup_ws:.1f} ps at {corner}")
-        if hold_ws < 0:
-            found.append(f"hold {hold_ws:.1f} ps at {corner}")
+        setup_ws, setup_tns, hold_ws, hold_tns = record["timing"][corner]
+        if negative(setup_ws) or negative(setup_tns):
+            found.append(f"setup {setup_ws:.3f} ps at {corner}")
+        if negative(hold_ws) or negative(hold_tns):
+            found.append(f"hold {hold_ws:.3f} ps at {corner}")
     return found
+
+
+# A slack printed as -0.0 by an older report is a miss, not a pass.
+def negative(value):
+    return value < 0 or math.copysign(1.0, value) < 0
 
 
 def main():
