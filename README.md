@@ -82,65 +82,46 @@ fit the time.
 
 ### Place and route
 
-The block (about 400,000 cells) is laid out one unit at a time, because a
+The block (about 585,000 cells) is laid out one unit at a time, because a
 run of that size does not fit the memory of the build machines. Every run
 takes `syn/config.mk` and `syn/constraints.sdc`, with `ASL_UNIT` naming the
-top, and keeps the unit's full widths and table depths. Every unit has the
-block's `clk` and `rst_n`, so the block's clock, uncertainty and port delays
-apply. In a unit run the port delays are referred to one of the unit's
-register clock pins, because the ports face flops of sibling units on the
-same clock tree. Referred to the ideal clock, every input that goes straight
-to a flop misses hold by the whole insertion delay, and the first run of
-`asl_fbrx` stopped in clock tree synthesis when hold repair reached the
-resizer's buffer limit.
+top, and keeps the unit's full widths and table depths. Units too large to
+route here whole (`asl_ctb`, `asl_chg`, `asl_fbtx`, and `asl_flt` with its
+macros) are laid out in parts, each a submodule run as its own top with the
+parameter values of its instances: `asl_ctb_queue`, `asl_ctb_tol_queue` (the
+to-leaf queue, VALUE_W 3), `asl_ctb_decode` and `asl_ctb_scrub` for
+`asl_ctb`, `asl_chg_lane` for `asl_chg`, and `asl_fbtx_pick` for `asl_fbtx`.
+The logic of `asl_ctb`, `asl_ctb_tol`, `asl_chg` and `asl_fbtx` outside
+these parts has no layout run.
+
+Every unit has the block's `clk` and `rst_n`, so the block's clock,
+uncertainty and port delays apply. In a unit run the port delays are
+referred to one of the unit's register clock pins, because the ports face
+flops of sibling units on the same clock tree. Referred to the ideal clock,
+every input that goes straight to a flop misses hold by the whole insertion
+delay. A part without a register (`asl_fbtx_pick`, `asl_ctb_decode`) is
+timed against a virtual clock. A part whose ports face its parent's own
+flops sets its maximum port delays in `config.mk` (`ASL_PORT_DELAY_*`, with
+the reason beside each).
 
 ```
 make pnr-hash JOBS=2     # one unit, asl_hash
-make pnr JOBS=2          # every unit in PNR_UNITS
+make pnr JOBS=2          # every unit and part in PNR_UNITS
 ```
 
 Each run goes through the flow's `finish` step, then `syn/pnr_corners.tcl`
 reads the routed database with its extracted parasitics and writes the cell
-count, area, routed and unrouted nets, setup and hold slack at the WC and BC
-corners and vectorless power into `7_corners.rpt`. `syn/pnr_table.py` turns
-those reports into the table below. It exits with status 1 if a report,
-section or line cannot be read, and with status 2 if a run has an unrouted
-net, a router DRC violation or a negative slack.
+count, area, routed and unrouted nets, setup and hold slack and TNS at the WC
+and BC corners and vectorless power into `7_corners.rpt`.
+`syn/pnr_table.py` turns those reports into the table below. It exits with
+status 1 if a report, section or line cannot be read, and with status 2 if a
+run has an unrouted net, a router DRC violation, a negative slack or a
+negative TNS. Power uses the tool's default activity (0.1 toggles a cycle on
+inputs). Run time and peak memory cover the flow's steps at two cores, on a
+machine shared with other runs, so times are up to three times those of an
+idle machine.
 
-The runs so far are listed in the table below. Slack and power are read from
-the routed database with extracted parasitics, and power uses the tool's
-default activity (0.1 toggles a cycle on inputs). Run time and peak memory
-cover the flow's steps, with `asl_hash` at two cores and `asl_fbrx` at one.
-
-| Unit | Cells | Cell area um2 | Routed nets | Unrouted | DRC | WC setup slack ps | WC hold slack ps | BC setup slack ps | BC hold slack ps | Power WC mW | Run time | Peak GB | Result | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `asl_hash` | 13,363 | 2,011.7 | 13,899 | 0 | 0 | 1,641.9 | 52.7 | 2,011.2 | 0.8 | 3.87 | 1:33 | 4.5 | met | `make pnr-hash` |
-| `asl_fbrx` | 884 | 110.7 | 1,004 | 0 | 0 | 1,979.2 | 39.6 | 2,142.6 | 8.2 | 0.11 | 0:08 | 0.9 | met | `make pnr-fbrx` |
-
-`asl_hash` was laid out before the port delays of unit runs were referred
-to a register clock pin and before hold was repaired with a margin, so its
-figures are for port delays referred to the ideal clock. Its BC hold slack
-of 0.8 ps is thin for the same reason. The second run of `asl_fbrx`, with
-the port delays referred to a register clock pin and no hold margin, routed
-with no DRC violation but missed hold by 1.7 ps at BC (`make pnr-fbrx` exits
-with status 2 on it), which is why unit runs now repair hold with a 10 ps
-margin.
-
-The other units (`PNR_UNITS` in the Makefile) have not been laid out yet.
-Their synthesized sizes are given in the table below.
-
-| Unit | Instances in the block | Cells, one instance | Macros, one instance |
-| --- | --- | --- | --- |
-| `asl_hash` | 1 | 11,384 | 0 |
-| `asl_csr` | 1 | 11,194 | 0 |
-| `asl_sel` | 1 | 8,929 | 0 |
-| `asl_flt` | 4 | 20,162 | 8 of 2048x39 |
-| `asl_chg` | 1 | 79,173 | 40 of 256x256 |
-| `asl_ctb` | 1 | 161,717 | 128 of 128x64 |
-
-About 60,000 cells need 18 GB to route, so `asl_chg` and `asl_ctb` will have
-to be laid out in parts (for example `asl_chg_lane`, `asl_ctb_queue` and
-`asl_ctb_scrub` as their own runs).
+PNR_TABLE
 
 ### Gate level
 
