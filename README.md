@@ -158,7 +158,20 @@ block's largest class files had not compiled after 20 minutes.
 The results are given in the table below (smoke seed 11 with 12,000
 decisions, random seed 23).
 
-GATE_TABLE
+| Unit | Instances swapped | Layout cells | Smoke test | Make target |
+| --- | --- | --- | --- | --- |
+| `asl_hash` | 1 | 13,363 | pass | `make gate-smoke-hash` |
+| `asl_fbrx` | 1 | 884 | pass | `make gate-smoke-fbrx` |
+| `asl_age` | 1 | 1,613 | pass | `make gate-smoke-age` |
+| `asl_fbtx_pick` | 4 | 6,220 | pass | `make gate-smoke-fbtx_pick` |
+| `asl_ctb_queue` | 64 | 1,066 | pass | `make gate-smoke-ctb_queue` |
+
+On the RTL before the tile-request change, the netlists of that RTL's
+`asl_lane`, `asl_ctb_queue` and `asl_ctb_decode` also passed the smoke test,
+and those three and the first four above passed the random test (`make
+gate-random-UNIT`). The random test has not been rerun on the current RTL,
+and the units without a current layout netlist have not been run at gate
+level.
 
 ### Power
 
@@ -204,7 +217,7 @@ top-level figure comes from one fixed seed.
 | --- | --- | --- | --- |
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | `make test` |
-| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.071 (hash-only build 2.551) | `make test-top_t2_full test-top_t2_hash_only` |
+| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.112 (hash-only build 2.551) | `make test-top_t2_full test-top_t2_hash_only` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | `make test-top_t3_full` |
 | T3 flowlet writes per packet | at most 0.25 | 0.239 | `make test-top_t3_full` |
 | T3 selector use | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | `make test-top_t3_full` |
@@ -217,8 +230,9 @@ top-level figure comes from one fixed seed.
 | Layout of `asl_hash`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,641.9 ps (WC), worst hold slack 0.8 ps (BC) | `make pnr-hash` |
 | Layout of `asl_fbrx`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,979.2 ps (WC), worst hold slack 8.2 ps (BC) | `make pnr-fbrx` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist (397,133 cells) and on `asl_csr` (11,194 cells) | `make gate-xstart` |
-| Synthesis, full build, slow corner | timing met at 320 MHz | 588,087 cells, 345,941 um2 with the egress; unplaced estimate WNS -2.17 ns, TNS -3,475 ns, dominated by the unbuffered epoch net into the from-leaf queue values; placed timing of this netlist not measured (see known issues) | `make synth` |
-| Placed timing, full build before the fan-out and depth changes, slow corner | timing met at 320 MHz | 397,133 cells; after `repair_design` WNS -814.8 ps, TNS -440,860 ps, 1,515 failing endpoints | `make timing-quick` |
+| Synthesis, full build, slow corner | timing met at 320 MHz | 584,975 cells, 345,421 um2 with the egress, before the tile-request change; unplaced estimate WNS -2.20 ns, TNS -1,926 ns (unbuffered fan-out) | `make synth` |
+| Placed timing, full build, slow corner | timing met at 320 MHz | same netlist, after `repair_design` (75,814 buffers): WNS -2,373.8 ps, TNS -2,251,502 ps, 5,986 failing endpoints, led by the to-leaf drop count (see known issues) | `make timing-quick` |
+| Placed timing, full build before the fan-out and depth changes and without the egress, slow corner | timing met at 320 MHz | 397,133 cells; after `repair_design` WNS -814.8 ps, TNS -440,860 ps, 1,515 failing endpoints | `make timing-quick` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
 marking queues, and 48 remote leaves return feedback pairs in the shim of
@@ -229,47 +243,79 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
 
 ## Known issues
 
-- Timing at 320 MHz is not met. On the netlist of the RTL before the
-  fan-out and depth changes of this release (397,133 cells), `make
-  timing-quick` (stock floorplan, coarse global placement with the macros
-  movable, then the flow's `repair_design`, which added 51,909 buffers)
-  measured WNS -814.8 ps and TNS -440,860 ps at the slow corner, over 1,515
-  endpoints. The failing path families, worst first, are: the lane's early
-  class at t+8 into the tile arbitration, the leaf mux, the from-leaf read
-  port and the scrub's port choice in one cycle (-815 ps, about 1,390
-  endpoints); the flowlet write loop from the s16 index compare through the
-  s15 class back into the write enables (-421 ps); the t+3 lookup through
-  the write buffer into the drain choice and the bank write count (-221 ps);
-  and the from-leaf drop count (-151 ps). The RTL since then registers the
-  s16 index match a cycle early, restructures the drain choice, the min tree
-  and the estimator quantizer, gives each consumer its own copy of the
-  snapshot, gap, enable, seeds and init clear, and replaces the from-leaf
-  decay table by per-entry ageing from local epoch copies. Its netlist
-  (588,087 cells with the egress) was synthesized, but its placed timing
-  (`make timing-quick`) did not finish in the time available, so the second
-  attempt has no placed figure yet. The epoch still reaches every from-leaf
-  queue slot through the arrival value and heads the unplaced report. The first family
-  needs the tile arbitration registered and the row read moved to t+9,
-  which changes the cycle of the remote metrics in section 3.2 of the
-  specification, and is not done. The stock `make timing` run (macro
-  placement and full global placement) did not finish in the time
-  available. `make pnr` has laid out two units so far, `asl_hash` and
-  `asl_fbrx` (see Place and route).
+- Timing at 320 MHz is not met. First attempt, on the netlist of the RTL
+  before the fan-out and depth changes (397,133 cells): `make timing-quick`
+  (stock floorplan, coarse global placement with the macros movable, then the
+  flow's `repair_design`) measured WNS -814.8 ps and TNS -440,860 ps at the
+  slow corner over 1,515 endpoints. The failing families were the lane's
+  early class at t+8 into the tile arbitration, the leaf mux, the from-leaf
+  read port and the scrub's port choice in one cycle (-815 ps, about 1,390
+  endpoints), the flowlet write loop from the s16 index compare into the
+  write enables (-421 ps), the t+3 write-buffer lookup into the drain choice
+  (-221 ps) and the from-leaf drop count (-151 ps). Second attempt, on the
+  netlist with the s16 match registered early, the drain choice, min tree and
+  quantizer restructured, per-consumer copies of the broadcast values and
+  per-entry ageing, egress included (584,975 cells): `make timing-quick`
+  measured WNS -2,373.8 ps and TNS -2,251,502 ps over 5,986 endpoints, after
+  `repair_design` added 75,814 buffers. The paths left, by unit pair, are:
+  in `asl_ctb` (4,243 endpoints, -2,374 ps), the to-leaf clear flag
+  `ctb_tl_clr_q` through every to-leaf queue's merge into the 64-way drop
+  OR and sum of `asl_ctb_drop`, and into the to-leaf queue slots (-950 ps);
+  from `asl_flt` into `asl_ctb` (1,291 endpoints, -616 ps), the tile-request
+  family above; from `asl_lane` into the sweeper rows of `asl_flt` (358
+  endpoints, -661 ps); inside `asl_flt` (78 endpoints, -821 ps), the s16
+  write valid into the write data; from `asl_flt` into the lane's decision
+  (11 endpoints, -342 ps); from `asl_fbrx` into the from-leaf drop count
+  (3 endpoints, -430 ps); and two endpoints in the `asl_fbtx` tag match
+  (-49 ps). The drop counts need a register between a per-bank OR and the
+  sum, which moves the counter and interrupt by a cycle and must be checked
+  against the counter rule of section 9.2, and the flowlet paths need a
+  register after the s16 write valid. Neither is done. Since that netlist, the
+  tile requests leave the lane from registers and are arbitrated, with the
+  from-leaf row read, in t+9 (sections 3.2 and 8.1 of the specification),
+  which cuts the first family into a t+8 stage (class to request register)
+  and a t+9 stage (request register to the scrub's port choice and the
+  macro enables), and the merge queues are about 39% smaller. Those changes
+  have not been through placed timing. The stock `make timing` run (macro
+  placement and full global placement) has not finished in the time
+  available.
+- Layout is not complete. The units and parts in the layout table are
+  routed, and LAYOUT_MISSING have no routed run. The logic of `asl_ctb`,
+  `asl_ctb_tol`, `asl_chg` and `asl_fbtx` outside their parts would need
+  each part as an abstract macro in a parent run (`make pnr-abstract-PART`
+  writes the LEF and timing models), which has not been done, so the port
+  delays that parts take from `config.mk` are not yet checked against a
+  parent.
+- The SDC's 50 ps clock uncertainty also applies to hold, so every
+  back-to-back flop pair is about 10 ps short of hold at BC before repair.
+  The lane's wide delay lines then need about one hold buffer a bit, and at
+  the common 10 ps hold margin the repair reaches the flow's 20% buffer cap,
+  so `asl_lane` repairs to 3 ps. The first lane run (on the RTL before the
+  tile-request change) ended 0.006 ps short of hold at BC, which the report
+  showed as -0.0 and the table script took as met until it learned to treat
+  a negative zero and a negative TNS as a miss.
 - The flowlet-store proof assumes no init clear, no write-buffer drop, a
   timestamp that moves by at most one quantum a cycle, a constant gap and no
   timestamp wrap, and runs at 16 entries. Those cases are covered by
   simulation only.
-- The block netlist has not been through a top-level test. `make
-  gate-smoke` is written, but its Verilator build of the 397,133-cell
-  netlist took about 70 minutes to convert on one core, and its C++ compile
-  takes hours more, so the smoke test has not been run on it.
-- The OpenSTA power figures of T3 at 10% and 100% load were not measured.
-  `make power` (the T3 test on the block netlist with SAIF tracing, read by
-  `syn/pnr_power.tcl`) is written and has not been run on the block. Its
-  SAIF window and time stepping were tried on a small model only, because a
-  Verilator build of the block netlist takes hours here. The T3 test drives
-  every lane in every cycle and has no load setting, so the 10% figure also
-  needs a load setting in the test.
+- The block netlist has not been through a top-level test. Its Verilator
+  build takes hours here, so the smoke test runs on the layout netlists of the
+  units, each swapped into the RTL block (see Gate level), and only the units
+  in the gate-level table have been run that way.
+- The T3 power figures were measured on the netlist of the RTL before the
+  tile-request change and the smaller merge queues, with that RTL's activity.
+  The 272 RAM macros take 441 mW at both loads: the platform's stand-in
+  Liberty views charge the clock pin's internal power in every cycle whatever
+  the chip enable does, so the macros' enables do not show in the figure.
+  2,333 register bits (mainly the `asl_fbtx` tables, idle in T3) take
+  propagated activity rather than their own, and the mapping of vector bit
+  offsets from the RTL trace onto the netlist has not been checked against a
+  gate-level simulation.
+- At 10% load the T3 workload writes 0.99 flowlet entries a packet
+  (`make test-top_t3_load10_full`, model 0.993), against 0.24 at full rate,
+  because the packets of a flow are then 40 cycles (125 ns) apart, more than
+  the 64 ns quantum, so almost every packet moves its entry's timestamp to a
+  new quantum. The T3 limits are met at full rate.
 - In the T2 fabric the 40% uplink must be given the SPEED code at or below
   its capacity (200G). With the code rounded up to 400G the saturated link
   reads as lightly loaded and draws traffic: max/mean 17.2
