@@ -121,7 +121,24 @@ inputs). Run time and peak memory cover the flow's steps at two cores, on a
 machine shared with other runs, so times are up to three times those of an
 idle machine.
 
-PNR_TABLE
+| Unit | Cells | Macros | Cell area um2 | Routed nets | Unrouted | DRC | WC setup slack ps | WC TNS ps | WC hold slack ps | BC setup slack ps | BC TNS ps | BC hold slack ps | Power WC mW | Run time | Peak GB | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `asl_hash` | 13,363 | 0 | 2,011.7 | 13,899 | 0 | 0 | 1641.9 | 0.0 | 52.7 | 2011.2 | 0.0 | 0.8 | 3.87 | 1:33 | 4.5 | met | `make pnr-hash` |
+| `asl_fbrx` | 884 | 0 | 110.7 | 1,004 | 0 | 0 | 1979.2 | 0.0 | 39.6 | 2142.6 | 0.0 | 8.2 | 0.11 | 0:08 | 0.9 | met | `make pnr-fbrx` |
+| `asl_age` | 1,613 | 0 | 192.5 | 1,657 | 0 | 0 | 414.4 | 0.0 | 34.1 | 998.4 | 0.0 | 3.8 | 0.26 | 0:28 | 1.5 | met | `make pnr-age` |
+| `asl_lane` | 7,289 | 0 | 1,010.6 | 7,821 | 0 | 0 | 613.2 | 0.0 | 18.4 | 1081.7 | 0.0 | 0.8 | 1.17 | 1:21 | 2.4 | met | `make pnr-lane` |
+| `asl_fbtx_pick` | 6,220 | 0 | 653.5 | 6,295 | 0 | 0 | 294.9 | 0.0 | 84.1 | 1553.5 | 0.0 | 13.1 | 0.36 | 0:59 | 1.6 | met | `make pnr-fbtx_pick` |
+| `asl_ctb_queue` | 1,066 | 0 | 139.3 | 1,141 | 0 | 0 | 618.7 | 0.0 | 23.6 | 1089.4 | 0.0 | 9.0 | 0.24 | 0:22 | 1.2 | met | `make pnr-ctb_queue` |
+| `asl_ctb_tol_queue` | 994 | 0 | 126.9 | 1,053 | 0 | 0 | 758.8 | 0.0 | 25.2 | 1150.6 | 0.0 | 9.0 | 0.23 | 0:34 | 1.3 | met | `make pnr-ctb_tol_queue` |
+| `asl_ctb_decode` | 4,799 | 0 | 512.6 | 5,315 | 0 | 0 | 671.8 | 0.0 | 67.3 | 1104.1 | 0.0 | 4.2 | 0.26 | 0:37 | 1.3 | met | `make pnr-ctb_decode` |
+
+`asl_hash` was laid out before the port delays of unit runs were referred
+to a register clock pin and before hold was repaired with a margin, which is
+why its BC hold slack is thin. `asl_ctb_decode` was laid out before its
+epoch input was renamed for the t+9 row read, with the same logic. The
+`asl_fbtx_pick` run takes 400 ps input and 100 ps output delays (its first
+run, at the block's 800 ps, missed setup by 215 ps on a 31-level path from
+`pick_ptr` to `pick_end` that starts and ends at flops of `asl_fbtx`).
 
 ### Gate level
 
@@ -219,17 +236,18 @@ top-level figure comes from one fixed seed.
 | Latency | exactly 16 cycles | 16 on every decision of every test | `make test` |
 | T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.112 (hash-only build 2.551) | `make test-top_t2_full test-top_t2_hash_only` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | `make test-top_t3_full` |
-| T3 flowlet writes per packet | at most 0.25 | 0.239 | `make test-top_t3_full` |
+| T3 flowlet writes per packet | at most 0.25 | 0.239 (0.99 at 10% load, see known issues) | `make test-top_t3_full` |
 | T3 selector use | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | `make test-top_t3_full` |
 | T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,501 lines and 535 branches, 6 exclusions with reasons | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,514 lines and 539 branches, 6 exclusions with reasons | `make coverage` |
 | Mutant table | 30 faults killed, at most 2 waived | 35 rows: 33 killed, 2 waived with reasons (one row left the table because its line is gone) | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
-| Layout of `asl_hash`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,641.9 ps (WC), worst hold slack 0.8 ps (BC) | `make pnr-hash` |
-| Layout of `asl_fbrx`, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 0 unrouted, 0 DRC, worst setup slack 1,979.2 ps (WC), worst hold slack 8.2 ps (BC) | `make pnr-fbrx` |
+| Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 8 runs met (0 unrouted, 0 DRC), worst setup slack 294.9 ps (`asl_fbtx_pick`, WC), worst hold slack 0.8 ps (`asl_hash` and `asl_lane`, BC); 6 units and parts and the parents' own logic not laid out (see known issues) | `make pnr-UNIT` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist (397,133 cells) and on `asl_csr` (11,194 cells) | `make gate-xstart` |
+| Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_fbtx_pick` (4 instances) and `asl_ctb_queue` (64 instances) swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
+| T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 460 mW and 489 mW, of which 441 mW RAM macros | `make power` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 584,975 cells, 345,421 um2 with the egress, before the tile-request change; unplaced estimate WNS -2.20 ns, TNS -1,926 ns (unbuffered fan-out) | `make synth` |
 | Placed timing, full build, slow corner | timing met at 320 MHz | same netlist, after `repair_design` (75,814 buffers): WNS -2,373.8 ps, TNS -2,251,502 ps, 5,986 failing endpoints, led by the to-leaf drop count (see known issues) | `make timing-quick` |
 | Placed timing, full build before the fan-out and depth changes and without the egress, slow corner | timing met at 320 MHz | 397,133 cells; after `repair_design` WNS -814.8 ps, TNS -440,860 ps, 1,515 failing endpoints | `make timing-quick` |
@@ -280,7 +298,10 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   placement and full global placement) has not finished in the time
   available.
 - Layout is not complete. The units and parts in the layout table are
-  routed, and LAYOUT_MISSING have no routed run. The logic of `asl_ctb`,
+  routed, and `asl_sel`, `asl_csr`, `asl_dre`, `asl_flt`, `asl_chg_lane` and
+  `asl_ctb_scrub` have no routed run of the current RTL (`asl_sel` and
+  `asl_csr` were in detailed route and `asl_chg_lane` in placement when this
+  release was cut; `asl_dre`, `asl_flt` and `asl_ctb_scrub` were not started). The logic of `asl_ctb`,
   `asl_ctb_tol`, `asl_chg` and `asl_fbtx` outside their parts would need
   each part as an abstract macro in a parent run (`make pnr-abstract-PART`
   writes the LEF and timing models), which has not been done, so the port
@@ -293,7 +314,8 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   so `asl_lane` repairs to 3 ps. The first lane run (on the RTL before the
   tile-request change) ended 0.006 ps short of hold at BC, which the report
   showed as -0.0 and the table script took as met until it learned to treat
-  a negative zero and a negative TNS as a miss.
+  a negative zero and a negative TNS as a miss. The lane run of the current
+  RTL met hold with 0.8 ps to spare at BC.
 - The flowlet-store proof assumes no init clear, no write-buffer drop, a
   timestamp that moves by at most one quantum a cycle, a constant gap and no
   timestamp wrap, and runs at 16 entries. Those cases are covered by
