@@ -180,6 +180,7 @@ decisions, random seed 23).
 | `asl_hash` | 1 | 13,363 | pass | `make gate-smoke-hash` |
 | `asl_fbrx` | 1 | 884 | pass | `make gate-smoke-fbrx` |
 | `asl_age` | 1 | 1,613 | pass | `make gate-smoke-age` |
+| `asl_lane` | 4 | 7,289 | pass | `make gate-smoke-lane` |
 | `asl_fbtx_pick` | 4 | 6,220 | pass | `make gate-smoke-fbtx_pick` |
 | `asl_ctb_queue` | 64 | 1,066 | pass | `make gate-smoke-ctb_queue` |
 
@@ -246,7 +247,7 @@ top-level figure comes from one fixed seed.
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
 | Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 8 runs met (0 unrouted, 0 DRC), worst setup slack 294.9 ps (`asl_fbtx_pick`, WC), worst hold slack 0.8 ps (`asl_hash` and `asl_lane`, BC); 6 units and parts and the parents' own logic not laid out (see known issues) | `make pnr-UNIT` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist (397,133 cells) and on `asl_csr` (11,194 cells) | `make gate-xstart` |
-| Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_fbtx_pick` (4 instances) and `asl_ctb_queue` (64 instances) swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
+| Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances) and `asl_ctb_queue` (64 instances) swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
 | T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 460 mW and 489 mW, of which 441 mW RAM macros | `make power` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 584,975 cells, 345,421 um2 with the egress, before the tile-request change; unplaced estimate WNS -2.20 ns, TNS -1,926 ns (unbuffered fan-out) | `make synth` |
 | Placed timing, full build, slow corner | timing met at 320 MHz | same netlist, after `repair_design` (75,814 buffers): WNS -2,373.8 ps, TNS -2,251,502 ps, 5,986 failing endpoints, led by the to-leaf drop count (see known issues) | `make timing-quick` |
