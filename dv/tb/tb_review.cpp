@@ -20,9 +20,7 @@ using asl::kLanes;
 using asl::kSlots;
 using asl::kUplinks;
 
-namespace {
-
-// -------------------------------------------------------------- helpers
+// -------------------------------------------------------------- shared test steps
 std::vector<uint8_t> spread_slots(Env& env, const std::vector<uint8_t>& members) {
   std::vector<uint8_t> slots(kSlots);
   for (int s = 0; s < kSlots; s++) slots[s] = members[s % members.size()];
@@ -30,6 +28,22 @@ std::vector<uint8_t> spread_slots(Env& env, const std::vector<uint8_t>& members)
   return slots;
 }
 
+void wait_window_clear(Env& env) {
+  for (int i = 0; i < 2000; i++) {
+    if (!(env.apb_read(reg::kStatus) & ASL_STATUS_WINDOW_MASK)) return;
+    env.run(40);
+  }
+  env.fail("STATUS.WINDOW stayed set");
+}
+
+uint32_t feedback_shim(uint16_t source_leaf, uint8_t tag, uint8_t metric) {
+  return (1u << 29) | (static_cast<uint32_t>(source_leaf & 0x3FF) << 19) |
+         (static_cast<uint32_t>(metric & 7) << 16) | (static_cast<uint32_t>(tag & 0x3F) << 10) | (1u << 9);
+}
+
+namespace {
+
+// -------------------------------------------------------------- helpers
 std::vector<uint8_t> random_members(Env& env, int count) {
   std::vector<uint8_t> all(kUplinks);
   for (int m = 0; m < kUplinks; m++) all[m] = static_cast<uint8_t>(m);
@@ -51,19 +65,6 @@ Key key_in_macro(Env& env, int macro, std::set<uint32_t>& used_index) {
     used_index.insert(index);
     return key;
   }
-}
-
-void wait_window_clear(Env& env) {
-  for (int i = 0; i < 2000; i++) {
-    if (!(env.apb_read(reg::kStatus) & ASL_STATUS_WINDOW_MASK)) return;
-    env.run(40);
-  }
-  env.fail("STATUS.WINDOW stayed set");
-}
-
-uint32_t feedback_shim(uint16_t source_leaf, uint8_t tag, uint8_t metric) {
-  return (1u << 29) | (static_cast<uint32_t>(source_leaf & 0x3FF) << 19) |
-         (static_cast<uint32_t>(metric & 7) << 16) | (static_cast<uint32_t>(tag & 0x3F) << 10) | (1u << 9);
 }
 
 // The cycle watchdog of a test that waits on the design: a hang ends the run

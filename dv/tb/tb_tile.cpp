@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "tb_review.h"
 
 namespace tb {
 
@@ -47,26 +48,6 @@ int64_t macro_write(int64_t arrival) {
   int64_t cycle = arrival + 2;
   while (scrub_cycle(cycle)) cycle++;
   return cycle;
-}
-
-uint32_t feedback_shim(uint16_t source_leaf, uint8_t tag, uint8_t metric) {
-  return (1u << 29) | (static_cast<uint32_t>(source_leaf & 0x3FF) << 19) |
-         (static_cast<uint32_t>(metric & 7) << 16) | (static_cast<uint32_t>(tag & 0x3F) << 10) | (1u << 9);
-}
-
-std::vector<uint8_t> spread_slots(Env& env, const std::vector<uint8_t>& members) {
-  std::vector<uint8_t> slots(kSlots);
-  for (int s = 0; s < kSlots; s++) slots[s] = members[s % members.size()];
-  std::shuffle(slots.begin(), slots.end(), env.rng);
-  return slots;
-}
-
-void wait_window_clear(Env& env) {
-  for (int i = 0; i < 2000; i++) {
-    if (!(env.apb_read(reg::kStatus) & ASL_STATUS_WINDOW_MASK)) return;
-    env.run(40);
-  }
-  env.fail("STATUS.WINDOW stayed set");
 }
 
 // -------------------------------------------------------------- stimulus plan
