@@ -428,6 +428,20 @@ and the rest none. A request without a tile is counted in TILE_OVF. After a
 cycle with at least one grant, R moves to the lane after the last granted
 one. R is 0 after reset.
 
+Tile 1 gives way to the from-leaf scrub (section 8.4) on a bank that both
+tiles have read for too long. For each bank b (leaf bits 2:0) a run count
+N[b] holds the number of cycles in a row, up to the current one, in which
+both tiles read a row of bank b. Bank b is *reserved* in cycle c when N[b]
+reached K = 5 in cycle c-1. In a reserved cycle the second request of the
+rotating order does not get tile 1 when its leaf lies in bank b. It gets no
+tile, takes the hash path when it starts, and is counted in TILE_OVF and in
+TILE_RSV. The later requests of that cycle get no tile either, and R moves
+as above, past the lane that got tile 0. Because tile 1 cannot read bank b
+in a reserved cycle, N[b] is 0 after it, and no bank is read by both tiles
+in more than K cycles in a row. N is 0 after reset. The rule depends on the
+grants alone, so whether a request is refused does not depend on arrivals,
+the scrub or the table contents.
+
 8.2 Tile choice
 ---------------
 
@@ -477,9 +491,9 @@ AGE_PERIOD is 0 the count and the epoch hold. Only reset clears them. An entry w
 with d = (E - e) mod 16 as m when d <= 1 and as max(0, m - (d - 1))
 otherwise, so a fresh value holds for at least one full age period. A scrub
 engine rewrites entries old enough to read as zero before the stamp can wrap,
-without changing what any read returns. It reads in cycles that the tiles
-leave free and writes in cycles that the queues leave free, which include
-every scrub cycle (below). A scrub pass starts at every epoch advance
+without changing what any read returns. It reads a bank through the port of
+a copy that no tile reads in that cycle, and writes in cycles that the
+queues leave free, which include every scrub cycle (below). A scrub pass starts at every epoch advance
 and visits every row of every bank. A pass that sees a fourth advance before
 it finishes is counted in SCRUB_OVR, so two passes in a row span at most
 seven periods. The scrub skips an entry with a parity error.
@@ -499,17 +513,25 @@ CTB_DROP and raises its interrupt. A drop is an event of the cycle in which
 the write would have entered the queue (section 9.2). A write made to the
 macro in cycle c is seen by row reads in cycle c+1 and later.
 
-Each bank is scrubbed one row at a time, and a row waits for at most one scrub
-cycle. A pass therefore takes at most 1,040 cycles under any arrival load, as
-long as no bank is read by both tiles in six cycles in a row. SCRUB_OVR then
-stays zero whenever three age periods (3 x AGE_PERIOD x 1.024 us) are longer
-than 1,040 clock periods. At a CLK_PERIOD of 3.125 ns (320 MHz) this holds for
-every AGE_PERIOD of 2 or more. With AGE_PERIOD 1 it holds only for clock
-periods below 2.95 ns, so at 320 MHz a column that takes an arrival in nearly
-every cycle can overrun. A bank that both tiles read in every cycle is not
-scrubbed at all. The pass time is asserted in every simulation of the table,
-and ``make test-ctb_saturate`` holds two columns of one bank at saturation for
-100 epochs.
+Each bank is scrubbed one row at a time. A row is read in the first cycle
+after the previous row is done in which a port of the bank is free, at the
+earliest one cycle after the previous row's last rewrite, and its rewrites
+go out at the latest in the first scrub cycle at least two cycles after the
+read. When the previous row's last rewrite took scrub cycle s, a read held
+back by at most five cycles is made by cycle s+6 and its rewrites still take
+scrub cycle s+8. The tile
+reservation of section 8.1 (K = 5) holds a read back by at most five cycles,
+so every row takes at most eight cycles and a pass at most 1,040 cycles under
+any tile and arrival load. The cost to the tiles is at most one refused tile
+1 grant in six cycles, and only while both tiles read one bank in every
+cycle. SCRUB_OVR stays zero whenever three age periods
+(3 x AGE_PERIOD x 1.024 us) are longer than 1,040 clock periods. At a
+CLK_PERIOD of 3.125 ns (320 MHz) this holds for every AGE_PERIOD of 2 or
+more. With AGE_PERIOD 1 it holds only for clock periods below 2.95 ns, so at
+320 MHz a column that takes an arrival in nearly every cycle can overrun. The
+pass time is asserted in every simulation of the table, ``make
+test-ctb_saturate`` holds two columns of one bank at saturation for 100
+epochs, and ``make test-ctb_read_starve`` holds both tiles on one bank.
 
 An init starting in cycle F clears the table. Reads up to cycle F+8 see the
 old contents. Writes waiting in a queue at the start of cycle F+8 and writes
@@ -756,6 +778,8 @@ Offset   Name            Counts
 0x180    TL_DROP         to-leaf writes dropped at a full queue
 0x184    COMMIT_WAIT     cycles of a busy commit with a replica write held
                          back by a lane read (section 6.2)
+0x188    TILE_RSV        tile requests refused tile 1 on a reserved bank
+                         (section 8.1), counted in the arbitration cycle
 =======  ==============  =====================================================
 
 9.3 Interrupts
@@ -811,6 +835,8 @@ one flowlet entry
 descriptors of different lanes    no shared flowlet state
 more than two tile requests in    rotating lane order, rest counted
 one cycle                         (section 8.1)
+tile 1 and the from-leaf scrub    tile 1 is refused after K cycles in a row
+on one bank                       of both tiles on the bank (section 8.1)
 commit and a member read          new contents from descriptors in C+1
 window write and commit           writes completed before the COMMIT
                                   write are included

@@ -178,6 +178,7 @@ module asl_top (
   wire [ASL_LANES-1:0] sel_found_s15;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] sel_path_s15;
   wire [ASL_TILES-1:0] sel_tile_use;
+  wire sel_tile_rsv;
   wire [ASL_TILES-1:0] sel_rd_en_s9;
   wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s9;
   wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s10;
@@ -274,6 +275,7 @@ module asl_top (
       .flt_events      (flt_events),
       .flt_wr_count    (flt_wr_count),
       .sel_tile_use    (sel_tile_use),
+      .sel_tile_rsv    (sel_tile_rsv),
       .sel_rd_en_s9    (sel_rd_en_s9),
       .ctb_perr_count  (ctb_perr_count),
       .ctb_drop_count  (ctb_drop_count),
@@ -527,7 +529,8 @@ module asl_top (
           .ctb_row_s10     (ctb_row_s10),
           .sel_found_s15   (sel_found_s15),
           .sel_path_s15    (sel_path_s15),
-          .sel_tile_use    (sel_tile_use)
+          .sel_tile_use    (sel_tile_use),
+          .sel_tile_rsv    (sel_tile_rsv)
       );
     end else begin : g_no_cong
       wire unused_cong = ^{
@@ -571,6 +574,7 @@ module asl_top (
       assign sel_found_s15    = {ASL_LANES{1'b0}};
       assign sel_path_s15     = {ASL_LANES * ASL_UPLINK_W{1'b0}};
       assign sel_tile_use     = {ASL_TILES{1'b0}};
+      assign sel_tile_rsv     = 1'b0;
       assign sel_rd_en_s9     = {ASL_TILES{1'b0}};
       assign sel_rd_leaf_s9   = {ASL_TILES * ASL_LEAF_W{1'b0}};
       assign ctb_row_s10      = {ASL_TILES * ASL_UPLINKS * ASL_METRIC_W{1'b0}};

@@ -20,6 +20,10 @@ localparam ASL_METRIC_W    = 3;
 localparam ASL_KIND_W      = 3;
 localparam ASL_TILES       = 2;
 
+// cycles in a row of both tiles on one from-leaf bank before tile 1 gives
+// the bank's second read port to the scrub for one cycle
+localparam ASL_TILE_RSV_RUN = 5;
+
 // ---------------------------------------------------------------- decision kinds
 localparam [2:0] ASL_KIND_KEEP   = 3'd0;
 localparam [2:0] ASL_KIND_CONG   = 3'd1;

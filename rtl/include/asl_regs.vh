@@ -59,7 +59,8 @@ localparam [11:0] ASL_REG_CNT_PICK_REFRESH = 12'h178;
 localparam [11:0] ASL_REG_CNT_TL_PERR      = 12'h17C;
 localparam [11:0] ASL_REG_CNT_TL_DROP      = 12'h180;
 localparam [11:0] ASL_REG_CNT_COMMIT_WAIT  = 12'h184;
-localparam [11:0] ASL_REG_CNT_LAST         = 12'h184;
+localparam [11:0] ASL_REG_CNT_TILE_RSV     = 12'h188;
+localparam [11:0] ASL_REG_CNT_LAST         = 12'h188;
 
 // ---------------------------------------------------------------- fields
 localparam [31:0] ASL_ID_VALUE          = 32'h41534C01;

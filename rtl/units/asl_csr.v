@@ -52,6 +52,7 @@ module asl_csr (
     flt_events,
     flt_wr_count,
     sel_tile_use,
+    sel_tile_rsv,
     sel_rd_en_s9,
     ctb_perr_count,
     ctb_drop_count,
@@ -131,6 +132,7 @@ module asl_csr (
   input wire [ASL_LANES*ASL_FEV_W-1:0] flt_events;
   input wire [ASL_LANES*ASL_FLT_WCNT_W-1:0] flt_wr_count;
   input wire [ASL_TILES-1:0] sel_tile_use;
+  input wire sel_tile_rsv;
   input wire [ASL_TILES-1:0] sel_rd_en_s9;
   input wire [1:0] ctb_perr_count;
   input wire [2:0] ctb_drop_count;
@@ -144,7 +146,7 @@ module asl_csr (
   input wire [2:0] ctb_tl_drop_count;
 
   // ---------------------------------------------------------------- constants
-  localparam CSR_CNT_NUM = 34;
+  localparam CSR_CNT_NUM = 35;
   localparam CSR_CNT_INC_W = 14;
   localparam CSR_THR_NUM = ASL_DRE_THRESHOLDS;
   localparam CSR_SPEED_NUM = ASL_UPLINKS * ASL_SPEED_W / 32;
@@ -506,6 +508,7 @@ module asl_csr (
   reg [ASL_LANES*ASL_FEV_W-1:0] csr_flt_ev_q;
   reg [ASL_LANES*ASL_FLT_WCNT_W-1:0] csr_flt_wr_q;
   reg [ASL_TILES-1:0] csr_tile_use_q;
+  reg csr_tile_rsv_q;
   reg [ASL_TILES-1:0] csr_row_read_q;
   reg [1:0] csr_ctb_perr_q;
   reg [2:0] csr_ctb_drop_q;
@@ -535,6 +538,7 @@ module asl_csr (
       csr_flt_ev_q     <= {ASL_LANES * ASL_FEV_W{1'b0}};
       csr_flt_wr_q     <= {ASL_LANES * ASL_FLT_WCNT_W{1'b0}};
       csr_tile_use_q   <= {ASL_TILES{1'b0}};
+      csr_tile_rsv_q   <= 1'b0;
       csr_row_read_q   <= {ASL_TILES{1'b0}};
       csr_ctb_perr_q   <= 2'd0;
       csr_ctb_drop_q   <= 3'd0;
@@ -554,6 +558,7 @@ module asl_csr (
       csr_flt_ev_q     <= {ASL_LANES * ASL_FEV_W{1'b0}};
       csr_flt_wr_q     <= {ASL_LANES * ASL_FLT_WCNT_W{1'b0}};
       csr_tile_use_q   <= {ASL_TILES{1'b0}};
+      csr_tile_rsv_q   <= 1'b0;
       csr_row_read_q   <= {ASL_TILES{1'b0}};
       csr_ctb_perr_q   <= 2'd0;
       csr_ctb_drop_q   <= 3'd0;
@@ -573,6 +578,7 @@ module asl_csr (
       csr_flt_ev_q     <= flt_events;
       csr_flt_wr_q     <= flt_wr_count;
       csr_tile_use_q   <= sel_tile_use;
+      csr_tile_rsv_q   <= sel_tile_rsv;
       csr_row_read_q   <= sel_rd_en_s9;
       csr_ctb_perr_q   <= ctb_perr_count;
       csr_ctb_drop_q   <= ctb_drop_count;
@@ -665,6 +671,7 @@ module asl_csr (
     csr_cnt_inc[31*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_tl_perr_wide, 1, 0);
     csr_cnt_inc[32*CSR_CNT_INC_W+:3] = csr_tl_drop_q;
     csr_cnt_inc[33*CSR_CNT_INC_W]    = csr_commit_wait_q;
+    csr_cnt_inc[34*CSR_CNT_INC_W]    = csr_tile_rsv_q;
   end
 
   // ---------------------------------------------------------------- counters

@@ -15,7 +15,8 @@ module asl_sel (
     ctb_row_s10,
     sel_found_s15,
     sel_path_s15,
-    sel_tile_use
+    sel_tile_use,
+    sel_tile_rsv
 );
 
   `include "asl_defs.vh"
@@ -33,6 +34,7 @@ module asl_sel (
   output wire [ASL_LANES-1:0] sel_found_s15;
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] sel_path_s15;
   output wire [ASL_TILES-1:0] sel_tile_use;
+  output wire sel_tile_rsv;
 
   // ---------------------------------------------------------------- widths
   localparam SEL_LANE_W = $clog2(ASL_LANES);
@@ -82,6 +84,7 @@ module asl_sel (
   assign sel_grant_s9 = sel_grant;
   assign sel_rd_en_s9 = sel_start_s9;
   assign sel_tile_use = sel_start_s9;
+  assign sel_tile_rsv = 1'b0;
 
   // ---------------------------------------------------------------- local metrics
   // The tiles merge in s10, when the row read of s9 returns, and use the

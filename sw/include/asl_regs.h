@@ -73,7 +73,8 @@
 #define ASL_REG_CNT_TL_PERR         0x17Cu
 #define ASL_REG_CNT_TL_DROP         0x180u
 #define ASL_REG_CNT_COMMIT_WAIT     0x184u
-#define ASL_REG_CNT_LAST            0x184u
+#define ASL_REG_CNT_TILE_RSV        0x188u
+#define ASL_REG_CNT_LAST            0x188u
 
 /* ---------------------------------------------------------------- ID and BUILD */
 #define ASL_ID_VALUE                0x41534C01u
