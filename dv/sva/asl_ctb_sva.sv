@@ -276,40 +276,19 @@ module asl_ctb_scrub_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ctb_scrub_ovr_q |=> !ctb_scrub_ovr_q);
 
   // ---------------------------------------------------------------- pass time
-  // A pass ends within 1,040 cycles under any arrival load unless some bank
-  // was read by both tiles in six cycles in a row.
+  // A pass ends within 1,040 cycles under any tile and arrival load.
   localparam PASS_LIMIT = 1040;
-  localparam STREAK_LIMIT = 6;
 
   int pass_cycles;
-  int streak[ASL_CTB_BANKS];
-  logic starved;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_cycles <= 0;
-      starved <= 1'b0;
-      for (int bank = 0; bank < ASL_CTB_BANKS; bank++) streak[bank] <= 0;
-    end else if (ctb_pass_start) begin
-      pass_cycles <= 0;
-      starved <= 1'b0;
-      for (int bank = 0; bank < ASL_CTB_BANKS; bank++) streak[bank] <= 0;
-    end else if (ctb_run_q) begin
-      pass_cycles <= pass_cycles + 1;
-      for (int bank = 0; bank < ASL_CTB_BANKS; bank++) begin
-        if (ctb_tile_hit[bank] && ctb_tile_hit[ASL_CTB_BANKS+bank]) begin
-          streak[bank] <= streak[bank] + 1;
-          if (streak[bank] + 1 >= STREAK_LIMIT) starved <= 1'b1;
-        end else begin
-          streak[bank] <= 0;
-        end
-      end
-    end
+    if (!rst_n) pass_cycles <= 0;
+    else if (ctb_pass_start) pass_cycles <= 0;
+    else if (ctb_run_q) pass_cycles <= pass_cycles + 1;
   end
 
   a_pass_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctb_run_q && !starved |-> pass_cycles < PASS_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_run_q |-> pass_cycles < PASS_LIMIT);
 
 endmodule
 

@@ -8,7 +8,9 @@ module asl_sel_sva (
     lane_tile_req_s9,
     sel_grant_s9,
     sel_rd_en_s9,
+    sel_rd_leaf_s9,
     sel_tile_use,
+    sel_tile_rsv,
     sel_found_s15,
     sel_rr_q,
     sel_vld_s14,
@@ -24,7 +26,9 @@ module asl_sel_sva (
   input logic [ASL_LANES-1:0] lane_tile_req_s9;
   input logic [ASL_LANES-1:0] sel_grant_s9;
   input logic [ASL_TILES-1:0] sel_rd_en_s9;
+  input logic [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s9;
   input logic [ASL_TILES-1:0] sel_tile_use;
+  input logic sel_tile_rsv;
   input logic [ASL_LANES-1:0] sel_found_s15;
   input logic [SEL_LANE_W-1:0] sel_rr_q;
   input logic [ASL_TILES-1:0] sel_vld_s14;
@@ -35,7 +39,7 @@ module asl_sel_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (sel_grant_s9 & ~lane_tile_req_s9) == '0);
 
   a_grant_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) !sel_tile_rsv |-> $countones(
       sel_grant_s9
   ) == ($countones(
       lane_tile_req_s9
@@ -57,6 +61,47 @@ module asl_sel_sva (
 
   a_pointer_holds :
   assert property (@(posedge clk) disable iff (!rst_n) sel_grant_s9 == '0 |=> $stable(sel_rr_q));
+
+  // ---------------------------------------------------------------- bank runs
+  // Cycles in a row with both tiles on one from-leaf bank, counted here from
+  // the read enables and leaves.
+  localparam BANK_W = $clog2(ASL_CTB_BANKS);
+
+  int run[ASL_CTB_BANKS];
+  logic [ASL_CTB_BANKS-1:0] both;
+  logic [ASL_CTB_BANKS-1:0] reserved;
+
+  always_comb begin
+    for (int bank = 0; bank < ASL_CTB_BANKS; bank++) begin
+      both[bank] = &sel_rd_en_s9 && sel_rd_leaf_s9[0+:BANK_W] == BANK_W'(bank)
+          && sel_rd_leaf_s9[ASL_LEAF_W+:BANK_W] == BANK_W'(bank);
+      reserved[bank] = run[bank] >= ASL_TILE_RSV_RUN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < ASL_CTB_BANKS; bank++) run[bank] <= 0;
+    end else begin
+      for (int bank = 0; bank < ASL_CTB_BANKS; bank++) run[bank] <= both[bank] ? run[bank] + 1 : 0;
+    end
+  end
+
+  a_bank_run_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (both & reserved) == '0);
+
+  // A refusal leaves exactly one grant, with at least one more request, and
+  // needs a reserved bank.
+  a_refusal_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_tile_rsv |-> $countones(sel_grant_s9) == 1 && $countones(lane_tile_req_s9) >= 2);
+
+  a_refusal_needs_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_tile_rsv |-> reserved != '0);
+
+  a_refusal_only_tile0 :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_tile_rsv |-> sel_rd_en_s9 == 2'b01);
 
   // ---------------------------------------------------------------- results
   a_result_granted :
@@ -188,7 +233,9 @@ bind asl_sel asl_sel_sva u_sel_sva (
     .lane_tile_req_s9(lane_tile_req_s9),
     .sel_grant_s9    (sel_grant_s9),
     .sel_rd_en_s9    (sel_rd_en_s9),
+    .sel_rd_leaf_s9  (sel_rd_leaf_s9),
     .sel_tile_use    (sel_tile_use),
+    .sel_tile_rsv    (sel_tile_rsv),
     .sel_found_s15   (sel_found_s15),
     .sel_rr_q        (sel_rr_q),
     .sel_vld_s14     (sel_vld_s14),

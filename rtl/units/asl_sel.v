@@ -40,10 +40,28 @@ module asl_sel (
   localparam SEL_LANE_W = $clog2(ASL_LANES);
   localparam SEL_COUNT_W = $clog2(ASL_TILES + 1);
   localparam SEL_ROW_W = ASL_UPLINKS * ASL_METRIC_W;
+  localparam SEL_BANK_W = $clog2(ASL_CTB_BANKS);
+  localparam SEL_RUN_W = $clog2(ASL_TILE_RSV_RUN + 1);
+  localparam [SEL_RUN_W-1:0] SEL_RUN_MAX = ASL_TILE_RSV_RUN;
+  localparam [SEL_COUNT_W-1:0] SEL_RSV_SLOT = 1;
+
+  // ---------------------------------------------------------------- reserved banks
+  // Looked up per lane from registers only, so that the arbitration below
+  // gains one gate and the read enables stay on their timing budget.
+  reg [ASL_CTB_BANKS-1:0] sel_rsv_q;
+  reg [ASL_LANES-1:0] sel_lane_rsv;
+  integer rsv_lane;
+
+  always @(*) begin
+    for (rsv_lane = 0; rsv_lane < ASL_LANES; rsv_lane = rsv_lane + 1) begin
+      sel_lane_rsv[rsv_lane] = sel_rsv_q[lane_leaf_s9[rsv_lane*ASL_LEAF_W+:SEL_BANK_W]];
+    end
+  end
 
   // ---------------------------------------------------------------- arbitration
   // Lanes are taken in order from the rotating pointer, and the k-th request
-  // found gets tile k.
+  // found gets tile k. A second request on a reserved bank gets no tile and
+  // ends the cycle's grants.
   reg [SEL_LANE_W-1:0] sel_rr_q;
   reg [ASL_LANES-1:0] sel_grant;
   reg [ASL_TILES-1:0] sel_start_s9;
@@ -51,6 +69,7 @@ module asl_sel (
   reg [SEL_LANE_W-1:0] sel_last_lane;
   reg [SEL_LANE_W-1:0] sel_lane;
   reg [SEL_COUNT_W-1:0] sel_count;
+  reg sel_refuse_s9;
   integer position;
   integer tile_slot;
 
@@ -60,18 +79,24 @@ module asl_sel (
     sel_lane_s9   = {ASL_TILES * SEL_LANE_W{1'b0}};
     sel_last_lane = sel_rr_q;
     sel_count     = {SEL_COUNT_W{1'b0}};
+    sel_refuse_s9 = 1'b0;
     for (position = 0; position < ASL_LANES; position = position + 1) begin
       sel_lane = sel_rr_q + position[SEL_LANE_W-1:0];
       if (lane_tile_req_s9[sel_lane] && sel_count < ASL_TILES[SEL_COUNT_W-1:0]) begin
-        for (tile_slot = 0; tile_slot < ASL_TILES; tile_slot = tile_slot + 1) begin
-          if (sel_count == tile_slot[SEL_COUNT_W-1:0]) begin
-            sel_start_s9[tile_slot] = 1'b1;
-            sel_lane_s9[tile_slot*SEL_LANE_W+:SEL_LANE_W] = sel_lane;
+        if (sel_count == SEL_RSV_SLOT && sel_lane_rsv[sel_lane]) begin
+          sel_refuse_s9 = 1'b1;
+          sel_count     = ASL_TILES[SEL_COUNT_W-1:0];
+        end else begin
+          for (tile_slot = 0; tile_slot < ASL_TILES; tile_slot = tile_slot + 1) begin
+            if (sel_count == tile_slot[SEL_COUNT_W-1:0]) begin
+              sel_start_s9[tile_slot] = 1'b1;
+              sel_lane_s9[tile_slot*SEL_LANE_W+:SEL_LANE_W] = sel_lane;
+            end
           end
+          sel_grant[sel_lane] = 1'b1;
+          sel_last_lane = sel_lane;
+          sel_count = sel_count + 1'b1;
         end
-        sel_grant[sel_lane] = 1'b1;
-        sel_last_lane = sel_lane;
-        sel_count = sel_count + 1'b1;
       end
     end
   end
@@ -84,7 +109,41 @@ module asl_sel (
   assign sel_grant_s9 = sel_grant;
   assign sel_rd_en_s9 = sel_start_s9;
   assign sel_tile_use = sel_start_s9;
-  assign sel_tile_rsv = 1'b0;
+  assign sel_tile_rsv = sel_refuse_s9;
+
+  // ---------------------------------------------------------------- bank run counts
+  // Cycles in a row with both tiles on one bank. A bank whose count reaches
+  // the run limit is reserved in the next cycle, which ends the run, so the
+  // count never passes the limit.
+  wire [SEL_BANK_W-1:0] sel_bank0_s9 = sel_rd_leaf_s9[0+:SEL_BANK_W];
+  wire [SEL_BANK_W-1:0] sel_bank1_s9 = sel_rd_leaf_s9[ASL_LEAF_W+:SEL_BANK_W];
+  wire sel_same_bank_s9 = sel_start_s9[0] & sel_start_s9[1] & (sel_bank0_s9 == sel_bank1_s9);
+  reg [ASL_CTB_BANKS*SEL_RUN_W-1:0] sel_run_q;
+  reg [ASL_CTB_BANKS*SEL_RUN_W-1:0] sel_run_next;
+  reg [SEL_RUN_W-1:0] sel_run;
+  integer run_bank;
+
+  always @(*) begin
+    for (run_bank = 0; run_bank < ASL_CTB_BANKS; run_bank = run_bank + 1) begin
+      sel_run = sel_run_q[run_bank*SEL_RUN_W+:SEL_RUN_W] + 1'b1;
+      if (!sel_same_bank_s9 || sel_bank0_s9 != run_bank[SEL_BANK_W-1:0]) begin
+        sel_run = {SEL_RUN_W{1'b0}};
+      end
+      sel_run_next[run_bank*SEL_RUN_W+:SEL_RUN_W] = sel_run;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_run_q <= {ASL_CTB_BANKS * SEL_RUN_W{1'b0}};
+      sel_rsv_q <= {ASL_CTB_BANKS{1'b0}};
+    end else begin
+      sel_run_q <= sel_run_next;
+      for (run_bank = 0; run_bank < ASL_CTB_BANKS; run_bank = run_bank + 1) begin
+        sel_rsv_q[run_bank] <= sel_run_next[run_bank*SEL_RUN_W+:SEL_RUN_W] == SEL_RUN_MAX;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------- local metrics
   // The tiles merge in s10, when the row read of s9 returns, and use the

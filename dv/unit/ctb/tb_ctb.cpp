@@ -33,6 +33,7 @@ static const int kInitCycles = 2048;
 static const int kScrubEvery = 8;   // cycle c is a scrub cycle when c mod 8 is 7
 static const int kAgedEpochs = 8;   // any metric reads as 0 from this age on
 static const int kStampWrap = 16;
+static const int kReserveRun = 5;   // both-tile cycles on a bank before tile 1 yields it
 
 // ---------------------------------------------------------------- model
 // The stamp is kept as an epoch count that never wraps, so the model reads
@@ -224,7 +225,8 @@ static Settings settings_for(const std::string& mode) {
     s.cycles = 40000;
     s.epoch_period = 400;
   } else if (mode == "read_starve") {
-    // Both tiles read one bank in every cycle, so its scrub finds no read.
+    // Both tiles aim at one bank in every cycle, so its scrub reads only in
+    // the cycles in which tile 1 is refused the bank.
     s.cycles = 40000;
     s.epoch_period = 400;
   } else if (mode == "overrun") {
@@ -289,6 +291,11 @@ int main(int argc, char** argv) {
 
   long errors = 0, read_checks = 0, perr_rows = 0, drops = 0, overruns = 0;
   long late_overruns = 0, injections = 0;
+
+  // Tile reservation as the arbiter applies it: a bank that both tiles read
+  // in kReserveRun cycles in a row is refused to tile 1 in the next cycle.
+  int both_run[kBanks] = {};
+  long refusals = 0, longest_run = 0;
 
   top->clk = 0;
   top->rst_n = 1;
@@ -394,6 +401,22 @@ int main(int argc, char** argv) {
         rd_leaf[tile] = recent[rng() % recent.size()];
       } else {
         rd_leaf[tile] = static_cast<int>(rng() % kLeaves);
+      }
+    }
+
+    // ---- tile reservation
+    if (reset) {
+      for (int bank = 0; bank < kBanks; ++bank) both_run[bank] = 0;
+    } else {
+      if (rd_en[1] && both_run[rd_leaf[1] % kBanks] >= kReserveRun) {
+        rd_en[1] = false;
+        ++refusals;
+      }
+      for (int bank = 0; bank < kBanks; ++bank) {
+        bool both = rd_en[0] && rd_en[1] && rd_leaf[0] % kBanks == bank &&
+                    rd_leaf[1] % kBanks == bank;
+        both_run[bank] = both ? both_run[bank] + 1 : 0;
+        if (both_run[bank] > longest_run) longest_run = both_run[bank];
       }
     }
 
@@ -545,6 +568,7 @@ int main(int argc, char** argv) {
          set.mode.c_str(), set.cycles, read_checks, perr_rows, injections, drops, overruns);
   printf("aged metrics read %ld, of which past the stamp wrap %ld\n", model.aged_reads,
          model.wrapped_reads);
+  printf("tile 1 refusals %ld, longest both-tile run %ld\n", refusals, longest_run);
   bool ok = errors == 0 && (read_checks > 0 || !set.check_reads);
   if (set.expect_overrun == 0 && overruns != 0) {
     printf("scrub overruns where none are allowed\n");
@@ -562,7 +586,11 @@ int main(int argc, char** argv) {
     printf("no metric past the stamp wrap was read back\n");
     ok = false;
   }
-  if (set.mode == "queue" && drops == 0) {
+  if (set.mode == "read_starve" && (refusals == 0 || longest_run != kReserveRun)) {
+    printf("the reservation was not exercised\n");
+    ok = false;
+  }
+    if (set.mode == "queue" && drops == 0) {
     printf("the directed queue test saw no drop\n");
     ok = false;
   }

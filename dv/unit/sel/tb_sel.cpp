@@ -25,6 +25,8 @@ static const int kUplinkW = 6;
 static const int kMetricW = 3;
 static const int kRowW = kUplinks * kMetricW;
 static const int kResultDelay = 6;  // grant in t+9, result on the pins in t+15
+static const int kBanks = 8;        // from-leaf banks, leaf bits 2:0
+static const int kReserveRun = 5;   // both-tile cycles on a bank before a reserved cycle
 
 using Row = std::array<uint8_t, kUplinks>;
 
@@ -73,9 +75,13 @@ class Model {
   Row prev_local = {};
   Result pending[16][kLanes];
 
+  // cycles in a row with both tiles on each bank, up to the previous cycle
+  int run[kBanks] = {};
+
   // outputs of the current cycle
   uint8_t grant = 0;
   uint8_t tile_enable = 0;
+  bool refused = false;
   int tile_lane[kTiles] = {};
 
   // coverage
@@ -85,11 +91,16 @@ class Model {
   uint64_t pointer_ties = 0;
   uint64_t pointer_wraps = 0;
   uint64_t lane_results[kLanes] = {};
+  uint64_t refusals = 0;
+  uint64_t reserved_other_bank = 0;
+  uint64_t reserved_one_request = 0;
+  uint64_t run_lengths[kReserveRun + 2] = {};
 
   Model() { reset(); }
 
   void reset() {
     rotate = 0;
+    for (int bank = 0; bank < kBanks; ++bank) run[bank] = 0;
     for (int tile = 0; tile < kTiles; ++tile) {
       pointer[tile] = 0;
       stage10[tile] = Job();
@@ -100,27 +111,47 @@ class Model {
     }
   }
 
-  // Arbitration of the cycle, from the requests on the pins.
+  // Arbitration of the cycle, from the requests on the pins. A bank is
+  // reserved when both tiles read it in the last kReserveRun cycles, and the
+  // second request then gets no tile if its leaf lies in that bank; nor does
+  // any later request.
   void arbitrate(const Cycle& in) {
     grant = 0;
     tile_enable = 0;
+    refused = false;
     int count = 0;
     int last = -1;
     int requests = 0;
+    bool any_reserved = false;
+    for (int bank = 0; bank < kBanks; ++bank) any_reserved |= run[bank] >= kReserveRun;
     for (int lane = 0; lane < kLanes; ++lane) requests += (in.request >> lane) & 1;
     if (requests > kTiles) ++overflow_cycles;
     for (int position = 0; position < kLanes; ++position) {
       int lane = (rotate + position) % kLanes;
-      if (((in.request >> lane) & 1) && count < kTiles) {
-        grant |= 1 << lane;
-        tile_enable |= 1 << count;
-        tile_lane[count] = lane;
-        ++grants[count];
-        ++count;
-        last = lane;
+      if (!((in.request >> lane) & 1) || count >= kTiles || refused) continue;
+      if (count == 1 && run[in.leaf[lane] % kBanks] >= kReserveRun) {
+        refused = true;
+        ++refusals;
+        continue;
       }
+      grant |= 1 << lane;
+      tile_enable |= 1 << count;
+      tile_lane[count] = lane;
+      ++grants[count];
+      ++count;
+      last = lane;
     }
     if (last >= 0) rotate = (last + 1) % kLanes;
+    if (any_reserved && count == 2) ++reserved_other_bank;
+    if (any_reserved && requests == 1) ++reserved_one_request;
+
+    // run counts for the next cycle
+    for (int bank = 0; bank < kBanks; ++bank) {
+      bool both = count == 2 && in.leaf[tile_lane[0]] % kBanks == bank &&
+                  in.leaf[tile_lane[1]] % kBanks == bank;
+      if (!both && run[bank] > 0) ++run_lengths[std::min(run[bank], kReserveRun + 1)];
+      run[bank] = both ? run[bank] + 1 : 0;
+    }
   }
 
   // Tile choice for one job, in the order of the tile's grants.
@@ -188,6 +219,8 @@ enum class Live { kMixed, kAll, kEmpty, kSparse };
 
 struct Knobs {
   unsigned request_percent = 50;
+  unsigned hot_percent = 0;  // leaves drawn from one bank, as under incast
+  int hot_bank = 0;
   Metrics metrics = Metrics::kRandom;
   Live live = Live::kMixed;
 };
@@ -203,6 +236,9 @@ class Bench {
   ~Bench() { dut_->final(); }
 
   uint64_t errors() const { return errors_; }
+  uint8_t last_grant() const { return last_grant_; }
+  uint8_t last_enable() const { return last_enable_; }
+  bool last_rsv() const { return last_rsv_ != 0; }
   uint64_t cycles() const { return cycle_; }
   Model& model() { return model_; }
 
@@ -264,6 +300,9 @@ class Bench {
     for (int lane = 0; lane < kLanes; ++lane) {
       if (rand_below(100) < knobs.request_percent) in.request |= 1 << lane;
       in.leaf[lane] = rand_below(4) == 0 ? rand_below(8) : rand_below(kLeaves);
+      if (rand_below(100) < knobs.hot_percent) {
+        in.leaf[lane] = rand_below(kLeaves / kBanks) * kBanks + knobs.hot_bank;
+      }
       in.live[lane] = draw_live(knobs.live);
     }
     uint8_t level = rand_below(knobs.metrics == Metrics::kTwoValues ? 7 : 8);
@@ -312,6 +351,15 @@ class Bench {
     last_enable_ = 0;
   }
 
+  void expect(bool ok, const char* what, int step) {
+    if (ok) return;
+    if (errors_ < 12) {
+      printf("ERROR cycle %llu %s, step %d\n", static_cast<unsigned long long>(cycle_), what,
+             step);
+    }
+    ++errors_;
+  }
+
   void error(const char* what, int index, uint64_t got, uint64_t expected) {
     if (errors_ < 12) {
       printf("ERROR cycle %llu %s[%d] got %llu expected %llu\n",
@@ -334,6 +382,11 @@ class Bench {
     if (dut_->sel_tile_use != model_.tile_enable) {
       error("tile_use", 0, dut_->sel_tile_use, model_.tile_enable);
     }
+    if (dut_->sel_tile_rsv != model_.refused) {
+      error("tile_rsv", 0, dut_->sel_tile_rsv, model_.refused);
+    }
+    last_grant_ = dut_->sel_grant_s9;
+    last_rsv_ = dut_->sel_tile_rsv;
     for (int tile = 0; tile < kTiles; ++tile) {
       if ((model_.tile_enable >> tile) & 1) {
         unsigned got = (dut_->sel_rd_leaf_s9 >> (tile * kLeafW)) & (kLeaves - 1);
@@ -375,6 +428,8 @@ class Bench {
   std::vector<Row> table_;
   Model model_;
   uint8_t last_enable_ = 0;
+  uint8_t last_grant_ = 0;
+  uint8_t last_rsv_ = 0;
   unsigned last_leaf_[kTiles] = {};
   uint64_t cycle_ = 0;
   uint64_t errors_ = 0;
@@ -435,6 +490,126 @@ static void run_directed(Bench& bench) {
   run_phase(bench, knobs, 3000);
 }
 
+// ---------------------------------------------------------------- reservation cases
+// Requests are placed by position in the rotating order, so that the first
+// request of a cycle takes the first leaf given, whatever the pointer.
+struct Outcome {
+  uint8_t grant = 0;
+  uint8_t enable = 0;
+  bool reserved = false;
+  int pointer = 0;
+};
+
+static Outcome order_cycle(Bench& bench, const Knobs& knobs, std::vector<int> leaves) {
+  Cycle in = bench.make_cycle(knobs);
+  Outcome out;
+  out.pointer = bench.model().rotate;
+  in.request = 0;
+  for (size_t position = 0; position < leaves.size(); ++position) {
+    int lane = (out.pointer + static_cast<int>(position)) % kLanes;
+    in.request |= 1 << lane;
+    in.leaf[lane] = leaves[position];
+  }
+  bench.cycle(in);
+  out.grant = bench.last_grant();
+  out.enable = bench.last_enable();
+  out.reserved = bench.last_rsv();
+  return out;
+}
+
+static int leaf_in(Bench& bench, int bank) {
+  return static_cast<int>(bench.rand_below(kLeaves / kBanks)) * kBanks + bank;
+}
+
+// cycles with two or more requests, all in one bank; returns the refusals
+static int bank_run(Bench& bench, const Knobs& knobs, int bank, int cycles, int requests) {
+  int refusals = 0;
+  for (int i = 0; i < cycles; ++i) {
+    std::vector<int> leaves;
+    for (int r = 0; r < requests; ++r) leaves.push_back(leaf_in(bench, bank));
+    Outcome out = order_cycle(bench, knobs, leaves);
+    refusals += out.reserved ? 1 : 0;
+  }
+  return refusals;
+}
+
+static void idle(Bench& bench, const Knobs& knobs) { order_cycle(bench, knobs, {}); }
+
+static void run_reservation(Bench& bench) {
+  bench.reset(2);
+  Knobs knobs;
+  const int bank = 3;
+
+  // runs of 4 and 5 cycles: no refusal
+  bench.expect(bank_run(bench, knobs, bank, 4, 4) == 0, "run of 4 refused", 0);
+  idle(bench, knobs);
+  bench.expect(bank_run(bench, knobs, bank, 5, 4) == 0, "run of 5 refused", 1);
+  idle(bench, knobs);
+
+  // run of 6: the sixth cycle is refused, tile 0 alone is granted and the
+  // pointer moves past its lane
+  bank_run(bench, knobs, bank, 5, 2);
+  Outcome out = order_cycle(bench, knobs, {leaf_in(bench, bank), leaf_in(bench, bank)});
+  bench.expect(out.reserved, "sixth cycle not refused", 2);
+  bench.expect(out.grant == (1 << out.pointer) && out.enable == 1, "refused cycle grants", 2);
+  out = order_cycle(bench, knobs,
+                    {leaf_in(bench, bank), leaf_in(bench, bank), leaf_in(bench, bank)});
+  bench.expect(!out.reserved && out.enable == 3, "cycle after a refusal", 3);
+  idle(bench, knobs);
+
+  // long run with every lane requesting: one refusal in six cycles, and the
+  // later requests of a refused cycle get no tile either
+  int pointer = bench.model().rotate;
+  for (int i = 0; i < 30; ++i) {
+    Outcome step = order_cycle(bench, knobs,
+                               {leaf_in(bench, bank), leaf_in(bench, bank),
+                                leaf_in(bench, 6), leaf_in(bench, 6)});
+    bool want = i % (kReserveRun + 1) == kReserveRun;
+    bench.expect(step.reserved == want, "long run refusal", 4);
+    bench.expect(step.pointer == pointer, "pointer in a long run", 4);
+    bench.expect(step.enable == (want ? 1 : 3), "long run enables", 4);
+    pointer = (pointer + (want ? 1 : 2)) % kLanes;
+  }
+  idle(bench, knobs);
+
+  // two leaves of one bank, alternating between the tiles
+  for (int i = 0; i < 12; ++i) {
+    Outcome step = order_cycle(bench, knobs, i % 2 ? std::vector<int>{11, 3}
+                                                   : std::vector<int>{3, 11});
+    bench.expect(step.reserved == (i % 6 == 5), "alternating leaves", 5);
+  }
+  idle(bench, knobs);
+
+  // reserved cycle whose second request lies in another bank: granted, and
+  // the run on the reserved bank ends
+  bank_run(bench, knobs, bank, 5, 2);
+  out = order_cycle(bench, knobs, {leaf_in(bench, bank), leaf_in(bench, 5)});
+  bench.expect(!out.reserved && out.enable == 3, "other bank refused", 6);
+  bench.expect(bank_run(bench, knobs, bank, 5, 2) == 0, "run after another bank", 6);
+
+  // the first request on another bank does not lift the reservation
+  out = order_cycle(bench, knobs, {leaf_in(bench, 5), leaf_in(bench, bank)});
+  bench.expect(out.reserved && out.enable == 1, "second request not refused", 7);
+  idle(bench, knobs);
+
+  // reserved cycle with one request: tile 0 reads the bank, nothing counted
+  bank_run(bench, knobs, bank, 5, 3);
+  out = order_cycle(bench, knobs, {leaf_in(bench, bank)});
+  bench.expect(!out.reserved && out.enable == 1, "single request refused", 8);
+  bench.expect(bank_run(bench, knobs, bank, 5, 2) == 0, "run after a single request", 8);
+
+  // a run on one bank does not reserve another
+  out = order_cycle(bench, knobs, {leaf_in(bench, 2), leaf_in(bench, 2)});
+  bench.expect(!out.reserved, "other bank reserved", 9);
+  idle(bench, knobs);
+
+  // reset clears the run counts
+  bank_run(bench, knobs, bank, 4, 2);
+  bench.reset(1);
+  bench.expect(bank_run(bench, knobs, bank, 5, 2) == 0, "run across reset", 10);
+  idle(bench, knobs);
+}
+
 static void run_random(Bench& bench, uint64_t cycles) {
   bench.reset(3);
   Knobs knobs;
@@ -443,7 +618,10 @@ static void run_random(Bench& bench, uint64_t cycles) {
   static const Live live_modes[] = {Live::kMixed, Live::kAll, Live::kEmpty, Live::kSparse};
   for (uint64_t i = 0; i < cycles; ++i) {
     if (bench.rand_below(2000) == 0) {
+      static const unsigned hot_modes[] = {0, 0, 50, 90, 100};
       knobs.request_percent = bench.rand_below(101);
+      knobs.hot_percent = hot_modes[bench.rand_below(5)];
+      knobs.hot_bank = bench.rand_below(kBanks);
       knobs.metrics = metric_modes[bench.rand_below(4)];
       knobs.live = bench.rand_below(4) == 0 ? live_modes[bench.rand_below(4)] : Live::kMixed;
       bench.randomize_table(knobs.metrics);
@@ -471,6 +649,17 @@ static bool report_coverage(Bench& bench) {
   need("pointer_ties", model.pointer_ties);
   need("pointer_wraps", model.pointer_wraps);
   for (int lane = 0; lane < kLanes; ++lane) need("lane_results", model.lane_results[lane]);
+  need("tile1_refusals", model.refusals);
+  need("reserved_granted", model.reserved_other_bank);
+  need("reserved_single", model.reserved_one_request);
+  need("run_4", model.run_lengths[kReserveRun - 1]);
+  need("run_5", model.run_lengths[kReserveRun]);
+  printf("%-16s %llu\n", "run_over_limit",
+         static_cast<unsigned long long>(model.run_lengths[kReserveRun + 1]));
+  if (model.run_lengths[kReserveRun + 1] != 0) {
+    printf("ERROR a bank was read by both tiles in more than %d cycles in a row\n", kReserveRun);
+    ok = false;
+  }
   return ok;
 }
 
@@ -491,6 +680,7 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), seed);
   if (mode == "directed") {
     run_directed(bench);
+    run_reservation(bench);
   } else {
     run_random(bench, cycles);
   }
