@@ -603,10 +603,13 @@ static void run_reservation(Bench& bench) {
   bench.expect(!out.reserved, "other bank reserved", 9);
   idle(bench, knobs);
 
-  // reset clears the run counts
+  // reset clears the run counts, and a run that starts in the first cycle
+  // after reset is refused in its sixth
   bank_run(bench, knobs, bank, 4, 2);
   bench.reset(1);
   bench.expect(bank_run(bench, knobs, bank, 5, 2) == 0, "run across reset", 10);
+  out = order_cycle(bench, knobs, {leaf_in(bench, bank), leaf_in(bench, bank)});
+  bench.expect(out.reserved, "sixth cycle after reset", 10);
   idle(bench, knobs);
 }
 
