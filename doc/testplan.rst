@@ -418,9 +418,10 @@ ctb_saturate            asl_ctb         two columns of one bank written in every
                                         cycle for 100 epochs, every row read
                                         against the model and SCRUB_OVR zero
                                         (scrub cycles)
-ctb_read_starve         asl_ctb         one bank read by both tiles in every
-                                        cycle, so the scrub never reads it
-                                        (listed in ``dv/known_failures.txt``)
+ctb_read_starve         asl_ctb         both tiles aimed at one bank in every
+                                        cycle, tile 1 refused by the bench after
+                                        five cycles (section 8.1), every row read
+                                        against the model
 fbtx_random             asl_ctb and     random arrivals and picks against a model
                         asl_fbtx        of the to-leaf table and the pick port,
                                         with parity flips, an init and a reset
@@ -448,8 +449,13 @@ latency_<build>         asl_top         decision latency and reset behaviour,
                                         with a descriptor and an ID read in
                                         cycle 0, in each build
 sel_directed            asl_sel         tile arbitration and choice in directed
-                                        phases against a model (DR6)
-sel_random              asl_sel         300,000 random cycles against the model
+                                        phases against a model (DR6), and bank
+                                        reservation cases: runs of 4, 5, 6 and
+                                        30 cycles, alternating leaves, a second
+                                        request in another bank, a single
+                                        request and a reset
+sel_random              asl_sel         300,000 random cycles against the model,
+                                        with phases of leaves in one bank
 ======================  ==============  ==========================================
 
 2.3 Formal runs

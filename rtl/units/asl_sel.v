@@ -120,6 +120,7 @@ module asl_sel (
   wire sel_same_bank_s9 = sel_start_s9[0] & sel_start_s9[1] & (sel_bank0_s9 == sel_bank1_s9);
   reg [ASL_CTB_BANKS*SEL_RUN_W-1:0] sel_run_q;
   reg [ASL_CTB_BANKS*SEL_RUN_W-1:0] sel_run_next;
+  reg [ASL_CTB_BANKS-1:0] sel_rsv_next;
   reg [SEL_RUN_W-1:0] sel_run;
   integer run_bank;
 
@@ -130,6 +131,7 @@ module asl_sel (
         sel_run = {SEL_RUN_W{1'b0}};
       end
       sel_run_next[run_bank*SEL_RUN_W+:SEL_RUN_W] = sel_run;
+      sel_rsv_next[run_bank] = sel_run == SEL_RUN_MAX;
     end
   end
 
@@ -139,9 +141,7 @@ module asl_sel (
       sel_rsv_q <= {ASL_CTB_BANKS{1'b0}};
     end else begin
       sel_run_q <= sel_run_next;
-      for (run_bank = 0; run_bank < ASL_CTB_BANKS; run_bank = run_bank + 1) begin
-        sel_rsv_q[run_bank] <= sel_run_next[run_bank*SEL_RUN_W+:SEL_RUN_W] == SEL_RUN_MAX;
-      end
+      sel_rsv_q <= sel_rsv_next;
     end
   end
 

@@ -454,12 +454,6 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   macro) still holds a commit busy for as long as it does so. Reads that
   repeat one word no longer do (section 6.2 of the specification gives the
   bound), and COMMIT_WAIT counts the cycles a commit waits.
-- The from-leaf scrub reads a bank only in cycles that the tiles leave free,
-  so a bank that both tiles read in every cycle for a whole pass is never
-  scrubbed, its stamps wrap and old metrics read as fresh. The unit test
-  `make test-ctb_read_starve` shows it and is listed in
-  `dv/known_failures.txt`. A reserved scrub read cycle would close it, at the
-  cost of a tile grant in those cycles.
 - With AGE_PERIOD 1 at 320 MHz a saturated from-leaf column can still make a
   scrub pass overrun (counted in SCRUB_OVR). From AGE_PERIOD 2 a pass always
   ends in time (section 8.4 of the specification).
