@@ -225,8 +225,9 @@ static Settings settings_for(const std::string& mode) {
     s.cycles = 40000;
     s.epoch_period = 400;
   } else if (mode == "read_starve") {
-    // Both tiles aim at one bank in every cycle, so its scrub reads only in
-    // the cycles in which tile 1 is refused the bank.
+    // The columns of the saturate test, and both tiles aimed at their bank
+    // in every cycle, so its scrub reads only in the cycles in which tile 1
+    // is refused the bank and rewrites only in scrub cycles.
     s.cycles = 40000;
     s.epoch_period = 400;
   } else if (mode == "overrun") {
@@ -271,6 +272,13 @@ int main(int argc, char** argv) {
 
   // directed queue keys: bank 2, column 5
   const int q_bank = 2, q_col = 5;
+  bool busy_columns = set.mode == "saturate" || set.mode == "read_starve";
+
+  // The run limit can be raised for a probe of the scrub bound; the
+  // specification value is 5.
+  int reserve_run = kReserveRun;
+  arg = context->commandArgsPlusMatch("reserve_run=");
+  if (arg[0]) reserve_run = atoi(arg + 13);
 
   long epoch = 0;
   long next_advance = set.epoch_period;
@@ -346,7 +354,7 @@ int main(int argc, char** argv) {
         w.valid = pct(part == 2 ? 70 : set.write_pct);
         w.leaf = row * kBanks + q_bank;
         w.tag = q_col * 8 + path;
-      } else if (set.mode == "saturate" && lane < 2) {
+      } else if (busy_columns && lane < 2) {
         // Lanes 0 and 1 each keep one column of the bank busy in every cycle.
         // After every advance one of their 16 paths takes a live metric in
         // each row, so that every pass from the eighth epoch on finds each
@@ -373,7 +381,7 @@ int main(int argc, char** argv) {
         w.tag = set.tag_pool ? tags[rng() % tags.size()] : static_cast<int>(rng() % kUplinks);
       }
       // same entry as an earlier lane now and then
-      bool busy_lane = set.mode == "saturate" && lane < 2;
+      bool busy_lane = busy_columns && lane < 2;
       if (lane > 0 && !busy_lane && pct(10)) {
         int other = static_cast<int>(rng() % lane);
         w.leaf = writes[other].leaf;
@@ -408,7 +416,7 @@ int main(int argc, char** argv) {
     if (reset) {
       for (int bank = 0; bank < kBanks; ++bank) both_run[bank] = 0;
     } else {
-      if (rd_en[1] && both_run[rd_leaf[1] % kBanks] >= kReserveRun) {
+      if (rd_en[1] && both_run[rd_leaf[1] % kBanks] >= reserve_run) {
         rd_en[1] = false;
         ++refusals;
       }
@@ -586,7 +594,7 @@ int main(int argc, char** argv) {
     printf("no metric past the stamp wrap was read back\n");
     ok = false;
   }
-  if (set.mode == "read_starve" && (refusals == 0 || longest_run != kReserveRun)) {
+  if (set.mode == "read_starve" && (refusals == 0 || longest_run != reserve_run)) {
     printf("the reservation was not exercised\n");
     ok = false;
   }
