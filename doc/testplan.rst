@@ -418,10 +418,11 @@ ctb_saturate            asl_ctb         two columns of one bank written in every
                                         cycle for 100 epochs, every row read
                                         against the model and SCRUB_OVR zero
                                         (scrub cycles)
-ctb_read_starve         asl_ctb         both tiles aimed at one bank in every
-                                        cycle, tile 1 refused by the bench after
-                                        five cycles (section 8.1), every row read
-                                        against the model
+ctb_read_starve         asl_ctb         the two saturated columns of ctb_saturate
+                                        with both tiles aimed at their bank in
+                                        every cycle, tile 1 refused by the bench
+                                        after five cycles (section 8.1), every
+                                        row read against the model
 fbtx_random             asl_ctb and     random arrivals and picks against a model
                         asl_fbtx        of the to-leaf table and the pick port,
                                         with parity flips, an init and a reset
