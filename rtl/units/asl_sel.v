@@ -46,8 +46,8 @@ module asl_sel (
   localparam [SEL_COUNT_W-1:0] SEL_RSV_SLOT = 1;
 
   // ---------------------------------------------------------------- reserved banks
-  // Looked up per lane from registers only, so that the arbitration below
-  // gains one gate and the read enables stay on their timing budget.
+  // Looked up per lane from registers only, beside the rotating priority, so
+  // no bank compare is added on the path to the read enables.
   reg [ASL_CTB_BANKS-1:0] sel_rsv_q;
   reg [ASL_LANES-1:0] sel_lane_rsv;
   integer rsv_lane;
