@@ -520,17 +520,19 @@ out at the latest in the first scrub cycle at least two cycles after the read.
 When the previous row's last rewrite took scrub cycle s, a read held back by
 at most five cycles is made by cycle s+6 and its rewrites still take scrub
 cycle s+8. The tile reservation of section 8.1 (K = 5) holds a read back by at
-most five cycles, so every row takes at most eight cycles and a pass at most
-1,040 cycles under any tile and arrival load. The cost to the tiles is at most
-one refused tile 1 grant in six cycles, and only while both tiles read one
-bank in every cycle. SCRUB_OVR stays zero whenever three age periods (3 x
-AGE_PERIOD x 1.024 us) are longer than 1,040 clock periods. At a CLK_PERIOD of
-3.125 ns (320 MHz) this holds for every AGE_PERIOD of 2 or more. With
-AGE_PERIOD 1 it holds only for clock periods below 2.95 ns, so at 320 MHz a
-column that takes an arrival in nearly every cycle can overrun. The pass time
-is asserted in every simulation of the table, ``make test-ctb_saturate`` holds
-two columns of one bank at saturation for 100 epochs, and ``make
-test-ctb_read_starve`` holds both tiles on one bank.
+most five cycles, so the n-th row of a bank is done at the latest 8n cycles
+after the first scrub cycle of the pass, and a pass takes at most 1,040 cycles
+under any tile and arrival load. A reservation with K = 6 would let a read
+miss scrub cycle s+8. The cost to the tiles is at most one refused tile 1
+grant in six cycles, and only while both tiles read one bank in every cycle.
+SCRUB_OVR stays zero whenever three age periods (3 x AGE_PERIOD x 1.024 us)
+are longer than 1,040 clock periods. At a CLK_PERIOD of 3.125 ns (320 MHz)
+this holds for every AGE_PERIOD of 2 or more. With AGE_PERIOD 1 it holds only
+for clock periods below 2.95 ns, so at 320 MHz a column that takes an arrival
+in nearly every cycle can overrun. The pass time is asserted in every
+simulation of the table, ``make test-ctb_saturate`` holds two columns of one
+bank at saturation for 100 epochs, and ``make test-ctb_read_starve`` holds
+both tiles on one bank.
 
 An init starting in cycle F clears the table. Reads up to cycle F+8 see the
 old contents. Writes waiting in a queue at the start of cycle F+8 and writes
