@@ -53,6 +53,7 @@ TOP_TESTS  :=
 -include dv/tb/tb_fabric.mk
 -include dv/tb/tb_errors.mk
 -include dv/tb/tb_review.mk
+-include dv/tb/tb_incast.mk
 -include dv/cov/cov.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)

@@ -359,17 +359,53 @@ bound_flowlet          full, hash_flowlet   every lane carries a descriptor in
                                             hit, a start, a collision and a hit at
                                             the gap after a write, and a first
                                             packet on another lane
+incast                 full                 at AGE_PERIOD 2, all four lanes send a
+                                            new flow to one leaf of bank 3 in every
+                                            cycle, so both tiles read that bank in
+                                            every cycle. The leaf is fed metrics 1
+                                            to 7 on 14 of its 16 members for five
+                                            epochs, with arrivals for other leaves
+                                            throughout, and its feedback then stops
+                                            for 24 more epochs. Every decision and
+                                            counter is checked by the model, and
+                                            TILE_USE, TILE_OVF, TILE_RSV and
+                                            ROW_READS are read under traffic
+                                            against its counts. While fed, every
+                                            congestion choice must take one of the
+                                            two unwritten members. At ages 10 to 14
+                                            and 18 to 23 epochs the choices must
+                                            cover all 16 members with at most half
+                                            on the unwritten two, TILE_RSV must
+                                            count one refusal in six cycles, and
+                                            SCRUB_OVR must stay zero (R3.2)
+incast_pair            full                 incast with two leaves of bank 3, taken
+                                            in turn by the lanes, each fed its own
+                                            metric pattern
+commit_line_rate       full                 48 commits, mostly of a third group and
+                                            some of the two alternating groups,
+                                            while lane 0 alternates two groups with
+                                            slots in one member macro at the rate of
+                                            84-byte frames on 200 Gb/s with random
+                                            pauses, and lanes 1 to 3 carry random
+                                            flows at the same line rate. Busy must
+                                            be set from C+1 to F+8 and clear from
+                                            F+9, with F the first free cycle worked
+                                            out from the stimulus record, F-C must
+                                            not exceed N, the longest busy run of
+                                            any lane macro plus one, N must not
+                                            exceed 15, and COMMIT_WAIT must grow by
+                                            F-C-1 and match the model (R3.1)
 =====================  ===================  =========================================
 
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
-``tb_bound.cpp`` or ``tb_cover.cpp``),
+``tb_bound.cpp``, ``tb_incast.cpp`` or ``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
 ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk``, ``tb_review.mk``,
-``tb_pick.mk``, ``tb_bound.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
 2.2 Unit tests
@@ -548,6 +584,10 @@ class counters                 STARTS, HITS and COLLISIONS count only
 INHERITED                      counts starts that install the hash path
 ROW_READS and TILE_USE         one each per granted tile request, counted
                                with TILE_OVF in the arbitration cycle t+9
+tile reservation               the run count of a bank grows in a cycle in
+                               which tile 0 and tile 1 are both granted a
+                               leaf of that bank, and is 0 after any other
+                               cycle
 uncommitted group              its member vector is empty for the tile and the
                                class
 age tick                       in cycle c when ``A(c) >> 26`` differs from
@@ -555,8 +595,9 @@ age tick                       in cycle c when ``A(c) >> 26`` differs from
                                of the cycle they enter the queue
 column queues                  one per leaf bank and column (64 in each copy),
                                holding their oldest write in every scrub cycle
-COMMIT_WAIT                    not predicted, because it depends on the lanes'
-                               use of the member macros
+COMMIT_WAIT                    counted in each cycle from C+9 to F+7, with F
+                               found from every lane's group and slot macro in
+                               each cycle from C+1. A disable adds nothing
 cancelled pick clear           writes nothing, so it does not hold its
                                column queue
 pick counters                  PICKS, PICK_CHANGED, PICK_REFRESH and TL_PERR
@@ -583,9 +624,10 @@ The items below are not modelled or not tested at the top level.
   that SWEEP_OVR stays zero under hashed traffic, and scrub_saturate that
   SCRUB_OVR stays zero under a saturated column.
 * COMMIT_STAT.busy, COMMITS and GROUP_VALID are compared by the model only
-  after a read has shown busy clear, because the model does not keep the
-  lanes' use of the member macros. The commit_elephant test checks the busy
-  time of section 6.2 of the specification for its own traffic.
+  after a read has shown busy clear. The model finds the first free cycle F
+  of a commit for COMMIT_WAIT but does not yet predict busy from it. The
+  commit_elephant and commit_line_rate tests check the busy time of section
+  6.2 of the specification for their own traffic.
 * WB_DROP has no top-level test, because the model does not predict the
   timing of the write buffer. It is only checked to stay zero, and the
   flowlet-store proof assumes that no drop occurs.

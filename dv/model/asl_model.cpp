@@ -20,7 +20,7 @@ const char* counter_name(int index) {
       "WB_DROP",    "SWEEP_OVR",  "COMMITS",    "CONG",       "REMAPS",
       "CTB_PERR",   "CTB_DROP",   "SHIM_BAD",   "SCRUB_OVR",  "ROW_READS",
       "FLT_WRITES", "TILE_USE",   "ARRIVALS",   "PICKS",      "PICK_CHANGED",
-      "PICK_REFRESH", "TL_PERR",  "TL_DROP"};
+      "PICK_REFRESH", "TL_PERR",  "TL_DROP",    "COMMIT_WAIT", "TILE_RSV"};
   return (index >= 0 && index < kNumCounters) ? names[index] : "?";
 }
 
@@ -31,13 +31,13 @@ std::string describe(const DescTrace& trace) {
   snprintf(text, sizeof(text),
            "t=%lld lane=%d key=%08x%08x%08x%08x group=%u leaf=%u h0=%08x h1=%08x "
            "tracked=%d window=%d committed=%d members=%016llx slot_member=%u snap=%016llx "
-           "class=%s request=%d dependent=%d granted=%d tile=%d gap=%u T=%lld -> uplink=%u kind=%s",
+           "class=%s request=%d dependent=%d granted=%d reserved=%d tile=%d gap=%u T=%lld -> uplink=%u kind=%s",
            static_cast<long long>(trace.t), trace.lane, trace.key.word[3], trace.key.word[2],
            trace.key.word[1], trace.key.word[0], trace.group, trace.leaf, trace.h0, trace.h1,
            trace.tracked, trace.window, trace.committed,
            static_cast<unsigned long long>(trace.members), trace.slot_member,
            static_cast<unsigned long long>(trace.snap), classes[trace.cls & 3], trace.request,
-           trace.dependent, trace.granted, trace.tile, trace.gap,
+           trace.dependent, trace.granted, trace.reserved, trace.tile, trace.gap,
            static_cast<long long>(trace.tq & 0xFFF), trace.result.uplink,
            kinds[trace.result.kind & 7]);
   return text;
@@ -130,6 +130,7 @@ void Model::set_irq(int bit) {
 bool Model::counter_settled(int index) const {
   if (index == kCntFltWrites || index == kCntSweepOvr || index == kCntScrubOvr) return false;
   if (counter_tainted_[index]) return false;
+  if (index == kCntCommitWait && commit_waiting_) return false;
   if (index == kCntCommits && !commit_idle_seen_) return false;
   return cycle_ - counter_event_[index] > 40;
 }
@@ -199,6 +200,7 @@ ApbExpect Model::step(const CycleIn& in) {
   tile_stages(c, kTileRequestCycle);
   snapshot_descriptors(c - 7, in.uplink_up);
   accept_descriptors(in);
+  commit_macros(in);
 
   // decision counters
   for (int lane = 0; lane < kLanes; lane++) {
@@ -285,6 +287,39 @@ void Model::accept_descriptors(const CycleIn& in) {
   }
 }
 
+// A commit's write to a lane macro waits for a cycle in which the lane
+// leaves that macro free. COMMIT_WAIT counts C+9 to F+7 (section 6.2).
+void Model::commit_macros(const CycleIn& in) {
+  const int64_t c = cycle_;
+  std::array<MacroUse, kLanes> now{};
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!in.desc[lane].valid) continue;
+    now[lane].valid = true;
+    now[lane].group = in.desc[lane].group;
+    now[lane].macro = static_cast<int>((flight_[slot(c)][lane].trace.h1 & 0xFF) >> 5);
+  }
+
+  if (commit_waiting_ && commit_free_ < 0 && c > last_commit_) {
+    bool all_free = true;
+    for (int lane = 0; lane < kLanes; lane++) {
+      const MacroUse& use  = now[lane];
+      const MacroUse& prev = macro_prev_[lane];
+      bool reuse = use.valid && prev.valid && prev.group == use.group && prev.macro == use.macro;
+      for (int m = 0; m < kMemberMacros; m++) {
+        bool free = !use.valid || use.macro != m || use.group == commit_group_ || reuse;
+        if (free) commit_pending_[lane] &= static_cast<uint8_t>(~(1u << m));
+      }
+      all_free = all_free && commit_pending_[lane] == 0;
+    }
+    if (all_free) commit_free_ = c;
+  }
+  if (commit_waiting_ && c >= last_commit_ + 9 && (commit_free_ < 0 || c <= commit_free_ + 7))
+    count(kCntCommitWait);
+  if (commit_waiting_ && commit_free_ >= 0 && c >= commit_free_ + 7 && c >= last_commit_ + 8)
+    commit_waiting_ = false;
+  macro_prev_ = now;
+}
+
 void Model::snapshot_descriptors(int64_t t, uint64_t uplink_up) {
   if (t < 0) return;
   for (int lane = 0; lane < kLanes; lane++) {
@@ -350,23 +385,42 @@ void Model::tile_stages(int64_t c, int after) {
 void Model::grant_descriptors(int64_t t) {
   if (t < 0) return;
 
+  // banks reserved for the scrub in this cycle
+  std::array<bool, 8> reserved{};
+  for (int bank = 0; bank < 8; bank++) reserved[bank] = bank_run_[bank] >= kTileRsvRun;
+
   // tile arbitration
   int next_tile = 0;
   int last      = -1;
+  std::array<int, 2> bank_read{-1, -1};
   for (int i = 0; i < kLanes; i++) {
     int lane       = (rotate_ + i) % kLanes;
     Flight& flight = flight_[slot(t)][lane];
     if (!flight.valid || flight.trace.t != t || !flight.trace.request) continue;
-    if (next_tile < 2) {
+    int bank = flight.trace.leaf & 7;
+    if (next_tile == 1 && reserved[bank]) {
+      flight.trace.reserved = true;
+      next_tile             = 2;
+      count(kCntTileOvf);
+      count(kCntTileRsv);
+    } else if (next_tile < 2) {
       flight.trace.granted = true;
-      flight.trace.tile    = next_tile++;
-      last                 = lane;
+      flight.trace.tile    = next_tile;
+      bank_read[next_tile] = bank;
+      next_tile++;
+      last = lane;
       count(kCntTileUse);
     } else {
       count(kCntTileOvf);
     }
   }
   if (last >= 0) rotate_ = (last + 1) % kLanes;
+
+  // run of cycles with both tiles on one bank
+  for (int bank = 0; bank < 8; bank++) {
+    bool both       = bank_read[0] == bank && bank_read[1] == bank;
+    bank_run_[bank] = both ? std::min(bank_run_[bank] + 1, kTileRsvRun) : 0;
+  }
 }
 
 void Model::read_remote(int64_t t) {
@@ -713,9 +767,6 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
     rw(irq_status_, mask, true);
   } else if (addr == reg::kIrqEnable) {
     rw(irq_enable_, 0x7FF, true);
-  } else if (addr == ASL_REG_CNT_COMMIT_WAIT) {
-    // depends on the lanes' use of the member macros, which the model does not keep
-    rw(0, 0xFFFFFFFFu, false);
   } else if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) {
     int index = (addr - reg::kCounters) / 4;
     rw(counters_[index], 0xFFFFFFFFu, counter_settled(index));
@@ -745,8 +796,7 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
   bool read_only = addr == reg::kId || addr == reg::kBuild || addr == reg::kStatus ||
                    addr == reg::kCommitStat ||
                    (addr >= reg::kGroupValid0 && addr < reg::kGroupValid0 + 32) ||
-                   (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) ||
-                   addr == ASL_REG_CNT_COMMIT_WAIT;
+                   (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters);
   if (read_only) {
     expect.err = true;
     return;
@@ -830,6 +880,10 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
         if (apb.observed_err) return;
       }
       if (op == 1) {
+        commit_waiting_ = true;
+        commit_group_   = static_cast<uint8_t>(group);
+        commit_pending_.fill(static_cast<uint8_t>((1u << kMemberMacros) - 1));
+        commit_free_    = -1;
         slots_[group]     = shadow_[group];
         uint64_t members  = 0;
         for (int s = 0; s < kSlots; s++) members |= 1ull << (slots_[group][s] & 0x3F);

@@ -29,6 +29,8 @@ constexpr int kCtbScrubSpacing = 8;  // cycle c is a scrub cycle when c mod 8 is
 constexpr int kRing        = 32;
 constexpr int kCountHistory = 64;  // cycles of counter values kept for read checks
 constexpr int kCountSeen    = 4;   // an event is seen by reads set up this many cycles later
+constexpr int kMemberMacros = 8;
+constexpr int kTileRsvRun   = 5;   // K, cycles in a row of both tiles on one bank
 
 // -------------------------------------------------------------- tile stages
 // cycles after t of the tile steps
@@ -116,8 +118,16 @@ enum Counter : int {
   kCntPickRefresh = 30,
   kCntTlPerr     = 31,
   kCntTlDrop     = 32,
-  kNumCounters   = 33,
+  kCntCommitWait = 33,
+  kCntTileRsv    = 34,
+  kNumCounters   = 35,
 };
+
+// counter list against the register header
+static_assert(ASL_REG_CNT_TL_DROP == reg::kCounters + 4 * kCntTlDrop, "counter map out of step");
+static_assert(ASL_REG_CNT_COMMIT_WAIT == reg::kCounters + 4 * kCntCommitWait, "counter map out of step");
+static_assert(ASL_REG_CNT_TILE_RSV == reg::kCounters + 4 * kCntTileRsv, "counter map out of step");
+static_assert(ASL_REG_CNT_LAST == reg::kCounters + 4 * (kNumCounters - 1), "counter map out of step");
 
 const char* counter_name(int index);
 
@@ -249,6 +259,7 @@ struct DescTrace {
   bool     request = false;
   bool     dependent = false;
   bool     granted = false;
+  bool     reserved = false;  // refused tile 1 on a reserved bank
   int      tile    = -1;
   uint32_t gap     = 0;
   int64_t  tq      = 0;
@@ -299,6 +310,9 @@ class Model {
   uint8_t  group_slot(int group, int slot) const { return slots_[group][slot]; }
   uint8_t  shadow_slot(int group, int slot) const { return shadow_[group][slot]; }
   void     note_commit_idle() { commit_idle_seen_ = true; }
+  // first cycle from C+1 in which every lane has left every member macro
+  // free (section 6.2), or -1 while the last commit still waits
+  int64_t  commit_free_cycle() const { return commit_free_; }
 
   // injected storage errors, applied from the current cycle on
   // A flowlet entry with a parity error reads as empty and is counted by
@@ -381,6 +395,7 @@ class Model {
   void tile_stages(int64_t c, int after);
   void snapshot_descriptors(int64_t t, uint64_t uplink_up);
   void accept_descriptors(const CycleIn& in);
+  void commit_macros(const CycleIn& in);
   void run_pick(const CycleIn& in);
   void tol_clear_all();
   void tol_reads(int64_t c);
@@ -463,6 +478,19 @@ class Model {
   // selection
   int rotate_ = 0;
   std::array<int, 2> tie_{};
+  std::array<int, 8> bank_run_{};
+
+  // member macro use of the last commit
+  struct MacroUse {
+    bool    valid = false;
+    uint8_t group = 0;
+    int     macro = 0;
+  };
+  std::array<MacroUse, kLanes> macro_prev_{};
+  bool     commit_waiting_ = false;
+  uint8_t  commit_group_   = 0;
+  std::array<uint8_t, kLanes> commit_pending_{};
+  int64_t  commit_free_    = -1;
 
   // estimators
   std::array<uint32_t, kUplinks> bytes_{};

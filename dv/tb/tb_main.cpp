@@ -14,6 +14,7 @@
 #include "tb_env.h"
 #include "tb_errors.h"
 #include "tb_fabric.h"
+#include "tb_incast.h"
 #include "tb_review.h"
 #include "tb_pick.h"
 #include "tb_tile.h"
@@ -90,6 +91,9 @@ int main(int argc, char** argv) {
       {"remote_read_cycle", tb::test_remote_read_cycle},
       {"bound_drops", tb::test_bound_drops},
       {"bound_flowlet", tb::test_bound_flowlet},
+      {"incast", tb::test_incast},
+      {"incast_pair", tb::test_incast_pair},
+      {"commit_line_rate", tb::test_commit_line_rate},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
