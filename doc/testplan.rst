@@ -373,10 +373,11 @@ incast                 full                 at AGE_PERIOD 2, all four lanes send
                                             against its counts. While fed, every
                                             congestion choice must take one of the
                                             two unwritten members. At ages 10 to 14
-                                            and 18 to 23 epochs the choices must
-                                            cover all 16 members with at most half
-                                            on the unwritten two, TILE_RSV must
-                                            count one refusal in six cycles, and
+                                            and 18 to 23 epochs every member must
+                                            take at least half of an even share of
+                                            the choices and the unwritten two at
+                                            most half of all, TILE_RSV must count
+                                            one refusal in six cycles, and
                                             SCRUB_OVR must stay zero (R3.2)
 incast_pair            full                 incast with two leaves of bank 3, taken
                                             in turn by the lanes, each fed its own
@@ -583,7 +584,9 @@ class counters                 STARTS, HITS and COLLISIONS count only
                                descriptors of a committed group
 INHERITED                      counts starts that install the hash path
 ROW_READS and TILE_USE         one each per granted tile request, counted
-                               with TILE_OVF in the arbitration cycle t+9
+                               with TILE_RSV in the arbitration cycle t+9
+TILE_OVF                       a per-lane decision event, counted when the
+                               decision of the refused request is valid
 tile reservation               the run count of a bank grows in a cycle in
                                which tile 0 and tile 1 are both granted a
                                leaf of that bank, and is 0 after any other

@@ -218,6 +218,10 @@ ApbExpect Model::step(const CycleIn& in) {
     if (trace.result.kind == kCong) count(kCntCong);
     if (trace.result.kind == kRemap) count(kCntRemaps);
     if (trace.result.kind == kNoPath) count(kCntNoPath);
+
+    // A request without a tile belongs to its descriptor, so it counts with
+    // the decision (section 9.2), unlike TILE_USE and TILE_RSV.
+    if (trace.request && !trace.granted) count(kCntTileOvf);
   }
 
   run_pick(in);
@@ -401,7 +405,6 @@ void Model::grant_descriptors(int64_t t) {
     if (next_tile == 1 && reserved[bank]) {
       flight.trace.reserved = true;
       next_tile             = 2;
-      count(kCntTileOvf);
       count(kCntTileRsv);
     } else if (next_tile < 2) {
       flight.trace.granted = true;
@@ -410,8 +413,6 @@ void Model::grant_descriptors(int64_t t) {
       next_tile++;
       last = lane;
       count(kCntTileUse);
-    } else {
-      count(kCntTileOvf);
     }
   }
   if (last >= 0) rotate_ = (last + 1) % kLanes;

@@ -68,7 +68,9 @@ struct AgeWindow {
   int64_t last  = 0;
   int64_t choices = 0;
   int64_t unwritten = 0;
-  std::set<int> chosen;
+  std::array<int64_t, kIncastMembers> chosen{};
+
+  int64_t fewest() const { return *std::min_element(chosen.begin(), chosen.end()); }
 };
 
 bool run_incast(Env& env, const char* name, int leaf_count) {
@@ -176,7 +178,7 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
       if (age < window.first || age > window.last) continue;
       window.choices++;
       window.unwritten += !incast_written(j, i);
-      window.chosen.insert(i);
+      window.chosen[i]++;
     }
   };
 
@@ -227,24 +229,24 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
     std::string ages = std::to_string(window.first) + " to " + std::to_string(window.last);
     if (window.choices < 64)
       env.fail(std::string(name) + ": " + std::to_string(window.choices) + " congestion choices at ages " + ages);
-    else if (static_cast<int>(window.chosen.size()) != kIncastMembers || 2 * window.unwritten > window.choices)
-      env.fail(std::string(name) + ": at ages " + ages + " epochs " + std::to_string(window.chosen.size()) +
-               " members chosen and " + std::to_string(window.unwritten) + " of " +
-               std::to_string(window.choices) + " choices unwritten members, so old metrics read above 0");
+    else if (window.fewest() * 2 * kIncastMembers < window.choices || 2 * window.unwritten > window.choices)
+      env.fail(std::string(name) + ": at ages " + ages + " epochs the least chosen member took " +
+               std::to_string(window.fewest()) + " and the unwritten members " + std::to_string(window.unwritten) +
+               " of " + std::to_string(window.choices) + " choices, so old metrics read above 0");
   }
   printf("%s: %d leaves of bank %d, %lld cycles (%lld with feedback), %lld epochs at AGE_PERIOD %u, "
          "%lld incast and %lld other feedback arrivals, TILE_USE %u TILE_OVF %u TILE_RSV %u (one in %.2f cycles), "
-         "SCRUB_OVR +%u, %lld choices while fed, %lld at ages %lld to %lld over %zu members, "
-         "%lld at ages %lld to %lld over %zu members\n",
+         "SCRUB_OVR +%u, %lld choices while fed, %lld at ages %lld to %lld (fewest %lld a member), "
+         "%lld at ages %lld to %lld (fewest %lld a member)\n",
          name, leaf_count, bank, static_cast<long long>(cycles), static_cast<long long>(stop - start),
          static_cast<long long>(epochs), period, static_cast<long long>(incast_feeds),
          static_cast<long long>(other_feeds), tile_use, tile_ovf, tile_rsv,
          tile_rsv ? static_cast<double>(cycles) / tile_rsv : 0.0, scrub_after - scrub_before,
          static_cast<long long>(fed_choices), static_cast<long long>(windows[0].choices),
          static_cast<long long>(windows[0].first), static_cast<long long>(windows[0].last),
-         windows[0].chosen.size(), static_cast<long long>(windows[1].choices),
+         static_cast<long long>(windows[0].fewest()), static_cast<long long>(windows[1].choices),
          static_cast<long long>(windows[1].first), static_cast<long long>(windows[1].last),
-         windows[1].chosen.size());
+         static_cast<long long>(windows[1].fewest()));
   return env.finish(name);
 }
 
