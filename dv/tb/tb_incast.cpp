@@ -372,7 +372,11 @@ bool test_commit_line_rate(Env& env) {
     for (int lane = 0; lane < kLanes; lane++)
       for (int m = 0; m < 8; m++) {
         int64_t t = commit + 1;
-        while (t < upto && !macro_free(record[t & (kRecord - 1)][lane], record[(t - 1) & (kRecord - 1)][lane], m, group)) t++;
+        for (; t < upto; t++) {
+          const MacroUse& use  = record[t & (kRecord - 1)][lane];
+          const MacroUse& prev = record[(t - 1) & (kRecord - 1)][lane];
+          if (macro_free(use, prev, m, group)) break;
+        }
         if (t >= upto) return -1;
         latest = std::max(latest, t);
       }
@@ -414,6 +418,10 @@ bool test_commit_line_rate(Env& env) {
         watchdog_expired(env, "COMMIT_STAT.busy still set " + std::to_string(setup - commit) +
                                   " cycles after the commit of group " + std::to_string(group));
     }
+    if (free_cycle != env.model().commit_free_cycle())
+      env.fail(std::string(name) + ": first free cycle C+" + std::to_string(free_cycle - commit) +
+               " from the stimulus, C+" + std::to_string(env.model().commit_free_cycle() - commit) +
+               " in the model");
     if (free_cycle > commit + longest_run + 1)
       env.fail(std::string(name) + ": first free cycle C+" + std::to_string(free_cycle - commit) +
                " beyond the stimulus bound C+" + std::to_string(longest_run + 1));
