@@ -377,7 +377,8 @@ incast                 full                 at AGE_PERIOD 2, all four lanes send
                                             take at least half of an even share of
                                             the choices and the unwritten two at
                                             most half of all, TILE_RSV must count
-                                            one refusal in six cycles, and
+                                            between one refusal in seven cycles
+                                            and one in six, and
                                             SCRUB_OVR must stay zero (R3.2)
 incast_pair            full                 incast with two leaves of bank 3, taken
                                             in turn by the lanes, each fed its own

@@ -215,8 +215,8 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
   env.on_decision = nullptr;
   env.traffic     = nullptr;
 
-  // Every cycle of the incast has at least two requests for one bank, so
-  // tile 1 is refused in exactly one cycle in six.
+  // Nearly every cycle of the incast has two or more requests for one bank,
+  // so tile 1 is refused once in six cycles, and never more often.
   int64_t cycles = end - start;
   if (static_cast<int64_t>(tile_rsv) * 7 < cycles || static_cast<int64_t>(tile_rsv) * 6 > cycles + 6)
     env.fail(std::string(name) + ": TILE_RSV " + std::to_string(tile_rsv) + " after " + std::to_string(cycles) +
