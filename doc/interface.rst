@@ -345,10 +345,21 @@ at most N+8 cycles. COMMIT_WAIT counts the cycles from C+9 to F+7, in which
 at least one lane macro write waits for a read by its lane, which is F-C-1
 cycles for each commit and none for a disable.
 
-The bound does not hold for a lane that reads a different word of one macro
-in every cycle, for example a lane whose descriptors alternate between two
-groups whose slots lie in the same macro. Such traffic keeps the commit busy,
-and every later COMMIT write refused, for as long as it lasts.
+Descriptors that arrive at line rate meet this condition. A lane carries a
+quarter of the 800 Gb/s pipeline, 200 Gb/s, and a frame takes at least 84
+bytes on the wire, or 3.36 ns, which is longer than the clock period of 3.125
+ns. When the descriptors of a lane are no closer together than the wire times
+of their frames, at most 14 of them fall in any 15 cycles in a row. Every lane
+then leaves every macro free at least once in every 15 cycles, so N is at most
+15, a commit is busy for at most 23 cycles and adds at most 14 to COMMIT_WAIT,
+whatever the groups of the descriptors.
+
+A lane that reads a different word of one macro in every cycle, for example
+a lane whose descriptors alternate between two groups whose slots lie in the
+same macro, keeps the commit busy, and every later COMMIT write refused, for
+as long as it does so. At line rate that lasts at most 14 cycles. Descriptors
+delivered to a lane closer together than the wire times of their frames are
+not covered by the line-rate bound.
 
 6.3 Hash path
 -------------
@@ -756,7 +767,8 @@ Offset   Name            Counts
 0x128    COLLISIONS      tracked decisions of committed groups, class
                          collision
 0x12C    INHERITED       starts that install the hash path
-0x130    TILE_OVF        tile requests without a tile
+0x130    TILE_OVF        tile requests without a tile, counted with the
+                         decision of the request's descriptor
 0x134    NOPATH          no-path decisions
 0x138    FLT_PERR        flowlet entries read with a parity error
 0x13C    WB_DROP         flowlet writes dropped at a full write buffer
