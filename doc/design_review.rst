@@ -266,6 +266,38 @@ with the test that must fail on the design before the fix.
        checks the counter and interrupt layout, and the checker uses all 11
        bits.
      - ``csr``, ``csr_sat``, ``csr_hash_only``, ``csr_header``
+   * - R3.6
+     - Incast: every lane starts flows to one destination leaf, so both
+       tiles read the same from-leaf bank in every cycle. The scrub of that
+       bank never finds a free read port, its stamps wrap after 16 epochs
+       and metrics that the leaf stopped reporting read as fresh again. On
+       the design before the fix, seed 211 of ``top_incast`` shows about
+       47,600 wrong decisions from cycle 2,453 on, SCRUB_OVR set, and one
+       member never chosen at ages 18 to 23.
+     - high
+     - Tile 1 is refused a bank that both tiles have read in K = 5 cycles
+       in a row (section 8.1), so a scrub read is held back by at most five
+       cycles and a pass ends within 1,040 cycles under any load (section
+       8.4). The rule depends on grants only, so the model predicts every
+       refusal. Refusals count in TILE_OVF and TILE_RSV. K = 6 would let a
+       row miss its scrub cycle, which the pass-time assertion shows.
+     - ``top_incast`` and ``top_incast_pair`` (AGE_PERIOD 2, every decision
+       and counter checked, SCRUB_OVR zero, ageing after the feedback
+       stops), ``ctb_read_starve`` (two saturated columns with both tiles
+       on their bank), ``sel_directed`` and ``sel_random`` reservation
+       cases, the pass-time assertion without exception, the bank run
+       assertion of the selector checker
+   * - R3.7
+     - A lane whose descriptors alternate between two groups in one member
+       macro holds a commit busy. The bound of section 6.2 was stated for
+       traffic with free cycles but not shown for traffic at line rate.
+     - low
+     - Section 6.2 states the line-rate case: at 200 Gb/s a lane and 84
+       bytes a frame, N is at most 15 and a commit is busy for at most 23
+       cycles. COMMIT_WAIT is predicted by the model.
+     - ``top_commit_line_rate`` (48 commits, lane 0 at 0.913 descriptors a
+       cycle alternating two groups in one macro, busy and COMMIT_WAIT
+       checked)
 
 5 Tile request timing
 =====================
