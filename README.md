@@ -32,14 +32,15 @@ consistent-hash path. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
   100G to 800G uplinks and seven thresholds.
 - A from-leaf table of remote metrics per leaf and path, fed by a 32-bit
   fabric shim, with merging write queues, exact ageing by epoch and a scrub
-  that owns every eighth write cycle.
+  that owns every eighth write cycle and takes a read port from tile 1 after
+  five cycles of both tiles on its bank.
 - A to-leaf table of the path congestion that each source leaf reports, with
   change bits and a pick pointer per leaf. Four valid-ready pick requests a
   cycle each return the next changed entry of their leaf, or a refresh, in a
   feedback pair six cycles later, with clears and pointers forwarded so that
   one leaf can be picked in every cycle.
 - Two selector tiles with rotating lane arbitration and rotating tie pointers.
-- APB4 registers, 34 saturating counters and a level interrupt. The register
+- APB4 registers, 35 saturating counters and a level interrupt. The register
   header is `sw/include/asl_regs.h`.
 - Three shipped builds from one source: full, flowlets with hashing
   (`ASL_CONG=0`), and hashing only (`ASL_CONG=0`, `ASL_FLOWLET=0`).
@@ -283,6 +284,8 @@ top-level figure comes from one fixed seed.
 | T3 flowlet writes per packet | at most 0.25 | 0.239 (0.99 at 10% load, see known issues) | `make test-top_t3_full` |
 | T3 selector use | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | `make test-top_t3_full` |
 | T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
+| Incast on one from-leaf bank, AGE_PERIOD 2 | SCRUB_OVR zero, every decision and counter as the reference model | met, tile 1 refused once in 6.01 cycles, for one leaf and for two leaves of one bank | `make test-top_incast_full test-top_incast_pair_full` |
+| Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+21, first free cycle at most C+14, over 48 commits | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 1,538 lines and 545 branches, 6 exclusions with reasons | `make coverage` |
 | Mutant table | 30 faults killed, at most 2 waived | 35 rows: 33 killed, 2 waived with reasons (one row left the table because its line is gone) | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
@@ -450,10 +453,15 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   95% continuation four lanes start 0.2 flowlets a cycle, which fill two
   tiles 10% of the time.
 - A lane that reads a different word of one member-table macro in every
-  cycle (descriptors alternating between two groups whose slots share a
-  macro) still holds a commit busy for as long as it does so. Reads that
-  repeat one word no longer do (section 6.2 of the specification gives the
-  bound), and COMMIT_WAIT counts the cycles a commit waits.
+  cycle holds a commit busy until it has a cycle without such a read. At
+  line rate (200 Gb/s a lane, frames of at least 84 bytes on the wire) that
+  happens at least once in 15 cycles, so a commit is busy for at most 23
+  cycles (section 6.2 of the specification), and
+  `make test-top_commit_line_rate_full` measured at most 22. Descriptors
+  delivered faster than their frames' wire time are not covered.
+- A from-leaf bank that both tiles read in every cycle gives up one tile 1
+  grant in six cycles to the scrub (TILE_RSV, section 8.1 of the
+  specification), measured by `make test-top_incast_full`.
 - With AGE_PERIOD 1 at 320 MHz a saturated from-leaf column can still make a
   scrub pass overrun (counted in SCRUB_OVR). From AGE_PERIOD 2 a pass always
   ends in time (section 8.4 of the specification).
