@@ -23,7 +23,7 @@
 #endif
 
 static const uint64_t CNT_MAX = (TB_CNT_W >= 32) ? 0xFFFFFFFFull : ((1ull << TB_CNT_W) - 1);
-static const int N_CNT = 34;
+static const int N_CNT = 35;
 
 // ---------------------------------------------------------------- register table
 enum Kind { RO, RW, WO, W1C, WIN };
@@ -126,6 +126,7 @@ struct Events {
   uint32_t tile_use = 0, rd_en = 0, perr = 0, drop = 0, scrub = 0, bad = 0, arrival = 0;
   uint32_t commit = 0, init_done = 0;
   uint32_t pick = 0, changed = 0, refresh = 0, tl_perr = 0, tl_drop = 0, commit_wait = 0;
+  uint32_t tile_rsv = 0;
 };
 
 struct Tb {
@@ -405,6 +406,7 @@ struct Tb {
     }
     e.tl_drop = rand(4) == 0 ? rand(8) : 0;
     e.commit_wait = rand(2);
+    e.tile_rsv = rand(4) == 0;
     ev = e;
   }
 
@@ -429,6 +431,7 @@ struct Tb {
     d->fbtx_ev_perr = ev.tl_perr;
     d->ctb_tl_drop_count = ev.tl_drop;
     d->chg_ev_commit_wait = ev.commit_wait;
+    d->sel_tile_rsv = ev.tile_rsv;
   }
 
   static unsigned pop(uint32_t v) { return __builtin_popcount(v); }
@@ -487,6 +490,7 @@ struct Tb {
     inc[31] = pop(ev.tl_perr);
     inc[32] = ev.tl_drop;
     inc[33] = ev.commit_wait;
+    inc[34] = ev.tile_rsv;
     for (int i = 0; i < N_CNT; i++) {
       if (clear) m.cnt[i] = 0;
       else m.cnt[i] = m.cnt[i] + inc[i] > CNT_MAX ? CNT_MAX : m.cnt[i] + inc[i];
@@ -637,7 +641,7 @@ static void phase_read_write(Tb& tb) {
 static void phase_errors(Tb& tb) {
   tb.reset(2);
   // unmapped, unaligned and reserved addresses
-  const uint32_t unmapped[] = {0x078, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x188, 0x18C, 0x1FC, 0x200, 0x400,
+  const uint32_t unmapped[] = {0x078, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x18C, 0x1FC, 0x200, 0x400,
                                0x800, 0xFFC, 0x001, 0x002, 0x003, 0x105, 0x16E, 0x0A1, 0x06D, 0x186};
   for (uint32_t a : unmapped) {
     Xfer r = tb.apb(false, a);
