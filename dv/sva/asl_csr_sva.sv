@@ -15,7 +15,7 @@ module asl_csr_sva (
     input wire [31:0] prdata,
     input wire        pslverr,
     input wire        irq,
-    input wire [10:0] csr_irq_status_q,
+    input wire [10:0] csr_irq_status,
     input wire [10:0] csr_irq_enable_q,
     input wire [23:0] csr_clk_period,
     input wire [ 3:0] csr_quantum,
@@ -123,7 +123,7 @@ module asl_csr_sva (
 
   // ---------------------------------------------------------------- interrupt
   a_irq_level :
-  assert property (irq == $past(|(csr_irq_status_q & csr_irq_enable_q)));
+  assert property (irq == $past(|(csr_irq_status & csr_irq_enable_q)));
 
 endmodule
 
@@ -140,7 +140,7 @@ bind asl_csr asl_csr_sva u_csr_sva (
     .prdata          (prdata),
     .pslverr         (pslverr),
     .irq             (irq),
-    .csr_irq_status_q(csr_irq_status_q),
+    .csr_irq_status  (csr_irq_status),
     .csr_irq_enable_q(csr_irq_enable_q),
     .csr_clk_period  (csr_clk_period),
     .csr_quantum     (csr_quantum),

@@ -1,2 +1,3 @@
 rtl/units/asl_csr_cnt.v
+rtl/units/asl_csr_stat.v
 rtl/units/asl_csr.v

@@ -1,5 +1,5 @@
 // ============================================================================
-// asl_csr.v : APB4 registers, counters and interrupt
+// asl_csr.v : APB4 slave and configuration registers
 // ============================================================================
 
 module asl_csr (
@@ -146,8 +146,6 @@ module asl_csr (
   input wire [2:0] ctb_tl_drop_count;
 
   // ---------------------------------------------------------------- constants
-  localparam CSR_CNT_NUM = 35;
-  localparam CSR_CNT_INC_W = 14;
   localparam CSR_THR_NUM = ASL_DRE_THRESHOLDS;
   localparam CSR_SPEED_NUM = ASL_UPLINKS * ASL_SPEED_W / 32;
   localparam CSR_GV_NUM = ASL_GROUPS / 32;
@@ -166,7 +164,6 @@ module asl_csr (
   localparam CSR_CNT_IDX_W = 6;
 
   genvar idx;
-  integer lane;
   integer entry;
 
   // ---------------------------------------------------------------- address decode
@@ -500,242 +497,46 @@ module asl_csr (
     end
   end
 
-  // ---------------------------------------------------------------- event staging
-  // Events are registered before the adders. The clear also drops the events
-  // of its own cycle, so it still wins over them one cycle later.
-  reg [ASL_LANES*ASL_LEV_W-1:0] csr_lane_ev_q;
-  reg [ASL_LANES*ASL_LEN_W-1:0] csr_lane_bytes_q;
-  reg [ASL_LANES*ASL_FEV_W-1:0] csr_flt_ev_q;
-  reg [ASL_LANES*ASL_FLT_WCNT_W-1:0] csr_flt_wr_q;
-  reg [ASL_TILES-1:0] csr_tile_use_q;
-  reg csr_tile_rsv_q;
-  reg [ASL_TILES-1:0] csr_row_read_q;
-  reg [1:0] csr_ctb_perr_q;
-  reg [2:0] csr_ctb_drop_q;
-  reg csr_scrub_ovr_q;
-  reg [ASL_LANES-1:0] csr_shim_bad_q;
-  reg [ASL_LANES-1:0] csr_arrival_q;
-  reg csr_commit_ev_q;
-  reg csr_commit_wait_q;
-  reg [ASL_LANES-1:0] csr_pick_q;
-  reg [ASL_LANES-1:0] csr_pick_changed_q;
-  reg [ASL_LANES-1:0] csr_pick_refresh_q;
-  reg [ASL_LANES-1:0] csr_tl_perr_q;
-  reg [2:0] csr_tl_drop_q;
-  reg [ASL_LANES*ASL_LEN_W-1:0] csr_lane_bytes;
-
-  always @(*) begin
-    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
-      csr_lane_bytes[lane*ASL_LEN_W+:ASL_LEN_W] = lane_bytes[lane*ASL_LEN_W+:ASL_LEN_W]
-          & {ASL_LEN_W{lane_events[lane*ASL_LEV_W+ASL_LEV_DECISION]}};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_lane_ev_q    <= {ASL_LANES * ASL_LEV_W{1'b0}};
-      csr_lane_bytes_q <= {ASL_LANES * ASL_LEN_W{1'b0}};
-      csr_flt_ev_q     <= {ASL_LANES * ASL_FEV_W{1'b0}};
-      csr_flt_wr_q     <= {ASL_LANES * ASL_FLT_WCNT_W{1'b0}};
-      csr_tile_use_q   <= {ASL_TILES{1'b0}};
-      csr_tile_rsv_q   <= 1'b0;
-      csr_row_read_q   <= {ASL_TILES{1'b0}};
-      csr_ctb_perr_q   <= 2'd0;
-      csr_ctb_drop_q   <= 3'd0;
-      csr_scrub_ovr_q  <= 1'b0;
-      csr_shim_bad_q   <= {ASL_LANES{1'b0}};
-      csr_arrival_q    <= {ASL_LANES{1'b0}};
-      csr_commit_ev_q  <= 1'b0;
-      csr_commit_wait_q  <= 1'b0;
-      csr_pick_q         <= {ASL_LANES{1'b0}};
-      csr_pick_changed_q <= {ASL_LANES{1'b0}};
-      csr_pick_refresh_q <= {ASL_LANES{1'b0}};
-      csr_tl_perr_q      <= {ASL_LANES{1'b0}};
-      csr_tl_drop_q      <= 3'd0;
-    end else if (csr_cnt_clear) begin
-      csr_lane_ev_q    <= {ASL_LANES * ASL_LEV_W{1'b0}};
-      csr_lane_bytes_q <= {ASL_LANES * ASL_LEN_W{1'b0}};
-      csr_flt_ev_q     <= {ASL_LANES * ASL_FEV_W{1'b0}};
-      csr_flt_wr_q     <= {ASL_LANES * ASL_FLT_WCNT_W{1'b0}};
-      csr_tile_use_q   <= {ASL_TILES{1'b0}};
-      csr_tile_rsv_q   <= 1'b0;
-      csr_row_read_q   <= {ASL_TILES{1'b0}};
-      csr_ctb_perr_q   <= 2'd0;
-      csr_ctb_drop_q   <= 3'd0;
-      csr_scrub_ovr_q  <= 1'b0;
-      csr_shim_bad_q   <= {ASL_LANES{1'b0}};
-      csr_arrival_q    <= {ASL_LANES{1'b0}};
-      csr_commit_ev_q  <= 1'b0;
-      csr_commit_wait_q  <= 1'b0;
-      csr_pick_q         <= {ASL_LANES{1'b0}};
-      csr_pick_changed_q <= {ASL_LANES{1'b0}};
-      csr_pick_refresh_q <= {ASL_LANES{1'b0}};
-      csr_tl_perr_q      <= {ASL_LANES{1'b0}};
-      csr_tl_drop_q      <= 3'd0;
-    end else begin
-      csr_lane_ev_q    <= lane_events;
-      csr_lane_bytes_q <= csr_lane_bytes;
-      csr_flt_ev_q     <= flt_events;
-      csr_flt_wr_q     <= flt_wr_count;
-      csr_tile_use_q   <= sel_tile_use;
-      csr_tile_rsv_q   <= sel_tile_rsv;
-      csr_row_read_q   <= sel_rd_en_s9;
-      csr_ctb_perr_q   <= ctb_perr_count;
-      csr_ctb_drop_q   <= ctb_drop_count;
-      csr_scrub_ovr_q  <= ctb_ev_scrub_ovr;
-      csr_shim_bad_q   <= fbrx_ev_bad;
-      csr_arrival_q    <= fbrx_ev_arrival;
-      csr_commit_ev_q  <= chg_ev_commit;
-      csr_commit_wait_q  <= chg_ev_commit_wait;
-      csr_pick_q         <= fbtx_ev_pick;
-      csr_pick_changed_q <= fbtx_ev_changed;
-      csr_pick_refresh_q <= fbtx_ev_refresh;
-      csr_tl_perr_q      <= fbtx_ev_perr;
-      csr_tl_drop_q      <= ctb_tl_drop_count;
-    end
-  end
-
-  // ---------------------------------------------------------------- counter increments
-  // count of one event bit over the four lanes, lane l at bit l*stride+bit_pos
-  function [2:0] csr_lane_sum;
-    input [ASL_LANES*ASL_LEV_W-1:0] events;
-    input integer stride;
-    input integer bit_pos;
-    integer l;
-    begin
-      csr_lane_sum = 3'd0;
-      for (l = 0; l < ASL_LANES; l = l + 1) begin
-        csr_lane_sum = csr_lane_sum + {2'd0, events[l*stride+bit_pos]};
-      end
-    end
-  endfunction
-
-  wire [ASL_LANES*ASL_LEV_W-1:0] csr_flt_ev_wide = {
-    {(ASL_LANES * (ASL_LEV_W - ASL_FEV_W)) {1'b0}}, csr_flt_ev_q
-  };
-  wire [ASL_LANES*ASL_LEV_W-1:0] csr_shim_bad_wide = {
-    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_shim_bad_q
-  };
-  wire [ASL_LANES*ASL_LEV_W-1:0] csr_arrival_wide = {
-    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_arrival_q
-  };
-
-  wire [ASL_LANES*ASL_LEV_W-1:0] csr_pick_wide = {
-    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_pick_q
-  };
-  wire [ASL_LANES*ASL_LEV_W-1:0] csr_pick_changed_wide = {
-    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_pick_changed_q
-  };
-  wire [ASL_LANES*ASL_LEV_W-1:0] csr_pick_refresh_wide = {
-    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_pick_refresh_q
-  };
-  wire [ASL_LANES*ASL_LEV_W-1:0] csr_tl_perr_wide = {
-    {(ASL_LANES * (ASL_LEV_W - 1)) {1'b0}}, csr_tl_perr_q
-  };
-
-  reg [CSR_CNT_NUM*CSR_CNT_INC_W-1:0] csr_cnt_inc;
-  reg [6:0] csr_flt_wr_sum;
-
-  always @(*) begin
-    csr_cnt_inc = {CSR_CNT_NUM * CSR_CNT_INC_W{1'b0}};
-    csr_flt_wr_sum = 7'd0;
-    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
-      csr_cnt_inc[lane*CSR_CNT_INC_W] = csr_lane_ev_q[lane*ASL_LEV_W+ASL_LEV_DECISION];
-      csr_cnt_inc[(4+lane)*CSR_CNT_INC_W+:CSR_CNT_INC_W] =
-          csr_lane_bytes_q[lane*ASL_LEN_W+:ASL_LEN_W];
-      csr_flt_wr_sum = csr_flt_wr_sum + {3'd0, csr_flt_wr_q[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W]};
-    end
-    csr_cnt_inc[8*CSR_CNT_INC_W+:3]  = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_START);
-    csr_cnt_inc[9*CSR_CNT_INC_W+:3]  = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_HIT);
-    csr_cnt_inc[10*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_COLLISION);
-    csr_cnt_inc[11*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_INHERITED);
-    csr_cnt_inc[12*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_TILE_OVF);
-    csr_cnt_inc[13*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_NOPATH);
-    csr_cnt_inc[14*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_flt_ev_wide, ASL_FEV_W, ASL_FEV_PERR);
-    csr_cnt_inc[15*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_flt_ev_wide, ASL_FEV_W, ASL_FEV_WB_DROP);
-    csr_cnt_inc[16*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_flt_ev_wide, ASL_FEV_W, ASL_FEV_SWEEP_OVR);
-    csr_cnt_inc[17*CSR_CNT_INC_W]    = csr_commit_ev_q;
-    csr_cnt_inc[18*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_CONG);
-    csr_cnt_inc[19*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_lane_ev_q, ASL_LEV_W, ASL_LEV_REMAP);
-    csr_cnt_inc[20*CSR_CNT_INC_W+:2] = csr_ctb_perr_q;
-    csr_cnt_inc[21*CSR_CNT_INC_W+:3] = csr_ctb_drop_q;
-    csr_cnt_inc[22*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_shim_bad_wide, 1, 0);
-    csr_cnt_inc[23*CSR_CNT_INC_W]    = csr_scrub_ovr_q;
-    csr_cnt_inc[24*CSR_CNT_INC_W+:2] = {1'b0, csr_row_read_q[0]} + {1'b0, csr_row_read_q[1]};
-    csr_cnt_inc[25*CSR_CNT_INC_W+:7] = csr_flt_wr_sum;
-    csr_cnt_inc[26*CSR_CNT_INC_W+:2] = {1'b0, csr_tile_use_q[0]} + {1'b0, csr_tile_use_q[1]};
-    csr_cnt_inc[27*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_arrival_wide, 1, 0);
-    csr_cnt_inc[28*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_pick_wide, 1, 0);
-    csr_cnt_inc[29*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_pick_changed_wide, 1, 0);
-    csr_cnt_inc[30*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_pick_refresh_wide, 1, 0);
-    csr_cnt_inc[31*CSR_CNT_INC_W+:3] = csr_lane_sum(csr_tl_perr_wide, 1, 0);
-    csr_cnt_inc[32*CSR_CNT_INC_W+:3] = csr_tl_drop_q;
-    csr_cnt_inc[33*CSR_CNT_INC_W]    = csr_commit_wait_q;
-    csr_cnt_inc[34*CSR_CNT_INC_W]    = csr_tile_rsv_q;
-  end
-
-  // ---------------------------------------------------------------- counters
-  wire [31:0] csr_cnt_rd[0:(1<<CSR_CNT_IDX_W)-1];
-
-  generate
-    for (idx = 0; idx < CSR_CNT_NUM; idx = idx + 1) begin : g_cnt
-      wire [ASL_CNT_W-1:0] csr_cnt_value;
-
-      asl_csr_cnt #(
-          .CNT_W(ASL_CNT_W),
-          .INC_W(CSR_CNT_INC_W)
-      ) u_cnt (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .cnt_clear(csr_cnt_clear),
-          .cnt_inc  (csr_cnt_inc[idx*CSR_CNT_INC_W+:CSR_CNT_INC_W]),
-          .cnt_value(csr_cnt_value)
-      );
-
-      assign csr_cnt_rd[idx] = {{(32 - ASL_CNT_W) {1'b0}}, csr_cnt_value};
-    end
-    for (idx = CSR_CNT_NUM; idx < (1 << CSR_CNT_IDX_W); idx = idx + 1) begin : g_cnt_none
-      assign csr_cnt_rd[idx] = 32'd0;
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------- interrupts
-  // Events set their bit in the cycle they occur. A set wins over a clear.
-  reg [ASL_IRQ_W-1:0] csr_irq_status_q;
-  reg csr_irq_q;
-  reg [ASL_IRQ_W-1:0] csr_irq_set;
+  // ---------------------------------------------------------------- counters and interrupts
+  wire [31:0] csr_cnt_rdata;
+  wire [ASL_IRQ_W-1:0] csr_irq_status;
   wire [ASL_IRQ_W-1:0] csr_irq_clear = {ASL_IRQ_W{csr_write & csr_hit_irq_status}}
       & pwdata[ASL_IRQ_W-1:0] & csr_strb_mask[ASL_IRQ_W-1:0];
 
-  always @(*) begin
-    csr_irq_set = {ASL_IRQ_W{1'b0}};
-    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
-      csr_irq_set[ASL_IRQ_WB_DROP] = csr_irq_set[ASL_IRQ_WB_DROP]
-          | flt_events[lane*ASL_FEV_W+ASL_FEV_WB_DROP];
-      csr_irq_set[ASL_IRQ_SWEEP_OVR] = csr_irq_set[ASL_IRQ_SWEEP_OVR]
-          | flt_events[lane*ASL_FEV_W+ASL_FEV_SWEEP_OVR];
-      csr_irq_set[ASL_IRQ_FLT_PERR] = csr_irq_set[ASL_IRQ_FLT_PERR]
-          | flt_events[lane*ASL_FEV_W+ASL_FEV_PERR];
-    end
-    csr_irq_set[ASL_IRQ_CTB_PERR]    = |ctb_perr_count;
-    csr_irq_set[ASL_IRQ_CTB_DROP]    = |ctb_drop_count;
-    csr_irq_set[ASL_IRQ_SHIM_BAD]    = |fbrx_ev_bad;
-    csr_irq_set[ASL_IRQ_INIT_DONE]   = age_ev_init_done;
-    csr_irq_set[ASL_IRQ_COMMIT_DONE] = chg_ev_commit;
-    csr_irq_set[ASL_IRQ_SCRUB_OVR]   = ctb_ev_scrub_ovr;
-    csr_irq_set[ASL_IRQ_TL_PERR]     = |fbtx_ev_perr;
-    csr_irq_set[ASL_IRQ_TL_DROP]     = |ctb_tl_drop_count;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_irq_status_q <= {ASL_IRQ_W{1'b0}};
-      csr_irq_q        <= 1'b0;
-    end else begin
-      csr_irq_status_q <= (csr_irq_status_q & ~csr_irq_clear) | csr_irq_set;
-      csr_irq_q        <= |(csr_irq_status_q & csr_irq_enable_q);
-    end
-  end
+  asl_csr_stat #(
+      .ASL_CNT_W(ASL_CNT_W),
+      .CNT_IDX_W(CSR_CNT_IDX_W)
+  ) u_stat (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_cnt_clear     (csr_cnt_clear),
+      .csr_cnt_idx       (csr_cnt_idx),
+      .csr_cnt_rdata     (csr_cnt_rdata),
+      .csr_irq_clear     (csr_irq_clear),
+      .csr_irq_enable    (csr_irq_enable_q),
+      .csr_irq_status    (csr_irq_status),
+      .irq               (irq),
+      .age_ev_init_done  (age_ev_init_done),
+      .lane_events       (lane_events),
+      .lane_bytes        (lane_bytes),
+      .flt_events        (flt_events),
+      .flt_wr_count      (flt_wr_count),
+      .sel_tile_use      (sel_tile_use),
+      .sel_tile_rsv      (sel_tile_rsv),
+      .sel_rd_en_s9      (sel_rd_en_s9),
+      .ctb_perr_count    (ctb_perr_count),
+      .ctb_drop_count    (ctb_drop_count),
+      .ctb_ev_scrub_ovr  (ctb_ev_scrub_ovr),
+      .fbrx_ev_bad       (fbrx_ev_bad),
+      .fbrx_ev_arrival   (fbrx_ev_arrival),
+      .chg_ev_commit     (chg_ev_commit),
+      .chg_ev_commit_wait(chg_ev_commit_wait),
+      .fbtx_ev_pick      (fbtx_ev_pick),
+      .fbtx_ev_changed   (fbtx_ev_changed),
+      .fbtx_ev_refresh   (fbtx_ev_refresh),
+      .fbtx_ev_perr      (fbtx_ev_perr),
+      .ctb_tl_drop_count (ctb_tl_drop_count)
+  );
 
   // ---------------------------------------------------------------- read data
   wire [31:0] csr_build_value = {30'd0, ASL_FLOWLET != 0, ASL_CONG != 0};
@@ -758,7 +559,7 @@ module asl_csr (
       ASL_REG_AGE_PERIOD:  csr_rdata = {{(32 - ASL_AGE_PERIOD_W) {1'b0}}, csr_age_period_rd};
       ASL_REG_WIN_ADDR:    csr_rdata = {16'd0, csr_win_group_q, 2'd0, csr_win_quad_q};
       ASL_REG_COMMIT_STAT: csr_rdata = {16'd0, csr_commit_group_q, 7'd0, chg_commit_busy};
-      ASL_REG_IRQ_STATUS:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_status_q};
+      ASL_REG_IRQ_STATUS:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_status};
       ASL_REG_IRQ_ENABLE:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_enable_q};
       default:             csr_rdata = 32'd0;
     endcase
@@ -772,14 +573,13 @@ module asl_csr (
       if (csr_hit_speed[entry]) csr_rdata = csr_speed_rd[entry*32+:32];
     end
     if (csr_hit_gv) csr_rdata = chg_grp_valid[csr_gv_idx*32+:32];
-    if (csr_hit_cnt) csr_rdata = csr_cnt_rd[csr_cnt_idx];
+    if (csr_hit_cnt) csr_rdata = csr_cnt_rdata;
   end
 
   // ---------------------------------------------------------------- outputs
   assign pready           = csr_pready_q;
   assign prdata           = csr_prdata_q;
   assign pslverr          = csr_pslverr_q;
-  assign irq              = csr_irq_q;
   assign csr_cong_en_lane = csr_ctrl_lane;
   assign csr_leaf_id      = csr_leaf_q;
   assign csr_seed0        = csr_seed0_q;
