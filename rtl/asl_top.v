@@ -160,7 +160,6 @@ module asl_top (
   wire [ASL_LANES*ASL_FEV_W-1:0] flt_events;
   wire [ASL_LANES*ASL_FLT_WCNT_W-1:0] flt_wr_count;
 
-  wire [ASL_UPLINKS-1:0] chg_snap;
   wire [ASL_LANES-1:0] lane_mem_valid_s8;
   wire [ASL_LANES*ASL_GROUP_W-1:0] lane_group_s8;
   wire [ASL_LANES*ASL_SLOT_W-1:0] lane_slot_s8;
@@ -331,7 +330,6 @@ module asl_top (
       .rst_n            (rst_sync_n),
       .uplink_up        (uplink_up),
       .csr_admin_down   (csr_admin_down),
-      .chg_snap         (chg_snap),
       .lane_mem_valid_s8(lane_mem_valid_s8),
       .lane_group_s8    (lane_group_s8),
       .lane_slot_s8     (lane_slot_s8),
@@ -604,10 +602,6 @@ module asl_top (
       wire unused_clear = ^{age_clr_lane, age_clr_bank, age_clr_lane_row};
     end
   endgenerate
-
-  // Each lane registers its own snapshot, so the group tables' copy stays
-  // inside asl_chg.
-  wire unused_snap = ^chg_snap;
 
   // ---------------------------------------------------------------- feedback picks
   asl_fbtx #(

@@ -7,7 +7,6 @@ module asl_chg (
     rst_n,
     uplink_up,
     csr_admin_down,
-    chg_snap,
     lane_mem_valid_s8,
     lane_group_s8,
     lane_slot_s8,
@@ -44,7 +43,6 @@ module asl_chg (
   // status snapshot
   input wire [ASL_UPLINKS-1:0] uplink_up;
   input wire [ASL_UPLINKS-1:0] csr_admin_down;
-  output wire [ASL_UPLINKS-1:0] chg_snap;
 
   // lane member reads
   input wire [ASL_LANES-1:0] lane_mem_valid_s8;
@@ -96,8 +94,6 @@ module asl_chg (
     if (!rst_n) chg_snap_q <= {ASL_UPLINKS{1'b0}};
     else chg_snap_q <= uplink_up & ~csr_admin_down;
   end
-
-  assign chg_snap = chg_snap_q;
 
   // ---------------------------------------------------------------- shadow clear
   reg                   chg_clr_busy_q;

@@ -120,7 +120,8 @@ class Bench {
   std::deque<Change> pending_;
   std::deque<std::pair<uint64_t, Expect>> due_s10_[kLanes];
   std::deque<std::pair<uint64_t, Expect>> due_s15_[kLanes];
-  uint64_t snap_ = 0;
+  // uplink_up & ~ADMIN_DOWN as driven in each cycle, by cycle modulo 16
+  uint64_t status_[16] = {};
   uint64_t up_ = ~0ull;
   uint64_t admin_ = 0;
   uint64_t cycle_ = 0;
@@ -195,7 +196,7 @@ class Bench {
       for (uint64_t c = 0; c < 2; ++c) due_s10_[lane].push_back({c, Expect{}});
       for (uint64_t c = 0; c < 7; ++c) due_s15_[lane].push_back({c, Expect{}});
     }
-    snap_ = 0;
+    std::memset(status_, 0, sizeof(status_));
     cycle_ = 0;
     win_ = Window{};
     hold_ = false;
@@ -208,14 +209,19 @@ class Bench {
   }
 
   // ---------------------------------------------------------------- reference
+  // Status snapshot S of a descriptor whose member read is in this cycle
+  // (t+8): the status of cycle t+7. The flops hold zero out of reset.
+  uint64_t Snapshot() const { return cycle_ == 0 ? 0 : status_[(cycle_ - 1) % 16]; }
+
   Expect Predict(bool valid, int group, int slot, uint32_t dividend) const {
     Expect e;
     if (!valid || !valid_[group]) return e;
+    const uint64_t snap = Snapshot();
     e.ok = true;
     e.mask = members_[group];
-    e.live = snap_ & e.mask;
+    e.live = snap & e.mask;
     const int member = visible_[group][slot];
-    if ((snap_ >> member) & 1) {
+    if ((snap >> member) & 1) {
       e.kind = kKindHash;
       e.path = member;
       return e;
@@ -251,7 +257,6 @@ class Bench {
 
   // ---------------------------------------------------------------- output checks
   void CheckOutputs() {
-    if (dut_->chg_snap != snap_) Error("snapshot differs");
     if (bool(dut_->chg_ev_commit_wait) != wait_now_) Error("commit wait event differs");
     if (dut_->chg_ev_commit_wait) ++wait_events_;
 
@@ -607,6 +612,7 @@ class Bench {
     CommitIssue();
     DriveLanes();
     DriveStatus();
+    status_[cycle_ % 16] = up_ & ~admin_;
     dut_->eval();
 
     if (bool(dut_->chg_commit_busy) != cmt_.active) Error("commit busy differs");
@@ -617,7 +623,6 @@ class Bench {
 
     Edge();
     wait_now_ = wait_next_;
-    snap_ = up_ & ~admin_;
     ++cycle_;
     ++total_cycles_;
   }
