@@ -37,49 +37,70 @@ module asl_fbrx (
   output wire [ASL_LANES-1:0] fbrx_ev_arrival;
 
   // ---------------------------------------------------------------- arrival register
+  // The version check and the feedback valid bit are taken on the way in,
+  // so every output to the congestion tables leaves a flop directly.
   reg [ASL_LANES-1:0] fbrx_valid_q;
+  reg [ASL_LANES-1:0] fbrx_fb_valid_q;
+  reg [ASL_LANES-1:0] fbrx_bad_q;
+  reg [ASL_LANES-1:0] fbrx_version_ok;
+  reg [ASL_LANES-1:0] fbrx_fb_bit;
+  integer check_lane;
+
+  always @(*) begin
+    for (check_lane = 0; check_lane < ASL_LANES; check_lane = check_lane + 1) begin
+      fbrx_version_ok[check_lane] =
+          arr_shim[check_lane*ASL_SHIM_W+ASL_SHIM_VER_LSB+:ASL_SHIM_VER_W] == ASL_SHIM_VERSION;
+      fbrx_fb_bit[check_lane] = arr_shim[check_lane*ASL_SHIM_W+ASL_SHIM_FBV_BIT];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fbrx_valid_q <= {ASL_LANES{1'b0}};
+      fbrx_valid_q    <= {ASL_LANES{1'b0}};
+      fbrx_fb_valid_q <= {ASL_LANES{1'b0}};
+      fbrx_bad_q      <= {ASL_LANES{1'b0}};
     end else begin
-      fbrx_valid_q <= arr_valid;
+      fbrx_valid_q    <= arr_valid & fbrx_version_ok;
+      fbrx_fb_valid_q <= arr_valid & fbrx_version_ok & fbrx_fb_bit;
+      fbrx_bad_q      <= arr_valid & ~fbrx_version_ok;
     end
   end
+
+  assign fbrx_ev_bad     = fbrx_bad_q;
+  assign fbrx_ev_arrival = fbrx_valid_q;
+  assign fbrx_tl_valid   = fbrx_valid_q;
+  assign fbrx_fl_valid   = fbrx_fb_valid_q;
 
   // ---------------------------------------------------------------- field split
   genvar lane;
   generate
     for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
-      reg [ASL_SHIM_W-1:0] fbrx_shim_q;
+      reg [  ASL_LEAF_W-1:0] fbrx_leaf_q;
+      reg [ASL_UPLINK_W-1:0] fbrx_fb_tag_q;
+      reg [ASL_METRIC_W-1:0] fbrx_fb_metric_q;
+      reg [ASL_UPLINK_W-1:0] fbrx_path_tag_q;
+      reg [ASL_METRIC_W-1:0] fbrx_path_metric_q;
 
-      // Idle lanes hold their shim to save power.
+      // Idle lanes hold their fields to save power.
       always @(posedge clk) begin
-        if (arr_valid[lane]) fbrx_shim_q <= arr_shim[lane*ASL_SHIM_W+:ASL_SHIM_W];
+        if (arr_valid[lane]) begin
+          fbrx_leaf_q        <= arr_shim[lane*ASL_SHIM_W+ASL_SHIM_LEAF_LSB+:ASL_LEAF_W];
+          fbrx_fb_tag_q      <= arr_shim[lane*ASL_SHIM_W+ASL_SHIM_FTAG_LSB+:ASL_UPLINK_W];
+          fbrx_fb_metric_q   <= arr_shim[lane*ASL_SHIM_W+ASL_SHIM_FMET_LSB+:ASL_METRIC_W];
+          fbrx_path_tag_q    <= arr_shim[lane*ASL_SHIM_W+ASL_SHIM_PTAG_LSB+:ASL_UPLINK_W];
+          fbrx_path_metric_q <= arr_shim[lane*ASL_SHIM_W+ASL_SHIM_PCONG_LSB+:ASL_METRIC_W];
+        end
       end
 
-      wire [ASL_SHIM_W-1:0] fbrx_shim = fbrx_shim_q;
-      wire fbrx_version_ok = fbrx_shim[ASL_SHIM_VER_LSB+:ASL_SHIM_VER_W] == ASL_SHIM_VERSION;
-      wire fbrx_good = fbrx_valid_q[lane] & fbrx_version_ok;
-
-      assign fbrx_ev_bad[lane] = fbrx_valid_q[lane] & ~fbrx_version_ok;
-      assign fbrx_ev_arrival[lane] = fbrx_good;
-
       // feedback pair
-      assign fbrx_fl_valid[lane] = fbrx_good & fbrx_shim[ASL_SHIM_FBV_BIT];
-      assign fbrx_fl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W] = fbrx_shim[ASL_SHIM_LEAF_LSB+:ASL_LEAF_W];
-      assign fbrx_fl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W] =
-          fbrx_shim[ASL_SHIM_FTAG_LSB+:ASL_UPLINK_W];
-      assign fbrx_fl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W] =
-          fbrx_shim[ASL_SHIM_FMET_LSB+:ASL_METRIC_W];
+      assign fbrx_fl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W]       = fbrx_leaf_q;
+      assign fbrx_fl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W]    = fbrx_fb_tag_q;
+      assign fbrx_fl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W] = fbrx_fb_metric_q;
 
       // path pair
-      assign fbrx_tl_valid[lane] = fbrx_good;
-      assign fbrx_tl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W] = fbrx_shim[ASL_SHIM_LEAF_LSB+:ASL_LEAF_W];
-      assign fbrx_tl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W] =
-          fbrx_shim[ASL_SHIM_PTAG_LSB+:ASL_UPLINK_W];
-      assign fbrx_tl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W] =
-          fbrx_shim[ASL_SHIM_PCONG_LSB+:ASL_METRIC_W];
+      assign fbrx_tl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W]       = fbrx_leaf_q;
+      assign fbrx_tl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W]    = fbrx_path_tag_q;
+      assign fbrx_tl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W] = fbrx_path_metric_q;
     end
   endgenerate
 
