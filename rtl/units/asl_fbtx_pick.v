@@ -154,30 +154,43 @@ module asl_fbtx_pick #(
 
   wire [COUNT_W-1:0] pick_rank_wide = {1'b0, pick_rank};
   wire pick_own_hit = pick_rank_wide < pick_changes;
-  wire [COUNT_W-1:0] pick_own_last = pick_own_hit ? pick_rank_wide + 3'd1 : pick_changes;
   wire [COUNT_W-1:0] pick_end_last = (pick_group <= pick_changes) ? pick_group : pick_changes;
 
-  // The pointer plus the distance from position j, indexed by j + 1. These
-  // sums do not wait for the find.
+  // The pointer plus the distance from position j, indexed by j + 1. The
+  // base sums do not wait for the find, and the position is added for every
+  // j before the count of changed entries selects one sum.
   reg [TAG_W-1:0] pick_end_base[0:CHOICES-1];
-  reg [TAG_W-1:0] pick_end_pos[0:CHOICES-1];
+  reg [TAG_W-1:0] pick_end_sum[0:CHOICES-1];
   integer choice;
 
   always @(*) begin
     for (choice = 0; choice < CHOICES; choice = choice + 1) begin
       pick_end_base[choice] = pick_ptr + {{TAG_W - COUNT_W{1'b0}}, pick_group} -
           choice[TAG_W-1:0] + {{TAG_W - 1{1'b0}}, 1'b1};
-      pick_end_pos[choice] = (choice == 0) ? {TAG_W{1'b1}} : pick_pos[choice-1];
+      pick_end_sum[choice] = pick_end_base[choice] +
+          ((choice == 0) ? {TAG_W{1'b1}} : pick_pos[choice-1]);
     end
   end
 
-  assign pick_end = pick_end_base[pick_end_last] + pick_end_pos[pick_end_last];
+  assign pick_end = pick_end_sum[pick_end_last];
 
-  wire [TAG_W-1:0] pick_own_pos = (pick_own_last == 3'd0) ? {TAG_W{1'b1}} :
-      pick_pos[pick_own_last[RANK_W-1:0]-2'd1];
+  // Own entry, the same rule with rank in place of the group size. The hit
+  // sum and the miss sum of every count are formed beside the find.
+  reg [TAG_W-1:0] pick_miss_base[0:TAKES-1];
+  reg [TAG_W-1:0] pick_miss_sum [0:TAKES-1];
+
+  always @(*) begin
+    for (choice = 0; choice < TAKES; choice = choice + 1) begin
+      pick_miss_base[choice] = pick_ptr + {{TAG_W - COUNT_W{1'b0}}, pick_rank_wide} -
+          choice[TAG_W-1:0] + {{TAG_W - 1{1'b0}}, 1'b1};
+      pick_miss_sum[choice] = pick_miss_base[choice] +
+          ((choice == 0) ? {TAG_W{1'b1}} : pick_pos[choice-1]);
+    end
+  end
+
+  wire [TAG_W-1:0] pick_hit_sum = pick_ptr + pick_pos[pick_rank];
 
   assign pick_hit = pick_own_hit;
-  assign pick_tag = pick_ptr + {{TAG_W - COUNT_W{1'b0}}, pick_rank_wide} -
-      {{TAG_W - COUNT_W{1'b0}}, pick_own_last} + {{TAG_W - 1{1'b0}}, 1'b1} + pick_own_pos;
+  assign pick_tag = pick_own_hit ? pick_hit_sum : pick_miss_sum[pick_changes[RANK_W-1:0]];
 
 endmodule
