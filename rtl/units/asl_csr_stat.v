@@ -316,6 +316,7 @@ module asl_csr_stat (
     end
   end
 
+  // ---------------------------------------------------------------- outputs
   assign csr_cnt_rdata  = csr_cnt_rd[csr_cnt_idx];
   assign csr_irq_status = csr_irq_status_q;
   assign irq            = csr_irq_q;
