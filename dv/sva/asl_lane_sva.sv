@@ -144,7 +144,7 @@ bind asl_lane asl_lane_sva #(
     .clk              (clk),
     .rst_n            (rst_n),
     .desc_valid       (desc_valid),
-    .lane_valid_s3    (lane_valid_s3),
+    .lane_valid_s3    (lane_stage_valid[3]),
     .lane_valid_s8    (lane_valid_s8),
     .lane_valid_s15   (lane_valid_s15),
     .lane_tracked_s15 (lane_tracked_s15),

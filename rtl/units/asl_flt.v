@@ -7,9 +7,12 @@ module asl_flt (
     rst_n,
     lane_flt_valid_s3,
     lane_index_s3,
+    flt_entry_s7,
     flt_entry_s8,
     flt_dep_s8,
+    flt_entry_s14,
     flt_entry_s15,
+    flt_fwd_s15,
     lane_wr_en_s15,
     lane_wr_entry_s15,
     age_now_q,
@@ -37,14 +40,19 @@ module asl_flt (
   localparam FLIGHT = LAST - FIRST + 1;
   localparam DEP_LAST = 11;
   localparam OUT8 = 8;
+  localparam AHEAD8 = 7;
+  localparam AHEAD15 = 14;
 
   input wire clk;
   input wire rst_n;
   input wire lane_flt_valid_s3;
   input wire [ROW_W+ASL_FLT_BANK_W-1:0] lane_index_s3;
+  output wire [ASL_ENT_W-1:0] flt_entry_s7;
   output wire [ASL_ENT_W-1:0] flt_entry_s8;
   output wire flt_dep_s8;
+  output wire [ASL_ENT_W-1:0] flt_entry_s14;
   output wire [ASL_ENT_W-1:0] flt_entry_s15;
+  output wire flt_fwd_s15;
   input wire lane_wr_en_s15;
   input wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
   input wire [ASL_TS_W-1:0] age_now_q;
@@ -122,6 +130,27 @@ module asl_flt (
     if (flt_v_q[LAST]) flt_fwd_data_s15 <= lane_wr_entry_s15;
   end
 
+  // ---------------------------------------------------------------- look-ahead views
+  // The lane classifies against the entries of s8 and s15 a cycle early, so
+  // it needs the values that s8 and s15 load at the next edge. Their
+  // broadcast selects are registered from the s15 write enable, as above.
+  wire flt_ahead8_next = lane_wr_en_s15 & flt_v_q[LAST] & (flt_idx_q[AHEAD8-1] == flt_idx_q[LAST]);
+  wire flt_ahead15_next = lane_wr_en_s15 & flt_v_q[LAST]
+      & (flt_idx_q[AHEAD15-1] == flt_idx_q[LAST]);
+
+  reg flt_ahead8_sel;
+  reg flt_ahead15_sel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_ahead8_sel  <= 1'b0;
+      flt_ahead15_sel <= 1'b0;
+    end else begin
+      flt_ahead8_sel  <= flt_ahead8_next;
+      flt_ahead15_sel <= flt_ahead15_next;
+    end
+  end
+
   // broadcast hits, one per tracked stage
   reg [LAST:FIRST] flt_bc_hit;
 
@@ -172,10 +201,10 @@ module asl_flt (
     end
   end
 
+  // Loaded in every cycle and read only under flt_use_data_s4, to keep the
+  // lane's s3 valid off its enables.
   always @(posedge clk) begin
-    if (lane_flt_valid_s3) begin
-      flt_data_s4 <= flt_bc_s3 ? flt_wr_ent_s16 : flt_wb_ent_s3;
-    end
+    flt_data_s4 <= flt_bc_s3 ? flt_wr_ent_s16 : flt_wb_ent_s3;
   end
 
   // ---------------------------------------------------------------- dependence
@@ -367,9 +396,12 @@ module asl_flt (
     end
   end
 
+  assign flt_entry_s7 = flt_ahead8_sel ? flt_wr_ent_s16 : flt_st_q[AHEAD8];
   assign flt_entry_s8 = flt_st_q[OUT8];
   assign flt_dep_s8 = flt_dep_q[OUT8];
+  assign flt_entry_s14 = flt_ahead15_sel ? flt_wr_ent_s16 : flt_st_q[AHEAD15];
   assign flt_entry_s15 = flt_fwd_sel_s15 ? flt_fwd_ent_s15 : flt_st_q[LAST];
+  assign flt_fwd_s15 = flt_fwd_sel_s15;
 
   // ---------------------------------------------------------------- events
   // The bank write enables are registered as they are and counted after the

@@ -23,9 +23,12 @@ module asl_lane (
     csr_admin_down,
     lane_flt_valid_s3,
     lane_index_s3,
+    flt_entry_s7,
     flt_entry_s8,
     flt_dep_s8,
+    flt_entry_s14,
     flt_entry_s15,
+    flt_fwd_s15,
     lane_wr_en_s15,
     lane_wr_entry_s15,
     lane_mem_valid_s8,
@@ -82,9 +85,12 @@ module asl_lane (
   // flowlet store
   output wire lane_flt_valid_s3;
   output wire [ASL_FLT_INDEX_W-1:0] lane_index_s3;
+  input wire [ASL_ENT_W-1:0] flt_entry_s7;
   input wire [ASL_ENT_W-1:0] flt_entry_s8;
   input wire flt_dep_s8;
+  input wire [ASL_ENT_W-1:0] flt_entry_s14;
   input wire [ASL_ENT_W-1:0] flt_entry_s15;
+  input wire flt_fwd_s15;
   output wire lane_wr_en_s15;
   output wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
 
@@ -122,9 +128,30 @@ module asl_lane (
     else lane_stage_valid <= {lane_stage_valid[ASL_LATENCY-1:1], desc_valid};
   end
 
-  wire lane_valid_s3 = lane_stage_valid[3];
+  wire lane_valid_s7 = lane_stage_valid[7];
   wire lane_valid_s8 = lane_stage_valid[8];
+  wire lane_valid_s14 = lane_stage_valid[14];
   wire lane_valid_s15 = lane_stage_valid[15];
+
+  // ---------------------------------------------------------------- freshness
+  // An entry is fresh when its timestamp lies in the window now - gap to
+  // now, taken mod 4096. The window's low end and whether it wraps past 0
+  // are worked out in s2 and s3, so each test is two compares of the entry's
+  // timestamp and no subtract.
+  function lane_fresh;
+    input valid;
+    input [ASL_TS_W-1:0] now;
+    input [ASL_TS_W-1:0] low;
+    input wrap;
+    input [ASL_TS_W-1:0] ts;
+    reg above;
+    reg below;
+    begin
+      above = ts >= low;
+      below = ts <= now;
+      lane_fresh = valid & (wrap ? above | below : above & below);
+    end
+  endfunction
 
   // ---------------------------------------------------------------- status snapshot
   // The lane keeps its own copy of the snapshot, loaded in the same cycle as
@@ -171,34 +198,87 @@ module asl_lane (
   assign lane_key_s1   = lane_key_q;
 
   // ---------------------------------------------------------------- stages s1 to s3
-  localparam LANE_EARLY_W = ASL_GROUP_W + ASL_LEAF_W + ASL_LEN_W + 2 * ASL_TS_W + 3;
+  // The window's low end is now - gap, split over two stages at bit 6 to
+  // keep each borrow chain short. The borrow out of the top half is the
+  // wrap flag.
+  localparam LANE_HALF_W = ASL_TS_W / 2;
+  localparam LANE_FIRST_W = ASL_GROUP_W + ASL_LEAF_W + ASL_LEN_W + ASL_TS_W + ASL_TS_W + 1 + 3;
+  localparam LANE_EARLY_W = ASL_GROUP_W + ASL_LEAF_W + ASL_LEN_W + 2 * ASL_TS_W + 1 + 3;
 
-  wire [LANE_EARLY_W-1:0] lane_early_s1 = {
+  wire [LANE_HALF_W:0] lane_low_lo_s1 = {1'b0, lane_ts_s1[LANE_HALF_W-1:0]}
+      - {1'b0, lane_gap_s1[LANE_HALF_W-1:0]};
+
+  wire [LANE_FIRST_W-1:0] lane_first_s1 = {
     lane_group_s1,
     lane_leaf_s1,
     lane_len_s1,
     lane_ts_s1,
-    lane_gap_s1,
+    lane_gap_s1[ASL_TS_W-1:LANE_HALF_W],
+    lane_low_lo_s1,
     lane_tracked_s1,
     lane_window_s1,
     lane_cong_s1
+  };
+  wire [LANE_FIRST_W-1:0] lane_first_s2;
+
+  asl_lane_delay #(
+      .WIDTH (LANE_FIRST_W),
+      .STAGES(1)
+  ) u_delay_s2 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[1]),
+      .data_in (lane_first_s1),
+      .data_out(lane_first_s2)
+  );
+
+  wire [ASL_GROUP_W+ASL_LEAF_W+ASL_LEN_W-1:0] lane_fields_s2;
+  wire [ASL_TS_W-1:0] lane_ts_s2;
+  wire [ASL_TS_W-LANE_HALF_W-1:0] lane_gap_hi_s2;
+  wire [LANE_HALF_W:0] lane_low_lo_s2;
+  wire [2:0] lane_flags_s2;
+
+  assign {lane_fields_s2, lane_ts_s2, lane_gap_hi_s2, lane_low_lo_s2, lane_flags_s2} = lane_first_s2;
+
+  wire [ASL_TS_W-LANE_HALF_W:0] lane_low_hi_s2 = {1'b0, lane_ts_s2[ASL_TS_W-1:LANE_HALF_W]}
+      - {1'b0, lane_gap_hi_s2} - {{(ASL_TS_W - LANE_HALF_W) {1'b0}}, lane_low_lo_s2[LANE_HALF_W]};
+
+  wire [LANE_EARLY_W-1:0] lane_early_s2 = {
+    lane_fields_s2,
+    lane_ts_s2,
+    lane_low_hi_s2[ASL_TS_W-LANE_HALF_W-1:0],
+    lane_low_lo_s2[LANE_HALF_W-1:0],
+    lane_low_hi_s2[ASL_TS_W-LANE_HALF_W],
+    lane_flags_s2
   };
   wire [LANE_EARLY_W-1:0] lane_early_s3;
 
   asl_lane_delay #(
       .WIDTH (LANE_EARLY_W),
-      .STAGES(2)
+      .STAGES(1)
   ) u_delay_s3 (
       .clk     (clk),
-      .stage_en(lane_stage_valid[2:1]),
-      .data_in (lane_early_s1),
+      .stage_en(lane_stage_valid[2]),
+      .data_in (lane_early_s2),
       .data_out(lane_early_s3)
   );
 
   // ---------------------------------------------------------------- stage s3
-  wire lane_tracked_s3 = lane_early_s3[2];
+  // The flowlet unit's lookup valid has flops of its own, so the stage valid
+  // that loads the lane's delay line does not also drive the flowlet unit.
+  reg lane_flt_valid_s2;
+  reg lane_flt_valid_q;
 
-  assign lane_flt_valid_s3 = lane_valid_s3 & lane_tracked_s3;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_flt_valid_s2 <= 1'b0;
+      lane_flt_valid_q  <= 1'b0;
+    end else begin
+      lane_flt_valid_s2 <= lane_stage_valid[1] & lane_tracked_s1;
+      lane_flt_valid_q  <= lane_flt_valid_s2;
+    end
+  end
+
+  assign lane_flt_valid_s3 = lane_flt_valid_q;
   assign lane_index_s3     = hash_h0_s3[ASL_FLT_INDEX_W-1:0];
 
   wire [ASL_FLT_TAG_W-1:0] lane_tag_s3 = hash_h0_s3[ASL_H0_TAG_LSB+:ASL_FLT_TAG_W];
@@ -209,23 +289,64 @@ module asl_lane (
   localparam LANE_MID_W = LANE_EARLY_W + ASL_FLT_TAG_W + ASL_SLOT_W + ASL_DIV_W;
 
   wire [LANE_MID_W-1:0] lane_mid_s3 = {lane_early_s3, lane_tag_s3, lane_slot_s3, lane_div_s3};
+  wire [LANE_MID_W-1:0] lane_mid_s7;
   wire [LANE_MID_W-1:0] lane_mid_s8;
 
   asl_lane_delay #(
       .WIDTH (LANE_MID_W),
-      .STAGES(5)
+      .STAGES(4)
+  ) u_delay_s7 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[6:3]),
+      .data_in (lane_mid_s3),
+      .data_out(lane_mid_s7)
+  );
+
+  asl_lane_delay #(
+      .WIDTH (LANE_MID_W),
+      .STAGES(1)
   ) u_delay_s8 (
       .clk     (clk),
-      .stage_en(lane_stage_valid[7:3]),
-      .data_in (lane_mid_s3),
+      .stage_en(lane_stage_valid[7]),
+      .data_in (lane_mid_s7),
       .data_out(lane_mid_s8)
   );
+
+  // ---------------------------------------------------------------- stage s7 early compares
+  // Freshness and tag are compared against the entry that s8 loads at the
+  // next edge, so the t+8 class starts from flops.
+  localparam LANE_TAG_LSB = ASL_SLOT_W + ASL_DIV_W;
+  localparam LANE_WRAP_BIT = LANE_TAG_LSB + ASL_FLT_TAG_W + 3;
+  localparam LANE_LOW_LSB = LANE_WRAP_BIT + 1;
+  localparam LANE_TS_LSB = LANE_LOW_LSB + ASL_TS_W;
+
+  wire [ASL_TS_W-1:0] lane_ts_s7 = lane_mid_s7[LANE_TS_LSB+:ASL_TS_W];
+  wire [ASL_TS_W-1:0] lane_low_s7 = lane_mid_s7[LANE_LOW_LSB+:ASL_TS_W];
+  wire lane_wrap_s7 = lane_mid_s7[LANE_WRAP_BIT];
+  wire [ASL_FLT_TAG_W-1:0] lane_tag_s7 = lane_mid_s7[LANE_TAG_LSB+:ASL_FLT_TAG_W];
+
+  reg lane_fresh_s8;
+  reg lane_tag_hit_s8;
+
+  always @(posedge clk) begin
+    if (lane_valid_s7) begin
+      lane_fresh_s8 <= lane_fresh(
+          flt_entry_s7[ASL_ENT_VALID_BIT],
+          lane_ts_s7,
+          lane_low_s7,
+          lane_wrap_s7,
+          flt_entry_s7[ASL_ENT_TS_LSB+:ASL_TS_W]
+      );
+      lane_tag_hit_s8 <= flt_entry_s7[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s7;
+    end
+  end
 
   wire [ASL_GROUP_W-1:0] lane_grp_s8;
   wire [ASL_LEAF_W-1:0] lane_dest_s8;
   wire [ASL_LEN_W-1:0] lane_len_s8;
   wire [ASL_TS_W-1:0] lane_ts_s8;
-  wire [ASL_TS_W-1:0] lane_gap_s8;
+  wire [ASL_TS_W-1:0] lane_low_s8;
+  wire lane_wrap_s8;
   wire lane_tracked_s8;
   wire lane_window_s8;
   wire lane_cong_s8;
@@ -236,7 +357,8 @@ module asl_lane (
     lane_dest_s8,
     lane_len_s8,
     lane_ts_s8,
-    lane_gap_s8,
+    lane_low_s8,
+    lane_wrap_s8,
     lane_tracked_s8,
     lane_window_s8,
     lane_cong_s8,
@@ -250,15 +372,9 @@ module asl_lane (
   assign lane_group_s8 = lane_grp_s8;
 
   // early class against the entry of s8, without the member check
-  wire lane_e8_valid = flt_entry_s8[ASL_ENT_VALID_BIT];
   wire lane_e8_contended = flt_entry_s8[ASL_ENT_CON_BIT];
-  wire [ASL_TS_W-1:0] lane_e8_ts = flt_entry_s8[ASL_ENT_TS_LSB+:ASL_TS_W];
   wire [ASL_UPLINK_W-1:0] lane_e8_path = flt_entry_s8[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
-  wire [ASL_FLT_TAG_W-1:0] lane_e8_tag = flt_entry_s8[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W];
 
-  wire [ASL_TS_W-1:0] lane_age_s8 = lane_ts_s8 - lane_e8_ts;
-  wire lane_fresh_s8 = lane_e8_valid & (lane_age_s8 <= lane_gap_s8);
-  wire lane_tag_hit_s8 = lane_e8_tag == lane_tag_s8;
   wire lane_path_up_s8 = lane_snap_q[lane_e8_path];
   wire lane_early_start_s8 = ~lane_fresh_s8 | (lane_tag_hit_s8 & ~lane_path_up_s8);
 
@@ -300,50 +416,126 @@ module asl_lane (
   );
 
   // ---------------------------------------------------------------- stages s8 to s15
-  localparam LANE_LATE_W = ASL_LEN_W + 2 * ASL_TS_W + ASL_FLT_TAG_W + 1;
+  localparam LANE_LATE_W = ASL_LEN_W + 2 * ASL_TS_W + 1 + ASL_FLT_TAG_W + 1;
 
   wire [LANE_LATE_W-1:0] lane_late_s8 = {
-    lane_len_s8, lane_ts_s8, lane_gap_s8, lane_tag_s8, lane_tracked_s8
+    lane_len_s8, lane_ts_s8, lane_low_s8, lane_wrap_s8, lane_tag_s8, lane_tracked_s8
   };
-  wire [LANE_LATE_W-1:0] lane_late_s15;
+  wire [LANE_LATE_W-1:0] lane_late_s14;
 
   asl_lane_delay #(
       .WIDTH (LANE_LATE_W),
-      .STAGES(7)
+      .STAGES(6)
+  ) u_delay_s14 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[13:8]),
+      .data_in (lane_late_s8),
+      .data_out(lane_late_s14)
+  );
+
+  wire [ASL_LEN_W-1:0] lane_len_s14;
+  wire [ASL_TS_W-1:0] lane_ts_s14;
+  wire [ASL_TS_W-1:0] lane_low_s14;
+  wire lane_wrap_s14;
+  wire [ASL_FLT_TAG_W-1:0] lane_tag_s14;
+  wire lane_tracked_s14;
+
+  assign {
+    lane_len_s14, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_tag_s14, lane_tracked_s14
+  } = lane_late_s14;
+
+  // the window is last used in s14
+  localparam LANE_LAST_W = LANE_LATE_W - ASL_TS_W - 1;
+
+  wire [LANE_LAST_W-1:0] lane_last_s14 = {
+    lane_len_s14, lane_ts_s14, lane_tag_s14, lane_tracked_s14
+  };
+  wire [LANE_LAST_W-1:0] lane_last_s15;
+
+  asl_lane_delay #(
+      .WIDTH (LANE_LAST_W),
+      .STAGES(1)
   ) u_delay_s15 (
       .clk     (clk),
-      .stage_en(lane_stage_valid[14:8]),
-      .data_in (lane_late_s8),
-      .data_out(lane_late_s15)
+      .stage_en(lane_stage_valid[14]),
+      .data_in (lane_last_s14),
+      .data_out(lane_last_s15)
   );
 
   wire [ASL_LEN_W-1:0] lane_len_s15;
   wire [ASL_TS_W-1:0] lane_ts_s15;
-  wire [ASL_TS_W-1:0] lane_gap_s15;
   wire [ASL_FLT_TAG_W-1:0] lane_tag_s15;
   wire lane_tracked_s15;
 
-  assign {lane_len_s15, lane_ts_s15, lane_gap_s15, lane_tag_s15, lane_tracked_s15} = lane_late_s15;
+  assign {lane_len_s15, lane_ts_s15, lane_tag_s15, lane_tracked_s15} = lane_last_s15;
 
   wire lane_granted_s15 = lane_tile_s15[1];
   wire lane_tile_ovf_s15 = lane_tile_s15[0];
 
-  // ---------------------------------------------------------------- stage s15 class
-  wire lane_e15_valid = flt_entry_s15[ASL_ENT_VALID_BIT];
+  // ---------------------------------------------------------------- stage s15 entry
   wire lane_e15_contended = flt_entry_s15[ASL_ENT_CON_BIT];
   wire [ASL_TS_W-1:0] lane_e15_ts = flt_entry_s15[ASL_ENT_TS_LSB+:ASL_TS_W];
   wire [ASL_UPLINK_W-1:0] lane_e15_path = flt_entry_s15[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
   wire [ASL_FLT_TAG_W-1:0] lane_e15_tag = flt_entry_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W];
 
-  wire [ASL_TS_W-1:0] lane_age_s15 = lane_ts_s15 - lane_e15_ts;
-  wire lane_fresh_s15 = lane_e15_valid & (lane_age_s15 <= lane_gap_s15);
-  wire lane_tag_hit_s15 = lane_e15_tag == lane_tag_s15;
+  // ---------------------------------------------------------------- stage s14 compares
+  // The s15 entry is either the one s15 loads from the flowlet unit or the
+  // write of the descriptor ahead, forwarded. Freshness, tag and timestamp
+  // are compared against both a cycle early and chosen in s15 by the
+  // forward select, so the one-cycle write loop holds no subtract.
+  //
+  // The forwarded write holds T and the tag of the descriptor ahead after a
+  // start or a hit, and its entry's own fields after a collision. It is
+  // always valid, because a hit and a collision both need a fresh entry.
+  wire lane_hit_s15;
+  wire lane_start_s15;
+  wire lane_own_s15 = lane_start_s15 | lane_hit_s15;
+
+  wire lane_fresh_st_s14 = lane_fresh(
+      flt_entry_s14[ASL_ENT_VALID_BIT],
+      lane_ts_s14,
+      lane_low_s14,
+      lane_wrap_s14,
+      flt_entry_s14[ASL_ENT_TS_LSB+:ASL_TS_W]
+  );
+  wire lane_tag_st_s14 = flt_entry_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
+  wire lane_new_st_s14 = flt_entry_s14[ASL_ENT_TS_LSB+:ASL_TS_W] != lane_ts_s14;
+
+  wire lane_fresh_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_ts_s15);
+  wire lane_fresh_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e15_ts);
+  wire lane_tag_own_s14 = lane_tag_s15 == lane_tag_s14;
+  wire lane_tag_old_s14 = lane_e15_tag == lane_tag_s14;
+  wire lane_new_own_s14 = lane_ts_s15 != lane_ts_s14;
+  wire lane_new_old_s14 = lane_e15_ts != lane_ts_s14;
+
+  reg lane_fresh_st_s15;
+  reg lane_tag_st_s15;
+  reg lane_new_st_s15;
+  reg lane_fresh_fw_s15;
+  reg lane_tag_fw_s15;
+  reg lane_new_fw_s15;
+
+  always @(posedge clk) begin
+    if (lane_valid_s14) begin
+      lane_fresh_st_s15 <= lane_fresh_st_s14;
+      lane_tag_st_s15   <= lane_tag_st_s14;
+      lane_new_st_s15   <= lane_new_st_s14;
+      lane_fresh_fw_s15 <= lane_own_s15 ? lane_fresh_own_s14 : lane_fresh_old_s14;
+      lane_tag_fw_s15   <= lane_own_s15 ? lane_tag_own_s14 : lane_tag_old_s14;
+      lane_new_fw_s15   <= lane_own_s15 ? lane_new_own_s14 : lane_new_old_s14;
+    end
+  end
+
+  // ---------------------------------------------------------------- stage s15 class
+  wire lane_fresh_s15 = flt_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
+  wire lane_tag_hit_s15 = flt_fwd_s15 ? lane_tag_fw_s15 : lane_tag_st_s15;
+  wire lane_ts_new_s15 = flt_fwd_s15 ? lane_new_fw_s15 : lane_new_st_s15;
   wire lane_member_s15 = chg_mask_s15[lane_e15_path];
   wire lane_path_live_s15 = chg_live_s15[lane_e15_path];
 
-  wire lane_hit_s15 = lane_fresh_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
+  assign lane_hit_s15 = lane_fresh_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
   wire lane_collision_s15 = lane_fresh_s15 & (~lane_tag_hit_s15 | ~lane_member_s15);
-  wire lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;
+  assign lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;
 
   // ---------------------------------------------------------------- stage s15 decision
   wire lane_hash_none_s15 = chg_hash_kind_s15 == ASL_KIND_NOPATH;
@@ -371,14 +563,17 @@ module asl_lane (
   end
 
   // ---------------------------------------------------------------- stage s15 write
+  // The no-path rule is applied per class rather than through the kind, so
+  // the decision mux stays out of the write enable.
   wire lane_classed_s15 = lane_valid_s15 & lane_tracked_s15 & chg_grp_ok_s15;
-  wire lane_wr_allowed_s15 = lane_classed_s15 & (lane_kind_s15 != ASL_KIND_NOPATH);
+  wire lane_hash_ok_s15 = ~lane_hash_none_s15;
 
-  wire lane_wr_hit_s15 = lane_hit_s15 & (lane_e15_ts != lane_ts_s15);
-  wire lane_wr_collision_s15 = lane_collision_s15 & ~lane_e15_contended;
+  wire lane_wr_hit_s15 = lane_hit_s15 & lane_ts_new_s15;
+  wire lane_wr_collision_s15 = lane_collision_s15 & ~lane_e15_contended & lane_hash_ok_s15;
+  wire lane_wr_start_s15 = lane_start_s15 & ((lane_granted_s15 & sel_found_s15) | lane_hash_ok_s15);
 
-  assign lane_wr_en_s15 = lane_wr_allowed_s15
-      & (lane_wr_hit_s15 | lane_wr_collision_s15 | lane_start_s15);
+  assign lane_wr_en_s15 = lane_classed_s15
+      & (lane_wr_hit_s15 | lane_wr_collision_s15 | lane_wr_start_s15);
 
   reg [ASL_ENT_DATA_W-1:0] lane_entry_s15;
 
