@@ -29,7 +29,11 @@ module asl_flt_sva (
     flt_wr_data_s16,
     flt_fl_idx,
     flt_perr_s4,
-    flt_rd_s4
+    flt_rd_s4,
+    flt_entry_s7,
+    flt_entry_s8,
+    flt_entry_s14,
+    flt_st_s15
 );
 
   `include "asl_defs.vh"
@@ -68,6 +72,10 @@ module asl_flt_sva (
   input logic [FLIGHT*IDX_W-1:0] flt_fl_idx;
   input logic flt_perr_s4;
   input logic flt_rd_s4;
+  input logic [ASL_ENT_W-1:0] flt_entry_s7;
+  input logic [ASL_ENT_W-1:0] flt_entry_s8;
+  input logic [ASL_ENT_W-1:0] flt_entry_s14;
+  input logic [ASL_ENT_W-1:0] flt_st_s15;
 
   // ---------------------------------------------------------------- helpers
   function automatic logic wb_dup();
@@ -109,6 +117,17 @@ module asl_flt_sva (
   a_fwd_data_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_fwd_sel_s15 |-> flt_fwd_data_s15 == flt_wr_data_s16);
+
+  // The look-ahead views are what s8 and s15 load at the next edge.
+  a_ahead_s7 :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_v_q[7] |=> flt_entry_s8 == $past(
+      flt_entry_s7
+  ));
+
+  a_ahead_s14 :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_v_q[14] |=> flt_st_s15 == $past(
+      flt_entry_s14
+  ));
 
   a_write_is_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) lane_wr_en_s15 |-> flt_v_q[FLIGHT+3]);
@@ -189,5 +208,9 @@ bind asl_flt asl_flt_sva #(
     .flt_wr_idx_s16   (flt_wr_idx_s16),
     .flt_fl_idx       (flt_fl_idx),
     .flt_perr_s4      (flt_perr_s4),
-    .flt_rd_s4        (flt_rd_s4)
+    .flt_rd_s4        (flt_rd_s4),
+    .flt_entry_s7     (flt_entry_s7),
+    .flt_entry_s8     (flt_entry_s8),
+    .flt_entry_s14    (flt_entry_s14),
+    .flt_st_s15       (flt_st_q[LAST])
 );

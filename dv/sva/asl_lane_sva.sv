@@ -13,6 +13,20 @@ module asl_lane_sva #(
     input logic        lane_valid_s8,
     input logic        lane_valid_s15,
     input logic        lane_tracked_s15,
+    input logic        lane_tracked_s8,
+    input logic [11:0] lane_ts_s8,
+    input logic [11:0] lane_low_s8,
+    input logic [16:0] lane_tag_s8,
+    input logic [38:0] flt_entry_s8,
+    input logic        lane_fresh_s8,
+    input logic        lane_tag_hit_s8,
+    input logic [11:0] lane_ts_s15,
+    input logic [11:0] lane_low_s14,
+    input logic [16:0] lane_tag_s15,
+    input logic [38:0] flt_entry_s15,
+    input logic        lane_fresh_s15,
+    input logic        lane_tag_hit_s15,
+    input logic        lane_ts_new_s15,
     input logic        lane_granted_s15,
     input logic        lane_flt_valid_s3,
     input logic        lane_mem_valid_s8,
@@ -86,6 +100,45 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sel_found_s15 |-> lane_valid_s15 && lane_granted_s15);
 
+  // ---------------------------------------------------------------- early compares
+  // The class bits worked out a cycle ahead match the rule of section 5.3
+  // applied to the entry the stage holds. The gap is recovered from the
+  // window's low end.
+  function automatic logic fresh(input logic [38:0] ent, input logic [11:0] now,
+                                 input logic [11:0] low);
+    logic [11:0] age, gap;
+    age = now - ent[ASL_ENT_TS_LSB+:ASL_TS_W];
+    gap = now - low;
+    return ent[ASL_ENT_VALID_BIT] && age <= gap;
+  endfunction
+
+  a_fresh_s8 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s8 && lane_tracked_s8 |-> lane_fresh_s8 == fresh(
+      flt_entry_s8, lane_ts_s8, lane_low_s8
+  ));
+
+  a_tag_s8 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s8 && lane_tracked_s8 |->
+      lane_tag_hit_s8 == (flt_entry_s8[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s8));
+
+  a_fresh_s15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && lane_tracked_s15 |-> lane_fresh_s15 == fresh(
+      flt_entry_s15, lane_ts_s15, $past(lane_low_s14)
+  ));
+
+  a_tag_s15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && lane_tracked_s15 |->
+      lane_tag_hit_s15 == (flt_entry_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s15));
+
+  a_ts_new_s15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && lane_tracked_s15 |->
+      lane_ts_new_s15 == (flt_entry_s15[ASL_ENT_TS_LSB+:ASL_TS_W] != lane_ts_s15));
+
   // ---------------------------------------------------------------- flowlet writes
   a_write_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,6 +201,20 @@ bind asl_lane asl_lane_sva #(
     .lane_valid_s8    (lane_valid_s8),
     .lane_valid_s15   (lane_valid_s15),
     .lane_tracked_s15 (lane_tracked_s15),
+    .lane_tracked_s8  (lane_tracked_s8),
+    .lane_ts_s8       (lane_ts_s8),
+    .lane_low_s8      (lane_low_s8),
+    .lane_tag_s8      (lane_tag_s8),
+    .flt_entry_s8     (flt_entry_s8),
+    .lane_fresh_s8    (lane_fresh_s8),
+    .lane_tag_hit_s8  (lane_tag_hit_s8),
+    .lane_ts_s15      (lane_ts_s15),
+    .lane_low_s14     (lane_low_s14),
+    .lane_tag_s15     (lane_tag_s15),
+    .flt_entry_s15    (flt_entry_s15),
+    .lane_fresh_s15   (lane_fresh_s15),
+    .lane_tag_hit_s15 (lane_tag_hit_s15),
+    .lane_ts_new_s15  (lane_ts_new_s15),
     .lane_granted_s15 (lane_granted_s15),
     .lane_flt_valid_s3(lane_flt_valid_s3),
     .lane_mem_valid_s8(lane_mem_valid_s8),

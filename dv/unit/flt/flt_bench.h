@@ -44,7 +44,8 @@ inline uint64_t swept(uint64_t ent) { return with_parity(ent & ~(1ull << kValidB
 
 // ---------------------------------------------------------------- bench core
 // One lane into the store, checked against an in-order model: lookups at s3,
-// entries out at s8 and s15, the stand-in write at s15 broadcast a cycle later.
+// entries out at s8 and s15 and their look-ahead views at s7 and s14, the
+// stand-in write at s15 broadcast a cycle later.
 class FltBench {
  public:
   FltBench(uint32_t seed, int entries) : rng_(seed) {
@@ -171,6 +172,8 @@ class FltBench {
     }
 
     // broadcast of the write decided last cycle
+    bool fwd_v = bc_v_;
+    uint32_t fwd_idx = bc_idx_;
     if (bc_v_) {
       model_[bc_idx_] = bc_ent_;
       wtime_[bc_idx_] = bc_time_;
@@ -180,11 +183,19 @@ class FltBench {
     }
     bc_v_ = false;
 
+    // look-ahead views, the entries that s8 and s15 load at this edge
+    const Desc& d7 = pipe_[(cycle_ - 4) & 31];
+    if (d7.v) check("flt_entry_s7", d7.idx, dut_->flt_entry_s7, d7.must_sweep);
+    const Desc& d14 = pipe_[(cycle_ - 11) & 31];
+    if (d14.v) check("flt_entry_s14", d14.idx, dut_->flt_entry_s14, d14.must_sweep);
+
     // s15 output and the stand-in write decision
     const Desc& d15 = pipe_[(cycle_ - 12) & 31];
     dut_->lane_wr_en_s15 = 0;
     if (d15.v) {
       uint64_t got = dut_->flt_entry_s15;
+      bool fwd_want = fwd_v && fwd_idx == d15.idx;
+      if (dut_->flt_fwd_s15 != fwd_want) error("flt_fwd_s15", d15.idx, dut_->flt_fwd_s15, fwd_want);
       check("flt_entry_s15", d15.idx, got, d15.must_sweep);
       if (write_now(d15)) {
         uint64_t data = got & kDataMask;
