@@ -1,5 +1,5 @@
 # ============================================================================
-# unit.mk : flowlet store unit test
+# unit.mk : flowlet store and lane unit tests
 # ============================================================================
 
 FLT_DIR  := $(BUILD)/flt
@@ -43,3 +43,24 @@ $(FLT_SWEEP_BIN): $(FLT_SWEEP_DEPS)
 test-flt_sweep: $(FLT_SWEEP_BIN)
 	@dv/scripts/run_test.sh $(BUILD)/results flt_sweep 180 $(FLT_SWEEP_BIN) \
 	  +verilator+rand+reset+2 +verilator+seed+23 +seed=23
+
+# ---------------------------------------------------------------- lane with its store
+LANE_FLT_DIR  := $(BUILD)/lane_flt
+LANE_FLT_BIN  := $(LANE_FLT_DIR)/Vasl_lane_flt_pair
+LANE_FLT_RTL  := $(FLT_RTL) $(shell cat rtl/units/asl_lane.f)
+LANE_FLT_DEPS := $(LANE_FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/sva/asl_lane_sva.sv \
+                 dv/unit/flt/asl_lane_flt_pair.sv dv/unit/flt/tb_lane_flt.cpp
+
+UNIT_TESTS += test-lane_flt
+.PHONY: test-lane_flt
+
+$(LANE_FLT_BIN): $(LANE_FLT_DEPS)
+	@mkdir -p $(LANE_FLT_DIR)
+	$(VERILATOR) $(VFLAGS) --Mdir $(LANE_FLT_DIR) --top-module asl_lane_flt_pair -o Vasl_lane_flt_pair \
+	  $(LANE_FLT_RTL) dv/sva/asl_flt_sva.sv dv/sva/asl_lane_sva.sv dv/unit/flt/asl_lane_flt_pair.sv \
+	  dv/unit/flt/tb_lane_flt.cpp >$(LANE_FLT_DIR)/build.log 2>&1 \
+	  || { cat $(LANE_FLT_DIR)/build.log; exit 1; }
+
+test-lane_flt: $(LANE_FLT_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results lane_flt 300 $(LANE_FLT_BIN) \
+	  +verilator+rand+reset+2 +verilator+seed+29 +seed=29
