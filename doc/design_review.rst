@@ -381,3 +381,74 @@ checked and found consistent.
      - Test only. The T3 window should start at W+1 less the arbitration
        cycle. No design change.
      - ``top_t3`` (passes, the boundary cycle is not exercised)
+
+6 Lane class timing
+===================
+
+The lane now makes its freshness, tag and timestamp compares one cycle
+early, against views of the flowlet store that give the value a stage
+register will load at the next edge (``flt_entry_s7`` and
+``flt_entry_s14``), and tests freshness against a window low end T-G and a
+wrap flag formed over t+1 and t+2. Each restructured stage was worked
+through cycle by cycle with the cases in the table below, and each case was
+shown to fail on a scratch copy with the stage moved by one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A packet one cycle behind a packet of the same index that writes the
+       entry. Its freshness, tag and timestamp compares are made in t+14,
+       against the entry that s15 loads next and against the first
+       packet's write, and one of them is picked in t+15. Taken one cycle
+       late, the second packet is classified against the entry before the
+       write, so a refresh reads as a start or a collision and the flow can
+       move.
+     - high
+     - The flowlet unit gives the value s15 loads at the next edge, with a
+       broadcast select registered from the s15 write enable, and the
+       forward select ``flt_fwd_s15``. The forwarded candidate takes T and
+       the tag of the packet ahead after a start or a hit, and the entry's
+       own fields after a collision. The no-path rule enters the write
+       enable per class.
+     - ``lane_flt`` (classes, decisions and events against a cycle model,
+       ``a_fresh_s15``, ``a_tag_s15``, ``a_ts_new_s15``), ``flt_unit``
+       (``flt_entry_s14`` and ``flt_fwd_s15`` in every cycle),
+       ``top_review_cases``, ``top_burst``
+   * - L2
+     - A packet whose entry was written by a packet of the same index 9
+       cycles ahead, which is not a dependence. That write reaches s8
+       through the broadcast in t+7, and the request's freshness and tag
+       compares are made in t+7 against the value s8 loads next. Taken one
+       cycle late, the request is formed from the entry before the write,
+       so a tile is requested wrongly or missed.
+     - high
+     - ``flt_entry_s7``, with its broadcast select registered from the s15
+       write enable. The status select and the request stay in t+8.
+     - ``lane_flt`` (requests in t+9 against the model, ``a_fresh_s8``,
+       ``a_tag_s8``), ``flt_unit`` (``flt_entry_s7`` in every cycle),
+       ``top_cong_cases``
+   * - L3
+     - A packet at the edge of its gap. The gap is applied as a window low
+       end T-G and a wrap flag, formed over t+1 and t+2 from the T and G of
+       the packet's own cycle. A low end formed from the next cycle's
+       timestamp moves the edge by one quantum whenever the timestamp
+       steps.
+     - high
+     - The low end is split at bit 6 over two stages from the registered
+       T and G, and the wrap flag is the borrow out of the top half.
+     - ``lane_flt`` (gap changed at random about every 50 cycles),
+       ``top_gap_edge``, ``top_gap_phase``
+   * - L4
+     - The lookup valid leaves the lane from two flops of its own. One
+       flop short, the store looks up the index of the packet ahead.
+     - high
+     - Two reset flops fed from the s1 valid and tracked flag, not shared
+       with the delay line.
+     - ``lane_flt`` (``a_flt_valid``), every flowlet top-level test

@@ -479,9 +479,16 @@ flt_unit                asl_flt         lookups, forwarding at every spacing of 
                                         to 15 cycles, the write buffer, the
                                         sweeper, the timestamp wrap, parity
                                         errors and the init clear against a
-                                        one-at-a-time model (DR1, DR8)
+                                        one-at-a-time model (DR1, DR8), and the
+                                        s7 and s14 look-ahead views and the
+                                        forward select in every cycle (L1, L2)
 flt_sweep               asl_flt         sweeper writes against drains and lookups
                                         in its window, at 2 rows a bank
+lane_flt                asl_lane and    one lane with its store: classes, tile
+                        asl_flt         requests, decisions and events against a
+                                        one-at-a-time cycle model, with the gap,
+                                        status and group state changing at
+                                        random (L1 to L4)
 hash                    asl_hash        H0 and H1 against zlib's ``crc32``
                                         around seed loads and a reset (DR10)
 latency_<build>         asl_top         decision latency and reset behaviour,
