@@ -484,13 +484,13 @@ flt_unit                asl_flt         lookups, forwarding at every spacing of 
                                         forward select in every cycle (L1, L2)
 flt_sweep               asl_flt         sweeper writes against drains and lookups
                                         in its window, at 2 rows a bank
+hash                    asl_hash        H0 and H1 against zlib's ``crc32``
+                                        around seed loads and a reset (DR10)
 lane_flt                asl_lane and    one lane with its store: classes, tile
                         asl_flt         requests, decisions and events against a
                                         one-at-a-time cycle model, with the gap,
                                         status and group state changing at
                                         random (L1 to L4)
-hash                    asl_hash        H0 and H1 against zlib's ``crc32``
-                                        around seed loads and a reset (DR10)
 latency_<build>         asl_top         decision latency and reset behaviour,
                                         with a descriptor and an ID read in
                                         cycle 0, in each build
