@@ -47,6 +47,52 @@ gate-xstart-csr-final:
 gate-xstart-top:
 	$(call GATE_XSTART,top,$(GATE_NETLIST))
 
+# ---------------------------------------------------------------- block test
+# The reference model alone writes every input and expected output of each
+# cycle, and gate_block.v replays them on the block from unknown state. The
+# RTL run (Icarus, behavioural RAM models) shares the bench and the files.
+GATE_BLOCK_DIR   := $(BUILD)/gate/block
+GATE_BLOCK_STIM  := $(GATE_BLOCK_DIR)/gate_block_stim
+GATE_BLOCK_MODEL := $(TB_MODEL)/asl_model.cpp $(TB_MODEL)/asl_model_pick.cpp
+GATE_BLOCK_FILES := +stim=$(GATE_BLOCK_DIR)/stim.hex +expect=$(GATE_BLOCK_DIR)/expect.hex \
+                    +meta=$(GATE_BLOCK_DIR)/meta.hex
+GATE_BLOCK_RTL    = $(shell sed -n 's/^-f //p' rtl/asl_sources.f | xargs cat) $(shell grep -v '^-f' rtl/asl_sources.f)
+CXX              ?= g++
+
+$(GATE_BLOCK_STIM): dv/gate/gate_block_stim.cpp $(GATE_BLOCK_MODEL) $(TB_MODEL)/asl_model.h sw/include/asl_regs.h
+	@mkdir -p $(GATE_BLOCK_DIR)
+	$(CXX) -O1 -std=c++17 -Wall -I$(TB_MODEL) -Isw/include -o $@ dv/gate/gate_block_stim.cpp \
+	  $(GATE_BLOCK_MODEL) -lz
+
+# The writer leaves no files when its stimulus misses a case it must cover.
+$(GATE_BLOCK_DIR)/stim.hex: $(GATE_BLOCK_STIM)
+	rm -f $(GATE_BLOCK_DIR)/stim.hex $(GATE_BLOCK_DIR)/expect.hex $(GATE_BLOCK_DIR)/meta.hex
+	set -o pipefail; $(GATE_BLOCK_STIM) $(GATE_BLOCK_DIR) | tee $(GATE_BLOCK_DIR)/stim.log
+
+.PHONY: gate-block gate-block-rtl gate-block-stim
+gate-block-stim: $(GATE_BLOCK_DIR)/stim.hex
+
+# name, sources; the pass line is required, so a crash or a short file fails
+define GATE_BLOCK_RUN
+	@mkdir -p $(GATE_BLOCK_DIR)
+	rm -f $(GATE_BLOCK_DIR)/$(1).vvp $(GATE_BLOCK_DIR)/$(1).log
+	set -o pipefail; $(GATE_TIME) -f "build %e s, largest process %M KiB" -o $(GATE_BLOCK_DIR)/$(1).build.time \
+	  $(IVERILOG) -g2012 -Irtl/include -o $(GATE_BLOCK_DIR)/$(1).vvp -s gate_block \
+	  dv/gate/gate_block.v $(2) 2>&1 | \
+	  { grep -v 'sorry: ifnone with an edge-sensitive path' || true; } | tee $(GATE_BLOCK_DIR)/$(1).build.log
+	set -o pipefail; $(GATE_TIME) -f "run %e s, largest process %M KiB" -o $(GATE_BLOCK_DIR)/$(1).time \
+	  $(VVP) -n $(GATE_BLOCK_DIR)/$(1).vvp $(GATE_BLOCK_FILES) | tee $(GATE_BLOCK_DIR)/$(1).log
+	@cat $(GATE_BLOCK_DIR)/$(1).build.time $(GATE_BLOCK_DIR)/$(1).time
+	@grep -q '^BLOCK PASS' $(GATE_BLOCK_DIR)/$(1).log
+endef
+
+gate-block-rtl: $(GATE_BLOCK_DIR)/stim.hex
+	$(call GATE_BLOCK_RUN,rtl,$(GATE_BLOCK_RTL))
+
+gate-block: $(GATE_BLOCK_DIR)/stim.hex
+	@test -f $(GATE_NETLIST) || { echo "gate-block: no netlist $(GATE_NETLIST)"; exit 1; }
+	$(call GATE_BLOCK_RUN,netlist,$(GATE_NETLIST) $(GATE_MACROS) $(GATE_CELLS))
+
 # ---------------------------------------------------------------- smoke test
 # The top-level testbench runs against netlists, with the reference model
 # checking every decision. Verilator takes no UDP tables, so the cells are

@@ -1,0 +1,780 @@
+// ============================================================================
+// gate_block_stim.cpp : stimulus and expected outputs for gate_block
+// ============================================================================
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "asl_model.h"
+
+namespace {
+
+using asl::kLanes;
+
+// ---------------------------------------------------------------- run shape
+constexpr int kResetRows    = 8;
+constexpr int kReleaseRows  = 2;
+constexpr int kFlexAccess   = 8;   // access cycles a WIN_DATA transfer may wait
+constexpr int kIrqSettle    = 4;   // cycles an exact interrupt change may take to reach irq
+constexpr int kCommitSettle = 48;  // cycles a commit may take to raise COMMIT_DONE
+constexpr int kTileRun      = 5;   // tile reservation run length (section 8.1)
+constexpr uint32_t kSentinel = 0xA5;
+
+// ---------------------------------------------------------------- row layout
+// Bit offsets of the stimulus row, from bit 0.
+constexpr int kStimPprot      = 0;
+constexpr int kStimPstrb      = 3;
+constexpr int kStimPwdata     = 7;
+constexpr int kStimPaddr      = 39;
+constexpr int kStimPwrite     = 51;
+constexpr int kStimPenable    = 52;
+constexpr int kStimPsel       = 53;
+constexpr int kStimFlex       = 54;
+constexpr int kStimPickUplink = 55;
+constexpr int kStimPickLeaf   = 79;
+constexpr int kStimPickValid  = 119;
+constexpr int kStimArrShim    = 123;
+constexpr int kStimArrValid   = 251;
+constexpr int kStimTxBytes    = 255;
+constexpr int kStimTxUplink   = 311;
+constexpr int kStimTxValid    = 335;
+constexpr int kStimUplinkUp   = 339;
+constexpr int kStimDescLen    = 403;
+constexpr int kStimDescLeaf   = 459;
+constexpr int kStimDescGroup  = 499;
+constexpr int kStimDescKey    = 531;
+constexpr int kStimDescValid  = 1043;
+constexpr int kStimRstN       = 1047;
+constexpr int kStimBits       = 1048;
+
+// Bit offsets of the expected row. The care bits follow the values.
+constexpr int kExpIrq       = 0;
+constexpr int kExpPslverr   = 1;
+constexpr int kExpPrdata    = 2;
+constexpr int kExpPready    = 34;
+constexpr int kExpRspShim   = 35;
+constexpr int kExpRspValid  = 163;
+constexpr int kExpPickReady = 167;
+constexpr int kExpDecKind   = 171;
+constexpr int kExpDecUplink = 183;
+constexpr int kExpDecValid  = 207;
+constexpr int kExpBits      = 211;
+constexpr int kExpRowBits   = 424;
+
+// ---------------------------------------------------------------- bit rows
+struct Bits {
+  std::vector<uint8_t> bit;
+  explicit Bits(int width) : bit(static_cast<size_t>(width), 0) {}
+  void set(int lsb, int width, uint64_t value) {
+    for (int i = 0; i < width; i++) bit[static_cast<size_t>(lsb + i)] = (value >> i) & 1;
+  }
+  uint64_t get(int lsb, int width) const {
+    uint64_t value = 0;
+    for (int i = 0; i < width; i++) value |= static_cast<uint64_t>(bit[static_cast<size_t>(lsb + i)]) << i;
+    return value;
+  }
+  std::string hex() const {
+    std::string text;
+    int digits = static_cast<int>(bit.size() + 3) / 4;
+    for (int d = digits - 1; d >= 0; d--) {
+      int value = 0;
+      for (int i = 0; i < 4; i++) {
+        size_t index = static_cast<size_t>(4 * d + i);
+        if (index < bit.size() && bit[index]) value |= 1 << i;
+      }
+      text += "0123456789abcdef"[value];
+    }
+    return text;
+  }
+};
+
+struct Row {
+  Bits stim{kStimBits};
+  Bits expect{kExpRowBits};
+  int64_t cycle = 0;
+  void want(int lsb, int width, uint64_t value, uint64_t care) {
+    expect.set(lsb, width, value & care);
+    expect.set(kExpBits + lsb, width, care);
+  }
+};
+
+// ---------------------------------------------------------------- flows
+struct Flow {
+  asl::Key key;
+  uint8_t  group = 0;
+  uint16_t leaf  = 0;
+  int64_t  last  = -100000;
+};
+
+struct Transfer {
+  bool     write = false;
+  uint16_t addr  = 0;
+  uint32_t data  = 0;
+  uint8_t  strb  = 0xF;
+  bool     flex  = false;
+};
+
+struct Counts {
+  uint64_t decisions = 0, responses = 0, reads = 0, reads_checked = 0, read_bits = 0, writes = 0;
+  uint64_t kinds[8] = {}, classes[4] = {};
+  uint64_t requests = 0, granted = 0, dependent = 0, inherited = 0, window_starts = 0;
+  uint64_t picks_changed = 0, picks_refresh = 0, picks_without = 0, pick_held = 0;
+  uint64_t arrivals = 0, bad_arrivals = 0, tx = 0, down_decisions = 0;
+  int max_tile_run = 0;
+};
+
+// ---------------------------------------------------------------- writer
+class Writer {
+ public:
+  Writer() : model_(true, true), rng_(2026) {}
+
+  // one clock cycle, with the traffic callback filling the ports
+  void tick();
+  void run(int64_t cycles) {
+    for (int64_t i = 0; i < cycles; i++) tick();
+  }
+  void reset_rows();
+
+  // APB, blocking while traffic runs
+  void apb_queue(const Transfer& transfer) { apb_pending_.push_back(transfer); }
+  void apb_drain() {
+    while (apb_state_ != 0 || !apb_pending_.empty()) tick();
+  }
+  void write(uint16_t addr, uint32_t data, uint8_t strb = 0xF) {
+    apb_queue(Transfer{true, addr, data, strb, addr == asl::reg::kWinData});
+    apb_drain();
+  }
+  void read(uint16_t addr) {
+    apb_queue(Transfer{false, addr, 0, 0, addr == asl::reg::kWinData});
+    apb_drain();
+  }
+  void write_shadow(int group, int first_quad, const std::vector<uint8_t>& uplinks);
+  void commit(int group);
+
+  bool save(const std::string& folder);
+  void summary() const;
+
+  std::function<void(Writer&, asl::CycleIn&)> traffic;
+  std::mt19937_64& rng() { return rng_; }
+  uint32_t below(uint32_t limit) { return limit ? static_cast<uint32_t>(rng_() % limit) : 0; }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  asl::Key random_key() {
+    asl::Key key;
+    for (auto& word : key.word) word = static_cast<uint32_t>(rng_());
+    return key;
+  }
+
+  asl::Model& model() { return model_; }
+  int64_t cycle() const { return cycle_; }
+  uint64_t uplink_up = ~0ull;
+  int64_t idle_cycle = -1;  // no descriptor on any lane in this cycle
+  std::array<std::deque<asl::PickIn>, kLanes> pick_queue;
+  Counts counts;
+  int failures = 0;
+
+ private:
+  void expect_outputs(Row& row, const asl::CycleIn& in, uint8_t ready);
+  void note_decisions(int64_t c);
+  void track_tiles(int64_t c);
+
+  asl::Model model_;
+  std::mt19937_64 rng_;
+  std::vector<Row> rows_;
+  int64_t cycle_ = -kReleaseRows;
+
+  // APB master
+  std::deque<Transfer> apb_pending_;
+  Transfer apb_now_;
+  int apb_state_  = 0;  // 0 idle, 1 setup, 2 access
+  int apb_access_ = 0;
+  size_t apb_first_row_ = 0;
+
+  // interrupt line
+  std::vector<uint32_t> pending_;
+  int64_t last_commit_ = -100000;
+
+  // tile runs per bank
+  std::array<int, 8> bank_run_{};
+  std::vector<std::array<int, 2>> tile_bank_;
+};
+
+void Writer::reset_rows() {
+  for (int i = 0; i < kResetRows; i++) {
+    Row row;
+    row.cycle = -1000;
+    row.stim.set(kStimRstN, 1, 0);
+    row.stim.set(kStimUplinkUp, 64, ~0ull);
+    row.stim.set(kStimPprot, 3, rng_() & 7);
+    row.want(kExpDecValid, 4, 0, 0xF);
+    row.want(kExpRspValid, 4, 0, 0xF);
+    row.want(kExpPickReady, 4, 0, 0xF);
+    row.want(kExpPready, 1, 0, 1);
+    row.want(kExpIrq, 1, 0, 1);
+    rows_.push_back(row);
+  }
+}
+
+// ---------------------------------------------------------------- one cycle
+void Writer::tick() {
+  const int64_t c = cycle_;
+  Row row;
+  row.cycle = c;
+
+  asl::CycleIn in;
+  in.uplink_up = uplink_up;
+  if (traffic) traffic(*this, in);
+  if (c == idle_cycle)
+    for (auto& desc : in.desc) desc.valid = false;
+
+  // Descriptors and picks in the release cycles must not be taken (section 10).
+  if (c < 0) {
+    for (auto& desc : in.desc) {
+      desc.valid = rng_() & 1;
+      desc.key   = random_key();
+    }
+    for (auto& pick : in.pick) {
+      pick.valid = rng_() & 1;
+      pick.leaf  = static_cast<uint16_t>(rng_() & 0x3FF);
+    }
+  }
+
+  // APB master
+  if (apb_state_ == 0 && !apb_pending_.empty()) {
+    apb_now_ = apb_pending_.front();
+    apb_pending_.pop_front();
+    apb_state_ = 1;
+  } else if (apb_state_ == 1) {
+    apb_state_  = 2;
+    apb_access_ = 0;
+    apb_first_row_ = rows_.size();
+  } else if (apb_state_ == 2) {
+    apb_access_++;
+  }
+  bool busy = apb_state_ != 0;
+  row.stim.set(kStimPsel, 1, busy);
+  row.stim.set(kStimPenable, 1, apb_state_ == 2);
+  row.stim.set(kStimPwrite, 1, apb_now_.write);
+  row.stim.set(kStimPaddr, 12, apb_now_.addr);
+  row.stim.set(kStimPwdata, 32, apb_now_.write ? apb_now_.data : static_cast<uint32_t>(rng_()));
+  row.stim.set(kStimPstrb, 4, apb_now_.write ? apb_now_.strb : 0);
+  row.stim.set(kStimPprot, 3, rng_() & 7);
+  row.stim.set(kStimFlex, 1, busy && apb_now_.flex);
+  bool done = apb_state_ == 2 && (!apb_now_.flex || apb_access_ == kFlexAccess - 1);
+  if (done) {
+    in.apb.done  = true;
+    in.apb.write = apb_now_.write;
+    in.apb.addr  = apb_now_.addr;
+    in.apb.wdata = apb_now_.write ? apb_now_.data : 0;
+    in.apb.strb  = apb_now_.write ? apb_now_.strb : 0;
+  }
+
+  // pick requests wait on their lane until taken
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (in.pick[lane].valid || pick_queue[lane].empty()) continue;
+    in.pick[lane]       = pick_queue[lane].front();
+    in.pick[lane].valid = true;
+  }
+  uint8_t ready = model_.pick_ready(in);
+
+  // ports as driven
+  for (int lane = 0; lane < kLanes; lane++) {
+    const asl::DescIn& desc = in.desc[lane];
+    row.stim.set(kStimDescValid + lane, 1, desc.valid);
+    for (int w = 0; w < 4; w++)
+      row.stim.set(kStimDescKey + 128 * lane + 32 * w, 32,
+                   desc.valid ? desc.key.word[w] : static_cast<uint32_t>(rng_()));
+    row.stim.set(kStimDescGroup + 8 * lane, 8, desc.valid ? desc.group : rng_() & 0xFF);
+    row.stim.set(kStimDescLeaf + 10 * lane, 10, desc.valid ? desc.leaf : rng_() & 0x3FF);
+    row.stim.set(kStimDescLen + 14 * lane, 14, desc.valid ? desc.len : rng_() & 0x3FFF);
+    row.stim.set(kStimTxValid + lane, 1, in.tx[lane].valid);
+    row.stim.set(kStimTxUplink + 6 * lane, 6, in.tx[lane].uplink);
+    row.stim.set(kStimTxBytes + 14 * lane, 14, in.tx[lane].bytes);
+    row.stim.set(kStimArrValid + lane, 1, in.arr[lane].valid);
+    row.stim.set(kStimArrShim + 32 * lane, 32, in.arr[lane].shim);
+    row.stim.set(kStimPickValid + lane, 1, in.pick[lane].valid);
+    row.stim.set(kStimPickLeaf + 10 * lane, 10, in.pick[lane].leaf);
+    row.stim.set(kStimPickUplink + 6 * lane, 6, in.pick[lane].uplink);
+  }
+  row.stim.set(kStimUplinkUp, 64, in.uplink_up);
+  row.stim.set(kStimRstN, 1, 1);
+
+  if (c < 0) {
+    // release cycles: nothing is taken
+    row.want(kExpDecValid, 4, 0, 0xF);
+    row.want(kExpRspValid, 4, 0, 0xF);
+    row.want(kExpPickReady, 4, 0, 0xF);
+    row.want(kExpPready, 1, 0, 1);
+    row.want(kExpIrq, 1, 0, 1);
+    rows_.push_back(row);
+    cycle_++;
+    return;
+  }
+
+  expect_outputs(row, in, ready);
+
+  // accepted picks only reach the model
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!in.pick[lane].valid) continue;
+    if (!((ready >> lane) & 1)) {
+      in.pick[lane].valid = false;
+      counts.pick_held++;
+      continue;
+    }
+    if (!pick_queue[lane].empty()) pick_queue[lane].pop_front();
+  }
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (in.arr[lane].valid) {
+      counts.arrivals++;
+      if ((in.arr[lane].shim >> 29) != 1) counts.bad_arrivals++;
+    }
+    if (in.tx[lane].valid) counts.tx++;
+  }
+
+  pending_.push_back(model_.reg_value(asl::reg::kIrqStatus) & model_.reg_value(asl::reg::kIrqEnable));
+  asl::ApbExpect expect = model_.step(in);
+  rows_.push_back(row);
+  track_tiles(c);
+
+  // APB completion, patched onto the access rows of the transfer
+  if (apb_state_ == 2) {
+    Row& first = rows_[apb_first_row_];
+    if (apb_now_.flex && apb_access_ == 0) first.want(kExpPready, 1, 0, 1);
+    if (!apb_now_.flex) rows_.back().want(kExpPready, 1, 1, 1);
+  }
+  if (done) {
+    for (size_t r = apb_first_row_; r < rows_.size(); r++) {
+      if (expect.err_known) rows_[r].want(kExpPslverr, 1, expect.err, 1);
+      if (!apb_now_.write) rows_[r].want(kExpPrdata, 32, expect.rdata, expect.rdata_mask);
+    }
+    if (apb_now_.write) {
+      counts.writes++;
+    } else {
+      counts.reads++;
+      if (expect.rdata_mask) counts.reads_checked++;
+      counts.read_bits += static_cast<uint64_t>(__builtin_popcount(expect.rdata_mask));
+    }
+    if (!expect.err_known) {
+      printf("stim: cycle %lld write %03x with PSLVERR not predicted\n", static_cast<long long>(c),
+             apb_now_.addr);
+      failures++;
+    } else if (expect.err) {
+      printf("stim: cycle %lld access %03x refused by the model\n", static_cast<long long>(c),
+             apb_now_.addr);
+      failures++;
+    }
+    if (apb_now_.write && apb_now_.addr == asl::reg::kCommit) {
+      last_commit_ = c;
+      idle_cycle   = c + 1;
+    }
+    apb_state_ = 0;
+  }
+  cycle_++;
+}
+
+// ---------------------------------------------------------------- expected outputs
+void Writer::expect_outputs(Row& row, const asl::CycleIn& in, uint8_t ready) {
+  const int64_t c          = cycle_;
+  const asl::CycleOut& out = model_.outputs();
+  for (int lane = 0; lane < kLanes; lane++) {
+    const asl::Decision& dec = out.dec[lane];
+    row.want(kExpDecValid + lane, 1, dec.valid, 1);
+    row.want(kExpDecUplink + 6 * lane, 6, dec.uplink, dec.valid ? 0x3F : 0);
+    row.want(kExpDecKind + 3 * lane, 3, dec.kind, dec.valid ? 0x7 : 0);
+    if (dec.valid) counts.decisions++;
+    row.want(kExpRspValid + lane, 1, out.rsp_valid[lane], 1);
+    row.want(kExpRspShim + 32 * lane, 32, out.rsp[lane], out.rsp_valid[lane] ? out.rsp_mask[lane] : 0);
+    if (out.rsp_valid[lane]) {
+      counts.responses++;
+      if (!((out.rsp[lane] >> 9) & 1))
+        counts.picks_without++;
+      else if (out.rsp_changed[lane])
+        counts.picks_changed++;
+      else
+        counts.picks_refresh++;
+    }
+  }
+  (void)in;
+  row.want(kExpPickReady, 4, ready, 0xF);
+  note_decisions(c);
+
+  // irq follows IRQ_STATUS & IRQ_ENABLE from the cycle after (section 9.3).
+  // Left unchecked for a few cycles after any change, and for longer after a
+  // commit, whose COMMIT_DONE the model sets in the write cycle.
+  bool known = true;
+  size_t now = pending_.size();
+  for (int back = 0; back <= kIrqSettle && static_cast<size_t>(back) + 1 < now; back++)
+    if (pending_[now - 1 - back] != pending_[now - 2 - back]) known = false;
+  if (now < 1) known = false;
+  if ((model_.reg_value(asl::reg::kIrqEnable) >> asl::kIrqCommitDone) & 1)
+    if (c - last_commit_ <= kCommitSettle) known = false;
+  uint32_t level = now ? pending_[now - 1] : 0;
+  row.want(kExpIrq, 1, level != 0, known ? 1 : 0);
+}
+
+// decision statistics from the model's traces
+void Writer::note_decisions(int64_t c) {
+  const asl::CycleOut& out = model_.outputs();
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!out.dec[lane].valid) continue;
+    counts.kinds[out.dec[lane].kind & 7]++;
+    const asl::DescTrace* trace = model_.trace_of(c - asl::kLatency, lane);
+    if (!trace) continue;
+    if (trace->tracked && trace->committed) counts.classes[trace->cls & 3]++;
+    if (trace->request) counts.requests++;
+    if (trace->granted) counts.granted++;
+    if (trace->dependent) counts.dependent++;
+    if (trace->wrote_inherited) counts.inherited++;
+    if (trace->window && trace->cls == asl::kClassStart) counts.window_starts++;
+    if (~trace->snap & trace->members) counts.down_decisions++;
+  }
+}
+
+// Both tiles on one from-leaf bank in 5 cycles in a row would reserve the
+// bank (section 8.1). The model does not follow that rule, so the stimulus
+// must stay short of it.
+void Writer::track_tiles(int64_t c) {
+  (void)c;
+  const asl::CycleOut& out = model_.outputs();
+  (void)out;
+  int64_t t = model_.cycle() - 1 - asl::kTileGrantCycle;
+  std::array<int, 2> bank = {-1, -1};
+  for (int lane = 0; lane < kLanes && t >= 0; lane++) {
+    const asl::DescTrace* trace = model_.trace_of(t, lane);
+    if (trace && trace->granted && trace->tile >= 0) bank[trace->tile] = trace->leaf & 7;
+  }
+  for (int b = 0; b < 8; b++) {
+    bank_run_[b] = (bank[0] == b && bank[1] == b) ? bank_run_[b] + 1 : 0;
+    if (bank_run_[b] > counts.max_tile_run) counts.max_tile_run = bank_run_[b];
+  }
+}
+
+// ---------------------------------------------------------------- group helpers
+void Writer::write_shadow(int group, int first_quad, const std::vector<uint8_t>& uplinks) {
+  write(asl::reg::kWinAddr, static_cast<uint32_t>(group << 8) | static_cast<uint32_t>(first_quad));
+  for (size_t i = 0; i < uplinks.size(); i += 4) {
+    uint32_t word = 0;
+    for (size_t k = 0; k < 4 && i + k < uplinks.size(); k++)
+      word |= static_cast<uint32_t>(uplinks[i + k] & 0x3F) << (8 * k);
+    write(asl::reg::kWinData, word);
+  }
+}
+
+// Commit with every lane idle in the next cycle, so that busy clears in
+// cycle C+10 (section 6.2). COMMIT_STAT is then read and checked as idle.
+void Writer::commit(int group) {
+  write(asl::reg::kCommit, static_cast<uint32_t>(group) | (1u << 8));
+  int64_t clear_by = last_commit_ + 10;
+  while (cycle_ < clear_by + 2) tick();
+  model_.note_commit_idle();
+  read(asl::reg::kCommitStat);
+}
+
+// ---------------------------------------------------------------- output files
+bool Writer::save(const std::string& folder) {
+  std::string stim_name = folder + "/stim.hex", expect_name = folder + "/expect.hex";
+  std::string meta_name = folder + "/meta.hex";
+  FILE* stim   = fopen(stim_name.c_str(), "w");
+  FILE* expect = fopen(expect_name.c_str(), "w");
+  FILE* meta   = fopen(meta_name.c_str(), "w");
+  if (!stim || !expect || !meta) {
+    printf("stim: cannot write into %s\n", folder.c_str());
+    return false;
+  }
+  fprintf(stim, "// Generated by dv/gate/gate_block_stim.cpp, one row a cycle\n");
+  fprintf(expect, "// Generated by dv/gate/gate_block_stim.cpp, care bits above values\n");
+  for (const Row& row : rows_) {
+    fprintf(stim, "%s\n", row.stim.hex().c_str());
+    fprintf(expect, "%s\n", row.expect.hex().c_str());
+  }
+  Bits stim_end(kStimBits), expect_end(kExpRowBits);
+  for (int i = 0; i < kStimBits; i += 8) stim_end.set(i, 8, kSentinel);
+  for (int i = 0; i < kExpRowBits; i += 8) expect_end.set(i, 8, kSentinel);
+  fprintf(stim, "%s\n", stim_end.hex().c_str());
+  fprintf(expect, "%s\n", expect_end.hex().c_str());
+
+  fprintf(meta, "// Generated by dv/gate/gate_block_stim.cpp\n");
+  fprintf(meta, "%08x\n", 0x67617465u);
+  fprintf(meta, "%08x\n", static_cast<unsigned>(rows_.size()));
+  fprintf(meta, "%08x\n", static_cast<unsigned>(kResetRows + kReleaseRows));
+  fprintf(meta, "%08x\n", static_cast<unsigned>(counts.decisions));
+  fprintf(meta, "%08x\n", static_cast<unsigned>(counts.responses));
+  fprintf(meta, "%08x\n", static_cast<unsigned>(counts.reads_checked));
+  fprintf(meta, "%08x\n", kSentinel);
+  fclose(stim);
+  fclose(expect);
+  fclose(meta);
+  return true;
+}
+
+void Writer::summary() const {
+  printf("stim: rows=%zu cycles=%lld decisions=%llu responses=%llu reads=%llu (%llu with data checked) "
+         "read_bits=%llu writes=%llu\n",
+         rows_.size(), static_cast<long long>(cycle_), (unsigned long long)counts.decisions,
+         (unsigned long long)counts.responses, (unsigned long long)counts.reads,
+         (unsigned long long)counts.reads_checked,
+         (unsigned long long)counts.read_bits, (unsigned long long)counts.writes);
+  printf("stim: keep=%llu cong=%llu hash=%llu remap=%llu nopath=%llu hit=%llu start=%llu "
+         "collision=%llu inherited=%llu window_starts=%llu requests=%llu granted=%llu dependent=%llu "
+         "down_member=%llu\n",
+         (unsigned long long)counts.kinds[0], (unsigned long long)counts.kinds[1],
+         (unsigned long long)counts.kinds[2], (unsigned long long)counts.kinds[3],
+         (unsigned long long)counts.kinds[4], (unsigned long long)counts.classes[1],
+         (unsigned long long)counts.classes[2], (unsigned long long)counts.classes[3],
+         (unsigned long long)counts.inherited, (unsigned long long)counts.window_starts,
+         (unsigned long long)counts.requests, (unsigned long long)counts.granted,
+         (unsigned long long)counts.dependent, (unsigned long long)counts.down_decisions);
+  printf("stim: arrivals=%llu bad_version=%llu tx=%llu pick_changed=%llu pick_refresh=%llu "
+         "pick_without=%llu pick_held=%llu tile_run_max=%d\n",
+         (unsigned long long)counts.arrivals, (unsigned long long)counts.bad_arrivals,
+         (unsigned long long)counts.tx, (unsigned long long)counts.picks_changed,
+         (unsigned long long)counts.picks_refresh, (unsigned long long)counts.picks_without,
+         (unsigned long long)counts.pick_held, counts.max_tile_run);
+  printf("stim: counters");
+  for (int i = 0; i < asl::kNumCounters; i++)
+    printf(" %s=%u", asl::counter_name(i), model_.counter(i));
+  printf("\n");
+}
+
+// ---------------------------------------------------------------- traffic
+constexpr int kPool = 24;
+const uint16_t kLeaves[] = {5, 13, 21, 42, 58, 77, 99, 130, 151, 200, 333, 404};
+constexpr int kLeafCount = sizeof(kLeaves) / sizeof(kLeaves[0]);
+
+struct Scene {
+  std::array<std::vector<Flow>, kLanes> pool;
+  std::array<std::vector<Flow>, kLanes> rivals;  // same index, other tag
+  bool descriptors = false;
+  bool events      = false;
+  double load      = 0.7;
+  double fresh     = 0.04;
+  uint64_t group1_uplinks = 0;
+};
+
+Flow make_flow(Writer& writer, uint8_t group) {
+  Flow flow;
+  flow.key   = writer.random_key();
+  flow.group = group;
+  flow.leaf  = kLeaves[writer.below(kLeafCount)];
+  return flow;
+}
+
+// A key whose H0 index equals the flow's and whose tag differs, found by
+// search over random keys (seeds are 0 after reset).
+Flow make_rival(Writer& writer, const Flow& flow) {
+  uint32_t h0 = asl::hash_h0(0, flow.key);
+  for (;;) {
+    asl::Key key = writer.random_key();
+    uint32_t other = asl::hash_h0(0, key);
+    if ((other & 0x3FFF) == (h0 & 0x3FFF) && ((other ^ h0) & 0x7FFFC000u)) {
+      Flow rival = flow;
+      rival.key  = key;
+      return rival;
+    }
+  }
+}
+
+uint8_t pick_group(Writer& writer) {
+  uint32_t roll = writer.below(100);
+  if (roll < 55) return 1;
+  if (roll < 95) return 2;
+  return 3;  // never committed
+}
+
+void fill_pool(Writer& writer, Scene& scene, int lane) {
+  scene.pool[lane].clear();
+  scene.rivals[lane].clear();
+  for (int i = 0; i < kPool; i++) scene.pool[lane].push_back(make_flow(writer, pick_group(writer)));
+  for (int i = 0; i < 3; i++) scene.rivals[lane].push_back(make_rival(writer, scene.pool[lane][i]));
+}
+
+void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
+  const int64_t c = writer.cycle();
+  if (scene.descriptors) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!writer.chance(scene.load)) continue;
+      Flow* flow = nullptr;
+      uint32_t roll = writer.below(1000);
+      if (roll < 25) {
+        flow = &scene.rivals[lane][writer.below(static_cast<uint32_t>(scene.rivals[lane].size()))];
+      } else if (roll < 25 + static_cast<uint32_t>(scene.fresh * 1000)) {
+        scene.pool[lane][writer.below(kPool)] = make_flow(writer, pick_group(writer));
+        flow = &scene.pool[lane][writer.below(kPool)];
+      } else {
+        flow = &scene.pool[lane][writer.below(kPool)];
+      }
+      flow->last = c;
+      asl::DescIn& desc = in.desc[lane];
+      desc.valid = true;
+      desc.key   = flow->key;
+      desc.group = flow->group;
+      desc.leaf  = flow->leaf;
+      desc.len   = static_cast<uint16_t>(64 + writer.below(9000));
+    }
+  }
+  if (!scene.events) return;
+
+  // transmit events, weighted towards the low members of group 1
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!writer.chance(0.8)) continue;
+    in.tx[lane].valid  = true;
+    in.tx[lane].uplink = static_cast<uint8_t>(writer.chance(0.6) ? 1 + writer.below(1 + 2 * lane)
+                                                                 : writer.below(64));
+    in.tx[lane].bytes  = static_cast<uint16_t>(64 + writer.below(16000));
+  }
+
+  // fabric arrivals from the descriptors' leaves, some with a bad version
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!writer.chance(0.3)) continue;
+    uint32_t leaf    = kLeaves[writer.below(kLeafCount)];
+    uint32_t tag     = 1 + writer.below(16);
+    uint32_t version = writer.chance(0.03) ? 2 + writer.below(6) : 1;
+    uint32_t shim    = writer.below(64) | (writer.below(8) << 6) | ((writer.chance(0.85) ? 1u : 0u) << 9) |
+                    (tag << 10) | (writer.below(8) << 16) | (leaf << 19) | (version << 29);
+    in.arr[lane].valid = true;
+    in.arr[lane].shim  = shim;
+  }
+
+  // Pick requests, with pairs of one bank on different leaves, so that
+  // pick_ready holds some back.
+  if (c % 5 == 0) {
+    int lane  = static_cast<int>(writer.below(kLanes));
+    uint16_t leaf = kLeaves[writer.below(kLeafCount)];
+    writer.pick_queue[lane].push_back(asl::PickIn{true, leaf, static_cast<uint8_t>(writer.below(64))});
+    if (writer.chance(0.5)) {
+      int other = (lane + 1 + static_cast<int>(writer.below(3))) % kLanes;
+      uint16_t same_bank = static_cast<uint16_t>((leaf + 8 * (1 + writer.below(20))) & 0x3FF);
+      uint16_t pick      = writer.chance(0.5) ? leaf : same_bank;
+      writer.pick_queue[other].push_back(asl::PickIn{true, pick, static_cast<uint8_t>(writer.below(64))});
+    }
+  }
+}
+
+}  // namespace
+
+// ---------------------------------------------------------------- scenario
+int main(int argc, char** argv) {
+  if (argc != 2) {
+    printf("usage: %s OUTPUT_FOLDER\n", argv[0]);
+    return 2;
+  }
+  namespace reg = asl::reg;
+  Writer writer;
+  Scene scene;
+  writer.traffic = [&scene](Writer& w, asl::CycleIn& in) { drive_traffic(w, scene, in); };
+
+  writer.reset_rows();
+  writer.run(kReleaseRows);
+
+  // setup during the init sweep
+  writer.run(4);
+  writer.read(reg::kId);
+  writer.read(reg::kStatus);
+  writer.write(reg::kCtrl, 1);
+  writer.write(reg::kLeafId, 0x2B5);
+  writer.write(reg::kGap, 4);
+  writer.write(reg::kAgePeriod, 2);
+  for (int i = 0; i < 7; i++) writer.write(static_cast<uint16_t>(reg::kDreThr0 + 4 * i), 6000u * (i + 1));
+  writer.write(reg::kSpeed0, 0x0000E4E4u);
+  writer.write(reg::kIrqEnable, 0x7FF);
+  writer.read(reg::kIrqEnable);
+
+  // the shadow clear holds WIN_DATA for up to 300 cycles after reset
+  while (writer.cycle() < 320) writer.tick();
+  std::vector<uint8_t> group1(256), group2(256);
+  for (int s = 0; s < 256; s++) {
+    group1[s] = static_cast<uint8_t>(1 + (s * 7) % 8);
+    group2[s] = static_cast<uint8_t>(9 + (s * 5) % 8);
+  }
+  writer.write_shadow(1, 0, group1);
+  writer.commit(1);
+  writer.write_shadow(2, 0, group2);
+  writer.commit(2);
+  writer.read(reg::kGroupValid0);
+  writer.read(reg::kStatus);
+
+  // traffic from the last cycles of the init, untracked until cycle 2048
+  scene.events = true;
+  while (writer.cycle() < 1990) writer.tick();
+  for (int lane = 0; lane < kLanes; lane++) fill_pool(writer, scene, lane);
+  scene.descriptors = true;
+  while (writer.cycle() < 2060) writer.tick();
+  writer.read(reg::kStatus);
+  writer.read(reg::kIrqStatus);
+  writer.run(150);
+  writer.write(reg::kIrqStatus, 1u << asl::kIrqInitDone);
+  writer.read(reg::kIrqStatus);
+
+  // hits and collisions, then a new pool so that earlier flows restart
+  writer.run(500);
+  for (int lane = 0; lane < kLanes; lane++) fill_pool(writer, scene, lane);
+  writer.run(150);
+
+  // new slots for part of group 1 and a commit with traffic running
+  std::vector<uint8_t> moved(32);
+  for (int s = 0; s < 32; s++) moved[s] = static_cast<uint8_t>(s % 2 ? 20 : 21);
+  writer.write_shadow(1, 8, moved);
+  writer.commit(1);
+  writer.read(reg::kGroupValid0);
+  writer.run(60);
+  writer.write(reg::kIrqStatus, 1u << asl::kIrqCommitDone);
+
+  // uplink 3 of group 1 goes down, and uplink 12 of group 2 is taken down
+  // by ADMIN_DOWN, then both come back
+  writer.run(100);
+  writer.uplink_up = ~(1ull << 3);
+  writer.run(250);
+  writer.write(reg::kAdminLo, 1u << 12);
+  writer.run(250);
+  for (int lane = 0; lane < kLanes; lane++) fill_pool(writer, scene, lane);
+  writer.run(150);
+  writer.uplink_up = ~0ull;
+  writer.write(reg::kAdminLo, 0);
+  writer.run(200);
+
+  // drain, then read back the state and every counter of section 9.2 up to
+  // COMMIT_WAIT
+  scene.descriptors = false;
+  scene.events      = false;
+  writer.run(100);
+  writer.read(reg::kStatus);
+  writer.read(reg::kIrqStatus);
+  writer.read(reg::kCommitStat);
+  writer.read(reg::kGroupValid0);
+  for (uint16_t addr = ASL_REG_CNT_DECISIONS0; addr <= ASL_REG_CNT_COMMIT_WAIT; addr += 4) writer.read(addr);
+  writer.read(reg::kId);
+  writer.run(8);
+
+  writer.summary();
+  const Counts& counts = writer.counts;
+  auto need = [&writer](bool ok, const char* what) {
+    if (!ok) {
+      printf("stim: stimulus lacks %s\n", what);
+      writer.failures++;
+    }
+  };
+  need(counts.classes[asl::kClassHit] > 0, "hits");
+  need(counts.classes[asl::kClassStart] > 0, "starts");
+  need(counts.classes[asl::kClassCollision] > 0, "collisions");
+  need(counts.inherited > 0, "inherited installs");
+  need(counts.kinds[asl::kCong] > 0, "congestion decisions");
+  need(counts.kinds[asl::kRemap] > 0, "remap decisions");
+  need(counts.kinds[asl::kNoPath] > 0, "no-path decisions");
+  need(counts.picks_changed > 0 && counts.picks_refresh > 0, "changed and refresh picks");
+  need(counts.pick_held > 0, "held pick requests");
+  need(counts.bad_arrivals > 0, "bad arrivals");
+  need(counts.granted < counts.requests, "refused tile requests");
+  need(counts.max_tile_run < kTileRun, "tile runs below the reservation length");
+  if (writer.failures) {
+    printf("stim: FAIL, %d problems, no files written\n", writer.failures);
+    return 1;
+  }
+  if (!writer.save(argv[1])) return 1;
+  printf("stim: written to %s\n", argv[1]);
+  return 0;
+}
