@@ -56,6 +56,7 @@ GATE_BLOCK_STIM  := $(GATE_BLOCK_DIR)/gate_block_stim
 GATE_BLOCK_MODEL := $(TB_MODEL)/asl_model.cpp $(TB_MODEL)/asl_model_pick.cpp
 GATE_BLOCK_FILES := +stim=$(GATE_BLOCK_DIR)/stim.hex +expect=$(GATE_BLOCK_DIR)/expect.hex \
                     +meta=$(GATE_BLOCK_DIR)/meta.hex
+GATE_BLOCK_ARGS  ?=
 GATE_BLOCK_RTL    = $(shell sed -n 's/^-f //p' rtl/asl_sources.f | xargs cat) $(shell grep -v '^-f' rtl/asl_sources.f)
 CXX              ?= g++
 
@@ -72,7 +73,8 @@ $(GATE_BLOCK_DIR)/stim.hex: $(GATE_BLOCK_STIM)
 .PHONY: gate-block gate-block-rtl gate-block-stim
 gate-block-stim: $(GATE_BLOCK_DIR)/stim.hex
 
-# name, sources; the pass line is required, so a crash or a short file fails
+# name, sources; the pass line is required, so a crash or a short file fails.
+# GATE_BLOCK_ARGS=+stop=N ends a failing run after N mismatches.
 define GATE_BLOCK_RUN
 	@mkdir -p $(GATE_BLOCK_DIR)
 	rm -f $(GATE_BLOCK_DIR)/$(1).vvp $(GATE_BLOCK_DIR)/$(1).log
@@ -81,7 +83,7 @@ define GATE_BLOCK_RUN
 	  dv/gate/gate_block.v $(2) 2>&1 | \
 	  { grep -v 'sorry: ifnone with an edge-sensitive path' || true; } | tee $(GATE_BLOCK_DIR)/$(1).build.log
 	set -o pipefail; $(GATE_TIME) -f "run %e s, largest process %M KiB" -o $(GATE_BLOCK_DIR)/$(1).time \
-	  $(VVP) -n $(GATE_BLOCK_DIR)/$(1).vvp $(GATE_BLOCK_FILES) | tee $(GATE_BLOCK_DIR)/$(1).log
+	  $(VVP) -n $(GATE_BLOCK_DIR)/$(1).vvp $(GATE_BLOCK_FILES) $(GATE_BLOCK_ARGS) | tee $(GATE_BLOCK_DIR)/$(1).log
 	@cat $(GATE_BLOCK_DIR)/$(1).build.time $(GATE_BLOCK_DIR)/$(1).time
 	@grep -q '^BLOCK PASS' $(GATE_BLOCK_DIR)/$(1).log
 endef

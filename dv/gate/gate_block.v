@@ -313,7 +313,21 @@ module gate_block;
       // WIN_DATA transfer, which count only in the cycle PREADY is seen.
       general     = care & ~(now_stim[STIM_FLEX] ? apb_fields : {EXP_W{1'b0}});
       diff        = (seen ^ want) & general;
-      if ((diff & dec_fields) !== {EXP_W{1'b0}}) report(row, "decision", dec_fields);
+      if ((diff & dec_fields) !== {EXP_W{1'b0}}) begin
+        report(row, "decision", dec_fields);
+        for (lane = 0; lane < ASL_LANES; lane = lane + 1)
+          if (mismatches <= REPORT_MAX)
+            $display(
+                "      lane %0d: seen valid %b uplink %0d kind %0d, want valid %b uplink %0d kind %0d",
+                lane,
+                dec_valid[lane],
+                dec_uplink[ASL_UPLINK_W*lane+:ASL_UPLINK_W],
+                dec_kind[ASL_KIND_W*lane+:ASL_KIND_W],
+                want[EXP_DEC_VALID+lane],
+                want[EXP_DEC_UPLINK+ASL_UPLINK_W*lane+:ASL_UPLINK_W],
+                want[EXP_DEC_KIND+ASL_KIND_W*lane+:ASL_KIND_W]
+            );
+      end
       if ((diff & pick_fields) !== {EXP_W{1'b0}}) report(row, "pick_ready", pick_fields);
       if ((diff & rsp_fields) !== {EXP_W{1'b0}}) report(row, "response", rsp_fields);
       if ((diff & (apb_fields | ready_field)) !== {EXP_W{1'b0}})
@@ -341,6 +355,7 @@ module gate_block;
   // sampled a quarter period before the next one, so pick_ready sees the
   // requests of its own cycle.
   integer row;
+  integer stop_after;
 
   initial begin
     mismatches = 0;
@@ -356,24 +371,29 @@ module gate_block;
     $display("gate_block: %0d rows, %0d decisions, %0d responses, %0d reads expected", rows,
              want_decisions, want_responses, want_reads);
 
+    // +stop=N ends a failing run after N mismatches
+    if (!$value$plusargs("stop=%d", stop_after)) stop_after = 0;
+
     @(posedge clk);
-    for (row = 0; row < rows; row = row + 1) begin
+    for (row = 0; row < rows && !(stop_after > 0 && mismatches >= stop_after); row = row + 1) begin
       #(QUARTER) drive(row);
       @(negedge clk);
       #(QUARTER) compare(row);
       if (row % 500 == 0) $display("gate_block: row %0d, %0d mismatches", row, mismatches);
       @(posedge clk);
     end
-
-    $display("gate_block: %0d rows, %0d decisions, %0d responses, %0d reads checked, %0d mismatches",
-             rows, decisions, responses, reads, mismatches);
-    if (decisions != want_decisions || responses != want_responses || reads != want_reads)
-      $display("ERROR checked counts differ from the meta file (%0d decisions, %0d responses, %0d reads)",
+    $display("gate_block: %0d of %0d rows run, %0d decisions, %0d responses, %0d reads checked, %0d mismatches",
+             row, rows, decisions, responses, reads, mismatches);
+    if (row < rows)
+      $display("BLOCK FAIL stopped at row %0d after %0d mismatches", row, mismatches);
+    else if (decisions != want_decisions || responses != want_responses || reads != want_reads)
+      $display("BLOCK FAIL checked counts differ from the meta file (%0d decisions, %0d responses, %0d reads)",
                want_decisions, want_responses, want_reads);
-    else if (mismatches == 0)
+    else if (mismatches != 0)
+      $display("BLOCK FAIL %0d mismatches", mismatches);
+    else
       $display("BLOCK PASS %0d cycles, %0d decisions, %0d pick responses, %0d reads", rows, decisions,
                responses, reads);
-    if (mismatches != 0) $display("BLOCK FAIL %0d mismatches", mismatches);
     $finish;
   end
 

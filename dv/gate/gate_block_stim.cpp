@@ -513,6 +513,13 @@ bool Writer::save(const std::string& folder) {
 }
 
 void Writer::summary() const {
+  uint64_t irq_rows = 0, ready_rows = 0;
+  for (const Row& row : rows_) {
+    irq_rows += row.expect.get(kExpBits + kExpIrq, 1);
+    ready_rows += row.expect.get(kExpBits + kExpPready, 1);
+  }
+  printf("stim: irq checked in %llu rows, PREADY in %llu rows\n", (unsigned long long)irq_rows,
+         (unsigned long long)ready_rows);
   printf("stim: rows=%zu cycles=%lld decisions=%llu responses=%llu reads=%llu (%llu with data checked) "
          "read_bits=%llu writes=%llu\n",
          rows_.size(), static_cast<long long>(cycle_), (unsigned long long)counts.decisions,
@@ -697,6 +704,8 @@ int main(int argc, char** argv) {
   writer.commit(2);
   writer.read(reg::kGroupValid0);
   writer.read(reg::kStatus);
+  writer.run(kCommitSettle);
+  writer.write(reg::kIrqStatus, 1u << asl::kIrqCommitDone);
 
   // traffic from the last cycles of the init, untracked until cycle 2048
   scene.events = true;
@@ -730,7 +739,12 @@ int main(int argc, char** argv) {
   writer.uplink_up = ~(1ull << 3);
   writer.run(250);
   writer.write(reg::kAdminLo, 1u << 12);
+
+  // with the congestion choice off, new flows whose slot member is down remap
+  writer.write(reg::kCtrl, 0);
+  for (int lane = 0; lane < kLanes; lane++) fill_pool(writer, scene, lane);
   writer.run(250);
+  writer.write(reg::kCtrl, 1);
   for (int lane = 0; lane < kLanes; lane++) fill_pool(writer, scene, lane);
   writer.run(150);
   writer.uplink_up = ~0ull;
