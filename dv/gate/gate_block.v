@@ -379,7 +379,10 @@ module gate_block;
       #(QUARTER) drive(row);
       @(negedge clk);
       #(QUARTER) compare(row);
-      if (row % 500 == 0) $display("gate_block: row %0d, %0d mismatches", row, mismatches);
+      if (row % 500 == 0) begin
+        $display("gate_block: row %0d, %0d mismatches", row, mismatches);
+        $fflush;
+      end
       @(posedge clk);
     end
     $display("gate_block: %0d of %0d rows run, %0d decisions, %0d responses, %0d reads checked, %0d mismatches",
