@@ -179,9 +179,9 @@ class Writer {
   int failures = 0;
 
  private:
-  void expect_outputs(Row& row, const asl::CycleIn& in, uint8_t ready);
+  void expect_outputs(Row& row, uint8_t ready);
   void note_decisions(int64_t c);
-  void track_tiles(int64_t c);
+  void track_tiles();
 
   asl::Model model_;
   std::mt19937_64 rng_;
@@ -316,7 +316,7 @@ void Writer::tick() {
     return;
   }
 
-  expect_outputs(row, in, ready);
+  expect_outputs(row, ready);
 
   // accepted picks only reach the model
   for (int lane = 0; lane < kLanes; lane++) {
@@ -339,7 +339,7 @@ void Writer::tick() {
   pending_.push_back(model_.reg_value(asl::reg::kIrqStatus) & model_.reg_value(asl::reg::kIrqEnable));
   asl::ApbExpect expect = model_.step(in);
   rows_.push_back(row);
-  track_tiles(c);
+  track_tiles();
 
   // APB completion, patched onto the access rows of the transfer
   if (apb_state_ == 2) {
@@ -378,7 +378,7 @@ void Writer::tick() {
 }
 
 // ---------------------------------------------------------------- expected outputs
-void Writer::expect_outputs(Row& row, const asl::CycleIn& in, uint8_t ready) {
+void Writer::expect_outputs(Row& row, uint8_t ready) {
   const int64_t c          = cycle_;
   const asl::CycleOut& out = model_.outputs();
   for (int lane = 0; lane < kLanes; lane++) {
@@ -399,7 +399,6 @@ void Writer::expect_outputs(Row& row, const asl::CycleIn& in, uint8_t ready) {
         counts.picks_refresh++;
     }
   }
-  (void)in;
   row.want(kExpPickReady, 4, ready, 0xF);
   note_decisions(c);
 
@@ -438,10 +437,7 @@ void Writer::note_decisions(int64_t c) {
 // Both tiles on one from-leaf bank in 5 cycles in a row would reserve the
 // bank (section 8.1). The model does not follow that rule, so the stimulus
 // must stay short of it.
-void Writer::track_tiles(int64_t c) {
-  (void)c;
-  const asl::CycleOut& out = model_.outputs();
-  (void)out;
+void Writer::track_tiles() {
   int64_t t = model_.cycle() - 1 - asl::kTileGrantCycle;
   std::array<int, 2> bank = {-1, -1};
   for (int lane = 0; lane < kLanes && t >= 0; lane++) {
