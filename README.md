@@ -184,6 +184,57 @@ Liberty views, so `dv/gate/asl_gate_macros.v` models the three macros as the
 RAM wrappers' RTL models behave. The block netlist is taken from
 `GATE_NETLIST`, by default the output of `make synth`.
 
+`make gate-block` runs one top-level test on the block netlist in Icarus.
+The reference model, run on its own, writes the stimulus and the expected
+outputs. `dv/gate/gate_block_stim.cpp` steps the model through reset, the
+init sweep and the traffic below, and writes three files into
+`build/gate/block`: the value of every input port in every cycle, the
+outputs that the model predicts in that cycle with a care bit for each, and
+the number of rows, checked decisions, pick responses and reads.
+`dv/gate/gate_block.v` reads them with `$readmemh`, drives the netlist from
+unknown state (no initial values in the netlist or the RAM models) and
+compares every output under its care bits in every cycle. It passes only
+with no mismatch and with exactly the recorded numbers of checked
+decisions, responses and reads. A missing, short or unknown file, or one
+without its end row, fails before the first cycle. `make gate-block-rtl`
+runs the same files on the RTL in Icarus with the behavioural RAM models.
+
+The outputs are checked as given in the table below.
+
+| Output | Checked |
+| --- | --- |
+| `dec_valid`, `rsp_valid`, `pick_ready`, PREADY, `irq` | low in every reset cycle and in the two cycles after reset |
+| `dec_valid`, `rsp_valid`, `pick_ready` | every cycle from cycle 0 |
+| `dec_uplink`, `dec_kind` | every cycle with a decision |
+| `rsp_shim` | every response, under the model's mask |
+| PREADY | high in the access cycle of every transfer without wait state, low in the first access cycle of a WIN_DATA transfer |
+| PRDATA, PSLVERR | on every read under the model's mask, PSLVERR on every transfer |
+| `irq` | every cycle from cycle 0 except the 5 cycles after a change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after a COMMIT write (3,995 of 4,165 cycles) |
+
+A WIN_DATA write waits for the shadow table, and the specification gives no
+upper bound, so the stimulus holds its access phase for up to 8 cycles and
+fails when no PREADY comes in those 8 cycles. The reads of FLT_WRITES,
+SWEEP_OVR, SCRUB_OVR and COMMIT_WAIT check PSLVERR only, and the other 47
+reads are compared bit for bit under the model's mask.
+
+The stimulus is generated at build time from a fixed seed. It runs 4,175
+cycles (8 in reset, 2 after release, 4,165 from cycle 0) with 5,547
+decisions (keep 4,093, congestion 466, hash 521, remap 15, no path 452),
+735 starts, 120 collisions and 269 inherited installs, 787 tile requests of
+which 26 get no tile, 3 commits (two during the init, one under traffic),
+7,726 transmit events, 2,942 fabric arrivals (88 with a bad version), 726
+pick responses (600 changed, 126 refresh) with 125 lane cycles held by
+`pick_ready`, and 213 APB transfers. Traffic runs on all four lanes over
+groups 1 and 2 and the uncommitted group 3 from cycle 1,990, so that the
+last descriptors of the init are untracked. The test takes uplink 3 down
+through `uplink_up` and uplink 12 through ADMIN_DOWN, turns CTRL.CONG_EN
+off for 250 cycles so that new flows on a down slot member remap, and at
+the end reads STATUS, IRQ_STATUS, COMMIT_STAT, GROUP_VALID0 and every
+counter from 0x100 to COMMIT_WAIT (0x184). The writer fails when the
+stimulus lacks any of these cases, and when both tiles would read one
+from-leaf bank in 5 cycles in a row (the longest run here is 2), so the
+test does not reach the tile reservation and does not read TILE_RSV.
+
 The block netlist is too large for a Verilator build here, so the top-level
 test runs on the layout netlists of the units instead. `make gate-smoke-UNIT`
 swaps the `6_final.v` that `make pnr-UNIT` leaves under `PNR_WORK` into the
@@ -204,7 +255,8 @@ replaces the 64 from-leaf queues only. The smoke test sends no fabric
 arrivals, so `make gate-random-UNIT` runs the random test on the same build.
 The generated C++ is compiled at -O1, because at Verilator's default -Os the
 block's largest class files had not compiled after 20 minutes.
-`make gate-smoke-block` builds the whole block netlist and has not been run.
+`make gate-smoke-block` builds the whole block netlist in Verilator and has
+not been run.
 
 The results are given in the table below (smoke seed 11 with 12,000
 decisions, random seed 23).
@@ -293,6 +345,7 @@ top-level figure comes from one fixed seed.
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
 | Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 10 runs met (0 unrouted, 0 DRC), worst setup slack 294.9 ps (`asl_fbtx_pick`, WC), worst hold slack 0.8 ps (`asl_hash` and `asl_lane`, BC); `asl_flt`, `asl_chg_lane`, `asl_ctb_scrub`, `asl_dre` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist of the current RTL (532,231 cells, 2,275 cycles, 64 decisions, 12 minutes and 5.9 GB in Icarus) and on the `asl_csr` synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-top`, `make gate-xstart-csr`, `make gate-xstart-csr-final` |
+| Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of the RTL before the tile reservation (532,231 cells): 4,175 cycles, 5,547 decisions, 726 pick responses and 47 register reads compared with the reference model in every cycle, 0 mismatches, Icarus build under 2 minutes at 5.9 GB and run 20 to 22 minutes at 2.2 GB; fails at cycle 2,006 with a tie-low cell on one decision bit of a copy of the netlist (a deliberate test fault) | `make gate-block` |
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
 | T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 460 mW and 490 mW, of which 441 mW RAM macros | `make power` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 532,231 cells, 341,185 um2 (272 RAM macros, 42,264 flops); unplaced estimate WNS -1.62 ns, TNS -1,539 ns, led by a 1,035-load net from the `asl_age` epoch into the from-leaf queues (unbuffered fan-out) | `make synth` |
@@ -426,10 +479,11 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   timestamp that moves by at most one quantum a cycle, a constant gap and no
   timestamp wrap, and runs at 16 entries. Those cases are covered by
   simulation only.
-- The block netlist has not been through a top-level test. Its Verilator
-  build takes hours here, so the smoke test runs on the layout netlists of the
-  units, each swapped into the RTL block (see Gate level), and only the units
-  in the gate-level table have been run that way.
+- The block netlist has been through one top-level test in Icarus
+  (`make gate-block`, 4,175 cycles), not through the random or directed
+  tests of `make test`, because its Verilator build takes hours here and the
+  Icarus run takes about 20 minutes for those cycles. The test does not reach
+  the tile reservation and does not read TILE_RSV.
 - In the T3 power figures the 272 RAM macros take 441 mW at both loads: the
   platform's stand-in Liberty views charge the clock pin's internal power in
   every cycle whatever the chip enable does, so the macros' enables do not show in the figure.
