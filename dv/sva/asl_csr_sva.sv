@@ -24,6 +24,8 @@ module asl_csr_sva (
     input wire        csr_ctrl_rd,
     input wire [ 3:0] csr_cong_en_lane,
     input wire        csr_flush,
+    input wire [ 9:0] csr_cnt_clear_q,
+    input wire [ 9:0] csr_cnt_clear,
     input wire        csr_win_req,
     input wire        csr_win_write,
     input wire [ 7:0] csr_win_group,
@@ -90,6 +92,17 @@ module asl_csr_sva (
   a_flush_not_busy :
   assert property (csr_flush |-> !$past(age_init_busy, 2));
 
+  a_cnt_clear_copies :
+  assert property (csr_cnt_clear_q == {10{csr_cnt_clear_q[0]}});
+
+  a_cnt_clear_source :
+  assert property (|csr_cnt_clear |-> csr_cnt_clear == 10'h3FF && apb_done && pwrite && !pslverr
+      && paddr == ASL_REG_CMD && pwdata[ASL_CMD_CLEAR_CNT]);
+
+  a_cnt_clear_taken :
+  assert property (apb_done && pwrite && !pslverr && paddr == ASL_REG_CMD
+      && pwdata[ASL_CMD_CLEAR_CNT] |-> csr_cnt_clear == 10'h3FF);
+
   a_commit_pulse :
   assert property (csr_commit_req |=> !csr_commit_req);
 
@@ -149,6 +162,8 @@ bind asl_csr asl_csr_sva u_csr_sva (
     .csr_ctrl_rd     (csr_ctrl_rd),
     .csr_cong_en_lane(csr_cong_en_lane),
     .csr_flush       (csr_flush),
+    .csr_cnt_clear_q (csr_cnt_clear_q),
+    .csr_cnt_clear   (csr_cnt_clear),
     .csr_win_req     (csr_win_req),
     .csr_win_write   (csr_win_write),
     .csr_win_group   (csr_win_group),

@@ -162,6 +162,7 @@ module asl_csr (
 
   localparam [ASL_APB_ADDR_W-1:0] CSR_REG_GV_LAST = ASL_REG_GROUP_VALID0 + 4 * (CSR_GV_NUM - 1);
   localparam CSR_CNT_IDX_W = 6;
+  localparam CSR_CLEAR_GROUPS = 10;
 
   genvar idx;
   integer entry;
@@ -307,6 +308,32 @@ module asl_csr (
       csr_win_req_q <= 1'b0;
     end
   end
+
+  // ---------------------------------------------------------------- counter clear
+  // CLEAR_CNT is decoded in the setup cycle and held in one flop per clear
+  // group, because the clear reaches about 1,200 flops and the APB inputs
+  // arrive late. Only PSEL, PENABLE and PWRITE of the access cycle are left
+  // on the path. PREADY is not needed there, as a CMD write never waits.
+  reg  [CSR_CLEAR_GROUPS-1:0] csr_cnt_clear_q;
+  wire                        csr_cnt_clear_take;
+  wire                        csr_write_access;
+  wire [CSR_CLEAR_GROUPS-1:0] csr_cnt_clear;
+
+  assign csr_cnt_clear_take = pwrite & ~csr_err & csr_hit_cmd & pwdata[ASL_CMD_CLEAR_CNT];
+  assign csr_write_access   = psel & penable & pwrite;
+
+  generate
+    for (idx = 0; idx < CSR_CLEAR_GROUPS; idx = idx + 1) begin : g_cnt_clear
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) csr_cnt_clear_q[idx] <= 1'b0;
+        else if (csr_take) csr_cnt_clear_q[idx] <= csr_cnt_clear_take;
+        else if (csr_done) csr_cnt_clear_q[idx] <= 1'b0;
+      end
+
+      assign csr_cnt_clear[idx] = csr_cnt_clear_q[idx] & csr_write_access;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------- configuration
   // Every configuration register changes only on a write, so the group runs
@@ -483,9 +510,8 @@ module asl_csr (
   end
 
   // ---------------------------------------------------------------- commands
-  reg  csr_flush_q;
-  reg  csr_commit_req_q;
-  wire csr_cnt_clear = csr_write & csr_hit_cmd & pwdata[ASL_CMD_CLEAR_CNT];
+  reg csr_flush_q;
+  reg csr_commit_req_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,7 +531,8 @@ module asl_csr (
 
   asl_csr_stat #(
       .ASL_CNT_W(ASL_CNT_W),
-      .CNT_IDX_W(CSR_CNT_IDX_W)
+      .CNT_IDX_W(CSR_CNT_IDX_W),
+      .CLEAR_GROUPS(CSR_CLEAR_GROUPS)
   ) u_stat (
       .clk               (clk),
       .rst_n             (rst_n),

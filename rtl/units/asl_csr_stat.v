@@ -39,12 +39,13 @@ module asl_csr_stat (
 
   parameter ASL_CNT_W = 32;
   parameter CNT_IDX_W = 6;
+  parameter CLEAR_GROUPS = 10;
 
   input wire clk;
   input wire rst_n;
 
   // register interface
-  input wire csr_cnt_clear;
+  input wire [CLEAR_GROUPS-1:0] csr_cnt_clear;
   input wire [CNT_IDX_W-1:0] csr_cnt_idx;
   output wire [31:0] csr_cnt_rdata;
   input wire [ASL_IRQ_W-1:0] csr_irq_clear;
@@ -83,7 +84,8 @@ module asl_csr_stat (
 
   // ---------------------------------------------------------------- event staging
   // Events are registered before the adders. The clear also drops the events
-  // of its own cycle, so it still wins over them one cycle later.
+  // of its own cycle, so it still wins over them one cycle later. Clear group
+  // 0 drives the staging and groups 1 and up share the counters.
   reg [ASL_LANES*ASL_LEV_W-1:0] csr_lane_ev_q;
   reg [ASL_LANES*ASL_LEN_W-1:0] csr_lane_bytes_q;
   reg [ASL_LANES*ASL_FEV_W-1:0] csr_flt_ev_q;
@@ -133,7 +135,7 @@ module asl_csr_stat (
       csr_pick_refresh_q <= {ASL_LANES{1'b0}};
       csr_tl_perr_q      <= {ASL_LANES{1'b0}};
       csr_tl_drop_q      <= 3'd0;
-    end else if (csr_cnt_clear) begin
+    end else if (csr_cnt_clear[0]) begin
       csr_lane_ev_q      <= {ASL_LANES * ASL_LEV_W{1'b0}};
       csr_lane_bytes_q   <= {ASL_LANES * ASL_LEN_W{1'b0}};
       csr_flt_ev_q       <= {ASL_LANES * ASL_FEV_W{1'b0}};
@@ -268,7 +270,7 @@ module asl_csr_stat (
       ) u_cnt (
           .clk      (clk),
           .rst_n    (rst_n),
-          .cnt_clear(csr_cnt_clear),
+          .cnt_clear(csr_cnt_clear[1+idx*(CLEAR_GROUPS-1)/CSR_CNT_NUM]),
           .cnt_inc  (csr_cnt_inc[idx*CSR_CNT_INC_W+:CSR_CNT_INC_W]),
           .cnt_value(csr_cnt_value)
       );
