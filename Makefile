@@ -16,7 +16,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
           --x-assign unique --x-initial unique \
           -Irtl/include -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lz"
 
-.PHONY: all ci lint elab test coverage formal mutants synth timing timing-quick pnr gate-xstart gate-smoke power clean
+.PHONY: all ci lint elab test coverage formal mutants synth timing timing-quick pnr port-budget gate-xstart gate-smoke power clean
 all: lint elab test
 
 # The continuous-integration set, run by .ci/run.
@@ -158,6 +158,12 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) $(addprefix pnr-abstract-,$(foreach parent,$(PNR_PARENTS),$(PNR_PARTS_$(parent))))
 	$(MAKE) $(addprefix pnr-,$(PNR_PARENTS))
 	python3 syn/pnr_table.py $(PNR_WORK) $(addprefix asl_,$(PNR_UNITS) $(PNR_PARENTS))
+
+# Port classes and delays of every unit, from the RTL and the values in
+# syn/constraints.sdc. Rerun after a change on a unit boundary and commit
+# syn/port_budget.tcl with it.
+port-budget:
+	python3 syn/port_budget.py --work $(BUILD)/port_budget
 
 # config.mk stops a parent run whose part abstracts are missing.
 pnr-%:

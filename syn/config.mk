@@ -19,6 +19,9 @@ ASL_UNIT                    ?= asl_top
 ASL_TOP_asl_ctb_tol_queue    = asl_ctb_queue
 ASL_PARAMS_asl_ctb_tol_queue = VALUE_W 3
 
+# A unit takes its port delays from syn/port_budget.tcl, which
+# syn/port_budget.py writes from the RTL and the values in constraints.sdc.
+#
 # Port delays of a part, input then output maximum in ps, where the block's
 # 800 ps each way does not hold. The pick inputs leave stage 3 and stage 4
 # flops of asl_fbtx through one select, and its outputs go straight to
@@ -61,6 +64,7 @@ export VERILOG_FILES         = $(addprefix $(ASL_ROOT)/,$(filter-out $(ASL_PART_
 export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DASL_MACROS
 export SDC_FILE              = $(ASL_ROOT)/syn/constraints.sdc
+export ASL_PORT_BUDGET       = $(ASL_ROOT)/syn/port_budget.tcl
 
 # ---------------------------------------------------------------- unit runs
 # A unit sets its own utilization, and the override keeps the block's value

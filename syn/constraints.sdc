@@ -3,11 +3,12 @@
 # ============================================================================
 # ASAP7 libraries are in picoseconds.
 
-set clk_period   3125
-set in_max       800
-set in_min       50
-set out_max      800
-set out_min      -50
+set clk_period      3125
+set clk_uncertainty 50
+set in_max          800
+set in_min          50
+set out_max         800
+set out_min         -50
 
 # A part whose ports face its parent's own flops rather than a sibling unit
 # takes its maximum port delays from config.mk (ASL_PORT_DELAY, input then
@@ -17,7 +18,7 @@ if {[info exists ::env(ASL_PORT_DELAY)] && [llength $::env(ASL_PORT_DELAY)] == 2
 }
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
 # ---------------------------------------------------------------- data ports
 # Reset is asynchronous and released through the synchronizer, so it is not timed here.
@@ -32,14 +33,104 @@ set_false_path -from [get_ports rst_n]
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
+# ---------------------------------------------------------------- unit budgets
+# A signal between two units has one period less the uncertainty (3,075 ps)
+# from the sender's clock to the receiver's flop, and the sender's output
+# delay and the receiver's input delay must share it. syn/port_budget.py
+# classes every unit port from the RTL (reg, an output straight from a flop
+# Q, flop, an input that reaches flop D pins only, or logic) and writes the
+# delay of each port into syn/port_budget.tcl from the values below. Rerun it
+# after every RTL change on a unit boundary.
+#
+# A registered output reaches its pin within reg_launch (clock-to-Q and the
+# route inside the sender), so its output delay is the rest of the period
+# and its receivers take reg_launch plus unit_wire as input delay.
+set reg_launch      400
+# A flop-only input reaches its flop within flop_capture (route and setup),
+# so its input delay is the rest of the period and a sender with logic takes
+# flop_capture plus unit_wire as output delay.
+set flop_capture    400
+# The route between two units in the block, which no unit run sees. It is
+# added to every pairing, so a split adds up to 3,275 ps.
+set unit_wire       200
+# A flop's clock-to-Q at BC is at least 34 ps, so every unit output holds
+# for 30 ps after the clock without a hold buffer, and the receiver takes
+# exactly those 30 ps as its minimum input delay.
+set unit_in_min     30
+set unit_out_min    -30
+
+# Connections with logic on both sides, each split between the sender's
+# output delay and the receiver's input delay (ps). The sender's own share
+# is the period less its output delay, and the receiver's the period less
+# its input delay. Unless a reason is given, the sender keeps 1,475 ps and
+# the receiver 1,400 ps.
+#
+# The timebase, init and window flags leave asl_age through one select after
+# a flop, and the lanes and flowlet banks compare them in a long chain, so
+# the receiver keeps 2,275 ps.
+#
+# The lane's s3 flowlet valid and index leave through a few gates, and the
+# flowlet unit fans them out to about 100 loads in its sweeper rows, so the
+# flowlet unit keeps 1,875 ps.
+#
+# The lane's s15 write enable and entry come out of its class logic (age
+# subtract, gap compare, member and live selects), about 34 levels, so the
+# lane keeps 2,000 ps and the flowlet write path 875 ps. The flowlet s15
+# entry goes the other way into the same class logic, so the lane keeps
+# 1,875 ps. These five connections move when the lane/flowlet boundary is
+# registered.
+#
+#  sender.port                  receiver.port                out  in
+set port_splits {
+  {asl_age.age_init_busy         asl_csr.age_init_busy        2475 800}
+  {asl_age.age_init_busy         asl_lane.age_init_busy       2475 800}
+  {asl_age.age_now_q             asl_flt.age_now_q            2475 800}
+  {asl_age.age_now_q             asl_lane.age_now_q           2475 800}
+  {asl_age.age_seed_load         asl_hash.age_seed_load       2475 800}
+  {asl_age.age_window            asl_csr.age_window           2475 800}
+  {asl_age.age_window            asl_lane.age_window          2475 800}
+  {asl_chg.chg_commit_busy       asl_csr.chg_commit_busy      1600 1675}
+  {asl_chg.chg_win_ack           asl_csr.chg_win_ack          1600 1675}
+  {asl_ctb.ctb_row_s10           asl_sel.ctb_row_s10          1600 1675}
+  {asl_ctb.ctb_tl_rd_data        asl_fbtx.ctb_tl_rd_data      1600 1675}
+  {asl_ctb.ctb_tl_rd_ptr         asl_fbtx.ctb_tl_rd_ptr       1600 1675}
+  {asl_dre.dre_metric            asl_fbtx.dre_metric          1600 1675}
+  {asl_dre.dre_metric            asl_sel.dre_metric           1600 1675}
+  {asl_fbrx.fbrx_ev_arrival      asl_csr.fbrx_ev_arrival      1600 1675}
+  {asl_fbrx.fbrx_ev_bad          asl_csr.fbrx_ev_bad          1600 1675}
+  {asl_fbrx.fbrx_fl_valid        asl_ctb.fbrx_fl_valid        1600 1675}
+  {asl_fbrx.fbrx_tl_valid        asl_ctb.fbrx_tl_valid        1600 1675}
+  {asl_fbtx.fbtx_tl_clr_metric   asl_ctb.fbtx_tl_clr_metric   1600 1675}
+  {asl_fbtx.fbtx_tl_clr_valid    asl_ctb.fbtx_tl_clr_valid    1600 1675}
+  {asl_fbtx.fbtx_tl_ptr_row      asl_ctb.fbtx_tl_ptr_row      1600 1675}
+  {asl_fbtx.fbtx_tl_ptr_value    asl_ctb.fbtx_tl_ptr_value    1600 1675}
+  {asl_fbtx.fbtx_tl_ptr_wen      asl_ctb.fbtx_tl_ptr_wen      1600 1675}
+  {asl_fbtx.fbtx_tl_rd_en        asl_ctb.fbtx_tl_rd_en        1600 1675}
+  {asl_fbtx.fbtx_tl_rd_row       asl_ctb.fbtx_tl_rd_row       1600 1675}
+  {asl_flt.flt_entry_s15         asl_lane.flt_entry_s15       2075 1200}
+  {asl_flt.flt_wr_count          asl_csr.flt_wr_count         1600 1675}
+  {asl_lane.lane_flt_valid_s3    asl_flt.lane_flt_valid_s3    2075 1200}
+  {asl_lane.lane_index_s3        asl_flt.lane_index_s3        2075 1200}
+  {asl_lane.lane_wr_en_s15       asl_flt.lane_wr_en_s15       1075 2200}
+  {asl_lane.lane_wr_entry_s15    asl_flt.lane_wr_entry_s15    1075 2200}
+  {asl_sel.sel_grant_s9          asl_lane.sel_grant_s9        1600 1675}
+  {asl_sel.sel_rd_en_s9          asl_csr.sel_rd_en_s9         1600 1675}
+  {asl_sel.sel_rd_en_s9          asl_ctb.sel_rd_en_s9         1600 1675}
+  {asl_sel.sel_rd_leaf_s9        asl_ctb.sel_rd_leaf_s9       1600 1675}
+  {asl_sel.sel_tile_use          asl_csr.sel_tile_use         1600 1675}
+}
+
 # ---------------------------------------------------------------- unit tops
 # In a unit run the ports face flops of sibling units on the same clock
 # tree. Port delays are therefore taken from one of the unit's register clock
 # pins, so that after clock tree synthesis both ends carry the insertion
 # delay. Without this, every input that goes straight to a flop fails hold
-# by the whole insertion delay. An output's minimum delay is the hold time of
-# the receiving flop (about 12 ps) rather than the block's 50 ps.
-set unit_out_min -15
+# by the whole insertion delay.
+#
+# A unit takes the delays of its ports from syn/port_budget.tcl. A part
+# takes the block's delays, or those of ASL_PORT_DELAY, with a minimum
+# output delay of the receiving flop's hold time (about 12 ps).
+set part_out_min -15
 
 # A combinational part (asl_fbtx_pick, asl_ctb_decode) has no clk port and
 # no register, so clk is a virtual clock and the block's port delays stand.
@@ -51,5 +142,25 @@ if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "asl_top" \
   set_input_delay  -max $in_max       -clock clk -reference_pin $reference $data_inputs
   set_input_delay  -min $in_min       -clock clk -reference_pin $reference $data_inputs
   set_output_delay -max $out_max      -clock clk -reference_pin $reference [all_outputs]
-  set_output_delay -min $unit_out_min -clock clk -reference_pin $reference [all_outputs]
+  set_output_delay -min $part_out_min -clock clk -reference_pin $reference [all_outputs]
+
+  set budget_ports 0
+  if {[info exists ::env(ASL_PORT_BUDGET)]} {
+    source $::env(ASL_PORT_BUDGET)
+    foreach entry $port_budget {
+      lassign $entry unit port direction class source delay_max delay_min
+      if {$unit ne $::env(DESIGN_NAME)} {
+        continue
+      }
+      if {$direction eq "input"} {
+        set_input_delay  -max $delay_max -clock clk -reference_pin $reference [get_ports $port]
+        set_input_delay  -min $delay_min -clock clk -reference_pin $reference [get_ports $port]
+      } else {
+        set_output_delay -max $delay_max -clock clk -reference_pin $reference [get_ports $port]
+        set_output_delay -min $delay_min -clock clk -reference_pin $reference [get_ports $port]
+      }
+      incr budget_ports
+    }
+  }
+  puts "constraints.sdc: $budget_ports ports of $::env(DESIGN_NAME) from the unit budgets"
 }

@@ -1,0 +1,331 @@
+#!/usr/bin/env python3
+# ============================================================================
+# port_budget.py : unit port classes and delay budgets
+# ============================================================================
+"""Classify every unit port from the RTL and write syn/port_budget.tcl.
+
+Yosys elaborates the full build with its hierarchy kept. Each unit instance
+is then flattened on its own, with enables and synchronous resets unmapped
+into multiplexers, and each port is classed:
+
+  reg    output driven straight by a flop Q
+  flop   input that reaches flop D pins only
+  logic  anything else (gates, macro pins, clock gate enables)
+
+The connections of asl_top pair every output with its receiving inputs, and
+the delays follow from the classes and the values in syn/constraints.sdc.
+A connection with logic on both sides must be listed in port_splits there.
+Exit status 1 means a connection is not listed or a split does not add up,
+and the budget file is then not written.
+"""
+
+import argparse
+import collections
+import json
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+SDC = ROOT / "syn" / "constraints.sdc"
+OUTPUT = ROOT / "syn" / "port_budget.tcl"
+FLOPS = {"$dff", "$adff"}
+SKIPPED_PORTS = {"clk", "rst_n"}
+NOT_UNITS = {"asl_rst_sync"}
+
+
+# ---------------------------------------------------------------- tool runs
+def git(*args):
+    return subprocess.run(["git", *args], cwd=ROOT, capture_output=True,
+                          text=True).stdout.strip()
+
+
+def run_yosys(script, log):
+    result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script],
+                            cwd=ROOT, stdout=subprocess.DEVNULL,
+                            stderr=subprocess.PIPE, text=True)
+    if result.returncode != 0:
+        sys.exit(f"port_budget: yosys failed, see {log}\n{result.stderr}")
+
+
+def elaborate(work, build):
+    run_yosys(
+        f"read_slang -DASL_MACROS --keep-hierarchy -f rtl/asl_{build}.f "
+        f"syn/asl_macros_bb.v --top asl_top; "
+        f"hierarchy -top asl_top; proc; opt_clean; "
+        f"write_rtlil {work}/design.il; "
+        f"select asl_top; write_json -noscopeinfo -selected {work}/asl_top.json",
+        work / "elaborate.log")
+    return json.loads((work / "asl_top.json").read_text())["modules"]["asl_top"]
+
+
+def flatten_instances(work, modules):
+    steps = [f"read_rtlil {work}/design.il", "design -save base"]
+    for index, module in enumerate(modules):
+        steps += ["design -load base",
+                  f"hierarchy -top {module}",
+                  "flatten", "memory", "opt_dff -nodffe -nosdff", "dffunmap",
+                  "opt_expr", "opt_clean",
+                  f"write_json -noscopeinfo {work}/instance{index}.json"]
+    run_yosys("; ".join(steps), work / "flatten.log")
+    netlists = {}
+    for index, module in enumerate(modules):
+        data = json.loads((work / f"instance{index}.json").read_text())
+        netlists[module] = data["modules"][module]
+    return netlists
+
+
+# ---------------------------------------------------------------- classes
+def classify(netlist):
+    drivers = {}
+    readers = collections.defaultdict(list)
+    for cell in netlist["cells"].values():
+        directions = cell.get("port_directions", {})
+        for pin, bits in cell["connections"].items():
+            for bit in bits:
+                if isinstance(bit, str):
+                    continue
+                if directions.get(pin) == "output":
+                    drivers[bit] = (cell["type"], pin)
+                else:
+                    readers[bit].append((cell["type"], pin))
+
+    port_bits = {}
+    for name, port in netlist["ports"].items():
+        for bit in port["bits"]:
+            if not isinstance(bit, str):
+                port_bits.setdefault(bit, set()).add((name, port["direction"]))
+
+    classes = {}
+    for name, port in netlist["ports"].items():
+        if name in SKIPPED_PORTS:
+            continue
+        bits = [bit for bit in port["bits"] if not isinstance(bit, str)]
+        if port["direction"] == "input":
+            used = [bit for bit in bits if readers[bit] or
+                    any(direction == "output" for _, direction in port_bits[bit])]
+            if not used:
+                classes[name] = "unused"
+            elif all(not any(direction == "output" for _, direction in port_bits[bit])
+                     and all(kind in FLOPS and pin == "D" for kind, pin in readers[bit])
+                     for bit in used):
+                classes[name] = "flop"
+            else:
+                classes[name] = "logic"
+        else:
+            if not bits:
+                classes[name] = "const"
+            elif all(drivers.get(bit, ("", ""))[0] in FLOPS and
+                     drivers[bit][1] == "Q" for bit in bits):
+                classes[name] = "reg"
+            else:
+                classes[name] = "logic"
+    return classes
+
+
+def merge_class(old, new):
+    if old is None or old == new:
+        return new
+    order = ["unused", "const", "flop", "reg", "logic"]
+    return max(old, new, key=order.index)
+
+
+# ---------------------------------------------------------------- connections
+def unit_of(cell_type):
+    return cell_type.split("$", 1)[0]
+
+
+def connections(top):
+    driver_of = {}
+    receivers = collections.defaultdict(set)
+    for name, port in top["ports"].items():
+        if name in SKIPPED_PORTS:
+            continue
+        for bit in port["bits"]:
+            if port["direction"] == "input":
+                driver_of[bit] = ("chip", name)
+            else:
+                receivers[bit].add(("chip", name))
+
+    glue = []
+    for cell_name, cell in top["cells"].items():
+        unit = unit_of(cell["type"])
+        if unit in NOT_UNITS:
+            continue
+        if cell["type"].startswith("$"):
+            glue.append(cell)
+            continue
+        directions = cell["port_directions"]
+        for pin, bits in cell["connections"].items():
+            if pin in SKIPPED_PORTS:
+                continue
+            for bit in bits:
+                if isinstance(bit, str):
+                    continue
+                if directions[pin] == "output":
+                    driver_of[bit] = (unit, pin)
+                else:
+                    receivers[bit].add((unit, pin))
+
+    # Glue cells in asl_top only fold unused nets of the reduced builds.
+    for cell in glue:
+        for pin, bits in cell["connections"].items():
+            if cell.get("port_directions", {}).get(pin) == "output" and \
+                    any(receivers.get(bit) for bit in bits if not isinstance(bit, str)):
+                sys.exit(f"port_budget: logic between units in asl_top ({cell['type']})")
+
+    pairs = set()
+    for bit, sinks in receivers.items():
+        if bit in driver_of:
+            for sink in sinks:
+                pairs.add((driver_of[bit], sink))
+    return pairs
+
+
+# ---------------------------------------------------------------- budgets
+def read_sdc():
+    text = SDC.read_text()
+    values = {name: float(value) for name, value in
+              re.findall(r"^set\s+(\w+)\s+(-?\d+(?:\.\d+)?)\s*$", text, re.M)}
+    block = re.search(r"^set port_splits \{\n(.*?)^\}", text, re.M | re.S)
+    if not block:
+        sys.exit(f"port_budget: no port_splits list in {SDC}")
+    splits = {}
+    for line in block.group(1).splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"\{(\w+)\.(\w+)\s+(\w+)\.(\w+)\s+(\d+)\s+(\d+)\}", line)
+        if not match:
+            sys.exit(f"port_budget: cannot read split line: {line}")
+        sender, out_port, receiver, in_port, out_max, in_max = match.groups()
+        splits[((sender, out_port), (receiver, in_port))] = (int(out_max), int(in_max))
+    return values, splits
+
+
+def budgets(classes, pairs, values, splits):
+    period = values["clk_period"] - values["clk_uncertainty"]
+    wire = values["unit_wire"]
+    launch = values["reg_launch"]
+    capture = values["flop_capture"]
+    errors = []
+    used_splits = set()
+
+    # output delays from the receivers, input delays from the driver
+    out_max = collections.defaultdict(list)
+    in_max = collections.defaultdict(list)
+    for sender, receiver in pairs:
+        if sender[0] == "chip" or receiver[0] == "chip":
+            if sender[0] != "chip":
+                out_max[sender].append(("chip", values["out_max"]))
+            if receiver[0] != "chip":
+                in_max[receiver].append(("chip", values["in_max"]))
+            continue
+        out_class = classes[sender]
+        in_class = classes[receiver]
+        if out_class == "const" or in_class == "unused":
+            continue
+        if out_class == "reg":
+            out_max[sender].append(("reg", period - launch))
+            in_max[receiver].append(("reg", launch + wire))
+        elif in_class == "flop":
+            out_max[sender].append(("flop", wire + capture))
+            in_max[receiver].append(("flop", period - capture))
+        elif (sender, receiver) in splits:
+            split = splits[(sender, receiver)]
+            used_splits.add((sender, receiver))
+            if split[0] + split[1] < period + wire:
+                errors.append(f"split {sender[0]}.{sender[1]} to {receiver[0]}.{receiver[1]} "
+                              f"adds up to {split[0] + split[1]} ps, under {period + wire:g}")
+            out_max[sender].append(("split", split[0]))
+            in_max[receiver].append(("split", split[1]))
+        else:
+            errors.append(f"not listed: {sender[0]}.{sender[1]} to {receiver[0]}.{receiver[1]} "
+                          f"(logic on both sides)")
+    for key in sorted(set(splits) - used_splits):
+        errors.append(f"listed split has no logic-to-logic connection: "
+                      f"{key[0][0]}.{key[0][1]} to {key[1][0]}.{key[1][1]}")
+    return out_max, in_max, errors
+
+
+# ---------------------------------------------------------------- output
+def write_budget(path, revision, classes, directions, out_max, in_max, values):
+    rows = []
+    for unit, port in sorted(classes):
+        if directions[(unit, port)] == "input":
+            needs = in_max.get((unit, port))
+            delay_min = values["unit_in_min"]
+        else:
+            needs = out_max.get((unit, port))
+            delay_min = values["unit_out_min"]
+        # no connection in the block, so the block's own delays stand
+        if not needs:
+            source = "none"
+            delay_max = values["in_max" if directions[(unit, port)] == "input" else "out_max"]
+        else:
+            source, delay_max = max(needs, key=lambda need: need[1])
+            if any(kind == "chip" for kind, _ in needs):
+                delay_min = values["in_min" if directions[(unit, port)] == "input" else "out_min"]
+        rows.append((unit, port, directions[(unit, port)], classes[(unit, port)],
+                     source, f"{delay_max:g}", f"{delay_min:g}"))
+
+    widths = [max(len(row[column]) for row in rows) for column in range(len(rows[0]))]
+    lines = ["# " + "=" * 76,
+             "# port_budget.tcl : unit port classes and delays",
+             "# " + "=" * 76,
+             f"# Generated by syn/port_budget.py from the RTL of commit {revision}.",
+             "# Do not edit. Rerun the script after an RTL change.",
+             "",
+             "# unit port direction class driver-or-receiver max_ps min_ps",
+             "set port_budget {"]
+    for row in rows:
+        lines.append("  {" + " ".join(value.ljust(width) for value, width in
+                                      zip(row, widths)).rstrip() + "}")
+    lines.append("}")
+    staging = path.with_suffix(".tmp")
+    staging.write_text("\n".join(lines) + "\n")
+    staging.replace(path)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--build", default="full")
+    parser.add_argument("--work", default="build/port_budget")
+    parser.add_argument("--output", default=str(OUTPUT))
+    args = parser.parse_args()
+
+    work = (ROOT / args.work).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    values, splits = read_sdc()
+
+    top = elaborate(work, args.build)
+    instances = {name: cell["type"] for name, cell in top["cells"].items()
+                 if not cell["type"].startswith("$") and unit_of(cell["type"]) not in NOT_UNITS}
+    netlists = flatten_instances(work, sorted(set(instances.values())))
+
+    classes = {}
+    directions = {}
+    for module, netlist in netlists.items():
+        unit = unit_of(module)
+        for port, port_class in classify(netlist).items():
+            classes[(unit, port)] = merge_class(classes.get((unit, port)), port_class)
+            directions[(unit, port)] = netlist["ports"][port]["direction"]
+
+    pairs = connections(top)
+    out_max, in_max, errors = budgets(classes, pairs, values, splits)
+
+    revision = git("log", "-1", "--format=%h", "--", "rtl") or "unknown"
+    if git("status", "--porcelain", "--", "rtl"):
+        revision += " with uncommitted changes"
+    for (unit, port), port_class in sorted(classes.items()):
+        print(f"{unit:14} {port:22} {directions[(unit, port)]:6} {port_class}")
+    if errors:
+        print("\n".join(errors), file=sys.stderr)
+        sys.exit(1)
+    write_budget(pathlib.Path(args.output), revision, classes, directions,
+                 out_max, in_max, values)
+
+
+if __name__ == "__main__":
+    main()
