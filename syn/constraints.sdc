@@ -58,6 +58,9 @@ set unit_wire       200
 # exactly those 30 ps as its minimum input delay.
 set unit_in_min     30
 set unit_out_min    -30
+# A path from a unit input through gates to a unit output must keep at
+# least this much inside the unit.
+set unit_through    300
 
 # Connections with logic on both sides, each split between the sender's
 # output delay and the receiver's input delay (ps). The sender's own share
@@ -65,9 +68,10 @@ set unit_out_min    -30
 # its input delay. Unless a reason is given, the sender keeps 1,475 ps and
 # the receiver 1,400 ps.
 #
-# The timebase, init and window flags leave asl_age through one select after
-# a flop, and the lanes and flowlet banks compare them in a long chain, so
-# the receiver keeps 2,275 ps.
+# The timebase, init and window flags leave asl_age through a few gates
+# after a flop, and csr_flush, csr_quantum and csr_gap reach them through the
+# same gates, so asl_age keeps 1,200 ps (600 ps after its inputs arrive) and
+# the receiver 1,675 ps.
 #
 # The lane's s3 flowlet valid and index leave through a few gates, and the
 # flowlet unit fans them out to about 100 loads in its sweeper rows, so the
@@ -82,13 +86,13 @@ set unit_out_min    -30
 #
 #  sender.port                  receiver.port                out  in
 set port_splits {
-  {asl_age.age_init_busy         asl_csr.age_init_busy        2475 800}
-  {asl_age.age_init_busy         asl_lane.age_init_busy       2475 800}
-  {asl_age.age_now_q             asl_flt.age_now_q            2475 800}
-  {asl_age.age_now_q             asl_lane.age_now_q           2475 800}
-  {asl_age.age_seed_load         asl_hash.age_seed_load       2475 800}
-  {asl_age.age_window            asl_csr.age_window           2475 800}
-  {asl_age.age_window            asl_lane.age_window          2475 800}
+  {asl_age.age_init_busy         asl_csr.age_init_busy        1875 1400}
+  {asl_age.age_init_busy         asl_lane.age_init_busy       1875 1400}
+  {asl_age.age_now_q             asl_flt.age_now_q            1875 1400}
+  {asl_age.age_now_q             asl_lane.age_now_q           1875 1400}
+  {asl_age.age_seed_load         asl_hash.age_seed_load       1875 1400}
+  {asl_age.age_window            asl_csr.age_window           1875 1400}
+  {asl_age.age_window            asl_lane.age_window          1875 1400}
   {asl_chg.chg_commit_busy       asl_csr.chg_commit_busy      1600 1675}
   {asl_chg.chg_win_ack           asl_csr.chg_win_ack          1600 1675}
   {asl_ctb.ctb_row_s10           asl_sel.ctb_row_s10          1600 1675}

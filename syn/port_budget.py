@@ -14,9 +14,11 @@ into multiplexers, and each port is classed:
 
 The connections of asl_top pair every output with its receiving inputs, and
 the delays follow from the classes and the values in syn/constraints.sdc.
-A connection with logic on both sides must be listed in port_splits there.
-Exit status 1 means a connection is not listed or a split does not add up,
-and the budget file is then not written.
+A connection with logic on both sides must be listed in port_splits there,
+and a path from an input through gates to an output of the same unit must
+keep unit_through inside the unit. Exit status 1 means a connection is not
+listed, a split does not add up or a path through a unit has too little
+time, and the budget file is then not written.
 """
 
 import argparse
@@ -122,6 +124,46 @@ def classify(netlist):
             else:
                 classes[name] = "logic"
     return classes
+
+
+def feedthroughs(netlist):
+    """Pairs of ports joined by a path through gates only."""
+    fanout = collections.defaultdict(set)
+    for cell in netlist["cells"].values():
+        if cell["type"] in FLOPS or not cell["type"].startswith("$"):
+            continue
+        directions = cell["port_directions"]
+        outputs = [bit for pin, bits in cell["connections"].items()
+                   if directions[pin] == "output" for bit in bits if not isinstance(bit, str)]
+        for pin, bits in cell["connections"].items():
+            if directions[pin] != "output":
+                for bit in bits:
+                    if not isinstance(bit, str):
+                        fanout[bit].update(outputs)
+
+    output_of = {}
+    for name, port in netlist["ports"].items():
+        if port["direction"] == "output" and name not in SKIPPED_PORTS:
+            for bit in port["bits"]:
+                if not isinstance(bit, str):
+                    output_of.setdefault(bit, set()).add(name)
+
+    pairs = set()
+    for name, port in netlist["ports"].items():
+        if port["direction"] != "input" or name in SKIPPED_PORTS:
+            continue
+        seen = set()
+        pending = [bit for bit in port["bits"] if not isinstance(bit, str)]
+        while pending:
+            bit = pending.pop()
+            if bit in seen:
+                continue
+            seen.add(bit)
+            pending.extend(fanout[bit] - seen)
+        for bit in seen:
+            for output in output_of.get(bit, ()):
+                pairs.add((name, output))
+    return pairs
 
 
 def merge_class(old, new):
@@ -249,6 +291,21 @@ def budgets(classes, pairs, values, splits):
     return out_max, in_max, errors
 
 
+def check_feedthroughs(through, out_max, in_max, values):
+    period = values["clk_period"] - values["clk_uncertainty"]
+    errors = []
+    for unit, in_port, out_port in sorted(through):
+        arrival = max((delay for _, delay in in_max.get((unit, in_port), [])), default=None)
+        required = max((delay for _, delay in out_max.get((unit, out_port), [])), default=None)
+        if arrival is None or required is None:
+            continue
+        inside = period - arrival - required
+        if inside < values["unit_through"]:
+            errors.append(f"{unit} {in_port} to {out_port} passes through the unit "
+                          f"with {inside:g} ps inside, under {values['unit_through']:g}")
+    return errors
+
+
 # ---------------------------------------------------------------- output
 def write_budget(path, revision, classes, directions, out_max, in_max, values):
     rows = []
@@ -306,20 +363,25 @@ def main():
 
     classes = {}
     directions = {}
+    through = set()
     for module, netlist in netlists.items():
         unit = unit_of(module)
+        through.update((unit, in_port, out_port) for in_port, out_port in feedthroughs(netlist))
         for port, port_class in classify(netlist).items():
             classes[(unit, port)] = merge_class(classes.get((unit, port)), port_class)
             directions[(unit, port)] = netlist["ports"][port]["direction"]
 
     pairs = connections(top)
     out_max, in_max, errors = budgets(classes, pairs, values, splits)
+    errors += check_feedthroughs(through, out_max, in_max, values)
 
     revision = git("log", "-1", "--format=%h", "--", "rtl") or "unknown"
     if git("status", "--porcelain", "--", "rtl"):
         revision += " with uncommitted changes"
     for (unit, port), port_class in sorted(classes.items()):
         print(f"{unit:14} {port:22} {directions[(unit, port)]:6} {port_class}")
+    for unit, in_port, out_port in sorted(through):
+        print(f"{unit:14} {in_port:22} through to {out_port}")
     if errors:
         print("\n".join(errors), file=sys.stderr)
         sys.exit(1)

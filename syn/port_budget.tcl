@@ -12,11 +12,11 @@ set port_budget {
   {asl_age  age_clr_lane_row   output reg    reg   2675 -30}
   {asl_age  age_clr_row        output reg    reg   2675 -30}
   {asl_age  age_ev_init_done   output reg    reg   2675 -30}
-  {asl_age  age_init_busy      output logic  split 2475 -30}
-  {asl_age  age_now_q          output logic  split 2475 -30}
+  {asl_age  age_init_busy      output logic  split 1875 -30}
+  {asl_age  age_now_q          output logic  split 1875 -30}
   {asl_age  age_rmt_epoch      output reg    reg   2675 -30}
-  {asl_age  age_seed_load      output logic  split 2475 -30}
-  {asl_age  age_window         output logic  split 2475 -30}
+  {asl_age  age_seed_load      output logic  split 1875 -30}
+  {asl_age  age_window         output logic  split 1875 -30}
   {asl_age  csr_age_period     input  logic  reg   600  30}
   {asl_age  csr_clk_period     input  logic  reg   600  30}
   {asl_age  csr_flush          input  logic  reg   600  30}
@@ -51,8 +51,8 @@ set port_budget {
   {asl_chg  lane_slot_s8       input  logic  reg   600  30}
   {asl_chg  uplink_up          input  logic  chip  800  50}
   {asl_csr  age_ev_init_done   input  logic  reg   600  30}
-  {asl_csr  age_init_busy      input  logic  split 800  30}
-  {asl_csr  age_window         input  logic  split 800  30}
+  {asl_csr  age_init_busy      input  logic  split 1400 30}
+  {asl_csr  age_window         input  logic  split 1400 30}
   {asl_csr  chg_commit_busy    input  logic  split 1675 30}
   {asl_csr  chg_ev_commit      input  logic  reg   600  30}
   {asl_csr  chg_ev_commit_wait input  logic  reg   600  30}
@@ -186,7 +186,7 @@ set port_budget {
   {asl_flt  age_clr_bank       input  logic  reg   600  30}
   {asl_flt  age_clr_en         input  logic  reg   600  30}
   {asl_flt  age_clr_row        input  logic  reg   600  30}
-  {asl_flt  age_now_q          input  logic  split 800  30}
+  {asl_flt  age_now_q          input  logic  split 1400 30}
   {asl_flt  csr_gap            input  logic  reg   600  30}
   {asl_flt  flt_dep_s8         output reg    reg   2675 -30}
   {asl_flt  flt_entry_s15      output logic  split 2075 -30}
@@ -197,16 +197,16 @@ set port_budget {
   {asl_flt  lane_index_s3      input  logic  split 1200 30}
   {asl_flt  lane_wr_en_s15     input  logic  split 2200 30}
   {asl_flt  lane_wr_entry_s15  input  logic  split 2200 30}
-  {asl_hash age_seed_load      input  logic  split 800  30}
+  {asl_hash age_seed_load      input  logic  split 1400 30}
   {asl_hash csr_seed0          input  logic  reg   600  30}
   {asl_hash csr_seed1          input  logic  reg   600  30}
   {asl_hash hash_h0_s3         output reg    reg   2675 -30}
   {asl_hash hash_h1_s3         output reg    reg   2675 -30}
   {asl_hash lane_key_s1        input  logic  reg   600  30}
   {asl_hash lane_valid_s1      input  logic  reg   600  30}
-  {asl_lane age_init_busy      input  logic  split 800  30}
-  {asl_lane age_now_q          input  logic  split 800  30}
-  {asl_lane age_window         input  logic  split 800  30}
+  {asl_lane age_init_busy      input  logic  split 1400 30}
+  {asl_lane age_now_q          input  logic  split 1400 30}
+  {asl_lane age_window         input  logic  split 1400 30}
   {asl_lane chg_grp_ok_s15     input  logic  reg   600  30}
   {asl_lane chg_hash_kind_s15  input  logic  reg   600  30}
   {asl_lane chg_hash_path_s15  input  logic  reg   600  30}
