@@ -133,16 +133,11 @@ ifneq ($(ASL_MACROS_$(ASL_UNIT)),)
 export MACRO_PLACEMENT_TCL   = $(ASL_ROOT)/$(ASL_MACROS_$(ASL_UNIT))
 endif
 
-# Clock tree synthesis builds the macro clock pins of asl_chg_lane into the
-# same tree as the registers (-no_insertion_delay), so one H-tree balances
-# both sets of sinks. By default the macros get a tree of their own, the
-# registers a second tree behind one more buffer, and delay buffers are then
-# added to balance the two. In this part the macro clock still arrived at
-# about 418 ps against 285 to 309 ps at the registers, with or without one
-# macro to a sink buffer. The other arguments are the flow's defaults.
-ifeq ($(ASL_UNIT),asl_chg_lane)
-export CTS_ARGS              = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
-endif
+# A trial that built the macro clock pins into the register tree
+# (clock_tree_synthesis -no_insertion_delay, one H-tree of 1,265 sinks) made
+# hold worse: -349.6 ps before repair over 2,949 endpoints, led by the
+# register chg_slot_s9, and -297.3 ps when repair reached its buffer cap
+# after 4,679 buffers. The flow's separate macro tree is therefore kept.
 
 # The lane part's die is half again as tall as it is wide, so that its eight
 # macros fit in two columns of four with one region of cells between them.
