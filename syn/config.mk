@@ -19,6 +19,9 @@ ASL_UNIT                    ?= asl_top
 ASL_TOP_asl_ctb_tol_queue    = asl_ctb_queue
 ASL_PARAMS_asl_ctb_tol_queue = VALUE_W 3
 
+# A unit takes its port delays from syn/port_budget.tcl, which
+# syn/port_budget.py writes from the RTL and the values in constraints.sdc.
+#
 # Port delays of a part, input then output maximum in ps, where the block's
 # 800 ps each way does not hold. The pick inputs leave stage 3 and stage 4
 # flops of asl_fbtx through one select, and its outputs go straight to
@@ -61,6 +64,7 @@ export VERILOG_FILES         = $(addprefix $(ASL_ROOT)/,$(filter-out $(ASL_PART_
 export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DASL_MACROS
 export SDC_FILE              = $(ASL_ROOT)/syn/constraints.sdc
+export ASL_PORT_BUDGET       = $(ASL_ROOT)/syn/port_budget.tcl
 
 # ---------------------------------------------------------------- unit runs
 # A unit sets its own utilization, and the override keeps the block's value
@@ -128,6 +132,12 @@ ASL_MACROS_asl_chg_lane      = syn/asl_chg_lane_macros.tcl
 ifneq ($(ASL_MACROS_$(ASL_UNIT)),)
 export MACRO_PLACEMENT_TCL   = $(ASL_ROOT)/$(ASL_MACROS_$(ASL_UNIT))
 endif
+
+# A trial that built the macro clock pins into the register tree
+# (clock_tree_synthesis -no_insertion_delay, one H-tree of 1,265 sinks) made
+# hold worse: -349.6 ps before repair over 2,949 endpoints, led by the
+# register chg_slot_s9, and -297.3 ps when repair reached its buffer cap
+# after 4,679 buffers. The flow's separate macro tree is therefore kept.
 
 # The lane part's die is half again as tall as it is wide, so that its eight
 # macros fit in two columns of four with one region of cells between them.
