@@ -73,16 +73,13 @@ set unit_through    300
 # same gates, so asl_age keeps 1,200 ps (600 ps after its inputs arrive) and
 # the receiver 1,675 ps.
 #
-# The lane's s3 flowlet valid and index leave through a few gates, and the
-# flowlet unit fans them out to about 100 loads in its sweeper rows, so the
-# flowlet unit keeps 1,875 ps.
+# The lane's s3 index leaves through a few gates, and the flowlet unit fans
+# it out into its sweeper rows, so the flowlet unit keeps 1,875 ps.
 #
-# The lane's s15 write enable and entry come out of its class logic (age
-# subtract, gap compare, member and live selects), about 34 levels, so the
-# lane keeps 2,000 ps and the flowlet write path 875 ps. The flowlet s15
-# entry goes the other way into the same class logic, so the lane keeps
-# 1,875 ps. These five connections move when the lane/flowlet boundary is
-# registered.
+# The lane's s15 write enable and entry come out of its class select (about
+# 20 levels), so the lane keeps 2,000 ps and the flowlet write path 875 ps.
+# The flowlet entry views of s7, s14 and s15 leave through the broadcast
+# select and go into the lane's compares, so the lane keeps 1,875 ps.
 #
 #  sender.port                  receiver.port                out  in
 set port_splits {
@@ -100,10 +97,6 @@ set port_splits {
   {asl_ctb.ctb_tl_rd_ptr         asl_fbtx.ctb_tl_rd_ptr       1600 1675}
   {asl_dre.dre_metric            asl_fbtx.dre_metric          1600 1675}
   {asl_dre.dre_metric            asl_sel.dre_metric           1600 1675}
-  {asl_fbrx.fbrx_ev_arrival      asl_csr.fbrx_ev_arrival      1600 1675}
-  {asl_fbrx.fbrx_ev_bad          asl_csr.fbrx_ev_bad          1600 1675}
-  {asl_fbrx.fbrx_fl_valid        asl_ctb.fbrx_fl_valid        1600 1675}
-  {asl_fbrx.fbrx_tl_valid        asl_ctb.fbrx_tl_valid        1600 1675}
   {asl_fbtx.fbtx_tl_clr_metric   asl_ctb.fbtx_tl_clr_metric   1600 1675}
   {asl_fbtx.fbtx_tl_clr_valid    asl_ctb.fbtx_tl_clr_valid    1600 1675}
   {asl_fbtx.fbtx_tl_ptr_row      asl_ctb.fbtx_tl_ptr_row      1600 1675}
@@ -111,9 +104,10 @@ set port_splits {
   {asl_fbtx.fbtx_tl_ptr_wen      asl_ctb.fbtx_tl_ptr_wen      1600 1675}
   {asl_fbtx.fbtx_tl_rd_en        asl_ctb.fbtx_tl_rd_en        1600 1675}
   {asl_fbtx.fbtx_tl_rd_row       asl_ctb.fbtx_tl_rd_row       1600 1675}
+  {asl_flt.flt_entry_s14         asl_lane.flt_entry_s14       2075 1200}
   {asl_flt.flt_entry_s15         asl_lane.flt_entry_s15       2075 1200}
+  {asl_flt.flt_entry_s7          asl_lane.flt_entry_s7        2075 1200}
   {asl_flt.flt_wr_count          asl_csr.flt_wr_count         1600 1675}
-  {asl_lane.lane_flt_valid_s3    asl_flt.lane_flt_valid_s3    2075 1200}
   {asl_lane.lane_index_s3        asl_flt.lane_index_s3        2075 1200}
   {asl_lane.lane_wr_en_s15       asl_flt.lane_wr_en_s15       1075 2200}
   {asl_lane.lane_wr_entry_s15    asl_flt.lane_wr_entry_s15    1075 2200}
@@ -121,6 +115,7 @@ set port_splits {
   {asl_sel.sel_rd_en_s9          asl_csr.sel_rd_en_s9         1600 1675}
   {asl_sel.sel_rd_en_s9          asl_ctb.sel_rd_en_s9         1600 1675}
   {asl_sel.sel_rd_leaf_s9        asl_ctb.sel_rd_leaf_s9       1600 1675}
+  {asl_sel.sel_tile_rsv          asl_csr.sel_tile_rsv         1600 1675}
   {asl_sel.sel_tile_use          asl_csr.sel_tile_use         1600 1675}
 }
 
