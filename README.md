@@ -126,6 +126,40 @@ and an abstract is not rebuilt when its part is laid out again. The models
 carry one delay table an arc, taken inside the part at the slow corner, so
 hold through a part is checked with a longer delay than the real one.
 
+Port budgets between units make the unit runs add up to the block. A
+signal between two units has one clock period less the uncertainty
+(3,075 ps) from the sender's clock edge to the receiver's flop, and each
+unit run sees only its own share. The sender's maximum output delay and the
+receiver's maximum input delay add up to at least 3,075 ps plus 200 ps for
+the route between the units, which no unit run sees. `make port-budget`
+(`syn/port_budget.py`) elaborates the full build in Yosys with its
+hierarchy kept, flattens each unit instance, classes every unit port as in
+the table below, pairs each output with its receiving inputs through
+`rtl/asl_top.v`, and writes each port's delays into `syn/port_budget.tcl`
+(generated, committed), which `syn/constraints.sdc` applies in every unit
+run.
+
+The port classes and their delays are given in the table below.
+
+| Connection | Sender output delay, max ps | Receiver input delay, max ps |
+| --- | --- | --- |
+| From an output driven straight by a flop | 2,675 | 600 |
+| Logic into an input that reaches flop D pins only | 600 | 2,675 |
+| Logic on both sides | listed split (`port_splits` in `syn/constraints.sdc`, with reasons) | listed split |
+| To or from a block port | 800 | 800 |
+
+Between units the minimum input delay is 30 ps and the minimum output
+delay -30 ps, because a flop's clock-to-Q at BC is at least 34 ps. Block
+ports keep 50 ps and -50 ps. A path from a unit input through gates to a
+unit output must keep at least 300 ps inside the unit. The script stops
+without writing the file when a logic-to-logic connection is not listed,
+when a listed split has no such connection, when a split adds up to less
+than 3,275 ps, or when a path through a unit has less than 300 ps. Parts
+keep the block's delays or their `ASL_PORT_DELAY_*` values until their
+parent has a run. The rows of the layout table were measured with the
+earlier 800 ps delay on every unit port and have not been run again under
+these budgets.
+
 A unit with RAM macros can fix its macro placement in a file
 (`ASL_MACROS_*` in `config.mk`). Every pin of the platform's stand-in RAMs
 is on one edge, and the macro placer tends to turn that edge toward the die
