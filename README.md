@@ -469,23 +469,36 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
     repair stops at its buffer cap with the write-data pins at -102 ps
     (`make pnr-chg_lane`). A trial with the macro sinks clustered one to a
     buffer on the same placement left the macro latency at 418 ps. Three
-    columns on a square die did worse (-194 ps after repair). The unit has
-    not been routed.
+    columns on a square die did worse (-194 ps after repair). A third
+    attempt built the macro clock pins into the register clock tree (one
+    tree of 1,265 sinks): hold read -349.6 ps over 2,949 endpoints before
+    repair and -297.3 ps when repair reached its buffer cap after 4,679
+    buffers, so the separate macro tree is kept and the best result is
+    still -102 ps. The unit has not been routed.
   - `asl_ctb_scrub` (29,127 cells, 9,624 ports): at 45% the die edge
     held 3,656 pin sites, and at 6% global placement did not converge in an
     hour. The part now takes a 125 um die with its pins on M4 to M7 at a
     64 nm minimum distance (12,840 pin sites, 22% of the core used, see
     `config.mk`). That run converged in global placement, repaired hold
     after clock tree synthesis with 240 buffers, and finished global
-    routing with no overflow. It was stopped at the start of detailed
-    routing, which needed about 3.5 GB when the build machine had 1 GB left
-    beside the other runs. Its per-stage metric reports are skipped, because
-    each took about nine minutes over the part's ports.
+    routing with no overflow (47,569 nets, WC setup slack 750.8 ps on
+    global-route parasitics). Detailed routing was stopped twice for
+    memory: once at its start beside other runs, and once killed by the
+    kernel 20% into its first pass (0 violations up to then) at 9.6 GB and
+    growing about 3 GB per tenth of the pass, after 81 minutes. It is not
+    tried a third time the same way, because it needs far more free memory
+    than the build machine has beside other runs, or a different pin setup.
+    Its per-stage metric reports are skipped, because each took about nine
+    minutes over the part's ports.
   - `asl_dre` (19,797 cells before layout, 35%): placement, clock tree
     synthesis (398 hold buffers) and global routing finished. The first
     pass of detailed routing took 80 minutes beside four other runs and
     ended with 7,668 violations, and the run was stopped early in the
-    second pass when this release was cut.
+    second pass. A second run, with the port budgets below, repaired hold
+    after clock tree synthesis with 470 buffers and finished global routing
+    (WC setup slack 655.4 ps on global-route parasitics). Its first
+    detailed-routing pass took 50 minutes and ended with 8,798 violations at
+    7.2 GB, and it was still in the second pass when this release was cut.
   - Parent runs: `make pnr-fbtx` is set up and was taken through synthesis
     (44,169 cells, of which 4 are the pick macros), floorplan, macro
     placement and the power grid. Its placement and routing have not been
