@@ -494,7 +494,7 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
     synthesis (398 hold buffers) and global routing finished. The first
     pass of detailed routing took 80 minutes beside four other runs and
     ended with 7,668 violations, and the run was stopped early in the
-    second pass. A second run, with the port budgets below, repaired hold
+    second pass. A second run, under the port budgets of the layout section, repaired hold
     after clock tree synthesis with 470 buffers and finished global routing
     (WC setup slack 655.4 ps on global-route parasitics). Its first
     detailed-routing pass took 50 minutes and ended with 8,798 violations at
