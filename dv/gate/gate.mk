@@ -84,12 +84,13 @@ GATE_UNIT_NETLIST = $(PNR_WORK)/results/asap7/asl_$(1)/base/6_final.v
 GATE_FOUND        = $(strip $(foreach u,$(GATE_UNITS),$(if $(wildcard $(call GATE_UNIT_NETLIST,$(u))),$(u))))
 GATE_UNIT_DIR     = $(BUILD)/gate/smoke_$(1)
 
-# The to-leaf table sets its merge queues' VALUE_W to 3, and the netlist of
-# asl_ctb_queue has the default of 7, so those queues stay RTL. They take
-# the netlist of their own run, asl_ctb_tol_queue.
-GATE_UNITS                += ctb_tol_queue
-GATE_SWAP_ctb_queue       := --keep-rtl asl_ctb_tol
-GATE_SWAP_ctb_tol_queue   := --module asl_ctb_queue --params VALUE_W=3 --only-in asl_ctb_tol
+# The to-leaf table sets the VALUE_W of its bank arrivals to 3, and the
+# netlist of asl_ctb_arrival has the default of 7, so those banks stay RTL.
+# They take the netlist of their own run, asl_ctb_tol_arrival. The merge
+# queues are laid out inside the bank parts and have no run of their own.
+GATE_UNITS                := $(filter-out ctb_queue,$(GATE_UNITS)) ctb_tol_arrival
+GATE_SWAP_ctb_arrival     := --keep-rtl asl_ctb_tol
+GATE_SWAP_ctb_tol_arrival := --module asl_ctb_arrival --params VALUE_W=3 --only-in asl_ctb_tol
 
 .PRECIOUS: $(BUILD)/gate/smoke_%/swap.sum
 $(BUILD)/gate/smoke_%/swap.sum: dv/gate/gate_swap.py $(TB_RTL) $(SVA_FILES) $(PNR_WORK)/results/asap7/asl_%/base/6_final.v

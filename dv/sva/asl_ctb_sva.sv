@@ -12,7 +12,6 @@ module asl_ctb_sva (
     tl_clr_row,
     phase,
     scrub_cycle,
-    lane_take,
     head_valid,
     tile_hit,
     scrub_rd_en,
@@ -35,7 +34,6 @@ module asl_ctb_sva (
   input logic [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] tl_clr_row;
   input logic [2:0] phase;
   input logic scrub_cycle;
-  input logic [ASL_CTB_BANKS*ASL_LANES-1:0] lane_take;
   input logic [MACROS-1:0] head_valid;
   input logic [PORTS-1:0] tile_hit;
   input logic [PORTS-1:0] scrub_rd_en;
@@ -67,7 +65,7 @@ module asl_ctb_sva (
 
   a_clear_owns_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctb_clr_q |-> head_valid == '0 && scrub_wr_en == '0 && scrub_rd_en == '0 && lane_take == '0);
+      ctb_clr_q |-> head_valid == '0 && scrub_wr_en == '0 && scrub_rd_en == '0);
 
   // ---------------------------------------------------------------- scrub cycles
   a_phase_step :
@@ -116,7 +114,6 @@ bind asl_ctb asl_ctb_sva u_ctb_sva (
     .tl_clr_row    (ctb_tl_clr_row_q),
     .phase         (ctb_phase_q),
     .scrub_cycle   (ctb_scrub_cycle_q),
-    .lane_take     (ctb_lane_take),
     .head_valid    (ctb_head_valid),
     .tile_hit      (ctb_tile_hit),
     .scrub_rd_en   (ctb_scrub_rd_en),
@@ -326,61 +323,127 @@ bind asl_ctb_scrub asl_ctb_scrub_sva u_scrub_sva (
 );
 
 // ============================================================================
+// bank arrivals
+// ============================================================================
+
+module asl_ctb_arrival_sva (
+    clk,
+    rst_n,
+    ctb_flush_q,
+    ctb_head_valid,
+    ctb_queue_drop,
+    ctb_drop_q
+);
+
+  `include "asl_defs.vh"
+
+  parameter COLS = ASL_CTB_COLS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ctb_flush_q;
+  input logic [COLS-1:0] ctb_head_valid;
+  input logic [COLS*ASL_LANES-1:0] ctb_queue_drop;
+  input logic [ASL_LANES-1:0] ctb_drop_q;
+
+  logic [ASL_LANES-1:0] lanes;
+  logic started;
+
+  always_comb begin
+    lanes = '0;
+    for (int col = 0; col < COLS; col++) lanes |= ctb_queue_drop[col*ASL_LANES+:ASL_LANES];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started <= 1'b0;
+    else started <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------- init clear
+  a_flush_no_head :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_flush_q |-> ctb_head_valid == '0);
+
+  a_flush_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_flush_q |=> ctb_drop_q == '0);
+
+  // ---------------------------------------------------------------- drops
+  // A lane is dropped by at most one queue of the bank.
+  a_drop_one_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(ctb_queue_drop) == $countones(lanes));
+
+  a_drop_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && !$past(ctb_flush_q) |-> ctb_drop_q == $past(lanes));
+
+endmodule
+
+bind asl_ctb_arrival asl_ctb_arrival_sva #(
+    .COLS(COLS)
+) u_arrival_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctb_flush_q   (ctb_flush_q),
+    .ctb_head_valid(ctb_head_valid),
+    .ctb_queue_drop(ctb_queue_drop),
+    .ctb_drop_q    (ctb_drop_q)
+);
+
+// ============================================================================
 // drop count
 // ============================================================================
 
 module asl_ctb_drop_sva (
     clk,
     rst_n,
-    ctb_queue_drop,
+    ctb_bank_drop_q,
     ctb_drop_count
 );
 
   `include "asl_defs.vh"
 
-  parameter QUEUES = ASL_CTB_BANKS * ASL_CTB_COLS;
-
-  localparam LATENCY = 2;
+  parameter BANKS = ASL_CTB_BANKS;
 
   input logic clk;
   input logic rst_n;
-  input logic [QUEUES*ASL_LANES-1:0] ctb_queue_drop;
+  input logic [BANKS*ASL_LANES-1:0] ctb_bank_drop_q;
   input logic [2:0] ctb_drop_count;
 
   logic [ASL_LANES-1:0] lanes;
-  int unsigned since_reset;
+  logic started;
 
   always_comb begin
     lanes = '0;
-    for (int queue = 0; queue < QUEUES; queue++) begin
-      lanes |= ctb_queue_drop[queue*ASL_LANES+:ASL_LANES];
-    end
+    for (int bank = 0; bank < BANKS; bank++) lanes |= ctb_bank_drop_q[bank*ASL_LANES+:ASL_LANES];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) since_reset <= 0;
-    else if (since_reset < LATENCY) since_reset <= since_reset + 1;
+    if (!rst_n) started <= 1'b0;
+    else started <= 1'b1;
   end
 
-  // The count of a queue cycle is seen two cycles later, and zero before that
-  // after reset.
+  // A lane is dropped in at most one bank, and the count of the bank drops
+  // is seen a cycle later, zero before that after reset.
+  a_drop_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(ctb_bank_drop_q) == $countones(lanes));
+
   a_count_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= LATENCY |-> ctb_drop_count == 3'($countones(
-      $past(lanes, LATENCY)
+      started |-> ctb_drop_count == 3'($countones(
+      $past(lanes)
   )));
 
   a_count_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset < LATENCY |-> ctb_drop_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !started |-> ctb_drop_count == '0);
 
 endmodule
 
 bind asl_ctb_drop asl_ctb_drop_sva #(
-    .QUEUES(QUEUES)
+    .BANKS(BANKS)
 ) u_drop_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ctb_queue_drop(ctb_queue_drop),
-    .ctb_drop_count(ctb_drop_count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctb_bank_drop_q(ctb_bank_drop_q),
+    .ctb_drop_count (ctb_drop_count)
 );

@@ -1,4 +1,5 @@
 rtl/units/asl_ctb_queue.v
+rtl/units/asl_ctb_arrival.v
 rtl/units/asl_ctb_drop.v
 rtl/units/asl_ctb_decode.v
 rtl/units/asl_ctb_scrub.v

@@ -49,7 +49,6 @@ module asl_ctb (
   localparam MACROS = ASL_CTB_BANKS * ASL_CTB_COLS;
   localparam PORTS = ASL_TILES * ASL_CTB_BANKS;
   localparam VALUE_W = ASL_RMT_STAMP_W + ASL_METRIC_W;
-  localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
   localparam PHASE_W = 3;
   localparam [PHASE_W-1:0] PHASE_BEFORE_SCRUB = 3'd6;
 
@@ -169,96 +168,63 @@ module asl_ctb (
     end
   end
 
-  // ---------------------------------------------------------------- from-leaf updates
-  wire [ASL_LANES*BANK_W-1:0] ctb_lane_bank;
-  wire [ASL_LANES*COL_W-1:0] ctb_lane_col;
-  wire [ASL_LANES*ASL_CTB_ROW_W-1:0] ctb_lane_row;
-  wire [ASL_LANES*PATH_W-1:0] ctb_lane_path;
+  // ---------------------------------------------------------------- from-leaf queues
+  // An arrival takes the epoch of the cycle in which it enters the queue.
   wire [ASL_LANES*VALUE_W-1:0] ctb_lane_value;
-  wire [PAIRS-1:0] ctb_lane_same;
-
-  genvar lane;
-  genvar other;
-  generate
-    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
-      wire [  ASL_LEAF_W-1:0] ctb_leaf = fbrx_fl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W];
-      wire [ASL_UPLINK_W-1:0] ctb_tag = fbrx_fl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W];
-
-      assign ctb_lane_bank[lane*BANK_W+:BANK_W] = ctb_leaf[BANK_W-1:0];
-      assign ctb_lane_row[lane*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_leaf[BANK_W+:ASL_CTB_ROW_W];
-      assign ctb_lane_col[lane*COL_W+:COL_W] = ctb_tag[PATH_W+:COL_W];
-      assign ctb_lane_path[lane*PATH_W+:PATH_W] = ctb_tag[PATH_W-1:0];
-      assign ctb_lane_value[lane*VALUE_W+:VALUE_W] = {
-        age_rmt_epoch, fbrx_fl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W]
-      };
-
-      // same entry as an earlier lane
-      for (other = 0; other < lane; other = other + 1) begin : g_pair
-        assign ctb_lane_same[lane*(lane-1)/2+other] =
-            (ctb_leaf == fbrx_fl_leaf[other*ASL_LEAF_W+:ASL_LEAF_W]) &
-            (ctb_tag == fbrx_fl_tag[other*ASL_UPLINK_W+:ASL_UPLINK_W]);
-      end
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------- write queues
   wire [MACROS-1:0] ctb_head_valid;
   wire [MACROS*ASL_CTB_ROW_W-1:0] ctb_head_row;
   wire [MACROS*PATH_W-1:0] ctb_head_path;
   wire [MACROS*VALUE_W-1:0] ctb_head_value;
-  wire [MACROS*ASL_LANES-1:0] ctb_queue_drop;
   wire [MACROS*ASL_CTB_QUEUE-1:0] ctb_queue_wait;
   wire [MACROS*ASL_CTB_QUEUE*(ASL_CTB_ROW_W+PATH_W)-1:0] ctb_queue_key;
-  wire [ASL_CTB_BANKS*ASL_LANES-1:0] ctb_lane_take;
+  wire [ASL_CTB_BANKS*ASL_LANES-1:0] ctb_bank_drop_q;
 
+  genvar lane;
   genvar bank;
   genvar col;
   generate
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
+      assign ctb_lane_value[lane*VALUE_W+:VALUE_W] = {
+        age_rmt_epoch, fbrx_fl_metric[lane*ASL_METRIC_W+:ASL_METRIC_W]
+      };
+    end
+
     for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_qbank
-      assign ctb_lane_take[bank*ASL_LANES+:ASL_LANES] =
-          fbrx_fl_valid & {ASL_LANES{~ctb_clr_bank_q[bank]}};
+      localparam [BANK_W-1:0] BANK_ID = bank;
+      localparam FIRST = bank * ASL_CTB_COLS;
 
-      for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_queue
-        localparam MACRO = bank * ASL_CTB_COLS + col;
-        wire [ASL_LANES-1:0] ctb_hit;
-
-        for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_hit
-          assign ctb_hit[lane] = ctb_lane_take[bank*ASL_LANES+lane] &
-              (ctb_lane_bank[lane*BANK_W+:BANK_W] == bank) &
-              (ctb_lane_col[lane*COL_W+:COL_W] == col);
-        end
-
-        asl_ctb_queue u_queue (
-            .clk           (clk),
-            .rst_n         (rst_n),
-            .ctb_flush_q   (ctb_clr_bank_q[bank]),
-            .ctb_hold      (ctb_scrub_cycle_q),
-            .ctb_lane_hit  (ctb_hit),
-            .ctb_lane_row  (ctb_lane_row),
-            .ctb_lane_path (ctb_lane_path),
-            .ctb_lane_value(ctb_lane_value),
-            .ctb_lane_same (ctb_lane_same),
-            .ctb_head_valid(ctb_head_valid[MACRO]),
-            .ctb_head_row  (ctb_head_row[MACRO*ASL_CTB_ROW_W+:ASL_CTB_ROW_W]),
-            .ctb_head_path (ctb_head_path[MACRO*PATH_W+:PATH_W]),
-            .ctb_head_value(ctb_head_value[MACRO*VALUE_W+:VALUE_W]),
-            .ctb_lane_drop (ctb_queue_drop[MACRO*ASL_LANES+:ASL_LANES]),
-            .ctb_wait_valid(ctb_queue_wait[MACRO*ASL_CTB_QUEUE+:ASL_CTB_QUEUE]),
-            .ctb_wait_key  (ctb_queue_key[MACRO*ASL_CTB_QUEUE*(ASL_CTB_ROW_W+PATH_W)+:ASL_CTB_QUEUE*(ASL_CTB_ROW_W+PATH_W)])
-        );
-      end
+      asl_ctb_arrival #(
+          .VALUE_W(VALUE_W),
+          .COLS   (ASL_CTB_COLS)
+      ) u_arrival (
+          .clk(clk),
+          .rst_n(rst_n),
+          .ctb_bank(BANK_ID),
+          .ctb_flush_q(ctb_clr_bank_q[bank]),
+          .ctb_hold({ASL_CTB_COLS{ctb_scrub_cycle_q}}),
+          .ctb_lane_valid(fbrx_fl_valid),
+          .ctb_lane_leaf(fbrx_fl_leaf),
+          .ctb_lane_tag(fbrx_fl_tag),
+          .ctb_lane_value(ctb_lane_value),
+          .ctb_head_valid(ctb_head_valid[FIRST+:ASL_CTB_COLS]),
+          .ctb_head_row(ctb_head_row[FIRST*ASL_CTB_ROW_W+:ASL_CTB_COLS*ASL_CTB_ROW_W]),
+          .ctb_head_path(ctb_head_path[FIRST*PATH_W+:ASL_CTB_COLS*PATH_W]),
+          .ctb_head_value(ctb_head_value[FIRST*VALUE_W+:ASL_CTB_COLS*VALUE_W]),
+          .ctb_wait_valid(ctb_queue_wait[FIRST*ASL_CTB_QUEUE+:ASL_CTB_COLS*ASL_CTB_QUEUE]),
+          .ctb_wait_key  (ctb_queue_key[FIRST*ASL_CTB_QUEUE*(ASL_CTB_ROW_W+PATH_W)+:ASL_CTB_COLS*ASL_CTB_QUEUE*(ASL_CTB_ROW_W+PATH_W)]),
+          .ctb_drop_q(ctb_bank_drop_q[bank*ASL_LANES+:ASL_LANES])
+      );
     end
   endgenerate
 
   // ---------------------------------------------------------------- drop count
   asl_ctb_drop #(
-      .QUEUES     (MACROS),
-      .BANK_QUEUES(ASL_CTB_COLS)
+      .BANKS(ASL_CTB_BANKS)
   ) u_drop (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctb_queue_drop(ctb_queue_drop),
-      .ctb_drop_count(ctb_drop_count)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctb_bank_drop_q(ctb_bank_drop_q),
+      .ctb_drop_count (ctb_drop_count)
   );
 
   // ---------------------------------------------------------------- tile read requests
@@ -290,21 +256,21 @@ module asl_ctb (
   wire [PORTS*ROW_W-1:0] ctb_rdata;
 
   asl_ctb_scrub u_scrub (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ctb_clr_q         (ctb_clr_q),
-      .age_rmt_epoch     (age_rmt_epoch),
-      .ctb_tile_hit      (ctb_tile_hit),
-      .ctb_rdata         (ctb_rdata),
-      .ctb_head_valid    (ctb_head_valid),
-      .ctb_head_row      (ctb_head_row),
-      .ctb_head_path     (ctb_head_path),
-      .ctb_scrub_rd_en   (ctb_scrub_rd_en),
-      .ctb_scrub_rd_row  (ctb_scrub_rd_row),
-      .ctb_scrub_wr_en   (ctb_scrub_wr_en),
-      .ctb_scrub_wr_row  (ctb_scrub_wr_row),
-      .ctb_scrub_wr_mask (ctb_scrub_wr_mask),
-      .ctb_scrub_ovr_q   (ctb_ev_scrub_ovr)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctb_clr_q        (ctb_clr_q),
+      .age_rmt_epoch    (age_rmt_epoch),
+      .ctb_tile_hit     (ctb_tile_hit),
+      .ctb_rdata        (ctb_rdata),
+      .ctb_head_valid   (ctb_head_valid),
+      .ctb_head_row     (ctb_head_row),
+      .ctb_head_path    (ctb_head_path),
+      .ctb_scrub_rd_en  (ctb_scrub_rd_en),
+      .ctb_scrub_rd_row (ctb_scrub_rd_row),
+      .ctb_scrub_wr_en  (ctb_scrub_wr_en),
+      .ctb_scrub_wr_row (ctb_scrub_wr_row),
+      .ctb_scrub_wr_mask(ctb_scrub_wr_mask),
+      .ctb_scrub_ovr_q  (ctb_ev_scrub_ovr)
   );
 
   // ---------------------------------------------------------------- macro write ports

@@ -5,45 +5,18 @@
 module asl_ctb_drop (
     clk,
     rst_n,
-    ctb_queue_drop,
+    ctb_bank_drop_q,
     ctb_drop_count
 );
 
   `include "asl_defs.vh"
 
-  parameter QUEUES = ASL_CTB_BANKS * ASL_CTB_COLS;
-  parameter BANK_QUEUES = ASL_CTB_COLS;
-
-  localparam BANKS = QUEUES / BANK_QUEUES;
+  parameter BANKS = ASL_CTB_BANKS;
 
   input wire clk;
   input wire rst_n;
-  input wire [QUEUES*ASL_LANES-1:0] ctb_queue_drop;
+  input wire [BANKS*ASL_LANES-1:0] ctb_bank_drop_q;
   output wire [2:0] ctb_drop_count;
-
-  // ---------------------------------------------------------------- bank drops
-  // The drops of each bank are ORed and registered next to the bank, so the
-  // OR over the banks starts at a flop. The count therefore trails the queue
-  // cycle by two.
-  reg [BANKS*ASL_LANES-1:0] ctb_bank_drop;
-  reg [BANKS*ASL_LANES-1:0] ctb_bank_drop_q;
-  integer bank;
-  integer queue;
-
-  always @(*) begin
-    ctb_bank_drop = {BANKS * ASL_LANES{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (queue = 0; queue < BANK_QUEUES; queue = queue + 1) begin
-        ctb_bank_drop[bank*ASL_LANES+:ASL_LANES] = ctb_bank_drop[bank*ASL_LANES+:ASL_LANES] |
-            ctb_queue_drop[(bank*BANK_QUEUES+queue)*ASL_LANES+:ASL_LANES];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ctb_bank_drop_q <= {BANKS * ASL_LANES{1'b0}};
-    else ctb_bank_drop_q <= ctb_bank_drop;
-  end
 
   // ---------------------------------------------------------------- lane drops
   // Each lane lands in one queue, so a lane bit ORed over the banks counts once.

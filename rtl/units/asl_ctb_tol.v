@@ -42,7 +42,6 @@ module asl_ctb_tol (
   localparam WORD_W = ENTRIES * ASL_TL_W;
   localparam MACROS = BANKS * COLS;
   localparam BANK_ROW_W = COLS * WORD_W;
-  localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
   localparam HISTORY = ASL_PICK_CLEAR - ASL_PICK_READ;
 
   input wire clk;
@@ -76,39 +75,12 @@ module asl_ctb_tol (
   // events
   output wire [2:0] ctb_tl_drop_count;
 
-  // ---------------------------------------------------------------- arrivals
-  wire [ASL_LANES*BANK_W-1:0] tol_lane_bank;
-  wire [ASL_LANES*COL_W-1:0] tol_lane_col;
-  wire [ASL_LANES*ASL_CTB_ROW_W-1:0] tol_lane_row;
-  wire [ASL_LANES*PATH_W-1:0] tol_lane_path;
-  wire [PAIRS-1:0] tol_lane_same;
-
-  genvar lane;
-  genvar other;
-  generate
-    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
-      wire [  ASL_LEAF_W-1:0] tol_leaf = fbrx_tl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W];
-      wire [ASL_UPLINK_W-1:0] tol_tag = fbrx_tl_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W];
-
-      assign tol_lane_bank[lane*BANK_W+:BANK_W] = tol_leaf[BANK_W-1:0];
-      assign tol_lane_row[lane*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = tol_leaf[BANK_W+:ASL_CTB_ROW_W];
-      assign tol_lane_col[lane*COL_W+:COL_W] = tol_tag[PATH_W+:COL_W];
-      assign tol_lane_path[lane*PATH_W+:PATH_W] = tol_tag[PATH_W-1:0];
-
-      // same entry as an earlier lane
-      for (other = 0; other < lane; other = other + 1) begin : g_pair
-        assign tol_lane_same[lane*(lane-1)/2+other] =
-            (tol_leaf == fbrx_tl_leaf[other*ASL_LEAF_W+:ASL_LEAF_W]) &
-            (tol_tag == fbrx_tl_tag[other*ASL_UPLINK_W+:ASL_UPLINK_W]);
-      end
-    end
-  endgenerate
-
   // ---------------------------------------------------------------- pick clears
   wire [ASL_LANES*BANK_W-1:0] tol_clr_bank;
   wire [ ASL_LANES*COL_W-1:0] tol_clr_col;
   wire [ ASL_LANES*KEY_W-1:0] tol_clr_key;
 
+  genvar lane;
   generate
     for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_clr_lane
       wire [  ASL_LEAF_W-1:0] tol_leaf = fbtx_tl_clr_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W];
@@ -123,7 +95,7 @@ module asl_ctb_tol (
   endgenerate
 
   // ---------------------------------------------------------------- banks
-  wire [MACROS*ASL_LANES-1:0] tol_queue_drop;
+  wire [BANKS*ASL_LANES-1:0] tol_bank_drop_q;
   wire [MACROS-1:0] tol_head_valid;
   wire [MACROS*KEY_W-1:0] tol_head_key;
   wire [MACROS*ASL_CTB_QUEUE-1:0] tol_queue_wait;
@@ -136,15 +108,19 @@ module asl_ctb_tol (
   genvar col;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_ID = bank;
       wire tol_init = ctb_clr_q[bank];
       wire [ASL_CTB_ROW_W-1:0] tol_init_row = ctb_clr_row_q[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
       wire [ASL_CTB_ROW_W-1:0] tol_rd_row = fbtx_tl_rd_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
 
-      // Arrivals, and pick clears with the pointer writes, are dropped while
-      // the init clear owns the write ports.
-      wire [ASL_LANES-1:0] tol_lane_take = fbrx_tl_valid & {ASL_LANES{~tol_init}};
+      // Pick clears and pointer writes are dropped while the init clear owns
+      // the write ports.
       wire [ASL_LANES-1:0] tol_clr_take = fbtx_tl_clr_valid & {ASL_LANES{~tol_init}};
       wire [ASL_LANES-1:0] tol_clr_bank_hit;
+      wire [COLS-1:0] tol_hold;
+      wire [COLS*ASL_CTB_ROW_W-1:0] tol_bank_head_row;
+      wire [COLS*PATH_W-1:0] tol_bank_head_path;
+      wire [COLS*ASL_METRIC_W-1:0] tol_bank_head_metric;
       reg [ASL_CTB_ROW_W-1:0] tol_clr_row;
       integer row_lane;
 
@@ -165,24 +141,45 @@ module asl_ctb_tol (
 
       assign tol_pick_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = tol_clr_row;
 
+      // ------------------------------------------------------------ write queues
+      asl_ctb_arrival #(
+          .VALUE_W(ASL_METRIC_W),
+          .COLS   (COLS)
+      ) u_arrival (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ctb_bank      (BANK_ID),
+          .ctb_flush_q   (tol_init),
+          .ctb_hold      (tol_hold),
+          .ctb_lane_valid(fbrx_tl_valid),
+          .ctb_lane_leaf (fbrx_tl_leaf),
+          .ctb_lane_tag  (fbrx_tl_tag),
+          .ctb_lane_value(fbrx_tl_metric),
+          .ctb_head_valid(tol_head_valid[bank*COLS+:COLS]),
+          .ctb_head_row  (tol_bank_head_row),
+          .ctb_head_path (tol_bank_head_path),
+          .ctb_head_value(tol_bank_head_metric),
+          .ctb_wait_valid(tol_queue_wait[bank*COLS*ASL_CTB_QUEUE+:COLS*ASL_CTB_QUEUE]),
+          .ctb_wait_key  (tol_queue_key[bank*COLS*ASL_CTB_QUEUE*KEY_W+:COLS*ASL_CTB_QUEUE*KEY_W]),
+          .ctb_drop_q    (tol_bank_drop_q[bank*ASL_LANES+:ASL_LANES])
+      );
+
       for (col = 0; col < COLS; col = col + 1) begin : g_col
         localparam MACRO = bank * COLS + col;
-        wire [ASL_LANES-1:0] tol_hit;
         wire [ASL_LANES-1:0] tol_clr_hit;
         wire [ASL_LANES-1:0] tol_clr_keep;
-        wire [ASL_CTB_QUEUE-1:0] tol_wait_valid;
-        wire [ASL_CTB_QUEUE*KEY_W-1:0] tol_wait_key;
-        wire [ASL_CTB_ROW_W-1:0] tol_head_row;
-        wire [PATH_W-1:0] tol_head_path;
-        wire [ASL_METRIC_W-1:0] tol_head_metric;
+        wire [ASL_CTB_QUEUE-1:0] tol_wait_valid = tol_queue_wait[MACRO*ASL_CTB_QUEUE+:ASL_CTB_QUEUE];
+        wire [ASL_CTB_QUEUE*KEY_W-1:0] tol_wait_key =
+            tol_queue_key[MACRO*ASL_CTB_QUEUE*KEY_W+:ASL_CTB_QUEUE*KEY_W];
+        wire [ASL_CTB_ROW_W-1:0] tol_head_row = tol_bank_head_row[col*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+        wire [PATH_W-1:0] tol_head_path = tol_bank_head_path[col*PATH_W+:PATH_W];
+        wire [ASL_METRIC_W-1:0] tol_head_metric =
+            tol_bank_head_metric[col*ASL_METRIC_W+:ASL_METRIC_W];
         reg [HISTORY-1:0] tol_hist_valid_q;
         reg [KEY_W-1:0] tol_hist_key_q[0:HISTORY-1];
         integer step;
 
         for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_hit
-          assign tol_hit[lane] = tol_lane_take[lane] &
-              (tol_lane_bank[lane*BANK_W+:BANK_W] == bank) &
-              (tol_lane_col[lane*COL_W+:COL_W] == col);
           assign tol_clr_hit[lane] = tol_clr_bank_hit[lane] &
               (tol_clr_col[lane*COL_W+:COL_W] == col);
         end
@@ -225,32 +222,8 @@ module asl_ctb_tol (
 
         assign tol_pick_wen[MACRO] = tol_pick_write;
         assign tol_pick_bytes[MACRO*ENTRIES+:ENTRIES] = tol_bytes;
-
-        // ---------------------------------------------------------- write queue
-        asl_ctb_queue #(
-            .VALUE_W(ASL_METRIC_W)
-        ) u_queue (
-            .clk           (clk),
-            .rst_n         (rst_n),
-            .ctb_flush_q   (tol_init),
-            .ctb_hold      (tol_pick_write),
-            .ctb_lane_hit  (tol_hit),
-            .ctb_lane_row  (tol_lane_row),
-            .ctb_lane_path (tol_lane_path),
-            .ctb_lane_value(fbrx_tl_metric),
-            .ctb_lane_same (tol_lane_same),
-            .ctb_head_valid(tol_head_valid[MACRO]),
-            .ctb_head_row  (tol_head_row),
-            .ctb_head_path (tol_head_path),
-            .ctb_head_value(tol_head_metric),
-            .ctb_lane_drop (tol_queue_drop[MACRO*ASL_LANES+:ASL_LANES]),
-            .ctb_wait_valid(tol_wait_valid),
-            .ctb_wait_key  (tol_wait_key)
-        );
-
+        assign tol_hold[col] = tol_pick_write;
         assign tol_head_key[MACRO*KEY_W+:KEY_W] = {tol_head_row, tol_head_path};
-        assign tol_queue_wait[MACRO*ASL_CTB_QUEUE+:ASL_CTB_QUEUE] = tol_wait_valid;
-        assign tol_queue_key[MACRO*ASL_CTB_QUEUE*KEY_W+:ASL_CTB_QUEUE*KEY_W] = tol_wait_key;
 
         // ---------------------------------------------------------- head history
         // Entry k holds the head write of k + 1 cycles back.
@@ -362,13 +335,12 @@ module asl_ctb_tol (
 
   // ---------------------------------------------------------------- drop count
   asl_ctb_drop #(
-      .QUEUES     (MACROS),
-      .BANK_QUEUES(COLS)
+      .BANKS(BANKS)
   ) u_drop (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctb_queue_drop(tol_queue_drop),
-      .ctb_drop_count(ctb_tl_drop_count)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctb_bank_drop_q(tol_bank_drop_q),
+      .ctb_drop_count (ctb_tl_drop_count)
   );
 
 endmodule

@@ -187,8 +187,8 @@ module asl_pick_formal (
 
   always @(*) begin
     dropped = {ASL_LANES{1'b0}};
-    for (ref_macro = 0; ref_macro < BANKS * COLS; ref_macro = ref_macro + 1) begin
-      dropped = dropped | u_tol.tol_queue_drop[ref_macro*ASL_LANES+:ASL_LANES];
+    for (ref_macro = 0; ref_macro < COLS; ref_macro = ref_macro + 1) begin
+      dropped = dropped | u_tol.g_bank[0].u_arrival.ctb_queue_drop[ref_macro*ASL_LANES+:ASL_LANES];
     end
     ref_next = ref_metric;
     for (ref_lane = 0; ref_lane < ASL_LANES; ref_lane = ref_lane + 1) begin
