@@ -62,8 +62,9 @@ module asl_ctb_arrival (
 
   // ---------------------------------------------------------------- lane decode
   // Two lanes that hit one queue share the bank and column, so the rest of
-  // the key decides whether they write the same entry.
-  wire [ASL_LANES-1:0] ctb_lane_take = ctb_lane_valid & {ASL_LANES{~ctb_flush_q}};
+  // the key decides whether they write the same entry. The init clear does
+  // not gate the hits. It empties the queues and discards the drops at
+  // their registers instead, which keeps it out of the merge logic.
   wire [ASL_LANES-1:0] ctb_lane_bank_hit;
   wire [ASL_LANES*COL_W-1:0] ctb_lane_col;
   wire [ASL_LANES*ASL_CTB_ROW_W-1:0] ctb_lane_row;
@@ -78,7 +79,7 @@ module asl_ctb_arrival (
       wire [  ASL_LEAF_W-1:0] ctb_leaf = ctb_lane_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W];
       wire [ASL_UPLINK_W-1:0] ctb_tag = ctb_lane_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W];
 
-      assign ctb_lane_bank_hit[lane] = ctb_lane_take[lane] & (ctb_leaf[BANK_W-1:0] == ctb_bank);
+      assign ctb_lane_bank_hit[lane] = ctb_lane_valid[lane] & (ctb_leaf[BANK_W-1:0] == ctb_bank);
       assign ctb_lane_col[lane*COL_W+:COL_W] = ctb_tag[PATH_W+:COL_W];
       assign ctb_lane_row[lane*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = ctb_leaf[BANK_W+:ASL_CTB_ROW_W];
       assign ctb_lane_path[lane*PATH_W+:PATH_W] = ctb_tag[PATH_W-1:0];
@@ -146,7 +147,7 @@ module asl_ctb_arrival (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctb_drop_lanes_q <= {ASL_LANES{1'b0}};
-    else ctb_drop_lanes_q <= ctb_drop;
+    else ctb_drop_lanes_q <= ctb_drop & {ASL_LANES{~ctb_flush_q}};
   end
 
   assign ctb_drop_q = ctb_drop_lanes_q;

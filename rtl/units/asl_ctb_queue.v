@@ -58,8 +58,10 @@ module asl_ctb_queue (
   reg [COUNT_W-1:0] ctb_count_q;
 
   // ---------------------------------------------------------------- head write
-  // A held head waits while another writer owns the macro's write port.
-  wire ctb_pop = (ctb_count_q != {COUNT_W{1'b0}}) & ~ctb_flush_q & ~ctb_hold;
+  // A held head waits while another writer owns the macro's write port. The
+  // flush is left out of the merge below and acts only on the registers and
+  // the head write, so that it does not run through the lane logic.
+  wire ctb_pop = (ctb_count_q != {COUNT_W{1'b0}}) & ~ctb_hold;
   reg [KEY_W-1:0] ctb_first_key;
   reg [VALUE_W-1:0] ctb_first_value;
   integer head_slot;
@@ -75,7 +77,7 @@ module asl_ctb_queue (
     end
   end
 
-  assign ctb_head_valid = ctb_pop;
+  assign ctb_head_valid = ctb_pop & ~ctb_flush_q;
   assign ctb_head_row   = ctb_first_key[PATH_W+:ASL_CTB_ROW_W];
   assign ctb_head_path  = ctb_first_key[0+:PATH_W];
   assign ctb_head_value = ctb_first_value;
@@ -113,8 +115,8 @@ module asl_ctb_queue (
   reg [ASL_CTB_QUEUE-1:0] ctb_lane_fresh[0:ASL_LANES-1];
   reg [ASL_CTB_QUEUE-1:0] ctb_lane_target[0:ASL_LANES-1];
   reg [ASL_LANES-1:0] ctb_lane_new;
+  reg [ASL_LANES-1:0] ctb_lane_matched;
   reg [ASL_LANES-1:0] ctb_lane_last;
-  reg [ASL_LANES-1:0] ctb_lane_placed;
   reg [SLOT_W-1:0] ctb_rank;
   reg ctb_earlier_same;
   reg ctb_later_same;
@@ -144,7 +146,8 @@ module asl_ctb_queue (
         ctb_later_same = ctb_later_same |
             (ctb_lane_hit[other] & ctb_lane_same[other*(other-1)/2+lane]);
       end
-      ctb_lane_new[lane]  = ctb_lane_hit[lane] & ~ctb_earlier_same & ~(|ctb_lane_match[lane]);
+      ctb_lane_matched[lane] = |ctb_lane_match[lane];
+      ctb_lane_new[lane] = ctb_lane_hit[lane] & ~ctb_earlier_same & ~ctb_lane_matched[lane];
       ctb_lane_last[lane] = ctb_lane_hit[lane] & ~ctb_later_same;
     end
 
@@ -167,11 +170,67 @@ module asl_ctb_queue (
             ctb_lane_hit[other] & ctb_lane_same[lane*(lane-1)/2+other]
         }} & ctb_lane_fresh[other]);
       end
-      ctb_lane_placed[lane] = |ctb_lane_target[lane];
     end
   end
 
-  assign ctb_lane_drop = ctb_lane_hit & ~ctb_lane_placed;
+  // ---------------------------------------------------------------- drops
+  // A group is dropped when it matches no waiting write and the new writes
+  // ahead of its first lane fill every free slot. This is the placement
+  // above worked out without the slot ranks, to keep the drop shallow.
+  wire [31:0] ctb_count_wide = {{32 - COUNT_W{1'b0}}, ctb_count_q};
+  reg [ASL_CTB_QUEUE-1:0] ctb_room;
+  reg [ASL_LANES-1:0] ctb_full_at;
+  reg [ASL_LANES-1:0] ctb_group_full;
+  reg [ASL_LANES:0] ctb_before;
+  reg [ASL_LANES:0] ctb_before_next;
+  reg ctb_first;
+  integer room;
+  integer count;
+  integer group;
+
+  always @(*) begin
+    // more than room free slots after the head write
+    for (room = 0; room < ASL_CTB_QUEUE; room = room + 1) begin
+      ctb_room[room] = (ctb_count_wide < ASL_CTB_QUEUE - room) |
+          (ctb_pop & (ctb_count_wide == ASL_CTB_QUEUE - room));
+    end
+
+    // Bit k of ctb_before is set when at least k new writes come before the
+    // lane. The lane finds no slot when, for some k, at least k come before
+    // it and at most k slots are free.
+    ctb_before = {{ASL_LANES{1'b0}}, 1'b1};
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
+      ctb_full_at[lane] = 1'b0;
+      for (count = 0; count <= lane; count = count + 1) begin
+        if (count < ASL_CTB_QUEUE) begin
+          ctb_full_at[lane] = ctb_full_at[lane] | (ctb_before[count] & ~ctb_room[count]);
+        end
+      end
+      ctb_before_next = ctb_before;
+      for (count = 1; count <= ASL_LANES; count = count + 1) begin
+        ctb_before_next[count] = ctb_before[count] | (ctb_before[count-1] & ctb_lane_new[lane]);
+      end
+      ctb_before = ctb_before_next;
+    end
+
+    // the first lane of each group decides for the group
+    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
+      ctb_group_full[lane] = 1'b0;
+      for (group = 0; group <= lane; group = group + 1) begin
+        if (group == lane) begin
+          ctb_first = 1'b1;
+        end else begin
+          ctb_first = ctb_lane_hit[group] & ctb_lane_same[lane*(lane-1)/2+group];
+        end
+        for (other = 0; other < group; other = other + 1) begin
+          ctb_first = ctb_first & ~(ctb_lane_hit[other] & ctb_lane_same[group*(group-1)/2+other]);
+        end
+        ctb_group_full[lane] = ctb_group_full[lane] | (ctb_first & ctb_full_at[group]);
+      end
+    end
+  end
+
+  assign ctb_lane_drop = ctb_lane_hit & ~ctb_lane_matched & ctb_group_full;
 
   // ---------------------------------------------------------------- slot update
   // At most one last lane aims at a slot, so the lanes are merged by an OR.
@@ -206,7 +265,7 @@ module asl_ctb_queue (
 
   always @(posedge clk) begin
     for (fill_slot = 0; fill_slot < ASL_CTB_QUEUE; fill_slot = fill_slot + 1) begin
-      if (ctb_slot_write[fill_slot]) begin
+      if (ctb_slot_write[fill_slot] & ~ctb_flush_q) begin
         ctb_key_q[fill_slot]   <= ctb_slot_key[fill_slot];
         ctb_value_q[fill_slot] <= ctb_slot_value[fill_slot];
       end

@@ -113,9 +113,6 @@ module asl_ctb_tol (
       wire [ASL_CTB_ROW_W-1:0] tol_init_row = ctb_clr_row_q[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
       wire [ASL_CTB_ROW_W-1:0] tol_rd_row = fbtx_tl_rd_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
 
-      // Pick clears and pointer writes are dropped while the init clear owns
-      // the write ports.
-      wire [ASL_LANES-1:0] tol_clr_take = fbtx_tl_clr_valid & {ASL_LANES{~tol_init}};
       wire [ASL_LANES-1:0] tol_clr_bank_hit;
       wire [COLS-1:0] tol_hold;
       wire [COLS*ASL_CTB_ROW_W-1:0] tol_bank_head_row;
@@ -124,8 +121,11 @@ module asl_ctb_tol (
       reg [ASL_CTB_ROW_W-1:0] tol_clr_row;
       integer row_lane;
 
+      // The init clear wins at the write ports, so pick clears and pointer
+      // writes are dropped there. Pick clears are not gated before that, to
+      // keep the clear out of the queue holds, which it flushes anyway.
       for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_bank_hit
-        assign tol_clr_bank_hit[lane] = tol_clr_take[lane] &
+        assign tol_clr_bank_hit[lane] = fbtx_tl_clr_valid[lane] &
             (tol_clr_bank[lane*BANK_W+:BANK_W] == bank);
       end
 
@@ -220,7 +220,7 @@ module asl_ctb_tol (
           end
         end
 
-        assign tol_pick_wen[MACRO] = tol_pick_write;
+        assign tol_pick_wen[MACRO] = tol_pick_write & ~tol_init;
         assign tol_pick_bytes[MACRO*ENTRIES+:ENTRIES] = tol_bytes;
         assign tol_hold[col] = tol_pick_write;
         assign tol_head_key[MACRO*KEY_W+:KEY_W] = {tol_head_row, tol_head_path};
