@@ -131,25 +131,32 @@ module asl_ctb_arrival (
   endgenerate
 
   // ---------------------------------------------------------------- bank drops
-  // Each lane lands in one queue, so the OR over the columns keeps one bit a
-  // lane. It is registered here, and the table's count trails the queue
+  // The queue drops are registered before the OR over the columns, which
+  // keeps that OR out of the merge cycle. Each lane lands in one queue, so
+  // the OR keeps one bit a lane, and the table's count trails the queue
   // cycle by two.
+  reg [COLS*ASL_LANES-1:0] ctb_queue_drop_q;
+  reg ctb_flushed_q;
   reg [ASL_LANES-1:0] ctb_drop;
-  reg [ASL_LANES-1:0] ctb_drop_lanes_q;
   integer drop_col;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctb_queue_drop_q <= {COLS * ASL_LANES{1'b0}};
+      ctb_flushed_q    <= 1'b0;
+    end else begin
+      ctb_queue_drop_q <= ctb_queue_drop;
+      ctb_flushed_q    <= ctb_flush_q;
+    end
+  end
 
   always @(*) begin
     ctb_drop = {ASL_LANES{1'b0}};
     for (drop_col = 0; drop_col < COLS; drop_col = drop_col + 1) begin
-      ctb_drop = ctb_drop | ctb_queue_drop[drop_col*ASL_LANES+:ASL_LANES];
+      ctb_drop = ctb_drop | ctb_queue_drop_q[drop_col*ASL_LANES+:ASL_LANES];
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ctb_drop_lanes_q <= {ASL_LANES{1'b0}};
-    else ctb_drop_lanes_q <= ctb_drop & {ASL_LANES{~ctb_flush_q}};
-  end
-
-  assign ctb_drop_q = ctb_drop_lanes_q;
+  assign ctb_drop_q = ctb_drop & {ASL_LANES{~ctb_flushed_q}};
 
 endmodule

@@ -30,6 +30,7 @@ module asl_ctb_queue (
   localparam KEY_W = ASL_CTB_ROW_W + PATH_W;
   localparam SLOT_W = 2;
   localparam COUNT_W = 3;
+  localparam [COUNT_W-1:0] FULL = ASL_CTB_QUEUE;
   // lane pair (l, j) with j < l at bit l*(l-1)/2 + j
   localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
 
@@ -181,10 +182,10 @@ module asl_ctb_queue (
   reg [ASL_CTB_QUEUE-1:0] ctb_room;
   reg [ASL_LANES-1:0] ctb_full_at;
   reg [ASL_LANES-1:0] ctb_group_full;
-  reg [ASL_LANES:0] ctb_before;
-  reg [ASL_LANES:0] ctb_before_next;
+  reg ctb_ahead_all;
   reg ctb_first;
   integer room;
+  integer ahead;
   integer count;
   integer group;
 
@@ -195,22 +196,24 @@ module asl_ctb_queue (
           (ctb_pop & (ctb_count_wide == ASL_CTB_QUEUE - room));
     end
 
-    // Bit k of ctb_before is set when at least k new writes come before the
-    // lane. The lane finds no slot when, for some k, at least k come before
-    // it and at most k slots are free.
-    ctb_before = {{ASL_LANES{1'b0}}, 1'b1};
+    // A lane finds no free slot when some set of k new writes ahead of it
+    // meets at most k free slots. Every set is tried at once, so that the
+    // lane count adds no carry chain.
     for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin
-      ctb_full_at[lane] = 1'b0;
-      for (count = 0; count <= lane; count = count + 1) begin
+      ctb_full_at[lane] = ~ctb_room[0];
+      for (ahead = 1; ahead < (1 << lane); ahead = ahead + 1) begin
+        ctb_ahead_all = 1'b1;
+        count = 0;
+        for (other = 0; other < lane; other = other + 1) begin
+          if (ahead[other]) begin
+            ctb_ahead_all = ctb_ahead_all & ctb_lane_new[other];
+            count = count + 1;
+          end
+        end
         if (count < ASL_CTB_QUEUE) begin
-          ctb_full_at[lane] = ctb_full_at[lane] | (ctb_before[count] & ~ctb_room[count]);
+          ctb_full_at[lane] = ctb_full_at[lane] | (ctb_ahead_all & ~ctb_room[count]);
         end
       end
-      ctb_before_next = ctb_before;
-      for (count = 1; count <= ASL_LANES; count = count + 1) begin
-        ctb_before_next[count] = ctb_before[count] | (ctb_before[count-1] & ctb_lane_new[lane]);
-      end
-      ctb_before = ctb_before_next;
     end
 
     // the first lane of each group decides for the group
@@ -232,26 +235,42 @@ module asl_ctb_queue (
 
   assign ctb_lane_drop = ctb_lane_hit & ~ctb_lane_matched & ctb_group_full;
 
+  // ---------------------------------------------------------------- occupancy
+  // New writes fill the free slots and the rest drop, so the count is the
+  // sum capped at the queue size. The sum is taken from the new lanes, not
+  // from the slots they land in, to keep it off the slot ranks.
+  reg [COUNT_W-1:0] ctb_new_count;
+  reg [COUNT_W:0] ctb_count_sum;
+  reg [COUNT_W-1:0] ctb_count_next;
+  integer new_lane;
+
+  always @(*) begin
+    ctb_new_count = {COUNT_W{1'b0}};
+    for (new_lane = 0; new_lane < ASL_LANES; new_lane = new_lane + 1) begin
+      ctb_new_count = ctb_new_count + {{COUNT_W - 1{1'b0}}, ctb_lane_new[new_lane]};
+    end
+    ctb_count_sum = {1'b0, ctb_count_after_pop} + {1'b0, ctb_new_count};
+    if (ctb_count_sum > {1'b0, FULL}) begin
+      ctb_count_next = FULL;
+    end else begin
+      ctb_count_next = ctb_count_sum[COUNT_W-1:0];
+    end
+  end
+
   // ---------------------------------------------------------------- slot update
   // At most one last lane aims at a slot, so the lanes are merged by an OR.
   reg [ASL_CTB_QUEUE-1:0] ctb_slot_write;
-  reg [ASL_CTB_QUEUE-1:0] ctb_slot_fresh;
   reg [KEY_W-1:0] ctb_slot_key[0:ASL_CTB_QUEUE-1];
   reg [VALUE_W-1:0] ctb_slot_value[0:ASL_CTB_QUEUE-1];
-  reg [COUNT_W-1:0] ctb_appended;
   integer fill_slot;
   integer fill_lane;
 
   always @(*) begin
-    ctb_appended = {COUNT_W{1'b0}};
     for (fill_slot = 0; fill_slot < ASL_CTB_QUEUE; fill_slot = fill_slot + 1) begin
       ctb_slot_write[fill_slot] = 1'b0;
-      ctb_slot_fresh[fill_slot] = 1'b0;
       ctb_slot_key[fill_slot]   = {KEY_W{1'b0}};
       ctb_slot_value[fill_slot] = {VALUE_W{1'b0}};
       for (fill_lane = 0; fill_lane < ASL_LANES; fill_lane = fill_lane + 1) begin
-        ctb_slot_fresh[fill_slot] = ctb_slot_fresh[fill_slot] |
-            ctb_lane_fresh[fill_lane][fill_slot];
         if (ctb_lane_last[fill_lane] & ctb_lane_target[fill_lane][fill_slot]) begin
           ctb_slot_write[fill_slot] = 1'b1;
           ctb_slot_key[fill_slot] = ctb_slot_key[fill_slot] | ctb_lane_key[fill_lane];
@@ -259,7 +278,6 @@ module asl_ctb_queue (
               ctb_lane_value[fill_lane*VALUE_W+:VALUE_W];
         end
       end
-      ctb_appended = ctb_appended + {{COUNT_W - 1{1'b0}}, ctb_slot_fresh[fill_slot]};
     end
   end
 
@@ -281,7 +299,7 @@ module asl_ctb_queue (
       ctb_count_q <= {COUNT_W{1'b0}};
     end else begin
       ctb_first_q <= ctb_first_q + {{SLOT_W - 1{1'b0}}, ctb_pop};
-      ctb_count_q <= ctb_count_after_pop + ctb_appended;
+      ctb_count_q <= ctb_count_next;
     end
   end
 
