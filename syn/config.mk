@@ -14,10 +14,10 @@ ASL_UNIT                    ?= asl_top
 # ---------------------------------------------------------------- parts
 # A part is a submodule laid out on its own, and it takes the parameter values
 # of its instances in the block. Every part's defaults match its instances
-# except asl_ctb_queue inside asl_ctb_tol, which holds a metric only and is
-# run as asl_ctb_tol_queue with VALUE_W set to ASL_METRIC_W (3).
-ASL_TOP_asl_ctb_tol_queue    = asl_ctb_queue
-ASL_PARAMS_asl_ctb_tol_queue = VALUE_W 3
+# except asl_ctb_arrival inside asl_ctb_tol, which holds a metric only and
+# is run as asl_ctb_tol_arrival with VALUE_W set to ASL_METRIC_W (3).
+ASL_TOP_asl_ctb_tol_arrival    = asl_ctb_arrival
+ASL_PARAMS_asl_ctb_tol_arrival = VALUE_W 3
 
 # A unit takes its port delays from syn/port_budget.tcl, which
 # syn/port_budget.py writes from the RTL and the values in constraints.sdc.
@@ -45,7 +45,7 @@ ASL_PORT_DELAY_asl_chg_lane  = 800 400
 # the overrides with a warning. Each part is laid out with the parameter
 # values of its instances, so nothing is lost.
 ASL_PARTS_asl_fbtx           = asl_fbtx_pick
-ASL_PARTS_asl_ctb_tol        = asl_ctb_tol_queue
+ASL_PARTS_asl_ctb_tol        = asl_ctb_tol_arrival
 
 ASL_PARTS                    = $(ASL_PARTS_$(ASL_UNIT))
 ASL_PART_MODULES             = $(foreach part,$(ASL_PARTS),$(or $(ASL_TOP_$(part)),$(part)))
