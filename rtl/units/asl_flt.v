@@ -161,16 +161,29 @@ module asl_flt (
   end
 
   // ---------------------------------------------------------------- lookup s3
-  reg [LAST:FIRST] flt_fl_hit_s3;
-  reg [LAST:FIRST] flt_fsel_s3;
-  reg              flt_fl_seen;
+  // The youngest hit is kept, found with a log-depth prefix OR.
+  function [FLIGHT-1:0] flt_first;
+    input [FLIGHT-1:0] hit;
+    integer span;
+    integer stage;
+    reg [FLIGHT-1:0] younger;
+    begin
+      younger = {hit[FLIGHT-2:0], 1'b0};
+      for (span = 1; span < FLIGHT; span = span * 2) begin
+        for (stage = FLIGHT - 1; stage >= span; stage = stage - 1) begin
+          younger[stage] = younger[stage] | younger[stage-span];
+        end
+      end
+      flt_first = hit & ~younger;
+    end
+  endfunction
+
+  reg  [LAST:FIRST] flt_fl_hit_s3;
+  wire [LAST:FIRST] flt_fsel_s3 = flt_first(flt_fl_hit_s3);
 
   always @(*) begin
-    flt_fl_seen = 1'b0;
     for (k = FIRST; k <= LAST; k = k + 1) begin
       flt_fl_hit_s3[k] = flt_v_q[k] & (flt_idx_q[k] == lane_index_s3);
-      flt_fsel_s3[k]   = flt_fl_hit_s3[k] & ~flt_fl_seen;
-      flt_fl_seen      = flt_fl_seen | flt_fl_hit_s3[k];
     end
   end
 
@@ -312,8 +325,9 @@ module asl_flt (
 
   // ---------------------------------------------------------------- sweeper
   // Free banks for both outcomes of the lane read, chosen by it last.
-  assign flt_bank_free = flt_rd_s3 ? ~age_clr_bank & ~flt_bank_hit_s3 & ~flt_drain_go_read
-      : ~age_clr_bank & ~flt_drain_go_idle;
+  assign flt_bank_free = ~age_clr_bank
+      & (({ASL_FLT_BANKS{flt_rd_s3}} & ~flt_bank_hit_s3 & ~flt_drain_go_read)
+      | ({ASL_FLT_BANKS{~flt_rd_s3}} & ~flt_drain_go_idle));
 
   wire [FLIGHT-1:0] flt_fl_v;
   wire [FLIGHT*IDX_W-1:0] flt_fl_idx;

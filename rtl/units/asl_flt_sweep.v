@@ -134,17 +134,19 @@ module asl_flt_sweep (
           & ~({{(ASL_ENT_DATA_W - 1) {1'b0}}, 1'b1} << ASL_ENT_VALID_BIT);
 
       // pending anywhere in the lane
-      reg sw_pending;
+      reg [FLIGHT-1:0] sw_fl_hit;
+      reg [WB_DEPTH-1:0] sw_wb_hit;
       integer k;
       always @(*) begin
-        sw_pending = wr_v & (wr_idx == sw_idx);
         for (k = 0; k < FLIGHT; k = k + 1) begin
-          sw_pending = sw_pending | (fl_v[k] & (fl_idx[k*IDX_W+:IDX_W] == sw_idx));
+          sw_fl_hit[k] = fl_v[k] & (fl_idx[k*IDX_W+:IDX_W] == sw_idx);
         end
         for (k = 0; k < WB_DEPTH; k = k + 1) begin
-          sw_pending = sw_pending | (wb_v[k] & (wb_idx[k*IDX_W+:IDX_W] == sw_idx));
+          sw_wb_hit[k] = wb_v[k] & (wb_idx[k*IDX_W+:IDX_W] == sw_idx);
         end
       end
+
+      wire sw_pending = (wr_v & (wr_idx == sw_idx)) | (|sw_fl_hit) | (|sw_wb_hit);
 
       wire sw_drain = drain_go[b] & (sw_drain_row == sw_row_q);
       wire sw_write_ok = ~sw_touch_q & ~sw_pending;

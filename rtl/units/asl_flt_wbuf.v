@@ -31,6 +31,7 @@ module asl_flt_wbuf (
   parameter DEPTH = 16;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
+  localparam DATA_W = ROW_W + ASL_ENT_W;
 
   input wire clk;
   input wire rst_n;
@@ -120,17 +121,20 @@ module asl_flt_wbuf (
 
   // ---------------------------------------------------------------- drain select
   // First eligible entry of each half, with and without the lane's bank.
+  // The entries below each one are ORed as a log-depth prefix.
   function [DEPTH-1:0] wb_first;
     input [DEPTH-1:0] eligible;
+    integer span;
     integer entry;
-    reg seen;
+    reg [DEPTH-1:0] below;
     begin
-      wb_first = {DEPTH{1'b0}};
-      seen = 1'b0;
-      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        wb_first[entry] = eligible[entry] & ~seen;
-        seen = seen | eligible[entry];
+      below = {eligible[DEPTH-2:0], 1'b0};
+      for (span = 1; span < DEPTH; span = span * 2) begin
+        for (entry = DEPTH - 1; entry >= span; entry = entry - 1) begin
+          below[entry] = below[entry] | below[entry-span];
+        end
       end
+      wb_first = eligible & ~below;
     end
   endfunction
 
@@ -140,49 +144,103 @@ module asl_flt_wbuf (
   wire [DEPTH-1:0] wb_pick_read_hi = wb_first(wb_avoid_hi);
   wire [DEPTH-1:0] wb_sel_lo = look_rd ? wb_pick_read_lo : wb_pick_idle_lo;
   wire [DEPTH-1:0] wb_sel_hi = look_rd ? wb_pick_read_hi : wb_pick_idle_hi;
-  reg [DEPTH-1:0] wb_alloc;
-  reg wb_seen_free;
+  wire [DEPTH-1:0] wb_alloc = wb_first(~wb_v_q);
+
+  // Row and entry of the first eligible entry, zero if there is none. Each
+  // tree node keeps its lower half unless that half has no eligible entry.
+  function [DATA_W-1:0] wb_first_data;
+    input [DEPTH-1:0] eligible;
+    input [DEPTH*DATA_W-1:0] data;
+    integer span;
+    integer node;
+    reg [DEPTH-1:0] any;
+    reg [DEPTH*DATA_W-1:0] pick;
+    begin
+      any = eligible;
+      for (node = 0; node < DEPTH; node = node + 1) begin
+        pick[node*DATA_W+:DATA_W] = {DATA_W{eligible[node]}} & data[node*DATA_W+:DATA_W];
+      end
+      for (span = 1; span < DEPTH; span = span * 2) begin
+        for (node = 0; node + span < DEPTH; node = node + 2 * span) begin
+          if (!any[node]) begin
+            pick[node*DATA_W+:DATA_W] = pick[(node+span)*DATA_W+:DATA_W];
+          end
+          any[node] = any[node] | any[node+span];
+        end
+      end
+      wb_first_data = pick[0+:DATA_W];
+    end
+  endfunction
+
+  reg [DEPTH*DATA_W-1:0] wb_data;
 
   always @(*) begin
-    wb_seen_free = 1'b0;
     for (e = 0; e < DEPTH; e = e + 1) begin
-      wb_alloc[e]  = ~wb_v_q[e] & ~wb_seen_free;
-      wb_seen_free = wb_seen_free | ~wb_v_q[e];
+      wb_data[e*DATA_W+:DATA_W] = {wb_idx_q[e][IDX_W-1:ASL_FLT_BANK_W], wb_ent_q[e]};
     end
   end
+
+  // Both picks are read out, and the lane read chooses between them last.
+  wire [DATA_W-1:0] wb_data_idle_lo = wb_first_data(wb_free_lo, wb_data);
+  wire [DATA_W-1:0] wb_data_idle_hi = wb_first_data(wb_free_hi, wb_data);
+  wire [DATA_W-1:0] wb_data_read_lo = wb_first_data(wb_avoid_lo, wb_data);
+  wire [DATA_W-1:0] wb_data_read_hi = wb_first_data(wb_avoid_hi, wb_data);
+  wire [DATA_W-1:0] wb_take_lo = look_rd ? wb_data_read_lo : wb_data_idle_lo;
+  wire [DATA_W-1:0] wb_take_hi = look_rd ? wb_data_read_hi : wb_data_idle_hi;
 
   always @(*) begin
     drain_row_lo = {ROW_W{1'b0}};
     drain_ent_lo = {ASL_ENT_W{1'b0}};
     drain_row_hi = {ROW_W{1'b0}};
     drain_ent_hi = {ASL_ENT_W{1'b0}};
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      drain_row_lo = drain_row_lo | ({ROW_W{wb_sel_lo[e]}} & wb_idx_q[e][IDX_W-1:ASL_FLT_BANK_W]);
-      drain_ent_lo = drain_ent_lo | ({ASL_ENT_W{wb_sel_lo[e]}} & wb_ent_q[e]);
-      drain_row_hi = drain_row_hi | ({ROW_W{wb_sel_hi[e]}} & wb_idx_q[e][IDX_W-1:ASL_FLT_BANK_W]);
-      drain_ent_hi = drain_ent_hi | ({ASL_ENT_W{wb_sel_hi[e]}} & wb_ent_q[e]);
-    end
+    {drain_row_lo, drain_ent_lo} = {drain_row_lo, drain_ent_lo} | wb_take_lo;
+    {drain_row_hi, drain_ent_hi} = {drain_row_hi, drain_ent_hi} | wb_take_hi;
   end
 
   // ---------------------------------------------------------------- drain banks
   // The banks that drain are worked out for both picks from registered
   // state, and the lane read only chooses between them. The sweeper's free
   // banks come from the same two vectors.
-  reg [ASL_FLT_BANKS-1:0] wb_go_idle;
-  reg [ASL_FLT_BANKS-1:0] wb_go_read;
-  reg [ASL_FLT_BANKS-1:0] wb_bank_hot;
+  function [ASL_FLT_BANKS-1:0] wb_first_bank;
+    input [DEPTH-1:0] eligible;
+    input [DEPTH*ASL_FLT_BANKS-1:0] hot;
+    integer span;
+    integer node;
+    reg [DEPTH-1:0] any;
+    reg [DEPTH*ASL_FLT_BANKS-1:0] bank;
+    begin
+      any = eligible;
+      for (node = 0; node < DEPTH; node = node + 1) begin
+        bank[node*ASL_FLT_BANKS+:ASL_FLT_BANKS] = {ASL_FLT_BANKS{eligible[node]}}
+            & hot[node*ASL_FLT_BANKS+:ASL_FLT_BANKS];
+      end
+      for (span = 1; span < DEPTH; span = span * 2) begin
+        for (node = 0; node + span < DEPTH; node = node + 2 * span) begin
+          if (!any[node]) begin
+            bank[node*ASL_FLT_BANKS+:ASL_FLT_BANKS] = bank[(node+span)*ASL_FLT_BANKS+:ASL_FLT_BANKS];
+          end
+          any[node] = any[node] | any[node+span];
+        end
+      end
+      wb_first_bank = bank[0+:ASL_FLT_BANKS];
+    end
+  endfunction
+
+  reg [DEPTH*ASL_FLT_BANKS-1:0] wb_hot;
 
   always @(*) begin
-    wb_go_idle = {ASL_FLT_BANKS{1'b0}};
-    wb_go_read = {ASL_FLT_BANKS{1'b0}};
     for (e = 0; e < DEPTH; e = e + 1) begin
-      wb_bank_hot = {{(ASL_FLT_BANKS - 1) {1'b0}}, 1'b1} << wb_idx_q[e][ASL_FLT_BANK_W-1:0];
-      wb_go_idle = wb_go_idle
-          | ({ASL_FLT_BANKS{wb_pick_idle_lo[e] | wb_pick_idle_hi[e]}} & wb_bank_hot);
-      wb_go_read = wb_go_read
-          | ({ASL_FLT_BANKS{wb_pick_read_lo[e] | wb_pick_read_hi[e]}} & wb_bank_hot);
+      wb_hot[e*ASL_FLT_BANKS+:ASL_FLT_BANKS] = {{(ASL_FLT_BANKS - 1) {1'b0}}, 1'b1}
+          << wb_idx_q[e][ASL_FLT_BANK_W-1:0];
     end
   end
+
+  wire [ASL_FLT_BANKS-1:0] wb_bank_idle_lo = wb_first_bank(wb_free_lo, wb_hot);
+  wire [ASL_FLT_BANKS-1:0] wb_bank_idle_hi = wb_first_bank(wb_free_hi, wb_hot);
+  wire [ASL_FLT_BANKS-1:0] wb_bank_read_lo = wb_first_bank(wb_avoid_lo, wb_hot);
+  wire [ASL_FLT_BANKS-1:0] wb_bank_read_hi = wb_first_bank(wb_avoid_hi, wb_hot);
+  wire [ASL_FLT_BANKS-1:0] wb_go_idle = wb_bank_idle_lo | wb_bank_idle_hi;
+  wire [ASL_FLT_BANKS-1:0] wb_go_read = wb_bank_read_lo | wb_bank_read_hi;
 
   assign drain_go_idle = wb_go_idle;
   assign drain_go_read = wb_go_read;
