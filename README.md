@@ -395,55 +395,55 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
 
 ## Known issues
 
-- Timing at 320 MHz is not met. First attempt, on the netlist of the RTL
-  before the fan-out and depth changes (397,133 cells): `make timing-quick`
-  (stock floorplan, coarse global placement with the macros movable, then the
-  flow's `repair_design`) measured WNS -814.8 ps and TNS -440,860 ps at the
-  slow corner over 1,515 endpoints. The failing families were the lane's
-  early class at t+8 into the tile arbitration, the leaf mux, the from-leaf
-  read port and the scrub's port choice in one cycle (-815 ps, about 1,390
-  endpoints), the flowlet write loop from the s16 index compare into the
-  write enables (-421 ps), the t+3 write-buffer lookup into the drain choice
-  (-221 ps) and the from-leaf drop count (-151 ps). Second attempt, on the
-  netlist with the s16 match registered early, the drain choice, min tree and
-  quantizer restructured, per-consumer copies of the broadcast values and
-  per-entry ageing, egress included (584,975 cells): `make timing-quick`
-  measured WNS -2,373.8 ps and TNS -2,251,502 ps over 5,986 endpoints, after
-  `repair_design` added 75,814 buffers. The paths left, by unit pair, are:
-  in `asl_ctb` (4,243 endpoints, -2,374 ps), the to-leaf clear flag
-  `ctb_tl_clr_q` through every to-leaf queue's merge into the 64-way drop
-  OR and sum of `asl_ctb_drop`, and into the to-leaf queue slots (-950 ps);
-  from `asl_flt` into `asl_ctb` (1,291 endpoints, -616 ps), the tile-request
-  family above; from `asl_lane` into the sweeper rows of `asl_flt` (358
-  endpoints, -661 ps); inside `asl_flt` (78 endpoints, -821 ps), the s16
-  write valid into the write data; from `asl_flt` into the lane's decision
-  (11 endpoints, -342 ps); from `asl_fbrx` into the from-leaf drop count
-  (3 endpoints, -430 ps); and two endpoints in the `asl_fbtx` tag match
-  (-49 ps). Since that netlist, the drop of each bank's queues is
-  registered beside the bank before the OR over the banks and the sum, which
-  moves the CTB_DROP and TL_DROP counters and their interrupt bits one cycle
-  later (a read whose setup cycle is four cycles after the drop still sees
-  it, as section 9.2 requires, with no cycle to spare), and every bank of
-  both tables takes its own copy of the init clear flag and row (each copy
-  still drives about 200 gate loads in its bank). In the flowlet unit the
-  s15 forward select is now a flop loaded a cycle early, the s16 write
-  register loads in every cycle, and the write buffer works out its drains
-  for both outcomes of the lane read, so the lane's s3 valid reaches the
-  sweeper rows through 11 gate levels instead of 32 (generic two-input
-  gates counted on a Yosys netlist, no placement). The s16 write valid into
-  the write data and the decision still runs through the lane's s15 class
-  (12-bit age subtract, gap compare, member and live selects, write-enable
-  decode), about 34 levels, which only a change in `asl_lane` can shorten,
-  and the lane's s3 valid still drives about 100 loads. Also since that
-  netlist, the
-  tile requests leave the lane from registers and are arbitrated, with the
-  from-leaf row read, in t+9 (sections 3.2 and 8.1 of the specification),
-  which cuts the first family into a t+8 stage (class to request register)
-  and a t+9 stage (request register to the scrub's port choice and the
-  macro enables), and the merge queues are about 39% smaller. Those changes
-  have not been through placed timing. The stock `make timing` run (macro
-  placement and full global placement) has not finished in the time
-  available.
+- Timing at 320 MHz is not met. `make timing-quick` (stock floorplan,
+  coarse global placement with the macros movable, then the flow's
+  `repair_design`, slow corner) was run on the netlist of the RTL before
+  the changes listed below (532,231 cells, the `make synth` row of the
+  results table): after 71,135 buffers it measured WNS -825.2 ps and TNS
+  -203,800 ps over 815 endpoints. The families, by unit pair, were:
+  - APB inputs into the counter clear of `asl_csr` (595 endpoints,
+    -825 ps): the address decode of CMD.CLEAR_CNT drove about 1,200 flops;
+  - inside `asl_flt`, from the s15 forward select through the lane's class
+    logic into the s16 write registers (117 endpoints, -583 ps), and into
+    the lane's events (7 endpoints, -117 ps);
+  - the from-leaf read bank of s10 in `asl_ctb`, which selects the row of
+    each tile from eight banks, into the parity count (2 endpoints,
+    -402 ps) and into the tiles' merge registers in `asl_sel` (33
+    endpoints, -301 ps), through a buffer chain of about 55 stages;
+  - the `asl_fbtx` tag of s4 into the to-leaf clear writes of `asl_ctb`
+    (61 endpoints, -191 ps).
+  The to-leaf clear, lane-to-sweeper and from-leaf drop families of the
+  earlier runs (-2,373.8 ps on 584,975 cells and -814.8 ps on 397,133
+  cells) no longer appear. Since that netlist the RTL has changed as
+  follows, measured only as generic two-input gate levels on Yosys
+  netlists without placement:
+  - the counter clear is decoded in the APB setup cycle and held in ten
+    flop copies, each driving at most 128 flops (9 to 5 levels from the
+    APB inputs, largest net 1,224 to 128 loads);
+  - the lane makes its freshness, tag and timestamp compares a cycle early,
+    in t+7 for the request and in t+14 for the class, against look-ahead
+    views of the flowlet store, and tests freshness against a window low
+    end and wrap flag formed over t+1 and t+2. The class into the s16
+    registers and the decision takes at most 21 levels (37 before), the
+    t+8 class 19 levels in t+7 and 14 in t+8 (27), and the deepest lane
+    stage 20 (35). The lookup valid leaves the lane from flops of its own
+    with 4 gate loads (102);
+  - the write buffer's drain choice uses log-depth find-first and priority
+    trees (proved equal to the previous logic with a Yosys equivalence
+    check), which takes the deepest flowlet stage, from the write register
+    and buffer compares into the sweeper state, from 39 to 32 levels;
+  - the init clear no longer enters the merge logic of the write queues
+    (27 to 3 levels to any flop), queue drops are registered before the OR
+    over the columns, and the drop and count of a queue come from the
+    registered occupancy (arrivals to drop registers 27 to 21 levels, to
+    queue counts 28 to 24). CTB_DROP and TL_DROP still meet the four-cycle
+    read rule with no cycle to spare;
+  - `asl_fbrx` registers the version check and feedback valid bit with the
+    arrival, so every output leaves a flop, and the pick entry choice of
+    `asl_fbtx` forms its sums for every count before the count selects one
+    (55 to 43 levels).
+  The read bank select of the from-leaf rows has not been changed. The
+  second placed run, on the changed RTL, is given in the results table.
 - Layout is not complete. The units and parts in the layout table are
   routed and met. The others, with what was tried:
   - `asl_flt` (eight macros): at 25% utilization, hold repair after clock
