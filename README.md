@@ -383,8 +383,7 @@ top-level figure comes from one fixed seed.
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
 | T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 460 mW and 490 mW, of which 441 mW RAM macros | `make power` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 532,231 cells, 341,185 um2 (272 RAM macros, 42,264 flops); unplaced estimate WNS -1.62 ns, TNS -1,539 ns, led by a 1,035-load net from the `asl_age` epoch into the from-leaf queues (unbuffered fan-out) | `make synth` |
-| Placed timing, full build, slow corner | timing met at 320 MHz | netlist of the RTL before the tile-request change (584,975 cells), after `repair_design` (75,814 buffers): WNS -2,373.8 ps, TNS -2,251,502 ps, 5,986 failing endpoints, led by the to-leaf drop count (see known issues) | `make timing-quick` |
-| Placed timing, full build before the fan-out and depth changes and without the egress, slow corner | timing met at 320 MHz | 397,133 cells; after `repair_design` WNS -814.8 ps, TNS -440,860 ps, 1,515 failing endpoints | `make timing-quick` |
+| Placed timing, full build, slow corner | timing met at 320 MHz | netlist of the RTL before this release's timing changes (532,231 cells), after `repair_design` (71,135 buffers): WNS -825.2 ps, TNS -203,800 ps, 815 failing endpoints, led by the APB counter clear (see known issues) | `make timing-quick` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
 marking queues, and 48 remote leaves return feedback pairs in the shim of
