@@ -89,9 +89,10 @@ takes `syn/config.mk` and `syn/constraints.sdc`, with `ASL_UNIT` naming the
 top, and keeps the unit's full widths and table depths. Units too large to
 route here whole (`asl_ctb`, `asl_chg`, `asl_fbtx`, and `asl_flt` with its
 macros) are laid out in parts, each a submodule run as its own top with the
-parameter values of its instances: `asl_ctb_queue`, `asl_ctb_tol_queue` (the
-to-leaf queue, VALUE_W 3), `asl_ctb_decode` and `asl_ctb_scrub` for
-`asl_ctb`, `asl_chg_lane` for `asl_chg`, and `asl_fbtx_pick` for `asl_fbtx`.
+parameter values of its instances: `asl_ctb_arrival` (the arrival decode,
+merge queues and drop registers of one bank), `asl_ctb_tol_arrival` (the
+same for the to-leaf table, VALUE_W 3), `asl_ctb_decode` and `asl_ctb_scrub`
+for `asl_ctb`, `asl_chg_lane` for `asl_chg`, and `asl_fbtx_pick` for `asl_fbtx`.
 The logic of a unit outside its parts is laid out in a parent run, with
 each part as a hard macro built from the part's routed layout. Parent
 runs are set up for `asl_fbtx` and `asl_ctb_tol` (see below), and the logic
@@ -197,7 +198,10 @@ idle machine.
 
 `asl_hash` was laid out before the port delays of unit runs were referred
 to a register clock pin and before hold was repaired with a margin, which is
-why its BC hold slack is thin. `asl_ctb_decode` was laid out before its
+why its BC hold slack is thin. The `asl_ctb_queue` and
+`asl_ctb_tol_queue` rows are the merge queues alone, which were the parts
+before the arrival bank module took them in, and the arrival bank parts
+have not been laid out. `asl_ctb_decode` was laid out before its
 epoch input was renamed for the t+9 row read, with the same logic. The
 `asl_fbtx_pick` run takes 400 ps input and 100 ps output delays (its first
 run, at the block's 800 ps, missed setup by 215 ps on a 31-level path from
@@ -284,8 +288,9 @@ build, and it leaves out the bound checkers of the swapped module only (for
 gate level only the model compare checks them). Verilator starts every flop
 at a random value rather than unknown, so unknown-state faults in a swapped
 unit are caught only by the Icarus reset checks. The
-to-leaf merge queues set VALUE_W to 3, so the `asl_ctb_queue` netlist
-replaces the 64 from-leaf queues only. The smoke test sends no fabric
+to-leaf banks set VALUE_W to 3, so an `asl_ctb_arrival` netlist replaces
+the eight from-leaf banks only, and the `asl_ctb_queue` row below is of the
+earlier queue part. The smoke test sends no fabric
 arrivals, so `make gate-random-UNIT` runs the random test on the same build.
 The generated C++ is compiled at -O1, because at Verilator's default -Os the
 block's largest class files had not compiled after 20 minutes.
