@@ -289,8 +289,9 @@ gate level only the model compare checks them). Verilator starts every flop
 at a random value rather than unknown, so unknown-state faults in a swapped
 unit are caught only by the Icarus reset checks. The
 to-leaf banks set VALUE_W to 3, so an `asl_ctb_arrival` netlist replaces
-the eight from-leaf banks only, and the `asl_ctb_queue` row below is of the
-earlier queue part. The smoke test sends no fabric
+the eight from-leaf banks only. The `asl_ctb_queue` row below was run on the
+earlier queue part, which now sits inside the arrival bank, where the swap
+no longer reaches it, so that target is gone. The smoke test sends no fabric
 arrivals, so `make gate-random-UNIT` runs the random test on the same build.
 The generated C++ is compiled at -O1, because at Verilator's default -Os the
 block's largest class files had not compiled after 20 minutes.
