@@ -382,8 +382,8 @@ checked and found consistent.
        cycle. No design change.
      - ``top_t3`` (passes, the boundary cycle is not exercised)
 
-6 Lane class timing
-===================
+6 Restructured stages
+=====================
 
 The lane now makes its freshness, tag and timestamp compares one cycle
 early, against views of the flowlet store that give the value a stage
@@ -452,3 +452,30 @@ shown to fail on a scratch copy with the stage moved by one cycle.
      - Two reset flops fed from the s1 valid and tracked flag, not shared
        with the delay line.
      - ``lane_flt`` (``a_flt_valid``), every flowlet top-level test
+   * - C1
+     - A CMD write with CLEAR_CNT whose access phase ends in cycle W, next to
+       counter events in W and W+1. The clear is now decided in the setup
+       cycle and held in ten flop copies, each qualified by PSEL, PENABLE
+       and PWRITE in the access cycle. Taken one cycle late, the counters
+       would keep the events of W and read non-zero from W+1.
+     - medium
+     - The stored clear is set only by an accepted CMD write, with the
+       same refusal checks as PSLVERR, and is cleared when the transfer
+       completes. Three bound assertions check that the copies agree and
+       that a clear comes exactly with an accepted CLEAR_CNT write.
+     - ``csr``, ``csr_sat``, ``csr_hash_only`` (counters against the
+       register model after every clear), ``top_bound_drops``,
+       ``top_irq``. No copy with the clear moved by one cycle was run.
+   * - Q1
+     - A from-leaf or to-leaf queue drop in cycle d read with its setup
+       cycle at d+4. The drops of each queue are now registered before the
+       OR over the columns, and the drop of a queue is formed from its
+       registered occupancy and the lane groups. The init clear acts on the
+       queue registers and drops the events of its cycles after the drop
+       registers. One cycle later, the read at d+4 misses the drop.
+     - medium
+     - The total latency of the drop count stays two cycles. A Yosys SAT
+       check from reset, nine cycles deep, showed the new queue equal to
+       the old one at every output.
+     - ``top_bound_drops`` (reads CTB_DROP and TL_DROP at exactly four
+       cycles), ``ctb_queue``, ``ctb_random``, ``top_pick_queue_fill``
