@@ -447,8 +447,11 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
     arrival, so every output leaves a flop, and the pick entry choice of
     `asl_fbtx` forms its sums for every count before the count selects one
     (55 to 43 levels).
-  The read bank select of the from-leaf rows has not been changed. The
-  second placed run, on the changed RTL, is given in the results table.
+  The read bank select of the from-leaf rows has not been changed. Holding
+  it one-hot in a register copy per column, so that each copy drives one
+  64-bit word, passed the ctb unit tests and six top-level tests on a
+  scratch copy, but is not in this release, because the block netlist test
+  and the second placed run below were made on the RTL without it.
 - Layout is not complete. The units and parts in the layout table are
   routed and met. The others, with what was tried:
   - `asl_flt` (eight macros): at 25% utilization, hold repair after clock
