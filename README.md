@@ -505,8 +505,11 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
     second pass. A second run, under the port budgets of the layout section, repaired hold
     after clock tree synthesis with 470 buffers and finished global routing
     (WC setup slack 655.4 ps on global-route parasitics). Its first
-    detailed-routing pass took 50 minutes and ended with 8,798 violations at
-    7.2 GB, and it was still in the second pass when this release was cut.
+    detailed-routing pass took 50 minutes at two cores and ended with 8,798
+    violations at 7.2 GB. Detailed routing was then run again from that
+    global route at four cores: the first pass ended with 7,526 violations
+    after about 12 minutes, and the run was stopped 70% into the second pass
+    (5,256 violations, 8.0 GB) to leave memory for the block-level runs.
   - Parent runs: `make pnr-fbtx` is set up and was taken through synthesis
     (44,169 cells, of which 4 are the pick macros), floorplan, macro
     placement and the power grid. Its placement and routing have not been
