@@ -388,8 +388,8 @@ top-level figure comes from one fixed seed.
 | Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of the RTL before the tile reservation (532,231 cells): 4,175 cycles, 5,547 decisions, 726 pick responses and 47 register reads compared with the reference model in every cycle, 0 mismatches, Icarus build under 2 minutes at 5.9 GB and run 20 to 22 minutes at 2.2 GB; fails at cycle 2,006 with a tie-low cell on one decision bit of a copy of the netlist (a deliberate test fault) | `make gate-block` |
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
 | T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 460 mW and 490 mW, of which 441 mW RAM macros | `make power` |
-| Synthesis, full build, slow corner | timing met at 320 MHz | 532,231 cells, 341,185 um2 (272 RAM macros, 42,264 flops); unplaced estimate WNS -1.62 ns, TNS -1,539 ns, led by a 1,035-load net from the `asl_age` epoch into the from-leaf queues (unbuffered fan-out) | `make synth` |
-| Placed timing, full build, slow corner | timing met at 320 MHz | netlist of the RTL before this release's timing changes (532,231 cells), after `repair_design` (71,135 buffers): WNS -825.2 ps, TNS -203,800 ps, 815 failing endpoints, led by the APB counter clear (see known issues) | `make timing-quick` |
+| Synthesis, full build, slow corner | timing met at 320 MHz | 587,785 cells, 346,686 um2; unplaced estimate WNS -0.99 ns, led by the unbuffered 968-load fan-out of the `asl_age` epoch into the from-leaf queues, which `repair_design` buffers (see the placed row) | `make synth` |
+| Placed timing, full build, slow corner | timing met at 320 MHz | netlist of this release's RTL (587,785 cells), after `repair_design` (73,695 buffers): WNS -174.7 ps, TNS -432.6 ps, 6 failing endpoints, all from the from-leaf read bank select and the `asl_fbtx` tag into to-leaf macros (see known issues); the RTL before this release's timing changes (532,231 cells) measured WNS -825.2 ps, TNS -203,800 ps over 815 endpoints | `make timing-quick` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
 marking queues, and 48 remote leaves return feedback pairs in the shim of
@@ -447,11 +447,23 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
     arrival, so every output leaves a flop, and the pick entry choice of
     `asl_fbtx` forms its sums for every count before the count selects one
     (55 to 43 levels).
-  The read bank select of the from-leaf rows has not been changed. Holding
-  it one-hot in a register copy per column, so that each copy drives one
-  64-bit word, passed the ctb unit tests and six top-level tests on a
-  scratch copy, but is not in this release, because the block netlist test
-  and the second placed run below were made on the RTL without it.
+  The second `make timing-quick` run, on the netlist of this release's RTL
+  (587,785 cells, 346,686 um2), measured WNS -174.7 ps and TNS -432.6 ps
+  over 6 endpoints after `repair_design` (73,695 buffers). The families
+  left are:
+  - the from-leaf read bank of s10 into the parity count of `asl_ctb`
+    (2 endpoints, -174.7 ps);
+  - the `asl_fbtx` tag of s4 into the write data of two to-leaf macros
+    (2 endpoints, -60.3 ps);
+  - the from-leaf read bank of s10 into the tile merge registers of
+    `asl_sel` (2 endpoints, -39.8 ps).
+  The read bank select selects each tile's 512-bit row from eight banks
+  from one 3-bit register. Holding it one-hot in a register copy per
+  column, so that each copy drives one 64-bit word, passed the ctb unit
+  tests and six top-level tests on a scratch copy, but is not in this
+  release, because the block netlist test and this placed run were made on
+  the RTL without it. `make timing` (macro placement and full global
+  placement) has not been run.
 - Layout is not complete. The units and parts in the layout table are
   routed and met. The others, with what was tried:
   - `asl_flt` (eight macros): at 25% utilization, hold repair after clock
