@@ -83,7 +83,7 @@ fit the time.
 
 ### Place and route
 
-The block (about 532,000 cells) is laid out one unit at a time, because a
+The block (about 588,000 cells) is laid out one unit at a time, because a
 run of that size does not fit the memory of the build machines. Every run
 takes `syn/config.mk` and `syn/constraints.sdc`, with `ASL_UNIT` naming the
 top, and keeps the unit's full widths and table depths. Units too large to
@@ -342,8 +342,9 @@ block's ports onto the top-level ports. OpenSTA reads the result with
 through the logic between them. The clock is ideal and the netlist is
 unplaced, so switching power counts pin capacitance only.
 
-The figures below were measured on the netlist of `make synth` of this
-release (532,231 cells), with the activity of its RTL.
+The figures below were measured on the netlist of `make synth` of the RTL
+before this release's timing changes and tile reservation (532,231 cells),
+with the activity of that RTL, and have not been measured again.
 
 | T3, OpenSTA TT corner, unplaced | 10% load | 100% load | Make target |
 | --- | --- | --- | --- |
@@ -384,7 +385,7 @@ top-level figure comes from one fixed seed.
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
 | Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 10 runs met (0 unrouted, 0 DRC), worst setup slack 294.9 ps (`asl_fbtx_pick`, WC), worst hold slack 0.8 ps (`asl_hash` and `asl_lane`, BC); `asl_flt`, `asl_chg_lane`, `asl_ctb_scrub`, `asl_dre` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
-| Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist of the current RTL (532,231 cells, 2,275 cycles, 64 decisions, 12 minutes and 5.9 GB in Icarus) and on the `asl_csr` synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-top`, `make gate-xstart-csr`, `make gate-xstart-csr-final` |
+| Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist of the RTL before this release (532,231 cells, 2,275 cycles, 64 decisions, 12 minutes and 5.9 GB in Icarus) and on the `asl_csr` synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-top`, `make gate-xstart-csr`, `make gate-xstart-csr-final` |
 | Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of the RTL before the tile reservation (532,231 cells): 4,175 cycles, 5,547 decisions, 726 pick responses and 47 register reads compared with the reference model in every cycle, 0 mismatches, Icarus build under 2 minutes at 5.9 GB and run 20 to 22 minutes at 2.2 GB; fails at cycle 2,006 with a tie-low cell on one decision bit of a copy of the netlist (a deliberate test fault) | `make gate-block` |
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
 | T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 460 mW and 490 mW, of which 441 mW RAM macros | `make power` |
@@ -403,8 +404,7 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
 - Timing at 320 MHz is not met. `make timing-quick` (stock floorplan,
   coarse global placement with the macros movable, then the flow's
   `repair_design`, slow corner) was run on the netlist of the RTL before
-  the changes listed below (532,231 cells, the `make synth` row of the
-  results table): after 71,135 buffers it measured WNS -825.2 ps and TNS
+  the changes listed below (532,231 cells): after 71,135 buffers it measured WNS -825.2 ps and TNS
   -203,800 ps over 815 endpoints. The families, by unit pair, were:
   - APB inputs into the counter clear of `asl_csr` (595 endpoints,
     -825 ps): the address decode of CMD.CLEAR_CNT drove about 1,200 flops;
