@@ -251,9 +251,9 @@ The outputs are checked as given in the table below.
 
 A WIN_DATA write waits for the shadow table, and the specification gives no
 upper bound, so the stimulus holds its access phase for up to 8 cycles and
-fails when no PREADY comes in those 8 cycles. The reads of FLT_WRITES,
-SWEEP_OVR, SCRUB_OVR and COMMIT_WAIT check PSLVERR only, and the other 47
-reads are compared bit for bit under the model's mask.
+fails when no PREADY comes in those 8 cycles. The model does not predict
+FLT_WRITES, SWEEP_OVR and SCRUB_OVR, so those reads check PSLVERR only,
+and the other 48 reads are compared bit for bit under the model's mask.
 
 The stimulus is generated at build time from a fixed seed. It runs 4,175
 cycles (8 in reset, 2 after release, 4,165 from cycle 0) with 5,547
@@ -386,7 +386,7 @@ top-level figure comes from one fixed seed.
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
 | Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 10 runs met (0 unrouted, 0 DRC), worst setup slack 294.9 ps (`asl_fbtx_pick`, WC), worst hold slack 0.8 ps (`asl_hash` and `asl_lane`, BC); `asl_flt`, `asl_chg_lane`, `asl_ctb_scrub`, `asl_dre` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist of the RTL before this release (532,231 cells, 2,275 cycles, 64 decisions, 12 minutes and 5.9 GB in Icarus) and on the `asl_csr` synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-top`, `make gate-xstart-csr`, `make gate-xstart-csr-final` |
-| Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of the RTL before the tile reservation (532,231 cells): 4,175 cycles, 5,547 decisions, 726 pick responses and 47 register reads compared with the reference model in every cycle, 0 mismatches, Icarus build under 2 minutes at 5.9 GB and run 20 to 22 minutes at 2.2 GB; fails at cycle 2,006 with a tie-low cell on one decision bit of a copy of the netlist (a deliberate test fault) | `make gate-block` |
+| Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of this release's RTL (587,785 cells): 4,175 cycles, 5,547 decisions, 726 pick responses and 48 register reads compared with the reference model in every cycle, 0 mismatches, Icarus build 52 s at 6.5 GB and run 15.6 minutes at 2.4 GB; on the netlist of the RTL before this release (532,231 cells) a copy with a tie-low cell on one decision bit (a deliberate test fault) failed at cycle 2,006 | `make gate-block` |
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
 | T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 460 mW and 490 mW, of which 441 mW RAM macros | `make power` |
 | Synthesis, full build, slow corner | timing met at 320 MHz | 587,785 cells, 346,686 um2; unplaced estimate WNS -0.99 ns, led by the unbuffered 968-load fan-out of the `asl_age` epoch into the from-leaf queues, which `repair_design` buffers (see the placed row) | `make synth` |
