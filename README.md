@@ -552,7 +552,7 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
 - The block netlist has been through one top-level test in Icarus
   (`make gate-block`, 4,175 cycles), not through the random or directed
   tests of `make test`, because its Verilator build takes hours here and the
-  Icarus run takes about 20 minutes for those cycles. The test does not reach
+  Icarus run takes 15 to 22 minutes for those cycles. The test does not reach
   the tile reservation and does not read TILE_RSV.
 - In the T3 power figures the 272 RAM macros take 441 mW at both loads: the
   platform's stand-in Liberty views charge the clock pin's internal power in
