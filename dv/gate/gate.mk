@@ -21,7 +21,7 @@ define GATE_XSTART
 	@mkdir -p $(BUILD)/gate
 	@test -f $(2) || { echo "gate: no netlist $(2)"; exit 1; }
 	rm -f $(BUILD)/gate/xstart_$(or $(3),$(1)).vvp $(BUILD)/gate/xstart_$(or $(3),$(1)).log
-	set -o pipefail; $(IVERILOG) -g2012 -Irtl/include -o $(BUILD)/gate/xstart_$(or $(3),$(1)).vvp \
+	set -o pipefail; $(IVERILOG) -g2012 -Irtl/include -Idv/gate -o $(BUILD)/gate/xstart_$(or $(3),$(1)).vvp \
 	  -s gate_xstart_$(1) dv/gate/gate_xstart_$(1).v $(2) $(GATE_MACROS) $(GATE_CELLS) 2>&1 | \
 	  { grep -v 'sorry: ifnone with an edge-sensitive path' || true; } | tee $(BUILD)/gate/xstart_$(or $(3),$(1)).build.log
 	set -o pipefail; $(VVP) -n $(BUILD)/gate/xstart_$(or $(3),$(1)).vvp | tee $(BUILD)/gate/xstart_$(or $(3),$(1)).log
@@ -79,7 +79,7 @@ define GATE_BLOCK_RUN
 	@mkdir -p $(GATE_BLOCK_DIR)
 	rm -f $(GATE_BLOCK_DIR)/$(1).vvp $(GATE_BLOCK_DIR)/$(1).log
 	set -o pipefail; $(GATE_TIME) -f "build %e s, largest process %M KiB" -o $(GATE_BLOCK_DIR)/$(1).build.time \
-	  $(IVERILOG) -g2012 -Irtl/include -o $(GATE_BLOCK_DIR)/$(1).vvp -s gate_block \
+	  $(IVERILOG) -g2012 -Irtl/include -Idv/gate -o $(GATE_BLOCK_DIR)/$(1).vvp -s gate_block \
 	  dv/gate/gate_block.v $(2) 2>&1 | \
 	  { grep -v 'sorry: ifnone with an edge-sensitive path' || true; } | tee $(GATE_BLOCK_DIR)/$(1).build.log
 	set -o pipefail; $(GATE_TIME) -f "run %e s, largest process %M KiB" -o $(GATE_BLOCK_DIR)/$(1).time \
