@@ -98,6 +98,7 @@ set port_splits {
   {asl_dre.dre_metric            asl_fbtx.dre_metric          1600 1675}
   {asl_dre.dre_metric            asl_sel.dre_metric           1600 1675}
   {asl_fbtx.fbtx_tl_clr_metric   asl_ctb.fbtx_tl_clr_metric   1600 1675}
+  {asl_fbtx.fbtx_tl_clr_par      asl_ctb.fbtx_tl_clr_par      1600 1675}
   {asl_fbtx.fbtx_tl_clr_valid    asl_ctb.fbtx_tl_clr_valid    1600 1675}
   {asl_fbtx.fbtx_tl_ptr_row      asl_ctb.fbtx_tl_ptr_row      1600 1675}
   {asl_fbtx.fbtx_tl_ptr_value    asl_ctb.fbtx_tl_ptr_value    1600 1675}

@@ -46,38 +46,48 @@ proc unit_of { pin_name } {
   return "(top)"
 }
 
+# Each pair keeps its endpoint count, worst slack and the pins of its worst
+# path, in the caller's arrays count, worst and worst_pins.
+proc group_by_units { paths } {
+  upvar count count worst worst worst_pins worst_pins
+  foreach path $paths {
+    set slack [get_property $path slack]
+    set start [get_property $path startpoint]
+    set end   [get_property $path endpoint]
+    set key   "[unit_of [get_full_name $start]] -> [unit_of [get_full_name $end]]"
+    if { ![info exists count($key)] } {
+      set count($key) 0
+      set worst($key) $slack
+    }
+    incr count($key)
+    if { $slack <= $worst($key) } {
+      set worst($key) $slack
+      set worst_pins($key) [list $start $end]
+    }
+  }
+  return [lsort -command {apply {{a b} {
+    upvar #0 worst worst
+    expr { $worst($a) < $worst($b) ? -1 : ($worst($a) > $worst($b) ? 1 : 0) }
+  }}} [array names count]]
+}
+
+proc print_units { keys count_name worst_name } {
+  upvar $count_name count $worst_name worst
+  puts [format "%-48s %9s %12s" "start -> end" "endpoints" "worst (ps)"]
+  foreach key $keys {
+    puts [format "%-48s %9d %12.3f" $key $count($key) $worst($key)]
+  }
+}
+
 set paths [find_timing_paths -path_delay max -corner $corner \
   -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
 array set count {}
 array set worst {}
 array set worst_pins {}
-foreach path $paths {
-  set slack [get_property $path slack]
-  set start [get_property $path startpoint]
-  set end   [get_property $path endpoint]
-  set from  [unit_of [get_full_name $start]]
-  set to    [unit_of [get_full_name $end]]
-  set key   "$from -> $to"
-  if { ![info exists count($key)] } {
-    set count($key) 0
-    set worst($key) $slack
-  }
-  incr count($key)
-  if { $slack <= $worst($key) } {
-    set worst($key) $slack
-    set worst_pins($key) [list $start $end]
-  }
-}
+set keys [group_by_units $paths]
 
 puts "\n== Failing endpoints by start and end unit"
-puts [format "%-48s %9s %12s" "start -> end" "endpoints" "worst (ps)"]
-set keys [lsort -command {apply {{a b} {
-  upvar #0 worst worst
-  expr { $worst($a) < $worst($b) ? -1 : ($worst($a) > $worst($b) ? 1 : 0) }
-}}} [array names count]]
-foreach key $keys {
-  puts [format "%-48s %9d %12.3f" $key $count($key) $worst($key)]
-}
+print_units $keys count worst
 
 set failing [llength $paths]
 
@@ -90,5 +100,19 @@ foreach key [lrange $keys 0 9] {
   report_checks -path_delay max -corner $corner -from $start -to $end \
     -fields {slew cap fanout} -digits $digits
 }
+
+# ---------------------------------------------------------------- near misses
+# Endpoints that pass by less than 150 ps, to show the next families.
+set near_paths [find_timing_paths -path_delay max -corner $corner \
+  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 150]
+array unset count
+array unset worst
+array unset worst_pins
+array set count {}
+array set worst {}
+array set worst_pins {}
+set near_keys [group_by_units $near_paths]
+puts "\n== Endpoints under 150 ps slack by start and end unit"
+print_units $near_keys count worst
 
 puts "\nfailing endpoints: $failing"

@@ -31,6 +31,7 @@ module asl_ctb (
     fbtx_tl_clr_leaf,
     fbtx_tl_clr_tag,
     fbtx_tl_clr_metric,
+    fbtx_tl_clr_par,
     fbtx_tl_ptr_wen,
     fbtx_tl_ptr_row,
     fbtx_tl_ptr_value,
@@ -95,6 +96,7 @@ module asl_ctb (
   input wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   input wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
   input wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
+  input wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   input wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
   input wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
   input wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
@@ -361,18 +363,12 @@ module asl_ctb (
 
   // ---------------------------------------------------------------- tile rows
   reg [ASL_TILES-1:0] ctb_rd_en_s10;
-  reg [ASL_TILES*BANK_W-1:0] ctb_rd_bank_s10;
   reg [ASL_TILES*ASL_RMT_STAMP_W-1:0] ctb_epoch_s10;
   wire [ASL_TILES-1:0] ctb_row_perr;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctb_rd_en_s10   <= {ASL_TILES{1'b0}};
-      ctb_rd_bank_s10 <= {ASL_TILES * BANK_W{1'b0}};
-    end else begin
-      ctb_rd_en_s10   <= sel_rd_en_s9;
-      ctb_rd_bank_s10 <= ctb_tile_bank;
-    end
+    if (!rst_n) ctb_rd_en_s10 <= {ASL_TILES{1'b0}};
+    else ctb_rd_en_s10 <= sel_rd_en_s9;
   end
 
   // Each decoder ages its row against its own copy of the read cycle's
@@ -385,8 +381,32 @@ module asl_ctb (
 
   generate
     for (tile = 0; tile < ASL_TILES; tile = tile + 1) begin : g_tile_row
-      wire [BANK_W-1:0] ctb_bank_sel = ctb_rd_bank_s10[tile*BANK_W+:BANK_W];
-      wire [ ROW_W-1:0] ctb_data = ctb_rdata[(tile*ASL_CTB_BANKS+ctb_bank_sel)*ROW_W+:ROW_W];
+      wire [ROW_W-1:0] ctb_data;
+
+      // The read bank selects a whole row from eight banks, so it is held
+      // one-hot in a copy per column to keep each copy's load to one word.
+      for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_col
+        wire [BANK_W-1:0] ctb_bank_s9 = ctb_tile_bank[tile*BANK_W+:BANK_W];
+        reg [ASL_CTB_BANKS-1:0] ctb_bank_hot_s10;
+        reg [WORD_W-1:0] ctb_word;
+        integer hot_bank;
+
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) ctb_bank_hot_s10 <= {{ASL_CTB_BANKS - 1{1'b0}}, 1'b1};
+          else ctb_bank_hot_s10 <= {{ASL_CTB_BANKS - 1{1'b0}}, 1'b1} << ctb_bank_s9;
+        end
+
+        always @(*) begin
+          ctb_word = {WORD_W{1'b0}};
+          for (hot_bank = 0; hot_bank < ASL_CTB_BANKS; hot_bank = hot_bank + 1) begin
+            ctb_word = ctb_word | ({WORD_W{ctb_bank_hot_s10[hot_bank]}} &
+                ctb_rdata[((tile*ASL_CTB_BANKS+hot_bank)*ASL_CTB_COLS+col)*WORD_W+:WORD_W]);
+          end
+        end
+
+        assign ctb_data[col*WORD_W+:WORD_W] = ctb_word;
+      end
 
       asl_ctb_decode u_decode (
           .ctb_row_data  (ctb_data),
@@ -432,6 +452,7 @@ module asl_ctb (
       .fbtx_tl_clr_leaf  (fbtx_tl_clr_leaf),
       .fbtx_tl_clr_tag   (fbtx_tl_clr_tag),
       .fbtx_tl_clr_metric(fbtx_tl_clr_metric),
+      .fbtx_tl_clr_par   (fbtx_tl_clr_par),
       .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
       .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
       .fbtx_tl_ptr_value (fbtx_tl_ptr_value),

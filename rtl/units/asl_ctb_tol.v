@@ -19,6 +19,7 @@ module asl_ctb_tol (
     fbtx_tl_clr_leaf,
     fbtx_tl_clr_tag,
     fbtx_tl_clr_metric,
+    fbtx_tl_clr_par,
     fbtx_tl_ptr_wen,
     fbtx_tl_ptr_row,
     fbtx_tl_ptr_value,
@@ -68,6 +69,7 @@ module asl_ctb_tol (
   input wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   input wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
   input wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
+  input wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   input wire [BANKS-1:0] fbtx_tl_ptr_wen;
   input wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
   input wire [BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
@@ -264,7 +266,7 @@ module asl_ctb_tol (
                 if (tol_clr_keep[byte_lane] &&
                     tol_clr_key[byte_lane*KEY_W+:PATH_W] == entry[PATH_W-1:0]) begin
                   tol_wr_data[entry*ASL_TL_W+:ASL_TL_W] = {
-                    ^fbtx_tl_clr_metric[byte_lane*ASL_METRIC_W+:ASL_METRIC_W],
+                    fbtx_tl_clr_par[byte_lane],
                     {ASL_TL_PAR_BIT - ASL_TL_CHANGE_BIT{1'b0}},
                     fbtx_tl_clr_metric[byte_lane*ASL_METRIC_W+:ASL_METRIC_W]
                   };

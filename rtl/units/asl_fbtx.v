@@ -22,6 +22,7 @@ module asl_fbtx (
     fbtx_tl_clr_leaf,
     fbtx_tl_clr_tag,
     fbtx_tl_clr_metric,
+    fbtx_tl_clr_par,
     fbtx_tl_ptr_wen,
     fbtx_tl_ptr_row,
     fbtx_tl_ptr_value,
@@ -71,6 +72,7 @@ module asl_fbtx (
   output wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
   output wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
+  output wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   output wire [BANKS-1:0] fbtx_tl_ptr_wen;
   output wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
   output wire [BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
@@ -414,6 +416,10 @@ module asl_fbtx (
             fbtx_metric_q[4][lane][fbtx_tag*ASL_METRIC_W+:ASL_METRIC_W];
         assign fbtx_perr_s4[lane] = fbtx_perr_q[4][lane][fbtx_tag];
         assign fbtx_tl_clr_tag[lane*ASL_UPLINK_W+:ASL_UPLINK_W] = fbtx_tag;
+        // The table stores the cleared entry with this parity. It is formed
+        // here, ahead of the fan-out to every bank's write data, so that the
+        // table's write path carries no parity tree.
+        assign fbtx_tl_clr_par[lane] = ^fbtx_metric_s4[lane*ASL_METRIC_W+:ASL_METRIC_W];
       end
 
       assign fbtx_tl_clr_valid  = fbtx_live_s4 & fbtx_hit_s4;
@@ -502,6 +508,7 @@ module asl_fbtx (
       assign fbtx_tl_clr_leaf   = {ASL_LANES * ASL_LEAF_W{1'b0}};
       assign fbtx_tl_clr_tag    = {ASL_LANES * ASL_UPLINK_W{1'b0}};
       assign fbtx_tl_clr_metric = {ASL_LANES * ASL_METRIC_W{1'b0}};
+      assign fbtx_tl_clr_par    = {ASL_LANES{1'b0}};
       assign fbtx_tl_ptr_wen    = {BANKS{1'b0}};
       assign fbtx_tl_ptr_row    = {BANKS * ASL_CTB_ROW_W{1'b0}};
       assign fbtx_tl_ptr_value  = {BANKS * ASL_PTR_W{1'b0}};

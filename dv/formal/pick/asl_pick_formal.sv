@@ -62,6 +62,7 @@ module asl_pick_formal (
   wire [ASL_LANES*ASL_LEAF_W-1:0] clr_leaf;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] clr_tag;
   wire [ASL_LANES*ASL_METRIC_W-1:0] clr_metric;
+  wire [ASL_LANES-1:0] clr_par;
   wire [BANKS-1:0] ptr_wen;
   wire [BANKS*ASL_CTB_ROW_W-1:0] ptr_row;
   wire [BANKS*ASL_PTR_W-1:0] ptr_value;
@@ -95,6 +96,7 @@ module asl_pick_formal (
       .fbtx_tl_clr_leaf  (clr_leaf),
       .fbtx_tl_clr_tag   (clr_tag),
       .fbtx_tl_clr_metric(clr_metric),
+      .fbtx_tl_clr_par   (clr_par),
       .fbtx_tl_ptr_wen   (ptr_wen),
       .fbtx_tl_ptr_row   (ptr_row),
       .fbtx_tl_ptr_value (ptr_value),
@@ -125,6 +127,7 @@ module asl_pick_formal (
       .fbtx_tl_clr_leaf  (clr_leaf),
       .fbtx_tl_clr_tag   (clr_tag),
       .fbtx_tl_clr_metric(clr_metric),
+      .fbtx_tl_clr_par   (clr_par),
       .fbtx_tl_ptr_wen   (ptr_wen),
       .fbtx_tl_ptr_row   (ptr_row),
       .fbtx_tl_ptr_value (ptr_value),

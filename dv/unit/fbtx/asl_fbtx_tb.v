@@ -60,6 +60,7 @@ module asl_fbtx_tb (
   wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
   wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_tl_clr_metric;
+  wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
   wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
   wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
@@ -99,6 +100,7 @@ module asl_fbtx_tb (
       .fbtx_tl_clr_leaf  (fbtx_tl_clr_leaf),
       .fbtx_tl_clr_tag   (fbtx_tl_clr_tag),
       .fbtx_tl_clr_metric(fbtx_tl_clr_metric),
+      .fbtx_tl_clr_par   (fbtx_tl_clr_par),
       .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
       .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
       .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
@@ -125,6 +127,7 @@ module asl_fbtx_tb (
       .fbtx_tl_clr_leaf  (fbtx_tl_clr_leaf),
       .fbtx_tl_clr_tag   (fbtx_tl_clr_tag),
       .fbtx_tl_clr_metric(fbtx_tl_clr_metric),
+      .fbtx_tl_clr_par   (fbtx_tl_clr_par),
       .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
       .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
       .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
