@@ -126,7 +126,15 @@ struct Counts {
   uint64_t requests = 0, granted = 0, dependent = 0, inherited = 0, window_starts = 0;
   uint64_t picks_changed = 0, picks_refresh = 0, picks_without = 0, pick_held = 0;
   uint64_t arrivals = 0, bad_arrivals = 0, tx = 0, down_decisions = 0;
+  uint64_t reserved = 0, reserved_cycles = 0, reserved_tile1_elsewhere = 0;
   int max_tile_run = 0;
+};
+
+// expected data of the last read of one register
+struct ReadSeen {
+  bool     seen  = false;
+  uint32_t value = 0;
+  uint32_t mask  = 0;
 };
 
 // ---------------------------------------------------------------- writer
@@ -176,6 +184,7 @@ class Writer {
   int64_t idle_cycle = -1;  // no descriptor on any lane in this cycle
   std::array<std::deque<asl::PickIn>, kLanes> pick_queue;
   Counts counts;
+  ReadSeen tile_ovf_read, tile_rsv_read;
   int failures = 0;
 
  private:
@@ -358,6 +367,8 @@ void Writer::tick() {
       counts.reads++;
       if (expect.rdata_mask) counts.reads_checked++;
       counts.read_bits += static_cast<uint64_t>(__builtin_popcount(expect.rdata_mask));
+      if (apb_now_.addr == ASL_REG_CNT_TILE_OVF) tile_ovf_read = ReadSeen{true, expect.rdata, expect.rdata_mask};
+      if (apb_now_.addr == ASL_REG_CNT_TILE_RSV) tile_rsv_read = ReadSeen{true, expect.rdata, expect.rdata_mask};
     }
     if (!expect.err_known) {
       printf("stim: cycle %lld write %03x with PSLVERR not predicted\n", static_cast<long long>(c),
@@ -427,6 +438,7 @@ void Writer::note_decisions(int64_t c) {
     if (trace->tracked && trace->committed) counts.classes[trace->cls & 3]++;
     if (trace->request) counts.requests++;
     if (trace->granted) counts.granted++;
+    if (trace->reserved) counts.reserved++;
     if (trace->dependent) counts.dependent++;
     if (trace->wrote_inherited) counts.inherited++;
     if (trace->window && trace->cls == asl::kClassStart) counts.window_starts++;
@@ -434,9 +446,8 @@ void Writer::note_decisions(int64_t c) {
   }
 }
 
-// Both tiles on one from-leaf bank in 5 cycles in a row would reserve the
-// bank (section 8.1). The model does not follow that rule, so the stimulus
-// must stay short of it.
+// Runs of cycles with both tiles on one from-leaf bank, from the grants in
+// the traces. The reservation must end every run at 5 cycles (section 8.1).
 void Writer::track_tiles() {
   int64_t t = model_.cycle() - 1 - asl::kTileGrantCycle;
   std::array<int, 2> bank = {-1, -1};
@@ -445,6 +456,10 @@ void Writer::track_tiles() {
     if (trace && trace->granted && trace->tile >= 0) bank[trace->tile] = trace->leaf & 7;
   }
   for (int b = 0; b < 8; b++) {
+    if (t >= 0 && bank_run_[b] >= kTileRun) {
+      counts.reserved_cycles++;
+      if (bank[1] >= 0 && bank[1] != b) counts.reserved_tile1_elsewhere++;
+    }
     bank_run_[b] = (bank[0] == b && bank[1] == b) ? bank_run_[b] + 1 : 0;
     if (bank_run_[b] > counts.max_tile_run) counts.max_tile_run = bank_run_[b];
   }
@@ -533,11 +548,13 @@ void Writer::summary() const {
          (unsigned long long)counts.requests, (unsigned long long)counts.granted,
          (unsigned long long)counts.dependent, (unsigned long long)counts.down_decisions);
   printf("stim: arrivals=%llu bad_version=%llu tx=%llu pick_changed=%llu pick_refresh=%llu "
-         "pick_without=%llu pick_held=%llu tile_run_max=%d\n",
+         "pick_without=%llu pick_held=%llu tile_run_max=%d reserved_cycles=%llu reserved=%llu "
+         "tile1_elsewhere=%llu\n",
          (unsigned long long)counts.arrivals, (unsigned long long)counts.bad_arrivals,
          (unsigned long long)counts.tx, (unsigned long long)counts.picks_changed,
          (unsigned long long)counts.picks_refresh, (unsigned long long)counts.picks_without,
-         (unsigned long long)counts.pick_held, counts.max_tile_run);
+         (unsigned long long)counts.pick_held, counts.max_tile_run, (unsigned long long)counts.reserved_cycles,
+         (unsigned long long)counts.reserved, (unsigned long long)counts.reserved_tile1_elsewhere);
   printf("stim: counters");
   for (int i = 0; i < asl::kNumCounters; i++)
     printf(" %s=%u", asl::counter_name(i), model_.counter(i));
@@ -557,6 +574,10 @@ struct Scene {
   double load      = 0.7;
   double fresh     = 0.04;
   uint64_t group1_uplinks = 0;
+
+  // fresh starts towards one from-leaf bank
+  int bank     = -1;
+  double stray = 0;  // share of leaves in other banks
 };
 
 Flow make_flow(Writer& writer, uint8_t group) {
@@ -596,9 +617,32 @@ void fill_pool(Writer& writer, Scene& scene, int lane) {
   for (int i = 0; i < 3; i++) scene.rivals[lane].push_back(make_rival(writer, scene.pool[lane][i]));
 }
 
+// A new key on every lane in every cycle, so that every descriptor is a start
+// that requests a tile. Half the leaves are those of the arrivals.
+void drive_bank(Writer& writer, Scene& scene, asl::CycleIn& in) {
+  std::vector<uint16_t> known;
+  for (uint16_t leaf : kLeaves)
+    if ((leaf & 7) == scene.bank) known.push_back(leaf);
+  for (int lane = 0; lane < kLanes; lane++) {
+    int bank = scene.bank;
+    if (writer.chance(scene.stray)) bank = (bank + 1 + static_cast<int>(writer.below(7))) & 7;
+    uint16_t leaf = static_cast<uint16_t>(bank + 8 * writer.below(128));
+    if (bank == scene.bank && !known.empty() && writer.chance(0.5))
+      leaf = known[writer.below(static_cast<uint32_t>(known.size()))];
+    asl::DescIn& desc = in.desc[lane];
+    desc.valid = true;
+    desc.key   = writer.random_key();
+    desc.group = static_cast<uint8_t>(1 + writer.below(2));
+    desc.leaf  = leaf;
+    desc.len   = static_cast<uint16_t>(64 + writer.below(9000));
+  }
+}
+
 void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
   const int64_t c = writer.cycle();
-  if (scene.descriptors) {
+  if (scene.descriptors && scene.bank >= 0) {
+    drive_bank(writer, scene, in);
+  } else if (scene.descriptors) {
     for (int lane = 0; lane < kLanes; lane++) {
       if (!writer.chance(scene.load)) continue;
       Flow* flow = nullptr;
@@ -747,8 +791,18 @@ int main(int argc, char** argv) {
   writer.write(reg::kAdminLo, 0);
   writer.run(200);
 
-  // drain, then read back the state and every counter of section 9.2 up to
-  // COMMIT_WAIT
+  // Bursts of starts on one bank, which both tiles then read in every cycle
+  // until the reservation refuses tile 1. Stray leaves in the later bursts
+  // break some runs and meet reserved cycles as the second request.
+  for (int burst = 0; burst < 4; burst++) {
+    scene.bank  = burst % 2 ? 2 : 5;
+    scene.stray = burst < 2 ? 0 : 0.15;
+    writer.run(60);
+    scene.bank = -1;
+    writer.run(40);
+  }
+
+  // drain, then read back the state and every counter of section 9.2
   scene.descriptors = false;
   scene.events      = false;
   writer.run(100);
@@ -756,7 +810,7 @@ int main(int argc, char** argv) {
   writer.read(reg::kIrqStatus);
   writer.read(reg::kCommitStat);
   writer.read(reg::kGroupValid0);
-  for (uint16_t addr = ASL_REG_CNT_DECISIONS0; addr <= ASL_REG_CNT_COMMIT_WAIT; addr += 4) writer.read(addr);
+  for (uint16_t addr = ASL_REG_CNT_DECISIONS0; addr <= ASL_REG_CNT_LAST; addr += 4) writer.read(addr);
   writer.read(reg::kId);
   writer.run(8);
 
@@ -779,7 +833,25 @@ int main(int argc, char** argv) {
   need(counts.pick_held > 0, "held pick requests");
   need(counts.bad_arrivals > 0, "bad arrivals");
   need(counts.granted < counts.requests, "refused tile requests");
-  need(counts.max_tile_run < kTileRun, "tile runs below the reservation length");
+  need(counts.max_tile_run == kTileRun, "tile runs of the reservation length");
+  need(counts.reserved > 0, "reservation refusals");
+  need(counts.reserved_tile1_elsewhere > 0, "tile 1 grants on another bank in reserved cycles");
+  auto checked = [](const ReadSeen& read) { return read.seen && read.mask == 0xFFFFFFFFu && read.value != 0; };
+  need(checked(writer.tile_ovf_read), "a checked non-zero TILE_OVF read");
+  need(checked(writer.tile_rsv_read), "a checked non-zero TILE_RSV read");
+
+  // cross-checks of the model's counters against its traces
+  if (counts.max_tile_run > kTileRun) {
+    printf("stim: both tiles read one bank for %d cycles in a row\n", counts.max_tile_run);
+    writer.failures++;
+  }
+  if (writer.tile_rsv_read.value != counts.reserved ||
+      writer.tile_ovf_read.value != counts.requests - counts.granted) {
+    printf("stim: TILE_RSV %u and TILE_OVF %u against %llu reserved and %llu refused in the traces\n",
+           writer.tile_rsv_read.value, writer.tile_ovf_read.value, (unsigned long long)counts.reserved,
+           (unsigned long long)(counts.requests - counts.granted));
+    writer.failures++;
+  }
   if (writer.failures) {
     printf("stim: FAIL, %d problems, no files written\n", writer.failures);
     return 1;
