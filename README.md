@@ -247,31 +247,39 @@ The outputs are checked as given in the table below.
 | `rsp_shim` | every response, under the model's mask |
 | PREADY | high in the access cycle of every transfer without wait state, low in the first access cycle of a WIN_DATA transfer |
 | PRDATA, PSLVERR | on every read under the model's mask, PSLVERR on every transfer |
-| `irq` | every cycle from cycle 0 except the 5 cycles after a change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after a COMMIT write (3,995 of 4,165 cycles) |
+| `irq` | every cycle from cycle 0 except the 5 cycles after a change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after a COMMIT write (4,397 of 4,567 cycles) |
 
 A WIN_DATA write waits for the shadow table, and the specification gives no
 upper bound, so the stimulus holds its access phase for up to 8 cycles and
 fails when no PREADY comes in those 8 cycles. The model does not predict
 FLT_WRITES, SWEEP_OVR and SCRUB_OVR, so those reads check PSLVERR only,
-and the other 48 reads are compared bit for bit under the model's mask.
+and the other 49 reads are compared bit for bit under the model's mask.
 
-The stimulus is generated at build time from a fixed seed. It runs 4,175
-cycles (8 in reset, 2 after release, 4,165 from cycle 0) with 5,547
-decisions (keep 4,093, congestion 466, hash 521, remap 15, no path 452),
-735 starts, 120 collisions and 269 inherited installs, 787 tile requests of
-which 26 get no tile, 3 commits (two during the init, one under traffic),
-7,726 transmit events, 2,942 fabric arrivals (88 with a bad version), 726
-pick responses (600 changed, 126 refresh) with 125 lane cycles held by
-`pick_ready`, and 213 APB transfers. Traffic runs on all four lanes over
+The stimulus is generated at build time from a fixed seed (`make
+gate-block-stim` prints its figures). It runs 4,577 cycles (8 in reset, 2
+after release, 4,567 from cycle 0) with 6,968 decisions (keep 4,332,
+congestion 1,062, hash 1,059, remap 15, no path 500),
+1,859 starts, 130 collisions and 797 inherited installs, 1,945 tile requests
+of which 548 get no tile and 31 of those are refused by the tile
+reservation, 3 commits (two during the init, one under traffic), 8,987
+transmit events, 3,419 fabric arrivals (100 with a bad version), 844 pick
+responses (704 changed, 140 refresh) with 139 lane cycles held by
+`pick_ready`, and 214 APB transfers. Traffic runs on all four lanes over
 groups 1 and 2 and the uncommitted group 3 from cycle 1,990, so that the
 last descriptors of the init are untracked. The test takes uplink 3 down
-through `uplink_up` and uplink 12 through ADMIN_DOWN, turns CTRL.CONG_EN
-off for 250 cycles so that new flows on a down slot member remap, and at
-the end reads STATUS, IRQ_STATUS, COMMIT_STAT, GROUP_VALID0 and every
-counter from 0x100 to COMMIT_WAIT (0x184). The writer fails when the
-stimulus lacks any of these cases, and when both tiles would read one
-from-leaf bank in 5 cycles in a row (the longest run here is 2), so the
-test does not reach the tile reservation and does not read TILE_RSV.
+through `uplink_up` and uplink 12 through ADMIN_DOWN, and turns
+CTRL.CONG_EN off for 250 cycles so that new flows on a down slot member
+remap. It then sends four bursts of 60 cycles in which every lane carries a
+new flow to a leaf of one from-leaf bank (bank 5, bank 2, then both again
+with 15% of the leaves in other banks), so that both tiles read that bank
+until the reservation refuses tile 1. Of the 33 reserved cycles, 31 refuse
+a request and 2 grant tile 1 on another bank. At the end the test reads
+STATUS, IRQ_STATUS, COMMIT_STAT, GROUP_VALID0 and every counter from 0x100
+to TILE_RSV (0x188). The writer fails when the stimulus lacks any of these
+cases, when the longest run of cycles in which both tiles read one bank is
+not exactly 5, and unless TILE_OVF and TILE_RSV are read with non-zero
+values compared bit for bit that equal the refused and reserved requests in
+the model's traces.
 
 The block netlist is too large for a Verilator build here, so the top-level
 test runs on the layout netlists of the units instead. `make gate-smoke-UNIT`
