@@ -161,25 +161,16 @@ module asl_flt (
   end
 
   // ---------------------------------------------------------------- lookup s3
-  // The youngest hit is kept, found with a log-depth prefix OR.
-  function [FLIGHT-1:0] flt_first;
-    input [FLIGHT-1:0] hit;
-    integer span;
-    integer stage;
-    reg [FLIGHT-1:0] younger;
-    begin
-      younger = {hit[FLIGHT-2:0], 1'b0};
-      for (span = 1; span < FLIGHT; span = span * 2) begin
-        for (stage = FLIGHT - 1; stage >= span; stage = stage - 1) begin
-          younger[stage] = younger[stage] | younger[stage-span];
-        end
-      end
-      flt_first = hit & ~younger;
-    end
-  endfunction
-
+  // youngest hit wins
   reg  [LAST:FIRST] flt_fl_hit_s3;
-  wire [LAST:FIRST] flt_fsel_s3 = flt_first(flt_fl_hit_s3);
+  wire [LAST:FIRST] flt_fsel_s3;
+
+  asl_flt_first #(
+      .WIDTH(FLIGHT)
+  ) u_first (
+      .request(flt_fl_hit_s3),
+      .first  (flt_fsel_s3)
+  );
 
   always @(*) begin
     for (k = FIRST; k <= LAST; k = k + 1) begin

@@ -31,7 +31,8 @@ module asl_flt_wbuf (
   parameter DEPTH = 16;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
-  localparam DATA_W = ROW_W + ASL_ENT_W;
+  localparam DRAIN_W = ROW_W + ASL_ENT_W;
+  localparam DATA_W = ASL_FLT_BANKS + DRAIN_W;
 
   input wire clk;
   input wire rst_n;
@@ -120,34 +121,28 @@ module asl_flt_wbuf (
   end
 
   // ---------------------------------------------------------------- drain select
-  // First eligible entry of each half, with and without the lane's bank.
-  // The entries below each one are ORed as a log-depth prefix.
-  function [DEPTH-1:0] wb_first;
-    input [DEPTH-1:0] eligible;
-    integer span;
-    integer entry;
-    reg [DEPTH-1:0] below;
-    begin
-      below = {eligible[DEPTH-2:0], 1'b0};
-      for (span = 1; span < DEPTH; span = span * 2) begin
-        for (entry = DEPTH - 1; entry >= span; entry = entry - 1) begin
-          below[entry] = below[entry] | below[entry-span];
-        end
-      end
-      wb_first = eligible & ~below;
-    end
-  endfunction
+  // first eligible entry of each half, with and without the lane's bank,
+  // and the first free entry
+  wire [DEPTH-1:0] wb_pick_idle_lo;
+  wire [DEPTH-1:0] wb_pick_idle_hi;
+  wire [DEPTH-1:0] wb_pick_read_lo;
+  wire [DEPTH-1:0] wb_pick_read_hi;
+  wire [DEPTH-1:0] wb_alloc;
 
-  wire [DEPTH-1:0] wb_pick_idle_lo = wb_first(wb_free_lo);
-  wire [DEPTH-1:0] wb_pick_idle_hi = wb_first(wb_free_hi);
-  wire [DEPTH-1:0] wb_pick_read_lo = wb_first(wb_avoid_lo);
-  wire [DEPTH-1:0] wb_pick_read_hi = wb_first(wb_avoid_hi);
+  asl_flt_first #(
+      .WIDTH(DEPTH),
+      .COUNT(5)
+  ) u_first (
+      .request({~wb_v_q, wb_avoid_hi, wb_avoid_lo, wb_free_hi, wb_free_lo}),
+      .first  ({wb_alloc, wb_pick_read_hi, wb_pick_read_lo, wb_pick_idle_hi, wb_pick_idle_lo})
+  );
+
   wire [DEPTH-1:0] wb_sel_lo = look_rd ? wb_pick_read_lo : wb_pick_idle_lo;
   wire [DEPTH-1:0] wb_sel_hi = look_rd ? wb_pick_read_hi : wb_pick_idle_hi;
-  wire [DEPTH-1:0] wb_alloc = wb_first(~wb_v_q);
 
-  // Row and entry of the first eligible entry, zero if there is none. Each
-  // tree node keeps its lower half unless that half has no eligible entry.
+  // One-hot bank, row and entry of the first eligible entry, zero if there
+  // is none. Each tree node keeps its lower half unless that half has no
+  // eligible entry.
   function [DATA_W-1:0] wb_first_data;
     input [DEPTH-1:0] eligible;
     input [DEPTH*DATA_W-1:0] data;
@@ -172,11 +167,13 @@ module asl_flt_wbuf (
     end
   endfunction
 
-  reg [DEPTH*DATA_W-1:0] wb_data;
+  reg [ASL_FLT_BANKS-1:0] wb_hot;
+  reg [ DEPTH*DATA_W-1:0] wb_data;
 
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      wb_data[e*DATA_W+:DATA_W] = {wb_idx_q[e][IDX_W-1:ASL_FLT_BANK_W], wb_ent_q[e]};
+      wb_hot = {{(ASL_FLT_BANKS - 1) {1'b0}}, 1'b1} << wb_idx_q[e][ASL_FLT_BANK_W-1:0];
+      wb_data[e*DATA_W+:DATA_W] = {wb_hot, wb_idx_q[e][IDX_W-1:ASL_FLT_BANK_W], wb_ent_q[e]};
     end
   end
 
@@ -185,8 +182,10 @@ module asl_flt_wbuf (
   wire [DATA_W-1:0] wb_data_idle_hi = wb_first_data(wb_free_hi, wb_data);
   wire [DATA_W-1:0] wb_data_read_lo = wb_first_data(wb_avoid_lo, wb_data);
   wire [DATA_W-1:0] wb_data_read_hi = wb_first_data(wb_avoid_hi, wb_data);
-  wire [DATA_W-1:0] wb_take_lo = look_rd ? wb_data_read_lo : wb_data_idle_lo;
-  wire [DATA_W-1:0] wb_take_hi = look_rd ? wb_data_read_hi : wb_data_idle_hi;
+  wire [DRAIN_W-1:0] wb_take_lo = look_rd ? wb_data_read_lo[DRAIN_W-1:0]
+      : wb_data_idle_lo[DRAIN_W-1:0];
+  wire [DRAIN_W-1:0] wb_take_hi = look_rd ? wb_data_read_hi[DRAIN_W-1:0]
+      : wb_data_idle_hi[DRAIN_W-1:0];
 
   always @(*) begin
     drain_row_lo = {ROW_W{1'b0}};
@@ -201,46 +200,10 @@ module asl_flt_wbuf (
   // The banks that drain are worked out for both picks from registered
   // state, and the lane read only chooses between them. The sweeper's free
   // banks come from the same two vectors.
-  function [ASL_FLT_BANKS-1:0] wb_first_bank;
-    input [DEPTH-1:0] eligible;
-    input [DEPTH*ASL_FLT_BANKS-1:0] hot;
-    integer span;
-    integer node;
-    reg [DEPTH-1:0] any;
-    reg [DEPTH*ASL_FLT_BANKS-1:0] bank;
-    begin
-      any = eligible;
-      for (node = 0; node < DEPTH; node = node + 1) begin
-        bank[node*ASL_FLT_BANKS+:ASL_FLT_BANKS] = {ASL_FLT_BANKS{eligible[node]}}
-            & hot[node*ASL_FLT_BANKS+:ASL_FLT_BANKS];
-      end
-      for (span = 1; span < DEPTH; span = span * 2) begin
-        for (node = 0; node + span < DEPTH; node = node + 2 * span) begin
-          if (!any[node]) begin
-            bank[node*ASL_FLT_BANKS+:ASL_FLT_BANKS] = bank[(node+span)*ASL_FLT_BANKS+:ASL_FLT_BANKS];
-          end
-          any[node] = any[node] | any[node+span];
-        end
-      end
-      wb_first_bank = bank[0+:ASL_FLT_BANKS];
-    end
-  endfunction
-
-  reg [DEPTH*ASL_FLT_BANKS-1:0] wb_hot;
-
-  always @(*) begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      wb_hot[e*ASL_FLT_BANKS+:ASL_FLT_BANKS] = {{(ASL_FLT_BANKS - 1) {1'b0}}, 1'b1}
-          << wb_idx_q[e][ASL_FLT_BANK_W-1:0];
-    end
-  end
-
-  wire [ASL_FLT_BANKS-1:0] wb_bank_idle_lo = wb_first_bank(wb_free_lo, wb_hot);
-  wire [ASL_FLT_BANKS-1:0] wb_bank_idle_hi = wb_first_bank(wb_free_hi, wb_hot);
-  wire [ASL_FLT_BANKS-1:0] wb_bank_read_lo = wb_first_bank(wb_avoid_lo, wb_hot);
-  wire [ASL_FLT_BANKS-1:0] wb_bank_read_hi = wb_first_bank(wb_avoid_hi, wb_hot);
-  wire [ASL_FLT_BANKS-1:0] wb_go_idle = wb_bank_idle_lo | wb_bank_idle_hi;
-  wire [ASL_FLT_BANKS-1:0] wb_go_read = wb_bank_read_lo | wb_bank_read_hi;
+  wire [ASL_FLT_BANKS-1:0] wb_go_idle = wb_data_idle_lo[DATA_W-1:DRAIN_W]
+      | wb_data_idle_hi[DATA_W-1:DRAIN_W];
+  wire [ASL_FLT_BANKS-1:0] wb_go_read = wb_data_read_lo[DATA_W-1:DRAIN_W]
+      | wb_data_read_hi[DATA_W-1:DRAIN_W];
 
   assign drain_go_idle = wb_go_idle;
   assign drain_go_read = wb_go_read;

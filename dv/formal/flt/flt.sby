@@ -75,31 +75,31 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-prop: read_slang -D FLT_CHECK=1 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_t: read_slang -D FLT_CHECK=2 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_a: read_slang -D FLT_CHECK=4 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_c: read_slang -D FLT_CHECK=8 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_w: read_slang -D FLT_CHECK=16 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_d: read_slang -D FLT_CHECK=32 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_m: read_slang -D FLT_CHECK=64 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s0: read_slang -D FLT_CHECK=128 -D FLT_SEL=0 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s1: read_slang -D FLT_CHECK=128 -D FLT_SEL=1 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s2: read_slang -D FLT_CHECK=128 -D FLT_SEL=2 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s3: read_slang -D FLT_CHECK=128 -D FLT_SEL=3 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s4: read_slang -D FLT_CHECK=128 -D FLT_SEL=4 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s5: read_slang -D FLT_CHECK=128 -D FLT_SEL=5 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s6: read_slang -D FLT_CHECK=128 -D FLT_SEL=6 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s7: read_slang -D FLT_CHECK=128 -D FLT_SEL=7 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s8: read_slang -D FLT_CHECK=128 -D FLT_SEL=8 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s9: read_slang -D FLT_CHECK=128 -D FLT_SEL=9 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s10: read_slang -D FLT_CHECK=128 -D FLT_SEL=10 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s11: read_slang -D FLT_CHECK=128 -D FLT_SEL=11 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s12: read_slang -D FLT_CHECK=128 -D FLT_SEL=12 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s13: read_slang -D FLT_CHECK=128 -D FLT_SEL=13 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s14: read_slang -D FLT_CHECK=128 -D FLT_SEL=14 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s15: read_slang -D FLT_CHECK=128 -D FLT_SEL=15 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_l: read_slang -D FLT_CHECK=256 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_g: read_slang -D FLT_CHECK=512 -I . asl_ram_sp.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+prop: read_slang -D FLT_CHECK=1 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_t: read_slang -D FLT_CHECK=2 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_a: read_slang -D FLT_CHECK=4 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_c: read_slang -D FLT_CHECK=8 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_w: read_slang -D FLT_CHECK=16 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_d: read_slang -D FLT_CHECK=32 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_m: read_slang -D FLT_CHECK=64 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s0: read_slang -D FLT_CHECK=128 -D FLT_SEL=0 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s1: read_slang -D FLT_CHECK=128 -D FLT_SEL=1 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s2: read_slang -D FLT_CHECK=128 -D FLT_SEL=2 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s3: read_slang -D FLT_CHECK=128 -D FLT_SEL=3 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s4: read_slang -D FLT_CHECK=128 -D FLT_SEL=4 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s5: read_slang -D FLT_CHECK=128 -D FLT_SEL=5 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s6: read_slang -D FLT_CHECK=128 -D FLT_SEL=6 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s7: read_slang -D FLT_CHECK=128 -D FLT_SEL=7 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s8: read_slang -D FLT_CHECK=128 -D FLT_SEL=8 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s9: read_slang -D FLT_CHECK=128 -D FLT_SEL=9 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s10: read_slang -D FLT_CHECK=128 -D FLT_SEL=10 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s11: read_slang -D FLT_CHECK=128 -D FLT_SEL=11 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s12: read_slang -D FLT_CHECK=128 -D FLT_SEL=12 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s13: read_slang -D FLT_CHECK=128 -D FLT_SEL=13 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s14: read_slang -D FLT_CHECK=128 -D FLT_SEL=14 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s15: read_slang -D FLT_CHECK=128 -D FLT_SEL=15 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_l: read_slang -D FLT_CHECK=256 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_g: read_slang -D FLT_CHECK=512 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
 prep -top asl_flt_formal
 memory_map
 opt -fast
@@ -107,6 +107,7 @@ opt -fast
 [files]
 rtl/include/asl_defs.vh
 rtl/lib/asl_ram_sp.v
+rtl/units/asl_flt_first.v
 rtl/units/asl_flt_wbuf.v
 rtl/units/asl_flt_sweep.v
 rtl/units/asl_flt.v
