@@ -114,6 +114,8 @@ module asl_csr_stat (
     end
   end
 
+  wire csr_stage_en = ~csr_cnt_clear[0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_lane_ev_q      <= {ASL_LANES * ASL_LEV_W{1'b0}};
@@ -135,46 +137,26 @@ module asl_csr_stat (
       csr_pick_refresh_q <= {ASL_LANES{1'b0}};
       csr_tl_perr_q      <= {ASL_LANES{1'b0}};
       csr_tl_drop_q      <= 3'd0;
-    end else if (csr_cnt_clear[0]) begin
-      csr_lane_ev_q      <= {ASL_LANES * ASL_LEV_W{1'b0}};
-      csr_lane_bytes_q   <= {ASL_LANES * ASL_LEN_W{1'b0}};
-      csr_flt_ev_q       <= {ASL_LANES * ASL_FEV_W{1'b0}};
-      csr_flt_wr_q       <= {ASL_LANES * ASL_FLT_WCNT_W{1'b0}};
-      csr_tile_use_q     <= {ASL_TILES{1'b0}};
-      csr_tile_rsv_q     <= 1'b0;
-      csr_row_read_q     <= {ASL_TILES{1'b0}};
-      csr_ctb_perr_q     <= 2'd0;
-      csr_ctb_drop_q     <= 3'd0;
-      csr_scrub_ovr_q    <= 1'b0;
-      csr_shim_bad_q     <= {ASL_LANES{1'b0}};
-      csr_arrival_q      <= {ASL_LANES{1'b0}};
-      csr_commit_ev_q    <= 1'b0;
-      csr_commit_wait_q  <= 1'b0;
-      csr_pick_q         <= {ASL_LANES{1'b0}};
-      csr_pick_changed_q <= {ASL_LANES{1'b0}};
-      csr_pick_refresh_q <= {ASL_LANES{1'b0}};
-      csr_tl_perr_q      <= {ASL_LANES{1'b0}};
-      csr_tl_drop_q      <= 3'd0;
     end else begin
-      csr_lane_ev_q      <= lane_events;
-      csr_lane_bytes_q   <= csr_lane_bytes;
-      csr_flt_ev_q       <= flt_events;
-      csr_flt_wr_q       <= flt_wr_count;
-      csr_tile_use_q     <= sel_tile_use;
-      csr_tile_rsv_q     <= sel_tile_rsv;
-      csr_row_read_q     <= sel_rd_en_s9;
-      csr_ctb_perr_q     <= ctb_perr_count;
-      csr_ctb_drop_q     <= ctb_drop_count;
-      csr_scrub_ovr_q    <= ctb_ev_scrub_ovr;
-      csr_shim_bad_q     <= fbrx_ev_bad;
-      csr_arrival_q      <= fbrx_ev_arrival;
-      csr_commit_ev_q    <= chg_ev_commit;
-      csr_commit_wait_q  <= chg_ev_commit_wait;
-      csr_pick_q         <= fbtx_ev_pick;
-      csr_pick_changed_q <= fbtx_ev_changed;
-      csr_pick_refresh_q <= fbtx_ev_refresh;
-      csr_tl_perr_q      <= fbtx_ev_perr;
-      csr_tl_drop_q      <= ctb_tl_drop_count;
+      csr_lane_ev_q      <= lane_events & {ASL_LANES * ASL_LEV_W{csr_stage_en}};
+      csr_lane_bytes_q   <= csr_lane_bytes & {ASL_LANES * ASL_LEN_W{csr_stage_en}};
+      csr_flt_ev_q       <= flt_events & {ASL_LANES * ASL_FEV_W{csr_stage_en}};
+      csr_flt_wr_q       <= flt_wr_count & {ASL_LANES * ASL_FLT_WCNT_W{csr_stage_en}};
+      csr_tile_use_q     <= sel_tile_use & {ASL_TILES{csr_stage_en}};
+      csr_tile_rsv_q     <= sel_tile_rsv & csr_stage_en;
+      csr_row_read_q     <= sel_rd_en_s9 & {ASL_TILES{csr_stage_en}};
+      csr_ctb_perr_q     <= ctb_perr_count & {2{csr_stage_en}};
+      csr_ctb_drop_q     <= ctb_drop_count & {3{csr_stage_en}};
+      csr_scrub_ovr_q    <= ctb_ev_scrub_ovr & csr_stage_en;
+      csr_shim_bad_q     <= fbrx_ev_bad & {ASL_LANES{csr_stage_en}};
+      csr_arrival_q      <= fbrx_ev_arrival & {ASL_LANES{csr_stage_en}};
+      csr_commit_ev_q    <= chg_ev_commit & csr_stage_en;
+      csr_commit_wait_q  <= chg_ev_commit_wait & csr_stage_en;
+      csr_pick_q         <= fbtx_ev_pick & {ASL_LANES{csr_stage_en}};
+      csr_pick_changed_q <= fbtx_ev_changed & {ASL_LANES{csr_stage_en}};
+      csr_pick_refresh_q <= fbtx_ev_refresh & {ASL_LANES{csr_stage_en}};
+      csr_tl_perr_q      <= fbtx_ev_perr & {ASL_LANES{csr_stage_en}};
+      csr_tl_drop_q      <= ctb_tl_drop_count & {3{csr_stage_en}};
     end
   end
 
