@@ -479,3 +479,49 @@ shown to fail on a scratch copy with the stage moved by one cycle.
        the old one at every output.
      - ``top_bound_drops`` (reads CTB_DROP and TL_DROP at exactly four
        cycles), ``ctb_queue``, ``ctb_random``, ``top_pick_queue_fill``
+   * - B1
+     - Row reads by one tile in consecutive cycles on different banks. The
+       row read in t+9 leaves the macros in t+10 and is taken from the
+       eight banks by a one-hot copy of the read bank per column
+       (``ctb_bank_hot_s10``), loaded from the bank bits of the read leaf
+       at the end of t+9. Loaded one cycle late, the tile takes the output
+       of the bank read one cycle before, or of a bank not read at all, so
+       the choice is made on another row's metrics and CTB_PERR counts
+       errors in words that were not read. Loaded one cycle early, it
+       takes the bank of the next read.
+     - high
+     - The copies, one per column and tile, load at the same edge as the
+       read enable ``ctb_rd_en_s10``. The bank is known only from the
+       arbitration in t+9, so no earlier value exists to load from. The
+       early move was run with the t+9 bank decoded without the register,
+       which gives in t+10 what a copy loaded one cycle early would hold.
+     - ``ctb_random`` and ``ctb_scrub`` (every row read against the table
+       model), ``top_random``, ``top_cong_cases``, ``top_ctb_parity`` and
+       ``top_incast`` (decisions against the model), ``top_smoke``
+       (CTB_PERR and IRQ_STATUS). Each failed on a scratch copy with the
+       copy loaded one cycle late and on one with it loaded one cycle
+       early. ``ctb_read_starve`` passed with both moves, because both of
+       its tiles read one bank in every cycle.
+   * - P1
+     - A changed pick accepted in cycle a clears its entry in a+4 with the
+       metric that it read and the change bit clear. The parity of the
+       cleared entry is formed in the pick port from the same a+4 metric
+       (``fbtx_tl_clr_par``) and is written by the table as it comes.
+       Taken from the lane's metric of the cycle before, the entry is
+       stored with a parity error whenever the two metrics differ in
+       parity. A later refresh pick of the entry then answers with
+       feedback valid 0, counts in TL_PERR and raises the interrupt,
+       although no macro bit has flipped.
+     - medium
+     - The parity and the metric of a clear are both taken from
+       ``fbtx_metric_s4`` of the same lane in the same cycle, and the
+       table forms no parity of its own on the clear path.
+     - ``fbtx_random``, ``fbtx_race`` and ``fbtx_dense`` (every response
+       and event against the entry model, and the macro words every 997
+       cycles in ``fbtx_random``), ``top_random`` (pick responses against
+       the model), ``formal-pick`` (``a_stored_reference``, good parity of
+       the watched entry). Each failed on a scratch copy with the parity
+       taken one cycle late and on one with it inverted.
+       ``top_tol_parity``, ``top_pick_four``, ``top_pick_dr5`` and
+       ``top_pick_queued`` passed with both changes, so among the
+       top-level tests only ``top_random`` shows a wrong clear parity.
