@@ -274,6 +274,22 @@ pick_init              full                 picks of one leaf in every cycle acr
                                             refresh tags 0, 1, 2 and onward, while
                                             arrivals inside the clear window are
                                             discarded
+pick_refresh           full                 in 12 rounds, changed picks clear 4 to
+                                            16 entries of two leaves in every bank,
+                                            with odd and even metrics, by one lane
+                                            a leaf in every cycle, four lanes on one
+                                            leaf, two leaves of one bank in turn and
+                                            a random mix. Refresh picks then take
+                                            every entry of those rows again, after
+                                            a pause or straight on. Each refresh
+                                            accepted four or more cycles after the
+                                            clearing pick must answer with feedback
+                                            1 and the model's tag and metric,
+                                            TL_PERR and IRQ_STATUS.TL_PERR must stay
+                                            clear, the ``irq`` pin must follow the
+                                            model, and PICK_CHANGED and
+                                            PICK_REFRESH must grow by the picks of
+                                            each kind
 cov_regs               all                  every word offset below 0x200 is read,
                                             writable fields are written with every
                                             strobe pattern, read-only registers and

@@ -87,6 +87,7 @@ int main(int argc, char** argv) {
       {"pick_queue_fill", tb::test_pick_queue_fill},
       {"pick_four", tb::test_pick_four},
       {"pick_init", tb::test_pick_init},
+      {"pick_refresh", tb::test_pick_refresh},
       {"tol_parity", tb::test_tol_parity},
       {"remote_read_cycle", tb::test_remote_read_cycle},
       {"bound_drops", tb::test_bound_drops},

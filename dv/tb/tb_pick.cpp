@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "verilated_vpi.h"
 
 namespace tb {
 
@@ -63,6 +64,7 @@ struct PickBench {
   std::map<int64_t, std::vector<std::pair<int, uint32_t>>> arrivals;
   std::map<int64_t, std::vector<std::pair<int, uint16_t>>> picks;
   std::map<std::pair<int64_t, int>, Answer> answers;
+  std::map<std::pair<int64_t, int>, asl::PickTrace> traces;
   std::vector<uint16_t> free_leaves;
 
   void attach() {
@@ -87,8 +89,9 @@ struct PickBench {
         picks.erase(pick);
       }
     };
-    env.on_response = [this](Env& e, int lane, uint32_t word, const asl::PickTrace*) {
+    env.on_response = [this](Env& e, int lane, uint32_t word, const asl::PickTrace* trace) {
       answers[{e.cycle() - asl::kPickLatency, lane}] = decode(word);
+      if (trace) traces[{e.cycle() - asl::kPickLatency, lane}] = *trace;
     };
   }
 
@@ -112,6 +115,11 @@ struct PickBench {
   Answer answer(int64_t accepted, int lane) const {
     auto found = answers.find({accepted, lane});
     return found == answers.end() ? Answer() : found->second;
+  }
+
+  const asl::PickTrace* trace(int64_t accepted, int lane) const {
+    auto found = traces.find({accepted, lane});
+    return found == traces.end() ? nullptr : &found->second;
   }
 
   void run_until(int64_t c) {
@@ -483,6 +491,418 @@ bool test_pick_init(Env& env) {
     env.wait_init_done();
   }
   return env.finish("pick_init");
+}
+
+// -------------------------------------------------------------- refresh after clear
+// Changed picks clear entries of two leaves in every bank, with metrics of
+// both parities, and refresh picks then take every entry of those rows
+// again. A refresh read of a cleared entry in a+5 or later sees the word
+// that the clear wrote in a+4, so a wrong clear parity shows there as
+// feedback 0, TL_PERR and its interrupt (section 8.6 and 8.7).
+namespace {
+
+constexpr uint32_t kBitTlPerr = 1u << asl::kIrqTlPerr;
+constexpr int kClearSeen = 4;  // a pick accepted this late after a clear's pick reads the cleared word
+
+enum class Order { kOneLane, kFourLanes, kSameBank, kMixed };
+
+const char* order_name(Order order) {
+  switch (order) {
+    case Order::kOneLane: return "one lane a row in every cycle";
+    case Order::kFourLanes: return "four lanes on one row";
+    case Order::kSameBank: return "two rows of one bank in turn";
+    default: return "mixed rows and lanes";
+  }
+}
+
+bool odd(uint8_t metric) { return __builtin_popcount(metric & 7u) & 1; }
+
+struct Row {
+  uint16_t leaf   = 0;
+  int      clears = 0;
+  int      left   = 0;
+};
+
+struct Request {
+  int64_t  cycle;
+  int      lane;
+  uint16_t leaf;
+};
+
+struct Clear {
+  int64_t accepted;
+  int     lane;
+  uint8_t metric;
+  bool    refreshed = false;
+};
+
+struct RefreshBench {
+  using Entries = std::vector<std::pair<uint8_t, uint8_t>>;  // tag and metric
+
+  explicit RefreshBench(Env& e) : env(e), picks(e) {}
+  Env& env;
+  PickBench picks;
+  std::vector<Request> requests;
+  vpiHandle irq_pin = nullptr;
+  bool model_irq_before = false;
+  int irq_faults = 0;
+
+  // coverage of the clears over the whole test
+  int cleared_odd = 0, cleared_even = 0, refreshed = 0;
+  int pairs_differ = 0, pairs_same = 0, shared_cycles = 0;
+  std::set<int> lanes, banks;
+
+  // after start(), which attaches the pick bench
+  void attach() {
+    irq_pin = vpi_handle_by_name(const_cast<PLI_BYTE8*>("TOP.asl_top.irq"), nullptr);
+    if (!irq_pin) env.fail("no VPI access to TOP.asl_top.irq");
+    Env::Traffic drive = env.traffic;
+    env.traffic = [this, drive](Env& e, CycleIn& in) {
+      drive(e, in);
+      sample_irq();
+    };
+  }
+
+  // The pin must equal the model's IRQ_STATUS and IRQ_ENABLE of this or the
+  // previous cycle, which leaves the model's own update order out of it.
+  void sample_irq() {
+    if (!irq_pin || env.cycle() < 0) return;
+    s_vpi_value data;
+    data.format = vpiIntVal;
+    vpi_get_value(irq_pin, &data);
+    bool pin = data.value.integer & 1;
+    const asl::Model& model = env.model();
+    bool now = (model.reg_value(reg::kIrqStatus) & model.reg_value(reg::kIrqEnable) & 0x7FF) != 0;
+    if (pin != now && pin != model_irq_before && irq_faults++ < 4)
+      env.fail("pick_refresh: irq " + std::to_string(pin) + ", model IRQ_STATUS " +
+               hex(model.reg_value(reg::kIrqStatus)) + " with IRQ_ENABLE " +
+               hex(model.reg_value(reg::kIrqEnable)));
+    model_irq_before = now;
+  }
+
+  void pick(int64_t c, int lane, uint16_t leaf) {
+    picks.pick(c, lane, leaf);
+    requests.push_back(Request{c, lane, leaf});
+  }
+
+  std::vector<int> random_lanes(int count) {
+    std::vector<int> order{0, 1, 2, 3};
+    std::shuffle(order.begin(), order.end(), env.rng);
+    order.resize(static_cast<size_t>(count));
+    std::sort(order.begin(), order.end());
+    return order;
+  }
+
+  // picks of every row's left count from cycle c; returns the first free cycle
+  int64_t schedule(std::vector<Row>& rows, Order order, int64_t c) {
+    if (order == Order::kOneLane) {
+      // groups of up to four rows of different banks, one lane each
+      std::vector<Row*> waiting;
+      for (Row& row : rows) waiting.push_back(&row);
+      int turn = static_cast<int>(env.rand_below(kLanes));
+      while (!waiting.empty()) {
+        std::vector<Row*> group;
+        std::set<int> used;
+        for (auto it = waiting.begin(); it != waiting.end() && group.size() < kLanes;) {
+          if (used.insert((*it)->leaf & 7).second) {
+            group.push_back(*it);
+            it = waiting.erase(it);
+          } else {
+            ++it;
+          }
+        }
+        bool busy = true;
+        for (; busy; c++) {
+          busy = false;
+          for (size_t i = 0; i < group.size(); i++) {
+            if (group[i]->left == 0) continue;
+            pick(c, static_cast<int>((i + static_cast<size_t>(turn)) % kLanes), group[i]->leaf);
+            group[i]->left--;
+            busy = true;
+          }
+        }
+        turn++;
+        c += env.rand_below(3);
+      }
+    } else if (order == Order::kFourLanes) {
+      for (Row& row : rows) {
+        for (; row.left > 0; c++) {
+          int count = std::min(row.left, kLanes);
+          for (int lane : random_lanes(count)) pick(c, lane, row.leaf);
+          row.left -= count;
+        }
+      }
+    } else if (order == Order::kSameBank) {
+      // rows of one bank alternate cycle by cycle
+      for (int bank = 0; bank < 8; bank++) {
+        std::vector<Row*> pair;
+        for (Row& row : rows)
+          if ((row.leaf & 7) == bank) pair.push_back(&row);
+        for (size_t turn = 0;; turn++) {
+          std::vector<Row*> open;
+          for (Row* row : pair)
+            if (row->left > 0) open.push_back(row);
+          if (open.empty()) break;
+          Row* row  = open[turn % open.size()];
+          int most  = std::min(row->left, kLanes);
+          int count = 1 + static_cast<int>(env.rand_below(static_cast<uint32_t>(most)));
+          for (int lane : random_lanes(count)) pick(c, lane, row->leaf);
+          row->left -= count;
+          c++;
+        }
+      }
+    } else {
+      // random rows on random lanes, one row a bank in each cycle
+      for (;; c++) {
+        std::vector<Row*> open;
+        for (Row& row : rows)
+          if (row.left > 0) open.push_back(&row);
+        if (open.empty()) break;
+        if (env.chance(0.1)) continue;
+        std::map<int, Row*> taken;
+        for (int lane = 0; lane < kLanes; lane++) {
+          if (!env.chance(0.85)) continue;
+          Row* row  = open[env.rand_below(static_cast<uint32_t>(open.size()))];
+          auto bank = taken.find(row->leaf & 7);
+          if (bank != taken.end()) row = bank->second;
+          if (row->left == 0) continue;
+          taken[row->leaf & 7] = row;
+          pick(c, lane, row->leaf);
+          row->left--;
+        }
+      }
+    }
+    return c;
+  }
+
+  // changed entries of a fresh row, metrics laid out by parity in pick order
+  void fill(Row& row, Entries& entries) {
+    static const uint8_t kOdd[4]  = {1, 2, 4, 7};
+    static const uint8_t kEven[4] = {0, 3, 5, 6};
+    int count = 4 + static_cast<int>(env.rand_below(13));
+    std::set<uint8_t> tags;
+    while (static_cast<int>(tags.size()) < count) tags.insert(static_cast<uint8_t>(env.rand_below(kUplinks)));
+    std::vector<uint8_t> order(tags.begin(), tags.end());
+    int pointer = env.model().tol_pointer(row.leaf);
+    std::sort(order.begin(), order.end(), [pointer](uint8_t l, uint8_t r) {
+      return ((l - pointer) & 0x3F) < ((r - pointer) & 0x3F);
+    });
+
+    // parity alternating pick by pick, in blocks of four, or at random
+    int layout = static_cast<int>(env.rand_below(3));
+    bool first = env.chance(0.5);
+    for (size_t i = 0; i < order.size(); i++) {
+      bool want_odd = layout == 0   ? (first ^ (i & 1))
+                      : layout == 1 ? (first ^ ((i / 4) & 1))
+                                    : env.chance(0.5);
+      uint8_t metric = want_odd ? kOdd[env.rand_below(4)] : kEven[env.rand_below(4)];
+      entries.push_back({order[i], metric});
+    }
+    row.clears = count;
+  }
+
+  // arrivals one per queue in each cycle; returns the first free cycle
+  int64_t write(const std::vector<Row>& rows, const std::vector<Entries>& entries, int64_t c) {
+    struct Pending {
+      uint16_t leaf;
+      uint8_t  tag;
+      uint8_t  metric;
+    };
+    std::vector<Pending> pending;
+    for (size_t r = 0; r < rows.size(); r++)
+      for (const auto& entry : entries[r])
+        pending.push_back(Pending{rows[r].leaf, entry.first, entry.second});
+    std::shuffle(pending.begin(), pending.end(), env.rng);
+    for (; !pending.empty(); c++) {
+      std::set<int> queues;
+      int lane = 0;
+      for (auto it = pending.begin(); it != pending.end() && lane < kLanes;) {
+        int queue = (it->leaf & 7) * 8 + (it->tag >> 3);
+        if (queues.insert(queue).second) {
+          picks.arrive(c, lane++, it->leaf, it->tag, it->metric);
+          it = pending.erase(it);
+        } else {
+          ++it;
+        }
+      }
+    }
+    return c;
+  }
+
+  // every response of the round against the model, and the cleared entries
+  // refreshed from the cleared word
+  void check(int round, const std::vector<Row>& rows, uint32_t* changed, uint32_t* refreshes) {
+    std::sort(requests.begin(), requests.end(), [](const Request& l, const Request& r) {
+      return l.cycle != r.cycle ? l.cycle < r.cycle : l.lane < r.lane;
+    });
+    std::map<std::pair<uint16_t, uint8_t>, Clear> cleared;
+    std::map<int, std::map<int64_t, uint8_t>> lane_clears;
+    std::map<int64_t, int> per_cycle;
+    std::map<uint16_t, int> per_row;
+    std::string name = "pick_refresh round " + std::to_string(round);
+
+    for (const Request& request : requests) {
+      std::string pick = "pick of leaf " + std::to_string(request.leaf) + " on lane " +
+                         std::to_string(request.lane) + " in cycle " + std::to_string(request.cycle);
+      Answer got = picks.answer(request.cycle, request.lane);
+      const asl::PickTrace* trace = picks.trace(request.cycle, request.lane);
+      if (!got.seen || !trace) {
+        env.fail(name + ": no response to the " + pick);
+        continue;
+      }
+      if (trace->leaf != request.leaf || !trace->read_valid || trace->bad || trace->unknown) {
+        env.fail(name + ": model " + asl::describe(*trace) + " for the " + pick);
+        continue;
+      }
+      std::string want = "model feedback 1 tag " + std::to_string(trace->tag) + " metric " +
+                         std::to_string(trace->metric);
+      bool good = got.feedback && got.tag == trace->tag && got.metric == trace->metric;
+
+      if (trace->changed) {
+        (*changed)++;
+        per_row[request.leaf]++;
+        if (!trace->cleared) {
+          env.fail(name + ": the clear of the " + pick + " did not write: " + asl::describe(*trace));
+          continue;
+        }
+        cleared[{request.leaf, trace->tag}] = Clear{request.cycle, request.lane, trace->metric};
+        lane_clears[request.lane][request.cycle] = trace->metric;
+        per_cycle[request.cycle]++;
+        (odd(trace->metric) ? cleared_odd : cleared_even)++;
+        lanes.insert(request.lane);
+        banks.insert(request.leaf & 7);
+        if (!good) env.fail(name + ": changed " + pick + " answered " + text(got) + ", " + want);
+        continue;
+      }
+
+      (*refreshes)++;
+      auto found = cleared.find({request.leaf, trace->tag});
+      if (found == cleared.end() || request.cycle < found->second.accepted + kClearSeen) {
+        if (!good) env.fail(name + ": refresh " + pick + " answered " + text(got) + ", " + want);
+        continue;
+      }
+      Clear& clear = found->second;
+      if (!clear.refreshed) refreshed++;
+      clear.refreshed = true;
+      if (!good || trace->metric != clear.metric)
+        env.fail(name + ": refresh " + pick + " of tag " + std::to_string(trace->tag) + ", cleared by lane " +
+                 std::to_string(clear.lane) + " in cycle " + std::to_string(clear.accepted) + " with " +
+                 (odd(clear.metric) ? "odd" : "even") + " metric " + std::to_string(clear.metric) +
+                 ", answered " + text(got) + ", " + want);
+    }
+
+    for (const Row& row : rows)
+      if (per_row[row.leaf] != row.clears)
+        env.fail(name + ": leaf " + std::to_string(row.leaf) + " had " + std::to_string(per_row[row.leaf]) +
+                 " changed picks, expected " + std::to_string(row.clears));
+    for (const auto& entry : cleared)
+      if (!entry.second.refreshed)
+        env.fail(name + ": leaf " + std::to_string(entry.first.first) + " tag " +
+                 std::to_string(entry.first.second) + " cleared in cycle " +
+                 std::to_string(entry.second.accepted) + " was never refreshed after its clear");
+    for (const auto& lane : lane_clears)
+      for (const auto& one : lane.second) {
+        auto next = lane.second.find(one.first + 1);
+        if (next == lane.second.end()) continue;
+        (odd(one.second) != odd(next->second) ? pairs_differ : pairs_same)++;
+      }
+    for (const auto& cycle : per_cycle)
+      if (cycle.second > 1) shared_cycles++;
+    requests.clear();
+  }
+};
+
+}  // namespace
+
+bool test_pick_refresh(Env& env) {
+  if (!env.cong()) {
+    env.fail("pick_refresh needs the full build");
+    return env.finish("pick_refresh");
+  }
+  RefreshBench bench(env);
+  start(env, bench.picks);
+  bench.attach();
+  env.apb_write(reg::kIrqEnable, kBitTlPerr);
+
+  const Order orders[] = {Order::kOneLane, Order::kFourLanes, Order::kSameBank, Order::kMixed};
+  int round = 0;
+  for (int pass = 0; pass < 3; pass++) {
+    for (Order order : orders) {
+      // Pass 0 refreshes after a pause, the others run the refreshes straight
+      // on from the clears. Eighty picks past the clears reach every cleared
+      // entry at least once after its clear even when an early refresh fell
+      // inside the forwarding window.
+      bool pause = pass == 0;
+      std::vector<Row> rows;
+      std::vector<RefreshBench::Entries> entries;
+      for (int bank = 0; bank < 8; bank++)
+        for (int i = 0; i < 2; i++) rows.push_back(Row{bench.picks.fresh_leaf(bank), 0, 0});
+      std::shuffle(rows.begin(), rows.end(), env.rng);
+      entries.resize(rows.size());
+      for (size_t r = 0; r < rows.size(); r++) bench.fill(rows[r], entries[r]);
+
+      // counters read before and after the round
+      struct Count {
+        int      index;
+        uint32_t read;
+        uint32_t model;
+      };
+      const asl::Model& model = env.model();
+      std::vector<Count> counts;
+      for (int index : {asl::kCntTlPerr, asl::kCntPickChanged, asl::kCntPickRefresh, asl::kCntTlDrop})
+        counts.push_back(Count{index, bench.picks.counter(index), model.counter(index)});
+
+      int64_t c = bench.write(rows, entries, env.cycle() + 4) + 12;
+      for (Row& row : rows) row.left = pause ? row.clears : row.clears + 80;
+      c = bench.schedule(rows, order, c);
+      if (pause) {
+        c += 20 + env.rand_below(40);
+        for (Row& row : rows) row.left = kUplinks;
+        c = bench.schedule(rows, orders[env.rand_below(4)], c);
+      }
+      bench.picks.run_until(c + asl::kPickLatency + 24);
+
+      uint32_t changed = 0, refreshes = 0;
+      bench.check(round, rows, &changed, &refreshes);
+
+      // counters and interrupt status against the model
+      std::string name = "pick_refresh round " + std::to_string(round) + " (" + order_name(order) +
+                         (pause ? ", refreshes after a pause)" : ", refreshes straight on)");
+      for (const Count& count : counts) {
+        uint32_t grown = bench.picks.counter(count.index) - count.read;
+        uint32_t model_grown = model.counter(count.index) - count.model;
+        uint32_t want = count.index == asl::kCntPickChanged   ? changed
+                        : count.index == asl::kCntPickRefresh ? refreshes
+                                                              : 0;
+        if (grown != model_grown || model_grown != want)
+          env.fail(name + ": " + asl::counter_name(count.index) + " grew by " + std::to_string(grown) +
+                   ", model by " + std::to_string(model_grown) + ", expected " + std::to_string(want));
+      }
+      uint32_t status = env.apb_read(reg::kIrqStatus);
+      uint32_t model_status = model.reg_value(reg::kIrqStatus);
+      if ((status & kBitTlPerr) || (model_status & kBitTlPerr))
+        env.fail(name + ": IRQ_STATUS " + hex(status) + ", model " + hex(model_status) + ", TL_PERR set");
+
+      // A set TL_PERR bit is cleared so that the next round is judged on its own.
+      if (status & kBitTlPerr) env.apb_write(reg::kIrqStatus, kBitTlPerr);
+      printf("pick_refresh round %d (%s): %zu rows, %u changed picks, %u refresh picks\n", round,
+             order_name(order), rows.size(), changed, refreshes);
+      round++;
+    }
+  }
+
+  // the stimulus must have reached every case it is written for
+  printf("pick_refresh: %d clears (%d odd metric, %d even), %d refreshed after the clear, lane pairs in "
+         "consecutive cycles %d of differing parity and %d of equal parity, %d cycles with two or more "
+         "clears, %zu lanes, %zu banks\n",
+         bench.cleared_odd + bench.cleared_even, bench.cleared_odd, bench.cleared_even, bench.refreshed,
+         bench.pairs_differ, bench.pairs_same, bench.shared_cycles, bench.lanes.size(), bench.banks.size());
+  if (bench.cleared_odd == 0 || bench.cleared_even == 0 || bench.pairs_differ == 0 || bench.pairs_same == 0 ||
+      bench.shared_cycles == 0 || bench.lanes.size() != kLanes || bench.banks.size() != 8 ||
+      bench.refreshed != bench.cleared_odd + bench.cleared_even)
+    env.fail("pick_refresh: the stimulus missed a case it is written for");
+  env.traffic = nullptr;
+  return env.finish("pick_refresh");
 }
 
 }  // namespace tb

@@ -17,5 +17,6 @@ bool test_pick_queued(Env& env);
 bool test_pick_queue_fill(Env& env);
 bool test_pick_four(Env& env);
 bool test_pick_init(Env& env);
+bool test_pick_refresh(Env& env);
 
 }  // namespace tb
