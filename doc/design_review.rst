@@ -523,5 +523,8 @@ shown to fail on a scratch copy with the stage moved by one cycle.
        the watched entry). Each failed on a scratch copy with the parity
        taken one cycle late and on one with it inverted.
        ``top_tol_parity``, ``top_pick_four``, ``top_pick_dr5`` and
-       ``top_pick_queued`` passed with both changes, so among the
-       top-level tests only ``top_random`` shows a wrong clear parity.
+       ``top_pick_queued`` passed with both changes. ``top_pick_refresh``
+       (refresh picks of entries cleared by changed picks, with odd and
+       even metrics, against the model with TL_PERR, IRQ_STATUS and the
+       ``irq`` pin) failed on both copies at its first refresh of a
+       cleared entry, and passes on the design.
