@@ -46,6 +46,8 @@ module asl_fbtx (
   localparam COUNT_W = 3;
   localparam BANK_ROW_W = TAGS * ASL_TL_W;
   localparam METRICS_W = TAGS * ASL_METRIC_W;
+  localparam WORD_W = 8 * ASL_TL_W;
+  localparam WORDS = BANK_ROW_W / WORD_W;
 
   input wire clk;
   input wire rst_n;
@@ -296,10 +298,60 @@ module asl_fbtx (
       reg [TAG_W-1:0] fbtx_base_s3[0:ASL_LANES-1];
 
       genvar tag;
+      genvar word;
       for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_decode
-        wire [BANK_W-1:0] fbtx_bank = fbtx_leaf_q[2][lane*ASL_LEAF_W+:BANK_W];
-        wire [BANK_ROW_W-1:0] fbtx_row = ctb_tl_rd_data[fbtx_bank*BANK_ROW_W+:BANK_ROW_W];
-        wire [ASL_PTR_W-1:0] fbtx_ptr = ctb_tl_rd_ptr[fbtx_bank*ASL_PTR_W+:ASL_PTR_W];
+        wire [BANK_W-1:0] fbtx_bank_s1 = fbtx_leaf_q[1][lane*ASL_LEAF_W+:BANK_W];
+        wire [BANK_ROW_W-1:0] fbtx_row;
+        reg [BANKS-1:0] fbtx_bank_hot_s1;
+        reg [BANKS-1:0] fbtx_ptr_hot_s2;
+        reg [ASL_PTR_W-1:0] fbtx_ptr;
+        integer hot_bank;
+        integer row_bank;
+
+        always @(*) begin
+          for (hot_bank = 0; hot_bank < BANKS; hot_bank = hot_bank + 1) begin
+            fbtx_bank_hot_s1[hot_bank] = fbtx_bank_s1 == hot_bank[BANK_W-1:0];
+          end
+        end
+
+        // The read bank selects a whole row from every bank, so it is held
+        // one-hot in a copy per word to keep each copy's load to one word.
+        for (word = 0; word < WORDS; word = word + 1) begin : g_word
+          reg [BANKS-1:0] fbtx_bank_hot_s2;
+          reg [WORD_W-1:0] fbtx_word;
+          integer word_bank;
+
+          (* keep *)
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) fbtx_bank_hot_s2 <= {BANKS{1'b0}};
+            else fbtx_bank_hot_s2 <= fbtx_bank_hot_s1;
+          end
+
+          always @(*) begin
+            fbtx_word = {WORD_W{1'b0}};
+            for (word_bank = 0; word_bank < BANKS; word_bank = word_bank + 1) begin
+              fbtx_word = fbtx_word | ({WORD_W{fbtx_bank_hot_s2[word_bank]}} &
+                  ctb_tl_rd_data[word_bank*BANK_ROW_W+word*WORD_W+:WORD_W]);
+            end
+          end
+
+          assign fbtx_row[word*WORD_W+:WORD_W] = fbtx_word;
+        end
+
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) fbtx_ptr_hot_s2 <= {BANKS{1'b0}};
+          else fbtx_ptr_hot_s2 <= fbtx_bank_hot_s1;
+        end
+
+        always @(*) begin
+          fbtx_ptr = {ASL_PTR_W{1'b0}};
+          for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin
+            fbtx_ptr = fbtx_ptr | ({ASL_PTR_W{fbtx_ptr_hot_s2[row_bank]}} &
+                ctb_tl_rd_ptr[row_bank*ASL_PTR_W+:ASL_PTR_W]);
+          end
+        end
+
         wire [TAGS-1:0] fbtx_change;
         wire [TAGS-1:0] fbtx_perr;
         wire [METRICS_W-1:0] fbtx_metric;
