@@ -502,6 +502,25 @@ shown to fail on a scratch copy with the stage moved by one cycle.
        copy loaded one cycle late and on one with it loaded one cycle
        early. ``ctb_read_starve`` passed with both moves, because both of
        its tiles read one bank in every cycle.
+   * - B2
+     - Picks of one lane in consecutive cycles on different to-leaf banks.
+       The row read in a+1 comes back in a+2 and each lane takes it from
+       the eight banks by a one-hot copy of the read bank per 64-bit word
+       (``fbtx_bank_hot_s2``), loaded from the a+1 leaf. Loaded one cycle
+       late, the lane decodes the row of the pick before it; loaded one
+       cycle early, the row of the pick after it. Either way the changed
+       set, the metrics and the parity of another leaf's row answer the
+       pick.
+     - high
+     - The copies, one per word and lane, and one for the read pointer,
+       load at the same edge as ``fbtx_leaf_q[2]``, from the bank bits of
+       ``fbtx_leaf_q[1]``.
+     - ``fbtx_random``, ``fbtx_race`` and ``fbtx_dense`` (responses against
+       the entry model, ``a_clear_distinct``), ``top_random`` and
+       ``top_pick_refresh`` (pick responses against the model). Each
+       failed on a scratch copy with the copy loaded one cycle late (from
+       the a+2 leaf) and on one with it loaded one cycle early (from the
+       pick port's own leaf).
    * - P1
      - A changed pick accepted in cycle a clears its entry in a+4 with the
        metric that it read and the change bit clear. The parity of the
