@@ -55,9 +55,13 @@ set flop_capture    400
 set unit_wire       200
 # A flop's clock-to-Q at BC is at least 34 ps, so every unit output holds
 # for 30 ps after the clock without a hold buffer, and the receiver takes
-# exactly those 30 ps as its minimum input delay.
+# exactly those 30 ps as its minimum input delay. The receiver's run then
+# carries the hold uncertainty of the path. The sender's run checks only
+# that its outputs hold for those 30 ps, which with the 50 ps uncertainty
+# is a minimum output delay of +20 ps; at -30 ps both runs would add hold
+# buffers for the same uncertainty on one path.
 set unit_in_min     30
-set unit_out_min    -30
+set unit_out_min    20
 # A path from a unit input through gates to a unit output must keep at
 # least this much inside the unit.
 set unit_through    300

@@ -83,21 +83,27 @@ module asl_age (
 
   // ---------------------------------------------------------------- timestamp
   wire [AGE_NS_W-1:0] age_ns;
-  reg  [ASL_TS_W-1:0] age_now;
+  wire [ASL_TS_W-1:0] age_now;
 
   assign age_ns = age_time_q[ASL_NS_W-1:AGE_NS_LSB];
 
-  always @(*) begin
-    case (age_quant)
-      4'd7:    age_now = age_ns[1+:ASL_TS_W];
-      4'd8:    age_now = age_ns[2+:ASL_TS_W];
-      4'd9:    age_now = age_ns[3+:ASL_TS_W];
-      4'd10:   age_now = age_ns[4+:ASL_TS_W];
-      4'd11:   age_now = age_ns[5+:ASL_TS_W];
-      4'd12:   age_now = age_ns[6+:ASL_TS_W];
-      default: age_now = age_ns[0+:ASL_TS_W];
-    endcase
-  end
+  function [ASL_TS_W-1:0] age_stamp;
+    input [ASL_QUANT_W-1:0] quant;
+    input [AGE_NS_W-1:0] ns;
+    begin
+      case (quant)
+        4'd7:    age_stamp = ns[1+:ASL_TS_W];
+        4'd8:    age_stamp = ns[2+:ASL_TS_W];
+        4'd9:    age_stamp = ns[3+:ASL_TS_W];
+        4'd10:   age_stamp = ns[4+:ASL_TS_W];
+        4'd11:   age_stamp = ns[5+:ASL_TS_W];
+        4'd12:   age_stamp = ns[6+:ASL_TS_W];
+        default: age_stamp = ns[0+:ASL_TS_W];
+      endcase
+    end
+  endfunction
+
+  assign age_now = age_stamp(age_quant, age_ns);
 
   // ---------------------------------------------------------------- init sequencer
   // Reset leaves the start flag set, so cycle 0 is the first init start.
@@ -200,7 +206,10 @@ module asl_age (
   wire [ASL_TS_W-1:0] age_win_age;
   wire                age_window_next;
 
-  assign age_win_age = age_now - age_win_t0_q;
+  // The flush forces the flag low in its own cycle, so the age is taken
+  // from the registered quantum, which keeps the flush and the new quantum
+  // off the compare.
+  assign age_win_age = age_stamp(age_quant_q, age_ns) - age_win_t0_q;
   assign age_window_next = ~age_start & (age_done_q | (age_win_q & (age_win_age <= csr_gap)));
 
   always @(posedge clk or negedge rst_n) begin
