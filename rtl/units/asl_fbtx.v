@@ -322,10 +322,7 @@ module asl_fbtx (
           integer word_bank;
 
           (* keep *)
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) fbtx_bank_hot_s2 <= {BANKS{1'b0}};
-            else fbtx_bank_hot_s2 <= fbtx_bank_hot_s1;
-          end
+          always @(posedge clk) fbtx_bank_hot_s2 <= fbtx_bank_hot_s1;
 
           always @(*) begin
             fbtx_word = {WORD_W{1'b0}};
@@ -339,10 +336,7 @@ module asl_fbtx (
         end
 
         (* keep *)
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) fbtx_ptr_hot_s2 <= {BANKS{1'b0}};
-          else fbtx_ptr_hot_s2 <= fbtx_bank_hot_s1;
-        end
+        always @(posedge clk) fbtx_ptr_hot_s2 <= fbtx_bank_hot_s1;
 
         always @(*) begin
           fbtx_ptr = {ASL_PTR_W{1'b0}};

@@ -149,8 +149,14 @@ The port classes and their delays are given in the table below.
 | Logic on both sides | listed split (`port_splits` in `syn/constraints.sdc`, with reasons) | listed split |
 | To or from a block port | 800 | 800 |
 
-Between units the minimum input delay is 30 ps and the minimum output
-delay -30 ps, because a flop's clock-to-Q at BC is at least 34 ps. Block
+For hold, a unit output must stay stable for 30 ps after the clock, which
+a flop's clock-to-Q at BC (at least 34 ps) gives without a buffer, and its
+receivers take those 30 ps as their minimum input delay. The receiver's run
+then carries the clock uncertainty of the path, and the sender's run checks
+only the 30 ps, which with the 50 ps uncertainty is a minimum output delay
+of +20 ps. An earlier value of -30 ps made both runs add hold buffers for
+the same uncertainty on one path, so that `asl_fbrx`, whose outputs are
+almost all flops, ran out of hold buffers in clock tree synthesis. Block
 ports keep 50 ps and -50 ps. A path from a unit input through gates to a
 unit output must keep at least 300 ps inside the unit. The script stops
 without writing the file when a logic-to-logic connection is not listed,
@@ -194,15 +200,21 @@ idle machine.
 | `asl_fbtx_pick` | 6,220 | 0 | 653.5 | 6,295 | 0 | 0 | 294.9 | 0.0 | 84.1 | 1553.5 | 0.0 | 13.1 | 0.36 | 0:59 | 1.6 | met | `make pnr-fbtx_pick` |
 | `asl_ctb_queue` | 1,066 | 0 | 139.3 | 1,141 | 0 | 0 | 618.7 | 0.0 | 23.6 | 1089.4 | 0.0 | 9.0 | 0.24 | 0:22 | 1.2 | met | `make pnr-ctb_queue` |
 | `asl_ctb_tol_queue` | 994 | 0 | 126.9 | 1,053 | 0 | 0 | 758.8 | 0.0 | 25.2 | 1150.6 | 0.0 | 9.0 | 0.23 | 0:34 | 1.3 | met | `make pnr-ctb_tol_queue` |
-| `asl_ctb_decode` | 4,799 | 0 | 512.6 | 5,315 | 0 | 0 | 671.8 | 0.0 | 67.3 | 1104.1 | 0.0 | 4.2 | 0.26 | 0:37 | 1.3 | met | `make pnr-ctb_decode` |
+| `asl_ctb_decode` | 4,799 | 0 | 512.6 | 5,315 | 0 | 0 | 671.8 | 0.0 | 67.3 | 1104.1 | 0.0 | 4.2 | 0.26 | 0:04 | 1.3 | met | `make pnr-ctb_decode` |
+| `asl_ctb_arrival` | 10,692 | 0 | 1,333.4 | 10,767 | 0 | 0 | 921.4 | 0.0 | 43.1 | 1274.1 | 0.0 | 7.4 | 0.75 | 0:25 | 3.8 | met | `make pnr-ctb_arrival` |
+| `asl_ctb_tol_arrival` | 9,089 | 0 | 1,155.2 | 9,153 | 0 | 0 | 1042.7 | 0.0 | 68.7 | 1263.1 | 0.0 | 4.7 | 0.46 | 0:21 | 3.4 | met | `make pnr-ctb_tol_arrival` |
 
 `asl_hash` was laid out before the port delays of unit runs were referred
 to a register clock pin and before hold was repaired with a margin, which is
 why its BC hold slack is thin. The `asl_ctb_queue` and
 `asl_ctb_tol_queue` rows are the merge queues alone, which were the parts
-before the arrival bank module took them in, and the arrival bank parts
-have not been laid out. `asl_ctb_decode` was laid out before its
-epoch input was renamed for the t+9 row read, with the same logic. The
+before the arrival bank module took them in. The `asl_ctb_arrival` and
+`asl_ctb_tol_arrival` rows are the arrival bank parts with those queues
+inside. Like every part, they take the block's 800 ps port delays, referred
+to a register clock pin, because `syn/port_budget.tcl` holds no part ports
+until the parent has a run. `asl_ctb_decode` was laid out again with its
+renamed epoch input and gave the same figures; it has no register, so it is
+timed against a virtual clock at the block's delays. The
 `asl_fbtx_pick` run takes 400 ps input and 100 ps output delays (its first
 run, at the block's 800 ps, missed setup by 215 ps on a 31-level path from
 `pick_ptr` to `pick_end` that starts and ends at flops of `asl_fbtx`).
@@ -350,17 +362,18 @@ block's ports onto the top-level ports. OpenSTA reads the result with
 through the logic between them. The clock is ideal and the netlist is
 unplaced, so switching power counts pin capacitance only.
 
-The figures below were measured on the netlist of `make synth` of the RTL
-before this release's timing changes and tile reservation (532,231 cells),
-with the activity of that RTL, and have not been measured again.
+The figures below were measured on the netlist of `make synth` of this
+release's RTL before its last two changes (564,801 cells; the post-init
+window compare of `asl_age`, proved equal, and the reset of the pick port's
+row select copies came later), with the activity of that RTL.
 
 | T3, OpenSTA TT corner, unplaced | 10% load | 100% load | Make target |
 | --- | --- | --- | --- |
-| Total mW (internal / switching / leakage) | 460 (423 / 2.30 / 35.1) | 490 (442 / 12.3 / 35.1) | `make power` |
-| Sequential / combinational / clock mW | 14.2 / 5.00 / 0.0196 | 18.4 / 29.8 / 0.0339 | `make power` |
+| Total mW (internal / switching / leakage) | 461 (423 / 2.39 / 35.1) | 490 (442 / 12.4 / 35.1) | `make power` |
+| Sequential / combinational / clock mW | 14.4 / 5.20 / 0.0196 | 18.8 / 29.7 / 0.0339 | `make power` |
 | 272 RAM macros mW (internal / switching / leakage) | 441 (406 / 0 / 35.1) | 441 (406 / 0 / 35.1) | `make power` |
-| Register bits with activity from the RTL | 39,931 of 42,264 (94.5%) | same | `make power` |
-| Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins) | 106,581 of 1,994,227 (5.3%), the rest propagated | same | `make power` |
+| Register bits with activity from the RTL | 40,924 of 43,257 (94.6%) | same | `make power` |
+| Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins) | 107,574 of 2,132,824 (5.0%), the rest propagated | same | `make power` |
 | T3 row reads / flowlet writes per packet, selector use | 0.0500 / 0.9936 / 1.00% | 0.0500 / 0.2386 / 10.00% | `make test-top_t3_load10_full`, `make test-top_t3_full` |
 
 The 2,333 register bits without RTL activity take the activity that OpenSTA
@@ -394,11 +407,11 @@ top-level figure comes from one fixed seed.
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
 | Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 10 runs met (0 unrouted, 0 DRC), worst setup slack 294.9 ps (`asl_fbtx_pick`, WC), worst hold slack 0.8 ps (`asl_hash` and `asl_lane`, BC); `asl_flt`, `asl_chg_lane`, `asl_ctb_scrub`, `asl_dre` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist of the RTL before this release (532,231 cells, 2,275 cycles, 64 decisions, 12 minutes and 5.9 GB in Icarus) and on the `asl_csr` synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-top`, `make gate-xstart-csr`, `make gate-xstart-csr-final` |
-| Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of this release's RTL (587,785 cells): 4,175 cycles, 5,547 decisions, 726 pick responses and 48 register reads compared with the reference model in every cycle, 0 mismatches, Icarus build 52 s at 6.5 GB and run 15.6 minutes at 2.4 GB; on the netlist of the RTL before this release (532,231 cells) a copy with a tie-low cell on one decision bit (a deliberate test fault) failed at cycle 2,006 | `make gate-block` |
+| Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of this release's RTL before its last two changes (564,801 cells): 4,577 cycles, 6,968 decisions, 844 pick responses and 49 register reads (TILE_RSV and TILE_OVF among them, 31 reservation refusals) compared with the reference model in every cycle, 0 mismatches, Icarus build 80 s at 6.4 GB and run 14.8 minutes at 2.3 GB; also passed on the netlist of the RTL before the pick port's row select change (573,128 cells); earlier, on the netlist of the RTL before the tile reservation (532,231 cells), a copy with a tie-low cell on one decision bit (a deliberate test fault) failed at cycle 2,006 | `make gate-block` |
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
-| T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 460 mW and 490 mW, of which 441 mW RAM macros | `make power` |
-| Synthesis, full build, slow corner | timing met at 320 MHz | 587,785 cells, 346,686 um2; unplaced estimate WNS -0.99 ns, led by the unbuffered 968-load fan-out of the `asl_age` epoch into the from-leaf queues, which `repair_design` buffers (see the placed row) | `make synth` |
-| Placed timing, full build, slow corner | timing met at 320 MHz | netlist of this release's RTL (587,785 cells), after `repair_design` (73,695 buffers): WNS -174.7 ps, TNS -432.6 ps, 6 failing endpoints, all from the from-leaf read bank select and the `asl_fbtx` tag into to-leaf macros (see known issues); the RTL before this release's timing changes (532,231 cells) measured WNS -825.2 ps, TNS -203,800 ps over 815 endpoints | `make timing-quick` |
+| T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 461 mW and 490 mW, of which 441 mW RAM macros | `make power` |
+| Synthesis, full build, slow corner | timing met at 320 MHz | 564,801 cells, 345,484 um2 (this release's RTL before its last two changes); unplaced estimate WNS -238 ps, on unbuffered fan-out that `repair_design` buffers (see the placed row) | `make synth` |
+| Placed timing, full build, slow corner | timing met at 320 MHz | not met. Netlist of this release's RTL before its last two changes (564,801 cells), after `repair_design` (73,747 buffers): WNS -311.7 ps, TNS -994.4 ps, 4 failing endpoints, all in the loop from the flowlet unit of lane 2 through its lane and back, on about 1 ns of repeaters between the two units (see known issues). Earlier runs: 573,128 cells, WNS -162.8 ps over 20 endpoints; 587,785 cells, WNS -174.7 ps over 6; 532,231 cells, WNS -825.2 ps over 815 | `make timing-quick` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
 marking queues, and 48 remote leaves return feedback pairs in the shim of
@@ -411,25 +424,22 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
 
 - Timing at 320 MHz is not met. `make timing-quick` (stock floorplan,
   coarse global placement with the macros movable, then the flow's
-  `repair_design`, slow corner) was run on the netlist of the RTL before
-  the changes listed below (532,231 cells): after 71,135 buffers it measured WNS -825.2 ps and TNS
-  -203,800 ps over 815 endpoints. The families, by unit pair, were:
-  - APB inputs into the counter clear of `asl_csr` (595 endpoints,
-    -825 ps): the address decode of CMD.CLEAR_CNT drove about 1,200 flops;
-  - inside `asl_flt`, from the s15 forward select through the lane's class
-    logic into the s16 write registers (117 endpoints, -583 ps), and into
-    the lane's events (7 endpoints, -117 ps);
-  - the from-leaf read bank of s10 in `asl_ctb`, which selects the row of
-    each tile from eight banks, into the parity count (2 endpoints,
-    -402 ps) and into the tiles' merge registers in `asl_sel` (33
-    endpoints, -301 ps), through a buffer chain of about 55 stages;
-  - the `asl_fbtx` tag of s4 into the to-leaf clear writes of `asl_ctb`
-    (61 endpoints, -191 ps).
-  The to-leaf clear, lane-to-sweeper and from-leaf drop families of the
-  earlier runs (-2,373.8 ps on 584,975 cells and -814.8 ps on 397,133
-  cells) no longer appear. Since that netlist the RTL has changed as
-  follows, measured only as generic two-input gate levels on Yosys
-  netlists without placement:
+  `repair_design`, slow corner) has been run four times:
+
+  | Netlist | Cells | Buffers added | WNS ps | TNS ps | Failing endpoints |
+  | --- | --- | --- | --- | --- | --- |
+  | RTL before the changes listed below | 532,231 | 71,135 | -825.2 | -203,800 | 815 |
+  | with those changes | 587,785 | 73,695 | -174.7 | -432.6 | 6 |
+  | with the one-hot read bank of the from-leaf tiles and the clear parity in the pick port | 573,128 | 74,540 | -162.8 | -1,579.0 | 20 |
+  | with the one-hot row select of the pick port (this release before its last two changes) | 564,801 | 73,747 | -311.7 | -994.4 | 4 |
+
+  The families of the first run were the APB counter clear (595 endpoints,
+  -825 ps), the flowlet unit's s15 forward select through the lane class
+  into the s16 write registers (117, -583 ps) and into the lane's events
+  (7, -117 ps), the from-leaf read bank of s10 into the parity count and
+  the tile merge registers (35, -402 ps), and the `asl_fbtx` tag of s4 into
+  the to-leaf clear writes (61, -191 ps). The RTL changes since, each in
+  the design review table, are:
   - the counter clear is decoded in the APB setup cycle and held in ten
     flop copies, each driving at most 128 flops (9 to 5 levels from the
     APB inputs, largest net 1,224 to 128 loads);
@@ -454,24 +464,36 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   - `asl_fbrx` registers the version check and feedback valid bit with the
     arrival, so every output leaves a flop, and the pick entry choice of
     `asl_fbtx` forms its sums for every count before the count selects one
-    (55 to 43 levels).
-  The second `make timing-quick` run, on the netlist of this release's RTL
-  (587,785 cells, 346,686 um2), measured WNS -174.7 ps and TNS -432.6 ps
-  over 6 endpoints after `repair_design` (73,695 buffers). The families
-  left are:
-  - the from-leaf read bank of s10 into the parity count of `asl_ctb`
-    (2 endpoints, -174.7 ps);
-  - the `asl_fbtx` tag of s4 into the write data of two to-leaf macros
-    (2 endpoints, -60.3 ps);
-  - the from-leaf read bank of s10 into the tile merge registers of
-    `asl_sel` (2 endpoints, -39.8 ps).
-  The read bank select selects each tile's 512-bit row from eight banks
-  from one 3-bit register. Holding it one-hot in a register copy per
-  column, so that each copy drives one 64-bit word, passed the ctb unit
-  tests and six top-level tests on a scratch copy, but is not in this
-  release, because the block netlist test and this placed run were made on
-  the RTL without it. `make timing` (macro placement and full global
-  placement) has not been run.
+    (55 to 43 levels);
+  - the from-leaf tile rows take their row from the eight banks with a
+    one-hot copy of the read bank per column (the second run's families,
+    read bank into the parity count at -174.7 ps and into the tile merge
+    registers at -39.8 ps, are gone);
+  - the pick port forms the parity of a cleared to-leaf entry beside its
+    metric, so the table's write data carries no parity tree (the tag into
+    the to-leaf write data, -60.3 ps, is gone);
+  - each lane of the pick port takes its to-leaf row with a one-hot copy of
+    the read bank per 64-bit word (the third run's family, that select into
+    the changed set and parity registers of `asl_fbtx`, -162.8 ps over 16
+    endpoints, is gone, and the pick clear into the to-leaf queues, -3.2 ps
+    over 4 endpoints in the third run, has 125.1 ps of slack in the
+    fourth).
+  The fourth run's only family is the loop of one lane with its flowlet
+  unit: from `flt_fwd_s15` of lane 2 through the look-ahead entry view into
+  the lane's class logic and back into `flt_ahead8_sel`, `flt_ahead15_sel`,
+  `flt_fwd_s15` and `flt_wr_v_s16` (4 endpoints, -311.7 ps). About 1 ns of
+  that path is single-fan-out repeaters between the two units, because the
+  coarse placement put that lane's flowlet unit far from its lane. In the
+  third run, whose flowlet unit differs only by the shared find-first
+  module and the drain tree that carries the bank (proved equal with a
+  Yosys equivalence check), no lane or flowlet endpoint came within 150 ps
+  of failing. A floorplan that keeps each lane
+  beside its flowlet unit, or a stage between them, is not done. The two
+  changes after the fourth run's netlist are the `asl_age` window compare
+  (proved equal with a Yosys equivalence check) and the removal of the reset
+  from the pick port's one-hot copies, as on the leaf registers they copy.
+  `make timing` (macro placement and full global placement) has not been
+  run.
 - Layout is not complete. The units and parts in the layout table are
   routed and met. The others, with what was tried:
   - `asl_flt` (eight macros): at 25% utilization, hold repair after clock
@@ -558,10 +580,17 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   timestamp wrap, and runs at 16 entries. Those cases are covered by
   simulation only.
 - The block netlist has been through one top-level test in Icarus
-  (`make gate-block`, 4,175 cycles), not through the random or directed
-  tests of `make test`, because its Verilator build takes hours here and the
-  Icarus run takes 15 to 22 minutes for those cycles. The test does not reach
-  the tile reservation and does not read TILE_RSV.
+  (`make gate-block`, 4,577 cycles, with the tile reservation and TILE_RSV),
+  not through the random or directed tests of `make test`, because its
+  Verilator build takes hours here and the Icarus run takes about 15
+  minutes for those cycles. The netlist it passed on predates the last two
+  RTL changes (the `asl_age` window compare and the reset of the pick port's
+  one-hot copies).
+- Mutant M31 was drawn on the clear branch of the counter staging registers
+  in `asl_csr_stat.v`. That branch is gone (the clear now masks the load),
+  and the row's old text now stands on the reset value of `csr_flt_wr_q`,
+  where the row applies; `test-csr` still kills it. The load mask of the
+  clear has no mutant of its own.
 - In the T3 power figures the 272 RAM macros take 441 mW at both loads: the
   platform's stand-in Liberty views charge the clock pin's internal power in
   every cycle whatever the chip enable does, so the macros' enables do not show in the figure.
