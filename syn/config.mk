@@ -114,9 +114,21 @@ endif
 
 # The lane's delay lines are wide flop-to-flop chains, and at the common
 # 10 ps hold margin nearly every stage needs a buffer, more than the 20% of
-# cells that hold repair may add. At 3 ps the repair stays under that cap.
+# cells that hold repair may add. At 3 ps, with the unit outputs at a
+# minimum output delay of +20 ps, 1,250 endpoints missed hold after CTS and
+# repair stopped at its cap of 1,304 buffers with -13.1 ps (TNS -97.2 ps)
+# left, led by the block output dec_uplink[4]. The margin is therefore 1 ps.
 ifeq ($(ASL_UNIT),asl_lane)
-override export HOLD_SLACK_MARGIN = 3
+override export HOLD_SLACK_MARGIN = 1
+endif
+
+# Inputs of asl_sel such as dre_metric reach flops through one gate. At the
+# common 10 ps margin, 821 endpoints missed hold after CTS, led by
+# sel_local_q (loaded from dre_metric), and repair stopped at its cap of
+# 2,124 buffers with -12.3 ps (TNS -361.2 ps) left. The margin is therefore
+# 5 ps.
+ifeq ($(ASL_UNIT),asl_sel)
+override export HOLD_SLACK_MARGIN = 5
 endif
 
 # A unit can fix its macro placement in a file (ASL_MACROS_*) where the
