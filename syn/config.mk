@@ -117,7 +117,10 @@ endif
 # cells that hold repair may add. At 3 ps, with the unit outputs at a
 # minimum output delay of +20 ps, 1,250 endpoints missed hold after CTS and
 # repair stopped at its cap of 1,304 buffers with -13.1 ps (TNS -97.2 ps)
-# left, led by the block output dec_uplink[4]. The margin is therefore 1 ps.
+# left, led by the block output dec_uplink[4]. The margin is therefore 1 ps,
+# where repair needed 648 buffers on the same placement. The routed run
+# still misses hold at BC by up to 2.6 ps (TNS -22.4 ps) on 40 delay
+# line stages, led by u_delay_s14.
 ifeq ($(ASL_UNIT),asl_lane)
 override export HOLD_SLACK_MARGIN = 1
 endif
