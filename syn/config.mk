@@ -129,7 +129,9 @@ endif
 # common 10 ps margin, 821 endpoints missed hold after CTS, led by
 # sel_local_q (loaded from dre_metric), and repair stopped at its cap of
 # 2,124 buffers with -12.3 ps (TNS -361.2 ps) left. The margin is therefore
-# 5 ps.
+# 5 ps, where repair needed 2,083 buffers on the same placement. The routed
+# run still misses hold at BC by 3.3 ps and 0.9 ps (TNS -4.2 ps) on
+# sel_lane_s11 of the first tile, a flop-to-flop path through one gate.
 ifeq ($(ASL_UNIT),asl_sel)
 override export HOLD_SLACK_MARGIN = 5
 endif
