@@ -163,9 +163,9 @@ without writing the file when a logic-to-logic connection is not listed,
 when a listed split has no such connection, when a split adds up to less
 than 3,275 ps, or when a path through a unit has less than 300 ps. Parts
 keep the block's delays or their `ASL_PORT_DELAY_*` values until their
-parent has a run. The rows of the layout table were measured with the
-earlier 800 ps delay on every unit port and have not been run again under
-these budgets.
+parent has a run. The `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` and
+`asl_sel` rows were measured under these budgets. The `asl_csr` row and the
+parts' rows were measured with the earlier 800 ps delay on every unit port.
 
 A unit with RAM macros can fix its macro placement in a file
 (`ASL_MACROS_*` in `config.mk`). Every pin of the platform's stand-in RAMs
@@ -191,11 +191,11 @@ idle machine.
 
 | Unit | Cells | Macros | Cell area um2 | Routed nets | Unrouted | DRC | WC setup slack ps | WC TNS ps | WC hold slack ps | BC setup slack ps | BC TNS ps | BC hold slack ps | Power WC mW | Run time | Peak GB | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `asl_hash` | 13,363 | 0 | 2,011.7 | 13,899 | 0 | 0 | 1641.9 | 0.0 | 52.7 | 2011.2 | 0.0 | 0.8 | 3.87 | 1:33 | 4.5 | met | `make pnr-hash` |
-| `asl_fbrx` | 884 | 0 | 110.7 | 1,004 | 0 | 0 | 1979.2 | 0.0 | 39.6 | 2142.6 | 0.0 | 8.2 | 0.11 | 0:08 | 0.9 | met | `make pnr-fbrx` |
-| `asl_age` | 1,613 | 0 | 192.5 | 1,657 | 0 | 0 | 414.4 | 0.0 | 34.1 | 998.4 | 0.0 | 3.8 | 0.26 | 0:28 | 1.5 | met | `make pnr-age` |
-| `asl_lane` | 7,289 | 0 | 1,010.6 | 7,821 | 0 | 0 | 613.2 | 0.0 | 18.4 | 1081.7 | 0.0 | 0.8 | 1.17 | 1:21 | 2.4 | met | `make pnr-lane` |
-| `asl_sel` | 10,927 | 0 | 1,252.0 | 11,740 | 0 | 0 | 902.3 | 0.0 | 17.6 | 1214.6 | 0.0 | 2.1 | 1.45 | 1:47 | 3.7 | met | `make pnr-sel` |
+| `asl_hash` | 13,024 | 0 | 2,062.7 | 13,549 | 0 | 0 | 248.5 | 0.0 | 44.9 | 328.3 | 0.0 | 3.9 | 4.00 | 0:18 | 4.6 | met | `make pnr-hash` |
+| `asl_fbrx` | 849 | 0 | 103.6 | 968 | 0 | 0 | 253.5 | 0.0 | 33.1 | 334.3 | 0.0 | 12.4 | 0.10 | 0:02 | 1.2 | met | `make pnr-fbrx` |
+| `asl_age` | 1,631 | 0 | 201.1 | 1,675 | 0 | 0 | 63.2 | 0.0 | 41.3 | 303.7 | 0.0 | 4.3 | 0.26 | 0:03 | 1.3 | met | `make pnr-age` |
+| `asl_lane` | 6,831 | 0 | 982.6 | 7,390 | 0 | 0 | 70.8 | 0.0 | 7.9 | 291.4 | 0.0 | -2.6 | 1.18 | 0:10 | 2.4 | not met: hold -2.614 ps at BC | `make pnr-lane` |
+| `asl_sel` | 12,037 | 0 | 1,344.7 | 12,849 | 0 | 0 | 178.2 | 0.0 | 33.1 | 333.6 | 0.0 | -3.3 | 1.56 | 0:27 | 3.9 | not met: hold -3.282 ps at BC | `make pnr-sel` |
 | `asl_csr` | 16,473 | 0 | 2,015.3 | 16,876 | 0 | 0 | 1094.8 | 0.0 | 36.5 | 1706.2 | 0.0 | 3.9 | 1.65 | 2:01 | 5.2 | met | `make pnr-csr` |
 | `asl_fbtx_pick` | 6,220 | 0 | 653.5 | 6,295 | 0 | 0 | 294.9 | 0.0 | 84.1 | 1553.5 | 0.0 | 13.1 | 0.36 | 0:59 | 1.6 | met | `make pnr-fbtx_pick` |
 | `asl_ctb_queue` | 1,066 | 0 | 139.3 | 1,141 | 0 | 0 | 618.7 | 0.0 | 23.6 | 1089.4 | 0.0 | 9.0 | 0.24 | 0:22 | 1.2 | met | `make pnr-ctb_queue` |
@@ -204,9 +204,7 @@ idle machine.
 | `asl_ctb_arrival` | 10,692 | 0 | 1,333.4 | 10,767 | 0 | 0 | 921.4 | 0.0 | 43.1 | 1274.1 | 0.0 | 7.4 | 0.75 | 0:25 | 3.8 | met | `make pnr-ctb_arrival` |
 | `asl_ctb_tol_arrival` | 9,089 | 0 | 1,155.2 | 9,153 | 0 | 0 | 1042.7 | 0.0 | 68.7 | 1263.1 | 0.0 | 4.7 | 0.46 | 0:21 | 3.4 | met | `make pnr-ctb_tol_arrival` |
 
-`asl_hash` was laid out before the port delays of unit runs were referred
-to a register clock pin and before hold was repaired with a margin, which is
-why its BC hold slack is thin. The `asl_ctb_queue` and
+The `asl_hash` row was measured under the unit port budgets. The `asl_ctb_queue` and
 `asl_ctb_tol_queue` rows are the merge queues alone, which were the parts
 before the arrival bank module took them in. The `asl_ctb_arrival` and
 `asl_ctb_tol_arrival` rows are the arrival bank parts with those queues
@@ -405,7 +403,7 @@ top-level figure comes from one fixed seed.
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
-| Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 10 runs met (0 unrouted, 0 DRC), worst setup slack 294.9 ps (`asl_fbtx_pick`, WC), worst hold slack 0.8 ps (`asl_hash` and `asl_lane`, BC); `asl_flt`, `asl_chg_lane`, `asl_ctb_scrub`, `asl_dre` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
+| Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 12 runs routed with 0 unrouted nets and 0 DRC; 10 met, worst setup slack 63.2 ps (`asl_age`, WC), worst hold slack 3.9 ps (`asl_hash` and `asl_csr`, BC); `asl_lane` and `asl_sel` miss hold at BC by 2.6 ps and 3.3 ps; `asl_flt`, `asl_chg_lane`, `asl_ctb_scrub`, `asl_dre` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist of the RTL before this release (532,231 cells, 2,275 cycles, 64 decisions, 12 minutes and 5.9 GB in Icarus) and on the `asl_csr` synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-top`, `make gate-xstart-csr`, `make gate-xstart-csr-final` |
 | Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of this release's RTL before its last two changes (564,801 cells): 4,577 cycles, 6,968 decisions, 844 pick responses and 49 register reads (TILE_RSV and TILE_OVF among them, 31 reservation refusals) compared with the reference model in every cycle, 0 mismatches, Icarus build 80 s at 6.4 GB and run 14.8 minutes at 2.3 GB; also passed on the netlist of the RTL before the pick port's row select change (573,128 cells); earlier, on the netlist of the RTL before the tile reservation (532,231 cells), a copy with a tie-low cell on one decision bit (a deliberate test fault) failed at cycle 2,006 | `make gate-block` |
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
@@ -495,7 +493,10 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   `make timing` (macro placement and full global placement) has not been
   run.
 - Layout is not complete. The units and parts in the layout table are
-  routed and met. The others, with what was tried:
+  routed, and all but `asl_lane` and `asl_sel` (hold, see below) met. The
+  `asl_csr` row and the parts' rows predate the unit port budgets, and the
+  parts take no budgets until their parent has a run. The others, with what
+  was tried:
   - `asl_flt` (eight macros): at 25% utilization, hold repair after clock
     tree synthesis reached its buffer cap with hold at -143 ps on the macro
     address pins; at 50% the power grid could not fill a 1 um channel
@@ -568,13 +569,18 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   the step was run again from global routing.
 - The SDC's 50 ps clock uncertainty also applies to hold, so every
   back-to-back flop pair is about 10 ps short of hold at BC before repair.
-  The lane's wide delay lines then need about one hold buffer a bit, and at
-  the common 10 ps hold margin the repair reaches the flow's 20% buffer cap,
-  so `asl_lane` repairs to 3 ps. The first lane run (on the RTL before the
-  tile-request change) ended 0.006 ps short of hold at BC, which the report
-  showed as -0.0 and the table script took as met until it learned to treat
-  a negative zero and a negative TNS as a miss. The lane run of the current
-  RTL met hold with 0.8 ps to spare at BC.
+  The lane's wide delay lines then need about one hold buffer a bit, and the
+  flow's hold repair after clock tree synthesis may add buffers up to 20% of
+  the cells. Under the unit port budgets `asl_lane` fits that cap only at a
+  1 ps repair margin (at 3 ps repair stopped with -13.1 ps left on
+  `dec_uplink[4]`) and `asl_sel` only at 5 ps (at 10 ps it stopped with
+  -12.3 ps left on `sel_local_q`). Hold is repaired on estimated parasitics
+  and not again after detailed routing, so both routed runs miss hold at BC:
+  `asl_lane` by up to 2.6 ps (TNS -22.4 ps) on 40 flop-to-flop stages of
+  its delay lines, led by `u_delay_s14`, and `asl_sel` by 3.3 ps and 0.9 ps
+  on `sel_lane_s11` of the first tile (`make pnr-lane`, `make pnr-sel`).
+  Each has had three runs (two under the earlier -30 ps minimum output
+  delay, one under the current budget) and is not tried again the same way.
 - The flowlet-store proof assumes no init clear, no write-buffer drop, a
   timestamp that moves by at most one quantum a cycle, a constant gap and no
   timestamp wrap, and runs at 16 entries. Those cases are covered by
