@@ -512,9 +512,9 @@ shown to fail on a scratch copy with the stage moved by one cycle.
        set, the metrics and the parity of another leaf's row answer the
        pick.
      - high
-     - The copies, one per word and lane, and one for the read pointer,
-       load at the same edge as ``fbtx_leaf_q[2]``, from the bank bits of
-       ``fbtx_leaf_q[1]``.
+     - The copies, one per word and lane, load at the same edge as
+       ``fbtx_leaf_q[2]``, from the bank bits of ``fbtx_leaf_q[1]``. The
+       first copy also selects the read pointer.
      - ``fbtx_random``, ``fbtx_race`` and ``fbtx_dense`` (responses against
        the entry model, ``a_clear_distinct``), ``top_random`` and
        ``top_pick_refresh`` (pick responses against the model). Each

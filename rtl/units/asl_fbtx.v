@@ -303,7 +303,7 @@ module asl_fbtx (
         wire [BANK_W-1:0] fbtx_bank_s1 = fbtx_leaf_q[1][lane*ASL_LEAF_W+:BANK_W];
         wire [BANK_ROW_W-1:0] fbtx_row;
         reg [BANKS-1:0] fbtx_bank_hot_s1;
-        reg [BANKS-1:0] fbtx_ptr_hot_s2;
+        wire [WORDS*BANKS-1:0] fbtx_bank_hot_s2;
         reg [ASL_PTR_W-1:0] fbtx_ptr;
         integer hot_bank;
         integer row_bank;
@@ -316,32 +316,31 @@ module asl_fbtx (
 
         // The read bank selects a whole row from every bank, so it is held
         // one-hot in a copy per word to keep each copy's load to one word.
+        // The first copy also selects the read pointer.
         for (word = 0; word < WORDS; word = word + 1) begin : g_word
-          reg [BANKS-1:0] fbtx_bank_hot_s2;
+          reg [BANKS-1:0] fbtx_copy_s2;
           reg [WORD_W-1:0] fbtx_word;
           integer word_bank;
 
           (* keep *)
-          always @(posedge clk) fbtx_bank_hot_s2 <= fbtx_bank_hot_s1;
+          always @(posedge clk) fbtx_copy_s2 <= fbtx_bank_hot_s1;
 
           always @(*) begin
             fbtx_word = {WORD_W{1'b0}};
             for (word_bank = 0; word_bank < BANKS; word_bank = word_bank + 1) begin
-              fbtx_word = fbtx_word | ({WORD_W{fbtx_bank_hot_s2[word_bank]}} &
+              fbtx_word = fbtx_word | ({WORD_W{fbtx_copy_s2[word_bank]}} &
                   ctb_tl_rd_data[word_bank*BANK_ROW_W+word*WORD_W+:WORD_W]);
             end
           end
 
+          assign fbtx_bank_hot_s2[word*BANKS+:BANKS] = fbtx_copy_s2;
           assign fbtx_row[word*WORD_W+:WORD_W] = fbtx_word;
         end
-
-        (* keep *)
-        always @(posedge clk) fbtx_ptr_hot_s2 <= fbtx_bank_hot_s1;
 
         always @(*) begin
           fbtx_ptr = {ASL_PTR_W{1'b0}};
           for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin
-            fbtx_ptr = fbtx_ptr | ({ASL_PTR_W{fbtx_ptr_hot_s2[row_bank]}} &
+            fbtx_ptr = fbtx_ptr | ({ASL_PTR_W{fbtx_bank_hot_s2[row_bank]}} &
                 ctb_tl_rd_ptr[row_bank*ASL_PTR_W+:ASL_PTR_W]);
           end
         end
