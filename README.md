@@ -361,9 +361,8 @@ through the logic between them. The clock is ideal and the netlist is
 unplaced, so switching power counts pin capacitance only.
 
 The figures below were measured on the netlist of `make synth` of this
-release's RTL before its last two changes (564,801 cells; the post-init
-window compare of `asl_age`, proved equal, and the reset of the pick port's
-row select copies came later), with the activity of that RTL.
+release's RTL before its last three changes (564,801 cells; the three are
+listed under the timing known issue), with the activity of that RTL.
 
 | T3, OpenSTA TT corner, unplaced | 10% load | 100% load | Make target |
 | --- | --- | --- | --- |
@@ -405,11 +404,11 @@ top-level figure comes from one fixed seed.
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
 | Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 12 runs routed with 0 unrouted nets and 0 DRC; 10 met, worst setup slack 63.2 ps (`asl_age`, WC), worst hold slack 3.9 ps (`asl_hash` and `asl_csr`, BC); `asl_lane` and `asl_sel` miss hold at BC by 2.6 ps and 3.3 ps; `asl_flt`, `asl_chg_lane`, `asl_ctb_scrub`, `asl_dre` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist of the RTL before this release (532,231 cells, 2,275 cycles, 64 decisions, 12 minutes and 5.9 GB in Icarus) and on the `asl_csr` synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-top`, `make gate-xstart-csr`, `make gate-xstart-csr-final` |
-| Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of this release's RTL before its last two changes (564,801 cells): 4,577 cycles, 6,968 decisions, 844 pick responses and 49 register reads (TILE_RSV and TILE_OVF among them, 31 reservation refusals) compared with the reference model in every cycle, 0 mismatches, Icarus build 80 s at 6.4 GB and run 14.8 minutes at 2.3 GB; also passed on the netlist of the RTL before the pick port's row select change (573,128 cells); earlier, on the netlist of the RTL before the tile reservation (532,231 cells), a copy with a tie-low cell on one decision bit (a deliberate test fault) failed at cycle 2,006 | `make gate-block` |
+| Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of this release's RTL before its last three changes (564,801 cells): 4,577 cycles, 6,968 decisions, 844 pick responses and 49 register reads (TILE_RSV and TILE_OVF among them, 31 reservation refusals) compared with the reference model in every cycle, 0 mismatches, Icarus build 80 s at 6.4 GB and run 14.8 minutes at 2.3 GB; also passed on the netlist of the RTL before the pick port's row select change (573,128 cells); earlier, on the netlist of the RTL before the tile reservation (532,231 cells), a copy with a tie-low cell on one decision bit (a deliberate test fault) failed at cycle 2,006 | `make gate-block` |
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
 | T3 power, OpenSTA TT corner, unplaced netlist | printed at 10% and 100% load | 461 mW and 490 mW, of which 441 mW RAM macros | `make power` |
-| Synthesis, full build, slow corner | timing met at 320 MHz | 564,801 cells, 345,484 um2 (this release's RTL before its last two changes); unplaced estimate WNS -238 ps, on unbuffered fan-out that `repair_design` buffers (see the placed row) | `make synth` |
-| Placed timing, full build, slow corner | timing met at 320 MHz | not met. Netlist of this release's RTL before its last two changes (564,801 cells), after `repair_design` (73,747 buffers): WNS -311.7 ps, TNS -994.4 ps, 4 failing endpoints, all in the loop from the flowlet unit of lane 2 through its lane and back, on about 1 ns of repeaters between the two units (see known issues). Earlier runs: 573,128 cells, WNS -162.8 ps over 20 endpoints; 587,785 cells, WNS -174.7 ps over 6; 532,231 cells, WNS -825.2 ps over 815 | `make timing-quick` |
+| Synthesis, full build, slow corner | timing met at 320 MHz | 564,801 cells, 345,484 um2 (this release's RTL before its last three changes); unplaced estimate WNS -238 ps, on unbuffered fan-out that `repair_design` buffers (see the placed row) | `make synth` |
+| Placed timing, full build, slow corner | timing met at 320 MHz | not met. Netlist of this release's RTL before its last three changes (564,801 cells), after `repair_design` (73,747 buffers): WNS -311.7 ps, TNS -994.4 ps, 4 failing endpoints, all in the loop from the flowlet unit of lane 2 through its lane and back, on about 1 ns of repeaters between the two units (see known issues). Earlier runs: 573,128 cells, WNS -162.8 ps over 20 endpoints; 587,785 cells, WNS -174.7 ps over 6; 532,231 cells, WNS -825.2 ps over 815 | `make timing-quick` |
 
 In the T2 run the fabric model spreads 64 uplinks over eight spines with
 marking queues, and 48 remote leaves return feedback pairs in the shim of
@@ -429,7 +428,7 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   | RTL before the changes listed below | 532,231 | 71,135 | -825.2 | -203,800 | 815 |
   | with those changes | 587,785 | 73,695 | -174.7 | -432.6 | 6 |
   | with the one-hot read bank of the from-leaf tiles and the clear parity in the pick port | 573,128 | 74,540 | -162.8 | -1,579.0 | 20 |
-  | with the one-hot row select of the pick port (this release before its last two changes) | 564,801 | 73,747 | -311.7 | -994.4 | 4 |
+  | with the one-hot row select of the pick port (this release before its last three changes) | 564,801 | 73,747 | -311.7 | -994.4 | 4 |
 
   The families of the first run were the APB counter clear (595 endpoints,
   -825 ps), the flowlet unit's s15 forward select through the lane class
@@ -486,10 +485,12 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   module and the drain tree that carries the bank (proved equal with a
   Yosys equivalence check), no lane or flowlet endpoint came within 150 ps
   of failing. A floorplan that keeps each lane
-  beside its flowlet unit, or a stage between them, is not done. The two
+  beside its flowlet unit, or a stage between them, is not done. The three
   changes after the fourth run's netlist are the `asl_age` window compare
-  (proved equal with a Yosys equivalence check) and the removal of the reset
-  from the pick port's one-hot copies, as on the leaf registers they copy.
+  (proved equal with a Yosys equivalence check), the removal of the reset
+  from the pick port's one-hot copies, as on the leaf registers they copy,
+  and the pick port's read pointer taken through the first word's copy
+  instead of a copy of its own. None of them has been through synthesis.
   `make timing` (macro placement and full global placement) has not been
   run.
 - Layout is not complete. The units and parts in the layout table are
@@ -589,9 +590,8 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   (`make gate-block`, 4,577 cycles, with the tile reservation and TILE_RSV),
   not through the random or directed tests of `make test`, because its
   Verilator build takes hours here and the Icarus run takes about 15
-  minutes for those cycles. The netlist it passed on predates the last two
-  RTL changes (the `asl_age` window compare and the reset of the pick port's
-  one-hot copies).
+  minutes for those cycles. The netlist it passed on predates the last three
+  RTL changes (listed under the timing known issue).
 - Mutant M31 was drawn on the clear branch of the counter staging registers
   in `asl_csr_stat.v`. That branch is gone (the clear now masks the load),
   and the row's old text now stands on the reset value of `csr_flt_wr_q`,
