@@ -397,7 +397,7 @@ top-level figure comes from one fixed seed.
 | T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
 | Incast on one from-leaf bank, AGE_PERIOD 2 | SCRUB_OVR zero, every decision and counter as the reference model | met, tile 1 refused once in 6.01 cycles, for one leaf and for two leaves of one bank | `make test-top_incast_full test-top_incast_pair_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+21, first free cycle at most C+14, over 48 commits | `make test-top_commit_line_rate_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,656 lines and 587 of 588 branches (99.8%), 6 exclusions with reasons; the branch left is the else of a loop bound in `asl_ctb_queue.v` that four lanes and a four-entry queue never reach, not excluded | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,655 lines and 587 of 588 branches (99.8%), 6 exclusions with reasons; the branch left is the else of a loop bound in `asl_ctb_queue.v` that four lanes and a four-entry queue never reach, not excluded | `make coverage` |
 | Mutant table | 30 faults killed, at most 2 waived | 43 rows: 41 killed, 2 waived with reasons (one row left the table earlier because its line is gone) | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
