@@ -175,7 +175,8 @@ Bits       Field       Meaning
 
 The tracked descriptors of one lane behave as if processed one at a time in
 cycle order. Each is classified against the entry as left by every older
-tracked descriptor of the lane. Lanes never share entries.
+tracked descriptor of the lane. Lanes never share entries. A write dropped at
+a full write buffer is the only exception (section 5.10).
 
 5.3 Classification
 ------------------
@@ -205,7 +206,8 @@ the entry fresh.
 
 The outcome of each class, and the write it makes, are given in the table
 below. A no-path decision never writes. A write replaces the whole entry and
-is visible to every younger descriptor of the lane.
+is visible to every younger descriptor of the lane, unless it is dropped
+(section 5.10).
 
 =========  ===============================  =================================
 Class      Decision                         Write
@@ -291,12 +293,110 @@ start.
 
 An entry with a parity error reads as an empty entry (all fields zero), is
 counted in FLT_PERR and raises its interrupt. Only lookups that read the bank
-are counted, because a lookup served from the write buffer or from a younger
-write never sees the bank's copy. Writes wait in a per-lane write
-buffer until their bank is free. A write that finds the buffer full is
-dropped, counted in WB_DROP and raises its interrupt, even when an entry
-drains in the same cycle. Hashed traffic does not
-fill the buffer.
+(section 5.10) are counted, because a lookup served from the write buffer or
+from a newer write never sees the bank's copy.
+
+5.10 Write buffer
+-----------------
+
+Each lane writes its entries through a write buffer of 16 slots, numbered 0
+to 15, into its eight banks. A slot holds one index and the entry to be
+written there, and no two slots hold the same index. Each bank has one port,
+and a lookup takes it before the buffer, so a buffered entry waits until its
+bank is free. Every lane has its own buffer, and the rules below, which are
+exact for WB_DROP, are given for one lane. The descriptor of cycle t has the
+index H0[13:0] and the bank H0[2:0] (section 4).
+
+The steps of a tracked descriptor are given in the table below. An untracked
+descriptor reads no bank and makes no write.
+
+=========  ===================================================================
+Cycle      Step
+=========  ===================================================================
+t+3        lookup, which reads the bank unless a newer copy of the entry
+           exists (see below)
+t+16       push of the descriptor's write, when section 5.4 gives one
+t+17       earliest drain of the pushed entry, and the cycle of a drop for
+           the counter and interrupt rules of sections 9.2 and 9.3
+=========  ===================================================================
+
+Bank read. The lookup of a tracked descriptor of cycle t reads its bank in
+cycle t+3 unless one of these holds:
+
+* a tracked descriptor of the lane in cycles t-12 to t-1 has the same index;
+* the descriptor of cycle t-13 has the same index and writes;
+* a slot holds the index at the start of cycle t+3.
+
+Push. The write of the descriptor of cycle t is pushed in cycle c = t+16.
+The outcome depends only on the slots as they stand at the start of cycle c,
+as given in the table below.
+
+===================================  =========================================
+Slots at the start of cycle c        Outcome
+===================================  =========================================
+a slot holds the same index          merge: the slot takes the new entry, and
+                                     no slot is added
+no slot holds the index, and at      the write takes the free slot with the
+least one slot is free               lowest number
+no slot holds the index, and all     drop: the write is lost, counted in
+16 slots are held                    WB_DROP and raises its interrupt
+===================================  =========================================
+
+A write is dropped even when a slot drains in the same cycle, because a slot
+that drains in cycle c is free only from cycle c+1. A merge is never dropped.
+WB_DROP counts every dropped write of every lane.
+
+Drain. In every cycle at most two slots drain, one for banks 0 to 3 and one
+for banks 4 to 7. A slot is eligible in cycle
+c when all of these hold:
+
+* it is held at the start of cycle c;
+* the lane does not read the slot's bank in cycle c;
+* the push of cycle c does not merge into it;
+* the lane's clear (below) is not running in cycle c.
+
+In each half of the banks the eligible slot with the lowest number drains.
+Its entry is written to the bank at the end of cycle c, and the slot is free
+from cycle c+1. The drain order therefore follows the slot numbers and not the
+age of the entries. The sweeper uses only banks that neither a lookup nor a
+drain uses in the cycle, so it never holds back a drain.
+
+Dropped writes. A dropped write still reaches the descriptors that are in
+flight behind it. The entry that a tracked descriptor of cycle t is classified
+against is, in this order of precedence:
+
+1. the entry as left by the youngest tracked descriptor of the lane in cycles
+   t-12 to t-1 with the same index, which includes that descriptor's own
+   write whether or not it is dropped;
+2. the write of the descriptor of cycle t-13, when it has the same index and
+   writes, whether or not it is dropped;
+3. otherwise the newest write of the index that was pushed, and not dropped,
+   after the lane's last clear and before cycle t+3, or the bank's entry when
+   there is no such write.
+
+When no write is dropped, this is the order of section 5.2. After a drop, a
+descriptor that falls under rule 3 sees the entry as if the dropped write had
+never been made.
+
+Init. The clear of an init that starts in cycle F runs on every lane in
+cycles F+3 to F+2050. In those cycles a write due to be pushed is discarded
+without a count, no slot drains, and every slot is free from the next cycle.
+The writes of descriptors in cycles F-13 to F-1 are discarded in this way.
+Writes pushed in cycles F to F+2 follow the rules above and can be dropped and
+counted, and what they leave in the slots or banks is then cleared. No
+tracked lookup falls in the clear, because the last tracked descriptor before
+F looks up in cycle F+2 and the first one after the init in cycle F+2051.
+
+Not guaranteed. The slot numbering, the drain order and the depth describe
+this implementation so that WB_DROP can be modelled, and software should not
+rely on them. The cycle in which an entry reaches its bank shows only in
+FLT_WRITES, which also counts the sweeper's writes, and these are not given
+by cycle, so FLT_WRITES cannot be predicted exactly. No traffic is guaranteed
+to be free of drops. The buffer fills only when lookups keep reading the
+banks of the buffered entries for many cycles, as many flows of one bank can.
+In the unit test
+(``make test-flt_unit``) 100,000 cycles of a lookup and a write at a random
+index in every cycle held at most 4 slots and dropped no write.
 
 6 Groups and consistent hashing
 ===============================
