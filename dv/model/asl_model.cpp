@@ -108,7 +108,6 @@ Model::Model(bool cong, bool flowlet)
   counter_event_.fill(-1000);
   counter_hist_cycle_.fill(-1);
   irq_event_.fill(-1000);
-  table_init_.fill(0);
   tol_clear_all();
 }
 
@@ -194,6 +193,7 @@ ApbExpect Model::step(const CycleIn& in) {
   if (in.apb.done) expect = apb_read(in.apb);
 
   // decision pipeline, oldest stage first
+  run_wbuf();
   tile_stages(c, kFinishCycle);
   finish_descriptors(c - kFinishCycle);
   classify_descriptors(c - kTileRequestCycle);
@@ -341,16 +341,26 @@ void Model::classify_descriptors(int64_t t) {
     if (!flight.valid || flight.trace.t != t || !flight.trace.tracked) continue;
     DescTrace& trace = flight.trace;
 
-    if (table_init_[lane] != flight.init_id) {
-      std::fill(table_[lane].begin(), table_[lane].end(), Entry());
-      std::fill(flt_bad_[lane].begin(), flt_bad_[lane].end(), false);
-      table_init_[lane] = flight.init_id;
+    // entry in the order of section 5.10: an older descriptor in flight,
+    // then the write pushed in the lookup cycle, then what the lookup saw
+    const Flight* source = nullptr;
+    for (int back = 1; back <= kForwardSpan && !source; back++) {
+      const Flight& older = flight_[slot(t - back)][lane];
+      if (older.valid && older.trace.t == t - back && older.trace.tracked && older.index == flight.index)
+        source = &older;
     }
-    flight.before = table_[lane][flight.index];
-    if (flt_bad_[lane][flight.index]) {
-      flight.before = Entry();
-      count(kCntFltPerr);
-      set_irq(kIrqFltPerr);
+    const Flight& pushed = flight_[slot(t - kForwardSpan - 1)][lane];
+    if (!source && pushed.valid && pushed.trace.t == t - kForwardSpan - 1 && pushed.writes &&
+        pushed.index == flight.index)
+      source = &pushed;
+    if (source) {
+      flight.before = source->after;
+    } else {
+      flight.before = flight.looked_up;
+      if (flight.bank_bad) {
+        count(kCntFltPerr);
+        set_irq(kIrqFltPerr);
+      }
     }
     const Entry& entry = flight.before;
 
@@ -484,6 +494,7 @@ void Model::finish_descriptors(int64_t t) {
     decision.valid = true;
 
     // flowlet write
+    flight.after = flight.before;
     if (trace.tracked && decision.kind != kNoPath) {
       Entry entry = flight.before;
       bool write  = false;
@@ -506,14 +517,9 @@ void Model::finish_descriptors(int64_t t) {
         entry.inherited = decision.kind != kCong;
         write           = true;
       }
+      flight.writes = write;
+      flight.after  = write ? entry : flight.before;
       if (write) {
-        if (table_init_[lane] != flight.init_id) {
-          std::fill(table_[lane].begin(), table_[lane].end(), Entry());
-          std::fill(flt_bad_[lane].begin(), flt_bad_[lane].end(), false);
-          table_init_[lane] = flight.init_id;
-        }
-        table_[lane][flight.index]   = entry;
-        flt_bad_[lane][flight.index] = false;
         trace.wrote           = true;
         trace.wrote_inherited = trace.cls == kClassStart && entry.inherited;
       }
@@ -533,12 +539,114 @@ const DescTrace* Model::trace_of(int64_t t, int lane) const {
 
 // -------------------------------------------------------------- injected errors
 void Model::inject_flt_error(int lane, uint32_t index) {
-  if (table_init_[lane] != init_start_) {
-    std::fill(table_[lane].begin(), table_[lane].end(), Entry());
-    std::fill(flt_bad_[lane].begin(), flt_bad_[lane].end(), false);
-    table_init_[lane] = init_start_;
-  }
   flt_bad_[lane][index & (kFltEntries - 1)] = true;
+}
+
+// -------------------------------------------------------------- write buffer
+// One cycle of every lane's buffer (section 5.10): the lookup of the
+// descriptor of c-3, the push of the write of c-16 and the drains, all
+// judged on the slots as they stand at the start of the cycle.
+void Model::run_wbuf() {
+  const int64_t c = cycle_;
+
+  // drops of last cycle's pushes count in this one
+  if (wbuf_drops_due_ != 0) {
+    count(kCntWbDrop, wbuf_drops_due_);
+    set_irq(kIrqWbDrop);
+    wbuf_drops_due_ = 0;
+  }
+  if (!flowlet_) return;
+
+  const bool clearing = c >= init_start_ + kClearFirst && c <= init_start_ + kClearLast;
+  if (c == init_start_ + kClearFirst) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      std::fill(table_[lane].begin(), table_[lane].end(), Entry());
+      std::fill(flt_bad_[lane].begin(), flt_bad_[lane].end(), false);
+      wbuf_[lane].fill(WbufSlot());
+    }
+  }
+
+  for (int lane = 0; lane < kLanes; lane++) {
+    auto& slots = wbuf_[lane];
+    auto held_at = [&slots](uint32_t index) {
+      for (int i = 0; i < kWbufDepth; i++)
+        if (slots[i].held && slots[i].index == index) return i;
+      return -1;
+    };
+
+    // lookup
+    int read_bank     = -1;
+    const int64_t t   = c - kLookupCycle;
+    Flight& look      = flight_[slot(t)][lane];
+    if (t >= 0 && look.valid && look.trace.t == t && look.trace.tracked) {
+      bool forwarded = false;
+      for (int back = 1; back <= kForwardSpan; back++) {
+        const Flight& older = flight_[slot(t - back)][lane];
+        if (older.valid && older.trace.t == t - back && older.trace.tracked && older.index == look.index)
+          forwarded = true;
+      }
+      const Flight& pushed = flight_[slot(t - kForwardSpan - 1)][lane];
+      if (pushed.valid && pushed.trace.t == t - kForwardSpan - 1 && pushed.writes && pushed.index == look.index)
+        forwarded = true;
+      int held = held_at(look.index);
+      if (held >= 0) {
+        look.looked_up = slots[held].entry;
+      } else if (!forwarded) {
+        look.bank_read = true;
+        look.bank_bad  = flt_bad_[lane][look.index];
+        look.looked_up = look.bank_bad ? Entry() : table_[lane][look.index];
+        read_bank      = static_cast<int>(look.index & 7);
+      }
+    }
+
+    // push
+    int merge = -1, take = -1;
+    const int64_t w = c - kPushCycle;
+    Flight& done    = flight_[slot(w)][lane];
+    bool push       = w >= 0 && done.valid && done.trace.t == w && done.writes && !clearing;
+    if (push) {
+      merge = held_at(done.index);
+      for (int i = 0; i < kWbufDepth && merge < 0 && take < 0; i++)
+        if (!slots[i].held) take = i;
+      if (merge < 0 && take < 0) {
+        push = false;
+        wbuf_drops_due_++;
+        dropped_.push_back({w, lane});
+        if (dropped_.size() > 65536) dropped_.pop_front();
+      }
+    }
+
+    // drains, one for banks 0 to 3 and one for banks 4 to 7
+    int drains = 0;
+    for (int half = 0; half < 2 && !clearing; half++) {
+      for (int i = 0; i < kWbufDepth; i++) {
+        WbufSlot& one = slots[i];
+        int bank      = static_cast<int>(one.index & 7);
+        if (!one.held || bank / 4 != half || bank == read_bank || i == merge) continue;
+        table_[lane][one.index]   = one.entry;
+        flt_bad_[lane][one.index] = false;
+        one.held                  = false;
+        drains++;
+        break;
+      }
+    }
+    if (drains == 2) wbuf_double_[lane]++;
+
+    if (push && merge >= 0) wbuf_merges_[lane]++;
+    if (push && merge >= 0) slots[merge].entry = done.after;
+    if (push && take >= 0) slots[take] = WbufSlot{true, done.index, done.after};
+    wbuf_most_[lane] = std::max(wbuf_most_[lane], wbuf_held(lane));
+  }
+}
+
+int Model::wbuf_held(int lane) const {
+  int held = 0;
+  for (const WbufSlot& one : wbuf_[lane]) held += one.held ? 1 : 0;
+  return held;
+}
+
+bool Model::write_dropped(int64_t t, int lane) const {
+  return std::binary_search(dropped_.begin(), dropped_.end(), std::make_pair(t, lane));
 }
 
 void Model::inject_ctb_error(int copy, uint16_t leaf, int uplink) {

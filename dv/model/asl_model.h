@@ -32,6 +32,16 @@ constexpr int kCountSeen    = 4;   // an event is seen by reads set up this many
 constexpr int kMemberMacros = 8;
 constexpr int kTileRsvRun   = 5;   // K, cycles in a row of both tiles on one bank
 
+// -------------------------------------------------------------- flowlet write buffer
+// cycles after t of the store steps, and the init clear from F (section 5.10)
+constexpr int kWbufDepth     = 16;
+constexpr int kLookupCycle   = 3;
+constexpr int kPushCycle     = 16;
+constexpr int kForwardSpan   = 12;  // older descriptors whose result a lookup takes
+constexpr int kClearFirst    = 3;
+constexpr int kClearLast     = 2050;
+static_assert(kPushCycle == kLookupCycle + kForwardSpan + 1, "write buffer stages out of order");
+
 // -------------------------------------------------------------- tile stages
 // cycles after t of the tile steps
 constexpr int kTileRequestCycle = 8;
@@ -337,6 +347,14 @@ class Model {
   // The pointer has no parity, so a flipped pointer is simply a new value.
   void inject_tol_pointer(uint16_t leaf, uint8_t value);
 
+  // write buffer (section 5.10): whether the write of the descriptor of
+  // cycle t was dropped, for the last few thousand pushes
+  bool     write_dropped(int64_t t, int lane) const;
+  int      wbuf_held(int lane) const;
+  int      wbuf_most(int lane) const { return wbuf_most_[lane]; }
+  uint64_t wbuf_merges(int lane) const { return wbuf_merges_[lane]; }
+  uint64_t wbuf_double_drains(int lane) const { return wbuf_double_[lane]; }
+
   // hash-path helper shared with the checkers
   static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
 
@@ -357,8 +375,19 @@ class Model {
     bool      cong_en = false;
     int64_t   init_id = 0;
     Entry     before;
+    Entry     after;          // entry as left by this descriptor
+    bool      writes = false;
+    bool      bank_read = false;
+    bool      bank_bad  = false;
+    Entry     looked_up;      // buffer slot or bank entry seen at t+3
     std::array<uint8_t, kUplinks> remote{};
     DescTrace trace;
+  };
+
+  struct WbufSlot {
+    bool     held  = false;
+    uint32_t index = 0;
+    Entry    entry;
   };
 
   struct CtbEntry {
@@ -388,6 +417,7 @@ class Model {
   static int slot(int64_t c) { return static_cast<int>(((c % kRing) + kRing) % kRing); }
 
   // cycle stages
+  void run_wbuf();
   void finish_descriptors(int64_t t);
   void classify_descriptors(int64_t t);
   void grant_descriptors(int64_t t);
@@ -470,10 +500,15 @@ class Model {
   int64_t last_commit_ = -100000;
   bool commit_idle_seen_ = true;
 
-  // flowlet tables
+  // flowlet banks and write buffers
   std::vector<std::vector<Entry>> table_;
-  std::array<int64_t, kLanes> table_init_{};
   std::vector<std::vector<bool>> flt_bad_;
+  std::array<std::array<WbufSlot, kWbufDepth>, kLanes> wbuf_{};
+  std::array<int, kLanes> wbuf_most_{};
+  std::array<uint64_t, kLanes> wbuf_merges_{};
+  std::array<uint64_t, kLanes> wbuf_double_{};  // cycles with a drain in each half
+  uint32_t wbuf_drops_due_ = 0;                  // counted in the next cycle
+  std::deque<std::pair<int64_t, int>> dropped_;  // descriptor cycle and lane
 
   // selection
   int rotate_ = 0;

@@ -18,6 +18,7 @@
 #include "tb_review.h"
 #include "tb_pick.h"
 #include "tb_tile.h"
+#include "tb_wbuf.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -95,6 +96,8 @@ int main(int argc, char** argv) {
       {"incast", tb::test_incast},
       {"incast_pair", tb::test_incast_pair},
       {"commit_line_rate", tb::test_commit_line_rate},
+      {"wbuf_drop", tb::test_wbuf_drop},
+      {"wbuf_drop_cong", tb::test_wbuf_drop_cong},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
