@@ -33,6 +33,17 @@ descriptors of each lane one at a time in cycle order. Freshness uses true,
 unwrapped time in quanta, which equals the wrapped comparison as long as the
 sweeper keeps its visit interval.
 
+Each lane's write buffer is modelled slot by slot as section 5.10 of the
+specification gives it: the lookup in cycle t+3, the push in t+16 with its
+merge, slot choice or drop, the two drains a cycle in slot order, and the
+clear of an init. A descriptor takes its entry from an older descriptor in
+flight, from the write pushed in its lookup cycle, or from what its lookup
+found in a slot or the bank, in that order. A dropped write therefore never
+reaches the later lookups of its entry, and WB_DROP and its interrupt bit are
+predicted exactly, with the drop counted in cycle t+17. FLT_PERR counts only
+lookups that read the bank. The drain cycles are not checked against the
+design, because they show only in FLT_WRITES.
+
 1.2 Checks
 ----------
 
@@ -399,6 +410,42 @@ incast                 full                 at AGE_PERIOD 2, all four lanes send
 incast_pair            full                 incast with two leaves of bank 3, taken
                                             in turn by the lanes, each fed its own
                                             metric pattern
+wbuf_drop              full, hash_flowlet   with CONG_EN clear and gap 2000, new
+                                            flows on one bank of a lane in every
+                                            cycle keep the lane's lookups on that
+                                            bank and fill its write buffer. Eight
+                                            phases: 1,500 cycles of new flows on
+                                            every bank of all lanes; bursts of 15
+                                            to 53 on one lane, then each flow once
+                                            more; random bursts with idle cycles and
+                                            other banks between; all four lanes at
+                                            once; a second write to an entry still
+                                            in a slot (a partner flow's collision
+                                            or a hit) so that it merges; 3,000
+                                            cycles of a random mix on a hot bank per
+                                            lane; a flush with two lanes full; and
+                                            a burst after that init. Every decision
+                                            is checked by the model, so a flow whose
+                                            write was dropped must start again. The
+                                            drops of the single-lane bursts and of
+                                            the flush (the pushes of F to F+2, none
+                                            later) must equal counts worked out from
+                                            the rules of section 5.10 without the
+                                            model, and WB_DROP read four cycles
+                                            after the last drop of the flush must
+                                            show it. After each phase WB_DROP must
+                                            equal the model, the WB_DROP bit of
+                                            IRQ_STATUS must be set exactly when the
+                                            phase dropped a write, ``irq`` must stay
+                                            low up to the cycle after the first
+                                            drop, rise after it and follow each
+                                            read in the next cycle, and must be low
+                                            two cycles after the W1C
+wbuf_drop_cong         full                 wbuf_drop with CONG_EN set, so that a
+                                            flow that starts again after a dropped
+                                            write can take another uplink within its
+                                            gap, which the reorder check reports
+                                            (section 5)
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with
@@ -418,12 +465,13 @@ commit_line_rate       full                 48 commits, mostly of a third group 
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
-``tb_bound.cpp``, ``tb_incast.cpp`` or ``tb_cover.cpp``),
+``tb_bound.cpp``, ``tb_incast.cpp``, ``tb_wbuf.cpp`` or ``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
 ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk``, ``tb_review.mk``,
-``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk``, ``tb_wbuf.mk`` or
+``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
 2.2 Unit tests
@@ -642,6 +690,8 @@ picks after reset              a read before cycle 8 sees the power-up
                                interrupt bit are not compared
 init in the hash-only build    seeds are loaded at every init as in the other
                                builds
+FLT_PERR                       counted in cycle t+8 for a lookup that read a
+                               bad entry from its bank in cycle t+3
 =============================  ================================================
 
 5 Not yet covered
@@ -662,9 +712,14 @@ The items below are not modelled or not tested at the top level.
   of a commit for COMMIT_WAIT but does not yet predict busy from it. The
   commit_elephant and commit_line_rate tests check the busy time of section
   6.2 of the specification for their own traffic.
-* WB_DROP has no top-level test, because the model does not predict the
-  timing of the write buffer. It is only checked to stay zero, and the
-  flowlet-store proof assumes that no drop occurs.
+* WB_DROP is compared exactly in every top-level test, and wbuf_drop fills
+  the write buffers on purpose. The flowlet-store proof still assumes that no
+  drop occurs, so the drop is covered by simulation only.
+* The reorder check of section 1.2 does not excuse a flow that starts again
+  after its entry's write was dropped. With congestion choice on, such a flow
+  can take another uplink within its gap, which section 5.10 of the
+  specification allows and section 5.5 does not list. wbuf_drop_cong fails on
+  this alone and is listed in ``dv/known_failures.txt``.
 * The remote leaves of the fabric model keep a metric for each uplink, pick
   feedback from it, and keep the feedback pairs of the block's responses,
   from which they choose their uplinks toward the block. They run only this

@@ -81,12 +81,12 @@ struct FlowInfo {
 };
 
 struct Figures {
-  int packets   = 0;
-  int drops     = 0;
-  int restarts  = 0;  // starts of a flow whose previous write was dropped
-  int after_drop = 0;
-  int moved      = 0;  // of those, packets on another uplink than the flow's last
-  uint64_t merges = 0;
+  int      packets    = 0;
+  int      drops      = 0;
+  int      after_drop = 0;  // packets of a flow whose previous write was dropped
+  int      restarts   = 0;  // of those, starts
+  int      moved      = 0;  // of those, on another uplink than the flow's last
+  uint64_t merges     = 0;
 };
 
 class WbufBench {
@@ -106,8 +106,8 @@ class WbufBench {
   int new_flow(int lane, int bank) {
     const uint32_t seed = env.model().active_seed(0);
     for (int i = 0; i < (1 << 22); i++) {
-      Key key       = env.random_key();
-      uint32_t h0   = asl::hash_h0(seed, key);
+      Key key        = env.random_key();
+      uint32_t h0    = asl::hash_h0(seed, key);
       uint32_t index = h0 & 0x3FFF;
       if (static_cast<int>(h0 & 7) != bank || used[lane].count(index)) continue;
       used[lane].insert(index);
@@ -120,8 +120,8 @@ class WbufBench {
 
   // another flow on the owner's entry with a different tag
   int partner_flow(int owner) {
-    const uint32_t seed   = env.model().active_seed(0);
-    const FlowInfo& first = flows[owner];
+    const uint32_t seed = env.model().active_seed(0);
+    const FlowInfo first = flows[owner];
     for (int i = 0; i < (1 << 24); i++) {
       Key key     = env.random_key();
       uint32_t h0 = asl::hash_h0(seed, key);
@@ -142,8 +142,6 @@ class WbufBench {
       env.fail("two packets planned on lane " + std::to_string(lane) + " in cycle " + std::to_string(c));
     last_planned_ = std::max(last_planned_, c);
   }
-
-  bool free(int64_t c, int lane) const { return plan_.count({c, lane}) == 0; }
 
   // one new flow of the bank in every cycle from c
   std::vector<int> burst(int lane, int bank, int64_t c, int length) {
@@ -231,10 +229,9 @@ class WbufBench {
   }
 
   // Ends a phase: drop count and interrupt against the model, then a W1C of
-  // the bit with the pin followed through it.
-  // A phase planned from the rules alone gives its drop count; the others
-  // give -1 and need at least one drop when want_drops is set.
-  void close_phase(const std::string& name, bool want_drops, int planned = -1) {
+  // the bit with the pin followed through it. A phase worked out from the
+  // rules alone gives its drop count in planned.
+  Figures close_phase(const std::string& name, bool want_drops, int planned = -1) {
     settle();
     phase.drops = static_cast<int>(env.model().counter(asl::kCntWbDrop)) - phase_start_;
     if (want_drops && phase.drops == 0) env.fail(name + ": the model predicts no drop, so the plan missed its case");
@@ -278,7 +275,9 @@ class WbufBench {
         rise = c;
         break;
       }
-    if (first >= 0 && rise < 0) env.fail(name + ": irq did not rise after the drop in cycle " + std::to_string(first));
+    if (first >= 0 && rise != first + 2)
+      env.fail(name + ": irq rose in cycle " + std::to_string(rise) + " after the first drop in cycle " +
+               std::to_string(first) + ", expected two cycles later (sections 9.3 and 5.10)");
 
     env.apb_write(reg::kIrqStatus, kBitWbDrop);
     const int64_t w = env.cycle() - 1;
@@ -297,19 +296,19 @@ class WbufBench {
            static_cast<long long>(first >= 0 && rise >= 0 ? rise - first : -1), phase.after_drop, phase.restarts,
            phase.moved);
     total.merges = merges;
-    last_merges_ = phase.merges;
     total.moved += phase.moved;
     total.packets += phase.packets;
     total.drops += phase.drops;
     total.restarts += phase.restarts;
     total.after_drop += phase.after_drop;
+    Figures done = phase;
     phase        = Figures();
     phase_start_ = static_cast<int>(env.model().counter(asl::kCntWbDrop));
+    return done;
   }
 
   void open_phase() { phase_start_ = static_cast<int>(env.model().counter(asl::kCntWbDrop)); }
   int phase_base() const { return phase_start_; }
-  uint64_t phase_merges_last() const { return last_merges_; }
 
   int64_t next_cycle() const { return std::max(env.cycle(), last_planned_) + 8; }
 
@@ -322,7 +321,6 @@ class WbufBench {
   int64_t checked_upto_ = 0;
   uint32_t last_count_  = 0;
   int phase_start_      = 0;
-  uint64_t last_merges_ = 0;
 };
 
 }  // namespace
@@ -406,7 +404,9 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
     bench.close_phase("gaps", true);
   }
 
-  // every lane at once, two lanes on one bank number and one lane on two banks
+  // Every lane at once, two lanes on one bank number and one lane on two
+  // banks in turn. The lane on two banks drains in every cycle the slot
+  // pushed two cycles before, so it never fills.
   {
     const int bank = static_cast<int>(env.rand_below(kBanks));
     std::array<std::vector<int>, kLanes> made;
@@ -422,7 +422,7 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
     c += length + 30;
     for (int i = 0; i < length; i++)
       for (int lane = 0; lane < kLanes; lane++) bench.send(c + 2 * i, made[lane][static_cast<size_t>(i)]);
-    bench.close_phase("lanes", true);
+    bench.close_phase("lanes", true, 3 * burst_drops(length));
   }
 
   // two writes to one entry while the first still waits: collisions of a
@@ -441,8 +441,7 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
       }
       c = after + depth + 30 + static_cast<int64_t>(env.rand_below(20));
     }
-    bench.close_phase("same entry", true);
-    if (bench.total.merges == 0 || bench.phase_merges_last() == 0) env.fail("same entry: no write merged into a waiting slot");
+    if (bench.close_phase("same entry", true).merges == 0) env.fail("same entry: no write merged into a waiting slot");
   }
 
   // random mix on a hot bank per lane that moves every 200 cycles
