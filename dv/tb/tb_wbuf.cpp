@@ -176,8 +176,9 @@ class WbufBench {
     env.on_decision = [this](Env& e, int lane, const asl::DescTrace& trace, uint8_t uplink, uint8_t) {
       auto it = plan_.find({trace.t, lane});
       if (it == plan_.end()) return;
-      decided_.insert(it->first);
-      const int flow = it->second;
+      decided_[it->first] = trace.cls;
+      if (trace.wrote) wrote_.insert(it->first);
+      const int flow      = it->second;
       auto last      = last_t_.find(flow);
       if (last != last_t_.end() && e.model().write_dropped(last->second, lane)) {
         phase.after_drop++;
@@ -310,11 +311,19 @@ class WbufBench {
   void open_phase() { phase_start_ = static_cast<int>(env.model().counter(asl::kCntWbDrop)); }
   int phase_base() const { return phase_start_; }
 
+  int class_of(int64_t t, int lane) const {
+    auto it = decided_.find({t, lane});
+    return it == decided_.end() ? -1 : it->second;
+  }
+
+  bool wrote(int64_t t, int lane) const { return wrote_.count({t, lane}) != 0; }
+
   int64_t next_cycle() const { return std::max(env.cycle(), last_planned_) + 8; }
 
  private:
   std::map<std::pair<int64_t, int>, int> plan_;
-  std::set<std::pair<int64_t, int>> decided_;
+  std::map<std::pair<int64_t, int>, uint8_t> decided_;  // class of each decision
+  std::set<std::pair<int64_t, int>> wrote_;
   std::map<int, int64_t> last_t_;
   std::map<int, uint8_t> last_uplink_;
   int64_t last_planned_ = 0;
@@ -442,6 +451,56 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
       c = after + depth + 30 + static_cast<int64_t>(env.rand_below(20));
     }
     if (bench.close_phase("same entry", true).merges == 0) env.fail("same entry: no write merged into a waiting slot");
+  }
+
+  // A dropped write still reaches the packets in flight behind it (rules 1
+  // and 2 of section 5.10), and the flow's next packet after them starts
+  // again. A repeat 12 cycles behind leaves the bank free in the cycle that
+  // frees a slot for the original's own push, so that distance is left out.
+  {
+    const int lane   = static_cast<int>(env.rand_below(kLanes));
+    const int bank   = static_cast<int>(env.rand_below(kBanks));
+    const int length = 48;
+    const int origin = 30;
+    struct Repeat {
+      int distance;
+      int64_t first, repeat, again;
+    };
+    std::vector<Repeat> repeats;
+    int restarted = 0;
+    int64_t c = bench.next_cycle();
+    for (int distance : {1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 13}) {
+      int kept = -1;
+      for (int i = 0; i < length; i++) {
+        if (i == origin + distance) {
+          bench.send(c + i, kept);
+          continue;
+        }
+        int flow = bench.new_flow(lane, bank);
+        if (i == origin) kept = flow;
+        bench.send(c + i, flow);
+      }
+      bench.send(c + length + 20, kept);
+      repeats.push_back({distance, c + origin, c + origin + distance, c + length + 20});
+      c += length + 60;
+    }
+    bench.close_phase("in flight", true);
+    for (const Repeat& one : repeats) {
+      std::string what = "in flight, distance " + std::to_string(one.distance) + ": ";
+      if (!env.model().write_dropped(one.first, lane)) env.fail(what + "the plan did not drop the first write");
+      if (bench.class_of(one.repeat, lane) != asl::kClassHit)
+        env.fail(what + "the packet behind the dropped write was not a hit");
+      // A hit in a new quantum writes again, and that write may survive.
+      const bool lost  = !bench.wrote(one.repeat, lane) || env.model().write_dropped(one.repeat, lane);
+      const int expect = lost ? asl::kClassStart : asl::kClassHit;
+      if (bench.class_of(one.again, lane) != expect)
+        env.fail(what + "the flow's next packet was class " + std::to_string(bench.class_of(one.again, lane)) +
+                 ", expected " + std::to_string(expect));
+      if (lost) restarted++;
+    }
+    printf("in flight: %d of %zu flows started again after the packet behind their dropped write\n", restarted,
+           repeats.size());
+    if (restarted == 0) env.fail("in flight: no flow started again after a forwarded dropped write");
   }
 
   // random mix on a hot bank per lane that moves every 200 cycles
