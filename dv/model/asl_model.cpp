@@ -269,7 +269,6 @@ void Model::accept_descriptors(const CycleIn& in) {
     if (!desc.valid) continue;
     flight.valid   = true;
     flight.cong_en = cong_ && (ctrl_ & 1);
-    flight.init_id = init_start_;
     DescTrace& trace = flight.trace;
     trace.t       = c;
     trace.lane    = lane;

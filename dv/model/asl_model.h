@@ -348,7 +348,7 @@ class Model {
   void inject_tol_pointer(uint16_t leaf, uint8_t value);
 
   // write buffer (section 5.10): whether the write of the descriptor of
-  // cycle t was dropped, for the last few thousand pushes
+  // cycle t was dropped, over the last 65,536 drops
   bool     write_dropped(int64_t t, int lane) const;
   int      wbuf_held(int lane) const;
   int      wbuf_most(int lane) const { return wbuf_most_[lane]; }
@@ -373,13 +373,12 @@ class Model {
     uint32_t  index = 0;
     uint32_t  tag   = 0;
     bool      cong_en = false;
-    int64_t   init_id = 0;
     Entry     before;
-    Entry     after;          // entry as left by this descriptor
-    bool      writes = false;
+    Entry     after;              // entry as left by this descriptor
+    bool      writes    = false;
     bool      bank_read = false;
     bool      bank_bad  = false;
-    Entry     looked_up;      // buffer slot or bank entry seen at t+3
+    Entry     looked_up;          // slot or bank entry seen in cycle t+3
     std::array<uint8_t, kUplinks> remote{};
     DescTrace trace;
   };

@@ -223,9 +223,11 @@ class WbufBench {
       env.fail(what + ": no model history of WB_DROP around cycle " + std::to_string(s));
       return value;
     }
-    if (value < due || value > latest)
+    if (value < due || value > latest) {
+      std::string range = due == latest ? std::to_string(due) : std::to_string(due) + " to " + std::to_string(latest);
       env.fail(what + ": WB_DROP read set up in cycle " + std::to_string(s) + " is " + std::to_string(value) +
-               ", model " + (due == latest ? std::to_string(due) : std::to_string(due) + " to " + std::to_string(latest)));
+               ", model " + range);
+    }
     return value;
   }
 
@@ -406,8 +408,11 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
       c += length;
       int idle = static_cast<int>(env.rand_below(5));
       for (int i = 0; i < idle; i++, c++) {
-        if (env.chance(0.5)) bench.send(c, bench.new_flow(lane, (bank + 1 + static_cast<int>(env.rand_below(7))) % kBanks));
-        else if (!made.empty() && env.chance(0.5)) bench.send(c, made[env.rand_below(static_cast<uint32_t>(made.size()))]);
+        const int other = (bank + 1 + static_cast<int>(env.rand_below(7))) % kBanks;
+        if (env.chance(0.5))
+          bench.send(c, bench.new_flow(lane, other));
+        else if (env.chance(0.5))
+          bench.send(c, made[env.rand_below(static_cast<uint32_t>(made.size()))]);
       }
     }
     bench.close_phase("gaps", true);
@@ -450,7 +455,8 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
       }
       c = after + depth + 30 + static_cast<int64_t>(env.rand_below(20));
     }
-    if (bench.close_phase("same entry", true).merges == 0) env.fail("same entry: no write merged into a waiting slot");
+    if (bench.close_phase("same entry", true).merges == 0)
+      env.fail("same entry: no write merged into a waiting slot");
   }
 
   // A dropped write still reaches the packets in flight behind it (rules 1
@@ -514,7 +520,8 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
         uint32_t roll = env.rand_below(100);
         int flow      = -1;
         if (roll < 45) flow = bench.new_flow(lane, hot[lane]);
-        else if (roll < 65 && !made[lane].empty()) flow = made[lane][env.rand_below(static_cast<uint32_t>(made[lane].size()))];
+        else if (roll < 65 && !made[lane].empty())
+          flow = made[lane][env.rand_below(static_cast<uint32_t>(made[lane].size()))];
         else if (roll < 80) flow = bench.new_flow(lane, static_cast<int>(env.rand_below(kBanks)));
         if (flow < 0) continue;
         if (made[lane].size() < 400) made[lane].push_back(flow);
