@@ -413,7 +413,7 @@ incast_pair            full                 incast with two leaves of bank 3, ta
 wbuf_drop              full, hash_flowlet   with CONG_EN clear and gap 2000, new
                                             flows on one bank of a lane in every
                                             cycle keep the lane's lookups on that
-                                            bank and fill its write buffer. Eight
+                                            bank and fill its write buffer. Nine
                                             phases: 1,500 cycles of new flows on
                                             every bank of all lanes; bursts of 15
                                             to 53 on one lane, then each flow once
@@ -421,26 +421,31 @@ wbuf_drop              full, hash_flowlet   with CONG_EN clear and gap 2000, new
                                             other banks between; all four lanes at
                                             once; a second write to an entry still
                                             in a slot (a partner flow's collision
-                                            or a hit) so that it merges; 3,000
-                                            cycles of a random mix on a hot bank per
-                                            lane; a flush with two lanes full; and
-                                            a burst after that init. Every decision
-                                            is checked by the model, so a flow whose
-                                            write was dropped must start again. The
-                                            drops of the single-lane bursts and of
-                                            the flush (the pushes of F to F+2, none
-                                            later) must equal counts worked out from
-                                            the rules of section 5.10 without the
-                                            model, and WB_DROP read four cycles
-                                            after the last drop of the flush must
-                                            show it. After each phase WB_DROP must
-                                            equal the model, the WB_DROP bit of
-                                            IRQ_STATUS must be set exactly when the
-                                            phase dropped a write, ``irq`` must stay
-                                            low up to the cycle after the first
-                                            drop, rise after it and follow each
-                                            read in the next cycle, and must be low
-                                            two cycles after the W1C
+                                            or a hit) so that it merges; a packet 1
+                                            to 11 or 13 cycles behind a dropped
+                                            write, which must hit, and the flow's
+                                            next packet, which must start unless
+                                            the hit wrote; 3,000 cycles of a random
+                                            mix on a hot bank per lane; a flush
+                                            with two lanes full; and a burst after
+                                            that init. Every decision is checked by
+                                            the model, so a flow whose write was
+                                            dropped must start again. The drops of
+                                            the single-lane bursts, of the four
+                                            lanes and of the flush (the pushes of F
+                                            to F+2, none later) must equal counts
+                                            worked out from the rules of section
+                                            5.10 without the model, and WB_DROP
+                                            read four cycles after the last drop of
+                                            the flush must show it. After each
+                                            phase WB_DROP must equal the model, the
+                                            WB_DROP bit of IRQ_STATUS must be set
+                                            exactly when the phase dropped a write,
+                                            and ``irq`` must stay low up to the
+                                            cycle after the first drop, be high two
+                                            cycles after it, follow each read in the
+                                            next cycle and be low two cycles after
+                                            the W1C
 wbuf_drop_cong         full                 wbuf_drop with CONG_EN set, so that a
                                             flow that starts again after a dropped
                                             write can take another uplink within its
