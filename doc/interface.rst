@@ -240,8 +240,10 @@ STATUS.INIT_BUSY is set in cycles F to F+2047. A flush command while it is set
 is refused. The group tables are not touched by a flush. The member shadow is
 cleared after reset only.
 
-A flush, a commit and a parity error in the flow's entry are the only events
-that may move a flow to another path inside its gap while its path stays up.
+A flush, a commit, a parity error in the flow's entry and a dropped write of
+the flow (section 5.10) are the only events that may move a flow to another
+path inside its gap while its path stays up. After a dropped write, the first
+packet of the flow that looks up its entry after the drop is started afresh.
 Raising the gap adds one more case: a flow whose last packet came before the
 raise and more than the old gap before its next one is started afresh.
 

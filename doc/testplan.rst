@@ -61,9 +61,11 @@ snapshot               no decision names an uplink that was down, or
 reorder                two packets of one flow less than the gap apart take
                        one path unless that path went down, a flush or a
                        commit of the group came between, the first was a
-                       remap and some status changed, or the gap was raised
+                       remap and some status changed, the gap was raised
                        between them when the idle time had already reached
-                       the old gap (specification section 5.5). The gap is
+                       the old gap, or the later packet is the first to look
+                       up after a dropped write of the flow (specification
+                       sections 5.5 and 5.10). The gap is
                        counted in the quantum in force in the cycle of the
                        later descriptor
 member loss            a flow on its live slot member keeps it while it
@@ -449,8 +451,9 @@ wbuf_drop              full, hash_flowlet   with CONG_EN clear and gap 2000, new
 wbuf_drop_cong         full                 wbuf_drop with CONG_EN set, so that a
                                             flow that starts again after a dropped
                                             write can take another uplink within its
-                                            gap, which the reorder check reports
-                                            (section 5)
+                                            gap, which the reorder check excuses
+                                            only for the first packet that looks up
+                                            after the drop
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with
@@ -720,11 +723,6 @@ The items below are not modelled or not tested at the top level.
 * WB_DROP is compared exactly in every top-level test, and wbuf_drop fills
   the write buffers on purpose. The flowlet-store proof still assumes that no
   drop occurs, so the drop is covered by simulation only.
-* The reorder check of section 1.2 does not excuse a flow that starts again
-  after its entry's write was dropped. With congestion choice on, such a flow
-  can take another uplink within its gap, which section 5.10 of the
-  specification allows and section 5.5 does not list. wbuf_drop_cong fails on
-  this alone and is listed in ``dv/known_failures.txt``.
 * The remote leaves of the fabric model keep a metric for each uplink, pick
   feedback from it, and keep the feedback pairs of the block's responses,
   from which they choose their uplinks toward the block. They run only this
