@@ -43,7 +43,7 @@ depth 12
 smtbmc boolector
 
 [script]
-read_slang -I . asl_ram_rf.v asl_ctb_queue.v asl_ctb_arrival.v asl_ctb_drop.v asl_ctb_tol.v asl_fbtx_pick.v asl_fbtx.v asl_pick_formal.sv --top asl_pick_formal
+read_slang -I . asl_ram_rf.v asl_onehot_mux.v asl_ctb_queue.v asl_ctb_arrival.v asl_ctb_drop.v asl_ctb_tol.v asl_fbtx_pick.v asl_fbtx.v asl_pick_formal.sv --top asl_pick_formal
 prep -top asl_pick_formal
 memory_map
 opt -fast
@@ -51,6 +51,7 @@ opt -fast
 [files]
 rtl/include/asl_defs.vh
 rtl/lib/asl_ram_rf.v
+rtl/lib/asl_onehot_mux.v
 rtl/units/asl_ctb_queue.v
 rtl/units/asl_ctb_arrival.v
 rtl/units/asl_ctb_drop.v

@@ -4,7 +4,7 @@
 
 CTB_DIR  := $(BUILD)/ctb
 CTB_BIN  := $(CTB_DIR)/Vasl_ctb
-CTB_RTL  := rtl/lib/asl_ram_rf.v $(shell cat rtl/units/asl_ctb.f)
+CTB_RTL  := rtl/lib/asl_ram_rf.v rtl/lib/asl_onehot_mux.v $(shell cat rtl/units/asl_ctb.f)
 CTB_DEPS := $(CTB_RTL) rtl/include/asl_defs.vh dv/sva/asl_ctb_sva.sv \
             dv/unit/ctb/ctb_tb.vlt dv/unit/ctb/tb_ctb.cpp
 CTB_RUN  := +verilator+rand+reset+2

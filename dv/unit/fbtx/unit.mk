@@ -4,7 +4,7 @@
 
 FBTX_DIR  := $(BUILD)/fbtx
 FBTX_BIN  := $(FBTX_DIR)/Vasl_fbtx_tb
-FBTX_RTL  := rtl/lib/asl_ram_rf.v $(shell cat rtl/units/asl_ctb.f rtl/units/asl_fbtx.f) \
+FBTX_RTL  := rtl/lib/asl_ram_rf.v rtl/lib/asl_onehot_mux.v $(shell cat rtl/units/asl_ctb.f rtl/units/asl_fbtx.f) \
              dv/unit/fbtx/asl_fbtx_tb.v
 FBTX_SVA  := dv/sva/asl_ctb_sva.sv dv/sva/asl_ctb_tol_sva.sv dv/sva/asl_fbtx_sva.sv
 FBTX_DEPS := $(FBTX_RTL) $(FBTX_SVA) rtl/include/asl_defs.vh dv/unit/fbtx/fbtx_tb.vlt \
