@@ -388,8 +388,7 @@ module asl_ctb (
       for (col = 0; col < ASL_CTB_COLS; col = col + 1) begin : g_col
         wire [BANK_W-1:0] ctb_bank_s9 = ctb_tile_bank[tile*BANK_W+:BANK_W];
         reg [ASL_CTB_BANKS-1:0] ctb_bank_hot_s10;
-        reg [WORD_W-1:0] ctb_word;
-        integer hot_bank;
+        wire [ASL_CTB_BANKS*WORD_W-1:0] ctb_col_words;
 
         (* keep *)
         always @(posedge clk or negedge rst_n) begin
@@ -397,15 +396,19 @@ module asl_ctb (
           else ctb_bank_hot_s10 <= {{ASL_CTB_BANKS - 1{1'b0}}, 1'b1} << ctb_bank_s9;
         end
 
-        always @(*) begin
-          ctb_word = {WORD_W{1'b0}};
-          for (hot_bank = 0; hot_bank < ASL_CTB_BANKS; hot_bank = hot_bank + 1) begin
-            ctb_word = ctb_word | ({WORD_W{ctb_bank_hot_s10[hot_bank]}} &
-                ctb_rdata[((tile*ASL_CTB_BANKS+hot_bank)*ASL_CTB_COLS+col)*WORD_W+:WORD_W]);
-          end
+        for (bank = 0; bank < ASL_CTB_BANKS; bank = bank + 1) begin : g_way
+          assign ctb_col_words[bank*WORD_W+:WORD_W] =
+              ctb_rdata[((tile*ASL_CTB_BANKS+bank)*ASL_CTB_COLS+col)*WORD_W+:WORD_W];
         end
 
-        assign ctb_data[col*WORD_W+:WORD_W] = ctb_word;
+        asl_onehot_mux #(
+            .WIDTH(WORD_W),
+            .WAYS (ASL_CTB_BANKS)
+        ) u_word (
+            .select(ctb_bank_hot_s10),
+            .ways  (ctb_col_words),
+            .word  (ctb_data[col*WORD_W+:WORD_W])
+        );
       end
 
       asl_ctb_decode u_decode (

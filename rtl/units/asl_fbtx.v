@@ -299,14 +299,13 @@ module asl_fbtx (
 
       genvar tag;
       genvar word;
+      genvar word_bank;
       for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_decode
         wire [BANK_W-1:0] fbtx_bank_s1 = fbtx_leaf_q[1][lane*ASL_LEAF_W+:BANK_W];
         wire [BANK_ROW_W-1:0] fbtx_row;
         reg [BANKS-1:0] fbtx_bank_hot_s1;
-        wire [WORDS*BANKS-1:0] fbtx_bank_hot_s2;
-        reg [ASL_PTR_W-1:0] fbtx_ptr;
+        wire [ASL_PTR_W-1:0] fbtx_ptr;
         integer hot_bank;
-        integer row_bank;
 
         always @(*) begin
           for (hot_bank = 0; hot_bank < BANKS; hot_bank = hot_bank + 1) begin
@@ -319,29 +318,34 @@ module asl_fbtx (
         // The first copy also selects the read pointer.
         for (word = 0; word < WORDS; word = word + 1) begin : g_word
           reg [BANKS-1:0] fbtx_copy_s2;
-          reg [WORD_W-1:0] fbtx_word;
-          integer word_bank;
+          wire [BANKS*WORD_W-1:0] fbtx_bank_words;
 
           (* keep *)
           always @(posedge clk) fbtx_copy_s2 <= fbtx_bank_hot_s1;
 
-          always @(*) begin
-            fbtx_word = {WORD_W{1'b0}};
-            for (word_bank = 0; word_bank < BANKS; word_bank = word_bank + 1) begin
-              fbtx_word = fbtx_word | ({WORD_W{fbtx_copy_s2[word_bank]}} &
-                  ctb_tl_rd_data[word_bank*BANK_ROW_W+word*WORD_W+:WORD_W]);
-            end
+          for (word_bank = 0; word_bank < BANKS; word_bank = word_bank + 1) begin : g_way
+            assign fbtx_bank_words[word_bank*WORD_W+:WORD_W] =
+                ctb_tl_rd_data[word_bank*BANK_ROW_W+word*WORD_W+:WORD_W];
           end
 
-          assign fbtx_bank_hot_s2[word*BANKS+:BANKS] = fbtx_copy_s2;
-          assign fbtx_row[word*WORD_W+:WORD_W] = fbtx_word;
-        end
+          asl_onehot_mux #(
+              .WIDTH(WORD_W),
+              .WAYS (BANKS)
+          ) u_word (
+              .select(fbtx_copy_s2),
+              .ways  (fbtx_bank_words),
+              .word  (fbtx_row[word*WORD_W+:WORD_W])
+          );
 
-        always @(*) begin
-          fbtx_ptr = {ASL_PTR_W{1'b0}};
-          for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin
-            fbtx_ptr = fbtx_ptr | ({ASL_PTR_W{fbtx_bank_hot_s2[row_bank]}} &
-                ctb_tl_rd_ptr[row_bank*ASL_PTR_W+:ASL_PTR_W]);
+          if (word == 0) begin : g_ptr
+            asl_onehot_mux #(
+                .WIDTH(ASL_PTR_W),
+                .WAYS (BANKS)
+            ) u_ptr (
+                .select(fbtx_copy_s2),
+                .ways  (ctb_tl_rd_ptr),
+                .word  (fbtx_ptr)
+            );
           end
         end
 
