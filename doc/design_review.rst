@@ -506,7 +506,7 @@ shown to fail on a scratch copy with the stage moved by one cycle.
      - Picks of one lane in consecutive cycles on different to-leaf banks.
        The row read in a+1 comes back in a+2 and each lane takes it from
        the eight banks by a one-hot copy of the read bank per 64-bit word
-       (``fbtx_bank_hot_s2``), loaded from the a+1 leaf. Loaded one cycle
+       (``fbtx_copy_s2``), loaded from the a+1 leaf. Loaded one cycle
        late, the lane decodes the row of the pick before it; loaded one
        cycle early, the row of the pick after it. Either way the changed
        set, the metrics and the parity of another leaf's row answer the
@@ -521,6 +521,26 @@ shown to fail on a scratch copy with the stage moved by one cycle.
        failed on a scratch copy with the copy loaded one cycle late (from
        the a+2 leaf) and on one with it loaded one cycle early (from the
        pick port's own leaf).
+   * - S1
+     - The one-hot AND-OR select of one word from eight banks was written
+       out at three places, in the row read of each tile (B1) and in the
+       row decode and read-pointer select of each pick lane (B2), and each
+       copy was kept in step with the others by hand.
+     - low
+     - One module, ``asl_onehot_mux``, with the word width and the number
+       of ways as parameters, is instanced at each place. The one-hot
+       copies stay where they were, with their keep attributes, and
+       ``ctb_bank_hot_s10`` keeps its reset, so no flop changes.
+     - A Yosys equivalence check (equiv_simple and equiv_induct, two
+       cycles, macros as black boxes) showed the new ``asl_fbtx`` equal to
+       the old one at all 22,682 matched signal bits. The loop index
+       ``choice`` of ``asl_fbtx_pick``, which two always blocks write, was
+       left out. The check of the whole ``asl_ctb`` did not finish in 20
+       minutes, so its tile row select was checked in a wrapper (2,224
+       bits). A scratch copy with one bit of the select's initial word
+       set failed both checks. ``ctb_*`` and ``fbtx_*`` unit tests,
+       ``top_pick_*``, ``top_remote_read_cycle``, ``top_cong_cases``,
+       ``top_random``.
    * - P1
      - A changed pick accepted in cycle a clears its entry in a+4 with the
        metric that it read and the change bit clear. The parity of the
