@@ -334,11 +334,11 @@ as given in the table below.
 ===================================  =========================================
 Slots at the start of cycle c        Outcome
 ===================================  =========================================
-a slot holds the same index          merge: the slot takes the new entry, and
+a slot holds the same index          merge, the slot takes the new entry and
                                      no slot is added
 no slot holds the index, and at      the write takes the free slot with the
 least one slot is free               lowest number
-no slot holds the index, and all     drop: the write is lost, counted in
+no slot holds the index, and all     drop, the write is lost, counted in
 16 slots are held                    WB_DROP and raises its interrupt
 ===================================  =========================================
 
