@@ -640,9 +640,13 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
 - The remote leaves of the fabric model run only the to-leaf table, the
   feedback pick and a table of the pairs that the block's responses carry,
   not the whole reference model.
-- The write buffer's drop (WB_DROP) has no top-level test, because the
-  reference model does not predict the buffer's timing. The unit test
-  `make test-flt_unit` fills the buffer and checks the drop.
+- The reference model follows the write buffer of section 5.10 of the
+  specification and predicts every drop, and `make test-top_wbuf_drop_full`
+  (with `_hash_flowlet` and `_cong_full`) fills the buffers on purpose and
+  compares WB_DROP and its interrupt exactly. The drain cycles show only in
+  FLT_WRITES, which also counts the sweeper's writes and is not compared, so
+  the drain order is checked only through later decisions and drops. The
+  flowlet-store proof still assumes that no write is dropped.
 - The reference model has no sweeper and no scrub, and it expects the
   SWEEP_OVR and SCRUB_OVR bits of IRQ_STATUS to stay clear. A test that
   speeds up the timebase while the table is still being initialized can
