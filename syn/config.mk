@@ -81,8 +81,15 @@ ASL_UTIL_asl_ctb             = 25
 ASL_UTIL_asl_flt             = 40
 ASL_UTIL_asl_chg_lane        = 30
 ASL_UTIL_asl_csr             = 35
-ASL_UTIL_asl_dre             = 35
+ASL_UTIL_asl_dre             = 30
 ASL_UTIL_asl_sel             = 30
+
+# Global placement packs cells to PLACE_DENSITY whatever the utilization, so
+# a sparse die alone leaves the local density of the cells unchanged. The
+# adder and compare trees of asl_dre left about 5,000 detailed-routing
+# violations after two passes at 35% utilization and the common 0.55
+# density, so it takes a sparser die and its cells are spread over it.
+ASL_DENSITY_asl_dre          = 0.40
 
 # A unit whose pins rather than its cells set its size takes a die and core
 # area in um (ASL_DIE_*, ASL_CORE_*) in place of a utilization, and can put
@@ -225,7 +232,7 @@ export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(WC_NLDM_DFF_LIB_FILE) $(AD
 export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(BC_NLDM_DFF_LIB_FILE) $(ASL_RAM_LIBS) $(ASL_PART_BC_LIBS)
 
 export CORE_UTILIZATION      = 40
-export PLACE_DENSITY         = 0.55
+export PLACE_DENSITY         = $(or $(ASL_DENSITY_$(ASL_UNIT)),0.55)
 
 # ---------------------------------------------------------------- placement
 # Floorplan timing repair is skipped. It sizes gates before any wire exists,
