@@ -269,26 +269,133 @@ and installs it inherited.
 5.8 Sweeper
 -----------
 
-Timestamps wrap every 4096 quanta. A sweeper visits every entry in bank
-cycles that the lane does not use and clears the valid bit (keeping the
-contended bit) of an entry whose age is greater than 4095 - (4095 - G) / 2
-quanta. Such an entry is already stale, and it would wrap before the next
+Timestamps wrap every 4096 quanta, so an entry left idle long enough would
+read fresh again. Each lane has a sweeper that visits the lane's entries in
+bank cycles that the lane does not use and clears the valid bit of every
+entry close to the wrap. For the gap G of a cycle the pass limit L is
+(4095 - G) / 2 rounded down, in quanta, and an entry older than 4095 - L
+quanta is cleared. Such an entry is stale, because 4095 - L is greater than
+G, and while every pass ends within L quanta it would wrap before the next
 visit. Younger stale entries are left alone, because a lookup finds them
-stale by itself and most are overwritten by new flowlets, so the sweeper
-spends no write on them. It never writes an entry that a descriptor of the
-lane has read or written, or that left the write buffer, since the sweeper
-read it, so it changes no decision. Each entry is visited at least once every
-(4095 - G) / 2 quanta. A pass covers the eight banks of a lane together and
-restarts at every init. Its time is counted in timestamp changes since it
-began, and a pass whose count exceeds (4095 - G) / 2 is counted once in
-SWEEP_OVR and raises its interrupt. The sweeper skips an entry with a parity
-error.
+stale by itself and most are overwritten by new flowlets. A sweep write is
+cancelled when the lane looks up, writes or drains the entry after the
+sweeper read it, so the sweeper changes no decision.
 
-A pass finishes in about 2,048 idle cycles per bank, which hashed traffic at
-four descriptors per cycle leaves within 511 quanta of 64 ns. When the gap is
-raised above 4095 - (4095 - G) / 2 of the old gap, an entry whose idle time
-lies between the two may already have been cleared and then reads as a
-start.
+The rules below are given for one lane. They are exact for SWEEP_OVR and,
+with section 5.10, for FLT_WRITES. Each lane's sweeper depends only on the
+lookups, drains and clear of that lane.
+
+Engines. The sweeper has one engine per bank. The engine of bank b visits
+rows 0 to 2047 of its bank in order, which are the indices 8r + b for row r.
+The eight engines advance independently, and a pass ends when all of them
+have visited row 2047.
+
+Free banks. Bank b is free for the sweeper in cycle c when all of these
+hold:
+
+* the lane's clear (section 5.10) does not run in cycle c;
+* no lookup of the lane reads bank b in cycle c;
+* no slot of the lane drains to bank b in cycle c.
+
+Steps. In each cycle an engine is in one of the states of the table below,
+which gives its action in cycle c and its state in cycle c+1. The next row
+is Read of row r+1, or Done after row 2047.
+
+=====  ======================================  ===========================
+State  Action in cycle c                       State in cycle c+1
+=====  ======================================  ===========================
+Read   reads row r when bank b is free         Check after a read, else
+                                               Read
+Check  tests the entry read in cycle c-1       Write when it is expired,
+                                               else the next row
+Write  no write, when cancelled                the next row
+Write  writes row r, when not cancelled and    the next row
+       bank b is free
+Write  waits, when not cancelled and bank b    Write
+       is not free
+Done   none                                    Done
+=====  ======================================  ===========================
+
+A row that is not written takes at least two cycles and a row that is
+written at least three. An engine reads its next row only after the
+current one is written or cancelled.
+
+Expiry. The entry E read in cycle c-1 holds every drain, sweep write and
+clear made to the bank before that cycle. In its Check cycle c, E is expired
+when all of these hold:
+
+* E has even parity (section 5.1);
+* E.valid is set;
+* (T(c) - E.ts) mod 4096 > 4095 - L(c), where T(c) is the timestamp of
+  cycle c (section 5.6) and L(c) the limit for the GAP value in cycle c.
+
+An entry with a parity error is therefore never written by the sweeper,
+and a later lookup still finds the error. The sweep write replaces E with
+the same entry with the valid bit cleared and the parity bit recomputed.
+Every other field, the contended bit included, is kept.
+
+Cancel. For row r of bank b, with index i = 8r + b, read in cycle d, the
+write is cancelled in a cycle c in Write when any of these holds:
+
+* a tracked descriptor of the lane in cycles c-15 to c-4 has index i;
+* the tracked descriptor of cycle c-16 has index i and writes (section 5.4),
+  so its push falls in cycle c;
+* a slot holds index i at the start of cycle c;
+* a slot with index i drained in a cycle from d+1 to c-1.
+
+The cancel test is made in every Write cycle, before the bank is tested, so
+a write that waits for its bank can still be cancelled. A lookup of index i
+either reads bank b, which is then not free, or finds a newer copy that one
+of the first three conditions already covers. A cancelled entry is next
+visited in the following pass.
+
+Pass. A pass restarts in every restart cycle. These are the cycles of the
+clear, F+3 to F+2050 for an init that starts in cycle F, and every cycle in
+which all eight engines are in Done. In a restart cycle no engine uses a
+bank, and in the next cycle every engine is in Read of row 0. In cycles F to
+F+2 the pass of the old table runs on, its writes are counted, and the clear
+then overwrites them. After reset every engine is in Read of row 0 with a
+pass count of zero, and the first restart cycle is cycle 3, the first cycle
+of the clear of the init that starts in cycle 0.
+
+Pass time. The pass count N(c) is the number of cycles c' with R < c' < c
+whose timestamp differs from that of cycle c'-1, where R is the last restart
+cycle before c. A change counts once whatever its size, and N stops at 4095.
+A pass is over its time in the first cycle c of the pass that is not a
+restart cycle and has N(c) > L(c), with L(c) from the GAP value in cycle c.
+The pass is then counted once in SWEEP_OVR, even when the gap changes later,
+and it runs on to its end. Cycle c+1 is the event cycle for the counter and
+interrupt rules of sections 9.2 and 9.3. A pass that would first exceed its
+limit in a restart cycle is not counted. SWEEP_OVR adds the passes of all
+four lanes, so it can grow by four for one event cycle.
+
+Writes counted. FLT_WRITES counts the bank writes of all four lanes. For
+each lane it adds, for a cycle c, the drains of section 5.10 and the sweep
+writes of that cycle, and eight for every cycle of the clear. A drain and a
+sweep write of one cycle are in different banks and both count, and no drain
+or sweep write falls in the clear. Cycle c+1 is the event cycle of the
+writes of cycle c for the counter rule of section 9.2. An init therefore
+adds 65,536 in event cycles F+4 to F+2051. A build with ``ASL_FLOWLET = 0``
+leaves FLT_WRITES and SWEEP_OVR at zero.
+
+Reset. In cycles 0 to 2, before the first clear, each engine reads row 0 of
+its bank in cycle 0 and tests it in cycle 1. The row then holds its
+power-up contents, so the engine may write it in cycle 2 and no rule
+predicts whether it does. These writes add 0 to 32 to FLT_WRITES in event
+cycle 3, and a model must take the difference from a read, which stays
+constant until the next CLEAR_CNT. They are the only sweeper activity
+before cycle 3 that shows outside the block.
+
+Not guaranteed. The engines, the visit order and the timing of this
+section describe this implementation so that SWEEP_OVR and FLT_WRITES can
+be modelled, and software should not rely on them. A pass takes at least
+4,097 cycles, two for each row and one restart cycle, and needs one free
+cycle of each bank for every row and every sweep write, so heavy lookup
+traffic on one bank can hold a pass beyond its time. The top-level test
+``top_idle_wrap`` checks that SWEEP_OVR stays at zero under hashed traffic
+on all four lanes at 64 ns quanta and a gap of 3072 (L = 511). When the gap
+is raised above 4095 - L of the old gap, an entry whose idle time lies
+between the two may already have been cleared and then reads as a start.
 
 5.9 Errors
 ----------
@@ -874,7 +981,7 @@ Offset   Name            Counts
 0x134    NOPATH          no-path decisions
 0x138    FLT_PERR        flowlet entries read with a parity error
 0x13C    WB_DROP         flowlet writes dropped at a full write buffer
-0x140    SWEEP_OVR       sweep passes over their time
+0x140    SWEEP_OVR       sweep passes over their time (section 5.8)
 0x144    COMMITS         completed commits and disables
 0x148    CONG            congestion decisions
 0x14C    REMAPS          remap decisions
@@ -883,7 +990,8 @@ Offset   Name            Counts
 0x158    SHIM_BAD        arrivals with a bad version
 0x15C    SCRUB_OVR       scrub passes over their time
 0x160    ROW_READS       from-leaf row reads, one per granted tile request
-0x164    FLT_WRITES      flowlet bank write enables, sweeper and init included
+0x164    FLT_WRITES      flowlet bank writes of drains, the sweeper and the
+                         init clear (section 5.8)
 0x168    TILE_USE        granted tile requests, one tile-enable each
 0x16C    ARRIVALS        good arrivals
 0x170    PICKS           pick responses
