@@ -298,8 +298,9 @@ hold:
 * no slot of the lane drains to bank b in cycle c.
 
 Steps. In each cycle an engine is in one of the states of the table below,
-which gives its action in cycle c and its state in cycle c+1. The next row
-is Read of row r+1, or Done after row 2047.
+which gives its action in a cycle c that is not a restart cycle (see Pass
+below) and its state in cycle c+1. The next row is Read of row r+1, or Done
+after row 2047.
 
 =====  ======================================  ===========================
 State  Action in cycle c                       State in cycle c+1
@@ -352,11 +353,11 @@ visited in the following pass.
 Pass. A pass restarts in every restart cycle. These are the cycles of the
 clear, F+3 to F+2050 for an init that starts in cycle F, and every cycle in
 which all eight engines are in Done. In a restart cycle no engine uses a
-bank, and in the next cycle every engine is in Read of row 0. In cycles F to
-F+2 the pass of the old table runs on, its writes are counted, and the clear
-then overwrites them. After reset every engine is in Read of row 0 with a
-pass count of zero, and the first restart cycle is cycle 3, the first cycle
-of the clear of the init that starts in cycle 0.
+bank, whatever its state, and in the next cycle every engine is in Read of
+row 0. In cycles F to F+2 the pass of the old table runs on, its writes are
+counted, and the clear then overwrites them. After reset every engine is in
+Read of row 0 with a pass count of zero, and the first restart cycle is
+cycle 3, the first cycle of the clear of the init that starts in cycle 0.
 
 Pass time. The pass count N(c) is the number of cycles c' with R < c' < c
 whose timestamp differs from that of cycle c'-1, where R is the last restart
