@@ -106,6 +106,7 @@ Model::Model(bool cong, bool flowlet)
   for (auto& group : shadow_) group.fill(0);
   for (auto& group : slots_) group.fill(0);
   counter_event_.fill(-1000);
+  flt_extra_high_ = flowlet ? kResetSweepWrites : 0;
   counter_hist_cycle_.fill(-1);
   irq_event_.fill(-1000);
   tol_clear_all();
@@ -127,7 +128,7 @@ void Model::set_irq(int bit) {
 }
 
 bool Model::counter_settled(int index) const {
-  if (index == kCntFltWrites || index == kCntSweepOvr || index == kCntScrubOvr) return false;
+  if (index == kCntFltWrites || index == kCntScrubOvr) return false;
   if (counter_tainted_[index]) return false;
   if (index == kCntCommitWait && commit_waiting_) return false;
   if (index == kCntCommits && !commit_idle_seen_) return false;
@@ -140,6 +141,27 @@ bool Model::counter_after(int index, int64_t c, uint32_t* value) const {
   int entry = static_cast<int>(c % kCountHistory);
   if (counter_hist_cycle_[entry] != c) return false;
   *value = counter_hist_[entry][index];
+  return true;
+}
+
+bool Model::counter_range(int index, int64_t setup, uint32_t* low, uint32_t* high) const {
+  uint32_t first = 0, last = 0, value = 0, most = 0;
+  if (!counter_after(index, setup - kCountSeen, &first) || !counter_after(index, setup, &last)) return false;
+  most = std::max(first, last);
+  for (int64_t c = setup - kCountSeen + 1; c < setup; c++) {
+    if (!counter_after(index, c, &value)) return false;
+    most = std::max(most, value);
+  }
+
+  // a clear in the window lets the read show either side of it
+  uint64_t bottom = std::min(first, last);
+  uint64_t top    = most;
+  if (index == kCntFltWrites) {
+    bottom += flt_extra_low_;
+    top += flt_extra_high_;
+  }
+  *low  = bottom > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(bottom);
+  *high = top > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(top);
   return true;
 }
 
@@ -194,6 +216,7 @@ ApbExpect Model::step(const CycleIn& in) {
 
   // decision pipeline, oldest stage first
   run_wbuf();
+  run_sweeper();
   tile_stages(c, kFinishCycle);
   finish_descriptors(c - kFinishCycle);
   classify_descriptors(c - kTileRequestCycle);
@@ -233,6 +256,12 @@ ApbExpect Model::step(const CycleIn& in) {
 
   // counter clear wins over this cycle's increments
   if (clear_now_) {
+    uint32_t before = 0;
+    bool known      = counter_after(kCntFltWrites, c - kCountSeen - 1, &before);
+    uint32_t slack  = known && before <= counters_[kCntFltWrites] ? counters_[kCntFltWrites] - before
+                                                                  : counters_[kCntFltWrites];
+    flt_extra_high_ = slack + (c - kCountSeen > kClearFirst ? 0 : flt_extra_high_);
+    flt_extra_low_  = 0;
     for (int i = 0; i < kNumCounters; i++) {
       if (i != kCntDecisions0 && i != kCntDecisions0 + 1 && i != kCntDecisions0 + 2 &&
           i != kCntDecisions0 + 3 && i != kCntBytes0 && i != kCntBytes0 + 1 &&
@@ -363,7 +392,7 @@ void Model::classify_descriptors(int64_t t) {
     }
     const Entry& entry = flight.before;
 
-    bool fresh   = entry.valid && (trace.tq - entry.ts) <= static_cast<int64_t>(trace.gap);
+    bool fresh   = entry.valid && ((trace.tq - entry.ts) & 0xFFF) <= static_cast<int64_t>(trace.gap);
     bool tag_eq  = entry.tag == flight.tag;
     bool up      = (trace.snap >> entry.path) & 1;
     bool member  = (trace.members >> entry.path) & 1;
@@ -498,7 +527,7 @@ void Model::finish_descriptors(int64_t t) {
       Entry entry = flight.before;
       bool write  = false;
       if (trace.cls == kClassHit) {
-        if (entry.ts != trace.tq) {
+        if (((entry.ts ^ trace.tq) & 0xFFF) != 0) {
           entry.ts = trace.tq;
           write    = true;
         }
@@ -554,6 +583,15 @@ void Model::run_wbuf() {
     set_irq(kIrqWbDrop);
     wbuf_drops_due_ = 0;
   }
+
+  // bank writes and sweep overruns of last cycle count in this one
+  if (flt_writes_due_ != 0) count(kCntFltWrites, flt_writes_due_);
+  if (sweep_over_due_ != 0) {
+    count(kCntSweepOvr, sweep_over_due_);
+    set_irq(kIrqSweepOvr);
+  }
+  flt_writes_due_ = 0;
+  sweep_over_due_ = 0;
   if (!flowlet_) return;
 
   const bool clearing = c >= init_start_ + kClearFirst && c <= init_start_ + kClearLast;
@@ -567,6 +605,8 @@ void Model::run_wbuf() {
 
   for (int lane = 0; lane < kLanes; lane++) {
     auto& slots = wbuf_[lane];
+    for (int i = 0; i < kWbufDepth; i++)
+      held_start_[lane][i] = slots[i].held ? static_cast<int32_t>(slots[i].index) : -1;
     auto held_at = [&slots](uint32_t index) {
       for (int i = 0; i < kWbufDepth; i++)
         if (slots[i].held && slots[i].index == index) return i;
@@ -617,6 +657,9 @@ void Model::run_wbuf() {
 
     // drains, one for banks 0 to 3 and one for banks 4 to 7
     int drains = 0;
+    uint8_t& used = bank_use_[lane];
+    used          = clearing ? 0xFF : 0;
+    if (read_bank >= 0) used |= static_cast<uint8_t>(1u << read_bank);
     for (int half = 0; half < 2 && !clearing; half++) {
       for (int i = 0; i < kWbufDepth; i++) {
         WbufSlot& one = slots[i];
@@ -625,17 +668,125 @@ void Model::run_wbuf() {
         table_[lane][one.index]   = one.entry;
         flt_bad_[lane][one.index] = false;
         one.held                  = false;
+        used |= static_cast<uint8_t>(1u << bank);
+        sweep_drained(lane, one.index);
         drains++;
         break;
       }
     }
     if (drains == 2) wbuf_double_[lane]++;
+    flt_writes_due_ += clearing ? kBanks : static_cast<uint32_t>(drains);
 
     if (push && merge >= 0) wbuf_merges_[lane]++;
     if (push && merge >= 0) slots[merge].entry = done.after;
     if (push && take >= 0) slots[take] = WbufSlot{true, done.index, done.after};
     wbuf_most_[lane] = std::max(wbuf_most_[lane], wbuf_held(lane));
   }
+}
+
+// -------------------------------------------------------------- sweeper
+// One cycle of every lane's sweeper (section 5.8), after the lookups and
+// drains of the cycle have marked their banks.
+void Model::run_sweeper() {
+  const int64_t c = cycle_;
+  if (!flowlet_) return;
+
+  const uint32_t now     = stamp();
+  const bool     changed = c > 0 && now != prev_stamp_;
+  prev_stamp_            = now;
+  const int      limit   = static_cast<int>((4095 - gap_) / 2);
+  const bool     clearing = c >= init_start_ + kClearFirst && c <= init_start_ + kClearLast;
+
+  for (int lane = 0; lane < kLanes; lane++) {
+    Sweeper& sweeper = sweep_[lane];
+    bool all_done    = true;
+    for (const SweepEngine& engine : sweeper.engine) all_done = all_done && engine.state == kSweepDone;
+
+    // restart cycle
+    if (clearing || all_done) {
+      if (all_done) sweeper.passes++;
+      for (SweepEngine& engine : sweeper.engine) engine = SweepEngine();
+      sweeper.changes = 0;
+      sweeper.over    = false;
+      continue;
+    }
+
+    if (!sweeper.over && sweeper.changes > limit) {
+      sweeper.over = true;
+      sweep_over_due_++;
+    }
+
+    for (int bank = 0; bank < kBanks; bank++) {
+      SweepEngine& engine = sweeper.engine[bank];
+      const uint32_t index = static_cast<uint32_t>(engine.row * kBanks + bank);
+      const bool free      = !((bank_use_[lane] >> bank) & 1);
+      bool next_row        = false;
+      switch (engine.state) {
+        case kSweepRead:
+          if (!free) break;
+          engine.state      = kSweepCheck;
+          engine.read_at    = c;
+          engine.drained_at = -1;
+          engine.bad        = flt_bad_[lane][index];
+          engine.entry      = table_[lane][index];
+          break;
+        case kSweepCheck: {
+          // the power-up row of cycle 1 is unknown, and its write lands before the first clear
+          bool expired = c >= kClearFirst && !engine.bad && engine.entry.valid &&
+                         ((now - static_cast<uint32_t>(engine.entry.ts)) & 0xFFF) >
+                             static_cast<uint32_t>(4095 - limit);
+          if (expired)
+            engine.state = kSweepWrite;
+          else
+            next_row = true;
+          break;
+        }
+        case kSweepWrite:
+          if (sweep_cancelled(lane, index, engine)) {
+            next_row = true;
+          } else if (free) {
+            table_[lane][index].valid = false;
+            sweeper.writes++;
+            flt_writes_due_++;
+            next_row = true;
+          }
+          break;
+        case kSweepDone: break;
+      }
+      if (next_row) {
+        engine.state = engine.row + 1 < kBankRows ? kSweepRead : kSweepDone;
+        engine.row   = engine.row + 1 < kBankRows ? engine.row + 1 : engine.row;
+      }
+    }
+
+    if (changed) sweeper.changes = std::min(sweeper.changes + 1, kStampChangesMax);
+  }
+}
+
+// A write waits on the entry as read, so any newer copy of the index in the
+// lane cancels it (section 5.8).
+bool Model::sweep_cancelled(int lane, uint32_t index, const SweepEngine& engine) const {
+  const int64_t c = cycle_;
+  for (int64_t t = c - kCancelFirst; t <= c - kCancelLast; t++) {
+    if (t < 0) continue;
+    const Flight& older = flight_[slot(t)][lane];
+    if (older.valid && older.trace.t == t && older.trace.tracked && older.index == index) return true;
+  }
+  const Flight& pushed = flight_[slot(c - kPushCycle)][lane];
+  if (c >= kPushCycle && pushed.valid && pushed.trace.t == c - kPushCycle && pushed.trace.tracked &&
+      pushed.writes && pushed.index == index)
+    return true;
+  for (int32_t held : held_start_[lane])
+    if (held == static_cast<int32_t>(index)) return true;
+  return engine.drained_at > engine.read_at && engine.drained_at < c;
+}
+
+void Model::sweep_drained(int lane, uint32_t index) {
+  SweepEngine& engine = sweep_[lane].engine[index & (kBanks - 1)];
+  bool waiting = engine.state == kSweepCheck || engine.state == kSweepWrite;
+  if (waiting && engine.row == static_cast<int>(index / kBanks) && engine.drained_at < 0 &&
+      cycle_ > engine.read_at)
+    engine.drained_at = cycle_;
 }
 
 int Model::wbuf_held(int lane) const {
@@ -878,6 +1029,25 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   } else if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) {
     int index = (addr - reg::kCounters) / 4;
     rw(counters_[index], 0xFFFFFFFFu, counter_settled(index));
+
+    // FLT_WRITES moves in most cycles, so its read is held to the events up
+    // to s-4 and those up to s, plus what a clear may have let through
+    uint32_t low = 0, high = 0;
+    if (index == kCntFltWrites && counter_range(index, c - 1, &low, &high)) {
+      expect.rdata_mask = 0;
+      expect.ranged     = true;
+      expect.rdata_low  = low;
+      expect.rdata_high = high;
+
+      // a read inside the range pins the writes the model cannot count
+      const uint32_t seen = apb.observed_rdata;
+      if (seen >= low && seen <= high) {
+        const uint32_t counted_low  = low - flt_extra_low_;
+        const uint32_t counted_high = high - flt_extra_high_;
+        if (seen > counted_high) flt_extra_low_ = std::max(flt_extra_low_, seen - counted_high);
+        flt_extra_high_ = std::min(flt_extra_high_, seen - counted_low);
+      }
+    }
   } else {
     expect.rdata      = 0;
     expect.rdata_mask = 0xFFFFFFFFu;

@@ -35,12 +35,23 @@ constexpr int kTileRsvRun   = 5;   // K, cycles in a row of both tiles on one ba
 // -------------------------------------------------------------- flowlet write buffer
 // cycles after t of the store steps, and the init clear from F (section 5.10)
 constexpr int kWbufDepth     = 16;
+constexpr int kBanks         = 8;
 constexpr int kLookupCycle   = 3;
 constexpr int kPushCycle     = 16;
 constexpr int kForwardSpan   = 12;  // older descriptors whose result a lookup takes
 constexpr int kClearFirst    = 3;
 constexpr int kClearLast     = 2050;
 static_assert(kPushCycle == kLookupCycle + kForwardSpan + 1, "write buffer stages out of order");
+
+// -------------------------------------------------------------- flowlet sweeper
+// rows of a bank, the cancel window after the read (section 5.8), and the
+// most writes the engines may make before the first clear
+constexpr int kBankRows         = kFltEntries / kBanks;
+constexpr int kCancelFirst      = 15;
+constexpr int kCancelLast       = 4;
+constexpr int kStampChangesMax  = 4095;
+constexpr int kResetSweepWrites = kLanes * kBanks;
+static_assert(kCancelFirst == kPushCycle - 1, "sweeper cancel window out of step");
 
 // -------------------------------------------------------------- tile stages
 // cycles after t of the tile steps
@@ -197,6 +208,7 @@ struct ApbIn {
   uint32_t wdata = 0;
   uint8_t  strb  = 0xF;
   bool     observed_err = false;  // used only where the model cannot predict
+  uint32_t observed_rdata = 0;      // likewise
 };
 
 struct ApbExpect {
@@ -204,6 +216,9 @@ struct ApbExpect {
   uint32_t rdata_mask = 0;  // bits of rdata the model predicts
   bool     err        = false;
   bool     err_known  = true;
+  bool     ranged     = false;  // rdata lies in [rdata_low, rdata_high] instead
+  uint32_t rdata_low  = 0;
+  uint32_t rdata_high = 0;
 };
 
 struct CycleIn {
@@ -304,6 +319,12 @@ class Model {
   // after cycle s - kCountSeen (section 9.2) and no event after cycle s.
   bool     counter_after(int index, int64_t c, uint32_t* value) const;
   int64_t  counter_event(int index) const { return counter_event_[index]; }
+  // Values a read set up in cycle setup may return, for a counter that moves
+  // too often to settle. FLT_WRITES also holds up to 32 sweep writes made on
+  // power-up contents (section 5.8), and after a clear the writes of its last
+  // five cycles may land on either side of it. The model takes those from the
+  // reads it sees, so the range closes once a read falls in a quiet cycle.
+  bool     counter_range(int index, int64_t setup, uint32_t* low, uint32_t* high) const;
   uint32_t reg_value(uint16_t addr) const;
   bool     init_busy(int64_t c) const;
   int64_t  last_init() const { return init_start_; }
@@ -355,6 +376,13 @@ class Model {
   uint64_t wbuf_merges(int lane) const { return wbuf_merges_[lane]; }
   uint64_t wbuf_double_drains(int lane) const { return wbuf_double_[lane]; }
 
+  // sweeper (section 5.8): passes started after the first clear, passes over
+  // their time, and sweep writes, per lane
+  int64_t  sweep_passes(int lane) const { return sweep_[lane].passes; }
+  int64_t  sweep_writes(int lane) const { return sweep_[lane].writes; }
+  int      sweep_changes(int lane) const { return sweep_[lane].changes; }
+  bool     sweep_over(int lane) const { return sweep_[lane].over; }
+
   // hash-path helper shared with the checkers
   static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
 
@@ -381,6 +409,25 @@ class Model {
     Entry     looked_up;          // slot or bank entry seen in cycle t+3
     std::array<uint8_t, kUplinks> remote{};
     DescTrace trace;
+  };
+
+  enum SweepState : uint8_t { kSweepRead, kSweepCheck, kSweepWrite, kSweepDone };
+
+  struct SweepEngine {
+    SweepState state   = kSweepRead;
+    int        row     = 0;
+    int64_t    read_at = 0;
+    int64_t    drained_at = -1;  // first drain of the row's index after the read
+    Entry      entry;
+    bool       bad     = false;
+  };
+
+  struct Sweeper {
+    std::array<SweepEngine, kBanks> engine{};
+    int     changes = 0;  // timestamp changes since the last restart
+    bool    over    = false;
+    int64_t passes  = 0;
+    int64_t writes  = 0;
   };
 
   struct WbufSlot {
@@ -417,6 +464,9 @@ class Model {
 
   // cycle stages
   void run_wbuf();
+  void run_sweeper();
+  void sweep_drained(int lane, uint32_t index);
+  bool sweep_cancelled(int lane, uint32_t index, const SweepEngine& engine) const;
   void finish_descriptors(int64_t t);
   void classify_descriptors(int64_t t);
   void grant_descriptors(int64_t t);
@@ -506,6 +556,16 @@ class Model {
   std::array<int, kLanes> wbuf_most_{};
   std::array<uint64_t, kLanes> wbuf_merges_{};
   std::array<uint64_t, kLanes> wbuf_double_{};  // cycles with a drain in each half
+  std::array<uint8_t, kLanes> bank_use_{};       // banks read or written this cycle
+  std::array<std::array<int32_t, kWbufDepth>, kLanes> held_start_{};  // slot indices at the cycle start, or -1
+  std::array<Sweeper, kLanes> sweep_{};
+  uint32_t prev_stamp_ = 0;
+  uint32_t sweep_over_due_ = 0;                  // counted in the next cycle
+  uint32_t flt_writes_due_ = 0;                  // counted in the next cycle
+  // FLT_WRITES less the model's count: the sweep writes on power-up contents
+  // and the writes a clear may have let through, narrowed by every read
+  uint32_t flt_extra_low_  = 0;
+  uint32_t flt_extra_high_ = 0;
   uint32_t wbuf_drops_due_ = 0;                  // counted in the next cycle
   std::deque<std::pair<int64_t, int>> dropped_;  // descriptor cycle and lane
 

@@ -418,6 +418,7 @@ void Env::tick() {
     in.apb.wdata     = apb_wdata_;
     in.apb.strb      = apb_strb_;
     in.apb.observed_err = apb_err_;
+    in.apb.observed_rdata = apb_rdata_;
   } else if (apb_state_ == 2 && ++apb_wait_ > 2000) {
     fail("APB access to " + hex(apb_addr_) + " waited 2000 cycles for pready");
     apb_state_ = 0;
@@ -439,6 +440,9 @@ void Env::tick() {
       if (!apb_write_ && ((apb_rdata_ ^ expect.rdata) & expect.rdata_mask))
         fail("read " + hex(apb_addr_) + " returned " + hex(apb_rdata_) + ", model " +
              hex(expect.rdata) + " under mask " + hex(expect.rdata_mask));
+      if (!apb_write_ && expect.ranged && (apb_rdata_ < expect.rdata_low || apb_rdata_ > expect.rdata_high))
+        fail("read " + hex(apb_addr_) + " returned " + std::to_string(apb_rdata_) + ", model " +
+             std::to_string(expect.rdata_low) + " to " + std::to_string(expect.rdata_high));
       stats_.apb_checked_bits += __builtin_popcount(expect.rdata_mask);
 
       // bookkeeping the harness keeps for itself
@@ -561,8 +565,15 @@ void Env::check_counters(const char* where) {
   printf("counters %s:", where);
   for (int i = 0; i < asl::kNumCounters; i++) {
     uint32_t value = apb_read(static_cast<uint16_t>(reg::kCounters + 4 * i));
+    uint32_t low = 0, high = 0;
     printf(" %s=%u", asl::counter_name(i), value);
-    if (!model_->counter_settled(i)) printf("(unchecked)");
+    bool ranged    = i == asl::kCntFltWrites && model_->counter_range(i, cycle_ - 2, &low, &high);
+    if (ranged && low == high)
+      printf("(model %u)", low);
+    else if (ranged)
+      printf("(model %u to %u)", low, high);
+    else if (!model_->counter_settled(i))
+      printf("(unchecked)");
   }
   printf("\n");
   apb_read(reg::kIrqStatus);
