@@ -18,6 +18,7 @@
 #include "tb_review.h"
 #include "tb_pick.h"
 #include "tb_tile.h"
+#include "tb_sweep.h"
 #include "tb_wbuf.h"
 #include "tb_tests.h"
 #include "verilated.h"
@@ -98,6 +99,7 @@ int main(int argc, char** argv) {
       {"commit_line_rate", tb::test_commit_line_rate},
       {"wbuf_drop", tb::test_wbuf_drop},
       {"wbuf_drop_cong", tb::test_wbuf_drop_cong},
+      {"sweep", tb::test_sweep},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
