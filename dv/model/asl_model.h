@@ -382,6 +382,9 @@ class Model {
   int64_t  sweep_writes(int lane) const { return sweep_[lane].writes; }
   int      sweep_changes(int lane) const { return sweep_[lane].changes; }
   bool     sweep_over(int lane) const { return sweep_[lane].over; }
+  // engine of one bank: the row it is on and whether it waits to read it
+  int      sweep_row(int lane, int bank) const { return sweep_[lane].engine[bank].row; }
+  bool     sweep_reading(int lane, int bank) const { return sweep_[lane].engine[bank].state == kSweepRead; }
 
   // hash-path helper shared with the checkers
   static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
