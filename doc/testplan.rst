@@ -29,9 +29,10 @@ any APB access. Register writes take effect from the cycle after their access
 phase, as the specification states.
 
 The model computes both hashes with zlib's ``crc32`` and processes the
-descriptors of each lane one at a time in cycle order. Freshness uses true,
-unwrapped time in quanta, which equals the wrapped comparison as long as the
-sweeper keeps its visit interval.
+descriptors of each lane one at a time in cycle order. Freshness and the
+timestamp compare of a hit use the 12-bit timestamp modulo 4096, as the
+entries hold it, so an entry that the sweeper did not clear in time reads
+fresh again after the wrap.
 
 Each lane's write buffer is modelled slot by slot as section 5.10 of the
 specification gives it: the lookup in cycle t+3, the push in t+16 with its
@@ -41,8 +42,20 @@ flight, from the write pushed in its lookup cycle, or from what its lookup
 found in a slot or the bank, in that order. A dropped write therefore never
 reaches the later lookups of its entry, and WB_DROP and its interrupt bit are
 predicted exactly, with the drop counted in cycle t+17. FLT_PERR counts only
-lookups that read the bank. The drain cycles are not checked against the
-design, because they show only in FLT_WRITES.
+lookups that read the bank.
+
+Each lane's sweeper is modelled engine by engine as section 5.8 of the
+specification gives it. The engine of a bank reads its next row in a cycle
+in which no lookup, drain or clear uses the bank, tests the entry in the next
+cycle against the timestamp and gap of that cycle, and writes it back with
+the valid bit clear in the first free cycle after, unless a tracked
+descriptor of cycles c-15 to c-4, the push of cycle c, a waiting slot or a
+drain since the read holds the index. A pass restarts with the clear and
+when all eight engines are done, counts the timestamp changes since its
+start, and is counted once in SWEEP_OVR in the cycle after the count first
+exceeds (4095 - G) / 2. FLT_WRITES adds the drains, the sweep writes and
+eight a cycle of the clear for each lane, counted in the cycle after the
+write, so the drain cycles of the write buffer are now checked through it.
 
 1.2 Checks
 ----------
@@ -78,7 +91,9 @@ APB                    PSLVERR and every read field that the model predicts
 reset                  valid outputs, PREADY, ``pick_ready`` and ``irq`` low
                        in reset and the two cycles after release
 counters               read at the end of every test and compared where the
-                       model predicts them
+                       model predicts them. FLT_WRITES is compared on every
+                       read against the values after cycles s-4 to s of the
+                       read's setup cycle s (section 4)
 =====================  ======================================================
 
 The reorder and member-loss checks work on the design's own outputs, so they
@@ -454,6 +469,32 @@ wbuf_drop_cong         full                 wbuf_drop with CONG_EN set, so that 
                                             gap, which the reorder check excuses
                                             only for the first packet that looks up
                                             after the drop
+sweep                  full, hash_flowlet   with CONG_EN clear, five phases. In
+                                            cancel, 24 expired entries on one bank
+                                            of a quiet lane each get a packet of
+                                            their flow at an offset of -16 to +7
+                                            cycles from the engine's read of the
+                                            row, aimed from the model's engine, and
+                                            FLT_WRITES is read after each. In clear,
+                                            at four cycles a quantum and gap 16, 96
+                                            flows return one wrap and at most 16
+                                            quanta after their last write and must
+                                            start. In
+                                            busy, a new flow on one bank of lane 0
+                                            in every cycle for 14,156 cycles holds
+                                            that bank's engine, and SWEEP_OVR must
+                                            grow. In wrap, at two quanta a cycle and
+                                            gap 64, every pass overruns and 128 flows
+                                            return one wrap and at most 63 quanta
+                                            after their last write, and both a flow
+                                            that keeps
+                                            its path after the wrap and one whose
+                                            entry the sweeper cleared must occur.
+                                            After each phase SWEEP_OVR must equal the
+                                            model and its IRQ_STATUS bit must be set
+                                            exactly when the phase overran, and a
+                                            last phase at the reset period must not
+                                            overrun
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with
@@ -473,13 +514,14 @@ commit_line_rate       full                 48 commits, mostly of a third group 
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
-``tb_bound.cpp``, ``tb_incast.cpp``, ``tb_wbuf.cpp`` or ``tb_cover.cpp``),
+``tb_bound.cpp``, ``tb_incast.cpp``, ``tb_wbuf.cpp``, ``tb_sweep.cpp`` or
+``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
 ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk``, ``tb_review.mk``,
-``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk``, ``tb_wbuf.mk`` or
-``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk``, ``tb_wbuf.mk``,
+``tb_sweep.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
 2.2 Unit tests
@@ -700,6 +742,18 @@ init in the hash-only build    seeds are loaded at every init as in the other
                                builds
 FLT_PERR                       counted in cycle t+8 for a lookup that read a
                                bad entry from its bank in cycle t+3
+FLT_WRITES reads               a read set up in cycle s may show any value
+                               from the count after cycle s-4 to the count
+                               after cycle s, because section 9.2 bounds only
+                               when an event is seen
+FLT_WRITES after reset         the up to 32 sweep writes on power-up contents
+                               (section 5.8) are an unknown offset from 0 to
+                               32, narrowed by every read, so a read in a cycle
+                               without bank writes fixes it
+FLT_WRITES after a clear       the writes of the five cycles up to a
+                               CLEAR_CNT may land on either side of it, so
+                               they widen the top of the range until reads
+                               narrow it again
 =============================  ================================================
 
 5 Not yet covered
@@ -711,10 +765,15 @@ The items below are not modelled or not tested at the top level.
   DRE, SPEED and AGE_PERIOD without ``ASL_CONG``, GAP and QUANTUM and the
   STATUS flags in the hash-only build), because the specification does not
   name which registers belong to a removed unit.
-* FLT_WRITES, SWEEP_OVR and SCRUB_OVR are printed and not compared. The
-  model has no sweeper or scrub engine. The idle_wrap test checks by itself
-  that SWEEP_OVR stays zero under hashed traffic, and scrub_saturate that
-  SCRUB_OVR stays zero under a saturated column.
+* SWEEP_OVR and its interrupt bit are compared exactly in every top-level
+  test once 40 cycles have passed since the model's last overrun, and
+  FLT_WRITES on every read within the range of section 4. The sweep test makes the sweeper clear entries, cancel its
+  writes and overrun on purpose. The flowlet-store proof still assumes no
+  timestamp wrap, so the wrap with a late sweeper is covered by simulation
+  only.
+* SCRUB_OVR is printed and not compared, because the model has no scrub
+  engine. The scrub_saturate test checks by itself that SCRUB_OVR stays zero
+  under a saturated column.
 * COMMIT_STAT.busy, COMMITS and GROUP_VALID are compared by the model only
   after a read has shown busy clear. The model finds the first free cycle F
   of a commit for COMMIT_WAIT but does not yet predict busy from it. The
