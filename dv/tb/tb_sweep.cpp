@@ -367,13 +367,44 @@ bool test_sweep(Env& env) {
     bench.busy_lane         = 0;
     bench.busy_bank         = static_cast<int>(env.rand_below(8));
     const int64_t hold      = 4LL * pass_limit(kGapSlow) + 6000;
-    env.run(hold);
+
+    // Reads back to back from just before lane 0's overrun to just after it,
+    // each against the counts after cycles s-4 to s of its setup cycle s.
+    const int64_t end = env.cycle() + hold;
+    int around = 0, early = 0, late = 0;
+    while (env.cycle() < end) {
+      const bool near = !env.model().sweep_over(0) && env.model().sweep_changes(0) >= pass_limit(kGapSlow) - 1;
+      const bool just = env.model().counter(asl::kCntSweepOvr) != overruns &&
+                        env.cycle() - env.model().counter_event(asl::kCntSweepOvr) <= 2 * asl::kCountSeen + 2;
+      if (!near && !just) {
+        env.tick();
+        continue;
+      }
+      while (env.apb_busy()) env.tick();
+      const int64_t setup = env.cycle();
+      const uint32_t value = env.apb_read(counter_addr(asl::kCntSweepOvr));
+      uint32_t low = 0, high = 0;
+      if (!env.model().counter_range(asl::kCntSweepOvr, setup, &low, &high)) {
+        env.fail("busy: no model history of SWEEP_OVR around cycle " + std::to_string(setup));
+        break;
+      }
+      if (value < low || value > high)
+        env.fail("busy: SWEEP_OVR read set up in cycle " + std::to_string(setup) + " is " + std::to_string(value) +
+                 ", model " + std::to_string(low) + " to " + std::to_string(high));
+      around++;
+      if (low != high && value == low) early++;
+      if (low != high && value == high) late++;
+    }
     bench.busy_lane = -1;
     env.run(200);
     const uint32_t now    = bench.read_overruns("busy");
     const uint32_t model  = env.model().counter(asl::kCntSweepOvr);
     if (model == overruns) env.fail("busy: the model counts no overrun, so the plan missed its case");
     bench.check_bit("busy", model != overruns);
+    if (around == 0) env.fail("busy: no SWEEP_OVR read around the overrun");
+    printf("sweep busy: %d SWEEP_OVR reads around the overrun, %d inside the four-cycle window (%d without it, "
+           "%d with it)\n",
+           around, early + late, early, late);
     printf("sweep busy: lane 0 bank %d held for %lld cycles, SWEEP_OVR +%u (model +%u), lane 0 pass count %d, "
            "WB_DROP +%u, FLT_WRITES %u\n",
            bench.busy_bank, static_cast<long long>(hold), now - overruns, model - overruns,
