@@ -482,8 +482,11 @@ sweep                  full, hash_flowlet   with CONG_EN clear, five phases. In
                                             start. In
                                             busy, a new flow on one bank of lane 0
                                             in every cycle for 14,156 cycles holds
-                                            that bank's engine, and SWEEP_OVR must
-                                            grow. In wrap, at two quanta a cycle and
+                                            that bank's engine, SWEEP_OVR must grow,
+                                            and reads of it back to back around the
+                                            overrun must lie between the counts
+                                            after cycles s-4 and s of their setup
+                                            cycle s. In wrap, at two quanta a cycle and
                                             gap 64, every pass overruns and 128 flows
                                             return one wrap and at most 63 quanta
                                             after their last write, and both a flow
