@@ -500,8 +500,7 @@ F looks up in cycle F+2 and the first one after the init in cycle F+2051.
 Not guaranteed. The slot numbering, the drain order and the depth describe
 this implementation so that WB_DROP can be modelled, and software should not
 rely on them. The cycle in which an entry reaches its bank shows only in
-FLT_WRITES, which also counts the sweeper's writes, and these are not given
-by cycle, so FLT_WRITES cannot be predicted exactly. No traffic is guaranteed
+FLT_WRITES, together with the sweeper's writes (section 5.8). No traffic is guaranteed
 to be free of drops. The buffer fills only when lookups keep reading the
 banks of the buffered entries for many cycles, as many flows of one bank can.
 In the unit test

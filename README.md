@@ -647,11 +647,14 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   FLT_WRITES, which also counts the sweeper's writes and is not compared, so
   the drain order is checked only through later decisions and drops. The
   flowlet-store proof still assumes that no write is dropped.
-- The reference model has no sweeper and no scrub, and it expects the
-  SWEEP_OVR and SCRUB_OVR bits of IRQ_STATUS to stay clear. A test that
-  speeds up the timebase while the table is still being initialized can
-  raise SWEEP_OVR legitimately and then fails that compare, so the tests
-  change CLK_PERIOD only after an init has finished.
+- The reference model follows the sweeper of section 5.8 of the
+  specification. It compares SWEEP_OVR and its interrupt bit exactly, and
+  FLT_WRITES on every read within the four cycles of section 9.2, in every
+  top-level test, and `make test-top_sweep_full` (with `_hash_flowlet`) makes
+  the sweeper cancel, clear and overrun on purpose. No test makes an overrun
+  fall in a restart cycle or makes the sweeper skip an expired entry with a
+  parity error. The model has no scrub engine, so SCRUB_OVR is printed and not
+  compared.
 - The CTB_DROP and TL_DROP counters meet the four-cycle read rule of
   section 9.2 with no cycle to spare (`make test-top_bound_drops_full` reads
   them at exactly four cycles), so their path through `asl_csr` cannot take
