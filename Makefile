@@ -138,16 +138,17 @@ timing-quick:
 # Units over about 20,000 cells are laid out in parts, each part a submodule
 # at full width and depth:
 #   asl_fbtx  fbtx_pick
-#   asl_ctb   ctb_arrival ctb_decode ctb_scrub, and ctb_tol_arrival for asl_ctb_tol
+#   asl_ctb   ctb_arrival ctb_decode ctb_scrub_bank, and ctb_tol_arrival for asl_ctb_tol
 #   asl_chg   chg_lane
 #   asl_flt   flt, one instance with its eight macros
+# The scrub's pass control in asl_ctb_scrub goes with the own logic of asl_ctb.
 # A parent run then lays out the unit's own logic with each part as a macro,
 # built by pnr-abstract-<part> from the part's routed layout. The parts of a
 # parent are set in config.mk (ASL_PARTS_*), and PNR_PARENTS lists the same
 # parents with their parts for make pnr, which runs them last. Parents are
 # set up for asl_fbtx and asl_ctb_tol, and asl_ctb and asl_chg have none yet.
 PNR_UNITS   := hash fbrx age lane sel csr dre \
-               fbtx_pick ctb_arrival ctb_tol_arrival ctb_decode ctb_scrub chg_lane flt
+               fbtx_pick ctb_arrival ctb_tol_arrival ctb_decode ctb_scrub_bank chg_lane flt
 PNR_PARENTS := fbtx ctb_tol
 PNR_PARTS_fbtx    := fbtx_pick
 PNR_PARTS_ctb_tol := ctb_tol_arrival

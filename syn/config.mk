@@ -89,17 +89,11 @@ ASL_UTIL_asl_sel             = 30
 # its pins on more layers at a finer pitch (ASL_PINS_H_*, ASL_PINS_V_* and
 # the place_pins options in ASL_PINS_ARGS_*).
 #
-# The scrub part has 9,624 ports (the row words of every bank). At 45% the
-# die edge held only 3,656 pin sites at the default pitch of two tracks on
-# M4 and M5, and at 6% global placement did not converge in an hour. Its
-# pins therefore go on M6 and M7 as well, with a 64 nm minimum distance,
-# which takes every M6 and M7 track and every other M4 and M5 track. A
-# 125 um die then holds 12,840 pin sites, and the core is 22% used.
-ASL_DIE_asl_ctb_scrub        = 0 0 125 125
-ASL_CORE_asl_ctb_scrub       = 1.08 1.08 123.92 123.92
-ASL_PINS_H_asl_ctb_scrub     = M4 M6
-ASL_PINS_V_asl_ctb_scrub     = M5 M7
-ASL_PINS_ARGS_asl_ctb_scrub  = -min_distance 0.064
+# The scrub bank part has 1,205 ports, of which 1,024 are the row words of
+# its two tile ports. Its pins stay on M4 and M5 at the default pitch of two
+# tracks, and a 45 um die holds about 1,870 pin sites for them.
+ASL_DIE_asl_ctb_scrub_bank   = 0 0 45 45
+ASL_CORE_asl_ctb_scrub_bank  = 1.08 1.08 43.92 43.92
 
 ifneq ($(ASL_DIE_$(ASL_UNIT)),)
 export DIE_AREA              = $(ASL_DIE_$(ASL_UNIT))
@@ -175,12 +169,6 @@ export HOLD_SLACK_MARGIN     = 10
 export GPL_TIMING_DRIVEN     = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 export SKIP_REPORT_METRICS   = 0
-endif
-
-# The scrub part skips the per-stage metric reports, which took nine minutes
-# a stage over its 9,624 ports. Its timing is read from 7_corners.rpt.
-ifeq ($(ASL_UNIT),asl_ctb_scrub)
-override export SKIP_REPORT_METRICS = 1
 endif
 
 # ---------------------------------------------------------------- synthesis
