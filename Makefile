@@ -141,7 +141,8 @@ timing-quick:
 #   asl_ctb   ctb_arrival ctb_decode ctb_scrub_bank, and ctb_tol_arrival for asl_ctb_tol
 #   asl_chg   chg_lane
 #   asl_flt   flt, one instance with its eight macros
-# The scrub's pass control in asl_ctb_scrub goes with the own logic of asl_ctb.
+# The pass control left in asl_ctb_scrub goes with the logic of asl_ctb
+# outside its parts.
 # A parent run then lays out the unit's own logic with each part as a macro,
 # built by pnr-abstract-<part> from the part's routed layout. The parts of a
 # parent are set in config.mk (ASL_PARTS_*), and PNR_PARENTS lists the same
