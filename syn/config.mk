@@ -91,7 +91,8 @@ ASL_UTIL_asl_sel             = 30
 #
 # The scrub bank part has 1,205 ports, of which 1,024 are the row words of
 # its two tile ports. Its pins stay on M4 and M5 at the default pitch of two
-# tracks, and a 45 um die holds about 1,870 pin sites for them.
+# tracks, and a 45 um die holds about 1,870 pin sites for them. Its 3,694
+# cells after synthesis (431 um2) then fill 24% of the core.
 ASL_DIE_asl_ctb_scrub_bank   = 0 0 45 45
 ASL_CORE_asl_ctb_scrub_bank  = 1.08 1.08 43.92 43.92
 
