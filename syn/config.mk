@@ -140,10 +140,7 @@ endif
 # macro placer's own result fails clock tree synthesis. In asl_chg_lane the
 # placer turned the clock pins of the macros toward the die edge, and hold
 # repair stopped at its buffer cap at -130 ps. The file turns every pin edge
-# toward the core and leaves no narrow channel (see the file). Hold repair
-# still stops at its buffer cap, at -102 ps on the macro write-data pins,
-# because CTS drives the macro clock pins four to a buffer and the macro
-# clock arrives up to 130 ps after the registers'.
+# toward the core and leaves no narrow channel (see the file).
 ASL_MACROS_asl_chg_lane      = syn/asl_chg_lane_macros.tcl
 
 ifneq ($(ASL_MACROS_$(ASL_UNIT)),)
@@ -161,8 +158,20 @@ endif
 # On the square die, three columns left the cells in a ring around a centre
 # pair of macros, register clock latency spread over 270 ps, and hold repair
 # stopped at its buffer cap at -194 ps.
+#
+# CTS gives the macro clock pins a tree of their own, and the macros hold
+# their inputs 50 ps after the clock. After CTS the macro inputs missed hold
+# by up to 130 ps, and the flow's repair stopped at its buffer cap at
+# -102 ps. syn/asl_chg_lane_cts.tcl therefore puts buffers in front of the
+# register tree until every macro input meets hold, then runs the flow's
+# repair, which is skipped in its usual place. Nine buffers move the
+# registers from 435-579 ps to 718-861 ps at WC (macro clock 419-490 ps),
+# and repair then adds 2,717 hold buffers on the read data paths from the
+# macros, which missed by up to 103 ps.
 ifeq ($(ASL_UNIT),asl_chg_lane)
 export CORE_ASPECT_RATIO     = 1.5
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(ASL_ROOT)/syn/asl_chg_lane_cts.tcl
 endif
 
 # Unit runs keep timing-driven placement and the per-stage reports. Hold is

@@ -1,0 +1,101 @@
+# ============================================================================
+# asl_chg_lane_cts.tcl : register clock delay and repair after CTS
+# ============================================================================
+# CTS gives the macro clock pins a tree of their own, which reaches them
+# later than the register tree reaches the flops, and the macros hold their
+# inputs 50 ps after the clock. Buffers are therefore put in front of the
+# register tree's root until every macro input meets hold before repair. The
+# flow's repair after CTS is skipped (SKIP_CTS_REPAIR_TIMING) and run here,
+# so that it sees the delayed tree.
+
+set asl_block       [ord::get_db_block]
+set asl_delay_cell  BUFx4_ASAP7_75t_R
+set asl_delay_limit 40
+set asl_hold_target $::env(HOLD_SLACK_MARGIN)
+
+proc asl_worst_slack { pins } {
+  return [tcl::mathfunc::min {*}[lmap pin $pins { get_property $pin slack_min }]]
+}
+
+proc asl_report_latency { label macro_pins register_pins data_pins } {
+  set macro_arrivals    [lmap pin $macro_pins { get_property $pin arrival_max_rise }]
+  set register_arrivals [lmap pin $register_pins { get_property $pin arrival_max_rise }]
+  set register_mean     [expr { [tcl::mathfunc::round [expr { [::tcl::mathop::+ {*}$register_arrivals] * 10 / [llength $register_arrivals] }]] / 10.0 }]
+  puts [format "asl_chg_lane_cts: %-6s macro clk %.1f to %.1f ps, registers %.1f to %.1f ps (mean %.1f), macro input hold %.1f ps" \
+    $label \
+    [tcl::mathfunc::min {*}$macro_arrivals] [tcl::mathfunc::max {*}$macro_arrivals] \
+    [tcl::mathfunc::min {*}$register_arrivals] [tcl::mathfunc::max {*}$register_arrivals] \
+    $register_mean [asl_worst_slack $data_pins]]
+  report_worst_slack -min
+  report_tns -min
+}
+
+# ---------------------------------------------------------------- sinks
+# all_registers counts the macros too, so they are split off by master.
+set macro_pins    {}
+set register_pins {}
+set data_pins     {}
+foreach pin [all_registers -clock_pins] {
+  set cell [get_cells -of_objects $pin]
+  if { [[[sta::sta_to_db_inst $cell] getMaster] isBlock] } {
+    lappend macro_pins $pin
+    foreach input [get_pins -of_objects $cell -filter "direction == input"] {
+      if { $input ne $pin } {
+        lappend data_pins $input
+      }
+    }
+  } else {
+    lappend register_pins $pin
+  }
+}
+
+set register_root [$asl_block findInst clkbuf_regs_0_clk]
+if { $register_root eq "NULL" || [llength $macro_pins] == 0 } {
+  error "asl_chg_lane_cts: no register tree root or no macro clock pin after CTS"
+}
+
+estimate_parasitics -placement
+asl_report_latency before $macro_pins $register_pins $data_pins
+
+# ---------------------------------------------------------------- delay chain
+# Each buffer goes straight in front of the root, at the root's location.
+# The chain stops early where a buffer gains less than 1 ps, because the
+# worst macro input is then not fed from a register.
+set master     [[ord::get_db] findMaster $asl_delay_cell]
+set root_input [$register_root findITerm A]
+set location   [$register_root getLocation]
+set count      0
+set slack      [asl_worst_slack $data_pins]
+
+while { $slack < $asl_hold_target && $count < $asl_delay_limit } {
+  set upstream [$root_input getNet]
+  set buffer   [odb::dbInst_create $asl_block $master asl_clk_delay_$count]
+  set net      [odb::dbNet_create $asl_block asl_clk_delay_net_$count]
+  $net setSigType CLOCK
+  $root_input disconnect
+  [$buffer findITerm A] connect $upstream
+  [$buffer findITerm Y] connect $net
+  $root_input connect $net
+  $buffer setLocation [lindex $location 0] [lindex $location 1]
+  $buffer setPlacementStatus PLACED
+  $buffer setSourceType TIMING
+  incr count
+  estimate_parasitics -placement
+  set previous $slack
+  set slack    [asl_worst_slack $data_pins]
+  if { $slack < $previous + 1.0 } {
+    break
+  }
+}
+puts "asl_chg_lane_cts: $count $asl_delay_cell in front of clkbuf_regs_0_clk"
+
+detailed_placement
+estimate_parasitics -placement
+asl_report_latency after $macro_pins $register_pins $data_pins
+
+# ---------------------------------------------------------------- repair
+repair_timing_helper
+detailed_placement
+check_placement -verbose
+estimate_parasitics -placement
+asl_report_latency repair $macro_pins $register_pins $data_pins
