@@ -1,17 +1,19 @@
 # ============================================================================
 # asl_chg_lane_cts.tcl : register clock delay and repair after CTS
 # ============================================================================
-# CTS gives the macro clock pins a tree of their own, which reaches them
-# later than the register tree reaches the flops, and the macros hold their
-# inputs 50 ps after the clock. Buffers are therefore put in front of the
-# register tree's root until every macro input meets hold before repair. The
-# flow's repair after CTS is skipped (SKIP_CTS_REPAIR_TIMING) and run here,
-# so that it sees the delayed tree.
+# CTS gives the macro clock pins a tree of their own, and the macros hold
+# their inputs 50 ps after the clock, so after CTS the write data and address
+# pins missed hold by up to 130 ps. Buffers are put in front of the register
+# tree's root until every macro input meets hold at 0 ps, and repair adds
+# the margin. A 10 ps target took one more buffer in the chain and 331 more
+# hold buffers from repair on the same placement. The flow's repair after
+# CTS is skipped (SKIP_CTS_REPAIR_TIMING) and run here instead, so that it
+# sees the delayed tree.
 
 set asl_block       [ord::get_db_block]
 set asl_delay_cell  BUFx4_ASAP7_75t_R
 set asl_delay_limit 40
-set asl_hold_target $::env(HOLD_SLACK_MARGIN)
+set asl_hold_target 0
 
 proc asl_worst_slack { pins } {
   return [tcl::mathfunc::min {*}[lmap pin $pins { get_property $pin slack_min }]]
@@ -20,7 +22,7 @@ proc asl_worst_slack { pins } {
 proc asl_report_latency { label macro_pins register_pins data_pins } {
   set macro_arrivals    [lmap pin $macro_pins { get_property $pin arrival_max_rise }]
   set register_arrivals [lmap pin $register_pins { get_property $pin arrival_max_rise }]
-  set register_mean     [expr { [tcl::mathfunc::round [expr { [::tcl::mathop::+ {*}$register_arrivals] * 10 / [llength $register_arrivals] }]] / 10.0 }]
+  set register_mean     [expr { [tcl::mathop::+ {*}$register_arrivals] / [llength $register_arrivals] }]
   puts [format "asl_chg_lane_cts: %-6s macro clk %.1f to %.1f ps, registers %.1f to %.1f ps (mean %.1f), macro input hold %.1f ps" \
     $label \
     [tcl::mathfunc::min {*}$macro_arrivals] [tcl::mathfunc::max {*}$macro_arrivals] \

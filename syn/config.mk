@@ -164,13 +164,14 @@ endif
 # by up to 130 ps, and the flow's repair stopped at its buffer cap at
 # -102 ps. syn/asl_chg_lane_cts.tcl therefore puts buffers in front of the
 # register tree until every macro input meets hold, then runs the flow's
-# repair, which is skipped in its usual place. Nine buffers moved the
-# register clock pins to 718 to 861 ps at WC, from 435 to 579 ps, against
-# 419 to 490 ps at the macros. The read data paths from the macros then
-# missed hold by up to 103 ps at 1,144 flops, and repair met hold with 2,717
-# buffers. Global routing finished without overflow, but detailed routing
-# grew past 8 GB in its first tenth and was stopped, so the part is not
-# routed.
+# repair, which is skipped in its usual place. On one placement, eight
+# buffers moved the register clock pins to 686 to 830 ps at WC, from 435 to
+# 579 ps, against 419 to 490 ps at the macros, and repair then met hold with
+# 2,386 buffers at 1,200 endpoints, which missed by up to 102 ps (led by
+# chg_slot_s9) whether six, eight or nine buffers were used. The full run,
+# with nine buffers and 2,717 hold buffers, finished global routing without
+# overflow, but detailed routing grew past 8 GB in its first tenth and was
+# stopped, so the part is not routed.
 ifeq ($(ASL_UNIT),asl_chg_lane)
 export CORE_ASPECT_RATIO     = 1.5
 export SKIP_CTS_REPAIR_TIMING = 1
