@@ -172,6 +172,22 @@ pnr-%:
 	$(PNR_ORFS) ASL_UNIT=asl_$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners
 	python3 syn/pnr_table.py $(PNR_WORK) asl_$*
 
+# Hold repair after detailed routing, for a finished run that misses hold by
+# a few ps. The flow repairs hold on estimated parasitics only, and this step
+# repairs it on the extracted ones. It keeps the routed layout once as
+# 6_final_pre_eco.* (database, SPEF, DEF, netlist) and starts from that copy
+# on every run, writes 6_final.* again and remeasures them. The GDS is not
+# rewritten, and pnr-<unit> must not be rerun on the same folder afterwards.
+# Its log is a 6_* step log, so the table's run time and peak memory include it.
+PNR_ECO_HOLD_MARGIN  ?= 3
+PNR_ECO_SETUP_MARGIN ?= 10
+pnr-eco-%:
+	$(PNR_ORFS) ASL_UNIT=asl_$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_hold_eco.tcl RUN_LOG_NAME_STEM=6_2_hold_eco \
+	  ECO_HOLD_MARGIN=$(PNR_ECO_HOLD_MARGIN) ECO_SETUP_MARGIN=$(PNR_ECO_SETUP_MARGIN) \
+	  OPENROAD_CMD='$$(TIME_CMD) $$(OPENROAD_EXE) -exit $$(OPENROAD_ARGS)'
+	$(PNR_ORFS) ASL_UNIT=asl_$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners
+	python3 syn/pnr_table.py $(PNR_WORK) asl_$*
+
 # LEF and one timing model a corner of a finished part, for a parent run that
 # keeps the part as a macro. The flow's own generate_abstract target is not
 # used, because it reruns the part when the SDC or RTL is newer than its netlist.
