@@ -90,7 +90,8 @@ check_placement -verbose
 
 # ---------------------------------------------------------------- touched nets
 # A net is rerouted in full when its pins changed or one of its cells moved,
-# because its old wire no longer ends on its pins.
+# because its old wire no longer ends on its pins. Incremental global routing
+# already drops the wires of the nets it reroutes, and the rest go here.
 set touched [dict create]
 foreach inst [$block getInsts] {
   set name [$inst getName]
@@ -119,7 +120,7 @@ dict for {name net} $touched {
   odb::dbWire_destroy [$net getWire]
   incr rerouted
 }
-puts "nets to reroute $rerouted of [dict size $touched] touched"
+puts "touched nets [dict size $touched], wires removed here $rerouted"
 
 # ---------------------------------------------------------------- route
 set route_args {}
