@@ -179,6 +179,10 @@ pnr-%:
 # on every run, writes 6_final.* again and remeasures them. The GDS is not
 # rewritten, and pnr-<unit> must not be rerun on the same folder afterwards.
 # Its log is a 6_* step log, so the table's run time and peak memory include it.
+# Note that the detailed router still visits every tile of the die and keeps
+# routed nets only in its first iterations. On asl_flt (2 hold buffers) it
+# passed 14 GB at two threads and ran out of a 6 GB limit at one thread, so
+# the step needs about the memory of a full route of the unit.
 PNR_ECO_HOLD_MARGIN  ?= 3
 PNR_ECO_SETUP_MARGIN ?= 10
 pnr-eco-%:
