@@ -112,28 +112,29 @@ export IO_PLACER_V           = $(ASL_PINS_V_$(ASL_UNIT))
 export PLACE_PINS_ARGS       = $(ASL_PINS_ARGS_$(ASL_UNIT))
 endif
 
-# The lane's delay lines are wide flop-to-flop chains, and at the common
-# 10 ps hold margin nearly every stage needs a buffer, more than the 20% of
-# cells that hold repair may add. At 3 ps, with the unit outputs at a
-# minimum output delay of +20 ps, 1,250 endpoints missed hold after CTS and
-# repair stopped at its cap of 1,304 buffers with -13.1 ps (TNS -97.2 ps)
-# left, led by the block output dec_uplink[4]. The margin is therefore 1 ps,
-# where repair needed 648 buffers on the same placement. The routed run
-# still misses hold at BC by up to 2.6 ps (TNS -22.4 ps) on 40 delay
-# line stages, led by u_delay_s14.
-ifeq ($(ASL_UNIT),asl_lane)
-override export HOLD_SLACK_MARGIN = 1
+# Hold at BC carries the SDC's 50 ps uncertainty, so every flop-to-flop
+# stage needs about one hold buffer. The lane's delay lines and the selector's
+# one-gate input paths then need more buffers than the flow's repair after
+# clock tree synthesis may add (20% of the cells) at the 10 ps margin, and
+# hold is not repaired again after detailed routing.
+#
+# Such a unit keeps a lower HOLD_SLACK_MARGIN for the flow's own repair, and
+# syn/pnr_hold.tcl then repairs hold again after it (ASL_HOLD_REPAIR_*, the
+# margin in ps, then the buffer cap in percent of the cells), followed by
+# detailed placement. At one repair to 1 ps (lane) and 5 ps (sel), the routed
+# runs missed hold at BC by 2.6 ps and 3.3 ps.
+ASL_HOLD_MARGIN_asl_lane     = 1
+ASL_HOLD_MARGIN_asl_sel      = 5
+ASL_HOLD_REPAIR_asl_lane     = 10 50
+ASL_HOLD_REPAIR_asl_sel      = 10 50
+
+ifneq ($(ASL_HOLD_MARGIN_$(ASL_UNIT)),)
+override export HOLD_SLACK_MARGIN = $(ASL_HOLD_MARGIN_$(ASL_UNIT))
 endif
 
-# Inputs of asl_sel such as dre_metric reach flops through one gate. At the
-# common 10 ps margin, 821 endpoints missed hold after CTS, led by
-# sel_local_q (loaded from dre_metric), and repair stopped at its cap of
-# 2,124 buffers with -12.3 ps (TNS -361.2 ps) left. The margin is therefore
-# 5 ps, where repair needed 2,083 buffers on the same placement. The routed
-# run still misses hold at BC by 3.3 ps and 0.9 ps (TNS -4.2 ps) on
-# sel_lane_s11 of the first tile, a flop-to-flop path through one gate.
-ifeq ($(ASL_UNIT),asl_sel)
-override export HOLD_SLACK_MARGIN = 5
+ifneq ($(ASL_HOLD_REPAIR_$(ASL_UNIT)),)
+export POST_CTS_TCL          = $(ASL_ROOT)/syn/pnr_hold.tcl
+export ASL_HOLD_REPAIR       = $(ASL_HOLD_REPAIR_$(ASL_UNIT))
 endif
 
 # A unit can fix its macro placement in a file (ASL_MACROS_*) where the
