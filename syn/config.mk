@@ -122,11 +122,15 @@ endif
 # syn/pnr_hold.tcl then repairs hold again after it (ASL_HOLD_REPAIR_*, the
 # margin in ps, then the buffer cap in percent of the cells), followed by
 # detailed placement. At one repair to 1 ps (lane) and 5 ps (sel), the routed
-# runs missed hold at BC by 2.6 ps and 3.3 ps.
+# runs missed hold at BC by 2.6 ps and 3.3 ps. With the second repair at
+# 10 ps, the lane's routed BC hold slack is 4.7 ps (1,741 hold buffers), but
+# the selector still missed by 1.6 ps on sel_lane_s11 of the first tile,
+# which loses about 12 ps from estimated to extracted parasitics, so the
+# selector takes 20 ps.
 ASL_HOLD_MARGIN_asl_lane     = 1
 ASL_HOLD_MARGIN_asl_sel      = 5
 ASL_HOLD_REPAIR_asl_lane     = 10 50
-ASL_HOLD_REPAIR_asl_sel      = 10 50
+ASL_HOLD_REPAIR_asl_sel      = 20 50
 
 ifneq ($(ASL_HOLD_MARGIN_$(ASL_UNIT)),)
 override export HOLD_SLACK_MARGIN = $(ASL_HOLD_MARGIN_$(ASL_UNIT))
