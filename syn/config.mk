@@ -76,8 +76,16 @@ export ASL_PORT_BUDGET       = $(ASL_ROOT)/syn/port_budget.tcl
 # At 40% the macro clock net averages 196 um a sink and hold repair needs 674
 # buffers. At 50% the power grid cannot fill a 1 um channel that macro
 # placement leaves (PDN-0179).
+#
+# The asl_ctb_tol parent holds 72 register-file macros beside its part
+# macros. At 45%, with the merge queues as its parts, the top 2% of the
+# global placement congestion estimate stayed at about 1.26 after five
+# routability passes, and that run was stopped there for memory. Those
+# passes inflate cells only into free core area, so the parent now starts at
+# 30% to give them room.
 ASL_UTIL_asl_chg             = 25
 ASL_UTIL_asl_ctb             = 25
+ASL_UTIL_asl_ctb_tol         = 30
 ASL_UTIL_asl_flt             = 40
 ASL_UTIL_asl_chg_lane        = 30
 ASL_UTIL_asl_csr             = 35
