@@ -83,9 +83,15 @@ export ASL_PORT_BUDGET       = $(ASL_ROOT)/syn/port_budget.tcl
 # routability passes, and that run was stopped there for memory. Those
 # passes inflate cells only into free core area, so the parent now starts at
 # 30% to give them room.
+#
+# The asl_fbtx parent keeps its four pick macros in a square at the centre
+# (ASL_MACROS_asl_fbtx below). At 45% the ring of cells around them would be
+# 53% used before hold buffers, against a placement density of 55%, so the
+# parent takes 40%.
 ASL_UTIL_asl_chg             = 25
 ASL_UTIL_asl_ctb             = 25
 ASL_UTIL_asl_ctb_tol         = 30
+ASL_UTIL_asl_fbtx            = 40
 ASL_UTIL_asl_flt             = 40
 ASL_UTIL_asl_chg_lane        = 30
 ASL_UTIL_asl_csr             = 35
@@ -153,6 +159,7 @@ endif
 # because CTS drives the macro clock pins four to a buffer and the macro
 # clock arrives up to 130 ps after the registers'.
 ASL_MACROS_asl_chg_lane      = syn/asl_chg_lane_macros.tcl
+ASL_MACROS_asl_fbtx          = syn/asl_fbtx_macros.tcl
 
 ifneq ($(ASL_MACROS_$(ASL_UNIT)),)
 export MACRO_PLACEMENT_TCL   = $(ASL_ROOT)/$(ASL_MACROS_$(ASL_UNIT))
