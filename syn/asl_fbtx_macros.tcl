@@ -7,9 +7,9 @@
 # die edges stay free for the unit's ports, 4,096 of them the to-leaf read
 # data.
 #
-# The macro placer put three macros 3 um from the top edge. The 986 ports
-# on that edge then had no way into the core but over the macros, where only
-# M7 is open, and global routing still overflowed after 30 iterations.
+# The macro placer put three macros 3 um from the top edge, in front of 986
+# ports, and global routing ended in congestion (GRT-0116) with most of its
+# overflow over the macros, where only M7 is open.
 
 set block       [ord::get_db_block]
 set dbu         [$block getDbUnitsPerMicron]
