@@ -10,6 +10,14 @@
 # The macro placer put three macros 3 um from the top edge, in front of 986
 # ports, and global routing ended in congestion (GRT-0116) with most of its
 # overflow over the macros, where only M7 is open.
+#
+# This placement at 40% lowered the weighted congestion estimate of global
+# placement from 1.24 to 1.14, but hold repair after clock tree synthesis
+# stopped at its buffer cap (6,666 buffers) with -268.9 ps left, against
+# -69.7 ps before repair and +10.0 ps after it with the placer's macros. The
+# worst endpoint, fbtx_metric_q[4], is loaded straight from
+# fbtx_metric_q[3], so the miss is clock skew between neighbouring flops.
+# The clock tree itself was not examined, and the run was not routed.
 
 set block       [ord::get_db_block]
 set dbu         [$block getDbUnitsPerMicron]
