@@ -76,8 +76,22 @@ export ASL_PORT_BUDGET       = $(ASL_ROOT)/syn/port_budget.tcl
 # At 40% the macro clock net averages 196 um a sink and hold repair needs 674
 # buffers. At 50% the power grid cannot fill a 1 um channel that macro
 # placement leaves (PDN-0179).
+#
+# The asl_ctb_tol parent holds 72 register-file macros beside its part
+# macros. At 45%, with the merge queues as its parts, the top 2% of the
+# global placement congestion estimate stayed at about 1.26 after five
+# routability passes, and that run was stopped there for memory. Those
+# passes inflate cells only into free core area, so the parent now starts at
+# 30% to give them room.
+#
+# The asl_fbtx parent keeps its four pick macros in a square at the centre
+# (ASL_MACROS_asl_fbtx below). At 45% the ring of cells around them would be
+# 53% used before hold buffers, against a placement density of 55%, so the
+# parent takes 40%.
 ASL_UTIL_asl_chg             = 25
 ASL_UTIL_asl_ctb             = 25
+ASL_UTIL_asl_ctb_tol         = 30
+ASL_UTIL_asl_fbtx            = 40
 ASL_UTIL_asl_flt             = 40
 ASL_UTIL_asl_chg_lane        = 30
 ASL_UTIL_asl_csr             = 35
@@ -149,6 +163,7 @@ endif
 # repair stopped at its buffer cap at -130 ps. The file turns every pin edge
 # toward the core and leaves no narrow channel (see the file).
 ASL_MACROS_asl_chg_lane      = syn/asl_chg_lane_macros.tcl
+ASL_MACROS_asl_fbtx          = syn/asl_fbtx_macros.tcl
 
 ifneq ($(ASL_MACROS_$(ASL_UNIT)),)
 export MACRO_PLACEMENT_TCL   = $(ASL_ROOT)/$(ASL_MACROS_$(ASL_UNIT))
