@@ -142,7 +142,8 @@ endif
 # 10 ps, the lane's routed BC hold slack is 4.7 ps (1,741 hold buffers), but
 # the selector still missed by 1.6 ps on sel_lane_s11 of the first tile,
 # which loses about 12 ps from estimated to extracted parasitics, so the
-# selector takes 20 ps.
+# selector takes 20 ps. Its routed BC hold slack is then 5.9 ps (3,536 hold
+# buffers).
 ASL_HOLD_MARGIN_asl_lane     = 1
 ASL_HOLD_MARGIN_asl_sel      = 5
 ASL_HOLD_REPAIR_asl_lane     = 10 50

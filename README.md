@@ -87,12 +87,14 @@ The block (about 588,000 cells) is laid out one unit at a time, because a
 run of that size does not fit the memory of the build machines. Every run
 takes `syn/config.mk` and `syn/constraints.sdc`, with `ASL_UNIT` naming the
 top, and keeps the unit's full widths and table depths. Units too large to
-route here whole (`asl_ctb`, `asl_chg`, `asl_fbtx`, and `asl_flt` with its
-macros) are laid out in parts, each a submodule run as its own top with the
-parameter values of its instances: `asl_ctb_arrival` (the arrival decode,
-merge queues and drop registers of one bank), `asl_ctb_tol_arrival` (the
-same for the to-leaf table, VALUE_W 3), `asl_ctb_decode` and `asl_ctb_scrub`
-for `asl_ctb`, `asl_chg_lane` for `asl_chg`, and `asl_fbtx_pick` for `asl_fbtx`.
+route here whole (`asl_ctb`, `asl_chg` and `asl_fbtx`) are laid out in
+parts, each a submodule run as its own top with the parameter values of its
+instances: `asl_ctb_arrival` (the arrival decode, merge queues and drop
+registers of one bank), `asl_ctb_tol_arrival` (the same for the to-leaf
+table, VALUE_W 3), `asl_ctb_decode` and `asl_ctb_scrub_bank` (the scrub
+engine of one bank) for `asl_ctb`, `asl_chg_lane` for `asl_chg`, and
+`asl_fbtx_pick` for `asl_fbtx`. `asl_flt` is laid out as one instance with
+its eight macros.
 The logic of a unit outside its parts is laid out in a parent run, with
 each part as a hard macro built from the part's routed layout. Parent
 runs are set up for `asl_fbtx` and `asl_ctb_tol` (see below), and the logic
@@ -110,6 +112,7 @@ the reason beside each).
 
 ```
 make pnr-hash JOBS=2                  # one unit, asl_hash
+make pnr-eco-flt JOBS=2               # hold repair on a finished unit layout (needs the route's memory)
 make pnr-abstract-fbtx_pick JOBS=2    # LEF and WC and BC models of a routed part
 make pnr-fbtx JOBS=2                  # parent run, asl_fbtx with its parts as macros
 make pnr-ctb_tol JOBS=2               # parent run, asl_ctb_tol with its 64 queues as macros
@@ -163,9 +166,10 @@ without writing the file when a logic-to-logic connection is not listed,
 when a listed split has no such connection, when a split adds up to less
 than 3,275 ps, or when a path through a unit has less than 300 ps. Parts
 keep the block's delays or their `ASL_PORT_DELAY_*` values until their
-parent has a run. The `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` and
-`asl_sel` rows were measured under these budgets. The `asl_csr` row and the
-parts' rows were measured with the earlier 800 ps delay on every unit port.
+parent has a run. The `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`,
+`asl_sel`, `asl_dre` and `asl_flt` rows were measured under these budgets.
+The `asl_csr` row was measured with the earlier 800 ps delay on every unit
+port, and the parts' rows at the block's delays or their own.
 
 A unit with RAM macros can fix its macro placement in a file
 (`ASL_MACROS_*` in `config.mk`). Every pin of the platform's stand-in RAMs
@@ -176,6 +180,16 @@ clock wires. `syn/asl_chg_lane_macros.tcl` places the eight macros of
 as it is wide, with every pin edge toward the cells between the columns. In
 `asl_flt` a smaller die (40% utilization) was enough for hold repair after
 clock tree synthesis to finish.
+
+A unit whose hold repair after clock tree synthesis needs more buffers than
+the flow allows (20% of the cells) repairs hold twice. The flow's own repair
+runs at a lower margin (`ASL_HOLD_MARGIN_*` in `config.mk`), and
+`syn/pnr_hold.tcl`, run by the flow after clock tree synthesis, repairs hold
+again at the unit's margin with a higher buffer cap (`ASL_HOLD_REPAIR_*`)
+and legalizes the placement. Hold is not repaired after detailed routing,
+so the margin must cover the change from estimated to extracted parasitics
+(about 5 ps in `asl_lane` and 12 ps in `asl_sel`). `asl_lane` is repaired to
+1 ps and then 10 ps, and `asl_sel` to 5 ps and then 20 ps.
 
 Each run goes through the flow's `finish` step, then `syn/pnr_corners.tcl`
 reads the routed database with its extracted parasitics and writes the cell
@@ -194,15 +208,18 @@ idle machine.
 | `asl_hash` | 13,024 | 0 | 2,062.7 | 13,549 | 0 | 0 | 248.5 | 0.0 | 44.9 | 328.3 | 0.0 | 3.9 | 4.00 | 0:18 | 4.6 | met | `make pnr-hash` |
 | `asl_fbrx` | 849 | 0 | 103.6 | 968 | 0 | 0 | 253.5 | 0.0 | 33.1 | 334.3 | 0.0 | 12.4 | 0.10 | 0:02 | 1.2 | met | `make pnr-fbrx` |
 | `asl_age` | 1,631 | 0 | 201.1 | 1,675 | 0 | 0 | 63.2 | 0.0 | 41.3 | 303.7 | 0.0 | 4.3 | 0.26 | 0:03 | 1.3 | met | `make pnr-age` |
-| `asl_lane` | 6,831 | 0 | 982.6 | 7,390 | 0 | 0 | 70.8 | 0.0 | 7.9 | 291.4 | 0.0 | -2.6 | 1.18 | 0:10 | 2.4 | not met: hold -2.614 ps at BC | `make pnr-lane` |
-| `asl_sel` | 12,037 | 0 | 1,344.7 | 12,849 | 0 | 0 | 178.2 | 0.0 | 33.1 | 333.6 | 0.0 | -3.3 | 1.56 | 0:27 | 3.9 | not met: hold -3.282 ps at BC | `make pnr-sel` |
+| `asl_lane` | 7,858 | 0 | 1,057.5 | 8,417 | 0 | 0 | 67.6 | 0.0 | 32.2 | 284.2 | 0.0 | 4.7 | 1.22 | 0:13 | 2.5 | met | `make pnr-lane` |
+| `asl_sel` | 13,482 | 0 | 1,450.0 | 14,294 | 0 | 0 | 179.1 | 0.0 | 62.0 | 333.0 | 0.0 | 5.9 | 1.64 | 0:29 | 4.1 | met | `make pnr-sel` |
 | `asl_csr` | 16,473 | 0 | 2,015.3 | 16,876 | 0 | 0 | 1094.8 | 0.0 | 36.5 | 1706.2 | 0.0 | 3.9 | 1.65 | 2:01 | 5.2 | met | `make pnr-csr` |
-| `asl_fbtx_pick` | 6,220 | 0 | 653.5 | 6,295 | 0 | 0 | 294.9 | 0.0 | 84.1 | 1553.5 | 0.0 | 13.1 | 0.36 | 0:59 | 1.6 | met | `make pnr-fbtx_pick` |
+| `asl_dre` | 22,113 | 0 | 3,043.7 | 22,440 | 0 | 0 | 689.5 | 0.0 | 63.9 | 1123.7 | 0.0 | 6.3 | 1.93 | 1:08 | 8.7 | met | `make pnr-dre` |
+| `asl_flt` | 25,910 | 8 | 30,501.0 | 26,200 | 0 | 0 | 41.7 | 0.0 | 23.6 | 224.0 | 0.0 | -1.2 | 10.29 | 1:15 | 17.7 | not met: hold -1.154 ps at BC | `make pnr-flt` |
+| `asl_fbtx_pick` | 6,669 | 0 | 719.5 | 6,744 | 0 | 0 | 513.9 | 0.0 | 99.7 | 1653.9 | 0.0 | 21.1 | 0.40 | 0:23 | 2.3 | met | `make pnr-fbtx_pick` |
 | `asl_ctb_queue` | 1,066 | 0 | 139.3 | 1,141 | 0 | 0 | 618.7 | 0.0 | 23.6 | 1089.4 | 0.0 | 9.0 | 0.24 | 0:22 | 1.2 | met | `make pnr-ctb_queue` |
 | `asl_ctb_tol_queue` | 994 | 0 | 126.9 | 1,053 | 0 | 0 | 758.8 | 0.0 | 25.2 | 1150.6 | 0.0 | 9.0 | 0.23 | 0:34 | 1.3 | met | `make pnr-ctb_tol_queue` |
 | `asl_ctb_decode` | 4,799 | 0 | 512.6 | 5,315 | 0 | 0 | 671.8 | 0.0 | 67.3 | 1104.1 | 0.0 | 4.2 | 0.26 | 0:04 | 1.3 | met | `make pnr-ctb_decode` |
 | `asl_ctb_arrival` | 10,692 | 0 | 1,333.4 | 10,767 | 0 | 0 | 921.4 | 0.0 | 43.1 | 1274.1 | 0.0 | 7.4 | 0.75 | 0:25 | 3.8 | met | `make pnr-ctb_arrival` |
 | `asl_ctb_tol_arrival` | 9,089 | 0 | 1,155.2 | 9,153 | 0 | 0 | 1042.7 | 0.0 | 68.7 | 1263.1 | 0.0 | 4.7 | 0.46 | 0:21 | 3.4 | met | `make pnr-ctb_tol_arrival` |
+| `asl_ctb_scrub_bank` | 4,874 | 0 | 516.7 | 5,991 | 0 | 0 | 1127.6 | 0.0 | 34.4 | 1307.3 | 0.0 | 5.4 | 0.68 | 0:08 | 2.1 | met | `make pnr-ctb_scrub_bank` |
 
 The `asl_hash` row was measured under the unit port budgets. The `asl_ctb_queue` and
 `asl_ctb_tol_queue` rows are the merge queues alone, which were the parts
@@ -329,18 +346,22 @@ decisions, random seed 23).
 | `asl_ctb_queue` | 64 | 1,066 | pass | `make gate-smoke-ctb_queue` |
 | `asl_sel` | 1 | 10,927 | pass, random test pass | `make gate-smoke-sel gate-random-sel` |
 | `asl_csr` | 1 | 16,473 | pass, random test pass | `make gate-smoke-csr gate-random-csr` |
+| `asl_dre` | 1 | 22,113 | pass, random test pass | `make gate-smoke-dre gate-random-dre` |
+| `asl_flt` | 4 | 25,924 (8 macros) | pass, random test pass | `make gate-smoke-flt gate-random-flt` |
+| `asl_ctb_scrub_bank` | 8 | 4,874 | pass, random test pass | `make gate-smoke-ctb_scrub_bank gate-random-ctb_scrub_bank` |
 
 On the RTL before the tile-request change, the netlists of that RTL's
 `asl_lane`, `asl_ctb_queue` and `asl_ctb_decode` also passed the smoke test,
 and those three and the first four above passed the random test (`make
 gate-random-UNIT`). Of the current layout netlists, the random test has
-been run on `asl_sel` and `asl_csr` only. Three units without a routed
-layout were run on their synthesis netlists, each copied as `6_final.v` into
-a scratch folder given as `PNR_WORK`: `asl_dre` (1 instance, 19,797 cells),
-`asl_flt` (4 instances, 20,683 cells and eight macros) and `asl_chg_lane`
-(4 instances, 14,424 cells and eight macros) passed the smoke test and the
-random test. Those runs check the synthesized logic and the macro models,
-not a layout. `asl_ctb_scrub` has not been run at gate level. The routed
+been run on `asl_sel`, `asl_csr`, `asl_dre`, `asl_flt` and
+`asl_ctb_scrub_bank` only. The `asl_lane` and `asl_sel` rows are of layouts
+before their second hold repair, and those units have not been run again at
+gate level. `asl_chg_lane`, which has no routed layout, was run on its
+synthesis netlist (4 instances, 14,424 cells and eight macros, copied as
+`6_final.v` into a scratch folder given as `PNR_WORK`) and passed the smoke
+test and the random test, which checks the synthesized logic and the macro
+models, not a layout. The routed
 `asl_csr` netlist also passes the Icarus reset check (`make gate-xstart-csr-final
 PNR_WORK=...`).
 
@@ -402,7 +423,7 @@ top-level figure comes from one fixed seed.
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles from reset, at 1 bank of 2 rows by 16 tags, with the assumptions listed in `dv/formal/pick/pick.sby` | `make formal-pick` |
-| Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 12 runs routed with 0 unrouted nets and 0 DRC; 10 met, worst setup slack 63.2 ps (`asl_age`, WC), worst hold slack 3.9 ps (`asl_hash` and `asl_csr`, BC); `asl_lane` and `asl_sel` miss hold at BC by 2.6 ps and 3.3 ps; `asl_flt`, `asl_chg_lane`, `asl_ctb_scrub`, `asl_dre` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
+| Layout of the units and parts in the layout table, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 320 MHz | 15 runs routed with 0 unrouted nets and 0 DRC; 14 met, worst setup slack 41.7 ps (`asl_flt`, WC), worst hold slack of the met runs 3.9 ps (`asl_hash` and `asl_csr`, BC); `asl_flt` misses hold at BC by 1.154 ps on one endpoint; `asl_chg_lane` and the parents' own logic not routed (see known issues) | `make pnr-UNIT` |
 | Reset from unknown state, gate level | control outputs low in reset and known in every cycle | met on the block netlist of the RTL before this release (532,231 cells, 2,275 cycles, 64 decisions, 12 minutes and 5.9 GB in Icarus) and on the `asl_csr` synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-top`, `make gate-xstart-csr`, `make gate-xstart-csr-final` |
 | Block netlist top-level test, gate level | the synthesized netlist passes one top-level test | passed on the `make synth` netlist of this release's RTL before its last three changes (564,801 cells): 4,577 cycles, 6,968 decisions, 844 pick responses and 49 register reads (TILE_RSV and TILE_OVF among them, 31 reservation refusals) compared with the reference model in every cycle, 0 mismatches, Icarus build 80 s at 6.4 GB and run 14.8 minutes at 2.3 GB; also passed on the netlist of the RTL before the pick port's row select change (573,128 cells); earlier, on the netlist of the RTL before the tile reservation (532,231 cells), a copy with a tie-low cell on one decision bit (a deliberate test fault) failed at cycle 2,006 | `make gate-block` |
 | Top-level smoke test on layout netlists | reference model checks every decision | passed with the netlists of `asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane` (4 instances), `asl_fbtx_pick` (4 instances), `asl_ctb_queue` (64 instances), `asl_sel` and `asl_csr` swapped in, 12,000 decisions each | `make gate-smoke-UNIT` |
@@ -494,19 +515,26 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   `make timing` (macro placement and full global placement) has not been
   run.
 - Layout is not complete. The units and parts in the layout table are
-  routed, and all but `asl_lane` and `asl_sel` (hold, see below) met. The
-  `asl_csr` row and the parts' rows predate the unit port budgets, and the
+  routed, and all but `asl_flt` met. The `asl_csr` row and the parts' rows
+  were measured without the unit port budgets (`asl_csr` under the earlier
+  800 ps delays, the parts at the block's delays or their own), and the
   parts take no budgets until their parent has a run. The others, with what
   was tried:
-  - `asl_flt` (eight macros): at 25% utilization, hold repair after clock
-    tree synthesis reached its buffer cap with hold at -143 ps on the macro
-    address pins; at 50% the power grid could not fill a 1 um channel
-    (PDN-0179). At 40% the run of this release's RTL repaired hold after
-    clock tree synthesis with 664 buffers and finished global routing.
-    Detailed routing needed about 12 GB, its first pass ended with 6,043
-    violations and its second with 1,473, and it was stopped in the third
-    pass when this release was cut. An earlier run at 40%, of the RTL before
-    the s15 forward-select change, was stopped in detailed routing twice.
+  - `asl_flt` (eight macros, 40% utilization) is routed with no DRC
+    violation and meets setup at both corners, but misses hold at BC by
+    1.154 ps on one endpoint, the block input `lane_wr_entry_s15[14]`
+    through an input buffer into `flt_wr_data_s16[14]`
+    (`make pnr-flt`, six cores, 1 h 15 min, 17.7 GB). Detailed routing went
+    from 9,027 violations after its first pass to none after its fifth.
+    Hold is repaired after clock tree synthesis (1,551 buffers) and after
+    global routing, not after detailed routing. `make pnr-eco-flt` repairs
+    hold on the routed database (`syn/pnr_hold_eco.tcl`, two hold buffers
+    for this endpoint), but its incremental detailed routing still works
+    over the whole die: it was stopped at 14.4 GB beside other runs and ran
+    out of a 6 GB limit at one thread, so no repaired layout was written.
+    It needs about as much free memory as the full route. Earlier runs at
+    25% missed hold after clock tree synthesis by 143 ps at the buffer cap,
+    and at 50% the power grid could not fill a 1 um channel (PDN-0179).
   - `asl_chg_lane` (eight macros): with the macro placer's own placement,
     hold repair reached its buffer cap at -130 ps on the macro write-data
     pins, because the macro clock pins faced the die edge and the macro
@@ -515,73 +543,74 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
     faced 4 um channels without placement rows, and detailed placement
     found no legal site for three hold buffers (DPL-0036). In the current
     file (two abutting columns of four, pins toward the core) placement is
-    clean, but clock tree synthesis builds the macro clock as its own tree
-    and drives four macro clock pins from a buffer, so the macro clock
-    arrives at about 418 ps against 285 to 309 ps at the registers, and hold
-    repair stops at its buffer cap with the write-data pins at -102 ps
-    (`make pnr-chg_lane`). A trial with the macro sinks clustered one to a
-    buffer on the same placement left the macro latency at 418 ps. Three
-    columns on a square die did worse (-194 ps after repair). A third
-    attempt built the macro clock pins into the register clock tree (one
-    tree of 1,265 sinks): hold read -349.6 ps over 2,949 endpoints before
-    repair and -297.3 ps when repair reached its buffer cap after 4,679
-    buffers, so the separate macro tree is kept and the best result is
-    still -102 ps. The unit has not been routed.
-  - `asl_ctb_scrub` (29,127 cells, 9,624 ports): at 45% the die edge
-    held 3,656 pin sites, and at 6% global placement did not converge in an
-    hour. The part now takes a 125 um die with its pins on M4 to M7 at a
-    64 nm minimum distance (12,840 pin sites, 22% of the core used, see
-    `config.mk`). That run converged in global placement, repaired hold
-    after clock tree synthesis with 240 buffers, and finished global
-    routing with no overflow (47,569 nets, WC setup slack 750.8 ps on
-    global-route parasitics). Detailed routing was stopped twice for
-    memory: once at its start beside other runs, and once killed by the
-    kernel 20% into its first pass (0 violations up to then) at 9.6 GB and
-    growing about 3 GB per tenth of the pass, after 81 minutes. It is not
-    tried a third time the same way, because it needs far more free memory
-    than the build machine has beside other runs, or a different pin setup.
-    Its per-stage metric reports are skipped, because each took about nine
-    minutes over the part's ports.
-  - `asl_dre` (19,797 cells before layout, 35%): placement, clock tree
-    synthesis (398 hold buffers) and global routing finished. The first
-    pass of detailed routing took 80 minutes beside four other runs and
-    ended with 7,668 violations, and the run was stopped early in the
-    second pass. A second run, under the port budgets of the layout section, repaired hold
-    after clock tree synthesis with 470 buffers and finished global routing
-    (WC setup slack 655.4 ps on global-route parasitics). Its first
-    detailed-routing pass took 50 minutes at two cores and ended with 8,798
-    violations at 7.2 GB. Detailed routing was then run again from that
-    global route at four cores: the first pass ended with 7,526 violations
-    after about 12 minutes, and the run was stopped 70% into the second pass
-    (5,256 violations, 8.0 GB) to leave memory for the block-level runs.
-  - Parent runs: `make pnr-fbtx` is set up and was taken through synthesis
-    (44,169 cells, of which 4 are the pick macros), floorplan, macro
-    placement and the power grid. Its placement and routing have not been
-    run. `make pnr-ctb_tol` (48,676 cells, the 64 queue macros and 72
-    register-file macros, 45% utilization) was taken through synthesis,
-    floorplan, macro placement, the power grid and part of global
-    placement, where after five routability passes the top 2% of the
-    congestion estimate was still about 1.26. It was stopped there for
-    lack of memory beside the other runs. `asl_ctb` and `asl_chg` have no
-    parent run, so the port delays that parts take from `config.mk` are not
-    yet checked against a parent.
-  The run times of `asl_sel` and `asl_csr` count their last detailed
-  routing only. A first one of each was stopped after about 90 minutes and
-  the step was run again from global routing.
+    clean. Clock tree synthesis builds the macro clock as its own tree, and
+    the macros hold their inputs 50 ps after the clock, so after clock tree
+    synthesis the macro inputs missed hold by up to 130 ps, and the flow's
+    repair stopped at its buffer cap at -102 ps. Building the macro pins
+    into the register tree, or clustering them one to a buffer, did worse or
+    left the macro latency unchanged. `syn/asl_chg_lane_cts.tcl`, run by the
+    flow after clock tree synthesis, now puts clock buffers in front of the
+    register tree's root until every macro input meets hold, and runs the
+    flow's repair after them. With nine buffers the register clock pins
+    moved from 435 to 579 ps to 718 to 861 ps at WC, against 419 to 500 ps
+    at the macros, and repair met hold with 2,717 buffers, well under its
+    cap. That run finished global routing without overflow (23,607 nets, WC
+    setup slack 459.5 ps on global-route parasitics), but its detailed
+    routing reached 8.4 GB a tenth of the way into its first pass at two
+    cores and was stopped at 15 GB beside other runs, so the unit has not
+    been routed (`make pnr-chg_lane`). About 1,200 endpoints led by
+    `chg_slot_s9` miss hold by up to 102 ps before repair whatever the
+    number of delay buffers, and repair fixes them. Their cause has not
+    been found.
+  - `asl_ctb_scrub` (29,127 cells, 9,624 ports) could not be laid out as
+    one part. On a 125 um die with its pins on M4 to M7 it finished global
+    routing, but detailed routing was stopped twice for memory, once killed
+    by the kernel at 9.6 GB 20% into its first pass. The engine of one bank
+    is now a module of its own, `asl_ctb_scrub_bank`, with no change of
+    behaviour or registers (a Yosys equivalence check of `asl_ctb_scrub`
+    against the earlier module proved every output and register equal, and
+    a planted fault failed it). That part (1,205 ports, 45 um die) is
+    routed and met (`make pnr-ctb_scrub_bank`). The pass control left in
+    `asl_ctb_scrub` (10 register bits) belongs to the logic of `asl_ctb`
+    outside its parts, which has no layout run.
+  - `asl_dre` is routed and met at 30% utilization with its cells
+    spread to a placement density of 0.40 (`make pnr-dre`, four cores,
+    1 h 08 min, 8.7 GB). Detailed routing went from 8,009 violations after
+    its first pass and 1,313 after its second to none after its fifth. At 35% and the
+    common density of 0.55, three detailed routes were stopped with 5,256
+    to 8,798 violations left.
+  - Parent runs: `make pnr-fbtx` (27,254 cells after synthesis, four of
+    them the pick macros from `make pnr-abstract-fbtx_pick`) has not been
+    routed. With the macro placer's placement at 45% utilization, three
+    macros stood 3 um from the top edge in front of 986 of the unit's 4,829
+    ports, and global routing ended in congestion (GRT-0116), most of it
+    over the macros, where only M7 is open. With the four macros in a square
+    at the die centre, pins outward (`syn/asl_fbtx_macros.tcl`, 40%), the
+    congestion estimate of global placement fell from 1.24 to 1.14, but
+    hold repair after clock tree synthesis stopped at its buffer cap with
+    -268.9 ps left on a flop-to-flop path with no logic (`fbtx_metric_q`),
+    so the clock tree is skewed around the macros. The same square with a
+    12 um channel through its centre stopped at the cap at -41.8 ps. The
+    next attempt must differ in kind, for example a clock tree built around
+    the macros. `make pnr-ctb_tol` now starts at 30% utilization and has
+    not been run since its stop in global placement at 45%. Its part
+    `asl_ctb_tol_arrival` was stopped in detailed routing to leave memory
+    for the `asl_flt` run, so it has no abstract from this release.
+    `asl_ctb` and `asl_chg` have no parent run, so the port delays that
+    parts take from `config.mk` are not yet checked against a parent.
+  The run time of `asl_csr` counts its last detailed routing only. A first
+  one was stopped after about 90 minutes and the step was run again from
+  global routing. The run time of `asl_sel` counts synthesis to placement
+  of its first run and the steps from clock tree synthesis of its last.
 - The SDC's 50 ps clock uncertainty also applies to hold, so every
-  back-to-back flop pair is about 10 ps short of hold at BC before repair.
-  The lane's wide delay lines then need about one hold buffer a bit, and the
-  flow's hold repair after clock tree synthesis may add buffers up to 20% of
-  the cells. Under the unit port budgets `asl_lane` fits that cap only at a
-  1 ps repair margin (at 3 ps repair stopped with -13.1 ps left on
-  `dec_uplink[4]`) and `asl_sel` only at 5 ps (at 10 ps it stopped with
-  -12.3 ps left on `sel_local_q`). Hold is repaired on estimated parasitics
-  and not again after detailed routing, so both routed runs miss hold at BC:
-  `asl_lane` by up to 2.6 ps (TNS -22.4 ps) on 40 flop-to-flop stages of
-  its delay lines, led by `u_delay_s14`, and `asl_sel` by 3.3 ps and 0.9 ps
-  on `sel_lane_s11` of the first tile (`make pnr-lane`, `make pnr-sel`).
-  Each has had three runs (two under the earlier -30 ps minimum output
-  delay, one under the current budget) and is not tried again the same way.
+  back-to-back flop pair is about 10 ps short of hold at BC before repair,
+  and `asl_lane` and `asl_sel` need more hold buffers than the flow's repair
+  after clock tree synthesis may add. They take a second repair (see the
+  layout section): `asl_lane` with 1,741 hold buffers and `asl_sel` with
+  3,536. Hold is not repaired after detailed routing, so the routed BC hold
+  slack is 4.7 ps in `asl_lane` (`make pnr-lane`) and 5.9 ps in `asl_sel`
+  (`make pnr-sel`), and `asl_flt`, which has no second repair, misses by
+  1.154 ps (see the layout known issue).
 - The flowlet-store proof assumes no init clear, no write-buffer drop, a
   timestamp that moves by at most one quantum a cycle, a constant gap and no
   timestamp wrap, and runs at 16 entries. Those cases are covered by
