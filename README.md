@@ -511,7 +511,12 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
   (proved equal with a Yosys equivalence check), the removal of the reset
   from the pick port's one-hot copies, as on the leaf registers they copy,
   and the pick port's read pointer taken through the first word's copy
-  instead of a copy of its own. None of them has been through synthesis.
+  instead of a copy of its own. Two later changes move logic between
+  modules without changing it: the one-hot AND-OR selects of `asl_ctb` and
+  `asl_fbtx` use one shared module (`asl_fbtx` proved equal as a whole, the
+  `asl_ctb` tile row select in a wrapper, by Yosys equivalence checks), and
+  the scrub engine of each bank is a module of its own (proved equal). None
+  of these five changes has been through synthesis.
   `make timing` (macro placement and full global placement) has not been
   run.
 - Layout is not complete. The units and parts in the layout table are
