@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "tb_irq.h"
 #include "verilated_vpi.h"
 
 namespace tb {
@@ -45,32 +46,6 @@ int burst_drops(int length) {
   const int64_t last  = length + asl::kLookupCycle;
   return static_cast<int>(std::max<int64_t>(0, last - first + 1));
 }
-
-// -------------------------------------------------------------- irq pin
-struct IrqPin {
-  vpiHandle handle = nullptr;
-  std::vector<int8_t> level;
-
-  void attach(Env& env) {
-    std::string name = "TOP.asl_top.irq";
-    handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
-    if (!handle) env.fail("no VPI access to " + name);
-  }
-
-  // level held during cycle c, sampled before the cycle's inputs are driven
-  void sample(int64_t c) {
-    if (!handle || c < 0) return;
-    s_vpi_value data;
-    data.format = vpiIntVal;
-    vpi_get_value(handle, &data);
-    if (static_cast<int64_t>(level.size()) <= c) level.resize(static_cast<size_t>(c) + 1, -1);
-    level[static_cast<size_t>(c)] = static_cast<int8_t>(data.value.integer & 1);
-  }
-
-  int at(int64_t c) const {
-    return (c >= 0 && c < static_cast<int64_t>(level.size())) ? level[static_cast<size_t>(c)] : -1;
-  }
-};
 
 // -------------------------------------------------------------- flows
 struct FlowInfo {
