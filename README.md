@@ -341,10 +341,10 @@ decisions, random seed 23).
 | `asl_hash` | 1 | 13,363 | pass | `make gate-smoke-hash` |
 | `asl_fbrx` | 1 | 884 | pass | `make gate-smoke-fbrx` |
 | `asl_age` | 1 | 1,613 | pass | `make gate-smoke-age` |
-| `asl_lane` | 4 | 7,289 | pass | `make gate-smoke-lane` |
+| `asl_lane` | 4 | 7,862 | pass, random test pass | `make gate-smoke-lane gate-random-lane` |
 | `asl_fbtx_pick` | 4 | 6,220 | pass | `make gate-smoke-fbtx_pick` |
 | `asl_ctb_queue` | 64 | 1,066 | pass | `make gate-smoke-ctb_queue` |
-| `asl_sel` | 1 | 10,927 | pass, random test pass | `make gate-smoke-sel gate-random-sel` |
+| `asl_sel` | 1 | 13,482 | pass, random test pass | `make gate-smoke-sel gate-random-sel` |
 | `asl_csr` | 1 | 16,473 | pass, random test pass | `make gate-smoke-csr gate-random-csr` |
 | `asl_dre` | 1 | 22,113 | pass, random test pass | `make gate-smoke-dre gate-random-dre` |
 | `asl_flt` | 4 | 25,924 (8 macros) | pass, random test pass | `make gate-smoke-flt gate-random-flt` |
@@ -354,10 +354,8 @@ On the RTL before the tile-request change, the netlists of that RTL's
 `asl_lane`, `asl_ctb_queue` and `asl_ctb_decode` also passed the smoke test,
 and those three and the first four above passed the random test (`make
 gate-random-UNIT`). Of the current layout netlists, the random test has
-been run on `asl_sel`, `asl_csr`, `asl_dre`, `asl_flt` and
-`asl_ctb_scrub_bank` only. The `asl_lane` and `asl_sel` rows are of layouts
-before their second hold repair, and those units have not been run again at
-gate level. `asl_chg_lane`, which has no routed layout, was run on its
+been run on `asl_lane`, `asl_sel`, `asl_csr`, `asl_dre`, `asl_flt` and
+`asl_ctb_scrub_bank` only. `asl_chg_lane`, which has no routed layout, was run on its
 synthesis netlist (4 instances, 14,424 cells and eight macros, copied as
 `6_final.v` into a scratch folder given as `PNR_WORK`) and passed the smoke
 test and the random test, which checks the synthesized logic and the macro
@@ -418,7 +416,7 @@ top-level figure comes from one fixed seed.
 | T4 failover | at most 8 cycles | 8 (status), 8 (ADMIN_DOWN) | `make test-top_commit_traffic_full` |
 | Incast on one from-leaf bank, AGE_PERIOD 2 | SCRUB_OVR zero, every decision and counter as the reference model | met, tile 1 refused once in 6.01 cycles, for one leaf and for two leaves of one bank | `make test-top_incast_full test-top_incast_pair_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+21, first free cycle at most C+14, over 48 commits | `make test-top_commit_line_rate_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,655 lines and 587 of 588 branches (99.8%), 6 exclusions with reasons; the branch left is the else of a loop bound in `asl_ctb_queue.v` that four lanes and a four-entry queue never reach, not excluded | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,647 lines and 587 of 588 branches (99.8%), 6 exclusions with reasons; the branch left is the else of a loop bound in `asl_ctb_queue.v` that four lanes and a four-entry queue never reach, not excluded | `make coverage` |
 | Mutant table | 30 faults killed, at most 2 waived | 43 rows: 41 killed, 2 waived with reasons (one row left the table earlier because its line is gone) | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), with the assumptions listed in `dv/formal/flt/flt.sby` | `make formal-flt` |
