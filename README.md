@@ -558,10 +558,14 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
     moved from 435 to 579 ps to 718 to 861 ps at WC, against 419 to 500 ps
     at the macros, and repair met hold with 2,717 buffers, well under its
     cap. That run finished global routing without overflow (23,607 nets, WC
-    setup slack 459.5 ps on global-route parasitics), but its detailed
-    routing reached 8.4 GB a tenth of the way into its first pass at two
-    cores and was stopped at 15 GB beside other runs, so the unit has not
-    been routed (`make pnr-chg_lane`). About 1,200 endpoints led by
+    setup slack 459.5 ps on global-route parasitics), but detailed routing
+    ran out of memory twice: at two cores it reached 8.4 GB a tenth of the
+    way into its first pass and was stopped at 15 GB beside other runs, and
+    at four cores, resumed from that global route beside the test runs, its
+    first pass ended with 5,398 violations and the kernel stopped it at
+    19.7 GB early in the second. The unit has not been routed
+    (`make pnr-chg_lane`), and it is not tried again the same way: it needs
+    a machine with more free memory than this one, or a smaller part. About 1,200 endpoints led by
     `chg_slot_s9` miss hold by up to 102 ps before repair whatever the
     number of delay buffers, and repair fixes them. Their cause has not
     been found.
