@@ -193,8 +193,8 @@ endif
 # 2,386 buffers at 1,200 endpoints, which missed by up to 102 ps (led by
 # chg_slot_s9) whether six, eight or nine buffers were used. The full run,
 # with nine buffers and 2,717 hold buffers, finished global routing without
-# overflow, but detailed routing grew past 8 GB in its first tenth and was
-# stopped, so the part is not routed.
+# overflow, but detailed routing ran out of memory twice (15 GB at two
+# cores, 19.7 GB at four in its second pass), so the part is not routed.
 ifeq ($(ASL_UNIT),asl_chg_lane)
 export CORE_ASPECT_RATIO     = 1.5
 export SKIP_CTS_REPAIR_TIMING = 1

@@ -557,7 +557,8 @@ bounded Pareto (alpha 1.2, 2 KB to 4 MB) with Poisson arrivals.
     flow's repair after them. With nine buffers the register clock pins
     moved from 435 to 579 ps to 718 to 861 ps at WC, against 419 to 500 ps
     at the macros, and repair met hold with 2,717 buffers, well under its
-    cap. That run finished global routing without overflow (23,607 nets, WC
+    cap. The file now stops the chain at 0 ps instead of 10 ps, which on
+    the same placement took eight buffers and 2,386 hold buffers. That run finished global routing without overflow (23,607 nets, WC
     setup slack 459.5 ps on global-route parasitics), but detailed routing
     ran out of memory twice: at two cores it reached 8.4 GB a tenth of the
     way into its first pass and was stopped at 15 GB beside other runs, and
