@@ -746,10 +746,12 @@ under any tile and arrival load. A reservation with K = 6 would let a read
 miss scrub cycle s+8. The cost to the tiles is at most one refused tile 1
 grant in six cycles, and only while both tiles read one bank in every cycle.
 SCRUB_OVR stays zero whenever three age periods (3 x AGE_PERIOD x 1.024 us)
-are longer than 1,040 clock periods. At a CLK_PERIOD of 3.125 ns (320 MHz)
-this holds for every AGE_PERIOD of 2 or more. With AGE_PERIOD 1 it holds only
-for clock periods below 2.95 ns, so at 320 MHz a column that takes an arrival
-in nearly every cycle can overrun. The pass time is asserted in every
+are longer than 1,040 clock periods. A period of one tick would hold this
+only for clock periods below 2.95 ns, so the smallest period in force is two
+ticks (6.144 us for three periods). A write whose AGE_PERIOD field is 1
+after the PSTRB merge stores 2, which reads back and is in force from the
+next cycle. With that, SCRUB_OVR stays zero at every AGE_PERIOD value for
+every clock period up to 5.9 ns, which includes the block's 320 MHz clock. The pass time is asserted in every
 simulation of the table, ``make test-ctb_saturate`` holds two columns of one
 bank at saturation for 100 epochs, and ``make test-ctb_read_starve`` holds
 both tiles on one bank.
@@ -938,12 +940,15 @@ Offset   Name              Type  Reset       Fields
 0x054    SPEED0..3         RW    0           2 bits an uplink, uplink p at
                                              register p/16, bits 2(p%16)+1:2(p%16);
                                              0 800G, 1 400G, 2 200G, 3 100G
-0x064    AGE_PERIOD        RW    100         [15:0] ticks of 1.024 us, 0 off
+0x064    AGE_PERIOD        RW    100         [15:0] ticks of 1.024 us, 0 off,
+                                             a write of 1 is taken as 2
 0x068    WIN_ADDR          RW    0           [15:8] group, [5:0] slot quad
 0x06C    WIN_DATA          RW    -           slot 4q+i in bits [8i+5:8i]
 0x070    COMMIT            WO    0           [7:0] group, [9:8] op,
                                              1 commit, 2 disable
 0x074    COMMIT_STAT       RO    0           [0] busy, [15:8] last accepted group
+0x078    VERSION           RO    0x00010000  [31:16] major, [15:0] minor
+                                             release
 0x080    GROUP_VALID0..7   RO    0           group g at register g/32,
                                              bit g%32, up to 0x09C
 0x0A0    IRQ_STATUS        W1C   0           interrupt bits (section 9.3)

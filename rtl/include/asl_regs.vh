@@ -26,6 +26,7 @@ localparam [11:0] ASL_REG_WIN_ADDR     = 12'h068;
 localparam [11:0] ASL_REG_WIN_DATA     = 12'h06C;
 localparam [11:0] ASL_REG_COMMIT       = 12'h070;
 localparam [11:0] ASL_REG_COMMIT_STAT  = 12'h074;
+localparam [11:0] ASL_REG_VERSION      = 12'h078;
 localparam [11:0] ASL_REG_GROUP_VALID0 = 12'h080;
 localparam [11:0] ASL_REG_IRQ_STATUS   = 12'h0A0;
 localparam [11:0] ASL_REG_IRQ_ENABLE   = 12'h0A4;
@@ -64,6 +65,7 @@ localparam [11:0] ASL_REG_CNT_LAST         = 12'h188;
 
 // ---------------------------------------------------------------- fields
 localparam [31:0] ASL_ID_VALUE          = 32'h41534C01;
+localparam [31:0] ASL_VERSION_VALUE     = 32'h00010000;
 localparam        ASL_CTRL_CONG_EN      = 0;
 localparam        ASL_CMD_FLUSH         = 0;
 localparam        ASL_CMD_CLEAR_CNT     = 1;

@@ -36,6 +36,7 @@
 #define ASL_REG_WIN_DATA            0x06Cu
 #define ASL_REG_COMMIT              0x070u
 #define ASL_REG_COMMIT_STAT         0x074u
+#define ASL_REG_VERSION             0x078u
 #define ASL_REG_GROUP_VALID0        0x080u
 #define ASL_REG_GROUP_VALID(i)      (ASL_REG_GROUP_VALID0 + 4u * (uint32_t)(i))
 #define ASL_GROUP_VALID_COUNT       8u
@@ -76,8 +77,13 @@
 #define ASL_REG_CNT_TILE_RSV        0x188u
 #define ASL_REG_CNT_LAST            0x188u
 
-/* ---------------------------------------------------------------- ID and BUILD */
+/* ---------------------------------------------------------------- ID, VERSION and BUILD */
 #define ASL_ID_VALUE                0x41534C01u
+#define ASL_VERSION_VALUE           0x00010000u
+#define ASL_VERSION_MAJOR_SHIFT     16u
+#define ASL_VERSION_MAJOR_MASK      0xFFFF0000u
+#define ASL_VERSION_MINOR_SHIFT     0u
+#define ASL_VERSION_MINOR_MASK      0x0000FFFFu
 #define ASL_BUILD_CONG_SHIFT        0u
 #define ASL_BUILD_CONG_MASK         0x00000001u
 #define ASL_BUILD_FLOWLET_SHIFT     1u
@@ -120,6 +126,7 @@
 #define ASL_SPEED_100G              3u
 #define ASL_AGE_PERIOD_MASK         0x0000FFFFu
 #define ASL_AGE_PERIOD_RESET        100u
+#define ASL_AGE_PERIOD_MIN          2u
 
 /* ---------------------------------------------------------------- shadow window and commit */
 #define ASL_WIN_ADDR_QUAD_SHIFT     0u
