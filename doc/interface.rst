@@ -749,8 +749,8 @@ SCRUB_OVR stays zero whenever three age periods (3 x AGE_PERIOD x 1.024 us)
 are longer than 1,040 clock periods. A period of one tick would hold this
 only for clock periods below 2.95 ns, so the smallest period in force is two
 ticks (6.144 us for three periods). A write whose AGE_PERIOD field is 1
-after the PSTRB merge stores 2, which reads back and is in force from the
-next cycle. With that, SCRUB_OVR stays zero at every AGE_PERIOD value for
+after the PSTRB merge stores 2, which reads back and is the period in
+force. With that, SCRUB_OVR stays zero at every AGE_PERIOD value for
 every clock period up to 5.9 ns, which includes the block's 320 MHz clock. The pass time is asserted in every
 simulation of the table, ``make test-ctb_saturate`` holds two columns of one
 bank at saturation for 100 epochs, and ``make test-ctb_read_starve`` holds
