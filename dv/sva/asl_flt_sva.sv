@@ -6,7 +6,7 @@ module asl_flt_sva (
     clk,
     rst_n,
     lane_flt_valid_s3,
-    lane_wr_en_s15,
+    lane_wr_v_s16,
     age_clr_en,
     age_clr_bank,
     flt_v_q,
@@ -24,8 +24,9 @@ module asl_flt_sva (
     flt_wr_v_s16,
     flt_wr_idx_s16,
     flt_bc_hit,
-    flt_fwd_sel_s15,
-    flt_fwd_data_s15,
+    flt_match_s7,
+    flt_match_s14,
+    flt_match_s15,
     flt_wr_data_s16,
     flt_fl_idx,
     flt_perr_s4,
@@ -48,12 +49,13 @@ module asl_flt_sva (
   input logic clk;
   input logic rst_n;
   input logic lane_flt_valid_s3;
-  input logic lane_wr_en_s15;
+  input logic lane_wr_v_s16;
   input logic age_clr_en;
   input logic [BANKS-1:0] age_clr_bank;
   input logic [FLIGHT+3:4] flt_bc_hit;
-  input logic flt_fwd_sel_s15;
-  input logic [ASL_ENT_DATA_W-1:0] flt_fwd_data_s15;
+  input logic flt_match_s7;
+  input logic flt_match_s14;
+  input logic flt_match_s15;
   input logic [ASL_ENT_DATA_W-1:0] flt_wr_data_s16;
   input logic [FLIGHT+3:4] flt_v_q;
   input logic [8:4] flt_dep_q;
@@ -72,10 +74,10 @@ module asl_flt_sva (
   input logic [FLIGHT*IDX_W-1:0] flt_fl_idx;
   input logic flt_perr_s4;
   input logic flt_rd_s4;
-  input logic [ASL_ENT_W-1:0] flt_entry_s7;
-  input logic [ASL_ENT_W-1:0] flt_entry_s8;
-  input logic [ASL_ENT_W-1:0] flt_entry_s14;
-  input logic [ASL_ENT_W-1:0] flt_st_s15;
+  input logic [ASL_ENT_DATA_W-1:0] flt_entry_s7;
+  input logic [ASL_ENT_DATA_W-1:0] flt_entry_s8;
+  input logic [ASL_ENT_DATA_W-1:0] flt_entry_s14;
+  input logic [ASL_ENT_DATA_W-1:0] flt_st_s15;
 
   // ---------------------------------------------------------------- helpers
   function automatic logic wb_dup();
@@ -109,28 +111,34 @@ module asl_flt_sva (
   a_clr_bank_copies :
   assert property (@(posedge clk) disable iff (!rst_n) age_clr_bank == {BANKS{age_clr_en}});
 
-  // The registered s15 forward select agrees with the index compare, and
-  // its data with the write register.
-  a_fwd_sel_s15 :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_fwd_sel_s15 == flt_bc_hit[FLIGHT+3]);
-
-  a_fwd_data_s15 :
+  // The registered match flags, taken with the lane's write valid, are the
+  // broadcast compares of the stages that the lane forwards to.
+  a_match_s7 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flt_fwd_sel_s15 |-> flt_fwd_data_s15 == flt_wr_data_s16);
+      (flt_match_s7 && lane_wr_v_s16) == flt_bc_hit[7]);
 
-  // The look-ahead views are what s8 and s15 load at the next edge.
+  a_match_s14 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flt_match_s14 && lane_wr_v_s16) == flt_bc_hit[14]);
+
+  a_match_s15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flt_match_s15 && lane_wr_v_s16) == flt_bc_hit[FLIGHT+3]);
+
+  // The views that the lane forms from the flags are what s8 and s15 load
+  // at the next edge.
   a_ahead_s7 :
   assert property (@(posedge clk) disable iff (!rst_n) flt_v_q[7] |=> flt_entry_s8 == $past(
-      flt_entry_s7
+      flt_bc_hit[7] ? flt_wr_data_s16 : flt_entry_s7
   ));
 
   a_ahead_s14 :
   assert property (@(posedge clk) disable iff (!rst_n) flt_v_q[14] |=> flt_st_s15 == $past(
-      flt_entry_s14
+      flt_bc_hit[14] ? flt_wr_data_s16 : flt_entry_s14
   ));
 
   a_write_is_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_en_s15 |-> flt_v_q[FLIGHT+3]);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_v_s16 |-> $past(flt_v_q[FLIGHT+3]));
 
   // ---------------------------------------------------------------- forwarding
   a_fsel_onehot :
@@ -185,12 +193,13 @@ bind asl_flt asl_flt_sva #(
     .clk              (clk),
     .rst_n            (rst_n),
     .lane_flt_valid_s3(lane_flt_valid_s3),
-    .lane_wr_en_s15   (lane_wr_en_s15),
+    .lane_wr_v_s16    (lane_wr_v_s16),
     .age_clr_en       (age_clr_en),
     .age_clr_bank     (age_clr_bank),
     .flt_bc_hit       (flt_bc_hit),
-    .flt_fwd_sel_s15  (flt_fwd_sel_s15),
-    .flt_fwd_data_s15 (flt_fwd_data_s15),
+    .flt_match_s7     (flt_match_s7),
+    .flt_match_s14    (flt_match_s14),
+    .flt_match_s15    (flt_match_s15),
     .flt_wr_data_s16  (flt_wr_data_s16),
     .flt_v_q          (flt_v_q),
     .flt_dep_q        (flt_dep_q),

@@ -17,13 +17,13 @@ module asl_lane_sva #(
     input logic [11:0] lane_ts_s8,
     input logic [11:0] lane_low_s8,
     input logic [16:0] lane_tag_s8,
-    input logic [38:0] flt_entry_s8,
+    input logic [37:0] flt_entry_s8,
     input logic        lane_fresh_s8,
     input logic        lane_tag_hit_s8,
     input logic [11:0] lane_ts_s15,
     input logic [11:0] lane_low_s14,
     input logic [16:0] lane_tag_s15,
-    input logic [38:0] flt_entry_s15,
+    input logic [37:0] lane_ent_s15,
     input logic        lane_fresh_s15,
     input logic        lane_tag_hit_s15,
     input logic        lane_ts_new_s15,
@@ -37,6 +37,8 @@ module asl_lane_sva #(
     input logic        chg_grp_ok_s15,
     input logic        lane_wr_en_s15,
     input logic [37:0] lane_wr_entry_s15,
+    input logic        lane_wr_v_s16,
+    input logic [37:0] lane_wr_entry_s16,
     input logic        dec_valid,
     input logic [ 5:0] dec_uplink,
     input logic [ 2:0] dec_kind,
@@ -104,7 +106,7 @@ module asl_lane_sva #(
   // The class bits worked out a cycle ahead match the rule of section 5.3
   // applied to the entry the stage holds. The gap is recovered from the
   // window's low end.
-  function automatic logic fresh(input logic [38:0] ent, input logic [11:0] now,
+  function automatic logic fresh(input logic [37:0] ent, input logic [11:0] now,
                                  input logic [11:0] low);
     logic [11:0] age, gap;
     age = now - ent[ASL_ENT_TS_LSB+:ASL_TS_W];
@@ -126,18 +128,18 @@ module asl_lane_sva #(
   a_fresh_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |-> lane_fresh_s15 == fresh(
-      flt_entry_s15, lane_ts_s15, $past(lane_low_s14)
+      lane_ent_s15, lane_ts_s15, $past(lane_low_s14)
   ));
 
   a_tag_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |->
-      lane_tag_hit_s15 == (flt_entry_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s15));
+      lane_tag_hit_s15 == (lane_ent_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s15));
 
   a_ts_new_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |->
-      lane_ts_new_s15 == (flt_entry_s15[ASL_ENT_TS_LSB+:ASL_TS_W] != lane_ts_s15));
+      lane_ts_new_s15 == (lane_ent_s15[ASL_ENT_TS_LSB+:ASL_TS_W] != lane_ts_s15));
 
   // ---------------------------------------------------------------- flowlet writes
   a_write_tracked :
@@ -147,6 +149,12 @@ module asl_lane_sva #(
   a_write_valid_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_wr_en_s15 |-> lane_wr_entry_s15[ASL_ENT_VALID_BIT]);
+
+  // The write leaves the lane from its own registers, one cycle after s15.
+  a_write_s16 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_wr_v_s16 == $past(lane_wr_en_s15) &&
+      (lane_wr_v_s16 -> lane_wr_entry_s16 == $past(lane_wr_entry_s15)));
 
   // ---------------------------------------------------------------- decision and events
   a_event_decision :
@@ -211,7 +219,7 @@ bind asl_lane asl_lane_sva #(
     .lane_ts_s15      (lane_ts_s15),
     .lane_low_s14     (lane_low_s14),
     .lane_tag_s15     (lane_tag_s15),
-    .flt_entry_s15    (flt_entry_s15),
+    .lane_ent_s15     (lane_ent_s15),
     .lane_fresh_s15   (lane_fresh_s15),
     .lane_tag_hit_s15 (lane_tag_hit_s15),
     .lane_ts_new_s15  (lane_ts_new_s15),
@@ -225,6 +233,8 @@ bind asl_lane asl_lane_sva #(
     .chg_grp_ok_s15   (chg_grp_ok_s15),
     .lane_wr_en_s15   (lane_wr_en_s15),
     .lane_wr_entry_s15(lane_wr_entry_s15),
+    .lane_wr_v_s16    (lane_wr_v_s16),
+    .lane_wr_entry_s16(lane_wr_entry_s16),
     .dec_valid        (dec_valid),
     .dec_uplink       (dec_uplink),
     .dec_kind         (dec_kind),

@@ -8,13 +8,15 @@ module asl_flt (
     lane_flt_valid_s3,
     lane_index_s3,
     flt_entry_s7,
+    flt_match_s7,
     flt_entry_s8,
     flt_dep_s8,
     flt_entry_s14,
+    flt_match_s14,
     flt_entry_s15,
-    flt_fwd_s15,
-    lane_wr_en_s15,
-    lane_wr_entry_s15,
+    flt_match_s15,
+    lane_wr_v_s16,
+    lane_wr_entry_s16,
     age_now_q,
     csr_gap,
     age_clr_en,
@@ -47,14 +49,16 @@ module asl_flt (
   input wire rst_n;
   input wire lane_flt_valid_s3;
   input wire [ROW_W+ASL_FLT_BANK_W-1:0] lane_index_s3;
-  output wire [ASL_ENT_W-1:0] flt_entry_s7;
-  output wire [ASL_ENT_W-1:0] flt_entry_s8;
+  output wire [ASL_ENT_DATA_W-1:0] flt_entry_s7;
+  output wire flt_match_s7;
+  output wire [ASL_ENT_DATA_W-1:0] flt_entry_s8;
   output wire flt_dep_s8;
-  output wire [ASL_ENT_W-1:0] flt_entry_s14;
-  output wire [ASL_ENT_W-1:0] flt_entry_s15;
-  output wire flt_fwd_s15;
-  input wire lane_wr_en_s15;
-  input wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
+  output wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
+  output wire flt_match_s14;
+  output wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
+  output wire flt_match_s15;
+  input wire lane_wr_v_s16;
+  input wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
   input wire [ASL_TS_W-1:0] age_now_q;
   input wire [ASL_TS_W-1:0] csr_gap;
   input wire age_clr_en;
@@ -86,68 +90,37 @@ module asl_flt (
     end
   end
 
-  // ---------------------------------------------------------------- write register s16
-  // Index and data are loaded in every cycle and read only under
-  // flt_wr_v_s16, so the lane's late write enable reaches one flop here
-  // instead of the enables of the whole register.
-  reg                       flt_wr_v_s16;
+  // ---------------------------------------------------------------- write s16
+  // The lane registers its own write, so the write of s16 enters here from
+  // lane flops and only the index is held in this unit.
+  wire                      flt_wr_v_s16 = lane_wr_v_s16;
   reg  [         IDX_W-1:0] flt_wr_idx_s16;
-  reg  [ASL_ENT_DATA_W-1:0] flt_wr_data_s16;
+  wire [ASL_ENT_DATA_W-1:0] flt_wr_data_s16 = lane_wr_entry_s16;
   wire [     ASL_ENT_W-1:0] flt_wr_ent_s16 = {^flt_wr_data_s16, flt_wr_data_s16};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flt_wr_v_s16 <= 1'b0;
-    end else begin
-      flt_wr_v_s16 <= lane_wr_en_s15 & flt_v_q[LAST];
-    end
-  end
-
   always @(posedge clk) begin
-    flt_wr_idx_s16  <= flt_idx_q[LAST];
-    flt_wr_data_s16 <= lane_wr_entry_s15;
+    flt_wr_idx_s16 <= flt_idx_q[LAST];
   end
 
-  // ---------------------------------------------------------------- s15 forward
-  // The write of s16 comes from the descriptor that was in s15 one cycle
-  // earlier, so its match with s15 is the s14 and s15 index compare of that
-  // cycle. Select and data are loaded in that cycle, so the s15 entry leaves
-  // through a mux driven by flops in the lane's one-cycle write loop. The
-  // data has its own register, loaded only for a tracked s15 descriptor, to
-  // keep it apart from the loads of the write register.
-  wire flt_fwd_next = lane_wr_en_s15 & flt_v_q[LAST] & (flt_idx_q[LAST-1] == flt_idx_q[LAST]);
-
-  reg flt_fwd_sel_s15;
-  reg [ASL_ENT_DATA_W-1:0] flt_fwd_data_s15;
-  wire [ASL_ENT_W-1:0] flt_fwd_ent_s15 = {^flt_fwd_data_s15, flt_fwd_data_s15};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) flt_fwd_sel_s15 <= 1'b0;
-    else flt_fwd_sel_s15 <= flt_fwd_next;
-  end
-
-  always @(posedge clk) begin
-    if (flt_v_q[LAST]) flt_fwd_data_s15 <= lane_wr_entry_s15;
-  end
-
-  // ---------------------------------------------------------------- look-ahead views
-  // The lane classifies against the entries of s8 and s15 a cycle early, so
-  // it needs the values that s8 and s15 load at the next edge. Their
-  // broadcast selects are registered from the s15 write enable, as above.
-  wire flt_ahead8_next = lane_wr_en_s15 & flt_v_q[LAST] & (flt_idx_q[AHEAD8-1] == flt_idx_q[LAST]);
-  wire flt_ahead15_next = lane_wr_en_s15 & flt_v_q[LAST]
-      & (flt_idx_q[AHEAD15-1] == flt_idx_q[LAST]);
-
-  reg flt_ahead8_sel;
-  reg flt_ahead15_sel;
+  // ---------------------------------------------------------------- match flags
+  // The lane forwards its own write to the entries of s7, s14 and s15, which
+  // it reads a cycle early, under these flags: the index of that stage is
+  // the index of s16. They are registered from the index compares of the
+  // cycle before and carry no lane term, so no path crosses into the lane
+  // and back in one cycle.
+  reg flt_match_s7_q;
+  reg flt_match_s14_q;
+  reg flt_match_s15_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flt_ahead8_sel  <= 1'b0;
-      flt_ahead15_sel <= 1'b0;
+      flt_match_s7_q  <= 1'b0;
+      flt_match_s14_q <= 1'b0;
+      flt_match_s15_q <= 1'b0;
     end else begin
-      flt_ahead8_sel  <= flt_ahead8_next;
-      flt_ahead15_sel <= flt_ahead15_next;
+      flt_match_s7_q  <= flt_v_q[LAST] & (flt_idx_q[AHEAD8-1] == flt_idx_q[LAST]);
+      flt_match_s14_q <= flt_v_q[LAST] & (flt_idx_q[AHEAD15-1] == flt_idx_q[LAST]);
+      flt_match_s15_q <= flt_v_q[LAST] & (flt_idx_q[LAST-1] == flt_idx_q[LAST]);
     end
   end
 
@@ -188,9 +161,9 @@ module asl_flt (
   // The bank is read only when no newer copy exists in the lane.
   wire                 flt_rd_s3 = lane_flt_valid_s3 & ~flt_fwd_s3 & ~flt_wb_hit_s3 & ~flt_bc_s3;
 
-  reg                  flt_rd_s4;
-  reg                  flt_use_data_s4;
-  reg  [ASL_ENT_W-1:0] flt_data_s4;
+  reg                       flt_rd_s4;
+  reg                       flt_use_data_s4;
+  reg  [ASL_ENT_DATA_W-1:0] flt_data_s4;
   reg  [   LAST:FIRST] flt_fsel_s4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -205,10 +178,13 @@ module asl_flt (
     end
   end
 
+  // Buffered entries carry their parity only toward the banks.
+  wire unused_wb_parity = flt_wb_ent_s3[ASL_ENT_W-1];
+
   // Loaded in every cycle and read only under flt_use_data_s4, to keep the
   // lane's s3 valid off its enables.
   always @(posedge clk) begin
-    flt_data_s4 <= flt_bc_s3 ? flt_wr_ent_s16 : flt_wb_ent_s3;
+    flt_data_s4 <= flt_bc_s3 ? flt_wr_data_s16 : flt_wb_ent_s3[ASL_ENT_DATA_W-1:0];
   end
 
   // ---------------------------------------------------------------- dependence
@@ -374,39 +350,43 @@ module asl_flt (
   wire flt_bad_s4 = ^flt_ram_s4;
   wire flt_perr_s4 = flt_rd_s4 & flt_bad_s4;
 
-  reg [ASL_ENT_W-1:0] flt_st_q[FIRST+1:LAST+1];
-  reg [ASL_ENT_W-1:0] flt_fwd_s4;
+  // Parity is checked here and formed again on every write, so the entry
+  // state in flight carries the data bits only.
+  reg [ASL_ENT_DATA_W-1:0] flt_st_q[FIRST+1:LAST+1];
+  reg [ASL_ENT_DATA_W-1:0] flt_fwd_s4;
 
   always @(*) begin
-    flt_fwd_s4 = {ASL_ENT_W{1'b0}};
+    flt_fwd_s4 = {ASL_ENT_DATA_W{1'b0}};
     for (k = FIRST; k <= LAST; k = k + 1) begin
-      flt_fwd_s4 = flt_fwd_s4 | ({ASL_ENT_W{flt_fsel_s4[k]}} & flt_st_q[k+1]);
+      flt_fwd_s4 = flt_fwd_s4 | ({ASL_ENT_DATA_W{flt_fsel_s4[k]}} & flt_st_q[k+1]);
     end
   end
 
-  wire [ASL_ENT_W-1:0] flt_ent_s4 = flt_use_data_s4 ? flt_data_s4
+  wire [ASL_ENT_DATA_W-1:0] flt_ent_s4 = flt_use_data_s4 ? flt_data_s4
       : (|flt_fsel_s4) ? flt_fwd_s4
-      : flt_bad_s4 ? {ASL_ENT_W{1'b0}}
-      : flt_ram_s4;
+      : flt_bad_s4 ? {ASL_ENT_DATA_W{1'b0}}
+      : flt_ram_s4[ASL_ENT_DATA_W-1:0];
 
   // ---------------------------------------------------------------- entry state s5..s16
   always @(posedge clk) begin
     if (flt_v_q[FIRST]) begin
-      flt_st_q[FIRST+1] <= flt_bc_hit[FIRST] ? flt_wr_ent_s16 : flt_ent_s4;
+      flt_st_q[FIRST+1] <= flt_bc_hit[FIRST] ? flt_wr_data_s16 : flt_ent_s4;
     end
     for (k = FIRST + 1; k <= LAST; k = k + 1) begin
       if (flt_v_q[k]) begin
-        flt_st_q[k+1] <= flt_bc_hit[k] ? flt_wr_ent_s16 : flt_st_q[k];
+        flt_st_q[k+1] <= flt_bc_hit[k] ? flt_wr_data_s16 : flt_st_q[k];
       end
     end
   end
 
-  assign flt_entry_s7 = flt_ahead8_sel ? flt_wr_ent_s16 : flt_st_q[AHEAD8];
-  assign flt_entry_s8 = flt_st_q[OUT8];
-  assign flt_dep_s8 = flt_dep_q[OUT8];
-  assign flt_entry_s14 = flt_ahead15_sel ? flt_wr_ent_s16 : flt_st_q[AHEAD15];
-  assign flt_entry_s15 = flt_fwd_sel_s15 ? flt_fwd_ent_s15 : flt_st_q[LAST];
-  assign flt_fwd_s15 = flt_fwd_sel_s15;
+  assign flt_entry_s7  = flt_st_q[AHEAD8];
+  assign flt_match_s7  = flt_match_s7_q;
+  assign flt_entry_s8  = flt_st_q[OUT8];
+  assign flt_dep_s8    = flt_dep_q[OUT8];
+  assign flt_entry_s14 = flt_st_q[AHEAD15];
+  assign flt_match_s14 = flt_match_s14_q;
+  assign flt_entry_s15 = flt_st_q[LAST];
+  assign flt_match_s15 = flt_match_s15_q;
 
   // ---------------------------------------------------------------- events
   // The bank write enables are registered as they are and counted after the

@@ -24,13 +24,15 @@ module asl_lane (
     lane_flt_valid_s3,
     lane_index_s3,
     flt_entry_s7,
+    flt_match_s7,
     flt_entry_s8,
     flt_dep_s8,
     flt_entry_s14,
+    flt_match_s14,
     flt_entry_s15,
-    flt_fwd_s15,
-    lane_wr_en_s15,
-    lane_wr_entry_s15,
+    flt_match_s15,
+    lane_wr_v_s16,
+    lane_wr_entry_s16,
     lane_mem_valid_s8,
     lane_group_s8,
     lane_slot_s8,
@@ -85,14 +87,16 @@ module asl_lane (
   // flowlet store
   output wire lane_flt_valid_s3;
   output wire [ASL_FLT_INDEX_W-1:0] lane_index_s3;
-  input wire [ASL_ENT_W-1:0] flt_entry_s7;
-  input wire [ASL_ENT_W-1:0] flt_entry_s8;
+  input wire [ASL_ENT_DATA_W-1:0] flt_entry_s7;
+  input wire flt_match_s7;
+  input wire [ASL_ENT_DATA_W-1:0] flt_entry_s8;
   input wire flt_dep_s8;
-  input wire [ASL_ENT_W-1:0] flt_entry_s14;
-  input wire [ASL_ENT_W-1:0] flt_entry_s15;
-  input wire flt_fwd_s15;
-  output wire lane_wr_en_s15;
-  output wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
+  input wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
+  input wire flt_match_s14;
+  input wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
+  input wire flt_match_s15;
+  output wire lane_wr_v_s16;
+  output wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
 
   // member tables
   output wire lane_mem_valid_s8;
@@ -312,6 +316,37 @@ module asl_lane (
       .data_out(lane_mid_s8)
   );
 
+  // ---------------------------------------------------------------- write s16
+  // The lane keeps its last write. The flowlet unit takes it from these
+  // flops, and the lane itself forwards it to the entries that it reads a
+  // cycle early, under the flowlet unit's registered index matches, so the
+  // write loop of one descriptor to the next stays inside the lane.
+  wire lane_wr_en_s15;
+  wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
+
+  reg lane_wr_v_q;
+  reg [ASL_ENT_DATA_W-1:0] lane_wr_entry_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_wr_v_q <= 1'b0;
+    else lane_wr_v_q <= lane_wr_en_s15;
+  end
+
+  always @(posedge clk) begin
+    if (lane_valid_s15) lane_wr_entry_q <= lane_wr_entry_s15;
+  end
+
+  assign lane_wr_v_s16     = lane_wr_v_q;
+  assign lane_wr_entry_s16 = lane_wr_entry_q;
+
+  wire lane_fwd_s7 = flt_match_s7 & lane_wr_v_q;
+  wire lane_fwd_s14 = flt_match_s14 & lane_wr_v_q;
+  wire lane_fwd_s15 = flt_match_s15 & lane_wr_v_q;
+
+  wire [ASL_ENT_DATA_W-1:0] lane_ent_s7 = lane_fwd_s7 ? lane_wr_entry_q : flt_entry_s7;
+  wire [ASL_ENT_DATA_W-1:0] lane_ent_s14 = lane_fwd_s14 ? lane_wr_entry_q : flt_entry_s14;
+  wire [ASL_ENT_DATA_W-1:0] lane_ent_s15 = lane_fwd_s15 ? lane_wr_entry_q : flt_entry_s15;
+
   // ---------------------------------------------------------------- stage s7 early compares
   // Freshness and tag are compared against the entry that s8 loads at the
   // next edge, so the t+8 class starts from flops.
@@ -331,13 +366,13 @@ module asl_lane (
   always @(posedge clk) begin
     if (lane_valid_s7) begin
       lane_fresh_s8 <= lane_fresh(
-          flt_entry_s7[ASL_ENT_VALID_BIT],
+          lane_ent_s7[ASL_ENT_VALID_BIT],
           lane_ts_s7,
           lane_low_s7,
           lane_wrap_s7,
-          flt_entry_s7[ASL_ENT_TS_LSB+:ASL_TS_W]
+          lane_ent_s7[ASL_ENT_TS_LSB+:ASL_TS_W]
       );
-      lane_tag_hit_s8 <= flt_entry_s7[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s7;
+      lane_tag_hit_s8 <= lane_ent_s7[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s7;
     end
   end
 
@@ -473,14 +508,14 @@ module asl_lane (
   wire lane_tile_ovf_s15 = lane_tile_s15[0];
 
   // ---------------------------------------------------------------- stage s15 entry
-  wire lane_e15_contended = flt_entry_s15[ASL_ENT_CON_BIT];
-  wire [ASL_TS_W-1:0] lane_e15_ts = flt_entry_s15[ASL_ENT_TS_LSB+:ASL_TS_W];
-  wire [ASL_UPLINK_W-1:0] lane_e15_path = flt_entry_s15[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
-  wire [ASL_FLT_TAG_W-1:0] lane_e15_tag = flt_entry_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W];
+  wire lane_e15_contended = lane_ent_s15[ASL_ENT_CON_BIT];
+  wire [ASL_TS_W-1:0] lane_e15_ts = lane_ent_s15[ASL_ENT_TS_LSB+:ASL_TS_W];
+  wire [ASL_UPLINK_W-1:0] lane_e15_path = lane_ent_s15[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
+  wire [ASL_FLT_TAG_W-1:0] lane_e15_tag = lane_ent_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W];
 
   // ---------------------------------------------------------------- stage s14 compares
   // The s15 entry is either the one s15 loads from the flowlet unit or the
-  // write of the descriptor ahead, forwarded. Freshness, tag and timestamp
+  // lane's own write of the descriptor ahead. Freshness, tag and timestamp
   // are compared against both a cycle early and chosen in s15 by the
   // forward select, so the one-cycle write loop holds no subtract.
   //
@@ -492,14 +527,14 @@ module asl_lane (
   wire lane_own_s15 = lane_start_s15 | lane_hit_s15;
 
   wire lane_fresh_st_s14 = lane_fresh(
-      flt_entry_s14[ASL_ENT_VALID_BIT],
+      lane_ent_s14[ASL_ENT_VALID_BIT],
       lane_ts_s14,
       lane_low_s14,
       lane_wrap_s14,
-      flt_entry_s14[ASL_ENT_TS_LSB+:ASL_TS_W]
+      lane_ent_s14[ASL_ENT_TS_LSB+:ASL_TS_W]
   );
-  wire lane_tag_st_s14 = flt_entry_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
-  wire lane_new_st_s14 = flt_entry_s14[ASL_ENT_TS_LSB+:ASL_TS_W] != lane_ts_s14;
+  wire lane_tag_st_s14 = lane_ent_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
+  wire lane_new_st_s14 = lane_ent_s14[ASL_ENT_TS_LSB+:ASL_TS_W] != lane_ts_s14;
 
   wire lane_fresh_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_ts_s15);
   wire lane_fresh_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e15_ts);
@@ -527,9 +562,9 @@ module asl_lane (
   end
 
   // ---------------------------------------------------------------- stage s15 class
-  wire lane_fresh_s15 = flt_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
-  wire lane_tag_hit_s15 = flt_fwd_s15 ? lane_tag_fw_s15 : lane_tag_st_s15;
-  wire lane_ts_new_s15 = flt_fwd_s15 ? lane_new_fw_s15 : lane_new_st_s15;
+  wire lane_fresh_s15 = lane_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
+  wire lane_tag_hit_s15 = lane_fwd_s15 ? lane_tag_fw_s15 : lane_tag_st_s15;
+  wire lane_ts_new_s15 = lane_fwd_s15 ? lane_new_fw_s15 : lane_new_st_s15;
   wire lane_member_s15 = chg_mask_s15[lane_e15_path];
   wire lane_path_live_s15 = chg_live_s15[lane_e15_path];
 
@@ -578,7 +613,7 @@ module asl_lane (
   reg [ASL_ENT_DATA_W-1:0] lane_entry_s15;
 
   always @(*) begin
-    lane_entry_s15 = flt_entry_s15[ASL_ENT_DATA_W-1:0];
+    lane_entry_s15 = lane_ent_s15;
     if (lane_start_s15) begin
       lane_entry_s15[ASL_ENT_VALID_BIT] = 1'b1;
       lane_entry_s15[ASL_ENT_CON_BIT] = 1'b0;
