@@ -1,0 +1,647 @@
+====================================
+Asansol-LB implementation
+====================================
+
+1 Synthesis and placed timing
+=============================
+
+The block is implemented with the stock OpenROAD flow on the ASAP7 platform at
+320 MHz. Every run takes ``syn/config.mk`` and ``syn/constraints.sdc``, which
+set the clock, a 50 ps clock uncertainty and the port delays. Block timing is
+reported at the slow corner, and the layout runs report the WC and BC
+corners.
+
+The block-level targets are listed in the table below. None of them is part
+of ``make ci``.
+
+=====================  ============================================================
+Make target            Run
+=====================  ============================================================
+``make synth``         flow synthesis, then an unplaced slow-corner estimate
+                       (``syn/sta_report.tcl``)
+``make timing``        stock floorplan, macro and global placement, the flow's
+                       ``repair_design``, then WNS, TNS and the 30 worst
+                       endpoints with placement parasitics
+``make timing-quick``  as ``make timing``, after a coarse global placement with
+                       the macros left movable, for when the stock placement
+                       does not fit the run time
+=====================  ============================================================
+
+1.1 Results
+-----------
+
+The figures below were measured on the netlist of ``make synth`` of this
+release's RTL before its last three changes (section 1.2). Placed timing was
+measured with ``make timing-quick``. ``make timing`` has not been run.
+
+The synthesis and placed-timing figures are given in the table below.
+
+=====================================  ======================================  =======================
+Figure                                 Value                                   Make target
+=====================================  ======================================  =======================
+Cells after synthesis                  564,801                                 ``make synth``
+Cell area                              345,484 um2                             ``make synth``
+Unplaced WNS, slow corner              -238 ps, on unbuffered fan-out that     ``make synth``
+                                       ``repair_design`` buffers
+Buffers added by ``repair_design``     73,747                                  ``make timing-quick``
+Placed WNS, slow corner                -311.7 ps                               ``make timing-quick``
+Placed TNS, slow corner                -994.4 ps                               ``make timing-quick``
+Failing endpoints                      4                                       ``make timing-quick``
+=====================================  ======================================  =======================
+
+The four failing endpoints form one loop, from ``flt_fwd_s15`` of the flowlet
+unit of lane 2 through the look-ahead entry view into the class logic of
+lane 2 and back into ``flt_ahead8_sel``, ``flt_ahead15_sel``,
+``flt_fwd_s15`` and ``flt_wr_v_s16``. About 1 ns of that path is
+single-fan-out repeaters between the two units, because the coarse placement
+put the flowlet unit of lane 2 far from its lane. The previous run (573,128
+cells), whose flowlet unit differs only by the shared find-first module and
+the drain tree that carries the bank (proved equal with a Yosys equivalence
+check), had no lane or flowlet endpoint within 150 ps of failing. A floorplan
+that keeps each lane beside its flowlet unit, or a pipeline stage between
+them, has not been tried.
+
+1.2 RTL changes after the measured netlist
+------------------------------------------
+
+Five changes have not been through synthesis, so they are absent from the
+figures of sections 1.1 and 4 and from the block netlist of section 3.2. The
+first three are the "last three changes" that those figures name:
+
+- The window compare of ``asl_age`` is rewritten (proved equal with a Yosys
+  equivalence check).
+- The one-hot copies of the pick port have no reset, like the leaf registers
+  they copy.
+- The read pointer of the pick port is taken through the first word's copy
+  instead of a copy of its own.
+
+The other two move logic between modules without changing it. The one-hot
+AND-OR selects of ``asl_ctb`` and ``asl_fbtx`` share one module (``asl_fbtx``
+proved equal as a whole and the ``asl_ctb`` tile row select in a wrapper, by
+Yosys equivalence checks), and the scrub engine of each bank is a module of
+its own (proved equal).
+
+2 Layout
+========
+
+2.1 Units, parts and parents
+----------------------------
+
+The block (about 588,000 cells) is too large for one layout run in the memory
+of the build machines, so it is laid out one unit at a time. Every run takes
+the same ``config.mk`` and SDC with ``ASL_UNIT`` naming the top, and keeps the
+full widths and table depths of the unit.
+
+A unit too large to route here whole is laid out in parts. Each part is a
+submodule run as its own top, with the parameter values of its instances. The
+logic of the unit outside its parts is then laid out in a parent run, in
+which every part is a hard macro built from its routed layout by
+``make pnr-abstract-PART``. A parent (``ASL_PARTS_*`` in ``config.mk``) is
+synthesized without the RTL of its parts, so the Liberty cells of the parts
+stand in for them. It keeps the block's port delays.
+
+The split is given in the table below.
+
+======================  ==================================================  ======================
+Unit                    Laid out as                                         Parent run
+======================  ==================================================  ======================
+``asl_hash``            one run                                             not needed
+``asl_fbrx``            one run                                             not needed
+``asl_age``             one run                                             not needed
+``asl_lane``            one run                                             not needed
+``asl_sel``             one run                                             not needed
+``asl_csr``             one run                                             not needed
+``asl_dre``             one run                                             not needed
+``asl_flt``             one instance with its eight macros                  not needed
+``asl_fbtx``            part ``asl_fbtx_pick``                              ``make pnr-fbtx``
+``asl_ctb``             parts ``asl_ctb_arrival`` (arrival decode, merge    none
+                        queues and drop registers of one bank),
+                        ``asl_ctb_decode`` and ``asl_ctb_scrub_bank``
+                        (scrub engine of one bank)
+``asl_ctb_tol``         part ``asl_ctb_tol_arrival`` (the arrival bank of   ``make pnr-ctb_tol``
+                        the to-leaf table inside ``asl_ctb``, VALUE_W 3)
+``asl_chg``             part ``asl_chg_lane``                               none
+======================  ==================================================  ======================
+
+The pass control left in ``asl_ctb_scrub`` (10 register bits) belongs to the
+logic of ``asl_ctb`` outside its parts. ``asl_ctb_scrub`` was split into its
+bank engines because detailed routing of the whole module ran out of memory.
+The split changed no behaviour or register (a Yosys equivalence check proved
+every output and register equal, and a planted fault failed it).
+
+The abstract of a part holds its LEF and one timing model a corner. The LEF
+keeps the part's real shapes on the top routing layer, so that the parent's
+power grid (``syn/pnr_parent_pdn.tcl``, the platform grid with M7 stripes
+added) reaches the M6 power pins of the part. A parent run stops at once when
+an abstract is missing, and an abstract is not rebuilt when its part is laid
+out again. The models carry one delay table an arc, taken inside the part at
+the slow corner, so hold through a part is checked with a longer delay than
+the real one.
+
+The layout targets are listed in the table below.
+
+===============================  ============================================================
+Make target                      Run
+===============================  ============================================================
+``make pnr-UNIT``                one unit or part (``make pnr-hash``), through the flow's
+                                 ``finish`` step and ``syn/pnr_corners.tcl``
+``make pnr-abstract-PART``       LEF and WC and BC models of a routed part
+``make pnr-fbtx``                parent run, ``asl_fbtx`` with its parts as macros
+``make pnr-ctb_tol``             parent run, ``asl_ctb_tol`` with its parts as macros
+``make pnr-eco-UNIT``            hold repair on a routed unit (section 2.5)
+``make pnr``                     every unit and part, then the abstracts and parents
+``make port-budget``             unit port delays into ``syn/port_budget.tcl``
+===============================  ============================================================
+
+2.2 Port delays
+---------------
+
+Every unit has the block's ``clk`` and ``rst_n``, so the block's clock,
+uncertainty and port delays apply. In a unit run the port delays are referred
+to one of the unit's register clock pins, because the ports face flops of
+sibling units on the same clock tree. Referred to the ideal clock, every input
+that goes straight to a flop would miss hold by the whole insertion delay. A
+part without a register (``asl_fbtx_pick``, ``asl_ctb_decode``) is timed
+against a virtual clock. A part whose ports face its parent's own flops sets
+its maximum port delays in ``config.mk`` (``ASL_PORT_DELAY_*``, with the
+reason beside each).
+
+2.3 Port budgets
+----------------
+
+Port budgets make the unit runs add up to the block. A signal between two
+units has one clock period less the uncertainty (3,075 ps) from the sender's
+clock edge to the receiver's flop, and each unit run sees only its own share.
+The sender's maximum output delay and the receiver's maximum input delay must
+add up to at least 3,075 ps plus 200 ps for the route between the units,
+which no unit run sees.
+
+``make port-budget`` (``syn/port_budget.py``) elaborates the full build in
+Yosys with its hierarchy kept, flattens each unit instance and classes every
+unit port. It pairs each output with its receiving inputs through
+``rtl/asl_top.v`` and writes the delays of each port into
+``syn/port_budget.tcl`` (generated, committed), which
+``syn/constraints.sdc`` applies in every unit run.
+
+The port classes and their maximum delays are given in the table below.
+
+=====================================================  ========================  ========================
+Connection                                             Sender output delay, ps   Receiver input delay, ps
+=====================================================  ========================  ========================
+From an output driven straight by a flop               2,675                     600
+Logic into an input that reaches flop D pins only      600                       2,675
+Logic on both sides                                    split listed in           split listed in
+                                                       ``port_splits``           ``port_splits``
+To or from a block port                                800                       800
+=====================================================  ========================  ========================
+
+The splits of ``port_splits`` in ``syn/constraints.sdc`` carry their reasons.
+For hold, a unit output must stay stable for 30 ps after the clock, which a
+flop's clock-to-Q at BC (at least 34 ps) gives without a buffer, and its
+receivers take those 30 ps as their minimum input delay. The receiver's run
+then carries the clock uncertainty of the path, and the sender's run checks
+only the 30 ps, which with the 50 ps uncertainty is a minimum output delay of
++20 ps. The uncertainty is charged on one side only because charging it on
+both makes both runs add hold buffers for it, and ``asl_fbrx``, whose outputs
+are almost all flops, then runs out of hold buffers in clock tree synthesis.
+Block ports keep 50 ps and -50 ps. A path from a unit input through gates to
+a unit output must keep at least 300 ps inside the unit.
+
+The script stops without writing the file when a logic-to-logic connection is
+not listed, when a listed split has no such connection, when a split adds up
+to less than 3,275 ps, or when a path through a unit has less than 300 ps.
+Parts keep the block's delays or their ``ASL_PORT_DELAY_*`` values until their
+parent has a run.
+
+2.4 Floorplans
+--------------
+
+A unit sets its own utilization (``ASL_UTIL_*``) and can set a placement
+density (``ASL_DENSITY_*``) or a fixed die (``ASL_DIE_*``), with the reasons
+in ``config.mk``. ``asl_flt`` takes 40%, because at 25% hold repair after
+clock tree synthesis stopped at its buffer cap 143 ps short at the macro
+address pins, and at 50% the power grid could not fill a 1 um channel left by
+macro placement (PDN-0179). ``asl_dre`` takes 30% with its cells spread to a
+density of 0.40, because three detailed routes of its adder and compare trees
+at 35% and the common density of 0.55 were stopped with 5,256 to 8,798
+violations left.
+
+A unit with RAM macros can fix its macro placement in a file
+(``ASL_MACROS_*``). Every pin of the platform's stand-in RAMs is on one edge,
+and the macro placer tends to turn that edge toward the die boundary, which
+leaves the macro clock pins at the end of long unbuffered clock wires.
+``syn/asl_chg_lane_macros.tcl`` places the eight macros of ``asl_chg_lane``
+in two abutting columns of four on a die half again as tall as it is wide,
+with every pin edge toward the cells between the columns.
+``syn/asl_fbtx_macros.tcl`` puts the four pick macros of the ``asl_fbtx``
+parent in a square at the die centre with their pins outward.
+
+In ``asl_chg_lane`` the macros hold their inputs 50 ps after the clock, and
+clock tree synthesis builds the macro clock as a tree of its own.
+``syn/asl_chg_lane_cts.tcl``, run by the flow after clock tree synthesis,
+puts clock buffers in front of the root of the register tree until every
+macro input meets hold (stopping at 0 ps), then runs the flow's hold repair.
+
+2.5 Hold repair
+---------------
+
+A unit whose hold repair after clock tree synthesis needs more buffers than
+the flow allows (20% of the cells) repairs hold twice. The flow's own repair
+runs at a lower margin (``ASL_HOLD_MARGIN_*``), and ``syn/pnr_hold.tcl``, run
+by the flow after clock tree synthesis, repairs hold again at the unit's
+margin with a higher buffer cap (``ASL_HOLD_REPAIR_*``) and legalizes the
+placement.
+
+Hold is not repaired after detailed routing, so the margin must cover the
+change from estimated to extracted parasitics (about 5 ps in ``asl_lane`` and
+12 ps in ``asl_sel``). The SDC's 50 ps uncertainty also applies to hold, so
+every back-to-back flop pair is about 10 ps short of hold at BC before repair.
+
+The two repairs are given in the table below.
+
+============  =================  ==================  ============  ==================  ===================
+Unit          First margin, ps   Second margin, ps   Hold buffers  Routed BC hold, ps  Make target
+============  =================  ==================  ============  ==================  ===================
+``asl_lane``  1                  10                  1,741         4.7                 ``make pnr-lane``
+``asl_sel``   5                  20                  3,536         5.9                 ``make pnr-sel``
+============  =================  ==================  ============  ==================  ===================
+
+``make pnr-eco-UNIT`` repairs hold on the routed database with extracted
+parasitics (``syn/pnr_hold_eco.tcl``). It keeps the routed layout as
+``6_final_pre_eco.*``, starts from that copy on every run and rewrites
+``6_final.*`` without the GDS. Its incremental detailed routing still visits
+the whole die, so it needs about as much free memory as the full route of the
+unit.
+
+2.6 Results
+-----------
+
+Each run goes through the flow's ``finish`` step. ``syn/pnr_corners.tcl``
+then reads the routed database with its extracted parasitics and writes the
+cell count, area, routed and unrouted nets, setup and hold slack and TNS at
+the WC and BC corners and vectorless power into ``7_corners.rpt``.
+``syn/pnr_table.py`` turns those reports into the rows below. It exits with
+status 1 if a report, section or line cannot be read, and with status 2 if a
+run has an unrouted net, a router DRC violation, a negative slack or a
+negative TNS. Power uses the tool's default activity (0.1 toggles a cycle on
+inputs). Run time and peak memory cover the flow's steps at two cores on a
+machine shared with other runs, so times are up to three times those of an
+idle machine.
+
+The size, routing and run figures of each run are given in the table below.
+
+========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
+Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run time  Peak GB  Make target
+                                          area um2  nets                   h:mm
+========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
+``asl_hash``              13,024  0       2,062.7   13,549  0         0    0:18      4.6      ``make pnr-hash``
+``asl_fbrx``              849     0       103.6     968     0         0    0:02      1.2      ``make pnr-fbrx``
+``asl_age``               1,631   0       201.1     1,675   0         0    0:03      1.3      ``make pnr-age``
+``asl_lane``              7,858   0       1,057.5   8,417   0         0    0:13      2.5      ``make pnr-lane``
+``asl_sel``               13,482  0       1,450.0   14,294  0         0    0:29      4.1      ``make pnr-sel``
+``asl_csr``               16,473  0       2,015.3   16,876  0         0    2:01      5.2      ``make pnr-csr``
+``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
+``asl_flt``               25,910  8       30,501.0  26,200  0         0    1:15      17.7     ``make pnr-flt``
+``asl_fbtx_pick``         6,669   0       719.5     6,744   0         0    0:23      2.3      ``make pnr-fbtx_pick``
+``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
+``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
+``asl_ctb_decode``        4,799   0       512.6     5,315   0         0    0:04      1.3      ``make pnr-ctb_decode``
+``asl_ctb_arrival``       10,692  0       1,333.4   10,767  0         0    0:25      3.8      ``make pnr-ctb_arrival``
+``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:21      3.4      ``make pnr-ctb_tol_arrival``
+``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
+========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
+
+The timing and power figures of the same runs are given in the table below
+(slack, TNS and power at the corner named).
+
+========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
+Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  Power  Result                           Make target
+                          ps        ps      ps       ps        ps      ps       WC mW
+========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
+``asl_hash``              248.5     0.0     44.9     328.3     0.0     3.9      4.00   met                              ``make pnr-hash``
+``asl_fbrx``              253.5     0.0     33.1     334.3     0.0     12.4     0.10   met                              ``make pnr-fbrx``
+``asl_age``               63.2      0.0     41.3     303.7     0.0     4.3      0.26   met                              ``make pnr-age``
+``asl_lane``              67.6      0.0     32.2     284.2     0.0     4.7      1.22   met                              ``make pnr-lane``
+``asl_sel``               179.1     0.0     62.0     333.0     0.0     5.9      1.64   met                              ``make pnr-sel``
+``asl_csr``               1094.8    0.0     36.5     1706.2    0.0     3.9      1.65   met                              ``make pnr-csr``
+``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
+``asl_flt``               41.7      0.0     23.6     224.0     0.0     -1.2     10.29  not met: hold -1.154 ps at BC    ``make pnr-flt``
+``asl_fbtx_pick``         513.9     0.0     99.7     1653.9    0.0     21.1     0.40   met                              ``make pnr-fbtx_pick``
+``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
+``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
+``asl_ctb_decode``        671.8     0.0     67.3     1104.1    0.0     4.2      0.26   met                              ``make pnr-ctb_decode``
+``asl_ctb_arrival``       921.4     0.0     43.1     1274.1    0.0     7.4      0.75   met                              ``make pnr-ctb_arrival``
+``asl_ctb_tol_arrival``   1042.7    0.0     68.7     1263.1    0.0     4.7      0.46   met                              ``make pnr-ctb_tol_arrival``
+``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
+========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
+
+The rows differ in the port delays they were measured under:
+
+- ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_sel``,
+  ``asl_dre`` and ``asl_flt`` were measured under the unit port budgets of
+  section 2.3.
+- ``asl_csr`` was measured with the earlier 800 ps delay on every unit port.
+- the parts take the block's 800 ps port delays, referred to a register
+  clock pin, because ``syn/port_budget.tcl`` holds no part ports until the
+  parent has a run. ``asl_ctb_decode`` has no register and is timed against
+  a virtual clock at those delays.
+- ``asl_fbtx_pick`` takes 400 ps input and 100 ps output delays, because its
+  path from ``pick_ptr`` to ``pick_end`` (31 levels) starts and ends at flops
+  of ``asl_fbtx``. At the block's 800 ps that path missed setup by 215 ps.
+
+The ``asl_ctb_queue`` and ``asl_ctb_tol_queue`` rows are the merge queues
+alone, which were the parts before the arrival bank module took them in. The
+current ``config.mk`` no longer sets up either run, so neither row can be
+repeated as it was measured. The ``asl_ctb_arrival`` and
+``asl_ctb_tol_arrival`` rows are the arrival bank parts with those queues
+inside.
+
+The run time of ``asl_csr`` counts its last detailed routing only, because a
+first one was stopped after about 90 minutes and the step was run again from
+global routing. The run time of ``asl_sel`` counts synthesis to placement of
+its first run and the steps from clock tree synthesis of its last. ``asl_flt``
+and ``asl_dre`` were run at six and four cores.
+
+2.7 Open layout work
+--------------------
+
+The layout of the block is not complete. The runs below miss their target or
+have not finished.
+
+``asl_flt`` (``make pnr-flt``, eight macros, 40%) is routed with no DRC
+violation and meets setup at both corners, but misses hold at BC by 1.154 ps
+on one endpoint. That path runs from the block input
+``lane_wr_entry_s15[14]`` through an input buffer into
+``flt_wr_data_s16[14]``. Hold is repaired after clock tree synthesis (1,551
+buffers) and after global routing, not after detailed routing.
+``make pnr-eco-flt`` adds two hold buffers for this endpoint, but its
+incremental detailed routing was stopped at 14.4 GB beside other runs and ran
+out of a 6 GB limit at one thread, so no repaired layout has been written.
+
+``asl_chg_lane`` (``make pnr-chg_lane``) has not been routed. With the macro
+file and clock buffer chain of section 2.4, eight clock buffers were placed
+and hold repair met hold with 2,386 buffers. Global routing finished without
+overflow (23,607 nets, WC setup slack 459.5 ps on global-route parasitics).
+Detailed routing ran out of memory twice. At two cores it reached 8.4 GB a
+tenth of the way into its first pass and was stopped at 15 GB beside other
+runs. At four cores, resumed from the same global route, its first pass ended
+with 5,398 violations and the kernel stopped it at 19.7 GB early in the
+second. The unit needs a machine with more free memory or a smaller part.
+About 1,200 endpoints led by ``chg_slot_s9`` miss hold by up to 102 ps before
+repair whatever the number of clock buffers, and repair fixes them. Their
+cause has not been found.
+
+``make pnr-fbtx`` (27,254 cells after synthesis, four of them the pick macros
+from ``make pnr-abstract-fbtx_pick``) has not been routed. With the macros in
+a square at the die centre (``syn/asl_fbtx_macros.tcl``, 40%), hold repair
+after clock tree synthesis stopped at its buffer cap with -268.9 ps left on a
+flop-to-flop path with no logic (``fbtx_metric_q``), so the clock tree is
+skewed around the macros. The best attempt, the same square with a 12 um
+channel through its centre, stopped at the cap at -41.8 ps. With the macro
+placer's own placement, global routing ended in congestion (GRT-0116) over
+the macros. The next attempt must differ in kind, for example a clock tree
+built around the macros.
+
+``make pnr-ctb_tol`` now starts at 30% and has not been run since its stop in
+global placement at 45%. A run of its part ``asl_ctb_tol_arrival`` was stopped
+in detailed routing to leave memory for the ``asl_flt`` run, so the part has
+no abstract from this release.
+
+``asl_ctb`` and ``asl_chg`` have no parent run, so their logic outside the
+parts has no layout, and the port delays that their parts take from
+``config.mk`` have not been checked against a parent.
+
+3 Gate-level simulation
+=======================
+
+The standard cells use the ASAP7 platform's Verilog models from the flow
+installation. The platform's RAM models do not match the macros' Liberty
+views, so ``dv/gate/asl_gate_macros.v`` models the three macros as the RAM
+wrappers' RTL models behave. The block netlist is taken from
+``GATE_NETLIST``, by default the output of ``make synth``.
+
+3.1 Reset from unknown state
+----------------------------
+
+``make gate-xstart`` simulates synthesized netlists in Icarus from unknown
+state. It checks that every control output (``dec_valid``, ``pick_ready``,
+``rsp_valid``, PREADY, PSLVERR, ``irq``) is low in reset and in the two
+cycles after, and known in every cycle. The block run (``make
+gate-xstart-top``) then reads ID, STATUS and IRQ_STATUS, sends 16 cycles of
+descriptors on every lane and counts the decisions. ``asl_csr`` is checked
+the same way on its own synthesis netlist (``make gate-xstart-csr``) and on
+its routed netlist (``make gate-xstart-csr-final PNR_WORK=...``).
+
+The results are given in the table below.
+
+==============================================  ====================================  ======  ===================================
+Netlist                                         Run                                   Result  Make target
+==============================================  ====================================  ======  ===================================
+Block, RTL before this release, 532,231 cells   2,275 cycles, 64 decisions,           pass    ``make gate-xstart-top``
+                                                12 minutes and 5.9 GB in Icarus
+``asl_csr`` synthesis, 12,788 cells             reset check                           pass    ``make gate-xstart-csr``
+``asl_csr`` routed, 16,473 cells                reset check                           pass    ``make gate-xstart-csr-final``
+==============================================  ====================================  ======  ===================================
+
+3.2 Block test
+--------------
+
+``make gate-block`` runs one top-level test on the block netlist in Icarus.
+The reference model, run on its own, writes the stimulus and the expected
+outputs. ``dv/gate/gate_block_stim.cpp`` steps the model through reset, the
+init sweep and the traffic below, and writes three files into
+``build/gate/block``: the value of every input port in every cycle, the
+outputs that the model predicts in that cycle with a care bit for each, and
+the numbers of rows, checked decisions, pick responses and reads.
+``dv/gate/gate_block.v`` reads them with ``$readmemh``, drives the netlist
+from unknown state (no initial values in the netlist or the RAM models) and
+compares every output under its care bits in every cycle. It passes only with
+no mismatch and with exactly the recorded numbers of checked decisions,
+responses and reads. A missing, short or unknown file, or one without its end
+row, fails before the first cycle. ``make gate-block-rtl`` runs the same
+files on the RTL in Icarus with the behavioural RAM models.
+
+The outputs are checked as given in the table below.
+
+================================================================  ============================================================
+Output                                                            Checked
+================================================================  ============================================================
+``dec_valid``, ``rsp_valid``, ``pick_ready``, PREADY, ``irq``     low in every reset cycle and in the two cycles after reset
+``dec_valid``, ``rsp_valid``, ``pick_ready``                      every cycle from cycle 0
+``dec_uplink``, ``dec_kind``                                      every cycle with a decision
+``rsp_shim``                                                      every response, under the model's mask
+PREADY                                                            high in the access cycle of every transfer without wait
+                                                                  state, low in the first access cycle of a WIN_DATA
+                                                                  transfer
+PRDATA, PSLVERR                                                   on every read under the model's mask, PSLVERR on every
+                                                                  transfer
+``irq``                                                           every cycle from cycle 0 except the 5 cycles after a
+                                                                  change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after
+                                                                  a COMMIT write (4,397 of 4,567 cycles)
+================================================================  ============================================================
+
+A WIN_DATA write waits for the shadow table, and the specification gives no
+upper bound, so the stimulus holds its access phase for up to 8 cycles and
+fails when no PREADY comes in those 8 cycles. The model does not predict
+FLT_WRITES, SWEEP_OVR and SCRUB_OVR, so those reads check PSLVERR only, and
+the other 49 reads are compared bit for bit under the model's mask.
+
+The stimulus is generated at build time from a fixed seed, and ``make
+gate-block-stim`` prints its figures. Traffic runs on all four lanes over
+groups 1 and 2 and the uncommitted group 3 from cycle 1,990, so that the last
+descriptors of the init are untracked. The test takes uplink 3 down through
+``uplink_up`` and uplink 12 through ADMIN_DOWN, and turns CTRL.CONG_EN off for
+250 cycles so that new flows on a down slot member remap. It then sends four
+bursts of 60 cycles in which every lane carries a new flow to a leaf of one
+from-leaf bank (bank 5, bank 2, then both again with 15% of the leaves in
+other banks), so that both tiles read that bank until the reservation refuses
+tile 1. Of the 33 reserved cycles, 31 refuse a request and 2 grant tile 1 on
+another bank. At the end the test reads STATUS, IRQ_STATUS, COMMIT_STAT,
+GROUP_VALID0 and every counter from 0x100 to TILE_RSV (0x188).
+
+The writer fails when the stimulus lacks any of these cases, when the longest
+run of cycles in which both tiles read one bank is not exactly 5, and unless
+TILE_OVF and TILE_RSV are read with non-zero values, compared bit for bit,
+that equal the refused and reserved requests in the model's traces.
+
+The content of the stimulus is given in the table below.
+
+==========================  ==============================================================
+Item                        Count
+==========================  ==============================================================
+Cycles                      4,577 (8 in reset, 2 after release, 4,567 from cycle 0)
+Decisions                   6,968 (keep 4,332, congestion 1,062, hash 1,059, remap 15,
+                            no path 500)
+Flowlets                    1,859 starts, 130 collisions, 797 inherited installs
+Tile requests               1,945, of which 548 get no tile and 31 of those are refused
+                            by the tile reservation
+Commits                     3 (two during the init, one under traffic)
+Transmit events             8,987
+Fabric arrivals             3,419 (100 with a bad version)
+Pick responses              844 (704 changed, 140 refresh), 139 lane cycles held by
+                            ``pick_ready``
+APB transfers               214
+==========================  ==============================================================
+
+The test passed on the ``make synth`` netlist of this release's RTL before
+its last three changes (564,801 cells) with 0 mismatches. The Icarus build
+took 80 s at 6.4 GB and the run 14.8 minutes at 2.3 GB (``make gate-block``).
+On the netlist of the RTL before the tile reservation (532,231 cells), a copy
+with a tie-low cell on one decision bit (a deliberate test fault) failed at
+cycle 2,006. The random and directed tests of ``make test`` have not been run
+on the block netlist, because its Verilator build takes hours here.
+
+3.3 Unit netlists in the top-level test
+---------------------------------------
+
+The block netlist is too large for a Verilator build here, so the top-level
+test runs on the layout netlists of the units instead.
+``make gate-smoke-UNIT`` swaps the ``6_final.v`` that ``make pnr-UNIT`` leaves
+under ``PNR_WORK`` into the full build at every instance of that unit, keeps
+the other units in RTL, and runs the top-level smoke test with the reference
+model checking every decision. ``make gate-smoke`` runs every unit that has a
+netlist and lists the rest. The smoke test sends no fabric arrivals, so
+``make gate-random-UNIT`` runs the random test on the same build.
+``make gate-smoke-block`` builds the whole block netlist in Verilator and has
+not been run.
+
+Verilator does not take the UDP tables of the platform's models, so
+``dv/gate/liberty_models.py`` writes cell models from the Liberty functions at
+build time. ``dv/gate/gate_swap.py`` declares the unit's parameters on the
+netlist at the values of its run, so an instance with other values stops the
+build. It leaves out the bound checkers of the swapped module only, and for
+``asl_sel`` and ``asl_chg_lane`` those of their submodules as well, so at gate
+level only the model compare checks them. Verilator starts every flop at a
+random value rather than unknown, so unknown-state faults in a swapped unit
+are caught only by the Icarus reset checks of section 3.1. The to-leaf banks
+set VALUE_W to 3, so an ``asl_ctb_arrival`` netlist replaces the eight
+from-leaf banks only. The generated C++ is compiled at -O1, because at
+Verilator's default -Os the largest class files of the block had not compiled
+after 20 minutes.
+
+The results are given in the table below (smoke seed 11 with 12,000
+decisions, random seed 23).
+
+========================  =========  ==================  ======================  ================================================================
+Unit                      Instances  Layout cells        Result                  Make target
+========================  =========  ==================  ======================  ================================================================
+``asl_hash``              1          13,363              smoke pass              ``make gate-smoke-hash``
+``asl_fbrx``              1          884                 smoke pass              ``make gate-smoke-fbrx``
+``asl_age``               1          1,613               smoke pass              ``make gate-smoke-age``
+``asl_lane``              4          7,862               smoke and random pass   ``make gate-smoke-lane gate-random-lane``
+``asl_fbtx_pick``         4          6,220               smoke pass              ``make gate-smoke-fbtx_pick``
+``asl_ctb_queue``         64         1,066               smoke pass              ``make gate-smoke-ctb_queue``
+``asl_sel``               1          13,482              smoke and random pass   ``make gate-smoke-sel gate-random-sel``
+``asl_csr``               1          16,473              smoke and random pass   ``make gate-smoke-csr gate-random-csr``
+``asl_dre``               1          22,113              smoke and random pass   ``make gate-smoke-dre gate-random-dre``
+``asl_flt``               4          25,924 (8 macros)   smoke and random pass   ``make gate-smoke-flt gate-random-flt``
+``asl_ctb_scrub_bank``    8          4,874               smoke and random pass   ``make gate-smoke-ctb_scrub_bank gate-random-ctb_scrub_bank``
+========================  =========  ==================  ======================  ================================================================
+
+The ``asl_ctb_queue`` row was run on the earlier queue part. That part now
+sits inside the arrival bank, where the swap no longer reaches it, so
+``make gate-smoke`` no longer lists it. The random test has not been run on
+the current netlists of ``asl_hash``, ``asl_fbrx``, ``asl_age`` and
+``asl_fbtx_pick``. ``asl_chg_lane``, which has no routed layout, was run on
+its synthesis netlist (4 instances, 14,424 cells and eight macros, copied as
+``6_final.v`` into a scratch folder given as ``PNR_WORK``) and passed the
+smoke test and the random test. That run checks the synthesized logic and the
+macro models, not a layout.
+
+4 Power
+=======
+
+4.1 Method
+----------
+
+``make power`` runs the T3 test on the RTL at 10% and 100% load and prints
+the OpenSTA power of the block netlist (``NETLIST``, by default the output of
+``make synth``) for both loads side by side. Load is the share of lane cycles
+that carry a descriptor (``+load=10``), and transmit events and feedback
+arrivals come in those cycles only. A SAIF trace covers the counted span of
+29,992 cycles after init and warm-up, sampled once a cycle.
+
+Synthesis renames the register output nets but keeps the name of each
+register bit in its flop instance. ``syn/power_map.py`` therefore writes the
+activity of each bit onto its flop's output pin, that of each RAM wrapper's
+ports onto its macro's pins, and that of the block's ports onto the top-level
+ports. OpenSTA reads the result with ``read_saif`` at the typical corner and
+propagates activity from those pins through the logic between them. The clock
+is ideal and the netlist is unplaced, so switching power counts pin
+capacitance only.
+
+4.2 Results
+-----------
+
+The figures below were measured on the netlist of ``make synth`` of this
+release's RTL before its last three changes (564,801 cells), with the
+activity of that RTL.
+
+The T3 power is given in the table below (OpenSTA, TT corner, unplaced).
+
+=====================================================================  ============================  ============================  =================================
+Figure                                                                 10% load                      100% load                     Make target
+=====================================================================  ============================  ============================  =================================
+Total mW (internal / switching / leakage)                              461 (423 / 2.39 / 35.1)       490 (442 / 12.4 / 35.1)       ``make power``
+Sequential / combinational / clock mW                                  14.4 / 5.20 / 0.0196          18.8 / 29.7 / 0.0339          ``make power``
+272 RAM macros mW (internal / switching / leakage)                     441 (406 / 0 / 35.1)          441 (406 / 0 / 35.1)          ``make power``
+Register bits with activity from the RTL                               40,924 of 43,257 (94.6%)      same                          ``make power``
+Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins)          107,574 of 2,132,824 (5.0%),  same                          ``make power``
+                                                                       the rest propagated
+T3 row reads / flowlet writes per packet / selector use                0.0500 / 0.9936 / 1.00%       0.0500 / 0.2386 / 10.00%      ``make test-top_t3_load10_full``,
+                                                                                                                                   ``make test-top_t3_full``
+=====================================================================  ============================  ============================  =================================
+
+The RAM macros take 441 mW at both loads, because the platform's stand-in
+Liberty views charge the clock pin's internal power in every cycle whatever
+the chip enable does. Their enables therefore do not show in the figure.
+
+The 2,333 register bits without RTL activity take the activity that OpenSTA
+propagates to them. On an earlier netlist they were the ``asl_fbtx`` tables
+(two-dimensional and flattened arrays that the mapper does not follow, idle
+in T3, which sends no pick requests), 128 sweeper state bits that synthesis
+re-encoded and three bits of ``chg_win_state_q``. On this netlist the count
+is the same and the first bits listed are the sweeper state bits, but the two
+sets have not been compared bit by bit. The mapping of vector bit offsets
+from the RTL trace onto the netlist has not been checked against a gate-level
+simulation.
