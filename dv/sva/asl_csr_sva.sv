@@ -21,6 +21,7 @@ module asl_csr_sva (
     input wire [ 3:0] csr_quantum,
     input wire [11:0] csr_gap,
     input wire [47:0] csr_gap_lane,
+    input wire [15:0] csr_age_period,
     input wire        csr_ctrl_rd,
     input wire [ 3:0] csr_cong_en_lane,
     input wire        csr_flush,
@@ -67,6 +68,13 @@ module asl_csr_sva (
 
   a_no_read_data_on_error :
   assert property (pslverr |-> prdata == 32'd0);
+
+  a_version_read :
+  assert property (apb_done && !pwrite && paddr == ASL_REG_VERSION |->
+      !pslverr && prdata == ASL_VERSION_VALUE);
+
+  a_version_write_refused :
+  assert property (apb_done && pwrite && paddr == ASL_REG_VERSION |-> pslverr);
 
   // ---------------------------------------------------------------- shadow window
   a_win_hold :
@@ -128,6 +136,9 @@ module asl_csr_sva (
   a_gap_legal :
   assert property (csr_gap != {ASL_TS_W{1'b0}} && csr_gap <= ASL_GAP_MAX);
 
+  a_age_period_not_one :
+  assert property (csr_age_period != 16'd1);
+
   a_gap_copies :
   assert property (csr_gap_lane == {ASL_LANES{csr_gap}});
 
@@ -159,6 +170,7 @@ bind asl_csr asl_csr_sva u_csr_sva (
     .csr_quantum     (csr_quantum),
     .csr_gap         (csr_gap),
     .csr_gap_lane    (csr_gap_lane),
+    .csr_age_period  (csr_age_period),
     .csr_ctrl_rd     (csr_ctrl_rd),
     .csr_cong_en_lane(csr_cong_en_lane),
     .csr_flush       (csr_flush),

@@ -156,6 +156,8 @@ module asl_csr (
   localparam [ASL_DRE_SHIFT_W-1:0] CSR_DRE_SHIFT_RESET = 4'd4;
   localparam [ASL_DRE_THR_W-1:0] CSR_DRE_THR_STEP = 28'h0009C40;
   localparam [ASL_AGE_PERIOD_W-1:0] CSR_AGE_PERIOD_RESET = 16'd100;
+  localparam [ASL_AGE_PERIOD_W-1:0] CSR_AGE_PERIOD_ONE = 16'd1;
+  localparam [ASL_AGE_PERIOD_W-1:0] CSR_AGE_PERIOD_MIN = 16'd2;
   localparam [ASL_TS_W-1:0] CSR_GAP_MAX = ASL_GAP_MAX;
   localparam [ASL_QUANT_W-1:0] CSR_QUANT_MIN = ASL_QUANT_MIN;
   localparam [ASL_QUANT_W-1:0] CSR_QUANT_MAX = ASL_QUANT_MAX;
@@ -188,6 +190,7 @@ module asl_csr (
   wire csr_hit_win_data = (paddr == ASL_REG_WIN_DATA);
   wire csr_hit_commit = (paddr == ASL_REG_COMMIT);
   wire csr_hit_commit_stat = (paddr == ASL_REG_COMMIT_STAT);
+  wire csr_hit_version = (paddr == ASL_REG_VERSION);
   wire csr_hit_irq_status = (paddr == ASL_REG_IRQ_STATUS);
   wire csr_hit_irq_enable = (paddr == ASL_REG_IRQ_ENABLE);
   wire csr_hit_gv = csr_aligned & (paddr >= ASL_REG_GROUP_VALID0) & (paddr <= CSR_REG_GV_LAST);
@@ -208,7 +211,7 @@ module asl_csr (
   wire [CSR_CNT_IDX_W-1:0] csr_cnt_idx = paddr[7:2];
 
   wire csr_hit_read_only = csr_hit_id | csr_hit_build | csr_hit_status | csr_hit_commit_stat
-      | csr_hit_gv | csr_hit_cnt;
+      | csr_hit_version | csr_hit_gv | csr_hit_cnt;
   wire csr_mapped = csr_hit_read_only | csr_hit_ctrl | csr_hit_cmd | csr_hit_leaf | csr_hit_seed0
       | csr_hit_seed1 | csr_hit_clk | csr_hit_quant | csr_hit_gap | csr_hit_admin_lo
       | csr_hit_admin_hi | csr_hit_dre_cfg | (|csr_hit_thr) | (|csr_hit_speed) | csr_hit_age
@@ -428,6 +431,14 @@ module asl_csr (
       reg [ASL_UPLINKS*ASL_SPEED_W-1:0] csr_speed_q;
       reg [ASL_AGE_PERIOD_W-1:0] csr_age_period_q;
 
+      // A merged field of 1 is stored as 2, the smallest period in force,
+      // because a one-tick period lets a scrub pass overrun at 320 MHz.
+      wire [ASL_AGE_PERIOD_W-1:0] csr_age_merged =
+          (csr_age_period_q & ~csr_strb_mask[ASL_AGE_PERIOD_W-1:0])
+          | (pwdata[ASL_AGE_PERIOD_W-1:0] & csr_strb_mask[ASL_AGE_PERIOD_W-1:0]);
+      wire [ASL_AGE_PERIOD_W-1:0] csr_age_stored = (csr_age_merged == CSR_AGE_PERIOD_ONE) ?
+          CSR_AGE_PERIOD_MIN : csr_age_merged;
+
       always @(posedge csr_cfg_clk or negedge rst_n) begin
         if (!rst_n) begin
           csr_ctrl_q       <= 1'b0;
@@ -438,9 +449,7 @@ module asl_csr (
           if (csr_hit_dre_cfg)
             csr_dre_shift_q <= (csr_dre_shift_q & ~csr_strb_mask[ASL_DRE_SHIFT_W-1:0])
                 | (pwdata[ASL_DRE_SHIFT_W-1:0] & csr_strb_mask[ASL_DRE_SHIFT_W-1:0]);
-          if (csr_hit_age)
-            csr_age_period_q <= (csr_age_period_q & ~csr_strb_mask[ASL_AGE_PERIOD_W-1:0])
-                | (pwdata[ASL_AGE_PERIOD_W-1:0] & csr_strb_mask[ASL_AGE_PERIOD_W-1:0]);
+          if (csr_hit_age) csr_age_period_q <= csr_age_stored;
         end
       end
 
@@ -586,6 +595,7 @@ module asl_csr (
       ASL_REG_AGE_PERIOD:  csr_rdata = {{(32 - ASL_AGE_PERIOD_W) {1'b0}}, csr_age_period_rd};
       ASL_REG_WIN_ADDR:    csr_rdata = {16'd0, csr_win_group_q, 2'd0, csr_win_quad_q};
       ASL_REG_COMMIT_STAT: csr_rdata = {16'd0, csr_commit_group_q, 7'd0, chg_commit_busy};
+      ASL_REG_VERSION:     csr_rdata = ASL_VERSION_VALUE;
       ASL_REG_IRQ_STATUS:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_status};
       ASL_REG_IRQ_ENABLE:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_enable_q};
       default:             csr_rdata = 32'd0;

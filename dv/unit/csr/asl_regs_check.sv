@@ -3,7 +3,7 @@
 // ============================================================================
 
 module asl_regs_check (
-    output wire [31:0] regs_value[89]
+    output wire [31:0] regs_value[91]
 );
 
   `include "asl_defs.vh"
@@ -33,80 +33,82 @@ module asl_regs_check (
   assign regs_value[19] = 32'(ASL_REG_WIN_DATA);
   assign regs_value[20] = 32'(ASL_REG_COMMIT);
   assign regs_value[21] = 32'(ASL_REG_COMMIT_STAT);
-  assign regs_value[22] = 32'(ASL_REG_GROUP_VALID0);
-  assign regs_value[23] = 32'(ASL_REG_IRQ_STATUS);
-  assign regs_value[24] = 32'(ASL_REG_IRQ_ENABLE);
+  assign regs_value[22] = 32'(ASL_REG_VERSION);
+  assign regs_value[23] = 32'(ASL_REG_GROUP_VALID0);
+  assign regs_value[24] = 32'(ASL_REG_IRQ_STATUS);
+  assign regs_value[25] = 32'(ASL_REG_IRQ_ENABLE);
 
   // ---------------------------------------------------------------- counters
-  assign regs_value[25] = 32'(ASL_REG_CNT_DECISIONS0);
-  assign regs_value[26] = 32'(ASL_REG_CNT_BYTES0);
-  assign regs_value[27] = 32'(ASL_REG_CNT_STARTS);
-  assign regs_value[28] = 32'(ASL_REG_CNT_HITS);
-  assign regs_value[29] = 32'(ASL_REG_CNT_COLLISIONS);
-  assign regs_value[30] = 32'(ASL_REG_CNT_INHERITED);
-  assign regs_value[31] = 32'(ASL_REG_CNT_TILE_OVF);
-  assign regs_value[32] = 32'(ASL_REG_CNT_NOPATH);
-  assign regs_value[33] = 32'(ASL_REG_CNT_FLT_PERR);
-  assign regs_value[34] = 32'(ASL_REG_CNT_WB_DROP);
-  assign regs_value[35] = 32'(ASL_REG_CNT_SWEEP_OVR);
-  assign regs_value[36] = 32'(ASL_REG_CNT_COMMITS);
-  assign regs_value[37] = 32'(ASL_REG_CNT_CONG);
-  assign regs_value[38] = 32'(ASL_REG_CNT_REMAPS);
-  assign regs_value[39] = 32'(ASL_REG_CNT_CTB_PERR);
-  assign regs_value[40] = 32'(ASL_REG_CNT_CTB_DROP);
-  assign regs_value[41] = 32'(ASL_REG_CNT_SHIM_BAD);
-  assign regs_value[42] = 32'(ASL_REG_CNT_SCRUB_OVR);
-  assign regs_value[43] = 32'(ASL_REG_CNT_ROW_READS);
-  assign regs_value[44] = 32'(ASL_REG_CNT_FLT_WRITES);
-  assign regs_value[45] = 32'(ASL_REG_CNT_TILE_USE);
-  assign regs_value[46] = 32'(ASL_REG_CNT_ARRIVALS);
-  assign regs_value[47] = 32'(ASL_REG_CNT_PICKS);
-  assign regs_value[48] = 32'(ASL_REG_CNT_PICK_CHANGED);
-  assign regs_value[49] = 32'(ASL_REG_CNT_PICK_REFRESH);
-  assign regs_value[50] = 32'(ASL_REG_CNT_TL_PERR);
-  assign regs_value[51] = 32'(ASL_REG_CNT_TL_DROP);
-  assign regs_value[52] = 32'(ASL_REG_CNT_COMMIT_WAIT);
-  assign regs_value[53] = 32'(ASL_REG_CNT_TILE_RSV);
-  assign regs_value[54] = 32'(ASL_REG_CNT_LAST);
+  assign regs_value[26] = 32'(ASL_REG_CNT_DECISIONS0);
+  assign regs_value[27] = 32'(ASL_REG_CNT_BYTES0);
+  assign regs_value[28] = 32'(ASL_REG_CNT_STARTS);
+  assign regs_value[29] = 32'(ASL_REG_CNT_HITS);
+  assign regs_value[30] = 32'(ASL_REG_CNT_COLLISIONS);
+  assign regs_value[31] = 32'(ASL_REG_CNT_INHERITED);
+  assign regs_value[32] = 32'(ASL_REG_CNT_TILE_OVF);
+  assign regs_value[33] = 32'(ASL_REG_CNT_NOPATH);
+  assign regs_value[34] = 32'(ASL_REG_CNT_FLT_PERR);
+  assign regs_value[35] = 32'(ASL_REG_CNT_WB_DROP);
+  assign regs_value[36] = 32'(ASL_REG_CNT_SWEEP_OVR);
+  assign regs_value[37] = 32'(ASL_REG_CNT_COMMITS);
+  assign regs_value[38] = 32'(ASL_REG_CNT_CONG);
+  assign regs_value[39] = 32'(ASL_REG_CNT_REMAPS);
+  assign regs_value[40] = 32'(ASL_REG_CNT_CTB_PERR);
+  assign regs_value[41] = 32'(ASL_REG_CNT_CTB_DROP);
+  assign regs_value[42] = 32'(ASL_REG_CNT_SHIM_BAD);
+  assign regs_value[43] = 32'(ASL_REG_CNT_SCRUB_OVR);
+  assign regs_value[44] = 32'(ASL_REG_CNT_ROW_READS);
+  assign regs_value[45] = 32'(ASL_REG_CNT_FLT_WRITES);
+  assign regs_value[46] = 32'(ASL_REG_CNT_TILE_USE);
+  assign regs_value[47] = 32'(ASL_REG_CNT_ARRIVALS);
+  assign regs_value[48] = 32'(ASL_REG_CNT_PICKS);
+  assign regs_value[49] = 32'(ASL_REG_CNT_PICK_CHANGED);
+  assign regs_value[50] = 32'(ASL_REG_CNT_PICK_REFRESH);
+  assign regs_value[51] = 32'(ASL_REG_CNT_TL_PERR);
+  assign regs_value[52] = 32'(ASL_REG_CNT_TL_DROP);
+  assign regs_value[53] = 32'(ASL_REG_CNT_COMMIT_WAIT);
+  assign regs_value[54] = 32'(ASL_REG_CNT_TILE_RSV);
+  assign regs_value[55] = 32'(ASL_REG_CNT_LAST);
 
   // ---------------------------------------------------------------- fields
-  assign regs_value[55] = ASL_ID_VALUE;
-  assign regs_value[56] = 32'(ASL_CTRL_CONG_EN);
-  assign regs_value[57] = 32'(ASL_CMD_FLUSH);
-  assign regs_value[58] = 32'(ASL_CMD_CLEAR_CNT);
-  assign regs_value[59] = 32'(ASL_STATUS_INIT_BUSY);
-  assign regs_value[60] = 32'(ASL_STATUS_COMMIT_BUSY);
-  assign regs_value[61] = 32'(ASL_STATUS_WINDOW);
-  assign regs_value[62] = 32'(ASL_COMMIT_OP_COMMIT);
-  assign regs_value[63] = 32'(ASL_COMMIT_OP_DISABLE);
+  assign regs_value[56] = ASL_ID_VALUE;
+  assign regs_value[57] = ASL_VERSION_VALUE;
+  assign regs_value[58] = 32'(ASL_CTRL_CONG_EN);
+  assign regs_value[59] = 32'(ASL_CMD_FLUSH);
+  assign regs_value[60] = 32'(ASL_CMD_CLEAR_CNT);
+  assign regs_value[61] = 32'(ASL_STATUS_INIT_BUSY);
+  assign regs_value[62] = 32'(ASL_STATUS_COMMIT_BUSY);
+  assign regs_value[63] = 32'(ASL_STATUS_WINDOW);
+  assign regs_value[64] = 32'(ASL_COMMIT_OP_COMMIT);
+  assign regs_value[65] = 32'(ASL_COMMIT_OP_DISABLE);
 
   // ---------------------------------------------------------------- interrupt bits
-  assign regs_value[64] = 32'(ASL_IRQ_WB_DROP);
-  assign regs_value[65] = 32'(ASL_IRQ_SWEEP_OVR);
-  assign regs_value[66] = 32'(ASL_IRQ_FLT_PERR);
-  assign regs_value[67] = 32'(ASL_IRQ_CTB_PERR);
-  assign regs_value[68] = 32'(ASL_IRQ_CTB_DROP);
-  assign regs_value[69] = 32'(ASL_IRQ_SHIM_BAD);
-  assign regs_value[70] = 32'(ASL_IRQ_INIT_DONE);
-  assign regs_value[71] = 32'(ASL_IRQ_COMMIT_DONE);
-  assign regs_value[72] = 32'(ASL_IRQ_SCRUB_OVR);
-  assign regs_value[73] = 32'(ASL_IRQ_TL_PERR);
-  assign regs_value[74] = 32'(ASL_IRQ_TL_DROP);
-  assign regs_value[75] = 32'(ASL_IRQ_W);
+  assign regs_value[66] = 32'(ASL_IRQ_WB_DROP);
+  assign regs_value[67] = 32'(ASL_IRQ_SWEEP_OVR);
+  assign regs_value[68] = 32'(ASL_IRQ_FLT_PERR);
+  assign regs_value[69] = 32'(ASL_IRQ_CTB_PERR);
+  assign regs_value[70] = 32'(ASL_IRQ_CTB_DROP);
+  assign regs_value[71] = 32'(ASL_IRQ_SHIM_BAD);
+  assign regs_value[72] = 32'(ASL_IRQ_INIT_DONE);
+  assign regs_value[73] = 32'(ASL_IRQ_COMMIT_DONE);
+  assign regs_value[74] = 32'(ASL_IRQ_SCRUB_OVR);
+  assign regs_value[75] = 32'(ASL_IRQ_TL_PERR);
+  assign regs_value[76] = 32'(ASL_IRQ_TL_DROP);
+  assign regs_value[77] = 32'(ASL_IRQ_W);
 
   // ---------------------------------------------------------------- shared sizes in the header
-  assign regs_value[76] = 32'(ASL_QUANT_MIN);
-  assign regs_value[77] = 32'(ASL_QUANT_MAX);
-  assign regs_value[78] = 32'(ASL_GAP_MAX);
-  assign regs_value[79] = 32'(ASL_PERIOD_FRAC);
-  assign regs_value[80] = 32'(ASL_DRE_THRESHOLDS);
-  assign regs_value[81] = 32'(ASL_SPEED_W);
-  assign regs_value[82] = 32'((64'd1 << ASL_PERIOD_W) - 1);
-  assign regs_value[83] = 32'((64'd1 << ASL_TS_W) - 1);
-  assign regs_value[84] = 32'((64'd1 << ASL_LEAF_W) - 1);
-  assign regs_value[85] = 32'((64'd1 << ASL_DRE_THR_W) - 1);
-  assign regs_value[86] = 32'((64'd1 << ASL_AGE_PERIOD_W) - 1);
-  assign regs_value[87] = 32'((64'd1 << ASL_QUANT_W) - 1);
-  assign regs_value[88] = 32'((64'd1 << ASL_DRE_SHIFT_W) - 1);
+  assign regs_value[78] = 32'(ASL_QUANT_MIN);
+  assign regs_value[79] = 32'(ASL_QUANT_MAX);
+  assign regs_value[80] = 32'(ASL_GAP_MAX);
+  assign regs_value[81] = 32'(ASL_PERIOD_FRAC);
+  assign regs_value[82] = 32'(ASL_DRE_THRESHOLDS);
+  assign regs_value[83] = 32'(ASL_SPEED_W);
+  assign regs_value[84] = 32'((64'd1 << ASL_PERIOD_W) - 1);
+  assign regs_value[85] = 32'((64'd1 << ASL_TS_W) - 1);
+  assign regs_value[86] = 32'((64'd1 << ASL_LEAF_W) - 1);
+  assign regs_value[87] = 32'((64'd1 << ASL_DRE_THR_W) - 1);
+  assign regs_value[88] = 32'((64'd1 << ASL_AGE_PERIOD_W) - 1);
+  assign regs_value[89] = 32'((64'd1 << ASL_QUANT_W) - 1);
+  assign regs_value[90] = 32'((64'd1 << ASL_DRE_SHIFT_W) - 1);
 
 endmodule

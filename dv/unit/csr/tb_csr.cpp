@@ -57,6 +57,7 @@ static std::vector<Reg> reg_table() {
       {ASL_REG_WIN_DATA, WIN, 0, 0, false},
       {ASL_REG_COMMIT, WO, 0, 0, false},
       {ASL_REG_COMMIT_STAT, RO, 0xFF01u, 0, false},
+      {ASL_REG_VERSION, RO, 0xFFFFFFFFu, ASL_VERSION_VALUE, false},
       {ASL_REG_IRQ_STATUS, W1C, ASL_IRQ_ALL, 0, false},
       {ASL_REG_IRQ_ENABLE, RW, ASL_IRQ_ALL, 0, false},
   };
@@ -187,6 +188,7 @@ struct Tb {
     if (r->cong && !TB_CONG) return 0;
     if (addr == ASL_REG_ID) return ASL_ID_VALUE;
     if (addr == ASL_REG_BUILD) return r->reset;
+    if (addr == ASL_REG_VERSION) return ASL_VERSION_VALUE;
     if (addr == ASL_REG_STATUS) return (init_busy ? 1u : 0) | (commit_busy ? 2u : 0) | (window ? 4u : 0);
     if (addr == ASL_REG_COMMIT_STAT) return (m.last_group << 8) | (commit_busy ? 1u : 0);
     if (addr >= ASL_REG_GROUP_VALID0 && addr <= ASL_REG_GROUP_VALID(7)) return grp_valid[(addr - ASL_REG_GROUP_VALID0) / 4];
@@ -367,6 +369,7 @@ struct Tb {
       clear_bits = data & sm & ASL_IRQ_ALL;
     } else if (r && r->kind == RW && m.rw.count(addr)) {
       m.rw[addr] = ((m.rw[addr] & ~sm) | (data & sm)) & r->mask;
+      if (addr == ASL_REG_AGE_PERIOD && m.rw[addr] == 1) m.rw[addr] = ASL_AGE_PERIOD_MIN;
     }
   }
 
@@ -641,7 +644,7 @@ static void phase_read_write(Tb& tb) {
 static void phase_errors(Tb& tb) {
   tb.reset(2);
   // unmapped, unaligned and reserved addresses
-  const uint32_t unmapped[] = {0x078, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x18C, 0x1FC, 0x200, 0x400,
+  const uint32_t unmapped[] = {0x07A, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x18C, 0x1FC, 0x200, 0x400,
                                0x800, 0xFFC, 0x001, 0x002, 0x003, 0x105, 0x16E, 0x0A1, 0x06D, 0x186};
   for (uint32_t a : unmapped) {
     Xfer r = tb.apb(false, a);
@@ -690,6 +693,67 @@ static void phase_errors(Tb& tb) {
   Xfer k = tb.apb(false, ASL_REG_COMMIT);
   if (c.err || k.err || c.rdata || k.rdata) tb.error("write-only read", c.rdata | k.rdata, 0);
   tb.idle(3);
+}
+
+static void phase_version(Tb& tb) {
+  tb.reset(2);
+  const uint32_t version = 0x00010000u;  // major 1, minor 0
+  Xfer r = tb.apb(false, ASL_REG_VERSION);
+  if (r.err || r.rdata != version) tb.error("VERSION read", r.rdata, version);
+  const unsigned strobes[] = {0xF, 0x1, 0xC, 0x0};
+  for (unsigned strb : strobes) {
+    Xfer w = tb.apb(true, ASL_REG_VERSION, 0x12345678u, strb);
+    if (!w.err) tb.error("VERSION write accepted", strb, 1);
+    r = tb.apb(false, ASL_REG_VERSION);
+    if (r.err || r.rdata != version) tb.error("VERSION after a refused write", r.rdata, version);
+  }
+}
+
+// A merged AGE_PERIOD field of 1 is stored as 2. The build without
+// congestion reads zero and takes every write without error.
+static void phase_age_period(Tb& tb) {
+  tb.reset(2);
+  struct AgeCase {
+    uint32_t old_value, data;
+    unsigned strb;
+    uint32_t stored;
+  };
+  const AgeCase cases[] = {
+      {100, 0x00000000u, 0xF, 0},
+      {100, 0x00000001u, 0xF, 2},
+      {100, 0x00000002u, 0xF, 2},
+      {100, 0x00000003u, 0xF, 3},
+      {100, 0x0000FFFFu, 0xF, 0xFFFF},
+      {0, 0x00000001u, 0xF, 2},
+      {100, 0xFFFF0001u, 0xF, 2},       // bits above the field ignored
+      {0x0101, 0x00000000u, 0x1, 0x0100},
+      {0x0100, 0x00000001u, 0x3, 2},
+      {0x0100, 0x00000001u, 0x1, 0x0101},
+      {0x0100, 0x00000000u, 0x2, 0},
+      {0x0201, 0x00000000u, 0x2, 2},
+      {0x0003, 0x00000001u, 0x1, 2},
+      {0x0002, 0x00000100u, 0x1, 0},
+      {0x0002, 0xFFFF0001u, 0xC, 2},
+      {0x0005, 0x00000001u, 0x0, 5},
+  };
+  for (const AgeCase& c : cases) {
+    tb.wr(ASL_REG_AGE_PERIOD, c.old_value);
+    uint32_t old_exp = TB_CONG ? c.old_value : 0;
+    uint32_t got = tb.rd(ASL_REG_AGE_PERIOD);
+    if (got != old_exp) tb.error("AGE_PERIOD before the write", got, old_exp);
+    Xfer w = tb.apb(true, ASL_REG_AGE_PERIOD, c.data, c.strb);
+    if (w.err) tb.error("AGE_PERIOD write refused", c.data, c.strb);
+    uint32_t exp = TB_CONG ? c.stored : 0;
+    got = tb.rd(ASL_REG_AGE_PERIOD);
+    if (got != exp) tb.error("AGE_PERIOD read back", got, exp);
+    if (tb.dut->csr_age_period != exp) tb.error("csr_age_period", tb.dut->csr_age_period, exp);
+  }
+  // random strobes around the one-tick value
+  for (int i = 0; i < 400; i++) {
+    uint32_t v = tb.rand(2) ? tb.rand(4) : (tb.rand(4) << 8) | tb.rand(4);
+    tb.apb(true, ASL_REG_AGE_PERIOD, v | ((uint32_t)tb.rng() << 16), tb.rand(16), tb.rand(2));
+  }
+  tb.rd(ASL_REG_AGE_PERIOD);
 }
 
 // Commands take effect in C+1; busy flags count in the first cycle of the transfer.
@@ -928,6 +992,8 @@ int main(int argc, char** argv) {
       {"reset values", phase_reset_values},
       {"read and write with strobes", phase_read_write},
       {"error responses", phase_errors},
+      {"version", phase_version},
+      {"age period", phase_age_period},
       {"command pulses", phase_commands},
       {"counters and clear", phase_counters},
       {"saturation", phase_saturation},

@@ -45,6 +45,7 @@ static const Check checks[] = {
     C(ASL_REG_WIN_DATA, ASL_REG_WIN_DATA),
     C(ASL_REG_COMMIT, ASL_REG_COMMIT),
     C(ASL_REG_COMMIT_STAT, ASL_REG_COMMIT_STAT),
+    C(ASL_REG_VERSION, ASL_REG_VERSION),
     C(ASL_REG_GROUP_VALID0, ASL_REG_GROUP_VALID0),
     C(ASL_REG_IRQ_STATUS, ASL_REG_IRQ_STATUS),
     C(ASL_REG_IRQ_ENABLE, ASL_REG_IRQ_ENABLE),
@@ -79,6 +80,7 @@ static const Check checks[] = {
     C(ASL_REG_CNT_TILE_RSV, ASL_REG_CNT_TILE_RSV),
     C(ASL_REG_CNT_LAST, ASL_REG_CNT_LAST),
     C(ASL_ID_VALUE, ASL_ID_VALUE),
+    C(ASL_VERSION_VALUE, ASL_VERSION_VALUE),
     C(ASL_CTRL_CONG_EN, ASL_CTRL_CONG_EN_SHIFT),
     C(ASL_CMD_FLUSH, ASL_CMD_FLUSH_SHIFT),
     C(ASL_CMD_CLEAR_CNT, ASL_CMD_CLEAR_CNT_SHIFT),
@@ -185,6 +187,8 @@ int main(int argc, char** argv) {
       {"COMMIT_GROUP", ASL_COMMIT_GROUP_MASK, ASL_COMMIT_GROUP_SHIFT, 8},
       {"COMMIT_OP", ASL_COMMIT_OP_MASK, ASL_COMMIT_OP_SHIFT, 2},
       {"COMMIT_STAT_GROUP", ASL_COMMIT_STAT_GROUP_MASK, ASL_COMMIT_STAT_GROUP_SHIFT, 8},
+      {"VERSION_MAJOR", ASL_VERSION_MAJOR_MASK, ASL_VERSION_MAJOR_SHIFT, 16},
+      {"VERSION_MINOR", ASL_VERSION_MINOR_MASK, ASL_VERSION_MINOR_SHIFT, 16},
   };
   for (const Pair& p : pairs) {
     if (p.mask != (((1u << p.width) - 1u) << p.shift)) {
@@ -195,6 +199,17 @@ int main(int argc, char** argv) {
   if (ASL_REG_DRE_THR(ASL_DRE_THR_COUNT - 1) != 0x050u || ASL_REG_SPEED(ASL_SPEED_COUNT - 1) != 0x060u ||
       ASL_REG_GROUP_VALID(ASL_GROUP_VALID_COUNT - 1) != 0x09Cu) {
     printf("ERROR asl_regs.h register arrays do not end where the map says\n");
+    errors++;
+  }
+
+  // values the register table and section 8.4 fix
+  if (ASL_VERSION_VALUE != 0x00010000u || (ASL_VERSION_VALUE & ASL_VERSION_MAJOR_MASK) >> ASL_VERSION_MAJOR_SHIFT != 1u ||
+      (ASL_VERSION_VALUE & ASL_VERSION_MINOR_MASK) >> ASL_VERSION_MINOR_SHIFT != 0u) {
+    printf("ERROR asl_regs.h VERSION 0x%x is not release 1.0\n", ASL_VERSION_VALUE);
+    errors++;
+  }
+  if (ASL_AGE_PERIOD_MIN != 2u || ASL_AGE_PERIOD_MIN > ASL_AGE_PERIOD_MASK) {
+    printf("ERROR asl_regs.h ASL_AGE_PERIOD_MIN is %u, the smallest period in force is 2\n", ASL_AGE_PERIOD_MIN);
     errors++;
   }
 
