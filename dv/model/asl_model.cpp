@@ -971,7 +971,9 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   };
 
   if (addr == reg::kId) {
-    rw(0x41534C01u, 0xFFFFFFFFu, true);
+    rw(ASL_ID_VALUE, 0xFFFFFFFFu, true);
+  } else if (addr == reg::kVersion) {
+    rw(ASL_VERSION_VALUE, 0xFFFFFFFFu, true);
   } else if (addr == reg::kBuild) {
     rw((cong_ ? 1u : 0u) | (flowlet_ ? 2u : 0u), 0x3, true);
   } else if (addr == reg::kCtrl) {
@@ -1002,7 +1004,7 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   } else if (addr >= reg::kSpeed0 && addr < reg::kSpeed0 + 16) {
     rw(reg_value(addr), 0xFFFFFFFFu, cong_);
   } else if (addr == reg::kAgePeriod) {
-    rw(age_period_, 0xFFFF, cong_);
+    rw(age_period_, ASL_AGE_PERIOD_MASK, cong_);
   } else if (addr == reg::kWinAddr) {
     rw((win_group_ << 8) | win_quad_, 0xFF3F, true);
   } else if (addr == reg::kWinData) {
@@ -1072,7 +1074,7 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
     return;
   }
   bool read_only = addr == reg::kId || addr == reg::kBuild || addr == reg::kStatus ||
-                   addr == reg::kCommitStat ||
+                   addr == reg::kCommitStat || addr == reg::kVersion ||
                    (addr >= reg::kGroupValid0 && addr < reg::kGroupValid0 + 32) ||
                    (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters);
   if (read_only) {
@@ -1111,7 +1113,12 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
                (static_cast<uint64_t>(merged(static_cast<uint32_t>(admin_ >> 32))) << 32);
       return;
     case reg::kDreCfg: dre_cfg_ = merged(dre_cfg_) & 0xF; return;
-    case reg::kAgePeriod: age_period_ = merged(age_period_) & 0xFFFF; return;
+    case reg::kAgePeriod: {
+      // a period of one tick would let a scrub pass overrun, so 1 stores 2
+      uint32_t value = merged(age_period_) & ASL_AGE_PERIOD_MASK;
+      age_period_    = value == 1 ? ASL_AGE_PERIOD_MIN : value;
+      return;
+    }
     case reg::kWinAddr: {
       uint32_t value = merged((win_group_ << 8) | win_quad_);
       win_group_     = (value >> 8) & 0xFF;

@@ -104,6 +104,7 @@ constexpr uint16_t kWinAddr     = ASL_REG_WIN_ADDR;
 constexpr uint16_t kWinData     = ASL_REG_WIN_DATA;
 constexpr uint16_t kCommit      = ASL_REG_COMMIT;
 constexpr uint16_t kCommitStat  = ASL_REG_COMMIT_STAT;
+constexpr uint16_t kVersion     = ASL_REG_VERSION;
 constexpr uint16_t kGroupValid0 = ASL_REG_GROUP_VALID0;
 constexpr uint16_t kIrqStatus   = ASL_REG_IRQ_STATUS;
 constexpr uint16_t kIrqEnable   = ASL_REG_IRQ_ENABLE;
@@ -516,7 +517,7 @@ class Model {
   uint32_t dre_cfg_ = 4;
   std::array<uint32_t, 7> dre_thr_{};
   std::array<uint32_t, 4> speed_{};
-  uint32_t age_period_ = 100;
+  uint32_t age_period_ = ASL_AGE_PERIOD_RESET;
   uint32_t win_group_ = 0, win_quad_ = 0;
   uint32_t irq_status_ = 0, irq_enable_ = 0;
   uint32_t commit_last_group_ = 0;
