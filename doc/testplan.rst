@@ -249,7 +249,9 @@ flt_parity             full, hash_flowlet   in 16 rounds a bit of a quiet flow's
                                             must then be kept
 ctb_parity             full                 from-leaf entries of one leaf holding
                                             metric 7 are flipped in both copies, in
-                                            copy 1 only and ahead of scrub passes,
+                                            copy 1 only and ahead of scrub passes
+                                            over at least 17 epochs (AGE_PERIOD
+                                            written as 1, which stores 2),
                                             and starts to that leaf must choose an
                                             uplink flipped in both copies, count each
                                             row read of a flipped entry in CTB_PERR
@@ -324,7 +326,13 @@ cov_regs               all                  every word offset below 0x200 is rea
                                             out-of-range values are written,
                                             commands and commits are sent while busy,
                                             and each quantum from 6 to 12 and three
-                                            clock periods are used under traffic
+                                            clock periods are used under traffic.
+                                            VERSION must read 0x00010000 and refuse
+                                            a write, and AGE_PERIOD fields of 1
+                                            after the strobe merge (a full write of
+                                            1, and 0x0101 with its high byte then
+                                            cleared) must read back 2 in the full
+                                            build
 cov_points             all                  one scenario for each cover point of
                                             section 3 under 90% load, each scenario
                                             counting itself in a ``cover`` line of
@@ -357,9 +365,12 @@ remote_read_cycle      full                 single starts to a group of uplinks 
                                             and 40, each with a from-leaf update to
                                             its leaf whose macro write lands in
                                             cycle t+5 to t+11, once directly and
-                                            once behind a scrub cycle, with an age
-                                            tick (AGE_PERIOD 1) in cycle t+5 to
-                                            t+11, and a start in the last cycle
+                                            once behind a scrub cycle, with an
+                                            epoch advance in cycle t+5 to t+11
+                                            (AGE_PERIOD written as 1, so every
+                                            second age tick, counted from an
+                                            advance seen in the model), and a start
+                                            in the last cycle
                                             before an init. Each choice must show
                                             whether the row read of cycle t+9 saw
                                             the event, as worked out from the
@@ -416,17 +427,30 @@ incast                 full                 at AGE_PERIOD 2, all four lanes send
                                             ROW_READS are read under traffic
                                             against its counts. While fed, every
                                             congestion choice must take one of the
-                                            two unwritten members. At ages 10 to 14
+                                            two unwritten members. After the
+                                            feedback stops, a written member may be
+                                            chosen only once its metric is at most
+                                            the age in epochs, and at least one must
+                                            be. At ages 10 to 14
                                             and 18 to 23 epochs every member must
                                             take at least half of an even share of
                                             the choices and the unwritten two at
                                             most half of all, TILE_RSV must count
                                             between one refusal in seven cycles
                                             and one in six, and
-                                            SCRUB_OVR must stay zero (R3.2)
+                                            SCRUB_OVR must read zero at the end
+                                            (R3.2)
 incast_pair            full                 incast with two leaves of bank 3, taken
                                             in turn by the lanes, each fed its own
                                             metric pattern
+incast_age1            full                 incast with AGE_PERIOD written as 1,
+                                            which must read back 2 as the model
+                                            predicts, fed for 18 epochs and then
+                                            aged for 24, so at least 40 epochs at
+                                            the smallest period in force. The
+                                            checks of incast apply, and SCRUB_OVR
+                                            must read zero at the end, which the
+                                            model cannot predict
 wbuf_drop              full, hash_flowlet   with CONG_EN clear and gap 2000, new
                                             flows on one bank of a lane in every
                                             cycle keep the lane's lookups on that

@@ -129,6 +129,34 @@ bool test_cov_regs(Env& env) {
                         static_cast<uint16_t>(reg::kCounters + 4 * 27)})
     env.apb_write(addr, 0xFFFFFFFFu);
 
+  // VERSION
+  bool version_err = false;
+  uint32_t version = env.apb_read(reg::kVersion, &version_err);
+  if (version != ASL_VERSION_VALUE || version_err)
+    env.fail("cov_regs: VERSION reads " + hex(version) + " with pslverr " + std::to_string(version_err) + ", expected " +
+             hex(ASL_VERSION_VALUE));
+  if (env.apb_write(reg::kVersion, ~ASL_VERSION_VALUE)) env.fail("cov_regs: write to the read-only VERSION accepted");
+  env.apb_read(reg::kVersion);
+
+  // An AGE_PERIOD field of 1 after the strobe merge stores 2.
+  struct AgeWrite {
+    uint32_t data;
+    uint8_t  strb;
+    uint32_t stored;
+  };
+  if (env.cong()) {
+    for (const AgeWrite& write : {AgeWrite{1, 0xF, ASL_AGE_PERIOD_MIN}, AgeWrite{0x0101, 0xF, 0x0101},
+                                  AgeWrite{0, 0x2, ASL_AGE_PERIOD_MIN}, AgeWrite{0x0300, 0x3, 0x0300}}) {
+      env.apb_write(reg::kAgePeriod, write.data, write.strb);
+      uint32_t period = env.apb_read(reg::kAgePeriod);
+      uint32_t model  = env.model().reg_value(reg::kAgePeriod);
+      if (model != write.stored || period != model)
+        env.fail("cov_regs: AGE_PERIOD reads " + std::to_string(period) + " after writing " + hex(write.data) +
+                 " with strobes " + hex(write.strb) + ", model " + std::to_string(model) + ", stored value " +
+                 std::to_string(write.stored));
+    }
+  }
+
   // read-write fields with every strobe pattern, with descriptors held off
   // while the partial writes land
   env.traffic = nullptr;

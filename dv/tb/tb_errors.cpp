@@ -728,7 +728,8 @@ bool test_ctb_parity(Env& env) {
   env.tick();
   env.run(12);
 
-  // scrub passes skip the flipped entry
+  // Scrub passes skip the flipped entry. AGE_PERIOD 1 is taken as 2, and 48
+  // starts about 270 cycles apart span some 19 epochs, past a wrap of the stamp.
   bench.write(reg::kAgePeriod, 1);
   set_member_metrics(7);
   check_entry(0, u2, 7);
@@ -736,14 +737,18 @@ bool test_ctb_parity(Env& env) {
   flip(0, u2, bit);
   flip(1, u2, bit);
   counted_from = env.cycle();
-  for (int i = 0; i < 24; i++) {
+  const int64_t scrub_epoch = env.model().epoch();
+  for (int i = 0; i < 48; i++) {
     env.run(200 + env.rand_below(100));
     start_to_leaf(static_cast<int>(env.rand_below(kLanes)));
   }
   env.run(kLatency + 2);
   perr_expected += reads_of_leaf(3);
-  printf("ctb_parity: scrub phase, %d row reads over %lld cycles\n", reads_of_leaf(3),
-         static_cast<long long>(env.cycle() - counted_from));
+  const int64_t scrub_epochs = env.model().epoch() - scrub_epoch;
+  printf("ctb_parity: scrub phase, %d row reads over %lld cycles and %lld epochs\n", reads_of_leaf(3),
+         static_cast<long long>(env.cycle() - counted_from), static_cast<long long>(scrub_epochs));
+  if (scrub_epochs < 17)
+    env.fail("scrub phase spanned " + std::to_string(scrub_epochs) + " epochs, too few for a stamp wrap");
   check_perr("after scrub passes");
   for (int copy = 0; copy < 2; copy++) {
     uint64_t word = 0;

@@ -73,7 +73,7 @@ struct AgeWindow {
   int64_t fewest() const { return *std::min_element(chosen.begin(), chosen.end()); }
 };
 
-bool run_incast(Env& env, const char* name, int leaf_count) {
+bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_written, int64_t fed_epochs) {
   env.reset(4);
   env.run(2);
   if (!env.cong()) {
@@ -84,14 +84,17 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
   // leaves of bank 3, group 60 over sixteen members
   const int bank        = 3;
   const uint8_t group   = 60;
-  const uint32_t period = 2;
   const std::array<uint16_t, 2> rows{37, 90};
   std::vector<uint16_t> incast;
   for (int j = 0; j < leaf_count; j++) incast.push_back(static_cast<uint16_t>(bank + 8 * rows[j]));
   std::vector<uint8_t> members;
   for (int i = 0; i < kIncastMembers; i++) members.push_back(incast_member(i));
   env.program_group(group, spread_slots(env, members));
-  env.apb_write(reg::kAgePeriod, period);
+  env.apb_write(reg::kAgePeriod, period_written);
+  const uint32_t period = env.apb_read(reg::kAgePeriod);
+  if (period != env.model().reg_value(reg::kAgePeriod))
+    env.fail(std::string(name) + ": AGE_PERIOD written " + std::to_string(period_written) + " reads back " +
+             std::to_string(period) + ", model " + std::to_string(env.model().reg_value(reg::kAgePeriod)));
   env.apb_write(reg::kCtrl, 1);
   env.wait_init_done();
   wait_window_clear(env);
@@ -145,11 +148,15 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
   // members read 0. Ages are counted from the epoch in which the feedback
   // stopped, and the last write of a member may carry the epoch before or
   // after it, so the age of a row read lies up to two epochs below and one
-  // above. Ages 10 to 14 read every written member as 0, and ages 18 to 23
+  // above. A written member then reads 0 only once its metric is at most the
+  // age, and it can be chosen only then, because an unwritten member always
+  // reads 0. Ages 10 to 14 read every written member as 0, and ages 18 to 23
   // are past a wrap of the 4-bit stamp.
   int64_t stop_epoch = -1;
   int64_t fed_from   = -1;
   int64_t fed_choices = 0;
+  int64_t decay_choices = 0;
+  int64_t decay_written = 0;
   std::array<AgeWindow, 2> windows{};
   windows[0].first = 10;
   windows[0].last  = 14;
@@ -174,6 +181,14 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
     }
     if (phase != 2 || stop_epoch < 0) return;
     int64_t age = e.model().epoch() - stop_epoch;
+    if (age < windows[0].first) {
+      decay_choices++;
+      decay_written += incast_written(j, i);
+      if (incast_written(j, i) && incast_metric(j, i) > age)
+        e.fail(std::string(name) + ": leaf " + std::to_string(incast[j]) + " chose uplink " +
+               std::to_string(uplink) + " with metric " + std::to_string(incast_metric(j, i)) + " at age " +
+               std::to_string(age) + " epochs, before it can read 0 | " + asl::describe(trace));
+    }
     for (AgeWindow& window : windows) {
       if (age < window.first || age > window.last) continue;
       window.choices++;
@@ -188,7 +203,7 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
   int64_t start         = env.cycle();
   int64_t start_epoch   = env.model().epoch();
   fed_from              = start + 200;
-  while (env.model().epoch() - start_epoch < 5) env.run(64);
+  while (env.model().epoch() - start_epoch < fed_epochs) env.run(64);
   read_counter(env, name, asl::kCntTileUse);
   read_counter(env, name, asl::kCntTileOvf);
   read_counter(env, name, asl::kCntTileRsv);
@@ -223,6 +238,10 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
              " cycles of incast, one refusal in six cycles expected");
   if (scrub_after != scrub_before)
     env.fail(std::string(name) + ": SCRUB_OVR grew by " + std::to_string(scrub_after - scrub_before));
+  if (scrub_after != 0) env.fail(std::string(name) + ": SCRUB_OVR reads " + std::to_string(scrub_after) + " at the end");
+  if (decay_written == 0)
+    env.fail(std::string(name) + ": no written member chosen in " + std::to_string(decay_choices) +
+             " choices before age " + std::to_string(windows[0].first) + ", so no metric was seen decaying");
   if (fed_choices < 100)
     env.fail(std::string(name) + ": only " + std::to_string(fed_choices) + " congestion choices while fed");
   for (const AgeWindow& window : windows) {
@@ -234,15 +253,17 @@ bool run_incast(Env& env, const char* name, int leaf_count) {
                std::to_string(window.fewest()) + " and the unwritten members " + std::to_string(window.unwritten) +
                " of " + std::to_string(window.choices) + " choices, so old metrics read above 0");
   }
-  printf("%s: %d leaves of bank %d, %lld cycles (%lld with feedback), %lld epochs at AGE_PERIOD %u, "
-         "%lld incast and %lld other feedback arrivals, TILE_USE %u TILE_OVF %u TILE_RSV %u (one in %.2f cycles), "
-         "SCRUB_OVR +%u, %lld choices while fed, %lld at ages %lld to %lld (fewest %lld a member), "
+  printf("%s: %d leaves of bank %d, %lld cycles (%lld with feedback), %lld epochs at AGE_PERIOD %u "
+         "(written %u), %lld incast and %lld other feedback arrivals, TILE_USE %u TILE_OVF %u TILE_RSV %u "
+         "(one in %.2f cycles), SCRUB_OVR %u, %lld choices while fed, %lld while decaying (%lld to written "
+         "members), %lld at ages %lld to %lld (fewest %lld a member), "
          "%lld at ages %lld to %lld (fewest %lld a member)\n",
          name, leaf_count, bank, static_cast<long long>(cycles), static_cast<long long>(stop - start),
-         static_cast<long long>(epochs), period, static_cast<long long>(incast_feeds),
+         static_cast<long long>(epochs), period, period_written, static_cast<long long>(incast_feeds),
          static_cast<long long>(other_feeds), tile_use, tile_ovf, tile_rsv,
-         tile_rsv ? static_cast<double>(cycles) / tile_rsv : 0.0, scrub_after - scrub_before,
-         static_cast<long long>(fed_choices), static_cast<long long>(windows[0].choices),
+         tile_rsv ? static_cast<double>(cycles) / tile_rsv : 0.0, scrub_after,
+         static_cast<long long>(fed_choices), static_cast<long long>(decay_choices),
+         static_cast<long long>(decay_written), static_cast<long long>(windows[0].choices),
          static_cast<long long>(windows[0].first), static_cast<long long>(windows[0].last),
          static_cast<long long>(windows[0].fewest()), static_cast<long long>(windows[1].choices),
          static_cast<long long>(windows[1].first), static_cast<long long>(windows[1].last),
@@ -276,8 +297,12 @@ bool macro_free(const MacroUse& use, const MacroUse& prev, int m, uint8_t g) {
 
 }  // namespace
 
-bool test_incast(Env& env) { return run_incast(env, "incast", 1); }
-bool test_incast_pair(Env& env) { return run_incast(env, "incast_pair", 2); }
+bool test_incast(Env& env) { return run_incast(env, "incast", 1, 2, 5); }
+bool test_incast_pair(Env& env) { return run_incast(env, "incast_pair", 2, 2, 5); }
+
+// A write of 1 stores 2, so this runs at the smallest period in force, fed
+// for 18 epochs and then aged for 24.
+bool test_incast_age1(Env& env) { return run_incast(env, "incast_age1", 1, 1, 18); }
 
 // -------------------------------------------------------------- commit wait at line rate
 bool test_commit_line_rate(Env& env) {

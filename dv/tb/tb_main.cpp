@@ -100,6 +100,7 @@ int main(int argc, char** argv) {
       {"wbuf_drop", tb::test_wbuf_drop},
       {"wbuf_drop_cong", tb::test_wbuf_drop_cong},
       {"sweep", tb::test_sweep},
+      {"incast_age1", tb::test_incast_age1},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -29,17 +29,33 @@ namespace {
 constexpr int kReadCycle = 9;
 
 // -------------------------------------------------------------- timebase
-// CLK_PERIOD keeps its reset value and AGE_PERIOD is 1, so every age tick
-// advances the epoch.
-constexpr uint64_t kPeriod = 0x032000;
+// CLK_PERIOD keeps its reset value. A write of 1 to AGE_PERIOD is taken as 2,
+// the smallest period, so every second age tick advances the epoch, counted
+// from an advance that the test observes in the model.
+constexpr uint64_t kPeriod     = 0x032000;
+constexpr int      kAgeTicks   = ASL_AGE_PERIOD_MIN;
+constexpr int64_t  kEpochRange = 200000;
 
 uint64_t ns_at(int64_t cycle) { return (static_cast<uint64_t>(cycle) * kPeriod) >> 16; }
 bool tick_in(int64_t cycle) { return (ns_at(cycle) >> 10) != (ns_at(cycle + 1) >> 10); }
 bool scrub_cycle(int64_t cycle) { return cycle % 8 == 7; }
 
+std::set<int64_t> epoch_ticks;
+
+void find_epoch_ticks(int64_t anchor) {
+  epoch_ticks.clear();
+  int ticks = 0;
+  for (int64_t c = anchor; c < anchor + kEpochRange; c++) {
+    if (!tick_in(c)) continue;
+    if (ticks++ % kAgeTicks == 0) epoch_ticks.insert(c);
+  }
+}
+
+bool epoch_in(int64_t cycle) { return epoch_ticks.count(cycle) != 0; }
+
 int ticks_between(int64_t from, int64_t to) {
   int count = 0;
-  for (int64_t c = from; c < to; c++) count += tick_in(c);
+  for (int64_t c = from; c < to; c++) count += epoch_in(c);
   return count;
 }
 
@@ -136,9 +152,17 @@ bool test_remote_read_cycle(Env& env) {
   const uint64_t members = (1ull << low) | (1ull << high);
   env.program_group(group, spread_slots(env, {low, high}));
   env.apb_write(reg::kAgePeriod, 1);
+  env.apb_read(reg::kAgePeriod);
   env.apb_write(reg::kCtrl, 1);
   env.wait_init_done();
   wait_window_clear(env);
+
+  // the tick that advanced the epoch last
+  const int64_t epoch = env.model().epoch();
+  while (env.model().epoch() == epoch) env.tick();
+  int64_t anchor = env.cycle();
+  while (!tick_in(anchor)) anchor--;
+  find_epoch_ticks(anchor);
 
   std::vector<Write> writes;
   std::vector<Start> starts;
@@ -186,13 +210,14 @@ bool test_remote_read_cycle(Env& env) {
   }
 
   // Age probes. Leaf L holds metric 2 on the high member from the epoch
-  // before tick T' and metric 1 on the low member from the epoch after it.
-  // A start at t = T - k, where T is the next tick, reads 2 and 1 before T
+  // before tick T' and metric 1 on the low member from the epoch after it,
+  // where T' and T are ticks that advance the epoch.
+  // A start at t = T - k, where T is the next such tick, reads 2 and 1 before T
   // is seen and a tie of 1 and 1 after it, which the pointer left at 21 by a
   // calibration start gives to the high member.
   std::vector<int64_t> ticks;
   for (int64_t c = base + 400; ticks.size() < 40; c++)
-    if (tick_in(c)) ticks.push_back(c);
+    if (epoch_in(c)) ticks.push_back(c);
   uint16_t calibration = 600;
   leaf                 = 400;
   size_t next          = 0;
