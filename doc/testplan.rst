@@ -451,6 +451,22 @@ incast_age1            full                 incast with AGE_PERIOD written as 1,
                                             checks of incast apply, and SCRUB_OVR
                                             must read zero at the end, which the
                                             model cannot predict
+fwd_spacing            full, hash_flowlet   two packets of one flow in one lane at
+                                            every spacing of 1 to 14 cycles, and
+                                            runs of 3 to 5 at spacings of 1 and 2,
+                                            with the first packet a start on an
+                                            empty entry, a hit exactly G quanta
+                                            after a priming packet (the next one
+                                            G + 1), a collision of a flow with the
+                                            same index and another tag, a hit on a
+                                            path that is down in its snapshot, and
+                                            that case with the new path down for the
+                                            second packet. Each lane has a group of
+                                            two members of its own. Every decision
+                                            and counter read is checked by the
+                                            model, each packet's class and uplink
+                                            against the plan, and the classes of
+                                            the later packets are printed
 wbuf_drop              full, hash_flowlet   with CONG_EN clear and gap 2000, new
                                             flows on one bank of a lane in every
                                             cycle keep the lane's lookups on that

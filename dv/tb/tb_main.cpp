@@ -14,6 +14,7 @@
 #include "tb_env.h"
 #include "tb_errors.h"
 #include "tb_fabric.h"
+#include "tb_fwd.h"
 #include "tb_incast.h"
 #include "tb_review.h"
 #include "tb_pick.h"
@@ -100,6 +101,7 @@ int main(int argc, char** argv) {
       {"wbuf_drop", tb::test_wbuf_drop},
       {"wbuf_drop_cong", tb::test_wbuf_drop_cong},
       {"sweep", tb::test_sweep},
+      {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
   };
   auto found = tests.find(test);
