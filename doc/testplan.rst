@@ -450,7 +450,12 @@ incast_age1            full                 incast with AGE_PERIOD written as 1,
                                             the smallest period in force. The
                                             checks of incast apply, and SCRUB_OVR
                                             must read zero at the end, which the
-                                            model cannot predict
+                                            model cannot predict. Note that this
+                                            load keeps SCRUB_OVR at zero with a
+                                            period of one tick too, so a period of
+                                            1 in force is caught only by the
+                                            AGE_PERIOD read and by the decisions
+                                            against the model
 fwd_spacing            full, hash_flowlet   two packets of one flow in one lane at
                                             every spacing of 1 to 14 cycles, and
                                             runs of 3 to 5 at spacings of 1 and 2,
