@@ -77,13 +77,11 @@ set unit_through    300
 # same gates, so asl_age keeps 1,200 ps (600 ps after its inputs arrive) and
 # the receiver 1,675 ps.
 #
-# The lane's s3 index leaves through a few gates, and the flowlet unit fans
-# it out into its sweeper rows, so the flowlet unit keeps 1,875 ps.
-#
-# The lane's s15 write enable and entry come out of its class select (about
-# 20 levels), so the lane keeps 2,000 ps and the flowlet write path 875 ps.
-# The flowlet entry views of s7, s14 and s15 leave through the broadcast
-# select and go into the lane's compares, so the lane keeps 1,875 ps.
+# The lane passes the s3 register of asl_hash to the flowlet unit as
+# lane_index_s3 without a gate, so the lane output has no flop of its own
+# behind it and the link stays a split. The flowlet unit fans the index out
+# into its compares and sweeper rows and keeps 1,875 ps. The lane's 1,000 ps
+# leave 400 ps for the wire from hash_h0_s3 across the lane.
 #
 #  sender.port                  receiver.port                out  in
 set port_splits {
@@ -109,13 +107,8 @@ set port_splits {
   {asl_fbtx.fbtx_tl_ptr_wen      asl_ctb.fbtx_tl_ptr_wen      1600 1675}
   {asl_fbtx.fbtx_tl_rd_en        asl_ctb.fbtx_tl_rd_en        1600 1675}
   {asl_fbtx.fbtx_tl_rd_row       asl_ctb.fbtx_tl_rd_row       1600 1675}
-  {asl_flt.flt_entry_s14         asl_lane.flt_entry_s14       2075 1200}
-  {asl_flt.flt_entry_s15         asl_lane.flt_entry_s15       2075 1200}
-  {asl_flt.flt_entry_s7          asl_lane.flt_entry_s7        2075 1200}
   {asl_flt.flt_wr_count          asl_csr.flt_wr_count         1600 1675}
   {asl_lane.lane_index_s3        asl_flt.lane_index_s3        2075 1200}
-  {asl_lane.lane_wr_en_s15       asl_flt.lane_wr_en_s15       1075 2200}
-  {asl_lane.lane_wr_entry_s15    asl_flt.lane_wr_entry_s15    1075 2200}
   {asl_sel.sel_grant_s9          asl_lane.sel_grant_s9        1600 1675}
   {asl_sel.sel_rd_en_s9          asl_csr.sel_rd_en_s9         1600 1675}
   {asl_sel.sel_rd_en_s9          asl_ctb.sel_rd_en_s9         1600 1675}
