@@ -144,10 +144,15 @@ endif
 # which loses about 12 ps from estimated to extracted parasitics, so the
 # selector takes 20 ps. Its routed BC hold slack is then 5.9 ps (3,536 hold
 # buffers).
+#
+# The flowlet unit missed routed BC hold by 1.2 ps after one repair at 10 ps,
+# so it takes the selector's settings.
 ASL_HOLD_MARGIN_asl_lane     = 1
 ASL_HOLD_MARGIN_asl_sel      = 5
+ASL_HOLD_MARGIN_asl_flt      = 5
 ASL_HOLD_REPAIR_asl_lane     = 10 50
 ASL_HOLD_REPAIR_asl_sel      = 20 50
+ASL_HOLD_REPAIR_asl_flt      = 20 50
 
 ifneq ($(ASL_HOLD_MARGIN_$(ASL_UNIT)),)
 override export HOLD_SLACK_MARGIN = $(ASL_HOLD_MARGIN_$(ASL_UNIT))
