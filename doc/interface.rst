@@ -900,19 +900,22 @@ and the counters of this section read as zero.
 9.1 Access
 ----------
 
-Register accesses complete with no wait state, except WIN_DATA, which waits
-at least one cycle for the shadow table. The read data, PSLVERR and the busy
-checks of a refused command are taken in the setup cycle of the transfer, so
-a read returns the register as it stood in that cycle. Writes honour PSTRB on read-write registers and on the write-one-to-clear
-bits of IRQ_STATUS. Command registers act on PWDATA as written. Range checks
-apply to the field after the PSTRB merge, and bits outside a field are
-ignored. An unaligned address is unmapped. A refused FLUSH also drops a
-CLEAR_CNT in the same write. PSLVERR is raised, and nothing changes,
-for an unmapped address, a write to a read-only register, a refused command
-and a value out of range. A read of an unmapped address returns 0. While the
-block is in reset PREADY is low. In a build without congestion, CTRL.CONG_EN,
-DRE_CFG, DRE_THR0..6, SPEED0..3 and AGE_PERIOD read as zero and ignore writes
-without error.
+A write completes with no wait state. A read waits one cycle, and WIN_DATA
+waits at least one cycle for the shadow table. PSLVERR and the busy checks of
+a refused command are taken in the setup cycle of the transfer. The read data
+of any register other than WIN_DATA is taken in the cycle after the setup
+cycle, so a read returns the register as it stood in that cycle. The block
+holds the address and write data from the setup cycle, because the APB inputs
+arrive late and the read select reaches every register. Writes honour PSTRB on
+read-write registers and on the write-one-to-clear bits of IRQ_STATUS. Command
+registers act on PWDATA as written. Range checks apply to the field after the
+PSTRB merge, and bits outside a field are ignored. An unaligned address is
+unmapped. A refused FLUSH also drops a CLEAR_CNT in the same write. PSLVERR is
+raised, and nothing changes, for an unmapped address, a write to a read-only
+register, a refused command and a value out of range. A read of an unmapped
+address returns 0. While the block is in reset PREADY is low. In a build
+without congestion, CTRL.CONG_EN, DRE_CFG, DRE_THR0..6, SPEED0..3 and
+AGE_PERIOD read as zero and ignore writes without error.
 
 The registers are listed in the table below. Offsets are byte addresses.
 
@@ -967,7 +970,8 @@ the group. WIN_DATA waits while the shadow is being cleared after reset.
 Counters are 32 bits, saturate at their maximum and are cleared by
 CMD.CLEAR_CNT, which wins over an increment in the same cycle. Per-lane
 decision events are counted when the decision is valid. An event is seen by
-reads whose setup cycle is at least four cycles after it.
+reads whose setup cycle is at least three cycles after it, which take their
+data at least four cycles after it.
 
 The counters are listed in the table below.
 

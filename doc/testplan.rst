@@ -92,8 +92,9 @@ reset                  valid outputs, PREADY, ``pick_ready`` and ``irq`` low
                        in reset and the two cycles after release
 counters               read at the end of every test and compared where the
                        model predicts them. FLT_WRITES is compared on every
-                       read against the values after cycles s-4 to s of the
-                       read's setup cycle s (section 4)
+                       read against the values after cycles t-4 to t, where
+                       t is the cycle in which the read takes its data
+                       (section 4)
 =====================  ======================================================
 
 The reorder and member-loss checks work on the design's own outputs, so they

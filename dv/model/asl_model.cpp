@@ -144,11 +144,11 @@ bool Model::counter_after(int index, int64_t c, uint32_t* value) const {
   return true;
 }
 
-bool Model::counter_range(int index, int64_t setup, uint32_t* low, uint32_t* high) const {
+bool Model::counter_range(int index, int64_t t, uint32_t* low, uint32_t* high) const {
   uint32_t first = 0, last = 0, value = 0, most = 0;
-  if (!counter_after(index, setup - kCountSeen, &first) || !counter_after(index, setup, &last)) return false;
+  if (!counter_after(index, t - kCountSeen, &first) || !counter_after(index, t, &last)) return false;
   most = std::max(first, last);
-  for (int64_t c = setup - kCountSeen + 1; c < setup; c++) {
+  for (int64_t c = t - kCountSeen + 1; c < t; c++) {
     if (!counter_after(index, c, &value)) return false;
     most = std::max(most, value);
   }
@@ -191,7 +191,7 @@ ApbExpect Model::step(const CycleIn& in) {
     init_pending_  = -1;
   }
 
-  // post-init window; reads see the flag of their setup cycle
+  // post-init window; reads see the flag of the cycle that takes their data
   window_setup_ = window_;
   if (c == init_start_ + kInitCycles) {
     window_    = true;

@@ -28,7 +28,7 @@ constexpr int kCtbQueueMax = 4;
 constexpr int kCtbScrubSpacing = 8;  // cycle c is a scrub cycle when c mod 8 is 7
 constexpr int kRing        = 32;
 constexpr int kCountHistory = 64;  // cycles of counter values kept for read checks
-constexpr int kCountSeen    = 4;   // an event is seen by reads set up this many cycles later
+constexpr int kCountSeen    = 4;   // an event is seen by reads taking their data this many cycles later
 constexpr int kMemberMacros = 8;
 constexpr int kTileRsvRun   = 5;   // K, cycles in a row of both tiles on one bank
 
@@ -316,16 +316,17 @@ class Model {
   uint32_t counter(int index) const { return counters_[index]; }
   bool     counter_settled(int index) const;
   // Counter value after the events of cycle c, for c in the last
-  // kCountHistory cycles. A read set up in cycle s shows at least the value
-  // after cycle s - kCountSeen (section 9.2) and no event after cycle s.
+  // kCountHistory cycles. A read that takes its data in cycle t shows at
+  // least the value after cycle t - kCountSeen (section 9.2) and no event
+  // after cycle t.
   bool     counter_after(int index, int64_t c, uint32_t* value) const;
   int64_t  counter_event(int index) const { return counter_event_[index]; }
-  // Values a read set up in cycle setup may return, for a counter that moves
+  // Values a read taking its data in cycle t may return, for a counter that moves
   // too often to settle. FLT_WRITES also holds up to 32 sweep writes made on
   // power-up contents (section 5.8), and after a clear the writes of its last
   // five cycles may land on either side of it. The model takes those from the
   // reads it sees, so the range closes once a read falls in a quiet cycle.
-  bool     counter_range(int index, int64_t setup, uint32_t* low, uint32_t* high) const;
+  bool     counter_range(int index, int64_t t, uint32_t* low, uint32_t* high) const;
   uint32_t reg_value(uint16_t addr) const;
   bool     init_busy(int64_t c) const;
   int64_t  last_init() const { return init_start_; }

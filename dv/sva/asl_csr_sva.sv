@@ -63,6 +63,12 @@ module asl_csr_sva (
   a_ready_in_access :
   assert property (pready |-> psel && penable);
 
+  a_read_waits_one :
+  assert property (psel && !penable && !pwrite && paddr != ASL_REG_WIN_DATA |=> !pready ##1 pready);
+
+  a_write_no_wait :
+  assert property (psel && !penable && pwrite && paddr != ASL_REG_WIN_DATA |=> pready);
+
   a_error_with_ready :
   assert property (pslverr |-> pready);
 

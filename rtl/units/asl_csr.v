@@ -207,9 +207,6 @@ module asl_csr (
     end
   endgenerate
 
-  wire [2:0] csr_gv_idx = paddr[4:2];
-  wire [CSR_CNT_IDX_W-1:0] csr_cnt_idx = paddr[7:2];
-
   wire csr_hit_read_only = csr_hit_id | csr_hit_build | csr_hit_status | csr_hit_commit_stat
       | csr_hit_version | csr_hit_gv | csr_hit_cnt;
   wire csr_mapped = csr_hit_read_only | csr_hit_ctrl | csr_hit_cmd | csr_hit_leaf | csr_hit_seed0
@@ -218,30 +215,111 @@ module asl_csr (
       | csr_hit_win_addr | csr_hit_win_data | csr_hit_commit | csr_hit_irq_status
       | csr_hit_irq_enable;
 
+  // ---------------------------------------------------------------- transfer capture
+  // The address, write select and write data are held from the setup cycle.
+  // The APB inputs then reach only these flops and the error check, because
+  // paddr arrives late and the read select alone fans out to about 2,000
+  // gates. Writes and the read in the first access cycle work from the
+  // held copies.
+  localparam CSR_WS_CTRL = 0;
+  localparam CSR_WS_CMD = 1;
+  localparam CSR_WS_LEAF = 2;
+  localparam CSR_WS_SEED0 = 3;
+  localparam CSR_WS_SEED1 = 4;
+  localparam CSR_WS_CLK = 5;
+  localparam CSR_WS_QUANT = 6;
+  localparam CSR_WS_GAP = 7;
+  localparam CSR_WS_ADMIN_LO = 8;
+  localparam CSR_WS_ADMIN_HI = 9;
+  localparam CSR_WS_DRE_CFG = 10;
+  localparam CSR_WS_AGE = 11;
+  localparam CSR_WS_WIN_ADDR = 12;
+  localparam CSR_WS_WIN_DATA = 13;
+  localparam CSR_WS_COMMIT = 14;
+  localparam CSR_WS_IRQ_STATUS = 15;
+  localparam CSR_WS_IRQ_ENABLE = 16;
+  localparam CSR_WS_THR0 = 17;
+  localparam CSR_WS_SPEED0 = CSR_WS_THR0 + CSR_THR_NUM;
+  localparam CSR_WS_W = CSR_WS_SPEED0 + CSR_SPEED_NUM;
+
+  wire [CSR_WS_W-1:0] csr_wsel;
+
+  assign csr_wsel[CSR_WS_CTRL]                  = csr_hit_ctrl;
+  assign csr_wsel[CSR_WS_CMD]                   = csr_hit_cmd;
+  assign csr_wsel[CSR_WS_LEAF]                  = csr_hit_leaf;
+  assign csr_wsel[CSR_WS_SEED0]                 = csr_hit_seed0;
+  assign csr_wsel[CSR_WS_SEED1]                 = csr_hit_seed1;
+  assign csr_wsel[CSR_WS_CLK]                   = csr_hit_clk;
+  assign csr_wsel[CSR_WS_QUANT]                 = csr_hit_quant;
+  assign csr_wsel[CSR_WS_GAP]                   = csr_hit_gap;
+  assign csr_wsel[CSR_WS_ADMIN_LO]              = csr_hit_admin_lo;
+  assign csr_wsel[CSR_WS_ADMIN_HI]              = csr_hit_admin_hi;
+  assign csr_wsel[CSR_WS_DRE_CFG]               = csr_hit_dre_cfg;
+  assign csr_wsel[CSR_WS_AGE]                   = csr_hit_age;
+  assign csr_wsel[CSR_WS_WIN_ADDR]              = csr_hit_win_addr;
+  assign csr_wsel[CSR_WS_WIN_DATA]              = csr_hit_win_data;
+  assign csr_wsel[CSR_WS_COMMIT]                = csr_hit_commit;
+  assign csr_wsel[CSR_WS_IRQ_STATUS]            = csr_hit_irq_status;
+  assign csr_wsel[CSR_WS_IRQ_ENABLE]            = csr_hit_irq_enable;
+  assign csr_wsel[CSR_WS_THR0+:CSR_THR_NUM]     = csr_hit_thr;
+  assign csr_wsel[CSR_WS_SPEED0+:CSR_SPEED_NUM] = csr_hit_speed;
+
+  reg [ASL_APB_ADDR_W-1:0] csr_addr_q;
+  reg [CSR_WS_W-1:0] csr_wsel_q;
+  reg [31:0] csr_wdata_q;
+  reg [3:0] csr_strb_q;
+  reg csr_open_q;
+
+  wire csr_take = psel & ~csr_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_addr_q  <= {ASL_APB_ADDR_W{1'b0}};
+      csr_wsel_q  <= {CSR_WS_W{1'b0}};
+      csr_wdata_q <= 32'd0;
+      csr_strb_q  <= 4'd0;
+    end else if (csr_take) begin
+      csr_addr_q  <= paddr;
+      csr_wsel_q  <= csr_wsel;
+      csr_wdata_q <= pwdata;
+      csr_strb_q  <= pstrb;
+    end
+  end
+
   // ---------------------------------------------------------------- write data
-  wire [31:0] csr_strb_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  wire [ASL_PERIOD_W-1:0] csr_strb_mask = {{8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  wire [31:0] csr_wmask = {
+    {8{csr_strb_q[3]}}, {8{csr_strb_q[2]}}, {8{csr_strb_q[1]}}, {8{csr_strb_q[0]}}
+  };
 
   reg [ASL_PERIOD_W-1:0] csr_clk_period_q;
   reg [ASL_QUANT_W-1:0] csr_quant_q;
   reg [ASL_TS_W-1:0] csr_gap_q;
 
-  wire [ASL_PERIOD_W-1:0] csr_clk_merged = (csr_clk_period_q & ~csr_strb_mask[ASL_PERIOD_W-1:0])
-      | (pwdata[ASL_PERIOD_W-1:0] & csr_strb_mask[ASL_PERIOD_W-1:0]);
-  wire [ASL_QUANT_W-1:0] csr_quant_merged = (csr_quant_q & ~csr_strb_mask[ASL_QUANT_W-1:0])
-      | (pwdata[ASL_QUANT_W-1:0] & csr_strb_mask[ASL_QUANT_W-1:0]);
-  wire [ASL_TS_W-1:0] csr_gap_merged = (csr_gap_q & ~csr_strb_mask[ASL_TS_W-1:0])
-      | (pwdata[ASL_TS_W-1:0] & csr_strb_mask[ASL_TS_W-1:0]);
+  wire [ASL_PERIOD_W-1:0] csr_clk_merged = (csr_clk_period_q & ~csr_wmask[ASL_PERIOD_W-1:0])
+      | (csr_wdata_q[ASL_PERIOD_W-1:0] & csr_wmask[ASL_PERIOD_W-1:0]);
+  wire [ASL_QUANT_W-1:0] csr_quant_merged = (csr_quant_q & ~csr_wmask[ASL_QUANT_W-1:0])
+      | (csr_wdata_q[ASL_QUANT_W-1:0] & csr_wmask[ASL_QUANT_W-1:0]);
+  wire [ASL_TS_W-1:0] csr_gap_merged = (csr_gap_q & ~csr_wmask[ASL_TS_W-1:0])
+      | (csr_wdata_q[ASL_TS_W-1:0] & csr_wmask[ASL_TS_W-1:0]);
 
   // ---------------------------------------------------------------- error check
-  // Busy flags are taken in the first cycle of the transfer, as a STATUS
-  // read in that cycle would return them.
-  wire [1:0] csr_op = pwdata[9:8];
-  wire csr_op_ok = (csr_op == ASL_COMMIT_OP_COMMIT) | (csr_op == ASL_COMMIT_OP_DISABLE);
+  // Range checks and busy flags are taken in the setup cycle, on the field
+  // as the write would merge it.
+  wire [ASL_PERIOD_W-1:0] csr_clk_setup = (csr_clk_period_q & ~csr_strb_mask[ASL_PERIOD_W-1:0])
+      | (pwdata[ASL_PERIOD_W-1:0] & csr_strb_mask[ASL_PERIOD_W-1:0]);
+  wire [ASL_QUANT_W-1:0] csr_quant_setup = (csr_quant_q & ~csr_strb_mask[ASL_QUANT_W-1:0])
+      | (pwdata[ASL_QUANT_W-1:0] & csr_strb_mask[ASL_QUANT_W-1:0]);
+  wire [ASL_TS_W-1:0] csr_gap_setup = (csr_gap_q & ~csr_strb_mask[ASL_TS_W-1:0])
+      | (pwdata[ASL_TS_W-1:0] & csr_strb_mask[ASL_TS_W-1:0]);
+
+  wire [1:0] csr_op_setup = pwdata[9:8];
+  wire csr_op_ok = (csr_op_setup == ASL_COMMIT_OP_COMMIT) | (csr_op_setup == ASL_COMMIT_OP_DISABLE);
   wire csr_flush_refused = pwdata[ASL_CMD_FLUSH] & age_init_busy;
   wire csr_commit_refused = chg_commit_busy | ~csr_op_ok;
-  wire csr_clk_bad = (csr_clk_merged == {ASL_PERIOD_W{1'b0}});
-  wire csr_quant_bad = (csr_quant_merged < CSR_QUANT_MIN) | (csr_quant_merged > CSR_QUANT_MAX);
-  wire csr_gap_bad = (csr_gap_merged == {ASL_TS_W{1'b0}}) | (csr_gap_merged > CSR_GAP_MAX);
+  wire csr_clk_bad = (csr_clk_setup == {ASL_PERIOD_W{1'b0}});
+  wire csr_quant_bad = (csr_quant_setup < CSR_QUANT_MIN) | (csr_quant_setup > CSR_QUANT_MAX);
+  wire csr_gap_bad = (csr_gap_setup == {ASL_TS_W{1'b0}}) | (csr_gap_setup > CSR_GAP_MAX);
 
   wire csr_err = ~csr_mapped | (pwrite & (csr_hit_read_only
       | (csr_hit_cmd & csr_flush_refused)
@@ -251,10 +329,12 @@ module asl_csr (
       | (csr_hit_gap & csr_gap_bad)));
 
   // ---------------------------------------------------------------- transfer control
-  // A transfer is taken in its first cycle with PSEL high and completes in the
-  // next one, or after the shadow acknowledge for WIN_DATA.
-  reg csr_open_q;
+  // A write completes in the cycle after its setup cycle. A read waits one
+  // cycle, in which its data is taken through the held address. WIN_DATA
+  // completes after the shadow acknowledge.
   reg csr_pready_q;
+  reg csr_read_q;
+  reg csr_read_err_q;
   reg csr_pslverr_q;
   reg [31:0] csr_prdata_q;
   reg csr_wr_ok_q;
@@ -264,7 +344,6 @@ module asl_csr (
   reg [3:0] csr_win_strb_q;
   reg [31:0] csr_rdata;
 
-  wire csr_take = psel & ~csr_open_q;
   wire csr_done = psel & penable & csr_pready_q;
   wire csr_win_take = csr_take & csr_hit_win_data;
   wire csr_win_ack = csr_win_req_q & chg_win_ack;
@@ -272,17 +351,26 @@ module asl_csr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_open_q    <= 1'b0;
-      csr_pready_q  <= 1'b0;
-      csr_pslverr_q <= 1'b0;
-      csr_prdata_q  <= 32'd0;
-      csr_wr_ok_q   <= 1'b0;
+      csr_open_q     <= 1'b0;
+      csr_pready_q   <= 1'b0;
+      csr_read_q     <= 1'b0;
+      csr_read_err_q <= 1'b0;
+      csr_pslverr_q  <= 1'b0;
+      csr_prdata_q   <= 32'd0;
+      csr_wr_ok_q    <= 1'b0;
     end else if (csr_take) begin
-      csr_open_q    <= 1'b1;
-      csr_pready_q  <= ~csr_hit_win_data;
-      csr_pslverr_q <= csr_err;
-      csr_prdata_q  <= (pwrite | csr_err) ? 32'd0 : csr_rdata;
-      csr_wr_ok_q   <= pwrite & ~csr_err & ~csr_hit_win_data;
+      csr_open_q     <= 1'b1;
+      csr_pready_q   <= pwrite & ~csr_hit_win_data;
+      csr_read_q     <= ~pwrite & ~csr_hit_win_data;
+      csr_read_err_q <= ~pwrite & csr_err;
+      csr_pslverr_q  <= pwrite & csr_err;
+      csr_wr_ok_q    <= pwrite & ~csr_err & ~csr_hit_win_data;
+    end else if (csr_read_q) begin
+      csr_pready_q   <= 1'b1;
+      csr_read_q     <= 1'b0;
+      csr_read_err_q <= 1'b0;
+      csr_pslverr_q  <= csr_read_err_q;
+      csr_prdata_q   <= csr_read_err_q ? 32'd0 : csr_rdata;
     end else if (csr_win_ack) begin
       csr_pready_q <= 1'b1;
       csr_prdata_q <= csr_win_write_q ? 32'd0 : chg_win_rdata;
@@ -375,24 +463,26 @@ module asl_csr (
       csr_commit_op_q    <= 2'd0;
       csr_commit_group_q <= {ASL_GROUP_W{1'b0}};
     end else if (csr_write) begin
-      if (csr_hit_leaf)
-        csr_leaf_q <= (csr_leaf_q & ~csr_strb_mask[ASL_LEAF_W-1:0])
-            | (pwdata[ASL_LEAF_W-1:0] & csr_strb_mask[ASL_LEAF_W-1:0]);
-      if (csr_hit_seed0) csr_seed0_q <= (csr_seed0_q & ~csr_strb_mask) | (pwdata & csr_strb_mask);
-      if (csr_hit_seed1) csr_seed1_q <= (csr_seed1_q & ~csr_strb_mask) | (pwdata & csr_strb_mask);
-      if (csr_hit_clk) csr_clk_period_q <= csr_clk_merged;
-      if (csr_hit_quant) csr_quant_q <= csr_quant_merged;
-      if (csr_hit_gap) csr_gap_q <= csr_gap_merged;
-      if (csr_hit_admin_lo)
-        csr_admin_lo_q <= (csr_admin_lo_q & ~csr_strb_mask) | (pwdata & csr_strb_mask);
-      if (csr_hit_admin_hi)
-        csr_admin_hi_q <= (csr_admin_hi_q & ~csr_strb_mask) | (pwdata & csr_strb_mask);
-      if (csr_hit_irq_enable)
-        csr_irq_enable_q <= (csr_irq_enable_q & ~csr_strb_mask[ASL_IRQ_W-1:0])
-            | (pwdata[ASL_IRQ_W-1:0] & csr_strb_mask[ASL_IRQ_W-1:0]);
-      if (csr_hit_commit) begin
-        csr_commit_op_q    <= csr_op;
-        csr_commit_group_q <= pwdata[ASL_GROUP_W-1:0];
+      if (csr_wsel_q[CSR_WS_LEAF])
+        csr_leaf_q <= (csr_leaf_q & ~csr_wmask[ASL_LEAF_W-1:0])
+            | (csr_wdata_q[ASL_LEAF_W-1:0] & csr_wmask[ASL_LEAF_W-1:0]);
+      if (csr_wsel_q[CSR_WS_SEED0])
+        csr_seed0_q <= (csr_seed0_q & ~csr_wmask) | (csr_wdata_q & csr_wmask);
+      if (csr_wsel_q[CSR_WS_SEED1])
+        csr_seed1_q <= (csr_seed1_q & ~csr_wmask) | (csr_wdata_q & csr_wmask);
+      if (csr_wsel_q[CSR_WS_CLK]) csr_clk_period_q <= csr_clk_merged;
+      if (csr_wsel_q[CSR_WS_QUANT]) csr_quant_q <= csr_quant_merged;
+      if (csr_wsel_q[CSR_WS_GAP]) csr_gap_q <= csr_gap_merged;
+      if (csr_wsel_q[CSR_WS_ADMIN_LO])
+        csr_admin_lo_q <= (csr_admin_lo_q & ~csr_wmask) | (csr_wdata_q & csr_wmask);
+      if (csr_wsel_q[CSR_WS_ADMIN_HI])
+        csr_admin_hi_q <= (csr_admin_hi_q & ~csr_wmask) | (csr_wdata_q & csr_wmask);
+      if (csr_wsel_q[CSR_WS_IRQ_ENABLE])
+        csr_irq_enable_q <= (csr_irq_enable_q & ~csr_wmask[ASL_IRQ_W-1:0])
+            | (csr_wdata_q[ASL_IRQ_W-1:0] & csr_wmask[ASL_IRQ_W-1:0]);
+      if (csr_wsel_q[CSR_WS_COMMIT]) begin
+        csr_commit_op_q    <= csr_wdata_q[9:8];
+        csr_commit_group_q <= csr_wdata_q[ASL_GROUP_W-1:0];
       end
     end
   end
@@ -408,7 +498,8 @@ module asl_csr (
       (* keep *)
       always @(posedge csr_cfg_clk or negedge rst_n) begin
         if (!rst_n) csr_gap_lane_q[idx*ASL_TS_W+:ASL_TS_W] <= CSR_GAP_RESET;
-        else if (csr_write & csr_hit_gap) csr_gap_lane_q[idx*ASL_TS_W+:ASL_TS_W] <= csr_gap_merged;
+        else if (csr_write & csr_wsel_q[CSR_WS_GAP])
+          csr_gap_lane_q[idx*ASL_TS_W+:ASL_TS_W] <= csr_gap_merged;
       end
     end
   endgenerate
@@ -434,8 +525,8 @@ module asl_csr (
       // A merged field of 1 is stored as 2, the smallest period in force,
       // because a one-tick period lets a scrub pass overrun at 320 MHz.
       wire [ASL_AGE_PERIOD_W-1:0] csr_age_merged =
-          (csr_age_period_q & ~csr_strb_mask[ASL_AGE_PERIOD_W-1:0])
-          | (pwdata[ASL_AGE_PERIOD_W-1:0] & csr_strb_mask[ASL_AGE_PERIOD_W-1:0]);
+          (csr_age_period_q & ~csr_wmask[ASL_AGE_PERIOD_W-1:0])
+          | (csr_wdata_q[ASL_AGE_PERIOD_W-1:0] & csr_wmask[ASL_AGE_PERIOD_W-1:0]);
       wire [ASL_AGE_PERIOD_W-1:0] csr_age_stored = (csr_age_merged == CSR_AGE_PERIOD_ONE) ?
           CSR_AGE_PERIOD_MIN : csr_age_merged;
 
@@ -445,11 +536,11 @@ module asl_csr (
           csr_dre_shift_q  <= CSR_DRE_SHIFT_RESET;
           csr_age_period_q <= CSR_AGE_PERIOD_RESET;
         end else if (csr_write) begin
-          if (csr_hit_ctrl & pstrb[0]) csr_ctrl_q <= pwdata[ASL_CTRL_CONG_EN];
-          if (csr_hit_dre_cfg)
-            csr_dre_shift_q <= (csr_dre_shift_q & ~csr_strb_mask[ASL_DRE_SHIFT_W-1:0])
-                | (pwdata[ASL_DRE_SHIFT_W-1:0] & csr_strb_mask[ASL_DRE_SHIFT_W-1:0]);
-          if (csr_hit_age) csr_age_period_q <= csr_age_stored;
+          if (csr_wsel_q[CSR_WS_CTRL] & csr_strb_q[0]) csr_ctrl_q <= csr_wdata_q[ASL_CTRL_CONG_EN];
+          if (csr_wsel_q[CSR_WS_DRE_CFG])
+            csr_dre_shift_q <= (csr_dre_shift_q & ~csr_wmask[ASL_DRE_SHIFT_W-1:0])
+                | (csr_wdata_q[ASL_DRE_SHIFT_W-1:0] & csr_wmask[ASL_DRE_SHIFT_W-1:0]);
+          if (csr_wsel_q[CSR_WS_AGE]) csr_age_period_q <= csr_age_stored;
         end
       end
 
@@ -459,8 +550,8 @@ module asl_csr (
         (* keep *)
         always @(posedge csr_cfg_clk or negedge rst_n) begin
           if (!rst_n) csr_ctrl_lane_q[idx] <= 1'b0;
-          else if (csr_write & csr_hit_ctrl & pstrb[0])
-            csr_ctrl_lane_q[idx] <= pwdata[ASL_CTRL_CONG_EN];
+          else if (csr_write & csr_wsel_q[CSR_WS_CTRL] & csr_strb_q[0])
+            csr_ctrl_lane_q[idx] <= csr_wdata_q[ASL_CTRL_CONG_EN];
         end
       end
 
@@ -468,20 +559,20 @@ module asl_csr (
         always @(posedge csr_cfg_clk or negedge rst_n) begin
           if (!rst_n)
             csr_dre_thr_q[idx*ASL_DRE_THR_W+:ASL_DRE_THR_W] <= CSR_DRE_THR_STEP * (idx + 1);
-          else if (csr_write & csr_hit_thr[idx])
+          else if (csr_write & csr_wsel_q[CSR_WS_THR0+idx])
             csr_dre_thr_q[idx*ASL_DRE_THR_W+:ASL_DRE_THR_W] <=
                 (csr_dre_thr_q[idx*ASL_DRE_THR_W+:ASL_DRE_THR_W]
-                & ~csr_strb_mask[ASL_DRE_THR_W-1:0])
-                | (pwdata[ASL_DRE_THR_W-1:0] & csr_strb_mask[ASL_DRE_THR_W-1:0]);
+                & ~csr_wmask[ASL_DRE_THR_W-1:0])
+                | (csr_wdata_q[ASL_DRE_THR_W-1:0] & csr_wmask[ASL_DRE_THR_W-1:0]);
         end
       end
 
       for (idx = 0; idx < CSR_SPEED_NUM; idx = idx + 1) begin : g_speed
         always @(posedge csr_cfg_clk or negedge rst_n) begin
           if (!rst_n) csr_speed_q[idx*32+:32] <= 32'd0;
-          else if (csr_write & csr_hit_speed[idx])
-            csr_speed_q[idx*32+:32] <= (csr_speed_q[idx*32+:32] & ~csr_strb_mask)
-                | (pwdata & csr_strb_mask);
+          else if (csr_write & csr_wsel_q[CSR_WS_SPEED0+idx])
+            csr_speed_q[idx*32+:32] <= (csr_speed_q[idx*32+:32] & ~csr_wmask)
+                | (csr_wdata_q & csr_wmask);
         end
       end
 
@@ -510,10 +601,10 @@ module asl_csr (
     if (!rst_n) begin
       csr_win_group_q <= {ASL_GROUP_W{1'b0}};
       csr_win_quad_q  <= 6'd0;
-    end else if (csr_write & csr_hit_win_addr) begin
-      if (pstrb[1]) csr_win_group_q <= pwdata[8+:ASL_GROUP_W];
-      if (pstrb[0]) csr_win_quad_q <= pwdata[5:0];
-    end else if (csr_done & csr_hit_win_data) begin
+    end else if (csr_write & csr_wsel_q[CSR_WS_WIN_ADDR]) begin
+      if (csr_strb_q[1]) csr_win_group_q <= csr_wdata_q[8+:ASL_GROUP_W];
+      if (csr_strb_q[0]) csr_win_quad_q <= csr_wdata_q[5:0];
+    end else if (csr_done & csr_wsel_q[CSR_WS_WIN_DATA]) begin
       csr_win_quad_q <= csr_win_quad_q + 1'b1;
     end
   end
@@ -527,16 +618,17 @@ module asl_csr (
       csr_flush_q      <= 1'b0;
       csr_commit_req_q <= 1'b0;
     end else begin
-      csr_flush_q      <= csr_write & csr_hit_cmd & pwdata[ASL_CMD_FLUSH];
-      csr_commit_req_q <= csr_write & csr_hit_commit;
+      csr_flush_q      <= csr_write & csr_wsel_q[CSR_WS_CMD] & csr_wdata_q[ASL_CMD_FLUSH];
+      csr_commit_req_q <= csr_write & csr_wsel_q[CSR_WS_COMMIT];
     end
   end
 
   // ---------------------------------------------------------------- counters and interrupts
+  wire [CSR_CNT_IDX_W-1:0] csr_cnt_idx = csr_addr_q[2+:CSR_CNT_IDX_W];
   wire [31:0] csr_cnt_rdata;
   wire [ASL_IRQ_W-1:0] csr_irq_status;
-  wire [ASL_IRQ_W-1:0] csr_irq_clear = {ASL_IRQ_W{csr_write & csr_hit_irq_status}}
-      & pwdata[ASL_IRQ_W-1:0] & csr_strb_mask[ASL_IRQ_W-1:0];
+  wire [ASL_IRQ_W-1:0] csr_irq_clear = {ASL_IRQ_W{csr_write & csr_wsel_q[CSR_WS_IRQ_STATUS]}}
+      & csr_wdata_q[ASL_IRQ_W-1:0] & csr_wmask[ASL_IRQ_W-1:0];
 
   asl_csr_stat #(
       .ASL_CNT_W(ASL_CNT_W),
@@ -575,10 +667,27 @@ module asl_csr (
   );
 
   // ---------------------------------------------------------------- read data
+  // An unaligned or unmapped read is refused in the setup cycle and returns
+  // 0, so the held address is decoded here without the alignment check.
+  wire csr_rd_gv = (csr_addr_q >= ASL_REG_GROUP_VALID0) & (csr_addr_q <= CSR_REG_GV_LAST);
+  wire csr_rd_cnt = (csr_addr_q >= ASL_REG_CNT_DECISIONS0) & (csr_addr_q <= ASL_REG_CNT_LAST);
+  wire [2:0] csr_gv_idx = csr_addr_q[4:2];
+  wire [CSR_THR_NUM-1:0] csr_rd_thr;
+  wire [CSR_SPEED_NUM-1:0] csr_rd_speed;
+
+  generate
+    for (idx = 0; idx < CSR_THR_NUM; idx = idx + 1) begin : g_rd_thr
+      assign csr_rd_thr[idx] = (csr_addr_q == ASL_REG_DRE_THR0 + 4 * idx);
+    end
+    for (idx = 0; idx < CSR_SPEED_NUM; idx = idx + 1) begin : g_rd_speed
+      assign csr_rd_speed[idx] = (csr_addr_q == ASL_REG_SPEED0 + 4 * idx);
+    end
+  endgenerate
+
   wire [31:0] csr_build_value = {30'd0, ASL_FLOWLET != 0, ASL_CONG != 0};
 
   always @(*) begin
-    case (paddr)
+    case (csr_addr_q)
       ASL_REG_ID:          csr_rdata = ASL_ID_VALUE;
       ASL_REG_BUILD:       csr_rdata = csr_build_value;
       ASL_REG_CTRL:        csr_rdata = {31'd0, csr_ctrl_rd};
@@ -601,16 +710,16 @@ module asl_csr (
       default:             csr_rdata = 32'd0;
     endcase
     for (entry = 0; entry < CSR_THR_NUM; entry = entry + 1) begin
-      if (csr_hit_thr[entry])
+      if (csr_rd_thr[entry])
         csr_rdata = {
           {(32 - ASL_DRE_THR_W) {1'b0}}, csr_dre_thr_rd[entry*ASL_DRE_THR_W+:ASL_DRE_THR_W]
         };
     end
     for (entry = 0; entry < CSR_SPEED_NUM; entry = entry + 1) begin
-      if (csr_hit_speed[entry]) csr_rdata = csr_speed_rd[entry*32+:32];
+      if (csr_rd_speed[entry]) csr_rdata = csr_speed_rd[entry*32+:32];
     end
-    if (csr_hit_gv) csr_rdata = chg_grp_valid[csr_gv_idx*32+:32];
-    if (csr_hit_cnt) csr_rdata = csr_cnt_rdata;
+    if (csr_rd_gv) csr_rdata = chg_grp_valid[csr_gv_idx*32+:32];
+    if (csr_rd_cnt) csr_rdata = csr_cnt_rdata;
   end
 
   // ---------------------------------------------------------------- outputs

@@ -145,6 +145,7 @@ struct Tb {
   uint32_t exp_rdata = 0;
   bool exp_err = false;
   int64_t exp_ready = -1;
+  bool read_pending = false;
 
   // environment
   bool init_busy = false, commit_busy = false, window = false;
@@ -312,8 +313,14 @@ struct Tb {
       open = true;
       cur.first = cycle;
       exp_err = model_error(d->pwrite, d->paddr, d->pwdata, d->pstrb);
-      exp_rdata = (d->pwrite || exp_err) ? 0 : model_read(d->paddr);
-      exp_ready = d->paddr == ASL_REG_WIN_DATA ? -1 : cycle + 1;
+      exp_rdata = 0;
+      if (d->paddr == ASL_REG_WIN_DATA) exp_ready = -1;
+      else exp_ready = d->pwrite ? cycle + 1 : cycle + 2;
+      read_pending = !d->pwrite && d->paddr != ASL_REG_WIN_DATA;
+    } else if (read_pending) {
+      // a read takes its data in the cycle after its setup cycle (section 9.1)
+      exp_rdata = exp_err ? 0 : model_read(d->paddr);
+      read_pending = false;
     }
     if (open && d->paddr == ASL_REG_WIN_DATA && ack_now) {
       exp_ready = cycle + 1;
@@ -575,7 +582,8 @@ struct Tb {
 static void phase_first_access(Tb& tb) {
   tb.reset(4);
   Xfer x = tb.apb(false, ASL_REG_ID);
-  if (x.first != 0 || x.done != 1) tb.error("first access cycles", (x.first << 8) | x.done, 1);
+  // a read waits one cycle (section 9.1)
+  if (x.first != 0 || x.done != 2) tb.error("first access cycles", (x.first << 8) | x.done, 2);
   if (x.rdata != ASL_ID_VALUE) tb.error("ID in the first access", x.rdata, ASL_ID_VALUE);
   // a write in the first cycle after reset
   tb.reset(2);
