@@ -567,3 +567,57 @@ shown to fail on a scratch copy with the stage moved by one cycle.
        even metrics, against the model with TL_PERR, IRQ_STATUS and the
        ``irq`` pin) failed on both copies at its first refresh of a
        cleared entry, and passes on the design.
+
+7 Release changes
+=================
+
+The three changes below close faults that stood between the design and its
+release. Each was worked through cycle by cycle with the case in its row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - AGE_PERIOD written as 1 at 320 MHz, with a from-leaf column
+       saturated. One period is then one tick of 1.024 us (327 cycles),
+       and a scrub pass that loses its cycles to queue writes can overrun
+       it, so an entry's stamp can wrap and a stale remote metric reads as
+       fresh. A period of 2 always ends a pass in time (section 8.4 of the
+       specification).
+     - high
+     - A write whose merged field is 1 stores 2, and the register reads
+       back the period in force. The register table states it.
+     - ``csr`` (age period phase against the register model, the bound
+       assertion ``a_age_period_not_one``), ``top_incast_age1`` (incast at a
+       written period of 1 for at least 40 epochs, every decision and counter
+       against the model, SCRUB_OVR zero), ``top_cov_regs`` (AGE_PERIOD read
+       back after four writes with strobes, two of them merging to 1, in the
+       builds with congestion). This load also keeps SCRUB_OVR at zero with a
+       one-tick period, so a period of 1 in force is caught only by the
+       read-back and by the decisions against the model.
+   * - R1
+     - A register access whose PADDR arrives 800 ps into the cycle. PADDR
+       selected the read data of 35 counters and about 40 registers and
+       every write enable in that cycle. ``make timing-quick`` put about
+       2 ns of repeaters on PADDR[2] and missed by 786.9 ps at 686
+       endpoints of ``asl_csr`` (led by ``csr_gap_lane``).
+     - high
+     - The address, a one-hot write select, the write data and the strobes
+       are held from the setup cycle. A write completes with no wait state
+       from the held copies. A read waits one cycle and takes its data
+       through the held address (section 9.1). Range checks, busy flags
+       and PSLVERR stay in the setup cycle. The counter read rule of
+       section 9.2 is stated on the cycle that takes the data, so the
+       counters keep their latency.
+     - ``csr``, ``csr_sat`` and ``csr_hash_only`` (PREADY cycle, PSLVERR
+       and read data of every transfer against the register model),
+       ``a_read_waits_one`` and ``a_write_no_wait``, ``top_bound_drops``
+       (CTB_DROP and TL_DROP read taking their data exactly four cycles
+       after the last drop), every top-level test (reads against the
+       model), ``gate-block`` and the second ``make timing-quick``.

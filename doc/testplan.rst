@@ -384,12 +384,12 @@ bound_drops            full                 72 trials fill a from-leaf or to-lea
                                             fall in planned cycles at every phase
                                             of the scrub cycle, some with a pick
                                             clear holding the to-leaf queue.
-                                            CTB_DROP and TL_DROP read with the
-                                            setup cycle four cycles after the last
+                                            CTB_DROP and TL_DROP read taking
+                                            their data four cycles after the last
                                             drop must show it, and every read lies
                                             between the model's counts after its
-                                            setup cycle less four and after its
-                                            setup cycle. IRQ_STATUS is read -1 to
+                                            data cycle less four and after its
+                                            data cycle. IRQ_STATUS is read -1 to
                                             8 cycles from the first drop, ``irq``
                                             must follow each read in the next
                                             cycle and stay low up to the cycle

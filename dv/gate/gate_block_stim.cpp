@@ -274,7 +274,10 @@ void Writer::tick() {
   row.stim.set(kStimPstrb, 4, apb_now_.write ? apb_now_.strb : 0);
   row.stim.set(kStimPprot, 3, rng_() & 7);
   row.stim.set(kStimFlex, 1, busy && apb_now_.flex);
-  bool done = apb_state_ == 2 && (!apb_now_.flex || apb_access_ == kFlexAccess - 1);
+  // a write completes in its first access cycle and a read in its second
+  // (section 9.1)
+  const int last_access = apb_now_.flex ? kFlexAccess - 1 : (apb_now_.write ? 0 : 1);
+  bool done = apb_state_ == 2 && apb_access_ == last_access;
   if (done) {
     in.apb.done  = true;
     in.apb.write = apb_now_.write;
@@ -354,10 +357,11 @@ void Writer::tick() {
   if (apb_state_ == 2) {
     Row& first = rows_[apb_first_row_];
     if (apb_now_.flex && apb_access_ == 0) first.want(kExpPready, 1, 0, 1);
-    if (!apb_now_.flex) rows_.back().want(kExpPready, 1, 1, 1);
+    if (!apb_now_.flex) rows_.back().want(kExpPready, 1, done ? 1 : 0, 1);
   }
   if (done) {
-    for (size_t r = apb_first_row_; r < rows_.size(); r++) {
+    const size_t from = apb_now_.flex ? apb_first_row_ : rows_.size() - 1;
+    for (size_t r = from; r < rows_.size(); r++) {
       if (expect.err_known) rows_[r].want(kExpPslverr, 1, expect.err, 1);
       if (!apb_now_.write) rows_[r].want(kExpPrdata, 32, expect.rdata, expect.rdata_mask);
     }

@@ -137,8 +137,10 @@ struct DropBench {
     while (env.cycle() < c) env.tick();
   }
 
-  // read whose setup cycle is s; returns false when the bus cannot start it then
-  bool read_at(int64_t s, uint16_t addr, uint32_t* value) {
+  // read that takes its data in cycle t, so its setup cycle is t-1 (section
+  // 9.1); returns false when the bus cannot start it then
+  bool read_at(int64_t t, uint16_t addr, uint32_t* value) {
+    const int64_t s = t - 1;
     while (env.apb_busy() && env.cycle() < s) env.tick();
     if (env.apb_busy() || env.cycle() > s) {
       env.fail("read of " + hex(addr) + " planned for setup cycle " + std::to_string(s) +
@@ -150,8 +152,8 @@ struct DropBench {
     return true;
   }
 
-  // A read set up in cycle s shows every event up to s - 4 (section 9.2) and
-  // none after s.
+  // A read that takes its data in cycle s shows every event up to s - 4
+  // (section 9.2) and none after s.
   bool check_count(int index, int64_t s, uint32_t value, const std::string& what) {
     uint32_t due = 0, latest = 0;
     if (!env.model().counter_after(index, s - asl::kCountSeen, &due) ||
@@ -160,7 +162,7 @@ struct DropBench {
       return false;
     }
     if (value < due || value > latest) {
-      env.fail(what + ": " + asl::counter_name(index) + " read set up in cycle " + std::to_string(s) + " is " +
+      env.fail(what + ": " + asl::counter_name(index) + " read taking its data in cycle " + std::to_string(s) + " is " +
                std::to_string(value) + ", expected " +
                (due == latest ? std::to_string(due)
                               : std::to_string(due) + " to " + std::to_string(latest)) +
@@ -170,13 +172,13 @@ struct DropBench {
     return true;
   }
 
-  // irq in cycle s+1 follows IRQ_STATUS & IRQ_ENABLE as read in setup cycle s (section 9.3)
+  // irq in cycle s+1 follows IRQ_STATUS & IRQ_ENABLE as read in cycle s (section 9.3)
   void check_irq_read(int64_t s, uint32_t status, uint32_t enable, const std::string& what) {
     run_until(s + 2);
     int want = (status & enable & 0x7FF) ? 1 : 0;
     if (irq.at(s + 1) != want)
       env.fail(what + ": irq in cycle " + std::to_string(s + 1) + " is " + std::to_string(irq.at(s + 1)) +
-               ", but IRQ_STATUS read set up in cycle " + std::to_string(s) + " is " + hex(status) +
+               ", but IRQ_STATUS read in cycle " + std::to_string(s) + " is " + hex(status) +
                " with IRQ_ENABLE " + hex(enable));
   }
 };
@@ -197,8 +199,8 @@ struct DropTrial {
 // -------------------------------------------------------------- bound_drops
 // Column queues are filled by arrivals so that their drops fall in known
 // cycles, at every phase of the scrub cycle and with a pick clear holding a
-// to-leaf queue. CTB_DROP and TL_DROP are read with their setup cycle
-// exactly four cycles after the last drop, IRQ_STATUS is read at offsets of
+// to-leaf queue. CTB_DROP and TL_DROP are read taking their data exactly
+// four cycles after the last drop, IRQ_STATUS is read at offsets of
 // -1 to 8 cycles from the first, and the irq pin is followed in every cycle.
 // The last trials place the writes around the clear window of a flush, where
 // a discarded write is no drop.
@@ -345,45 +347,45 @@ bool test_bound_drops(Env& env) {
     const int index_main = trial.table == kToLeaf || (trial.table == kBoth && k % 2 == 1) ? asl::kCntTlDrop
                                                                                            : asl::kCntCtbDrop;
     struct PlannedRead {
-      int64_t setup;
+      int64_t data;
       uint16_t addr;
       int index;  // counter index, or -1 for IRQ_STATUS
     };
     std::vector<PlannedRead> plan;
-    int64_t irq_setup   = trial.first + trial.irq_offset;
-    int64_t count_setup = trial.last + asl::kCountSeen;
-    if (std::llabs(irq_setup - count_setup) < 2) count_setup = irq_setup + 2;
-    plan.push_back({irq_setup, reg::kIrqStatus, -1});
-    plan.push_back({count_setup, counter_addr(index_main), index_main});
+    int64_t irq_data   = trial.first + trial.irq_offset;
+    int64_t count_data = trial.last + asl::kCountSeen;
+    if (std::llabs(irq_data - count_data) < 3) count_data = irq_data + 3;
+    plan.push_back({irq_data, reg::kIrqStatus, -1});
+    plan.push_back({count_data, counter_addr(index_main), index_main});
 
     // an earlier read of the same counter, recorded but held only to the range
-    const int64_t early_setup = trial.first + (k / 3) % asl::kCountSeen;
+    const int64_t early_data = trial.first + (k / 3) % asl::kCountSeen;
     bool early = true;
-    for (const PlannedRead& read : plan) early = early && std::llabs(read.setup - early_setup) >= 2;
-    if (early) plan.push_back({early_setup, counter_addr(index_main), index_main});
+    for (const PlannedRead& read : plan) early = early && std::llabs(read.data - early_data) >= 3;
+    if (early) plan.push_back({early_data, counter_addr(index_main), index_main});
     std::sort(plan.begin(), plan.end(),
-              [](const PlannedRead& x, const PlannedRead& y) { return x.setup < y.setup; });
-    int64_t next = plan.back().setup + 2;
+              [](const PlannedRead& x, const PlannedRead& y) { return x.data < y.data; });
+    int64_t next = plan.back().data + 3;
     if (trial.table == kBoth) {
       int other = index_main == asl::kCntTlDrop ? asl::kCntCtbDrop : asl::kCntTlDrop;
       plan.push_back({next, counter_addr(other), other});
-      next += 2;
+      next += 3;
     }
 
     // run, with the pin low until the event can have set its bit
     for (const PlannedRead& read : plan) {
       uint32_t value = 0;
-      if (!bench.read_at(read.setup, read.addr, &value)) continue;
+      if (!bench.read_at(read.data, read.addr, &value)) continue;
       if (read.index < 0) {
-        bench.check_irq_read(read.setup, value, enable, what);
+        bench.check_irq_read(read.data, value, enable, what);
       } else {
-        bool ok = bench.check_count(read.index, read.setup, value, what);
-        if (ok && dropped && read.setup == trial.last + asl::kCountSeen)
+        bool ok = bench.check_count(read.index, read.data, value, what);
+        if (ok && dropped && read.data == trial.last + asl::kCountSeen)
           exact[read.index == asl::kCntCtbDrop ? kFromLeaf : kToLeaf]++;
         uint32_t before = 0;
-        if (dropped && read.setup - trial.first < asl::kCountSeen &&
+        if (dropped && read.data - trial.first < asl::kCountSeen &&
             env.model().counter_after(read.index, trial.first - 1, &before)) {
-          auto& tally = early_seen[read.setup - trial.first];
+          auto& tally = early_seen[read.data - trial.first];
           tally.second++;
           if (value > before) tally.first++;
         }
