@@ -144,7 +144,8 @@ struct DropBench {
     while (env.apb_busy() && env.cycle() < s) env.tick();
     if (env.apb_busy() || env.cycle() > s) {
       env.fail("read of " + hex(addr) + " planned for setup cycle " + std::to_string(s) +
-               " could not start then");
+               " could not start then (cycle " + std::to_string(env.cycle()) +
+               (env.apb_busy() ? ", bus busy)" : ")"));
       return false;
     }
     run_until(s);
@@ -352,7 +353,8 @@ bool test_bound_drops(Env& env) {
       int index;  // counter index, or -1 for IRQ_STATUS
     };
     std::vector<PlannedRead> plan;
-    int64_t irq_data   = trial.first + trial.irq_offset;
+    // the IRQ_STATUS offset counts from its setup cycle
+    int64_t irq_data   = trial.first + trial.irq_offset + 1;
     int64_t count_data = trial.last + asl::kCountSeen;
     if (std::llabs(irq_data - count_data) < 3) count_data = irq_data + 3;
     plan.push_back({irq_data, reg::kIrqStatus, -1});
@@ -429,8 +431,8 @@ bool test_bound_drops(Env& env) {
       if (!pick || !pick->cleared) env.fail(what + ": planned pick clear did not write");
     }
 
-    // settled reads, then the bits cleared
-    int64_t s = env.cycle();
+    // settled reads, then the bits cleared; each is set up in the current cycle
+    int64_t s = env.cycle() + 1;
     uint32_t value = 0;
     bench.read_at(s, reg::kIrqStatus, &value);
     bench.check_irq_read(s, value, enable, what);
@@ -438,7 +440,7 @@ bool test_bound_drops(Env& env) {
     if ((value & kDropBits) != want)
       env.fail(what + ": IRQ_STATUS " + hex(value) + " after the drops, expected drop bits " + hex(want));
     for (int index : {asl::kCntCtbDrop, asl::kCntTlDrop}) {
-      s = env.cycle();
+      s = env.cycle() + 1;
       if (bench.read_at(s, counter_addr(index), &value)) bench.check_count(index, s, value, what);
     }
     env.apb_write(reg::kIrqStatus, kDropBits);
@@ -511,7 +513,7 @@ bool test_bound_drops(Env& env) {
   for (const auto& one : rise_lag)
     lags += " " + (one.first < 0 ? std::string("none") : "+" + std::to_string(one.first)) + ":" +
             std::to_string(one.second);
-  printf("bound_drops: %d trials and %d around a flush, reads set up exactly 4 cycles after the last drop: "
+  printf("bound_drops: %d trials and %d around a flush, reads taking their data exactly 4 cycles after the last drop: "
          "CTB_DROP %d, TL_DROP %d\n",
          trials, flush_trials, exact[kFromLeaf], exact[kToLeaf]);
   printf("bound_drops: irq rise after the first drop (cycles:trials)%s\n", lags.c_str());
@@ -524,10 +526,10 @@ bool test_bound_drops(Env& env) {
   for (const auto& one : early_seen)
     early_text += " +" + std::to_string(one.first) + ":" + std::to_string(one.second.first) + "/" +
                   std::to_string(one.second.second);
-  printf("bound_drops: counter reads set up before the fourth cycle that show the first drop "
+  printf("bound_drops: counter reads taking their data before the fourth cycle that show the first drop "
          "(offset:seen/reads)%s\n", early_text.c_str());
   if (exact[kFromLeaf] < 12 || exact[kToLeaf] < 12)
-    env.fail("fewer than 12 reads of a drop counter set up exactly 4 cycles after the drop");
+    env.fail("fewer than 12 reads of a drop counter taking their data exactly 4 cycles after the drop");
   env.apb_write(reg::kIrqEnable, 0);
   return env.finish("bound_drops");
 }

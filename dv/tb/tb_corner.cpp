@@ -430,10 +430,11 @@ bool need_flowlet(Bench& bench) {
   return false;
 }
 
-// APB read whose setup phase is in the given cycle, so it returns that cycle's value
+// APB read that takes its data in the given cycle, so it returns that cycle's
+// value; it is set up one cycle before (section 9.1)
 uint32_t read_in_cycle(Env& env, uint16_t addr, int64_t cycle) {
   while (env.apb_busy()) env.tick();
-  while (env.cycle() < cycle) env.tick();
+  while (env.cycle() < cycle - 1) env.tick();
   return env.apb_read(addr);
 }
 
@@ -803,13 +804,13 @@ bool test_gap_phase(Env& env) {
     for (int64_t when : edges) {
       uint32_t status = read_in_cycle(env, reg::kStatus, when) & (ASL_STATUS_INIT_BUSY_MASK | ASL_STATUS_WINDOW_MASK);
       uint32_t want   = when < set_cycle ? ASL_STATUS_INIT_BUSY_MASK : ASL_STATUS_WINDOW_MASK;
-      bench.check(status == want, "STATUS read with setup in cycle " + std::to_string(when) + " is " + hex(status) +
+      bench.check(status == want, "STATUS read taking its data in cycle " + std::to_string(when) + " is " + hex(status) +
                                       ", init ends in cycle " + std::to_string(set_cycle) + ", expected " + hex(want));
     }
     std::vector<int64_t> reads = q == 6 ? std::vector<int64_t>{clear_cycle} : std::vector<int64_t>{clear_cycle - 1, clear_cycle + 1};
     for (int64_t when : reads) {
       bool set = (read_in_cycle(env, reg::kStatus, when) & ASL_STATUS_WINDOW_MASK) != 0;
-      bench.check(set == (when < clear_cycle), "STATUS.WINDOW read with setup in cycle " + std::to_string(when) + " is " +
+      bench.check(set == (when < clear_cycle), "STATUS.WINDOW read taking its data in cycle " + std::to_string(when) + " is " +
                                                    std::to_string(set) + ", window clears in cycle " +
                                                    std::to_string(clear_cycle));
     }

@@ -140,25 +140,26 @@ bool test_commit_elephant(Env& env) {
     }
     const int64_t commit = env.model().last_commit_cycle();
 
-    // Poll on the parity that lands a read on C+N+9, the first cycle in
-    // which busy must be clear.
-    if ((env.cycle() - (commit + span + 9)) % 2 != 0) env.run(1);
+    // Poll in the phase that lands the data cycle of a read, one cycle after
+    // its setup cycle, on C+N+9, the first cycle in which busy must be clear.
+    // Back-to-back reads take three cycles each.
+    while ((env.cycle() + 1 - (commit + span + 9)) % 3 != 0) env.run(1);
     int64_t last_busy = -1;
     for (;;) {
-      int64_t setup = env.cycle();
+      int64_t taken = env.cycle() + 1;
       bool busy     = env.apb_read(reg::kCommitStat) & ASL_COMMIT_STAT_BUSY_MASK;
-      if (busy) last_busy = setup;
-      if (busy && setup >= commit + span + 9)
-        env.fail(std::string(name) + ": COMMIT_STAT.busy in cycle C+" + std::to_string(setup - commit) +
+      if (busy) last_busy = taken;
+      if (busy && taken >= commit + span + 9)
+        env.fail(std::string(name) + ": COMMIT_STAT.busy in cycle C+" + std::to_string(taken - commit) +
                  ", bound C+" + std::to_string(span + 8) + " with each macro free once in " +
                  std::to_string(span) + " cycles (round " + std::to_string(round) + ", macro " +
                  std::to_string(macro) + ")");
-      if (!busy && setup <= commit + span + 8)
-        env.fail(std::string(name) + ": COMMIT_STAT.busy clear in cycle C+" + std::to_string(setup - commit) +
+      if (!busy && taken <= commit + span + 8)
+        env.fail(std::string(name) + ": COMMIT_STAT.busy clear in cycle C+" + std::to_string(taken - commit) +
                  ", expected set up to C+" + std::to_string(span + 8));
       if (!busy) break;
-      if (setup > commit + hang)
-        watchdog_expired(env, "COMMIT_STAT.busy still set " + std::to_string(setup - commit) +
+      if (taken > commit + hang)
+        watchdog_expired(env, "COMMIT_STAT.busy still set " + std::to_string(taken - commit) +
                                   " cycles after the commit of group " + std::to_string(target) +
                                   " under one flow a lane in member macro " + std::to_string(macro));
     }
