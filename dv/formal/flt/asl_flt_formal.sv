@@ -48,10 +48,26 @@ module asl_flt_formal (
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
+  // ---------------------------------------------------------------- lane write register
+  // The lane's s15 write is free at the ports and held here for s16, as the
+  // lane holds it.
+  reg                      lane_wr_v_s16 = 1'b0;
+  reg [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
+
+  always @(posedge clk) begin
+    lane_wr_v_s16     <= rst_n & lane_wr_en_s15;
+    lane_wr_entry_s16 <= lane_wr_entry_s15;
+  end
+
   // ---------------------------------------------------------------- design
-  wire [     ASL_ENT_W-1:0] flt_entry_s8;
+  wire [ASL_ENT_DATA_W-1:0] flt_entry_s7;
+  wire                      flt_match_s7;
+  wire [ASL_ENT_DATA_W-1:0] flt_entry_s8;
   wire                      flt_dep_s8;
-  wire [     ASL_ENT_W-1:0] flt_entry_s15;
+  wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
+  wire                      flt_match_s14;
+  wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
+  wire                      flt_match_s15;
   wire [     ASL_FEV_W-1:0] flt_events;
   wire [ASL_FLT_WCNT_W-1:0] flt_wr_count;
 
@@ -64,11 +80,16 @@ module asl_flt_formal (
       .rst_n            (rst_n),
       .lane_flt_valid_s3(lane_flt_valid_s3),
       .lane_index_s3    (lane_index_s3),
+      .flt_entry_s7     (flt_entry_s7),
+      .flt_match_s7     (flt_match_s7),
       .flt_entry_s8     (flt_entry_s8),
       .flt_dep_s8       (flt_dep_s8),
+      .flt_entry_s14    (flt_entry_s14),
+      .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
-      .lane_wr_en_s15   (lane_wr_en_s15),
-      .lane_wr_entry_s15(lane_wr_entry_s15),
+      .flt_match_s15    (flt_match_s15),
+      .lane_wr_v_s16    (lane_wr_v_s16),
+      .lane_wr_entry_s16(lane_wr_entry_s16),
       .age_now_q        (age_now_q),
       .csr_gap          (csr_gap),
       .age_clr_en       (age_clr_en),
@@ -94,17 +115,17 @@ module asl_flt_formal (
   end
 
   // ---------------------------------------------------------------- reference memory
-  // Writes are applied in descriptor order at their broadcast cycle.
-  reg                      ref_wr_v = 1'b0;
-  reg [         IDX_W-1:0] ref_wr_idx;
-  reg [ASL_ENT_DATA_W-1:0] ref_wr_data;
-  reg [ASL_ENT_DATA_W-1:0] ref_mem                     [0:ENTRIES-1];
-  reg [       ENTRIES-1:0] ref_known = {ENTRIES{1'b0}};
+  // Writes are applied in descriptor order at their broadcast cycle. The
+  // write of s16 is the lane register above, for the descriptor of s15 one
+  // cycle earlier.
+  wire                      ref_wr_v = lane_wr_v_s16;
+  reg  [         IDX_W-1:0] ref_wr_idx;
+  wire [ASL_ENT_DATA_W-1:0] ref_wr_data = lane_wr_entry_s16;
+  reg  [ASL_ENT_DATA_W-1:0] ref_mem                     [0:ENTRIES-1];
+  reg  [       ENTRIES-1:0] ref_known = {ENTRIES{1'b0}};
 
   always @(posedge clk) begin
-    ref_wr_v    <= rst_n & lane_wr_en_s15 & h_v[15];
-    ref_wr_idx  <= h_idx[15];
-    ref_wr_data <= lane_wr_entry_s15;
+    ref_wr_idx <= h_idx[15];
     if (ref_wr_v) begin
       ref_mem[ref_wr_idx]   <= ref_wr_data;
       ref_known[ref_wr_idx] <= 1'b1;
@@ -136,18 +157,27 @@ module asl_flt_formal (
   endfunction
 
   // The sweeper may have cleared valid on an entry older than the gap.
+  // Entries in flight carry no parity.
   function automatic accept;
-    input [ASL_ENT_W-1:0] got;
+    input [ASL_ENT_DATA_W-1:0] got;
     input [ASL_ENT_DATA_W-1:0] want;
-    accept = (got == full(want)) || (stale(want) && got == full(cleared(want)));
+    accept = (got == want) || (stale(want) && got == cleared(want));
   endfunction
 
   // As accept, with staleness taken from the old flag of the entry.
   function automatic accept_old;
+    input [ASL_ENT_DATA_W-1:0] got;
+    input [ASL_ENT_DATA_W-1:0] want;
+    input old;
+    accept_old = (got == want) || (old && got == cleared(want));
+  endfunction
+
+  // As accept_old, for bank words with their parity bit.
+  function automatic accept_word;
     input [ASL_ENT_W-1:0] got;
     input [ASL_ENT_DATA_W-1:0] want;
     input old;
-    accept_old = (got == full(want)) || (old && got == full(cleared(want)));
+    accept_word = (got == full(want)) || (old && got == full(cleared(want)));
   endfunction
 
   // ---------------------------------------------------------------- old flags
@@ -195,10 +225,24 @@ module asl_flt_formal (
     end
   endgenerate
 
+  // ---------------------------------------------------------------- lane views
+  // The lane forwards its own write under the registered match flags.
+  wire [ASL_ENT_DATA_W-1:0] view7 = (flt_match_s7 & lane_wr_v_s16) ? lane_wr_entry_s16 : flt_entry_s7;
+  wire [ASL_ENT_DATA_W-1:0] view14 = (flt_match_s14 & lane_wr_v_s16) ? lane_wr_entry_s16 : flt_entry_s14;
+  wire [ASL_ENT_DATA_W-1:0] view15 = (flt_match_s15 & lane_wr_v_s16) ? lane_wr_entry_s16 : flt_entry_s15;
+
   // ---------------------------------------------------------------- expected entries
+  // The views of s7 and s14 are the entries that s8 and s15 load at the
+  // next edge, so the write of s16 is applied to them.
   wire                      bc15 = ref_wr_v && ref_wr_idx == h_idx[15];
   wire [ASL_ENT_DATA_W-1:0] want15 = bc15 ? ref_wr_data : ref_mem[h_idx[15]];
   wire                      known15 = bc15 || ref_known[h_idx[15]];
+  wire                      bc14 = ref_wr_v && ref_wr_idx == h_idx[14];
+  wire [ASL_ENT_DATA_W-1:0] want14 = bc14 ? ref_wr_data : ref_mem[h_idx[14]];
+  wire                      known14 = bc14 || ref_known[h_idx[14]];
+  wire                      bc7 = ref_wr_v && ref_wr_idx == h_idx[7];
+  wire [ASL_ENT_DATA_W-1:0] want7 = bc7 ? ref_wr_data : ref_mem[h_idx[7]];
+  wire                      known7 = bc7 || ref_known[h_idx[7]];
   wire [ASL_ENT_DATA_W-1:0] want8 = ref_mem[h_idx[8]];
   wire                      known8 = ref_known[h_idx[8]];
 
@@ -213,8 +257,10 @@ module asl_flt_formal (
   // ---------------------------------------------------------------- properties
   always @(*) begin
     if (CHECK[0]) begin
-      if (rst_n && h_v[15] && known15) assert (accept(flt_entry_s15, want15));
+      if (rst_n && h_v[15] && known15) assert (accept(view15, want15));
+      if (rst_n && h_v[14] && known14) assert (accept(view14, want14));
       if (rst_n && h_v[8] && known8) assert (accept(flt_entry_s8, want8));
+      if (rst_n && h_v[7] && known7) assert (accept(view7, want7));
       if (rst_n && h_v[8]) assert (flt_dep_s8 == dep8);
     end
   end
@@ -300,9 +346,9 @@ module asl_flt_formal (
     if (rst_n && ref_wr_v != u_dut.flt_wr_v_s16) a_ok = 1'b0;
     if (rst_n && ref_wr_v && !(ref_wr_idx == u_dut.flt_wr_idx_s16
         && ref_wr_data == u_dut.flt_wr_data_s16 && h_v[16] && h_idx[16] == ref_wr_idx)) a_ok = 1'b0;
-    if (rst_n && u_dut.flt_fwd_sel_s15 != (u_dut.flt_wr_v_s16 && u_dut.flt_wr_idx_s16 == u_dut.flt_idx_q[15]))
-      a_ok = 1'b0;
-    if (rst_n && u_dut.flt_fwd_sel_s15 && u_dut.flt_fwd_data_s15 != u_dut.flt_wr_data_s16) a_ok = 1'b0;
+    if (rst_n && flt_match_s15 != (h_v[16] && u_dut.flt_wr_idx_s16 == u_dut.flt_idx_q[15])) a_ok = 1'b0;
+    if (rst_n && flt_match_s14 != (h_v[16] && u_dut.flt_wr_idx_s16 == u_dut.flt_idx_q[14])) a_ok = 1'b0;
+    if (rst_n && flt_match_s7 != (h_v[16] && u_dut.flt_wr_idx_s16 == u_dut.flt_idx_q[7])) a_ok = 1'b0;
   end
 
   generate
@@ -405,8 +451,8 @@ module asl_flt_formal (
       reg s_ok;
       integer jj;
 
-      wire m_ok = !rst_n || ((!known || in_wb[gi] || accept_old(mem, want, old))
-          && !(use4 && idx4 == I && !(known && u_dut.flt_data_s4 == full(want))));
+      wire m_ok = !rst_n || ((!known || in_wb[gi] || accept_word(mem, want, old))
+          && !(use4 && idx4 == I && !(known && u_dut.flt_data_s4 == want)));
       wire l_ok = !rst_n || !(h_v[4] && idx4 == I && known) || accept_old(u_dut.flt_ent_s4, want, old);
 
       always @(*) begin

@@ -6,20 +6,24 @@
 # tasks; the proof holds only when every one reports PASS.
 #
 # Checked, at ROWS = 2 (8 banks x 2 rows = 16 entries) and WB_DEPTH = 16:
-#   prop    flt_entry_s15 and flt_entry_s8 equal a reference memory updated
-#           in descriptor order at the s16 broadcast, and flt_dep_s8 is set
+#   prop    flt_entry_s8 and the lane views of s7, s14 and s15 (the store
+#           entry, or the lane write register under flt_match_sK) equal a
+#           reference memory updated in descriptor order at the s16
+#           broadcast; the s7 and s14 views also carry the write of that
+#           cycle, as the s8 and s15 stages load them. flt_dep_s8 is set
 #           exactly when an older tracked descriptor with the same index
 #           entered 1 to 8 cycles before. An entry whose valid bit the
 #           sweeper cleared is accepted only while it is stale (age > gap).
 #   inv_*   strengthening invariants in the order t a c w d m s l g; each
 #           task assumes all groups in the previous cycle and the earlier
 #           groups in the current cycle, and prop assumes them all:
-#           t old entries stay stale, a stage and s16 registers track the
-#           descriptors, c the s4 source, w one buffer slot per entry
-#           holding the latest write, d drains and buffer lookups return the
-#           reference, m bank words and buffered s4 data, s the entry state
-#           of every descriptor in flight (one task per entry), l the s4
-#           entry, g bank read data and the sweep engines.
+#           t old entries stay stale, a stage and s16 registers and the
+#           match flags track the descriptors, c the s4 source, w one
+#           buffer slot per entry holding the latest write, d drains and
+#           buffer lookups return the reference, m bank words and buffered
+#           s4 data, s the entry state of every descriptor in flight (one
+#           task per entry), l the s4 entry, g bank read data and the sweep
+#           engines.
 # The write buffer path (s16 register, buffer, drain to the bank, later read
 # from the bank or from the buffer) and the sweeper lie inside the proof for
 # any number of cycles.
@@ -37,7 +41,9 @@
 #   - no valid reference entry reaches age 4095, so no timestamp wraps.
 #     The sweep period of section 5.8 that makes this hold in the design is
 #     not proved, and a gap change is not covered.
-# Only ROWS = 2 is proved, not the 2048-row banks. The lane and its
+# Only ROWS = 2 is proved, not the 2048-row banks. The lane write register
+# is modelled in the harness as a flop loaded from the free s15 write ports,
+# and the views as the lane forms them; the rest of the lane and its
 # classification are outside this proof.
 
 [tasks]

@@ -75,14 +75,16 @@ module asl_lane_flt_pair (
   // ---------------------------------------------------------------- lane to store
   logic                       lane_flt_valid_s3;
   logic [ASL_FLT_INDEX_W-1:0] lane_index_s3;
-  logic [      ASL_ENT_W-1:0] flt_entry_s7;
-  logic [      ASL_ENT_W-1:0] flt_entry_s8;
+  logic [ ASL_ENT_DATA_W-1:0] flt_entry_s7;
+  logic                       flt_match_s7;
+  logic [ ASL_ENT_DATA_W-1:0] flt_entry_s8;
   logic                       flt_dep_s8;
-  logic [      ASL_ENT_W-1:0] flt_entry_s14;
-  logic [      ASL_ENT_W-1:0] flt_entry_s15;
-  logic                       flt_fwd_s15;
-  logic                       lane_wr_en_s15;
-  logic [ ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
+  logic [ ASL_ENT_DATA_W-1:0] flt_entry_s14;
+  logic                       flt_match_s14;
+  logic [ ASL_ENT_DATA_W-1:0] flt_entry_s15;
+  logic                       flt_match_s15;
+  logic                       lane_wr_v_s16;
+  logic [ ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
 
   // ---------------------------------------------------------------- unused outputs
   logic [      ASL_KEY_W-1:0] lane_key_s1;
@@ -117,13 +119,15 @@ module asl_lane_flt_pair (
       .lane_flt_valid_s3(lane_flt_valid_s3),
       .lane_index_s3    (lane_index_s3),
       .flt_entry_s7     (flt_entry_s7),
+      .flt_match_s7     (flt_match_s7),
       .flt_entry_s8     (flt_entry_s8),
       .flt_dep_s8       (flt_dep_s8),
       .flt_entry_s14    (flt_entry_s14),
+      .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
-      .flt_fwd_s15      (flt_fwd_s15),
-      .lane_wr_en_s15   (lane_wr_en_s15),
-      .lane_wr_entry_s15(lane_wr_entry_s15),
+      .flt_match_s15    (flt_match_s15),
+      .lane_wr_v_s16    (lane_wr_v_s16),
+      .lane_wr_entry_s16(lane_wr_entry_s16),
       .lane_mem_valid_s8(lane_mem_valid_s8),
       .lane_group_s8    (lane_group_s8),
       .lane_slot_s8     (lane_slot_s8),
@@ -151,13 +155,15 @@ module asl_lane_flt_pair (
       .lane_flt_valid_s3(lane_flt_valid_s3),
       .lane_index_s3    (lane_index_s3),
       .flt_entry_s7     (flt_entry_s7),
+      .flt_match_s7     (flt_match_s7),
       .flt_entry_s8     (flt_entry_s8),
       .flt_dep_s8       (flt_dep_s8),
       .flt_entry_s14    (flt_entry_s14),
+      .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
-      .flt_fwd_s15      (flt_fwd_s15),
-      .lane_wr_en_s15   (lane_wr_en_s15),
-      .lane_wr_entry_s15(lane_wr_entry_s15),
+      .flt_match_s15    (flt_match_s15),
+      .lane_wr_v_s16    (lane_wr_v_s16),
+      .lane_wr_entry_s16(lane_wr_entry_s16),
       .age_now_q        (age_now_q),
       .csr_gap          (csr_gap),
       .age_clr_en       (age_clr_en),

@@ -25,7 +25,6 @@ static const int kTagLsb = 18;
 static const int kInhBit = 35;
 static const int kConBit = 36;
 static const int kValidBit = 37;
-static const int kParBit = 38;
 static const uint64_t kDataMask = (1ull << 38) - 1;
 
 static const int kEvPerr = 0;
@@ -33,19 +32,17 @@ static const int kEvDrop = 1;
 static const int kEvOvr = 2;
 
 // ---------------------------------------------------------------- entry helpers
-inline uint64_t with_parity(uint64_t data) {
-  data &= kDataMask;
-  return data | (static_cast<uint64_t>(__builtin_parityll(data)) << kParBit);
-}
-
+// Entries leave the store without their parity bit, so the model holds the
+// data bits only.
 inline bool is_valid(uint64_t ent) { return (ent >> kValidBit) & 1; }
 
-inline uint64_t swept(uint64_t ent) { return with_parity(ent & ~(1ull << kValidBit)); }
+inline uint64_t swept(uint64_t ent) { return ent & kDataMask & ~(1ull << kValidBit); }
 
 // ---------------------------------------------------------------- bench core
 // One lane into the store, checked against an in-order model: lookups at s3,
-// entries out at s8 and s15 and their look-ahead views at s7 and s14, the
-// stand-in write at s15 broadcast a cycle later.
+// the entry out at s8, the match flags, and the views of s7, s14 and s15
+// that the lane forms with its own write register. The stand-in write is
+// decided at s15 and held in that register for s16.
 class FltBench {
  public:
   FltBench(uint32_t seed, int entries) : rng_(seed) {
@@ -61,8 +58,8 @@ class FltBench {
     dut_->rst_n = 0;
     dut_->lane_flt_valid_s3 = 0;
     dut_->lane_index_s3 = 0;
-    dut_->lane_wr_en_s15 = 0;
-    dut_->lane_wr_entry_s15 = 0;
+    dut_->lane_wr_v_s16 = 0;
+    dut_->lane_wr_entry_s16 = 0;
     dut_->age_now_q = 0;
     dut_->csr_gap = gap();
     dut_->age_clr_en = 0;
@@ -83,6 +80,8 @@ class FltBench {
   int64_t cycle() const { return cycle_; }
   int drops() const { return drops_; }
   int sweeps() const { return sweeps_; }
+  // Views that took the lane write, for s7, s14 and s15.
+  int forwards(int view) const { return forwards_[view]; }
 
   void error(const char* what, uint32_t idx, uint64_t got, uint64_t want) {
     if (errors_ < 20) {
@@ -131,6 +130,13 @@ class FltBench {
     return false;
   }
 
+  // The flag is set when the stage holds the index of the s16 descriptor.
+  void check_match(const char* what, const Desc& d, const Desc& d16, bool got) {
+    if (!d.v) return;
+    bool want = d16.v && d16.idx == d.idx;
+    if (got != want) error(what, d.idx, got, want);
+  }
+
   void check(const char* what, uint32_t idx, uint64_t got, bool must_sweep) {
     if (!known_[idx]) return;
     uint64_t want = model_[idx];
@@ -156,6 +162,12 @@ class FltBench {
     dut_->age_clr_bank = clr ? 0xFF : 0;
     dut_->age_clr_row = clr ? static_cast<uint16_t>(row) : 0;
 
+    // lane write register, loaded at s15 last cycle
+    bool wr_v = bc_v_;
+    uint64_t wr_ent = bc_ent_;
+    dut_->lane_wr_v_s16 = wr_v;
+    dut_->lane_wr_entry_s16 = wr_ent;
+
     // registered events of the previous cycle
     uint8_t ev = dut_->flt_events;
     if ((ev >> kEvDrop) & 1) {
@@ -172,8 +184,6 @@ class FltBench {
     }
 
     // broadcast of the write decided last cycle
-    bool fwd_v = bc_v_;
-    uint32_t fwd_idx = bc_idx_;
     if (bc_v_) {
       model_[bc_idx_] = bc_ent_;
       wtime_[bc_idx_] = bc_time_;
@@ -183,34 +193,48 @@ class FltBench {
     }
     bc_v_ = false;
 
-    // look-ahead views, the entries that s8 and s15 load at this edge
+    // match flags, against the descriptor of s16 whether it writes or not
+    const Desc& d16 = pipe_[(cycle_ - 13) & 31];
     const Desc& d7 = pipe_[(cycle_ - 4) & 31];
-    if (d7.v) check("flt_entry_s7", d7.idx, dut_->flt_entry_s7, d7.must_sweep);
     const Desc& d14 = pipe_[(cycle_ - 11) & 31];
-    if (d14.v) check("flt_entry_s14", d14.idx, dut_->flt_entry_s14, d14.must_sweep);
-
-    // s15 output and the stand-in write decision
     const Desc& d15 = pipe_[(cycle_ - 12) & 31];
-    dut_->lane_wr_en_s15 = 0;
+    check_match("flt_match_s7", d7, d16, dut_->flt_match_s7);
+    check_match("flt_match_s14", d14, d16, dut_->flt_match_s14);
+    check_match("flt_match_s15", d15, d16, dut_->flt_match_s15);
+
+    // lane views, the entries that s8 and s15 load at this edge and the s15
+    // entry, with the lane's own write forwarded
+    bool fwd7 = dut_->flt_match_s7 && wr_v;
+    bool fwd14 = dut_->flt_match_s14 && wr_v;
+    bool fwd15 = dut_->flt_match_s15 && wr_v;
+    uint64_t view7 = fwd7 ? wr_ent : dut_->flt_entry_s7;
+    uint64_t view14 = fwd14 ? wr_ent : dut_->flt_entry_s14;
+    uint64_t view15 = fwd15 ? wr_ent : dut_->flt_entry_s15;
+    forwards_[0] += d7.v && fwd7;
+    forwards_[1] += d14.v && fwd14;
+    forwards_[2] += d15.v && fwd15;
+    if (d7.v) check("lane view s7", d7.idx, view7, d7.must_sweep);
+    if (d14.v) check("lane view s14", d14.idx, view14, d14.must_sweep);
+
+    // s15 view and the stand-in write decision
     if (d15.v) {
-      uint64_t got = dut_->flt_entry_s15;
-      bool fwd_want = fwd_v && fwd_idx == d15.idx;
-      if (dut_->flt_fwd_s15 != fwd_want) error("flt_fwd_s15", d15.idx, dut_->flt_fwd_s15, fwd_want);
-      check("flt_entry_s15", d15.idx, got, d15.must_sweep);
+      check("lane view s15", d15.idx, view15, d15.must_sweep);
       if (write_now(d15)) {
-        uint64_t data = got & kDataMask;
+        uint64_t data = view15 & kDataMask;
         uint64_t path = ((data >> kPathLsb) + 1) & 63;
         data &= ~(63ull << kPathLsb);
         data |= path << kPathLsb;
         data &= ~0xFFFull;
         data |= static_cast<uint64_t>(now_ % kTsMod) << kTsLsb;
         data = write_fields(data, d15);
-        dut_->lane_wr_en_s15 = 1;
-        dut_->lane_wr_entry_s15 = data;
         bc_v_ = true;
         bc_idx_ = d15.idx;
-        bc_ent_ = with_parity(data);
+        bc_ent_ = data & kDataMask;
         bc_time_ = now_;
+      } else {
+        // The lane loads its entry register for every s15 descriptor, so
+        // the store must ignore it without the valid.
+        bc_ent_ = ((static_cast<uint64_t>(rng_()) << 32) | rng_()) & kDataMask;
       }
     }
 
@@ -260,6 +284,7 @@ class FltBench {
   int errors_ = 0;
   int drops_ = 0;
   int sweeps_ = 0;
+  int forwards_[3] = {0, 0, 0};
 };
 
 // ---------------------------------------------------------------- run helpers

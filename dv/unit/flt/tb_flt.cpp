@@ -323,6 +323,10 @@ int main(int argc, char** argv) {
   few.pool.push_back(few.pool[1] ^ 16);
   bench.set_mode(few);
   bench.run(30000);
+  std::printf("lane write forwarded: s7 %d, s14 %d, s15 %d\n", bench.forwards(0), bench.forwards(1),
+              bench.forwards(2));
+  checks.expect(bench.forwards(0) > 0 && bench.forwards(1) > 0 && bench.forwards(2) > 0,
+                "lane write forwarded at s7, s14 and s15");
 
   // one bank under pressure
   Mode pressure = base;

@@ -297,6 +297,10 @@ int main(int argc, char** argv) {
   checks.expect(bench.look_hits() > 0, "lookups landed between sweep read and write");
 
   checks.expect(bench.sweeps() > 0, "stale entries were read swept");
+  std::printf("lane write forwarded: s7 %d, s14 %d, s15 %d\n", bench.forwards(0), bench.forwards(1),
+              bench.forwards(2));
+  checks.expect(bench.forwards(0) > 0 && bench.forwards(1) > 0 && bench.forwards(2) > 0,
+                "lane write forwarded at s7, s14 and s15");
   checks.expect(bench.drops() == 0, "no write-buffer drop");
 
   std::printf("cycles %lld, swept reads %d, check errors %d\n",

@@ -86,7 +86,9 @@ class Bench {
   int errors() const { return errors_; }
   int64_t cycle() const { return cycle_; }
   int count(int ev) const { return counts_[ev]; }
-  int forwards() const { return forwards_; }
+  // Same index as the descriptor 1, 2 and 9 cycles ahead, the spacings at
+  // which the lane forwards its write to s15, s14 and s7.
+  int forwards(int view) const { return forwards_[view]; }
 
   void reset() {
     zero_inputs();
@@ -359,8 +361,11 @@ class Bench {
     if (dut_->dec_kind != d.kind) error("dec_kind", t, dut_->dec_kind, d.kind);
     if (ev != d.events) error("lane_events", t, ev, d.events);
     for (int b = 0; b < 9; ++b) counts_[b] += (d.events >> b) & 1;
-    const Desc& prev = at(t - 1);
-    if (prev.v && prev.index == d.index) ++forwards_;
+    const int spacing[3] = {1, 2, 9};
+    for (int i = 0; i < 3; ++i) {
+      const Desc& prev = at(t - spacing[i]);
+      if (prev.v && prev.index == d.index) ++forwards_[i];
+    }
   }
 
   std::unique_ptr<Vasl_lane_flt_pair> dut_;
@@ -381,7 +386,7 @@ class Bench {
 
   int errors_ = 0;
   int counts_[9] = {};
-  int forwards_ = 0;
+  int forwards_[3] = {};
 };
 
 // ---------------------------------------------------------------- main
@@ -405,12 +410,13 @@ int main(int argc, char** argv) {
   std::printf("cycles %lld, starts %d, hits %d, collisions %d, inherited %d\n",
               static_cast<long long>(bench.cycle()), bench.count(kEvStart), bench.count(kEvHit),
               bench.count(kEvCollision), bench.count(kEvInherited));
-  std::printf("congestion %d, tile overflows %d, back-to-back same index %d\n",
-              bench.count(kEvCong), bench.count(kEvTileOvf), bench.forwards());
+  std::printf("congestion %d, tile overflows %d\n", bench.count(kEvCong), bench.count(kEvTileOvf));
+  std::printf("same index at spacing 1, 2 and 9: %d, %d, %d\n", bench.forwards(0), bench.forwards(1),
+              bench.forwards(2));
 
   bool mix = bench.count(kEvHit) > 100 && bench.count(kEvStart) > 100 &&
              bench.count(kEvCollision) > 20 && bench.count(kEvCong) > 20 &&
-             bench.forwards() > 100;
+             bench.forwards(0) > 100 && bench.forwards(1) > 20 && bench.forwards(2) > 20;
   if (!mix) std::printf("ERROR traffic mix too thin\n");
   if (bench.errors() == 0 && mix) {
     std::printf("TEST PASS lane_flt\n");
