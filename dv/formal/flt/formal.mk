@@ -4,8 +4,9 @@
 
 SBY ?= sby
 FLT_JOBS ?= 8
-# The slowest task (inv_s15) took 36 minutes on a loaded machine with six
-# jobs, so the wall-clock guard is an hour.
+# With four jobs every task finished within three minutes in two runs
+# (slowest 103 s and 150 s). The wall-clock guard stays at an hour for a
+# loaded machine.
 FLT_TIMEOUT ?= 3600
 FLT_PROOF_DIR = $(BUILD)/formal_flt2
 
