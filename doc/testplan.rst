@@ -684,13 +684,16 @@ formal-chg_select   at 4 paths, the k-th select finds the live     unbounded pro
                     non-empty live vector always finds a live
                     path
 formal-flt          at 16 entries (2 rows a bank) and a 16-entry   unbounded proof,
-                    write buffer, the entries read at s8 and s15   k-induction at
-                    equal a reference memory updated in            depth 1 in 25
-                    descriptor order, the dependence flag is set   tasks that must
-                    exactly when an older tracked descriptor of    all pass
-                    the index entered 1 to 8 cycles before, and
-                    an entry cleared by the sweeper is accepted
-                    only while it is stale (DR1)
+                    write buffer, the entry read at s8 and the     k-induction at
+                    lane's views of s7, s14 and s15 (the store     depth 1 in 25
+                    entry, or the lane's write register under the  tasks that must
+                    match flag of the stage) equal a reference     all pass
+                    memory updated in descriptor order, the
+                    dependence flag is set exactly when an older
+                    tracked descriptor of the index entered 1 to
+                    8 cycles before, and an entry cleared by the
+                    sweeper is accepted only while it is stale
+                    (DR1)
 formal-pick         at 1 bank of 2 rows by 16 tags, with the       bounded, 12
                     queue depth as built, a change set by an       cycles from
                     arrival is cleared only by a pick whose        reset
