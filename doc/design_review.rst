@@ -583,6 +583,32 @@ release. Each was worked through cycle by cycle with the case in its row.
      - Severity
      - Fix
      - Covered by
+   * - W1
+     - Two packets of one flow in one lane, one cycle apart, the first of
+       which writes the entry. The write of the first was formed in the
+       lane, crossed into ``asl_flt`` and came back as the forwarded entry
+       view of the second in the same cycle, so one path crossed two unit
+       boundaries. ``make timing-quick`` put about 1 ns of repeaters on it
+       and missed by 311.7 ps.
+     - high
+     - The lane keeps its own last write (valid and entry, registered) and
+       makes the forward select itself. ``asl_flt`` sends a registered
+       same-index flag for s7, s14 and s15 one cycle ahead and takes the
+       write from the lane's registers one cycle later, with its write
+       broadcast and look-ahead views extended by one stage. Every signal
+       between the two units now leaves a flop and meets at most a 2:1
+       select on the other side, so no path crosses between them twice in
+       a cycle. The latency, the one-packet-at-a-time behaviour of section
+       5.2 and every counter are unchanged.
+     - ``top_fwd_spacing`` (two packets of a flow at every spacing of 1 to
+       14 cycles, and runs at spacings 1 and 2), ``top_burst``,
+       ``top_review_cases``, ``lane_flt``, ``flt_unit``, ``flt_sweep`` and
+       ``formal-flt`` (the lane's views and match flags against a reference
+       memory). Each of the three top-level tests failed on a scratch copy
+       in which the lane took the forwarded write one cycle early (the
+       write being decided, or the s14 flag at s15) and on one in which it
+       took it one cycle late (through one more flop), on a tag or
+       timestamp assertion or a decision against the model.
    * - A1
      - AGE_PERIOD written as 1 at 320 MHz, with a from-leaf column
        saturated. One period is then one tick of 1.024 us (327 cycles),
