@@ -163,6 +163,19 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) $(addprefix pnr-,$(PNR_PARENTS))
 	python3 syn/pnr_table.py $(PNR_WORK) $(addprefix asl_,$(PNR_UNITS) $(PNR_PARENTS))
 
+# Cell count of a unit's own logic outside its parts, for a unit with no
+# parent run yet. The parts and the RAM macros stay black boxes, and the
+# count goes to $(BUILD)/outside/asl_<unit>.txt.
+OUTSIDE_PARTS_ctb := asl_ctb_arrival asl_ctb_decode asl_ctb_scrub_bank asl_ctb_tol
+OUTSIDE_PARTS_chg := asl_chg_lane
+
+outside-%:
+	@[ -n "$(OUTSIDE_PARTS_$*)" ] || { echo "outside-$*: no parts listed for asl_$*"; exit 1; }
+	@mkdir -p $(BUILD)/outside
+	ASL_UNIT=asl_$* ASL_OUTSIDE_PARTS="$(OUTSIDE_PARTS_$*)" ASL_OUTSIDE_DIR=$(BUILD)/outside \
+	  FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(BUILD)/outside/asl_$*.log -c syn/outside_count.tcl
+	@cat $(BUILD)/outside/asl_$*.txt
+
 # Port classes and delays of every unit, from the RTL and the values in
 # syn/constraints.sdc. Rerun after a change on a unit boundary and commit
 # syn/port_budget.tcl with it.
