@@ -2,54 +2,54 @@
 # asl_fbtx_macros.tcl : macro placement of the asl_fbtx parent
 # ============================================================================
 # Every signal pin of a pick macro is on its right edge in R0. The four
-# macros abut in a square at the centre of the die, the left column mirrored
-# so that every pin edge faces outward into the ring of standard cells. The
-# die edges stay free for the unit's ports, 4,096 of them the to-leaf read
-# data.
+# macros stand in one column against the left edge of the core in R0, so
+# every pin edge faces the cells, and the cells fill one rectangle beside
+# them. The left edge takes no ports (ASL_PINS_ARGS_asl_fbtx in config.mk).
 #
 # The macro placer put three macros 3 um from the top edge, in front of 986
 # ports, and global routing ended in congestion (GRT-0116) with most of its
-# overflow over the macros, where only M7 is open.
+# overflow over the macros, where only M7 is open. Hold repair after CTS had
+# met hold on that placement.
 #
-# This placement at 40% lowered the weighted congestion estimate of global
-# placement from 1.24 to 1.14, but hold repair after clock tree synthesis
-# stopped at its buffer cap (6,666 buffers) with -268.9 ps left, against
-# -69.7 ps before repair and +10.0 ps after it with the placer's macros. The
-# worst endpoint, fbtx_metric_q[4], is loaded straight from
-# fbtx_metric_q[3], so the miss is clock skew between neighbouring flops.
-# The clock tree itself was not examined, and the run was not routed.
+# A square of the four at the die centre, pins outward, left the cells in a
+# ring around it. Hold repair after CTS stopped at its buffer cap with
+# -268.9 ps left on fbtx_metric_q, a flop-to-flop path with no logic, and
+# with a 12 um channel through the square at -41.8 ps. The edge column keeps
+# the placer's one region of cells and moves the ports off the macro side.
 
 set block       [ord::get_db_block]
 set dbu         [$block getDbUnitsPerMicron]
-set die         [$block getDieArea]
+set core        [$block getCoreArea]
 set site_width  0.054
 set row_height  0.27
 
-# ---------------------------------------------------------------- block corner
-set master   [[lindex [find_macros] 0] getMaster]
-set width    [expr {double([$master getWidth]) / $dbu}]
-set height   [expr {double([$master getHeight]) / $dbu}]
-set centre_x [expr {double([$die xMin] + [$die xMax]) / 2 / $dbu}]
-set centre_y [expr {double([$die yMin] + [$die yMax]) / 2 / $dbu}]
+# ---------------------------------------------------------------- column
+set master [[lindex [find_macros] 0] getMaster]
+set height [expr {double([$master getHeight]) / $dbu}]
+set core_x [expr {double([$core xMin]) / $dbu}]
+set core_y [expr {double([$core yMin]) / $dbu}]
+set core_h [expr {double([$core yMax] - [$core yMin]) / $dbu}]
+set column [expr {4 * $height + 0.3}]
 
-set x0 [expr {floor(($centre_x - $width) / $site_width) * $site_width}]
-set y0 [expr {floor(($centre_y - $height) / $row_height) * $row_height}]
+if { $column > $core_h } {
+  error "asl_fbtx_macros: column of four picks ($column um) is taller than the core ($core_h um)"
+}
+
+set x0 [expr {ceil($core_x / $site_width) * $site_width}]
+set y0 [expr {$core_y + floor(($core_h - $column) / 2 / $row_height) * $row_height}]
 
 # ---------------------------------------------------------------- macros
-# place_macro snaps a location to the macro's pin grid, so the other three
-# start from the snapped box of the first, 0.1 um clear of it.
-proc place_pick {lane x y orientation} {
+# place_macro snaps a location to the macro's pin grid, so each macro starts
+# from the snapped box of the one below, 0.1 um clear of it.
+proc place_pick {lane x y} {
   set name "g_table.g_choice\\\[$lane\\\].u_pick"
-  place_macro -macro_name $name -location [list $x $y] -orientation $orientation
+  place_macro -macro_name $name -location [list $x $y] -orientation R0
   return [[[ord::get_db_block] findInst $name] getBBox]
 }
 
-set first [place_pick 0 $x0 $y0 MY]
-set x1 [expr {double([$first xMax]) / $dbu + 0.1}]
-set y1 [expr {double([$first yMax]) / $dbu + 0.1}]
-set x0 [expr {double([$first xMin]) / $dbu}]
-set y0 [expr {double([$first yMin]) / $dbu}]
-
-place_pick 1 $x0 $y1 MY
-place_pick 2 $x1 $y0 R0
-place_pick 3 $x1 $y1 R0
+set y $y0
+for {set lane 0} {$lane < 4} {incr lane} {
+  set box [place_pick $lane $x0 $y]
+  set x0  [expr {double([$box xMin]) / $dbu}]
+  set y   [expr {double([$box yMax]) / $dbu + 0.1}]
+}

@@ -83,15 +83,9 @@ export ASL_PORT_BUDGET       = $(ASL_ROOT)/syn/port_budget.tcl
 # routability passes, and that run was stopped there for memory. Those
 # passes inflate cells only into free core area, so the parent now starts at
 # 30% to give them room.
-#
-# The asl_fbtx parent keeps its four pick macros in a square at the centre
-# (ASL_MACROS_asl_fbtx below). At 45% the ring of cells around them would be
-# 53% used before hold buffers, against a placement density of 55%, so the
-# parent takes 40%.
 ASL_UTIL_asl_chg             = 25
 ASL_UTIL_asl_ctb             = 25
 ASL_UTIL_asl_ctb_tol         = 30
-ASL_UTIL_asl_fbtx            = 40
 ASL_UTIL_asl_flt             = 40
 ASL_UTIL_asl_chg_lane        = 30
 ASL_UTIL_asl_csr             = 35
@@ -117,6 +111,15 @@ ASL_DENSITY_asl_dre          = 0.40
 ASL_DIE_asl_ctb_scrub_bank   = 0 0 45 45
 ASL_CORE_asl_ctb_scrub_bank  = 1.08 1.08 43.92 43.92
 
+# The asl_fbtx parent stands its four pick macros (42.6 um square) in one
+# column against the left edge (syn/asl_fbtx_macros.tcl), so its core must be
+# taller than 171 um, and its 4,829 port bits go on the other three edges,
+# about 6,080 pin sites at 200 by 186 um. The core is then 31% used by cells
+# and macros after synthesis.
+ASL_DIE_asl_fbtx             = 0 0 200 186
+ASL_CORE_asl_fbtx            = 1.08 1.08 198.92 184.92
+ASL_PINS_ARGS_asl_fbtx       = -exclude left:*
+
 ifneq ($(ASL_DIE_$(ASL_UNIT)),)
 export DIE_AREA              = $(ASL_DIE_$(ASL_UNIT))
 export CORE_AREA             = $(ASL_CORE_$(ASL_UNIT))
@@ -125,6 +128,9 @@ endif
 ifneq ($(ASL_PINS_H_$(ASL_UNIT)),)
 export IO_PLACER_H           = $(ASL_PINS_H_$(ASL_UNIT))
 export IO_PLACER_V           = $(ASL_PINS_V_$(ASL_UNIT))
+endif
+
+ifneq ($(ASL_PINS_ARGS_$(ASL_UNIT)),)
 export PLACE_PINS_ARGS       = $(ASL_PINS_ARGS_$(ASL_UNIT))
 endif
 
