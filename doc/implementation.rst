@@ -233,8 +233,9 @@ leaves the macro clock pins at the end of long unbuffered clock wires.
 ``syn/asl_chg_lane_macros.tcl`` places the eight macros of ``asl_chg_lane``
 in two abutting columns of four on a die half again as tall as it is wide,
 with every pin edge toward the cells between the columns.
-``syn/asl_fbtx_macros.tcl`` puts the four pick macros of the ``asl_fbtx``
-parent in a square at the die centre with their pins outward.
+``syn/asl_fbtx_macros.tcl`` stands the four pick macros of the ``asl_fbtx``
+parent in one column against the left edge of a 200 by 186 um die, which
+takes no ports on that edge.
 
 In ``asl_chg_lane`` the macros hold their inputs 50 ps after the clock, and
 clock tree synthesis builds the macro clock as a tree of its own.
@@ -391,16 +392,24 @@ About 1,200 endpoints led by ``chg_slot_s9`` miss hold by up to 102 ps before
 repair whatever the number of clock buffers, and repair fixes them. Their
 cause has not been found.
 
-``make pnr-fbtx`` (27,254 cells after synthesis, four of them the pick macros
+``make pnr-fbtx`` (27,293 cells after synthesis, four of them the pick macros
 from ``make pnr-abstract-fbtx_pick``) has not been routed. With the macros in
-a square at the die centre (``syn/asl_fbtx_macros.tcl``, 40%), hold repair
-after clock tree synthesis stopped at its buffer cap with -268.9 ps left on a
-flop-to-flop path with no logic (``fbtx_metric_q``), so the clock tree is
-skewed around the macros. The best attempt, the same square with a 12 um
-channel through its centre, stopped at the cap at -41.8 ps. With the macro
-placer's own placement, global routing ended in congestion (GRT-0116) over
-the macros. The next attempt must differ in kind, for example a clock tree
-built around the macros.
+a square at the die centre (40%), hold repair after clock tree synthesis
+stopped at its buffer cap with -268.9 ps left on a flop-to-flop path with no
+logic (``fbtx_metric_q``), so the clock tree was skewed around the macros.
+The same square with a 12 um channel through its centre stopped at the cap at
+-41.8 ps. With the macro placer's own placement, global routing ended in
+congestion (GRT-0116) over the macros.
+
+The current run stands the macros in a column against the left edge, so the
+cells fill one rectangle. Hold repair after clock tree synthesis met hold
+(-99.1 ps on 1,739 endpoints before repair, +10.0 ps after 4,272 buffers) with
+61.4 ps of WC setup slack on estimated parasitics. Global routing then ended
+in congestion (GRT-0116, total overflow 29,643, all of it over the macros),
+because 67 of the 152 signal pins of the pick abstract are on its left edge,
+1.1 um from the die edge, and 14 are on its top and bottom edges, 0.1 um from
+the next macro. A pick run with its pins held to the right edge has not been
+tried.
 
 ``make pnr-ctb_tol`` now starts at 30% and has not been run since its stop in
 global placement at 45%. A run of its part ``asl_ctb_tol_arrival`` was stopped

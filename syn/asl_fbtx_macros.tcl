@@ -1,22 +1,28 @@
 # ============================================================================
 # asl_fbtx_macros.tcl : macro placement of the asl_fbtx parent
 # ============================================================================
-# Every signal pin of a pick macro is on its right edge in R0. The four
-# macros stand in one column against the left edge of the core in R0, so
-# every pin edge faces the cells, and the cells fill one rectangle beside
-# them. The left edge takes no ports (ASL_PINS_ARGS_asl_fbtx in config.mk).
+# The four pick macros stand in one column against the left edge of the
+# core in R0, and the cells fill one rectangle beside them. The left edge
+# takes no ports (ASL_PINS_ARGS_asl_fbtx in config.mk).
 #
 # The macro placer put three macros 3 um from the top edge, in front of 986
 # ports, and global routing ended in congestion (GRT-0116) with most of its
 # overflow over the macros, where only M7 is open. Hold repair after CTS had
 # met hold on that placement.
 #
-# A square of the four at the die centre, pins outward, left the cells in a
-# ring around it. Hold repair after CTS stopped at its buffer cap with
-# -268.9 ps left on fbtx_metric_q, a flop-to-flop path with no logic, and
-# with a 12 um channel through the square at -41.8 ps. The edge column keeps
-# the placer's one region of cells and moves the ports off the macro side.
-
+# A square of the four at the die centre left the cells in a ring around
+# it. Hold repair after CTS stopped at its buffer cap with -268.9 ps left on
+# fbtx_metric_q, a flop-to-flop path with no logic, and with a 12 um channel
+# through the square at -41.8 ps.
+#
+# With this column, hold repair after CTS met hold (-99.1 ps on 1,739
+# endpoints before it, +10.0 ps after 4,272 buffers), with 61.4 ps of setup
+# slack. Global routing then ended in congestion (GRT-0116, 29,643 overflow,
+# all of it over the macros), because the pick abstract has 67 of its 152
+# signal pins on its left edge, 1.1 um from the die edge, and 14 on its top
+# and bottom edges, 0.1 um from the next macro. Only 71 are on the right
+# edge. The column needs the pick's pins held to its right edge in the part
+# run, which has not been tried.
 set block       [ord::get_db_block]
 set dbu         [$block getDbUnitsPerMicron]
 set core        [$block getCoreArea]

@@ -114,8 +114,9 @@ ASL_CORE_asl_ctb_scrub_bank  = 1.08 1.08 43.92 43.92
 # The asl_fbtx parent stands its four pick macros (42.6 um square) in one
 # column against the left edge (syn/asl_fbtx_macros.tcl), so its core must be
 # taller than 171 um, and its 4,829 port bits go on the other three edges,
-# about 6,080 pin sites at 200 by 186 um. The core is then 31% used by cells
-# and macros after synthesis.
+# 6,058 pin sites at 200 by 186 um. The core is then 31% used by cells and
+# macros after synthesis. The column keeps the cells in one region, where the
+# centre square's ring skewed the clock tree, and CTS repair then met hold.
 ASL_DIE_asl_fbtx             = 0 0 200 186
 ASL_CORE_asl_fbtx            = 1.08 1.08 198.92 184.92
 ASL_PINS_ARGS_asl_fbtx       = -exclude left:*

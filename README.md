@@ -119,7 +119,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_flt` misses hold at BC by 1.154 ps on one endpoint (`make pnr-flt`), because hold is not repaired after detailed routing and `make pnr-eco-flt` needs about the memory of the full route.
 - `asl_chg_lane` is not routed (`make pnr-chg_lane`), because detailed routing ran out of memory (best run stopped at 19.7 GB after a global route without overflow).
 - About 1,200 endpoints of `asl_chg_lane` led by `chg_slot_s9` miss hold by up to 102 ps before repair, and repair fixes them, but their cause has not been found.
-- The `asl_fbtx` parent is not routed (`make pnr-fbtx`), because hold repair after clock tree synthesis stops at its buffer cap on clock skew around the pick macros (best -41.8 ps).
+- The `asl_fbtx` parent is not routed (`make pnr-fbtx`), because global routing ends in congestion over the pick macros (GRT-0116), which stand in a column against the die edge with 67 of their 152 signal pins on the edge side. Hold repair after clock tree synthesis meets hold on that placement.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has not been run since it stopped in global placement at 45%, and its part `asl_ctb_tol_arrival` has no abstract from this release, because its last run was stopped to free memory for `asl_flt`.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run, so the port delays of their parts are not checked against a parent.
 - The `asl_csr` layout and the parts were measured without the unit port budgets, because `asl_csr` ran under the earlier 800 ps port delays and parts take no budget until their parent has a run.
