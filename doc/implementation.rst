@@ -30,56 +30,38 @@ Make target            Run
 1.1 Results
 -----------
 
-The figures below were measured on the netlist of ``make synth`` of this
-release's RTL before its last three changes (section 1.2). Placed timing was
-measured with ``make timing-quick``. ``make timing`` has not been run.
+The figures below were measured on the netlist of ``make synth`` of the
+release RTL. Placed timing was measured with ``make timing-quick``.
+``make timing`` has not been run.
 
 The synthesis and placed-timing figures are given in the table below.
 
 =====================================  ======================================  =======================
 Figure                                 Value                                   Make target
 =====================================  ======================================  =======================
-Cells after synthesis                  564,801                                 ``make synth``
-Cell area                              345,484 um2                             ``make synth``
-Unplaced WNS, slow corner              -238 ps, on unbuffered fan-out that     ``make synth``
-                                       ``repair_design`` buffers
-Buffers added by ``repair_design``     73,747                                  ``make timing-quick``
-Placed WNS, slow corner                -311.7 ps                               ``make timing-quick``
-Placed TNS, slow corner                -994.4 ps                               ``make timing-quick``
-Failing endpoints                      4                                       ``make timing-quick``
+Cells after synthesis                  563,787                                 ``make synth``
+Cell area                              344,798 um2                             ``make synth``
+Unplaced WNS, slow corner              -961.6 ps, on an unbuffered fan-out of  ``make synth``
+                                       847 loads that ``repair_design``
+                                       buffers
+Buffers added by ``repair_design``     71,805                                  ``make timing-quick``
+Placed WNS, slow corner                147.3 ps                                ``make timing-quick``
+Placed TNS, slow corner                0 ps                                    ``make timing-quick``
+Failing endpoints                      0                                       ``make timing-quick``
 =====================================  ======================================  =======================
 
-The four failing endpoints form one loop, from ``flt_fwd_s15`` of the flowlet
-unit of lane 2 through the look-ahead entry view into the class logic of
-lane 2 and back into ``flt_ahead8_sel``, ``flt_ahead15_sel``,
-``flt_fwd_s15`` and ``flt_wr_v_s16``. About 1 ns of that path is
-single-fan-out repeaters between the two units, because the coarse placement
-put the flowlet unit of lane 2 far from its lane. The previous run (573,128
-cells), whose flowlet unit differs only by the shared find-first module and
-the drain tree that carries the bank (proved equal with a Yosys equivalence
-check), had no lane or flowlet endpoint within 150 ps of failing. A floorplan
-that keeps each lane beside its flowlet unit, or a pipeline stage between
-them, has not been tried.
+The unplaced estimate is led by the epoch of ``asl_age``, which reaches every
+from-leaf queue entry through one inverter before buffering. The worst placed
+endpoints are in the to-leaf merge queues, reached from ``asl_fbtx``, and no
+other pair of units has an endpoint within 150 ps of failing.
 
-1.2 RTL changes after the measured netlist
-------------------------------------------
-
-Five changes have not been through synthesis, so they are absent from the
-figures of sections 1.1 and 4 and from the block netlist of section 3.2. The
-first three are the "last three changes" that those figures name:
-
-- The window compare of ``asl_age`` is rewritten (proved equal with a Yosys
-  equivalence check).
-- The one-hot copies of the pick port have no reset, like the leaf registers
-  they copy.
-- The read pointer of the pick port is taken through the first word's copy
-  instead of a copy of its own.
-
-The other two move logic between modules without changing it. The one-hot
-AND-OR selects of ``asl_ctb`` and ``asl_fbtx`` share one module (``asl_fbtx``
-proved equal as a whole and the ``asl_ctb`` tile row select in a wrapper, by
-Yosys equivalence checks), and the scrub engine of each bank is a module of
-its own (proved equal).
+Two faults were closed in the RTL before this run, each a path that placement
+stretched across the die. The write of a lane's flowlet entry crossed from
+the lane into ``asl_flt`` and back in one cycle (311.7 ps short on the netlist
+before the change), and PADDR reached about 2,000 read-select gates and every
+write enable of ``asl_csr`` in the cycle it arrived (786.9 ps short, 686
+endpoints). Rows W1 and R1 of section 7 of the design review give the
+changes.
 
 2 Layout
 ========

@@ -740,7 +740,7 @@ int main(int argc, char** argv) {
   std::vector<uint8_t> group1(256), group2(256);
   for (int s = 0; s < 256; s++) {
     group1[s] = static_cast<uint8_t>(1 + (s * 7) % 8);
-    group2[s] = static_cast<uint8_t>(9 + (s * 5) % 8);
+    group2[s] = static_cast<uint8_t>(41 + (s * 5) % 8);
   }
   writer.write_shadow(1, 0, group1);
   writer.commit(1);
@@ -777,12 +777,12 @@ int main(int argc, char** argv) {
   writer.run(60);
   writer.write(reg::kIrqStatus, 1u << asl::kIrqCommitDone);
 
-  // uplink 3 of group 1 goes down, and uplink 12 of group 2 is taken down
+  // uplink 3 of group 1 goes down, and uplink 44 of group 2 is taken down
   // by ADMIN_DOWN, then both come back
   writer.run(100);
   writer.uplink_up = ~(1ull << 3);
   writer.run(250);
-  writer.write(reg::kAdminLo, 1u << 12);
+  writer.write(reg::kAdminHi, 1u << (44 - 32));
 
   // with the congestion choice off, new flows whose slot member is down remap
   writer.write(reg::kCtrl, 0);
@@ -792,7 +792,7 @@ int main(int argc, char** argv) {
   for (int lane = 0; lane < kLanes; lane++) fill_pool(writer, scene, lane);
   writer.run(150);
   writer.uplink_up = ~0ull;
-  writer.write(reg::kAdminLo, 0);
+  writer.write(reg::kAdminHi, 0);
   writer.run(200);
 
   // Bursts of starts on one bank, which both tiles then read in every cycle
