@@ -253,7 +253,7 @@ margin with a higher buffer cap (``ASL_HOLD_REPAIR_*``) and legalizes the
 placement.
 
 Hold is not repaired after detailed routing, so the margin must cover the
-change from estimated to extracted parasitics (about 5 ps in ``asl_lane`` and
+change from estimated to extracted parasitics (about 6 ps in ``asl_lane`` and
 12 ps in ``asl_sel``). The SDC's 50 ps uncertainty also applies to hold, so
 every back-to-back flop pair is about 10 ps short of hold at BC before repair.
 
@@ -262,7 +262,7 @@ The two repairs are given in the table below.
 ============  =================  ==================  ============  ==================  ===================
 Unit          First margin, ps   Second margin, ps   Hold buffers  Routed BC hold, ps  Make target
 ============  =================  ==================  ============  ==================  ===================
-``asl_lane``  1                  10                  1,741         4.7                 ``make pnr-lane``
+``asl_lane``  1                  10                  1,806         3.7                 ``make pnr-lane``
 ``asl_sel``   5                  20                  3,536         5.9                 ``make pnr-sel``
 ============  =================  ==================  ============  ==================  ===================
 
@@ -297,7 +297,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_hash``              13,024  0       2,062.7   13,549  0         0    0:18      4.6      ``make pnr-hash``
 ``asl_fbrx``              849     0       103.6     968     0         0    0:02      1.2      ``make pnr-fbrx``
 ``asl_age``               1,631   0       201.1     1,675   0         0    0:03      1.3      ``make pnr-age``
-``asl_lane``              7,858   0       1,057.5   8,417   0         0    0:13      2.5      ``make pnr-lane``
+``asl_lane``              8,285   0       1,115.3   8,842   0         0    0:12      2.7      ``make pnr-lane``
 ``asl_sel``               13,482  0       1,450.0   14,294  0         0    0:29      4.1      ``make pnr-sel``
 ``asl_csr``               16,473  0       2,015.3   16,876  0         0    2:01      5.2      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
@@ -321,7 +321,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_hash``              248.5     0.0     44.9     328.3     0.0     3.9      4.00   met                              ``make pnr-hash``
 ``asl_fbrx``              253.5     0.0     33.1     334.3     0.0     12.4     0.10   met                              ``make pnr-fbrx``
 ``asl_age``               63.2      0.0     41.3     303.7     0.0     4.3      0.26   met                              ``make pnr-age``
-``asl_lane``              67.6      0.0     32.2     284.2     0.0     4.7      1.22   met                              ``make pnr-lane``
+``asl_lane``              152.4     0.0     31.1     284.6     0.0     3.7      1.29   met                              ``make pnr-lane``
 ``asl_sel``               179.1     0.0     62.0     333.0     0.0     5.9      1.64   met                              ``make pnr-sel``
 ``asl_csr``               1094.8    0.0     36.5     1706.2    0.0     3.9      1.65   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``

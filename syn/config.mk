@@ -139,7 +139,7 @@ endif
 # margin in ps, then the buffer cap in percent of the cells), followed by
 # detailed placement. At one repair to 1 ps (lane) and 5 ps (sel), the routed
 # runs missed hold at BC by 2.6 ps and 3.3 ps. With the second repair at
-# 10 ps, the lane's routed BC hold slack is 4.7 ps (1,741 hold buffers), but
+# 10 ps, the lane's routed BC hold slack is 3.7 ps (1,806 hold buffers), but
 # the selector still missed by 1.6 ps on sel_lane_s11 of the first tile,
 # which loses about 12 ps from estimated to extracted parasitics, so the
 # selector takes 20 ps. Its routed BC hold slack is then 5.9 ps (3,536 hold
