@@ -247,6 +247,7 @@ Unit          First margin, ps   Second margin, ps   Hold buffers  Routed BC hol
 ============  =================  ==================  ============  ==================  ===================
 ``asl_lane``  1                  10                  1,806         3.7                 ``make pnr-lane``
 ``asl_sel``   5                  20                  3,536         5.9                 ``make pnr-sel``
+``asl_flt``   5                  20                  2,275         -46.3               ``make pnr-flt``
 ============  =================  ==================  ============  ==================  ===================
 
 ``make pnr-eco-UNIT`` repairs hold on the routed database with extracted
@@ -284,8 +285,8 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_sel``               13,482  0       1,450.0   14,294  0         0    0:29      4.1      ``make pnr-sel``
 ``asl_csr``               16,473  0       2,015.3   16,876  0         0    2:01      5.2      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
-``asl_flt``               25,910  8       30,501.0  26,200  0         0    1:15      17.7     ``make pnr-flt``
-``asl_fbtx_pick``         6,669   0       719.5     6,744   0         0    0:23      2.3      ``make pnr-fbtx_pick``
+``asl_flt``               25,742  8       30,435.8  26,037  0         0    0:43      17.9     ``make pnr-flt``
+``asl_fbtx_pick``         6,669   0       719.5     6,744   0         0    0:12      2.3      ``make pnr-fbtx_pick``
 ``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
 ``asl_ctb_decode``        4,799   0       512.6     5,315   0         0    0:04      1.3      ``make pnr-ctb_decode``
@@ -308,7 +309,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_sel``               179.1     0.0     62.0     333.0     0.0     5.9      1.64   met                              ``make pnr-sel``
 ``asl_csr``               1094.8    0.0     36.5     1706.2    0.0     3.9      1.65   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
-``asl_flt``               41.7      0.0     23.6     224.0     0.0     -1.2     10.29  not met: hold -1.154 ps at BC    ``make pnr-flt``
+``asl_flt``               182.7     0.0     -35.9    284.5     0.0     -46.3    10.41  not met: hold -46.3 ps at BC     ``make pnr-flt``
 ``asl_fbtx_pick``         513.9     0.0     99.7     1653.9    0.0     21.1     0.40   met                              ``make pnr-fbtx_pick``
 ``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
@@ -352,14 +353,18 @@ The layout of the block is not complete. The runs below miss their target or
 have not finished.
 
 ``asl_flt`` (``make pnr-flt``, eight macros, 40%) is routed with no DRC
-violation and meets setup at both corners, but misses hold at BC by 1.154 ps
-on one endpoint. That path runs from the block input
-``lane_wr_entry_s15[14]`` through an input buffer into
-``flt_wr_data_s16[14]``. Hold is repaired after clock tree synthesis (1,551
-buffers) and after global routing, not after detailed routing.
-``make pnr-eco-flt`` adds two hold buffers for this endpoint, but its
-incremental detailed routing was stopped at 14.4 GB beside other runs and ran
-out of a 6 GB limit at one thread, so no repaired layout has been written.
+violation and meets setup at both corners, but misses hold by 46.3 ps at BC
+and 35.9 ps at WC. The failing endpoints are the address and write data
+inputs of the RAM macros, driven from the sweeper and the write buffer
+through two or three gates. After routing, the macro clock pins are about
+53 ps later than the register clock pins at BC, while the second hold repair
+after clock tree synthesis (section 2.5) left them 20 ps of slack on
+estimated parasitics. On the RTL before the lane and flowlet change, one
+repair at 10 ps missed by 1.154 ps on one port input. ``make pnr-eco-flt``,
+which repairs hold on the routed layout with extracted parasitics, has not
+been run on this layout, because its incremental routing needs about the
+18 GB of the full route, and an earlier run of it ran out of memory beside
+other runs.
 
 ``asl_chg_lane`` (``make pnr-chg_lane``) has not been routed. With the macro
 file and clock buffer chain of section 2.4, eight clock buffers were placed
@@ -400,7 +405,24 @@ no abstract from this release.
 
 ``asl_ctb`` and ``asl_chg`` have no parent run, so their logic outside the
 parts has no layout, and the port delays that their parts take from
-``config.mk`` have not been checked against a parent.
+``config.mk`` have not been checked against a parent. ``make outside-ctb``
+and ``make outside-chg`` synthesize that logic with the parts and RAM macros
+as black boxes and count it, as given in the table below.
+
+===========  ===================================  ============  ======  ==========  ===============  =====================
+Unit         Parts                                Std cells     Flops   Ports       Part instances   Make target
+                                                                        (bits)
+===========  ===================================  ============  ======  ==========  ===============  =====================
+``asl_ctb``  ``asl_ctb_arrival``,                 10,952        281     33 (4,998)  19               ``make outside-ctb``
+             ``asl_ctb_decode``,
+             ``asl_ctb_scrub_bank``,
+             ``asl_ctb_tol``
+``asl_chg``  ``asl_chg_lane``                     27,872        2,213   29 (1,425)  4                ``make outside-chg``
+===========  ===================================  ============  ======  ==========  ===============  =====================
+
+The logic of ``asl_chg`` outside its parts is above the 20,000 cells at which
+a unit is laid out in parts, so a parent run would first need a further
+split.
 
 3 Gate-level simulation
 =======================
