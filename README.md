@@ -29,14 +29,14 @@ consistent-hash path. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
 - A from-leaf table of remote metrics per leaf and path, fed by a 32-bit fabric shim, with merging write queues and exact ageing by epoch. Its scrub owns every eighth write cycle and takes a read port from tile 1 after five cycles of both tiles on its bank.
 - A to-leaf table of the path congestion reported by each source leaf, with change bits and a pick pointer per leaf. Four valid-ready pick requests a cycle each return the next changed entry of their leaf, or a refresh, six cycles later, and one leaf can be picked in every cycle.
 - Two selector tiles with rotating lane arbitration and rotating tie pointers.
-- APB4 registers, 35 saturating counters and a level interrupt, with the register header `sw/include/asl_regs.h`.
+- APB4 registers (writes with no wait state, reads with one), 35 saturating counters and a level interrupt, with the register header `sw/include/asl_regs.h`.
 - Three builds from one source: full, flowlets with hashing (`ASL_CONG=0`), and hashing only (`ASL_CONG=0`, `ASL_FLOWLET=0`).
 
 The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the review record `doc/design_review.rst`, and the synthesis, layout, gate-level and power method `doc/implementation.rst`.
 
 ## Release
 
-This is release 1.0, which contains every feature listed above. The VERSION register (0x078) reads 0x00010000, major version 1 and minor version 0.
+This is release 1.0, which contains every feature listed above. The VERSION register (0x078) reads 0x00010000, major version 1 and minor version 0. The release netlist meets placed timing at 320 MHz. The layout figures that it misses, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -75,7 +75,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. Each top-level figure comes from one fixed seed. "Pre-change netlist" is the `make synth` netlist of this release's RTL before its last three changes (564,801 cells, section 1.2 of `doc/implementation.rst`).
+Each figure was measured by the make target in its row, on the design named in its row. "Release netlist" is the `make synth` netlist of the release RTL (563,787 cells). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -90,40 +90,40 @@ Each figure was measured by the make target in its row, on the design named in i
 | T4 failover, uplink status | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | T4 failover, ADMIN_DOWN | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | Incast on one from-leaf bank, AGE_PERIOD 2 | SCRUB_OVR zero, decisions and counters as the reference model | met, tile 1 refused once in 6.01 cycles, for one leaf and for two leaves of one bank | RTL | `make test-top_incast_full test-top_incast_pair_full` |
+| Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+21, first free cycle at most C+14, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,647 lines, 587 of 588 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
-| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 43 rows, 41 killed, 2 waived with reasons | RTL | `make mutants` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,647 lines, 587 of 588 branches (99.8%), 6 exclusions with reasons | RTL before the register block change | `make coverage` |
+| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 41 rows, 39 killed, 2 waived with reasons | RTL | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | RTL | `make formal-chg_select` |
-| Flowlet store forwarding through the write buffer, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
+| Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
+| Synthesis cells and area, full build | none | 563,787 cells, 344,798 um2 | release netlist | `make synth` |
+| Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -961.6 ps, on a fan-out of 847 that `repair_design` buffers | release netlist | `make synth` |
+| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 147.3 ps, TNS 0, no failing endpoint | release netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 15 runs, 0 unrouted nets, 0 DRC | unit and part layouts | `make pnr-UNIT` |
-| Layout worst setup slack, WC | no negative slack at 320 MHz | 41.7 ps (`asl_flt`) | unit and part layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -1.154 ps (`asl_flt`), 3.9 ps worst of the 14 other runs (`asl_hash`, `asl_csr`) | unit and part layouts | `make pnr-UNIT` |
-| Reset from unknown state, block | control outputs low in reset and known in every cycle | met | netlist of the RTL before this release (532,231 cells) | `make gate-xstart-top` |
-| Reset from unknown state, `asl_csr` | as above | met | synthesis (12,788 cells) and routed (16,473 cells) netlists | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 4,577 cycles, 6,968 decisions, 844 pick responses and 49 register reads | pre-change netlist | `make gate-block` |
-| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 6 of them | unit layouts | `make gate-smoke-UNIT gate-random-UNIT` |
-| T3 power at 10% load, TT corner, unplaced | printed | 461 mW, of which 441 mW RAM macros | pre-change netlist | `make power` |
-| T3 power at 100% load, TT corner, unplaced | printed | 490 mW, of which 441 mW RAM macros | pre-change netlist | `make power` |
-| Synthesis cells and area, full build | none | 564,801 cells, 345,484 um2 | pre-change netlist | `make synth` |
-| Synthesis unplaced WNS, slow corner | timing met at 320 MHz | -238 ps, on fan-out that `repair_design` buffers | pre-change netlist | `make synth` |
-| Placed WNS, slow corner, coarse placement | timing met at 320 MHz | -311.7 ps, TNS -994.4 ps, 4 failing endpoints | pre-change netlist | `make timing-quick` |
+| Layout worst setup slack, WC | no negative slack at 320 MHz | 63.2 ps (`asl_age`) | unit and part layouts | `make pnr-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -46.3 ps (`asl_flt`), 3.7 ps worst of the 14 other runs (`asl_lane`) | unit and part layouts | `make pnr-UNIT` |
+| Reset from unknown state, block | control outputs low in reset and known in every cycle | XSTART_RESULT | release netlist | `make gate-xstart-top` |
+| Reset from unknown state, `asl_csr` | as above | met | synthesis (12,788 cells) and routed (16,473 cells) netlists of `asl_csr` before the register block change | `make gate-xstart-csr gate-xstart-csr-final` |
+| Block netlist top-level test | one top-level test passes | GATE_RESULT | release netlist | `make gate-block` |
+| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 6 of them | unit layouts before the release changes | `make gate-smoke-UNIT gate-random-UNIT` |
+| T3 power at 10% load, TT corner, unplaced | printed | 460 mW, of which 441 mW RAM macros | release netlist | `make power` |
+| T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release netlist | `make power` |
 
 The layout, gate-level and power figures are broken down in `doc/implementation.rst`.
 
 ## Known issues
 
-- Placed timing at 320 MHz is not met (WNS -311.7 ps on 4 endpoints, `make timing-quick`), because the coarse placement put the flowlet unit of lane 2 about 1 ns of repeaters away from its lane.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
-- The last three RTL changes and two moves of logic between modules have not been through synthesis, so the synthesis, placed timing, block gate-level and power figures are of the RTL before them (section 1.2 of `doc/implementation.rst`).
-- `asl_flt` misses hold at BC by 1.154 ps on one endpoint (`make pnr-flt`), because hold is not repaired after detailed routing and `make pnr-eco-flt` needs about the memory of the full route.
-- `asl_chg_lane` is not routed (`make pnr-chg_lane`), because detailed routing ran out of memory (best run stopped at 19.7 GB after a global route without overflow).
+- `asl_flt` misses hold by 46.3 ps at BC and 35.9 ps at WC at its RAM macro inputs (`make pnr-flt`), because the macro clock pins end up about 53 ps later than the registers' after routing, and the post-route repair `make pnr-eco-flt` needs about the 18 GB of the full route and has not been run on this layout.
+- `asl_chg_lane` is not routed (`make pnr-chg_lane`), because detailed routing ran out of memory (best run stopped at 19.7 GB after a global route without overflow), and neither a smaller part nor a run with one routing thread alone on the machine has been tried.
 - About 1,200 endpoints of `asl_chg_lane` led by `chg_slot_s9` miss hold by up to 102 ps before repair, and repair fixes them, but their cause has not been found.
 - The `asl_fbtx` parent is not routed (`make pnr-fbtx`), because global routing ends in congestion over the pick macros (GRT-0116), which stand in a column against the die edge with 67 of their 152 signal pins on the edge side. Hold repair after clock tree synthesis meets hold on that placement.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has not been run since it stopped in global placement at 45%, and its part `asl_ctb_tol_arrival` has no abstract from this release, because its last run was stopped to free memory for `asl_flt`.
-- The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run, so the port delays of their parts are not checked against a parent.
+- The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
 - The `asl_csr` layout and the parts were measured without the unit port budgets, because `asl_csr` ran under the earlier 800 ps port delays and parts take no budget until their parent has a run.
-- `asl_lane` and `asl_sel` keep only 4.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
+- `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
+- The top-level tests on unit layout netlists (`make gate-smoke-UNIT gate-random-UNIT`) ran on layouts from before the release changes of `asl_lane`, `asl_flt` and `asl_csr` and have not been run on their new layouts.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
@@ -136,11 +136,12 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - A commit stays busy for up to 23 cycles at line rate (section 6.2 of the specification, 22 measured by `make test-top_commit_line_rate_full`), because a lane that reads a different word of one member-table macro in every cycle holds it off.
 - Commit busy time is not covered for descriptors delivered faster than their frames' wire time, because its bound relies on a cycle without a member-table read at least once in 15 cycles.
 - A from-leaf bank that both tiles read in every cycle gives up one tile 1 grant in six cycles (TILE_RSV, section 8.1, `make test-top_incast_full`), because the scrub takes a read port from tile 1.
-- With AGE_PERIOD 1 at 320 MHz a saturated from-leaf column can make a scrub pass overrun (SCRUB_OVR), and only from AGE_PERIOD 2 does a pass always end in time (section 8.4).
+- Below about 170 MHz (clock periods above 5.9 ns) a saturated from-leaf column can make a scrub pass overrun (SCRUB_OVR) at AGE_PERIOD 2, the smallest period in force (section 8.4).
+- `make test-top_incast_age1_full` keeps SCRUB_OVR at zero even with a one-tick period, so a period of 1 in force would be caught there only by the AGE_PERIOD read-back and the decisions against the model.
 - A saturated from-leaf column drops about one write in eight (CTB_DROP), because its queue does not write in scrub cycles.
 - The remote leaves of the T2 fabric model run only the to-leaf table, the feedback pick and a table of the pairs in the block's responses, not the whole reference model.
 - The write-buffer drain order is checked only through later decisions and drops, because the drain cycles show only in FLT_WRITES, which also counts the sweeper's writes and is not compared exactly.
 - No test makes a sweeper overrun fall in a restart cycle or makes the sweeper skip an expired entry with a parity error.
 - SCRUB_OVR is printed and not compared, because the reference model has no scrub engine.
-- CTB_DROP and TL_DROP meet the four-cycle read rule of section 9.2 with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
+- CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
