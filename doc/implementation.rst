@@ -450,10 +450,11 @@ The results are given in the table below.
 ==============================================  ====================================  ======  ===================================
 Netlist                                         Run                                   Result  Make target
 ==============================================  ====================================  ======  ===================================
-Block, RTL before this release, 532,231 cells   2,275 cycles, 64 decisions,           pass    ``make gate-xstart-top``
-                                                12 minutes and 5.9 GB in Icarus
-``asl_csr`` synthesis, 12,788 cells             reset check                           pass    ``make gate-xstart-csr``
-``asl_csr`` routed, 16,473 cells                reset check                           pass    ``make gate-xstart-csr-final``
+Block, release netlist, 563,787 cells           2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
+``asl_csr`` synthesis, 12,788 cells, RTL       reset check                           pass    ``make gate-xstart-csr``
+before the register block change
+``asl_csr`` routed, 16,473 cells, RTL before    reset check                           pass    ``make gate-xstart-csr-final``
+the register block change
 ==============================================  ====================================  ======  ===================================
 
 3.2 Block test
@@ -626,22 +627,21 @@ capacitance only.
 4.2 Results
 -----------
 
-The figures below were measured on the netlist of ``make synth`` of this
-release's RTL before its last three changes (564,801 cells), with the
-activity of that RTL.
+The figures below were measured on the netlist of ``make synth`` of the
+release RTL (563,787 cells), with the activity of that RTL.
 
 The T3 power is given in the table below (OpenSTA, TT corner, unplaced).
 
 =====================================================================  ============================  ============================  =================================
 Figure                                                                 10% load                      100% load                     Make target
 =====================================================================  ============================  ============================  =================================
-Total mW (internal / switching / leakage)                              461 (423 / 2.39 / 35.1)       490 (442 / 12.4 / 35.1)       ``make power``
-Sequential / combinational / clock mW                                  14.4 / 5.20 / 0.0196          18.8 / 29.7 / 0.0339          ``make power``
+Total mW (internal / switching / leakage)                              460 (423 / 2.35 / 35.1)       488 (441 / 11.7 / 35.1)       ``make power``
+Sequential / combinational / clock mW                                  14.3 / 5.09 / 0.0196          18.6 / 28.2 / 0.0339          ``make power``
 272 RAM macros mW (internal / switching / leakage)                     441 (406 / 0 / 35.1)          441 (406 / 0 / 35.1)          ``make power``
-Register bits with activity from the RTL                               40,924 of 43,257 (94.6%)      same                          ``make power``
-Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins)          107,574 of 2,132,824 (5.0%),  same                          ``make power``
+Register bits with activity from the RTL                               40,766 of 43,099 (94.6%)      same                          ``make power``
+Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins)          107,416 of 2,125,992 (5.1%),  same                          ``make power``
                                                                        the rest propagated
-T3 row reads / flowlet writes per packet / selector use                0.0500 / 0.9936 / 1.00%       0.0500 / 0.2386 / 10.00%      ``make test-top_t3_load10_full``,
+T3 row reads / flowlet writes per packet / selector use                0.0500 / 0.9932 / 1.00%       0.0500 / 0.2387 / 10.00%      ``make test-top_t3_load10_full``,
                                                                                                                                    ``make test-top_t3_full``
 =====================================================================  ============================  ============================  =================================
 
