@@ -299,7 +299,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_age``               1,631   0       201.1     1,675   0         0    0:03      1.3      ``make pnr-age``
 ``asl_lane``              8,285   0       1,115.3   8,842   0         0    0:12      2.7      ``make pnr-lane``
 ``asl_sel``               13,482  0       1,450.0   14,294  0         0    0:29      4.1      ``make pnr-sel``
-``asl_csr``               16,473  0       2,015.3   16,876  0         0    2:01      5.2      ``make pnr-csr``
+``asl_csr``               18,222  0       2,212.4   18,623  0         0    0:31      5.4      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               25,910  8       30,501.0  26,200  0         0    1:15      17.7     ``make pnr-flt``
 ``asl_fbtx_pick``         6,669   0       719.5     6,744   0         0    0:23      2.3      ``make pnr-fbtx_pick``
@@ -323,7 +323,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_age``               63.2      0.0     41.3     303.7     0.0     4.3      0.26   met                              ``make pnr-age``
 ``asl_lane``              152.4     0.0     31.1     284.6     0.0     3.7      1.29   met                              ``make pnr-lane``
 ``asl_sel``               179.1     0.0     62.0     333.0     0.0     5.9      1.64   met                              ``make pnr-sel``
-``asl_csr``               1094.8    0.0     36.5     1706.2    0.0     3.9      1.65   met                              ``make pnr-csr``
+``asl_csr``               131.4     0.0     30.4     284.0     0.0     3.0      2.57   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               41.7      0.0     23.6     224.0     0.0     -1.2     10.29  not met: hold -1.154 ps at BC    ``make pnr-flt``
 ``asl_fbtx_pick``         513.9     0.0     99.7     1653.9    0.0     21.1     0.40   met                              ``make pnr-fbtx_pick``
@@ -338,9 +338,8 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 The rows differ in the port delays they were measured under:
 
 - ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_sel``,
-  ``asl_dre`` and ``asl_flt`` were measured under the unit port budgets of
-  section 2.3.
-- ``asl_csr`` was measured with the earlier 800 ps delay on every unit port.
+  ``asl_csr``, ``asl_dre`` and ``asl_flt`` were measured under the unit port
+  budgets of section 2.3.
 - the parts take the block's 800 ps port delays, referred to a register
   clock pin, because ``syn/port_budget.tcl`` holds no part ports until the
   parent has a run. ``asl_ctb_decode`` has no register and is timed against
@@ -356,11 +355,9 @@ repeated as it was measured. The ``asl_ctb_arrival`` and
 ``asl_ctb_tol_arrival`` rows are the arrival bank parts with those queues
 inside.
 
-The run time of ``asl_csr`` counts its last detailed routing only, because a
-first one was stopped after about 90 minutes and the step was run again from
-global routing. The run time of ``asl_sel`` counts synthesis to placement of
-its first run and the steps from clock tree synthesis of its last. ``asl_flt``
-and ``asl_dre`` were run at six and four cores.
+The run time of ``asl_sel`` counts synthesis to placement of its first run
+and the steps from clock tree synthesis of its last. ``asl_flt`` and
+``asl_dre`` were run at six and four cores.
 
 2.7 Open layout work
 --------------------
