@@ -102,7 +102,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 147.3 ps, TNS 0, no failing endpoint | release netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 15 runs, 0 unrouted nets, 0 DRC | unit and part layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 63.2 ps (`asl_age`) | unit and part layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -46.3 ps (`asl_flt`), 3.7 ps worst of the 14 other runs (`asl_lane`) | unit and part layouts | `make pnr-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -46.3 ps (`asl_flt`), 3.0 ps worst of the 14 other runs (`asl_csr`) | unit and part layouts | `make pnr-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | XSTART_RESULT | release netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (12,788 cells) and routed (16,473 cells) netlists of `asl_csr` before the register block change | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | GATE_RESULT | release netlist | `make gate-block` |
@@ -121,7 +121,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The `asl_fbtx` parent is not routed (`make pnr-fbtx`), because global routing ends in congestion over the pick macros (GRT-0116), which stand in a column against the die edge with 67 of their 152 signal pins on the edge side. Hold repair after clock tree synthesis meets hold on that placement.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has not been run since it stopped in global placement at 45%, and its part `asl_ctb_tol_arrival` has no abstract from this release, because its last run was stopped to free memory for `asl_flt`.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
-- The `asl_csr` layout and the parts were measured without the unit port budgets, because `asl_csr` ran under the earlier 800 ps port delays and parts take no budget until their parent has a run.
+- The parts were measured without the unit port budgets, because a part takes no budget until its parent has a run.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
 - The top-level tests on unit layout netlists (`make gate-smoke-UNIT gate-random-UNIT`) ran on layouts from before the release changes of `asl_lane`, `asl_flt` and `asl_csr` and have not been run on their new layouts.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
