@@ -481,32 +481,33 @@ Output                                                            Checked
 ``dec_valid``, ``rsp_valid``, ``pick_ready``                      every cycle from cycle 0
 ``dec_uplink``, ``dec_kind``                                      every cycle with a decision
 ``rsp_shim``                                                      every response, under the model's mask
-PREADY                                                            high in the access cycle of every transfer without wait
-                                                                  state, low in the first access cycle of a WIN_DATA
-                                                                  transfer
-PRDATA, PSLVERR                                                   on every read under the model's mask, PSLVERR on every
-                                                                  transfer
+PREADY                                                            high in the access cycle of every write and in the
+                                                                  second access cycle of every read, low in the first
+                                                                  access cycle of a read and of a WIN_DATA transfer
+PRDATA, PSLVERR                                                   in the completing cycle of every read under the model's
+                                                                  mask, PSLVERR on every transfer
 ``irq``                                                           every cycle from cycle 0 except the 5 cycles after a
                                                                   change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after
-                                                                  a COMMIT write (4,397 of 4,567 cycles)
+                                                                  a COMMIT write (4,452 of 4,612 cycles)
 ================================================================  ============================================================
 
 A WIN_DATA write waits for the shadow table, and the specification gives no
 upper bound, so the stimulus holds its access phase for up to 8 cycles and
-fails when no PREADY comes in those 8 cycles. The model does not predict
-FLT_WRITES, SWEEP_OVR and SCRUB_OVR, so those reads check PSLVERR only, and
-the other 49 reads are compared bit for bit under the model's mask.
+fails when no PREADY comes in those 8 cycles. A read whose value the model
+does not predict (FLT_WRITES among them) checks PSLVERR only, and 50 of the
+52 reads are compared bit for bit under the model's mask.
 
 The stimulus is generated at build time from a fixed seed, and ``make
 gate-block-stim`` prints its figures. Traffic runs on all four lanes over
-groups 1 and 2 and the uncommitted group 3 from cycle 1,990, so that the last
-descriptors of the init are untracked. The test takes uplink 3 down through
-``uplink_up`` and uplink 12 through ADMIN_DOWN, and turns CTRL.CONG_EN off for
+groups 1 (uplinks 1 to 8 and 20 to 21) and 2 (uplinks 41 to 48) and the
+uncommitted group 3 from cycle 1,990, so that the last descriptors of the
+init are untracked. The test takes uplink 3 down through ``uplink_up`` and
+uplink 44 through ADMIN_DOWN (ADMIN_HI), and turns CTRL.CONG_EN off for
 250 cycles so that new flows on a down slot member remap. It then sends four
 bursts of 60 cycles in which every lane carries a new flow to a leaf of one
 from-leaf bank (bank 5, bank 2, then both again with 15% of the leaves in
 other banks), so that both tiles read that bank until the reservation refuses
-tile 1. Of the 33 reserved cycles, 31 refuse a request and 2 grant tile 1 on
+tile 1. Of the 29 reserved cycles, 28 refuse a request and 1 grants tile 1 on
 another bank. At the end the test reads STATUS, IRQ_STATUS, COMMIT_STAT,
 GROUP_VALID0 and every counter from 0x100 to TILE_RSV (0x188).
 
@@ -520,18 +521,18 @@ The content of the stimulus is given in the table below.
 ==========================  ==============================================================
 Item                        Count
 ==========================  ==============================================================
-Cycles                      4,577 (8 in reset, 2 after release, 4,567 from cycle 0)
-Decisions                   6,968 (keep 4,332, congestion 1,062, hash 1,059, remap 15,
-                            no path 500)
-Flowlets                    1,859 starts, 130 collisions, 797 inherited installs
-Tile requests               1,945, of which 548 get no tile and 31 of those are refused
+Cycles                      4,622 (8 in reset, 2 after release, 4,612 from cycle 0)
+Decisions                   7,024 (keep 4,456, congestion 1,148, hash 1,057, remap 18,
+                            no path 345)
+Flowlets                    1,946 starts, 116 collisions, 798 inherited installs
+Tile requests               1,908, of which 548 get no tile and 28 of those are refused
                             by the tile reservation
 Commits                     3 (two during the init, one under traffic)
-Transmit events             8,987
-Fabric arrivals             3,419 (100 with a bad version)
-Pick responses              844 (704 changed, 140 refresh), 139 lane cycles held by
+Transmit events             9,049
+Fabric arrivals             3,366 (109 with a bad version)
+Pick responses              834 (685 changed, 149 refresh), 151 lane cycles held by
                             ``pick_ready``
-APB transfers               214
+APB transfers               214 (52 reads, 162 writes)
 ==========================  ==============================================================
 
 The test passed on the ``make synth`` netlist of this release's RTL before
