@@ -448,10 +448,8 @@ The results are given in the table below.
 Netlist                                         Run                                   Result  Make target
 ==============================================  ====================================  ======  ===================================
 Block, release netlist, 563,787 cells           2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
-``asl_csr`` synthesis, 12,788 cells, RTL       reset check                           pass    ``make gate-xstart-csr``
-before the register block change
-``asl_csr`` routed, 16,473 cells, RTL before    reset check                           pass    ``make gate-xstart-csr-final``
-the register block change
+``asl_csr`` synthesis, 13,747 cells            reset check, 83 cycles                pass    ``make gate-xstart-csr``
+``asl_csr`` routed, 18,222 cells                reset check, 83 cycles                pass    ``make gate-xstart-csr-final``
 ==============================================  ====================================  ======  ===================================
 
 3.2 Block test
@@ -535,13 +533,15 @@ Pick responses              834 (685 changed, 149 refresh), 151 lane cycles held
 APB transfers               214 (52 reads, 162 writes)
 ==========================  ==============================================================
 
-The test passed on the ``make synth`` netlist of this release's RTL before
-its last three changes (564,801 cells) with 0 mismatches. The Icarus build
-took 80 s at 6.4 GB and the run 14.8 minutes at 2.3 GB (``make gate-block``).
-On the netlist of the RTL before the tile reservation (532,231 cells), a copy
-with a tie-low cell on one decision bit (a deliberate test fault) failed at
-cycle 2,006. The random and directed tests of ``make test`` have not been run
-on the block netlist, because its Verilator build takes hours here.
+The test passed on the ``make synth`` netlist of the release RTL (563,787
+cells) with 0 mismatches. The Icarus build took 61 s at 6.3 GB and the run
+19.6 minutes at 2.3 GB (``make gate-block``). A copy of that netlist with a
+tie-low cell on bit 5 of the uplink of lane 0 (a deliberate test fault)
+failed at cycle 2,007. Under an earlier stimulus, whose groups used only
+uplinks 1 to 21, the same copy passed, so group 2 was moved to uplinks 41 to
+48 and its ADMIN_DOWN step to ADMIN_HI. The random and directed tests of
+``make test`` have not been run on the block netlist, because its Verilator
+build takes hours here.
 
 3.3 Unit netlists in the top-level test
 ---------------------------------------

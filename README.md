@@ -103,9 +103,9 @@ Each figure was measured by the make target in its row, on the design named in i
 | Layout runs routed | every net routed, no DRC violation | 15 runs, 0 unrouted nets, 0 DRC | unit and part layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 63.2 ps (`asl_age`) | unit and part layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC | no negative slack | -46.3 ps (`asl_flt`), 3.0 ps worst of the 14 other runs (`asl_csr`) | unit and part layouts | `make pnr-UNIT` |
-| Reset from unknown state, block | control outputs low in reset and known in every cycle | XSTART_RESULT | release netlist | `make gate-xstart-top` |
-| Reset from unknown state, `asl_csr` | as above | met | synthesis (12,788 cells) and routed (16,473 cells) netlists of `asl_csr` before the register block change | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | GATE_RESULT | release netlist | `make gate-block` |
+| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release netlist | `make gate-xstart-top` |
+| Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads; a copy with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release netlist | `make gate-block` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 6 of them | unit layouts before the release changes | `make gate-smoke-UNIT gate-random-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 460 mW, of which 441 mW RAM macros | release netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release netlist | `make power` |
