@@ -572,7 +572,9 @@ Verilator's default -Os the largest class files of the block had not compiled
 after 20 minutes.
 
 The results are given in the table below (smoke seed 11 with 12,000
-decisions, random seed 23).
+decisions, random seed 23). The ``asl_lane``, ``asl_csr`` and ``asl_flt``
+rows were run on the layouts of the release RTL, the others on the layouts
+of section 2.6.
 
 ========================  =========  ==================  ======================  ================================================================
 Unit                      Instances  Layout cells        Result                  Make target
@@ -580,13 +582,13 @@ Unit                      Instances  Layout cells        Result                 
 ``asl_hash``              1          13,363              smoke pass              ``make gate-smoke-hash``
 ``asl_fbrx``              1          884                 smoke pass              ``make gate-smoke-fbrx``
 ``asl_age``               1          1,613               smoke pass              ``make gate-smoke-age``
-``asl_lane``              4          7,862               smoke and random pass   ``make gate-smoke-lane gate-random-lane``
+``asl_lane``              4          8,289               smoke and random pass   ``make gate-smoke-lane gate-random-lane``
 ``asl_fbtx_pick``         4          6,220               smoke pass              ``make gate-smoke-fbtx_pick``
 ``asl_ctb_queue``         64         1,066               smoke pass              ``make gate-smoke-ctb_queue``
 ``asl_sel``               1          13,482              smoke and random pass   ``make gate-smoke-sel gate-random-sel``
-``asl_csr``               1          16,473              smoke and random pass   ``make gate-smoke-csr gate-random-csr``
+``asl_csr``               1          18,228              smoke and random pass   ``make gate-smoke-csr gate-random-csr``
 ``asl_dre``               1          22,113              smoke and random pass   ``make gate-smoke-dre gate-random-dre``
-``asl_flt``               4          25,924 (8 macros)   smoke and random pass   ``make gate-smoke-flt gate-random-flt``
+``asl_flt``               4          25,756 (8 macros)   smoke and random pass   ``make gate-smoke-flt gate-random-flt``
 ``asl_ctb_scrub_bank``    8          4,874               smoke and random pass   ``make gate-smoke-ctb_scrub_bank gate-random-ctb_scrub_bank``
 ========================  =========  ==================  ======================  ================================================================
 

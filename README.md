@@ -106,7 +106,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads; a copy with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release netlist | `make gate-block` |
-| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 6 of them | unit layouts before the release changes | `make gate-smoke-UNIT gate-random-UNIT` |
+| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 6 of them | unit layouts, those of `asl_lane`, `asl_flt` and `asl_csr` from the release RTL | `make gate-smoke-UNIT gate-random-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 460 mW, of which 441 mW RAM macros | release netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release netlist | `make power` |
 
@@ -123,7 +123,6 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
 - The parts were measured without the unit port budgets, because a part takes no budget until its parent has a run.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
-- The top-level tests on unit layout netlists (`make gate-smoke-UNIT gate-random-UNIT`) ran on layouts from before the release changes of `asl_lane`, `asl_flt` and `asl_csr` and have not been run on their new layouts.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
