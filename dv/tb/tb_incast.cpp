@@ -429,18 +429,19 @@ bool test_commit_line_rate(Env& env) {
     int64_t last_busy  = -1;
     for (;;) {
       bool busy     = env.apb_read(reg::kCommitStat) & ASL_COMMIT_STAT_BUSY_MASK;
-      int64_t setup = env.cycle() - 2;
-      if (free_cycle < 0) free_cycle = first_free(commit, group, setup + 1);
-      bool expect = free_cycle < 0 || setup <= free_cycle + 8;
+      // the read took its data two cycles before it returned (section 9.1)
+      int64_t taken = env.cycle() - 2;
+      if (free_cycle < 0) free_cycle = first_free(commit, group, taken + 1);
+      bool expect = free_cycle < 0 || taken <= free_cycle + 8;
       if (busy != expect)
         env.fail(std::string(name) + ": COMMIT_STAT.busy " + std::to_string(busy) + " in cycle C+" +
-                 std::to_string(setup - commit) + ", free cycle " +
+                 std::to_string(taken - commit) + ", free cycle " +
                  (free_cycle < 0 ? std::string("not yet reached") : "C+" + std::to_string(free_cycle - commit)) +
                  " (round " + std::to_string(round) + ", group " + std::to_string(group) + ")");
-      if (busy) last_busy = setup;
+      if (busy) last_busy = taken;
       if (!busy) break;
-      if (setup > commit + hang)
-        watchdog_expired(env, "COMMIT_STAT.busy still set " + std::to_string(setup - commit) +
+      if (taken > commit + hang)
+        watchdog_expired(env, "COMMIT_STAT.busy still set " + std::to_string(taken - commit) +
                                   " cycles after the commit of group " + std::to_string(group));
     }
     if (free_cycle != env.model().commit_free_cycle())

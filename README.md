@@ -81,7 +81,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | --- | --- | --- | --- | --- |
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | RTL | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | RTL | `make test` |
-| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.112 | RTL, full build | `make test-top_t2_full` |
+| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.081 | RTL, full build | `make test-top_t2_full` |
 | T2 max/mean, hashing only | none, for comparison | 2.551 | RTL, hash-only build | `make test-top_t2_hash_only` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
 | T3 flowlet writes per packet | at most 0.25 | 0.239 | RTL | `make test-top_t3_full` |
@@ -91,7 +91,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | T4 failover, ADMIN_DOWN | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | Incast on one from-leaf bank, AGE_PERIOD 2 | SCRUB_OVR zero, decisions and counters as the reference model | met, tile 1 refused once in 6.01 cycles, for one leaf and for two leaves of one bank | RTL | `make test-top_incast_full test-top_incast_pair_full` |
 | Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
-| Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+21, first free cycle at most C+14, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
+| Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 1,667 lines, 592 of 593 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 41 rows, 39 killed, 2 waived with reasons | RTL | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | RTL | `make formal-chg_select` |
@@ -132,7 +132,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - At 10% load T3 writes 0.99 flowlet entries a packet (`make test-top_t3_load10_full`, model 0.993), because the packets of a flow are then 40 cycles (125 ns) apart, more than the 64 ns quantum.
 - The 40% uplink of the T2 fabric must be given a SPEED code at or below its capacity (200G), because with 400G the saturated link reads as lightly loaded and draws traffic (max/mean 17.2, `make test-top_t2_speed400_full`).
 - The T3 selector figure sits at the 10% limit by construction, because at exactly 95% continuation four lanes start 0.2 flowlets a cycle, which fill two tiles 10% of the time.
-- A commit stays busy for up to 23 cycles at line rate (section 6.2 of the specification, 22 measured by `make test-top_commit_line_rate_full`), because a lane that reads a different word of one member-table macro in every cycle holds it off.
+- A commit stays busy for up to 23 cycles at line rate (section 6.2 of the specification, 23 measured by `make test-top_commit_line_rate_full`), because a lane that reads a different word of one member-table macro in every cycle holds it off.
 - Commit busy time is not covered for descriptors delivered faster than their frames' wire time, because its bound relies on a cycle without a member-table read at least once in 15 cycles.
 - A from-leaf bank that both tiles read in every cycle gives up one tile 1 grant in six cycles (TILE_RSV, section 8.1, `make test-top_incast_full`), because the scrub takes a read port from tile 1.
 - Below about 170 MHz (clock periods above 5.9 ns) a saturated from-leaf column can make a scrub pass overrun (SCRUB_OVR) at AGE_PERIOD 2, the smallest period in force (section 8.4).
@@ -142,5 +142,6 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The write-buffer drain order is checked only through later decisions and drops, because the drain cycles show only in FLT_WRITES, which also counts the sweeper's writes and is not compared exactly.
 - No test makes a sweeper overrun fall in a restart cycle or makes the sweeper skip an expired entry with a parity error.
 - SCRUB_OVR is printed and not compared, because the reference model has no scrub engine.
+- The counter and interrupt checks of the `irq`, `flt_parity`, `ctb_parity`, `tol_parity`, `wbuf_drop` and `sweep` top-level tests still time a register read by its setup cycle, so they hold the read rule of section 9.2 one cycle looser than the specification now states and could fail falsely on a status bit that changes in the cycle after the setup cycle; `make test-top_bound_drops_full` holds the rule exactly.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
