@@ -319,6 +319,10 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
+The ``asl_lane``, ``asl_csr``, ``asl_flt`` and ``asl_fbtx_pick`` rows were
+run on the release RTL. The other rows come from earlier runs, and whether
+their RTL has changed since has not been checked run by run.
+
 The rows differ in the port delays they were measured under:
 
 - ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_sel``,
