@@ -247,7 +247,11 @@ Unit          First margin, ps   Second margin, ps   Hold buffers  Routed BC hol
 ============  =================  ==================  ============  ==================  ===================
 ``asl_lane``  1                  10                  1,806         3.7                 ``make pnr-lane``
 ``asl_sel``   5                  20                  3,536         5.9                 ``make pnr-sel``
-``asl_flt``   5                  20                  2,275         -46.3               ``make pnr-flt``
+``asl_flt``   5                  20                  2,275         -46.3, then -11.9   ``make pnr-flt``,
+                                                                   after the repair    ``make pnr-eco-flt``
+                                                                   on the routed
+                                                                   layout (section
+                                                                   2.7)
 ============  =================  ==================  ============  ==================  ===================
 
 ``make pnr-eco-UNIT`` repairs hold on the routed database with extracted
@@ -285,7 +289,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_sel``               13,482  0       1,450.0   14,294  0         0    0:29      4.1      ``make pnr-sel``
 ``asl_csr``               18,222  0       2,212.4   18,623  0         0    0:31      5.4      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
-``asl_flt``               25,742  8       30,435.8  26,037  0         0    0:43      17.9     ``make pnr-flt``
+``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         6,669   0       719.5     6,744   0         0    0:12      2.3      ``make pnr-fbtx_pick``
 ``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
@@ -309,7 +313,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_sel``               179.1     0.0     62.0     333.0     0.0     5.9      1.64   met                              ``make pnr-sel``
 ``asl_csr``               131.4     0.0     30.4     284.0     0.0     3.0      2.57   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
-``asl_flt``               182.7     0.0     -35.9    284.5     0.0     -46.3    10.41  not met: hold -46.3 ps at BC     ``make pnr-flt``
+``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         513.9     0.0     99.7     1653.9    0.0     21.1     0.40   met                              ``make pnr-fbtx_pick``
 ``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
@@ -354,18 +358,20 @@ The layout of the block is not complete. The runs below miss their target or
 have not finished.
 
 ``asl_flt`` (``make pnr-flt``, eight macros, 40%) is routed with no DRC
-violation and meets setup at both corners, but misses hold by 46.3 ps at BC
-and 35.9 ps at WC. The failing endpoints are the address and write data
-inputs of the RAM macros, driven from the sweeper and the write buffer
-through two or three gates. After routing, the macro clock pins are about
-53 ps later than the register clock pins at BC, while the second hold repair
-after clock tree synthesis (section 2.5) left them 20 ps of slack on
-estimated parasitics. On the RTL before the lane and flowlet change, one
-repair at 10 ps missed by 1.154 ps on one port input. ``make pnr-eco-flt``,
-which repairs hold on the routed layout with extracted parasitics, has not
-been run on this layout, because its incremental routing needs about the
-18 GB of the full route, and an earlier run of it ran out of memory beside
-other runs.
+violation and meets setup at both corners, but misses hold at BC. After
+``make pnr-flt`` it missed by 46.3 ps at BC and 35.9 ps at WC. The failing
+endpoints were the address and write data inputs of the RAM macros, driven
+from the sweeper and the write buffer through two or three gates. After
+routing, the macro clock pins are about 53 ps later than the register clock
+pins at BC, while the second hold repair after clock tree synthesis (section
+2.5) had left them 20 ps of slack on estimated parasitics. ``make
+pnr-eco-flt`` then repaired hold on the routed layout with extracted
+parasitics at a 3 ps margin (354 endpoints, 661 buffers, +3.1 ps before the
+incremental route) and routed again with 0 violations, which left WC hold at
+25.8 ps and BC hold at -11.9 ps. The table of section 2.6 gives the figures
+after that repair, with a run time and peak memory that cover both targets'
+last steps. On the RTL before the lane and flowlet change, one repair at
+10 ps missed by 1.154 ps on one port input.
 
 ``asl_chg_lane`` (``make pnr-chg_lane``) has not been routed. With the macro
 file and clock buffer chain of section 2.4, eight clock buffers were placed
@@ -452,7 +458,7 @@ The results are given in the table below.
 Netlist                                         Run                                   Result  Make target
 ==============================================  ====================================  ======  ===================================
 Block, release netlist, 563,787 cells           2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
-``asl_csr`` synthesis, 13,747 cells            reset check, 83 cycles                pass    ``make gate-xstart-csr``
+``asl_csr`` synthesis, 13,747 cells             reset check, 83 cycles                pass    ``make gate-xstart-csr``
 ``asl_csr`` routed, 18,222 cells                reset check, 83 cycles                pass    ``make gate-xstart-csr-final``
 ==============================================  ====================================  ======  ===================================
 

@@ -155,7 +155,8 @@ endif
 # The flowlet unit missed routed BC hold by 1.2 ps after one repair at 10 ps,
 # so it takes the selector's settings. Its routed BC hold still missed by
 # 46.3 ps, at the RAM macro inputs, whose clock pins end up about 53 ps
-# later than the registers' after routing.
+# later than the registers' after routing, and by 11.9 ps after the
+# post-route repair of make pnr-eco-flt.
 ASL_HOLD_MARGIN_asl_lane     = 1
 ASL_HOLD_MARGIN_asl_sel      = 5
 ASL_HOLD_MARGIN_asl_flt      = 5

@@ -102,7 +102,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 147.3 ps, TNS 0, no failing endpoint | release netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 15 runs, 0 unrouted nets, 0 DRC | unit and part layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 63.2 ps (`asl_age`) | unit and part layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -46.3 ps (`asl_flt`), 3.0 ps worst of the 14 other runs (`asl_csr`) | unit and part layouts | `make pnr-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`, after a post-route repair), 3.0 ps worst of the 14 other runs (`asl_csr`) | unit and part layouts | `make pnr-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads; a copy with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release netlist | `make gate-block` |
@@ -115,7 +115,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 ## Known issues
 
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
-- `asl_flt` misses hold by 46.3 ps at BC and 35.9 ps at WC at its RAM macro inputs (`make pnr-flt`), because the macro clock pins end up about 53 ps later than the registers' after routing, and the post-route repair `make pnr-eco-flt` needs about the 18 GB of the full route and has not been run on this layout.
+- `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route.
 - `asl_chg_lane` is not routed (`make pnr-chg_lane`), because detailed routing ran out of memory (best run stopped at 19.7 GB after a global route without overflow), and neither a smaller part nor a run with one routing thread alone on the machine has been tried.
 - About 1,200 endpoints of `asl_chg_lane` led by `chg_slot_s9` miss hold by up to 102 ps before repair, and repair fixes them, but their cause has not been found.
 - The `asl_fbtx` parent is not routed (`make pnr-fbtx`), because global routing ends in congestion over the pick macros (GRT-0116), which stand in a column against the die edge with 67 of their 152 signal pins on the edge side. Hold repair after clock tree synthesis meets hold on that placement.
