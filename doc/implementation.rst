@@ -583,8 +583,8 @@ after 20 minutes.
 
 The results are given in the table below (smoke seed 11 with 12,000
 decisions, random seed 23). The ``asl_lane``, ``asl_csr`` and ``asl_flt``
-rows were run on the layouts of the release RTL, the others on the layouts
-of section 2.6.
+rows were run on the layouts of the release RTL (``asl_flt`` before its
+post-route hold repair), the others on the layouts of section 2.6.
 
 ========================  =========  ==================  ======================  ================================================================
 Unit                      Instances  Layout cells        Result                  Make target
