@@ -573,6 +573,7 @@ struct Tb {
     m.reset(table);
     cycle = 0;
     open = false;
+    read_pending = false;
     ack_pending = false;
     flush_due = commit_due = -1;
   }
