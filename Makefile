@@ -149,7 +149,7 @@ timing-quick:
 # parent are set in config.mk (ASL_PARTS_*), and PNR_PARENTS lists the same
 # parents with their parts for make pnr, which runs them last. Parents are
 # set up for asl_fbtx and asl_ctb_tol, and asl_ctb and asl_chg have none yet.
-PNR_UNITS   := hash fbrx age lane sel csr dre \
+PNR_UNITS   := hash fbrx age lane sel csr dre chg_bank \
                fbtx_pick ctb_arrival ctb_tol_arrival ctb_decode ctb_scrub_bank chg_lane flt
 PNR_PARENTS := fbtx ctb_tol
 PNR_PARTS_fbtx    := fbtx_pick
@@ -181,6 +181,27 @@ outside-%:
 # syn/port_budget.tcl with it.
 port-budget:
 	python3 syn/port_budget.py --work $(BUILD)/port_budget
+
+# The lane's replicas in two banks, proved equal to the lane with its eight
+# replicas inline (the RTL of EQUIV_CHG_LANE_GOLD). A copy with the bank
+# select inverted must fail the same check.
+EQUIV_CHG_LANE_GOLD ?= d856c1a
+EQUIV_WORK          := $(BUILD)/equiv/chg_lane
+
+equiv-chg_lane:
+	@mkdir -p $(EQUIV_WORK)/gold $(EQUIV_WORK)/flip
+	git show $(EQUIV_CHG_LANE_GOLD):rtl/units/asl_chg_lane.v > $(EQUIV_WORK)/gold/asl_chg_lane.v
+	cp rtl/units/asl_chg_bank.v $(EQUIV_WORK)/flip/
+	sed 's/chg_bank_word_s9\[chg_macro_s9\[MACRO_W-1\]\*/chg_bank_word_s9[!chg_macro_s9[MACRO_W-1]*/' \
+	  rtl/units/asl_chg_lane.v > $(EQUIV_WORK)/flip/asl_chg_lane.v
+	! cmp -s rtl/units/asl_chg_lane.v $(EQUIV_WORK)/flip/asl_chg_lane.v
+	ASL_EQUIV_GOLD=$(EQUIV_WORK)/gold/asl_chg_lane.v ASL_EQUIV_GATE=rtl/units \
+	  $(YOSYS) -q -l $(EQUIV_WORK)/banked.log -c syn/asl_chg_lane_equiv.tcl
+	@echo "equiv-chg_lane: banked lane equal to $(EQUIV_CHG_LANE_GOLD)"
+	! ASL_EQUIV_GOLD=$(EQUIV_WORK)/gold/asl_chg_lane.v ASL_EQUIV_GATE=$(EQUIV_WORK)/flip \
+	  $(YOSYS) -q -l $(EQUIV_WORK)/flip.log -c syn/asl_chg_lane_equiv.tcl
+	grep -q "unproven" $(EQUIV_WORK)/flip.log
+	@echo "equiv-chg_lane: inverted bank select fails as it must"
 
 # config.mk stops a parent run whose part abstracts are missing.
 pnr-%:

@@ -121,6 +121,16 @@ ASL_DIE_asl_fbtx             = 0 0 200 186
 ASL_CORE_asl_fbtx            = 1.08 1.08 198.92 184.92
 ASL_PINS_ARGS_asl_fbtx       = -exclude left:*
 
+# A member bank of asl_chg_lane holds four of its eight macros and their
+# read select, with no register. Its 1,118 port bits go on the top and
+# bottom edges over the 77 um channel between the macro pairs, where each
+# edge has about 770 pin sites, and none over a macro.
+ASL_DIE_asl_chg_bank         = 0 0 150 181
+ASL_CORE_asl_chg_bank        = 1.08 1.08 148.92 179.92
+ASL_PINS_ARGS_asl_chg_bank   = -exclude left:* -exclude right:* \
+                               -exclude top:0-37 -exclude top:113-150 \
+                               -exclude bottom:0-37 -exclude bottom:113-150
+
 ifneq ($(ASL_DIE_$(ASL_UNIT)),)
 export DIE_AREA              = $(ASL_DIE_$(ASL_UNIT))
 export CORE_AREA             = $(ASL_CORE_$(ASL_UNIT))
@@ -164,6 +174,15 @@ ASL_HOLD_REPAIR_asl_lane     = 10 50
 ASL_HOLD_REPAIR_asl_sel      = 20 50
 ASL_HOLD_REPAIR_asl_flt      = 20 50
 
+# Every input of a member bank goes to a macro pin that holds 50 ps after the
+# clock, and the port's minimum delay is taken from a macro clock pin, so
+# each of its 1,100 input bits needs hold buffers. The flow's repair after
+# CTS stopped the run at its buffer cap of 20% of the cells (RSZ-0060,
+# 1,058 buffers, -2.7 ps left). The bank therefore
+# skips that repair and takes the second one alone, at the largest cap
+# (100% of its cells).
+ASL_HOLD_REPAIR_asl_chg_bank = 10 100
+
 ifneq ($(ASL_HOLD_MARGIN_$(ASL_UNIT)),)
 override export HOLD_SLACK_MARGIN = $(ASL_HOLD_MARGIN_$(ASL_UNIT))
 endif
@@ -180,6 +199,7 @@ endif
 # toward the core and leaves no narrow channel (see the file).
 ASL_MACROS_asl_chg_lane      = syn/asl_chg_lane_macros.tcl
 ASL_MACROS_asl_fbtx          = syn/asl_fbtx_macros.tcl
+ASL_MACROS_asl_chg_bank      = syn/asl_chg_bank_macros.tcl
 
 ifneq ($(ASL_MACROS_$(ASL_UNIT)),)
 export MACRO_PLACEMENT_TCL   = $(ASL_ROOT)/$(ASL_MACROS_$(ASL_UNIT))
@@ -214,6 +234,10 @@ ifeq ($(ASL_UNIT),asl_chg_lane)
 export CORE_ASPECT_RATIO     = 1.5
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL          = $(ASL_ROOT)/syn/asl_chg_lane_cts.tcl
+endif
+
+ifeq ($(ASL_UNIT),asl_chg_bank)
+export SKIP_CTS_REPAIR_TIMING = 1
 endif
 
 # Unit runs keep timing-driven placement and the per-stage reports. Hold is

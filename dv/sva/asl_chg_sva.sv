@@ -129,7 +129,7 @@ module asl_chg_lane_sva (
     input wire          chg_reuse_s8,
     input wire          chg_reuse_s9,
     input wire [   7:0] chg_rd_en_s8,
-    input wire [2047:0] chg_rdata_s9,
+    input wire [ 511:0] chg_bank_word_s9,
     input wire [ 255:0] chg_word_s9,
     input wire [   7:0] chg_wr_pend,
     input wire [   7:0] chg_wr_done,
@@ -158,8 +158,8 @@ module asl_chg_lane_sva (
 
   // ---------------------------------------------------------------- word reuse
   // The checker records the address of the lane's last replica read, the word
-  // at that macro's output a cycle later, and any replica write to that
-  // address since the read.
+  // its bank returns a cycle later, and any replica write to that address
+  // since the read.
   reg          last_valid_q;
   reg          last_written_q;
   reg          last_data_q;
@@ -190,7 +190,7 @@ module asl_chg_lane_sva (
       last_group_q <= lane_group_s8;
       last_macro_q <= chg_macro_s8;
     end
-    if (last_data_q) last_word_q <= chg_rdata_s9[256*last_macro_q+:256];
+    if (last_data_q) last_word_q <= chg_bank_word_s9[256*last_macro_q[2]+:256];
   end
 
   a_reuse_address :
@@ -342,7 +342,7 @@ bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .chg_reuse_s8     (chg_reuse_s8),
     .chg_reuse_s9     (chg_reuse_s9),
     .chg_rd_en_s8     (chg_rd_en_s8),
-    .chg_rdata_s9     (chg_rdata_s9),
+    .chg_bank_word_s9 (chg_bank_word_s9),
     .chg_word_s9      (chg_word_s9),
     .chg_wr_pend      (chg_wr_pend),
     .chg_wr_done      (chg_wr_done),

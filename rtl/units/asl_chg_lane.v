@@ -78,25 +78,34 @@ module asl_chg_lane (
   wire chg_fetch_s8 = chg_read_s8 & ~chg_reuse_s8;
 
   wire [ASL_MEM_MACROS-1:0] chg_rd_en_s8;
-  wire [ASL_MEM_WORD_W*ASL_MEM_MACROS-1:0] chg_rdata_s9;
+  wire [ASL_MEM_WORD_W*ASL_MEM_BANKS-1:0] chg_bank_word_s9;
 
   genvar m;
   generate
-    for (m = 0; m < ASL_MEM_MACROS; m = m + 1) begin : g_macro
+    for (m = 0; m < ASL_MEM_MACROS; m = m + 1) begin : g_read
       assign chg_rd_en_s8[m] = chg_fetch_s8 & (chg_macro_s8 == m);
-      assign chg_wr_done[m]  = chg_wr_pend[m] & ~chg_rd_en_s8[m];
+    end
+  endgenerate
 
-      asl_ram_sp #(
-          .DEPTH (ASL_GROUPS),
-          .WIDTH (ASL_MEM_WORD_W),
-          .ADDR_W(ASL_GROUP_W)
-      ) u_replica (
-          .clk  (clk),
-          .ce   (chg_rd_en_s8[m] | chg_wr_done[m]),
-          .we   (chg_wr_done[m]),
-          .addr (chg_wr_done[m] ? chg_buf_group_q : lane_group_s8),
-          .wdata({chg_buf_mask_q, chg_buf_slots_q[m*SLOTS_W+:SLOTS_W]}),
-          .rdata(chg_rdata_s9[m*ASL_MEM_WORD_W+:ASL_MEM_WORD_W])
+  // The replicas sit in two banks of four, each laid out on its own, and a
+  // bank returns the word of the macro that the low slot bits name.
+  localparam BANK_MACRO_W = MACRO_W - 1;
+  localparam BANK_SLOTS_W = ASL_MEM_BANK_MACROS * SLOTS_W;
+
+  genvar k;
+  generate
+    for (k = 0; k < ASL_MEM_BANKS; k = k + 1) begin : g_bank
+      asl_chg_bank u_bank (
+          .clk              (clk),
+          .chg_rd_en_s8     (chg_rd_en_s8[k*ASL_MEM_BANK_MACROS+:ASL_MEM_BANK_MACROS]),
+          .lane_group_s8    (lane_group_s8),
+          .chg_buf_group_q  (chg_buf_group_q),
+          .chg_buf_slots_q  (chg_buf_slots_q[k*BANK_SLOTS_W+:BANK_SLOTS_W]),
+          .chg_buf_mask_q   (chg_buf_mask_q),
+          .chg_wr_pend      (chg_wr_pend[k*ASL_MEM_BANK_MACROS+:ASL_MEM_BANK_MACROS]),
+          .chg_wr_done      (chg_wr_done[k*ASL_MEM_BANK_MACROS+:ASL_MEM_BANK_MACROS]),
+          .chg_bank_macro_s9(chg_macro_s9[BANK_MACRO_W-1:0]),
+          .chg_bank_word_s9 (chg_bank_word_s9[k*ASL_MEM_WORD_W+:ASL_MEM_WORD_W])
       );
     end
   endgenerate
@@ -132,7 +141,7 @@ module asl_chg_lane (
   // held word
   wire chg_fetch_s9 = chg_read_s9 & ~chg_reuse_s9;
   wire [ASL_MEM_WORD_W-1:0] chg_fetch_word_s9 =
-      chg_rdata_s9[chg_macro_s9*ASL_MEM_WORD_W+:ASL_MEM_WORD_W];
+      chg_bank_word_s9[chg_macro_s9[MACRO_W-1]*ASL_MEM_WORD_W+:ASL_MEM_WORD_W];
   reg [ASL_MEM_WORD_W-1:0] chg_held_word_q;
 
   always @(posedge clk) begin
