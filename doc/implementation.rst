@@ -102,7 +102,9 @@ Unit                    Laid out as                                         Pare
                         (scrub engine of one bank)
 ``asl_ctb_tol``         part ``asl_ctb_tol_arrival`` (the arrival bank of   ``make pnr-ctb_tol``
                         the to-leaf table inside ``asl_ctb``, VALUE_W 3)
-``asl_chg``             part ``asl_chg_lane``                               none
+``asl_chg``             part ``asl_chg_lane``, which has two parts          none
+                        ``asl_chg_bank`` (four member replica macros and
+                        their read select)
 ======================  ==================================================  ======================
 
 The pass control left in ``asl_ctb_scrub`` (10 register bits) belongs to the
@@ -110,6 +112,15 @@ logic of ``asl_ctb`` outside its parts. ``asl_ctb_scrub`` was split into its
 bank engines because detailed routing of the whole module ran out of memory.
 The split changed no behaviour or register (a Yosys equivalence check proved
 every output and register equal, and a planted fault failed it).
+
+``asl_chg_lane`` was split the same way into two ``asl_chg_bank`` parts,
+because detailed routing of the whole lane ran out of memory twice. Each bank
+holds four of the eight replica macros, their write steering and the select
+of the word of the macro named by the low slot bits, and it has no register.
+``make equiv-chg_lane`` proves the banked lane equal to the lane with its
+eight replicas inline, with the RAM wrapper and the unchanged modulo and k-th
+select modules as black boxes, and a copy with the bank select inverted
+fails the same check.
 
 The abstract of a part holds its LEF and one timing model a corner. The LEF
 keeps the part's real shapes on the top routing layer, so that the parent's
@@ -215,6 +226,10 @@ leaves the macro clock pins at the end of long unbuffered clock wires.
 ``syn/asl_chg_lane_macros.tcl`` places the eight macros of ``asl_chg_lane``
 in two abutting columns of four on a die half again as tall as it is wide,
 with every pin edge toward the cells between the columns.
+``syn/asl_chg_bank_macros.tcl`` places the four macros of a bank in two
+abutting pairs against the left and right edges of a 150 by 181 um die, with
+the pin edges toward the cells between the pairs, and the bank's 1,118 port
+bits take the top and bottom edges over that channel only.
 ``syn/asl_fbtx_macros.tcl`` stands the four pick macros of the ``asl_fbtx``
 parent in one column against the left edge of a 200 by 186 um die, which
 takes no ports on that edge.
