@@ -324,8 +324,47 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
 The ``asl_lane``, ``asl_csr``, ``asl_flt`` and ``asl_fbtx_pick`` rows were
-run on the release RTL. The other rows come from earlier runs, and whether
-their RTL has changed since has not been checked run by run.
+run on the release RTL. No run folder of the other rows is left, so each of
+them is dated by the commit that last changed its figures, in this file or
+in the README that held the table before it. The run was made on the RTL of
+that commit or earlier. The RTL it synthesized (the unit's own file, the
+modules it instantiates, ``rtl/include/asl_defs.vh`` and ``rtl/lib/asl_cg.v``
+where used) and its entries in ``syn/config.mk``, ``syn/constraints.sdc`` and
+``syn/port_budget.tcl`` were compared with those of commit 2c93f6d. Since
+those commits, ``asl_defs.vh`` has only gained localparams that none of these
+units reads, the SDC and the budget file have changed only lane and flowlet
+entries, and ``config.mk`` has changed only the settings of other runs. A
+dating is sure where the RTL last changed before a setting that the run
+needed was committed, or where the README of the row's commit names the RTL
+of the run.
+
+The result for each row is given in the table below.
+
+=========================  ============  =============  ================  ===========  ======================================================
+Row                        Figures from  RTL since      Constraints       Dating       Remarks
+                                                        since
+=========================  ============  =============  ================  ===========  ======================================================
+``asl_hash``               31659c0       unchanged      unchanged         sure         RTL last changed before the unit budgets of the run
+``asl_fbrx``               31659c0       unchanged      unchanged         sure         run at the +20 ps minimum output delay of 1a019cc,
+                                                                                       after the last RTL change
+``asl_age``                31659c0       unchanged      unchanged         not settled  1a019cc, an hour before the row, took the window
+                                                                                       compare from the registered quantum (proved equal),
+                                                                                       and the run may predate it
+``asl_sel``                4d84d25       unchanged      unchanged         sure         RTL last changed before the 20 ps hold repair of the
+                                                                                       run
+``asl_dre``                4d84d25       unchanged      unchanged         sure         RTL last changed before the die settings of the run
+``asl_ctb_queue``          7dd5436       logic changed  delays unchanged  not settled  run on the queue of 647ebe7 or an older one, and
+                                                                                       41f647f and 4b2e79e then moved the flush onto the
+                                                                                       register writes and took the drop and the count from
+                                                                                       the new lanes without slot ranks
+``asl_ctb_tol_queue``      7dd5436       logic changed  delays unchanged  not settled  as ``asl_ctb_queue``, at VALUE_W 3
+``asl_ctb_decode``         2d8a02d       unchanged      unchanged         sure         the figures of 7dd5436, repeated on the epoch rename of
+                                                                                       64bc7e7, its last RTL change
+``asl_ctb_arrival``        2d8a02d       unchanged      unchanged         likely       RTL last changed in 4b2e79e, and the part had not been
+                                                                                       laid out at 0f4cff4, an hour later
+``asl_ctb_tol_arrival``    2d8a02d       unchanged      unchanged         sure         run set up in 3c22864, after the last RTL change
+``asl_ctb_scrub_bank``     4d84d25       unchanged      unchanged         sure         module unchanged since it was split out in fc10228
+=========================  ============  =============  ================  ===========  ======================================================
 
 The rows differ in the port delays they were measured under:
 
