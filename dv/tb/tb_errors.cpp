@@ -270,22 +270,48 @@ struct Bench {
     return env.cycle() - 1;
   }
 
-  // APB read; setup cycle in *setup
-  uint32_t read(uint16_t addr, int64_t* setup = nullptr) {
+  // APB read; *taken is the cycle it takes its data, one after its setup
+  // cycle (section 9.1)
+  uint32_t read(uint16_t addr, int64_t* taken = nullptr) {
     while (env.apb_busy()) env.tick();
-    int64_t s      = env.cycle();
+    int64_t t      = env.cycle() + 1;
     uint32_t value = env.apb_read(addr);
-    if (setup) *setup = s;
+    if (taken) *taken = t;
     return value;
   }
 
-  // irq in cycle s+1 follows IRQ_STATUS & IRQ_ENABLE of cycle s (section 9.3)
-  void check_irq_follows(int64_t s, uint32_t status, uint32_t enable) {
-    while (env.cycle() <= s + 1) env.tick();
+  // A counter read taking its data in cycle t shows every event up to t-4
+  // and none after t (section 9.2).
+  bool check_count(int index, int64_t t, uint32_t value, const std::string& what) {
+    uint32_t due = 0, latest = 0;
+    if (!env.model().counter_after(index, t - asl::kCountSeen, &due) ||
+        !env.model().counter_after(index, t, &latest)) {
+      env.fail(what + ": no model history of " + asl::counter_name(index) + " around cycle " + std::to_string(t));
+      return false;
+    }
+    if (value >= due && value <= latest) return true;
+    env.fail(what + ": " + asl::counter_name(index) + " read taking its data in cycle " + std::to_string(t) + " is " +
+             std::to_string(value) + ", model " +
+             (due == latest ? std::to_string(due) : std::to_string(due) + " to " + std::to_string(latest)));
+    return false;
+  }
+
+  // counter read against the model in its data cycle
+  uint32_t read_count(int index, const std::string& what, int64_t* taken = nullptr) {
+    int64_t t      = 0;
+    uint32_t value = read(counter_addr(index), &t);
+    check_count(index, t, value, what);
+    if (taken) *taken = t;
+    return value;
+  }
+
+  // irq in cycle t+1 follows IRQ_STATUS & IRQ_ENABLE as read in cycle t (section 9.3)
+  void check_irq_follows(int64_t t, uint32_t status, uint32_t enable) {
+    while (env.cycle() <= t + 1) env.tick();
     int want = (status & enable & 0x7FF) ? 1 : 0;
-    if (irq_at(s + 1) != want)
-      env.fail("irq in cycle " + std::to_string(s + 1) + " is " + std::to_string(irq_at(s + 1)) +
-               " but IRQ_STATUS " + hex(status) + " in cycle " + std::to_string(s) + " with IRQ_ENABLE " +
+    if (irq_at(t + 1) != want)
+      env.fail("irq in cycle " + std::to_string(t + 1) + " is " + std::to_string(irq_at(t + 1)) +
+               " but IRQ_STATUS " + hex(status) + " read in cycle " + std::to_string(t) + " with IRQ_ENABLE " +
                hex(enable));
   }
 
@@ -510,14 +536,14 @@ bool test_flt_parity(Env& env) {
     else
       bench.expect_irq_span(rise, env.cycle() - 1, 1, "status set and enabled");
 
-    int64_t setup = 0;
-    uint32_t perr = bench.read(counter_addr(asl::kCntFltPerr));
+    int64_t taken = 0;
+    uint32_t perr = bench.read_count(asl::kCntFltPerr, "round " + std::to_string(r));
     if (perr != perr_expected)
       env.fail("round " + std::to_string(r) + ": FLT_PERR " + std::to_string(perr) + ", expected " +
                std::to_string(perr_expected) + " (one per injected entry)");
-    uint32_t status = bench.read(reg::kIrqStatus, &setup);
+    uint32_t status = bench.read(reg::kIrqStatus, &taken);
     if (!(status & kBitFltPerr)) env.fail("IRQ_STATUS.FLT_PERR clear after a parity error: " + hex(status));
-    bench.check_irq_follows(setup, status, kBitFltPerr);
+    bench.check_irq_follows(taken, status, kBitFltPerr);
 
     // a W1C without byte 0 clears nothing
     if (r % 4 == 1) {
@@ -619,7 +645,7 @@ bool test_ctb_parity(Env& env) {
   uint32_t perr_expected = 0;
   auto check_perr = [&](const char* where) {
     env.run(50);
-    uint32_t perr = bench.read(counter_addr(asl::kCntCtbPerr));
+    uint32_t perr = bench.read_count(asl::kCntCtbPerr, where);
     if (perr != perr_expected)
       env.fail(std::string(where) + ": CTB_PERR " + std::to_string(perr) + ", expected " +
                std::to_string(perr_expected) + " (row reads of leaf " + std::to_string(leaf) +
@@ -681,10 +707,10 @@ bool test_ctb_parity(Env& env) {
   if (choices_of(u0, injected) == 0) env.fail("no start chose the flipped uplink; the check did not run");
   check_perr("both copies flipped");
   {
-    int64_t setup   = 0;
-    uint32_t status = bench.read(reg::kIrqStatus, &setup);
+    int64_t taken   = 0;
+    uint32_t status = bench.read(reg::kIrqStatus, &taken);
     if (!(status & kBitCtbPerr)) env.fail("IRQ_STATUS.CTB_PERR clear after a row read error: " + hex(status));
-    bench.check_irq_follows(setup, status, kBitCtbPerr);
+    bench.check_irq_follows(taken, status, kBitCtbPerr);
     if (bench.first_irq(first_start, env.cycle() - 1, 1) < 0) env.fail("irq never rose for CTB_PERR");
     bench.clear_and_check(kBitCtbPerr, "CTB_PERR clear");
   }
@@ -800,21 +826,22 @@ bool test_irq(Env& env) {
   status = bench.read(reg::kIrqStatus);
   if (status & (kBitInitDone | kBitCommitDone)) env.fail("W1C left bits set: " + hex(status));
 
-  // INIT_DONE after a flush, polled against STATUS.INIT_BUSY
+  // INIT_DONE after a flush, polled against STATUS.INIT_BUSY, with each read
+  // timed by its data cycle
   bench.write(reg::kIrqEnable, kBitInitDone);
   int64_t c = bench.write(reg::kCmd, 1);
   int64_t f = c + 1;
   int64_t done_seen = -1, busy_last = -1;
   while (env.cycle() < f + asl::kInitCycles + 40) {
-    int64_t s = 0;
-    uint32_t st = bench.read(reg::kStatus, &s);
-    if (st & 1) busy_last = s;
-    uint32_t irq = bench.read(reg::kIrqStatus, &s);
-    bench.check_irq_follows(s, irq, kBitInitDone);
-    if ((irq & kBitInitDone) && done_seen < 0) done_seen = s;
-    if ((irq & kBitInitDone) && (s < f + asl::kInitCycles || s <= busy_last))
-      env.fail("INIT_DONE set in cycle " + std::to_string(s) + " with the init started in cycle " +
-               std::to_string(f) + " and INIT_BUSY last seen in cycle " + std::to_string(busy_last));
+    int64_t t = 0;
+    uint32_t st = bench.read(reg::kStatus, &t);
+    if (st & 1) busy_last = t;
+    uint32_t irq = bench.read(reg::kIrqStatus, &t);
+    bench.check_irq_follows(t, irq, kBitInitDone);
+    if ((irq & kBitInitDone) && done_seen < 0) done_seen = t;
+    if ((irq & kBitInitDone) && (t < f + asl::kInitCycles || t <= busy_last))
+      env.fail("INIT_DONE read set in cycle " + std::to_string(t) + " with the init started in cycle " +
+               std::to_string(f) + " and INIT_BUSY last read set in cycle " + std::to_string(busy_last));
   }
   printf("irq: flush in cycle %lld, INIT_BUSY last read set in cycle %lld, INIT_DONE first read set in %lld\n",
          static_cast<long long>(c), static_cast<long long>(busy_last), static_cast<long long>(done_seen));
@@ -835,22 +862,23 @@ bool test_irq(Env& env) {
         env.fail("COMMIT_STAT.busy still set 2000 cycles after the commit");
         break;
       }
-      int64_t s = 0;
-      uint32_t cs = bench.read(reg::kCommitStat, &s);
-      if (cs & 1) busy_seen = s;
-      else if (idle_seen < 0) idle_seen = s;
-      uint32_t irq = bench.read(reg::kIrqStatus, &s);
-      bench.check_irq_follows(s, irq, kBitCommitDone);
+      int64_t t = 0;
+      uint32_t cs = bench.read(reg::kCommitStat, &t);
+      if (cs & 1) busy_seen = t;
+      else if (idle_seen < 0) idle_seen = t;
+      uint32_t irq = bench.read(reg::kIrqStatus, &t);
+      bench.check_irq_follows(t, irq, kBitCommitDone);
       bool set = irq & kBitCommitDone;
-      if (set && set_seen < 0) set_seen = s;
-      if (set && s < busy_seen)
-        env.fail("COMMIT_DONE set in cycle " + std::to_string(s) + " before COMMIT_STAT.busy read set in cycle " +
+      if (set && set_seen < 0) set_seen = t;
+      if (set && t < busy_seen)
+        env.fail("COMMIT_DONE read set in cycle " + std::to_string(t) + " before COMMIT_STAT.busy read set in cycle " +
                  std::to_string(busy_seen));
-      if (!set && idle_seen >= 0 && s >= idle_seen + 2)
-        env.fail("COMMIT_DONE clear in cycle " + std::to_string(s) + " after COMMIT_STAT.busy read clear in cycle " +
-                 std::to_string(idle_seen));
+      if (!set && idle_seen >= 0 && t >= idle_seen + 2)
+        env.fail("COMMIT_DONE read clear in cycle " + std::to_string(t) +
+                 " after COMMIT_STAT.busy read clear in cycle " + std::to_string(idle_seen));
     }
-    if (set_seen >= 0 && set_seen <= c)
+    // The commit acts from cycle C+1, so its bit is held from C+2 at the earliest.
+    if (set_seen >= 0 && set_seen <= c + 1)
       env.fail("COMMIT_DONE read set in cycle " + std::to_string(set_seen) + ", commit written in cycle " +
                std::to_string(c));
     printf("irq: commit op %d in cycle %lld, busy last read %lld, idle read %lld, COMMIT_DONE read %lld\n", op,
@@ -862,7 +890,7 @@ bool test_irq(Env& env) {
 
   // SHIM_BAD after arrivals with a bad version
   bench.write(reg::kIrqEnable, kBitShimBad);
-  uint32_t shim_before = bench.read(counter_addr(asl::kCntShimBad));
+  uint32_t shim_before = bench.read_count(asl::kCntShimBad, "SHIM_BAD before the bad arrivals");
   int bad_lanes = 0;
   int64_t a = env.cycle();
   for (int lane = 0; lane < kLanes; lane++) {
@@ -872,19 +900,22 @@ bool test_irq(Env& env) {
     bench.arr[lane] = (version << 29) | (env.rand_below(1024) << 19) | (1u << 9) | env.rand_below(1u << 9);
     bad_lanes++;
   }
+  // the count read takes its data exactly four cycles after the arrivals
   env.tick();
-  env.run(3);
-  int64_t s = 0;
-  uint32_t shim = bench.read(counter_addr(asl::kCntShimBad), &s);
+  env.run(asl::kCountSeen - 2);
+  int64_t t = 0;
+  uint32_t shim = bench.read_count(asl::kCntShimBad, "SHIM_BAD after the bad arrivals", &t);
   uint32_t want = shim_before + (env.cong() ? bad_lanes : 0);
-  if (s != a + 4) env.fail("SHIM_BAD read set up in cycle " + std::to_string(s) + ", planned " + std::to_string(a + 4));
+  if (t != a + asl::kCountSeen)
+    env.fail("SHIM_BAD read took its data in cycle " + std::to_string(t) + ", planned " +
+             std::to_string(a + asl::kCountSeen));
   if (shim != want)
-    env.fail("SHIM_BAD read 4 cycles after " + std::to_string(bad_lanes) + " bad arrivals in cycle " +
+    env.fail("SHIM_BAD read taking its data 4 cycles after " + std::to_string(bad_lanes) + " bad arrivals in cycle " +
              std::to_string(a) + " is " + std::to_string(shim) + ", expected " + std::to_string(want));
   env.run(8);
   int64_t rise = bench.first_irq(a, env.cycle() - 1, 1);
-  uint32_t irq = bench.read(reg::kIrqStatus, &s);
-  bench.check_irq_follows(s, irq, kBitShimBad);
+  uint32_t irq = bench.read(reg::kIrqStatus, &t);
+  bench.check_irq_follows(t, irq, kBitShimBad);
   if (!env.cong()) {
     if (rise >= 0 || (irq & kBitShimBad)) env.fail("SHIM_BAD raised in a build without congestion");
     bench.write(reg::kIrqStatus, 0x1FF);
@@ -1002,7 +1033,7 @@ bool test_tol_parity(Env& env) {
   };
 
   // entry flips
-  uint32_t perr_expected = bench.read(counter_addr(asl::kCntTlPerr));
+  uint32_t perr_expected = bench.read_count(asl::kCntTlPerr, "tol_parity start");
   for (int round = 0; round < 12; round++) {
     uint16_t leaf = leaves[next_leaf++];
     int moves     = static_cast<int>(env.rand_below(64));
@@ -1051,16 +1082,16 @@ bool test_tol_parity(Env& env) {
     }
     bool raised = !second;
     env.run(20);
-    uint32_t perr = bench.read(counter_addr(asl::kCntTlPerr));
+    uint32_t perr = bench.read_count(asl::kCntTlPerr, "round " + std::to_string(round));
     if (perr != perr_expected)
       env.fail("round " + std::to_string(round) + ": TL_PERR " + std::to_string(perr) + ", expected " +
                std::to_string(perr_expected));
-    int64_t setup   = 0;
-    uint32_t status = bench.read(reg::kIrqStatus, &setup);
+    int64_t taken   = 0;
+    uint32_t status = bench.read(reg::kIrqStatus, &taken);
     if (((status & kBitTlPerr) != 0) != raised)
       env.fail("round " + std::to_string(round) + ": IRQ_STATUS " + hex(status) + (raised ? " after" : " without") +
                " a pick of a flipped entry since the last clear");
-    bench.check_irq_follows(setup, status, kBitTlPerr);
+    bench.check_irq_follows(taken, status, kBitTlPerr);
     if (status & kBitTlPerr) bench.clear_and_check(kBitTlPerr, "TL_PERR clear");
 
     // an arrival rewrites the entry with good parity

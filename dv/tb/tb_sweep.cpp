@@ -167,13 +167,26 @@ class SweepBench {
     return total;
   }
 
-  // SWEEP_OVR once the last overrun is at least kSettle cycles old, against the model
+  // A read set up in cycle s takes its data in t = s+1 (section 9.1); low
+  // and high are the model's counts after cycles t-4 and t (section 9.2).
+  bool overrun_range(int64_t t, uint32_t* low, uint32_t* high) const {
+    return env.model().counter_range(asl::kCntSweepOvr, t, low, high);
+  }
+
+  // SWEEP_OVR once the last overrun is at least kSettle cycles old, against
+  // the model in the read's data cycle
   uint32_t read_overruns(const std::string& what) {
     while (env.cycle() - env.model().counter_event(asl::kCntSweepOvr) <= kSettle) env.tick();
-    uint32_t value = env.apb_read(counter_addr(asl::kCntSweepOvr));
-    uint32_t model = env.model().counter(asl::kCntSweepOvr);
-    if (value != model)
-      env.fail(what + ": SWEEP_OVR " + std::to_string(value) + ", model " + std::to_string(model));
+    while (env.apb_busy()) env.tick();
+    const int64_t t = env.cycle() + 1;
+    uint32_t value  = env.apb_read(counter_addr(asl::kCntSweepOvr));
+    uint32_t low = 0, high = 0;
+    if (!overrun_range(t, &low, &high))
+      env.fail(what + ": no model history of SWEEP_OVR around cycle " + std::to_string(t));
+    else if (value < low || value > high)
+      env.fail(what + ": SWEEP_OVR " + std::to_string(value) + " read taking its data in cycle " +
+               std::to_string(t) + ", model " +
+               (low == high ? std::to_string(low) : std::to_string(low) + " to " + std::to_string(high)));
     return value;
   }
 
@@ -369,7 +382,7 @@ bool test_sweep(Env& env) {
     const int64_t hold      = 4LL * pass_limit(kGapSlow) + 6000;
 
     // Reads back to back from just before lane 0's overrun to just after it,
-    // each against the counts after cycles s-4 to s of its setup cycle s.
+    // each against the counts after cycles t-4 to t of its data cycle t.
     const int64_t end = env.cycle() + hold;
     int around = 0, early = 0, late = 0;
     while (env.cycle() < end) {
@@ -381,16 +394,16 @@ bool test_sweep(Env& env) {
         continue;
       }
       while (env.apb_busy()) env.tick();
-      const int64_t setup = env.cycle();
+      const int64_t taken  = env.cycle() + 1;
       const uint32_t value = env.apb_read(counter_addr(asl::kCntSweepOvr));
       uint32_t low = 0, high = 0;
-      if (!env.model().counter_range(asl::kCntSweepOvr, setup, &low, &high)) {
-        env.fail("busy: no model history of SWEEP_OVR around cycle " + std::to_string(setup));
+      if (!bench.overrun_range(taken, &low, &high)) {
+        env.fail("busy: no model history of SWEEP_OVR around cycle " + std::to_string(taken));
         break;
       }
       if (value < low || value > high)
-        env.fail("busy: SWEEP_OVR read set up in cycle " + std::to_string(setup) + " is " + std::to_string(value) +
-                 ", model " + std::to_string(low) + " to " + std::to_string(high));
+        env.fail("busy: SWEEP_OVR read taking its data in cycle " + std::to_string(taken) + " is " +
+                 std::to_string(value) + ", model " + std::to_string(low) + " to " + std::to_string(high));
       around++;
       if (low != high && value == low) early++;
       if (low != high && value == high) late++;

@@ -186,22 +186,23 @@ class WbufBench {
     checked_upto_ = env.cycle() - kLatency - 1;
   }
 
-  // A read set up in cycle s shows every event up to s-4 and none after s
-  // (section 9.2).
-  uint32_t read_count(const std::string& what) {
+  // A read set up in cycle s takes its data in t = s+1 (section 9.1) and
+  // shows every event up to t-4 and none after t (section 9.2).
+  uint32_t read_count(const std::string& what, int64_t* taken = nullptr) {
     while (env.apb_busy()) env.tick();
-    const int64_t s = env.cycle();
+    const int64_t t = env.cycle() + 1;
     uint32_t value  = env.apb_read(counter_addr(asl::kCntWbDrop));
+    if (taken) *taken = t;
     uint32_t due = 0, latest = 0;
-    if (!env.model().counter_after(asl::kCntWbDrop, s - asl::kCountSeen, &due) ||
-        !env.model().counter_after(asl::kCntWbDrop, s, &latest)) {
-      env.fail(what + ": no model history of WB_DROP around cycle " + std::to_string(s));
+    if (!env.model().counter_after(asl::kCntWbDrop, t - asl::kCountSeen, &due) ||
+        !env.model().counter_after(asl::kCntWbDrop, t, &latest)) {
+      env.fail(what + ": no model history of WB_DROP around cycle " + std::to_string(t));
       return value;
     }
     if (value < due || value > latest) {
       std::string range = due == latest ? std::to_string(due) : std::to_string(due) + " to " + std::to_string(latest);
-      env.fail(what + ": WB_DROP read set up in cycle " + std::to_string(s) + " is " + std::to_string(value) +
-               ", model " + range);
+      env.fail(what + ": WB_DROP read taking its data in cycle " + std::to_string(t) + " is " +
+               std::to_string(value) + ", model " + range);
     }
     return value;
   }
@@ -217,21 +218,26 @@ class WbufBench {
       env.fail(name + ": the model counts " + std::to_string(phase.drops) + " drops, the plan " +
                std::to_string(planned));
 
-    uint32_t count = read_count(name);
-    if (count != env.model().counter(asl::kCntWbDrop))
-      env.fail(name + ": WB_DROP " + std::to_string(count) + " after the phase, model " +
-               std::to_string(env.model().counter(asl::kCntWbDrop)));
+    // settled, so every value the read may show is the count after t-4
+    int64_t taken  = 0;
+    uint32_t count = read_count(name, &taken);
+    uint32_t due   = 0;
+    if (env.model().counter_after(asl::kCntWbDrop, taken - asl::kCountSeen, &due) && count != due)
+      env.fail(name + ": WB_DROP " + std::to_string(count) + " after the phase, model " + std::to_string(due) +
+               " after cycle " + std::to_string(taken - asl::kCountSeen));
 
+    // irq in cycle t+1 follows IRQ_STATUS as read in its data cycle t
     while (env.apb_busy()) env.tick();
     const int64_t s = env.cycle();
+    const int64_t t = s + 1;
     uint32_t status = env.apb_read(reg::kIrqStatus);
     const bool want_bit = phase.drops > 0;
     if (((status & kBitWbDrop) != 0) != want_bit)
       env.fail(name + ": IRQ_STATUS " + hex(status) + ", WB_DROP bit expected " + std::to_string(want_bit));
-    run_until(s + 3);
-    if (irq.at(s + 1) != ((status & kBitWbDrop) ? 1 : 0))
-      env.fail(name + ": irq " + std::to_string(irq.at(s + 1)) + " in cycle " + std::to_string(s + 1) +
-               " against IRQ_STATUS " + hex(status) + " read in cycle " + std::to_string(s));
+    run_until(t + 3);
+    if (irq.at(t + 1) != ((status & kBitWbDrop) ? 1 : 0))
+      env.fail(name + ": irq " + std::to_string(irq.at(t + 1)) + " in cycle " + std::to_string(t + 1) +
+               " against IRQ_STATUS " + hex(status) + " read in cycle " + std::to_string(t));
 
     // pin low until the first drop of the phase can have set the bit
     int64_t first = -1;
@@ -508,7 +514,8 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
 
   // A flush while two lanes hold full buffers. The pushes of F to F+2 are
   // dropped and counted, the later ones discarded without a count, and the
-  // count is read exactly four cycles after the last drop.
+  // count is read taking its data exactly four cycles after the last drop.
+  // The drop of a push counts in the next cycle, so the last one is in F+3.
   {
     const int bank = static_cast<int>(env.rand_below(kBanks));
     const std::array<int, 2> lanes{1, 3};
@@ -524,14 +531,23 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
     bench.run_until(flush_start - 2);
     if (env.apb_busy()) env.fail("flush: APB busy in its planned setup cycle");
     env.apb_start(true, reg::kCmd, 1);
-    bench.run_until(flush_start + 3 + asl::kCountSeen);
+    const int64_t last_drop = flush_start + 3;
+    bench.run_until(last_drop + asl::kCountSeen - 1);
     if (env.model().last_init() != flush_start)
       env.fail("flush: init started in cycle " + std::to_string(env.model().last_init()) + ", planned " +
                std::to_string(flush_start));
-    uint32_t count = bench.read_count("flush");
+    int64_t taken  = 0;
+    uint32_t count = bench.read_count("flush", &taken);
+    if (taken != last_drop + asl::kCountSeen)
+      env.fail("flush: WB_DROP read took its data in cycle " + std::to_string(taken) + ", planned " +
+               std::to_string(last_drop + asl::kCountSeen));
+    const int64_t model_last = bench.drops_by_cycle.empty() ? -1 : bench.drops_by_cycle.rbegin()->first;
+    if (expected > 0 && model_last != last_drop)
+      env.fail("flush: the model counts its last drop in cycle " + std::to_string(model_last) + ", planned " +
+               std::to_string(last_drop));
     if (static_cast<int>(count) != bench.phase_base() + expected)
-      env.fail("flush: WB_DROP " + std::to_string(count) + " read four cycles after the last drop, expected " +
-               std::to_string(bench.phase_base() + expected) + " (" + std::to_string(expected) +
+      env.fail("flush: WB_DROP " + std::to_string(count) + " read taking its data four cycles after the last drop, "
+               "expected " + std::to_string(bench.phase_base() + expected) + " (" + std::to_string(expected) +
                " pushes in F to F+2 dropped)");
     bench.close_phase("flush", true, expected);
   }
