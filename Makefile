@@ -55,6 +55,7 @@ TOP_TESTS  :=
 -include dv/tb/tb_review.mk
 -include dv/tb/tb_incast.mk
 -include dv/tb/tb_fwd.mk
+-include dv/tb/tb_chg.mk
 -include dv/cov/cov.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)

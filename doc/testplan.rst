@@ -558,6 +558,29 @@ commit_line_rate       full                 48 commits, mostly of a third group 
                                             any lane macro plus one, N must not
                                             exceed 15, and COMMIT_WAIT must grow by
                                             F-C-1 and match the model (R3.1)
+chg_words              all                  eight groups whose 32-slot member words
+                                            name a different uplink at every slot
+                                            position, looked up by new flows aimed
+                                            with the model's H1 on all four lanes in
+                                            every cycle: every slot of a group in
+                                            turn, one word of one group, words 3 and
+                                            4 or 0 and 7 in turn, one word of two
+                                            groups in turn, the same with one free
+                                            cycle in 8 to 24, and runs of 1 to 6.
+                                            Commits of whole groups or of two swapped
+                                            words land under lookups of that group
+                                            and of others, one is refused at F+7 or
+                                            F+8 and the next taken at F+9 or F+10,
+                                            and the shadow is edited while busy.
+                                            Every decision is checked by the model.
+                                            Busy in COMMIT_STAT and STATUS, read back
+                                            to back and with its data at F+7 to F+10,
+                                            must be set from C+1 to F+8, with F from
+                                            the model and the stimulus record, and
+                                            COMMIT_WAIT, read in and after the busy
+                                            time, must lie between the model's counts
+                                            four cycles before and in its data cycle
+                                            and grow by F-C-1
 =====================  ===================  =========================================
 
 A test is added by writing a function in one of the test files

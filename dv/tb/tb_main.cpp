@@ -9,6 +9,7 @@
 
 #include "Vasl_top.h"
 #include "tb_bound.h"
+#include "tb_chg.h"
 #include "tb_corner.h"
 #include "tb_cover.h"
 #include "tb_env.h"
@@ -103,6 +104,7 @@ int main(int argc, char** argv) {
       {"sweep", tb::test_sweep},
       {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
+      {"chg_words", tb::test_chg_words},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
