@@ -531,8 +531,8 @@ sweep                  full, hash_flowlet   with CONG_EN clear, five phases. In
                                             that bank's engine, SWEEP_OVR must grow,
                                             and reads of it back to back around the
                                             overrun must lie between the counts
-                                            after cycles s-4 and s of their setup
-                                            cycle s. In wrap, at two quanta a cycle and
+                                            after cycles t-4 and t of their data
+                                            cycle t. In wrap, at two quanta a cycle and
                                             gap 64, every pass overruns and 128 flows
                                             return one wrap and at most 63 quanta
                                             after their last write, and both a flow
@@ -817,9 +817,9 @@ init in the hash-only build    seeds are loaded at every init as in the other
                                builds
 FLT_PERR                       counted in cycle t+8 for a lookup that read a
                                bad entry from its bank in cycle t+3
-FLT_WRITES reads               a read set up in cycle s may show any value
-                               from the count after cycle s-4 to the count
-                               after cycle s, because section 9.2 bounds only
+FLT_WRITES reads               a read that takes its data in cycle t may show
+                               any value from the count after cycle t-4 to the
+                               count after cycle t, because section 9.2 bounds only
                                when an event is seen
 FLT_WRITES after reset         the up to 32 sweep writes on power-up contents
                                (section 5.8) are an unknown offset from 0 to

@@ -93,7 +93,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 1,667 lines, 592 of 593 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
-| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 41 rows, 39 killed, 2 waived with reasons | RTL | `make mutants` |
+| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 42 rows, 40 killed, 2 waived with reasons | RTL | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | RTL | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
@@ -142,6 +142,5 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The write-buffer drain order is checked only through later decisions and drops, because the drain cycles show only in FLT_WRITES, which also counts the sweeper's writes and is not compared exactly.
 - No test makes a sweeper overrun fall in a restart cycle or makes the sweeper skip an expired entry with a parity error.
 - SCRUB_OVR is printed and not compared, because the reference model has no scrub engine.
-- The counter and interrupt checks of the `irq`, `flt_parity`, `ctb_parity`, `tol_parity`, `wbuf_drop` and `sweep` top-level tests still time a register read by its setup cycle, so they hold the read rule of section 9.2 one cycle looser than the specification now states and could fail falsely on a status bit that changes in the cycle after the setup cycle; `make test-top_bound_drops_full` holds the rule exactly.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
