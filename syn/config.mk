@@ -180,8 +180,9 @@ ASL_HOLD_REPAIR_asl_flt      = 20 50
 # CTS stopped the run at its buffer cap of 20% of the cells (RSZ-0060,
 # 1,058 buffers, -2.7 ps left). The bank therefore
 # skips that repair and takes the second one alone, at the largest cap
-# (100% of its cells).
-ASL_HOLD_REPAIR_asl_chg_bank = 10 100
+# (100% of its cells). At a 10 ps margin the routed bank missed BC hold by
+# 5.1 ps, so it takes 25 ps.
+ASL_HOLD_REPAIR_asl_chg_bank = 25 100
 
 ifneq ($(ASL_HOLD_MARGIN_$(ASL_UNIT)),)
 override export HOLD_SLACK_MARGIN = $(ASL_HOLD_MARGIN_$(ASL_UNIT))
