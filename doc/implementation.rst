@@ -312,6 +312,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_ctb_arrival``       10,692  0       1,333.4   10,767  0         0    0:25      3.8      ``make pnr-ctb_arrival``
 ``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:21      3.4      ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
+``asl_chg_bank``          5,619   4       11,623.5  7,502   0         0    0:10      8.1      ``make pnr-chg_bank``
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 
 The timing and power figures of the same runs are given in the table below
@@ -336,10 +337,12 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_ctb_arrival``       921.4     0.0     43.1     1274.1    0.0     7.4      0.75   met                              ``make pnr-ctb_arrival``
 ``asl_ctb_tol_arrival``   1042.7    0.0     68.7     1263.1    0.0     4.7      0.46   met                              ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
+``asl_chg_bank``          668.6     0.0     84.0     1041.6    0.0     14.0     4.20   met                              ``make pnr-chg_bank``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
-The ``asl_lane``, ``asl_csr``, ``asl_flt`` and ``asl_fbtx_pick`` rows were
-run on the release RTL. No run folder of the other rows is left, so each of
+The ``asl_lane``, ``asl_csr``, ``asl_flt``, ``asl_fbtx_pick``,
+``asl_chg_bank`` and ``asl_age`` rows were run on the release RTL (for
+``asl_chg_bank``, with the lane split into banks). No run folder of the other rows is left, so each of
 them is dated by the commit that last changed its figures, in this file or
 in the README that held the table before it. The run was made on the RTL of
 that commit or earlier. The RTL it synthesized (the unit's own file, the
@@ -364,7 +367,8 @@ Row                        Figures from  RTL since      Constraints       Dating
                                                                                        after the last RTL change
 ``asl_age``                31659c0       unchanged      unchanged         not settled  1a019cc, an hour before the row, took the window
                                                                                        compare from the registered quantum (proved equal),
-                                                                                       and the run may predate it
+                                                                                       and the run may predate it. A rerun on the release
+                                                                                       RTL gave the same figures
 ``asl_sel``                4d84d25       unchanged      unchanged         sure         RTL last changed before the 20 ps hold repair of the
                                                                                        run
 ``asl_dre``                4d84d25       unchanged      unchanged         sure         RTL last changed before the die settings of the run
