@@ -340,8 +340,6 @@ module asl_csr (
   reg csr_wr_ok_q;
   reg csr_win_req_q;
   reg csr_win_write_q;
-  reg [31:0] csr_win_wdata_q;
-  reg [3:0] csr_win_strb_q;
   reg [31:0] csr_rdata;
 
   wire csr_done = psel & penable & csr_pready_q;
@@ -384,17 +382,15 @@ module asl_csr (
   end
 
   // shadow window request, held until the acknowledge
+  // The request carries csr_wdata_q and csr_strb_q. They cannot reload before
+  // the acknowledge, as no setup cycle is taken while a transfer is open.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_win_req_q   <= 1'b0;
       csr_win_write_q <= 1'b0;
-      csr_win_wdata_q <= 32'd0;
-      csr_win_strb_q  <= 4'd0;
     end else if (csr_win_take) begin
       csr_win_req_q   <= 1'b1;
       csr_win_write_q <= pwrite;
-      csr_win_wdata_q <= pwdata;
-      csr_win_strb_q  <= pstrb;
     end else if (csr_win_ack) begin
       csr_win_req_q <= 1'b0;
     end
@@ -672,17 +668,6 @@ module asl_csr (
   wire csr_rd_gv = (csr_addr_q >= ASL_REG_GROUP_VALID0) & (csr_addr_q <= CSR_REG_GV_LAST);
   wire csr_rd_cnt = (csr_addr_q >= ASL_REG_CNT_DECISIONS0) & (csr_addr_q <= ASL_REG_CNT_LAST);
   wire [2:0] csr_gv_idx = csr_addr_q[4:2];
-  wire [CSR_THR_NUM-1:0] csr_rd_thr;
-  wire [CSR_SPEED_NUM-1:0] csr_rd_speed;
-
-  generate
-    for (idx = 0; idx < CSR_THR_NUM; idx = idx + 1) begin : g_rd_thr
-      assign csr_rd_thr[idx] = (csr_addr_q == ASL_REG_DRE_THR0 + 4 * idx);
-    end
-    for (idx = 0; idx < CSR_SPEED_NUM; idx = idx + 1) begin : g_rd_speed
-      assign csr_rd_speed[idx] = (csr_addr_q == ASL_REG_SPEED0 + 4 * idx);
-    end
-  endgenerate
 
   wire [31:0] csr_build_value = {30'd0, ASL_FLOWLET != 0, ASL_CONG != 0};
 
@@ -709,14 +694,15 @@ module asl_csr (
       ASL_REG_IRQ_ENABLE:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_enable_q};
       default:             csr_rdata = 32'd0;
     endcase
+    // DRE_THR and SPEED share the held write select
     for (entry = 0; entry < CSR_THR_NUM; entry = entry + 1) begin
-      if (csr_rd_thr[entry])
+      if (csr_wsel_q[CSR_WS_THR0+entry])
         csr_rdata = {
           {(32 - ASL_DRE_THR_W) {1'b0}}, csr_dre_thr_rd[entry*ASL_DRE_THR_W+:ASL_DRE_THR_W]
         };
     end
     for (entry = 0; entry < CSR_SPEED_NUM; entry = entry + 1) begin
-      if (csr_rd_speed[entry]) csr_rdata = csr_speed_rd[entry*32+:32];
+      if (csr_wsel_q[CSR_WS_SPEED0+entry]) csr_rdata = csr_speed_rd[entry*32+:32];
     end
     if (csr_rd_gv) csr_rdata = chg_grp_valid[csr_gv_idx*32+:32];
     if (csr_rd_cnt) csr_rdata = csr_cnt_rdata;
@@ -744,8 +730,8 @@ module asl_csr (
   assign csr_win_write    = csr_win_write_q;
   assign csr_win_group    = csr_win_group_q;
   assign csr_win_quad     = csr_win_quad_q;
-  assign csr_win_wdata    = csr_win_wdata_q;
-  assign csr_win_strb     = csr_win_strb_q;
+  assign csr_win_wdata    = csr_wdata_q;
+  assign csr_win_strb     = csr_strb_q;
   assign csr_commit_req   = csr_commit_req_q;
   assign csr_commit_op    = csr_commit_op_q;
   assign csr_commit_group = csr_commit_group_q;
