@@ -1,0 +1,436 @@
+// ============================================================================
+// asl_csr_equiv.sv : register unit against its reference revision
+// ============================================================================
+
+module asl_csr_equiv (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    chg_win_ack,
+    chg_win_rdata,
+    chg_commit_busy,
+    chg_grp_valid,
+    chg_ev_commit,
+    chg_ev_commit_wait,
+    age_init_busy,
+    age_window,
+    age_ev_init_done,
+    lane_events,
+    lane_bytes,
+    flt_events,
+    flt_wr_count,
+    sel_tile_use,
+    sel_tile_rsv,
+    sel_rd_en_s9,
+    ctb_perr_count,
+    ctb_drop_count,
+    ctb_ev_scrub_ovr,
+    fbrx_ev_bad,
+    fbrx_ev_arrival,
+    fbtx_ev_pick,
+    fbtx_ev_changed,
+    fbtx_ev_refresh,
+    fbtx_ev_perr,
+    ctb_tl_drop_count
+);
+
+  `include "asl_defs.vh"
+  `include "asl_regs.vh"
+
+`ifndef CSR_EQUIV_CONG
+`define CSR_EQUIV_CONG 1
+`endif
+  localparam CONG = `CSR_EQUIV_CONG;
+
+  localparam THR_NUM = ASL_DRE_THRESHOLDS;
+  localparam SPEED_NUM = ASL_UPLINKS * ASL_SPEED_W / 32;
+  localparam WS_THR0 = 17;
+  localparam WS_SPEED0 = WS_THR0 + THR_NUM;
+  localparam CNT_NUM = 35;
+
+  genvar idx;
+
+  input wire clk;
+  input wire rst_n;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [ASL_APB_ADDR_W-1:0] paddr;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  input wire chg_win_ack;
+  input wire [31:0] chg_win_rdata;
+  input wire chg_commit_busy;
+  input wire [ASL_GROUPS-1:0] chg_grp_valid;
+  input wire chg_ev_commit;
+  input wire chg_ev_commit_wait;
+  input wire age_init_busy;
+  input wire age_window;
+  input wire age_ev_init_done;
+  input wire [ASL_LANES*ASL_LEV_W-1:0] lane_events;
+  input wire [ASL_LANES*ASL_LEN_W-1:0] lane_bytes;
+  input wire [ASL_LANES*ASL_FEV_W-1:0] flt_events;
+  input wire [ASL_LANES*ASL_FLT_WCNT_W-1:0] flt_wr_count;
+  input wire [ASL_TILES-1:0] sel_tile_use;
+  input wire sel_tile_rsv;
+  input wire [ASL_TILES-1:0] sel_rd_en_s9;
+  input wire [1:0] ctb_perr_count;
+  input wire [2:0] ctb_drop_count;
+  input wire ctb_ev_scrub_ovr;
+  input wire [ASL_LANES-1:0] fbrx_ev_bad;
+  input wire [ASL_LANES-1:0] fbrx_ev_arrival;
+  input wire [ASL_LANES-1:0] fbtx_ev_pick;
+  input wire [ASL_LANES-1:0] fbtx_ev_changed;
+  input wire [ASL_LANES-1:0] fbtx_ev_refresh;
+  input wire [ASL_LANES-1:0] fbtx_ev_perr;
+  input wire [2:0] ctb_tl_drop_count;
+
+  // ---------------------------------------------------------------- reset
+  // Reset is held over the first two clock edges and is free after them.
+  // The clock-gate latch has no reset, so the two copies can start with
+  // different values and agree only once the clock has been low.
+  reg [1:0] start_q = 2'b11;
+
+  always @(posedge clk) start_q <= {start_q[0], 1'b0};
+
+  always @(*) begin
+    if (start_q != 2'b00) assume (!rst_n);
+  end
+
+  // ---------------------------------------------------------------- reference outputs
+  wire ref_pready;
+  wire [31:0] ref_prdata;
+  wire ref_pslverr;
+  wire ref_irq;
+  wire [ASL_LANES-1:0] ref_cong_en_lane;
+  wire [ASL_LEAF_W-1:0] ref_leaf_id;
+  wire [ASL_HASH_W-1:0] ref_seed0;
+  wire [ASL_HASH_W-1:0] ref_seed1;
+  wire [ASL_PERIOD_W-1:0] ref_clk_period;
+  wire [ASL_QUANT_W-1:0] ref_quantum;
+  wire [ASL_TS_W-1:0] ref_gap;
+  wire [ASL_LANES*ASL_TS_W-1:0] ref_gap_lane;
+  wire [ASL_UPLINKS-1:0] ref_admin_down;
+  wire [ASL_DRE_SHIFT_W-1:0] ref_dre_shift;
+  wire [ASL_DRE_THRESHOLDS*ASL_DRE_THR_W-1:0] ref_dre_thr;
+  wire [ASL_UPLINKS*ASL_SPEED_W-1:0] ref_speed;
+  wire [ASL_AGE_PERIOD_W-1:0] ref_age_period;
+  wire ref_flush;
+  wire ref_win_req;
+  wire ref_win_write;
+  wire [ASL_GROUP_W-1:0] ref_win_group;
+  wire [5:0] ref_win_quad;
+  wire [31:0] ref_win_wdata;
+  wire [3:0] ref_win_strb;
+  wire ref_commit_req;
+  wire [1:0] ref_commit_op;
+  wire [ASL_GROUP_W-1:0] ref_commit_group;
+
+  // ---------------------------------------------------------------- revised outputs
+  wire new_pready;
+  wire [31:0] new_prdata;
+  wire new_pslverr;
+  wire new_irq;
+  wire [ASL_LANES-1:0] new_cong_en_lane;
+  wire [ASL_LEAF_W-1:0] new_leaf_id;
+  wire [ASL_HASH_W-1:0] new_seed0;
+  wire [ASL_HASH_W-1:0] new_seed1;
+  wire [ASL_PERIOD_W-1:0] new_clk_period;
+  wire [ASL_QUANT_W-1:0] new_quantum;
+  wire [ASL_TS_W-1:0] new_gap;
+  wire [ASL_LANES*ASL_TS_W-1:0] new_gap_lane;
+  wire [ASL_UPLINKS-1:0] new_admin_down;
+  wire [ASL_DRE_SHIFT_W-1:0] new_dre_shift;
+  wire [ASL_DRE_THRESHOLDS*ASL_DRE_THR_W-1:0] new_dre_thr;
+  wire [ASL_UPLINKS*ASL_SPEED_W-1:0] new_speed;
+  wire [ASL_AGE_PERIOD_W-1:0] new_age_period;
+  wire new_flush;
+  wire new_win_req;
+  wire new_win_write;
+  wire [ASL_GROUP_W-1:0] new_win_group;
+  wire [5:0] new_win_quad;
+  wire [31:0] new_win_wdata;
+  wire [3:0] new_win_strb;
+  wire new_commit_req;
+  wire [1:0] new_commit_op;
+  wire [ASL_GROUP_W-1:0] new_commit_group;
+
+  // ---------------------------------------------------------------- reference revision
+  asl_csr_ref #(
+      .ASL_CONG   (CONG),
+      .ASL_FLOWLET(CONG)
+  ) u_ref (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .pready            (ref_pready),
+      .prdata            (ref_prdata),
+      .pslverr           (ref_pslverr),
+      .irq               (ref_irq),
+      .csr_cong_en_lane  (ref_cong_en_lane),
+      .csr_leaf_id       (ref_leaf_id),
+      .csr_seed0         (ref_seed0),
+      .csr_seed1         (ref_seed1),
+      .csr_clk_period    (ref_clk_period),
+      .csr_quantum       (ref_quantum),
+      .csr_gap           (ref_gap),
+      .csr_gap_lane      (ref_gap_lane),
+      .csr_admin_down    (ref_admin_down),
+      .csr_dre_shift     (ref_dre_shift),
+      .csr_dre_thr       (ref_dre_thr),
+      .csr_speed         (ref_speed),
+      .csr_age_period    (ref_age_period),
+      .csr_flush         (ref_flush),
+      .csr_win_req       (ref_win_req),
+      .csr_win_write     (ref_win_write),
+      .csr_win_group     (ref_win_group),
+      .csr_win_quad      (ref_win_quad),
+      .csr_win_wdata     (ref_win_wdata),
+      .csr_win_strb      (ref_win_strb),
+      .chg_win_ack       (chg_win_ack),
+      .chg_win_rdata     (chg_win_rdata),
+      .csr_commit_req    (ref_commit_req),
+      .csr_commit_op     (ref_commit_op),
+      .csr_commit_group  (ref_commit_group),
+      .chg_commit_busy   (chg_commit_busy),
+      .chg_grp_valid     (chg_grp_valid),
+      .chg_ev_commit     (chg_ev_commit),
+      .age_init_busy     (age_init_busy),
+      .age_window        (age_window),
+      .age_ev_init_done  (age_ev_init_done),
+      .lane_events       (lane_events),
+      .lane_bytes        (lane_bytes),
+      .flt_events        (flt_events),
+      .flt_wr_count      (flt_wr_count),
+      .sel_tile_use      (sel_tile_use),
+      .sel_tile_rsv      (sel_tile_rsv),
+      .sel_rd_en_s9      (sel_rd_en_s9),
+      .ctb_perr_count    (ctb_perr_count),
+      .ctb_drop_count    (ctb_drop_count),
+      .ctb_ev_scrub_ovr  (ctb_ev_scrub_ovr),
+      .fbrx_ev_bad       (fbrx_ev_bad),
+      .fbrx_ev_arrival   (fbrx_ev_arrival),
+      .fbtx_ev_pick      (fbtx_ev_pick),
+      .fbtx_ev_changed   (fbtx_ev_changed),
+      .fbtx_ev_refresh   (fbtx_ev_refresh),
+      .fbtx_ev_perr      (fbtx_ev_perr),
+      .ctb_tl_drop_count (ctb_tl_drop_count),
+      .chg_ev_commit_wait(chg_ev_commit_wait)
+  );
+
+  // ---------------------------------------------------------------- revised unit
+  asl_csr #(
+      .ASL_CONG   (CONG),
+      .ASL_FLOWLET(CONG)
+  ) u_new (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .pready            (new_pready),
+      .prdata            (new_prdata),
+      .pslverr           (new_pslverr),
+      .irq               (new_irq),
+      .csr_cong_en_lane  (new_cong_en_lane),
+      .csr_leaf_id       (new_leaf_id),
+      .csr_seed0         (new_seed0),
+      .csr_seed1         (new_seed1),
+      .csr_clk_period    (new_clk_period),
+      .csr_quantum       (new_quantum),
+      .csr_gap           (new_gap),
+      .csr_gap_lane      (new_gap_lane),
+      .csr_admin_down    (new_admin_down),
+      .csr_dre_shift     (new_dre_shift),
+      .csr_dre_thr       (new_dre_thr),
+      .csr_speed         (new_speed),
+      .csr_age_period    (new_age_period),
+      .csr_flush         (new_flush),
+      .csr_win_req       (new_win_req),
+      .csr_win_write     (new_win_write),
+      .csr_win_group     (new_win_group),
+      .csr_win_quad      (new_win_quad),
+      .csr_win_wdata     (new_win_wdata),
+      .csr_win_strb      (new_win_strb),
+      .chg_win_ack       (chg_win_ack),
+      .chg_win_rdata     (chg_win_rdata),
+      .csr_commit_req    (new_commit_req),
+      .csr_commit_op     (new_commit_op),
+      .csr_commit_group  (new_commit_group),
+      .chg_commit_busy   (chg_commit_busy),
+      .chg_grp_valid     (chg_grp_valid),
+      .chg_ev_commit     (chg_ev_commit),
+      .age_init_busy     (age_init_busy),
+      .age_window        (age_window),
+      .age_ev_init_done  (age_ev_init_done),
+      .lane_events       (lane_events),
+      .lane_bytes        (lane_bytes),
+      .flt_events        (flt_events),
+      .flt_wr_count      (flt_wr_count),
+      .sel_tile_use      (sel_tile_use),
+      .sel_tile_rsv      (sel_tile_rsv),
+      .sel_rd_en_s9      (sel_rd_en_s9),
+      .ctb_perr_count    (ctb_perr_count),
+      .ctb_drop_count    (ctb_drop_count),
+      .ctb_ev_scrub_ovr  (ctb_ev_scrub_ovr),
+      .fbrx_ev_bad       (fbrx_ev_bad),
+      .fbrx_ev_arrival   (fbrx_ev_arrival),
+      .fbtx_ev_pick      (fbtx_ev_pick),
+      .fbtx_ev_changed   (fbtx_ev_changed),
+      .fbtx_ev_refresh   (fbtx_ev_refresh),
+      .fbtx_ev_perr      (fbtx_ev_perr),
+      .ctb_tl_drop_count (ctb_tl_drop_count),
+      .chg_ev_commit_wait(chg_ev_commit_wait)
+  );
+
+  // ---------------------------------------------------------------- outputs
+  // The window data and strobes are consumed only while the request is up,
+  // so they are compared in those cycles. Every other output is compared in
+  // every cycle.
+  always @(*) begin
+    assert (new_pready == ref_pready);
+    assert (new_prdata == ref_prdata);
+    assert (new_pslverr == ref_pslverr);
+    assert (new_irq == ref_irq);
+    assert (new_cong_en_lane == ref_cong_en_lane);
+    assert (new_leaf_id == ref_leaf_id);
+    assert (new_seed0 == ref_seed0);
+    assert (new_seed1 == ref_seed1);
+    assert (new_clk_period == ref_clk_period);
+    assert (new_quantum == ref_quantum);
+    assert (new_gap == ref_gap);
+    assert (new_gap_lane == ref_gap_lane);
+    assert (new_admin_down == ref_admin_down);
+    assert (new_dre_shift == ref_dre_shift);
+    assert (new_dre_thr == ref_dre_thr);
+    assert (new_speed == ref_speed);
+    assert (new_age_period == ref_age_period);
+    assert (new_flush == ref_flush);
+    assert (new_win_req == ref_win_req);
+    assert (new_win_write == ref_win_write);
+    assert (new_win_group == ref_win_group);
+    assert (new_win_quad == ref_win_quad);
+    assert (new_commit_req == ref_commit_req);
+    assert (new_commit_op == ref_commit_op);
+    assert (new_commit_group == ref_commit_group);
+    if (ref_win_req) begin
+      assert (new_win_wdata == ref_win_wdata);
+      assert (new_win_strb == ref_win_strb);
+    end
+  end
+
+  // ---------------------------------------------------------------- removed duplicates
+  // The reference read select for DRE_THR and SPEED matches the held write
+  // select, and its window data and strobes match the held transfer while a
+  // request is pending. No transfer is taken while the request is up.
+  always @(*) begin
+    assert (u_ref.csr_rd_thr == u_ref.csr_wsel_q[WS_THR0+:THR_NUM]);
+    assert (u_ref.csr_rd_speed == u_ref.csr_wsel_q[WS_SPEED0+:SPEED_NUM]);
+    if (u_ref.csr_win_req_q) begin
+      assert (u_ref.csr_open_q && !u_ref.csr_pready_q && !u_ref.csr_read_q);
+      assert (u_ref.csr_win_wdata_q == u_ref.csr_wdata_q);
+      assert (u_ref.csr_win_strb_q == u_ref.csr_strb_q);
+    end
+  end
+
+  // ---------------------------------------------------------------- shared state
+  // Every register the two revisions have in common holds the same value.
+  always @(*) begin
+    assert (u_new.csr_addr_q == u_ref.csr_addr_q);
+    assert (u_new.csr_wsel_q == u_ref.csr_wsel_q);
+    assert (u_new.csr_wdata_q == u_ref.csr_wdata_q);
+    assert (u_new.csr_strb_q == u_ref.csr_strb_q);
+    assert (u_new.csr_open_q == u_ref.csr_open_q);
+    assert (u_new.csr_pready_q == u_ref.csr_pready_q);
+    assert (u_new.csr_read_q == u_ref.csr_read_q);
+    assert (u_new.csr_read_err_q == u_ref.csr_read_err_q);
+    assert (u_new.csr_pslverr_q == u_ref.csr_pslverr_q);
+    assert (u_new.csr_prdata_q == u_ref.csr_prdata_q);
+    assert (u_new.csr_wr_ok_q == u_ref.csr_wr_ok_q);
+    assert (u_new.csr_win_req_q == u_ref.csr_win_req_q);
+    assert (u_new.csr_win_write_q == u_ref.csr_win_write_q);
+    assert (u_new.csr_cnt_clear_q == u_ref.csr_cnt_clear_q);
+    assert (u_new.csr_leaf_q == u_ref.csr_leaf_q);
+    assert (u_new.csr_seed0_q == u_ref.csr_seed0_q);
+    assert (u_new.csr_seed1_q == u_ref.csr_seed1_q);
+    assert (u_new.csr_clk_period_q == u_ref.csr_clk_period_q);
+    assert (u_new.csr_quant_q == u_ref.csr_quant_q);
+    assert (u_new.csr_gap_q == u_ref.csr_gap_q);
+    assert (u_new.csr_gap_lane_q == u_ref.csr_gap_lane_q);
+    assert (u_new.csr_admin_lo_q == u_ref.csr_admin_lo_q);
+    assert (u_new.csr_admin_hi_q == u_ref.csr_admin_hi_q);
+    assert (u_new.csr_irq_enable_q == u_ref.csr_irq_enable_q);
+    assert (u_new.csr_commit_op_q == u_ref.csr_commit_op_q);
+    assert (u_new.csr_commit_group_q == u_ref.csr_commit_group_q);
+    assert (u_new.csr_win_group_q == u_ref.csr_win_group_q);
+    assert (u_new.csr_win_quad_q == u_ref.csr_win_quad_q);
+    assert (u_new.csr_flush_q == u_ref.csr_flush_q);
+    assert (u_new.csr_commit_req_q == u_ref.csr_commit_req_q);
+    if (start_q == 2'b00) assert (u_new.u_cfg_cg.en_latch == u_ref.u_cfg_cg.en_latch);
+  end
+
+  generate
+    if (CONG != 0) begin : g_cong_state
+      always @(*) begin
+        assert (u_new.g_cong.csr_ctrl_q == u_ref.g_cong.csr_ctrl_q);
+        assert (u_new.g_cong.csr_ctrl_lane_q == u_ref.g_cong.csr_ctrl_lane_q);
+        assert (u_new.g_cong.csr_dre_shift_q == u_ref.g_cong.csr_dre_shift_q);
+        assert (u_new.g_cong.csr_dre_thr_q == u_ref.g_cong.csr_dre_thr_q);
+        assert (u_new.g_cong.csr_speed_q == u_ref.g_cong.csr_speed_q);
+        assert (u_new.g_cong.csr_age_period_q == u_ref.g_cong.csr_age_period_q);
+      end
+    end
+  endgenerate
+
+  // event staging and interrupts
+  always @(*) begin
+    assert (u_new.u_stat.csr_lane_ev_q == u_ref.u_stat.csr_lane_ev_q);
+    assert (u_new.u_stat.csr_lane_bytes_q == u_ref.u_stat.csr_lane_bytes_q);
+    assert (u_new.u_stat.csr_flt_ev_q == u_ref.u_stat.csr_flt_ev_q);
+    assert (u_new.u_stat.csr_flt_wr_q == u_ref.u_stat.csr_flt_wr_q);
+    assert (u_new.u_stat.csr_tile_use_q == u_ref.u_stat.csr_tile_use_q);
+    assert (u_new.u_stat.csr_tile_rsv_q == u_ref.u_stat.csr_tile_rsv_q);
+    assert (u_new.u_stat.csr_row_read_q == u_ref.u_stat.csr_row_read_q);
+    assert (u_new.u_stat.csr_ctb_perr_q == u_ref.u_stat.csr_ctb_perr_q);
+    assert (u_new.u_stat.csr_ctb_drop_q == u_ref.u_stat.csr_ctb_drop_q);
+    assert (u_new.u_stat.csr_scrub_ovr_q == u_ref.u_stat.csr_scrub_ovr_q);
+    assert (u_new.u_stat.csr_shim_bad_q == u_ref.u_stat.csr_shim_bad_q);
+    assert (u_new.u_stat.csr_arrival_q == u_ref.u_stat.csr_arrival_q);
+    assert (u_new.u_stat.csr_commit_ev_q == u_ref.u_stat.csr_commit_ev_q);
+    assert (u_new.u_stat.csr_commit_wait_q == u_ref.u_stat.csr_commit_wait_q);
+    assert (u_new.u_stat.csr_pick_q == u_ref.u_stat.csr_pick_q);
+    assert (u_new.u_stat.csr_pick_changed_q == u_ref.u_stat.csr_pick_changed_q);
+    assert (u_new.u_stat.csr_pick_refresh_q == u_ref.u_stat.csr_pick_refresh_q);
+    assert (u_new.u_stat.csr_tl_perr_q == u_ref.u_stat.csr_tl_perr_q);
+    assert (u_new.u_stat.csr_tl_drop_q == u_ref.u_stat.csr_tl_drop_q);
+    assert (u_new.u_stat.csr_irq_status_q == u_ref.u_stat.csr_irq_status_q);
+    assert (u_new.u_stat.csr_irq_q == u_ref.u_stat.csr_irq_q);
+  end
+
+  // counters
+  generate
+    for (idx = 0; idx < CNT_NUM; idx = idx + 1) begin : g_cnt_state
+      always @(*) begin
+        assert (u_new.u_stat.g_cnt[idx].u_cnt.csr_cnt_q == u_ref.u_stat.g_cnt[idx].u_cnt.csr_cnt_q);
+      end
+    end
+  endgenerate
+
+endmodule
