@@ -75,7 +75,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release netlist" is the `make synth` netlist of the release RTL (563,787 cells). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release netlist" is the `make synth` netlist of the release RTL (563,787 cells), synthesized before two later RTL changes that are each proved equal to the RTL before them: the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -96,6 +96,8 @@ Each figure was measured by the make target in its row, on the design named in i
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 42 rows, 40 killed, 2 waived with reasons | RTL | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | RTL | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
+| Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL | `make equiv-chg_lane` |
+| `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
 | Synthesis cells and area, full build | none | 563,787 cells, 344,798 um2 | release netlist | `make synth` |
 | Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -961.6 ps, on a fan-out of 847 that `repair_design` buffers | release netlist | `make synth` |
@@ -123,6 +125,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
 - The parts were measured without the unit port budgets, because a part takes no budget until its parent has a run.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
+- No block netlist of the current RTL has been synthesized or tested, because the two changes after the release netlist (member banks and the `asl_csr` clean-up) were proved equal to the RTL before them instead.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
