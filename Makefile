@@ -149,12 +149,14 @@ timing-quick:
 # built by pnr-abstract-<part> from the part's routed layout. The parts of a
 # parent are set in config.mk (ASL_PARTS_*), and PNR_PARENTS lists the same
 # parents with their parts for make pnr, which runs them last. Parents are
-# set up for asl_fbtx and asl_ctb_tol, and asl_ctb and asl_chg have none yet.
-PNR_UNITS   := hash fbrx age lane sel csr dre chg_bank \
-               fbtx_pick ctb_arrival ctb_tol_arrival ctb_decode ctb_scrub_bank chg_lane flt
-PNR_PARENTS := fbtx ctb_tol
-PNR_PARTS_fbtx    := fbtx_pick
-PNR_PARTS_ctb_tol := ctb_tol_arrival
+# set up for asl_fbtx, asl_ctb_tol and asl_chg_lane, and asl_ctb and asl_chg
+# have none yet.
+PNR_UNITS   := hash fbrx age lane sel csr dre \
+               fbtx_pick ctb_arrival ctb_tol_arrival ctb_decode ctb_scrub_bank chg_bank flt
+PNR_PARENTS := fbtx ctb_tol chg_lane
+PNR_PARTS_fbtx     := fbtx_pick
+PNR_PARTS_ctb_tol  := ctb_tol_arrival
+PNR_PARTS_chg_lane := chg_bank
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_ORFS     = nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS)

@@ -46,6 +46,7 @@ ASL_PORT_DELAY_asl_chg_lane  = 800 400
 # values of its instances, so nothing is lost.
 ASL_PARTS_asl_fbtx           = asl_fbtx_pick
 ASL_PARTS_asl_ctb_tol        = asl_ctb_tol_arrival
+ASL_PARTS_asl_chg_lane       = asl_chg_bank
 
 ASL_PARTS                    = $(ASL_PARTS_$(ASL_UNIT))
 ASL_PART_MODULES             = $(foreach part,$(ASL_PARTS),$(or $(ASL_TOP_$(part)),$(part)))
@@ -87,7 +88,6 @@ ASL_UTIL_asl_chg             = 25
 ASL_UTIL_asl_ctb             = 25
 ASL_UTIL_asl_ctb_tol         = 30
 ASL_UTIL_asl_flt             = 40
-ASL_UTIL_asl_chg_lane        = 30
 ASL_UTIL_asl_csr             = 35
 ASL_UTIL_asl_dre             = 30
 ASL_UTIL_asl_sel             = 30
@@ -130,6 +130,12 @@ ASL_CORE_asl_chg_bank        = 1.08 1.08 148.92 179.92
 ASL_PINS_ARGS_asl_chg_bank   = -exclude left:* -exclude right:* \
                                -exclude top:0-37 -exclude top:113-150 \
                                -exclude bottom:0-37 -exclude bottom:113-150
+
+# The lane parent holds its two banks (150 by 181 um) in one column with
+# bands of cells 40, 50 and 40 um tall below, between and above them, where
+# the bank ports are.
+ASL_DIE_asl_chg_lane         = 0 0 200 492
+ASL_CORE_asl_chg_lane        = 1.08 1.08 198.92 490.92
 
 ifneq ($(ASL_DIE_$(ASL_UNIT)),)
 export DIE_AREA              = $(ASL_DIE_$(ASL_UNIT))
@@ -194,10 +200,10 @@ export ASL_HOLD_REPAIR       = $(ASL_HOLD_REPAIR_$(ASL_UNIT))
 endif
 
 # A unit can fix its macro placement in a file (ASL_MACROS_*) where the
-# macro placer's own result fails clock tree synthesis. In asl_chg_lane the
-# placer turned the clock pins of the macros toward the die edge, and hold
-# repair stopped at its buffer cap at -130 ps. The file turns every pin edge
-# toward the core and leaves no narrow channel (see the file).
+# macro placer's own result fails clock tree synthesis. In the whole lane
+# the placer turned the clock pins of the macros toward the die edge, and
+# hold repair stopped at its buffer cap at -130 ps. The files turn every pin
+# edge toward the cells and leave no narrow channel.
 ASL_MACROS_asl_chg_lane      = syn/asl_chg_lane_macros.tcl
 ASL_MACROS_asl_fbtx          = syn/asl_fbtx_macros.tcl
 ASL_MACROS_asl_chg_bank      = syn/asl_chg_bank_macros.tcl
@@ -206,33 +212,22 @@ ifneq ($(ASL_MACROS_$(ASL_UNIT)),)
 export MACRO_PLACEMENT_TCL   = $(ASL_ROOT)/$(ASL_MACROS_$(ASL_UNIT))
 endif
 
-# A trial that built the macro clock pins into the register tree
-# (clock_tree_synthesis -no_insertion_delay, one H-tree of 1,265 sinks) made
-# hold worse: -349.6 ps before repair over 2,949 endpoints, led by the
-# register chg_slot_s9, and -297.3 ps when repair reached its buffer cap
-# after 4,679 buffers. The flow's separate macro tree is therefore kept.
-
-# The lane part's die is half again as tall as it is wide, so that its eight
-# macros fit in two columns of four with one region of cells between them.
-# On the square die, three columns left the cells in a ring around a centre
-# pair of macros, register clock latency spread over 270 ps, and hold repair
-# stopped at its buffer cap at -194 ps.
-#
-# CTS gives the macro clock pins a tree of their own, and the macros hold
-# their inputs 50 ps after the clock. After CTS the macro inputs missed hold
-# by up to 130 ps, and the flow's repair stopped at its buffer cap at
-# -102 ps. syn/asl_chg_lane_cts.tcl therefore puts buffers in front of the
-# register tree until every macro input meets hold, then runs the flow's
-# repair, which is skipped in its usual place. On one placement, eight
-# buffers moved the register clock pins to 686 to 830 ps at WC, from 435 to
-# 579 ps, against 419 to 490 ps at the macros, and repair then met hold with
-# 2,386 buffers at 1,200 endpoints, which missed by up to 102 ps (led by
-# chg_slot_s9) whether six, eight or nine buffers were used. The full run,
-# with nine buffers and 2,717 hold buffers, finished global routing without
+# The lane was first laid out whole, with its eight macros in two columns of
+# four. CTS gives the macro clock pins a tree of their own, and the macros
+# hold their inputs 50 ps after the clock, so the macro inputs missed hold by
+# up to 130 ps after CTS and the flow's repair stopped at its buffer cap.
+# syn/asl_chg_lane_cts.tcl therefore puts buffers in front of the register
+# tree until every macro input meets hold, then runs the flow's repair,
+# which is skipped in its usual place. Building the macro clock pins into
+# the register tree instead made hold worse (-297.3 ps at the buffer cap).
+# The whole lane then met hold after CTS and global routing had no
 # overflow, but detailed routing ran out of memory twice (15 GB at two
-# cores, 19.7 GB at four in its second pass), so the part is not routed.
+# cores, 19.7 GB at four in its second pass).
+#
+# The lane is now a parent of two asl_chg_bank parts, which hold the macros.
+# The same script runs after its CTS, where the bank inputs met hold with no
+# buffer in front of the register tree.
 ifeq ($(ASL_UNIT),asl_chg_lane)
-export CORE_ASPECT_RATIO     = 1.5
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL          = $(ASL_ROOT)/syn/asl_chg_lane_cts.tcl
 endif
