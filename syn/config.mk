@@ -121,6 +121,14 @@ ASL_DIE_asl_fbtx             = 0 0 200 186
 ASL_CORE_asl_fbtx            = 1.08 1.08 198.92 184.92
 ASL_PINS_ARGS_asl_fbtx       = -exclude left:*
 
+# The pick part's 152 pins (it has no clock) are held to its right edge,
+# which faces the parent's cells in that column. With pins on every edge, 67
+# sat 1.1 um from the parent's die edge and 14 sat 0.1 um from the next
+# macro, and global routing of the parent overflowed over the macros
+# (GRT-0116). At two M4 tracks the 42.6 um edge has 429 pin sites, so the
+# part keeps its utilization.
+ASL_PINS_ARGS_asl_fbtx_pick  = -exclude left:* -exclude top:* -exclude bottom:*
+
 ifneq ($(ASL_DIE_$(ASL_UNIT)),)
 export DIE_AREA              = $(ASL_DIE_$(ASL_UNIT))
 export CORE_AREA             = $(ASL_CORE_$(ASL_UNIT))
