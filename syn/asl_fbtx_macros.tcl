@@ -2,8 +2,10 @@
 # asl_fbtx_macros.tcl : macro placement of the asl_fbtx parent
 # ============================================================================
 # The four pick macros stand in one column against the left edge of the
-# core in R0, and the cells fill one rectangle beside them. The left edge
-# takes no ports (ASL_PINS_ARGS_asl_fbtx in config.mk).
+# core in R0, and the cells fill one rectangle beside them. The pick part
+# has its pins on its right edge only, so in R0 every pin faces the cells.
+# Neither the left edge nor the top and bottom edges in front of the column
+# take ports (ASL_PINS_ARGS_asl_fbtx in config.mk).
 #
 # The macro placer put three macros 3 um from the top edge, in front of 986
 # ports, and global routing ended in congestion (GRT-0116) with most of its
@@ -20,9 +22,15 @@
 # slack. Global routing then ended in congestion (GRT-0116, 29,643 overflow,
 # all of it over the macros), because the pick abstract has 67 of its 152
 # signal pins on its left edge, 1.1 um from the die edge, and 14 on its top
-# and bottom edges, 0.1 um from the next macro. Only 71 are on the right
-# edge. The column needs the pick's pins held to its right edge in the part
-# run, which has not been tried.
+# and bottom edges, 0.1 um from the next macro. Only 71 were on the right
+# edge.
+#
+# With the pick's pins held to its right edge, hold repair after CTS met hold
+# (-51.4 ps on 1,607 endpoints before it, +10.0 ps after 3,413 buffers), with
+# 76.3 ps of setup slack. Global routing still ended in congestion
+# (GRT-0116, 4,451 overflow), 3,927 of it over the bottom macro, crossed by
+# the nets of the 472 ports that had been placed on the bottom edge below the
+# column.
 set block       [ord::get_db_block]
 set dbu         [$block getDbUnitsPerMicron]
 set core        [$block getCoreArea]

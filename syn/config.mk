@@ -113,13 +113,19 @@ ASL_CORE_asl_ctb_scrub_bank  = 1.08 1.08 43.92 43.92
 
 # The asl_fbtx parent stands its four pick macros (42.6 um square) in one
 # column against the left edge (syn/asl_fbtx_macros.tcl), so its core must be
-# taller than 171 um, and its 4,829 port bits go on the other three edges,
-# 6,058 pin sites at 200 by 186 um. The core is then 31% used by cells and
-# macros after synthesis. The column keeps the cells in one region, where the
-# centre square's ring skewed the clock tree, and CTS repair then met hold.
+# taller than 171 um. The core is then 31% used by cells and macros after
+# synthesis. The column keeps the cells in one region, where the centre
+# square's ring skewed the clock tree, and CTS repair then met hold.
+#
+# The 4,829 port bits go on the right edge and on the top and bottom edges
+# right of x = 48 um, 5,074 pin sites at 200 by 186 um. Ports are kept off
+# the edge in front of the column because the column leaves only about 6 um
+# above and below it. With ports along the whole bottom edge, the 472 below
+# the column were routed over the bottom macro, and global routing ended in
+# congestion (GRT-0116, 4,451 overflow, 3,927 of it over that macro).
 ASL_DIE_asl_fbtx             = 0 0 200 186
 ASL_CORE_asl_fbtx            = 1.08 1.08 198.92 184.92
-ASL_PINS_ARGS_asl_fbtx       = -exclude left:*
+ASL_PINS_ARGS_asl_fbtx       = -exclude left:* -exclude bottom:0-48 -exclude top:0-48
 
 # The pick part's 152 pins (it has no clock) are held to its right edge,
 # which faces the parent's cells in that column. With pins on every edge, 67
