@@ -20,7 +20,7 @@
 # With this column, hold repair after CTS met hold (-99.1 ps on 1,739
 # endpoints before it, +10.0 ps after 4,272 buffers), with 61.4 ps of setup
 # slack. Global routing then ended in congestion (GRT-0116, 29,643 overflow,
-# all of it over the macros), because the pick abstract has 67 of its 152
+# all of it over the macros), because the pick abstract had 67 of its 152
 # signal pins on its left edge, 1.1 um from the die edge, and 14 on its top
 # and bottom edges, 0.1 um from the next macro. Only 71 were on the right
 # edge.
