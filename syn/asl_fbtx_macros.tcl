@@ -31,6 +31,13 @@
 # (GRT-0116, 4,451 overflow), 3,927 of it over the bottom macro, crossed by
 # the nets of the 472 ports that had been placed on the bottom edge below the
 # column.
+#
+# With the ports also kept off the top and bottom edges in front of the
+# column, hold repair after CTS met hold (-81.5 ps on 1,789 endpoints before
+# it, +10.0 ps after 4,537 buffers), with 1.6 ps of setup slack to the output
+# port fbtx_tl_clr_tag[17]. Global routing finished without overflow. That
+# run was stopped early in detailed routing when the machine ran short of
+# memory beside other runs, so the parent is not yet routed.
 set block       [ord::get_db_block]
 set dbu         [$block getDbUnitsPerMicron]
 set core        [$block getCoreArea]
