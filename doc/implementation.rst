@@ -305,7 +305,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_csr``               18,222  0       2,212.4   18,623  0         0    0:31      5.4      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
-``asl_fbtx_pick``         6,669   0       719.5     6,744   0         0    0:12      2.3      ``make pnr-fbtx_pick``
+``asl_fbtx_pick``         6,699   0       721.7     6,774   0         0    0:13      1.7      ``make pnr-fbtx_pick``
 ``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
 ``asl_ctb_decode``        4,799   0       512.6     5,315   0         0    0:04      1.3      ``make pnr-ctb_decode``
@@ -330,7 +330,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_csr``               131.4     0.0     30.4     284.0     0.0     3.0      2.57   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
-``asl_fbtx_pick``         513.9     0.0     99.7     1653.9    0.0     21.1     0.40   met                              ``make pnr-fbtx_pick``
+``asl_fbtx_pick``         524.4     0.0     99.3     1633.3    0.0     19.8     0.41   met                              ``make pnr-fbtx_pick``
 ``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
 ``asl_ctb_decode``        671.8     0.0     67.3     1104.1    0.0     4.2      0.26   met                              ``make pnr-ctb_decode``
@@ -460,8 +460,20 @@ cells fill one rectangle. Hold repair after clock tree synthesis met hold
 in congestion (GRT-0116, total overflow 29,643, all of it over the macros),
 because 67 of the 152 signal pins of the pick abstract are on its left edge,
 1.1 um from the die edge, and 14 are on its top and bottom edges, 0.1 um from
-the next macro. A pick run with its pins held to the right edge has not been
-tried.
+the next macro.
+
+The pick part was then laid out again with its pins held to its right edge,
+which faces the parent's cells (``make pnr-fbtx_pick``, met). The next parent
+run met hold after clock tree synthesis with 3,413 buffers, but global
+routing still ended in congestion (GRT-0116, overflow 4,451), nearly all of
+it over the bottom pick macro, crossed by the nets of the ports on the bottom
+edge below the column. With the ports also kept off the top and bottom edges
+in front of the column, hold repair met hold with 4,537 buffers and global
+routing finished without overflow. Setup slack after clock tree synthesis
+fell to 1.6 ps, on the path from ``fbtx_tag_s4`` to the output port
+``fbtx_tl_clr_tag``, because the ports moved away from the logic. Detailed
+routing of that run was stopped early in its first pass, when the machine
+ran short of memory beside other runs.
 
 ``make pnr-ctb_tol`` now starts at 30% and has not been run since its stop in
 global placement at 45%. A run of its part ``asl_ctb_tol_arrival`` was stopped
