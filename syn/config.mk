@@ -244,7 +244,16 @@ export ADDITIONAL_LEFS       = $(ASL_PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                                $(ASL_PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                                $(ASL_PART_LEFS)
 export GDS_ALLOW_EMPTY       = fake.*
-export MACRO_PLACE_HALO      = 2 2
+
+# The macro placer packs macros with their halos touching, and the rows are
+# cut 2 um around every macro (MACRO_ROWS_HALO_X and _Y of the platform), so
+# a packed array holds no row. At a 2 um halo the asl_ctb_tol parent packed
+# 40 of its register files into one block of three rows, 170 by 110 um, and
+# detailed placement stopped (DPL-0036) on a wire buffer that repair_design
+# had put between two of them, 36 um from the nearest row. A 5 um halo leaves
+# a 6 um strip of rows between neighbouring macros.
+ASL_HALO_asl_ctb_tol         = 5 5
+export MACRO_PLACE_HALO      = $(or $(ASL_HALO_$(ASL_UNIT)),2 2)
 
 # The single-corner steps, synthesis among them, read the WC libraries and
 # ADDITIONAL_LIBS only, so a part's WC model goes there and its BC model
