@@ -102,7 +102,8 @@ Unit                    Laid out as                                         Pare
                         (scrub engine of one bank)
 ``asl_ctb_tol``         part ``asl_ctb_tol_arrival`` (the arrival bank of   ``make pnr-ctb_tol``
                         the to-leaf table inside ``asl_ctb``, VALUE_W 3)
-``asl_chg``             part ``asl_chg_lane``, which has two parts          none
+``asl_chg``             part ``asl_chg_lane``, itself a parent              none (``asl_chg_lane``:
+                        (``make pnr-chg_lane``) of two parts                ``make pnr-chg_lane``)
                         ``asl_chg_bank`` (four member replica macros and
                         their read select)
 ======================  ==================================================  ======================
@@ -223,9 +224,11 @@ A unit with RAM macros can fix its macro placement in a file
 (``ASL_MACROS_*``). Every pin of the platform's stand-in RAMs is on one edge,
 and the macro placer tends to turn that edge toward the die boundary, which
 leaves the macro clock pins at the end of long unbuffered clock wires.
-``syn/asl_chg_lane_macros.tcl`` places the eight macros of ``asl_chg_lane``
-in two abutting columns of four on a die half again as tall as it is wide,
-with every pin edge toward the cells between the columns.
+The whole ``asl_chg_lane`` stood its eight macros in two abutting columns of
+four on a die half again as tall as it is wide, with every pin edge toward
+the cells between the columns. ``syn/asl_chg_lane_macros.tcl`` now stands
+the lane's two bank parts in one column on a 200 by 492 um die, with bands
+of cells below, between and above them, where the bank ports are.
 ``syn/asl_chg_bank_macros.tcl`` places the four macros of a bank in two
 abutting pairs against the left and right edges of a 150 by 181 um die, with
 the pin edges toward the cells between the pairs, and the bank's 1,118 port
@@ -234,11 +237,14 @@ bits take the top and bottom edges over that channel only.
 parent in one column against the left edge of a 200 by 186 um die, which
 takes no ports on that edge.
 
-In ``asl_chg_lane`` the macros hold their inputs 50 ps after the clock, and
-clock tree synthesis builds the macro clock as a tree of its own.
-``syn/asl_chg_lane_cts.tcl``, run by the flow after clock tree synthesis,
-puts clock buffers in front of the root of the register tree until every
-macro input meets hold (stopping at 0 ps), then runs the flow's hold repair.
+The RAM macros hold their inputs 50 ps after the clock, and clock tree
+synthesis builds the macro clock as a tree of its own.
+``syn/asl_chg_lane_cts.tcl``, run by the flow after clock tree synthesis of
+``asl_chg_lane``, puts clock buffers in front of the root of the register
+tree until every macro or bank input meets hold (stopping at 0 ps), then
+runs the flow's hold repair. In the parent the bank inputs met hold with no
+such buffer. A bank has no register, so every input bit needs hold buffers,
+and it takes the second repair of section 2.5 alone.
 
 2.5 Hold repair
 ---------------
@@ -313,6 +319,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:21      3.4      ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
 ``asl_chg_bank``          5,619   4       11,623.5  7,502   0         0    0:10      8.1      ``make pnr-chg_bank``
+``asl_chg_lane``          17,841  2       56,354.9  20,273  0         0    1:03      13.8     ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 
 The timing and power figures of the same runs are given in the table below
@@ -338,11 +345,15 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_ctb_tol_arrival``   1042.7    0.0     68.7     1263.1    0.0     4.7      0.46   met                              ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
 ``asl_chg_bank``          668.6     0.0     84.0     1041.6    0.0     14.0     4.20   met                              ``make pnr-chg_bank``
+``asl_chg_lane``          168.2     0.0     46.8     630.5     0.0     -2.3     3.72   not met: hold -2.3 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
 The ``asl_lane``, ``asl_csr``, ``asl_flt``, ``asl_fbtx_pick``,
-``asl_chg_bank`` and ``asl_age`` rows were run on the release RTL (for
-``asl_chg_bank``, with the lane split into banks). No run folder of the other rows is left, so each of
+``asl_chg_bank``, ``asl_chg_lane``, ``asl_age`` and ``asl_ctb_tol_arrival``
+rows were run on the release RTL (for the two ``asl_chg`` rows, with the lane
+split into banks, and for ``asl_csr``, before the clean-up of its read select
+and window data, both proved equal). The ``asl_age`` and
+``asl_ctb_tol_arrival`` reruns gave the figures of the earlier runs. No run folder of the other rows is left, so each of
 them is dated by the commit that last changed its figures, in this file or
 in the README that held the table before it. The run was made on the RTL of
 that commit or earlier. The RTL it synthesized (the unit's own file, the
@@ -431,18 +442,27 @@ after that repair, with a run time and peak memory that cover both targets'
 last steps. On the RTL before the lane and flowlet change, one repair at
 10 ps missed by 1.154 ps on one port input.
 
-``asl_chg_lane`` (``make pnr-chg_lane``) has not been routed. With the macro
-file and clock buffer chain of section 2.4, eight clock buffers were placed
-and hold repair met hold with 2,386 buffers. Global routing finished without
-overflow (23,607 nets, WC setup slack 459.5 ps on global-route parasitics).
-Detailed routing ran out of memory twice. At two cores it reached 8.4 GB a
-tenth of the way into its first pass and was stopped at 15 GB beside other
-runs. At four cores, resumed from the same global route, its first pass ended
-with 5,398 violations and the kernel stopped it at 19.7 GB early in the
-second. The unit needs a machine with more free memory or a smaller part.
-About 1,200 endpoints led by ``chg_slot_s9`` miss hold by up to 102 ps before
-repair whatever the number of clock buffers, and repair fixes them. Their
-cause has not been found.
+``asl_chg_lane`` was first laid out whole, with its eight macros in the
+columns of section 2.4. Hold repair after clock tree synthesis met hold, and
+global routing finished without overflow (23,607 nets), but detailed routing
+ran out of memory twice (stopped at 15 GB at two cores, and at 19.7 GB at
+four cores early in its second pass). About 1,200 endpoints led by
+``chg_slot_s9`` missed hold by up to 102 ps before repair in those runs, and
+their cause was not found.
+
+The lane is now a parent of two ``asl_chg_bank`` parts (section 2.1). The
+first bank run routed with two M4 spacing violations, where ``rd_out[0]`` of
+each upper macro sits 0.048 um above the abutment, and missed BC hold by
+5.1 ps after a hold repair at 10 ps. With the upper macros turned over and
+the repair at 25 ps (2,279 hold buffers), the bank met. The parent
+(``make pnr-chg_lane``, the two banks in one column on a 200 by 492 um die)
+met hold after clock tree synthesis with no clock buffer in front of the
+register tree and 2,263 hold buffers, routed globally without overflow and
+in detail with no violation at 11.5 GB, and missed BC hold by 18.8 ps.
+``make pnr-eco-chg_lane`` then repaired hold on the extracted parasitics and
+routed again with no violation, which left BC hold at -2.3 ps (the figure in
+section 2.6, best of the two attempts) at 13.8 GB. The bank ports were not
+timed against the parent: the banks keep the block's 800 ps port delays.
 
 ``make pnr-fbtx`` (27,293 cells after synthesis, four of them the pick macros
 from ``make pnr-abstract-fbtx_pick``) has not been routed. With the macros in
@@ -475,10 +495,15 @@ fell to 1.6 ps, on the path from ``fbtx_tag_s4`` to the output port
 routing of that run was stopped early in its first pass, when the machine
 ran short of memory beside other runs.
 
-``make pnr-ctb_tol`` now starts at 30% and has not been run since its stop in
-global placement at 45%. A run of its part ``asl_ctb_tol_arrival`` was stopped
-in detailed routing to leave memory for the ``asl_flt`` run, so the part has
-no abstract from this release.
+The part ``asl_ctb_tol_arrival`` was laid out again on the release RTL with
+the figures of section 2.6 unchanged, and its abstract was written. The
+parent (``make pnr-ctb_tol``, 30%) then stopped in detailed placement
+(DPL-0036) on a wire buffer that repair had put inside a block of 40
+register-file macros, which the macro placer had packed with their 2 um
+halos touching, so the block held no row. With a 5 um halo, which leaves a
+strip of rows between neighbouring macros, hold repair after clock tree
+synthesis added 5,843 buffers. That run has not reached detailed routing, so
+the parent has no figures.
 
 ``asl_ctb`` and ``asl_chg`` have no parent run, so their logic outside the
 parts has no layout, and the port delays that their parts take from

@@ -67,9 +67,10 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 | `make formal` | yes | SymbiYosys proofs |
 | `make mutants` | yes | the deliberate test faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the tree |
 | `make coverage` | yes | line and branch coverage of `rtl/` |
+| `make equiv-chg_lane` | no | Yosys equivalence of the banked lane with the lane before the split, and its negative control (needs the git history) |
 | `make synth` | no | flow synthesis and an unplaced slow-corner estimate |
 | `make timing`, `make timing-quick` | no | placement, `repair_design` and slow-corner timing, with full or coarse global placement |
-| `make pnr`, `make pnr-UNIT` | no | layout of every unit, or of one unit or part |
+| `make pnr`, `make pnr-UNIT`, `make pnr-eco-UNIT` | no | layout of every unit, or of one unit, part or parent, and a hold repair after routing |
 | `make gate-*` | no | gate-level reset checks, block test and unit netlist tests (`gate-xstart`, `gate-block`, `gate-smoke`) |
 | `make power` | no | T3 power of the block netlist at 10% and 100% load |
 
@@ -102,9 +103,9 @@ Each figure was measured by the make target in its row, on the design named in i
 | Synthesis cells and area, full build | none | 563,787 cells, 344,798 um2 | release netlist | `make synth` |
 | Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -961.6 ps, on a fan-out of 847 that `repair_design` buffers | release netlist | `make synth` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 147.3 ps, TNS 0, no failing endpoint | release netlist | `make timing-quick` |
-| Layout runs routed | every net routed, no DRC violation | 15 runs, 0 unrouted nets, 0 DRC | unit and part layouts | `make pnr-UNIT` |
-| Layout worst setup slack, WC | no negative slack at 320 MHz | 63.2 ps (`asl_age`) | unit and part layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`, after a post-route repair), 3.0 ps worst of the 14 other runs (`asl_csr`) | unit and part layouts | `make pnr-UNIT` |
+| Layout runs routed | every net routed, no DRC violation | 17 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
+| Layout worst setup slack, WC | no negative slack at 320 MHz | 63.2 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -2.3 ps (`asl_chg_lane` parent), each after a post-route repair, 3.0 ps worst of the 15 other runs (`asl_csr`) | unit, part and parent layouts | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads; a copy with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release netlist | `make gate-block` |
@@ -118,12 +119,11 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
 - `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route.
-- `asl_chg_lane` is not routed (`make pnr-chg_lane`), because detailed routing ran out of memory (best run stopped at 19.7 GB after a global route without overflow), and neither a smaller part nor a run with one routing thread alone on the machine has been tried.
-- About 1,200 endpoints of `asl_chg_lane` led by `chg_slot_s9` miss hold by up to 102 ps before repair, and repair fixes them, but their cause has not been found.
-- The `asl_fbtx` parent is not routed (`make pnr-fbtx`), because global routing ends in congestion over the pick macros (GRT-0116), which stand in a column against the die edge with 67 of their 152 signal pins on the edge side. Hold repair after clock tree synthesis meets hold on that placement.
-- The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has not been run since it stopped in global placement at 45%, and its part `asl_ctb_tol_arrival` has no abstract from this release, because its last run was stopped to free memory for `asl_flt`.
+- `asl_chg_lane` misses hold at BC by 2.3 ps (`make pnr-chg_lane pnr-eco-chg_lane`). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The parent routed with no violation and missed by 18.8 ps, and the post-route repair on extracted parasitics left 2.3 ps.
+- The `asl_fbtx` parent is not routed (`make pnr-fbtx`). With the pick part's pins on its right edge and the ports kept off the edges in front of the pick column, hold repair met hold and global routing finished without overflow, but setup slack after clock tree synthesis fell to 1.6 ps on an output port path, and detailed routing was stopped early in its first pass when the machine ran short of memory beside other runs.
+- The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo has not reached detailed routing.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
-- The parts were measured without the unit port budgets, because a part takes no budget until its parent has a run.
+- The parts were measured without the unit port budgets, because a part takes no budget until its parent has a run, and the port delays of the `asl_chg_bank` parts have not yet been checked against the routed `asl_chg_lane` parent.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
 - No block netlist of the current RTL has been synthesized or tested, because the two changes after the release netlist (member banks and the `asl_csr` clean-up) were proved equal to the RTL before them instead.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
