@@ -93,7 +93,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast on one from-leaf bank, AGE_PERIOD 2 | SCRUB_OVR zero, decisions and counters as the reference model | met, tile 1 refused once in 6.01 cycles, for one leaf and for two leaves of one bank | RTL | `make test-top_incast_full test-top_incast_pair_full` |
 | Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,667 lines, 592 of 593 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,663 lines, 592 of 593 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 42 rows, 40 killed, 2 waived with reasons | RTL | `make mutants` |
 | k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | RTL | `make formal-chg_select` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
