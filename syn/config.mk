@@ -251,7 +251,11 @@ export GDS_ALLOW_EMPTY       = fake.*
 # 40 of its register files into one block of three rows, 170 by 110 um, and
 # detailed placement stopped (DPL-0036) on a wire buffer that repair_design
 # had put between two of them, 36 um from the nearest row. A 5 um halo leaves
-# a 6 um strip of rows between neighbouring macros.
+# a 6 um strip of rows between neighbouring macros. With it, placement and
+# clock tree synthesis pass, but global routing still overflows over the
+# block of six arrival part macros that the placer forms, whose abstract
+# blocks every routing layer. That run was stopped after 20 of its 30 extra
+# iterations.
 ASL_HALO_asl_ctb_tol         = 5 5
 export MACRO_PLACE_HALO      = $(or $(ASL_HALO_$(ASL_UNIT)),2 2)
 
