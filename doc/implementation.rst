@@ -501,9 +501,13 @@ parent (``make pnr-ctb_tol``, 30%) then stopped in detailed placement
 (DPL-0036) on a wire buffer that repair had put inside a block of 40
 register-file macros, which the macro placer had packed with their 2 um
 halos touching, so the block held no row. With a 5 um halo, which leaves a
-strip of rows between neighbouring macros, hold repair after clock tree
-synthesis added 5,843 buffers. That run has not reached detailed routing, so
-the parent has no figures.
+strip of rows between neighbouring macros, placement passed and hold repair
+after clock tree synthesis met hold with 5,843 buffers, with 0.1 ps of WC
+setup slack left. Global routing then overflowed over a block of six arrival
+part macros, whose abstract blocks every routing layer, and the run was
+stopped after 20 of its 30 extra iterations, so the parent has no routed
+layout and no figures. A placement that separates the arrival macros, or an
+abstract that leaves the upper layers to the parent, has not been tried.
 
 ``asl_ctb`` and ``asl_chg`` have no parent run, so their logic outside the
 parts has no layout, and the port delays that their parts take from

@@ -121,7 +121,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route.
 - `asl_chg_lane` misses hold at BC by 2.3 ps (`make pnr-chg_lane pnr-eco-chg_lane`). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The parent routed with no violation and missed by 18.8 ps, and the post-route repair on extracted parasitics left 2.3 ps.
 - The `asl_fbtx` parent is not routed (`make pnr-fbtx`). With the pick part's pins on its right edge and the ports kept off the edges in front of the pick column, hold repair met hold and global routing finished without overflow, but setup slack after clock tree synthesis fell to 1.6 ps on an output port path, and detailed routing was stopped early in its first pass when the machine ran short of memory beside other runs.
-- The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo has not reached detailed routing.
+- The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
 - The parts were measured without the unit port budgets, because a part takes no budget until its parent has a run, and the port delays of the `asl_chg_bank` parts have not yet been checked against the routed `asl_chg_lane` parent.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
