@@ -63,9 +63,11 @@ localparam ASL_ENT_DATA_W    = 38;
 localparam ASL_MEM_WORD_W    = 256;
 localparam ASL_MEM_SLOTS     = 32;
 localparam ASL_MEM_MACROS    = 8;
+localparam ASL_MEM_MACRO_W   = 3;
 localparam ASL_MEM_MASK_LSB  = 192;
 localparam ASL_MEM_BANKS     = 2;
 localparam ASL_MEM_BANK_MACROS = ASL_MEM_MACROS / ASL_MEM_BANKS;
+localparam ASL_MEM_BANK_MACRO_W = ASL_MEM_MACRO_W - 1;
 
 // ---------------------------------------------------------------- from-leaf entry
 // metric, age stamp and even parity, eight entries to a 64-bit column

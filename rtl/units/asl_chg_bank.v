@@ -18,7 +18,7 @@ module asl_chg_bank (
   `include "asl_defs.vh"
 
   localparam MACROS = ASL_MEM_BANK_MACROS;
-  localparam INDEX_W = 2;
+  localparam INDEX_W = ASL_MEM_BANK_MACRO_W;
   localparam SLOTS_W = ASL_MEM_SLOTS * ASL_UPLINK_W;
 
   input wire clk;

@@ -27,7 +27,7 @@ module asl_chg_lane (
 
   `include "asl_defs.vh"
 
-  localparam MACRO_W = 3;
+  localparam MACRO_W = ASL_MEM_MACRO_W;
   localparam SLOT_IN_W = ASL_SLOT_W - MACRO_W;
   localparam SLOTS_W = ASL_MEM_SLOTS * ASL_UPLINK_W;
   localparam TABLE_W = ASL_SLOTS * ASL_UPLINK_W;
@@ -89,7 +89,7 @@ module asl_chg_lane (
 
   // The replicas sit in two banks of four, each laid out on its own, and a
   // bank returns the word of the macro that the low slot bits name.
-  localparam BANK_MACRO_W = MACRO_W - 1;
+  localparam BANK_MACRO_W = ASL_MEM_BANK_MACRO_W;
   localparam BANK_SLOTS_W = ASL_MEM_BANK_MACROS * SLOTS_W;
 
   genvar k;
