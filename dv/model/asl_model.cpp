@@ -702,9 +702,10 @@ void Model::run_sweeper() {
     bool all_done    = true;
     for (const SweepEngine& engine : sweeper.engine) all_done = all_done && engine.state == kSweepDone;
 
-    // restart cycle
+    // restart cycle; a pass that would first go over its limit here is not counted
     if (clearing || all_done) {
       if (all_done) sweeper.passes++;
+      if (!sweeper.over && sweeper.changes > limit) sweeper.restart_overs++;
       for (SweepEngine& engine : sweeper.engine) engine = SweepEngine();
       sweeper.changes = 0;
       sweeper.over    = false;
@@ -713,6 +714,7 @@ void Model::run_sweeper() {
 
     if (!sweeper.over && sweeper.changes > limit) {
       sweeper.over = true;
+      sweeper.overs++;
       sweep_over_due_++;
     }
 
@@ -732,9 +734,11 @@ void Model::run_sweeper() {
           break;
         case kSweepCheck: {
           // the power-up row of cycle 1 is unknown, and its write lands before the first clear
-          bool expired = c >= kClearFirst && !engine.bad && engine.entry.valid &&
-                         ((now - static_cast<uint32_t>(engine.entry.ts)) & 0xFFF) >
-                             static_cast<uint32_t>(4095 - limit);
+          bool old_enough = c >= kClearFirst && engine.entry.valid &&
+                            ((now - static_cast<uint32_t>(engine.entry.ts)) & 0xFFF) >
+                                static_cast<uint32_t>(4095 - limit);
+          bool expired = old_enough && !engine.bad;
+          if (old_enough && engine.bad) sweeper.bad_skips.push_back({c, static_cast<uint32_t>(index)});
           if (expired)
             engine.state = kSweepWrite;
           else

@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <deque>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "asl_regs.h"
@@ -387,6 +388,14 @@ class Model {
   // engine of one bank: the row it is on and whether it waits to read it
   int      sweep_row(int lane, int bank) const { return sweep_[lane].engine[bank].row; }
   bool     sweep_reading(int lane, int bank) const { return sweep_[lane].engine[bank].state == kSweepRead; }
+  // passes counted in SWEEP_OVR, passes first over their limit in a restart
+  // cycle (not counted), and the Check cycles that found an entry expired
+  // but for its parity error, with the entry's index
+  int64_t  sweep_overs(int lane) const { return sweep_[lane].overs; }
+  int64_t  sweep_restart_overs(int lane) const { return sweep_[lane].restart_overs; }
+  const std::vector<std::pair<int64_t, uint32_t>>& sweep_bad_skips(int lane) const {
+    return sweep_[lane].bad_skips;
+  }
 
   // hash-path helper shared with the checkers
   static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
@@ -433,6 +442,9 @@ class Model {
     bool    over    = false;
     int64_t passes  = 0;
     int64_t writes  = 0;
+    int64_t overs   = 0;
+    int64_t restart_overs = 0;
+    std::vector<std::pair<int64_t, uint32_t>> bad_skips;  // Check cycle and index
   };
 
   struct WbufSlot {
