@@ -544,6 +544,42 @@ sweep                  full, hash_flowlet   with CONG_EN clear, five phases. In
                                             exactly when the phase overran, and a
                                             last phase at the reset period must not
                                             overrun
+sweep_restart          full, hash_flowlet   with CONG_EN clear and traffic on lane
+                                            0, two phases that make a pass reach
+                                            its limit only in a restart cycle
+                                            (section 5.8). In clear, at two quanta a
+                                            cycle and gap 64 (L = 2015), nine
+                                            flushes each place their first clear
+                                            cycle -2 to +2 cycles from cycle R+L+2 of
+                                            the pass that started after the last
+                                            clear cycle R, on all four lanes. In
+                                            end, at four cycles a quantum and gap
+                                            2049 (L = 1023), lanes 1 to 3 carry no
+                                            descriptor for eight passes of exactly
+                                            4,097 cycles, one in four of which
+                                            reaches L+1 changes only in its restart
+                                            cycle. The outcome of each trial and
+                                            pass, worked out from the recorded
+                                            timestamps, must match the model's
+                                            per-lane counts, SWEEP_OVR must grow by
+                                            exactly the counted passes and its
+                                            IRQ_STATUS bit must be set only after a
+                                            counted trial, and both cases must occur
+sweep_parity           full, hash_flowlet   at four cycles a quantum and gap 16, 24
+                                            one-packet flows on a lane with no other
+                                            traffic, 12 of them with one bit other
+                                            than valid and ts flipped in the bank.
+                                            Once the model's engines have tested
+                                            each entry while expired, the flipped
+                                            words must be unchanged, the others
+                                            must hold valid clear with the parity
+                                            recomputed, FLT_PERR and its IRQ_STATUS
+                                            bit must not have moved, and the model
+                                            must show a skip of every flipped entry
+                                            and a sweep write of every other one.
+                                            The flows then return before the wrap,
+                                            each return must start, and FLT_PERR
+                                            must grow by 12
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with

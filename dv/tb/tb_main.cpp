@@ -102,6 +102,8 @@ int main(int argc, char** argv) {
       {"wbuf_drop", tb::test_wbuf_drop},
       {"wbuf_drop_cong", tb::test_wbuf_drop_cong},
       {"sweep", tb::test_sweep},
+      {"sweep_restart", tb::test_sweep_restart},
+      {"sweep_parity", tb::test_sweep_parity},
       {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
       {"chg_words", tb::test_chg_words},

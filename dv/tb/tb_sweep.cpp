@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "verilated_vpi.h"
 
 namespace tb {
 
@@ -31,8 +32,67 @@ constexpr uint32_t kGapSlow    = 16;
 constexpr uint32_t kGapFast    = 64;
 constexpr int      kWrap       = 4096;
 constexpr int      kSettle     = 48;
+constexpr uint32_t kGapRestart = 2049;  // L = 1023, one less than the changes of an idle pass
+constexpr int      kIdlePass   = 4097;  // restart to restart with no bank taken (section 5.8)
+constexpr uint32_t kBitFltPerr = 1u << asl::kIrqFltPerr;
 
 uint16_t counter_addr(int index) { return static_cast<uint16_t>(reg::kCounters + 4 * index); }
+
+// -------------------------------------------------------------- flowlet words
+// Entry layout of section 5.1, with even parity over bits 38:0
+constexpr int kBitValid  = 37;
+constexpr int kBitParity = 38;
+
+uint64_t with_parity(uint64_t word) {
+  word &= (1ull << kBitParity) - 1;
+  return word | (static_cast<uint64_t>(__builtin_popcountll(word) & 1) << kBitParity);
+}
+
+// the entry a start installs (section 5.4)
+uint64_t start_word(const asl::DescTrace& trace) {
+  uint64_t word = static_cast<uint64_t>(trace.tq & 0xFFF) |
+                  (static_cast<uint64_t>(trace.result.uplink & 0x3F) << 12) |
+                  (static_cast<uint64_t>((trace.h0 >> 14) & 0x1FFFF) << 18) |
+                  (static_cast<uint64_t>(trace.wrote_inherited) << 35) | (1ull << kBitValid);
+  return with_parity(word);
+}
+
+std::string flt_ram(int lane, int bank) {
+  char name[160];
+  snprintf(name, sizeof(name), "TOP.asl_top.g_lane[%d].g_flt.u_flt.g_bank[%d].u_ram.mem_q", lane, bank);
+  return name;
+}
+
+vpiHandle ram_word(const std::string& array, int row) {
+  vpiHandle mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(array.c_str()), nullptr);
+  return mem ? vpi_handle_by_index(mem, row) : nullptr;
+}
+
+bool read_word(const std::string& array, int row, uint64_t& value) {
+  vpiHandle word = ram_word(array, row);
+  if (!word) return false;
+  s_vpi_value data;
+  data.format = vpiVectorVal;
+  vpi_get_value(word, &data);
+  value = data.value.vector[0].aval | (static_cast<uint64_t>(data.value.vector[1].aval) << 32);
+  value &= (1ull << (kBitParity + 1)) - 1;
+  return true;
+}
+
+bool write_word(const std::string& array, int row, uint64_t value) {
+  vpiHandle word = ram_word(array, row);
+  if (!word) return false;
+  s_vpi_vecval vec[2];
+  vec[0].aval = static_cast<uint32_t>(value);
+  vec[0].bval = 0;
+  vec[1].aval = static_cast<uint32_t>(value >> 32);
+  vec[1].bval = 0;
+  s_vpi_value data;
+  data.format       = vpiVectorVal;
+  data.value.vector = vec;
+  vpi_put_value(word, &data, nullptr, vpiNoDelay);
+  return true;
+}
 
 int pass_limit(uint32_t gap) { return static_cast<int>((4095 - gap) / 2); }
 
@@ -61,6 +121,8 @@ class SweepBench {
   int busy_lane  = -1;  // a new flow on busy_bank of this lane in every free cycle
   int busy_bank  = 0;
   int quiet_lane = -1;  // no background traffic on this lane
+  int quiet_mask = 0;   // nor on these lanes, one bit a lane
+  double reuse   = 0.0;  // share of background packets from a pool of flows
   std::array<std::set<uint32_t>, kLanes> reserved;
 
   uint32_t h0_of(const Key& key) const { return asl::hash_h0(env.model().active_seed(0), key); }
@@ -74,6 +136,13 @@ class SweepBench {
       if (bank >= 0 && static_cast<int>(h0 & 7) != bank) continue;
       if (!reserved[lane].count(index)) return key;
     }
+  }
+
+  // a background flow that comes back, drawn once per lane
+  Key pool_key(int lane) {
+    auto& pool = pool_[static_cast<size_t>(lane)];
+    while (pool.size() < kPoolFlows) pool.push_back(key_on(lane, -1));
+    return pool[env.rand_below(kPoolFlows)];
   }
 
   // a key of one index, reserved
@@ -116,6 +185,8 @@ class SweepBench {
   void attach() {
     env.traffic = [this](Env& e, CycleIn& in) {
       const int64_t c = e.cycle();
+      stamps_[static_cast<size_t>(c) % kStampRing] =
+          static_cast<uint32_t>((e.model().now_ns() >> e.model().quantum()) & 0xFFF);
       for (int lane = 0; lane < kLanes; lane++) {
         asl::DescIn& desc = in.desc[lane];
         auto it           = plan_.find({c, lane});
@@ -123,8 +194,8 @@ class SweepBench {
           desc.key = it->second;
         else if (lane == busy_lane)
           desc.key = key_on(lane, busy_bank);
-        else if (lane != quiet_lane && e.chance(load))
-          desc.key = key_on(lane, -1);
+        else if (lane != quiet_lane && !((quiet_mask >> lane) & 1) && e.chance(load))
+          desc.key = reuse > 0 && e.chance(reuse) ? pool_key(lane) : key_on(lane, -1);
         else
           continue;
         desc.valid = true;
@@ -137,6 +208,7 @@ class SweepBench {
       if (!plan_.count({trace.t, lane})) return;
       classes_[{trace.t, lane}] = trace.cls;
       kinds_[{trace.t, lane}]   = kind;
+      traces_[{trace.t, lane}]  = trace;
     };
   }
 
@@ -159,6 +231,11 @@ class SweepBench {
   int kind_of(int64_t t, int lane) const {
     auto it = kinds_.find({t, lane});
     return it == kinds_.end() ? -1 : it->second;
+  }
+
+  const asl::DescTrace* trace_of(int64_t t, int lane) const {
+    auto it = traces_.find({t, lane});
+    return it == traces_.end() ? nullptr : &it->second;
   }
 
   int64_t sweep_writes() const {
@@ -202,10 +279,53 @@ class SweepBench {
   // FLT_WRITES is held to the model's range by the environment on every read
   uint32_t read_writes() { return env.apb_read(counter_addr(asl::kCntFltWrites)); }
 
+  // a counter once its last event is kSettle cycles old, which the
+  // environment then compares with the model exactly
+  uint32_t read_settled(int index) {
+    while (env.cycle() - env.model().counter_event(index) <= kSettle) env.tick();
+    return env.apb_read(counter_addr(index));
+  }
+
+  // A flush whose init starts in cycle f: the CMD write has its setup phase
+  // in f-2 and its access phase in f-1 (sections 3.1 and 5.5).
+  bool flush_at(int64_t f) {
+    while (env.apb_busy()) env.tick();
+    if (env.cycle() > f - 2) {
+      env.fail("flush planned for cycle " + std::to_string(f) + " too late to start");
+      return false;
+    }
+    run_until(f - 2);
+    env.apb_start(true, reg::kCmd, 1);
+    run_until(f + 1);
+    if (env.model().last_init() != f) {
+      env.fail("flush planned for cycle " + std::to_string(f) + " started its init in cycle " +
+               std::to_string(env.model().last_init()));
+      return false;
+    }
+    return true;
+  }
+
+  uint32_t stamp_at(int64_t c) const { return stamps_[static_cast<size_t>(c) % kStampRing]; }
+
+  // Timestamp changes in the cycles c' with from < c' < to, from the stamps
+  // recorded while the bench was attached (section 5.8, pass time).
+  int stamp_changes(int64_t from, int64_t to) const {
+    int changes = 0;
+    for (int64_t c = from + 1; c < to; c++)
+      if (stamps_[static_cast<size_t>(c) % kStampRing] != stamps_[static_cast<size_t>(c - 1) % kStampRing])
+        changes++;
+    return std::min(changes, asl::kStampChangesMax);
+  }
+
  private:
+  static constexpr size_t kStampRing = 1u << 14;
+  static constexpr uint32_t kPoolFlows = 16;
+  std::array<std::vector<Key>, kLanes> pool_;
+  std::vector<uint32_t> stamps_ = std::vector<uint32_t>(kStampRing, 0);
   std::map<std::pair<int64_t, int>, Key> plan_;
   std::map<std::pair<int64_t, int>, uint8_t> classes_;
   std::map<std::pair<int64_t, int>, uint8_t> kinds_;
+  std::map<std::pair<int64_t, int>, asl::DescTrace> traces_;
   int64_t last_planned_ = 0;
 };
 
@@ -231,6 +351,28 @@ std::vector<Sleeper> plan_sleepers(SweepBench& bench, int per_lane, int max_age,
     }
   }
   return sleepers;
+}
+
+// reset, one group of eight members, the SWEEP_OVR interrupt enabled, and
+// the post-init window closed
+void start_block(Env& env) {
+  env.reset(3 + static_cast<int>(env.rand_below(4)));
+  env.run(2);
+  env.program_group(kGroup, spread(env, {3, 10, 18, 27, 34, 42, 51, 60}));
+  env.apb_write(reg::kIrqEnable, kBitSweep);
+  env.wait_init_done();
+  for (int i = 0; i < 200 && (env.apb_read(reg::kStatus) & ASL_STATUS_WINDOW_MASK); i++) env.run(40);
+  env.apb_write(reg::kIrqStatus, 0x7FF);
+}
+
+// passes of one lane counted in SWEEP_OVR and first over in a restart cycle
+struct PassCount {
+  int64_t overs   = 0;
+  int64_t restart = 0;
+};
+
+PassCount pass_count(Env& env, int lane) {
+  return {env.model().sweep_overs(lane), env.model().sweep_restart_overs(lane)};
 }
 
 }  // namespace
@@ -478,6 +620,358 @@ bool test_sweep(Env& env) {
   for (int lane = 0; lane < kLanes; lane++) passes += env.model().sweep_passes(lane);
   printf("sweep: %lld passes, %lld sweep writes over four lanes\n", static_cast<long long>(passes),
          static_cast<long long>(bench.sweep_writes()));
+  return env.finish(name);
+}
+
+// -------------------------------------------------------------- sweep_restart
+// Phase clear: at two quanta a cycle the timestamp changes in every cycle, so
+// a pass started after the last clear cycle R is first over its limit L in
+// cycle R+L+2. The next flush is placed so that its first clear cycle falls
+// 2 cycles before to 2 cycles after that cycle, on all four lanes at once,
+// which all restart in R. At offset 0 the pass would first go over its limit
+// in a restart cycle and must not be counted. Phase end: lanes 1 to 3 carry no
+// descriptor, so their passes take exactly 4097 cycles and hold 1023 or 1024
+// timestamp changes at four cycles a quantum. With L = 1023 one pass in four
+// reaches L+1 only in the restart cycle that ends it and must not be counted.
+// Lane 0 carries traffic in both phases. In each trial and each pass the
+// outcome worked out from the recorded timestamps must match the model's
+// per-lane counts, and SWEEP_OVR and its interrupt bit must match both.
+bool test_sweep_restart(Env& env) {
+  const char* name = "sweep_restart";
+  SweepBench bench(env);
+  if (!env.flowlet()) {
+    env.fail("sweep_restart needs a flowlet build");
+    return env.finish(name);
+  }
+  start_block(env);
+  bench.reuse = 0.5;
+  bench.attach();
+  int restart_cases = 0, counted_cases = 0, quiet_cases = 0;
+
+  // clear
+  {
+    env.apb_write(reg::kGap, kGapFast);
+    env.apb_write(reg::kClkPeriod, kPeriodFast);
+    bench.load      = 0.3;
+    const int limit = pass_limit(kGapFast);
+    env.flush();
+    env.wait_init_done();
+    int64_t init = env.model().last_init();
+    bench.run_until(init + 1000);
+    uint32_t overruns = bench.read_overruns("restart clear, start");
+    env.apb_write(reg::kIrqStatus, kBitSweep);
+
+    std::vector<int> offsets = {-2, -1, 0, 1, 2, 0, 0, -1, 1};
+    std::shuffle(offsets.begin(), offsets.end(), env.rng);
+    std::string pattern;
+    for (int offset : offsets) {
+      const int64_t restart = init + asl::kClearLast;
+      const int64_t first   = restart + limit + 2;
+      const int64_t flush   = first - asl::kClearFirst + offset;
+      std::array<PassCount, kLanes> before{};
+      for (int lane = 0; lane < kLanes; lane++) before[lane] = pass_count(env, lane);
+      if (!bench.flush_at(flush)) break;
+      init = flush;
+
+      // pass time at the last cycle of the old pass and at the first clear cycle
+      const int64_t clear = flush + asl::kClearFirst;
+      bench.run_until(clear + 1);
+      const int     at_last = bench.stamp_changes(restart, clear - 1);
+      const int     at_clear = bench.stamp_changes(restart, clear);
+      const bool    counted  = at_last > limit;
+      const bool    in_restart = !counted && at_clear > limit;
+      if (at_clear != static_cast<int>(clear - restart - 1))
+        env.fail("restart clear: " + std::to_string(at_clear) + " timestamp changes from cycle " +
+                 std::to_string(restart) + " to " + std::to_string(clear) + ", expected one a cycle");
+
+      bench.run_until(flush + 1000);
+      const uint32_t now = bench.read_overruns("restart clear, offset " + std::to_string(offset));
+      bench.check_bit("restart clear, offset " + std::to_string(offset), counted);
+      for (int lane = 0; lane < kLanes; lane++) {
+        const PassCount after = pass_count(env, lane);
+        if (after.overs - before[lane].overs != (counted ? 1 : 0) ||
+            after.restart - before[lane].restart != (in_restart ? 1 : 0))
+          env.fail("restart clear, offset " + std::to_string(offset) + ": model lane " + std::to_string(lane) +
+                   " counted " + std::to_string(after.overs - before[lane].overs) + " and " +
+                   std::to_string(after.restart - before[lane].restart) +
+                   " over in a restart cycle, section 5.8 gives " + std::to_string(counted) + " and " +
+                   std::to_string(in_restart));
+      }
+      if (now - overruns != (counted ? static_cast<uint32_t>(kLanes) : 0u))
+        env.fail("restart clear, offset " + std::to_string(offset) + ": SWEEP_OVR grew by " +
+                 std::to_string(now - overruns) + ", expected " + std::to_string(counted ? kLanes : 0));
+      printf("sweep_restart clear: offset %+d, clear from cycle %lld, %d changes before it and %d in it, "
+             "limit %d, SWEEP_OVR +%u (%s)\n",
+             offset, static_cast<long long>(clear), at_last, at_clear, limit, now - overruns,
+             counted ? "counted" : in_restart ? "over in the restart cycle, not counted" : "in time");
+      pattern += " " + std::to_string(offset) + (counted ? "c" : in_restart ? "r" : "-");
+      restart_cases += in_restart ? kLanes : 0;
+      counted_cases += counted ? kLanes : 0;
+      quiet_cases += !counted && !in_restart ? kLanes : 0;
+      overruns = now;
+    }
+    printf("sweep_restart clear: offset and outcome (c counted, r over in the restart cycle, - in time):%s\n",
+           pattern.c_str());
+  }
+
+  // end
+  {
+    const int quiet = 0xE;
+    env.apb_write(reg::kGap, kGapRestart);
+    env.apb_write(reg::kClkPeriod, kPeriodSlow);
+    bench.quiet_mask = quiet;
+    bench.load       = 0.3;
+    const int limit  = pass_limit(kGapRestart);
+    env.flush();
+    env.wait_init_done();
+    int64_t restart = env.model().last_init() + asl::kClearLast;
+    bench.run_until(restart + 200);
+    const uint32_t base   = bench.read_overruns("restart end, start");
+    const int64_t  lane0  = env.model().sweep_overs(0);
+    int64_t quiet_counted = 0;
+    int ends = 0, in_restart_passes = 0;
+    std::string pattern;
+    for (int pass = 0; pass < 8; pass++) {
+      std::array<PassCount, kLanes> before{};
+      std::array<int64_t, kLanes> passes{};
+      for (int lane = 0; lane < kLanes; lane++) {
+        before[lane] = pass_count(env, lane);
+        passes[lane] = env.model().sweep_passes(lane);
+      }
+      const int64_t give_up = restart + kIdlePass + 64;
+      while (env.model().sweep_passes(1) == passes[1] && env.cycle() < give_up) env.tick();
+      const int64_t end = env.cycle() - 1;
+      if (end - restart != kIdlePass) {
+        env.fail("restart end: lane 1 restarted " + std::to_string(end - restart) + " cycles after cycle " +
+                 std::to_string(restart) + ", expected " + std::to_string(kIdlePass) + " with no bank taken");
+        break;
+      }
+      for (int lane = 2; lane < kLanes; lane++)
+        if (env.model().sweep_passes(lane) != passes[lane] + 1)
+          env.fail("restart end: lane " + std::to_string(lane) + " did not restart with lane 1 in cycle " +
+                   std::to_string(end));
+
+      const int  at_last    = bench.stamp_changes(restart, end - 1);
+      const int  at_end     = bench.stamp_changes(restart, end);
+      const bool counted    = at_last > limit;
+      const bool in_restart = !counted && at_end > limit;
+      for (int lane = 1; lane < kLanes; lane++) {
+        const PassCount after = pass_count(env, lane);
+        if (after.overs - before[lane].overs != (counted ? 1 : 0) ||
+            after.restart - before[lane].restart != (in_restart ? 1 : 0))
+          env.fail("restart end, pass " + std::to_string(pass) + ": model lane " + std::to_string(lane) +
+                   " counted " + std::to_string(after.overs - before[lane].overs) + " and " +
+                   std::to_string(after.restart - before[lane].restart) +
+                   " over in a restart cycle, section 5.8 gives " + std::to_string(counted) + " and " +
+                   std::to_string(in_restart));
+      }
+      quiet_counted += counted ? 3 : 0;
+      in_restart_passes += in_restart ? 1 : 0;
+      restart_cases += in_restart ? 3 : 0;
+      counted_cases += counted ? 3 : 0;
+      quiet_cases += !counted && !in_restart ? 3 : 0;
+
+      // lane 0 adds its own passes, taken from the model
+      bench.run_until(end + 100);
+      const uint32_t now      = bench.read_overruns("restart end, pass " + std::to_string(pass));
+      const int64_t  expected = quiet_counted + env.model().sweep_overs(0) - lane0;
+      if (static_cast<int64_t>(now - base) != expected)
+        env.fail("restart end, pass " + std::to_string(pass) + ": SWEEP_OVR grew by " + std::to_string(now - base) +
+                 ", expected " + std::to_string(expected) + " (" + std::to_string(quiet_counted) +
+                 " from lanes 1 to 3)");
+      printf("sweep_restart end: pass %d of lanes 1 to 3 ends in cycle %lld, %d changes before it and %d in it, "
+             "limit %d, SWEEP_OVR +%u since the start (%s)\n",
+             pass, static_cast<long long>(end), at_last, at_end, limit, now - base,
+             counted ? "counted" : in_restart ? "over in the restart cycle, not counted" : "in time");
+      pattern += counted ? " c" : in_restart ? " r" : " -";
+      restart = end;
+      ends++;
+    }
+    printf("sweep_restart end: %d passes of lanes 1 to 3 (c counted, r over in the restart cycle):%s, lane 0 "
+           "counted %lld\n",
+           ends, pattern.c_str(), static_cast<long long>(env.model().sweep_overs(0) - lane0));
+    if (in_restart_passes == 0) env.fail("restart end: no pass of lanes 1 to 3 reached its limit in a restart cycle");
+    bench.quiet_mask = 0;
+  }
+
+  if (restart_cases == 0) env.fail("no pass went over its limit in a restart cycle, so the plan missed its case");
+  if (counted_cases == 0) env.fail("no pass was counted, so the plan missed the neighbouring case");
+  printf("sweep_restart: %d lane passes over in a restart cycle, %d counted, %d in time\n", restart_cases,
+         counted_cases, quiet_cases);
+  bench.detach();
+  return env.finish(name);
+}
+
+// -------------------------------------------------------------- sweep_parity
+// At four cycles a quantum and gap 16, one lane without background traffic
+// gets 24 flows of one packet each. Every second entry has one bit flipped
+// (parity, tag, path, inherited or contended, never valid or ts) and is
+// reported to the model. Once the engines have tested every entry while it
+// was older than 4095 - L quanta, the flipped words must be unchanged in the
+// banks and every other entry must have its valid bit cleared with the parity
+// recomputed, FLT_PERR and its interrupt bit must not have moved, and the
+// model must count a skip for every flipped entry and a sweep write for every
+// other one. The flows then return before the wrap: every return is a start,
+// and FLT_PERR grows by exactly the flipped entries.
+bool test_sweep_parity(Env& env) {
+  const char* name = "sweep_parity";
+  SweepBench bench(env);
+  if (!env.flowlet()) {
+    env.fail("sweep_parity needs a flowlet build");
+    return env.finish(name);
+  }
+  start_block(env);
+  env.apb_write(reg::kGap, kGapSlow);
+  env.apb_write(reg::kClkPeriod, kPeriodSlow);
+  env.run(4);
+  const int lane   = static_cast<int>(env.rand_below(kLanes));
+  const int limit  = pass_limit(kGapSlow);
+  bench.quiet_mask = 1 << lane;
+  bench.load       = 0.2;
+  bench.reuse      = 0.5;
+  bench.attach();
+  env.run(100);
+
+  struct Planted {
+    Key      key;
+    uint32_t index = 0;
+    int64_t  t     = 0;
+    bool     bad   = false;
+    int      bit   = -1;
+    uint64_t word  = 0;  // as planted, before the flip
+    int64_t  back  = 0;
+    int64_t  after = 0;
+  };
+  std::vector<Planted> planted(24);
+  const int64_t base = env.cycle() + 10;
+  for (size_t i = 0; i < planted.size(); i++) {
+    Planted& one = planted[i];
+    one.key      = bench.reserve(lane);
+    one.index    = bench.h0_of(one.key) & 0x3FFF;
+    one.bad      = i % 2 == 1;
+    one.t        = bench.send(base + 4 * static_cast<int64_t>(i), lane, one.key);
+  }
+  bench.settle();
+  env.run(200);
+
+  // the planted words, then the flips
+  const std::vector<int> bits = {kBitParity, 12, 15, 17, 18, 25, 34, 35, 36};
+  for (Planted& one : planted) {
+    const asl::DescTrace* trace = bench.trace_of(one.t, lane);
+    if (!trace || trace->cls != asl::kClassStart || !trace->wrote) {
+      env.fail("parity: the first packet of index " + std::to_string(one.index) + " did not start a flowlet");
+      continue;
+    }
+    const std::string ram = flt_ram(lane, static_cast<int>(one.index & 7));
+    const int row         = static_cast<int>(one.index >> 3);
+    uint64_t word         = 0;
+    if (!read_word(ram, row, word)) {
+      env.fail("no VPI access to " + ram);
+      return env.finish(name);
+    }
+    one.word = start_word(*trace);
+    if (word != one.word)
+      env.fail("parity: lane " + std::to_string(lane) + " index " + std::to_string(one.index) + " holds " +
+               hex(word) + ", the start wrote " + hex(one.word));
+    if (!one.bad) continue;
+    one.bit = bits[env.rand_below(static_cast<uint32_t>(bits.size()))];
+    write_word(ram, row, one.word ^ (1ull << one.bit));
+    env.model().inject_flt_error(lane, one.index);
+  }
+  const int64_t flipped = env.cycle();
+  const uint32_t perr   = bench.read_settled(asl::kCntFltPerr);
+  const int64_t writes  = env.model().sweep_writes(lane);
+  const size_t  skips   = env.model().sweep_bad_skips(lane).size();
+  int bad_count = 0;
+  for (const Planted& one : planted) bad_count += one.bad ? 1 : 0;
+
+  // wait for a skip of every flipped entry and a sweep write of every other one
+  auto skipped = [&](uint32_t index) {
+    const auto& list = env.model().sweep_bad_skips(lane);
+    for (size_t i = skips; i < list.size(); i++)
+      if (list[i].second == index) return true;
+    return false;
+  };
+  auto all_done = [&]() {
+    for (const Planted& one : planted)
+      if (one.bad && !skipped(one.index)) return false;
+    return env.model().sweep_writes(lane) - writes >= static_cast<int64_t>(planted.size()) - bad_count;
+  };
+  const int64_t wrap_at = base + 4LL * kWrap - 400;  // four cycles a quantum
+  while (!all_done() && env.cycle() < wrap_at) env.tick();
+  if (!all_done())
+    env.fail("parity: the model did not test every planted entry as expired before the wrap, so the plan missed "
+             "its case");
+  env.run(50);
+
+  // banks, counter and interrupt before any lookup
+  int kept = 0, cleared = 0;
+  for (const Planted& one : planted) {
+    uint64_t word = 0;
+    read_word(flt_ram(lane, static_cast<int>(one.index & 7)), static_cast<int>(one.index >> 3), word);
+    const uint64_t expected = one.bad ? one.word ^ (1ull << one.bit) : with_parity(one.word & ~(1ull << kBitValid));
+    if (word != expected)
+      env.fail(std::string("parity: ") + (one.bad ? "flipped" : "good") + " entry at index " +
+               std::to_string(one.index) + " holds " + hex(word) + " after the sweeper tested it, expected " +
+               hex(expected));
+    else
+      (one.bad ? kept : cleared)++;
+  }
+  const uint32_t perr_quiet = bench.read_settled(asl::kCntFltPerr);
+  if (perr_quiet != perr)
+    env.fail("parity: FLT_PERR moved from " + std::to_string(perr) + " to " + std::to_string(perr_quiet) +
+             " with no lookup of a flipped entry");
+  if (env.apb_read(reg::kIrqStatus) & kBitFltPerr) env.fail("parity: IRQ_STATUS.FLT_PERR set with no lookup");
+  const int64_t sweep_writes = env.model().sweep_writes(lane) - writes;
+  const auto&   list         = env.model().sweep_bad_skips(lane);
+
+  // age of each skipped entry in its Check cycle, from the recorded stamps
+  uint32_t youngest = 4096, oldest = 0;
+  for (size_t i = skips; i < list.size(); i++) {
+    for (const Planted& one : planted) {
+      if (one.index != list[i].second) continue;
+      const uint32_t age = (bench.stamp_at(list[i].first) - static_cast<uint32_t>(one.word & 0xFFF)) & 0xFFF;
+      youngest           = std::min(youngest, age);
+      oldest             = std::max(oldest, age);
+      if (age <= static_cast<uint32_t>(4095 - limit))
+        env.fail("parity: the model skipped index " + std::to_string(one.index) + " at age " + std::to_string(age) +
+                 ", not older than " + std::to_string(4095 - limit));
+    }
+  }
+  printf("sweep_parity: lane %d, %d entries flipped and %d not, flipped at cycle %lld, %zu skips of a flipped "
+         "expired entry at ages %u to %u quanta (expired above %d), %lld sweep writes, %d flipped words kept and "
+         "%d good words cleared in the banks, FLT_PERR %u before the returns\n",
+         lane, bad_count, static_cast<int>(planted.size()) - bad_count, static_cast<long long>(flipped),
+         list.size() - skips, youngest, oldest, 4095 - limit, static_cast<long long>(sweep_writes), kept, cleared,
+         perr_quiet);
+  if (sweep_writes != static_cast<int64_t>(planted.size()) - bad_count)
+    env.fail("parity: the model made " + std::to_string(sweep_writes) + " sweep writes for " +
+             std::to_string(planted.size() - static_cast<size_t>(bad_count)) + " good entries");
+
+  // returns before the wrap, and one more packet of each
+  const int64_t back = env.cycle() + 10;
+  for (size_t i = 0; i < planted.size(); i++) {
+    Planted& one = planted[i];
+    one.back     = bench.send(back + 4 * static_cast<int64_t>(i), lane, one.key);
+    one.after    = bench.send(one.back + 20, lane, one.key);
+  }
+  bench.settle();
+  for (const Planted& one : planted) {
+    if (bench.class_of(one.back, lane) != asl::kClassStart)
+      env.fail("parity: the return of index " + std::to_string(one.index) + " was class " +
+               std::to_string(bench.class_of(one.back, lane)) + ", expected a start");
+    if (bench.class_of(one.after, lane) != asl::kClassHit)
+      env.fail("parity: the packet after the return of index " + std::to_string(one.index) + " was class " +
+               std::to_string(bench.class_of(one.after, lane)) + ", expected a hit");
+  }
+  const uint32_t perr_end = bench.read_settled(asl::kCntFltPerr);
+  if (perr_end - perr != static_cast<uint32_t>(bad_count))
+    env.fail("parity: FLT_PERR grew by " + std::to_string(perr_end - perr) + " over the returns, expected " +
+             std::to_string(bad_count));
+  if (!(env.apb_read(reg::kIrqStatus) & kBitFltPerr))
+    env.fail("parity: IRQ_STATUS.FLT_PERR clear after the returns");
+  printf("sweep_parity: returns before the wrap, FLT_PERR +%u, every return a start\n", perr_end - perr);
+  bench.detach();
   return env.finish(name);
 }
 

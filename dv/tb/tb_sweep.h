@@ -8,5 +8,7 @@ namespace tb {
 class Env;
 
 bool test_sweep(Env& env);
+bool test_sweep_restart(Env& env);
+bool test_sweep_parity(Env& env);
 
 }  // namespace tb
