@@ -625,17 +625,17 @@ bool test_sweep(Env& env) {
 
 // -------------------------------------------------------------- sweep_restart
 // Phase clear: at two quanta a cycle the timestamp changes in every cycle, so
-// a pass started after the last clear cycle R is first over its limit L in
-// cycle R+L+2. The next flush is placed so that its first clear cycle falls
-// 2 cycles before to 2 cycles after that cycle, on all four lanes at once,
-// which all restart in R. At offset 0 the pass would first go over its limit
-// in a restart cycle and must not be counted. Phase end: lanes 1 to 3 carry no
-// descriptor, so their passes take exactly 4097 cycles and hold 1023 or 1024
-// timestamp changes at four cycles a quantum. With L = 1023 one pass in four
-// reaches L+1 only in the restart cycle that ends it and must not be counted.
-// Lane 0 carries traffic in both phases. In each trial and each pass the
-// outcome worked out from the recorded timestamps must match the model's
-// per-lane counts, and SWEEP_OVR and its interrupt bit must match both.
+// the pass that starts after the last clear cycle R is first over its limit L
+// in cycle R+L+2 on every lane. The next flush places its first clear cycle
+// from 2 cycles before to 2 cycles after that cycle. At offset 0 the pass
+// would first go over its limit in a restart cycle and must not be counted.
+// Phase end: lanes 1 to 3 carry no descriptor, so their passes take exactly
+// 4097 cycles and see 1023 or 1024 timestamp changes at four cycles a
+// quantum. With L = 1023 one pass in four reaches L+1 only in the restart
+// cycle that ends it and must not be counted. Lane 0 carries traffic in both
+// phases. The outcome of each trial and pass, worked out from the recorded
+// timestamps, must match the model's per-lane counts, and SWEEP_OVR and its
+// interrupt bit must match both.
 bool test_sweep_restart(Env& env) {
   const char* name = "sweep_restart";
   SweepBench bench(env);
@@ -676,10 +676,10 @@ bool test_sweep_restart(Env& env) {
       // pass time at the last cycle of the old pass and at the first clear cycle
       const int64_t clear = flush + asl::kClearFirst;
       bench.run_until(clear + 1);
-      const int     at_last = bench.stamp_changes(restart, clear - 1);
-      const int     at_clear = bench.stamp_changes(restart, clear);
-      const bool    counted  = at_last > limit;
-      const bool    in_restart = !counted && at_clear > limit;
+      const int  at_last    = bench.stamp_changes(restart, clear - 1);
+      const int  at_clear   = bench.stamp_changes(restart, clear);
+      const bool counted    = at_last > limit;
+      const bool in_restart = !counted && at_clear > limit;
       if (at_clear != static_cast<int>(clear - restart - 1))
         env.fail("restart clear: " + std::to_string(at_clear) + " timestamp changes from cycle " +
                  std::to_string(restart) + " to " + std::to_string(clear) + ", expected one a cycle");
@@ -700,8 +700,8 @@ bool test_sweep_restart(Env& env) {
       if (now - overruns != (counted ? static_cast<uint32_t>(kLanes) : 0u))
         env.fail("restart clear, offset " + std::to_string(offset) + ": SWEEP_OVR grew by " +
                  std::to_string(now - overruns) + ", expected " + std::to_string(counted ? kLanes : 0));
-      printf("sweep_restart clear: offset %+d, clear from cycle %lld, %d changes before it and %d in it, "
-             "limit %d, SWEEP_OVR +%u (%s)\n",
+      printf("sweep_restart clear: offset %+d, clear from cycle %lld, pass time %d in the cycle before and %d in "
+             "it, limit %d, SWEEP_OVR +%u (%s)\n",
              offset, static_cast<long long>(clear), at_last, at_clear, limit, now - overruns,
              counted ? "counted" : in_restart ? "over in the restart cycle, not counted" : "in time");
       pattern += " " + std::to_string(offset) + (counted ? "c" : in_restart ? "r" : "-");
@@ -779,8 +779,8 @@ bool test_sweep_restart(Env& env) {
         env.fail("restart end, pass " + std::to_string(pass) + ": SWEEP_OVR grew by " + std::to_string(now - base) +
                  ", expected " + std::to_string(expected) + " (" + std::to_string(quiet_counted) +
                  " from lanes 1 to 3)");
-      printf("sweep_restart end: pass %d of lanes 1 to 3 ends in cycle %lld, %d changes before it and %d in it, "
-             "limit %d, SWEEP_OVR +%u since the start (%s)\n",
+      printf("sweep_restart end: pass %d of lanes 1 to 3 restarts in cycle %lld, pass time %d in the cycle before "
+             "and %d in it, limit %d, SWEEP_OVR +%u since the start (%s)\n",
              pass, static_cast<long long>(end), at_last, at_end, limit, now - base,
              counted ? "counted" : in_restart ? "over in the restart cycle, not counted" : "in time");
       pattern += counted ? " c" : in_restart ? " r" : " -";

@@ -4,5 +4,5 @@
 
 # name, build, time-out in seconds, seed
 $(foreach b,full hash_flowlet,$(eval $(call TB_TEST,sweep,$(b),600,239)))
-$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,sweep_restart,$(b),600,241)))
-$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,sweep_parity,$(b),600,251)))
+$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,sweep_restart,$(b),300,241)))
+$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,sweep_parity,$(b),200,251)))
