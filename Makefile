@@ -95,7 +95,7 @@ mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@dv/scripts/summary.sh $(BUILD)/results $(addprefix mutant-,$(MUTANT_IDS))
 
 mutant-%:
-	@dv/mutants/run_one.sh $* $(BUILD)/results
+	@dv/mutants/run_one.sh $* $(BUILD)/results $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

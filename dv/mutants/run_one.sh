@@ -2,12 +2,15 @@
 # ============================================================================
 # run_one.sh : run one mutant against its test in a tree copy
 # ============================================================================
-# usage: run_one.sh ID RESULT_DIR
+# usage: run_one.sh ID RESULT_DIR [BUILD_DIR]
 set -u
-id=$1 results=$2
-tree=build/mutants/$id
+id=$1 results=$2 build=${3:-build}
+tree=$build/mutants/$id
 rm -rf "$tree" && mkdir -p "$tree" "$results"
-tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$tree"
+tree=$(cd "$tree" && pwd)
+
+# build folders at the top of the tree stay out of the copy
+tar --exclude='./build*' --exclude=./.git -cf - . | tar -xf - -C "$tree"
 test=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' dv/mutants/mutants.tsv)
 case "$test" in
   test-?*) ;;
