@@ -128,7 +128,8 @@ void Model::set_irq(int bit) {
 }
 
 bool Model::counter_settled(int index) const {
-  if (index == kCntFltWrites || index == kCntScrubOvr) return false;
+  if (index == kCntFltWrites) return false;
+  if (index == kCntScrubOvr && !scrub_predicted()) return false;
   if (counter_tainted_[index]) return false;
   if (index == kCntCommitWait && commit_waiting_) return false;
   if (index == kCntCommits && !commit_idle_seen_) return false;
@@ -166,9 +167,25 @@ bool Model::counter_range(int index, int64_t t, uint32_t* low, uint32_t* high) c
 }
 
 bool Model::irq_settled(int bit) const {
+  if (bit == kIrqScrubOvr && !scrub_predicted()) return false;
   if (bit == kIrqCommitDone) return commit_idle_seen_ && cycle_ - last_commit_ > 40 &&
                                     cycle_ - irq_event_[bit] > 40;
   return cycle_ - irq_event_[bit] > 40;
+}
+
+// -------------------------------------------------------------- scrub bound
+// The advance seen in cycle c ends the three periods that began with the
+// advance kScrubPeriods before it. A pass ends within kScrubPassCycles, so it
+// cannot see a fourth advance while every such span is longer than that.
+void Model::note_advance(int64_t c) {
+  int64_t& oldest = advance_at_[advances_ % kScrubPeriods];
+  if (advances_ >= kScrubPeriods) {
+    int64_t span = c - oldest;
+    if (scrub_span_min_ < 0 || span < scrub_span_min_) scrub_span_min_ = span;
+    if (span <= kScrubPassCycles && scrub_open_at_ < 0) scrub_open_at_ = c;
+  }
+  oldest = c;
+  advances_++;
 }
 
 // -------------------------------------------------------------- one cycle
@@ -208,6 +225,7 @@ ApbExpect Model::step(const CycleIn& in) {
     if (age_ticks_ >= age_period_) {
       age_ticks_ = 0;
       epoch_++;
+      note_advance(c);
     }
   }
 

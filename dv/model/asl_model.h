@@ -32,6 +32,12 @@ constexpr int kCountSeen    = 4;   // an event is seen by reads taking their dat
 constexpr int kMemberMacros = 8;
 constexpr int kTileRsvRun   = 5;   // K, cycles in a row of both tiles on one bank
 
+// -------------------------------------------------------------- from-leaf scrub
+// SCRUB_OVR stays zero while every three age periods span more cycles than a
+// pass can take (section 8.4)
+constexpr int kScrubPassCycles = 1040;
+constexpr int kScrubPeriods    = 3;
+
 // -------------------------------------------------------------- flowlet write buffer
 // cycles after t of the store steps, and the init clear from F (section 5.10)
 constexpr int kWbufDepth     = 16;
@@ -336,6 +342,15 @@ class Model {
   uint32_t quantum() const { return q_active_; }
   uint64_t now_ns() const { return acc_ >> 16; }
   int64_t  epoch() const { return epoch_; }  // unwrapped
+  // Section 8.4 bounds the scrub's pass time without fixing its timing, so
+  // SCRUB_OVR and its interrupt bit are predicted as zero, and only until the
+  // first epoch advance that ends three periods of at most kScrubPassCycles
+  // cycles. scrub_open_at() is that advance's cycle, or -1 while the bound
+  // holds, and the shortest span of three periods is -1 before the fourth
+  // advance.
+  bool     scrub_predicted() const { return scrub_open_at_ < 0; }
+  int64_t  scrub_open_at() const { return scrub_open_at_; }
+  int64_t  shortest_scrub_span() const { return scrub_span_min_; }
   uint8_t  local_metric(int uplink) const { return metric_[uplink]; }
   uint32_t active_seed(int which) const { return which ? seed1_active_ : seed0_active_; }
   uint64_t group_members(int group) const { return committed_[group] ? members_[group] : 0; }
@@ -496,6 +511,7 @@ class Model {
   void run_ctb_queues();
   void run_estimators(const CycleIn& in);
   void run_timebase();
+  void note_advance(int64_t c);
   ApbExpect apb_read(const ApbIn& apb);
   void apb_write(const ApbIn& apb, ApbExpect& expect);
   void count(int index, uint32_t amount = 1);
@@ -545,6 +561,12 @@ class Model {
   int64_t  age_ticks_ = 0;
   int64_t  epoch_ = 0;
   uint64_t prev_ns_ = 0;
+
+  // epoch advances seen by the scrub bound
+  std::array<int64_t, kScrubPeriods> advance_at_{};
+  int64_t  advances_       = 0;
+  int64_t  scrub_open_at_  = -1;
+  int64_t  scrub_span_min_ = -1;
 
   // groups
   std::vector<std::array<uint8_t, kSlots>> shadow_;

@@ -572,6 +572,14 @@ void Env::check_counters(const char* where) {
       printf("(model %u)", low);
     else if (ranged)
       printf("(model %u to %u)", low, high);
+    else if (i == asl::kCntScrubOvr && model_->scrub_predicted() && model_->shortest_scrub_span() >= 0)
+      printf("(model 0, three age periods at least %lld cycles)",
+             static_cast<long long>(model_->shortest_scrub_span()));
+    else if (i == asl::kCntScrubOvr && model_->scrub_predicted())
+      printf("(model 0, fewer than four epoch advances)");
+    else if (i == asl::kCntScrubOvr)
+      printf("(unchecked, three age periods within %d cycles at cycle %lld)", asl::kScrubPassCycles,
+             static_cast<long long>(model_->scrub_open_at()));
     else if (!model_->counter_settled(i))
       printf("(unchecked)");
   }

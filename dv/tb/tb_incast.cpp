@@ -41,6 +41,18 @@ uint32_t read_counter(Env& env, const char* name, int index) {
   return value;
 }
 
+// -------------------------------------------------------------- scrub overruns
+// The environment compares every SCRUB_OVR read with the model while the
+// bound of section 8.4 holds. The incast periods must keep that bound.
+uint32_t read_scrub_overruns(Env& env, const char* name) {
+  uint32_t value = env.apb_read(ASL_REG_CNT_SCRUB_OVR);
+  if (!env.model().scrub_predicted())
+    env.fail(std::string(name) + ": three age periods ended within " + std::to_string(asl::kScrubPassCycles) +
+             " cycles at cycle " + std::to_string(env.model().scrub_open_at()) + ", so SCRUB_OVR " +
+             std::to_string(value) + " was not compared");
+  return value;
+}
+
 [[noreturn]] void watchdog_expired(Env& env, const std::string& what) {
   printf("ERROR cycle %lld: cycle watchdog expired, %s\n", static_cast<long long>(env.cycle()), what.c_str());
   printf("TEST FAIL watchdog\n");
@@ -198,11 +210,11 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
   };
 
   // feedback for at least three scrub passes
-  uint32_t scrub_before = env.apb_read(ASL_REG_CNT_SCRUB_OVR);
-  phase                 = 1;
-  int64_t start         = env.cycle();
-  int64_t start_epoch   = env.model().epoch();
-  fed_from              = start + 200;
+  read_scrub_overruns(env, name);
+  phase               = 1;
+  int64_t start       = env.cycle();
+  int64_t start_epoch = env.model().epoch();
+  fed_from            = start + 200;
   while (env.model().epoch() - start_epoch < fed_epochs) env.run(64);
   read_counter(env, name, asl::kCntTileUse);
   read_counter(env, name, asl::kCntTileOvf);
@@ -215,8 +227,7 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
   int64_t stop = env.cycle();
   while (env.model().epoch() - stop_epoch <= windows[1].last) {
     env.run(512);
-    if (env.apb_read(ASL_REG_CNT_SCRUB_OVR) != scrub_before)
-      env.fail(std::string(name) + ": SCRUB_OVR grew under the incast");
+    read_scrub_overruns(env, name);
     read_counter(env, name, asl::kCntTileRsv);
     read_counter(env, name, asl::kCntTileOvf);
   }
@@ -225,7 +236,7 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
   uint32_t tile_rsv    = read_counter(env, name, asl::kCntTileRsv);
   uint32_t tile_ovf    = read_counter(env, name, asl::kCntTileOvf);
   uint32_t tile_use    = read_counter(env, name, asl::kCntTileUse);
-  uint32_t scrub_after = env.apb_read(ASL_REG_CNT_SCRUB_OVR);
+  uint32_t scrub_after = read_scrub_overruns(env, name);
   phase           = 0;
   env.on_decision = nullptr;
   env.traffic     = nullptr;
@@ -236,9 +247,6 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
   if (static_cast<int64_t>(tile_rsv) * 7 < cycles || static_cast<int64_t>(tile_rsv) * 6 > cycles + 6)
     env.fail(std::string(name) + ": TILE_RSV " + std::to_string(tile_rsv) + " after " + std::to_string(cycles) +
              " cycles of incast, one refusal in six cycles expected");
-  if (scrub_after != scrub_before)
-    env.fail(std::string(name) + ": SCRUB_OVR grew by " + std::to_string(scrub_after - scrub_before));
-  if (scrub_after != 0) env.fail(std::string(name) + ": SCRUB_OVR reads " + std::to_string(scrub_after) + " at the end");
   if (decay_written == 0)
     env.fail(std::string(name) + ": no written member chosen in " + std::to_string(decay_choices) +
              " choices before age " + std::to_string(windows[0].first) + ", so no metric was seen decaying");
@@ -255,13 +263,14 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
   }
   printf("%s: %d leaves of bank %d, %lld cycles (%lld with feedback), %lld epochs at AGE_PERIOD %u "
          "(written %u), %lld incast and %lld other feedback arrivals, TILE_USE %u TILE_OVF %u TILE_RSV %u "
-         "(one in %.2f cycles), SCRUB_OVR %u, %lld choices while fed, %lld while decaying (%lld to written "
-         "members), %lld at ages %lld to %lld (fewest %lld a member), "
+         "(one in %.2f cycles), SCRUB_OVR %u (three age periods at least %lld cycles), %lld choices while "
+         "fed, %lld while decaying (%lld to written members), %lld at ages %lld to %lld (fewest %lld a member), "
          "%lld at ages %lld to %lld (fewest %lld a member)\n",
          name, leaf_count, bank, static_cast<long long>(cycles), static_cast<long long>(stop - start),
          static_cast<long long>(epochs), period, period_written, static_cast<long long>(incast_feeds),
          static_cast<long long>(other_feeds), tile_use, tile_ovf, tile_rsv,
          tile_rsv ? static_cast<double>(cycles) / tile_rsv : 0.0, scrub_after,
+         static_cast<long long>(env.model().shortest_scrub_span()),
          static_cast<long long>(fed_choices), static_cast<long long>(decay_choices),
          static_cast<long long>(decay_written), static_cast<long long>(windows[0].choices),
          static_cast<long long>(windows[0].first), static_cast<long long>(windows[0].last),
