@@ -438,9 +438,10 @@ incast                 full                 at AGE_PERIOD 2, all four lanes send
                                             the choices and the unwritten two at
                                             most half of all, TILE_RSV must count
                                             between one refusal in seven cycles
-                                            and one in six, and
-                                            SCRUB_OVR must read zero at the end
-                                            (R3.2)
+                                            and one in six, and every SCRUB_OVR
+                                            read is compared with the model's
+                                            zero, so the bound of section 4 must
+                                            hold throughout (R3.2)
 incast_pair            full                 incast with two leaves of bank 3, taken
                                             in turn by the lanes, each fed its own
                                             metric pattern
@@ -449,14 +450,27 @@ incast_age1            full                 incast with AGE_PERIOD written as 1,
                                             predicts, fed for 18 epochs and then
                                             aged for 24, so at least 40 epochs at
                                             the smallest period in force. The
-                                            checks of incast apply, and SCRUB_OVR
-                                            must read zero at the end, which the
-                                            model cannot predict. Note that this
+                                            checks of incast apply, SCRUB_OVR
+                                            included. Note that this
                                             load keeps SCRUB_OVR at zero with a
                                             period of one tick too, so a period of
                                             1 in force is caught only by the
                                             AGE_PERIOD read and by the decisions
                                             against the model
+incast_scrub_edge      full                 incast at AGE_PERIOD 2 with CLK_PERIOD
+                                            set so that three age periods span
+                                            about 1,048 cycles. One entry in every
+                                            other row of columns 1 to 3 of bank 3
+                                            is written with metric 7 first, and
+                                            lanes 1 to 3 then write those columns
+                                            in every cycle, cycling over the
+                                            entries of one leaf. The checks of
+                                            incast apply, CTB_DROP is read against
+                                            the model, and the shortest three
+                                            periods must lie between 1,041 and
+                                            1,056 cycles, so that SCRUB_OVR is
+                                            compared with zero at the edge of
+                                            section 8.4
 fwd_spacing            full, hash_flowlet   two packets of one flow in one lane at
                                             every spacing of 1 to 14 cycles, and
                                             runs of 3 to 5 at spacings of 1 and 2,
@@ -800,6 +814,17 @@ uncommitted group              its member vector is empty for the tile and the
 age tick                       in cycle c when ``A(c) >> 26`` differs from
                                cycle c-1, and arrival writes take the epoch
                                of the cycle they enter the queue
+SCRUB_OVR                      zero, with its interrupt bit, while every
+                               three age periods (from an epoch advance to
+                               the third after it) span more than 1,040
+                               cycles, the bound of section 8.4. The
+                               specification gives the scrub's read and
+                               rewrite cycles only as bounds, so after the
+                               first shorter span neither is compared for
+                               the rest of the test, and the counter print
+                               gives the cycle of that span. The bound is
+                               also taken across an init, for which section
+                               8.4 gives no scrub rule
 column queues                  one per leaf bank and column (64 in each copy),
                                holding their oldest write in every scrub cycle
 COMMIT_WAIT                    counted in each cycle from C+9 to F+7, with F
@@ -846,9 +871,14 @@ The items below are not modelled or not tested at the top level.
   writes and overrun on purpose. The flowlet-store proof still assumes no
   timestamp wrap, so the wrap with a late sweeper is covered by simulation
   only.
-* SCRUB_OVR is printed and not compared, because the model has no scrub
-  engine. The scrub_saturate test checks by itself that SCRUB_OVR stays zero
-  under a saturated column.
+* SCRUB_OVR and its interrupt bit are compared only with zero, in every
+  top-level test while the bound of section 4 holds, which it does in every
+  test that ends with a counter print naming the shortest span. A count above
+  zero is not predicted, because the specification leaves the scrub's cycles
+  free within its bound, and no top-level test makes a pass overrun.
+  incast_scrub_edge holds three periods about 8 cycles above the bound, but
+  whether its aged entries need the scrub in the passes of its heaviest load
+  is not seen from the ports.
 * COMMIT_STAT.busy, COMMITS and GROUP_VALID are compared by the model only
   after a read has shown busy clear. The model finds the first free cycle F
   of a commit for COMMIT_WAIT but does not yet predict busy from it. The

@@ -75,6 +75,26 @@ bool incast_written(int leaf_index, int i) {
 
 uint8_t incast_metric(int leaf_index, int i) { return static_cast<uint8_t>(1 + (i + 3 * leaf_index) % 7); }
 
+// -------------------------------------------------------------- scrub edge
+// CLK_PERIOD that puts three age periods of two ticks (6,144 ns) at about
+// kEdgeSpan cycles, just above the 1,040-cycle pass bound of section 8.4.
+constexpr int      kEdgeSpan      = 1048;
+constexpr uint32_t kEdgeClkPeriod = static_cast<uint32_t>((6ull * 1024 << 16) / kEdgeSpan);
+constexpr int64_t  kEdgeSpanMost  = kEdgeSpan + 8;
+
+// Lanes 1 to 3 keep columns 1 to 3 of the incast bank writing, cycling over
+// the eight entries of one leaf in each, while one entry of every other row
+// in those columns holds metric 7 and ages past the point where it reads 0.
+constexpr int kSaturateRow   = 64;
+constexpr int kFirstColumn   = 1;
+constexpr int kAgedTag       = 7;
+constexpr int kBankRowsCtb   = 128;
+
+struct IncastLoad {
+  uint32_t clk_period = 0;  // 0 keeps the reset value
+  bool     saturate   = false;
+};
+
 struct AgeWindow {
   int64_t first = 0;
   int64_t last  = 0;
@@ -85,13 +105,15 @@ struct AgeWindow {
   int64_t fewest() const { return *std::min_element(chosen.begin(), chosen.end()); }
 };
 
-bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_written, int64_t fed_epochs) {
+bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_written, int64_t fed_epochs,
+                const IncastLoad& load = IncastLoad()) {
   env.reset(4);
   env.run(2);
   if (!env.cong()) {
     env.fail(std::string(name) + ": this test needs the full build");
     return env.finish(name);
   }
+  if (load.clk_period != 0) env.apb_write(reg::kClkPeriod, load.clk_period);
 
   // leaves of bank 3, group 60 over sixteen members
   const int bank        = 3;
@@ -123,14 +145,34 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
     for (int i = 0; i < kIncastMembers; i++)
       if (incast_written(j, i)) pairs.push_back({j, i});
 
-  // 0 no traffic, 1 incast with feedback, 2 incast with the incast feedback stopped
+  // rows of the aged entries, and the leaf that keeps their columns writing
+  const uint16_t saturate_leaf = static_cast<uint16_t>(bank + 8 * kSaturateRow);
+  std::vector<uint16_t> aged;
+  for (int row = 0; row < kBankRowsCtb; row++) {
+    uint16_t leaf = static_cast<uint16_t>(bank + 8 * row);
+    if (incast_index(leaf) < 0 && leaf != saturate_leaf) aged.push_back(leaf);
+  }
+
+  // 0 no traffic, 1 incast with feedback, 2 incast with the incast feedback
+  // stopped, 3 aged entries written in every second cycle
   int phase            = 0;
   size_t next_pair     = 0;
+  size_t next_aged     = 0;
   int64_t incast_feeds = 0;
   int64_t other_feeds  = 0;
+  int64_t saturating   = 0;
   env.traffic = [&](Env& e, CycleIn& in) {
     if (phase == 0) return;
     const int64_t c = e.cycle();
+    if (phase == 3) {
+      if (c % 2 != 0 || next_aged >= aged.size()) return;
+      for (int lane = 1; lane < kLanes; lane++) {
+        uint8_t tag  = static_cast<uint8_t>(8 * (kFirstColumn + lane - 1) + kAgedTag);
+        in.arr[lane] = asl::ArrIn{true, feedback_shim(aged[next_aged], tag, 7)};
+      }
+      next_aged++;
+      return;
+    }
     for (int lane = 0; lane < kLanes; lane++) {
       asl::DescIn& desc = in.desc[lane];
       desc.valid = true;
@@ -144,7 +186,12 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
       in.arr[0]   = asl::ArrIn{true, feedback_shim(incast[j], incast_member(i), incast_metric(j, i))};
       incast_feeds++;
     }
-    for (int lane = 1; lane < kLanes; lane++) {
+    for (int lane = 1; lane < kLanes && load.saturate; lane++) {
+      uint8_t tag  = static_cast<uint8_t>(8 * (kFirstColumn + lane - 1) + c % 8);
+      in.arr[lane] = asl::ArrIn{true, feedback_shim(saturate_leaf, tag, static_cast<uint8_t>(e.rand_below(8)))};
+      saturating++;
+    }
+    for (int lane = 1; lane < kLanes && !load.saturate; lane++) {
       if (!e.chance(0.3)) continue;
       uint16_t leaf;
       do {
@@ -209,6 +256,13 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
     }
   };
 
+  // aged entries, written before the incast so that they age under it
+  if (load.saturate) {
+    phase = 3;
+    while (next_aged < aged.size()) env.run(64);
+    env.run(64);
+  }
+
   // feedback for at least three scrub passes
   read_scrub_overruns(env, name);
   phase               = 1;
@@ -236,6 +290,7 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
   uint32_t tile_rsv    = read_counter(env, name, asl::kCntTileRsv);
   uint32_t tile_ovf    = read_counter(env, name, asl::kCntTileOvf);
   uint32_t tile_use    = read_counter(env, name, asl::kCntTileUse);
+  uint32_t ctb_drop    = read_counter(env, name, asl::kCntCtbDrop);
   uint32_t scrub_after = read_scrub_overruns(env, name);
   phase           = 0;
   env.on_decision = nullptr;
@@ -247,6 +302,10 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
   if (static_cast<int64_t>(tile_rsv) * 7 < cycles || static_cast<int64_t>(tile_rsv) * 6 > cycles + 6)
     env.fail(std::string(name) + ": TILE_RSV " + std::to_string(tile_rsv) + " after " + std::to_string(cycles) +
              " cycles of incast, one refusal in six cycles expected");
+  const int64_t span = env.model().shortest_scrub_span();
+  if (load.clk_period != 0 && (span < 0 || span > kEdgeSpanMost))
+    env.fail(std::string(name) + ": shortest three age periods " + std::to_string(span) +
+             " cycles, not within " + std::to_string(kEdgeSpanMost) + " cycles of the edge");
   if (decay_written == 0)
     env.fail(std::string(name) + ": no written member chosen in " + std::to_string(decay_choices) +
              " choices before age " + std::to_string(windows[0].first) + ", so no metric was seen decaying");
@@ -262,15 +321,17 @@ bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_writ
                " of " + std::to_string(window.choices) + " choices, so old metrics read above 0");
   }
   printf("%s: %d leaves of bank %d, %lld cycles (%lld with feedback), %lld epochs at AGE_PERIOD %u "
-         "(written %u), %lld incast and %lld other feedback arrivals, TILE_USE %u TILE_OVF %u TILE_RSV %u "
+         "(written %u), CLK_PERIOD 0x%06x, %lld incast, %lld other and %lld saturating feedback arrivals, "
+         "%zu aged entries, CTB_DROP %u, TILE_USE %u TILE_OVF %u TILE_RSV %u "
          "(one in %.2f cycles), SCRUB_OVR %u (three age periods at least %lld cycles), %lld choices while "
          "fed, %lld while decaying (%lld to written members), %lld at ages %lld to %lld (fewest %lld a member), "
          "%lld at ages %lld to %lld (fewest %lld a member)\n",
          name, leaf_count, bank, static_cast<long long>(cycles), static_cast<long long>(stop - start),
-         static_cast<long long>(epochs), period, period_written, static_cast<long long>(incast_feeds),
-         static_cast<long long>(other_feeds), tile_use, tile_ovf, tile_rsv,
-         tile_rsv ? static_cast<double>(cycles) / tile_rsv : 0.0, scrub_after,
-         static_cast<long long>(env.model().shortest_scrub_span()),
+         static_cast<long long>(epochs), period, period_written, env.model().reg_value(reg::kClkPeriod),
+         static_cast<long long>(incast_feeds), static_cast<long long>(other_feeds),
+         static_cast<long long>(saturating), load.saturate ? aged.size() * (kLanes - 1) : size_t{0}, ctb_drop,
+         tile_use, tile_ovf, tile_rsv, tile_rsv ? static_cast<double>(cycles) / tile_rsv : 0.0, scrub_after,
+         static_cast<long long>(span),
          static_cast<long long>(fed_choices), static_cast<long long>(decay_choices),
          static_cast<long long>(decay_written), static_cast<long long>(windows[0].choices),
          static_cast<long long>(windows[0].first), static_cast<long long>(windows[0].last),
@@ -312,6 +373,16 @@ bool test_incast_pair(Env& env) { return run_incast(env, "incast_pair", 2, 2, 5)
 // A write of 1 stores 2, so this runs at the smallest period in force, fed
 // for 18 epochs and then aged for 24.
 bool test_incast_age1(Env& env) { return run_incast(env, "incast_age1", 1, 1, 18); }
+
+// Incast at AGE_PERIOD 2 with three periods just over 1,040 cycles, both
+// tiles on the bank and three of its columns writing in every cycle, while
+// entries left in every row of those columns need the scrub.
+bool test_incast_scrub_edge(Env& env) {
+  IncastLoad load;
+  load.clk_period = kEdgeClkPeriod;
+  load.saturate   = true;
+  return run_incast(env, "incast_scrub_edge", 1, 2, 5, load);
+}
 
 // -------------------------------------------------------------- commit wait at line rate
 bool test_commit_line_rate(Env& env) {

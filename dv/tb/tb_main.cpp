@@ -104,6 +104,7 @@ int main(int argc, char** argv) {
       {"sweep", tb::test_sweep},
       {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
+      {"incast_scrub_edge", tb::test_incast_scrub_edge},
       {"chg_words", tb::test_chg_words},
   };
   auto found = tests.find(test);
