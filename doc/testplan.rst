@@ -871,14 +871,15 @@ The items below are not modelled or not tested at the top level.
   writes and overrun on purpose. The flowlet-store proof still assumes no
   timestamp wrap, so the wrap with a late sweeper is covered by simulation
   only.
-* SCRUB_OVR and its interrupt bit are compared only with zero, in every
-  top-level test while the bound of section 4 holds, which it does in every
-  test that ends with a counter print naming the shortest span. A count above
-  zero is not predicted, because the specification leaves the scrub's cycles
-  free within its bound, and no top-level test makes a pass overrun.
-  incast_scrub_edge holds three periods about 8 cycles above the bound, but
-  whether its aged entries need the scrub in the passes of its heaviest load
-  is not seen from the ports.
+* SCRUB_OVR and its interrupt bit are compared only with zero, while the
+  bound of section 4 holds. A count above zero is not predicted, because the
+  specification leaves the scrub's cycles free within its bound, and no
+  top-level test makes a pass overrun. Most tests keep the AGE_PERIOD reset
+  value of 100 and end before a fourth epoch advance, so the compare spans
+  whole passes only in the tests that lower AGE_PERIOD or slow the timebase.
+  incast_scrub_edge holds three periods 8 cycles above the bound, but whether
+  its aged entries take scrub rewrites in the passes of its heaviest load is
+  not seen at the ports.
 * COMMIT_STAT.busy, COMMITS and GROUP_VALID are compared by the model only
   after a read has shown busy clear. The model finds the first free cycle F
   of a commit for COMMIT_WAIT but does not yet predict busy from it. The
