@@ -92,6 +92,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | T4 failover, ADMIN_DOWN | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | Incast on one from-leaf bank, AGE_PERIOD 2 | SCRUB_OVR zero, decisions and counters as the reference model | met, tile 1 refused once in 6.01 cycles, for one leaf and for two leaves of one bank | RTL | `make test-top_incast_full test-top_incast_pair_full` |
 | Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
+| Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 1,663 lines, 592 of 593 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 43 rows, 41 killed, 2 waived with reasons | RTL | `make mutants` |
@@ -137,12 +138,12 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - A commit stays busy for up to 23 cycles at line rate (section 6.2 of the specification, 23 measured by `make test-top_commit_line_rate_full`), because a lane that reads a different word of one member-table macro in every cycle holds it off.
 - Commit busy time is not covered for descriptors delivered faster than their frames' wire time, because its bound relies on a cycle without a member-table read at least once in 15 cycles.
 - A from-leaf bank that both tiles read in every cycle gives up one tile 1 grant in six cycles (TILE_RSV, section 8.1, `make test-top_incast_full`), because the scrub takes a read port from tile 1.
-- Below about 170 MHz (clock periods above 5.9 ns) a saturated from-leaf column can make a scrub pass overrun (SCRUB_OVR) at AGE_PERIOD 2, the smallest period in force (section 8.4).
+- Below about 170 MHz (clock periods above 5.9 ns) a saturated from-leaf column can make a scrub pass overrun (SCRUB_OVR) at AGE_PERIOD 2, the smallest period in force (section 8.4), where the reference model stops comparing SCRUB_OVR.
 - `make test-top_incast_age1_full` keeps SCRUB_OVR at zero even with a one-tick period, so a period of 1 in force would be caught there only by the AGE_PERIOD read-back and the decisions against the model.
 - A saturated from-leaf column drops about one write in eight (CTB_DROP), because its queue does not write in scrub cycles.
 - The remote leaves of the T2 fabric model run only the to-leaf table, the feedback pick and a table of the pairs in the block's responses, not the whole reference model.
 - The write-buffer drain order is checked only through later decisions and drops, because the drain cycles show only in FLT_WRITES, which also counts the sweeper's writes and is not compared exactly.
 - A sweep pass first over its limit in a restart cycle is tested only at a flush's first clear cycle and at the end of an idle pass, and the sweeper's skip of an expired entry with a parity error only on a lane without other traffic and with flips of bits other than valid and ts (`make test-top_sweep_restart_full test-top_sweep_parity_full`). A GAP write that lowers the limit in a restart cycle is not tested.
-- SCRUB_OVR is printed and not compared, because the reference model has no scrub engine.
+- SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
