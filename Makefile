@@ -232,6 +232,23 @@ pnr-eco-%:
 	$(PNR_ORFS) ASL_UNIT=asl_$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners
 	python3 syn/pnr_table.py $(PNR_WORK) asl_$*
 
+# Port delays of a part from its routed parent, written to
+# syn/budgets/asl_<part>.sdc, which config.mk then gives the part's layout in
+# place of constraints.sdc. Rerun after the parent is routed again and commit
+# the SDC with it. The parent's routed netlist, SPEF and SDC and the part
+# models that it was laid out with are read from PART_BUDGET_WORK, by default
+# this build's layout folder.
+PART_BUDGET_PARENT_chg_bank := chg_lane
+PART_BUDGET_WORK            ?= $(PNR_WORK)
+
+part-budget-%:
+	@[ -n "$(PART_BUDGET_PARENT_$*)" ] || { echo "part-budget-$*: no parent listed for asl_$*"; exit 1; }
+	@mkdir -p $(BUILD)/part_budget syn/budgets
+	nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PART_BUDGET_WORK)) \
+	  NUM_CORES=$(JOBS) ASL_UNIT=asl_$(PART_BUDGET_PARENT_$*) run RUN_SCRIPT=$(CURDIR)/syn/part_budget.tcl \
+	  RUN_LOG_NAME_STEM=part_budget_asl_$* ASL_BUDGET_PART=asl_$* ASL_BUDGET_SDC=$(CURDIR)/syn/budgets/asl_$*.sdc \
+	  ASL_BUDGET_REPORT=$(abspath $(BUILD))/part_budget/asl_$*.rpt
+
 # LEF and one timing model a corner of a finished part, for a parent run that
 # keeps the part as a macro. The flow's own generate_abstract target is not
 # used, because it reruns the part when the SDC or RTL is newer than its netlist.

@@ -33,6 +33,16 @@ ASL_PORT_DELAY_asl_fbtx_pick = 400 100
 # lane_group_s8 to chg_wr_done missed by 110 ps on wire buffers alone.
 ASL_PORT_DELAY_asl_chg_lane  = 800 400
 
+# A part whose parent has been routed takes its port delays from that
+# parent. make part-budget-<part> (syn/part_budget.tcl) times the parent's
+# routed netlist and SPEF with the part models, and writes the arrival at
+# each part input and the required time at each output, referred to the
+# clock at the part's clk pin, into syn/budgets/<part>.sdc. When that file
+# is present, the part's run uses it as its whole SDC in place of
+# constraints.sdc, and otherwise it keeps constraints.sdc.
+ASL_PART_SDC_asl_chg_bank    = syn/budgets/asl_chg_bank.sdc
+ASL_PART_SDC                 = $(wildcard $(addprefix $(ASL_ROOT)/,$(ASL_PART_SDC_$(ASL_UNIT))))
+
 # ---------------------------------------------------------------- parents
 # A parent run lays out a unit's own logic with each part as a hard macro,
 # from the LEF and WC and BC models that make pnr-abstract-<part> writes
@@ -64,7 +74,7 @@ export ASL_PORT_DELAY        = $(ASL_PORT_DELAY_$(ASL_UNIT))
 export VERILOG_FILES         = $(addprefix $(ASL_ROOT)/,$(filter-out $(ASL_PART_MODULES:%=rtl/units/%.v),$(ASL_SOURCES)))
 export VERILOG_INCLUDE_DIRS  = $(ASL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DASL_MACROS
-export SDC_FILE              = $(ASL_ROOT)/syn/constraints.sdc
+export SDC_FILE              = $(or $(ASL_PART_SDC),$(ASL_ROOT)/syn/constraints.sdc)
 export ASL_PORT_BUDGET       = $(ASL_ROOT)/syn/port_budget.tcl
 
 # ---------------------------------------------------------------- unit runs
