@@ -154,6 +154,8 @@ if { [llength $instances] == 0 } {
 
 set latency_notes {}
 set untimed {}
+set clock_slew_max ""
+set clock_slew_min ""
 foreach inst $instances {
   set inst_name [get_full_name $inst]
   set clock_pins {}
@@ -181,8 +183,8 @@ foreach inst $instances {
     $inst_name $max_early $max_late $min_early $min_late]
   lassign [slews $clock_pin $max_scene] - rise_max - fall_max
   lassign [slews $clock_pin $min_scene] rise_min - fall_min -
-  set slew_max($clock_port) [worse [get slew_max($clock_port)] [pick [list $rise_max $fall_max] max] max]
-  set slew_min($clock_port) [worse [get slew_min($clock_port)] [pick [list $rise_min $fall_min] min] min]
+  set clock_slew_max [worse [get clock_slew_max] [pick [list $rise_max $fall_max] max] max]
+  set clock_slew_min [worse [get clock_slew_min] [pick [list $rise_min $fall_min] min] min]
 
   foreach pin [get_pins -of_objects $inst] {
     if { $pin eq $clock_pin } {
@@ -200,6 +202,9 @@ foreach inst $instances {
     lassign [times report_required $pin $min_scene] rise_hold - fall_hold -
     set late  [pick [list $rise_late $fall_late] max]
     set early [pick [list $rise_early $fall_early] min]
+    if { $direction eq "input" && $early ne "" } {
+      set parent_min($bus) [worse [get parent_min($bus)] [expr { $early - $min_late }] min]
+    }
 
     # Setup and hold slack in the parent, worst edge that has both times
     set setup_slack [pick [list [expr { $rise_setup ne "" && $rise_late ne "" ? $rise_setup - $rise_late : "" }] \
@@ -214,9 +219,8 @@ foreach inst $instances {
     }
 
     if { $direction eq "input" } {
-      if { $late ne "" && $early ne "" } {
+      if { $late ne "" } {
         set delay_max($port) [worse [get delay_max($port)] [expr { $late - $max_early }] max]
-        set delay_min($port) [worse [get delay_min($port)] [expr { $early - $min_late }] min]
       } else {
         lappend untimed "$inst_name/$port"
       }
@@ -227,11 +231,13 @@ foreach inst $instances {
     } elseif { $direction eq "output" } {
       set setup [pick [list $rise_setup $fall_setup] min]
       set hold  [pick [list $rise_hold $fall_hold] max]
-      if { $setup ne "" && $hold ne "" } {
+      if { $hold ne "" } {
+        set parent_min($bus) [worse [get parent_min($bus)] \
+          [expr { $uncertainty - ($hold - $min_early) }] min]
+      }
+      if { $setup ne "" } {
         set delay_max($port) [worse [get delay_max($port)] \
           [expr { $period - $uncertainty - ($setup - $max_late) }] max]
-        set delay_min($port) [worse [get delay_min($port)] \
-          [expr { $uncertainty - ($hold - $min_early) }] min]
       } else {
         lappend untimed "$inst_name/$port"
       }
@@ -247,23 +253,53 @@ foreach inst $instances {
   }
 }
 
-# A port that no parent path reaches on any instance takes the block default
+# ---------------------------------------------------------------- part clock
+# Insertion delay of the part model that the parent was timed with, from the
+# clock tree arcs of its WC Liberty cell.
+set model_lib [lsearch -inline -glob $::env(WC_LIB_FILES) "*/${part}_WC.lib"]
+if { $model_lib eq "" || ![file readable $model_lib] } {
+  error "part_budget: no WC model of $part in WC_LIB_FILES"
+}
+set lib [open $model_lib r]
+set text [read $lib]
+close $lib
+set start [string first "pin(\"$clock_port\")" $text]
+set end   [string first "pin(" $text [expr { $start + 1 }]]
+set clock_group [string range $text $start $end]
+foreach kind {min max} {
+  set pattern [string map [list KIND $kind] \
+    {timing_type : KIND_clock_tree_path;\s*cell_rise\(scalar\) \{\s*values\("([-0-9.]+)"\);}]
+  if { $start < 0 || ![regexp $pattern $clock_group -> insertion($kind)] } {
+    error "part_budget: no ${kind}_clock_tree_path on $clock_port in $model_lib"
+  }
+}
+
+# ---------------------------------------------------------------- SDC values
+# Every delay is referred to a macro clock pin of the part, as in
+# constraints.sdc, so the part's own insertion delay cancels. The parent's
+# times, referred to the clk pin, are moved by the model's insertion delay:
+# an input arrives that much less after the macro clock, and an output is
+# required that much earlier. A port that no parent path reaches on any
+# instance takes the block's delay.
 set defaulted {}
 foreach port [lsort -dictionary [array names dir]] {
-  if { [info exists delay_max($port)] } {
-    continue
-  }
-  lappend defaulted $port
-  if { $dir($port) eq "input" } {
-    set delay_max($port) $default(in_max)
-    set delay_min($port) $default(in_min)
+  if { ![info exists delay_max($port)] } {
+    lappend defaulted $port
+    set delay_ref($port) [expr { $dir($port) eq "input" ? $default(in_max) : $default(out_max) }]
+  } elseif { $dir($port) eq "input" } {
+    set delay_ref($port) [expr { $delay_max($port) - $insertion(min) }]
   } else {
-    set delay_max($port) $default(out_max)
-    set delay_min($port) $default(part_out_min)
+    set delay_ref($port) [expr { $delay_max($port) + $insertion(max) }]
   }
 }
 
 # ---------------------------------------------------------------- SDC
+# Minimum delays keep the block's values. Taken from the parent and referred
+# to the clk port, they left the part 174.7 ps short of hold before repair
+# (about 100 ps with an ideal clock edge at clk), because the part's
+# estimated insertion delay then adds to every macro hold check, and hold
+# repair stopped at its buffer cap. One SDC cannot refer the minimum and
+# maximum delays of a port to different pins.
 proc ceil1 { value } {
   return [format "%.1f" [expr { ceil($value * 10.0) / 10.0 }]]
 }
@@ -276,16 +312,24 @@ puts $out "# Generated by make $target (syn/part_budget.tcl) from the routed $pa
 puts $out "# ============================================================================"
 puts $out "# [file tail $::env(ASL_BUDGET_SDC)] : $part port delays from $parent"
 puts $out "# ============================================================================"
-puts $out "# Delays are referred to the clock edge at the clk port. Maximum values and"
-puts $out "# transitions come from the WC corner, minimum values from BC, each the worse"
-puts $out "# of the part's instances. Clock latency at their clk pins, early to late:"
+puts $out "# Maximum delays are the parent's WC arrival and required times at the"
+puts $out "# part's pins, the worse of its instances, referred to the clock edge at"
+puts $out "# the clk pin. Clock latency at those pins, early to late:"
 foreach note $latency_notes {
   puts $out "#   $note"
 }
+puts $out "# Every delay is then referred to a macro clock pin, as in constraints.sdc,"
+puts $out [format "# by the model's insertion delay (%.1f ps early, %.1f ps late at WC)." \
+  $insertion(min) $insertion(max)]
+puts $out "# Transitions are the parent's, WC for the maximum and BC for the minimum,"
+puts $out "# and loads are the WC net capacitance. The clock keeps an ideal edge,"
+puts $out "# because the part model carries its insertion delay as a fixed value, so"
+puts $out [format "# the parent's transition of %.1f ps (WC) at clk is not applied." $clock_slew_max]
+puts $out "# Minimum delays keep the block's values."
 if { $defaulted eq "" } {
   puts $out "# Every port is reached by a parent path."
 } else {
-  puts $out "# Ports that no parent path reaches take the block defaults:"
+  puts $out "# Ports that no parent path reaches take the block's delays:"
   foreach port $defaulted {
     puts $out "#   $port"
   }
@@ -293,57 +337,59 @@ if { $defaulted eq "" } {
 puts $out ""
 puts $out "create_clock -name $clock -period [format %.1f $period] \[get_ports $clock_port\]"
 puts $out "set_clock_uncertainty $uncertainty \[get_clocks $clock\]"
-puts $out "set_input_transition -max [ceil1 $slew_max($clock_port)] \[get_ports $clock_port\]"
-puts $out "set_input_transition -min [floor1 $slew_min($clock_port)] \[get_ports $clock_port\]"
+puts $out "set reference \[lindex \[all_registers -clock_pins\] 0\]"
 puts $out ""
 
-puts $out "# port  max_ps  min_ps  transition_max_ps  transition_min_ps"
+puts $out "# port  max_ps  transition_max_ps  transition_min_ps"
 puts $out "set part_inputs {"
 foreach port [lsort -dictionary [array names dir]] {
   if { $dir($port) eq "input" } {
-    puts $out [format "  %-24s %7s %7s %6s %6s" "\{$port" [ceil1 $delay_max($port)] \
-      [floor1 $delay_min($port)] [ceil1 $slew_max($port)] "[floor1 $slew_min($port)]\}"]
+    puts $out [format "  %-24s %7s %6s %6s" "\{$port" [ceil1 $delay_ref($port)] \
+      [ceil1 $slew_max($port)] "[floor1 $slew_min($port)]\}"]
   }
 }
 puts $out "}"
 puts $out ""
-puts $out "# port  max_ps  min_ps  load_ff"
+puts $out "# port  max_ps  load_ff"
 puts $out "set part_outputs {"
 foreach port [lsort -dictionary [array names dir]] {
   if { $dir($port) eq "output" } {
-    puts $out [format "  %-24s %7s %7s %6s" "\{$port" [ceil1 $delay_max($port)] \
-      [floor1 $delay_min($port)] "[format %.2f [expr { ceil($load_max($port) * 100.0) / 100.0 }]]\}"]
+    puts $out [format "  %-24s %7s %6s" "\{$port" [ceil1 $delay_ref($port)] \
+      "[format %.2f [expr { ceil($load_max($port) * 100.0) / 100.0 }]]\}"]
   }
 }
 puts $out "}"
 puts $out ""
 puts $out "foreach entry \$part_inputs {"
-puts $out "  lassign \$entry port delay_max delay_min transition_max transition_min"
-puts $out "  set_input_delay -max \$delay_max -clock $clock \[get_ports \$port\]"
-puts $out "  set_input_delay -min \$delay_min -clock $clock \[get_ports \$port\]"
+puts $out "  lassign \$entry port delay_max transition_max transition_min"
+puts $out "  set_input_delay -max \$delay_max -clock $clock -reference_pin \$reference \[get_ports \$port\]"
+puts $out "  set_input_delay -min $default(in_min) -clock $clock -reference_pin \$reference \[get_ports \$port\]"
 puts $out "  set_input_transition -max \$transition_max \[get_ports \$port\]"
 puts $out "  set_input_transition -min \$transition_min \[get_ports \$port\]"
 puts $out "}"
 puts $out "foreach entry \$part_outputs {"
-puts $out "  lassign \$entry port delay_max delay_min load"
-puts $out "  set_output_delay -max \$delay_max -clock $clock \[get_ports \$port\]"
-puts $out "  set_output_delay -min \$delay_min -clock $clock \[get_ports \$port\]"
+puts $out "  lassign \$entry port delay_max load"
+puts $out "  set_output_delay -max \$delay_max -clock $clock -reference_pin \$reference \[get_ports \$port\]"
+puts $out "  set_output_delay -min $default(part_out_min) -clock $clock -reference_pin \$reference \[get_ports \$port\]"
 puts $out "  set_load \$load \[get_ports \$port\]"
 puts $out "}"
 close $out
 file rename -force $::env(ASL_BUDGET_SDC).tmp $::env(ASL_BUDGET_SDC)
 
 # ---------------------------------------------------------------- slack report
+# The parent's minimum delay of each bus, referred to the clk pin like the
+# maximum ones, is listed for comparison with the block's values.
 set out [open $::env(ASL_BUDGET_REPORT) w]
-puts $out "# $part pins in $parent, worst slack over bits and instances, ps"
-puts $out [format "%-20s %-7s %10s %10s" port dir setup_WC hold_BC]
+puts $out "# $part pins in $parent, worst over bits and instances, ps"
+puts $out [format "%-20s %-7s %10s %10s %12s" port dir setup_WC hold_BC parent_min]
 foreach bus [lsort -dictionary [array names bus_dir]] {
-  set setup [get bus_setup($bus)]
-  set hold  [get bus_hold($bus)]
-  puts $out [format "%-20s %-7s %10s %10s" $bus $bus_dir($bus) \
-    [expr { $setup eq "" ? "untimed" : [format %.1f $setup] }] \
-    [expr { $hold eq "" ? "untimed" : [format %.1f $hold] }]]
+  set values {}
+  foreach value [list [get bus_setup($bus)] [get bus_hold($bus)] [get parent_min($bus)]] {
+    lappend values [expr { $value eq "" ? "untimed" : [format %.1f $value] }]
+  }
+  puts $out [format "%-20s %-7s %10s %10s %12s" $bus $bus_dir($bus) {*}$values]
 }
+puts $out [format "clock_transition WC %.1f BC %.1f" $clock_slew_max $clock_slew_min]
 puts $out "untimed_pins [llength $untimed] $untimed"
 puts $out "defaulted_ports [llength $defaulted] $defaulted"
 close $out

@@ -2,1154 +2,1160 @@
 # ============================================================================
 # asl_chg_bank.sdc : asl_chg_bank port delays from asl_chg_lane
 # ============================================================================
-# Delays are referred to the clock edge at the clk port. Maximum values and
-# transitions come from the WC corner, minimum values from BC, each the worse
-# of the part's instances. Clock latency at their clk pins, early to late:
+# Maximum delays are the parent's WC arrival and required times at the
+# part's pins, the worse of its instances, referred to the clock edge at
+# the clk pin. Clock latency at those pins, early to late:
 #   g_bank[0].u_bank         WC 274.9 to 280.7 ps, BC 213.5 to 217.8 ps
 #   g_bank[1].u_bank         WC 233.3 to 239.4 ps, BC 172.7 to 177.2 ps
+# Every delay is then referred to a macro clock pin, as in constraints.sdc,
+# by the model's insertion delay (111.2 ps early, 115.2 ps late at WC).
+# Transitions are the parent's, WC for the maximum and BC for the minimum,
+# and loads are the WC net capacitance. The clock keeps an ideal edge,
+# because the part model carries its insertion delay as a fixed value, so
+# the parent's transition of 308.4 ps (WC) at clk is not applied.
+# Minimum delays keep the block's values.
 # Every port is reached by a parent path.
 
 create_clock -name clk -period 3125.0 [get_ports clk]
 set_clock_uncertainty 50.0000 [get_clocks clk]
-set_input_transition -max 308.4 [get_ports clk]
-set_input_transition -min 160.8 [get_ports clk]
+set reference [lindex [all_registers -clock_pins] 0]
 
-# port  max_ps  min_ps  transition_max_ps  transition_min_ps
+# port  max_ps  transition_max_ps  transition_min_ps
 set part_inputs {
-  {chg_bank_macro_s9[0]      511.5    82.3  126.7  42.9}
-  {chg_bank_macro_s9[1]      514.8    57.4  608.9  23.6}
-  {chg_buf_group_q[0]       1404.4    98.8  116.2  55.6}
-  {chg_buf_group_q[1]       1418.9    94.4  125.2  44.0}
-  {chg_buf_group_q[2]       1415.4    90.6  155.3  65.3}
-  {chg_buf_group_q[3]       1447.6    88.6  155.0  60.3}
-  {chg_buf_group_q[4]       1494.6    95.2  124.1  47.0}
-  {chg_buf_group_q[5]       1423.3    89.2  133.9  64.3}
-  {chg_buf_group_q[6]       1406.3    93.0  157.8  58.5}
-  {chg_buf_group_q[7]       1472.5    92.9  158.3  58.9}
-  {chg_buf_mask_q[0]        1497.8   111.7  116.4  21.2}
-  {chg_buf_mask_q[1]        1426.8    96.3  109.8  35.8}
-  {chg_buf_mask_q[2]        1434.9   112.9   70.5  30.1}
-  {chg_buf_mask_q[3]        1510.1   104.1  145.0  42.3}
-  {chg_buf_mask_q[4]        1471.1   110.0   78.8  36.3}
-  {chg_buf_mask_q[5]        1489.2   120.3  115.8  28.1}
-  {chg_buf_mask_q[6]        1543.0    98.2  158.2  27.9}
-  {chg_buf_mask_q[7]        1465.2    99.8   73.5  32.6}
-  {chg_buf_mask_q[8]        1362.1   116.6   79.0  30.9}
-  {chg_buf_mask_q[9]        1446.3   118.9   91.1  35.2}
-  {chg_buf_mask_q[10]       1499.8    96.9  184.6  47.7}
-  {chg_buf_mask_q[11]       1463.9   116.5   61.8  24.3}
-  {chg_buf_mask_q[12]       1546.2   106.7  108.5  24.8}
-  {chg_buf_mask_q[13]       1358.2   114.7   76.3  29.0}
-  {chg_buf_mask_q[14]       1494.0   110.9   85.9  15.3}
-  {chg_buf_mask_q[15]       1417.4   103.8   57.4  24.7}
-  {chg_buf_mask_q[16]       1463.6    99.0  143.0  33.4}
-  {chg_buf_mask_q[17]       1509.0   100.4   99.7  32.2}
-  {chg_buf_mask_q[18]       1391.1   119.7   99.5  39.9}
-  {chg_buf_mask_q[19]       1398.0   102.0   85.7  39.3}
-  {chg_buf_mask_q[20]       1534.9    93.8  118.6  30.1}
-  {chg_buf_mask_q[21]       1414.0   101.4   86.7  40.6}
-  {chg_buf_mask_q[22]       1487.7    96.4   97.1  22.4}
-  {chg_buf_mask_q[23]       1410.8    91.3  103.1  29.5}
-  {chg_buf_mask_q[24]       1495.8    94.9   79.3  13.4}
-  {chg_buf_mask_q[25]       1427.5   110.4   54.4  20.4}
-  {chg_buf_mask_q[26]       1405.6   106.8  109.2  24.9}
-  {chg_buf_mask_q[27]       1382.2    93.4   65.9  20.2}
-  {chg_buf_mask_q[28]       1449.9    97.7   81.3  13.6}
-  {chg_buf_mask_q[29]       1437.1    99.3   93.1  22.9}
-  {chg_buf_mask_q[30]       1444.1    95.7  103.7  26.9}
-  {chg_buf_mask_q[31]       1420.3   100.3  107.8  24.0}
-  {chg_buf_mask_q[32]       1479.8    95.0  100.8  21.0}
-  {chg_buf_mask_q[33]       1451.4    92.4  108.8  28.9}
-  {chg_buf_mask_q[34]       1436.2   100.6   63.7  14.9}
-  {chg_buf_mask_q[35]       1373.3   100.3   80.3  23.9}
-  {chg_buf_mask_q[36]       1460.9    98.3  103.4  18.3}
-  {chg_buf_mask_q[37]       1446.7    98.9  120.9  22.7}
-  {chg_buf_mask_q[38]       1455.3    95.5  120.3  22.4}
-  {chg_buf_mask_q[39]       1426.0    92.8   62.4  26.3}
-  {chg_buf_mask_q[40]       1435.8    98.6   71.9  13.9}
-  {chg_buf_mask_q[41]       1433.9   107.5   96.3  21.0}
-  {chg_buf_mask_q[42]       1362.8    99.4  122.4  42.7}
-  {chg_buf_mask_q[43]       1411.1    95.9   65.1  17.5}
-  {chg_buf_mask_q[44]       1545.0   100.5   88.5  14.9}
-  {chg_buf_mask_q[45]       1406.3    94.1  120.8  22.0}
-  {chg_buf_mask_q[46]       1369.4    94.1   62.7  27.3}
-  {chg_buf_mask_q[47]       1454.2    96.6  130.0  34.9}
-  {chg_buf_mask_q[48]       1419.7    99.9  129.7  19.1}
-  {chg_buf_mask_q[49]       1401.6    98.1   83.9  17.0}
-  {chg_buf_mask_q[50]       1353.9    96.0   65.9  32.1}
-  {chg_buf_mask_q[51]       1430.2    92.6  107.6  38.1}
-  {chg_buf_mask_q[52]       1417.5    98.4   76.4  14.8}
-  {chg_buf_mask_q[53]       1464.3    92.7  132.5  35.4}
-  {chg_buf_mask_q[54]       1456.4    95.7  122.0  29.5}
-  {chg_buf_mask_q[55]       1470.7    94.3  150.6  42.4}
-  {chg_buf_mask_q[56]       1358.7    85.1   74.5  32.5}
-  {chg_buf_mask_q[57]       1374.1    96.3  107.7  21.2}
-  {chg_buf_mask_q[58]       1410.1    82.6  125.7  26.6}
-  {chg_buf_mask_q[59]       1454.6   101.7  110.8  14.7}
-  {chg_buf_mask_q[60]       1372.7    94.8   67.9  34.2}
-  {chg_buf_mask_q[61]       1516.6    98.9   99.3  15.7}
-  {chg_buf_mask_q[62]       1397.8    95.8  109.7  17.9}
-  {chg_buf_mask_q[63]       1438.4   109.2   90.2  16.4}
-  {chg_buf_slots_q[0]       1007.7   103.6  138.1  30.6}
-  {chg_buf_slots_q[1]       1059.5   112.0   60.8  25.2}
-  {chg_buf_slots_q[2]       1021.8   108.8  161.1  16.7}
-  {chg_buf_slots_q[3]       1039.3    93.8   77.7  12.8}
-  {chg_buf_slots_q[4]       1036.8    95.5   80.1  25.8}
-  {chg_buf_slots_q[5]       1015.1   115.2  133.9  20.0}
-  {chg_buf_slots_q[6]       1058.1   107.7   97.5  25.3}
-  {chg_buf_slots_q[7]       1055.4   104.8   79.9  25.7}
-  {chg_buf_slots_q[8]       1041.1   107.6  101.0  41.6}
-  {chg_buf_slots_q[9]       1044.5   102.0   61.7  18.7}
-  {chg_buf_slots_q[10]      1039.2   112.9   42.7  14.6}
-  {chg_buf_slots_q[11]      1060.5   114.4   64.6  14.3}
-  {chg_buf_slots_q[12]      1025.6   115.0  139.8  20.8}
-  {chg_buf_slots_q[13]      1038.1   108.5   34.7  13.1}
-  {chg_buf_slots_q[14]      1038.7   111.6   49.0  16.9}
-  {chg_buf_slots_q[15]      1058.8   114.5   46.7  15.4}
-  {chg_buf_slots_q[16]      1058.0   123.1   53.1  18.4}
-  {chg_buf_slots_q[17]      1061.9   117.2   79.2  13.7}
-  {chg_buf_slots_q[18]      1025.9   105.2  176.5  37.5}
-  {chg_buf_slots_q[19]      1044.1    95.2   83.7  16.5}
-  {chg_buf_slots_q[20]      1019.0   113.2   44.4  14.6}
-  {chg_buf_slots_q[21]      1074.9   117.6   86.1  14.9}
-  {chg_buf_slots_q[22]      1040.1   114.7   45.5  16.8}
-  {chg_buf_slots_q[23]      1041.1   116.0   79.5  14.6}
-  {chg_buf_slots_q[24]      1046.9   116.3   67.8  13.3}
-  {chg_buf_slots_q[25]      1063.1   105.4   82.1  19.4}
-  {chg_buf_slots_q[26]      1033.1   107.5   84.3  14.8}
-  {chg_buf_slots_q[27]      1044.5   108.8   39.8  14.7}
-  {chg_buf_slots_q[28]      1037.6   109.4   37.2  14.1}
-  {chg_buf_slots_q[29]      1033.4   116.3  113.2  37.4}
-  {chg_buf_slots_q[30]      1048.8   106.9   85.1  15.4}
-  {chg_buf_slots_q[31]      1039.3   106.6   36.8  14.1}
-  {chg_buf_slots_q[32]      1036.6   104.3   72.0  18.8}
-  {chg_buf_slots_q[33]      1055.9   104.6   75.5  14.8}
-  {chg_buf_slots_q[34]      1049.3   104.3   70.5  18.6}
-  {chg_buf_slots_q[35]      1026.5   115.2   43.9  12.7}
-  {chg_buf_slots_q[36]      1047.4   110.0   95.0  14.1}
-  {chg_buf_slots_q[37]      1037.1   115.5   68.6  16.2}
-  {chg_buf_slots_q[38]      1041.4   111.4   45.0  15.4}
-  {chg_buf_slots_q[39]      1057.7   105.0   73.0  16.6}
-  {chg_buf_slots_q[40]      1042.2   107.5   73.8  19.0}
-  {chg_buf_slots_q[41]      1022.4   114.3  137.5  31.2}
-  {chg_buf_slots_q[42]      1039.7   103.0  201.0  31.2}
-  {chg_buf_slots_q[43]      1038.8   106.6   79.1  16.8}
-  {chg_buf_slots_q[44]      1052.7   105.0   71.1  19.1}
-  {chg_buf_slots_q[45]      1041.1   116.3   79.2  15.6}
-  {chg_buf_slots_q[46]      1045.5   105.3   74.1  18.2}
-  {chg_buf_slots_q[47]      1022.9   106.6   84.2  15.7}
-  {chg_buf_slots_q[48]      1021.5   117.0  137.5  36.2}
-  {chg_buf_slots_q[49]      1038.0   107.6   86.4  13.1}
-  {chg_buf_slots_q[50]      1028.4   105.8  171.0  32.4}
-  {chg_buf_slots_q[51]      1049.2   117.2   78.2  14.6}
-  {chg_buf_slots_q[52]      1023.8   118.2   75.6  12.8}
-  {chg_buf_slots_q[53]      1058.9   108.6   80.7  13.5}
-  {chg_buf_slots_q[54]      1041.6   103.6   67.2  14.9}
-  {chg_buf_slots_q[55]      1056.7   102.8   65.6  22.2}
-  {chg_buf_slots_q[56]      1057.7   114.8   63.7  15.4}
-  {chg_buf_slots_q[57]      1030.2   103.7  168.1  30.7}
-  {chg_buf_slots_q[58]      1021.1   116.0  171.8  36.5}
-  {chg_buf_slots_q[59]      1045.6   118.1   82.1  13.4}
-  {chg_buf_slots_q[60]      1069.2   102.8   61.2  15.2}
-  {chg_buf_slots_q[61]      1050.7   111.5  100.6  16.1}
-  {chg_buf_slots_q[62]      1031.2   107.5   88.0  15.3}
-  {chg_buf_slots_q[63]      1035.1   113.0   60.0  12.9}
-  {chg_buf_slots_q[64]      1051.0   111.0   40.7  15.8}
-  {chg_buf_slots_q[65]      1037.8   106.7   82.3  29.7}
-  {chg_buf_slots_q[66]      1044.4   107.1   83.9  13.2}
-  {chg_buf_slots_q[67]      1019.9   105.8  122.2  36.6}
-  {chg_buf_slots_q[68]      1034.0   108.9   89.1  15.5}
-  {chg_buf_slots_q[69]      1029.4   118.3  187.0  39.4}
-  {chg_buf_slots_q[70]      1053.2    96.9  101.9  32.1}
-  {chg_buf_slots_q[71]      1065.5   108.0   95.2  19.5}
-  {chg_buf_slots_q[72]      1044.2    92.4   71.2  15.5}
-  {chg_buf_slots_q[73]      1064.6   108.1   50.7  19.8}
-  {chg_buf_slots_q[74]      1077.7   111.5   47.4  18.0}
-  {chg_buf_slots_q[75]      1079.1   112.7   47.0  16.3}
-  {chg_buf_slots_q[76]      1050.8   110.7   41.0  14.3}
-  {chg_buf_slots_q[77]      1067.5   113.4   50.2  15.5}
-  {chg_buf_slots_q[78]      1064.8   111.4   53.6  16.9}
-  {chg_buf_slots_q[79]      1083.2    95.6   90.5  23.7}
-  {chg_buf_slots_q[80]      1065.5   116.0   51.0  19.4}
-  {chg_buf_slots_q[81]      1058.6   116.7   57.9  18.8}
-  {chg_buf_slots_q[82]      1061.9   109.7   40.3  15.7}
-  {chg_buf_slots_q[83]      1073.1   110.8   45.9  17.6}
-  {chg_buf_slots_q[84]      1088.5    96.4   89.7  16.7}
-  {chg_buf_slots_q[85]      1057.7    96.5   90.4  20.9}
-  {chg_buf_slots_q[86]      1059.5   110.2   48.0  19.2}
-  {chg_buf_slots_q[87]      1087.1    96.2   89.6  20.3}
-  {chg_buf_slots_q[88]      1040.4    95.6   85.7  14.9}
-  {chg_buf_slots_q[89]      1079.9    91.1   64.9  15.2}
-  {chg_buf_slots_q[90]      1077.3    95.6   87.9  15.9}
-  {chg_buf_slots_q[91]      1061.7    95.0   87.1  21.2}
-  {chg_buf_slots_q[92]      1071.0   111.2   51.7  18.4}
-  {chg_buf_slots_q[93]      1082.9   110.9   98.3  22.8}
-  {chg_buf_slots_q[94]      1073.6   107.7   93.1  19.8}
-  {chg_buf_slots_q[95]      1065.4   118.5   84.8  15.8}
-  {chg_buf_slots_q[96]      1045.3   128.0  141.5  21.2}
-  {chg_buf_slots_q[97]      1037.1   104.3  207.8  32.8}
-  {chg_buf_slots_q[98]      1090.1   125.2   64.5  18.4}
-  {chg_buf_slots_q[99]      1017.1   103.9  159.8  31.6}
-  {chg_buf_slots_q[100]     1029.9   105.5   77.2  19.3}
-  {chg_buf_slots_q[101]     1032.5   117.9   85.0  22.7}
-  {chg_buf_slots_q[102]     1038.0   105.5   78.2  14.6}
-  {chg_buf_slots_q[103]     1023.7   107.3   84.7  16.0}
-  {chg_buf_slots_q[104]     1010.8   112.2   40.6  15.1}
-  {chg_buf_slots_q[105]     1017.9   108.4   95.0  20.4}
-  {chg_buf_slots_q[106]     1036.8   114.7   46.5  17.7}
-  {chg_buf_slots_q[107]     1024.7   118.7  101.9  25.5}
-  {chg_buf_slots_q[108]     1035.9   104.7   72.8  13.8}
-  {chg_buf_slots_q[109]     1034.7   108.0   83.0  18.2}
-  {chg_buf_slots_q[110]     1044.7   115.4   53.5  18.2}
-  {chg_buf_slots_q[111]     1027.5   102.8   62.9  22.1}
-  {chg_buf_slots_q[112]     1018.8   102.9   61.6  20.8}
-  {chg_buf_slots_q[113]     1012.8   102.5  137.5  28.8}
-  {chg_buf_slots_q[114]     1040.8   101.3   58.0  15.9}
-  {chg_buf_slots_q[115]     1036.2   105.0   79.8  16.9}
-  {chg_buf_slots_q[116]     1039.1   107.8   44.4  16.8}
-  {chg_buf_slots_q[117]     1025.9   106.9   88.7  19.2}
-  {chg_buf_slots_q[118]     1035.3   106.6   82.1  20.2}
-  {chg_buf_slots_q[119]     1023.8   102.8   63.4  17.5}
-  {chg_buf_slots_q[120]     1047.9   104.8   77.5  16.7}
-  {chg_buf_slots_q[121]     1055.7    95.7   85.0  21.5}
-  {chg_buf_slots_q[122]     1034.5   105.2   69.7  26.4}
-  {chg_buf_slots_q[123]     1037.7    93.2   71.1  29.3}
-  {chg_buf_slots_q[124]     1028.1   105.8   73.7  17.5}
-  {chg_buf_slots_q[125]     1038.8   110.7   87.1  19.2}
-  {chg_buf_slots_q[126]     1044.6    98.5   99.0  18.7}
-  {chg_buf_slots_q[127]     1049.5   114.2   60.4  21.9}
-  {chg_buf_slots_q[128]     1024.4   106.7   78.2  19.8}
-  {chg_buf_slots_q[129]     1035.6   100.1   67.7  19.2}
-  {chg_buf_slots_q[130]     1047.4    96.2   91.1  31.0}
-  {chg_buf_slots_q[131]     1030.5   104.3  151.3  34.4}
-  {chg_buf_slots_q[132]     1040.6   105.5   72.7  19.1}
-  {chg_buf_slots_q[133]     1032.5   111.9   51.8  18.6}
-  {chg_buf_slots_q[134]     1035.1   111.9   58.2  20.6}
-  {chg_buf_slots_q[135]     1024.5   112.6   71.4  21.8}
-  {chg_buf_slots_q[136]     1035.5   111.7   92.8  19.5}
-  {chg_buf_slots_q[137]     1040.6    97.4   96.2  35.3}
-  {chg_buf_slots_q[138]     1019.8   106.6   79.4  18.0}
-  {chg_buf_slots_q[139]     1059.4   103.1   71.0  23.8}
-  {chg_buf_slots_q[140]     1053.5    95.8   89.2  26.8}
-  {chg_buf_slots_q[141]     1032.6   106.7   83.2  20.0}
-  {chg_buf_slots_q[142]     1031.4   121.1   84.5  22.2}
-  {chg_buf_slots_q[143]     1046.4   113.9   56.1  19.4}
-  {chg_buf_slots_q[144]     1027.4   112.6   45.4  17.9}
-  {chg_buf_slots_q[145]     1039.5    96.5   94.2  21.6}
-  {chg_buf_slots_q[146]     1041.3   116.2   61.4  20.3}
-  {chg_buf_slots_q[147]     1044.3    95.7   84.8  27.9}
-  {chg_buf_slots_q[148]     1033.5   117.5   92.9  26.0}
-  {chg_buf_slots_q[149]     1039.8   110.9  182.6  48.6}
-  {chg_buf_slots_q[150]     1076.1   120.3   84.0  33.2}
-  {chg_buf_slots_q[151]     1057.5    95.8   93.1  21.4}
-  {chg_buf_slots_q[152]     1045.2   117.7   90.7  29.8}
-  {chg_buf_slots_q[153]     1034.1   103.7   72.6  21.7}
-  {chg_buf_slots_q[154]     1039.0   117.6   60.2  21.5}
-  {chg_buf_slots_q[155]     1055.4   120.3  249.3  32.9}
-  {chg_buf_slots_q[156]     1041.3   111.8   46.2  18.3}
-  {chg_buf_slots_q[157]     1054.3   113.1  132.7  24.0}
-  {chg_buf_slots_q[158]     1034.9    95.0   78.6  22.2}
-  {chg_buf_slots_q[159]     1044.5   119.9   87.8  32.1}
-  {chg_buf_slots_q[160]     1033.8   123.9  168.7  51.7}
-  {chg_buf_slots_q[161]     1020.5   109.3  155.1  45.3}
-  {chg_buf_slots_q[162]     1049.6   119.0   83.9  33.9}
-  {chg_buf_slots_q[163]     1037.6   115.4   52.0  20.2}
-  {chg_buf_slots_q[164]     1045.0   115.3  102.5  29.9}
-  {chg_buf_slots_q[165]     1020.4   114.0   53.9  20.5}
-  {chg_buf_slots_q[166]     1042.6   104.2  137.8  53.8}
-  {chg_buf_slots_q[167]     1023.4   117.8  131.4  38.7}
-  {chg_buf_slots_q[168]     1057.9   102.2  127.3  59.0}
-  {chg_buf_slots_q[169]     1040.4   117.0   48.8  17.5}
-  {chg_buf_slots_q[170]     1045.2   110.0   92.5  19.2}
-  {chg_buf_slots_q[171]     1026.6   116.4  184.9  23.1}
-  {chg_buf_slots_q[172]     1025.7   116.9   54.9  19.4}
-  {chg_buf_slots_q[173]     1051.2   111.0  115.1  51.1}
-  {chg_buf_slots_q[174]     1043.7   115.7   49.1  18.0}
-  {chg_buf_slots_q[175]     1057.7   118.6  107.4  26.6}
-  {chg_buf_slots_q[176]     1031.6   104.5   74.7  17.9}
-  {chg_buf_slots_q[177]     1051.6   115.8   83.9  33.9}
-  {chg_buf_slots_q[178]     1040.8   117.5   60.5  17.9}
-  {chg_buf_slots_q[179]     1025.1   117.3  165.3  17.9}
-  {chg_buf_slots_q[180]     1046.1   110.9   41.5  16.3}
-  {chg_buf_slots_q[181]     1037.6    93.6   75.4  17.8}
-  {chg_buf_slots_q[182]     1056.3   117.9  105.6  30.2}
-  {chg_buf_slots_q[183]     1035.4   113.4   66.9  20.6}
-  {chg_buf_slots_q[184]     1044.0   118.5  127.6  30.8}
-  {chg_buf_slots_q[185]     1014.5   106.8   86.3  31.7}
-  {chg_buf_slots_q[186]     1039.7    93.0   76.7  21.2}
-  {chg_buf_slots_q[187]     1037.4    96.0   91.7  20.5}
-  {chg_buf_slots_q[188]     1040.8   108.3   95.6  18.7}
-  {chg_buf_slots_q[189]     1037.0   104.8   73.6  20.4}
-  {chg_buf_slots_q[190]     1038.4   116.4  182.7  19.5}
-  {chg_buf_slots_q[191]     1033.5   116.3   73.3  24.1}
-  {chg_buf_slots_q[192]     1002.5   111.1   78.0  29.1}
-  {chg_buf_slots_q[193]     1034.1   121.3   75.0  14.3}
-  {chg_buf_slots_q[194]     1023.5   118.8   59.5  16.9}
-  {chg_buf_slots_q[195]     1015.8   118.4   56.5  17.4}
-  {chg_buf_slots_q[196]      990.4   105.4   56.6  16.7}
-  {chg_buf_slots_q[197]     1001.2   109.4   82.3  12.8}
-  {chg_buf_slots_q[198]      993.5   104.6   92.1  29.5}
-  {chg_buf_slots_q[199]     1001.1   108.7   66.9  18.3}
-  {chg_buf_slots_q[200]     1029.0   123.5   96.8  17.6}
-  {chg_buf_slots_q[201]      993.9   107.4   76.2  14.8}
-  {chg_buf_slots_q[202]     1037.2   122.7   85.0  18.3}
-  {chg_buf_slots_q[203]      997.0   106.3   65.2  16.5}
-  {chg_buf_slots_q[204]      996.8   108.3   60.4  25.5}
-  {chg_buf_slots_q[205]     1027.9   119.3   61.6  15.5}
-  {chg_buf_slots_q[206]     1000.3   110.5   72.9  17.1}
-  {chg_buf_slots_q[207]     1012.7   117.8   57.0  19.2}
-  {chg_buf_slots_q[208]      983.4   101.6   74.9  18.3}
-  {chg_buf_slots_q[209]     1004.2   114.3   61.2  14.0}
-  {chg_buf_slots_q[210]     1004.8   110.2   72.1  26.0}
-  {chg_buf_slots_q[211]     1014.9   118.5   70.8  16.1}
-  {chg_buf_slots_q[212]     1020.7   116.9   74.9  15.7}
-  {chg_buf_slots_q[213]     1005.0   110.1  100.9  17.5}
-  {chg_buf_slots_q[214]     1003.2   109.6   57.2  17.0}
-  {chg_buf_slots_q[215]     1021.5   118.3   75.7  17.6}
-  {chg_buf_slots_q[216]     1000.1   109.0   78.3  22.6}
-  {chg_buf_slots_q[217]     1014.5   117.6   85.3  14.2}
-  {chg_buf_slots_q[218]      993.7   106.1   73.4  18.7}
-  {chg_buf_slots_q[219]     1018.7   121.8   97.5  22.4}
-  {chg_buf_slots_q[220]     1005.3   110.2   76.6  18.8}
-  {chg_buf_slots_q[221]     1005.6   113.4   78.7  14.0}
-  {chg_buf_slots_q[222]      994.0   105.4   99.9  25.5}
-  {chg_buf_slots_q[223]      990.3   105.7   60.2  17.6}
-  {chg_buf_slots_q[224]      984.9   100.4   85.4  20.1}
-  {chg_buf_slots_q[225]     1006.1   109.9   81.1  17.8}
-  {chg_buf_slots_q[226]     1004.4   111.3   95.9  17.9}
-  {chg_buf_slots_q[227]     1027.9   119.7   67.5  19.3}
-  {chg_buf_slots_q[228]      999.9   109.7   75.6  23.3}
-  {chg_buf_slots_q[229]     1020.3   119.3   63.0  14.4}
-  {chg_buf_slots_q[230]      998.2   110.4   64.8  19.6}
-  {chg_buf_slots_q[231]     1013.1   113.8   60.8  23.0}
-  {chg_buf_slots_q[232]     1009.0   113.2   63.0  18.4}
-  {chg_buf_slots_q[233]      995.8   110.3   60.7  13.1}
-  {chg_buf_slots_q[234]     1010.1   114.4   90.9  22.2}
-  {chg_buf_slots_q[235]     1008.6   112.5   72.6  16.4}
-  {chg_buf_slots_q[236]     1016.0   116.1   83.0  21.1}
-  {chg_buf_slots_q[237]     1010.9   116.5   82.9  19.2}
-  {chg_buf_slots_q[238]     1005.8   111.4   59.9  15.0}
-  {chg_buf_slots_q[239]     1007.5   112.2   83.4  18.5}
-  {chg_buf_slots_q[240]      991.1   105.0   58.4  20.9}
-  {chg_buf_slots_q[241]     1025.1   121.1   81.0  15.7}
-  {chg_buf_slots_q[242]     1002.4   111.0   58.9  20.6}
-  {chg_buf_slots_q[243]      996.7   108.9   98.4  23.5}
-  {chg_buf_slots_q[244]      987.8   102.8   76.7  19.3}
-  {chg_buf_slots_q[245]     1023.0   122.0   77.3  17.2}
-  {chg_buf_slots_q[246]     1015.9   115.6   77.9  20.0}
-  {chg_buf_slots_q[247]     1013.3   114.2   79.6  18.4}
-  {chg_buf_slots_q[248]      986.9   102.0   79.5  19.2}
-  {chg_buf_slots_q[249]     1007.5   112.0   65.8  21.3}
-  {chg_buf_slots_q[250]     1003.9   110.1   80.6  21.1}
-  {chg_buf_slots_q[251]     1013.8   113.5   76.5  19.3}
-  {chg_buf_slots_q[252]     1006.7   112.8   76.6  21.7}
-  {chg_buf_slots_q[253]      999.9   110.8   63.3  13.4}
-  {chg_buf_slots_q[254]      996.7   107.4   71.2  19.5}
-  {chg_buf_slots_q[255]     1008.1   114.6   79.6  23.9}
-  {chg_buf_slots_q[256]      992.0   104.7   58.5  19.9}
-  {chg_buf_slots_q[257]     1027.9   120.6   69.3  18.1}
-  {chg_buf_slots_q[258]     1017.1   119.4   66.9  20.5}
-  {chg_buf_slots_q[259]     1033.6   120.0   69.3  19.8}
-  {chg_buf_slots_q[260]      990.5   104.5   73.7  18.2}
-  {chg_buf_slots_q[261]     1002.8   113.5   72.1  20.0}
-  {chg_buf_slots_q[262]     1011.2   114.0   84.3  19.5}
-  {chg_buf_slots_q[263]      997.9   109.2   68.9  19.8}
-  {chg_buf_slots_q[264]      987.7   102.3   76.2  20.0}
-  {chg_buf_slots_q[265]     1013.3   118.5   79.2  15.0}
-  {chg_buf_slots_q[266]      988.2   103.9   74.1  18.8}
-  {chg_buf_slots_q[267]      987.1   108.2  183.5  28.7}
-  {chg_buf_slots_q[268]     1001.0   108.2   75.5  20.5}
-  {chg_buf_slots_q[269]     1013.4   115.4   77.8  17.1}
-  {chg_buf_slots_q[270]      990.4   103.3  100.1  19.5}
-  {chg_buf_slots_q[271]     1006.6   114.7   83.0  20.9}
-  {chg_buf_slots_q[272]     1010.7   112.2   71.5  23.2}
-  {chg_buf_slots_q[273]     1003.9   110.8  101.5  21.5}
-  {chg_buf_slots_q[274]     1005.1   110.0   61.4  24.6}
-  {chg_buf_slots_q[275]     1018.7   120.4   87.1  22.2}
-  {chg_buf_slots_q[276]      998.1   107.2   68.7  28.3}
-  {chg_buf_slots_q[277]     1027.3   120.7   78.2  17.7}
-  {chg_buf_slots_q[278]      997.8   106.3   78.8  30.5}
-  {chg_buf_slots_q[279]     1009.1   122.3  216.8  46.5}
-  {chg_buf_slots_q[280]     1003.6   110.9   98.5  35.7}
-  {chg_buf_slots_q[281]     1000.5   112.3   74.2  17.6}
-  {chg_buf_slots_q[282]      996.4   105.5   63.0  25.6}
-  {chg_buf_slots_q[283]     1026.5   120.3   69.5  21.9}
-  {chg_buf_slots_q[284]     1008.0   110.6   85.3  30.6}
-  {chg_buf_slots_q[285]      991.2   105.3   58.1  18.0}
-  {chg_buf_slots_q[286]     1004.0   107.9  113.0  29.0}
-  {chg_buf_slots_q[287]     1021.8   120.1   70.4  23.5}
-  {chg_buf_slots_q[288]     1011.8   117.7   97.4  17.1}
-  {chg_buf_slots_q[289]     1008.0   114.5   66.0  17.4}
-  {chg_buf_slots_q[290]      995.6   106.7   71.8  18.0}
-  {chg_buf_slots_q[291]      995.8   106.2   86.2  20.2}
-  {chg_buf_slots_q[292]      998.0   108.4   80.5  17.4}
-  {chg_buf_slots_q[293]     1016.0   114.2   71.3  19.3}
-  {chg_buf_slots_q[294]     1006.0   109.9   96.5  15.6}
-  {chg_buf_slots_q[295]      993.2   115.0  208.5  34.6}
-  {chg_buf_slots_q[296]     1004.9   111.2   90.5  16.5}
-  {chg_buf_slots_q[297]      986.9   101.6   82.0  14.1}
-  {chg_buf_slots_q[298]     1005.6   110.2   64.5  16.1}
-  {chg_buf_slots_q[299]     1039.9   123.1   86.4  18.8}
-  {chg_buf_slots_q[300]      998.6   109.0   59.6  13.4}
-  {chg_buf_slots_q[301]     1008.5   113.9   76.8  18.4}
-  {chg_buf_slots_q[302]      995.4   108.2   60.5  14.3}
-  {chg_buf_slots_q[303]     1009.3   112.8   80.9  19.3}
-  {chg_buf_slots_q[304]      993.2   107.2   63.2  16.9}
-  {chg_buf_slots_q[305]     1014.5   115.7   61.3  16.9}
-  {chg_buf_slots_q[306]     1010.8   116.2   68.8  16.2}
-  {chg_buf_slots_q[307]     1008.4   111.9   88.7  32.3}
-  {chg_buf_slots_q[308]     1003.1   112.3   79.9  18.6}
-  {chg_buf_slots_q[309]      999.7   108.1   79.1  15.0}
-  {chg_buf_slots_q[310]      988.1   100.3   93.7  19.6}
-  {chg_buf_slots_q[311]     1023.8   117.4   80.1  16.6}
-  {chg_buf_slots_q[312]     1006.4   111.9   79.0  14.7}
-  {chg_buf_slots_q[313]     1002.6   110.6   95.1  22.0}
-  {chg_buf_slots_q[314]     1037.6   119.9   64.5  19.0}
-  {chg_buf_slots_q[315]     1013.5   115.9   80.7  15.5}
-  {chg_buf_slots_q[316]     1016.2   113.3   79.9  21.1}
-  {chg_buf_slots_q[317]     1018.7   114.6   82.6  14.5}
-  {chg_buf_slots_q[318]     1004.6   111.3   71.2  18.7}
-  {chg_buf_slots_q[319]     1009.5   115.7   78.2  31.0}
-  {chg_buf_slots_q[320]      998.5   110.9   60.2  18.1}
-  {chg_buf_slots_q[321]     1011.1   111.9   84.8  15.8}
-  {chg_buf_slots_q[322]     1008.6   111.5   75.6  19.5}
-  {chg_buf_slots_q[323]     1040.6   122.3   82.0  18.8}
-  {chg_buf_slots_q[324]     1028.9   122.8   82.7  18.7}
-  {chg_buf_slots_q[325]     1018.7   119.8   84.0  21.1}
-  {chg_buf_slots_q[326]     1014.4   115.2   99.6  22.3}
-  {chg_buf_slots_q[327]     1022.6   121.0   79.7  17.4}
-  {chg_buf_slots_q[328]     1015.5   116.0   72.9  20.8}
-  {chg_buf_slots_q[329]     1029.9   120.8   71.7  16.6}
-  {chg_buf_slots_q[330]      989.7   102.6   82.2  17.2}
-  {chg_buf_slots_q[331]      992.3   102.9  107.2  42.2}
-  {chg_buf_slots_q[332]     1013.0   114.5   93.1  17.7}
-  {chg_buf_slots_q[333]     1031.1   121.8   77.8  17.9}
-  {chg_buf_slots_q[334]     1008.7   113.0   84.8  21.4}
-  {chg_buf_slots_q[335]     1010.8   113.3   82.4  19.5}
-  {chg_buf_slots_q[336]      999.5   109.2   57.2  16.2}
-  {chg_buf_slots_q[337]     1006.8   113.9   86.8  13.7}
-  {chg_buf_slots_q[338]      984.1   104.3  153.6  36.8}
-  {chg_buf_slots_q[339]     1037.5   127.8  118.6  23.5}
-  {chg_buf_slots_q[340]      999.6   107.1   89.8  37.3}
-  {chg_buf_slots_q[341]     1017.7   117.7   67.0  15.9}
-  {chg_buf_slots_q[342]     1012.3   114.3   82.5  19.3}
-  {chg_buf_slots_q[343]     1024.0   120.3   94.4  21.7}
-  {chg_buf_slots_q[344]     1002.9   107.4  117.7  38.7}
-  {chg_buf_slots_q[345]     1011.1   117.7   76.3  14.1}
-  {chg_buf_slots_q[346]     1020.9   118.7   78.1  14.3}
-  {chg_buf_slots_q[347]     1024.7   121.3  111.1  21.4}
-  {chg_buf_slots_q[348]     1007.1   111.7   78.8  18.6}
-  {chg_buf_slots_q[349]     1025.6   121.4   91.7  22.2}
-  {chg_buf_slots_q[350]     1011.2   115.0   86.7  22.5}
-  {chg_buf_slots_q[351]     1025.7   118.3   82.2  21.8}
-  {chg_buf_slots_q[352]     1037.9   123.8   95.1  24.1}
-  {chg_buf_slots_q[353]     1046.1   127.6  109.6  25.2}
-  {chg_buf_slots_q[354]     1030.4   122.8  111.4  28.8}
-  {chg_buf_slots_q[355]     1018.6   117.9   89.5  20.6}
-  {chg_buf_slots_q[356]     1022.8   118.6  112.6  37.5}
-  {chg_buf_slots_q[357]     1014.1   112.5  108.3  22.4}
-  {chg_buf_slots_q[358]     1006.3   112.5  109.8  21.9}
-  {chg_buf_slots_q[359]     1029.0   123.9   97.1  20.3}
-  {chg_buf_slots_q[360]     1042.3   125.8  106.0  22.8}
-  {chg_buf_slots_q[361]     1033.7   123.5   84.7  24.3}
-  {chg_buf_slots_q[362]     1028.2   121.9  115.1  22.6}
-  {chg_buf_slots_q[363]     1020.2   119.3   98.1  20.6}
-  {chg_buf_slots_q[364]     1018.8   118.1  105.5  24.5}
-  {chg_buf_slots_q[365]     1051.2   127.7  110.3  24.3}
-  {chg_buf_slots_q[366]     1039.4   123.3   84.7  21.9}
-  {chg_buf_slots_q[367]     1042.3   125.7   99.1  20.9}
-  {chg_buf_slots_q[368]     1012.2   112.9   99.6  22.1}
-  {chg_buf_slots_q[369]     1023.1   117.7  102.6  22.5}
-  {chg_buf_slots_q[370]     1029.1   119.8  102.6  21.5}
-  {chg_buf_slots_q[371]     1003.4   108.6  101.0  20.2}
-  {chg_buf_slots_q[372]     1041.5   126.7  103.4  24.0}
-  {chg_buf_slots_q[373]     1034.8   124.8  101.2  19.7}
-  {chg_buf_slots_q[374]     1044.9   125.3   96.3  22.6}
-  {chg_buf_slots_q[375]     1045.8   126.2  100.0  23.5}
-  {chg_buf_slots_q[376]     1015.6   118.4   84.7  20.3}
-  {chg_buf_slots_q[377]     1044.6   122.9   83.2  20.9}
-  {chg_buf_slots_q[378]     1010.5   115.8  101.3  24.0}
-  {chg_buf_slots_q[379]     1039.0   125.9  101.5  20.3}
-  {chg_buf_slots_q[380]     1018.7   120.4   78.7  21.1}
-  {chg_buf_slots_q[381]     1015.5   115.3   92.3  23.6}
-  {chg_buf_slots_q[382]     1034.2   123.8  105.9  22.7}
-  {chg_buf_slots_q[383]     1007.1   113.0  103.0  19.6}
-  {chg_buf_slots_q[384]     1036.9   105.1   70.4  28.5}
-  {chg_buf_slots_q[385]     1036.5   118.0   80.1  15.1}
-  {chg_buf_slots_q[386]     1021.4   108.7   43.4  16.4}
-  {chg_buf_slots_q[387]     1033.4   114.6   75.2  28.2}
-  {chg_buf_slots_q[388]     1058.7   107.2   83.9  16.6}
-  {chg_buf_slots_q[389]     1061.4   120.1   82.9  13.8}
-  {chg_buf_slots_q[390]     1024.8   110.8   61.2  14.2}
-  {chg_buf_slots_q[391]     1056.8   104.3   73.1  17.9}
-  {chg_buf_slots_q[392]     1039.6   110.7   49.6  18.4}
-  {chg_buf_slots_q[393]     1020.1   115.6  103.1  29.7}
-  {chg_buf_slots_q[394]     1054.9   111.3   45.9  16.2}
-  {chg_buf_slots_q[395]     1045.9   117.2   70.3  14.8}
-  {chg_buf_slots_q[396]     1028.1    96.1   82.0  26.5}
-  {chg_buf_slots_q[397]     1035.4   119.2   84.1  13.4}
-  {chg_buf_slots_q[398]     1015.1   115.2   52.0  15.8}
-  {chg_buf_slots_q[399]     1029.4   102.3  201.4  30.2}
-  {chg_buf_slots_q[400]     1047.8    95.5   84.9  19.5}
-  {chg_buf_slots_q[401]     1040.4   116.3   62.5  12.9}
-  {chg_buf_slots_q[402]     1035.6   117.0   70.0  27.7}
-  {chg_buf_slots_q[403]     1067.6   104.7   65.8  15.2}
-  {chg_buf_slots_q[404]     1033.9   115.6   69.0  18.5}
-  {chg_buf_slots_q[405]     1047.4   117.6   80.2  19.0}
-  {chg_buf_slots_q[406]     1052.5   105.4   72.5  21.4}
-  {chg_buf_slots_q[407]     1054.5   106.1   79.1  18.3}
-  {chg_buf_slots_q[408]     1021.9   117.2   76.6  20.0}
-  {chg_buf_slots_q[409]     1055.7   118.7   72.7  14.7}
-  {chg_buf_slots_q[410]     1026.7   116.3   62.9  18.3}
-  {chg_buf_slots_q[411]     1006.9   106.6  138.7  36.9}
-  {chg_buf_slots_q[412]     1063.1   114.3   62.5  18.1}
-  {chg_buf_slots_q[413]     1057.9   120.7   83.2  14.2}
-  {chg_buf_slots_q[414]     1024.1   107.8   83.2  21.0}
-  {chg_buf_slots_q[415]     1053.6   113.9   63.2  19.6}
-  {chg_buf_slots_q[416]     1057.1   106.4   77.9  20.1}
-  {chg_buf_slots_q[417]     1050.3   106.1   81.7  29.3}
-  {chg_buf_slots_q[418]     1042.2   108.5   91.4  18.2}
-  {chg_buf_slots_q[419]     1048.2   104.3   72.2  15.8}
-  {chg_buf_slots_q[420]     1031.8   119.3   94.3  21.4}
-  {chg_buf_slots_q[421]     1030.1   115.8   64.6  14.3}
-  {chg_buf_slots_q[422]     1046.4   115.8   67.7  15.2}
-  {chg_buf_slots_q[423]     1051.5   105.2   78.0  23.7}
-  {chg_buf_slots_q[424]     1061.9   107.1   75.1  17.0}
-  {chg_buf_slots_q[425]     1023.6   109.5   82.5  15.3}
-  {chg_buf_slots_q[426]     1027.8   115.9   70.4  21.3}
-  {chg_buf_slots_q[427]     1041.9   108.9   85.2  15.9}
-  {chg_buf_slots_q[428]     1057.0   106.2   66.3  17.8}
-  {chg_buf_slots_q[429]     1022.3   108.4  170.1  35.8}
-  {chg_buf_slots_q[430]     1021.7   104.9   59.2  16.8}
-  {chg_buf_slots_q[431]     1041.4   104.9   70.4  16.3}
-  {chg_buf_slots_q[432]     1018.9   103.4   64.3  18.7}
-  {chg_buf_slots_q[433]     1045.1   110.2  100.1  17.2}
-  {chg_buf_slots_q[434]     1026.5   117.9   81.5  18.0}
-  {chg_buf_slots_q[435]     1009.6   106.8  143.6  37.2}
-  {chg_buf_slots_q[436]     1029.1   107.3   75.3  18.8}
-  {chg_buf_slots_q[437]     1050.6   107.9   69.8  17.5}
-  {chg_buf_slots_q[438]     1027.8   108.9   86.4  20.7}
-  {chg_buf_slots_q[439]     1069.6   112.2   53.7  17.0}
-  {chg_buf_slots_q[440]     1017.4   114.1   59.7  17.7}
-  {chg_buf_slots_q[441]     1023.7   106.7   73.9  15.2}
-  {chg_buf_slots_q[442]     1049.0   108.3   81.8  20.3}
-  {chg_buf_slots_q[443]     1039.8   105.9   76.2  19.4}
-  {chg_buf_slots_q[444]     1027.5   106.9   76.0  19.9}
-  {chg_buf_slots_q[445]     1037.9   107.7   80.2  13.9}
-  {chg_buf_slots_q[446]     1036.2   118.7   78.0  16.8}
-  {chg_buf_slots_q[447]     1032.0   101.5  196.3  25.6}
-  {chg_buf_slots_q[448]     1037.6   118.5   80.2  20.7}
-  {chg_buf_slots_q[449]     1033.9   108.4   86.5  14.0}
-  {chg_buf_slots_q[450]     1007.0   106.1   76.6  18.6}
-  {chg_buf_slots_q[451]     1058.1   107.4   86.8  19.0}
-  {chg_buf_slots_q[452]     1042.3   106.2   77.3  21.6}
-  {chg_buf_slots_q[453]     1061.3   111.3   97.0  16.6}
-  {chg_buf_slots_q[454]     1051.1   116.5   75.9  20.0}
-  {chg_buf_slots_q[455]     1049.2    92.9   77.2  26.0}
-  {chg_buf_slots_q[456]     1051.3   103.8   63.8  18.6}
-  {chg_buf_slots_q[457]     1059.5   110.8   89.6  15.3}
-  {chg_buf_slots_q[458]     1031.3   106.4   80.7  19.6}
-  {chg_buf_slots_q[459]     1029.7   105.0   95.0  33.0}
-  {chg_buf_slots_q[460]     1039.3   117.2   79.8  21.2}
-  {chg_buf_slots_q[461]     1040.5   105.1   72.2  17.4}
-  {chg_buf_slots_q[462]     1024.0   106.3   83.8  25.7}
-  {chg_buf_slots_q[463]     1044.3   104.3   76.6  18.0}
-  {chg_buf_slots_q[464]     1039.1   114.3   58.2  19.3}
-  {chg_buf_slots_q[465]     1033.0   106.4   74.2  14.6}
-  {chg_buf_slots_q[466]     1031.8   112.0   53.5  18.5}
-  {chg_buf_slots_q[467]     1041.7   105.0   71.1  20.4}
-  {chg_buf_slots_q[468]     1040.5   117.5   85.0  34.0}
-  {chg_buf_slots_q[469]     1038.2   106.2   74.1  14.9}
-  {chg_buf_slots_q[470]     1042.2   108.4   85.4  34.2}
-  {chg_buf_slots_q[471]     1035.6   115.6  206.6  16.9}
-  {chg_buf_slots_q[472]     1019.1   107.7   80.2  29.2}
-  {chg_buf_slots_q[473]     1032.8   112.9   41.0  15.0}
-  {chg_buf_slots_q[474]     1023.6   107.5   76.6  26.4}
-  {chg_buf_slots_q[475]     1051.7   116.8   50.6  18.2}
-  {chg_buf_slots_q[476]     1037.3   108.2   96.3  37.1}
-  {chg_buf_slots_q[477]     1041.2   113.6   58.7  16.5}
-  {chg_buf_slots_q[478]     1032.6   106.3  110.2  37.1}
-  {chg_buf_slots_q[479]     1063.7   116.0   72.5  24.7}
-  {chg_buf_slots_q[480]     1064.3   109.4   93.5  15.8}
-  {chg_buf_slots_q[481]     1061.3   111.6   44.1  17.0}
-  {chg_buf_slots_q[482]     1047.4   110.3   93.0  18.2}
-  {chg_buf_slots_q[483]     1041.8   114.0   49.6  16.5}
-  {chg_buf_slots_q[484]     1052.1   109.5   89.8  18.3}
-  {chg_buf_slots_q[485]     1021.8   108.2   83.9  12.5}
-  {chg_buf_slots_q[486]     1024.4   104.3   78.0  14.4}
-  {chg_buf_slots_q[487]     1053.6   111.6  105.2  38.4}
-  {chg_buf_slots_q[488]     1039.3   113.4   49.5  19.0}
-  {chg_buf_slots_q[489]     1039.6   113.3   44.1  17.3}
-  {chg_buf_slots_q[490]     1034.7   110.7   43.8  16.1}
-  {chg_buf_slots_q[491]     1061.0   113.4   45.5  17.9}
-  {chg_buf_slots_q[492]     1045.7   112.1   42.3  16.3}
-  {chg_buf_slots_q[493]     1011.0   112.9   91.9  18.5}
-  {chg_buf_slots_q[494]     1040.4   109.4   96.9  17.7}
-  {chg_buf_slots_q[495]     1041.4   107.4   86.8  20.2}
-  {chg_buf_slots_q[496]     1042.2   108.0   41.9  16.5}
-  {chg_buf_slots_q[497]     1051.3   112.8   41.1  14.8}
-  {chg_buf_slots_q[498]     1019.8   104.2   66.3  16.3}
-  {chg_buf_slots_q[499]     1052.1   109.7   51.9  16.1}
-  {chg_buf_slots_q[500]     1045.8   112.5   49.4  17.6}
-  {chg_buf_slots_q[501]     1042.9   107.6   79.1  17.8}
-  {chg_buf_slots_q[502]     1044.8   113.1   49.0  17.0}
-  {chg_buf_slots_q[503]     1061.8   109.4   96.4  25.1}
-  {chg_buf_slots_q[504]     1047.0   111.5   47.5  14.6}
-  {chg_buf_slots_q[505]     1048.2   110.1   38.6  15.0}
-  {chg_buf_slots_q[506]     1052.7   108.4   77.7  17.6}
-  {chg_buf_slots_q[507]     1064.4   120.3   87.3  18.3}
-  {chg_buf_slots_q[508]     1025.3   119.1  128.3  41.4}
-  {chg_buf_slots_q[509]     1057.5   109.9   46.7  16.4}
-  {chg_buf_slots_q[510]     1057.4   107.2   82.0  15.0}
-  {chg_buf_slots_q[511]     1054.5   116.1   79.8  23.3}
-  {chg_buf_slots_q[512]     1029.6   114.0   55.2  17.8}
-  {chg_buf_slots_q[513]     1066.2   109.0   89.3  20.7}
-  {chg_buf_slots_q[514]     1051.7   109.3   97.2  18.7}
-  {chg_buf_slots_q[515]     1088.2   106.7   87.6  24.3}
-  {chg_buf_slots_q[516]     1048.3   113.3   49.3  16.4}
-  {chg_buf_slots_q[517]     1083.5   111.0  101.5  21.1}
-  {chg_buf_slots_q[518]     1043.4   107.2   85.3  19.8}
-  {chg_buf_slots_q[519]     1061.7   108.8   90.8  20.1}
-  {chg_buf_slots_q[520]     1046.1   120.3   58.7  17.6}
-  {chg_buf_slots_q[521]     1046.4   121.9   92.0  19.2}
-  {chg_buf_slots_q[522]     1028.1   114.6   48.2  17.0}
-  {chg_buf_slots_q[523]     1055.2   112.0  107.2  26.1}
-  {chg_buf_slots_q[524]     1044.3   116.3   51.9  20.0}
-  {chg_buf_slots_q[525]     1052.3   122.6   98.3  19.2}
-  {chg_buf_slots_q[526]     1058.4    94.8   82.0  19.5}
-  {chg_buf_slots_q[527]     1051.5   111.8  109.7  24.0}
-  {chg_buf_slots_q[528]     1046.4   128.7   59.1  23.8}
-  {chg_buf_slots_q[529]     1091.0   114.0   58.1  20.2}
-  {chg_buf_slots_q[530]     1071.7   124.1  102.3  25.2}
-  {chg_buf_slots_q[531]     1084.9   117.8   60.9  22.7}
-  {chg_buf_slots_q[532]     1063.0   112.9   96.1  28.0}
-  {chg_buf_slots_q[533]     1042.4   115.4  115.7  25.4}
-  {chg_buf_slots_q[534]     1042.6   108.5   92.6  38.8}
-  {chg_buf_slots_q[535]     1081.5   106.3   57.5  15.7}
-  {chg_buf_slots_q[536]     1047.3   108.4   92.2  24.7}
-  {chg_buf_slots_q[537]     1089.6   102.9  122.5  27.8}
-  {chg_buf_slots_q[538]     1071.7   110.3   99.8  22.9}
-  {chg_buf_slots_q[539]     1087.5   120.9   75.2  22.7}
-  {chg_buf_slots_q[540]     1055.7   120.4   88.4  19.7}
-  {chg_buf_slots_q[541]     1058.5   111.2   56.7  16.4}
-  {chg_buf_slots_q[542]     1029.4   111.3   98.2  37.4}
-  {chg_buf_slots_q[543]     1076.0   110.9  106.1  20.5}
-  {chg_buf_slots_q[544]     1037.5   116.6   63.8  22.1}
-  {chg_buf_slots_q[545]     1059.4   107.0   81.7  21.6}
-  {chg_buf_slots_q[546]     1027.7   108.4   95.3  20.6}
-  {chg_buf_slots_q[547]     1074.5   107.5   58.9  15.5}
-  {chg_buf_slots_q[548]     1008.9   112.7  117.2  53.2}
-  {chg_buf_slots_q[549]     1049.8   110.1   99.4  22.7}
-  {chg_buf_slots_q[550]     1048.7   110.1  101.7  21.0}
-  {chg_buf_slots_q[551]     1075.1   120.7   96.5  20.6}
-  {chg_buf_slots_q[552]     1050.3   120.1   96.0  18.7}
-  {chg_buf_slots_q[553]     1063.4   120.2   54.4  21.0}
-  {chg_buf_slots_q[554]     1069.6   108.0   55.5  17.7}
-  {chg_buf_slots_q[555]     1083.2   118.0   82.0  20.1}
-  {chg_buf_slots_q[556]     1038.0   123.5  106.8  22.5}
-  {chg_buf_slots_q[557]     1061.3   112.9   62.3  24.1}
-  {chg_buf_slots_q[558]     1036.9   108.7   97.0  23.2}
-  {chg_buf_slots_q[559]     1087.6   122.4   77.3  26.7}
-  {chg_buf_slots_q[560]     1051.4   108.5   57.5  17.1}
-  {chg_buf_slots_q[561]     1070.2   110.2  103.9  23.5}
-  {chg_buf_slots_q[562]     1065.1   108.0   94.6  22.6}
-  {chg_buf_slots_q[563]     1068.0   110.5  105.8  23.3}
-  {chg_buf_slots_q[564]     1054.9   113.7  124.3  23.6}
-  {chg_buf_slots_q[565]     1081.0   115.2   76.8  25.2}
-  {chg_buf_slots_q[566]     1075.3   102.4   75.9  28.1}
-  {chg_buf_slots_q[567]     1072.5   100.9  118.1  27.9}
-  {chg_buf_slots_q[568]     1088.3   115.7   63.2  20.9}
-  {chg_buf_slots_q[569]     1078.1   109.5  101.8  21.0}
-  {chg_buf_slots_q[570]     1070.4   108.3   99.0  21.8}
-  {chg_buf_slots_q[571]     1088.4   105.6   73.8  24.7}
-  {chg_buf_slots_q[572]     1068.5   109.6   49.3  15.1}
-  {chg_buf_slots_q[573]     1070.5   118.7   83.9  23.9}
-  {chg_buf_slots_q[574]     1058.0   117.5   72.4  20.4}
-  {chg_buf_slots_q[575]     1090.8   117.4   68.6  25.0}
-  {chg_buf_slots_q[576]      978.4    98.2   68.6  18.4}
-  {chg_buf_slots_q[577]      989.4   104.0   88.5  12.9}
-  {chg_buf_slots_q[578]      995.5   105.6   53.1  12.3}
-  {chg_buf_slots_q[579]      995.4   107.5   69.0  15.6}
-  {chg_buf_slots_q[580]      989.7   104.5   86.7  19.2}
-  {chg_buf_slots_q[581]      982.2    99.9   79.4  18.7}
-  {chg_buf_slots_q[582]      982.6    93.8   80.5  17.4}
-  {chg_buf_slots_q[583]     1001.4   108.3   60.6  15.6}
-  {chg_buf_slots_q[584]     1002.8   108.3   73.6  11.7}
-  {chg_buf_slots_q[585]      998.7   109.5   61.2  17.1}
-  {chg_buf_slots_q[586]      983.4   101.3   79.9  18.9}
-  {chg_buf_slots_q[587]     1003.9   112.2   66.5  17.8}
-  {chg_buf_slots_q[588]      989.7   105.8   88.7  18.0}
-  {chg_buf_slots_q[589]     1018.9   116.2   64.7  21.8}
-  {chg_buf_slots_q[590]      987.6   104.3   54.6  12.0}
-  {chg_buf_slots_q[591]     1000.4   111.2   57.0  16.2}
-  {chg_buf_slots_q[592]      979.6    99.2   52.2  12.2}
-  {chg_buf_slots_q[593]      995.0   108.2   88.3  18.9}
-  {chg_buf_slots_q[594]      990.7   105.3   86.5  22.0}
-  {chg_buf_slots_q[595]     1003.5   108.5   68.6  18.4}
-  {chg_buf_slots_q[596]     1011.8   113.5   75.4  20.3}
-  {chg_buf_slots_q[597]     1014.5   113.5   84.2  17.5}
-  {chg_buf_slots_q[598]      997.9   111.4  162.9  10.5}
-  {chg_buf_slots_q[599]     1018.9   115.6  109.0  21.2}
-  {chg_buf_slots_q[600]     1016.0   114.8   73.9  17.0}
-  {chg_buf_slots_q[601]     1006.5   111.0   68.0  19.2}
-  {chg_buf_slots_q[602]      992.2   104.9   70.9  16.1}
-  {chg_buf_slots_q[603]      986.3   101.6  110.0  27.8}
-  {chg_buf_slots_q[604]      999.8   107.7   93.3  30.8}
-  {chg_buf_slots_q[605]     1009.4   110.0   79.5  13.3}
-  {chg_buf_slots_q[606]     1003.3   109.2   79.4  31.3}
-  {chg_buf_slots_q[607]     1011.3   112.5   76.5  16.6}
-  {chg_buf_slots_q[608]     1013.7   113.9   82.8  13.6}
-  {chg_buf_slots_q[609]     1020.1   116.8   60.9  14.8}
-  {chg_buf_slots_q[610]     1010.7   112.6  118.1  30.5}
-  {chg_buf_slots_q[611]      995.6   107.9   73.8  14.0}
-  {chg_buf_slots_q[612]     1008.9   111.7   68.3  28.5}
-  {chg_buf_slots_q[613]      993.9   106.8  104.6  44.6}
-  {chg_buf_slots_q[614]      985.0   101.4   73.0  12.8}
-  {chg_buf_slots_q[615]     1023.9   118.5   63.2  21.4}
-  {chg_buf_slots_q[616]      978.5   100.6  102.2  12.0}
-  {chg_buf_slots_q[617]      986.0   108.3  192.0  36.6}
-  {chg_buf_slots_q[618]      991.5   103.4   76.1  26.7}
-  {chg_buf_slots_q[619]      998.7   108.6  152.6  35.1}
-  {chg_buf_slots_q[620]     1000.7   111.6   68.7  15.5}
-  {chg_buf_slots_q[621]     1001.3   113.5  171.0  40.4}
-  {chg_buf_slots_q[622]      982.2   102.9  170.6  13.7}
-  {chg_buf_slots_q[623]      982.0    98.3  142.9  35.8}
-  {chg_buf_slots_q[624]      990.3   103.4   64.5  15.3}
-  {chg_buf_slots_q[625]      986.4   107.5  185.4  35.1}
-  {chg_buf_slots_q[626]      987.8   102.8   61.5  15.4}
-  {chg_buf_slots_q[627]      996.0   106.8   65.4  16.2}
-  {chg_buf_slots_q[628]     1001.3   112.8  156.8  28.8}
-  {chg_buf_slots_q[629]     1013.1   113.9   53.0  15.2}
-  {chg_buf_slots_q[630]     1003.7   113.7   65.0  18.4}
-  {chg_buf_slots_q[631]      981.3   102.0  167.9  34.5}
-  {chg_buf_slots_q[632]      994.6   105.4   61.9  14.6}
-  {chg_buf_slots_q[633]     1020.9   116.8   87.2  28.4}
-  {chg_buf_slots_q[634]      998.6   106.3   97.0  36.8}
-  {chg_buf_slots_q[635]      997.8   110.5   83.9  15.7}
-  {chg_buf_slots_q[636]      992.4   107.5  116.6  37.8}
-  {chg_buf_slots_q[637]      981.0   105.4  179.9  27.1}
-  {chg_buf_slots_q[638]     1007.2   109.6   62.0  13.9}
-  {chg_buf_slots_q[639]     1003.5   108.9   70.9  18.8}
-  {chg_buf_slots_q[640]     1004.9   111.4  174.2  14.1}
-  {chg_buf_slots_q[641]     1022.4   116.6   64.4  14.3}
-  {chg_buf_slots_q[642]      997.6   109.1   72.0  23.8}
-  {chg_buf_slots_q[643]      983.9   104.5  121.4  26.9}
-  {chg_buf_slots_q[644]     1013.3   113.2   71.1  15.6}
-  {chg_buf_slots_q[645]     1014.1   113.9   92.4  17.5}
-  {chg_buf_slots_q[646]     1003.5   110.7   94.0  14.0}
-  {chg_buf_slots_q[647]     1009.2   111.8   88.6  14.6}
-  {chg_buf_slots_q[648]      998.7   107.2   62.6  16.7}
-  {chg_buf_slots_q[649]      979.6   106.0  176.1  29.3}
-  {chg_buf_slots_q[650]      995.3   104.2   70.0  16.3}
-  {chg_buf_slots_q[651]     1016.2   114.9   80.0  29.0}
-  {chg_buf_slots_q[652]      992.3   105.2  129.1  33.1}
-  {chg_buf_slots_q[653]     1006.9   111.7   81.8  15.0}
-  {chg_buf_slots_q[654]      988.0   102.1   78.9  19.7}
-  {chg_buf_slots_q[655]      994.2   104.6   79.3  14.8}
-  {chg_buf_slots_q[656]      990.0   101.7   93.2  17.1}
-  {chg_buf_slots_q[657]      999.4   107.4   68.2  22.1}
-  {chg_buf_slots_q[658]      994.2   106.3  102.5  35.0}
-  {chg_buf_slots_q[659]     1011.2   111.5   66.6  14.9}
-  {chg_buf_slots_q[660]     1006.2   110.4   64.0  15.5}
-  {chg_buf_slots_q[661]     1006.3   114.5  238.4  37.0}
-  {chg_buf_slots_q[662]     1013.1   113.4   89.4  20.2}
-  {chg_buf_slots_q[663]      994.4   110.3  145.1  37.5}
-  {chg_buf_slots_q[664]      988.4   107.9  134.1  40.3}
-  {chg_buf_slots_q[665]     1029.2   119.4   75.3  14.6}
-  {chg_buf_slots_q[666]      999.7   107.2   62.7  16.5}
-  {chg_buf_slots_q[667]     1007.8   110.4   66.3  16.5}
-  {chg_buf_slots_q[668]      999.1   107.4  101.0  17.2}
-  {chg_buf_slots_q[669]     1030.5   120.8  104.7  33.9}
-  {chg_buf_slots_q[670]     1012.0   111.8  114.4  44.7}
-  {chg_buf_slots_q[671]     1001.1   107.6   83.3  14.8}
-  {chg_buf_slots_q[672]     1000.9   107.3   79.6  14.6}
-  {chg_buf_slots_q[673]     1006.6   110.2  108.8  27.6}
-  {chg_buf_slots_q[674]     1039.8   122.1   76.4  24.7}
-  {chg_buf_slots_q[675]      984.8   102.3   69.3  13.2}
-  {chg_buf_slots_q[676]      993.4   106.2   90.0  36.4}
-  {chg_buf_slots_q[677]     1012.2   112.3   78.0  15.1}
-  {chg_buf_slots_q[678]     1005.5   113.1  165.1  32.2}
-  {chg_buf_slots_q[679]     1022.0   118.2   86.4  19.0}
-  {chg_buf_slots_q[680]     1011.4   112.3  113.9  23.4}
-  {chg_buf_slots_q[681]      982.7   101.1   66.9  16.2}
-  {chg_buf_slots_q[682]     1004.6   109.0   94.2  30.2}
-  {chg_buf_slots_q[683]     1013.7   112.2   93.4  17.1}
-  {chg_buf_slots_q[684]     1009.7   114.6   79.2  15.9}
-  {chg_buf_slots_q[685]      994.9   105.2   60.2  15.8}
-  {chg_buf_slots_q[686]     1017.5   116.7   73.0  22.0}
-  {chg_buf_slots_q[687]     1004.3   112.1   62.4  15.8}
-  {chg_buf_slots_q[688]      991.6   106.1  199.0  21.1}
-  {chg_buf_slots_q[689]     1023.7   117.9   93.1  18.8}
-  {chg_buf_slots_q[690]     1006.5   113.7   97.2  16.7}
-  {chg_buf_slots_q[691]     1007.3   110.7  118.6  34.2}
-  {chg_buf_slots_q[692]     1031.2   122.0   80.6  25.6}
-  {chg_buf_slots_q[693]     1024.8   118.5   65.3  15.1}
-  {chg_buf_slots_q[694]     1040.0   121.9   90.9  35.2}
-  {chg_buf_slots_q[695]     1024.8   117.7   84.9  20.3}
-  {chg_buf_slots_q[696]     1014.7   120.0   82.4  24.4}
-  {chg_buf_slots_q[697]     1012.4   113.2   87.2  23.3}
-  {chg_buf_slots_q[698]     1022.2   117.8  106.5  25.8}
-  {chg_buf_slots_q[699]     1004.7   110.7   75.7  14.1}
-  {chg_buf_slots_q[700]      986.9   102.9  159.7  42.6}
-  {chg_buf_slots_q[701]     1007.8   110.4   89.3  19.6}
-  {chg_buf_slots_q[702]     1000.9   107.6   81.1  17.4}
-  {chg_buf_slots_q[703]     1008.1   110.5   77.6  17.7}
-  {chg_buf_slots_q[704]     1009.6   111.6  128.1  31.4}
-  {chg_buf_slots_q[705]      999.7   109.2   82.3  15.9}
-  {chg_buf_slots_q[706]     1006.2   109.5   99.8  38.9}
-  {chg_buf_slots_q[707]     1017.8   114.3  108.7  20.4}
-  {chg_buf_slots_q[708]      977.4    97.6  134.5  31.2}
-  {chg_buf_slots_q[709]     1013.1   113.5   86.1  15.9}
-  {chg_buf_slots_q[710]     1015.0   114.2   73.3  21.4}
-  {chg_buf_slots_q[711]     1001.8   108.9   82.5  27.9}
-  {chg_buf_slots_q[712]     1005.1   112.6   85.9  15.6}
-  {chg_buf_slots_q[713]     1018.7   116.7   94.3  19.2}
-  {chg_buf_slots_q[714]     1030.9   121.0   93.9  19.3}
-  {chg_buf_slots_q[715]     1026.5   120.0   81.7  26.7}
-  {chg_buf_slots_q[716]     1001.1   107.5   70.3  15.9}
-  {chg_buf_slots_q[717]     1012.4   114.8  109.6  26.6}
-  {chg_buf_slots_q[718]     1007.3   110.9   93.2  27.1}
-  {chg_buf_slots_q[719]     1035.2   122.3   96.3  19.3}
-  {chg_buf_slots_q[720]     1038.9   123.9   88.7  28.2}
-  {chg_buf_slots_q[721]     1009.1   112.3  107.5  23.3}
-  {chg_buf_slots_q[722]      996.8   109.5   85.9  14.6}
-  {chg_buf_slots_q[723]     1025.2   120.8   86.5  27.4}
-  {chg_buf_slots_q[724]      993.2   106.5  104.8  29.1}
-  {chg_buf_slots_q[725]     1022.2   118.5  109.4  24.9}
-  {chg_buf_slots_q[726]     1022.9   118.2   80.3  18.1}
-  {chg_buf_slots_q[727]     1013.3   113.3  119.4  34.0}
-  {chg_buf_slots_q[728]      990.9   103.1   81.2  15.6}
-  {chg_buf_slots_q[729]     1016.0   115.6   85.8  19.1}
-  {chg_buf_slots_q[730]      997.4   106.6   74.8  29.8}
-  {chg_buf_slots_q[731]     1034.1   121.3  126.4  22.5}
-  {chg_buf_slots_q[732]     1000.6   108.8   92.3  24.8}
-  {chg_buf_slots_q[733]     1023.2   117.9   84.0  22.6}
-  {chg_buf_slots_q[734]      984.5    99.1  103.3  29.8}
-  {chg_buf_slots_q[735]     1023.5   122.7  103.9  27.8}
-  {chg_buf_slots_q[736]     1005.2   110.9  106.3  43.3}
-  {chg_buf_slots_q[737]     1008.9   114.2   96.5  18.8}
-  {chg_buf_slots_q[738]     1019.3   116.0   83.6  14.9}
-  {chg_buf_slots_q[739]     1019.7   115.8  112.7  28.4}
-  {chg_buf_slots_q[740]     1002.3   108.3   80.3  23.0}
-  {chg_buf_slots_q[741]     1004.0   108.6   82.1  18.0}
-  {chg_buf_slots_q[742]     1015.5   121.2  197.8  43.9}
-  {chg_buf_slots_q[743]     1033.2   120.7  100.2  21.0}
-  {chg_buf_slots_q[744]     1023.4   117.8   91.9  18.6}
-  {chg_buf_slots_q[745]     1037.5   123.1   81.8  20.7}
-  {chg_buf_slots_q[746]      994.8   111.3  191.2  52.3}
-  {chg_buf_slots_q[747]     1009.4   114.1   87.0  19.2}
-  {chg_buf_slots_q[748]     1025.8   118.8  105.2  37.9}
-  {chg_buf_slots_q[749]     1037.5   124.7   95.7  20.1}
-  {chg_buf_slots_q[750]     1004.8   110.6  107.9  43.1}
-  {chg_buf_slots_q[751]      997.0   104.5   96.6  26.6}
-  {chg_buf_slots_q[752]     1006.8   111.1  115.2  21.8}
-  {chg_buf_slots_q[753]     1035.9   121.5  111.3  23.5}
-  {chg_buf_slots_q[754]     1015.1   112.3  100.4  21.8}
-  {chg_buf_slots_q[755]     1029.3   126.4  105.5  24.3}
-  {chg_buf_slots_q[756]      997.2   113.6  199.3  43.8}
-  {chg_buf_slots_q[757]      999.8   107.9   97.1  21.1}
-  {chg_buf_slots_q[758]     1028.1   120.6  130.1  47.9}
-  {chg_buf_slots_q[759]     1034.0   121.1   94.2  27.7}
-  {chg_buf_slots_q[760]     1036.0   122.9   98.7  39.0}
-  {chg_buf_slots_q[761]     1019.8   117.8   97.6  20.8}
-  {chg_buf_slots_q[762]     1040.4   124.7   93.5  28.1}
-  {chg_buf_slots_q[763]     1026.9   123.7   95.2  30.0}
-  {chg_buf_slots_q[764]     1006.2   109.6  109.5  24.3}
-  {chg_buf_slots_q[765]     1020.5   116.7  100.3  21.9}
-  {chg_buf_slots_q[766]     1024.0   118.6  109.3  22.7}
-  {chg_buf_slots_q[767]     1014.3   114.2   98.6  22.1}
-  {chg_rd_en_s8[0]          2018.9   154.5  470.8  36.4}
-  {chg_rd_en_s8[1]          2078.2   182.7  710.6  88.6}
-  {chg_rd_en_s8[2]          2125.4   192.4  989.5 118.6}
-  {chg_rd_en_s8[3]          2118.1   182.4  793.3  90.8}
-  {chg_wr_pend[0]           1079.5   142.6  122.2  44.0}
-  {chg_wr_pend[1]           1055.6   125.6   66.6  23.7}
-  {chg_wr_pend[2]           1019.2   116.2   77.5  28.1}
-  {chg_wr_pend[3]           1048.8   129.5  118.2  43.6}
-  {lane_group_s8[0]         1564.5    94.8  157.3  35.2}
-  {lane_group_s8[1]         1436.4   114.9  109.4  34.9}
-  {lane_group_s8[2]         1423.9   100.5  128.9  57.5}
-  {lane_group_s8[3]         1599.3   101.9  157.2  58.5}
-  {lane_group_s8[4]         1467.9   100.2  165.7  48.2}
-  {lane_group_s8[5]         1492.5    98.7  178.6  51.5}
-  {lane_group_s8[6]         1473.8   104.1  239.0  54.4}
-  {lane_group_s8[7]         1618.5   104.1  160.2  57.4}
+  {chg_bank_macro_s9[0]      400.3  126.7  42.9}
+  {chg_bank_macro_s9[1]      403.6  608.9  23.6}
+  {chg_buf_group_q[0]       1293.2  116.2  55.6}
+  {chg_buf_group_q[1]       1307.7  125.2  44.0}
+  {chg_buf_group_q[2]       1304.2  155.3  65.3}
+  {chg_buf_group_q[3]       1336.4  155.0  60.3}
+  {chg_buf_group_q[4]       1383.3  124.1  47.0}
+  {chg_buf_group_q[5]       1312.0  133.9  64.3}
+  {chg_buf_group_q[6]       1295.1  157.8  58.5}
+  {chg_buf_group_q[7]       1361.3  158.3  58.9}
+  {chg_buf_mask_q[0]        1386.6  116.4  21.2}
+  {chg_buf_mask_q[1]        1315.6  109.8  35.8}
+  {chg_buf_mask_q[2]        1323.7   70.5  30.1}
+  {chg_buf_mask_q[3]        1398.9  145.0  42.3}
+  {chg_buf_mask_q[4]        1359.9   78.8  36.3}
+  {chg_buf_mask_q[5]        1378.0  115.8  28.1}
+  {chg_buf_mask_q[6]        1431.8  158.2  27.9}
+  {chg_buf_mask_q[7]        1353.9   73.5  32.6}
+  {chg_buf_mask_q[8]        1250.8   79.0  30.9}
+  {chg_buf_mask_q[9]        1335.0   91.1  35.2}
+  {chg_buf_mask_q[10]       1388.5  184.6  47.7}
+  {chg_buf_mask_q[11]       1352.6   61.8  24.3}
+  {chg_buf_mask_q[12]       1435.0  108.5  24.8}
+  {chg_buf_mask_q[13]       1246.9   76.3  29.0}
+  {chg_buf_mask_q[14]       1382.7   85.9  15.3}
+  {chg_buf_mask_q[15]       1306.2   57.4  24.7}
+  {chg_buf_mask_q[16]       1352.4  143.0  33.4}
+  {chg_buf_mask_q[17]       1397.8   99.7  32.2}
+  {chg_buf_mask_q[18]       1279.8   99.5  39.9}
+  {chg_buf_mask_q[19]       1286.8   85.7  39.3}
+  {chg_buf_mask_q[20]       1423.7  118.6  30.1}
+  {chg_buf_mask_q[21]       1302.8   86.7  40.6}
+  {chg_buf_mask_q[22]       1376.5   97.1  22.4}
+  {chg_buf_mask_q[23]       1299.6  103.1  29.5}
+  {chg_buf_mask_q[24]       1384.6   79.3  13.4}
+  {chg_buf_mask_q[25]       1316.2   54.4  20.4}
+  {chg_buf_mask_q[26]       1294.4  109.2  24.9}
+  {chg_buf_mask_q[27]       1271.0   65.9  20.2}
+  {chg_buf_mask_q[28]       1338.7   81.3  13.6}
+  {chg_buf_mask_q[29]       1325.9   93.1  22.9}
+  {chg_buf_mask_q[30]       1332.9  103.7  26.9}
+  {chg_buf_mask_q[31]       1309.1  107.8  24.0}
+  {chg_buf_mask_q[32]       1368.6  100.8  21.0}
+  {chg_buf_mask_q[33]       1340.2  108.8  28.9}
+  {chg_buf_mask_q[34]       1324.9   63.7  14.9}
+  {chg_buf_mask_q[35]       1262.1   80.3  23.9}
+  {chg_buf_mask_q[36]       1349.7  103.4  18.3}
+  {chg_buf_mask_q[37]       1335.5  120.9  22.7}
+  {chg_buf_mask_q[38]       1344.1  120.3  22.4}
+  {chg_buf_mask_q[39]       1314.8   62.4  26.3}
+  {chg_buf_mask_q[40]       1324.6   71.9  13.9}
+  {chg_buf_mask_q[41]       1322.6   96.3  21.0}
+  {chg_buf_mask_q[42]       1251.6  122.4  42.7}
+  {chg_buf_mask_q[43]       1299.9   65.1  17.5}
+  {chg_buf_mask_q[44]       1433.7   88.5  14.9}
+  {chg_buf_mask_q[45]       1295.1  120.8  22.0}
+  {chg_buf_mask_q[46]       1258.2   62.7  27.3}
+  {chg_buf_mask_q[47]       1342.9  130.0  34.9}
+  {chg_buf_mask_q[48]       1308.5  129.7  19.1}
+  {chg_buf_mask_q[49]       1290.3   83.9  17.0}
+  {chg_buf_mask_q[50]       1242.7   65.9  32.1}
+  {chg_buf_mask_q[51]       1318.9  107.6  38.1}
+  {chg_buf_mask_q[52]       1306.2   76.4  14.8}
+  {chg_buf_mask_q[53]       1353.1  132.5  35.4}
+  {chg_buf_mask_q[54]       1345.2  122.0  29.5}
+  {chg_buf_mask_q[55]       1359.5  150.6  42.4}
+  {chg_buf_mask_q[56]       1247.5   74.5  32.5}
+  {chg_buf_mask_q[57]       1262.9  107.7  21.2}
+  {chg_buf_mask_q[58]       1298.9  125.7  26.6}
+  {chg_buf_mask_q[59]       1343.4  110.8  14.7}
+  {chg_buf_mask_q[60]       1261.4   67.9  34.2}
+  {chg_buf_mask_q[61]       1405.3   99.3  15.7}
+  {chg_buf_mask_q[62]       1286.6  109.7  17.9}
+  {chg_buf_mask_q[63]       1327.2   90.2  16.4}
+  {chg_buf_slots_q[0]        896.5  138.1  30.6}
+  {chg_buf_slots_q[1]        948.2   60.8  25.2}
+  {chg_buf_slots_q[2]        910.6  161.1  16.7}
+  {chg_buf_slots_q[3]        928.1   77.7  12.8}
+  {chg_buf_slots_q[4]        925.6   80.1  25.8}
+  {chg_buf_slots_q[5]        903.9  133.9  20.0}
+  {chg_buf_slots_q[6]        946.9   97.5  25.3}
+  {chg_buf_slots_q[7]        944.2   79.9  25.7}
+  {chg_buf_slots_q[8]        929.9  101.0  41.6}
+  {chg_buf_slots_q[9]        933.3   61.7  18.7}
+  {chg_buf_slots_q[10]       928.0   42.7  14.6}
+  {chg_buf_slots_q[11]       949.3   64.6  14.3}
+  {chg_buf_slots_q[12]       914.4  139.8  20.8}
+  {chg_buf_slots_q[13]       926.9   34.7  13.1}
+  {chg_buf_slots_q[14]       927.5   49.0  16.9}
+  {chg_buf_slots_q[15]       947.6   46.7  15.4}
+  {chg_buf_slots_q[16]       946.8   53.1  18.4}
+  {chg_buf_slots_q[17]       950.6   79.2  13.7}
+  {chg_buf_slots_q[18]       914.7  176.5  37.5}
+  {chg_buf_slots_q[19]       932.8   83.7  16.5}
+  {chg_buf_slots_q[20]       907.8   44.4  14.6}
+  {chg_buf_slots_q[21]       963.6   86.1  14.9}
+  {chg_buf_slots_q[22]       928.9   45.5  16.8}
+  {chg_buf_slots_q[23]       929.9   79.5  14.6}
+  {chg_buf_slots_q[24]       935.7   67.8  13.3}
+  {chg_buf_slots_q[25]       951.8   82.1  19.4}
+  {chg_buf_slots_q[26]       921.9   84.3  14.8}
+  {chg_buf_slots_q[27]       933.3   39.8  14.7}
+  {chg_buf_slots_q[28]       926.4   37.2  14.1}
+  {chg_buf_slots_q[29]       922.2  113.2  37.4}
+  {chg_buf_slots_q[30]       937.5   85.1  15.4}
+  {chg_buf_slots_q[31]       928.1   36.8  14.1}
+  {chg_buf_slots_q[32]       925.4   72.0  18.8}
+  {chg_buf_slots_q[33]       944.7   75.5  14.8}
+  {chg_buf_slots_q[34]       938.0   70.5  18.6}
+  {chg_buf_slots_q[35]       915.3   43.9  12.7}
+  {chg_buf_slots_q[36]       936.2   95.0  14.1}
+  {chg_buf_slots_q[37]       925.9   68.6  16.2}
+  {chg_buf_slots_q[38]       930.1   45.0  15.4}
+  {chg_buf_slots_q[39]       946.5   73.0  16.6}
+  {chg_buf_slots_q[40]       931.0   73.8  19.0}
+  {chg_buf_slots_q[41]       911.1  137.5  31.2}
+  {chg_buf_slots_q[42]       928.4  201.0  31.2}
+  {chg_buf_slots_q[43]       927.6   79.1  16.8}
+  {chg_buf_slots_q[44]       941.4   71.1  19.1}
+  {chg_buf_slots_q[45]       929.9   79.2  15.6}
+  {chg_buf_slots_q[46]       934.2   74.1  18.2}
+  {chg_buf_slots_q[47]       911.7   84.2  15.7}
+  {chg_buf_slots_q[48]       910.3  137.5  36.2}
+  {chg_buf_slots_q[49]       926.7   86.4  13.1}
+  {chg_buf_slots_q[50]       917.2  171.0  32.4}
+  {chg_buf_slots_q[51]       938.0   78.2  14.6}
+  {chg_buf_slots_q[52]       912.6   75.6  12.8}
+  {chg_buf_slots_q[53]       947.7   80.7  13.5}
+  {chg_buf_slots_q[54]       930.3   67.2  14.9}
+  {chg_buf_slots_q[55]       945.5   65.6  22.2}
+  {chg_buf_slots_q[56]       946.4   63.7  15.4}
+  {chg_buf_slots_q[57]       919.0  168.1  30.7}
+  {chg_buf_slots_q[58]       909.9  171.8  36.5}
+  {chg_buf_slots_q[59]       934.4   82.1  13.4}
+  {chg_buf_slots_q[60]       958.0   61.2  15.2}
+  {chg_buf_slots_q[61]       939.5  100.6  16.1}
+  {chg_buf_slots_q[62]       920.0   88.0  15.3}
+  {chg_buf_slots_q[63]       923.8   60.0  12.9}
+  {chg_buf_slots_q[64]       939.8   40.7  15.8}
+  {chg_buf_slots_q[65]       926.5   82.3  29.7}
+  {chg_buf_slots_q[66]       933.1   83.9  13.2}
+  {chg_buf_slots_q[67]       908.7  122.2  36.6}
+  {chg_buf_slots_q[68]       922.8   89.1  15.5}
+  {chg_buf_slots_q[69]       918.2  187.0  39.4}
+  {chg_buf_slots_q[70]       941.9  101.9  32.1}
+  {chg_buf_slots_q[71]       954.3   95.2  19.5}
+  {chg_buf_slots_q[72]       933.0   71.2  15.5}
+  {chg_buf_slots_q[73]       953.4   50.7  19.8}
+  {chg_buf_slots_q[74]       966.5   47.4  18.0}
+  {chg_buf_slots_q[75]       967.8   47.0  16.3}
+  {chg_buf_slots_q[76]       939.6   41.0  14.3}
+  {chg_buf_slots_q[77]       956.3   50.2  15.5}
+  {chg_buf_slots_q[78]       953.6   53.6  16.9}
+  {chg_buf_slots_q[79]       971.9   90.5  23.7}
+  {chg_buf_slots_q[80]       954.3   51.0  19.4}
+  {chg_buf_slots_q[81]       947.4   57.9  18.8}
+  {chg_buf_slots_q[82]       950.6   40.3  15.7}
+  {chg_buf_slots_q[83]       961.8   45.9  17.6}
+  {chg_buf_slots_q[84]       977.3   89.7  16.7}
+  {chg_buf_slots_q[85]       946.4   90.4  20.9}
+  {chg_buf_slots_q[86]       948.2   48.0  19.2}
+  {chg_buf_slots_q[87]       975.9   89.6  20.3}
+  {chg_buf_slots_q[88]       929.2   85.7  14.9}
+  {chg_buf_slots_q[89]       968.6   64.9  15.2}
+  {chg_buf_slots_q[90]       966.0   87.9  15.9}
+  {chg_buf_slots_q[91]       950.5   87.1  21.2}
+  {chg_buf_slots_q[92]       959.7   51.7  18.4}
+  {chg_buf_slots_q[93]       971.6   98.3  22.8}
+  {chg_buf_slots_q[94]       962.4   93.1  19.8}
+  {chg_buf_slots_q[95]       954.2   84.8  15.8}
+  {chg_buf_slots_q[96]       934.1  141.5  21.2}
+  {chg_buf_slots_q[97]       925.9  207.8  32.8}
+  {chg_buf_slots_q[98]       978.9   64.5  18.4}
+  {chg_buf_slots_q[99]       905.9  159.8  31.6}
+  {chg_buf_slots_q[100]      918.7   77.2  19.3}
+  {chg_buf_slots_q[101]      921.3   85.0  22.7}
+  {chg_buf_slots_q[102]      926.8   78.2  14.6}
+  {chg_buf_slots_q[103]      912.4   84.7  16.0}
+  {chg_buf_slots_q[104]      899.6   40.6  15.1}
+  {chg_buf_slots_q[105]      906.7   95.0  20.4}
+  {chg_buf_slots_q[106]      925.6   46.5  17.7}
+  {chg_buf_slots_q[107]      913.5  101.9  25.5}
+  {chg_buf_slots_q[108]      924.7   72.8  13.8}
+  {chg_buf_slots_q[109]      923.5   83.0  18.2}
+  {chg_buf_slots_q[110]      933.5   53.5  18.2}
+  {chg_buf_slots_q[111]      916.2   62.9  22.1}
+  {chg_buf_slots_q[112]      907.6   61.6  20.8}
+  {chg_buf_slots_q[113]      901.6  137.5  28.8}
+  {chg_buf_slots_q[114]      929.6   58.0  15.9}
+  {chg_buf_slots_q[115]      925.0   79.8  16.9}
+  {chg_buf_slots_q[116]      927.9   44.4  16.8}
+  {chg_buf_slots_q[117]      914.6   88.7  19.2}
+  {chg_buf_slots_q[118]      924.1   82.1  20.2}
+  {chg_buf_slots_q[119]      912.6   63.4  17.5}
+  {chg_buf_slots_q[120]      936.7   77.5  16.7}
+  {chg_buf_slots_q[121]      944.4   85.0  21.5}
+  {chg_buf_slots_q[122]      923.3   69.7  26.4}
+  {chg_buf_slots_q[123]      926.5   71.1  29.3}
+  {chg_buf_slots_q[124]      916.9   73.7  17.5}
+  {chg_buf_slots_q[125]      927.6   87.1  19.2}
+  {chg_buf_slots_q[126]      933.4   99.0  18.7}
+  {chg_buf_slots_q[127]      938.2   60.4  21.9}
+  {chg_buf_slots_q[128]      913.2   78.2  19.8}
+  {chg_buf_slots_q[129]      924.3   67.7  19.2}
+  {chg_buf_slots_q[130]      936.1   91.1  31.0}
+  {chg_buf_slots_q[131]      919.3  151.3  34.4}
+  {chg_buf_slots_q[132]      929.4   72.7  19.1}
+  {chg_buf_slots_q[133]      921.3   51.8  18.6}
+  {chg_buf_slots_q[134]      923.9   58.2  20.6}
+  {chg_buf_slots_q[135]      913.2   71.4  21.8}
+  {chg_buf_slots_q[136]      924.3   92.8  19.5}
+  {chg_buf_slots_q[137]      929.4   96.2  35.3}
+  {chg_buf_slots_q[138]      908.6   79.4  18.0}
+  {chg_buf_slots_q[139]      948.2   71.0  23.8}
+  {chg_buf_slots_q[140]      942.3   89.2  26.8}
+  {chg_buf_slots_q[141]      921.3   83.2  20.0}
+  {chg_buf_slots_q[142]      920.1   84.5  22.2}
+  {chg_buf_slots_q[143]      935.2   56.1  19.4}
+  {chg_buf_slots_q[144]      916.2   45.4  17.9}
+  {chg_buf_slots_q[145]      928.3   94.2  21.6}
+  {chg_buf_slots_q[146]      930.1   61.4  20.3}
+  {chg_buf_slots_q[147]      933.0   84.8  27.9}
+  {chg_buf_slots_q[148]      922.3   92.9  26.0}
+  {chg_buf_slots_q[149]      928.5  182.6  48.6}
+  {chg_buf_slots_q[150]      964.9   84.0  33.2}
+  {chg_buf_slots_q[151]      946.3   93.1  21.4}
+  {chg_buf_slots_q[152]      934.0   90.7  29.8}
+  {chg_buf_slots_q[153]      922.9   72.6  21.7}
+  {chg_buf_slots_q[154]      927.8   60.2  21.5}
+  {chg_buf_slots_q[155]      944.2  249.3  32.9}
+  {chg_buf_slots_q[156]      930.0   46.2  18.3}
+  {chg_buf_slots_q[157]      943.1  132.7  24.0}
+  {chg_buf_slots_q[158]      923.6   78.6  22.2}
+  {chg_buf_slots_q[159]      933.3   87.8  32.1}
+  {chg_buf_slots_q[160]      922.6  168.7  51.7}
+  {chg_buf_slots_q[161]      909.3  155.1  45.3}
+  {chg_buf_slots_q[162]      938.3   83.9  33.9}
+  {chg_buf_slots_q[163]      926.3   52.0  20.2}
+  {chg_buf_slots_q[164]      933.7  102.5  29.9}
+  {chg_buf_slots_q[165]      909.1   53.9  20.5}
+  {chg_buf_slots_q[166]      931.3  137.8  53.8}
+  {chg_buf_slots_q[167]      912.2  131.4  38.7}
+  {chg_buf_slots_q[168]      946.6  127.3  59.0}
+  {chg_buf_slots_q[169]      929.2   48.8  17.5}
+  {chg_buf_slots_q[170]      934.0   92.5  19.2}
+  {chg_buf_slots_q[171]      915.4  184.9  23.1}
+  {chg_buf_slots_q[172]      914.5   54.9  19.4}
+  {chg_buf_slots_q[173]      940.0  115.1  51.1}
+  {chg_buf_slots_q[174]      932.4   49.1  18.0}
+  {chg_buf_slots_q[175]      946.5  107.4  26.6}
+  {chg_buf_slots_q[176]      920.4   74.7  17.9}
+  {chg_buf_slots_q[177]      940.4   83.9  33.9}
+  {chg_buf_slots_q[178]      929.5   60.5  17.9}
+  {chg_buf_slots_q[179]      913.9  165.3  17.9}
+  {chg_buf_slots_q[180]      934.8   41.5  16.3}
+  {chg_buf_slots_q[181]      926.4   75.4  17.8}
+  {chg_buf_slots_q[182]      945.1  105.6  30.2}
+  {chg_buf_slots_q[183]      924.2   66.9  20.6}
+  {chg_buf_slots_q[184]      932.8  127.6  30.8}
+  {chg_buf_slots_q[185]      903.3   86.3  31.7}
+  {chg_buf_slots_q[186]      928.4   76.7  21.2}
+  {chg_buf_slots_q[187]      926.2   91.7  20.5}
+  {chg_buf_slots_q[188]      929.5   95.6  18.7}
+  {chg_buf_slots_q[189]      925.8   73.6  20.4}
+  {chg_buf_slots_q[190]      927.1  182.7  19.5}
+  {chg_buf_slots_q[191]      922.2   73.3  24.1}
+  {chg_buf_slots_q[192]      891.3   78.0  29.1}
+  {chg_buf_slots_q[193]      922.9   75.0  14.3}
+  {chg_buf_slots_q[194]      912.3   59.5  16.9}
+  {chg_buf_slots_q[195]      904.5   56.5  17.4}
+  {chg_buf_slots_q[196]      879.2   56.6  16.7}
+  {chg_buf_slots_q[197]      890.0   82.3  12.8}
+  {chg_buf_slots_q[198]      882.3   92.1  29.5}
+  {chg_buf_slots_q[199]      889.9   66.9  18.3}
+  {chg_buf_slots_q[200]      917.8   96.8  17.6}
+  {chg_buf_slots_q[201]      882.7   76.2  14.8}
+  {chg_buf_slots_q[202]      926.0   85.0  18.3}
+  {chg_buf_slots_q[203]      885.8   65.2  16.5}
+  {chg_buf_slots_q[204]      885.6   60.4  25.5}
+  {chg_buf_slots_q[205]      916.6   61.6  15.5}
+  {chg_buf_slots_q[206]      889.1   72.9  17.1}
+  {chg_buf_slots_q[207]      901.5   57.0  19.2}
+  {chg_buf_slots_q[208]      872.2   74.9  18.3}
+  {chg_buf_slots_q[209]      893.0   61.2  14.0}
+  {chg_buf_slots_q[210]      893.6   72.1  26.0}
+  {chg_buf_slots_q[211]      903.7   70.8  16.1}
+  {chg_buf_slots_q[212]      909.4   74.9  15.7}
+  {chg_buf_slots_q[213]      893.7  100.9  17.5}
+  {chg_buf_slots_q[214]      891.9   57.2  17.0}
+  {chg_buf_slots_q[215]      910.3   75.7  17.6}
+  {chg_buf_slots_q[216]      888.9   78.3  22.6}
+  {chg_buf_slots_q[217]      903.2   85.3  14.2}
+  {chg_buf_slots_q[218]      882.5   73.4  18.7}
+  {chg_buf_slots_q[219]      907.4   97.5  22.4}
+  {chg_buf_slots_q[220]      894.0   76.6  18.8}
+  {chg_buf_slots_q[221]      894.4   78.7  14.0}
+  {chg_buf_slots_q[222]      882.8   99.9  25.5}
+  {chg_buf_slots_q[223]      879.0   60.2  17.6}
+  {chg_buf_slots_q[224]      873.7   85.4  20.1}
+  {chg_buf_slots_q[225]      894.9   81.1  17.8}
+  {chg_buf_slots_q[226]      893.1   95.9  17.9}
+  {chg_buf_slots_q[227]      916.7   67.5  19.3}
+  {chg_buf_slots_q[228]      888.7   75.6  23.3}
+  {chg_buf_slots_q[229]      909.1   63.0  14.4}
+  {chg_buf_slots_q[230]      886.9   64.8  19.6}
+  {chg_buf_slots_q[231]      901.9   60.8  23.0}
+  {chg_buf_slots_q[232]      897.7   63.0  18.4}
+  {chg_buf_slots_q[233]      884.5   60.7  13.1}
+  {chg_buf_slots_q[234]      898.8   90.9  22.2}
+  {chg_buf_slots_q[235]      897.4   72.6  16.4}
+  {chg_buf_slots_q[236]      904.8   83.0  21.1}
+  {chg_buf_slots_q[237]      899.7   82.9  19.2}
+  {chg_buf_slots_q[238]      894.5   59.9  15.0}
+  {chg_buf_slots_q[239]      896.3   83.4  18.5}
+  {chg_buf_slots_q[240]      879.9   58.4  20.9}
+  {chg_buf_slots_q[241]      913.9   81.0  15.7}
+  {chg_buf_slots_q[242]      891.2   58.9  20.6}
+  {chg_buf_slots_q[243]      885.5   98.4  23.5}
+  {chg_buf_slots_q[244]      876.6   76.7  19.3}
+  {chg_buf_slots_q[245]      911.8   77.3  17.2}
+  {chg_buf_slots_q[246]      904.7   77.9  20.0}
+  {chg_buf_slots_q[247]      902.1   79.6  18.4}
+  {chg_buf_slots_q[248]      875.7   79.5  19.2}
+  {chg_buf_slots_q[249]      896.2   65.8  21.3}
+  {chg_buf_slots_q[250]      892.7   80.6  21.1}
+  {chg_buf_slots_q[251]      902.6   76.5  19.3}
+  {chg_buf_slots_q[252]      895.5   76.6  21.7}
+  {chg_buf_slots_q[253]      888.6   63.3  13.4}
+  {chg_buf_slots_q[254]      885.4   71.2  19.5}
+  {chg_buf_slots_q[255]      896.9   79.6  23.9}
+  {chg_buf_slots_q[256]      880.7   58.5  19.9}
+  {chg_buf_slots_q[257]      916.7   69.3  18.1}
+  {chg_buf_slots_q[258]      905.8   66.9  20.5}
+  {chg_buf_slots_q[259]      922.4   69.3  19.8}
+  {chg_buf_slots_q[260]      879.2   73.7  18.2}
+  {chg_buf_slots_q[261]      891.6   72.1  20.0}
+  {chg_buf_slots_q[262]      900.0   84.3  19.5}
+  {chg_buf_slots_q[263]      886.7   68.9  19.8}
+  {chg_buf_slots_q[264]      876.4   76.2  20.0}
+  {chg_buf_slots_q[265]      902.0   79.2  15.0}
+  {chg_buf_slots_q[266]      877.0   74.1  18.8}
+  {chg_buf_slots_q[267]      875.9  183.5  28.7}
+  {chg_buf_slots_q[268]      889.8   75.5  20.5}
+  {chg_buf_slots_q[269]      902.1   77.8  17.1}
+  {chg_buf_slots_q[270]      879.2  100.1  19.5}
+  {chg_buf_slots_q[271]      895.3   83.0  20.9}
+  {chg_buf_slots_q[272]      899.5   71.5  23.2}
+  {chg_buf_slots_q[273]      892.6  101.5  21.5}
+  {chg_buf_slots_q[274]      893.8   61.4  24.6}
+  {chg_buf_slots_q[275]      907.5   87.1  22.2}
+  {chg_buf_slots_q[276]      886.9   68.7  28.3}
+  {chg_buf_slots_q[277]      916.1   78.2  17.7}
+  {chg_buf_slots_q[278]      886.5   78.8  30.5}
+  {chg_buf_slots_q[279]      897.8  216.8  46.5}
+  {chg_buf_slots_q[280]      892.4   98.5  35.7}
+  {chg_buf_slots_q[281]      889.3   74.2  17.6}
+  {chg_buf_slots_q[282]      885.2   63.0  25.6}
+  {chg_buf_slots_q[283]      915.3   69.5  21.9}
+  {chg_buf_slots_q[284]      896.8   85.3  30.6}
+  {chg_buf_slots_q[285]      879.9   58.1  18.0}
+  {chg_buf_slots_q[286]      892.8  113.0  29.0}
+  {chg_buf_slots_q[287]      910.6   70.4  23.5}
+  {chg_buf_slots_q[288]      900.6   97.4  17.1}
+  {chg_buf_slots_q[289]      896.7   66.0  17.4}
+  {chg_buf_slots_q[290]      884.4   71.8  18.0}
+  {chg_buf_slots_q[291]      884.6   86.2  20.2}
+  {chg_buf_slots_q[292]      886.7   80.5  17.4}
+  {chg_buf_slots_q[293]      904.8   71.3  19.3}
+  {chg_buf_slots_q[294]      894.8   96.5  15.6}
+  {chg_buf_slots_q[295]      882.0  208.5  34.6}
+  {chg_buf_slots_q[296]      893.7   90.5  16.5}
+  {chg_buf_slots_q[297]      875.7   82.0  14.1}
+  {chg_buf_slots_q[298]      894.4   64.5  16.1}
+  {chg_buf_slots_q[299]      928.6   86.4  18.8}
+  {chg_buf_slots_q[300]      887.3   59.6  13.4}
+  {chg_buf_slots_q[301]      897.3   76.8  18.4}
+  {chg_buf_slots_q[302]      884.2   60.5  14.3}
+  {chg_buf_slots_q[303]      898.1   80.9  19.3}
+  {chg_buf_slots_q[304]      882.0   63.2  16.9}
+  {chg_buf_slots_q[305]      903.3   61.3  16.9}
+  {chg_buf_slots_q[306]      899.6   68.8  16.2}
+  {chg_buf_slots_q[307]      897.2   88.7  32.3}
+  {chg_buf_slots_q[308]      891.9   79.9  18.6}
+  {chg_buf_slots_q[309]      888.5   79.1  15.0}
+  {chg_buf_slots_q[310]      876.9   93.7  19.6}
+  {chg_buf_slots_q[311]      912.6   80.1  16.6}
+  {chg_buf_slots_q[312]      895.2   79.0  14.7}
+  {chg_buf_slots_q[313]      891.4   95.1  22.0}
+  {chg_buf_slots_q[314]      926.4   64.5  19.0}
+  {chg_buf_slots_q[315]      902.3   80.7  15.5}
+  {chg_buf_slots_q[316]      905.0   79.9  21.1}
+  {chg_buf_slots_q[317]      907.5   82.6  14.5}
+  {chg_buf_slots_q[318]      893.4   71.2  18.7}
+  {chg_buf_slots_q[319]      898.2   78.2  31.0}
+  {chg_buf_slots_q[320]      887.3   60.2  18.1}
+  {chg_buf_slots_q[321]      899.9   84.8  15.8}
+  {chg_buf_slots_q[322]      897.4   75.6  19.5}
+  {chg_buf_slots_q[323]      929.3   82.0  18.8}
+  {chg_buf_slots_q[324]      917.7   82.7  18.7}
+  {chg_buf_slots_q[325]      907.5   84.0  21.1}
+  {chg_buf_slots_q[326]      903.2   99.6  22.3}
+  {chg_buf_slots_q[327]      911.4   79.7  17.4}
+  {chg_buf_slots_q[328]      904.2   72.9  20.8}
+  {chg_buf_slots_q[329]      918.6   71.7  16.6}
+  {chg_buf_slots_q[330]      878.4   82.2  17.2}
+  {chg_buf_slots_q[331]      881.1  107.2  42.2}
+  {chg_buf_slots_q[332]      901.8   93.1  17.7}
+  {chg_buf_slots_q[333]      919.9   77.8  17.9}
+  {chg_buf_slots_q[334]      897.4   84.8  21.4}
+  {chg_buf_slots_q[335]      899.6   82.4  19.5}
+  {chg_buf_slots_q[336]      888.3   57.2  16.2}
+  {chg_buf_slots_q[337]      895.6   86.8  13.7}
+  {chg_buf_slots_q[338]      872.8  153.6  36.8}
+  {chg_buf_slots_q[339]      926.3  118.6  23.5}
+  {chg_buf_slots_q[340]      888.4   89.8  37.3}
+  {chg_buf_slots_q[341]      906.5   67.0  15.9}
+  {chg_buf_slots_q[342]      901.0   82.5  19.3}
+  {chg_buf_slots_q[343]      912.8   94.4  21.7}
+  {chg_buf_slots_q[344]      891.7  117.7  38.7}
+  {chg_buf_slots_q[345]      899.8   76.3  14.1}
+  {chg_buf_slots_q[346]      909.6   78.1  14.3}
+  {chg_buf_slots_q[347]      913.5  111.1  21.4}
+  {chg_buf_slots_q[348]      895.9   78.8  18.6}
+  {chg_buf_slots_q[349]      914.4   91.7  22.2}
+  {chg_buf_slots_q[350]      900.0   86.7  22.5}
+  {chg_buf_slots_q[351]      914.5   82.2  21.8}
+  {chg_buf_slots_q[352]      926.6   95.1  24.1}
+  {chg_buf_slots_q[353]      934.9  109.6  25.2}
+  {chg_buf_slots_q[354]      919.2  111.4  28.8}
+  {chg_buf_slots_q[355]      907.4   89.5  20.6}
+  {chg_buf_slots_q[356]      911.6  112.6  37.5}
+  {chg_buf_slots_q[357]      902.9  108.3  22.4}
+  {chg_buf_slots_q[358]      895.1  109.8  21.9}
+  {chg_buf_slots_q[359]      917.8   97.1  20.3}
+  {chg_buf_slots_q[360]      931.1  106.0  22.8}
+  {chg_buf_slots_q[361]      922.5   84.7  24.3}
+  {chg_buf_slots_q[362]      916.9  115.1  22.6}
+  {chg_buf_slots_q[363]      909.0   98.1  20.6}
+  {chg_buf_slots_q[364]      907.5  105.5  24.5}
+  {chg_buf_slots_q[365]      940.0  110.3  24.3}
+  {chg_buf_slots_q[366]      928.2   84.7  21.9}
+  {chg_buf_slots_q[367]      931.1   99.1  20.9}
+  {chg_buf_slots_q[368]      900.9   99.6  22.1}
+  {chg_buf_slots_q[369]      911.8  102.6  22.5}
+  {chg_buf_slots_q[370]      917.9  102.6  21.5}
+  {chg_buf_slots_q[371]      892.1  101.0  20.2}
+  {chg_buf_slots_q[372]      930.2  103.4  24.0}
+  {chg_buf_slots_q[373]      923.6  101.2  19.7}
+  {chg_buf_slots_q[374]      933.7   96.3  22.6}
+  {chg_buf_slots_q[375]      934.6  100.0  23.5}
+  {chg_buf_slots_q[376]      904.3   84.7  20.3}
+  {chg_buf_slots_q[377]      933.4   83.2  20.9}
+  {chg_buf_slots_q[378]      899.3  101.3  24.0}
+  {chg_buf_slots_q[379]      927.8  101.5  20.3}
+  {chg_buf_slots_q[380]      907.5   78.7  21.1}
+  {chg_buf_slots_q[381]      904.3   92.3  23.6}
+  {chg_buf_slots_q[382]      923.0  105.9  22.7}
+  {chg_buf_slots_q[383]      895.9  103.0  19.6}
+  {chg_buf_slots_q[384]      925.7   70.4  28.5}
+  {chg_buf_slots_q[385]      925.3   80.1  15.1}
+  {chg_buf_slots_q[386]      910.2   43.4  16.4}
+  {chg_buf_slots_q[387]      922.2   75.2  28.2}
+  {chg_buf_slots_q[388]      947.5   83.9  16.6}
+  {chg_buf_slots_q[389]      950.2   82.9  13.8}
+  {chg_buf_slots_q[390]      913.5   61.2  14.2}
+  {chg_buf_slots_q[391]      945.6   73.1  17.9}
+  {chg_buf_slots_q[392]      928.3   49.6  18.4}
+  {chg_buf_slots_q[393]      908.9  103.1  29.7}
+  {chg_buf_slots_q[394]      943.6   45.9  16.2}
+  {chg_buf_slots_q[395]      934.6   70.3  14.8}
+  {chg_buf_slots_q[396]      916.8   82.0  26.5}
+  {chg_buf_slots_q[397]      924.1   84.1  13.4}
+  {chg_buf_slots_q[398]      903.8   52.0  15.8}
+  {chg_buf_slots_q[399]      918.2  201.4  30.2}
+  {chg_buf_slots_q[400]      936.5   84.9  19.5}
+  {chg_buf_slots_q[401]      929.2   62.5  12.9}
+  {chg_buf_slots_q[402]      924.4   70.0  27.7}
+  {chg_buf_slots_q[403]      956.3   65.8  15.2}
+  {chg_buf_slots_q[404]      922.7   69.0  18.5}
+  {chg_buf_slots_q[405]      936.2   80.2  19.0}
+  {chg_buf_slots_q[406]      941.3   72.5  21.4}
+  {chg_buf_slots_q[407]      943.2   79.1  18.3}
+  {chg_buf_slots_q[408]      910.7   76.6  20.0}
+  {chg_buf_slots_q[409]      944.4   72.7  14.7}
+  {chg_buf_slots_q[410]      915.5   62.9  18.3}
+  {chg_buf_slots_q[411]      895.7  138.7  36.9}
+  {chg_buf_slots_q[412]      951.9   62.5  18.1}
+  {chg_buf_slots_q[413]      946.7   83.2  14.2}
+  {chg_buf_slots_q[414]      912.9   83.2  21.0}
+  {chg_buf_slots_q[415]      942.4   63.2  19.6}
+  {chg_buf_slots_q[416]      945.9   77.9  20.1}
+  {chg_buf_slots_q[417]      939.1   81.7  29.3}
+  {chg_buf_slots_q[418]      931.0   91.4  18.2}
+  {chg_buf_slots_q[419]      937.0   72.2  15.8}
+  {chg_buf_slots_q[420]      920.5   94.3  21.4}
+  {chg_buf_slots_q[421]      918.9   64.6  14.3}
+  {chg_buf_slots_q[422]      935.2   67.7  15.2}
+  {chg_buf_slots_q[423]      940.2   78.0  23.7}
+  {chg_buf_slots_q[424]      950.7   75.1  17.0}
+  {chg_buf_slots_q[425]      912.3   82.5  15.3}
+  {chg_buf_slots_q[426]      916.6   70.4  21.3}
+  {chg_buf_slots_q[427]      930.6   85.2  15.9}
+  {chg_buf_slots_q[428]      945.8   66.3  17.8}
+  {chg_buf_slots_q[429]      911.1  170.1  35.8}
+  {chg_buf_slots_q[430]      910.4   59.2  16.8}
+  {chg_buf_slots_q[431]      930.2   70.4  16.3}
+  {chg_buf_slots_q[432]      907.7   64.3  18.7}
+  {chg_buf_slots_q[433]      933.9  100.1  17.2}
+  {chg_buf_slots_q[434]      915.2   81.5  18.0}
+  {chg_buf_slots_q[435]      898.4  143.6  37.2}
+  {chg_buf_slots_q[436]      917.9   75.3  18.8}
+  {chg_buf_slots_q[437]      939.3   69.8  17.5}
+  {chg_buf_slots_q[438]      916.6   86.4  20.7}
+  {chg_buf_slots_q[439]      958.4   53.7  17.0}
+  {chg_buf_slots_q[440]      906.2   59.7  17.7}
+  {chg_buf_slots_q[441]      912.5   73.9  15.2}
+  {chg_buf_slots_q[442]      937.8   81.8  20.3}
+  {chg_buf_slots_q[443]      928.6   76.2  19.4}
+  {chg_buf_slots_q[444]      916.2   76.0  19.9}
+  {chg_buf_slots_q[445]      926.6   80.2  13.9}
+  {chg_buf_slots_q[446]      925.0   78.0  16.8}
+  {chg_buf_slots_q[447]      920.7  196.3  25.6}
+  {chg_buf_slots_q[448]      926.4   80.2  20.7}
+  {chg_buf_slots_q[449]      922.6   86.5  14.0}
+  {chg_buf_slots_q[450]      895.8   76.6  18.6}
+  {chg_buf_slots_q[451]      946.9   86.8  19.0}
+  {chg_buf_slots_q[452]      931.0   77.3  21.6}
+  {chg_buf_slots_q[453]      950.0   97.0  16.6}
+  {chg_buf_slots_q[454]      939.8   75.9  20.0}
+  {chg_buf_slots_q[455]      937.9   77.2  26.0}
+  {chg_buf_slots_q[456]      940.1   63.8  18.6}
+  {chg_buf_slots_q[457]      948.2   89.6  15.3}
+  {chg_buf_slots_q[458]      920.0   80.7  19.6}
+  {chg_buf_slots_q[459]      918.5   95.0  33.0}
+  {chg_buf_slots_q[460]      928.1   79.8  21.2}
+  {chg_buf_slots_q[461]      929.2   72.2  17.4}
+  {chg_buf_slots_q[462]      912.7   83.8  25.7}
+  {chg_buf_slots_q[463]      933.1   76.6  18.0}
+  {chg_buf_slots_q[464]      927.8   58.2  19.3}
+  {chg_buf_slots_q[465]      921.8   74.2  14.6}
+  {chg_buf_slots_q[466]      920.5   53.5  18.5}
+  {chg_buf_slots_q[467]      930.5   71.1  20.4}
+  {chg_buf_slots_q[468]      929.2   85.0  34.0}
+  {chg_buf_slots_q[469]      927.0   74.1  14.9}
+  {chg_buf_slots_q[470]      931.0   85.4  34.2}
+  {chg_buf_slots_q[471]      924.3  206.6  16.9}
+  {chg_buf_slots_q[472]      907.9   80.2  29.2}
+  {chg_buf_slots_q[473]      921.5   41.0  15.0}
+  {chg_buf_slots_q[474]      912.4   76.6  26.4}
+  {chg_buf_slots_q[475]      940.5   50.6  18.2}
+  {chg_buf_slots_q[476]      926.0   96.3  37.1}
+  {chg_buf_slots_q[477]      930.0   58.7  16.5}
+  {chg_buf_slots_q[478]      921.4  110.2  37.1}
+  {chg_buf_slots_q[479]      952.5   72.5  24.7}
+  {chg_buf_slots_q[480]      953.0   93.5  15.8}
+  {chg_buf_slots_q[481]      950.0   44.1  17.0}
+  {chg_buf_slots_q[482]      936.2   93.0  18.2}
+  {chg_buf_slots_q[483]      930.5   49.6  16.5}
+  {chg_buf_slots_q[484]      940.9   89.8  18.3}
+  {chg_buf_slots_q[485]      910.6   83.9  12.5}
+  {chg_buf_slots_q[486]      913.1   78.0  14.4}
+  {chg_buf_slots_q[487]      942.3  105.2  38.4}
+  {chg_buf_slots_q[488]      928.0   49.5  19.0}
+  {chg_buf_slots_q[489]      928.4   44.1  17.3}
+  {chg_buf_slots_q[490]      923.4   43.8  16.1}
+  {chg_buf_slots_q[491]      949.8   45.5  17.9}
+  {chg_buf_slots_q[492]      934.5   42.3  16.3}
+  {chg_buf_slots_q[493]      899.8   91.9  18.5}
+  {chg_buf_slots_q[494]      929.1   96.9  17.7}
+  {chg_buf_slots_q[495]      930.1   86.8  20.2}
+  {chg_buf_slots_q[496]      930.9   41.9  16.5}
+  {chg_buf_slots_q[497]      940.1   41.1  14.8}
+  {chg_buf_slots_q[498]      908.5   66.3  16.3}
+  {chg_buf_slots_q[499]      940.8   51.9  16.1}
+  {chg_buf_slots_q[500]      934.5   49.4  17.6}
+  {chg_buf_slots_q[501]      931.7   79.1  17.8}
+  {chg_buf_slots_q[502]      933.6   49.0  17.0}
+  {chg_buf_slots_q[503]      950.6   96.4  25.1}
+  {chg_buf_slots_q[504]      935.8   47.5  14.6}
+  {chg_buf_slots_q[505]      937.0   38.6  15.0}
+  {chg_buf_slots_q[506]      941.4   77.7  17.6}
+  {chg_buf_slots_q[507]      953.2   87.3  18.3}
+  {chg_buf_slots_q[508]      914.1  128.3  41.4}
+  {chg_buf_slots_q[509]      946.3   46.7  16.4}
+  {chg_buf_slots_q[510]      946.2   82.0  15.0}
+  {chg_buf_slots_q[511]      943.2   79.8  23.3}
+  {chg_buf_slots_q[512]      918.4   55.2  17.8}
+  {chg_buf_slots_q[513]      955.0   89.3  20.7}
+  {chg_buf_slots_q[514]      940.5   97.2  18.7}
+  {chg_buf_slots_q[515]      976.9   87.6  24.3}
+  {chg_buf_slots_q[516]      937.1   49.3  16.4}
+  {chg_buf_slots_q[517]      972.3  101.5  21.1}
+  {chg_buf_slots_q[518]      932.2   85.3  19.8}
+  {chg_buf_slots_q[519]      950.5   90.8  20.1}
+  {chg_buf_slots_q[520]      934.9   58.7  17.6}
+  {chg_buf_slots_q[521]      935.2   92.0  19.2}
+  {chg_buf_slots_q[522]      916.8   48.2  17.0}
+  {chg_buf_slots_q[523]      943.9  107.2  26.1}
+  {chg_buf_slots_q[524]      933.1   51.9  20.0}
+  {chg_buf_slots_q[525]      941.0   98.3  19.2}
+  {chg_buf_slots_q[526]      947.1   82.0  19.5}
+  {chg_buf_slots_q[527]      940.3  109.7  24.0}
+  {chg_buf_slots_q[528]      935.1   59.1  23.8}
+  {chg_buf_slots_q[529]      979.8   58.1  20.2}
+  {chg_buf_slots_q[530]      960.5  102.3  25.2}
+  {chg_buf_slots_q[531]      973.7   60.9  22.7}
+  {chg_buf_slots_q[532]      951.8   96.1  28.0}
+  {chg_buf_slots_q[533]      931.2  115.7  25.4}
+  {chg_buf_slots_q[534]      931.4   92.6  38.8}
+  {chg_buf_slots_q[535]      970.3   57.5  15.7}
+  {chg_buf_slots_q[536]      936.1   92.2  24.7}
+  {chg_buf_slots_q[537]      978.4  122.5  27.8}
+  {chg_buf_slots_q[538]      960.4   99.8  22.9}
+  {chg_buf_slots_q[539]      976.3   75.2  22.7}
+  {chg_buf_slots_q[540]      944.5   88.4  19.7}
+  {chg_buf_slots_q[541]      947.3   56.7  16.4}
+  {chg_buf_slots_q[542]      918.2   98.2  37.4}
+  {chg_buf_slots_q[543]      964.8  106.1  20.5}
+  {chg_buf_slots_q[544]      926.2   63.8  22.1}
+  {chg_buf_slots_q[545]      948.2   81.7  21.6}
+  {chg_buf_slots_q[546]      916.5   95.3  20.6}
+  {chg_buf_slots_q[547]      963.3   58.9  15.5}
+  {chg_buf_slots_q[548]      897.7  117.2  53.2}
+  {chg_buf_slots_q[549]      938.6   99.4  22.7}
+  {chg_buf_slots_q[550]      937.4  101.7  21.0}
+  {chg_buf_slots_q[551]      963.9   96.5  20.6}
+  {chg_buf_slots_q[552]      939.1   96.0  18.7}
+  {chg_buf_slots_q[553]      952.1   54.4  21.0}
+  {chg_buf_slots_q[554]      958.3   55.5  17.7}
+  {chg_buf_slots_q[555]      971.9   82.0  20.1}
+  {chg_buf_slots_q[556]      926.7  106.8  22.5}
+  {chg_buf_slots_q[557]      950.1   62.3  24.1}
+  {chg_buf_slots_q[558]      925.7   97.0  23.2}
+  {chg_buf_slots_q[559]      976.4   77.3  26.7}
+  {chg_buf_slots_q[560]      940.2   57.5  17.1}
+  {chg_buf_slots_q[561]      959.0  103.9  23.5}
+  {chg_buf_slots_q[562]      953.8   94.6  22.6}
+  {chg_buf_slots_q[563]      956.8  105.8  23.3}
+  {chg_buf_slots_q[564]      943.7  124.3  23.6}
+  {chg_buf_slots_q[565]      969.8   76.8  25.2}
+  {chg_buf_slots_q[566]      964.0   75.9  28.1}
+  {chg_buf_slots_q[567]      961.2  118.1  27.9}
+  {chg_buf_slots_q[568]      977.1   63.2  20.9}
+  {chg_buf_slots_q[569]      966.8  101.8  21.0}
+  {chg_buf_slots_q[570]      959.2   99.0  21.8}
+  {chg_buf_slots_q[571]      977.2   73.8  24.7}
+  {chg_buf_slots_q[572]      957.2   49.3  15.1}
+  {chg_buf_slots_q[573]      959.3   83.9  23.9}
+  {chg_buf_slots_q[574]      946.7   72.4  20.4}
+  {chg_buf_slots_q[575]      979.5   68.6  25.0}
+  {chg_buf_slots_q[576]      867.1   68.6  18.4}
+  {chg_buf_slots_q[577]      878.2   88.5  12.9}
+  {chg_buf_slots_q[578]      884.3   53.1  12.3}
+  {chg_buf_slots_q[579]      884.2   69.0  15.6}
+  {chg_buf_slots_q[580]      878.5   86.7  19.2}
+  {chg_buf_slots_q[581]      871.0   79.4  18.7}
+  {chg_buf_slots_q[582]      871.4   80.5  17.4}
+  {chg_buf_slots_q[583]      890.1   60.6  15.6}
+  {chg_buf_slots_q[584]      891.5   73.6  11.7}
+  {chg_buf_slots_q[585]      887.4   61.2  17.1}
+  {chg_buf_slots_q[586]      872.1   79.9  18.9}
+  {chg_buf_slots_q[587]      892.6   66.5  17.8}
+  {chg_buf_slots_q[588]      878.5   88.7  18.0}
+  {chg_buf_slots_q[589]      907.6   64.7  21.8}
+  {chg_buf_slots_q[590]      876.4   54.6  12.0}
+  {chg_buf_slots_q[591]      889.1   57.0  16.2}
+  {chg_buf_slots_q[592]      868.4   52.2  12.2}
+  {chg_buf_slots_q[593]      883.7   88.3  18.9}
+  {chg_buf_slots_q[594]      879.5   86.5  22.0}
+  {chg_buf_slots_q[595]      892.2   68.6  18.4}
+  {chg_buf_slots_q[596]      900.6   75.4  20.3}
+  {chg_buf_slots_q[597]      903.2   84.2  17.5}
+  {chg_buf_slots_q[598]      886.6  162.9  10.5}
+  {chg_buf_slots_q[599]      907.6  109.0  21.2}
+  {chg_buf_slots_q[600]      904.8   73.9  17.0}
+  {chg_buf_slots_q[601]      895.3   68.0  19.2}
+  {chg_buf_slots_q[602]      881.0   70.9  16.1}
+  {chg_buf_slots_q[603]      875.1  110.0  27.8}
+  {chg_buf_slots_q[604]      888.5   93.3  30.8}
+  {chg_buf_slots_q[605]      898.2   79.5  13.3}
+  {chg_buf_slots_q[606]      892.1   79.4  31.3}
+  {chg_buf_slots_q[607]      900.1   76.5  16.6}
+  {chg_buf_slots_q[608]      902.4   82.8  13.6}
+  {chg_buf_slots_q[609]      908.8   60.9  14.8}
+  {chg_buf_slots_q[610]      899.5  118.1  30.5}
+  {chg_buf_slots_q[611]      884.4   73.8  14.0}
+  {chg_buf_slots_q[612]      897.6   68.3  28.5}
+  {chg_buf_slots_q[613]      882.7  104.6  44.6}
+  {chg_buf_slots_q[614]      873.8   73.0  12.8}
+  {chg_buf_slots_q[615]      912.6   63.2  21.4}
+  {chg_buf_slots_q[616]      867.3  102.2  12.0}
+  {chg_buf_slots_q[617]      874.8  192.0  36.6}
+  {chg_buf_slots_q[618]      880.2   76.1  26.7}
+  {chg_buf_slots_q[619]      887.4  152.6  35.1}
+  {chg_buf_slots_q[620]      889.5   68.7  15.5}
+  {chg_buf_slots_q[621]      890.0  171.0  40.4}
+  {chg_buf_slots_q[622]      871.0  170.6  13.7}
+  {chg_buf_slots_q[623]      870.7  142.9  35.8}
+  {chg_buf_slots_q[624]      879.1   64.5  15.3}
+  {chg_buf_slots_q[625]      875.2  185.4  35.1}
+  {chg_buf_slots_q[626]      876.5   61.5  15.4}
+  {chg_buf_slots_q[627]      884.8   65.4  16.2}
+  {chg_buf_slots_q[628]      890.1  156.8  28.8}
+  {chg_buf_slots_q[629]      901.9   53.0  15.2}
+  {chg_buf_slots_q[630]      892.4   65.0  18.4}
+  {chg_buf_slots_q[631]      870.1  167.9  34.5}
+  {chg_buf_slots_q[632]      883.3   61.9  14.6}
+  {chg_buf_slots_q[633]      909.7   87.2  28.4}
+  {chg_buf_slots_q[634]      887.4   97.0  36.8}
+  {chg_buf_slots_q[635]      886.6   83.9  15.7}
+  {chg_buf_slots_q[636]      881.2  116.6  37.8}
+  {chg_buf_slots_q[637]      869.8  179.9  27.1}
+  {chg_buf_slots_q[638]      895.9   62.0  13.9}
+  {chg_buf_slots_q[639]      892.2   70.9  18.8}
+  {chg_buf_slots_q[640]      893.7  174.2  14.1}
+  {chg_buf_slots_q[641]      911.2   64.4  14.3}
+  {chg_buf_slots_q[642]      886.4   72.0  23.8}
+  {chg_buf_slots_q[643]      872.6  121.4  26.9}
+  {chg_buf_slots_q[644]      902.1   71.1  15.6}
+  {chg_buf_slots_q[645]      902.9   92.4  17.5}
+  {chg_buf_slots_q[646]      892.3   94.0  14.0}
+  {chg_buf_slots_q[647]      898.0   88.6  14.6}
+  {chg_buf_slots_q[648]      887.5   62.6  16.7}
+  {chg_buf_slots_q[649]      868.4  176.1  29.3}
+  {chg_buf_slots_q[650]      884.1   70.0  16.3}
+  {chg_buf_slots_q[651]      905.0   80.0  29.0}
+  {chg_buf_slots_q[652]      881.1  129.1  33.1}
+  {chg_buf_slots_q[653]      895.6   81.8  15.0}
+  {chg_buf_slots_q[654]      876.8   78.9  19.7}
+  {chg_buf_slots_q[655]      883.0   79.3  14.8}
+  {chg_buf_slots_q[656]      878.8   93.2  17.1}
+  {chg_buf_slots_q[657]      888.2   68.2  22.1}
+  {chg_buf_slots_q[658]      883.0  102.5  35.0}
+  {chg_buf_slots_q[659]      899.9   66.6  14.9}
+  {chg_buf_slots_q[660]      895.0   64.0  15.5}
+  {chg_buf_slots_q[661]      895.1  238.4  37.0}
+  {chg_buf_slots_q[662]      901.9   89.4  20.2}
+  {chg_buf_slots_q[663]      883.2  145.1  37.5}
+  {chg_buf_slots_q[664]      877.2  134.1  40.3}
+  {chg_buf_slots_q[665]      917.9   75.3  14.6}
+  {chg_buf_slots_q[666]      888.5   62.7  16.5}
+  {chg_buf_slots_q[667]      896.6   66.3  16.5}
+  {chg_buf_slots_q[668]      887.9  101.0  17.2}
+  {chg_buf_slots_q[669]      919.2  104.7  33.9}
+  {chg_buf_slots_q[670]      900.7  114.4  44.7}
+  {chg_buf_slots_q[671]      889.9   83.3  14.8}
+  {chg_buf_slots_q[672]      889.6   79.6  14.6}
+  {chg_buf_slots_q[673]      895.4  108.8  27.6}
+  {chg_buf_slots_q[674]      928.6   76.4  24.7}
+  {chg_buf_slots_q[675]      873.6   69.3  13.2}
+  {chg_buf_slots_q[676]      882.1   90.0  36.4}
+  {chg_buf_slots_q[677]      901.0   78.0  15.1}
+  {chg_buf_slots_q[678]      894.3  165.1  32.2}
+  {chg_buf_slots_q[679]      910.8   86.4  19.0}
+  {chg_buf_slots_q[680]      900.2  113.9  23.4}
+  {chg_buf_slots_q[681]      871.4   66.9  16.2}
+  {chg_buf_slots_q[682]      893.4   94.2  30.2}
+  {chg_buf_slots_q[683]      902.5   93.4  17.1}
+  {chg_buf_slots_q[684]      898.4   79.2  15.9}
+  {chg_buf_slots_q[685]      883.6   60.2  15.8}
+  {chg_buf_slots_q[686]      906.2   73.0  22.0}
+  {chg_buf_slots_q[687]      893.1   62.4  15.8}
+  {chg_buf_slots_q[688]      880.4  199.0  21.1}
+  {chg_buf_slots_q[689]      912.5   93.1  18.8}
+  {chg_buf_slots_q[690]      895.3   97.2  16.7}
+  {chg_buf_slots_q[691]      896.1  118.6  34.2}
+  {chg_buf_slots_q[692]      919.9   80.6  25.6}
+  {chg_buf_slots_q[693]      913.6   65.3  15.1}
+  {chg_buf_slots_q[694]      928.8   90.9  35.2}
+  {chg_buf_slots_q[695]      913.5   84.9  20.3}
+  {chg_buf_slots_q[696]      903.5   82.4  24.4}
+  {chg_buf_slots_q[697]      901.1   87.2  23.3}
+  {chg_buf_slots_q[698]      910.9  106.5  25.8}
+  {chg_buf_slots_q[699]      893.4   75.7  14.1}
+  {chg_buf_slots_q[700]      875.7  159.7  42.6}
+  {chg_buf_slots_q[701]      896.5   89.3  19.6}
+  {chg_buf_slots_q[702]      889.7   81.1  17.4}
+  {chg_buf_slots_q[703]      896.9   77.6  17.7}
+  {chg_buf_slots_q[704]      898.4  128.1  31.4}
+  {chg_buf_slots_q[705]      888.5   82.3  15.9}
+  {chg_buf_slots_q[706]      895.0   99.8  38.9}
+  {chg_buf_slots_q[707]      906.6  108.7  20.4}
+  {chg_buf_slots_q[708]      866.2  134.5  31.2}
+  {chg_buf_slots_q[709]      901.9   86.1  15.9}
+  {chg_buf_slots_q[710]      903.8   73.3  21.4}
+  {chg_buf_slots_q[711]      890.5   82.5  27.9}
+  {chg_buf_slots_q[712]      893.9   85.9  15.6}
+  {chg_buf_slots_q[713]      907.5   94.3  19.2}
+  {chg_buf_slots_q[714]      919.7   93.9  19.3}
+  {chg_buf_slots_q[715]      915.3   81.7  26.7}
+  {chg_buf_slots_q[716]      889.8   70.3  15.9}
+  {chg_buf_slots_q[717]      901.2  109.6  26.6}
+  {chg_buf_slots_q[718]      896.1   93.2  27.1}
+  {chg_buf_slots_q[719]      924.0   96.3  19.3}
+  {chg_buf_slots_q[720]      927.7   88.7  28.2}
+  {chg_buf_slots_q[721]      897.9  107.5  23.3}
+  {chg_buf_slots_q[722]      885.6   85.9  14.6}
+  {chg_buf_slots_q[723]      913.9   86.5  27.4}
+  {chg_buf_slots_q[724]      881.9  104.8  29.1}
+  {chg_buf_slots_q[725]      911.0  109.4  24.9}
+  {chg_buf_slots_q[726]      911.7   80.3  18.1}
+  {chg_buf_slots_q[727]      902.1  119.4  34.0}
+  {chg_buf_slots_q[728]      879.7   81.2  15.6}
+  {chg_buf_slots_q[729]      904.8   85.8  19.1}
+  {chg_buf_slots_q[730]      886.2   74.8  29.8}
+  {chg_buf_slots_q[731]      922.9  126.4  22.5}
+  {chg_buf_slots_q[732]      889.4   92.3  24.8}
+  {chg_buf_slots_q[733]      911.9   84.0  22.6}
+  {chg_buf_slots_q[734]      873.2  103.3  29.8}
+  {chg_buf_slots_q[735]      912.2  103.9  27.8}
+  {chg_buf_slots_q[736]      894.0  106.3  43.3}
+  {chg_buf_slots_q[737]      897.6   96.5  18.8}
+  {chg_buf_slots_q[738]      908.1   83.6  14.9}
+  {chg_buf_slots_q[739]      908.5  112.7  28.4}
+  {chg_buf_slots_q[740]      891.1   80.3  23.0}
+  {chg_buf_slots_q[741]      892.8   82.1  18.0}
+  {chg_buf_slots_q[742]      904.2  197.8  43.9}
+  {chg_buf_slots_q[743]      922.0  100.2  21.0}
+  {chg_buf_slots_q[744]      912.2   91.9  18.6}
+  {chg_buf_slots_q[745]      926.2   81.8  20.7}
+  {chg_buf_slots_q[746]      883.6  191.2  52.3}
+  {chg_buf_slots_q[747]      898.2   87.0  19.2}
+  {chg_buf_slots_q[748]      914.5  105.2  37.9}
+  {chg_buf_slots_q[749]      926.3   95.7  20.1}
+  {chg_buf_slots_q[750]      893.6  107.9  43.1}
+  {chg_buf_slots_q[751]      885.7   96.6  26.6}
+  {chg_buf_slots_q[752]      895.6  115.2  21.8}
+  {chg_buf_slots_q[753]      924.6  111.3  23.5}
+  {chg_buf_slots_q[754]      903.8  100.4  21.8}
+  {chg_buf_slots_q[755]      918.1  105.5  24.3}
+  {chg_buf_slots_q[756]      886.0  199.3  43.8}
+  {chg_buf_slots_q[757]      888.5   97.1  21.1}
+  {chg_buf_slots_q[758]      916.9  130.1  47.9}
+  {chg_buf_slots_q[759]      922.7   94.2  27.7}
+  {chg_buf_slots_q[760]      924.7   98.7  39.0}
+  {chg_buf_slots_q[761]      908.5   97.6  20.8}
+  {chg_buf_slots_q[762]      929.1   93.5  28.1}
+  {chg_buf_slots_q[763]      915.6   95.2  30.0}
+  {chg_buf_slots_q[764]      895.0  109.5  24.3}
+  {chg_buf_slots_q[765]      909.3  100.3  21.9}
+  {chg_buf_slots_q[766]      912.8  109.3  22.7}
+  {chg_buf_slots_q[767]      903.1   98.6  22.1}
+  {chg_rd_en_s8[0]          1907.7  470.8  36.4}
+  {chg_rd_en_s8[1]          1966.9  710.6  88.6}
+  {chg_rd_en_s8[2]          2014.2  989.5 118.6}
+  {chg_rd_en_s8[3]          2006.9  793.3  90.8}
+  {chg_wr_pend[0]            968.3  122.2  44.0}
+  {chg_wr_pend[1]            944.4   66.6  23.7}
+  {chg_wr_pend[2]            908.0   77.5  28.1}
+  {chg_wr_pend[3]            937.6  118.2  43.6}
+  {lane_group_s8[0]         1453.3  157.3  35.2}
+  {lane_group_s8[1]         1325.2  109.4  34.9}
+  {lane_group_s8[2]         1312.6  128.9  57.5}
+  {lane_group_s8[3]         1488.1  157.2  58.5}
+  {lane_group_s8[4]         1356.7  165.7  48.2}
+  {lane_group_s8[5]         1381.3  178.6  51.5}
+  {lane_group_s8[6]         1362.5  239.0  54.4}
+  {lane_group_s8[7]         1507.3  160.2  57.4}
 }
 
-# port  max_ps  min_ps  load_ff
+# port  max_ps  load_ff
 set part_outputs {
-  {chg_bank_word_s9[0]       695.0   -10.4  4.68}
-  {chg_bank_word_s9[1]       676.4   -14.4  3.63}
-  {chg_bank_word_s9[2]       611.6     6.4  4.03}
-  {chg_bank_word_s9[3]       624.8   -12.5  3.59}
-  {chg_bank_word_s9[4]       665.2     6.2 31.97}
-  {chg_bank_word_s9[5]       720.0   -14.8  3.95}
-  {chg_bank_word_s9[6]       641.9    -4.4  3.83}
-  {chg_bank_word_s9[7]       758.3   -10.5  4.55}
-  {chg_bank_word_s9[8]       764.2     0.8  3.55}
-  {chg_bank_word_s9[9]       667.8   -10.9  7.02}
-  {chg_bank_word_s9[10]      660.3    -9.1  6.23}
-  {chg_bank_word_s9[11]      674.6   -13.8  3.82}
-  {chg_bank_word_s9[12]      673.0    -7.4  3.69}
-  {chg_bank_word_s9[13]      690.5   -12.7  5.15}
-  {chg_bank_word_s9[14]      704.1     0.3  5.38}
-  {chg_bank_word_s9[15]      708.9   -10.4  4.06}
-  {chg_bank_word_s9[16]      661.6     3.8  3.46}
-  {chg_bank_word_s9[17]      730.6    -8.7  4.19}
-  {chg_bank_word_s9[18]      676.5    -6.4  3.41}
-  {chg_bank_word_s9[19]      709.0   -11.1  3.29}
-  {chg_bank_word_s9[20]      570.3     2.5  3.90}
-  {chg_bank_word_s9[21]      694.3    -9.0  4.81}
-  {chg_bank_word_s9[22]      624.2     3.9  3.32}
-  {chg_bank_word_s9[23]      630.5    -9.5  4.32}
-  {chg_bank_word_s9[24]      720.3    -5.5  3.19}
-  {chg_bank_word_s9[25]      717.4   -15.8  3.53}
-  {chg_bank_word_s9[26]      677.1    -1.9  4.58}
-  {chg_bank_word_s9[27]      661.1   -12.2  4.86}
-  {chg_bank_word_s9[28]      629.1     0.1  3.65}
-  {chg_bank_word_s9[29]      673.0    -7.8  3.50}
-  {chg_bank_word_s9[30]      685.1    -4.2  5.74}
-  {chg_bank_word_s9[31]      699.8   -13.8  3.60}
-  {chg_bank_word_s9[32]      658.2    -1.3  3.62}
-  {chg_bank_word_s9[33]      673.0    -5.7  4.23}
-  {chg_bank_word_s9[34]      671.4     2.9  4.26}
-  {chg_bank_word_s9[35]      697.6    -8.1  3.93}
-  {chg_bank_word_s9[36]      721.1    -4.5  4.15}
-  {chg_bank_word_s9[37]      730.9   -13.1  4.99}
-  {chg_bank_word_s9[38]      634.5     0.3 21.34}
-  {chg_bank_word_s9[39]      618.7   -12.0  4.78}
-  {chg_bank_word_s9[40]      643.5     4.8  3.60}
-  {chg_bank_word_s9[41]      730.1    -7.6  4.69}
-  {chg_bank_word_s9[42]      626.7    -7.1  3.61}
-  {chg_bank_word_s9[43]      752.0   -12.7  3.97}
-  {chg_bank_word_s9[44]      654.4     3.3  4.15}
-  {chg_bank_word_s9[45]      672.6   -11.3  4.97}
-  {chg_bank_word_s9[46]      711.0     2.4  4.20}
-  {chg_bank_word_s9[47]      670.5   -10.8  4.43}
-  {chg_bank_word_s9[48]      701.1    -7.4  4.67}
-  {chg_bank_word_s9[49]      680.5    -5.1  3.91}
-  {chg_bank_word_s9[50]      681.3    -0.5 37.23}
-  {chg_bank_word_s9[51]      651.4    -7.7  4.06}
-  {chg_bank_word_s9[52]      681.4    -4.6  7.03}
-  {chg_bank_word_s9[53]      628.5    -6.4  4.08}
-  {chg_bank_word_s9[54]      601.0   -13.5  6.41}
-  {chg_bank_word_s9[55]      674.3    -5.6  3.88}
-  {chg_bank_word_s9[56]      608.5    30.3  5.59}
-  {chg_bank_word_s9[57]      627.7    33.9  9.78}
-  {chg_bank_word_s9[58]      603.4    30.3  6.86}
-  {chg_bank_word_s9[59]      593.7    29.6  8.80}
-  {chg_bank_word_s9[60]      606.9    28.3  4.43}
-  {chg_bank_word_s9[61]      622.4    28.2  6.65}
-  {chg_bank_word_s9[62]      684.6     0.3 38.14}
-  {chg_bank_word_s9[63]      677.8    30.5  6.89}
-  {chg_bank_word_s9[64]      694.9   -13.3  7.81}
-  {chg_bank_word_s9[65]      638.9    31.9 30.56}
-  {chg_bank_word_s9[66]      623.1    31.4  7.47}
-  {chg_bank_word_s9[67]      622.2    31.1  6.09}
-  {chg_bank_word_s9[68]      581.0    25.8  4.87}
-  {chg_bank_word_s9[69]      662.0    -4.6  3.72}
-  {chg_bank_word_s9[70]      587.1    28.2  4.45}
-  {chg_bank_word_s9[71]      666.6    31.7 35.85}
-  {chg_bank_word_s9[72]      665.1    28.8  5.24}
-  {chg_bank_word_s9[73]      628.7    28.9  6.32}
-  {chg_bank_word_s9[74]      590.9    29.2  5.80}
-  {chg_bank_word_s9[75]      657.6    35.8  8.77}
-  {chg_bank_word_s9[76]      598.6    29.7  4.80}
-  {chg_bank_word_s9[77]      635.8    32.5  5.89}
-  {chg_bank_word_s9[78]      605.3    30.5  6.55}
-  {chg_bank_word_s9[79]      669.9    31.4  6.24}
-  {chg_bank_word_s9[80]      662.0    30.0  5.00}
-  {chg_bank_word_s9[81]      652.1    33.3  6.88}
-  {chg_bank_word_s9[82]      593.0    31.5  5.43}
-  {chg_bank_word_s9[83]      665.3    29.1  7.67}
-  {chg_bank_word_s9[84]      625.4    27.9  4.63}
-  {chg_bank_word_s9[85]      642.6    28.3  6.54}
-  {chg_bank_word_s9[86]      647.2    29.3  7.42}
-  {chg_bank_word_s9[87]      616.9    37.2  9.84}
-  {chg_bank_word_s9[88]      552.1    27.6  6.52}
-  {chg_bank_word_s9[89]      681.7    -4.9  4.90}
-  {chg_bank_word_s9[90]      611.6    28.8  5.44}
-  {chg_bank_word_s9[91]      639.5    26.4  5.61}
-  {chg_bank_word_s9[92]      571.7    30.6  8.33}
-  {chg_bank_word_s9[93]      505.7    32.1  7.27}
-  {chg_bank_word_s9[94]      643.7    32.4  5.19}
-  {chg_bank_word_s9[95]      628.9    27.4  5.35}
-  {chg_bank_word_s9[96]      652.5    33.1  7.35}
-  {chg_bank_word_s9[97]      718.1    -9.2  4.84}
-  {chg_bank_word_s9[98]      719.9    -9.9  6.86}
-  {chg_bank_word_s9[99]      520.7    33.8  7.53}
-  {chg_bank_word_s9[100]     585.3    35.0 11.94}
-  {chg_bank_word_s9[101]     631.9    29.6 34.95}
-  {chg_bank_word_s9[102]     579.9    31.2  5.03}
-  {chg_bank_word_s9[103]     632.9    34.6  8.52}
-  {chg_bank_word_s9[104]     575.3    40.2 36.24}
-  {chg_bank_word_s9[105]     645.3    29.7  6.25}
-  {chg_bank_word_s9[106]     617.4    33.2  6.53}
-  {chg_bank_word_s9[107]     638.1    37.6 26.22}
-  {chg_bank_word_s9[108]     605.4    28.9  5.57}
-  {chg_bank_word_s9[109]     566.7    31.2  9.25}
-  {chg_bank_word_s9[110]     669.3    35.6 10.92}
-  {chg_bank_word_s9[111]     628.2    36.2 25.36}
-  {chg_bank_word_s9[112]     660.8    28.8  9.07}
-  {chg_bank_word_s9[113]     663.2    32.7  6.64}
-  {chg_bank_word_s9[114]     643.3   -10.7  6.30}
-  {chg_bank_word_s9[115]     598.9    35.1  9.30}
-  {chg_bank_word_s9[116]     660.8    35.4  9.20}
-  {chg_bank_word_s9[117]     623.1    32.7  6.14}
-  {chg_bank_word_s9[118]     575.7    29.6  6.10}
-  {chg_bank_word_s9[119]     616.0    34.8  9.57}
-  {chg_bank_word_s9[120]     608.4    25.7  6.22}
-  {chg_bank_word_s9[121]     570.9    35.1  8.14}
-  {chg_bank_word_s9[122]     631.8    35.5  9.49}
-  {chg_bank_word_s9[123]     647.6    -3.2  4.09}
-  {chg_bank_word_s9[124]     630.7    34.4  8.56}
-  {chg_bank_word_s9[125]     600.2    29.4  8.99}
-  {chg_bank_word_s9[126]     613.9    30.1  5.65}
-  {chg_bank_word_s9[127]     670.0    42.3 13.77}
-  {chg_bank_word_s9[128]     655.9    31.9 27.01}
-  {chg_bank_word_s9[129]     642.0    32.2  9.25}
-  {chg_bank_word_s9[130]     640.9    -7.3  4.82}
-  {chg_bank_word_s9[131]     628.4    30.4  9.68}
-  {chg_bank_word_s9[132]     595.8    31.5  7.34}
-  {chg_bank_word_s9[133]     612.9    36.3 12.03}
-  {chg_bank_word_s9[134]     591.2    28.7  6.95}
-  {chg_bank_word_s9[135]     721.3   -10.8  6.24}
-  {chg_bank_word_s9[136]     581.1    36.6 10.80}
-  {chg_bank_word_s9[137]     582.6    33.3  9.15}
-  {chg_bank_word_s9[138]     681.9    31.3  7.00}
-  {chg_bank_word_s9[139]     601.8    39.9 13.26}
-  {chg_bank_word_s9[140]     685.2    34.7 30.97}
-  {chg_bank_word_s9[141]     654.4    29.8 37.65}
-  {chg_bank_word_s9[142]     682.6    35.7 10.94}
-  {chg_bank_word_s9[143]     630.5    36.6 10.43}
-  {chg_bank_word_s9[144]     651.0   -14.0  7.35}
-  {chg_bank_word_s9[145]     667.6    30.4  5.62}
-  {chg_bank_word_s9[146]     660.1    33.6 30.71}
-  {chg_bank_word_s9[147]     592.5    33.8  8.81}
-  {chg_bank_word_s9[148]     587.9    27.3  5.13}
-  {chg_bank_word_s9[149]     631.6    28.6  6.07}
-  {chg_bank_word_s9[150]     638.9    29.3  5.54}
-  {chg_bank_word_s9[151]     624.1    30.0  8.31}
-  {chg_bank_word_s9[152]     602.8    29.2  8.77}
-  {chg_bank_word_s9[153]     626.3    34.5  9.09}
-  {chg_bank_word_s9[154]     631.7    31.8  8.04}
-  {chg_bank_word_s9[155]     614.2    29.4  6.18}
-  {chg_bank_word_s9[156]     662.7    30.6  5.79}
-  {chg_bank_word_s9[157]     687.3    -1.9  4.65}
-  {chg_bank_word_s9[158]     675.2    34.1  6.82}
-  {chg_bank_word_s9[159]     753.8   -12.8  5.59}
-  {chg_bank_word_s9[160]     631.4    -1.8  5.15}
-  {chg_bank_word_s9[161]     571.8    26.8  6.26}
-  {chg_bank_word_s9[162]     638.4    33.1  6.95}
-  {chg_bank_word_s9[163]     698.4   -10.2  6.08}
-  {chg_bank_word_s9[164]     688.4    -4.3  5.19}
-  {chg_bank_word_s9[165]     700.4    -9.2  6.54}
-  {chg_bank_word_s9[166]     654.9    32.4  7.90}
-  {chg_bank_word_s9[167]     606.7    -7.3  5.73}
-  {chg_bank_word_s9[168]     612.5    28.0  5.58}
-  {chg_bank_word_s9[169]     716.5    31.7  7.56}
-  {chg_bank_word_s9[170]     655.1    -5.8  5.31}
-  {chg_bank_word_s9[171]     644.2    34.1 10.60}
-  {chg_bank_word_s9[172]     606.5    30.7  6.48}
-  {chg_bank_word_s9[173]     681.2    -4.9  4.83}
-  {chg_bank_word_s9[174]     752.5     4.8  4.93}
-  {chg_bank_word_s9[175]     677.5    30.0  8.46}
-  {chg_bank_word_s9[176]     653.3    34.3  8.33}
-  {chg_bank_word_s9[177]     636.0   -12.3  7.58}
-  {chg_bank_word_s9[178]     629.1    29.7  6.98}
-  {chg_bank_word_s9[179]     592.0    29.1  6.66}
-  {chg_bank_word_s9[180]     628.5    30.3  5.56}
-  {chg_bank_word_s9[181]     679.0    -6.3  5.09}
-  {chg_bank_word_s9[182]     649.7    -8.1  4.66}
-  {chg_bank_word_s9[183]     762.0   -13.3  5.63}
-  {chg_bank_word_s9[184]     733.3   -11.9  7.20}
-  {chg_bank_word_s9[185]     626.9    -4.5  5.17}
-  {chg_bank_word_s9[186]     662.4    27.9  6.21}
-  {chg_bank_word_s9[187]     747.1    -5.3  5.13}
-  {chg_bank_word_s9[188]     699.3    -6.5  4.75}
-  {chg_bank_word_s9[189]     719.3   -10.6  5.66}
-  {chg_bank_word_s9[190]     644.0    -4.8  5.72}
-  {chg_bank_word_s9[191]     654.7    31.0  6.47}
-  {chg_bank_word_s9[192]     606.1    23.1  7.06}
-  {chg_bank_word_s9[193]     730.8   -12.5  5.31}
-  {chg_bank_word_s9[194]     720.0   -14.3  6.07}
-  {chg_bank_word_s9[195]     615.0    28.2  4.85}
-  {chg_bank_word_s9[196]     735.0   -12.9  5.48}
-  {chg_bank_word_s9[197]     667.2    20.9  4.71}
-  {chg_bank_word_s9[198]     657.1     1.2  7.85}
-  {chg_bank_word_s9[199]     545.1    35.2 10.15}
-  {chg_bank_word_s9[200]     491.2    41.9 13.32}
-  {chg_bank_word_s9[201]     706.8   -15.2  4.80}
-  {chg_bank_word_s9[202]     572.0    29.2  5.07}
-  {chg_bank_word_s9[203]     710.4   -12.6  5.17}
-  {chg_bank_word_s9[204]     676.0   -10.2  5.09}
-  {chg_bank_word_s9[205]     552.0    31.9 11.21}
-  {chg_bank_word_s9[206]     645.9    29.4  6.08}
-  {chg_bank_word_s9[207]     618.7    40.0 11.85}
-  {chg_bank_word_s9[208]     570.5    -2.1 10.28}
-  {chg_bank_word_s9[209]     658.4   -11.5  5.17}
-  {chg_bank_word_s9[210]     668.4    -9.8  6.96}
-  {chg_bank_word_s9[211]     586.3    32.0  9.50}
-  {chg_bank_word_s9[212]     676.1   -12.4  5.80}
-  {chg_bank_word_s9[213]     626.7    38.3 12.03}
-  {chg_bank_word_s9[214]     601.8     0.5 11.71}
-  {chg_bank_word_s9[215]     648.6    21.2  4.65}
-  {chg_bank_word_s9[216]     634.1     9.6  8.13}
-  {chg_bank_word_s9[217]     582.8    34.9 10.95}
-  {chg_bank_word_s9[218]     569.2    20.6  4.85}
-  {chg_bank_word_s9[219]     725.7   -12.3  5.35}
-  {chg_bank_word_s9[220]     600.4    -4.6  8.97}
-  {chg_bank_word_s9[221]     629.5    -0.6 11.94}
-  {chg_bank_word_s9[222]     514.0    -7.3 12.51}
-  {chg_bank_word_s9[223]     605.3    28.6  5.17}
-  {chg_bank_word_s9[224]     582.5    22.7  5.00}
-  {chg_bank_word_s9[225]     582.4   -11.6 10.12}
-  {chg_bank_word_s9[226]     690.1    -9.5  6.53}
-  {chg_bank_word_s9[227]     558.0    42.9 15.43}
-  {chg_bank_word_s9[228]     639.3    -9.4 12.63}
-  {chg_bank_word_s9[229]     646.9    -6.6  7.87}
-  {chg_bank_word_s9[230]     612.4    -0.9 10.63}
-  {chg_bank_word_s9[231]     636.7   -12.1  5.92}
-  {chg_bank_word_s9[232]     689.0     7.3  5.75}
-  {chg_bank_word_s9[233]     593.3    28.7  5.52}
-  {chg_bank_word_s9[234]     596.2    -1.0 11.09}
-  {chg_bank_word_s9[235]     640.5    40.7 13.66}
-  {chg_bank_word_s9[236]     585.3    -6.8  9.31}
-  {chg_bank_word_s9[237]     562.7    -1.9  9.62}
-  {chg_bank_word_s9[238]     601.5    30.4  8.59}
-  {chg_bank_word_s9[239]     568.6   -12.4 10.22}
-  {chg_bank_word_s9[240]     592.4    -9.8 10.52}
-  {chg_bank_word_s9[241]     613.3    -4.8 28.27}
-  {chg_bank_word_s9[242]     564.5    41.4 12.72}
-  {chg_bank_word_s9[243]     572.3   -12.0  9.52}
-  {chg_bank_word_s9[244]     670.7    -5.2  7.46}
-  {chg_bank_word_s9[245]     587.3    -1.7 13.80}
-  {chg_bank_word_s9[246]     556.8   -10.7  9.86}
-  {chg_bank_word_s9[247]     583.4    29.8  5.24}
-  {chg_bank_word_s9[248]     582.7    32.3  8.60}
-  {chg_bank_word_s9[249]     563.4    -5.4  9.38}
-  {chg_bank_word_s9[250]     518.7    -3.7  8.78}
-  {chg_bank_word_s9[251]     516.5    -7.4 12.47}
-  {chg_bank_word_s9[252]     734.5   -10.6  6.66}
-  {chg_bank_word_s9[253]     603.5    28.4  6.65}
-  {chg_bank_word_s9[254]     561.4    -6.6  9.42}
-  {chg_bank_word_s9[255]     539.5    -4.8 10.84}
-  {chg_wr_done[0]            466.6   -35.4 12.24}
-  {chg_wr_done[1]            451.4   -31.5 11.72}
-  {chg_wr_done[2]            418.3   -26.2 30.32}
-  {chg_wr_done[3]            428.8   -36.4 11.05}
+  {chg_bank_word_s9[0]       810.3  4.68}
+  {chg_bank_word_s9[1]       791.7  3.63}
+  {chg_bank_word_s9[2]       726.9  4.03}
+  {chg_bank_word_s9[3]       740.0  3.59}
+  {chg_bank_word_s9[4]       780.4 31.97}
+  {chg_bank_word_s9[5]       835.2  3.95}
+  {chg_bank_word_s9[6]       757.1  3.83}
+  {chg_bank_word_s9[7]       873.6  4.55}
+  {chg_bank_word_s9[8]       879.5  3.55}
+  {chg_bank_word_s9[9]       783.1  7.02}
+  {chg_bank_word_s9[10]      775.5  6.23}
+  {chg_bank_word_s9[11]      789.9  3.82}
+  {chg_bank_word_s9[12]      788.2  3.69}
+  {chg_bank_word_s9[13]      805.7  5.15}
+  {chg_bank_word_s9[14]      819.3  5.38}
+  {chg_bank_word_s9[15]      824.2  4.06}
+  {chg_bank_word_s9[16]      776.8  3.46}
+  {chg_bank_word_s9[17]      845.8  4.19}
+  {chg_bank_word_s9[18]      791.8  3.41}
+  {chg_bank_word_s9[19]      824.3  3.29}
+  {chg_bank_word_s9[20]      685.5  3.90}
+  {chg_bank_word_s9[21]      809.5  4.81}
+  {chg_bank_word_s9[22]      739.5  3.32}
+  {chg_bank_word_s9[23]      745.7  4.32}
+  {chg_bank_word_s9[24]      835.6  3.19}
+  {chg_bank_word_s9[25]      832.6  3.53}
+  {chg_bank_word_s9[26]      792.4  4.58}
+  {chg_bank_word_s9[27]      776.3  4.86}
+  {chg_bank_word_s9[28]      744.3  3.65}
+  {chg_bank_word_s9[29]      788.2  3.50}
+  {chg_bank_word_s9[30]      800.4  5.74}
+  {chg_bank_word_s9[31]      815.1  3.60}
+  {chg_bank_word_s9[32]      773.4  3.62}
+  {chg_bank_word_s9[33]      788.2  4.23}
+  {chg_bank_word_s9[34]      786.7  4.26}
+  {chg_bank_word_s9[35]      812.8  3.93}
+  {chg_bank_word_s9[36]      836.4  4.15}
+  {chg_bank_word_s9[37]      846.2  4.99}
+  {chg_bank_word_s9[38]      749.8 21.34}
+  {chg_bank_word_s9[39]      733.9  4.78}
+  {chg_bank_word_s9[40]      758.7  3.60}
+  {chg_bank_word_s9[41]      845.4  4.69}
+  {chg_bank_word_s9[42]      742.0  3.61}
+  {chg_bank_word_s9[43]      867.2  3.97}
+  {chg_bank_word_s9[44]      769.6  4.15}
+  {chg_bank_word_s9[45]      787.8  4.97}
+  {chg_bank_word_s9[46]      826.3  4.20}
+  {chg_bank_word_s9[47]      785.7  4.43}
+  {chg_bank_word_s9[48]      816.4  4.67}
+  {chg_bank_word_s9[49]      795.7  3.91}
+  {chg_bank_word_s9[50]      796.5 37.23}
+  {chg_bank_word_s9[51]      766.6  4.06}
+  {chg_bank_word_s9[52]      796.6  7.03}
+  {chg_bank_word_s9[53]      743.7  4.08}
+  {chg_bank_word_s9[54]      716.3  6.41}
+  {chg_bank_word_s9[55]      789.5  3.88}
+  {chg_bank_word_s9[56]      723.7  5.59}
+  {chg_bank_word_s9[57]      742.9  9.78}
+  {chg_bank_word_s9[58]      718.6  6.86}
+  {chg_bank_word_s9[59]      709.0  8.80}
+  {chg_bank_word_s9[60]      722.2  4.43}
+  {chg_bank_word_s9[61]      737.6  6.65}
+  {chg_bank_word_s9[62]      799.9 38.14}
+  {chg_bank_word_s9[63]      793.1  6.89}
+  {chg_bank_word_s9[64]      810.1  7.81}
+  {chg_bank_word_s9[65]      754.1 30.56}
+  {chg_bank_word_s9[66]      738.3  7.47}
+  {chg_bank_word_s9[67]      737.5  6.09}
+  {chg_bank_word_s9[68]      696.2  4.87}
+  {chg_bank_word_s9[69]      777.3  3.72}
+  {chg_bank_word_s9[70]      702.4  4.45}
+  {chg_bank_word_s9[71]      781.8 35.85}
+  {chg_bank_word_s9[72]      780.3  5.24}
+  {chg_bank_word_s9[73]      744.0  6.32}
+  {chg_bank_word_s9[74]      706.1  5.80}
+  {chg_bank_word_s9[75]      772.8  8.77}
+  {chg_bank_word_s9[76]      713.8  4.80}
+  {chg_bank_word_s9[77]      751.0  5.89}
+  {chg_bank_word_s9[78]      720.5  6.55}
+  {chg_bank_word_s9[79]      785.1  6.24}
+  {chg_bank_word_s9[80]      777.2  5.00}
+  {chg_bank_word_s9[81]      767.3  6.88}
+  {chg_bank_word_s9[82]      708.3  5.43}
+  {chg_bank_word_s9[83]      780.6  7.67}
+  {chg_bank_word_s9[84]      740.6  4.63}
+  {chg_bank_word_s9[85]      757.8  6.54}
+  {chg_bank_word_s9[86]      762.5  7.42}
+  {chg_bank_word_s9[87]      732.1  9.84}
+  {chg_bank_word_s9[88]      667.3  6.52}
+  {chg_bank_word_s9[89]      797.0  4.90}
+  {chg_bank_word_s9[90]      726.8  5.44}
+  {chg_bank_word_s9[91]      754.8  5.61}
+  {chg_bank_word_s9[92]      686.9  8.33}
+  {chg_bank_word_s9[93]      620.9  7.27}
+  {chg_bank_word_s9[94]      758.9  5.19}
+  {chg_bank_word_s9[95]      744.1  5.35}
+  {chg_bank_word_s9[96]      767.7  7.35}
+  {chg_bank_word_s9[97]      833.3  4.84}
+  {chg_bank_word_s9[98]      835.1  6.86}
+  {chg_bank_word_s9[99]      635.9  7.53}
+  {chg_bank_word_s9[100]     700.5 11.94}
+  {chg_bank_word_s9[101]     747.1 34.95}
+  {chg_bank_word_s9[102]     695.1  5.03}
+  {chg_bank_word_s9[103]     748.2  8.52}
+  {chg_bank_word_s9[104]     690.5 36.24}
+  {chg_bank_word_s9[105]     760.5  6.25}
+  {chg_bank_word_s9[106]     732.7  6.53}
+  {chg_bank_word_s9[107]     753.4 26.22}
+  {chg_bank_word_s9[108]     720.7  5.57}
+  {chg_bank_word_s9[109]     681.9  9.25}
+  {chg_bank_word_s9[110]     784.5 10.92}
+  {chg_bank_word_s9[111]     743.4 25.36}
+  {chg_bank_word_s9[112]     776.0  9.07}
+  {chg_bank_word_s9[113]     778.5  6.64}
+  {chg_bank_word_s9[114]     758.5  6.30}
+  {chg_bank_word_s9[115]     714.1  9.30}
+  {chg_bank_word_s9[116]     776.0  9.20}
+  {chg_bank_word_s9[117]     738.3  6.14}
+  {chg_bank_word_s9[118]     691.0  6.10}
+  {chg_bank_word_s9[119]     731.2  9.57}
+  {chg_bank_word_s9[120]     723.6  6.22}
+  {chg_bank_word_s9[121]     686.1  8.14}
+  {chg_bank_word_s9[122]     747.0  9.49}
+  {chg_bank_word_s9[123]     762.9  4.09}
+  {chg_bank_word_s9[124]     745.9  8.56}
+  {chg_bank_word_s9[125]     715.5  8.99}
+  {chg_bank_word_s9[126]     729.2  5.65}
+  {chg_bank_word_s9[127]     785.2 13.77}
+  {chg_bank_word_s9[128]     771.1 27.01}
+  {chg_bank_word_s9[129]     757.2  9.25}
+  {chg_bank_word_s9[130]     756.1  4.82}
+  {chg_bank_word_s9[131]     743.6  9.68}
+  {chg_bank_word_s9[132]     711.1  7.34}
+  {chg_bank_word_s9[133]     728.2 12.03}
+  {chg_bank_word_s9[134]     706.4  6.95}
+  {chg_bank_word_s9[135]     836.5  6.24}
+  {chg_bank_word_s9[136]     696.3 10.80}
+  {chg_bank_word_s9[137]     697.9  9.15}
+  {chg_bank_word_s9[138]     797.1  7.00}
+  {chg_bank_word_s9[139]     717.1 13.26}
+  {chg_bank_word_s9[140]     800.4 30.97}
+  {chg_bank_word_s9[141]     769.6 37.65}
+  {chg_bank_word_s9[142]     797.8 10.94}
+  {chg_bank_word_s9[143]     745.7 10.43}
+  {chg_bank_word_s9[144]     766.2  7.35}
+  {chg_bank_word_s9[145]     782.9  5.62}
+  {chg_bank_word_s9[146]     775.4 30.71}
+  {chg_bank_word_s9[147]     707.7  8.81}
+  {chg_bank_word_s9[148]     703.1  5.13}
+  {chg_bank_word_s9[149]     746.9  6.07}
+  {chg_bank_word_s9[150]     754.2  5.54}
+  {chg_bank_word_s9[151]     739.3  8.31}
+  {chg_bank_word_s9[152]     718.1  8.77}
+  {chg_bank_word_s9[153]     741.5  9.09}
+  {chg_bank_word_s9[154]     746.9  8.04}
+  {chg_bank_word_s9[155]     729.5  6.18}
+  {chg_bank_word_s9[156]     778.0  5.79}
+  {chg_bank_word_s9[157]     802.6  4.65}
+  {chg_bank_word_s9[158]     790.5  6.82}
+  {chg_bank_word_s9[159]     869.1  5.59}
+  {chg_bank_word_s9[160]     746.6  5.15}
+  {chg_bank_word_s9[161]     687.1  6.26}
+  {chg_bank_word_s9[162]     753.7  6.95}
+  {chg_bank_word_s9[163]     813.6  6.08}
+  {chg_bank_word_s9[164]     803.6  5.19}
+  {chg_bank_word_s9[165]     815.7  6.54}
+  {chg_bank_word_s9[166]     770.1  7.90}
+  {chg_bank_word_s9[167]     722.0  5.73}
+  {chg_bank_word_s9[168]     727.8  5.58}
+  {chg_bank_word_s9[169]     831.7  7.56}
+  {chg_bank_word_s9[170]     770.4  5.31}
+  {chg_bank_word_s9[171]     759.4 10.60}
+  {chg_bank_word_s9[172]     721.8  6.48}
+  {chg_bank_word_s9[173]     796.4  4.83}
+  {chg_bank_word_s9[174]     867.7  4.93}
+  {chg_bank_word_s9[175]     792.7  8.46}
+  {chg_bank_word_s9[176]     768.6  8.33}
+  {chg_bank_word_s9[177]     751.3  7.58}
+  {chg_bank_word_s9[178]     744.3  6.98}
+  {chg_bank_word_s9[179]     707.3  6.66}
+  {chg_bank_word_s9[180]     743.7  5.56}
+  {chg_bank_word_s9[181]     794.2  5.09}
+  {chg_bank_word_s9[182]     765.0  4.66}
+  {chg_bank_word_s9[183]     877.2  5.63}
+  {chg_bank_word_s9[184]     848.5  7.20}
+  {chg_bank_word_s9[185]     742.2  5.17}
+  {chg_bank_word_s9[186]     777.6  6.21}
+  {chg_bank_word_s9[187]     862.3  5.13}
+  {chg_bank_word_s9[188]     814.6  4.75}
+  {chg_bank_word_s9[189]     834.5  5.66}
+  {chg_bank_word_s9[190]     759.2  5.72}
+  {chg_bank_word_s9[191]     770.0  6.47}
+  {chg_bank_word_s9[192]     721.3  7.06}
+  {chg_bank_word_s9[193]     846.0  5.31}
+  {chg_bank_word_s9[194]     835.3  6.07}
+  {chg_bank_word_s9[195]     730.3  4.85}
+  {chg_bank_word_s9[196]     850.2  5.48}
+  {chg_bank_word_s9[197]     782.5  4.71}
+  {chg_bank_word_s9[198]     772.4  7.85}
+  {chg_bank_word_s9[199]     660.3 10.15}
+  {chg_bank_word_s9[200]     606.4 13.32}
+  {chg_bank_word_s9[201]     822.0  4.80}
+  {chg_bank_word_s9[202]     687.3  5.07}
+  {chg_bank_word_s9[203]     825.6  5.17}
+  {chg_bank_word_s9[204]     791.2  5.09}
+  {chg_bank_word_s9[205]     667.3 11.21}
+  {chg_bank_word_s9[206]     761.1  6.08}
+  {chg_bank_word_s9[207]     733.9 11.85}
+  {chg_bank_word_s9[208]     685.7 10.28}
+  {chg_bank_word_s9[209]     773.6  5.17}
+  {chg_bank_word_s9[210]     783.7  6.96}
+  {chg_bank_word_s9[211]     701.5  9.50}
+  {chg_bank_word_s9[212]     791.3  5.80}
+  {chg_bank_word_s9[213]     742.0 12.03}
+  {chg_bank_word_s9[214]     717.0 11.71}
+  {chg_bank_word_s9[215]     763.8  4.65}
+  {chg_bank_word_s9[216]     749.3  8.13}
+  {chg_bank_word_s9[217]     698.0 10.95}
+  {chg_bank_word_s9[218]     684.4  4.85}
+  {chg_bank_word_s9[219]     840.9  5.35}
+  {chg_bank_word_s9[220]     715.6  8.97}
+  {chg_bank_word_s9[221]     744.8 11.94}
+  {chg_bank_word_s9[222]     629.2 12.51}
+  {chg_bank_word_s9[223]     720.5  5.17}
+  {chg_bank_word_s9[224]     697.7  5.00}
+  {chg_bank_word_s9[225]     697.7 10.12}
+  {chg_bank_word_s9[226]     805.3  6.53}
+  {chg_bank_word_s9[227]     673.3 15.43}
+  {chg_bank_word_s9[228]     754.6 12.63}
+  {chg_bank_word_s9[229]     762.1  7.87}
+  {chg_bank_word_s9[230]     727.7 10.63}
+  {chg_bank_word_s9[231]     752.0  5.92}
+  {chg_bank_word_s9[232]     804.3  5.75}
+  {chg_bank_word_s9[233]     708.5  5.52}
+  {chg_bank_word_s9[234]     711.4 11.09}
+  {chg_bank_word_s9[235]     755.7 13.66}
+  {chg_bank_word_s9[236]     700.5  9.31}
+  {chg_bank_word_s9[237]     678.0  9.62}
+  {chg_bank_word_s9[238]     716.8  8.59}
+  {chg_bank_word_s9[239]     683.9 10.22}
+  {chg_bank_word_s9[240]     707.6 10.52}
+  {chg_bank_word_s9[241]     728.5 28.27}
+  {chg_bank_word_s9[242]     679.7 12.72}
+  {chg_bank_word_s9[243]     687.5  9.52}
+  {chg_bank_word_s9[244]     785.9  7.46}
+  {chg_bank_word_s9[245]     702.6 13.80}
+  {chg_bank_word_s9[246]     672.0  9.86}
+  {chg_bank_word_s9[247]     698.6  5.24}
+  {chg_bank_word_s9[248]     698.0  8.60}
+  {chg_bank_word_s9[249]     678.6  9.38}
+  {chg_bank_word_s9[250]     633.9  8.78}
+  {chg_bank_word_s9[251]     631.7 12.47}
+  {chg_bank_word_s9[252]     849.8  6.66}
+  {chg_bank_word_s9[253]     718.7  6.65}
+  {chg_bank_word_s9[254]     676.6  9.42}
+  {chg_bank_word_s9[255]     654.7 10.84}
+  {chg_wr_done[0]            581.8 12.24}
+  {chg_wr_done[1]            566.7 11.72}
+  {chg_wr_done[2]            533.6 30.32}
+  {chg_wr_done[3]            544.1 11.05}
 }
 
 foreach entry $part_inputs {
-  lassign $entry port delay_max delay_min transition_max transition_min
-  set_input_delay -max $delay_max -clock clk [get_ports $port]
-  set_input_delay -min $delay_min -clock clk [get_ports $port]
+  lassign $entry port delay_max transition_max transition_min
+  set_input_delay -max $delay_max -clock clk -reference_pin $reference [get_ports $port]
+  set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports $port]
   set_input_transition -max $transition_max [get_ports $port]
   set_input_transition -min $transition_min [get_ports $port]
 }
 foreach entry $part_outputs {
-  lassign $entry port delay_max delay_min load
-  set_output_delay -max $delay_max -clock clk [get_ports $port]
-  set_output_delay -min $delay_min -clock clk [get_ports $port]
+  lassign $entry port delay_max load
+  set_output_delay -max $delay_max -clock clk -reference_pin $reference [get_ports $port]
+  set_output_delay -min -15 -clock clk -reference_pin $reference [get_ports $port]
   set_load $load [get_ports $port]
 }
