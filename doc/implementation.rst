@@ -207,6 +207,27 @@ to less than 3,275 ps, or when a path through a unit has less than 300 ps.
 Parts keep the block's delays or their ``ASL_PORT_DELAY_*`` values until their
 parent has a run.
 
+A part whose parent has been routed takes its maximum port delays from that
+parent. ``make part-budget-PART`` (``syn/part_budget.tcl``) reads the
+parent's routed netlist, SPEF and SDC with the WC and BC models of its parts,
+and takes the latest WC arrival at every input pin and the WC required time at
+every output pin of each instance of the part, referred to the clock arrival
+at that instance's ``clk`` pin. The worse of the instances is written for each
+port into ``syn/budgets/PART.sdc`` (generated, committed), with the parent's
+input transitions and output loads, and ``config.mk`` gives that file to the
+part's run in place of ``syn/constraints.sdc``. The delays are then referred
+to a macro clock pin by the insertion delay of the part model that the parent
+was timed with, as in a unit run, so the part's own insertion delay cancels.
+The minimum delays keep the block's values, because the parent's BC arrivals
+referred to the ``clk`` pin left ``asl_chg_bank`` 174.7 ps short of hold
+before repair, and hold repair stopped at its buffer cap. The script stops
+without writing the file when a file, model, clock value or report line is
+missing or cannot be read, and a port that no parent path reaches takes the
+block's delay and is listed in the file. Only ``asl_chg_bank`` has a budget.
+In the routed ``asl_chg_lane`` its pins have at least 168.2 ps of WC setup
+slack (from ``chg_rd_en_s8`` through the bank to ``chg_wr_done``) and at
+worst -2.3 ps of BC hold slack (``chg_buf_slots_q``).
+
 2.4 Floorplans
 --------------
 
@@ -318,7 +339,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_ctb_arrival``       10,692  0       1,333.4   10,767  0         0    0:25      3.8      ``make pnr-ctb_arrival``
 ``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:21      3.4      ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
-``asl_chg_bank``          5,619   4       11,623.5  7,502   0         0    0:10      8.1      ``make pnr-chg_bank``
+``asl_chg_bank``          5,830   4       11,639.1  7,713   0         0    0:18      7.9      ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          17,841  2       56,354.9  20,273  0         0    1:03      13.8     ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 
@@ -344,7 +365,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_ctb_arrival``       921.4     0.0     43.1     1274.1    0.0     7.4      0.75   met                              ``make pnr-ctb_arrival``
 ``asl_ctb_tol_arrival``   1042.7    0.0     68.7     1263.1    0.0     4.7      0.46   met                              ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
-``asl_chg_bank``          668.6     0.0     84.0     1041.6    0.0     14.0     4.20   met                              ``make pnr-chg_bank``
+``asl_chg_bank``          79.6      0.0     72.2     277.7     0.0     11.9     4.22   met                              ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          168.2     0.0     46.8     630.5     0.0     -2.3     3.72   not met: hold -2.3 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
@@ -405,6 +426,11 @@ The rows differ in the port delays they were measured under:
   clock pin, because ``syn/port_budget.tcl`` holds no part ports until the
   parent has a run. ``asl_ctb_decode`` has no register and is timed against
   a virtual clock at those delays.
+- ``asl_chg_bank`` takes the maximum delays of ``syn/budgets/asl_chg_bank.sdc``
+  from the routed ``asl_chg_lane`` (section 2.3). Its worst WC setup path
+  runs from ``chg_rd_en_s8`` to ``chg_wr_done``, which the parent leaves
+  528 to 590 ps. Under the block's delays (5,619 cells) it had 668.6 ps of WC
+  setup slack and 14.0 ps of BC hold slack.
 - ``asl_fbtx_pick`` takes 400 ps input and 100 ps output delays, because its
   path from ``pick_ptr`` to ``pick_end`` (31 levels) starts and ends at flops
   of ``asl_fbtx``. At the block's 800 ps that path missed setup by 215 ps.
@@ -461,8 +487,8 @@ register tree and 2,263 hold buffers, routed globally without overflow and
 in detail with no violation at 11.5 GB, and missed BC hold by 18.8 ps.
 ``make pnr-eco-chg_lane`` then repaired hold on the extracted parasitics and
 routed again with no violation, which left BC hold at -2.3 ps (the figure in
-section 2.6, best of the two attempts) at 13.8 GB. The bank ports were not
-timed against the parent: the banks keep the block's 800 ps port delays.
+section 2.6, best of the two attempts) at 13.8 GB. The bank was then laid
+out again under port delays taken from this parent (section 2.3).
 
 ``make pnr-fbtx`` (27,293 cells after synthesis, four of them the pick macros
 from ``make pnr-abstract-fbtx_pick``) has not been routed. With the macros in
