@@ -33,13 +33,13 @@ ASL_PORT_DELAY_asl_fbtx_pick = 400 100
 # lane_group_s8 to chg_wr_done missed by 110 ps on wire buffers alone.
 ASL_PORT_DELAY_asl_chg_lane  = 800 400
 
-# A part whose parent has been routed takes its port delays from that
-# parent. make part-budget-<part> (syn/part_budget.tcl) times the parent's
-# routed netlist and SPEF with the part models, and writes the arrival at
-# each part input and the required time at each output, referred to the
-# clock at the part's clk pin, into syn/budgets/<part>.sdc. When that file
-# is present, the part's run uses it as its whole SDC in place of
-# constraints.sdc, and otherwise it keeps constraints.sdc.
+# A part whose parent has been routed takes its maximum port delays from
+# that parent. make part-budget-<part> (syn/part_budget.tcl) times the
+# parent's routed netlist and SPEF with the part models, and writes the WC
+# arrival at each part input and the WC required time at each output into
+# syn/budgets/<part>.sdc, referred to a macro clock pin like the block's
+# delays. When that file is present, the part's run uses it as its whole SDC
+# in place of constraints.sdc, and otherwise it keeps constraints.sdc.
 ASL_PART_SDC_asl_chg_bank    = syn/budgets/asl_chg_bank.sdc
 ASL_PART_SDC                 = $(wildcard $(addprefix $(ASL_ROOT)/,$(ASL_PART_SDC_$(ASL_UNIT))))
 
