@@ -142,9 +142,11 @@ Make target                      Run
 ``make pnr-abstract-PART``       LEF and WC and BC models of a routed part
 ``make pnr-fbtx``                parent run, ``asl_fbtx`` with its parts as macros
 ``make pnr-ctb_tol``             parent run, ``asl_ctb_tol`` with its parts as macros
+``make pnr-chg_lane``            parent run, ``asl_chg_lane`` with its banks as macros
 ``make pnr-eco-UNIT``            hold repair on a routed unit (section 2.5)
 ``make pnr``                     every unit and part, then the abstracts and parents
 ``make port-budget``             unit port delays into ``syn/port_budget.tcl``
+``make part-budget-PART``        part port delays from its routed parent (section 2.3)
 ===============================  ============================================================
 
 2.2 Port delays

@@ -71,6 +71,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 | `make synth` | no | flow synthesis and an unplaced slow-corner estimate |
 | `make timing`, `make timing-quick` | no | placement, `repair_design` and slow-corner timing, with full or coarse global placement |
 | `make pnr`, `make pnr-UNIT`, `make pnr-eco-UNIT` | no | layout of every unit, or of one unit, part or parent, and a hold repair after routing |
+| `make part-budget-PART` | no | port delays of a part from its routed parent, written to `syn/budgets/` |
 | `make gate-*` | no | gate-level reset checks, block test and unit netlist tests (`gate-xstart`, `gate-block`, `gate-smoke`) |
 | `make power` | no | T3 power of the block netlist at 10% and 100% load |
 
@@ -124,7 +125,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The `asl_fbtx` parent is not routed (`make pnr-fbtx`). With the pick part's pins on its right edge and the ports kept off the edges in front of the pick column, hold repair met hold and global routing finished without overflow, but setup slack after clock tree synthesis fell to 1.6 ps on an output port path, and detailed routing was stopped early in its first pass when the machine ran short of memory beside other runs.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
-- The parts were measured without the unit port budgets, because a part takes no budget until its parent has a run, and the port delays of the `asl_chg_bank` parts have not yet been checked against the routed `asl_chg_lane` parent.
+- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent (`make part-budget-chg_bank pnr-chg_bank`, met with 79.6 ps of WC setup slack). Its minimum delays keep the block's values, because the parent's BC arrivals left it 174.7 ps short of hold before repair. The parent, which misses BC hold by 2.3 ps at the bank inputs, has not been rerun with the new bank.
+- The other parts take the block's 800 ps port delays or their `ASL_PORT_DELAY_*` values from `syn/config.mk`, because a part takes its delays from a routed parent and no other parent has been routed.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
 - No block netlist of the current RTL has been synthesized or tested, because the two changes after the release netlist (member banks and the `asl_csr` clean-up) were proved equal to the RTL before them instead.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
