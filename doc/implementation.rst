@@ -32,28 +32,32 @@ Make target            Run
 
 The figures below were measured on the netlist of ``make synth`` of the
 release RTL. Placed timing was measured with ``make timing-quick``.
-``make timing`` has not been run.
+``make timing`` has not been run. The netlist before the member banks of
+``asl_chg_lane`` and the ``asl_csr`` clean-up (563,787 cells, 344,798 um2)
+gave an unplaced WNS of -961.6 ps and a placed WNS of 147.3 ps on the same
+paths.
 
 The synthesis and placed-timing figures are given in the table below.
 
 =====================================  ======================================  =======================
 Figure                                 Value                                   Make target
 =====================================  ======================================  =======================
-Cells after synthesis                  563,787                                 ``make synth``
-Cell area                              344,798 um2                             ``make synth``
-Unplaced WNS, slow corner              -961.6 ps, on an unbuffered fan-out of  ``make synth``
-                                       847 loads that ``repair_design``
+Cells after synthesis                  562,539                                 ``make synth``
+Cell area                              344,648 um2                             ``make synth``
+Unplaced WNS, slow corner              -655.4 ps, on an unbuffered fan-out of  ``make synth``
+                                       902 loads that ``repair_design``
                                        buffers
-Buffers added by ``repair_design``     71,805                                  ``make timing-quick``
-Placed WNS, slow corner                147.3 ps                                ``make timing-quick``
+Buffers added by ``repair_design``     71,909                                  ``make timing-quick``
+Placed WNS, slow corner                80.8 ps                                 ``make timing-quick``
 Placed TNS, slow corner                0 ps                                    ``make timing-quick``
 Failing endpoints                      0                                       ``make timing-quick``
 =====================================  ======================================  =======================
 
 The unplaced estimate is led by the epoch of ``asl_age``, which reaches every
 from-leaf queue entry through one inverter before buffering. The worst placed
-endpoints are in the to-leaf merge queues, reached from ``asl_fbtx``, and no
-other pair of units has an endpoint within 150 ps of failing.
+endpoints are the to-leaf table macros of ``asl_ctb``, reached from the tag
+stage of ``asl_fbtx`` (30 endpoints under 150 ps), and no other pair of units
+has an endpoint within 150 ps of failing.
 
 Two faults were closed in the RTL before this run, each a path that placement
 stretched across the die. The write of a lane's flowlet entry crossed from
@@ -584,7 +588,7 @@ The results are given in the table below.
 ==============================================  ====================================  ======  ===================================
 Netlist                                         Run                                   Result  Make target
 ==============================================  ====================================  ======  ===================================
-Block, release netlist, 563,787 cells           2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
+Block, release netlist, 562,539 cells           2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
 ``asl_csr`` synthesis, 13,747 cells             reset check, 83 cycles                pass    ``make gate-xstart-csr``
 ``asl_csr`` routed, 18,222 cells                reset check, 83 cycles                pass    ``make gate-xstart-csr-final``
 ==============================================  ====================================  ======  ===================================
@@ -670,9 +674,12 @@ Pick responses              834 (685 changed, 149 refresh), 151 lane cycles held
 APB transfers               214 (52 reads, 162 writes)
 ==========================  ==============================================================
 
-The test passed on the ``make synth`` netlist of the release RTL (563,787
-cells) with 0 mismatches. The Icarus build took 61 s at 6.3 GB and the run
-19.6 minutes at 2.3 GB (``make gate-block``). A copy of that netlist with a
+The test passed on the ``make synth`` netlist of the release RTL (562,539
+cells) with 0 mismatches, in 18 minutes at 6.3 GB peak for the build and
+run (``make gate-block``). It had passed in the same way on the netlist
+before the member banks and the ``asl_csr`` clean-up (563,787 cells), where
+the Icarus build took 61 s at 6.3 GB and the run 19.6 minutes at 2.3 GB. A
+copy of that earlier netlist with a
 tie-low cell on bit 5 of the uplink of lane 0 (a deliberate test fault)
 failed at cycle 2,007. Under an earlier stimulus, whose groups used only
 uplinks 1 to 21, the same copy passed, so group 2 was moved to uplinks 41 to

@@ -77,7 +77,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release netlist" is the `make synth` netlist of the release RTL (563,787 cells), synthesized before two later RTL changes that are each proved equal to the RTL before them: the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release netlist" is the `make synth` netlist of the release RTL (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -102,18 +102,18 @@ Each figure was measured by the make target in its row, on the design named in i
 | Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL | `make equiv-chg_lane` |
 | `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
-| Synthesis cells and area, full build | none | 563,787 cells, 344,798 um2 | release netlist | `make synth` |
-| Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -961.6 ps, on a fan-out of 847 that `repair_design` buffers | release netlist | `make synth` |
-| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 147.3 ps, TNS 0, no failing endpoint | release netlist | `make timing-quick` |
+| Synthesis cells and area, full build | none | 562,539 cells, 344,648 um2 | release netlist | `make synth` |
+| Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -655.4 ps, on a fan-out of 902 that `repair_design` buffers | release netlist | `make synth` |
+| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 17 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 63.2 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -2.3 ps (`asl_chg_lane` parent), each after a post-route repair, 3.0 ps worst of the 15 other runs (`asl_csr`) | unit, part and parent layouts | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads; a copy with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release netlist | `make gate-block` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads, on the release netlist and on the earlier netlist; a copy of the earlier netlist with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release netlist | `make gate-block` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 6 of them | unit layouts, those of `asl_lane`, `asl_flt` and `asl_csr` from the release RTL | `make gate-smoke-UNIT gate-random-UNIT` |
-| T3 power at 10% load, TT corner, unplaced | printed | 460 mW, of which 441 mW RAM macros | release netlist | `make power` |
-| T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release netlist | `make power` |
+| T3 power at 10% load, TT corner, unplaced | printed | 460 mW, of which 441 mW RAM macros | earlier netlist | `make power` |
+| T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | earlier netlist | `make power` |
 
 The layout, gate-level and power figures are broken down in `doc/implementation.rst`.
 
@@ -128,7 +128,6 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent (`make part-budget-chg_bank pnr-chg_bank`, met with 79.6 ps of WC setup slack). Its minimum delays keep the block's values, because the parent's BC arrivals left it 174.7 ps short of hold before repair. The parent, which misses BC hold by 2.3 ps at the bank inputs, has not been rerun with the new bank.
 - The other parts take the block's 800 ps port delays or their `ASL_PORT_DELAY_*` values from `syn/config.mk`, because a part takes its delays from a routed parent and no other parent has been routed.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
-- No block netlist of the current RTL has been synthesized or tested, because the two changes after the release netlist (member banks and the `asl_csr` clean-up) were proved equal to the RTL before them instead.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
