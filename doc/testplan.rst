@@ -594,6 +594,33 @@ sweep_parity           full, hash_flowlet   at four cycles a quantum and gap 16,
                                             The flows then return before the wrap,
                                             each return must start, and FLT_PERR
                                             must grow by 12
+sweep_gap              full, hash_flowlet   with CONG_EN clear, a GAP write that
+                                            lowers the pass limit takes effect from
+                                            2 cycles before to 2 cycles after a
+                                            restart cycle (sections 3.1 and 5.8).
+                                            In end, no lane carries a descriptor,
+                                            passes take exactly 4,097 cycles at four
+                                            cycles a quantum and gap 16, and 15
+                                            trials lower the limit at every offset
+                                            to 511 for two cycles or for 1,000
+                                            cycles after the restart, or to one
+                                            below the pass time of the restart
+                                            cycle for two cycles. In clear, at two
+                                            quanta a cycle, gap 64 and traffic on
+                                            every lane, six flushes place their
+                                            first clear cycle 1,000 cycles into a
+                                            pass and the write takes effect one
+                                            cycle before, in or after it, to 511 or
+                                            to one below the pass time of the clear
+                                            cycle. The outcome of each trial, worked
+                                            out from the recorded timestamps and GAP
+                                            values, must match the model's per-lane
+                                            counts, SWEEP_OVR must grow by four
+                                            exactly for a counted trial, its
+                                            IRQ_STATUS bit must be set only then,
+                                            and each phase must reach a counted pass
+                                            at offset -1, one over in the restart
+                                            cycle at offset 0 and none at offset +1
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with

@@ -104,6 +104,7 @@ int main(int argc, char** argv) {
       {"sweep", tb::test_sweep},
       {"sweep_restart", tb::test_sweep_restart},
       {"sweep_parity", tb::test_sweep_parity},
+      {"sweep_gap", tb::test_sweep_gap},
       {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
       {"incast_scrub_edge", tb::test_incast_scrub_edge},

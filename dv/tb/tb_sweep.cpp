@@ -6,6 +6,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -187,6 +188,7 @@ class SweepBench {
       const int64_t c = e.cycle();
       stamps_[static_cast<size_t>(c) % kStampRing] =
           static_cast<uint32_t>((e.model().now_ns() >> e.model().quantum()) & 0xFFF);
+      gaps_[static_cast<size_t>(c) % kStampRing] = e.model().gap();
       for (int lane = 0; lane < kLanes; lane++) {
         asl::DescIn& desc = in.desc[lane];
         auto it           = plan_.find({c, lane});
@@ -307,6 +309,9 @@ class SweepBench {
 
   uint32_t stamp_at(int64_t c) const { return stamps_[static_cast<size_t>(c) % kStampRing]; }
 
+  // GAP value in cycle c, recorded while the bench was attached
+  uint32_t gap_at(int64_t c) const { return gaps_[static_cast<size_t>(c) % kStampRing]; }
+
   // Timestamp changes in the cycles c' with from < c' < to, from the stamps
   // recorded while the bench was attached (section 5.8, pass time).
   int stamp_changes(int64_t from, int64_t to) const {
@@ -322,6 +327,7 @@ class SweepBench {
   static constexpr uint32_t kPoolFlows = 16;
   std::array<std::vector<Key>, kLanes> pool_;
   std::vector<uint32_t> stamps_ = std::vector<uint32_t>(kStampRing, 0);
+  std::vector<uint32_t> gaps_   = std::vector<uint32_t>(kStampRing, 0);
   std::map<std::pair<int64_t, int>, Key> plan_;
   std::map<std::pair<int64_t, int>, uint8_t> classes_;
   std::map<std::pair<int64_t, int>, uint8_t> kinds_;
@@ -971,6 +977,311 @@ bool test_sweep_parity(Env& env) {
   if (!(env.apb_read(reg::kIrqStatus) & kBitFltPerr))
     env.fail("parity: IRQ_STATUS.FLT_PERR clear after the returns");
   printf("sweep_parity: returns before the wrap, FLT_PERR +%u, every return a start\n", perr_end - perr);
+  bench.detach();
+  return env.finish(name);
+}
+
+namespace {
+
+// -------------------------------------------------------------- GAP trials
+constexpr uint32_t kGapDeep  = 3072;  // L = 511, far below the pass time near a pass end
+constexpr int      kGapHold  = 1000;  // cycles a held low GAP stays after the restart
+constexpr int      kClearLead = 1000;  // first clear cycle after the last restart
+
+enum GapVariant { kGapPulse, kGapHeld, kGapEdge };
+
+const char* variant_name(int variant) {
+  return variant == kGapPulse ? "pulse" : variant == kGapHeld ? "held" : "edge";
+}
+
+// GAP value whose limit is exactly limit
+uint32_t gap_for_limit(int limit) { return static_cast<uint32_t>(4095 - 2 * limit); }
+
+// Passes of one lane over their time from cycle restart+1 to cycle to, by
+// the pass rules of section 5.8 applied to the recorded timestamps and GAP
+// values, with the restart cycles named by the caller.
+struct GapOutcome {
+  int     counted    = 0;
+  int     in_restart = 0;
+  int64_t over_at    = -1;  // first cycle over its time
+};
+
+GapOutcome spec_outcome(const SweepBench& bench, int64_t restart, int64_t to,
+                        const std::function<bool(int64_t)>& is_restart) {
+  GapOutcome out;
+  int  changes = 0;
+  bool over    = false;
+  for (int64_t c = restart + 1; c <= to; c++) {
+    const int limit = pass_limit(bench.gap_at(c));
+    if (is_restart(c)) {
+      if (!over && changes > limit) out.in_restart++;
+      changes = 0;
+      over    = false;
+      continue;
+    }
+    if (!over && changes > limit) {
+      over = true;
+      out.counted++;
+      if (out.over_at < 0) out.over_at = c;
+    }
+    if (bench.stamp_at(c) != bench.stamp_at(c - 1)) changes = std::min(changes + 1, asl::kStampChangesMax);
+  }
+  return out;
+}
+
+char outcome_code(const GapOutcome& out) { return out.counted ? 'c' : out.in_restart ? 'r' : '-'; }
+
+const char* outcome_name(const GapOutcome& out) {
+  return out.counted ? "counted" : out.in_restart ? "over in the restart cycle, not counted" : "in time";
+}
+
+}  // namespace
+
+// -------------------------------------------------------------- sweep_gap
+// A GAP write lowers the pass limit so that it first takes effect two cycles
+// before to two cycles after a restart cycle. Phase end: no lane carries a
+// descriptor, so every pass takes exactly 4097 cycles at four cycles a
+// quantum with GAP 16 (L = 2039). The write takes the limit to 511 for two
+// cycles (pulse) or for 1,000 cycles after the restart (held), or to one less
+// than the pass time of the restart cycle for two cycles (edge). Phase clear:
+// at two quanta a cycle, GAP 64 and traffic on every lane, a flush places its
+// first clear cycle 1,000 cycles into a pass and a pulse or edge write takes
+// effect one cycle before it, in it or one cycle after it. A write that
+// takes effect before the restart cycle makes the pass over in that cycle,
+// and one that takes effect in a restart cycle is not counted. The outcome of
+// each trial, worked out from the recorded timestamps and GAP values, must
+// match the model's per-lane counts, SWEEP_OVR must grow by exactly four for
+// a counted trial and its IRQ_STATUS bit must be set only then.
+bool test_sweep_gap(Env& env) {
+  const char* name = "sweep_gap";
+  SweepBench bench(env);
+  if (!env.flowlet()) {
+    env.fail("sweep_gap needs a flowlet build");
+    return env.finish(name);
+  }
+  start_block(env);
+  bench.reuse = 0.5;
+  bench.attach();
+  std::map<std::string, int> reached;  // phase, offset and outcome code
+
+  // one trial's model counts, SWEEP_OVR and interrupt bit against the outcome
+  auto judge = [&](const std::string& what, const std::array<PassCount, kLanes>& before, uint32_t base,
+                   const GapOutcome& out, uint32_t* now) {
+    *now = bench.read_overruns(what);
+    bench.check_bit(what, out.counted > 0);
+    for (int lane = 0; lane < kLanes; lane++) {
+      const PassCount after = pass_count(env, lane);
+      if (after.overs - before[lane].overs != out.counted ||
+          after.restart - before[lane].restart != out.in_restart)
+        env.fail(what + ": model lane " + std::to_string(lane) + " counted " +
+                 std::to_string(after.overs - before[lane].overs) + " and " +
+                 std::to_string(after.restart - before[lane].restart) +
+                 " over in a restart cycle, section 5.8 gives " + std::to_string(out.counted) + " and " +
+                 std::to_string(out.in_restart));
+    }
+    if (*now - base != static_cast<uint32_t>(kLanes * out.counted))
+      env.fail(what + ": SWEEP_OVR grew by " + std::to_string(*now - base) + ", expected " +
+               std::to_string(kLanes * out.counted));
+  };
+
+  // end
+  {
+    env.apb_write(reg::kGap, kGapSlow);
+    env.apb_write(reg::kClkPeriod, kPeriodSlow);
+    bench.quiet_mask = (1 << kLanes) - 1;
+    bench.load       = 0.0;
+    env.flush();
+    env.wait_init_done();
+    int64_t restart = env.model().last_init() + asl::kClearLast;
+    bench.run_until(restart + 200);
+    uint32_t overruns = bench.read_overruns("gap end, start");
+    env.apb_write(reg::kIrqStatus, kBitSweep);
+
+    std::vector<std::pair<int, int>> trials;
+    for (int offset = -2; offset <= 2; offset++)
+      for (int variant : {kGapPulse, kGapHeld, kGapEdge}) trials.push_back({offset, variant});
+    std::shuffle(trials.begin(), trials.end(), env.rng);
+    std::string pattern;
+    for (const auto& [offset, variant] : trials) {
+      const int64_t end    = restart + kIdlePass;
+      const int64_t effect = end + offset;
+      const std::string what =
+          "gap end, offset " + std::to_string(offset) + " " + variant_name(variant);
+      while (env.apb_busy()) env.tick();
+      if (env.cycle() > effect - 3) {
+        env.fail(what + ": GAP write planned for cycle " + std::to_string(effect) + " too late");
+        break;
+      }
+
+      // Edge: the limit one below the pass time of the restart cycle, whose
+      // timestamps are known from the fixed period.
+      bench.run_until(effect - 3);
+      const int planned = bench.stamp_changes(restart, env.cycle()) +
+                          static_cast<int>(bench.quanta_at(end - 1, kPeriodSlow) -
+                                           bench.quanta_at(env.cycle() - 1, kPeriodSlow));
+      const uint32_t low = variant == kGapEdge ? gap_for_limit(planned - 1) : kGapDeep;
+      if (low < 1 || low > 3072) {
+        env.fail(what + ": edge GAP " + std::to_string(low) + " out of range");
+        break;
+      }
+
+      std::array<PassCount, kLanes> before{};
+      std::array<int64_t, kLanes> passes{};
+      for (int lane = 0; lane < kLanes; lane++) {
+        before[lane] = pass_count(env, lane);
+        passes[lane] = env.model().sweep_passes(lane);
+      }
+      const int64_t stop = std::max(end, effect + 2) + 1;
+      while (env.cycle() < stop) {
+        const int64_t c = env.cycle();
+        if (c == effect - 2) env.apb_start(true, reg::kGap, low);
+        if (c == effect && variant != kGapHeld) env.apb_start(true, reg::kGap, kGapSlow);
+        env.tick();
+        if (c == end - 1 || c == end)
+          for (int lane = 0; lane < kLanes; lane++)
+            if (env.model().sweep_passes(lane) != passes[lane] + (c == end ? 1 : 0))
+              env.fail(what + ": lane " + std::to_string(lane) + " did not restart exactly in cycle " +
+                       std::to_string(end) + ", 4,097 cycles after cycle " + std::to_string(restart));
+      }
+      if (variant == kGapHeld) {
+        bench.run_until(end + kGapHold);
+        env.apb_write(reg::kGap, kGapSlow);
+      }
+      bench.run_until(std::max(end, effect) + 100);
+
+      // the write took effect in the planned cycle (section 3.1)
+      const int64_t back = variant == kGapHeld ? end + kGapHold + 2 : effect + 2;
+      if (bench.gap_at(effect - 1) != kGapSlow || bench.gap_at(effect) != low || bench.gap_at(back - 1) != low ||
+          bench.gap_at(back) != kGapSlow)
+        env.fail(what + ": GAP " + std::to_string(bench.gap_at(effect - 1)) + ", " +
+                 std::to_string(bench.gap_at(effect)) + " in cycles " + std::to_string(effect - 1) + " and " +
+                 std::to_string(effect) + ", " + std::to_string(bench.gap_at(back - 1)) + ", " +
+                 std::to_string(bench.gap_at(back)) + " in cycles " + std::to_string(back - 1) + " and " +
+                 std::to_string(back) + ", planned " + std::to_string(kGapSlow) + ", " + std::to_string(low) +
+                 ", " + std::to_string(low) + ", " + std::to_string(kGapSlow));
+      const int at_end = bench.stamp_changes(restart, end);
+      if (variant == kGapEdge && at_end != planned)
+        env.fail(what + ": pass time " + std::to_string(at_end) + " in the restart cycle, planned " +
+                 std::to_string(planned) + ", so the edge plan missed its case");
+
+      const GapOutcome out = spec_outcome(bench, restart, env.cycle() - 1, [end](int64_t c) { return c == end; });
+      uint32_t now         = 0;
+      judge(what, before, overruns, out, &now);
+      const int at_effect = effect <= end ? bench.stamp_changes(restart, effect) : bench.stamp_changes(end, effect);
+      printf("sweep_gap end: offset %+d %s, restart cycle %lld, GAP %u (L %d) from cycle %lld to %lld, pass time "
+             "%d in cycle %lld and %d in the restart cycle, over at %lld, SWEEP_OVR +%u, IRQ bit %d (%s)\n",
+             offset, variant_name(variant), static_cast<long long>(end), low, pass_limit(low),
+             static_cast<long long>(effect), static_cast<long long>(back - 1), at_effect,
+             static_cast<long long>(effect), at_end, static_cast<long long>(out.over_at), now - overruns,
+             out.counted > 0 ? 1 : 0, outcome_name(out));
+      pattern += " " + std::to_string(offset) + variant_name(variant)[0] + outcome_code(out);
+      reached["end " + std::to_string(offset) + outcome_code(out)]++;
+      overruns = now;
+      restart  = end;
+    }
+    printf("sweep_gap end: offset, variant (p pulse, h held, e edge) and outcome (c counted, r over in the "
+           "restart cycle, - in time):%s\n",
+           pattern.c_str());
+    bench.quiet_mask = 0;
+  }
+
+  // clear
+  {
+    env.apb_write(reg::kGap, kGapFast);
+    env.apb_write(reg::kClkPeriod, kPeriodFast);
+    bench.load = 0.3;
+    env.flush();
+    env.wait_init_done();
+    int64_t restart = env.model().last_init() + asl::kClearLast;
+    bench.run_until(restart + 200);
+    uint32_t overruns = bench.read_overruns("gap clear, start");
+    env.apb_write(reg::kIrqStatus, kBitSweep);
+
+    std::vector<std::pair<int, int>> trials;
+    for (int offset = -1; offset <= 1; offset++)
+      for (int variant : {kGapPulse, kGapEdge}) trials.push_back({offset, variant});
+    std::shuffle(trials.begin(), trials.end(), env.rng);
+    std::string pattern;
+    for (const auto& [offset, variant] : trials) {
+      const int64_t clear  = restart + kClearLead;
+      const int64_t flush  = clear - asl::kClearFirst;
+      const int64_t effect = clear + offset;
+      const std::string what =
+          "gap clear, offset " + std::to_string(offset) + " " + variant_name(variant);
+
+      // The timestamp changes in every cycle, so the pass time of the first
+      // clear cycle is kClearLead - 1.
+      const uint32_t low = variant == kGapEdge ? gap_for_limit(kClearLead - 2) : kGapDeep;
+      while (env.apb_busy()) env.tick();
+      if (env.cycle() > flush - 2) {
+        env.fail(what + ": flush planned for cycle " + std::to_string(flush) + " too late");
+        break;
+      }
+      bench.run_until(flush - 2);
+      std::array<PassCount, kLanes> before{};
+      for (int lane = 0; lane < kLanes; lane++) before[lane] = pass_count(env, lane);
+
+      // the CMD write in cycles flush-2 and flush-1, the GAP writes after it
+      while (env.cycle() < effect + 3) {
+        const int64_t c = env.cycle();
+        if (c == flush - 2) env.apb_start(true, reg::kCmd, 1);
+        if (c == effect - 2) env.apb_start(true, reg::kGap, low);
+        if (c == effect) env.apb_start(true, reg::kGap, kGapFast);
+        env.tick();
+      }
+      if (env.model().last_init() != flush) {
+        env.fail(what + ": flush planned for cycle " + std::to_string(flush) + " started its init in cycle " +
+                 std::to_string(env.model().last_init()));
+        break;
+      }
+      bench.run_until(clear + 100);
+      if (bench.gap_at(effect - 1) != kGapFast || bench.gap_at(effect) != low || bench.gap_at(effect + 1) != low ||
+          bench.gap_at(effect + 2) != kGapFast)
+        env.fail(what + ": GAP " + std::to_string(bench.gap_at(effect - 1)) + ", " +
+                 std::to_string(bench.gap_at(effect)) + ", " + std::to_string(bench.gap_at(effect + 1)) + ", " +
+                 std::to_string(bench.gap_at(effect + 2)) + " in cycles " + std::to_string(effect - 1) + " to " +
+                 std::to_string(effect + 2) + ", planned " + std::to_string(kGapFast) + ", " +
+                 std::to_string(low) + ", " + std::to_string(low) + ", " + std::to_string(kGapFast));
+      const int at_clear = bench.stamp_changes(restart, clear);
+      if (at_clear != kClearLead - 1)
+        env.fail(what + ": pass time " + std::to_string(at_clear) + " in the first clear cycle, expected " +
+                 std::to_string(kClearLead - 1) + " at one change a cycle");
+
+      const int64_t last   = flush + asl::kClearLast;
+      const GapOutcome out = spec_outcome(bench, restart, env.cycle() - 1,
+                                          [clear, last](int64_t c) { return c >= clear && c <= last; });
+      uint32_t now         = 0;
+      judge(what, before, overruns, out, &now);
+      printf("sweep_gap clear: offset %+d %s, clear from cycle %lld, GAP %u (L %d) in cycles %lld and %lld, pass "
+             "time %d in cycle %lld and %d in the first clear cycle, over at %lld, SWEEP_OVR +%u, IRQ bit %d (%s)\n",
+             offset, variant_name(variant), static_cast<long long>(clear), low, pass_limit(low),
+             static_cast<long long>(effect), static_cast<long long>(effect + 1),
+             effect <= clear ? bench.stamp_changes(restart, effect) : 0, static_cast<long long>(effect),
+             at_clear, static_cast<long long>(out.over_at), now - overruns, out.counted > 0 ? 1 : 0,
+             outcome_name(out));
+      pattern += " " + std::to_string(offset) + variant_name(variant)[0] + outcome_code(out);
+      reached["clear " + std::to_string(offset) + outcome_code(out)]++;
+      overruns = now;
+      env.wait_init_done();
+      restart = last;
+      bench.run_until(restart + 200);
+    }
+    printf("sweep_gap clear: offset, variant (p pulse, e edge) and outcome (c counted, r over in the restart "
+           "cycle, - in time):%s\n",
+           pattern.c_str());
+  }
+
+  // each phase must reach a counted pass one cycle before the restart cycle,
+  // one over in it, and none one cycle after it
+  std::string cases;
+  for (const char* phase : {"end", "clear"})
+    for (const char* want : {"-1c", "0r", "1-"}) {
+      const std::string key = std::string(phase) + " " + want;
+      const int seen        = reached.count(key) ? reached[key] : 0;
+      cases += " " + key + "=" + std::to_string(seen);
+      if (seen == 0) env.fail(key + ": case not reached, so the plan missed it");
+    }
+  printf("sweep_gap: cases reached (phase, offset, outcome):%s\n", cases.c_str());
   bench.detach();
   return env.finish(name);
 }

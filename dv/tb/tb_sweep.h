@@ -10,5 +10,6 @@ class Env;
 bool test_sweep(Env& env);
 bool test_sweep_restart(Env& env);
 bool test_sweep_parity(Env& env);
+bool test_sweep_gap(Env& env);
 
 }  // namespace tb
