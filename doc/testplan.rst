@@ -605,7 +605,12 @@ sweep_gap              full, hash_flowlet   with CONG_EN clear, a GAP write that
                                             to 511 for two cycles or for 1,000
                                             cycles after the restart, or to one
                                             below the pass time of the restart
-                                            cycle for two cycles. In clear, at two
+                                            cycle for two cycles. Two more trials
+                                            of the last kind, at offsets -1 and -2,
+                                            wait for a pass whose timestamp changes
+                                            in the cycle before its restart cycle,
+                                            so that only the restart cycle reaches
+                                            the new limit. In clear, at two
                                             quanta a cycle, gap 64 and traffic on
                                             every lane, six flushes place their
                                             first clear cycle 1,000 cycles into a
@@ -618,9 +623,11 @@ sweep_gap              full, hash_flowlet   with CONG_EN clear, a GAP write that
                                             counts, SWEEP_OVR must grow by four
                                             exactly for a counted trial, its
                                             IRQ_STATUS bit must be set only then,
-                                            and each phase must reach a counted pass
-                                            at offset -1, one over in the restart
-                                            cycle at offset 0 and none at offset +1
+                                            and each phase must reach, at offset -1,
+                                            both a counted pass and one over only in
+                                            the restart cycle, one over in the
+                                            restart cycle at offset 0 and none at
+                                            offset +1
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with

@@ -984,14 +984,14 @@ bool test_sweep_parity(Env& env) {
 namespace {
 
 // -------------------------------------------------------------- GAP trials
-constexpr uint32_t kGapDeep  = 3072;  // L = 511, far below the pass time near a pass end
-constexpr int      kGapHold  = 1000;  // cycles a held low GAP stays after the restart
+constexpr uint32_t kGapDeep   = 3072;  // L = 511, far below the pass time near a pass end
+constexpr int      kGapHold   = 1000;  // cycles a held low GAP stays after the restart
 constexpr int      kClearLead = 1000;  // first clear cycle after the last restart
 
-enum GapVariant { kGapPulse, kGapHeld, kGapEdge };
+enum GapVariant { kGapPulse, kGapHeld, kGapEdge, kGapLate };
 
 const char* variant_name(int variant) {
-  return variant == kGapPulse ? "pulse" : variant == kGapHeld ? "held" : "edge";
+  return variant == kGapPulse ? "pulse" : variant == kGapHeld ? "held" : variant == kGapEdge ? "edge" : "late";
 }
 
 // GAP value whose limit is exactly limit
@@ -1043,12 +1043,17 @@ const char* outcome_name(const GapOutcome& out) {
 // descriptor, so every pass takes exactly 4097 cycles at four cycles a
 // quantum with GAP 16 (L = 2039). The write takes the limit to 511 for two
 // cycles (pulse) or for 1,000 cycles after the restart (held), or to one less
-// than the pass time of the restart cycle for two cycles (edge). Phase clear:
+// than the pass time of the restart cycle for two cycles (edge). A late trial
+// is an edge trial 1 or 2 cycles before a restart cycle whose pass time is
+// one more than that of the cycle before it. At offset -1 the pass then
+// reaches the new limit only in the restart cycle, and at offset -2 the
+// limit is back to 2039 by then. A late trial waits for such a pass. Phase clear:
 // at two quanta a cycle, GAP 64 and traffic on every lane, a flush places its
 // first clear cycle 1,000 cycles into a pass and a pulse or edge write takes
-// effect one cycle before it, in it or one cycle after it. A write that
-// takes effect before the restart cycle makes the pass over in that cycle,
-// and one that takes effect in a restart cycle is not counted. The outcome of
+// effect one cycle before it, in it or one cycle after it. A limit of 511
+// that takes effect before the restart cycle makes the pass over in the
+// cycle it takes effect, and one that takes effect in a restart cycle is not
+// counted. The outcome of
 // each trial, worked out from the recorded timestamps and GAP values, must
 // match the model's per-lane counts, SWEEP_OVR must grow by exactly four for
 // a counted trial and its IRQ_STATUS bit must be set only then.
@@ -1100,11 +1105,16 @@ bool test_sweep_gap(Env& env) {
     std::vector<std::pair<int, int>> trials;
     for (int offset = -2; offset <= 2; offset++)
       for (int variant : {kGapPulse, kGapHeld, kGapEdge}) trials.push_back({offset, variant});
+    trials.push_back({-1, kGapLate});
+    trials.push_back({-2, kGapLate});
     std::shuffle(trials.begin(), trials.end(), env.rng);
     std::string pattern;
-    for (const auto& [offset, variant] : trials) {
+    int waits = 0;
+    for (size_t trial = 0; trial < trials.size(); trial++) {
+      const auto [offset, variant] = trials[trial];
       const int64_t end    = restart + kIdlePass;
       const int64_t effect = end + offset;
+      const int64_t passes_at_start = env.model().sweep_passes(1);
       const std::string what =
           "gap end, offset " + std::to_string(offset) + " " + variant_name(variant);
       while (env.apb_busy()) env.tick();
@@ -1119,7 +1129,22 @@ bool test_sweep_gap(Env& env) {
       const int planned = bench.stamp_changes(restart, env.cycle()) +
                           static_cast<int>(bench.quanta_at(end - 1, kPeriodSlow) -
                                            bench.quanta_at(env.cycle() - 1, kPeriodSlow));
-      const uint32_t low = variant == kGapEdge ? gap_for_limit(planned - 1) : kGapDeep;
+      const bool edge    = variant == kGapEdge || variant == kGapLate;
+      const uint32_t low = edge ? gap_for_limit(planned - 1) : kGapDeep;
+      const bool last_changes =
+          bench.quanta_at(end - 1, kPeriodSlow) != bench.quanta_at(end - 2, kPeriodSlow);
+      if (variant == kGapLate && !last_changes) {
+        if (++waits > 8) {
+          env.fail(what + ": no pass whose timestamp changes in the cycle before its restart cycle");
+          break;
+        }
+        bench.run_until(end + 1);
+        if (env.model().sweep_passes(1) != passes_at_start + 1)
+          env.fail(what + ": lane 1 did not restart in cycle " + std::to_string(end) + " while waiting");
+        restart = end;
+        trial--;
+        continue;
+      }
       if (low < 1 || low > 3072) {
         env.fail(what + ": edge GAP " + std::to_string(low) + " out of range");
         break;
@@ -1160,7 +1185,7 @@ bool test_sweep_gap(Env& env) {
                  std::to_string(back) + ", planned " + std::to_string(kGapSlow) + ", " + std::to_string(low) +
                  ", " + std::to_string(low) + ", " + std::to_string(kGapSlow));
       const int at_end = bench.stamp_changes(restart, end);
-      if (variant == kGapEdge && at_end != planned)
+      if (edge && at_end != planned)
         env.fail(what + ": pass time " + std::to_string(at_end) + " in the restart cycle, planned " +
                  std::to_string(planned) + ", so the edge plan missed its case");
 
@@ -1179,9 +1204,9 @@ bool test_sweep_gap(Env& env) {
       overruns = now;
       restart  = end;
     }
-    printf("sweep_gap end: offset, variant (p pulse, h held, e edge) and outcome (c counted, r over in the "
-           "restart cycle, - in time):%s\n",
-           pattern.c_str());
+    printf("sweep_gap end: offset, variant (p pulse, h held, e edge, l late) and outcome (c counted, r over in "
+           "the restart cycle, - in time):%s, %d passes waited for late trials\n",
+           pattern.c_str(), waits);
     bench.quiet_mask = 0;
   }
 
@@ -1271,16 +1296,17 @@ bool test_sweep_gap(Env& env) {
            pattern.c_str());
   }
 
-  // each phase must reach a counted pass one cycle before the restart cycle,
-  // one over in it, and none one cycle after it
+  // each phase must reach a counted pass and one over only in the restart
+  // cycle for a write one cycle before it, one over in it for a write in it,
+  // and none for a write one cycle after it
   std::string cases;
-  for (const char* phase : {"end", "clear"})
-    for (const char* want : {"-1c", "0r", "1-"}) {
-      const std::string key = std::string(phase) + " " + want;
-      const int seen        = reached.count(key) ? reached[key] : 0;
-      cases += " " + key + "=" + std::to_string(seen);
-      if (seen == 0) env.fail(key + ": case not reached, so the plan missed it");
-    }
+  for (const char* want :
+       {"end -1c", "end -1r", "end 0r", "end 1-", "clear -1c", "clear -1r", "clear 0r", "clear 1-"}) {
+    const std::string key = want;
+    const int seen        = reached.count(key) ? reached[key] : 0;
+    cases += " " + key + "=" + std::to_string(seen);
+    if (seen == 0) env.fail(key + ": case not reached, so the plan missed it");
+  }
   printf("sweep_gap: cases reached (phase, offset, outcome):%s\n", cases.c_str());
   bench.detach();
   return env.finish(name);
