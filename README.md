@@ -144,7 +144,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - A saturated from-leaf column drops about one write in eight (CTB_DROP), because its queue does not write in scrub cycles.
 - The remote leaves of the T2 fabric model run only the to-leaf table, the feedback pick and a table of the pairs in the block's responses, not the whole reference model.
 - The write-buffer drain order is checked only through later decisions and drops, because the drain cycles show only in FLT_WRITES, which also counts the sweeper's writes and is not compared exactly.
-- A sweep pass first over its limit in a restart cycle is tested only at a flush's first clear cycle and at the end of an idle pass, and the sweeper's skip of an expired entry with a parity error only on a lane without other traffic and with flips of bits other than valid and ts (`make test-top_sweep_restart_full test-top_sweep_parity_full`). A GAP write that lowers the limit in a restart cycle is not tested.
+- A sweep pass first over its limit in a restart cycle is tested at a flush's first clear cycle, at the end of an idle pass, and with a GAP write that lowers the limit from two cycles before to two cycles after such a cycle (`make test-top_sweep_restart_full test-top_sweep_gap_full`). GAP writes at the end of a pass are tested only on lanes without descriptors, GAP writes at a clear only with the limit lowered for two cycles, and a GAP raise in a restart cycle is not tested.
+- The sweeper's skip of an expired entry with a parity error is tested only on a lane without other traffic and with flips of bits other than valid and ts (`make test-top_sweep_parity_full`).
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
