@@ -13,7 +13,7 @@
 #include <vector>
 
 #include "tb_env.h"
-#include "verilated_vpi.h"
+#include "tb_vpi.h"
 
 namespace tb {
 
@@ -33,55 +33,11 @@ constexpr uint32_t kBitCommitDone = 1u << asl::kIrqCommitDone;
 uint16_t counter_addr(int index) { return static_cast<uint16_t>(reg::kCounters + 4 * index); }
 
 // -------------------------------------------------------------- VPI access
-const char* const kTop = "TOP.asl_top";
-
-vpiHandle lookup(const std::string& name) {
-  return vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
-}
-
-std::string flt_ram(int lane, int bank) {
-  char name[160];
-  snprintf(name, sizeof(name), "%s.g_lane[%d].g_flt.u_flt.g_bank[%d].u_ram.mem_q", kTop, lane, bank);
-  return name;
-}
-
 std::string ctb_ram(int copy, int bank, int column) {
   char name[160];
   snprintf(name, sizeof(name), "%s.g_cong.u_ctb.g_copy[%d].g_bank[%d].g_col[%d].u_ram.mem_q", kTop,
            copy, bank, column);
   return name;
-}
-
-bool read_word(const std::string& array, int row, uint64_t& value) {
-  vpiHandle mem = lookup(array);
-  if (!mem) return false;
-  vpiHandle word = vpi_handle_by_index(mem, row);
-  if (!word) return false;
-  s_vpi_value data;
-  data.format = vpiVectorVal;
-  vpi_get_value(word, &data);
-  int width = vpi_get(vpiSize, word);
-  value     = data.value.vector[0].aval;
-  if (width > 32) value |= static_cast<uint64_t>(data.value.vector[1].aval) << 32;
-  if (width < 64) value &= (1ull << width) - 1;
-  return true;
-}
-
-bool write_word(const std::string& array, int row, uint64_t value) {
-  vpiHandle mem = lookup(array);
-  if (!mem) return false;
-  vpiHandle word = vpi_handle_by_index(mem, row);
-  if (!word) return false;
-  s_vpi_vecval vec[2];
-  vec[0].aval = static_cast<uint32_t>(value);
-  vec[0].bval = 0;
-  vec[1].aval = static_cast<uint32_t>(value >> 32);
-  vec[1].bval = 0;
-  s_vpi_value data;
-  data.format       = vpiVectorVal;
-  data.value.vector = vec;
-  vpi_put_value(word, &data, nullptr, vpiNoDelay);
-  return true;
 }
 
 // -------------------------------------------------------------- bench
@@ -122,7 +78,7 @@ struct Bench {
   std::map<std::pair<int64_t, int>, Seen> seen;
 
   bool attach() {
-    irq_pin = lookup(std::string(kTop) + ".irq");
+    irq_pin = vpi_lookup(std::string(kTop) + ".irq");
     if (!irq_pin) env.fail("no VPI access to " + std::string(kTop) + ".irq");
     env.traffic     = [this](Env&, CycleIn& in) { generate(in); };
     env.on_decision = [this](Env&, int lane, const asl::DescTrace& trace, uint8_t uplink, uint8_t kind) {

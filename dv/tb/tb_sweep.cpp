@@ -13,7 +13,7 @@
 #include <vector>
 
 #include "tb_env.h"
-#include "verilated_vpi.h"
+#include "tb_vpi.h"
 
 namespace tb {
 
@@ -56,43 +56,6 @@ uint64_t start_word(const asl::DescTrace& trace) {
                   (static_cast<uint64_t>((trace.h0 >> 14) & 0x1FFFF) << 18) |
                   (static_cast<uint64_t>(trace.wrote_inherited) << 35) | (1ull << kBitValid);
   return with_parity(word);
-}
-
-std::string flt_ram(int lane, int bank) {
-  char name[160];
-  snprintf(name, sizeof(name), "TOP.asl_top.g_lane[%d].g_flt.u_flt.g_bank[%d].u_ram.mem_q", lane, bank);
-  return name;
-}
-
-vpiHandle ram_word(const std::string& array, int row) {
-  vpiHandle mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(array.c_str()), nullptr);
-  return mem ? vpi_handle_by_index(mem, row) : nullptr;
-}
-
-bool read_word(const std::string& array, int row, uint64_t& value) {
-  vpiHandle word = ram_word(array, row);
-  if (!word) return false;
-  s_vpi_value data;
-  data.format = vpiVectorVal;
-  vpi_get_value(word, &data);
-  value = data.value.vector[0].aval | (static_cast<uint64_t>(data.value.vector[1].aval) << 32);
-  value &= (1ull << (kBitParity + 1)) - 1;
-  return true;
-}
-
-bool write_word(const std::string& array, int row, uint64_t value) {
-  vpiHandle word = ram_word(array, row);
-  if (!word) return false;
-  s_vpi_vecval vec[2];
-  vec[0].aval = static_cast<uint32_t>(value);
-  vec[0].bval = 0;
-  vec[1].aval = static_cast<uint32_t>(value >> 32);
-  vec[1].bval = 0;
-  s_vpi_value data;
-  data.format       = vpiVectorVal;
-  data.value.vector = vec;
-  vpi_put_value(word, &data, nullptr, vpiNoDelay);
-  return true;
 }
 
 int pass_limit(uint32_t gap) { return static_cast<int>((4095 - gap) / 2); }
@@ -402,13 +365,7 @@ bool test_sweep(Env& env) {
     env.fail("sweep needs a flowlet build");
     return env.finish(name);
   }
-  env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
-  env.program_group(kGroup, spread(env, {3, 10, 18, 27, 34, 42, 51, 60}));
-  env.apb_write(reg::kIrqEnable, kBitSweep);
-  env.wait_init_done();
-  for (int i = 0; i < 200 && (env.apb_read(reg::kStatus) & ASL_STATUS_WINDOW_MASK); i++) env.run(40);
-  env.apb_write(reg::kIrqStatus, 0x7FF);
+  start_block(env);
 
   // a read with no bank write near it fixes the sweep writes made at reset
   env.run(2 * asl::kCountSeen);

@@ -1,0 +1,22 @@
+// ============================================================================
+// tb_vpi.h : RAM word access through VPI
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <string>
+
+#include "verilated_vpi.h"
+
+namespace tb {
+
+extern const char* const kTop;
+
+vpiHandle   vpi_lookup(const std::string& name);
+std::string flt_ram(int lane, int bank);
+
+// a word of a RAM wrapper's array, masked to the word's width
+bool read_word(const std::string& array, int row, uint64_t& value);
+bool write_word(const std::string& array, int row, uint64_t value);
+
+}  // namespace tb
