@@ -339,6 +339,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         6,699   0       721.7     6,774   0         0    0:13      1.7      ``make pnr-fbtx_pick``
+``asl_fbtx``              35,307  4       12,062.2  39,830  0         0    1:29      20.0     ``make pnr-fbtx``
 ``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
 ``asl_ctb_decode``        4,799   0       512.6     5,315   0         0    0:04      1.3      ``make pnr-ctb_decode``
@@ -365,6 +366,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         524.4     0.0     99.3     1633.3    0.0     19.8     0.41   met                              ``make pnr-fbtx_pick``
+``asl_fbtx``              42.7      0.0     50.5     193.8     0.0     2.6      5.00   met                              ``make pnr-fbtx``
 ``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
 ``asl_ctb_decode``        671.8     0.0     67.3     1104.1    0.0     4.2      0.26   met                              ``make pnr-ctb_decode``
@@ -376,11 +378,15 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
 The ``asl_lane``, ``asl_csr``, ``asl_flt``, ``asl_fbtx_pick``,
-``asl_chg_bank``, ``asl_chg_lane``, ``asl_age`` and ``asl_ctb_tol_arrival``
-rows were run on the release RTL (for the two ``asl_chg`` rows, with the lane
-split into banks, and for ``asl_csr``, before the clean-up of its read select
-and window data, both proved equal). The ``asl_age`` and
-``asl_ctb_tol_arrival`` reruns gave the figures of the earlier runs. No run folder of the other rows is left, so each of
+``asl_fbtx``, ``asl_chg_bank``, ``asl_chg_lane``, ``asl_age`` and
+``asl_ctb_tol_arrival`` rows were run on the release RTL (for the two
+``asl_chg`` rows, with the lane split into banks, and for ``asl_csr``, before
+the clean-up of its read select and window data, both proved equal). The
+``asl_fbtx`` parent was synthesized at commit 3252aaf, whose ``asl_fbtx``
+files are those of the release and whose ``asl_defs.vh`` lacks only
+localparams that ``asl_fbtx`` does not read. The ``asl_age`` and
+``asl_ctb_tol_arrival`` reruns gave the figures of the earlier runs. No run
+folder of the other rows is left, so each of
 them is dated by the commit that last changed its figures, in this file or
 in the README that held the table before it. The run was made on the RTL of
 that commit or earlier. The RTL it synthesized (the unit's own file, the
@@ -426,8 +432,10 @@ Row                        Figures from  RTL since      Constraints       Dating
 The rows differ in the port delays they were measured under:
 
 - ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_sel``,
-  ``asl_csr``, ``asl_dre`` and ``asl_flt`` were measured under the unit port
-  budgets of section 2.3.
+  ``asl_csr``, ``asl_dre``, ``asl_flt`` and the ``asl_fbtx`` parent were
+  measured under the unit port budgets of section 2.3.
+- the ``asl_chg_lane`` parent takes 800 ps input and 400 ps output delays
+  (``ASL_PORT_DELAY_asl_chg_lane``).
 - the parts take the block's 800 ps port delays, referred to a register
   clock pin, because ``syn/port_budget.tcl`` holds no part ports until the
   parent has a run. ``asl_ctb_decode`` has no register and is timed against
@@ -450,13 +458,15 @@ inside.
 
 The run time of ``asl_sel`` counts synthesis to placement of its first run
 and the steps from clock tree synthesis of its last. ``asl_flt`` and
-``asl_dre`` were run at six and four cores.
+``asl_dre`` were run at six and four cores. The ``asl_fbtx`` parent ran at
+two cores up to global routing and at four from detailed routing on, which
+took 46 minutes and set the peak of 20.0 GB.
 
 2.7 Open layout work
 --------------------
 
-The layout of the block is not complete. The runs below miss their target or
-have not finished.
+The layout of the block is not complete. The runs below miss their target,
+have not finished, or met only after several attempts.
 
 ``asl_flt`` (``make pnr-flt``, eight macros, 40%) is routed with no DRC
 violation and meets setup at both corners, but misses hold at BC. After
@@ -524,8 +534,13 @@ in front of the column, hold repair met hold with 4,537 buffers and global
 routing finished without overflow. Setup slack after clock tree synthesis
 fell to 1.6 ps, on the path from ``fbtx_tag_s4`` to the output port
 ``fbtx_tl_clr_tag``, because the ports moved away from the logic. Detailed
-routing of that run was stopped early in its first pass, when the machine
-ran short of memory beside other runs.
+routing of that run was stopped twice in its first pass, when the machine ran
+short of memory beside other runs (at 3.9 GB, and at 15.6 GB at four
+threads). Started again from the global route with no other run beside it,
+detailed routing reached 0 violations after eight iterations at a 20.0 GB peak, and
+the parent met (section 2.6), with 42.7 ps of WC setup slack on the same path
+and 2.6 ps of BC hold slack on the output port ``rsp_shim``. The port delays
+of ``asl_fbtx_pick`` have not been taken from this parent.
 
 The part ``asl_ctb_tol_arrival`` was laid out again on the release RTL with
 the figures of section 2.6 unchanged, and its abstract was written. The

@@ -35,9 +35,10 @@
 # With the ports also kept off the top and bottom edges in front of the
 # column, hold repair after CTS met hold (-81.5 ps on 1,789 endpoints before
 # it, +10.0 ps after 4,537 buffers), with 1.6 ps of setup slack to the output
-# port fbtx_tl_clr_tag[17]. Global routing finished without overflow. That
-# run was stopped early in detailed routing when the machine ran short of
-# memory beside other runs, so the parent is not yet routed.
+# port fbtx_tl_clr_tag[17]. Global routing finished without overflow.
+# Detailed routing needs about 20 GB at four threads, so it must run with no
+# other layout beside it. Routed that way, the parent met with 42.7 ps of WC
+# setup and 2.6 ps of BC hold slack.
 set block       [ord::get_db_block]
 set dbu         [$block getDbUnitsPerMicron]
 set core        [$block getCoreArea]

@@ -105,9 +105,9 @@ Each figure was measured by the make target in its row, on the design named in i
 | Synthesis cells and area, full build | none | 562,539 cells, 344,648 um2 | release netlist | `make synth` |
 | Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -655.4 ps, on a fan-out of 902 that `repair_design` buffers | release netlist | `make synth` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release netlist | `make timing-quick` |
-| Layout runs routed | every net routed, no DRC violation | 17 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst setup slack, WC | no negative slack at 320 MHz | 63.2 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -2.3 ps (`asl_chg_lane` parent), each after a post-route repair, 3.0 ps worst of the 15 other runs (`asl_csr`) | unit, part and parent layouts | `make pnr-UNIT pnr-eco-UNIT` |
+| Layout runs routed | every net routed, no DRC violation | 18 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
+| Layout worst setup slack, WC | no negative slack at 320 MHz | 42.7 ps (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -2.3 ps (`asl_chg_lane` parent), each after a post-route repair, 2.6 ps worst of the 16 other runs (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads, on the release netlist and on the earlier netlist; a copy of the earlier netlist with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release netlist | `make gate-block` |
@@ -122,11 +122,10 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
 - `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route.
 - `asl_chg_lane` misses hold at BC by 2.3 ps (`make pnr-chg_lane pnr-eco-chg_lane`). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The parent routed with no violation and missed by 18.8 ps, and the post-route repair on extracted parasitics left 2.3 ps.
-- The `asl_fbtx` parent is not routed (`make pnr-fbtx`). With the pick part's pins on its right edge and the ports kept off the edges in front of the pick column, hold repair met hold and global routing finished without overflow, but setup slack after clock tree synthesis fell to 1.6 ps on an output port path, and detailed routing was stopped early in its first pass when the machine ran short of memory beside other runs.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
 - `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent (`make part-budget-chg_bank pnr-chg_bank`, met with 79.6 ps of WC setup slack). Its minimum delays keep the block's values, because the parent's BC arrivals left it 174.7 ps short of hold before repair. The parent, which misses BC hold by 2.3 ps at the bank inputs, has not been rerun with the new bank.
-- The other parts take the block's 800 ps port delays or their `ASL_PORT_DELAY_*` values from `syn/config.mk`, because a part takes its delays from a routed parent and no other parent has been routed.
+- The other parts take the block's 800 ps port delays or their `ASL_PORT_DELAY_*` values from `syn/config.mk`, because only `asl_chg_bank` has had its delays taken from a routed parent (`make part-budget-chg_bank`). The `asl_fbtx` parent is routed (`make pnr-fbtx`, met), but the `asl_fbtx_pick` delays have not been taken from it.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
