@@ -787,18 +787,20 @@ capacitance only.
 -----------
 
 The figures below were measured on the netlist of ``make synth`` of the
-release RTL (563,787 cells), with the activity of that RTL.
+release RTL (562,539 cells), with the activity of that RTL. On the netlist
+before the member banks and the ``asl_csr`` clean-up (563,787 cells) the
+figures were the same at 10% load and 1 mW lower at 100% load.
 
 The T3 power is given in the table below (OpenSTA, TT corner, unplaced).
 
 =====================================================================  ============================  ============================  =================================
 Figure                                                                 10% load                      100% load                     Make target
 =====================================================================  ============================  ============================  =================================
-Total mW (internal / switching / leakage)                              460 (423 / 2.35 / 35.1)       488 (441 / 11.7 / 35.1)       ``make power``
-Sequential / combinational / clock mW                                  14.3 / 5.09 / 0.0196          18.6 / 28.2 / 0.0339          ``make power``
+Total mW (internal / switching / leakage)                              460 (423 / 2.35 / 35.1)       489 (442 / 12.1 / 35.1)       ``make power``
+Sequential / combinational / clock mW                                  14.3 / 5.16 / 0.0196          18.6 / 29.2 / 0.0339          ``make power``
 272 RAM macros mW (internal / switching / leakage)                     441 (406 / 0 / 35.1)          441 (406 / 0 / 35.1)          ``make power``
-Register bits with activity from the RTL                               40,766 of 43,099 (94.6%)      same                          ``make power``
-Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins)          107,416 of 2,125,992 (5.1%),  same                          ``make power``
+Register bits with activity from the RTL                               40,730 of 43,063 (94.6%)      same                          ``make power``
+Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins)          107,380 of 2,124,888 (5.1%),  same                          ``make power``
                                                                        the rest propagated
 T3 row reads / flowlet writes per packet / selector use                0.0500 / 0.9932 / 1.00%       0.0500 / 0.2387 / 10.00%      ``make test-top_t3_load10_full``,
                                                                                                                                    ``make test-top_t3_full``
