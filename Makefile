@@ -238,8 +238,9 @@ pnr-eco-%:
 # the SDC with it. The parent's routed netlist, SPEF and SDC and the part
 # models that it was laid out with are read from PART_BUDGET_WORK, by default
 # this build's layout folder.
-PART_BUDGET_PARENT_chg_bank := chg_lane
-PART_BUDGET_WORK            ?= $(PNR_WORK)
+PART_BUDGET_PARENT_chg_bank  := chg_lane
+PART_BUDGET_PARENT_fbtx_pick := fbtx
+PART_BUDGET_WORK             ?= $(PNR_WORK)
 
 part-budget-%:
 	@[ -n "$(PART_BUDGET_PARENT_$*)" ] || { echo "part-budget-$*: no parent listed for asl_$*"; exit 1; }

@@ -4,7 +4,9 @@
 # Run by the flow's "run" target for the parent, so its environment names the
 # parent's folders and the WC and BC models of its parts. ASL_BUDGET_PART
 # names the part's module, ASL_BUDGET_SDC the SDC to write and
-# ASL_BUDGET_REPORT the slack report.
+# ASL_BUDGET_REPORT the slack report. A part with no clock pin (a
+# combinational part) is referred to the parent's clock source and timed
+# against a virtual clock.
 
 foreach file {6_final.v 6_final.spef 6_final.sdc} {
   if { ![file readable $::env(RESULTS_DIR)/$file] } {
@@ -47,14 +49,14 @@ if { $uncertainty eq "" } {
 # Block defaults, for a port that no path of the parent reaches
 set sdc [open $::env(SDC_FILE) r]
 foreach line [split [read $sdc] "\n"] {
-  regexp {^set (in_max|in_min|out_max|part_out_min)\s+(-?[0-9.]+)\s*$} $line -> name value
+  regexp {^set (in_max|in_min|out_max|out_min|part_out_min)\s+(-?[0-9.]+)\s*$} $line -> name value
   if { [info exists name] } {
     set default($name) $value
     unset name
   }
 }
 close $sdc
-foreach name {in_max in_min out_max part_out_min} {
+foreach name {in_max in_min out_max out_min part_out_min} {
   if { ![info exists default($name)] } {
     error "part_budget: no $name in $::env(SDC_FILE)"
   }
@@ -156,6 +158,7 @@ set latency_notes {}
 set untimed {}
 set clock_slew_max ""
 set clock_slew_min ""
+set clocked ""
 foreach inst $instances {
   set inst_name [get_full_name $inst]
   set clock_pins {}
@@ -164,27 +167,42 @@ foreach inst $instances {
       lappend clock_pins $pin
     }
   }
-  if { [llength $clock_pins] != 1 } {
-    error "part_budget: $inst_name has [llength $clock_pins] clock pins, one expected"
+  if { [llength $clock_pins] > 1 } {
+    error "part_budget: $inst_name has [llength $clock_pins] clock pins, at most one expected"
   }
-  set clock_pin  [lindex $clock_pins 0]
-  set clock_port [$clock_pin port_name]
+  if { $clocked eq "" } {
+    set clocked [llength $clock_pins]
+  } elseif { $clocked != [llength $clock_pins] } {
+    error "part_budget: instances of $part differ in clock pins"
+  }
 
-  # Latency of the parent's clock at the part's clk pin. Setup captures on
-  # the early edge and launches on the late one, and hold the other way.
-  lassign [times report_arrival $clock_pin $max_scene] max_early max_late
-  lassign [times report_arrival $clock_pin $min_scene] min_early min_late
-  foreach value [list $max_early $max_late $min_early $min_late] {
-    if { $value eq "" } {
-      error "part_budget: no clock arrival at [get_full_name $clock_pin]"
+  # Combinational part, times from the parent's clock source
+  if { !$clocked } {
+    set clock_pin ""
+    set max_early 0.0
+    set max_late  0.0
+    set min_early 0.0
+    set min_late  0.0
+  } else {
+    set clock_pin  [lindex $clock_pins 0]
+    set clock_port [$clock_pin port_name]
+
+    # Latency of the parent's clock at the part's clk pin. Setup captures on
+    # the early edge and launches on the late one, and hold the other way.
+    lassign [times report_arrival $clock_pin $max_scene] max_early max_late
+    lassign [times report_arrival $clock_pin $min_scene] min_early min_late
+    foreach value [list $max_early $max_late $min_early $min_late] {
+      if { $value eq "" } {
+        error "part_budget: no clock arrival at [get_full_name $clock_pin]"
+      }
     }
+    lappend latency_notes [format "%-24s WC %.1f to %.1f ps, BC %.1f to %.1f ps" \
+      $inst_name $max_early $max_late $min_early $min_late]
+    lassign [slews $clock_pin $max_scene] - rise_max - fall_max
+    lassign [slews $clock_pin $min_scene] rise_min - fall_min -
+    set clock_slew_max [worse [get clock_slew_max] [pick [list $rise_max $fall_max] max] max]
+    set clock_slew_min [worse [get clock_slew_min] [pick [list $rise_min $fall_min] min] min]
   }
-  lappend latency_notes [format "%-24s WC %.1f to %.1f ps, BC %.1f to %.1f ps" \
-    $inst_name $max_early $max_late $min_early $min_late]
-  lassign [slews $clock_pin $max_scene] - rise_max - fall_max
-  lassign [slews $clock_pin $min_scene] rise_min - fall_min -
-  set clock_slew_max [worse [get clock_slew_max] [pick [list $rise_max $fall_max] max] max]
-  set clock_slew_min [worse [get clock_slew_min] [pick [list $rise_min $fall_min] min] min]
 
   foreach pin [get_pins -of_objects $inst] {
     if { $pin eq $clock_pin } {
@@ -255,22 +273,26 @@ foreach inst $instances {
 
 # ---------------------------------------------------------------- part clock
 # Insertion delay of the part model that the parent was timed with, from the
-# clock tree arcs of its WC Liberty cell.
-set model_lib [lsearch -inline -glob $::env(WC_LIB_FILES) "*/${part}_WC.lib"]
-if { $model_lib eq "" || ![file readable $model_lib] } {
-  error "part_budget: no WC model of $part in WC_LIB_FILES"
-}
-set lib [open $model_lib r]
-set text [read $lib]
-close $lib
-set start [string first "pin(\"$clock_port\")" $text]
-set end   [string first "pin(" $text [expr { $start + 1 }]]
-set clock_group [string range $text $start $end]
-foreach kind {min max} {
-  set pattern [string map [list KIND $kind] \
-    {timing_type : KIND_clock_tree_path;\s*cell_rise\(scalar\) \{\s*values\("([-0-9.]+)"\);}]
-  if { $start < 0 || ![regexp $pattern $clock_group -> insertion($kind)] } {
-    error "part_budget: no ${kind}_clock_tree_path on $clock_port in $model_lib"
+# clock tree arcs of its WC Liberty cell. A combinational part has none.
+set insertion(min) 0.0
+set insertion(max) 0.0
+if { $clocked } {
+  set model_lib [lsearch -inline -glob $::env(WC_LIB_FILES) "*/${part}_WC.lib"]
+  if { $model_lib eq "" || ![file readable $model_lib] } {
+    error "part_budget: no WC model of $part in WC_LIB_FILES"
+  }
+  set lib [open $model_lib r]
+  set text [read $lib]
+  close $lib
+  set start [string first "pin(\"$clock_port\")" $text]
+  set end   [string first "pin(" $text [expr { $start + 1 }]]
+  set clock_group [string range $text $start $end]
+  foreach kind {min max} {
+    set pattern [string map [list KIND $kind] \
+      {timing_type : KIND_clock_tree_path;\s*cell_rise\(scalar\) \{\s*values\("([-0-9.]+)"\);}]
+    if { $start < 0 || ![regexp $pattern $clock_group -> insertion($kind)] } {
+      error "part_budget: no ${kind}_clock_tree_path on $clock_port in $model_lib"
+    }
   }
 }
 
@@ -299,7 +321,8 @@ foreach port [lsort -dictionary [array names dir]] {
 # (about 100 ps with an ideal clock edge at clk), because the part's
 # estimated insertion delay then adds to every macro hold check, and hold
 # repair stopped at its buffer cap. One SDC cannot refer the minimum and
-# maximum delays of a port to different pins.
+# maximum delays of a port to different pins. A combinational part keeps the
+# block port values that constraints.sdc gives it (in_min and out_min).
 proc ceil1 { value } {
   return [format "%.1f" [expr { ceil($value * 10.0) / 10.0 }]]
 }
@@ -314,18 +337,26 @@ puts $out "# [file tail $::env(ASL_BUDGET_SDC)] : $part port delays from $parent
 puts $out "# ============================================================================"
 puts $out "# Maximum delays are the parent's WC arrival and required times at the"
 puts $out "# part's pins, the worse of its instances, referred to the clock edge at"
-puts $out "# the clk pin. Clock latency at those pins, early to late:"
-foreach note $latency_notes {
-  puts $out "#   $note"
+if { $clocked } {
+  puts $out "# the clk pin. Clock latency at those pins, early to late:"
+  foreach note $latency_notes {
+    puts $out "#   $note"
+  }
+  puts $out "# Every delay is then referred to a macro clock pin, as in constraints.sdc,"
+  puts $out [format "# by the model's insertion delay (%.1f ps early, %.1f ps late at WC)." \
+    $insertion(min) $insertion(max)]
+  puts $out "# Transitions are the parent's, WC for the maximum and BC for the minimum,"
+  puts $out "# and loads are the WC net capacitance. The clock keeps an ideal edge,"
+  puts $out "# because the part model carries its insertion delay as a fixed value, so"
+  puts $out [format "# the parent's transition of %.1f ps (WC) at clk is not applied." $clock_slew_max]
+  puts $out "# Minimum delays keep the block's values."
+} else {
+  puts $out "# the parent's clock source. The part has no clock pin, so it is timed"
+  puts $out "# against a virtual clock with no latency."
+  puts $out "# Transitions are the parent's, WC for the maximum and BC for the minimum,"
+  puts $out "# and loads are the WC net capacitance."
+  puts $out "# Minimum delays keep the block's port values."
 }
-puts $out "# Every delay is then referred to a macro clock pin, as in constraints.sdc,"
-puts $out [format "# by the model's insertion delay (%.1f ps early, %.1f ps late at WC)." \
-  $insertion(min) $insertion(max)]
-puts $out "# Transitions are the parent's, WC for the maximum and BC for the minimum,"
-puts $out "# and loads are the WC net capacitance. The clock keeps an ideal edge,"
-puts $out "# because the part model carries its insertion delay as a fixed value, so"
-puts $out [format "# the parent's transition of %.1f ps (WC) at clk is not applied." $clock_slew_max]
-puts $out "# Minimum delays keep the block's values."
 if { $defaulted eq "" } {
   puts $out "# Every port is reached by a parent path."
 } else {
@@ -335,9 +366,20 @@ if { $defaulted eq "" } {
   }
 }
 puts $out ""
-puts $out "create_clock -name $clock -period [format %.1f $period] \[get_ports $clock_port\]"
-puts $out "set_clock_uncertainty $uncertainty \[get_clocks $clock\]"
-puts $out "set reference \[lindex \[all_registers -clock_pins\] 0\]"
+if { $clocked } {
+  puts $out "create_clock -name $clock -period [format %.1f $period] \[get_ports $clock_port\]"
+  puts $out "set_clock_uncertainty $uncertainty \[get_clocks $clock\]"
+  puts $out "set reference \[lindex \[all_registers -clock_pins\] 0\]"
+  set reference_arg " -reference_pin \$reference"
+  set in_min  $default(in_min)
+  set out_min $default(part_out_min)
+} else {
+  puts $out "create_clock -name $clock -period [format %.1f $period]"
+  puts $out "set_clock_uncertainty $uncertainty \[get_clocks $clock\]"
+  set reference_arg ""
+  set in_min  $default(in_min)
+  set out_min $default(out_min)
+}
 puts $out ""
 
 puts $out "# port  max_ps  transition_max_ps  transition_min_ps"
@@ -362,15 +404,15 @@ puts $out "}"
 puts $out ""
 puts $out "foreach entry \$part_inputs {"
 puts $out "  lassign \$entry port delay_max transition_max transition_min"
-puts $out "  set_input_delay -max \$delay_max -clock $clock -reference_pin \$reference \[get_ports \$port\]"
-puts $out "  set_input_delay -min $default(in_min) -clock $clock -reference_pin \$reference \[get_ports \$port\]"
+puts $out "  set_input_delay -max \$delay_max -clock $clock$reference_arg \[get_ports \$port\]"
+puts $out "  set_input_delay -min $in_min -clock $clock$reference_arg \[get_ports \$port\]"
 puts $out "  set_input_transition -max \$transition_max \[get_ports \$port\]"
 puts $out "  set_input_transition -min \$transition_min \[get_ports \$port\]"
 puts $out "}"
 puts $out "foreach entry \$part_outputs {"
 puts $out "  lassign \$entry port delay_max load"
-puts $out "  set_output_delay -max \$delay_max -clock $clock -reference_pin \$reference \[get_ports \$port\]"
-puts $out "  set_output_delay -min $default(part_out_min) -clock $clock -reference_pin \$reference \[get_ports \$port\]"
+puts $out "  set_output_delay -max \$delay_max -clock $clock$reference_arg \[get_ports \$port\]"
+puts $out "  set_output_delay -min $out_min -clock $clock$reference_arg \[get_ports \$port\]"
 puts $out "  set_load \$load \[get_ports \$port\]"
 puts $out "}"
 close $out
@@ -381,15 +423,23 @@ file rename -force $::env(ASL_BUDGET_SDC).tmp $::env(ASL_BUDGET_SDC)
 # maximum ones, is listed for comparison with the block's values.
 set out [open $::env(ASL_BUDGET_REPORT) w]
 puts $out "# $part pins in $parent, worst over bits and instances, ps"
-puts $out [format "%-20s %-7s %10s %10s %12s" port dir setup_WC hold_BC parent_min]
+foreach port [array names delay_ref] {
+  set bus [regsub {\[[0-9]+\]$} $port ""]
+  set bus_max($bus) [worse [get bus_max($bus)] $delay_ref($port) max]
+}
+puts $out [format "%-20s %-7s %10s %10s %10s %12s" port dir max_sdc setup_WC hold_BC parent_min]
 foreach bus [lsort -dictionary [array names bus_dir]] {
   set values {}
-  foreach value [list [get bus_setup($bus)] [get bus_hold($bus)] [get parent_min($bus)]] {
+  foreach value [list [get bus_max($bus)] [get bus_setup($bus)] [get bus_hold($bus)] [get parent_min($bus)]] {
     lappend values [expr { $value eq "" ? "untimed" : [format %.1f $value] }]
   }
-  puts $out [format "%-20s %-7s %10s %10s %12s" $bus $bus_dir($bus) {*}$values]
+  puts $out [format "%-20s %-7s %10s %10s %10s %12s" $bus $bus_dir($bus) {*}$values]
 }
-puts $out [format "clock_transition WC %.1f BC %.1f" $clock_slew_max $clock_slew_min]
+if { $clocked } {
+  puts $out [format "clock_transition WC %.1f BC %.1f" $clock_slew_max $clock_slew_min]
+} else {
+  puts $out "clock_transition none, no clock pin"
+}
 puts $out "untimed_pins [llength $untimed] $untimed"
 puts $out "defaulted_ports [llength $defaulted] $defaulted"
 close $out
