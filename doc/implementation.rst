@@ -162,9 +162,10 @@ to one of the unit's register clock pins, because the ports face flops of
 sibling units on the same clock tree. Referred to the ideal clock, every input
 that goes straight to a flop would miss hold by the whole insertion delay. A
 part without a register (``asl_fbtx_pick``, ``asl_ctb_decode``) is timed
-against a virtual clock. A part whose ports face its parent's own flops sets
+against a virtual clock. Where the block's delays do not hold, a parent sets
 its maximum port delays in ``config.mk`` (``ASL_PORT_DELAY_*``, with the
-reason beside each).
+reason beside each), and a part takes them from its routed parent (section
+2.3).
 
 2.3 Port budgets
 ----------------
@@ -229,10 +230,19 @@ referred to the ``clk`` pin left ``asl_chg_bank`` 174.7 ps short of hold
 before repair, and hold repair stopped at its buffer cap. The script stops
 without writing the file when a file, model, clock value or report line is
 missing or cannot be read, and a port that no parent path reaches takes the
-block's delay and is listed in the file. Only ``asl_chg_bank`` has a budget.
-In the routed ``asl_chg_lane`` its pins have at least 168.2 ps of WC setup
+block's delay and is listed in the file. ``asl_chg_bank`` and
+``asl_fbtx_pick`` have budgets.
+In the routed ``asl_chg_lane`` the bank pins have at least 168.2 ps of WC setup
 slack (from ``chg_rd_en_s8`` through the bank to ``chg_wr_done``) and at
 worst -2.3 ps of BC hold slack (``chg_buf_slots_q``).
+
+``asl_fbtx_pick`` has no clock pin. Its delays are referred to the parent's
+clock source, so they include the parent's clock latency at the launching
+and capturing flops, and the part is timed against a virtual clock. Its
+minimum delays keep the block's port values (50 ps in, -50 ps out), which
+``syn/constraints.sdc`` gave it before. In the routed ``asl_fbtx`` its pins
+have at least 339.2 ps of WC setup slack (from ``pick_ptr`` to ``pick_tag``)
+and at least 206.9 ps of BC hold slack.
 
 2.4 Floorplans
 --------------
@@ -338,7 +348,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_csr``               18,222  0       2,212.4   18,623  0         0    0:31      5.4      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
-``asl_fbtx_pick``         6,699   0       721.7     6,774   0         0    0:13      1.7      ``make pnr-fbtx_pick``
+``asl_fbtx_pick``         6,689   0       721.1     6,764   0         0    0:14      1.9      ``make part-budget-fbtx_pick pnr-fbtx_pick``
 ``asl_fbtx``              35,307  4       12,062.2  39,830  0         0    1:29      20.0     ``make pnr-fbtx``
 ``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
@@ -365,7 +375,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_csr``               131.4     0.0     30.4     284.0     0.0     3.0      2.57   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
-``asl_fbtx_pick``         524.4     0.0     99.3     1633.3    0.0     19.8     0.41   met                              ``make pnr-fbtx_pick``
+``asl_fbtx_pick``         263.3     0.0     78.0     1374.2    0.0     15.1     0.42   met                              ``make part-budget-fbtx_pick pnr-fbtx_pick``
 ``asl_fbtx``              42.7      0.0     50.5     193.8     0.0     2.6      5.00   met                              ``make pnr-fbtx``
 ``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
@@ -445,9 +455,18 @@ The rows differ in the port delays they were measured under:
   runs from ``chg_rd_en_s8`` to ``chg_wr_done``, which the parent leaves
   528 to 590 ps. Under the block's delays (5,619 cells) it had 668.6 ps of WC
   setup slack and 14.0 ps of BC hold slack.
-- ``asl_fbtx_pick`` takes 400 ps input and 100 ps output delays, because its
-  path from ``pick_ptr`` to ``pick_end`` (31 levels) starts and ends at flops
-  of ``asl_fbtx``. At the block's 800 ps that path missed setup by 215 ps.
+- ``asl_fbtx_pick`` takes the maximum delays of
+  ``syn/budgets/asl_fbtx_pick.sdc`` from the routed ``asl_fbtx``, referred
+  to the parent's clock source (section 2.3). Its path from ``pick_ptr`` to
+  ``pick_end`` (31 levels) starts and ends at flops of ``asl_fbtx``.
+  ``pick_ptr`` arrives 791.0 to 821.7 ps after the clock edge, and
+  ``pick_end`` takes output delays of -242.2 to -237.1 ps, which leaves that
+  path at least 2,490 ps. The worst WC setup path now runs from ``pick_ptr``
+  to ``pick_tag`` (output delays -150.1 to -69.9 ps), which leaves 2,323 ps.
+  Under the earlier fixed delays of 400 ps in and 100 ps out (2,575 ps on
+  every path), the part had 6,699 cells, 524.4 ps of WC setup slack and
+  19.8 ps of BC hold slack. At the block's 800 ps the ``pick_end`` path
+  missed setup by 215 ps.
 
 The ``asl_ctb_queue`` and ``asl_ctb_tol_queue`` rows are the merge queues
 alone, which were the parts before the arrival bank module took them in. The
@@ -540,7 +559,9 @@ threads). Started again from the global route with no other run beside it,
 detailed routing reached 0 violations after eight iterations at a 20.0 GB peak, and
 the parent met (section 2.6), with 42.7 ps of WC setup slack on the same path
 and 2.6 ps of BC hold slack on the output port ``rsp_shim``. The port delays
-of ``asl_fbtx_pick`` have not been taken from this parent.
+of ``asl_fbtx_pick`` were then taken from this parent (section 2.3), and the
+part was laid out again under them. The parent has not been rerun with that
+part.
 
 The part ``asl_ctb_tol_arrival`` was laid out again on the release RTL with
 the figures of section 2.6 unchanged, and its abstract was written. The
