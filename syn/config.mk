@@ -25,8 +25,8 @@ ASL_PARAMS_asl_ctb_tol_arrival = VALUE_W 3
 # Port delays of a part or parent, input then output maximum in ps, where
 # the block's 800 ps each way does not hold and no routed parent has set
 # them. The member-write done flags of a lane reach an asl_chg flop through
-# one OR, so the lane's outputs take 400 ps. At 800 ps the port-to-port path from
-# lane_group_s8 to chg_wr_done missed by 110 ps on wire buffers alone.
+# one OR, so the lane's outputs take 400 ps. At 800 ps the port-to-port path
+# from lane_group_s8 to chg_wr_done missed by 110 ps on wire buffers alone.
 ASL_PORT_DELAY_asl_chg_lane  = 800 400
 
 # A part whose parent has been routed takes its maximum port delays from
@@ -34,8 +34,9 @@ ASL_PORT_DELAY_asl_chg_lane  = 800 400
 # parent's routed netlist and SPEF with the part models, and writes the WC
 # arrival at each part input and the WC required time at each output into
 # syn/budgets/<part>.sdc, referred to a macro clock pin like the block's
-# delays, or for a part with no clock to the parent's clock source. When that file is present, the part's run uses it as its whole SDC
-# in place of constraints.sdc, and otherwise it keeps constraints.sdc.
+# delays, or for a part with no clock to the parent's clock source. When
+# that file is present, the part's run uses it as its whole SDC in place of
+# constraints.sdc, and otherwise it keeps constraints.sdc.
 ASL_PART_SDC_asl_chg_bank    = syn/budgets/asl_chg_bank.sdc
 ASL_PART_SDC_asl_fbtx_pick   = syn/budgets/asl_fbtx_pick.sdc
 ASL_PART_SDC                 = $(wildcard $(addprefix $(ASL_ROOT)/,$(ASL_PART_SDC_$(ASL_UNIT))))
