@@ -526,7 +526,7 @@ section 2.6, best of the two attempts) at 13.8 GB. The bank was then laid
 out again under port delays taken from this parent (section 2.3).
 
 ``make pnr-fbtx`` (27,293 cells after synthesis, four of them the pick macros
-from ``make pnr-abstract-fbtx_pick``) has not been routed. With the macros in
+from ``make pnr-abstract-fbtx_pick``) met only after the runs below. With the macros in
 a square at the die centre (40%), hold repair after clock tree synthesis
 stopped at its buffer cap with -268.9 ps left on a flop-to-flop path with no
 logic (``fbtx_metric_q``), so the clock tree was skewed around the macros.
@@ -776,11 +776,14 @@ The ``asl_ctb_queue`` row was run on the earlier queue part. That part now
 sits inside the arrival bank, where the swap no longer reaches it, so
 ``make gate-smoke`` no longer lists it. The random test has not been run on
 the current netlists of ``asl_hash``, ``asl_fbrx``, ``asl_age`` and
-``asl_fbtx_pick``. ``asl_chg_lane``, which has no routed layout, was run on
-its synthesis netlist (4 instances, 14,424 cells and eight macros, copied as
-``6_final.v`` into a scratch folder given as ``PNR_WORK``) and passed the
-smoke test and the random test. That run checks the synthesized logic and the
-macro models, not a layout.
+``asl_fbtx_pick``. ``asl_chg_lane`` was run on its synthesis netlist before
+the lane was split into banks (4 instances, 14,424 cells and eight macros,
+copied as ``6_final.v`` into a scratch folder given as ``PNR_WORK``) and
+passed the smoke test and the random test. That run checks the synthesized
+logic and the macro models, not a layout. The swap takes one netlist for a
+unit, so the parent layouts of ``asl_fbtx`` and ``asl_chg_lane``, whose parts
+are macros in them, and the ``asl_chg_bank`` layout have not been run in the
+top-level test.
 
 4 Power
 =======
