@@ -754,7 +754,9 @@ after 20 minutes.
 The results are given in the table below (smoke seed 11 with 12,000
 decisions, random seed 23). The ``asl_lane``, ``asl_csr`` and ``asl_flt``
 rows were run on the layouts of the release RTL (``asl_flt`` before its
-post-route hold repair), the others on the layouts of section 2.6.
+post-route hold repair), and the ``asl_fbtx_pick`` row on its layout under
+the port delays from the ``asl_fbtx`` parent (section 2.6, random test with
+204,019 decisions), the others on the layouts of section 2.6.
 
 ========================  =========  ==================  ======================  ================================================================
 Unit                      Instances  Layout cells        Result                  Make target
@@ -763,7 +765,7 @@ Unit                      Instances  Layout cells        Result                 
 ``asl_fbrx``              1          884                 smoke pass              ``make gate-smoke-fbrx``
 ``asl_age``               1          1,613               smoke pass              ``make gate-smoke-age``
 ``asl_lane``              4          8,289               smoke and random pass   ``make gate-smoke-lane gate-random-lane``
-``asl_fbtx_pick``         4          6,220               smoke pass              ``make gate-smoke-fbtx_pick``
+``asl_fbtx_pick``         4          6,693               smoke and random pass   ``make gate-smoke-fbtx_pick gate-random-fbtx_pick``
 ``asl_ctb_queue``         64         1,066               smoke pass              ``make gate-smoke-ctb_queue``
 ``asl_sel``               1          13,482              smoke and random pass   ``make gate-smoke-sel gate-random-sel``
 ``asl_csr``               1          18,228              smoke and random pass   ``make gate-smoke-csr gate-random-csr``
@@ -775,8 +777,8 @@ Unit                      Instances  Layout cells        Result                 
 The ``asl_ctb_queue`` row was run on the earlier queue part. That part now
 sits inside the arrival bank, where the swap no longer reaches it, so
 ``make gate-smoke`` no longer lists it. The random test has not been run on
-the current netlists of ``asl_hash``, ``asl_fbrx``, ``asl_age`` and
-``asl_fbtx_pick``. ``asl_chg_lane`` was run on its synthesis netlist before
+the current netlists of ``asl_hash``, ``asl_fbrx`` and ``asl_age``.
+``asl_chg_lane`` was run on its synthesis netlist before
 the lane was split into banks (4 instances, 14,424 cells and eight macros,
 copied as ``6_final.v`` into a scratch folder given as ``PNR_WORK``) and
 passed the smoke test and the random test. That run checks the synthesized
