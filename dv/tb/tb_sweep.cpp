@@ -347,17 +347,18 @@ PassCount pass_count(Env& env, int lane) {
 }  // namespace
 
 // -------------------------------------------------------------- sweep
-// Phase cancel: packets aimed at the engine's read of expired entries, on
-// both sides of the window in which they cancel the sweep write. Phase clear: four cycles a quantum and gap 16, light traffic, and sleepers
-// that return kWrap to kWrap + 15 quanta after their last write. Every pass
-// ends in time, so each sleeper's entry is cleared before it wraps and the
-// return starts a flowlet. Phase busy: a new flow on one bank of lane 0 in
-// every cycle holds that bank's engine, so lane 0's pass overruns. Phase wrap:
-// two quanta a cycle and gap 64, so every pass overruns on every lane, and a
-// sleeper whose entry the sweeper did not reach in time finds it fresh again
-// after the wrap and keeps its path. Every decision is compared with the
-// model, FLT_WRITES is held to the model's range on every read, and
-// SWEEP_OVR and its interrupt bit are compared at the end of each phase.
+// Phase cancel: packets aimed at the engine's read of expired entries, on both
+// sides of the window in which they cancel the sweep write. Phase clear: four
+// cycles a quantum and gap 16, light traffic, and sleepers that return kWrap
+// to kWrap + 15 quanta after their last write. Every pass ends in time, so
+// each sleeper's entry is cleared before it wraps and the return starts a
+// flowlet. Phase busy: a new flow on one bank of lane 0 in every cycle holds
+// that bank's engine, so lane 0's pass overruns. Phase wrap: two quanta a
+// cycle and gap 64, so every pass overruns on every lane, and a sleeper whose
+// entry the sweeper did not reach in time finds it fresh again after the wrap
+// and keeps its path. Every decision is compared with the model, FLT_WRITES is
+// held to the model's range on every read, and SWEEP_OVR and its interrupt bit
+// are compared at the end of each phase.
 bool test_sweep(Env& env) {
   const char* name = "sweep";
   SweepBench bench(env);
@@ -997,23 +998,23 @@ const char* outcome_name(const GapOutcome& out) {
 // -------------------------------------------------------------- sweep_gap
 // A GAP write lowers the pass limit so that it first takes effect two cycles
 // before to two cycles after a restart cycle. Phase end: no lane carries a
-// descriptor, so every pass takes exactly 4097 cycles at four cycles a
-// quantum with GAP 16 (L = 2039). The write takes the limit to 511 for two
-// cycles (pulse) or for 1,000 cycles after the restart (held), or to one less
-// than the pass time of the restart cycle for two cycles (edge). A late trial
-// is an edge trial 1 or 2 cycles before a restart cycle whose pass time is
-// one more than that of the cycle before it. At offset -1 the pass then
-// reaches the new limit only in the restart cycle, and at offset -2 the
-// limit is back to 2039 by then. A late trial waits for such a pass. Phase clear:
-// at two quanta a cycle, GAP 64 and traffic on every lane, a flush places its
-// first clear cycle 1,000 cycles into a pass and a pulse or edge write takes
-// effect one cycle before it, in it or one cycle after it. A limit of 511
-// that takes effect before the restart cycle makes the pass over in the
-// cycle it takes effect, and one that takes effect in a restart cycle is not
-// counted. The outcome of
-// each trial, worked out from the recorded timestamps and GAP values, must
-// match the model's per-lane counts, SWEEP_OVR must grow by exactly four for
-// a counted trial and its IRQ_STATUS bit must be set only then.
+// descriptor, so every pass takes exactly 4097 cycles at four cycles a quantum
+// with GAP 16 (L = 2039). The write takes the limit to 511 for two cycles
+// (pulse) or for 1,000 cycles after the restart (held), or to one less than
+// the pass time of the restart cycle for two cycles (edge). A late trial is an
+// edge trial 1 or 2 cycles before a restart cycle whose pass time is one more
+// than that of the cycle before it. At offset -1 the pass then reaches the new
+// limit only in the restart cycle, and at offset -2 the limit is back to 2039
+// by then. A late trial waits for such a pass. Phase clear: at two quanta a
+// cycle, GAP 64 and traffic on every lane, a flush places its first clear
+// cycle 1,000 cycles into a pass and a pulse or edge write takes effect one
+// cycle before it, in it or one cycle after it. A limit of 511 that takes
+// effect before the restart cycle makes the pass over in the cycle it takes
+// effect, and one that takes effect in a restart cycle is not counted. The
+// outcome of each trial, worked out from the recorded timestamps and GAP
+// values, must match the model's per-lane counts, SWEEP_OVR must grow by
+// exactly four for a counted trial and its IRQ_STATUS bit must be set only
+// then.
 bool test_sweep_gap(Env& env) {
   const char* name = "sweep_gap";
   SweepBench bench(env);
