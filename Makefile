@@ -56,6 +56,7 @@ TOP_TESTS  :=
 -include dv/tb/tb_incast.mk
 -include dv/tb/tb_fwd.mk
 -include dv/tb/tb_chg.mk
+-include dv/tb/tb_weight.mk
 -include dv/cov/cov.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)

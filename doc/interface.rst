@@ -113,13 +113,15 @@ congestion enable      t        CTRL.CONG_EN and ``ASL_CONG = 1``
 seeds                  t        active seeds (section 4)
 group contents         t        committed state (section 6.2)
 status snapshot S      t+7      ``uplink_up & ~ADMIN_DOWN``
+weights w              t+7      WEIGHT registers (section 6.5)
 local metrics          t+9      estimator metric vector (section 8.3)
 remote metrics         t+9      from-leaf row read (section 8.4)
 =====================  =======  ============================================
 
 The snapshot S is the only uplink status that the descriptor uses. An uplink
 whose status bit falls in cycle f is therefore never chosen by a decision
-valid after cycle f+8.
+valid after cycle f+8. Likewise the weight vector w is the only one that the
+descriptor uses, for its remap and for the tie rule of its tile.
 
 4 Hashes
 ========
@@ -573,12 +575,19 @@ not covered by the line-rate bound.
 6.3 Hash path
 -------------
 
-The live vector of a descriptor is L = S & members. The hash path is:
+The live vector of a descriptor is L = S & members, and w[m] is the weight of
+uplink m in the descriptor's weight vector (section 6.5). The hash path is:
 
 * the slot member s = slots[H1[7:0]] with kind hash when S[s] is set;
-* otherwise, when n = popcount(L) is not zero, the k-th set bit of L counted
-  from bit 0, with k = H1[31:16] mod n and kind remap;
+* otherwise, when L is not empty, the remap member with kind remap;
 * no path, kind no-path, when L is empty.
+
+The remap member is found from the total weight W of the live members, the
+sum of w[m] over the uplinks m of L, which lies between 1 and 960. With
+k = H1[31:16] mod W and P(m) the sum of w[j] over the uplinks j of L below m,
+it is the uplink m of L with P(m) <= k < P(m) + w[m]. Each live member thus
+takes w[m] of every W consecutive dividends. With every weight 1, W is
+popcount(L) and the remap member is the k-th set bit of L counted from bit 0.
 
 A descriptor of an uncommitted group gets a no-path decision.
 
@@ -589,9 +598,32 @@ A flow whose slot member is live keeps it whatever other member is lost. A
 flow whose slot member is down and that has no flowlet entry of its own (every
 flow of the hash-only build, and a flow that collides) is spread by the live
 count, so it can move again when another member of its group goes down. This
-follows from the live select and is a limit of the design. Such a flow also
+follows from the live select and is a limit of the design. Because the
+remap divides by the total weight W, such a flow can also move when another
+member comes back up or when the weight of a live member is written. It
 returns to its slot member when that member comes back up. A tracked flow
-keeps its flowlet path while that path is up.
+keeps its flowlet path while that path is up, and a flow whose slot member is
+live never moves for a weight write.
+
+6.5 Weights
+-----------
+
+Each uplink p has a weight w[p] from 1 to 15, held in the WEIGHT registers
+(section 9.1) and 1 after reset. The weight states the uplink's share of the
+traffic of its groups. It is normally set in proportion to the uplink's speed
+(1, 2, 4 and 8 for 100G, 200G, 400G and 800G) but is independent of the SPEED
+code, so an uplink behind a degraded spine can be given less. Weights apply
+in every build and may be written under traffic.
+
+A descriptor takes the weight vector in cycle t+7, with its status snapshot,
+and uses that one vector for its remap (section 6.3) and for the tie rule of
+its selector tile (section 8.2). A WEIGHT write therefore never gives one
+descriptor two vectors, even when it lands between the steps of a decision.
+
+The slot path does not look at the weights. To spread the flows of a weighted
+group whose members are all up, software gives member m about
+256 * w[m] / Sw of the group's 256 slots, where Sw is the sum of the weights
+of the group's members. The block does not check the slot counts.
 
 7 Decision
 ==========
@@ -614,7 +646,7 @@ Code   Kind        Meaning
 0      keep        the flowlet path
 1      congestion  the congestion choice of a selector tile
 2      hash        the slot member
-3      remap       the k-th live member
+3      remap       the remap member of the live vector (section 6.3)
 4      no path     uncommitted group or no live member; the uplink field is 0
 =====  ==========  ============================================================
 
@@ -665,13 +697,35 @@ the scrub or the table contents.
 8.2 Tile choice
 ---------------
 
-For a granted descriptor with destination leaf D and live vector L the tile
-forms, for every uplink m in L, v[m] = max(local[m], remote[D][m]). It chooses
-the uplink with the smallest v. Among the uplinks with that value it takes the
-first at or after its own tie pointer P, counting upward and wrapping, and P
-then moves to the chosen uplink plus one. When L is empty it finds nothing and
-P stays. Each tile has its own pointer, 0 after reset, advanced in the order of
-its grants.
+For a granted descriptor with destination leaf D, group g and live vector L
+the tile forms, for every uplink m in L, v[m] = max(local[m], remote[D][m]).
+The tied set M holds the uplinks of L with the smallest v. When L is empty the
+tile finds nothing.
+
+Each tile keeps a tie pointer P[g] of 6 bits and a run count C[g] of 4 bits
+for every group g. Both are 0 after reset, and a flush leaves them. The tile
+chooses u, the first uplink of M at or after P[g], counting upward and
+wrapping from 63 to 0. When M holds two or more uplinks the state of g then
+changes, with the weight w[u] of the descriptor's weight vector (section
+6.5), as follows:
+
+* C' = C[g] + 1 when u = P[g], and C' = 1 otherwise;
+* when C' >= w[u], P[g] becomes (u + 1) mod 64 and C[g] becomes 0;
+* otherwise P[g] becomes u and C[g] becomes C'.
+
+A choice with a single uplink in M, and a descriptor whose L is empty, leave
+P[g] and C[g] as they are. Each tile makes its choices in the order of its
+grants, and each choice sees the state left by every earlier grant of the
+same tile, a grant in the cycle before included. The two tiles keep separate
+state. A choice changes the state even when the decision of its descriptor
+does not use the tile result (section 8.1).
+
+While the tied set of a group stays the same, each of its uplinks is chosen
+w[u] times in a row before the pointer moves on, so over whole turns of the
+pointer every tied uplink takes exactly its weight's share of the group's tie
+choices in that tile, whatever other groups do. With every weight 1 the tied
+uplinks are taken in turn. The shares are approximate while the tied set
+changes, for example between destination leaves of one group.
 
 8.3 Local estimators
 --------------------
@@ -956,6 +1010,11 @@ Offset   Name              Type  Reset       Fields
                                              bit g%32, up to 0x09C
 0x0A0    IRQ_STATUS        W1C   0           interrupt bits (section 9.3)
 0x0A4    IRQ_ENABLE        RW    0           interrupt bits
+0x0C0    WEIGHT0..7        RW    0x11111111  4 bits an uplink, uplink p at
+                                             register p/8, bits
+                                             4(p%8)+3:4(p%8); 1 to 15, a
+                                             field of 0 is stored as 1; up
+                                             to 0x0DC
 0x100    counters          RO    0           section 9.2
 =======  ================  ====  ==========  ==================================
 
@@ -1096,6 +1155,7 @@ transmit events to one uplink     all added in the same cycle
 interrupt set and W1C clear       the set wins
 counter increment and clear       the clear wins
 ADMIN_DOWN write and snapshot     the value in cycle t+7
+WEIGHT write and a descriptor     the value in cycle t+7 (section 6.5)
 seed or quantum write             used from the next init
 gap write                         used by descriptors from the next cycle
 ================================  ===========================================

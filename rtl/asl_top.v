@@ -117,6 +117,9 @@ module asl_top (
   wire [ASL_DRE_THRESHOLDS*ASL_DRE_THR_W-1:0] csr_dre_thr;
   wire [ASL_UPLINKS*ASL_SPEED_W-1:0] csr_speed;
   wire [ASL_AGE_PERIOD_W-1:0] csr_age_period;
+  wire [ASL_WEIGHT_VEC_W-1:0] csr_weight;
+  wire csr_weight_wr;
+  wire [ASL_WEIGHT_VEC_W-1:0] chg_weight_s12;
   wire csr_flush;
   wire csr_win_req;
   wire csr_win_write;
@@ -257,6 +260,8 @@ module asl_top (
       .csr_dre_thr     (csr_dre_thr),
       .csr_speed       (csr_speed),
       .csr_age_period  (csr_age_period),
+      .csr_weight      (csr_weight),
+      .csr_weight_wr   (csr_weight_wr),
       .csr_flush       (csr_flush),
       .csr_win_req     (csr_win_req),
       .csr_win_write   (csr_win_write),
@@ -336,6 +341,9 @@ module asl_top (
       .rst_n            (rst_sync_n),
       .uplink_up        (uplink_up),
       .csr_admin_down   (csr_admin_down),
+      .csr_weight       (csr_weight),
+      .csr_weight_wr    (csr_weight_wr),
+      .chg_weight_s12   (chg_weight_s12),
       .lane_mem_valid_s8(lane_mem_valid_s8),
       .lane_group_s8    (lane_group_s8),
       .lane_slot_s8     (lane_slot_s8),
@@ -541,8 +549,10 @@ module asl_top (
           .rst_n           (rst_sync_n),
           .lane_tile_req_s9(lane_tile_req_s9),
           .lane_leaf_s9    (lane_leaf_s9),
+          .lane_group_s8   (lane_group_s8),
           .sel_grant_s9    (sel_grant_s9),
           .chg_live_s10    (chg_live_s10),
+          .chg_weight_s12  (chg_weight_s12),
           .dre_metric      (dre_metric),
           .sel_rd_en_s9    (sel_rd_en_s9),
           .sel_rd_leaf_s9  (sel_rd_leaf_s9),
@@ -566,6 +576,7 @@ module asl_top (
         age_clr_row,
         age_rmt_epoch,
         chg_live_s10,
+        chg_weight_s12,
         lane_tile_req_s9,
         lane_leaf_s9,
         sel_rd_leaf_s9,

@@ -728,4 +728,10 @@ bool test_t2(Env& env) { return run_t2(env, 2, "t2", nullptr); }
 // the rounded-up code, 400G (50%), for comparison
 bool test_t2_speed400(Env& env) { return run_t2(env, 1, "t2_speed400", "speed400"); }
 
+// weighted multi-speed group: not yet written
+bool test_t2w(Env&) {
+  printf("TEST FAIL t2w has no body yet\n");
+  return false;
+}
+
 }  // namespace tb

@@ -9,5 +9,6 @@ class Env;
 
 bool test_t2(Env& env);
 bool test_t2_speed400(Env& env);
+bool test_t2w(Env& env);
 
 }  // namespace tb

@@ -22,6 +22,7 @@
 #include "tb_tile.h"
 #include "tb_sweep.h"
 #include "tb_wbuf.h"
+#include "tb_weight.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -109,6 +110,14 @@ int main(int argc, char** argv) {
       {"incast_age1", tb::test_incast_age1},
       {"incast_scrub_edge", tb::test_incast_scrub_edge},
       {"chg_words", tb::test_chg_words},
+      {"weight_ties", tb::test_weight_ties},
+      {"weight_remap", tb::test_weight_remap},
+      {"weight_max", tb::test_weight_max},
+      {"weight_writes", tb::test_weight_writes},
+      {"weight_commit", tb::test_weight_commit},
+      {"weight_ones", tb::test_weight_ones},
+      {"weight_random", tb::test_weight_random},
+      {"t2w", tb::test_t2w},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -648,4 +648,10 @@ bool test_wrap(Env& env) {
   return env.finish("wrap");
 }
 
+// weights under traffic: not yet written
+bool test_weight_random(Env&) {
+  printf("TEST FAIL weight_random has no body yet\n");
+  return false;
+}
+
 }  // namespace tb

@@ -15,5 +15,6 @@ bool test_t1(Env& env);
 bool test_reset(Env& env);
 bool test_gap_edge(Env& env);
 bool test_wrap(Env& env);
+bool test_weight_random(Env& env);
 
 }  // namespace tb

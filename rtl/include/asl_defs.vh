@@ -69,6 +69,23 @@ localparam ASL_MEM_BANKS     = 2;
 localparam ASL_MEM_BANK_MACROS = ASL_MEM_MACROS / ASL_MEM_BANKS;
 localparam ASL_MEM_BANK_MACRO_W = ASL_MEM_MACRO_W - 1;
 
+// ---------------------------------------------------------------- uplink weights
+// a 4-bit weight an uplink, 1 to 15, eight to a register; the weighted remap
+// sums them over a live vector, and the delay line keeps each descriptor's
+// vector from t+7 to its select in t+14
+localparam ASL_WEIGHT_W       = 4;
+localparam ASL_WEIGHT_MAX     = 15;
+localparam ASL_WEIGHT_VEC_W   = ASL_UPLINKS * ASL_WEIGHT_W;
+localparam ASL_WEIGHT_REGS    = ASL_WEIGHT_VEC_W / 32;
+localparam ASL_WSUM_MAX       = ASL_UPLINKS * ASL_WEIGHT_MAX;
+localparam ASL_WSUM_W         = $clog2(ASL_WSUM_MAX + 1);
+localparam ASL_WEIGHT_STAGES  = 7;
+
+// ---------------------------------------------------------------- tile tie state
+// pointer and run count of each group in each tile
+localparam ASL_TIE_COUNT_W    = 4;
+localparam ASL_TIE_W          = ASL_UPLINK_W + ASL_TIE_COUNT_W;
+
 // ---------------------------------------------------------------- from-leaf entry
 // metric, age stamp and even parity, eight entries to a 64-bit column
 localparam ASL_RMT_METRIC_LSB = 0;

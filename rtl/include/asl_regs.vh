@@ -30,6 +30,7 @@ localparam [11:0] ASL_REG_VERSION      = 12'h078;
 localparam [11:0] ASL_REG_GROUP_VALID0 = 12'h080;
 localparam [11:0] ASL_REG_IRQ_STATUS   = 12'h0A0;
 localparam [11:0] ASL_REG_IRQ_ENABLE   = 12'h0A4;
+localparam [11:0] ASL_REG_WEIGHT0      = 12'h0C0;
 
 // ---------------------------------------------------------------- counters
 localparam [11:0] ASL_REG_CNT_DECISIONS0 = 12'h100;
@@ -66,6 +67,7 @@ localparam [11:0] ASL_REG_CNT_LAST         = 12'h188;
 // ---------------------------------------------------------------- fields
 localparam [31:0] ASL_ID_VALUE          = 32'h41534C01;
 localparam [31:0] ASL_VERSION_VALUE     = 32'h00010000;
+localparam [31:0] ASL_WEIGHT_RESET      = 32'h11111111;
 localparam        ASL_CTRL_CONG_EN      = 0;
 localparam        ASL_CMD_FLUSH         = 0;
 localparam        ASL_CMD_CLEAR_CNT     = 1;

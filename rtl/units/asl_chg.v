@@ -7,6 +7,9 @@ module asl_chg (
     rst_n,
     uplink_up,
     csr_admin_down,
+    csr_weight,
+    csr_weight_wr,
+    chg_weight_s12,
     lane_mem_valid_s8,
     lane_group_s8,
     lane_slot_s8,
@@ -43,6 +46,11 @@ module asl_chg (
   // status snapshot
   input wire [ASL_UPLINKS-1:0] uplink_up;
   input wire [ASL_UPLINKS-1:0] csr_admin_down;
+
+  // weight vectors
+  input wire [ASL_WEIGHT_VEC_W-1:0] csr_weight;
+  input wire csr_weight_wr;
+  output wire [ASL_WEIGHT_VEC_W-1:0] chg_weight_s12;
 
   // lane member reads
   input wire [ASL_LANES-1:0] lane_mem_valid_s8;
@@ -94,6 +102,8 @@ module asl_chg (
     if (!rst_n) chg_snap_q <= {ASL_UPLINKS{1'b0}};
     else chg_snap_q <= uplink_up & ~csr_admin_down;
   end
+
+  assign chg_weight_s12 = csr_weight;
 
   // ---------------------------------------------------------------- shadow clear
   reg                   chg_clr_busy_q;

@@ -29,6 +29,8 @@ module asl_csr (
     csr_dre_thr,
     csr_speed,
     csr_age_period,
+    csr_weight,
+    csr_weight_wr,
     csr_flush,
     csr_win_req,
     csr_win_write,
@@ -104,6 +106,8 @@ module asl_csr (
   output wire [ASL_DRE_THRESHOLDS*ASL_DRE_THR_W-1:0] csr_dre_thr;
   output wire [ASL_UPLINKS*ASL_SPEED_W-1:0] csr_speed;
   output wire [ASL_AGE_PERIOD_W-1:0] csr_age_period;
+  output wire [ASL_WEIGHT_VEC_W-1:0] csr_weight;
+  output wire csr_weight_wr;
   output wire csr_flush;
 
   // shadow window and commit
@@ -725,6 +729,8 @@ module asl_csr (
   assign csr_dre_thr      = csr_dre_thr_rd;
   assign csr_speed        = csr_speed_rd;
   assign csr_age_period   = csr_age_period_rd;
+  assign csr_weight       = {ASL_WEIGHT_REGS{ASL_WEIGHT_RESET}};
+  assign csr_weight_wr    = 1'b0;
   assign csr_flush        = csr_flush_q;
   assign csr_win_req      = csr_win_req_q;
   assign csr_win_write    = csr_win_write_q;

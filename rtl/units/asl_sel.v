@@ -7,8 +7,10 @@ module asl_sel (
     rst_n,
     lane_tile_req_s9,
     lane_leaf_s9,
+    lane_group_s8,
     sel_grant_s9,
     chg_live_s10,
+    chg_weight_s12,
     dre_metric,
     sel_rd_en_s9,
     sel_rd_leaf_s9,
@@ -25,8 +27,10 @@ module asl_sel (
   input wire rst_n;
   input wire [ASL_LANES-1:0] lane_tile_req_s9;
   input wire [ASL_LANES*ASL_LEAF_W-1:0] lane_leaf_s9;
+  input wire [ASL_LANES*ASL_GROUP_W-1:0] lane_group_s8;
   output wire [ASL_LANES-1:0] sel_grant_s9;
   input wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
+  input wire [ASL_WEIGHT_VEC_W-1:0] chg_weight_s12;
   input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
   output wire [ASL_TILES-1:0] sel_rd_en_s9;
   output wire [ASL_TILES*ASL_LEAF_W-1:0] sel_rd_leaf_s9;

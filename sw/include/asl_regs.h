@@ -42,6 +42,9 @@
 #define ASL_GROUP_VALID_COUNT       8u
 #define ASL_REG_IRQ_STATUS          0x0A0u
 #define ASL_REG_IRQ_ENABLE          0x0A4u
+#define ASL_REG_WEIGHT0             0x0C0u
+#define ASL_REG_WEIGHT(i)           (ASL_REG_WEIGHT0 + 4u * (uint32_t)(i))
+#define ASL_WEIGHT_COUNT            8u
 
 /* ---------------------------------------------------------------- counters */
 #define ASL_REG_CNT_DECISIONS0      0x100u
@@ -127,6 +130,19 @@
 #define ASL_AGE_PERIOD_MASK         0x0000FFFFu
 #define ASL_AGE_PERIOD_RESET        100u
 #define ASL_AGE_PERIOD_MIN          2u
+
+/* ---------------------------------------------------------------- uplink weights
+ * Uplink p has its weight in WEIGHT(p / 8), bits 4(p % 8)+3 to 4(p % 8). A
+ * field written as 0 is stored as 1. The remap of a down slot member spreads
+ * by weight on its own, but the slot path does not: give member m of a group
+ * about 256 * w[m] / (sum of the members' weights) of the group's slots.
+ */
+#define ASL_WEIGHT_BITS             4u
+#define ASL_WEIGHT_FIELD_MASK       0xFu
+#define ASL_WEIGHT_PER_REG          8u
+#define ASL_WEIGHT_MIN              1u
+#define ASL_WEIGHT_MAX              15u
+#define ASL_WEIGHT_RESET            0x11111111u
 
 /* ---------------------------------------------------------------- shadow window and commit */
 #define ASL_WIN_ADDR_QUAD_SHIFT     0u
