@@ -11,6 +11,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <numeric>
 #include <queue>
 #include <random>
 #include <string>
@@ -64,6 +65,14 @@ constexpr uint32_t kDreShift  = 6;
 constexpr uint32_t kAgePeriod = 8;
 constexpr double   kThrLoad[7] = {0.40, 0.50, 0.58, 0.66, 0.74, 0.82, 0.92};
 
+// -------------------------------------------------------------- weighted group
+// SPEED code c runs at kRate800 >> c and carries weight 8 >> c. The 400G
+// members run at the T2 full link rate.
+constexpr double  kRate800     = 2 * kFullCap;
+constexpr uint8_t kWeakCode    = 2;  // 200G, the largest code within 320G
+constexpr uint8_t kWeakWeight  = 3;  // 300G, the nearest weight to 320G
+const char* const kSpeedName[4] = {"800G", "400G", "200G", "100G"};
+
 // -------------------------------------------------------------- run shape
 constexpr int64_t kPreroll = 400000;  // above the 345k-cycle life of a 4 MB flow
 constexpr int64_t kWarmup  = 60000;
@@ -88,6 +97,68 @@ double pareto_mean() {
 double pareto_sample(double u) {
   double a = kAlpha, l = kSizeMin, h = kSizeMax;
   return l / std::pow(1 - u * (1 - std::pow(l / h, a)), 1 / a);
+}
+
+// -------------------------------------------------------------- uplink shape
+struct Shape {
+  std::string name;
+  std::string fabric;  // printed description of the uplinks
+  std::array<double, kUplinks> cap{};
+  std::array<uint8_t, kUplinks> speed{};
+  std::array<uint8_t, kUplinks> weight{};
+  std::array<uint8_t, kUplinks> klass{};
+  std::vector<std::string> classes;
+  double rate800 = kFullCap;
+  bool write_weights = false;
+  bool enforce_target = false;
+};
+
+// every uplink a full link read as 800G, the weak one at 40% with its own code
+Shape t2_shape(int weak_speed) {
+  Shape shape;
+  shape.name    = "T2";
+  shape.classes = {"full links", "weak link"};
+  for (int u = 0; u < kUplinks; u++) {
+    bool weak      = u == kWeakUplink;
+    shape.cap[u]    = weak ? kFullCap * kWeakShare : kFullCap;
+    shape.speed[u]  = static_cast<uint8_t>(weak ? weak_speed : 0);
+    shape.weight[u] = 1;
+    shape.klass[u]  = weak ? 1 : 0;
+  }
+  char text[200];
+  snprintf(text, sizeof text, "uplink %d at %.0f%% capacity, %d remote leaves, %.1f bytes/cycle full link, "
+           "SPEED code %d on the weak uplink", kWeakUplink, 100 * kWeakShare, kRemoteLeaves, kFullCap, weak_speed);
+  shape.fabric = text;
+  return shape;
+}
+
+// Codes run 3, 0, 1, 2 from uplink 0, so that every spine has two members of
+// each speed and the weak uplink 13 is an 800G member.
+Shape t2w_shape() {
+  Shape shape;
+  shape.name           = "T2W";
+  shape.classes        = {"100G", "200G", "400G", "800G", "weak link"};
+  shape.rate800        = kRate800;
+  shape.write_weights  = true;
+  shape.enforce_target = true;
+  for (int u = 0; u < kUplinks; u++) {
+    int code        = (u + 3) % 4;
+    shape.cap[u]    = kRate800 / (1 << code);
+    shape.speed[u]  = static_cast<uint8_t>(code);
+    shape.weight[u] = static_cast<uint8_t>(8 >> code);
+    shape.klass[u]  = static_cast<uint8_t>(3 - code);
+  }
+  shape.cap[kWeakUplink] *= kWeakShare;
+  shape.speed[kWeakUplink]  = kWeakCode;
+  shape.weight[kWeakUplink] = kWeakWeight;
+  shape.klass[kWeakUplink]  = 4;
+  char text[240];
+  snprintf(text, sizeof text, "16 uplinks each of 100G 200G 400G 800G at %.1f %.1f %.1f %.1f bytes/cycle with "
+           "WEIGHT 1 2 4 8, uplink %d (800G) at %.0f%% capacity with SPEED code %d and WEIGHT %d, %d remote leaves",
+           kRate800 / 8, kRate800 / 4, kRate800 / 2, kRate800, kWeakUplink, 100 * kWeakShare, kWeakCode,
+           kWeakWeight, kRemoteLeaves);
+  shape.fabric = text;
+  return shape;
 }
 
 // queue drained at cap and filled by a background fraction of cap
@@ -156,9 +227,16 @@ struct TxPending {
 // -------------------------------------------------------------- fabric model
 class Fabric {
  public:
-  Fabric(uint64_t seed, int weak_speed) : rng_(seed), weak_speed_(weak_speed) {
-    for (int u = 0; u < kUplinks; u++) cap_[u] = u == kWeakUplink ? kFullCap * kWeakShare : kFullCap;
+  Fabric(uint64_t seed, const Shape& shape) : rng_(seed), shape_(shape), cap_(shape.cap) {
     for (double c : cap_) total_cap_ += c;
+    size_t classes = shape_.classes.size();
+    local_samples_.resize(classes);
+    remote_samples_.resize(classes);
+    slot_sum_.resize(classes);
+    slot_low_.assign(classes, asl::kSlots);
+    slot_high_.assign(classes, 0);
+    class_size_.resize(classes);
+    for (int u = 0; u < kUplinks; u++) class_size_[shape_.klass[u]]++;
     flow_rate_ = kLoad * total_cap_ / pareto_mean();
 
     std::vector<uint16_t> ids;
@@ -199,29 +277,71 @@ class Fabric {
     env.apb_write(reg::kGap, kGapQuanta);
     env.apb_write(reg::kDreCfg, kDreShift);
     for (int i = 0; i < 7; i++) env.apb_write(static_cast<uint16_t>(reg::kDreThr0 + 4 * i), threshold(i));
-    std::array<uint32_t, 4> speed{};
-    speed[kWeakUplink / 16] |= static_cast<uint32_t>(weak_speed_) << (2 * (kWeakUplink % 16));
+    std::array<uint32_t, ASL_SPEED_COUNT> speed{};
+    for (int u = 0; u < kUplinks; u++)
+      speed[u / 16] |= static_cast<uint32_t>(shape_.speed[u]) << (2 * (u % 16));
     for (int i = 0; i < 4; i++) env.apb_write(static_cast<uint16_t>(reg::kSpeed0 + 4 * i), speed[i]);
     env.apb_write(reg::kAgePeriod, kAgePeriod);
-
-    // every group names all 64 uplinks four times each, in its own order
-    for (int g = 0; g < kNumGroups; g++) {
-      std::vector<uint8_t> slots(asl::kSlots);
-      for (int s = 0; s < asl::kSlots; s++) slots[s] = static_cast<uint8_t>(s % kUplinks);
-      std::shuffle(slots.begin(), slots.end(), rng_);
-      env.program_group(kGroupBase + g, slots);
+    if (shape_.write_weights) {
+      std::array<uint32_t, ASL_WEIGHT_COUNT> weight{};
+      for (int u = 0; u < kUplinks; u++)
+        weight[u / ASL_WEIGHT_PER_REG] |= static_cast<uint32_t>(shape_.weight[u])
+                                          << (ASL_WEIGHT_BITS * (u % ASL_WEIGHT_PER_REG));
+      for (uint32_t i = 0; i < ASL_WEIGHT_COUNT; i++)
+        if (!env.apb_write(static_cast<uint16_t>(ASL_REG_WEIGHT(i)), weight[i]))
+          env.fail(shape_.name + ": WEIGHT" + std::to_string(i) + " write refused");
     }
+
+    // every group names all 64 uplinks, in its own order
+    for (int g = 0; g < kNumGroups; g++) env.program_group(kGroupBase + g, group_slots());
     env.apb_write(reg::kCtrl, 1);
 
     // the seeds are taken by the next init
     env.wait_init_done();
-    if (!env.flush()) env.fail("T2: flush refused");
+    if (!env.flush()) env.fail(shape_.name + ": flush refused");
     env.wait_init_done();
   }
 
+  // Slots go by largest remainder of 256 w / Sw, equal remainders in random
+  // order. Equal weights give four slots each and draw nothing.
+  std::vector<uint8_t> group_slots() {
+    int sum = 0;
+    for (uint8_t w : shape_.weight) sum += w;
+    std::array<int, kUplinks> count{};
+    int left = asl::kSlots;
+    for (int u = 0; u < kUplinks; u++) {
+      count[u] = asl::kSlots * shape_.weight[u] / sum;
+      left -= count[u];
+    }
+    if (left > 0) {
+      std::vector<int> order(kUplinks);
+      std::iota(order.begin(), order.end(), 0);
+      std::shuffle(order.begin(), order.end(), rng_);
+      std::stable_sort(order.begin(), order.end(), [&](int a, int b) {
+        return asl::kSlots * shape_.weight[a] % sum > asl::kSlots * shape_.weight[b] % sum;
+      });
+      for (int i = 0; i < left; i++) count[order[i]]++;
+    }
+
+    std::vector<uint8_t> slots;
+    for (int round = 0; static_cast<int>(slots.size()) < asl::kSlots; round++)
+      for (int u = 0; u < kUplinks; u++)
+        if (count[u] > round) slots.push_back(static_cast<uint8_t>(u));
+    std::shuffle(slots.begin(), slots.end(), rng_);
+
+    weight_sum_ = sum;
+    for (int u = 0; u < kUplinks; u++) {
+      int c         = shape_.klass[u];
+      slot_sum_[c] += count[u];
+      slot_low_[c]  = std::min(slot_low_[c], count[u]);
+      slot_high_[c] = std::max(slot_high_[c], count[u]);
+    }
+    return slots;
+  }
+
   // DRE steady state at rate R: X - d = 64 R (2^s - 1) just after the decay of the port
-  static uint32_t threshold(int i) {
-    double full = 64.0 * kFullCap * ((1u << kDreShift) - 1);
+  uint32_t threshold(int i) const {
+    double full = 64.0 * shape_.rate800 * ((1u << kDreShift) - 1);
     return static_cast<uint32_t>(std::lround(full * kThrLoad[i]));
   }
 
@@ -234,7 +354,7 @@ class Fabric {
     }
     int li = leaf_index_[trace.leaf & 0x3FF];
     if (li < 0) {
-      env.fail("T2: decision for a leaf the fabric does not know");
+      env.fail(shape_.name + ": decision for a leaf the fabric does not know");
       return;
     }
     if (in_window(now)) {
@@ -312,13 +432,13 @@ class Fabric {
     if (in_window(now) && now % 256 == 0) {
       for (int u = 0; u < kUplinks; u++) {
         int m = env.model().local_metric(u) & 7;
-        (u == kWeakUplink ? metric_weak_ : metric_full_)[m]++;
+        local_samples_[shape_.klass[u]][m]++;
       }
     }
     if (in_window(now) && now % 4096 == 0) {
       for (const RemoteLeaf& leaf : remote_)
         for (int u = 0; u < kUplinks; u++)
-          if (leaf.seen[u]) (u == kWeakUplink ? remote_weak_ : remote_full_)[leaf.metric[u] & 7]++;
+          if (leaf.seen[u]) remote_samples_[shape_.klass[u]][leaf.metric[u] & 7]++;
     }
   }
 
@@ -340,7 +460,7 @@ class Fabric {
     int64_t now = env.cycle();
     auto found  = in_pick_.find({now - asl::kPickLatency, lane});
     if (found == in_pick_.end()) {
-      env.fail("T2: response without a waiting packet on lane " + std::to_string(lane));
+      env.fail(shape_.name + ": response without a waiting packet on lane " + std::to_string(lane));
       return;
     }
     const TxPending& tx = found->second;
@@ -358,6 +478,7 @@ class Fabric {
 
   // -------------------------------------------------------------- report
   bool report(Env& env, const char* build, const char* variant) {
+    const char* name = shape_.name.c_str();
     double window = static_cast<double>(kMeasure);
     std::array<double, kUplinks> norm{};
     double mean = 0, high = 0, placed_total = 0;
@@ -372,64 +493,87 @@ class Fabric {
       }
     }
     double offered = static_cast<double>(offered_) / (total_cap_ * window);
-    printf("T2 fabric: %d spines x %d uplinks, uplink %d at %.0f%% capacity, %d remote leaves, "
-           "%.1f bytes/cycle full link, SPEED code %d on the weak uplink\n",
-           kSpines, kPerSpine, kWeakUplink, 100 * kWeakShare, kRemoteLeaves, kFullCap, weak_speed_);
-    printf("T2 block: QUANTUM %u GAP %u DRE_CFG %u AGE_PERIOD %u DRE_THR", kQuantum, kGapQuanta,
+    printf("%s fabric: %d spines x %d uplinks, %s\n", name, kSpines, kPerSpine, shape_.fabric.c_str());
+    printf("%s block: QUANTUM %u GAP %u DRE_CFG %u AGE_PERIOD %u DRE_THR", name, kQuantum, kGapQuanta,
            kDreShift, kAgePeriod);
     for (int i = 0; i < 7; i++) printf(" %u", threshold(i));
     printf(" (load");
     for (double load : kThrLoad) printf(" %.2f", load);
-    printf(" of a full link), %d groups of all 64 uplinks\n", kNumGroups);
-    printf("T2 flow mix: %llu flows (%llu before traffic start), Poisson arrivals, bounded Pareto alpha "
+    printf(" of %s), %d groups of all 64 uplinks\n", shape_.write_weights ? "an 800G link" : "a full link",
+           kNumGroups);
+    if (shape_.write_weights) {
+      printf("%s slots: weight sum %d, slots of a member per class (mean, range, 256 w / Sw)", name, weight_sum_);
+      for (int c = 0; c < static_cast<int>(shape_.classes.size()); c++) {
+        int u = 0;
+        while (shape_.klass[u] != c) u++;
+        double groups = static_cast<double>(kNumGroups * class_size_[c]);
+        printf("%s %s %.2f %d..%d %.2f", c ? "," : "", shape_.classes[c].c_str(), slot_sum_[c] / groups,
+               slot_low_[c], slot_high_[c], 256.0 * shape_.weight[u] / weight_sum_);
+      }
+      printf("\n");
+    }
+    printf("%s flow mix: %llu flows (%llu before traffic start), Poisson arrivals, bounded Pareto alpha "
            "%.2f %.0f..%.0f bytes (mean %.0f), %d-byte bursts at %.0f bytes/cycle, offered %.3f of uplink "
-           "capacity in the window (target %.2f)\n",
+           "capacity in the window (target %.2f)\n", name,
            static_cast<unsigned long long>(flows_started_), static_cast<unsigned long long>(flows_preroll_),
            kAlpha, kSizeMin, kSizeMax, pareto_mean(), kBurst, kHostRate, offered, kLoad);
-    printf("T2 window: cycles %lld..%lld, %llu decisions (keep %llu cong %llu hash %llu remap %llu), "
-           "no-path %llu, uplink drops %llu, arrivals %llu, feedback changed %llu refresh %llu none %llu\n",
+    printf("%s window: cycles %lld..%lld, %llu decisions (keep %llu cong %llu hash %llu remap %llu), "
+           "no-path %llu, uplink drops %llu, arrivals %llu, feedback changed %llu refresh %llu none %llu\n", name,
            static_cast<long long>(begin_), static_cast<long long>(begin_ + kMeasure),
            (unsigned long long)window_decisions_, (unsigned long long)kinds_[0], (unsigned long long)kinds_[1],
            (unsigned long long)kinds_[2], (unsigned long long)kinds_[3], (unsigned long long)nopath_,
            (unsigned long long)total_drops(), (unsigned long long)arrivals_,
            (unsigned long long)fb_changed_, (unsigned long long)fb_refresh_, (unsigned long long)fb_none_);
-    printf("T2 forward feedback: %llu pairs from our picks reached remote leaves, %llu packets without one, "
+    printf("%s forward feedback: %llu pairs from our picks reached remote leaves, %llu packets without one, "
            "reverse tags chosen with a reported entry %llu (before any report %llu), longest pick wait %zu packets\n",
-           (unsigned long long)pairs_in_, (unsigned long long)pairs_none_, (unsigned long long)reverse_chosen_,
+           name, (unsigned long long)pairs_in_, (unsigned long long)pairs_none_, (unsigned long long)reverse_chosen_,
            (unsigned long long)reverse_random_, pick_wait_max_);
-    printf("T2 spine marks on forward packets:");
+    printf("%s spine marks on forward packets:", name);
     for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)marks_[m]);
-    printf("\nT2 local metric samples full links:");
-    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)metric_full_[m]);
-    printf(" weak link:");
-    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)metric_weak_[m]);
-    printf("\nT2 remote leaf entries for us, full links:");
-    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)remote_full_[m]);
-    printf(" weak link:");
-    for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)remote_weak_[m]);
-    printf("\nT2 normalized utilization per uplink:");
+    print_samples("local metric samples", local_samples_);
+    print_samples("remote leaf entries for us,", remote_samples_);
+    printf("\n%s normalized utilization per uplink:", name);
     for (int u = 0; u < kUplinks; u++) printf("%s%.3f", u % 16 ? " " : "\n  ", norm[u]);
-    printf("\nT2 weak uplink %d: normalized %.3f, largest queue %.0f bytes\n", kWeakUplink,
+    printf("\n%s normalized utilization per class (mean, min, max):", name);
+    for (int c = 0; c < static_cast<int>(shape_.classes.size()); c++) {
+      double sum = 0, low = 1e9, top = 0;
+      for (int u = 0; u < kUplinks; u++) {
+        if (shape_.klass[u] != c) continue;
+        sum += norm[u];
+        low = std::min(low, norm[u]);
+        top = std::max(top, norm[u]);
+      }
+      printf("%s %s %.3f %.3f %.3f", c ? "," : "", shape_.classes[c].c_str(), sum / class_size_[c], low, top);
+    }
+    printf("\n%s weak uplink %d: normalized %.3f, largest queue %.0f bytes\n", name, kWeakUplink,
            norm[kWeakUplink], max_queued_[kWeakUplink]);
 
     double figure = mean > 0 ? high / mean : 0;
+    bool full     = std::string(build) == "full";
     if (variant)
-      printf("T2 variant %s build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, "
-             "mean %.4f), not the T2 configuration\n", variant, build, figure, high, argmax, mean);
-    else if (std::string(build) == "full")
-      printf("T2 build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, mean %.4f) "
-             "target <= %.2f %s\n", build, figure, high, argmax, mean, kTarget, figure <= kTarget ? "MET" : "MISSED");
+      printf("%s variant %s build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, "
+             "mean %.4f), not the %s configuration\n", name, variant, build, figure, high, argmax, mean, name);
+    else if (full)
+      printf("%s build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, mean %.4f) "
+             "target <= %.2f %s\n", name, build, figure, high, argmax, mean, kTarget,
+             figure <= kTarget ? "MET" : "MISSED");
     else
-      printf("T2 build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, mean %.4f) "
-             "comparison figure\n", build, figure, high, argmax, mean);
+      printf("%s build=%s max/mean normalized uplink utilization %.4f (max %.4f on uplink %d, mean %.4f) "
+             "comparison figure\n", name, build, figure, high, argmax, mean);
 
     bool ok = true;
     if (placed_total <= 0 || window_decisions_ == 0) {
-      env.fail("T2: no decisions in the measurement window");
+      env.fail(shape_.name + ": no decisions in the measurement window");
       ok = false;
     }
     if (offered < kLoad - 0.05 || offered > kLoad + 0.05) {
-      env.fail("T2: offered load " + std::to_string(offered) + " outside 0.65..0.75");
+      env.fail(shape_.name + ": offered load " + std::to_string(offered) + " outside 0.65..0.75");
+      ok = false;
+    }
+    if (shape_.enforce_target && full && !variant && !(figure <= kTarget)) {
+      char text[120];
+      snprintf(text, sizeof text, ": max/mean %.4f above the target %.2f", figure, kTarget);
+      env.fail(shape_.name + text);
       ok = false;
     }
     return ok;
@@ -442,6 +586,14 @@ class Fabric {
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
   double exponential(double rate) { return -std::log(1 - uniform()) / rate; }
   bool in_window(int64_t c) const { return begin_ >= 0 && c >= begin_ && c < begin_ + kMeasure; }
+
+  void print_samples(const char* what, const std::vector<std::array<uint64_t, 8>>& samples) const {
+    printf("\n%s %s", shape_.name.c_str(), what);
+    for (size_t c = 0; c < samples.size(); c++) {
+      printf(" %s:", shape_.classes[c].c_str());
+      for (int m = 0; m < 8; m++) printf(" %d:%llu", m, (unsigned long long)samples[c][m]);
+    }
+  }
 
   void push(Event ev) {
     ev.seq = seq_++;
@@ -626,7 +778,7 @@ class Fabric {
   }
 
   std::mt19937_64 rng_;
-  int weak_speed_;
+  Shape shape_;
   std::array<double, kUplinks> cap_{};
   double total_cap_ = 0;
   double flow_rate_ = 0;
@@ -673,10 +825,15 @@ class Fabric {
   uint64_t fb_changed_ = 0, fb_refresh_ = 0, fb_none_ = 0;
   uint64_t pairs_in_ = 0, pairs_none_ = 0, reverse_chosen_ = 0, reverse_random_ = 0;
   std::array<uint64_t, 8> marks_{};
-  std::array<uint64_t, 8> metric_full_{};
-  std::array<uint64_t, 8> metric_weak_{};
-  std::array<uint64_t, 8> remote_full_{};
-  std::array<uint64_t, 8> remote_weak_{};
+  std::vector<std::array<uint64_t, 8>> local_samples_;
+  std::vector<std::array<uint64_t, 8>> remote_samples_;
+
+  // slots per class over all groups
+  int weight_sum_ = 0;
+  std::vector<int> class_size_;
+  std::vector<int> slot_sum_;
+  std::vector<int> slot_low_;
+  std::vector<int> slot_high_;
 };
 
 const char* build_name(const Env& env) {
@@ -684,11 +841,11 @@ const char* build_name(const Env& env) {
   return env.flowlet() ? "hash_flowlet" : "hash_only";
 }
 
-// -------------------------------------------------------------- T2 run
-bool run_t2(Env& env, int weak_speed, const char* name, const char* variant) {
+// -------------------------------------------------------------- fabric run
+bool run_fabric(Env& env, const Shape& shape, const char* name, const char* variant) {
   // traffic comes from its own generator so that every build sees the same mix
   uint64_t seed = env.rng() ^ 0x5A17F00Dull;
-  auto fabric   = std::make_shared<Fabric>(seed, weak_speed);
+  auto fabric   = std::make_shared<Fabric>(seed, shape);
 
   env.reset(4);
   env.run(2);
@@ -723,15 +880,15 @@ bool run_t2(Env& env, int weak_speed, const char* name, const char* variant) {
 // -------------------------------------------------------------- tests
 // SPEED codes are powers of two; the 40% link takes 200G (25%), the largest
 // code that does not exceed its capacity.
-bool test_t2(Env& env) { return run_t2(env, 2, "t2", nullptr); }
+bool test_t2(Env& env) { return run_fabric(env, t2_shape(2), "t2", nullptr); }
 
 // the rounded-up code, 400G (50%), for comparison
-bool test_t2_speed400(Env& env) { return run_t2(env, 1, "t2_speed400", "speed400"); }
+bool test_t2_speed400(Env& env) { return run_fabric(env, t2_shape(1), "t2_speed400", "speed400"); }
 
-// weighted multi-speed group: not yet written
-bool test_t2w(Env&) {
-  printf("TEST FAIL t2w has no body yet\n");
-  return false;
-}
+// The T2 fabric and flow mix with the group's members at 100G to 800G, SPEED
+// codes and weights to match and slots in proportion to weight. The degraded
+// link of T2 is kept as an 800G member at 40% (320G), coded 200G as in T2 and
+// given weight 3. Above the target the full build fails.
+bool test_t2w(Env& env) { return run_fabric(env, t2w_shape(), "t2w", nullptr); }
 
 }  // namespace tb
