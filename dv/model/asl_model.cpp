@@ -7,6 +7,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <iterator>
 #include <sstream>
 
 namespace asl {
@@ -27,20 +28,54 @@ const char* counter_name(int index) {
 std::string describe(const DescTrace& trace) {
   static const char* const classes[] = {"untracked", "hit", "start", "collision"};
   static const char* const kinds[]   = {"keep", "cong", "hash", "remap", "nopath", "?", "?", "?"};
-  char text[512];
-  snprintf(text, sizeof(text),
-           "t=%lld lane=%d key=%08x%08x%08x%08x group=%u leaf=%u h0=%08x h1=%08x "
-           "tracked=%d window=%d committed=%d members=%016llx slot_member=%u snap=%016llx "
-           "class=%s request=%d dependent=%d granted=%d reserved=%d tile=%d gap=%u T=%lld -> uplink=%u kind=%s",
-           static_cast<long long>(trace.t), trace.lane, trace.key.word[3], trace.key.word[2],
-           trace.key.word[1], trace.key.word[0], trace.group, trace.leaf, trace.h0, trace.h1,
-           trace.tracked, trace.window, trace.committed,
-           static_cast<unsigned long long>(trace.members), trace.slot_member,
-           static_cast<unsigned long long>(trace.snap), classes[trace.cls & 3], trace.request,
-           trace.dependent, trace.granted, trace.reserved, trace.tile, trace.gap,
-           static_cast<long long>(trace.tq & 0xFFF), trace.result.uplink,
-           kinds[trace.result.kind & 7]);
+  char text[1024];
+  int used = snprintf(
+      text, sizeof(text),
+      "t=%lld lane=%d key=%08x%08x%08x%08x group=%u leaf=%u h0=%08x h1=%08x "
+      "tracked=%d window=%d committed=%d members=%016llx slot_member=%u snap=%016llx "
+      "class=%s request=%d dependent=%d granted=%d reserved=%d tile=%d gap=%u T=%lld "
+      "weights=%08x%08x%08x%08x%08x%08x%08x%08x W=%u k=%u",
+      static_cast<long long>(trace.t), trace.lane, trace.key.word[3], trace.key.word[2],
+      trace.key.word[1], trace.key.word[0], trace.group, trace.leaf, trace.h0, trace.h1,
+      trace.tracked, trace.window, trace.committed,
+      static_cast<unsigned long long>(trace.members), trace.slot_member,
+      static_cast<unsigned long long>(trace.snap), classes[trace.cls & 3], trace.request,
+      trace.dependent, trace.granted, trace.reserved, trace.tile, trace.gap,
+      static_cast<long long>(trace.tq & 0xFFF), trace.weight[7], trace.weight[6], trace.weight[5],
+      trace.weight[4], trace.weight[3], trace.weight[2], trace.weight[1], trace.weight[0],
+      trace.total_weight, trace.dividend_k);
+  if (trace.choice >= 0 && used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used,
+                     " tied=%016llx P=%u C=%u u=%d w[u]=%u P'=%u C'=%u",
+                     static_cast<unsigned long long>(trace.tied), trace.tie_p_before,
+                     trace.tie_c_before, trace.choice, trace.weight_of(trace.choice),
+                     trace.tie_p_after, trace.tie_c_after);
+  if (used > 0 && used < static_cast<int>(sizeof(text)))
+    snprintf(text + used, sizeof(text) - used, " -> uplink=%u kind=%s", trace.result.uplink,
+             kinds[trace.result.kind & 7]);
   return text;
+}
+
+// -------------------------------------------------------------- uplink weights
+Weights weights_of(const WeightRegs& regs) {
+  Weights weights{};
+  for (int m = 0; m < kUplinks; m++)
+    weights[m] = static_cast<uint8_t>((regs[m / kWeightsPerReg] >> (4 * (m % kWeightsPerReg))) & 0xF);
+  return weights;
+}
+
+WeightRegs weight_regs_of(const Weights& weights) {
+  WeightRegs regs{};
+  for (int m = 0; m < kUplinks; m++)
+    regs[m / kWeightsPerReg] |= static_cast<uint32_t>(weights[m] & 0xF) << (4 * (m % kWeightsPerReg));
+  return regs;
+}
+
+uint32_t weight_stored(uint32_t merged) {
+  uint32_t stored = merged;
+  for (int i = 0; i < kWeightsPerReg; i++)
+    if (((merged >> (4 * i)) & 0xF) == 0) stored |= 1u << (4 * i);
+  return stored;
 }
 
 // -------------------------------------------------------------- hashes
@@ -62,7 +97,27 @@ uint32_t hash_h1(uint32_t seed, const Key& key) {
   return static_cast<uint32_t>(crc32(seed, bytes, 16));
 }
 
-Decision Model::hash_path(uint64_t live, uint8_t slot_member, uint32_t h1) {
+// Section 6.3: the remap member takes dividends P(m) to P(m) + w[m] - 1 of
+// every W, counted over the live uplinks from bit 0.
+uint8_t Model::remap_member(uint64_t live, uint32_t h1, const Weights& weight, uint16_t* total,
+                            uint16_t* k) {
+  uint32_t sum = 0;
+  for (int m = 0; m < kUplinks; m++)
+    if ((live >> m) & 1) sum += weight[m];
+  uint32_t dividend = sum ? (h1 >> 16) % sum : 0;
+  if (total) *total = static_cast<uint16_t>(sum);
+  if (k) *k = static_cast<uint16_t>(dividend);
+
+  uint32_t below = 0;
+  for (int m = 0; m < kUplinks; m++) {
+    if (!((live >> m) & 1)) continue;
+    if (dividend < below + weight[m]) return static_cast<uint8_t>(m);
+    below += weight[m];
+  }
+  return 0;
+}
+
+Decision Model::hash_path(uint64_t live, uint8_t slot_member, uint32_t h1, const Weights& weight) {
   Decision decision;
   decision.valid = true;
   if (live == 0) {
@@ -75,19 +130,15 @@ Decision Model::hash_path(uint64_t live, uint8_t slot_member, uint32_t h1) {
     decision.kind   = kHash;
     return decision;
   }
-  int count = __builtin_popcountll(live);
-  int k     = static_cast<int>((h1 >> 16) % static_cast<uint32_t>(count));
-  for (int m = 0; m < kUplinks; m++) {
-    if ((live >> m) & 1) {
-      if (k == 0) {
-        decision.uplink = static_cast<uint8_t>(m);
-        break;
-      }
-      k--;
-    }
-  }
-  decision.kind = kRemap;
+  decision.uplink = remap_member(live, h1, weight);
+  decision.kind   = kRemap;
   return decision;
+}
+
+Decision Model::hash_path(uint64_t live, uint8_t slot_member, uint32_t h1) {
+  Weights ones;
+  ones.fill(1);
+  return hash_path(live, slot_member, h1, ones);
 }
 
 // -------------------------------------------------------------- construction
@@ -109,6 +160,8 @@ Model::Model(bool cong, bool flowlet)
   flt_extra_high_ = flowlet ? kResetSweepWrites : 0;
   counter_hist_cycle_.fill(-1);
   irq_event_.fill(-1000);
+  weight_regs_.fill(kWeightReset);
+  weight_hist_.push_back({0, weight_regs_});
   tol_clear_all();
 }
 
@@ -374,7 +427,10 @@ void Model::snapshot_descriptors(int64_t t, uint64_t uplink_up) {
   if (t < 0) return;
   for (int lane = 0; lane < kLanes; lane++) {
     Flight& flight = flight_[slot(t)][lane];
-    if (flight.valid && flight.trace.t == t) flight.trace.snap = uplink_up & ~admin_;
+    if (!flight.valid || flight.trace.t != t) continue;
+    flight.trace.snap   = uplink_up & ~admin_;
+    flight.trace.weight = weight_regs_;
+    flight.weight       = weights_of(weight_regs_);
   }
 }
 
@@ -510,8 +566,9 @@ void Model::finish_descriptors(int64_t t) {
     DescTrace& trace = flight.trace;
 
     uint64_t live     = trace.snap & trace.members;
-    Decision hash     = hash_path(live, trace.slot_member, trace.h1);
+    Decision hash     = hash_path(live, trace.slot_member, trace.h1, flight.weight);
     Decision decision = hash;
+    if (live != 0) remap_member(live, trace.h1, flight.weight, &trace.total_weight, &trace.dividend_k);
 
     // tile choice, whether or not the class uses it
     bool found  = false;
@@ -826,7 +883,10 @@ void Model::inject_ctb_error(int copy, uint16_t leaf, int uplink) {
 }
 
 // -------------------------------------------------------------- selector tiles
-uint8_t Model::tile_choose(int tile, uint64_t live, const Flight& flight) {
+// Section 8.2: u is the first tied uplink at or after P[g]. Only a tie of
+// two or more moves the state, and u is taken w[u] times in a row.
+uint8_t Model::tile_choose(int tile, uint64_t live, Flight& flight) {
+  DescTrace& trace = flight.trace;
   std::array<uint8_t, kUplinks> value{};
   uint8_t best = 0xFF;
   for (int m = 0; m < kUplinks; m++) {
@@ -834,15 +894,38 @@ uint8_t Model::tile_choose(int tile, uint64_t live, const Flight& flight) {
     value[m] = std::max(metric_[m], flight.remote[m]);
     best     = std::min(best, value[m]);
   }
-  int start = tie_[tile];
+  uint64_t tied = 0;
+  for (int m = 0; m < kUplinks; m++)
+    if (((live >> m) & 1) && value[m] == best) tied |= 1ull << m;
+
+  uint8_t& pointer = tie_pointer_[tile][trace.group];
+  uint8_t& run     = tie_count_[tile][trace.group];
+  trace.tied         = tied;
+  trace.tie_p_before = pointer;
+  trace.tie_c_before = run;
+  int chosen = 0;
   for (int i = 0; i < kUplinks; i++) {
-    int m = (start + i) % kUplinks;
-    if (((live >> m) & 1) && value[m] == best) {
-      tie_[tile] = (m + 1) % kUplinks;
-      return static_cast<uint8_t>(m);
+    int m = (pointer + i) % kUplinks;
+    if ((tied >> m) & 1) {
+      chosen = m;
+      break;
     }
   }
-  return 0;
+
+  if (__builtin_popcountll(tied) >= 2) {
+    uint32_t next = chosen == pointer ? run + 1u : 1u;
+    if (next >= flight.weight[chosen]) {
+      pointer = static_cast<uint8_t>((chosen + 1) % kUplinks);
+      run     = 0;
+    } else {
+      pointer = static_cast<uint8_t>(chosen);
+      run     = static_cast<uint8_t>(next);
+    }
+  }
+  trace.choice      = chosen;
+  trace.tie_p_after = pointer;
+  trace.tie_c_after = run;
+  return static_cast<uint8_t>(chosen);
 }
 
 // -------------------------------------------------------------- from-leaf table
@@ -968,9 +1051,24 @@ uint32_t Model::reg_value(uint16_t addr) const {
   }
   if (addr >= reg::kDreThr0 && addr < reg::kDreThr0 + 28) return dre_thr_[(addr - reg::kDreThr0) / 4];
   if (addr >= reg::kSpeed0 && addr < reg::kSpeed0 + 16) return speed_[(addr - reg::kSpeed0) / 4];
+  if (addr >= reg::kWeight0 && addr < reg::kWeight0 + 4 * kWeightRegs)
+    return weight_regs_[(addr - reg::kWeight0) / 4];
   if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters)
     return counters_[(addr - reg::kCounters) / 4];
   return 0;
+}
+
+uint8_t Model::weight(int uplink) const {
+  return static_cast<uint8_t>((weight_regs_[(uplink >> 3) & 7] >> (4 * (uplink & 7))) & 0xF);
+}
+
+Weights Model::weights_at(int64_t c) const {
+  auto later = std::upper_bound(weight_hist_.begin(), weight_hist_.end(), c,
+                                [](int64_t cycle, const std::pair<int64_t, WeightRegs>& entry) {
+                                  return cycle < entry.first;
+                                });
+  if (later == weight_hist_.begin()) return weights_of(weight_hist_.front().second);
+  return weights_of(std::prev(later)->second);
 }
 
 ApbExpect Model::apb_read(const ApbIn& apb) {
@@ -1050,6 +1148,8 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
     rw(irq_status_, mask, true);
   } else if (addr == reg::kIrqEnable) {
     rw(irq_enable_, 0x7FF, true);
+  } else if (addr >= reg::kWeight0 && addr < reg::kWeight0 + 4 * kWeightRegs) {
+    rw(reg_value(addr), 0xFFFFFFFFu, true);
   } else if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) {
     int index = (addr - reg::kCounters) / 4;
     rw(counters_[index], 0xFFFFFFFFu, counter_settled(index));
@@ -1217,6 +1317,20 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
   if (addr >= reg::kSpeed0 && addr < reg::kSpeed0 + 16) {
     uint32_t& value = speed_[(addr - reg::kSpeed0) / 4];
     value           = merged(value);
+    return;
+  }
+
+  // weights hold from the next cycle, in every build
+  if (addr >= reg::kWeight0 && addr < reg::kWeight0 + 4 * kWeightRegs) {
+    uint32_t& value = weight_regs_[(addr - reg::kWeight0) / 4];
+    uint32_t stored = weight_stored(merged(value));
+    if (stored != value) {
+      value = stored;
+      if (weight_hist_.back().first == c + 1)
+        weight_hist_.back().second = weight_regs_;
+      else
+        weight_hist_.push_back({c + 1, weight_regs_});
+    }
     return;
   }
   expect.err = true;

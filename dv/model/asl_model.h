@@ -32,6 +32,14 @@ constexpr int kCountHistory = 64;  // cycles of counter values kept for read che
 constexpr int kCountSeen    = 4;   // an event is seen by reads taking their data this many cycles later
 constexpr int kMemberMacros = 8;
 constexpr int kTileRsvRun   = 5;   // K, cycles in a row of both tiles on one bank
+constexpr int kTiles        = 2;
+
+// -------------------------------------------------------------- uplink weights
+constexpr int      kWeightRegs     = ASL_WEIGHT_COUNT;
+constexpr int      kWeightsPerReg  = ASL_WEIGHT_PER_REG;
+constexpr int      kWeightCycle    = 7;  // cycle after t of the weight vector
+constexpr uint32_t kWeightReset    = ASL_WEIGHT_RESET;
+static_assert(kWeightRegs * kWeightsPerReg == kUplinks, "weight fields do not cover the uplinks");
 
 // -------------------------------------------------------------- from-leaf scrub
 // SCRUB_OVR stays zero while every three age periods span more cycles than a
@@ -115,6 +123,7 @@ constexpr uint16_t kVersion     = ASL_REG_VERSION;
 constexpr uint16_t kGroupValid0 = ASL_REG_GROUP_VALID0;
 constexpr uint16_t kIrqStatus   = ASL_REG_IRQ_STATUS;
 constexpr uint16_t kIrqEnable   = ASL_REG_IRQ_ENABLE;
+constexpr uint16_t kWeight0     = ASL_REG_WEIGHT0;
 constexpr uint16_t kCounters    = ASL_REG_CNT_DECISIONS0;
 }  // namespace reg
 
@@ -174,6 +183,16 @@ enum IrqBit : int {
   kIrqTlDrop     = 10,
   kNumIrq        = 11,
 };
+
+// -------------------------------------------------------------- uplink weights
+// one weight per uplink, 1 to 15
+using Weights = std::array<uint8_t, kUplinks>;
+using WeightRegs = std::array<uint32_t, kWeightRegs>;
+
+Weights weights_of(const WeightRegs& regs);
+WeightRegs weight_regs_of(const Weights& weights);
+// a register as stored after the PSTRB merge, with every field of 0 taken as 1
+uint32_t weight_stored(uint32_t merged);
 
 // -------------------------------------------------------------- port records
 struct Key {
@@ -298,6 +317,21 @@ struct DescTrace {
   int64_t  tq      = 0;
   bool     wrote   = false;
   bool     wrote_inherited = false;
+
+  // weight vector of cycle t+7, remap and tie state
+  WeightRegs weight{};
+  uint16_t total_weight = 0;   // W over the live vector, 0 when it is empty
+  uint16_t dividend_k   = 0;   // H1[31:16] mod W
+  uint64_t tied         = 0;   // M, the live uplinks of the smallest value
+  int      choice       = -1;  // tile result u, or -1
+  uint8_t  tie_p_before = 0;
+  uint8_t  tie_c_before = 0;
+  uint8_t  tie_p_after  = 0;
+  uint8_t  tie_c_after  = 0;
+  uint8_t  weight_of(int uplink) const {
+    return static_cast<uint8_t>((weight[(uplink >> 3) & 7] >> (4 * (uplink & 7))) & 0xF);
+  }
+
   Decision result;
 };
 
@@ -412,8 +446,27 @@ class Model {
     return sweep_[lane].bad_skips;
   }
 
-  // hash-path helper shared with the checkers
+  // uplink weights (section 6.5): the registers now, and the vector in
+  // cycle c, for c from the last reset on
+  uint32_t weight_reg(int index) const { return weight_regs_[index & 7]; }
+  uint8_t  weight(int uplink) const;
+  Weights  weights() const { return weights_of(weight_regs_); }
+  Weights  weights_at(int64_t c) const;
+  // cycles from which a written weight vector holds, with the vector
+  const std::vector<std::pair<int64_t, WeightRegs>>& weight_history() const { return weight_hist_; }
+
+  // tie state of one tile and group (section 8.2), as left by the choices
+  // made up to the last step
+  uint8_t tie_pointer(int tile, int group) const { return tie_pointer_[tile & 1][group & 0xFF]; }
+  uint8_t tie_count(int tile, int group) const { return tie_count_[tile & 1][group & 0xFF]; }
+
+  // hash-path helpers shared with the checkers; the three-argument form
+  // takes every weight as 1
   static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
+  static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1, const Weights& weight);
+  // remap member of a non-empty live vector, with W and k when asked
+  static uint8_t remap_member(uint64_t live, uint32_t h1, const Weights& weight,
+                              uint16_t* total = nullptr, uint16_t* k = nullptr);
 
  private:
   struct Entry {
@@ -437,6 +490,7 @@ class Model {
     bool      bank_bad  = false;
     Entry     looked_up;          // slot or bank entry seen in cycle t+3
     std::array<uint8_t, kUplinks> remote{};
+    Weights   weight{};
     DescTrace trace;
   };
 
@@ -531,7 +585,7 @@ class Model {
   bool irq_settled(int bit) const;
 
   uint8_t remote_read(uint16_t leaf, int uplink) const;
-  uint8_t tile_choose(int tile, uint64_t live, const Flight& flight);
+  uint8_t tile_choose(int tile, uint64_t live, Flight& flight);
   int64_t quanta() const { return static_cast<int64_t>((acc_ >> 16) >> q_active_); }
   uint32_t stamp() const { return static_cast<uint32_t>(quanta() & 0xFFF); }
 
@@ -549,6 +603,8 @@ class Model {
   uint32_t age_period_ = ASL_AGE_PERIOD_RESET;
   uint32_t win_group_ = 0, win_quad_ = 0;
   uint32_t irq_status_ = 0, irq_enable_ = 0;
+  WeightRegs weight_regs_{};
+  std::vector<std::pair<int64_t, WeightRegs>> weight_hist_;
   uint32_t commit_last_group_ = 0;
   std::array<uint32_t, kNumCounters> counters_{};
   std::array<int64_t, kNumCounters> counter_event_{};
@@ -610,7 +666,8 @@ class Model {
 
   // selection
   int rotate_ = 0;
-  std::array<int, 2> tie_{};
+  std::array<std::array<uint8_t, kGroups>, kTiles> tie_pointer_{};
+  std::array<std::array<uint8_t, kGroups>, kTiles> tie_count_{};
   std::array<int, 8> bank_run_{};
 
   // member macro use of the last commit

@@ -153,7 +153,7 @@ std::string path_text(uint8_t uplink, uint8_t kind) {
 // -------------------------------------------------------------- tile arbitration and choice
 struct TileModel {
   int rotate = 0;
-  std::array<int, 2> pointer{};
+  std::array<std::map<int, int>, 2> pointer;  // per group, every weight 1
 
   std::array<int, kLanes> grant(unsigned requests) {
     std::array<int, kLanes> tile{-1, -1, -1, -1};
@@ -170,15 +170,21 @@ struct TileModel {
     return tile;
   }
 
-  int choose(int tile, uint64_t live, const std::array<uint8_t, kUplinks>& value) {
+  // With every weight 1 a tie of two or more moves the group's pointer past
+  // the choice, and a single smallest value leaves it.
+  int choose(int tile, int group, uint64_t live, const std::array<uint8_t, kUplinks>& value) {
     if (!live) return -1;
     uint8_t best = 0xFF;
     for (int m = 0; m < kUplinks; m++)
       if ((live >> m) & 1) best = std::min(best, value[m]);
+    int tied = 0;
+    for (int m = 0; m < kUplinks; m++)
+      if (((live >> m) & 1) && value[m] == best) tied++;
+    int& start = pointer[tile][group];
     for (int i = 0; i < kUplinks; i++) {
-      int m = (pointer[tile] + i) % kUplinks;
+      int m = (start + i) % kUplinks;
       if (((live >> m) & 1) && value[m] == best) {
-        pointer[tile] = (m + 1) % kUplinks;
+        if (tied >= 2) start = (m + 1) % kUplinks;
         return m;
       }
     }
@@ -1349,7 +1355,7 @@ bool test_cong_cases(Env& env) {
       Path want = bench.expected_hash(group, hash, ~0ull);
       if (tile[lane] >= 0) {
         std::array<uint8_t, kUplinks> value = remote[leaf];
-        int choice = tiles.choose(tile[lane], bench.members[group], value);
+        int choice = tiles.choose(tile[lane], group, bench.members[group], value);
         want       = Path{static_cast<uint8_t>(choice), asl::kCong};
       }
       bench.send(next, lane, key, group, leaf, flow_id);

@@ -34,6 +34,7 @@ Env::Env(VerilatedContext* context, bool cong, bool flowlet, uint64_t seed)
       snap_hist_(kHist, ~0ull),
       valid_hist_(kHist, 0),
       down_spans_(kUplinks) {
+  weight_seen_.fill(asl::kWeightReset);
   top_->clk   = 0;
   top_->rst_n = 1;
   top_->eval();
@@ -105,6 +106,8 @@ void Env::reset(int low_cycles) {
   commit_cycles_.clear();
   gap_raises_.clear();
   gap_seen_ = 16;
+  weight_seen_.fill(asl::kWeightReset);
+  weight_changes_.clear();
   admin_           = 0;
   admin_next_      = 0;
   admin_effective_ = -1;
@@ -234,6 +237,11 @@ bool Env::status_change_between(int64_t from, int64_t to) const {
   return it != status_changes_.end() && *it <= to;
 }
 
+bool Env::weight_change_between(int64_t from, int64_t to) const {
+  auto it = std::upper_bound(weight_changes_.begin(), weight_changes_.end(), from);
+  return it != weight_changes_.end() && *it <= to;
+}
+
 void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t kind) {
   if (kind > asl::kNoPath) {
     fail("lane " + std::to_string(lane) + " undefined kind " + std::to_string(kind));
@@ -277,13 +285,16 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
     if (lost_before) lost_write = -1;
 
     // reorder invariant
+    // A remapped flow is spread by the total weight of the live members, so
+    // a new status or weight vector may move it (section 6.4).
     // the quantum in force when the descriptor was on the pins
     uint64_t limit = static_cast<uint64_t>(trace->gap) << q_hist_[t % kHist];
     if (usable && ns - prev.ns < limit && uplink != prev.uplink) {
       stats_.flow_pairs++;
       bool excused = init_between || commit_between || raised_between || lost_before ||
                      uplink_down_between(prev.uplink, prev.t + 7, t + 7) ||
-                     (prev.kind == asl::kRemap && status_change_between(prev.t + 7, t + 7));
+                     (prev.kind == asl::kRemap && status_change_between(prev.t + 7, t + 7)) ||
+                     (prev.kind == asl::kRemap && weight_change_between(prev.t + 7, t + 7));
       if (excused)
         stats_.flow_pairs_excused++;
       else
@@ -464,6 +475,13 @@ void Env::tick() {
           gap_seen_ = value;
         }
         if (apb_addr_ == reg::kCommit) commit_cycles_.push_back({cycle_, apb_wdata_ & 0xFF});
+        if (apb_addr_ >= reg::kWeight0 && apb_addr_ < reg::kWeight0 + 4 * asl::kWeightRegs &&
+            !(apb_addr_ & 3)) {
+          uint32_t& stored = weight_seen_[(apb_addr_ - reg::kWeight0) / 4];
+          uint32_t value   = asl::weight_stored((stored & ~bytes) | (apb_wdata_ & bytes));
+          if (value != stored) weight_changes_.push_back(cycle_ + 1);
+          stored = value;
+        }
       }
       if (apb_write_ && apb_addr_ == reg::kCommit && apb_err_) stats_.commits_refused++;
       if (!apb_write_ && !apb_err_ && apb_addr_ == reg::kCommitStat && !(apb_rdata_ & 1))
@@ -560,6 +578,32 @@ void Env::set_admin(uint64_t mask) {
 }
 
 bool Env::flush() { return apb_write(reg::kCmd, 1); }
+
+// -------------------------------------------------------------- weight helpers
+bool Env::write_weight_reg(int index, uint32_t value, uint8_t strb) {
+  return apb_write(static_cast<uint16_t>(ASL_REG_WEIGHT(index & 7)), value, strb);
+}
+
+bool Env::set_weights(const asl::Weights& weights) {
+  asl::WeightRegs regs = asl::weight_regs_of(weights);
+  bool ok = true;
+  for (int i = 0; i < asl::kWeightRegs; i++) ok = write_weight_reg(i, regs[i]) && ok;
+  return ok;
+}
+
+// The other fields of the register are written back as the model holds them.
+bool Env::set_weight(int uplink, int weight) {
+  while (apb_busy()) tick();
+  const int index = (uplink >> 3) & 7;
+  const int shift = 4 * (uplink & 7);
+  uint32_t value  = model_->weight_reg(index);
+  value = (value & ~(0xFu << shift)) | (static_cast<uint32_t>(weight & 0xF) << shift);
+  return write_weight_reg(index, value);
+}
+
+void Env::start_weight_write(int index, uint32_t value, uint8_t strb) {
+  apb_start(true, static_cast<uint16_t>(ASL_REG_WEIGHT(index & 7)), value, strb);
+}
 
 void Env::check_counters(const char* where) {
   printf("counters %s:", where);

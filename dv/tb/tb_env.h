@@ -99,6 +99,12 @@ class Env {
   void wait_init_done();
   void set_admin(uint64_t mask);
   bool flush();
+
+  // uplink weights, written through APB; a field of 0 is stored as 1
+  bool write_weight_reg(int index, uint32_t value, uint8_t strb = 0xF);
+  bool set_weights(const asl::Weights& weights);
+  bool set_weight(int uplink, int weight);
+  void start_weight_write(int index, uint32_t value, uint8_t strb = 0xF);
   void check_counters(const char* where);
 
   // traffic
@@ -150,6 +156,7 @@ class Env {
   uint64_t snapshot_at(int64_t c) const;
   bool uplink_down_between(int uplink, int64_t from, int64_t to) const;
   bool status_change_between(int64_t from, int64_t to) const;
+  bool weight_change_between(int64_t from, int64_t to) const;
 
   VerilatedContext* context_;
   std::unique_ptr<Vasl_top> top_;
@@ -187,6 +194,8 @@ class Env {
   std::vector<int64_t> init_starts_;
   std::vector<std::pair<int64_t, int>> commit_cycles_;
   std::vector<std::pair<int64_t, uint32_t>> gap_raises_;
+  asl::WeightRegs weight_seen_{};
+  std::vector<int64_t> weight_changes_;  // first cycle of each new vector
   uint32_t gap_seen_ = 16;
   uint64_t last_snap_ = ~0ull;
 

@@ -78,6 +78,7 @@ struct Start {
   int64_t     t    = 0;
   int         lane = 0;
   uint16_t    leaf = 0;
+  uint8_t     group = 0;
   Key         key;
   std::string label;
   int         offset = 0;  // cycle after t of the event under test
@@ -108,11 +109,14 @@ uint8_t remote_at(const std::vector<Write>& writes, uint16_t leaf, int uplink, i
 }
 
 // Choices of tile 0 for the starts in order, every start alone in its cycle.
+// Every weight is 1, so a tie of two moves its group's pointer past the
+// choice and a single smallest value leaves it.
 std::vector<uint8_t> choices(const std::vector<Write>& writes, const std::vector<Start>& starts,
                              uint64_t members, int read_cycle) {
   std::vector<uint8_t> chosen;
-  int pointer = 0;
+  std::map<int, int> pointers;
   for (const Start& start : starts) {
+    int& pointer = pointers[start.group];
     std::array<uint8_t, kUplinks> value{};
     uint8_t best = 0xFF;
     for (int m = 0; m < kUplinks; m++) {
@@ -120,10 +124,13 @@ std::vector<uint8_t> choices(const std::vector<Write>& writes, const std::vector
       value[m] = remote_at(writes, start.leaf, m, start.t + read_cycle);
       best     = std::min(best, value[m]);
     }
+    int tied = 0;
+    for (int m = 0; m < kUplinks; m++)
+      if (((members >> m) & 1) && value[m] == best) tied++;
     for (int i = 0; i < kUplinks; i++) {
       int m = (pointer + i) % kUplinks;
       if (((members >> m) & 1) && value[m] == best) {
-        pointer = (m + 1) % kUplinks;
+        if (tied >= 2) pointer = (m + 1) % kUplinks;
         chosen.push_back(static_cast<uint8_t>(m));
         break;
       }
@@ -145,12 +152,15 @@ bool test_remote_read_cycle(Env& env) {
   }
 
   // Uplink 20 is the low member and 40 the high one, so a tie taken with the
-  // pointer at 21 goes to 40.
+  // pointer at 21 goes to 40. The tie pointer is kept per group, so every age
+  // and init probe has a group of its own with the same members.
   const uint8_t group = 60;
   const uint8_t low   = 20;
   const uint8_t high  = 40;
   const uint64_t members = (1ull << low) | (1ull << high);
-  env.program_group(group, spread_slots(env, {low, high}));
+  const int probe_groups = 8;
+  for (int g = 0; g <= probe_groups; g++)
+    env.program_group(group + g, spread_slots(env, {low, high}));
   env.apb_write(reg::kAgePeriod, 1);
   env.apb_read(reg::kAgePeriod);
   env.apb_write(reg::kCtrl, 1);
@@ -174,11 +184,13 @@ bool test_remote_read_cycle(Env& env) {
       if (used[lane].insert(index).second) return key;
     }
   };
-  auto plan_start = [&](int64_t t, uint16_t leaf, const std::string& label, int offset, bool probe) {
+  auto plan_start = [&](int64_t t, uint8_t in_group, uint16_t leaf, const std::string& label, int offset,
+                        bool probe) {
     Start start;
     start.t      = t;
     start.lane   = static_cast<int>(starts.size() % kLanes);
     start.leaf   = leaf;
+    start.group  = in_group;
     start.key    = fresh_key(start.lane);
     start.label  = label;
     start.offset = offset;
@@ -202,7 +214,7 @@ bool test_remote_read_cycle(Env& env) {
       writes.push_back({write_cycle - (delayed ? 3 : 2), leaf, high, 6});
       if (macro_write(writes.back().arrival) != write_cycle)
         env.fail(std::string(name) + ": update plan does not land in t+" + std::to_string(offset));
-      plan_start(t, leaf, std::string("update lands t+") + std::to_string(offset) +
+      plan_start(t, group, leaf, std::string("update lands t+") + std::to_string(offset) +
                               (delayed ? " after a scrub cycle" : ""), offset, true);
       base = t + 40;
       leaf++;
@@ -214,21 +226,22 @@ bool test_remote_read_cycle(Env& env) {
   // where T' and T are ticks that advance the epoch.
   // A start at t = T - k, where T is the next such tick, reads 2 and 1 before T
   // is seen and a tie of 1 and 1 after it, which the pointer left at 21 by a
-  // calibration start gives to the high member.
+  // calibration start gives to the high member. The calibration start reads
+  // an unwritten leaf, a tie at 0 that a fresh group gives to the low member.
   std::vector<int64_t> ticks;
   for (int64_t c = base + 400; ticks.size() < 40; c++)
     if (epoch_in(c)) ticks.push_back(c);
   uint16_t calibration = 600;
+  uint8_t probe_group  = group + 1;
   leaf                 = 400;
   size_t next          = 0;
-  for (int offset = 5; offset <= 11; offset++, next += 2, leaf++, calibration++) {
+  for (int offset = 5; offset <= 11; offset++, next += 2, leaf++, calibration++, probe_group++) {
     int64_t before = ticks[next];
     int64_t tick   = ticks[next + 1];
     writes.push_back({before - 40, leaf, high, 2});
     writes.push_back({before + 20, leaf, low, 1});
-    writes.push_back({before + 30, calibration, high, 7});
-    plan_start(tick - 60, calibration, "calibration", 0, false);
-    plan_start(tick - offset, leaf, "age tick in t+" + std::to_string(offset), offset, true);
+    plan_start(tick - 60, probe_group, calibration, "calibration", 0, false);
+    plan_start(tick - offset, probe_group, leaf, "age tick in t+" + std::to_string(offset), offset, true);
   }
 
   // Init probe. A flush queued in cycle c is written in c+1 and starts its
@@ -236,10 +249,12 @@ bool test_remote_read_cycle(Env& env) {
   // see the old contents (metric 5 on the high member), while a cleared row
   // would tie at 0 and go to the high member.
   const int64_t flush_queued = ticks[next] + 100;
-  writes.push_back({flush_queued - 200, calibration, high, 7});
   writes.push_back({flush_queued - 190, leaf, high, 5});
-  plan_start(flush_queued - 60, calibration, "calibration", 0, false);
-  plan_start(flush_queued + 1, leaf, "start in F-1, row written before F", kReadCycle - 1, true);
+  plan_start(flush_queued - 60, probe_group, calibration, "calibration", 0, false);
+  plan_start(flush_queued + 1, probe_group, leaf, "start in F-1, row written before F", kReadCycle - 1, true);
+  if (probe_group != group + probe_groups)
+    env.fail(std::string(name) + ": the probes use " + std::to_string(probe_group - group) + " groups, " +
+             std::to_string(probe_groups) + " programmed");
   std::sort(writes.begin(), writes.end(), [](const Write& a, const Write& b) { return a.arrival < b.arrival; });
 
   // drive the plan
@@ -258,7 +273,7 @@ bool test_remote_read_cycle(Env& env) {
       asl::DescIn& desc = in.desc[lane];
       desc.valid = true;
       desc.key   = found->second->key;
-      desc.group = group;
+      desc.group = found->second->group;
       desc.leaf  = found->second->leaf;
       desc.len   = 64;
     }
