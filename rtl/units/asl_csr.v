@@ -153,6 +153,8 @@ module asl_csr (
   localparam CSR_THR_NUM = ASL_DRE_THRESHOLDS;
   localparam CSR_SPEED_NUM = ASL_UPLINKS * ASL_SPEED_W / 32;
   localparam CSR_GV_NUM = ASL_GROUPS / 32;
+  localparam CSR_WEIGHT_NUM = ASL_WEIGHT_REGS;
+  localparam CSR_WEIGHT_FIELDS = 32 / ASL_WEIGHT_W;
 
   localparam [ASL_PERIOD_W-1:0] CSR_CLK_PERIOD_RESET = 24'h032000;
   localparam [ASL_QUANT_W-1:0] CSR_QUANTUM_RESET = 4'd6;
@@ -165,12 +167,15 @@ module asl_csr (
   localparam [ASL_TS_W-1:0] CSR_GAP_MAX = ASL_GAP_MAX;
   localparam [ASL_QUANT_W-1:0] CSR_QUANT_MIN = ASL_QUANT_MIN;
   localparam [ASL_QUANT_W-1:0] CSR_QUANT_MAX = ASL_QUANT_MAX;
+  localparam [ASL_WEIGHT_W-1:0] CSR_WEIGHT_ZERO = {ASL_WEIGHT_W{1'b0}};
+  localparam [ASL_WEIGHT_W-1:0] CSR_WEIGHT_MIN = 1;
 
   localparam [ASL_APB_ADDR_W-1:0] CSR_REG_GV_LAST = ASL_REG_GROUP_VALID0 + 4 * (CSR_GV_NUM - 1);
   localparam CSR_CNT_IDX_W = 6;
   localparam CSR_CLEAR_GROUPS = 10;
 
   genvar idx;
+  genvar field;
   integer entry;
 
   // ---------------------------------------------------------------- address decode
@@ -201,6 +206,7 @@ module asl_csr (
   wire csr_hit_cnt = csr_aligned & (paddr >= ASL_REG_CNT_DECISIONS0) & (paddr <= ASL_REG_CNT_LAST);
   wire [CSR_THR_NUM-1:0] csr_hit_thr;
   wire [CSR_SPEED_NUM-1:0] csr_hit_speed;
+  wire [CSR_WEIGHT_NUM-1:0] csr_hit_weight;
 
   generate
     for (idx = 0; idx < CSR_THR_NUM; idx = idx + 1) begin : g_hit_thr
@@ -208,6 +214,9 @@ module asl_csr (
     end
     for (idx = 0; idx < CSR_SPEED_NUM; idx = idx + 1) begin : g_hit_speed
       assign csr_hit_speed[idx] = (paddr == ASL_REG_SPEED0 + 4 * idx);
+    end
+    for (idx = 0; idx < CSR_WEIGHT_NUM; idx = idx + 1) begin : g_hit_weight
+      assign csr_hit_weight[idx] = (paddr == ASL_REG_WEIGHT0 + 4 * idx);
     end
   endgenerate
 
@@ -217,7 +226,7 @@ module asl_csr (
       | csr_hit_seed1 | csr_hit_clk | csr_hit_quant | csr_hit_gap | csr_hit_admin_lo
       | csr_hit_admin_hi | csr_hit_dre_cfg | (|csr_hit_thr) | (|csr_hit_speed) | csr_hit_age
       | csr_hit_win_addr | csr_hit_win_data | csr_hit_commit | csr_hit_irq_status
-      | csr_hit_irq_enable;
+      | csr_hit_irq_enable | (|csr_hit_weight);
 
   // ---------------------------------------------------------------- transfer capture
   // The address, write select and write data are held from the setup cycle.
@@ -244,29 +253,31 @@ module asl_csr (
   localparam CSR_WS_IRQ_ENABLE = 16;
   localparam CSR_WS_THR0 = 17;
   localparam CSR_WS_SPEED0 = CSR_WS_THR0 + CSR_THR_NUM;
-  localparam CSR_WS_W = CSR_WS_SPEED0 + CSR_SPEED_NUM;
+  localparam CSR_WS_WEIGHT0 = CSR_WS_SPEED0 + CSR_SPEED_NUM;
+  localparam CSR_WS_W = CSR_WS_WEIGHT0 + CSR_WEIGHT_NUM;
 
   wire [CSR_WS_W-1:0] csr_wsel;
 
-  assign csr_wsel[CSR_WS_CTRL]                  = csr_hit_ctrl;
-  assign csr_wsel[CSR_WS_CMD]                   = csr_hit_cmd;
-  assign csr_wsel[CSR_WS_LEAF]                  = csr_hit_leaf;
-  assign csr_wsel[CSR_WS_SEED0]                 = csr_hit_seed0;
-  assign csr_wsel[CSR_WS_SEED1]                 = csr_hit_seed1;
-  assign csr_wsel[CSR_WS_CLK]                   = csr_hit_clk;
-  assign csr_wsel[CSR_WS_QUANT]                 = csr_hit_quant;
-  assign csr_wsel[CSR_WS_GAP]                   = csr_hit_gap;
-  assign csr_wsel[CSR_WS_ADMIN_LO]              = csr_hit_admin_lo;
-  assign csr_wsel[CSR_WS_ADMIN_HI]              = csr_hit_admin_hi;
-  assign csr_wsel[CSR_WS_DRE_CFG]               = csr_hit_dre_cfg;
-  assign csr_wsel[CSR_WS_AGE]                   = csr_hit_age;
-  assign csr_wsel[CSR_WS_WIN_ADDR]              = csr_hit_win_addr;
-  assign csr_wsel[CSR_WS_WIN_DATA]              = csr_hit_win_data;
-  assign csr_wsel[CSR_WS_COMMIT]                = csr_hit_commit;
-  assign csr_wsel[CSR_WS_IRQ_STATUS]            = csr_hit_irq_status;
-  assign csr_wsel[CSR_WS_IRQ_ENABLE]            = csr_hit_irq_enable;
-  assign csr_wsel[CSR_WS_THR0+:CSR_THR_NUM]     = csr_hit_thr;
-  assign csr_wsel[CSR_WS_SPEED0+:CSR_SPEED_NUM] = csr_hit_speed;
+  assign csr_wsel[CSR_WS_CTRL]                    = csr_hit_ctrl;
+  assign csr_wsel[CSR_WS_CMD]                     = csr_hit_cmd;
+  assign csr_wsel[CSR_WS_LEAF]                    = csr_hit_leaf;
+  assign csr_wsel[CSR_WS_SEED0]                   = csr_hit_seed0;
+  assign csr_wsel[CSR_WS_SEED1]                   = csr_hit_seed1;
+  assign csr_wsel[CSR_WS_CLK]                     = csr_hit_clk;
+  assign csr_wsel[CSR_WS_QUANT]                   = csr_hit_quant;
+  assign csr_wsel[CSR_WS_GAP]                     = csr_hit_gap;
+  assign csr_wsel[CSR_WS_ADMIN_LO]                = csr_hit_admin_lo;
+  assign csr_wsel[CSR_WS_ADMIN_HI]                = csr_hit_admin_hi;
+  assign csr_wsel[CSR_WS_DRE_CFG]                 = csr_hit_dre_cfg;
+  assign csr_wsel[CSR_WS_AGE]                     = csr_hit_age;
+  assign csr_wsel[CSR_WS_WIN_ADDR]                = csr_hit_win_addr;
+  assign csr_wsel[CSR_WS_WIN_DATA]                = csr_hit_win_data;
+  assign csr_wsel[CSR_WS_COMMIT]                  = csr_hit_commit;
+  assign csr_wsel[CSR_WS_IRQ_STATUS]              = csr_hit_irq_status;
+  assign csr_wsel[CSR_WS_IRQ_ENABLE]              = csr_hit_irq_enable;
+  assign csr_wsel[CSR_WS_THR0+:CSR_THR_NUM]       = csr_hit_thr;
+  assign csr_wsel[CSR_WS_SPEED0+:CSR_SPEED_NUM]   = csr_hit_speed;
+  assign csr_wsel[CSR_WS_WEIGHT0+:CSR_WEIGHT_NUM] = csr_hit_weight;
 
   reg [ASL_APB_ADDR_W-1:0] csr_addr_q;
   reg [CSR_WS_W-1:0] csr_wsel_q;
@@ -504,6 +515,35 @@ module asl_csr (
     end
   endgenerate
 
+  // ---------------------------------------------------------------- uplink weights
+  // A weight field that the merge leaves at 0 is stored as 1, so a zero
+  // weight never reaches the remap sum.
+  reg [ASL_WEIGHT_VEC_W-1:0] csr_weight_q;
+
+  generate
+    for (idx = 0; idx < CSR_WEIGHT_NUM; idx = idx + 1) begin : g_weight
+      wire [31:0] csr_weight_merged = (csr_weight_q[idx*32+:32] & ~csr_wmask)
+          | (csr_wdata_q & csr_wmask);
+      wire [31:0] csr_weight_stored;
+
+      for (field = 0; field < CSR_WEIGHT_FIELDS; field = field + 1) begin : g_field
+        assign csr_weight_stored[field*ASL_WEIGHT_W+:ASL_WEIGHT_W] =
+            (csr_weight_merged[field*ASL_WEIGHT_W+:ASL_WEIGHT_W] == CSR_WEIGHT_ZERO) ?
+            CSR_WEIGHT_MIN : csr_weight_merged[field*ASL_WEIGHT_W+:ASL_WEIGHT_W];
+      end
+
+      always @(posedge csr_cfg_clk or negedge rst_n) begin
+        if (!rst_n) csr_weight_q[idx*32+:32] <= ASL_WEIGHT_RESET;
+        else if (csr_write & csr_wsel_q[CSR_WS_WEIGHT0+idx])
+          csr_weight_q[idx*32+:32] <= csr_weight_stored;
+      end
+    end
+  endgenerate
+
+  // The strobe is the term that loads the register, so it follows PSEL and
+  // PENABLE of the access cycle and marks every load, changed or not.
+  wire csr_weight_write = csr_write & (|csr_wsel_q[CSR_WS_WEIGHT0+:CSR_WEIGHT_NUM]);
+
   // ---------------------------------------------------------------- congestion registers
   // Registers of the congestion units read as zero and ignore writes in
   // builds without them.
@@ -698,7 +738,7 @@ module asl_csr (
       ASL_REG_IRQ_ENABLE:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_enable_q};
       default:             csr_rdata = 32'd0;
     endcase
-    // DRE_THR and SPEED share the held write select
+    // DRE_THR, SPEED and WEIGHT share the held write select
     for (entry = 0; entry < CSR_THR_NUM; entry = entry + 1) begin
       if (csr_wsel_q[CSR_WS_THR0+entry])
         csr_rdata = {
@@ -707,6 +747,9 @@ module asl_csr (
     end
     for (entry = 0; entry < CSR_SPEED_NUM; entry = entry + 1) begin
       if (csr_wsel_q[CSR_WS_SPEED0+entry]) csr_rdata = csr_speed_rd[entry*32+:32];
+    end
+    for (entry = 0; entry < CSR_WEIGHT_NUM; entry = entry + 1) begin
+      if (csr_wsel_q[CSR_WS_WEIGHT0+entry]) csr_rdata = csr_weight_q[entry*32+:32];
     end
     if (csr_rd_gv) csr_rdata = chg_grp_valid[csr_gv_idx*32+:32];
     if (csr_rd_cnt) csr_rdata = csr_cnt_rdata;
@@ -729,8 +772,8 @@ module asl_csr (
   assign csr_dre_thr      = csr_dre_thr_rd;
   assign csr_speed        = csr_speed_rd;
   assign csr_age_period   = csr_age_period_rd;
-  assign csr_weight       = {ASL_WEIGHT_REGS{ASL_WEIGHT_RESET}};
-  assign csr_weight_wr    = 1'b0;
+  assign csr_weight       = csr_weight_q;
+  assign csr_weight_wr    = csr_weight_write;
   assign csr_flush        = csr_flush_q;
   assign csr_win_req      = csr_win_req_q;
   assign csr_win_write    = csr_win_write_q;
