@@ -3,41 +3,43 @@
 // ============================================================================
 
 module asl_csr_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        psel,
-    input wire        penable,
-    input wire        pwrite,
-    input wire [11:0] paddr,
-    input wire [31:0] pwdata,
-    input wire [ 3:0] pstrb,
-    input wire        pready,
-    input wire [31:0] prdata,
-    input wire        pslverr,
-    input wire        irq,
-    input wire [10:0] csr_irq_status,
-    input wire [10:0] csr_irq_enable_q,
-    input wire [23:0] csr_clk_period,
-    input wire [ 3:0] csr_quantum,
-    input wire [11:0] csr_gap,
-    input wire [47:0] csr_gap_lane,
-    input wire [15:0] csr_age_period,
-    input wire        csr_ctrl_rd,
-    input wire [ 3:0] csr_cong_en_lane,
-    input wire        csr_flush,
-    input wire [ 9:0] csr_cnt_clear_q,
-    input wire [ 9:0] csr_cnt_clear,
-    input wire        csr_win_req,
-    input wire        csr_win_write,
-    input wire [ 7:0] csr_win_group,
-    input wire [ 5:0] csr_win_quad,
-    input wire [31:0] csr_win_wdata,
-    input wire [ 3:0] csr_win_strb,
-    input wire        chg_win_ack,
-    input wire        csr_commit_req,
-    input wire [ 1:0] csr_commit_op,
-    input wire        chg_commit_busy,
-    input wire        age_init_busy
+    input wire         clk,
+    input wire         rst_n,
+    input wire         psel,
+    input wire         penable,
+    input wire         pwrite,
+    input wire [ 11:0] paddr,
+    input wire [ 31:0] pwdata,
+    input wire [  3:0] pstrb,
+    input wire         pready,
+    input wire [ 31:0] prdata,
+    input wire         pslverr,
+    input wire         irq,
+    input wire [ 10:0] csr_irq_status,
+    input wire [ 10:0] csr_irq_enable_q,
+    input wire [ 23:0] csr_clk_period,
+    input wire [  3:0] csr_quantum,
+    input wire [ 11:0] csr_gap,
+    input wire [ 47:0] csr_gap_lane,
+    input wire [ 15:0] csr_age_period,
+    input wire         csr_ctrl_rd,
+    input wire [  3:0] csr_cong_en_lane,
+    input wire [255:0] csr_weight,
+    input wire         csr_weight_wr,
+    input wire         csr_flush,
+    input wire [  9:0] csr_cnt_clear_q,
+    input wire [  9:0] csr_cnt_clear,
+    input wire         csr_win_req,
+    input wire         csr_win_write,
+    input wire [  7:0] csr_win_group,
+    input wire [  5:0] csr_win_quad,
+    input wire [ 31:0] csr_win_wdata,
+    input wire [  3:0] csr_win_strb,
+    input wire         chg_win_ack,
+    input wire         csr_commit_req,
+    input wire [  1:0] csr_commit_op,
+    input wire         chg_commit_busy,
+    input wire         age_init_busy
 );
 
   `include "asl_defs.vh"
@@ -151,6 +153,54 @@ module asl_csr_sva (
   a_cong_en_copies :
   assert property (csr_cong_en_lane == {ASL_LANES{csr_ctrl_rd}});
 
+  // ---------------------------------------------------------------- uplink weights
+  localparam [11:0] WEIGHT_LAST = ASL_REG_WEIGHT0 + 4 * (ASL_WEIGHT_REGS - 1);
+
+  wire weight_addr = paddr >= ASL_REG_WEIGHT0 && paddr <= WEIGHT_LAST && paddr[1:0] == 2'b00;
+  wire weight_write_done = apb_done && pwrite && !pslverr && weight_addr;
+
+  // expected vector after the write of this cycle
+  wire [2:0] weight_index = paddr[4:2];
+  wire [31:0] weight_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  wire [31:0] weight_merged = (csr_weight[weight_index*32+:32] & ~weight_mask)
+      | (pwdata & weight_mask);
+  wire [31:0] weight_stored;
+  wire [ASL_WEIGHT_VEC_W-1:0] weight_next;
+  wire [ASL_UPLINKS-1:0] weight_zero;
+
+  genvar field;
+  genvar idx;
+
+  for (field = 0; field < 32 / ASL_WEIGHT_W; field = field + 1) begin : g_weight_stored
+    assign weight_stored[field*ASL_WEIGHT_W+:ASL_WEIGHT_W] =
+        weight_merged[field*ASL_WEIGHT_W+:ASL_WEIGHT_W] == 0 ?
+        ASL_WEIGHT_W'(1) : weight_merged[field*ASL_WEIGHT_W+:ASL_WEIGHT_W];
+  end
+  for (idx = 0; idx < ASL_WEIGHT_REGS; idx = idx + 1) begin : g_weight_next
+    assign weight_next[idx*32+:32] = weight_index == idx ? weight_stored : csr_weight[idx*32+:32];
+  end
+  for (idx = 0; idx < ASL_UPLINKS; idx = idx + 1) begin : g_weight_zero
+    assign weight_zero[idx] = csr_weight[idx*ASL_WEIGHT_W+:ASL_WEIGHT_W] == 0;
+  end
+
+  a_weight_not_zero :
+  assert property (weight_zero == {ASL_UPLINKS{1'b0}});
+
+  a_weight_write_accepted :
+  assert property (apb_done && pwrite && weight_addr |-> !pslverr);
+
+  a_weight_wr_source :
+  assert property (csr_weight_wr |-> weight_write_done);
+
+  a_weight_wr_taken :
+  assert property (weight_write_done |-> csr_weight_wr);
+
+  a_weight_change_after_wr :
+  assert property (!$stable(csr_weight) |-> $past(csr_weight_wr));
+
+  a_weight_write_value :
+  assert property (weight_write_done |=> csr_weight == $past(weight_next));
+
   // ---------------------------------------------------------------- interrupt
   a_irq_level :
   assert property (irq == $past(|(csr_irq_status & csr_irq_enable_q)));
@@ -179,6 +229,8 @@ bind asl_csr asl_csr_sva u_csr_sva (
     .csr_age_period  (csr_age_period),
     .csr_ctrl_rd     (csr_ctrl_rd),
     .csr_cong_en_lane(csr_cong_en_lane),
+    .csr_weight      (csr_weight),
+    .csr_weight_wr   (csr_weight_wr),
     .csr_flush       (csr_flush),
     .csr_cnt_clear_q (csr_cnt_clear_q),
     .csr_cnt_clear   (csr_cnt_clear),

@@ -64,6 +64,7 @@ static std::vector<Reg> reg_table() {
   for (unsigned i = 0; i < 7; i++) t.push_back({ASL_REG_DRE_THR(i), RW, 0x0FFFFFFFu, (i + 1) * 0x9C40u, true});
   for (unsigned i = 0; i < 4; i++) t.push_back({ASL_REG_SPEED(i), RW, 0xFFFFFFFFu, 0, true});
   for (unsigned i = 0; i < 8; i++) t.push_back({ASL_REG_GROUP_VALID(i), RO, 0xFFFFFFFFu, 0, false});
+  for (unsigned i = 0; i < ASL_WEIGHT_COUNT; i++) t.push_back({ASL_REG_WEIGHT(i), RW, 0xFFFFFFFFu, ASL_WEIGHT_RESET, false});
   for (unsigned i = 0; i < (unsigned)N_CNT; i++) t.push_back({ASL_REG_CNT_DECISIONS0 + 4 * i, RO, 0xFFFFFFFFu, 0, false});
   return t;
 }
@@ -100,6 +101,19 @@ static uint32_t strb_mask(unsigned strb) {
     if (strb & (1u << b)) m |= 0xFFu << (8 * b);
   }
   return m;
+}
+
+static bool is_weight(uint32_t addr) {
+  return addr >= ASL_REG_WEIGHT(0) && addr <= ASL_REG_WEIGHT(ASL_WEIGHT_COUNT - 1) && (addr & 3) == 0;
+}
+
+// every weight field left at 0 is stored as 1
+static uint32_t weight_fix(uint32_t v) {
+  for (unsigned f = 0; f < ASL_WEIGHT_PER_REG; f++) {
+    unsigned shift = ASL_WEIGHT_BITS * f;
+    if (((v >> shift) & ASL_WEIGHT_FIELD_MASK) == 0) v |= ASL_WEIGHT_MIN << shift;
+  }
+  return v;
 }
 
 static uint32_t wide_bits(const uint32_t* w, unsigned lsb, unsigned width) {
@@ -159,6 +173,7 @@ struct Tb {
   int64_t flush_due = -1, commit_due = -1;
   unsigned commit_due_op = 0, commit_due_group = 0;
   unsigned win_xfers = 0, err_xfers = 0, irq_cycles = 0, set_wins = 0;
+  unsigned weight_writes = 0, weight_strobes = 0;
 
   Tb(int argc, char** argv) : rng(0xC5A17ull) {
     ctx.commandArgs(argc, argv);
@@ -243,6 +258,10 @@ struct Tb {
     for (unsigned i = 0; i < 4; i++) {
       uint32_t got = d->csr_speed[i];
       if (got != m.get(ASL_REG_SPEED(i))) error("csr_speed", got, m.get(ASL_REG_SPEED(i)));
+    }
+    for (unsigned i = 0; i < ASL_WEIGHT_COUNT; i++) {
+      uint32_t got = d->csr_weight[i];
+      if (got != m.get(ASL_REG_WEIGHT(i))) error("csr_weight", got, m.get(ASL_REG_WEIGHT(i)));
     }
   }
 
@@ -349,6 +368,12 @@ struct Tb {
       error("pslverr outside completion", 1, 0);
     }
 
+    // the strobe marks the cycle that ends an accepted WEIGHT write
+    bool weight_wr_exp = done && !exp_err && cur.write && is_weight(cur.addr);
+    if (d->csr_weight_wr != weight_wr_exp) error("csr_weight_wr", d->csr_weight_wr, weight_wr_exp);
+    weight_writes += weight_wr_exp;
+    weight_strobes += d->csr_weight_wr;
+
     // ---------------------------------------------------------------- model state for n+1
     m.irq = irq_next;
     uint32_t set = irq_sets();
@@ -377,6 +402,7 @@ struct Tb {
     } else if (r && r->kind == RW && m.rw.count(addr)) {
       m.rw[addr] = ((m.rw[addr] & ~sm) | (data & sm)) & r->mask;
       if (addr == ASL_REG_AGE_PERIOD && m.rw[addr] == 1) m.rw[addr] = ASL_AGE_PERIOD_MIN;
+      if (is_weight(addr)) m.rw[addr] = weight_fix(m.rw[addr]);
     }
   }
 
@@ -560,7 +586,7 @@ struct Tb {
       d->eval();
       if (d->pready) error("pready in reset", 1, 0);
       if (d->irq) error("irq in reset", 1, 0);
-      if (d->csr_flush || d->csr_commit_req || d->csr_win_req) error("command in reset", 1, 0);
+      if (d->csr_flush || d->csr_commit_req || d->csr_win_req || d->csr_weight_wr) error("command in reset", 1, 0);
       d->clk = 1;
       d->eval();
     }
@@ -763,6 +789,111 @@ static void phase_age_period(Tb& tb) {
     tb.apb(true, ASL_REG_AGE_PERIOD, v | ((uint32_t)tb.rng() << 16), tb.rand(16), tb.rand(2));
   }
   tb.rd(ASL_REG_AGE_PERIOD);
+}
+
+// WEIGHT registers exist in every build. A field left at 0 after the strobe
+// merge is stored as 1, and csr_weight_wr is checked in every cycle by step().
+static void phase_weights(Tb& tb) {
+  Vasl_csr* d = tb.dut;
+
+  // a read, then a write, as the first transfer after reset
+  tb.reset(2);
+  Xfer x = tb.apb(false, ASL_REG_WEIGHT(5));
+  if (x.first != 0 || x.done != 2 || x.err) tb.error("first WEIGHT read cycles", (x.first << 8) | x.done, 2);
+  if (x.rdata != ASL_WEIGHT_RESET) tb.error("first WEIGHT read", x.rdata, ASL_WEIGHT_RESET);
+  tb.reset(2);
+  unsigned strobes = tb.weight_strobes;
+  x = tb.apb(true, ASL_REG_WEIGHT(2), 0x2468ACE0u);
+  if (x.first != 0 || x.done != 1 || x.err) tb.error("first WEIGHT write cycles", (x.first << 8) | x.done, 1);
+  if (tb.weight_strobes != strobes + 1) tb.error("csr_weight_wr cycles for the first write", tb.weight_strobes - strobes, 1);
+  if (d->csr_weight[2] != 0x2468ACE1u) tb.error("csr_weight after the first write", d->csr_weight[2], 0x2468ACE1u);
+
+  // reset values and each register on its own
+  tb.reset(2);
+  for (unsigned i = 0; i < ASL_WEIGHT_COUNT; i++) {
+    uint32_t got = tb.rd(ASL_REG_WEIGHT(i));
+    if (got != ASL_WEIGHT_RESET) tb.error("WEIGHT reset value", got, ASL_WEIGHT_RESET);
+  }
+  for (unsigned i = 0; i < ASL_WEIGHT_COUNT; i++) {
+    uint32_t v = 0x9ABCDEF1u + 0x11111111u * i;
+    tb.wr(ASL_REG_WEIGHT(i), v);
+    for (unsigned j = 0; j < ASL_WEIGHT_COUNT; j++) {
+      uint32_t exp = j <= i ? weight_fix(0x9ABCDEF1u + 0x11111111u * j) : ASL_WEIGHT_RESET;
+      uint32_t got = tb.rd(ASL_REG_WEIGHT(j));
+      if (got != exp) tb.error("WEIGHT read back", got, exp);
+    }
+  }
+
+  // uplink p at bits 4p+3:4p of csr_weight, two patterns
+  for (unsigned pattern = 0; pattern < 2; pattern++) {
+    for (unsigned r = 0; r < ASL_WEIGHT_COUNT; r++) {
+      uint32_t v = 0;
+      for (unsigned f = 0; f < ASL_WEIGHT_PER_REG; f++) {
+        unsigned p = ASL_WEIGHT_PER_REG * r + f;
+        unsigned w = pattern ? ASL_WEIGHT_MAX - p % ASL_WEIGHT_MAX : 1 + p % ASL_WEIGHT_MAX;
+        v |= w << (ASL_WEIGHT_BITS * f);
+      }
+      tb.wr(ASL_REG_WEIGHT(r), v);
+    }
+    tb.idle(1);
+    for (unsigned p = 0; p < 64; p++) {
+      unsigned exp = pattern ? ASL_WEIGHT_MAX - p % ASL_WEIGHT_MAX : 1 + p % ASL_WEIGHT_MAX;
+      uint32_t got = wide_bits(d->csr_weight.data(), ASL_WEIGHT_BITS * p, ASL_WEIGHT_BITS);
+      if (got != exp) tb.error("csr_weight uplink field", (p << 8) | got, (p << 8) | exp);
+    }
+  }
+
+  // partial strobes and zero fields
+  struct WeightCase {
+    uint32_t old_value, data;
+    unsigned strb;
+    uint32_t stored;
+  };
+  const WeightCase cases[] = {
+      {0x11111111u, 0x00000000u, 0xF, 0x11111111u},
+      {0xFEDCBA98u, 0x00000000u, 0x2, 0xFEDC1198u},  // zeros in byte 1 only
+      {0xFEDCBA98u, 0x00000000u, 0x5, 0xFE11BA11u},
+      {0x9ABCDEF1u, 0x00F00000u, 0x4, 0x9AF1DEF1u},  // low field of byte 2 is 0
+      {0x9ABCDEF1u, 0x0000000Fu, 0x1, 0x9ABCDE1Fu},
+      {0x87654321u, 0x0F0F0F0Fu, 0xF, 0x1F1F1F1Fu},
+      {0x11111111u, 0xF0F0F0F0u, 0xA, 0xF111F111u},
+      {0x23456789u, 0xFFFFFFFFu, 0x0, 0x23456789u},  // no strobe, still a write
+      {0x23456789u, 0x23456789u, 0xF, 0x23456789u},  // same value
+      {0xFFFFFFFFu, 0x00010000u, 0xC, 0x1111FFFFu},
+      {0xFFFFFFFFu, 0x10000000u, 0x8, 0x11FFFFFFu},
+  };
+  unsigned n = 0;
+  for (const WeightCase& c : cases) {
+    unsigned r = n++ % ASL_WEIGHT_COUNT;
+    tb.wr(ASL_REG_WEIGHT(r), c.old_value);
+    strobes = tb.weight_strobes;
+    Xfer w = tb.apb(true, ASL_REG_WEIGHT(r), c.data, c.strb);
+    if (w.err) tb.error("WEIGHT write refused", c.data, c.strb);
+    if (tb.weight_strobes != strobes + 1) tb.error("csr_weight_wr cycles for one write", tb.weight_strobes - strobes, 1);
+    if (d->csr_weight[r] != c.stored) tb.error("csr_weight after a strobed write", d->csr_weight[r], c.stored);
+    uint32_t got = tb.rd(ASL_REG_WEIGHT(r));
+    if (got != c.stored) tb.error("WEIGHT after a strobed write", got, c.stored);
+  }
+
+  // consecutive transfers with no idle cycle between them
+  for (int i = 0; i < 200; i++) {
+    uint32_t a = ASL_REG_WEIGHT(tb.rand(ASL_WEIGHT_COUNT));
+    uint32_t v = (uint32_t)tb.rng();
+    if (tb.rand(2)) v &= (uint32_t)tb.rng() & (uint32_t)tb.rng();  // more zero fields
+    unsigned kind = tb.rand(4);
+    if (kind == 0) tb.apb(false, a);
+    else if (kind == 1) tb.apb(true, ASL_REG_SPEED(tb.rand(4)), v, tb.rand(16));
+    else tb.apb(true, a, v, tb.rand(16));
+  }
+
+  // unaligned and neighbouring addresses stay unmapped
+  const uint32_t outside[] = {0x0BC, 0x0C1, 0x0C2, 0x0C3, 0x0CD, 0x0DE, 0x0DF, 0x0E0, 0x0FC};
+  for (uint32_t a : outside) {
+    Xfer r = tb.apb(false, a);
+    Xfer w = tb.apb(true, a, 0);
+    if (!r.err || !w.err || r.rdata != 0) tb.error("access next to WEIGHT", a, 1);
+  }
+  tb.idle(2);
 }
 
 // Commands take effect in C+1; busy flags count in the first cycle of the transfer.
@@ -1003,6 +1134,7 @@ int main(int argc, char** argv) {
       {"error responses", phase_errors},
       {"version", phase_version},
       {"age period", phase_age_period},
+      {"uplink weights", phase_weights},
       {"command pulses", phase_commands},
       {"counters and clear", phase_counters},
       {"saturation", phase_saturation},
@@ -1017,6 +1149,8 @@ int main(int argc, char** argv) {
   }
   printf("window transfers %u, error responses %u, irq cycles %u, same-cycle set and clear %u\n",
          tb.win_xfers, tb.err_xfers, tb.irq_cycles, tb.set_wins);
+  printf("WEIGHT writes %u, csr_weight_wr cycles %u\n", tb.weight_writes, tb.weight_strobes);
+  if (tb.weight_writes == 0) tb.error("no WEIGHT write completed", 0, 1);
   tb.dut->final();
   if (tb.errors) {
     printf("TEST FAIL %d errors\n", tb.errors);
