@@ -3,7 +3,7 @@
 // ============================================================================
 
 module asl_regs_check (
-    output wire [31:0] regs_value[91]
+    output wire [31:0] regs_value[99]
 );
 
   `include "asl_defs.vh"
@@ -110,5 +110,15 @@ module asl_regs_check (
   assign regs_value[88] = 32'((64'd1 << ASL_AGE_PERIOD_W) - 1);
   assign regs_value[89] = 32'((64'd1 << ASL_QUANT_W) - 1);
   assign regs_value[90] = 32'((64'd1 << ASL_DRE_SHIFT_W) - 1);
+
+  // ---------------------------------------------------------------- uplink weights
+  assign regs_value[91] = 32'(ASL_REG_WEIGHT0);
+  assign regs_value[92] = ASL_WEIGHT_RESET;
+  assign regs_value[93] = 32'(ASL_WEIGHT_W);
+  assign regs_value[94] = 32'(ASL_WEIGHT_MAX);
+  assign regs_value[95] = 32'(ASL_WEIGHT_REGS);
+  assign regs_value[96] = 32'(32 / ASL_WEIGHT_W);
+  assign regs_value[97] = 32'((64'd1 << ASL_WEIGHT_W) - 1);
+  assign regs_value[98] = 32'(ASL_WEIGHT_VEC_W);
 
 endmodule

@@ -114,6 +114,14 @@ static const Check checks[] = {
     C(ASL_AGE_PERIOD_W mask, ASL_AGE_PERIOD_MASK),
     C(ASL_QUANT_W mask, ASL_QUANTUM_MASK),
     C(ASL_DRE_SHIFT_W mask, ASL_DRE_CFG_SHIFT_MASK),
+    C(ASL_REG_WEIGHT0, ASL_REG_WEIGHT0),
+    C(ASL_WEIGHT_RESET, ASL_WEIGHT_RESET),
+    C(ASL_WEIGHT_W, ASL_WEIGHT_BITS),
+    C(ASL_WEIGHT_MAX, ASL_WEIGHT_MAX),
+    C(ASL_WEIGHT_REGS, ASL_WEIGHT_COUNT),
+    C(32 / ASL_WEIGHT_W, ASL_WEIGHT_PER_REG),
+    C(ASL_WEIGHT_W mask, ASL_WEIGHT_FIELD_MASK),
+    C(ASL_WEIGHT_VEC_W, ASL_WEIGHT_COUNT * 32u),
 };
 
 static const unsigned n_checks = sizeof(checks) / sizeof(checks[0]);
@@ -197,7 +205,8 @@ int main(int argc, char** argv) {
     }
   }
   if (ASL_REG_DRE_THR(ASL_DRE_THR_COUNT - 1) != 0x050u || ASL_REG_SPEED(ASL_SPEED_COUNT - 1) != 0x060u ||
-      ASL_REG_GROUP_VALID(ASL_GROUP_VALID_COUNT - 1) != 0x09Cu) {
+      ASL_REG_GROUP_VALID(ASL_GROUP_VALID_COUNT - 1) != 0x09Cu ||
+      ASL_REG_WEIGHT(ASL_WEIGHT_COUNT - 1) != 0x0DCu) {
     printf("ERROR asl_regs.h register arrays do not end where the map says\n");
     errors++;
   }
@@ -211,6 +220,20 @@ int main(int argc, char** argv) {
   if (ASL_AGE_PERIOD_MIN != 2u || ASL_AGE_PERIOD_MIN > ASL_AGE_PERIOD_MASK) {
     printf("ERROR asl_regs.h ASL_AGE_PERIOD_MIN is %u, the smallest period in force is 2\n", ASL_AGE_PERIOD_MIN);
     errors++;
+  }
+
+  // weights: one field an uplink, every reset field at the minimum weight 1
+  if (ASL_WEIGHT_PER_REG * ASL_WEIGHT_BITS != 32u || ASL_WEIGHT_COUNT * ASL_WEIGHT_PER_REG != 64u ||
+      ASL_WEIGHT_MIN != 1u || ASL_WEIGHT_MAX != ASL_WEIGHT_FIELD_MASK) {
+    printf("ERROR asl_regs.h weight layout: %u bits, %u a register, %u registers, %u to %u\n", ASL_WEIGHT_BITS,
+           ASL_WEIGHT_PER_REG, ASL_WEIGHT_COUNT, ASL_WEIGHT_MIN, ASL_WEIGHT_MAX);
+    errors++;
+  }
+  for (unsigned f = 0; f < ASL_WEIGHT_PER_REG; f++) {
+    if (((ASL_WEIGHT_RESET >> (ASL_WEIGHT_BITS * f)) & ASL_WEIGHT_FIELD_MASK) != ASL_WEIGHT_MIN) {
+      printf("ERROR asl_regs.h ASL_WEIGHT_RESET 0x%x field %u is not the minimum weight\n", ASL_WEIGHT_RESET, f);
+      errors++;
+    }
   }
 
   // counters one word apart, in the order of the specification
