@@ -52,6 +52,9 @@ module asl_csr_equiv (
   localparam SPEED_NUM = ASL_UPLINKS * ASL_SPEED_W / 32;
   localparam WS_THR0 = 17;
   localparam WS_SPEED0 = WS_THR0 + THR_NUM;
+  localparam WS_WEIGHT0 = WS_SPEED0 + SPEED_NUM;
+  localparam WEIGHT_NUM = ASL_WEIGHT_REGS;
+  localparam [ASL_APB_ADDR_W-1:0] WEIGHT_LAST = ASL_REG_WEIGHT0 + 4 * (WEIGHT_NUM - 1);
   localparam CNT_NUM = 35;
 
   genvar idx;
@@ -102,6 +105,17 @@ module asl_csr_equiv (
 
   always @(*) begin
     if (start_q != 2'b00) assume (!rst_n);
+  end
+
+  // ---------------------------------------------------------------- transfers outside WEIGHT
+  // The reference has no WEIGHT registers and refuses their addresses, so
+  // the proof covers only transfers that never present one of the eight
+  // WEIGHT addresses while PSEL is high. Unaligned addresses in the same
+  // range are unmapped in both revisions and stay in the proof.
+  wire weight_addr = (paddr >= ASL_REG_WEIGHT0) & (paddr <= WEIGHT_LAST) & (paddr[1:0] == 2'b00);
+
+  always @(*) begin
+    if (psel) assume (!weight_addr);
   end
 
   // ---------------------------------------------------------------- reference outputs
@@ -161,6 +175,8 @@ module asl_csr_equiv (
   wire new_commit_req;
   wire [1:0] new_commit_op;
   wire [ASL_GROUP_W-1:0] new_commit_group;
+  wire [ASL_WEIGHT_VEC_W-1:0] new_weight;
+  wire new_weight_wr;
 
   // ---------------------------------------------------------------- reference revision
   asl_csr_ref #(
@@ -262,6 +278,8 @@ module asl_csr_equiv (
       .csr_dre_thr       (new_dre_thr),
       .csr_speed         (new_speed),
       .csr_age_period    (new_age_period),
+      .csr_weight        (new_weight),
+      .csr_weight_wr     (new_weight_wr),
       .csr_flush         (new_flush),
       .csr_win_req       (new_win_req),
       .csr_win_write     (new_win_write),
@@ -336,6 +354,14 @@ module asl_csr_equiv (
     end
   end
 
+  // ---------------------------------------------------------------- weight outputs
+  // With no WEIGHT transfer the new outputs keep their reset state, so no
+  // other register write reaches them.
+  always @(*) begin
+    assert (new_weight == {WEIGHT_NUM{ASL_WEIGHT_RESET}});
+    assert (!new_weight_wr);
+  end
+
   // ---------------------------------------------------------------- removed duplicates
   // The reference read select for DRE_THR and SPEED matches the held write
   // select, and its window data and strobes match the held transfer while a
@@ -354,7 +380,9 @@ module asl_csr_equiv (
   // Every register the two revisions have in common holds the same value.
   always @(*) begin
     assert (u_new.csr_addr_q == u_ref.csr_addr_q);
-    assert (u_new.csr_wsel_q == u_ref.csr_wsel_q);
+    assert (u_new.csr_wsel_q[WS_WEIGHT0-1:0] == u_ref.csr_wsel_q);
+    assert (u_new.csr_wsel_q[WS_WEIGHT0+:WEIGHT_NUM] == {WEIGHT_NUM{1'b0}});
+    assert (u_new.csr_weight_q == {WEIGHT_NUM{ASL_WEIGHT_RESET}});
     assert (u_new.csr_wdata_q == u_ref.csr_wdata_q);
     assert (u_new.csr_strb_q == u_ref.csr_strb_q);
     assert (u_new.csr_open_q == u_ref.csr_open_q);

@@ -10,6 +10,13 @@
 # The harness also asserts that every register the two revisions share is
 # equal, and the invariants that make the removed registers redundant.
 #
+# Assumption: PADDR is none of the eight WEIGHT addresses (0x0C0 to 0x0DC,
+# aligned) in any cycle with PSEL high. The reference revision has no WEIGHT
+# registers and refuses those addresses, so the proof says nothing about a
+# WEIGHT transfer, the WEIGHT register contents after one, or csr_weight_wr
+# for one. Under the assumption the harness asserts that csr_weight holds
+# its reset value and csr_weight_wr stays low.
+#
 # Tasks neg_thr and neg_win run the same miter as a bounded check over 16
 # steps on a copy with one deliberate change. Each must fail.
 #
