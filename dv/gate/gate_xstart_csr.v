@@ -13,7 +13,7 @@ module gate_xstart_csr;
   localparam HALF_PERIOD = 1600;
   localparam RESET_CYCLES = 8;
   localparam RUN_CYCLES = 64;
-  localparam CONTROL_W = 6;
+  localparam CONTROL_W = 7;
 
   // ---------------------------------------------------------------- ports
   reg                       clk;
@@ -31,6 +31,7 @@ module gate_xstart_csr;
   wire                      csr_flush;
   wire                      csr_win_req;
   wire                      csr_commit_req;
+  wire                      csr_weight_wr;
 
   // Unit inputs from the rest of the block are held idle.
   asl_csr u_dut (
@@ -60,6 +61,8 @@ module gate_xstart_csr;
       .csr_dre_thr       (),
       .csr_speed         (),
       .csr_age_period    (),
+      .csr_weight        (),
+      .csr_weight_wr     (csr_weight_wr),
       .csr_flush         (csr_flush),
       .csr_win_req       (csr_win_req),
       .csr_win_write     (),
@@ -105,7 +108,9 @@ module gate_xstart_csr;
   end
 
   // ---------------------------------------------------------------- control checks
-  wire [CONTROL_W-1:0] control = {pready, pslverr, irq, csr_flush, csr_win_req, csr_commit_req};
+  wire [CONTROL_W-1:0] control = {
+    pready, pslverr, irq, csr_flush, csr_win_req, csr_commit_req, csr_weight_wr
+  };
   integer cycle;
   integer errors;
 
@@ -120,14 +125,15 @@ module gate_xstart_csr;
       errors = errors + 1;
       if (errors <= 10)
         $display(
-            "ERROR cycle %0d: unknown control pready=%b pslverr=%b irq=%b flush=%b win_req=%b commit_req=%b",
+            "ERROR cycle %0d: unknown control pready=%b pslverr=%b irq=%b flush=%b win_req=%b commit_req=%b weight_wr=%b",
             cycle,
             pready,
             pslverr,
             irq,
             csr_flush,
             csr_win_req,
-            csr_commit_req
+            csr_commit_req,
+            csr_weight_wr
         );
     end else if (!rst_n && control != {CONTROL_W{1'b0}}) begin
       errors = errors + 1;
