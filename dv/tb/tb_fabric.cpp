@@ -283,13 +283,8 @@ class Fabric {
     for (int i = 0; i < 4; i++) env.apb_write(static_cast<uint16_t>(reg::kSpeed0 + 4 * i), speed[i]);
     env.apb_write(reg::kAgePeriod, kAgePeriod);
     if (shape_.write_weights) {
-      std::array<uint32_t, ASL_WEIGHT_COUNT> weight{};
-      for (int u = 0; u < kUplinks; u++)
-        weight[u / ASL_WEIGHT_PER_REG] |= static_cast<uint32_t>(shape_.weight[u])
-                                          << (ASL_WEIGHT_BITS * (u % ASL_WEIGHT_PER_REG));
-      for (uint32_t i = 0; i < ASL_WEIGHT_COUNT; i++)
-        if (!env.apb_write(static_cast<uint16_t>(ASL_REG_WEIGHT(i)), weight[i]))
-          env.fail(shape_.name + ": WEIGHT" + std::to_string(i) + " write refused");
+      if (!env.set_weights(shape_.weight)) env.fail(shape_.name + ": a WEIGHT write was refused");
+      if (env.model().weights() != shape_.weight) env.fail(shape_.name + ": weights not held as written");
     }
 
     // every group names all 64 uplinks, in its own order
