@@ -227,7 +227,10 @@ struct TxPending {
 // -------------------------------------------------------------- fabric model
 class Fabric {
  public:
-  Fabric(uint64_t seed, const Shape& shape) : rng_(seed), shape_(shape), cap_(shape.cap) {
+  // The flow source has a generator of its own, because the fabric's draws
+  // depend on the decisions and would otherwise shift the flows of one build.
+  Fabric(uint64_t seed, const Shape& shape)
+      : rng_(seed), source_(seed ^ 0x50A2CEull), shape_(shape), cap_(shape.cap) {
     for (double c : cap_) total_cap_ += c;
     size_t classes = shape_.classes.size();
     local_samples_.resize(classes);
@@ -258,14 +261,14 @@ class Fabric {
   // the source first runs unseen long enough for the largest flows to be in progress
   void start(int64_t now) {
     draw_background(now);
-    next_flow_ = static_cast<double>(now - kPreroll) + exponential(flow_rate_);
+    next_flow_ = static_cast<double>(now - kPreroll) + exponential(source_, flow_rate_);
     for (int64_t c = now - kPreroll; c < now; c++) {
       new_flows(c);
       flow_packets(c);
       for (auto& lane : lanes_) lane.clear();
     }
     flows_preroll_ = flows_started_;
-    next_reverse_  = static_cast<double>(now) + exponential(kReverseRate);
+    next_reverse_  = static_cast<double>(now) + exponential(rng_, kReverseRate);
   }
 
   // -------------------------------------------------------------- block setup
@@ -540,6 +543,12 @@ class Fabric {
       }
       printf("%s %s %.3f %.3f %.3f", c ? "," : "", shape_.classes[c].c_str(), sum / class_size_[c], low, top);
     }
+    std::array<int, kUplinks> rank{};
+    std::iota(rank.begin(), rank.end(), 0);
+    std::stable_sort(rank.begin(), rank.end(), [&](int a, int b) { return norm[a] > norm[b]; });
+    printf("\n%s highest uplinks:", name);
+    for (int i = 0; i < 6; i++)
+      printf("%s %d %s %.3f", i ? "," : "", rank[i], shape_.classes[shape_.klass[rank[i]]].c_str(), norm[rank[i]]);
     printf("\n%s weak uplink %d: normalized %.3f, largest queue %.0f bytes\n", name, kWeakUplink,
            norm[kWeakUplink], max_queued_[kWeakUplink]);
 
@@ -578,8 +587,8 @@ class Fabric {
   int64_t window_end() const { return begin_ + kMeasure; }
 
  private:
-  double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
-  double exponential(double rate) { return -std::log(1 - uniform()) / rate; }
+  static double uniform(std::mt19937_64& gen) { return std::uniform_real_distribution<double>(0, 1)(gen); }
+  static double exponential(std::mt19937_64& gen, double rate) { return -std::log(1 - uniform(gen)) / rate; }
   bool in_window(int64_t c) const { return begin_ >= 0 && c >= begin_ && c < begin_ + kMeasure; }
 
   void print_samples(const char* what, const std::vector<std::array<uint64_t, 8>>& samples) const {
@@ -605,7 +614,7 @@ class Fabric {
     for (auto& spine : down_)
       for (FluidQueue& q : spine) {
         q.advance(now);
-        q.bg = kBgLow + (kBgHigh - kBgLow) * uniform();
+        q.bg = kBgLow + (kBgHigh - kBgLow) * uniform(rng_);
       }
     next_bg_ = now + kBgEpoch;
   }
@@ -614,11 +623,11 @@ class Fabric {
   void new_flows(int64_t now) {
     while (next_flow_ <= static_cast<double>(now)) {
       FlowState flow;
-      for (auto& word : flow.key.word) word = static_cast<uint32_t>(rng_());
-      flow.group      = static_cast<uint8_t>(kGroupBase + rng_() % kNumGroups);
-      flow.leaf       = static_cast<uint16_t>(rng_() % kRemoteLeaves);
-      flow.lane       = static_cast<uint8_t>(rng_() % kLanes);
-      flow.left       = static_cast<int64_t>(pareto_sample(uniform()));
+      for (auto& word : flow.key.word) word = static_cast<uint32_t>(source_());
+      flow.group      = static_cast<uint8_t>(kGroupBase + source_() % kNumGroups);
+      flow.leaf       = static_cast<uint16_t>(source_() % kRemoteLeaves);
+      flow.lane       = static_cast<uint8_t>(source_() % kLanes);
+      flow.left       = static_cast<int64_t>(pareto_sample(uniform(source_)));
       flow.burst_left = kBurst;
       uint32_t id;
       if (!free_ids_.empty()) {
@@ -631,7 +640,7 @@ class Fabric {
       }
       schedule_.push({now, id});
       flows_started_++;
-      next_flow_ += exponential(flow_rate_);
+      next_flow_ += exponential(source_, flow_rate_);
     }
   }
 
@@ -655,9 +664,9 @@ class Fabric {
       int64_t next;
       if (flow.burst_left <= 0) {
         flow.burst_left = kBurst;
-        next = now + kIdleMin + static_cast<int64_t>(rng_() % (kIdleMax - kIdleMin + 1));
+        next = now + kIdleMin + static_cast<int64_t>(source_() % (kIdleMax - kIdleMin + 1));
       } else {
-        double spacing = pkt.len / kHostRate * (0.9 + 0.2 * uniform());
+        double spacing = pkt.len / kHostRate * (0.9 + 0.2 * uniform(source_));
         next = now + std::max<int64_t>(1, std::lround(spacing));
       }
       schedule_.push({next, id});
@@ -714,7 +723,7 @@ class Fabric {
   // a remote leaf piggybacks a changed entry, else the next entry it knows
   void reverse_packets(int64_t now) {
     while (next_reverse_ <= static_cast<double>(now)) {
-      next_reverse_ += exponential(kReverseRate);
+      next_reverse_ += exponential(rng_, kReverseRate);
       RemoteLeaf& leaf = remote_[rng_() % kRemoteLeaves];
       int pick = -1;
       for (int i = 0; i < kUplinks && pick < 0; i++) {
@@ -758,7 +767,7 @@ class Fabric {
       FluidQueue& q = up_[tag / kPerSpine];
       q.advance(now);
       uint32_t mark = static_cast<uint32_t>(mark_of(q.depth));
-      q.depth += uniform() < kReverseLarge ? kMtu : 64;
+      q.depth += uniform(rng_) < kReverseLarge ? kMtu : 64;
 
       uint32_t shim = (1u << 29) | (static_cast<uint32_t>(leaf.id & 0x3FF) << 19) | (mark << 6) | tag;
       if (pick >= 0)
@@ -773,6 +782,7 @@ class Fabric {
   }
 
   std::mt19937_64 rng_;
+  std::mt19937_64 source_;
   Shape shape_;
   std::array<double, kUplinks> cap_{};
   double total_cap_ = 0;
