@@ -159,6 +159,14 @@ module asl_sel (
     else if (|sel_start_s9) sel_local_q <= dre_metric;
   end
 
+  // ---------------------------------------------------------------- lane groups
+  reg [ASL_LANES*ASL_GROUP_W-1:0] sel_lane_group_s9;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sel_lane_group_s9 <= {ASL_LANES * ASL_GROUP_W{1'b0}};
+    else sel_lane_group_s9 <= lane_group_s8;
+  end
+
   // ---------------------------------------------------------------- tiles
   wire [ASL_TILES-1:0] sel_vld_s14;
   wire [ASL_TILES*SEL_LANE_W-1:0] sel_lane_s14;
@@ -174,18 +182,23 @@ module asl_sel (
           sel_start_s9[tile] ? lane_leaf_s9[sel_tile_lane_s9*ASL_LEAF_W+:ASL_LEAF_W]
                              : {ASL_LEAF_W{1'b0}};
 
+      wire [ASL_GROUP_W-1:0] sel_tile_group_s9 =
+          sel_lane_group_s9[sel_tile_lane_s9*ASL_GROUP_W+:ASL_GROUP_W];
+
       asl_sel_tile u_tile (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .sel_start_s9 (sel_start_s9[tile]),
-          .sel_lane_s9  (sel_tile_lane_s9),
-          .sel_local_s10(sel_local_q),
-          .ctb_row_s10  (ctb_row_s10[tile*SEL_ROW_W+:SEL_ROW_W]),
-          .chg_live_s10 (chg_live_s10),
-          .sel_vld_s14  (sel_vld_s14[tile]),
-          .sel_lane_s14 (sel_lane_s14[tile*SEL_LANE_W+:SEL_LANE_W]),
-          .sel_found_s14(sel_found_s14[tile]),
-          .sel_path_s14 (sel_path_s14[tile*ASL_UPLINK_W+:ASL_UPLINK_W])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .sel_start_s9  (sel_start_s9[tile]),
+          .sel_lane_s9   (sel_tile_lane_s9),
+          .sel_group_s9  (sel_tile_group_s9),
+          .sel_local_s10 (sel_local_q),
+          .ctb_row_s10   (ctb_row_s10[tile*SEL_ROW_W+:SEL_ROW_W]),
+          .chg_live_s10  (chg_live_s10),
+          .chg_weight_s12(chg_weight_s12),
+          .sel_vld_s14   (sel_vld_s14[tile]),
+          .sel_lane_s14  (sel_lane_s14[tile*SEL_LANE_W+:SEL_LANE_W]),
+          .sel_found_s14 (sel_found_s14[tile]),
+          .sel_path_s14  (sel_path_s14[tile*ASL_UPLINK_W+:ASL_UPLINK_W])
       );
     end
   endgenerate

@@ -7,9 +7,11 @@ module asl_sel_tile (
     rst_n,
     sel_start_s9,
     sel_lane_s9,
+    sel_group_s9,
     sel_local_s10,
     ctb_row_s10,
     chg_live_s10,
+    chg_weight_s12,
     sel_vld_s14,
     sel_lane_s14,
     sel_found_s14,
@@ -24,9 +26,11 @@ module asl_sel_tile (
   input wire rst_n;
   input wire sel_start_s9;
   input wire [SEL_LANE_W-1:0] sel_lane_s9;
+  input wire [ASL_GROUP_W-1:0] sel_group_s9;
   input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] sel_local_s10;
   input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s10;
   input wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
+  input wire [ASL_WEIGHT_VEC_W-1:0] chg_weight_s12;
   output reg sel_vld_s14;
   output reg [SEL_LANE_W-1:0] sel_lane_s14;
   output reg sel_found_s14;
@@ -35,6 +39,11 @@ module asl_sel_tile (
   // ---------------------------------------------------------------- widths
   localparam SEL_VEC_W = ASL_UPLINKS * ASL_METRIC_W;
   localparam SEL_LEVELS = 1 << ASL_METRIC_W;
+
+  // ---------------------------------------------------------------- tie entry fields
+  localparam SEL_COUNT_LSB = 0;
+  localparam SEL_PTR_LSB = ASL_TIE_COUNT_W;
+  localparam [ASL_TIE_COUNT_W-1:0] SEL_COUNT_ONE = 1;
 
   // ---------------------------------------------------------------- stage valids
   reg sel_vld_s10;
@@ -77,6 +86,23 @@ module asl_sel_tile (
       if (sel_vld_s11) sel_lane_s12 <= sel_lane_s11;
       if (sel_vld_s12) sel_lane_s13 <= sel_lane_s12;
       if (sel_vld_s13) sel_lane_s14 <= sel_lane_s13;
+    end
+  end
+
+  // ---------------------------------------------------------------- group tags
+  reg [ASL_GROUP_W-1:0] sel_group_s10;
+  reg [ASL_GROUP_W-1:0] sel_group_s11;
+  reg [ASL_GROUP_W-1:0] sel_group_s12;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_group_s10 <= {ASL_GROUP_W{1'b0}};
+      sel_group_s11 <= {ASL_GROUP_W{1'b0}};
+      sel_group_s12 <= {ASL_GROUP_W{1'b0}};
+    end else begin
+      if (sel_start_s9) sel_group_s10 <= sel_group_s9;
+      if (sel_vld_s10) sel_group_s11 <= sel_group_s10;
+      if (sel_vld_s11) sel_group_s12 <= sel_group_s11;
     end
   end
 
@@ -138,7 +164,8 @@ module asl_sel_tile (
   // over the uplinks, and the lowest marked value is the minimum. This keeps
   // the stage to a wide OR and a short priority pick.
   wire [SEL_LEVELS*ASL_UPLINKS-1:0] sel_mark_s11;
-  reg [SEL_LEVELS-1:0] sel_present_s11;
+  wire [SEL_LEVELS-1:0] sel_present_s11;
+  wire [SEL_LEVELS-1:0] sel_crowded_s11;
   reg [SEL_LEVELS-1:0] sel_min_hot_s11;
   reg sel_lower_s11;
   integer level;
@@ -155,10 +182,23 @@ module asl_sel_tile (
     end
   endgenerate
 
+  // Each column also flags two or more marks, so two or more ties are known
+  // without a count behind the tie vector.
+  generate
+    for (value = 0; value < SEL_LEVELS; value = value + 1) begin : g_column
+      asl_sel_many #(
+          .WIDTH(ASL_UPLINKS)
+      ) u_many (
+          .bits(sel_mark_s11[value*ASL_UPLINKS+:ASL_UPLINKS]),
+          .any (sel_present_s11[value]),
+          .many(sel_crowded_s11[value])
+      );
+    end
+  endgenerate
+
   always @(*) begin
     sel_lower_s11 = 1'b0;
     for (level = 0; level < SEL_LEVELS; level = level + 1) begin
-      sel_present_s11[level] = |sel_mark_s11[level*ASL_UPLINKS+:ASL_UPLINKS];
       sel_min_hot_s11[level] = sel_present_s11[level] & ~sel_lower_s11;
       sel_lower_s11          = sel_lower_s11 | sel_present_s11[level];
     end
@@ -178,6 +218,28 @@ module asl_sel_tile (
     end
   endgenerate
 
+  wire sel_multi_s11 = |(sel_min_hot_s11 & sel_crowded_s11);
+
+  // ---------------------------------------------------------------- s11 tie state read
+  // The entry of the group is read from the table, or taken from the decision
+  // now in s12 when that decision writes the same group.
+  wire [ASL_TIE_W-1:0] sel_read_s11;
+  wire sel_write_s12;
+  wire [ASL_TIE_W-1:0] sel_next_entry_s12;
+
+  asl_sel_tie u_tie (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sel_rd_group_s11(sel_group_s11),
+      .sel_rd_entry_s11(sel_read_s11),
+      .sel_wr_en_s12   (sel_write_s12),
+      .sel_wr_group_s12(sel_group_s12),
+      .sel_wr_entry_s12(sel_next_entry_s12)
+  );
+
+  wire sel_forward_s11 = sel_write_s12 && sel_group_s11 == sel_group_s12;
+  wire [ASL_TIE_W-1:0] sel_entry_s11 = sel_forward_s11 ? sel_next_entry_s12 : sel_read_s11;
+
   wire sel_gclk_s11;
 
   asl_cg u_cg_s11 (
@@ -188,22 +250,27 @@ module asl_sel_tile (
   );
 
   reg [ASL_UPLINKS-1:0] sel_tie_s12;
+  reg sel_multi_s12;
+  reg [ASL_TIE_W-1:0] sel_entry_s12;
 
   always @(posedge sel_gclk_s11) begin
-    sel_tie_s12 <= sel_tie_s11;
+    sel_tie_s12   <= sel_tie_s11;
+    sel_multi_s12 <= sel_multi_s11;
+    sel_entry_s12 <= sel_entry_s11;
   end
 
-  // ---------------------------------------------------------------- s12 tie pointer
-  // The pointer is read and written in this one stage, so a grant in the next
-  // cycle already sees the move.
-  reg [ASL_UPLINK_W-1:0] sel_ptr_q;
-  wire [ASL_UPLINKS-1:0] sel_from_ptr_s12 = {ASL_UPLINKS{1'b1}} << sel_ptr_q;
+  // ---------------------------------------------------------------- s12 winner
+  wire [ASL_UPLINK_W-1:0] sel_ptr_s12 = sel_entry_s12[SEL_PTR_LSB+:ASL_UPLINK_W];
+  wire [ASL_TIE_COUNT_W-1:0] sel_count_s12 = sel_entry_s12[SEL_COUNT_LSB+:ASL_TIE_COUNT_W];
+  wire [ASL_UPLINKS-1:0] sel_from_ptr_s12 = {ASL_UPLINKS{1'b1}} << sel_ptr_s12;
   wire [ASL_UPLINKS-1:0] sel_upper_s12 = sel_tie_s12 & sel_from_ptr_s12;
 
   wire sel_upper_found_s12;
   wire [ASL_UPLINK_W-1:0] sel_upper_index_s12;
+  wire [ASL_UPLINKS-1:0] sel_upper_hot_s12;
   wire sel_found_s12;
   wire [ASL_UPLINK_W-1:0] sel_first_index_s12;
+  wire [ASL_UPLINKS-1:0] sel_first_hot_s12;
 
   asl_sel_first #(
       .WIDTH  (ASL_UPLINKS),
@@ -211,7 +278,8 @@ module asl_sel_tile (
   ) u_first_upper (
       .bits (sel_upper_s12),
       .found(sel_upper_found_s12),
-      .index(sel_upper_index_s12)
+      .index(sel_upper_index_s12),
+      .hot  (sel_upper_hot_s12)
   );
 
   asl_sel_first #(
@@ -220,16 +288,45 @@ module asl_sel_tile (
   ) u_first_all (
       .bits (sel_tie_s12),
       .found(sel_found_s12),
-      .index(sel_first_index_s12)
+      .index(sel_first_index_s12),
+      .hot  (sel_first_hot_s12)
   );
 
   wire [ASL_UPLINK_W-1:0] sel_path_s12 =
       sel_upper_found_s12 ? sel_upper_index_s12 : sel_first_index_s12;
+  wire [ASL_UPLINKS-1:0] sel_path_hot_s12 =
+      sel_upper_found_s12 ? sel_upper_hot_s12 : sel_first_hot_s12;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sel_ptr_q <= {ASL_UPLINK_W{1'b0}};
-    else if (sel_vld_s12 && sel_found_s12) sel_ptr_q <= sel_path_s12 + 1'b1;
-  end
+  // ---------------------------------------------------------------- s12 run end
+  // The run ends when the new count reaches the winner's weight. A winner at
+  // the pointer counts on from the stored count, and its weight is read at
+  // the pointer from registers. Any other winner starts a run of one, which
+  // ends at once only for weight 1, so the one-hot select needs one flag per
+  // uplink and no compare behind it.
+  wire [ASL_UPLINKS-1:0] sel_light_s12;
+
+  generate
+    for (uplink = 0; uplink < ASL_UPLINKS; uplink = uplink + 1) begin : g_light
+      assign sel_light_s12[uplink] = chg_weight_s12[uplink*ASL_WEIGHT_W+:ASL_WEIGHT_W] <= 1;
+    end
+  endgenerate
+
+  wire [ASL_WEIGHT_W-1:0] sel_ptr_weight_s12 =
+      chg_weight_s12[sel_ptr_s12*ASL_WEIGHT_W+:ASL_WEIGHT_W];
+  wire sel_at_ptr_s12 = sel_tie_s12[sel_ptr_s12];
+  wire [ASL_TIE_COUNT_W-1:0] sel_count_up_s12 = sel_count_s12 + 1'b1;
+  wire sel_ptr_full_s12 = sel_count_up_s12 >= sel_ptr_weight_s12;
+  wire sel_other_full_s12 = |(sel_path_hot_s12 & sel_light_s12);
+  wire sel_run_end_s12 = sel_at_ptr_s12 ? sel_ptr_full_s12 : sel_other_full_s12;
+
+  // ---------------------------------------------------------------- s12 next tie state
+  wire [ASL_TIE_COUNT_W-1:0] sel_run_s12 = sel_at_ptr_s12 ? sel_count_up_s12 : SEL_COUNT_ONE;
+  wire [ASL_UPLINK_W-1:0] sel_next_ptr_s12 = sel_run_end_s12 ? sel_path_s12 + 1'b1 : sel_path_s12;
+  wire [ASL_TIE_COUNT_W-1:0] sel_next_count_s12 =
+      sel_run_end_s12 ? {ASL_TIE_COUNT_W{1'b0}} : sel_run_s12;
+
+  assign sel_next_entry_s12 = {sel_next_ptr_s12, sel_next_count_s12};
+  assign sel_write_s12 = sel_vld_s12 & sel_multi_s12;
 
   // ---------------------------------------------------------------- result delay
   reg sel_found_s13;

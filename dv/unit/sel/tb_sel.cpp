@@ -23,12 +23,19 @@ static const int kLeaves = 1024;
 static const int kLeafW = 10;
 static const int kUplinkW = 6;
 static const int kMetricW = 3;
+static const int kGroups = 256;
+static const int kGroupW = 8;
+static const int kWeightW = 4;
+static const int kWeightMax = 15;
 static const int kRowW = kUplinks * kMetricW;
 static const int kResultDelay = 6;  // grant in t+9, result on the pins in t+15
+static const int kDecideDelay = 3;  // grant in t+9, tile decision in t+12
 static const int kBanks = 8;        // from-leaf banks, leaf bits 2:0
 static const int kReserveRun = 5;   // both-tile cycles on a bank before a reserved cycle
 
 using Row = std::array<uint8_t, kUplinks>;
+using Weights = std::array<uint8_t, kUplinks>;
+using Groups = std::array<uint8_t, kLanes>;
 
 // ---------------------------------------------------------------- wide fields
 template <class W>
@@ -45,12 +52,16 @@ static void put_field(W& wide, int lsb, int width, uint64_t value) {
 }
 
 // ---------------------------------------------------------------- stimulus of one cycle
+// The groups on lane_group_s8 belong to the requests of the next cycle, and
+// the weights on chg_weight_s12 to the decisions of this one.
 struct Cycle {
   uint8_t request = 0;
   uint16_t leaf[kLanes] = {};
   uint64_t live[kLanes] = {};
   Row local = {};
   Row row[kTiles] = {};
+  Groups next_group = {};
+  Weights weight = {};
 };
 
 // ---------------------------------------------------------------- model
@@ -58,6 +69,8 @@ struct Job {
   bool valid = false;
   int lane = 0;
   int leaf = 0;
+  int group = 0;
+  uint64_t live = 0;
   Row value = {};
 };
 
@@ -65,14 +78,28 @@ struct Result {
   bool valid = false;
   bool found = false;
   int path = 0;
+  int tile = 0;
+  int group = 0;
+  int ties = 0;
+};
+
+// Tie state of one group in one tile.
+struct Tie {
+  int pointer = 0;
+  int count = 0;
 };
 
 class Model {
  public:
   int rotate = 0;
-  int pointer[kTiles] = {};
+  Tie tie[kTiles][kGroups];
   Job stage10[kTiles];
+  Job stage11[kTiles];
+  Job stage12[kTiles];
+  Groups group = {};  // groups of this cycle's requests
   Row prev_local = {};
+  int last_group[kTiles] = {};
+  bool last_wrote[kTiles] = {};
   Result pending[16][kLanes];
 
   // cycles in a row with both tiles on each bank, up to the previous cycle
@@ -90,6 +117,11 @@ class Model {
   uint64_t empty_results = 0;
   uint64_t pointer_ties = 0;
   uint64_t pointer_wraps = 0;
+  uint64_t run_holds = 0;
+  uint64_t run_ends_heavy = 0;
+  uint64_t run_restarts = 0;
+  uint64_t forwards = 0;
+  uint64_t single_with_state = 0;
   uint64_t lane_results[kLanes] = {};
   uint64_t refusals = 0;
   uint64_t reserved_other_bank = 0;
@@ -102,9 +134,13 @@ class Model {
     rotate = 0;
     for (int bank = 0; bank < kBanks; ++bank) run[bank] = 0;
     for (int tile = 0; tile < kTiles; ++tile) {
-      pointer[tile] = 0;
+      for (auto& entry : tie[tile]) entry = Tie();
       stage10[tile] = Job();
+      stage11[tile] = Job();
+      stage12[tile] = Job();
+      last_wrote[tile] = false;
     }
+    group = Groups();
     prev_local = Row();
     for (auto& slot : pending) {
       for (auto& result : slot) result = Result();
@@ -154,68 +190,101 @@ class Model {
     }
   }
 
-  // Tile choice for one job, in the order of the tile's grants.
-  Result choose(int tile, const Job& job, uint64_t live) {
+  // Tile choice for one job, in the order of the tile's grants, with the
+  // tie rule of the group's state in that tile.
+  Result choose(int tile, const Job& job, const Weights& weight) {
     Result result;
     result.valid = true;
+    result.tile = tile;
+    result.group = job.group;
     int best = 8;
     for (int m = 0; m < kUplinks; ++m) {
-      if (((live >> m) & 1) && job.value[m] < best) best = job.value[m];
+      if (((job.live >> m) & 1) && job.value[m] < best) best = job.value[m];
     }
     if (best == 8) {
       ++empty_results;
+      last_wrote[tile] = false;
       return result;
     }
     int ties = 0;
     int lowest = -1;
     for (int m = 0; m < kUplinks; ++m) {
-      if (((live >> m) & 1) && job.value[m] == best) {
+      if (((job.live >> m) & 1) && job.value[m] == best) {
         ++ties;
         if (lowest < 0) lowest = m;
       }
     }
+    Tie& state = tie[tile][job.group];
     for (int step = 0; step < kUplinks; ++step) {
-      int m = (pointer[tile] + step) % kUplinks;
-      if (((live >> m) & 1) && job.value[m] == best) {
+      int m = (state.pointer + step) % kUplinks;
+      if (((job.live >> m) & 1) && job.value[m] == best) {
         result.found = true;
         result.path = m;
         break;
       }
     }
-    if (ties > 1 && result.path != lowest) ++pointer_ties;
-    if (result.path < pointer[tile]) ++pointer_wraps;
-    pointer[tile] = (result.path + 1) % kUplinks;
+    result.ties = ties;
+    bool same_group = last_wrote[tile] && last_group[tile] == job.group;
+    last_wrote[tile] = ties > 1;
+    last_group[tile] = job.group;
+    if (ties < 2) {
+      if (state.pointer != 0 || state.count != 0) ++single_with_state;
+      return result;
+    }
+    if (same_group) ++forwards;
+    if (result.path != lowest) ++pointer_ties;
+    if (result.path < state.pointer) ++pointer_wraps;
+    int run = result.path == state.pointer ? state.count + 1 : 1;
+    if (run >= weight[result.path]) {
+      if (weight[result.path] > 1) ++run_ends_heavy;
+      state.pointer = (result.path + 1) % kUplinks;
+      state.count = 0;
+    } else {
+      if (result.path == state.pointer) ++run_holds; else ++run_restarts;
+      state.pointer = result.path;
+      state.count = run;
+    }
     return result;
   }
 
   // Everything that happens in cycle c after arbitration. A job granted in
   // the previous cycle merges the row that returns now with the local metrics
-  // of its grant cycle, and takes the live vector of this cycle.
+  // of its grant cycle and takes the live vector of this cycle. The job
+  // granted three cycles ago decides now with this cycle's weights.
   void advance(uint64_t cycle, const Cycle& in) {
     for (int tile = 0; tile < kTiles; ++tile) {
-      if (stage10[tile].valid) {
-        Job& job = stage10[tile];
+      if (stage12[tile].valid) {
+        Job& job = stage12[tile];
+        Result result = choose(tile, job, in.weight);
+        pending[(cycle + kResultDelay - kDecideDelay) % 16][job.lane] = result;
+        ++lane_results[job.lane];
+      }
+      stage12[tile] = stage11[tile];
+      stage11[tile] = stage10[tile];
+      if (stage11[tile].valid) {
+        Job& job = stage11[tile];
         for (int m = 0; m < kUplinks; ++m) {
           job.value[m] = std::max(prev_local[m], in.row[tile][m]);
         }
-        Result result = choose(tile, job, in.live[job.lane]);
-        pending[(cycle + kResultDelay - 1) % 16][job.lane] = result;
-        ++lane_results[job.lane];
+        job.live = in.live[job.lane];
       }
       stage10[tile] = Job();
       if ((tile_enable >> tile) & 1) {
         stage10[tile].valid = true;
         stage10[tile].lane = tile_lane[tile];
         stage10[tile].leaf = in.leaf[tile_lane[tile]];
+        stage10[tile].group = group[tile_lane[tile]];
       }
     }
     prev_local = in.local;
+    group = in.next_group;
   }
 };
 
 // ---------------------------------------------------------------- stimulus modes
 enum class Metrics { kRandom, kAllEqual, kTwoValues, kSkewed };
 enum class Live { kMixed, kAll, kEmpty, kSparse };
+enum class Weighting { kOnes, kRandom, kSpeeds };
 
 struct Knobs {
   unsigned request_percent = 50;
@@ -223,6 +292,9 @@ struct Knobs {
   int hot_bank = 0;
   Metrics metrics = Metrics::kRandom;
   Live live = Live::kMixed;
+  int groups = kGroups;              // groups drawn from 0 to groups-1
+  Weighting weighting = Weighting::kOnes;
+  unsigned weight_write_percent = 0;  // cycles in which one weight is rewritten
 };
 
 // ---------------------------------------------------------------- harness
@@ -231,6 +303,7 @@ class Bench {
   Bench(VerilatedContext* context, uint32_t seed)
       : dut_(new Vasl_sel(context)), rng_(seed), table_(kLeaves) {
     randomize_table(Metrics::kRandom);
+    weight_.fill(1);
   }
 
   ~Bench() { dut_->final(); }
@@ -243,6 +316,35 @@ class Bench {
   Model& model() { return model_; }
 
   uint64_t rand_below(uint64_t limit) { return rng_() % limit; }
+
+  const Weights& weights() const { return weight_; }
+  void set_weights(const Weights& weight) { weight_ = weight; }
+  void set_tally(bool on) { tally_on_ = on; }
+  void clear_tally() {
+    for (auto& tile : tally_) {
+      for (auto& group : tile) group.fill(0);
+    }
+  }
+  uint64_t tally(int tile, int group, int uplink) const { return tally_[tile][group][uplink]; }
+  const std::vector<Result>& seen() const { return seen_; }
+  void clear_seen() { seen_.clear(); }
+
+  uint8_t draw_weight(Weighting weighting) {
+    static const uint8_t speeds[] = {1, 2, 4, 8};
+    switch (weighting) {
+      case Weighting::kOnes:
+        return 1;
+      case Weighting::kRandom:
+        return 1 + rand_below(kWeightMax);
+      case Weighting::kSpeeds:
+        return speeds[rand_below(4)];
+    }
+    return 1;
+  }
+
+  void randomize_weights(Weighting weighting) {
+    for (auto& weight : weight_) weight = draw_weight(weighting);
+  }
 
   void randomize_table(Metrics metrics) {
     for (auto& row : table_) {
@@ -304,7 +406,12 @@ class Bench {
         in.leaf[lane] = rand_below(kLeaves / kBanks) * kBanks + knobs.hot_bank;
       }
       in.live[lane] = draw_live(knobs.live);
+      in.next_group[lane] = rand_below(knobs.groups);
     }
+    if (rand_below(100) < knobs.weight_write_percent) {
+      weight_[rand_below(kUplinks)] = draw_weight(knobs.weighting);
+    }
+    in.weight = weight_;
     uint8_t level = rand_below(knobs.metrics == Metrics::kTwoValues ? 7 : 8);
     for (int m = 0; m < kUplinks; ++m) in.local[m] = draw_metric(knobs.metrics, level);
     // The row read by a tile in the previous cycle comes back now, and an
@@ -327,6 +434,14 @@ class Bench {
       put_field(dut_->chg_live_s10, lane * kUplinks, kUplinks, in.live[lane]);
     }
     dut_->lane_leaf_s9 = leaves;
+    uint32_t groups = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      groups |= static_cast<uint32_t>(in.next_group[lane]) << (lane * kGroupW);
+    }
+    dut_->lane_group_s8 = groups;
+    for (int m = 0; m < kUplinks; ++m) {
+      put_field(dut_->chg_weight_s12, m * kWeightW, kWeightW, in.weight[m]);
+    }
     for (int m = 0; m < kUplinks; ++m) {
       put_field(dut_->dre_metric, m * kMetricW, kMetricW, in.local[m]);
       for (int tile = 0; tile < kTiles; ++tile) {
@@ -407,6 +522,13 @@ class Bench {
       if (want && path != static_cast<unsigned>(expected[lane].path)) {
         error("path", lane, path, expected[lane].path);
       }
+      if (expected[lane].valid && tally_on_) {
+        Result got = expected[lane];
+        got.found = found;
+        got.path = path;
+        seen_.push_back(got);
+        if (found) ++tally_[got.tile][got.group][path];
+      }
       expected[lane] = Result();
     }
 
@@ -431,6 +553,12 @@ class Bench {
   uint8_t last_grant_ = 0;
   uint8_t last_rsv_ = 0;
   unsigned last_leaf_[kTiles] = {};
+  Weights weight_ = {};
+  bool tally_on_ = false;
+  std::vector<Result> seen_;
+  std::vector<std::vector<std::array<uint64_t, kUplinks>>> tally_ =
+      std::vector<std::vector<std::array<uint64_t, kUplinks>>>(
+          kTiles, std::vector<std::array<uint64_t, kUplinks>>(kGroups));
   uint64_t cycle_ = 0;
   uint64_t errors_ = 0;
 };
@@ -448,10 +576,12 @@ static void run_directed(Bench& bench) {
   knobs.request_percent = 100;
   run_phase(bench, knobs, 3000);
 
-  // all metrics equal, every uplink live: the pointers walk the whole ring
+  // all metrics equal, every uplink live and four groups: the pointer of
+  // each group walks the whole ring in each tile
   bench.randomize_table(Metrics::kAllEqual);
   knobs.metrics = Metrics::kAllEqual;
   knobs.live = Live::kAll;
+  knobs.groups = 4;
   run_phase(bench, knobs, 3000);
 
   // all metrics equal with mixed live vectors, including empty ones
@@ -461,7 +591,14 @@ static void run_directed(Bench& bench) {
     run_phase(bench, knobs, 2500);
   }
 
-  // empty live vectors only: nothing found and the pointers stay
+  // weights of link speeds, rewritten under traffic, in eight groups
+  knobs.weighting = Weighting::kSpeeds;
+  knobs.weight_write_percent = 20;
+  knobs.groups = 8;
+  knobs.request_percent = 70;
+  run_phase(bench, knobs, 3000);
+
+  // empty live vectors only: nothing found and the tie state stays
   knobs.live = Live::kEmpty;
   knobs.request_percent = 80;
   run_phase(bench, knobs, 1000);
@@ -482,12 +619,251 @@ static void run_directed(Bench& bench) {
   }
 
   // reset with grants in flight, then traffic again
+  knobs.groups = kGroups;
+  knobs.weight_write_percent = 0;
   knobs.request_percent = 100;
   run_phase(bench, knobs, 5);
   bench.reset(2);
   bench.randomize_table(Metrics::kRandom);
   knobs.metrics = Metrics::kRandom;
   run_phase(bench, knobs, 3000);
+}
+
+// ---------------------------------------------------------------- tie rule cases
+// Each step is one cycle of requests: the lanes that request, their groups,
+// and for each lane the live vector and, when single is set, the one uplink
+// whose local metric is below the rest. The metric table holds zeros, so
+// every live uplink ties unless a single minimum is given. Live vectors are
+// driven a cycle after the requests, when the tiles take them.
+struct Step {
+  uint8_t request = 0;
+  Groups group = {};
+  uint64_t live[kLanes] = {};
+  int single = -1;
+  bool reweigh = false;  // apply the weights below in this cycle
+  Weights weight = {};
+};
+
+static void run_steps(Bench& bench, const std::vector<Step>& steps) {
+  Knobs knobs;
+  knobs.metrics = Metrics::kAllEqual;
+  Weights weight = bench.weights();
+  Cycle in = bench.make_cycle(knobs);
+  in.request = 0;
+  in.next_group = steps.empty() ? Groups() : steps[0].group;
+  in.weight = weight;
+  bench.cycle(in);
+  const Step idle;
+  for (size_t i = 0; i < steps.size(); ++i) {
+    const Step& step = steps[i];
+    const Step& previous = i > 0 ? steps[i - 1] : idle;
+    if (step.reweigh) weight = step.weight;
+    bench.set_weights(weight);
+    in = bench.make_cycle(knobs);
+    in.request = step.request;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      in.leaf[lane] = lane;  // one bank a lane, so no bank reservation
+      in.live[lane] = previous.live[lane];
+    }
+    in.local.fill(step.single >= 0 ? 7 : 0);
+    if (step.single >= 0) in.local[step.single] = 0;
+    in.next_group = i + 1 < steps.size() ? steps[i + 1].group : Groups();
+    in.weight = weight;
+    bench.cycle(in);
+  }
+  // drain with no requests
+  for (int i = 0; i < kResultDelay + 2; ++i) {
+    in = bench.make_cycle(knobs);
+    in.request = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      in.live[lane] = i == 0 && !steps.empty() ? steps.back().live[lane] : 0;
+    }
+    in.weight = weight;
+    bench.cycle(in);
+  }
+}
+
+static Step one_request(int lane, int group, uint64_t live) {
+  Step step;
+  step.request = 1 << lane;
+  step.group[lane] = group;
+  step.live[lane] = live;
+  return step;
+}
+
+static uint64_t bits_of(std::initializer_list<int> uplinks) {
+  uint64_t bits = 0;
+  for (int m : uplinks) bits |= 1ull << m;
+  return bits;
+}
+
+// Checks the choices of one group in one tile against multiples of the
+// weights, plus any single-minimum choices given.
+static void expect_shares(Bench& bench, int tile, int group, uint64_t live, const Weights& weight,
+                          int turns, int extra_uplink, int extra, int step) {
+  for (int m = 0; m < kUplinks; ++m) {
+    uint64_t want = ((live >> m) & 1) ? static_cast<uint64_t>(turns) * weight[m] : 0;
+    if (m == extra_uplink) want += extra;
+    uint64_t got = bench.tally(tile, group, m);
+    if (got != want) {
+      printf("ERROR shares tile %d group %d uplink %d got %llu expected %llu, step %d\n", tile,
+             group, m, static_cast<unsigned long long>(got),
+             static_cast<unsigned long long>(want), step);
+      bench.expect(false, "weighted shares", step);
+    }
+  }
+}
+
+static void run_ties(Bench& bench) {
+  bench.reset(2);
+  bench.randomize_table(Metrics::kAllEqual);
+  bench.set_tally(true);
+
+  // group A ties over four uplinks of weights 1, 4, 8 and 2, one turn in 15
+  // choices; group B ties over twelve uplinks of random weights
+  const int group_a = 17;
+  const int group_b = 200;
+  const uint64_t live_a = bits_of({3, 10, 40, 63});
+  uint64_t live_b = 0;
+  while (__builtin_popcountll(live_b) < 12) live_b |= 1ull << bench.rand_below(kUplinks);
+  Weights weight;
+  for (auto& w : weight) w = 1 + bench.rand_below(kWeightMax);
+  weight[3] = 1;
+  weight[10] = 4;
+  weight[40] = 8;
+  weight[63] = 2;
+  const int turn = 15;
+  bench.set_weights(weight);
+
+  // ten turns of A in tile 0, with B starts, B single minima and idle
+  // cycles interleaved at random, from any lane
+  bench.clear_tally();
+  std::vector<Step> steps;
+  int a_count = 0;
+  while (a_count < 10 * turn) {
+    int lane = bench.rand_below(kLanes);
+    switch (bench.rand_below(5)) {
+      case 0:
+      case 1:
+        steps.push_back(one_request(lane, group_a, live_a));
+        ++a_count;
+        break;
+      case 2:
+        steps.push_back(one_request(lane, group_b, live_b));
+        break;
+      case 3: {
+        Step step = one_request(lane, group_b, live_b);
+        step.single = 63 - __builtin_clzll(live_b);
+        steps.push_back(step);
+        break;
+      }
+      default:
+        steps.push_back(Step());
+        break;
+    }
+  }
+  run_steps(bench, steps);
+  expect_shares(bench, 0, group_a, live_a, weight, 10, -1, 0, 1);
+  for (int m = 0; m < kUplinks; ++m) {
+    bench.expect(bench.tally(1, group_a, m) == 0, "tile 1 chose for group A", 1);
+  }
+
+  // A in every cycle on one lane, then on two lanes at once so that both
+  // tiles decide A back to back: four turns in tile 0, then two more in each
+  // tile, tile 1 starting from reset state
+  bench.clear_tally();
+  steps.assign(4 * turn, one_request(1, group_a, live_a));
+  run_steps(bench, steps);
+  expect_shares(bench, 0, group_a, live_a, weight, 4, -1, 0, 2);
+  bench.clear_tally();
+  Step pair;
+  pair.request = 0x5;
+  pair.group[0] = group_a;
+  pair.group[2] = group_a;
+  pair.live[0] = live_a;
+  pair.live[2] = live_a;
+  steps.assign(2 * turn, pair);
+  run_steps(bench, steps);
+  expect_shares(bench, 0, group_a, live_a, weight, 2, -1, 0, 3);
+  expect_shares(bench, 1, group_a, live_a, weight, 2, -1, 0, 3);
+
+  // a single minimum and an empty live vector inside runs leave the state:
+  // three turns of ties with singles at uplink 40 and empty vectors
+  // scattered, back to back with the ties
+  bench.clear_tally();
+  steps.clear();
+  int singles = 0;
+  for (int i = 0; i < 3 * turn; ++i) {
+    steps.push_back(one_request(2, group_a, live_a));
+    if (i % 4 == 1) {
+      Step step = one_request(2, group_a, live_a);
+      step.single = 40;
+      steps.push_back(step);
+      ++singles;
+    }
+    if (i % 7 == 3) steps.push_back(one_request(2, group_a, 0));
+  }
+  run_steps(bench, steps);
+  expect_shares(bench, 0, group_a, live_a, weight, 3, 40, singles, 4);
+
+  // every weight 1: the tied uplinks of A are taken in turn, each choice the
+  // next one up from the last
+  Weights ones;
+  ones.fill(1);
+  bench.set_weights(ones);
+  bench.clear_seen();
+  steps.clear();
+  for (int i = 0; i < 24; ++i) {
+    steps.push_back(one_request(i % kLanes, group_a, live_a));
+    if (i % 3 == 0) steps.push_back(one_request(i % kLanes, group_b, live_b));
+  }
+  run_steps(bench, steps);
+  static const int order[] = {3, 10, 40, 63};
+  int position = 0;
+  for (const Result& result : bench.seen()) {
+    if (result.group != group_a) continue;
+    bench.expect(result.found && result.path == order[position % 4], "weight 1 order", 5);
+    ++position;
+  }
+  bench.expect(position == 24, "weight 1 results", 5);
+
+  // weights rewritten between decisions of one run: uplink 40 at weight 15
+  // is cut to 3 in the cycle of its fifth choice, which ends its run there
+  bench.set_weights(weight);
+  steps.assign(turn, one_request(0, group_a, live_a));
+  run_steps(bench, steps);  // A back at uplink 3, count 0
+  bench.clear_seen();
+  Weights heavy = weight;
+  heavy[40] = 15;
+  Weights cut = heavy;
+  cut[40] = 3;
+  steps.assign(12, one_request(3, group_a, live_a));
+  steps.resize(16);
+  // a decision is made kDecideDelay cycles after its request
+  steps[0].reweigh = true;
+  steps[0].weight = heavy;
+  steps[9 + kDecideDelay].reweigh = true;
+  steps[9 + kDecideDelay].weight = cut;
+  run_steps(bench, steps);
+  static const int expected[] = {3, 10, 10, 10, 10, 40, 40, 40, 40, 40, 63, 63};
+  int index = 0;
+  for (const Result& result : bench.seen()) {
+    if (index < 12) bench.expect(result.path == expected[index], "weight cut run", 6 + index);
+    ++index;
+  }
+  bench.expect(index == 12, "weight cut results", 6);
+
+  // weights rewritten in every cycle, few groups, both tiles
+  Knobs knobs;
+  knobs.metrics = Metrics::kTwoValues;
+  knobs.live = Live::kMixed;
+  knobs.groups = 2;
+  knobs.weighting = Weighting::kRandom;
+  knobs.weight_write_percent = 100;
+  knobs.request_percent = 60;
+  bench.randomize_table(Metrics::kTwoValues);
+  run_phase(bench, knobs, 4000);
+  bench.set_tally(false);
 }
 
 // ---------------------------------------------------------------- reservation cases
@@ -619,6 +995,10 @@ static void run_random(Bench& bench, uint64_t cycles) {
   static const Metrics metric_modes[] = {Metrics::kRandom, Metrics::kAllEqual,
                                          Metrics::kTwoValues, Metrics::kSkewed};
   static const Live live_modes[] = {Live::kMixed, Live::kAll, Live::kEmpty, Live::kSparse};
+  static const int group_modes[] = {1, 2, 4, 16, kGroups};
+  static const Weighting weight_modes[] = {Weighting::kOnes, Weighting::kRandom,
+                                           Weighting::kSpeeds};
+  static const unsigned write_modes[] = {0, 0, 5, 100};
   for (uint64_t i = 0; i < cycles; ++i) {
     if (bench.rand_below(2000) == 0) {
       static const unsigned hot_modes[] = {0, 0, 50, 90, 100};
@@ -627,7 +1007,11 @@ static void run_random(Bench& bench, uint64_t cycles) {
       knobs.hot_bank = bench.rand_below(kBanks);
       knobs.metrics = metric_modes[bench.rand_below(4)];
       knobs.live = bench.rand_below(4) == 0 ? live_modes[bench.rand_below(4)] : Live::kMixed;
+      knobs.groups = group_modes[bench.rand_below(5)];
+      knobs.weighting = weight_modes[bench.rand_below(3)];
+      knobs.weight_write_percent = write_modes[bench.rand_below(4)];
       bench.randomize_table(knobs.metrics);
+      if (bench.rand_below(2) == 0) bench.randomize_weights(knobs.weighting);
     }
     if (bench.rand_below(50000) == 0) bench.reset(1 + bench.rand_below(3));
     bench.cycle(bench.make_cycle(knobs));
@@ -651,6 +1035,11 @@ static bool report_coverage(Bench& bench) {
   need("empty_results", model.empty_results);
   need("pointer_ties", model.pointer_ties);
   need("pointer_wraps", model.pointer_wraps);
+  need("run_holds", model.run_holds);
+  need("run_restarts", model.run_restarts);
+  need("run_ends_heavy", model.run_ends_heavy);
+  need("forwards", model.forwards);
+  need("single_in_run", model.single_with_state);
   for (int lane = 0; lane < kLanes; ++lane) need("lane_results", model.lane_results[lane]);
   need("tile1_refusals", model.refusals);
   need("reserved_granted", model.reserved_other_bank);
@@ -683,6 +1072,7 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), seed);
   if (mode == "directed") {
     run_directed(bench);
+    run_ties(bench);
     run_reservation(bench);
   } else {
     run_random(bench, cycles);
