@@ -6,6 +6,8 @@
 #include <map>
 #include <optional>
 #include <set>
+#include <string>
+#include <vector>
 
 #include "tb_env.h"
 #include "tb_tests.h"
@@ -648,10 +650,260 @@ bool test_wrap(Env& env) {
   return env.finish("wrap");
 }
 
-// weights under traffic: not yet written
-bool test_weight_random(Env&) {
-  printf("TEST FAIL weight_random has no body yet\n");
-  return false;
+// -------------------------------------------------------------- weights under traffic
+namespace {
+
+// a register of random weights, about one field in eight written as 0
+uint32_t random_weight_word(Env& env, int* zeros) {
+  uint32_t word = 0;
+  for (int i = 0; i < asl::kWeightsPerReg; i++) {
+    uint32_t field = env.chance(0.12) ? 0u : 1u + env.rand_below(ASL_WEIGHT_MAX);
+    if (field == 0 && zeros) (*zeros)++;
+    word |= field << (4 * i);
+  }
+  return word;
+}
+
+asl::Weights random_weights(Env& env) {
+  asl::Weights weights{};
+  int style = static_cast<int>(env.rand_below(5));
+  for (int m = 0; m < kUplinks; m++) {
+    if (style == 0)
+      weights[m] = ASL_WEIGHT_MAX;
+    else if (style == 1)
+      weights[m] = static_cast<uint8_t>(1u << env.rand_below(4));  // 100G to 800G
+    else if (style == 2)
+      weights[m] = static_cast<uint8_t>(env.chance(0.5) ? 1 : ASL_WEIGHT_MAX);
+    else
+      weights[m] = static_cast<uint8_t>(env.chance(0.1) ? 0 : 1 + env.rand_below(ASL_WEIGHT_MAX));
+  }
+  return weights;
+}
+
+// Writes started from the traffic hook land at random cycles, and a burst
+// issues its transfers back to back, one completed access every second cycle.
+struct WeightWriter {
+  double   rate       = 0.003;
+  int      burst_left = 0;
+  int      burst_size = 0;
+  uint64_t writes = 0, zero_fields = 0, reads = 0, partial = 0, bursts = 0;
+
+  void operator()(Env& env) {
+    if (env.apb_busy()) return;
+    if (burst_left == 0) {
+      if (!env.chance(rate)) return;
+      burst_left = 1 + static_cast<int>(env.rand_below(6));
+      burst_size = burst_left;
+      if (burst_size > 1) bursts++;
+    }
+    burst_left--;
+    int index = static_cast<int>(env.rand_below(asl::kWeightRegs));
+    if (env.chance(0.15)) {
+      env.apb_start(false, static_cast<uint16_t>(ASL_REG_WEIGHT(index)), 0);
+      reads++;
+      return;
+    }
+    int zeros     = 0;
+    uint32_t word = random_weight_word(env, &zeros);
+    uint8_t strb  = env.chance(0.7) ? 0xF : static_cast<uint8_t>(env.rand_below(16));
+    if (strb != 0xF) partial++;
+    env.start_weight_write(index, word, strb);
+    writes++;
+    zero_fields += static_cast<uint64_t>(zeros);
+  }
+};
+
+// Remap by the list of live uplinks, each repeated by its weight, an
+// independent form of the member lookup of section 6.3.
+int expanded_remap(uint64_t live, uint32_t h1, const asl::Weights& weights) {
+  std::vector<uint8_t> expanded;
+  for (int m = 0; m < kUplinks; m++)
+    if ((live >> m) & 1) expanded.insert(expanded.end(), weights[m], static_cast<uint8_t>(m));
+  if (expanded.empty()) return -1;
+  return expanded[(h1 >> 16) % expanded.size()];
+}
+
+// tie state of section 8.2, kept apart from the model
+struct TieCheck {
+  std::array<std::array<uint8_t, asl::kGroups>, asl::kTiles> pointer{};
+  std::array<std::array<uint8_t, asl::kGroups>, asl::kTiles> run{};
+  uint64_t ties = 0, held = 0, moved = 0, heavy = 0;
+
+  std::string step(const asl::DescTrace& trace) {
+    uint8_t& p = pointer[trace.tile & 1][trace.group];
+    uint8_t& c = run[trace.tile & 1][trace.group];
+    if (trace.tie_p_before != p || trace.tie_c_before != c)
+      return "tie state before the choice P=" + std::to_string(trace.tie_p_before) + " C=" +
+             std::to_string(trace.tie_c_before) + ", test " + std::to_string(p) + " " + std::to_string(c);
+    int u = -1;
+    for (int i = 0; i < kUplinks && u < 0; i++)
+      if ((trace.tied >> ((p + i) % kUplinks)) & 1) u = (p + i) % kUplinks;
+    if (u != trace.choice)
+      return "tile choice " + std::to_string(trace.choice) + ", test " + std::to_string(u);
+    if (__builtin_popcountll(trace.tied) < 2) return "";
+    ties++;
+    int weight = trace.weight_of(u);
+    if (weight > 1) heavy++;
+    int next = u == p ? c + 1 : 1;
+    if (next >= weight) {
+      p = static_cast<uint8_t>((u + 1) % kUplinks);
+      c = 0;
+      moved++;
+    } else {
+      p = static_cast<uint8_t>(u);
+      c = static_cast<uint8_t>(next);
+      held++;
+    }
+    return "";
+  }
+};
+
+}  // namespace
+
+bool test_weight_random(Env& env) {
+  const char* name = "weight_random";
+  start_block(env);
+
+  // every weight register reads its reset value
+  for (int i = 0; i < asl::kWeightRegs; i++) env.apb_read(static_cast<uint16_t>(ASL_REG_WEIGHT(i)));
+
+  // groups of every size, one holding all 64 uplinks for the largest W
+  std::vector<uint8_t> groups;
+  for (int g = 0; g < 14; g++) groups.push_back(static_cast<uint8_t>(g * 17 + 3));
+  program_random_groups(env, groups, 12);
+  const uint8_t everyone = 251;
+  env.program_group(everyone, members_to_slots(env, random_members(env, kUplinks)));
+  groups.push_back(everyone);
+  setup_congestion(env, true);
+  env.apb_write(reg::kGap, 20);
+  env.set_weights(random_weights(env));
+
+  auto gen          = std::make_shared<TrafficGen>();
+  gen->groups       = groups;
+  gen->groups.push_back(250);  // never committed
+  gen->load         = 0.85;
+  gen->continuation = 0.8;
+  gen->pool_size    = 200;
+  gen->leaves       = 16;
+  gen->tx_rate      = 0.5;
+  for (auto& weight : gen->tx_weight) weight = 0.2 + env.rand_below(100) / 20.0;
+  gen->arr_rate     = 0.4;
+  gen->flap_rate    = 0.02;
+  gen->flap_limit   = 8;
+  gen->flap_max     = 3000;
+  auto writer = std::make_shared<WeightWriter>();
+  env.traffic = [gen, writer](Env& e, CycleIn& in) {
+    (*gen)(e, in);
+    (*writer)(e);
+  };
+
+  // independent checks of the model on every decision
+  TieCheck ties;
+  uint64_t remaps = 0, weighted_remaps = 0, after_change = 0, choices = 0;
+  int model_errors = 0;
+  env.on_decision = [&](Env& e, int, const asl::DescTrace& trace, uint8_t, uint8_t) {
+    auto fail = [&](const std::string& text) {
+      if (model_errors++ < 20) e.fail(std::string(name) + ": model " + text + " | " + asl::describe(trace));
+    };
+    const asl::Weights weights = e.model().weights_at(trace.t + asl::kWeightCycle);
+    if (asl::weight_regs_of(weights) != trace.weight) fail("weight vector is not the one of cycle t+7");
+    if (e.model().weights_at(trace.t + asl::kWeightCycle - 1) != weights) after_change++;
+    const uint64_t live = trace.snap & trace.members;
+    if (trace.result.kind == asl::kRemap) {
+      remaps++;
+      if (static_cast<int>(trace.total_weight) != __builtin_popcountll(live)) weighted_remaps++;
+      int want = expanded_remap(live, trace.h1, weights);
+      if (want != trace.result.uplink) fail("remap " + std::to_string(trace.result.uplink) + ", test " + std::to_string(want));
+    }
+    if (trace.choice >= 0) {
+      choices++;
+      std::string text = ties.step(trace);
+      if (!text.empty()) fail(text);
+    } else if (trace.granted && live != 0) {
+      fail("granted descriptor with live members made no tile choice");
+    }
+  };
+
+  env.wait_init_done();
+  int64_t end  = env.cycle() + 120000;
+  int flushes  = 0;
+  uint64_t vectors = 1, single = 0, readbacks = 0;
+  while (env.cycle() < end) {
+    uint32_t event = env.rand_below(100);
+    if (event < 14) {
+      // edit a few slots and commit
+      uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
+      env.apb_write(reg::kWinAddr, (static_cast<uint32_t>(group) << 8) | env.rand_below(64));
+      for (int i = 0; i < 3; i++)
+        env.apb_write(reg::kWinData, static_cast<uint32_t>(env.rand64()), static_cast<uint8_t>(1 + env.rand_below(15)));
+      env.commit(group, 1);
+    } else if (event < 22) {
+      // a new member set
+      uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
+      int count     = 1 + static_cast<int>(env.rand_below(group == everyone ? kUplinks : 24));
+      env.write_group_shadow(group, members_to_slots(env, random_members(env, count)));
+      env.commit(group, 1);
+    } else if (event < 25) {
+      uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
+      env.commit(group, 2);
+      env.run(50 + env.rand_below(300));
+      env.commit(group, 1);
+    } else if (event < 36) {
+      uint64_t mask = 0;
+      int bits      = static_cast<int>(env.rand_below(7));
+      for (int i = 0; i < bits; i++) mask |= 1ull << env.rand_below(kUplinks);
+      env.set_admin(mask);
+    } else if (event < 46) {
+      env.set_weights(random_weights(env));
+      vectors++;
+    } else if (event < 52) {
+      env.set_weight(static_cast<int>(env.rand_below(kUplinks)), static_cast<int>(env.rand_below(16)));
+      single++;
+    } else if (event < 58) {
+      for (int i = 0; i < asl::kWeightRegs; i++) env.apb_read(static_cast<uint16_t>(ASL_REG_WEIGHT(i)));
+      readbacks++;
+    } else if (event < 60) {
+      // just past the registers, and unaligned
+      env.apb_write(static_cast<uint16_t>(ASL_REG_WEIGHT(asl::kWeightRegs)), 0x12345678);
+      env.apb_read(static_cast<uint16_t>(ASL_REG_WEIGHT(asl::kWeightRegs)));
+      env.apb_write(static_cast<uint16_t>(ASL_REG_WEIGHT(2) + 2), 0x0);
+    } else if (event < 62 && flushes < 1) {
+      env.apb_write(reg::kSeed0, static_cast<uint32_t>(env.rand64()));
+      env.apb_write(reg::kSeed1, static_cast<uint32_t>(env.rand64()));
+      env.flush();
+      flushes++;
+    } else if (event < 66) {
+      env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * asl::kCntRemaps));
+      env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * asl::kCntCong));
+    }
+    env.run(50 + env.rand_below(800));
+  }
+  env.set_admin(0);
+  env.on_decision = nullptr;
+
+  // the stimulus must have reached what the test is for
+  auto need = [&](bool met, const std::string& what) {
+    if (!met) env.fail(std::string(name) + ": stimulus short of its goal, " + what);
+  };
+  printf("%s: weight vectors written %llu, single fields %llu, hook writes %llu (%llu partial, %llu fields "
+         "of 0), hook reads %llu, bursts %llu, read-backs %llu, changes in the model %zu\n",
+         name, static_cast<unsigned long long>(vectors), static_cast<unsigned long long>(single),
+         static_cast<unsigned long long>(writer->writes), static_cast<unsigned long long>(writer->partial),
+         static_cast<unsigned long long>(writer->zero_fields), static_cast<unsigned long long>(writer->reads),
+         static_cast<unsigned long long>(writer->bursts), static_cast<unsigned long long>(readbacks),
+         env.model().weight_history().size() - 1);
+  printf("%s: remaps %llu (%llu with W above the live count), decisions right after a weight change %llu, "
+         "tile choices %llu, ties %llu (u of weight above 1: %llu, pointer held %llu, moved %llu)\n",
+         name, static_cast<unsigned long long>(remaps), static_cast<unsigned long long>(weighted_remaps),
+         static_cast<unsigned long long>(after_change), static_cast<unsigned long long>(choices),
+         static_cast<unsigned long long>(ties.ties), static_cast<unsigned long long>(ties.heavy),
+         static_cast<unsigned long long>(ties.held), static_cast<unsigned long long>(ties.moved));
+  need(writer->writes >= 100 && writer->zero_fields >= 20 && writer->bursts >= 10, "weight writes under traffic");
+  need(remaps >= 200 && weighted_remaps >= 100, "weighted remaps");
+  need(after_change >= 50, "descriptors right after a weight change");
+  if (env.cong()) need(ties.ties >= 200 && ties.held >= 50 && ties.moved >= 50, "weighted tile ties");
+  if (model_errors > 20) env.fail(std::string(name) + ": " + std::to_string(model_errors) + " model errors in all");
+  return env.finish(name);
 }
 
 }  // namespace tb
