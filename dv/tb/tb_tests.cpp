@@ -654,22 +654,31 @@ bool test_wrap(Env& env) {
 namespace {
 
 // a register of random weights, about one field in eight written as 0
-uint32_t random_weight_word(Env& env, int* zeros) {
+uint32_t random_weight_word(Env& env) {
   uint32_t word = 0;
   for (int i = 0; i < asl::kWeightsPerReg; i++) {
     uint32_t field = env.chance(0.12) ? 0u : 1u + env.rand_below(ASL_WEIGHT_MAX);
-    if (field == 0 && zeros) (*zeros)++;
     word |= field << (4 * i);
   }
   return word;
 }
 
+// fields of 0 in the bytes that a write's strobes select
+int zero_fields(uint32_t word, uint8_t strb) {
+  int zeros = 0;
+  for (int i = 0; i < asl::kWeightsPerReg; i++)
+    if (((strb >> (i / 2)) & 1) && ((word >> (4 * i)) & 0xF) == 0) zeros++;
+  return zeros;
+}
+
 asl::Weights random_weights(Env& env) {
   asl::Weights weights{};
-  int style = static_cast<int>(env.rand_below(5));
+  int style = static_cast<int>(env.rand_below(6));
   for (int m = 0; m < kUplinks; m++) {
     if (style == 0)
       weights[m] = ASL_WEIGHT_MAX;
+    else if (style == 5)
+      weights[m] = ASL_WEIGHT_MIN;
     else if (style == 1)
       weights[m] = static_cast<uint8_t>(1u << env.rand_below(4));  // 100G to 800G
     else if (style == 2)
@@ -685,16 +694,14 @@ asl::Weights random_weights(Env& env) {
 struct WeightWriter {
   double   rate       = 0.003;
   int      burst_left = 0;
-  int      burst_size = 0;
-  uint64_t writes = 0, zero_fields = 0, reads = 0, partial = 0, bursts = 0;
+  uint64_t writes = 0, zeros = 0, reads = 0, partial = 0, bursts = 0;
 
   void operator()(Env& env) {
     if (env.apb_busy()) return;
     if (burst_left == 0) {
       if (!env.chance(rate)) return;
       burst_left = 1 + static_cast<int>(env.rand_below(6));
-      burst_size = burst_left;
-      if (burst_size > 1) bursts++;
+      if (burst_left > 1) bursts++;
     }
     burst_left--;
     int index = static_cast<int>(env.rand_below(asl::kWeightRegs));
@@ -703,13 +710,12 @@ struct WeightWriter {
       reads++;
       return;
     }
-    int zeros     = 0;
-    uint32_t word = random_weight_word(env, &zeros);
+    uint32_t word = random_weight_word(env);
     uint8_t strb  = env.chance(0.7) ? 0xF : static_cast<uint8_t>(env.rand_below(16));
     if (strb != 0xF) partial++;
     env.start_weight_write(index, word, strb);
     writes++;
-    zero_fields += static_cast<uint64_t>(zeros);
+    zeros += static_cast<uint64_t>(zero_fields(word, strb));
   }
 };
 
@@ -889,7 +895,7 @@ bool test_weight_random(Env& env) {
          "of 0), hook reads %llu, bursts %llu, read-backs %llu, changes in the model %zu\n",
          name, static_cast<unsigned long long>(vectors), static_cast<unsigned long long>(single),
          static_cast<unsigned long long>(writer->writes), static_cast<unsigned long long>(writer->partial),
-         static_cast<unsigned long long>(writer->zero_fields), static_cast<unsigned long long>(writer->reads),
+         static_cast<unsigned long long>(writer->zeros), static_cast<unsigned long long>(writer->reads),
          static_cast<unsigned long long>(writer->bursts), static_cast<unsigned long long>(readbacks),
          env.model().weight_history().size() - 1);
   printf("%s: remaps %llu (%llu with W above the live count), decisions right after a weight change %llu, "
@@ -898,7 +904,7 @@ bool test_weight_random(Env& env) {
          static_cast<unsigned long long>(after_change), static_cast<unsigned long long>(choices),
          static_cast<unsigned long long>(ties.ties), static_cast<unsigned long long>(ties.heavy),
          static_cast<unsigned long long>(ties.held), static_cast<unsigned long long>(ties.moved));
-  need(writer->writes >= 100 && writer->zero_fields >= 20 && writer->bursts >= 10, "weight writes under traffic");
+  need(writer->writes >= 100 && writer->zeros >= 20 && writer->bursts >= 10, "weight writes under traffic");
   need(remaps >= 200 && weighted_remaps >= 100, "weighted remaps");
   need(after_change >= 50, "descriptors right after a weight change");
   if (env.cong()) need(ties.ties >= 200 && ties.held >= 50 && ties.moved >= 50, "weighted tile ties");
