@@ -63,6 +63,7 @@ constexpr uint32_t kQuantum   = 6;  // 64 ns
 constexpr uint32_t kGapQuanta = 8;  // 512 ns, above the 83-cycle packet spacing of a burst
 constexpr uint32_t kDreShift  = 6;
 constexpr uint32_t kAgePeriod = 8;
+constexpr double   kAgeCycles = kAgePeriod * 1024 / 3.125;  // one age period
 constexpr double   kThrLoad[7] = {0.40, 0.50, 0.58, 0.66, 0.74, 0.82, 0.92};
 
 // -------------------------------------------------------------- weighted group
@@ -239,6 +240,13 @@ class Fabric {
     slot_low_.assign(classes, asl::kSlots);
     slot_high_.assign(classes, 0);
     class_size_.resize(classes);
+    age_sum_.resize(classes);
+    age_stale_.resize(classes);
+    age_samples_.resize(classes);
+    for (auto& leaf : fed_) leaf.fill(-1);
+    tie_chosen_.resize(classes);
+    tie_expected_.resize(classes);
+    single_.resize(classes);
     for (int u = 0; u < kUplinks; u++) class_size_[shape_.klass[u]]++;
     flow_rate_ = kLoad * total_cap_ / pareto_mean();
 
@@ -357,8 +365,10 @@ class Fabric {
     }
     if (in_window(now)) {
       placed_[uplink] += trace.len;
+      placed_kind_[uplink][std::min<int>(kind, 3)] += trace.len;
       window_decisions_++;
       kinds_[kind & 7]++;
+      if (kind == asl::kCong) count_choice(trace, uplink);
     }
     if (queued_[uplink] + trace.len > kUplinkBuffer) {
       drops_[uplink]++;
@@ -437,7 +447,32 @@ class Fabric {
       for (const RemoteLeaf& leaf : remote_)
         for (int u = 0; u < kUplinks; u++)
           if (leaf.seen[u]) remote_samples_[shape_.klass[u]][leaf.metric[u] & 7]++;
+      for (const auto& leaf : fed_)
+        for (int u = 0; u < kUplinks; u++) {
+          double age = leaf[u] < 0 ? -1 : static_cast<double>(now - leaf[u]) / kAgeCycles;
+          age_sum_[shape_.klass[u]] += std::max(age, 0.0);
+          age_stale_[shape_.klass[u]] += age < 0 || age >= 2 ? 1 : 0;
+          age_samples_[shape_.klass[u]]++;
+        }
     }
+  }
+
+  // tile choices by class, and the share of a tie that the weights give each class
+  void count_choice(const asl::DescTrace& trace, uint8_t uplink) {
+    int c = shape_.klass[uplink];
+    if (__builtin_popcountll(trace.tied) < 2) {
+      single_[c]++;
+      return;
+    }
+    tie_chosen_[c]++;
+    std::vector<double> share(shape_.classes.size());
+    double sum = 0;
+    for (int u = 0; u < kUplinks; u++) {
+      if (!((trace.tied >> u) & 1)) continue;
+      share[shape_.klass[u]] += trace.weight_of(u);
+      sum += trace.weight_of(u);
+    }
+    for (size_t k = 0; k < share.size(); k++) tie_expected_[k] += share[k] / sum;
   }
 
   // picks accepted in the last cycle
@@ -549,6 +584,31 @@ class Fabric {
     printf("\n%s highest uplinks:", name);
     for (int i = 0; i < 6; i++)
       printf("%s %d %s %.3f", i ? "," : "", rank[i], shape_.classes[shape_.klass[rank[i]]].c_str(), norm[rank[i]]);
+    printf("\n%s normalized utilization per class by kind (keep, congestion, hash, remap):", name);
+    for (int c = 0; c < static_cast<int>(shape_.classes.size()); c++) {
+      printf("%s %s", c ? "," : "", shape_.classes[c].c_str());
+      for (int k = 0; k < 4; k++) {
+        double sum = 0;
+        for (int u = 0; u < kUplinks; u++)
+          if (shape_.klass[u] == c) sum += static_cast<double>(placed_kind_[u][k]) / (cap_[u] * window);
+        printf(" %.3f", sum / class_size_[c]);
+      }
+    }
+    printf("\n%s tile choices per class (with two or more tied and their weight share of those ties, with one "
+           "tied, both per unit of weight):", name);
+    for (int c = 0; c < static_cast<int>(shape_.classes.size()); c++) {
+      double units = 0;
+      for (int u = 0; u < kUplinks; u++)
+        if (shape_.klass[u] == c) units += shape_.weight[u];
+      printf("%s %s %llu %.0f %llu %.0f %.0f", c ? "," : "", shape_.classes[c].c_str(),
+             (unsigned long long)tie_chosen_[c], tie_expected_[c], (unsigned long long)single_[c],
+             tie_chosen_[c] / units, single_[c] / units);
+    }
+    printf("\n%s feedback age of our from-leaf entries per class (mean age periods, share of two or more):", name);
+    for (int c = 0; c < static_cast<int>(shape_.classes.size()); c++)
+      printf("%s %s %.2f %.3f", c ? "," : "", shape_.classes[c].c_str(),
+             age_samples_[c] ? age_sum_[c] / age_samples_[c] : 0.0,
+             age_samples_[c] ? static_cast<double>(age_stale_[c]) / age_samples_[c] : 0.0);
     printf("\n%s weak uplink %d: normalized %.3f, largest queue %.0f bytes\n", name, kWeakUplink,
            norm[kWeakUplink], max_queued_[kWeakUplink]);
 
@@ -714,6 +774,7 @@ class Fabric {
       }
       case kEvArrive:
         arr_fifo_.push_back(ev.shim);
+        if ((ev.shim >> 9) & 1) fed_[leaf_index_[(ev.shim >> 19) & 0x3FF]][(ev.shim >> 10) & 0x3F] = now;
         break;
       default:
         break;
@@ -822,6 +883,14 @@ class Fabric {
   // measurement
   int64_t begin_ = -1;
   std::array<uint64_t, kUplinks> placed_{};
+  std::array<std::array<uint64_t, 4>, kUplinks> placed_kind_{};
+  std::vector<uint64_t> tie_chosen_;
+  std::vector<double> tie_expected_;
+  std::vector<uint64_t> single_;
+  std::array<std::array<int64_t, kUplinks>, kRemoteLeaves> fed_{};
+  std::vector<double> age_sum_;
+  std::vector<uint64_t> age_stale_;
+  std::vector<uint64_t> age_samples_;
   uint64_t offered_ = 0;
   uint64_t window_decisions_ = 0;
   std::array<uint64_t, 8> kinds_{};
