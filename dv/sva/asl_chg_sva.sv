@@ -3,34 +3,40 @@
 // ============================================================================
 
 module asl_chg_sva (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         csr_win_req,
-    input wire         csr_win_write,
-    input wire [  7:0] csr_win_group,
-    input wire [  5:0] csr_win_quad,
-    input wire [ 31:0] csr_win_wdata,
-    input wire [  3:0] csr_win_strb,
-    input wire         chg_win_ack,
-    input wire         chg_clr_busy_q,
-    input wire         chg_cmt_rd_now,
-    input wire         chg_win_start,
-    input wire         chg_win_wr_now,
-    input wire         chg_cmd,
-    input wire         chg_cmt_busy_q,
-    input wire         chg_cmt_wait_q,
-    input wire         chg_cmt_load_q,
-    input wire         chg_cmt_build_q,
-    input wire         chg_cmt_rd_pend_q,
-    input wire         chg_switch,
-    input wire         chg_serve_q,
-    input wire         chg_ev_q,
-    input wire         chg_ev_wait_q,
-    input wire [ 31:0] chg_done_q,
-    input wire [ 31:0] chg_wr_done,
-    input wire [255:0] chg_grp_valid_q,
-    input wire         chg_commit_busy
+    input wire          clk,
+    input wire          rst_n,
+    input wire          csr_win_req,
+    input wire          csr_win_write,
+    input wire [   7:0] csr_win_group,
+    input wire [   5:0] csr_win_quad,
+    input wire [  31:0] csr_win_wdata,
+    input wire [   3:0] csr_win_strb,
+    input wire          chg_win_ack,
+    input wire          chg_clr_busy_q,
+    input wire          chg_cmt_rd_now,
+    input wire          chg_win_start,
+    input wire          chg_win_wr_now,
+    input wire          chg_cmd,
+    input wire          chg_cmt_busy_q,
+    input wire          chg_cmt_wait_q,
+    input wire          chg_cmt_load_q,
+    input wire          chg_cmt_build_q,
+    input wire          chg_cmt_rd_pend_q,
+    input wire          chg_switch,
+    input wire          chg_serve_q,
+    input wire          chg_ev_q,
+    input wire          chg_ev_wait_q,
+    input wire [  31:0] chg_done_q,
+    input wire [  31:0] chg_wr_done,
+    input wire [ 255:0] chg_grp_valid_q,
+    input wire          chg_commit_busy,
+    input wire [ 255:0] csr_weight,
+    input wire          csr_weight_wr,
+    input wire [2047:0] chg_weight_line
 );
+
+  localparam WEIGHT_VEC_W = 256;
+  localparam WEIGHT_STAGES = 7;
 
   // ---------------------------------------------------------------- window wait
   // Outside the post-reset clear a window access is acknowledged within four
@@ -119,27 +125,71 @@ module asl_chg_sva (
       chg_grp_valid_q
   ));
 
+  // ---------------------------------------------------------------- weight delay line
+  // Stage j must hold the WEIGHT value of j cycles ago once j cycles have
+  // passed since reset.
+  reg [WEIGHT_VEC_W-1:0] weight_hist_q[1:WEIGHT_STAGES];
+  reg [2:0] weight_age_q;
+
+  integer j;
+
+  always @(posedge clk) begin
+    weight_hist_q[1] <= csr_weight;
+    for (j = 2; j <= WEIGHT_STAGES; j = j + 1) weight_hist_q[j] <= weight_hist_q[j-1];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) weight_age_q <= 3'd0;
+    else if (weight_age_q != 3'd7) weight_age_q <= weight_age_q + 3'd1;
+  end
+
+  genvar stage;
+  generate
+    for (stage = 1; stage <= WEIGHT_STAGES; stage = stage + 1) begin : g_weight
+      a_weight_stage :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          weight_age_q >= stage |->
+          chg_weight_line[stage*WEIGHT_VEC_W+:WEIGHT_VEC_W] == weight_hist_q[stage]);
+    end
+  endgenerate
+
+  // The register changes only in the cycle after a strobe.
+  a_weight_after_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) weight_age_q != 3'd0 && !$past(
+      csr_weight_wr
+  ) |-> $stable(
+      csr_weight
+  ));
+
 endmodule
 
 module asl_chg_lane_sva (
-    input wire          clk,
-    input wire          rst_n,
-    input wire [   7:0] lane_group_s8,
-    input wire [   2:0] chg_macro_s8,
-    input wire          chg_reuse_s8,
-    input wire          chg_reuse_s9,
-    input wire [   7:0] chg_rd_en_s8,
-    input wire [ 511:0] chg_bank_word_s9,
-    input wire [ 255:0] chg_word_s9,
-    input wire [   7:0] chg_wr_pend,
-    input wire [   7:0] chg_wr_done,
-    input wire [   7:0] chg_buf_group_q,
-    input wire          chg_serve_q,
-    input wire [  63:0] chg_live_s15,
-    input wire [  63:0] chg_mask_s15,
-    input wire [   5:0] chg_hash_path_s15,
-    input wire [   2:0] chg_hash_kind_s15,
-    input wire          chg_grp_ok_s15
+    input wire         clk,
+    input wire         rst_n,
+    input wire [  7:0] lane_group_s8,
+    input wire [  2:0] chg_macro_s8,
+    input wire         chg_reuse_s8,
+    input wire         chg_reuse_s9,
+    input wire [  7:0] chg_rd_en_s8,
+    input wire [511:0] chg_bank_word_s9,
+    input wire [255:0] chg_word_s9,
+    input wire [  7:0] chg_wr_pend,
+    input wire [  7:0] chg_wr_done,
+    input wire [  7:0] chg_buf_group_q,
+    input wire         chg_serve_q,
+    input wire [ 63:0] chg_live_s10,
+    input wire [255:0] chg_weight_s10,
+    input wire [ 15:0] chg_div_s10,
+    input wire [ 63:0] chg_live_s14,
+    input wire [255:0] chg_weight_s14,
+    input wire [  5:0] chg_path_s14,
+    input wire         chg_found_s14,
+    input wire [  7:0] chg_msel_s14,
+    input wire [ 63:0] chg_live_s15,
+    input wire [ 63:0] chg_mask_s15,
+    input wire [  5:0] chg_hash_path_s15,
+    input wire [  2:0] chg_hash_kind_s15,
+    input wire         chg_grp_ok_s15
 );
 
   localparam [2:0] KIND_HASH = 3'd2;
@@ -232,74 +282,263 @@ module asl_chg_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       chg_grp_ok_s15 |-> (chg_live_s15 & ~chg_mask_s15) == 64'd0);
 
-endmodule
+  // ---------------------------------------------------------------- weighted remap
+  // The checker keeps each descriptor's live vector, weights and dividend
+  // from s10 and works out the remap member as the specification states it.
+  reg [  1:0] remap_primed_q;
+  reg [ 63:0] remap_live_q  [0:3];
+  reg [255:0] remap_weight_q[0:3];
+  reg [ 15:0] remap_div_q   [0:3];
 
-module asl_chg_kth_sva #(
-    parameter PATHS = 64
-) (
-    input wire                     clk,
-    input wire [        PATHS-1:0] chg_live_s13,
-    input wire [$clog2(PATHS)-1:0] chg_rank_s13,
-    input wire [$clog2(PATHS)-1:0] chg_path_s14,
-    input wire                     chg_found_s14
-);
+  integer d;
 
-  // ---------------------------------------------------------------- reference select
-  reg primed = 1'b0;
-  reg [PATHS-1:0] live_q;
-  reg [$clog2(PATHS)-1:0] rank_q;
-
-  always @(posedge clk) begin
-    primed <= 1'b1;
-    live_q <= chg_live_s13;
-    rank_q <= chg_rank_s13;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) remap_primed_q <= 2'd0;
+    else if (remap_primed_q != 2'd3) remap_primed_q <= remap_primed_q + 2'd1;
   end
 
-  function automatic integer ones_below(input [PATHS-1:0] live, input integer top);
-    integer i;
+  always @(posedge clk) begin
+    remap_live_q[0]   <= chg_live_s10;
+    remap_weight_q[0] <= chg_weight_s10;
+    remap_div_q[0]    <= chg_div_s10;
+    for (d = 1; d < 4; d = d + 1) begin
+      remap_live_q[d]   <= remap_live_q[d-1];
+      remap_weight_q[d] <= remap_weight_q[d-1];
+      remap_div_q[d]    <= remap_div_q[d-1];
+    end
+  end
+
+  function automatic integer remap_total(input [63:0] live, input [255:0] weight);
+    integer m;
     begin
-      ones_below = 0;
-      for (i = 0; i < top; i = i + 1) ones_below = ones_below + live[i];
+      remap_total = 0;
+      for (m = 0; m < 64; m = m + 1) if (live[m]) remap_total = remap_total + int'(weight[4*m+:4]);
     end
   endfunction
 
-  wire in_range = int'(rank_q) < ones_below(live_q, PATHS);
+  function automatic integer remap_member(input [63:0] live, input [255:0] weight,
+                                          input [15:0] dividend);
+    integer m;
+    integer total;
+    integer rank;
+    integer below;
+    begin
+      total = remap_total(live, weight);
+      remap_member = -1;
+      below = 0;
+      rank = total == 0 ? 0 : int'(dividend) % total;
+      for (m = 0; m < 64; m = m + 1) begin
+        if (live[m]) begin
+          if (remap_member < 0 && rank >= below && rank < below + int'(weight[4*m+:4]))
+            remap_member = m;
+          below = below + int'(weight[4*m+:4]);
+        end
+      end
+    end
+  endfunction
 
-  a_found :
-  assert property (@(posedge clk) primed |-> chg_found_s14 == in_range);
+  wire [ 63:0] remap_live = remap_live_q[3];
+  wire [255:0] remap_weight = remap_weight_q[3];
+  wire         remap_ready = remap_primed_q == 2'd3;
 
-  a_kth_live :
-  assert property (@(posedge clk) primed && in_range |-> live_q[chg_path_s14] && ones_below(
-      live_q, int'(chg_path_s14)
-  ) == int'(rank_q));
+  // A select that sees other vectors than the sums chooses nothing, so the
+  // vectors at s14 must be those of s10.
+  a_remap_same_vectors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      remap_ready |-> chg_live_s14 == remap_live && chg_weight_s14 == remap_weight);
+
+  a_remap_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      remap_ready |-> chg_found_s14 == (remap_total(
+      remap_live, remap_weight
+  ) != 0));
+
+  a_remap_member_found :
+  assert property (@(posedge clk) disable iff (!rst_n) chg_found_s14 |-> $onehot(chg_msel_s14));
+
+  a_remap_member_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_found_s14 |-> chg_live_s14[chg_path_s14]);
+
+  a_remap_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      remap_ready && chg_found_s14 |->
+      int'(chg_path_s14) == remap_member(
+      remap_live, remap_weight, remap_div_q[3]
+  ));
+
+endmodule
+
+module asl_chg_wsum_sva #(
+    parameter PATHS = 64
+) (
+    input wire                                                                      clk,
+    input wire [                                                         PATHS-1:0] chg_live_s10,
+    input wire [                                                       PATHS*4-1:0] chg_weight_s10,
+    input wire [                                            $clog2(PATHS*15+1)-1:0] chg_wsum_s11,
+    input wire [(PATHS/(PATHS>=8?8 : PATHS))*$clog2((PATHS>=8?8 : PATHS)*15+1)-1:0] chg_bsum_s11
+);
+
+  localparam BLOCK = PATHS >= 8 ? 8 : PATHS;
+  localparam BLOCKS = PATHS / BLOCK;
+  localparam BSUM_W = $clog2(BLOCK * 15 + 1);
+
+  // ---------------------------------------------------------------- reference sums
+  reg primed = 1'b0;
+  reg [PATHS-1:0] live_q;
+  reg [PATHS*4-1:0] weight_q;
+
+  always @(posedge clk) begin
+    primed   <= 1'b1;
+    live_q   <= chg_live_s10;
+    weight_q <= chg_weight_s10;
+  end
+
+  function automatic integer weight_of(input integer first, input integer count);
+    integer m;
+    begin
+      weight_of = 0;
+      for (m = first; m < first + count; m = m + 1)
+      if (live_q[m]) weight_of = weight_of + int'(weight_q[4*m+:4]);
+    end
+  endfunction
+
+  a_total :
+  assert property (@(posedge clk) primed |-> int'(chg_wsum_s11) == weight_of(0, PATHS));
+
+  genvar b;
+  generate
+    for (b = 0; b < BLOCKS; b = b + 1) begin : g_block
+      a_block :
+      assert property (@(posedge clk) primed |-> int'(chg_bsum_s11[b*BSUM_W+:BSUM_W]) == weight_of(
+          b * BLOCK, BLOCK
+      ));
+    end
+  endgenerate
 
 endmodule
 
 module asl_chg_mod_sva #(
     parameter PATHS = 64
 ) (
-    input wire                       clk,
-    input wire [               15:0] chg_div_s11,
-    input wire [$clog2(PATHS+1)-1:0] chg_count_s11,
-    input wire [  $clog2(PATHS)-1:0] chg_rank_s13
+    input wire                          clk,
+    input wire [                  15:0] chg_div_s11,
+    input wire [$clog2(PATHS*15+1)-1:0] chg_wsum_s11,
+    input wire [  $clog2(PATHS*15+1):0] chg_part_s14
 );
 
+  localparam SUM_W = $clog2(PATHS * 15 + 1);
+
   // ---------------------------------------------------------------- reference remainder
-  reg [1:0] primed = 2'b00;
-  reg [15:0] div_q[0:1];
-  reg [$clog2(PATHS+1)-1:0] count_q[0:1];
+  reg [2:0] primed = 3'b000;
+  reg [15:0] div_q[0:2];
+  reg [SUM_W-1:0] wsum_q[0:2];
 
   always @(posedge clk) begin
-    primed <= {primed[0], 1'b1};
-    div_q[0] <= chg_div_s11;
-    div_q[1] <= div_q[0];
-    count_q[0] <= chg_count_s11;
-    count_q[1] <= count_q[0];
+    primed    <= {primed[1:0], 1'b1};
+    div_q[0]  <= chg_div_s11;
+    div_q[1]  <= div_q[0];
+    div_q[2]  <= div_q[1];
+    wsum_q[0] <= chg_wsum_s11;
+    wsum_q[1] <= wsum_q[0];
+    wsum_q[2] <= wsum_q[1];
   end
 
-  a_remainder :
-  assert property (@(posedge clk) primed[1] && count_q[1] != 0 && count_q[1] <= PATHS |->
-      int'(chg_rank_s13) == int'(div_q[1]) % int'(count_q[1]));
+  wire [31:0] wsum = 32'(wsum_q[2]);
+  wire [31:0] part = 32'(chg_part_s14);
+
+  a_part_zero :
+  assert property (@(posedge clk) primed[2] && wsum == 0 |-> part == 0);
+
+  a_part_range :
+  assert property (@(posedge clk) primed[2] && wsum != 0 && wsum <= PATHS * 15 |->
+      part < 2 * wsum && part % wsum == int'(div_q[2]) % wsum);
+
+endmodule
+
+module asl_chg_wsel_sva #(
+    parameter PATHS = 64
+) (
+    input wire                                                                      clk,
+    input wire [(PATHS/(PATHS>=8?8 : PATHS))*$clog2((PATHS>=8?8 : PATHS)*15+1)-1:0] chg_bsum_s11,
+    input wire [                                            $clog2(PATHS*15+1)-1:0] chg_wsum_s11,
+    input wire [                                                         PATHS-1:0] chg_live_s14,
+    input wire [                                                       PATHS*4-1:0] chg_weight_s14,
+    input wire [                                              $clog2(PATHS*15+1):0] chg_part_s14,
+    input wire [                                                 $clog2(PATHS)-1:0] chg_path_s14,
+    input wire                                                                      chg_found_s14,
+    input wire [                                          (PATHS>=8?8 : PATHS)-1:0] chg_msel_s14
+);
+
+  localparam SUM_W = $clog2(PATHS * 15 + 1);
+  localparam BLOCK = PATHS >= 8 ? 8 : PATHS;
+  localparam BLOCKS = PATHS / BLOCK;
+  localparam BSUM_W = $clog2(BLOCK * 15 + 1);
+
+  // ---------------------------------------------------------------- sums of three cycles ago
+  reg [2:0] primed = 3'b000;
+  reg [BLOCKS*BSUM_W-1:0] bsum_q[0:2];
+  reg [SUM_W-1:0] wsum_q[0:2];
+
+  always @(posedge clk) begin
+    primed    <= {primed[1:0], 1'b1};
+    bsum_q[0] <= chg_bsum_s11;
+    bsum_q[1] <= bsum_q[0];
+    bsum_q[2] <= bsum_q[1];
+    wsum_q[0] <= chg_wsum_s11;
+    wsum_q[1] <= wsum_q[0];
+    wsum_q[2] <= wsum_q[1];
+  end
+
+  function automatic integer weight_of(input integer first, input integer count);
+    integer m;
+    begin
+      weight_of = 0;
+      for (m = first; m < first + count; m = m + 1)
+      if (chg_live_s14[m]) weight_of = weight_of + int'(chg_weight_s14[4*m+:4]);
+    end
+  endfunction
+
+  // The sums must be those of the live vector and weights now at s14.
+  function automatic bit sums_agree();
+    integer b;
+    begin
+      sums_agree = int'(wsum_q[2]) == weight_of(0, PATHS);
+      for (b = 0; b < BLOCKS; b = b + 1)
+      if (int'(bsum_q[2][b*BSUM_W+:BSUM_W]) != weight_of(b * BLOCK, BLOCK)) sums_agree = 0;
+    end
+  endfunction
+
+  function automatic integer member_of(input integer rank);
+    integer m;
+    integer below;
+    begin
+      member_of = -1;
+      below = 0;
+      for (m = 0; m < PATHS; m = m + 1) begin
+        if (chg_live_s14[m]) begin
+          if (member_of < 0 && rank >= below && rank < below + int'(chg_weight_s14[4*m+:4]))
+            member_of = m;
+          below = below + int'(chg_weight_s14[4*m+:4]);
+        end
+      end
+    end
+  endfunction
+
+  wire [31:0] wsum = 32'(wsum_q[2]);
+  wire [31:0] part = 32'(chg_part_s14);
+
+  // ---------------------------------------------------------------- select
+  a_found_total :
+  assert property (@(posedge clk) primed[2] |-> chg_found_s14 == (wsum != 0));
+
+  a_select :
+  assert property (@(posedge clk) primed[2] && wsum != 0 && part < 2 * wsum && sums_agree() |->
+      $onehot(
+      chg_msel_s14
+  ) && int'(chg_path_s14) == member_of(
+      part % wsum
+  ));
 
 endmodule
 
@@ -331,7 +570,10 @@ bind asl_chg asl_chg_sva u_chg_sva (
     .chg_done_q       (chg_done_q),
     .chg_wr_done      (chg_wr_done),
     .chg_grp_valid_q  (chg_grp_valid_q),
-    .chg_commit_busy  (chg_commit_busy)
+    .chg_commit_busy  (chg_commit_busy),
+    .csr_weight       (csr_weight),
+    .csr_weight_wr    (csr_weight_wr),
+    .chg_weight_line  (chg_weight_line)
 );
 
 bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
@@ -348,6 +590,14 @@ bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .chg_wr_done      (chg_wr_done),
     .chg_buf_group_q  (chg_buf_group_q),
     .chg_serve_q      (chg_serve_q),
+    .chg_live_s10     (chg_live_s10),
+    .chg_weight_s10   (chg_weight_s10),
+    .chg_div_s10      (chg_div_s10),
+    .chg_live_s14     (chg_live_s14),
+    .chg_weight_s14   (chg_weight_s14),
+    .chg_path_s14     (chg_path_s14),
+    .chg_found_s14    (chg_found_s14),
+    .chg_msel_s14     (u_wsel.chg_msel_s14),
     .chg_live_s15     (chg_live_s15),
     .chg_mask_s15     (chg_mask_s15),
     .chg_hash_path_s15(chg_hash_path_s15),
@@ -355,21 +605,35 @@ bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .chg_grp_ok_s15   (chg_grp_ok_s15)
 );
 
-bind asl_chg_kth asl_chg_kth_sva #(
+bind asl_chg_wsum asl_chg_wsum_sva #(
     .PATHS(PATHS)
-) u_kth_sva (
-    .clk          (clk),
-    .chg_live_s13 (chg_live_s13),
-    .chg_rank_s13 (chg_rank_s13),
-    .chg_path_s14 (chg_path_s14),
-    .chg_found_s14(chg_found_s14)
+) u_wsum_sva (
+    .clk           (clk),
+    .chg_live_s10  (chg_live_s10),
+    .chg_weight_s10(chg_weight_s10),
+    .chg_wsum_s11  (chg_wsum_s11),
+    .chg_bsum_s11  (chg_bsum_s11)
 );
 
 bind asl_chg_mod asl_chg_mod_sva #(
     .PATHS(PATHS)
 ) u_mod_sva (
-    .clk          (clk),
-    .chg_div_s11  (chg_div_s11),
-    .chg_count_s11(chg_count_s11),
-    .chg_rank_s13 (chg_rank_s13)
+    .clk         (clk),
+    .chg_div_s11 (chg_div_s11),
+    .chg_wsum_s11(chg_wsum_s11),
+    .chg_part_s14(chg_part_s14)
+);
+
+bind asl_chg_wsel asl_chg_wsel_sva #(
+    .PATHS(PATHS)
+) u_wsel_sva (
+    .clk           (clk),
+    .chg_bsum_s11  (chg_bsum_s11),
+    .chg_wsum_s11  (chg_wsum_s11),
+    .chg_live_s14  (chg_live_s14),
+    .chg_weight_s14(chg_weight_s14),
+    .chg_part_s14  (chg_part_s14),
+    .chg_path_s14  (chg_path_s14),
+    .chg_found_s14 (chg_found_s14),
+    .chg_msel_s14  (chg_msel_s14)
 );

@@ -94,6 +94,10 @@ module asl_chg (
   localparam [1:0] WIN_IDLE = 2'd0;
   localparam [1:0] WIN_CAPTURE = 2'd1;
   localparam [1:0] WIN_FINISH = 2'd2;
+  localparam WEIGHT_STAGES = ASL_WEIGHT_STAGES;
+  localparam WEIGHT_TAKE = 7;
+  localparam WEIGHT_VEC_W = ASL_WEIGHT_VEC_W;
+  localparam [WEIGHT_VEC_W-1:0] WEIGHT_RESET = {ASL_WEIGHT_REGS{ASL_WEIGHT_RESET}};
 
   // ---------------------------------------------------------------- status snapshot
   reg [ASL_UPLINKS-1:0] chg_snap_q;
@@ -103,7 +107,53 @@ module asl_chg (
     else chg_snap_q <= uplink_up & ~csr_admin_down;
   end
 
-  assign chg_weight_s12 = csr_weight;
+  // ---------------------------------------------------------------- weight delay line
+  // Stage j holds the WEIGHT value of j cycles ago. A write shows in the
+  // register from the cycle after its strobe, so stage j loads from stage
+  // j-1 only in the j-th cycle after a strobe and holds otherwise.
+  reg [WEIGHT_STAGES:1] chg_weight_strobe_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chg_weight_strobe_q <= {WEIGHT_STAGES{1'b0}};
+    else chg_weight_strobe_q <= {chg_weight_strobe_q[WEIGHT_STAGES-1:1], csr_weight_wr};
+  end
+
+  wire [(WEIGHT_STAGES+1)*WEIGHT_VEC_W-1:0] chg_weight_line;
+
+  assign chg_weight_line[WEIGHT_VEC_W-1:0] = csr_weight;
+
+  genvar stage;
+  generate
+    for (stage = 1; stage <= WEIGHT_STAGES; stage = stage + 1) begin : g_weight
+      // The gate also opens while reset is held, so the stage clears even
+      // when reset is low from power-up with no falling edge.
+      wire chg_weight_en = chg_weight_strobe_q[stage] | ~rst_n;
+      wire chg_weight_gclk;
+      reg [WEIGHT_VEC_W-1:0] chg_weight_q;
+
+      asl_cg u_cg (
+          .clk    (clk),
+          .en     (chg_weight_en),
+          .test_en(1'b0),
+          .gclk   (chg_weight_gclk)
+      );
+
+      always @(posedge chg_weight_gclk or negedge rst_n) begin
+        if (!rst_n) chg_weight_q <= WEIGHT_RESET;
+        else chg_weight_q <= chg_weight_line[(stage-1)*WEIGHT_VEC_W+:WEIGHT_VEC_W];
+      end
+
+      assign chg_weight_line[stage*WEIGHT_VEC_W+:WEIGHT_VEC_W] = chg_weight_q;
+    end
+  endgenerate
+
+  // descriptor taps, each the vector of cycle t+7
+  wire [WEIGHT_VEC_W-1:0] chg_weight_s10 =
+      chg_weight_line[(10-WEIGHT_TAKE)*WEIGHT_VEC_W+:WEIGHT_VEC_W];
+  wire [WEIGHT_VEC_W-1:0] chg_weight_s14 =
+      chg_weight_line[(14-WEIGHT_TAKE)*WEIGHT_VEC_W+:WEIGHT_VEC_W];
+
+  assign chg_weight_s12 = chg_weight_line[(12-WEIGHT_TAKE)*WEIGHT_VEC_W+:WEIGHT_VEC_W];
 
   // ---------------------------------------------------------------- shadow clear
   reg                   chg_clr_busy_q;
@@ -362,6 +412,8 @@ module asl_chg (
           .clk(clk),
           .rst_n(rst_n),
           .chg_snap(chg_snap_q),
+          .chg_weight_s10(chg_weight_s10),
+          .chg_weight_s14(chg_weight_s14),
           .lane_mem_valid_s8(lane_mem_valid_s8[lane]),
           .lane_group_s8(lane_group_s8[lane*ASL_GROUP_W+:ASL_GROUP_W]),
           .lane_slot_s8(lane_slot_s8[lane*ASL_SLOT_W+:ASL_SLOT_W]),

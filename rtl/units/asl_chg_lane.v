@@ -6,6 +6,8 @@ module asl_chg_lane (
     clk,
     rst_n,
     chg_snap,
+    chg_weight_s10,
+    chg_weight_s14,
     lane_mem_valid_s8,
     lane_group_s8,
     lane_slot_s8,
@@ -31,12 +33,16 @@ module asl_chg_lane (
   localparam SLOT_IN_W = ASL_SLOT_W - MACRO_W;
   localparam SLOTS_W = ASL_MEM_SLOTS * ASL_UPLINK_W;
   localparam TABLE_W = ASL_SLOTS * ASL_UPLINK_W;
-  localparam COUNT_W = ASL_UPLINK_W + 1;
+  localparam BLOCK = ASL_UPLINKS >= 8 ? 8 : ASL_UPLINKS;
+  localparam BLOCKS = ASL_UPLINKS / BLOCK;
+  localparam BSUM_W = $clog2(BLOCK * ASL_WEIGHT_MAX + 1);
 
   input wire clk;
   input wire rst_n;
 
   input wire [ASL_UPLINKS-1:0] chg_snap;
+  input wire [ASL_WEIGHT_VEC_W-1:0] chg_weight_s10;
+  input wire [ASL_WEIGHT_VEC_W-1:0] chg_weight_s14;
   input wire lane_mem_valid_s8;
   input wire [ASL_GROUP_W-1:0] lane_group_s8;
   input wire [ASL_SLOT_W-1:0] lane_slot_s8;
@@ -180,26 +186,21 @@ module asl_chg_lane (
     chg_div_s10    <= chg_div_s9;
   end
 
-  // live count as a tree of byte counts
-  reg [3:0] chg_bytecnt_s10[0:7];
-  reg [COUNT_W-1:0] chg_count_s10;
+  // ---------------------------------------------------------------- s10 weight sums
+  wire [ASL_WSUM_W-1:0] chg_wsum_s11;
+  wire [BLOCKS*BSUM_W-1:0] chg_bsum_s11;
 
-  integer b;
+  asl_chg_wsum #(
+      .PATHS(ASL_UPLINKS)
+  ) u_wsum (
+      .clk           (clk),
+      .chg_live_s10  (chg_live_s10),
+      .chg_weight_s10(chg_weight_s10),
+      .chg_wsum_s11  (chg_wsum_s11),
+      .chg_bsum_s11  (chg_bsum_s11)
+  );
 
-  always @(*) begin
-    for (b = 0; b < 8; b = b + 1) begin
-      chg_bytecnt_s10[b] = (({3'd0, chg_live_s10[8*b]} + {3'd0, chg_live_s10[8*b+1]})
-          + ({3'd0, chg_live_s10[8*b+2]} + {3'd0, chg_live_s10[8*b+3]}))
-          + (({3'd0, chg_live_s10[8*b+4]} + {3'd0, chg_live_s10[8*b+5]})
-          + ({3'd0, chg_live_s10[8*b+6]} + {3'd0, chg_live_s10[8*b+7]}));
-    end
-    chg_count_s10 = (({3'd0, chg_bytecnt_s10[0]} + {3'd0, chg_bytecnt_s10[1]})
-        + ({3'd0, chg_bytecnt_s10[2]} + {3'd0, chg_bytecnt_s10[3]}))
-        + (({3'd0, chg_bytecnt_s10[4]} + {3'd0, chg_bytecnt_s10[5]})
-        + ({3'd0, chg_bytecnt_s10[6]} + {3'd0, chg_bytecnt_s10[7]}));
-  end
-
-  // ---------------------------------------------------------------- s11 to s13 carry
+  // ---------------------------------------------------------------- s11 to s14 carry
   reg [ASL_UPLINKS-1:0] chg_live_s11;
   reg [ASL_UPLINKS-1:0] chg_live_s12;
   reg [ASL_UPLINKS-1:0] chg_live_s13;
@@ -213,7 +214,6 @@ module asl_chg_lane (
   reg [ASL_UPLINK_W-1:0] chg_member_s13;
   reg [ASL_UPLINK_W-1:0] chg_member_s14;
   reg [ASL_DIV_W-1:0] chg_div_s11;
-  reg [COUNT_W-1:0] chg_count_s11;
   reg [3:0] chg_ok_pipe;
   reg [3:0] chg_slive_pipe;
 
@@ -241,33 +241,35 @@ module asl_chg_lane (
     chg_member_s13 <= chg_member_s12;
     chg_member_s14 <= chg_member_s13;
     chg_div_s11    <= chg_div_s10;
-    chg_count_s11  <= chg_count_s10;
   end
 
-  // ---------------------------------------------------------------- s11 to s13 modulo
-  wire [ASL_UPLINK_W-1:0] chg_rank_s13;
+  // ---------------------------------------------------------------- s11 to s14 modulo
+  wire [ASL_WSUM_W:0] chg_part_s14;
 
   asl_chg_mod #(
       .PATHS(ASL_UPLINKS)
   ) u_mod (
-      .clk          (clk),
-      .chg_div_s11  (chg_div_s11),
-      .chg_count_s11(chg_count_s11),
-      .chg_rank_s13 (chg_rank_s13)
+      .clk         (clk),
+      .chg_div_s11 (chg_div_s11),
+      .chg_wsum_s11(chg_wsum_s11),
+      .chg_part_s14(chg_part_s14)
   );
 
-  // ---------------------------------------------------------------- s13 to s14 k-th live
+  // ---------------------------------------------------------------- s14 weighted select
   wire [ASL_UPLINK_W-1:0] chg_path_s14;
   wire                    chg_found_s14;
 
-  asl_chg_kth #(
+  asl_chg_wsel #(
       .PATHS(ASL_UPLINKS)
-  ) u_kth (
-      .clk          (clk),
-      .chg_live_s13 (chg_live_s13),
-      .chg_rank_s13 (chg_rank_s13),
-      .chg_path_s14 (chg_path_s14),
-      .chg_found_s14(chg_found_s14)
+  ) u_wsel (
+      .clk           (clk),
+      .chg_bsum_s11  (chg_bsum_s11),
+      .chg_wsum_s11  (chg_wsum_s11),
+      .chg_live_s14  (chg_live_s14),
+      .chg_weight_s14(chg_weight_s14),
+      .chg_part_s14  (chg_part_s14),
+      .chg_path_s14  (chg_path_s14),
+      .chg_found_s14 (chg_found_s14)
   );
 
   // ---------------------------------------------------------------- s15 hash path

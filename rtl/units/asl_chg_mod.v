@@ -1,38 +1,39 @@
 // ============================================================================
-// asl_chg_mod.v : remap dividend modulo the live count
+// asl_chg_mod.v : remap dividend modulo the live weight total
 // ============================================================================
 
 module asl_chg_mod (
     clk,
     chg_div_s11,
-    chg_count_s11,
-    chg_rank_s13
+    chg_wsum_s11,
+    chg_part_s14
 );
 
   parameter PATHS = 64;
 
   `include "asl_defs.vh"
 
-  localparam COUNT_W = $clog2(PATHS + 1);
-  localparam RANK_W = $clog2(PATHS);
-  localparam REM_W = RANK_W + 1;
-  localparam TABLE = 1 << COUNT_W;
+  localparam SUM_W = $clog2(PATHS * ASL_WEIGHT_MAX + 1);
+  localparam SUM_MAX = PATHS * ASL_WEIGHT_MAX;
+  localparam PART_W = SUM_W + 1;
+  localparam TABLE = 1 << SUM_W;
   localparam PROD_W = 2 * ASL_DIV_W;
 
   input wire clk;
   input wire [ASL_DIV_W-1:0] chg_div_s11;
-  input wire [COUNT_W-1:0] chg_count_s11;
-  output reg [RANK_W-1:0] chg_rank_s13;
+  input wire [SUM_W-1:0] chg_wsum_s11;
+  output reg [SUM_W:0] chg_part_s14;
 
   // ---------------------------------------------------------------- reciprocal table
   // Entry n is floor(2^16 / n), so the quotient estimate is the true quotient
-  // or one below it. Entry 1 is 2^16 - 1 to fit 16 bits, which keeps that bound.
+  // or one below it for every 16-bit dividend. Entry 1 is 2^16 - 1 to fit 16
+  // bits, which keeps that bound.
   function integer recip_of;
-    input integer count;
+    input integer total;
     begin
-      if (count < 1 || count > PATHS) recip_of = 0;
-      else if (count == 1) recip_of = (1 << ASL_DIV_W) - 1;
-      else recip_of = (1 << ASL_DIV_W) / count;
+      if (total < 1 || total > SUM_MAX) recip_of = 0;
+      else if (total == 1) recip_of = (1 << ASL_DIV_W) - 1;
+      else recip_of = (1 << ASL_DIV_W) / total;
     end
   endfunction
 
@@ -46,31 +47,40 @@ module asl_chg_mod (
     end
   endgenerate
 
-  // ---------------------------------------------------------------- quotient estimate
-  wire [ PROD_W-1:0] chg_prod_s11 = chg_div_s11 * chg_recip_tab[chg_count_s11];
-
-  reg  [  REM_W-1:0] chg_quot_s12;
-  reg  [  REM_W-1:0] chg_div_s12;
-  reg  [COUNT_W-1:0] chg_count_s12;
+  // ---------------------------------------------------------------- s11 lookup
+  reg [ASL_DIV_W-1:0] chg_recip_s12;
+  reg [ASL_DIV_W-1:0] chg_div_s12;
+  reg [SUM_W-1:0] chg_wsum_s12;
 
   always @(posedge clk) begin
-    chg_quot_s12  <= chg_prod_s11[ASL_DIV_W+:REM_W];
-    chg_div_s12   <= chg_div_s11[REM_W-1:0];
-    chg_count_s12 <= chg_count_s11;
+    chg_recip_s12 <= chg_recip_tab[chg_wsum_s11];
+    chg_div_s12   <= chg_div_s11;
+    chg_wsum_s12  <= chg_wsum_s11;
   end
 
-  // ---------------------------------------------------------------- remainder and correction
-  // The partial remainder lies in [0, 2n), so its low REM_W bits are exact and
-  // only those bits of the product and the dividend are formed.
-  wire [REM_W-1:0] chg_back_s12 = chg_quot_s12 * chg_count_s12[REM_W-1:0];
-  wire [REM_W-1:0] chg_part_s12 = chg_div_s12 - chg_back_s12;
-  wire [REM_W-1:0] chg_fix_s12 = chg_part_s12 - chg_count_s12[REM_W-1:0];
-  wire             chg_over_s12 = chg_part_s12 >= chg_count_s12[REM_W-1:0];
-  wire [REM_W-1:0] chg_rem_s12 = chg_over_s12 ? chg_fix_s12 : chg_part_s12;
+  // ---------------------------------------------------------------- s12 quotient estimate
+  // The partial remainder lies in [0, 2W), so only its low PART_W bits are
+  // formed, and with them only the low bits of the quotient and dividend.
+  wire [PROD_W-1:0] chg_prod_s12 = chg_div_s12 * chg_recip_s12;
+  wire unused_prod = ^{chg_prod_s12[ASL_DIV_W-1:0], chg_prod_s12[PROD_W-1:ASL_DIV_W+PART_W]};
+
+  reg [PART_W-1:0] chg_quot_s13;
+  reg [PART_W-1:0] chg_div_s13;
+  reg [SUM_W-1:0] chg_wsum_s13;
 
   always @(posedge clk) begin
-    if (chg_count_s12 == {COUNT_W{1'b0}}) chg_rank_s13 <= {RANK_W{1'b0}};
-    else chg_rank_s13 <= chg_rem_s12[RANK_W-1:0];
+    chg_quot_s13 <= chg_prod_s12[ASL_DIV_W+:PART_W];
+    chg_div_s13  <= chg_div_s12[PART_W-1:0];
+    chg_wsum_s13 <= chg_wsum_s12;
+  end
+
+  // ---------------------------------------------------------------- s13 partial remainder
+  wire [PART_W-1:0] chg_back_s13 = chg_quot_s13 * {1'b0, chg_wsum_s13};
+  wire [PART_W-1:0] chg_rem_s13 = chg_div_s13 - chg_back_s13;
+
+  always @(posedge clk) begin
+    if (chg_wsum_s13 == {SUM_W{1'b0}}) chg_part_s14 <= {PART_W{1'b0}};
+    else chg_part_s14 <= chg_rem_s13;
   end
 
 endmodule
