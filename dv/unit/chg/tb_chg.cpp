@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstring>
 #include <algorithm>
+#include <array>
 #include <deque>
 #include <memory>
 #include <random>
@@ -34,6 +35,13 @@ constexpr int kResetCycles = 16;
 constexpr int kMacros = 8;
 constexpr int kSlotsPerMacro = 32;
 constexpr int kHotGroups[] = {3, 77, 128, 255, 5};
+constexpr int kUplinks = 64;
+constexpr int kWeightRegs = 8;       // eight 4-bit weights to a WEIGHT register
+constexpr int kWeightReset = 1;
+constexpr int kWeightMax = 15;
+constexpr uint64_t kMemberRead = 8;  // the bench drives the member read of t in t+8
+constexpr uint64_t kWeightTake = 7;  // a descriptor takes the vector of cycle t+7
+constexpr uint64_t kTileTap = 12;    // chg_weight_s12 shows the vector of t+7 in t+12
 
 // ---------------------------------------------------------------- expected read
 struct Expect {
@@ -42,7 +50,11 @@ struct Expect {
   int path = 0;
   int kind = kKindNopath;
   bool ok = false;
+  bool weighted = false;  // the remap member differs from the unweighted one
+  int total = 0;          // live weight W
 };
+
+using Weights = std::array<uint8_t, kUplinks>;
 
 struct Change {
   uint64_t apply;
@@ -101,6 +113,12 @@ struct Stats {
   uint64_t commit_in_clear = 0;
   uint64_t longest_commit = 0;
   uint64_t longest_window = 0;
+  uint64_t weight_writes = 0;
+  uint64_t weight_runs = 0;        // writes in the cycle after another write
+  uint64_t weighted_remaps = 0;    // remaps whose member the weights changed
+  uint64_t remaps_across_write = 0;  // remaps with a write strobe in t+10 to t+14
+  uint64_t heavy_remaps = 0;       // remaps with a total weight above 480
+  uint64_t unit_remaps = 0;        // remaps with every live weight 1
 };
 
 uint64_t LaneWord(const VlWide<8>& wide, int lane) {
@@ -122,6 +140,16 @@ class Bench {
   std::deque<std::pair<uint64_t, Expect>> due_s15_[kLanes];
   // uplink_up & ~ADMIN_DOWN as driven in each cycle, by cycle modulo 16
   uint64_t status_[16] = {};
+  // WEIGHT register value in each cycle, by cycle modulo 16, the value that
+  // a strobe in the last cycle puts in it, and the strobes of the last 64
+  // cycles with bit 0 for the current one
+  Weights weight_hist_[16] = {};
+  Weights weight_ = {};
+  Weights weight_next_ = {};
+  bool weight_pending_ = false;
+  uint64_t weight_strobes_ = 0;
+  int weight_run_ = 0;
+  double weight_rate_ = 1.0 / 6;
   uint64_t up_ = ~0ull;
   uint64_t admin_ = 0;
   uint64_t cycle_ = 0;
@@ -181,6 +209,9 @@ class Bench {
     dut_->csr_commit_req = 0;
     dut_->uplink_up = 0;
     dut_->csr_admin_down = 0;
+    weight_.fill(kWeightReset);
+    DriveWeightVector(weight_);
+    dut_->csr_weight_wr = 0;
     dut_->clk = 0;
     dut_->eval();
     for (int i = 0; i < kResetCycles; ++i) Edge();
@@ -197,6 +228,10 @@ class Bench {
       for (uint64_t c = 0; c < 7; ++c) due_s15_[lane].push_back({c, Expect{}});
     }
     std::memset(status_, 0, sizeof(status_));
+    for (Weights& w : weight_hist_) w.fill(kWeightReset);
+    weight_pending_ = false;
+    weight_strobes_ = 0;
+    weight_run_ = 0;
     cycle_ = 0;
     win_ = Window{};
     hold_ = false;
@@ -212,6 +247,32 @@ class Bench {
   // Status snapshot S of a descriptor whose member read is in this cycle
   // (t+8): the status of cycle t+7. The flops hold zero out of reset.
   uint64_t Snapshot() const { return cycle_ == 0 ? 0 : status_[(cycle_ - 1) % 16]; }
+
+  // WEIGHT value of cycle c, for c from 16 cycles back. Cycles before the
+  // first one after reset hold the reset value.
+  const Weights& WeightsAt(uint64_t c) const { return weight_hist_[c % 16]; }
+  const Weights& WeightsBack(uint64_t back) const {
+    return WeightsAt(cycle_ + 16 - back);
+  }
+
+  // Remap member by the rule of the hash path: the uplink m of L whose
+  // interval [P(m), P(m) + w[m]) holds k = dividend mod W, with P(m) the
+  // weight of the live uplinks below m. Returns -1 when W is zero.
+  static int WeightedMember(uint64_t live, const Weights& w, uint32_t dividend, int* total) {
+    int sum = 0;
+    for (int m = 0; m < kUplinks; ++m)
+      if ((live >> m) & 1) sum += w[m];
+    *total = sum;
+    if (sum == 0) return -1;
+    const int k = int(dividend % uint32_t(sum));
+    int below = 0;
+    for (int m = 0; m < kUplinks; ++m) {
+      if (!((live >> m) & 1)) continue;
+      if (k >= below && k < below + w[m]) return m;
+      below += w[m];
+    }
+    return -1;
+  }
 
   Expect Predict(bool valid, int group, int slot, uint32_t dividend) const {
     Expect e;
@@ -229,16 +290,22 @@ class Bench {
     const int count = __builtin_popcountll(e.live);
     if (count == 0) return e;
     int rank = int(dividend % uint32_t(count));
+    int unweighted = -1;
     for (int bit = 0; bit < 64; ++bit) {
       if ((e.live >> bit) & 1) {
         if (rank == 0) {
-          e.path = bit;
+          unweighted = bit;
           break;
         }
         --rank;
       }
     }
+    const int remap =
+        WeightedMember(e.live, WeightsBack(kMemberRead - kWeightTake), dividend, &e.total);
+    if (remap < 0) return e;
+    e.path = remap;
     e.kind = kKindRemap;
+    e.weighted = remap != unweighted;
     return e;
   }
 
@@ -255,8 +322,84 @@ class Bench {
     }
   }
 
+  // ---------------------------------------------------------------- weights
+  void DriveWeightVector(const Weights& w) {
+    for (int r = 0; r < kWeightRegs; ++r) {
+      uint32_t word = 0;
+      for (int i = 0; i < 8; ++i) word |= uint32_t(w[8 * r + i] & 0xf) << (4 * i);
+      dut_->csr_weight[r] = word;
+    }
+  }
+
+  uint8_t DrawWeight(int pattern) {
+    static const uint8_t kSpeeds[] = {1, 2, 4, 8};
+    switch (pattern) {
+      case 0: return kWeightReset;
+      case 1: return kWeightMax;
+      case 2: return kSpeeds[rng_() % 4];
+      case 3:
+      case 4: return uint8_t(12 + rng_() % 4);
+      default: return uint8_t(1 + rng_() % kWeightMax);
+    }
+  }
+
+  // A write strobed in cycle W shows in the register from W+1. Runs of
+  // writes in consecutive cycles are started now and then.
+  void DriveWeights() {
+    if (weight_pending_) {
+      weight_ = weight_next_;
+      weight_pending_ = false;
+    }
+    bool strobe = false;
+    if (weight_run_ > 0) {
+      --weight_run_;
+      strobe = true;
+    } else if (std::uniform_real_distribution<>(0, 1)(rng_) < weight_rate_) {
+      strobe = true;
+      if (rng_() % 8 == 0) weight_run_ = 1 + int(rng_() % 7);
+    }
+    if (strobe) {
+      weight_next_ = weight_;
+      const int reg = int(rng_() % kWeightRegs);
+      const int pattern = int(rng_() % 8);
+      for (int i = 0; i < 8; ++i) weight_next_[8 * reg + i] = DrawWeight(pattern);
+      weight_pending_ = true;
+      ++stats_.weight_writes;
+      if (weight_strobes_ & 1) ++stats_.weight_runs;
+    }
+    weight_strobes_ = (weight_strobes_ << 1) | uint64_t(strobe);
+    DriveWeightVector(weight_);
+    dut_->csr_weight_wr = strobe;
+    weight_hist_[cycle_ % 16] = weight_;
+  }
+
+  void CheckWeightTap() {
+    const Weights& e = WeightsBack(kTileTap - kWeightTake);
+    for (int r = 0; r < kWeightRegs; ++r) {
+      uint32_t word = 0;
+      for (int i = 0; i < 8; ++i) word |= uint32_t(e[8 * r + i]) << (4 * i);
+      if (dut_->chg_weight_s12[r] != word) {
+        char text[96];
+        std::snprintf(text, sizeof(text), "weight s12 register %d: %08x, expected %08x", r,
+                      dut_->chg_weight_s12[r], word);
+        Error(text);
+      }
+    }
+  }
+
+  void CountRemap(const Expect& e) {
+    if (e.kind != kKindRemap) return;
+    if (e.weighted) ++stats_.weighted_remaps;
+    if (e.total > 480) ++stats_.heavy_remaps;
+    if (e.total == __builtin_popcountll(e.live)) ++stats_.unit_remaps;
+    // In this cycle (t+15) bit i of the strobes is cycle t+14-i.
+    if (weight_strobes_ & 0x1f) ++stats_.remaps_across_write;
+  }
+
   // ---------------------------------------------------------------- output checks
   void CheckOutputs() {
+    CheckWeightTap();
+
     if (bool(dut_->chg_ev_commit_wait) != wait_now_) Error("commit wait event differs");
     if (dut_->chg_ev_commit_wait) ++wait_events_;
 
@@ -298,6 +441,7 @@ class Bench {
                       e.kind, int(e.ok));
         Error(text);
       }
+      CountRemap(e);
       due_s15_[lane].pop_front();
     }
   }
@@ -613,6 +757,7 @@ class Bench {
     DriveLanes();
     DriveStatus();
     status_[cycle_ % 16] = up_ & ~admin_;
+    DriveWeights();
     dut_->eval();
 
     if (bool(dut_->chg_commit_busy) != cmt_.active) Error("commit busy differs");
@@ -730,8 +875,17 @@ int main(int argc, char** argv) {
     bench.Step();
 
     // ---------------------------------------------------------------- random traffic
-    for (int i = 0; i < (pass == 0 ? 150000 : 60000); ++i) bench.Step();
-    if (pass == 1) break;
+    // The second pass keeps the reset weights, every one 1, for its first
+    // half and then writes them as the first pass does.
+    if (pass == 0) {
+      for (int i = 0; i < 150000; ++i) bench.Step();
+    } else {
+      bench.weight_rate_ = 0;
+      for (int i = 0; i < 30000; ++i) bench.Step();
+      bench.weight_rate_ = 1.0 / 6;
+      for (int i = 0; i < 30000; ++i) bench.Step();
+      break;
+    }
 
     // ---------------------------------------------------------------- one word at full rate
     // Each lane reads one word of another group in one macro in every cycle,
@@ -788,13 +942,22 @@ int main(int argc, char** argv) {
               (unsigned long long)s.longest_commit);
   std::printf("reused words %llu, commit wait cycles %llu\n", (unsigned long long)s.reuses,
               (unsigned long long)s.wait_cycles);
+  std::printf("weight writes %llu (%llu in the cycle after another)\n",
+              (unsigned long long)s.weight_writes, (unsigned long long)s.weight_runs);
+  std::printf("remaps: weights changed the member %llu, strobe in t+10 to t+14 %llu, "
+              "total above 480 %llu, every weight 1 %llu\n",
+              (unsigned long long)s.weighted_remaps, (unsigned long long)s.remaps_across_write,
+              (unsigned long long)s.heavy_remaps, (unsigned long long)s.unit_remaps);
 
   // Every stimulus class must have occurred for the run to count.
   const bool covered = s.kinds[kKindHash] > 1000 && s.kinds[kKindRemap] > 1000 &&
                        s.kinds[kKindNopath] > 100 && s.boundary_old > 50 &&
                        s.boundary_new > 50 && s.blocking_reads > 1000 && s.partial_writes > 100 && s.disables > 20 &&
                        s.ignored > 5 && s.commit_on_write_ack > 0 && s.commit_in_clear >= 2 &&
-                       s.reuses > 1000 && s.wait_cycles > 100;
+                       s.reuses > 1000 && s.wait_cycles > 100 && s.weight_writes > 1000 &&
+                       s.weight_runs > 100 && s.weighted_remaps > 1000 &&
+                       s.remaps_across_write > 1000 && s.heavy_remaps > 10 &&
+                       s.unit_remaps > 1000;
   if (!covered) bench.Error("stimulus did not reach every case");
 
   bench.dut_->final();
