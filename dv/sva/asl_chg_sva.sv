@@ -183,6 +183,7 @@ module asl_chg_lane_sva (
     input wire [ 63:0] chg_live_s14,
     input wire [255:0] chg_weight_s14,
     input wire [  5:0] chg_path_s14,
+    input wire         chg_ok_s14,
     input wire         chg_found_s14,
     input wire [  7:0] chg_msel_s14,
     input wire [ 63:0] chg_live_s15,
@@ -285,17 +286,13 @@ module asl_chg_lane_sva (
   // ---------------------------------------------------------------- weighted remap
   // The checker keeps each descriptor's live vector, weights and dividend
   // from s10 and works out the remap member as the specification states it.
-  reg [  1:0] remap_primed_q;
+  // Only descriptors of committed groups are checked, because the datapath
+  // flops hold no reset and idle cycles carry an empty live vector.
   reg [ 63:0] remap_live_q  [0:3];
   reg [255:0] remap_weight_q[0:3];
   reg [ 15:0] remap_div_q   [0:3];
 
   integer d;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) remap_primed_q <= 2'd0;
-    else if (remap_primed_q != 2'd3) remap_primed_q <= remap_primed_q + 2'd1;
-  end
 
   always @(posedge clk) begin
     remap_live_q[0]   <= chg_live_s10;
@@ -339,30 +336,30 @@ module asl_chg_lane_sva (
 
   wire [ 63:0] remap_live = remap_live_q[3];
   wire [255:0] remap_weight = remap_weight_q[3];
-  wire         remap_ready = remap_primed_q == 2'd3;
 
   // A select that sees other vectors than the sums chooses nothing, so the
   // vectors at s14 must be those of s10.
   a_remap_same_vectors :
   assert property (@(posedge clk) disable iff (!rst_n)
-      remap_ready |-> chg_live_s14 == remap_live && chg_weight_s14 == remap_weight);
+      chg_ok_s14 |-> chg_live_s14 == remap_live && chg_weight_s14 == remap_weight);
 
   a_remap_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      remap_ready |-> chg_found_s14 == (remap_total(
+  assert property (@(posedge clk) disable iff (!rst_n) chg_ok_s14 |-> chg_found_s14 == (remap_total(
       remap_live, remap_weight
   ) != 0));
 
   a_remap_member_found :
-  assert property (@(posedge clk) disable iff (!rst_n) chg_found_s14 |-> $onehot(chg_msel_s14));
+  assert property (@(posedge clk) disable iff (!rst_n) chg_ok_s14 && chg_found_s14 |-> $onehot(
+      chg_msel_s14
+  ));
 
   a_remap_member_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chg_found_s14 |-> chg_live_s14[chg_path_s14]);
+      chg_ok_s14 && chg_found_s14 |-> chg_live_s14[chg_path_s14]);
 
   a_remap_member :
   assert property (@(posedge clk) disable iff (!rst_n)
-      remap_ready && chg_found_s14 |->
+      chg_ok_s14 && chg_found_s14 |->
       int'(chg_path_s14) == remap_member(
       remap_live, remap_weight, remap_div_q[3]
   ));
@@ -596,6 +593,7 @@ bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .chg_live_s14     (chg_live_s14),
     .chg_weight_s14   (chg_weight_s14),
     .chg_path_s14     (chg_path_s14),
+    .chg_ok_s14       (chg_ok_s14),
     .chg_found_s14    (chg_found_s14),
     .chg_msel_s14     (u_wsel.chg_msel_s14),
     .chg_live_s15     (chg_live_s15),

@@ -26,8 +26,7 @@ module asl_chg_mod (
 
   // ---------------------------------------------------------------- reciprocal table
   // Entry n is floor(2^16 / n), so the quotient estimate is the true quotient
-  // or one below it for every 16-bit dividend. Entry 1 is 2^16 - 1 to fit 16
-  // bits, which keeps that bound.
+  // or one below it. Entry 1 is 2^16 - 1 to fit 16 bits, which keeps that bound.
   function integer recip_of;
     input integer total;
     begin
