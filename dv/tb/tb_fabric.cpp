@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_fabric.cpp : leaf-spine fabric model and T2 balance test
+// tb_fabric.cpp : leaf-spine fabric model, T2 and T2W balance tests
 // ============================================================================
 #include "tb_fabric.h"
 
@@ -72,7 +72,6 @@ constexpr double   kThrLoad[7] = {0.40, 0.50, 0.58, 0.66, 0.74, 0.82, 0.92};
 constexpr double  kRate800     = 2 * kFullCap;
 constexpr uint8_t kWeakCode    = 2;  // 200G, the largest code within 320G
 constexpr uint8_t kWeakWeight  = 3;  // 300G, the nearest weight to 320G
-const char* const kSpeedName[4] = {"800G", "400G", "200G", "100G"};
 
 // -------------------------------------------------------------- run shape
 constexpr int64_t kPreroll = 400000;  // above the 345k-cycle life of a 4 MB flow
@@ -233,21 +232,24 @@ class Fabric {
   Fabric(uint64_t seed, const Shape& shape)
       : rng_(seed), source_(seed ^ 0x50A2CEull), shape_(shape), cap_(shape.cap) {
     for (double c : cap_) total_cap_ += c;
+
+    // figures per uplink class
     size_t classes = shape_.classes.size();
-    local_samples_.resize(classes);
-    remote_samples_.resize(classes);
+    class_size_.resize(classes);
+    for (int u = 0; u < kUplinks; u++) class_size_[shape_.klass[u]]++;
     slot_sum_.resize(classes);
     slot_low_.assign(classes, asl::kSlots);
     slot_high_.assign(classes, 0);
-    class_size_.resize(classes);
+    local_samples_.resize(classes);
+    remote_samples_.resize(classes);
+    tie_chosen_.resize(classes);
+    tie_expected_.resize(classes);
+    single_.resize(classes);
     age_sum_.resize(classes);
     age_stale_.resize(classes);
     age_samples_.resize(classes);
     for (auto& leaf : fed_) leaf.fill(-1);
-    tie_chosen_.resize(classes);
-    tie_expected_.resize(classes);
-    single_.resize(classes);
-    for (int u = 0; u < kUplinks; u++) class_size_[shape_.klass[u]]++;
+
     flow_rate_ = kLoad * total_cap_ / pareto_mean();
 
     std::vector<uint16_t> ids;

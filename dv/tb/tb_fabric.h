@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_fabric.h : leaf-spine fabric model and T2 balance test
+// tb_fabric.h : leaf-spine fabric model, T2 and T2W balance tests
 // ============================================================================
 #pragma once
 

@@ -1,5 +1,5 @@
 # ============================================================================
-# tb_fabric.mk : fabric-model top-level tests and the T2 figures
+# tb_fabric.mk : fabric-model top-level tests, the T2 and T2W figures
 # ============================================================================
 
 # name, build, time-out in seconds, seed
