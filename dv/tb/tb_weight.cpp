@@ -61,8 +61,8 @@ Weights merge(const Weights& old, int index, uint32_t data, uint8_t strb) {
   Weights next = old;
   for (int i = 0; i < kPerReg; i++) {
     if (!((strb >> (i / 2)) & 1)) continue;
-    uint8_t field                 = static_cast<uint8_t>((data >> (4 * i)) & 0xF);
-    next[kPerReg * index + i]     = field ? field : 1;
+    uint8_t field             = static_cast<uint8_t>((data >> (4 * i)) & 0xF);
+    next[kPerReg * index + i] = field ? field : 1;
   }
   return next;
 }
@@ -87,7 +87,7 @@ uint32_t live_total(uint64_t live, const Weights& weights) {
 uint32_t key_crc(uint32_t seed, const Key& key, bool reversed) {
   unsigned char bytes[16];
   for (int i = 0; i < 16; i++) {
-    int low                       = 120 - 8 * i;
+    int low                      = 120 - 8 * i;
     bytes[reversed ? 15 - i : i] = static_cast<unsigned char>(key.word[low / 32] >> (low % 32));
   }
   return static_cast<uint32_t>(crc32(seed, bytes, 16));
@@ -771,7 +771,8 @@ bool test_weight_ties(Env& env) {
     for (const Record& record : log)
       if (record.tile == tile) in_tile.push_back(record);
     std::string phase = "two tiles, tile " + std::to_string(tile);
-    for (const WeightedGroup* group : {&first, &equal, &other}) tally_turns(predictor, in_tile, *group, phase.c_str(), false);
+    for (const WeightedGroup* group : {&first, &equal, &other})
+      tally_turns(predictor, in_tile, *group, phase.c_str(), false);
   }
   uint64_t refused = 0;
   for (const Record& record : log) refused += record.tile < 0;
@@ -904,10 +905,10 @@ bool test_weight_max(Env& env) {
     bool slot_down = true;
   };
   auto exact = [](uint32_t value) {
-    return Target{"dividend " + std::to_string(value), [value](uint32_t d) { return d == value; }, true};
+    return Target{"edge dividend", [value](uint32_t d) { return d == value; }, true};
   };
   auto residue = [](uint32_t w, uint32_t k) {
-    return Target{"k = " + std::to_string(k) + " of W " + std::to_string(w), [w, k](uint32_t d) { return d % w == k; }, true};
+    return Target{"k = " + std::to_string(k), [w, k](uint32_t d) { return d % w == k; }, true};
   };
 
   struct Case {
@@ -978,7 +979,7 @@ bool test_weight_max(Env& env) {
     std::vector<Record> log = predictor.take_log();
     for (const Record& record : log) {
       size_t i = static_cast<size_t>((record.t - t) * kLanes + record.lane);
-      printf("%s:   %-22s dividend %5u W %3u k %3u: expected uplink %2u kind %u, design uplink %2u kind %u\n", name,
+      printf("%s:   %-14s dividend %5u W %3u k %3u: expected uplink %2u kind %u, design uplink %2u kind %u\n", name,
              i < item.targets.size() ? item.targets[i].label.c_str() : "?", dividend_of(record.h1), record.total,
              record.total ? dividend_of(record.h1) % record.total : 0, record.uplink, record.kind, record.seen_uplink,
              record.seen_kind);
