@@ -1138,6 +1138,7 @@ bool test_weight_writes(Env& env) {
       int     lane;
       int     first;
       uint8_t before;
+      int     moved;  // later vectors that would give another member
     };
     std::vector<Start> starts;
     std::vector<Probe> probes;
@@ -1179,7 +1180,11 @@ bool test_weight_writes(Env& env) {
       probe.group = group.id;
       probe.key   = key;
       starts.push_back(probe);
-      probes.push_back({probe.t, lane, first, static_cast<uint8_t>(weighted_remap(live, weights, dividend_of(h1_of(key))))});
+      const uint32_t dividend = dividend_of(h1_of(key));
+      const int before        = weighted_remap(live, weights, dividend);
+      int moved               = 0;
+      for (const Weights& step : steps) moved += weighted_remap(live, step, dividend) != before;
+      probes.push_back({probe.t, lane, first, static_cast<uint8_t>(before), moved});
       for (size_t i = 0; i < writes.size(); i++)
         predictor.plan_write(t + first - 1 + 2 * static_cast<int64_t>(i), writes[i].addr, writes[i].data, writes[i].strb);
       for (int64_t c = t - 8; c <= t + 16; c++) {
@@ -1201,8 +1206,9 @@ bool test_weight_writes(Env& env) {
     for (const Probe& probe : probes) {
       for (const Record& record : log) {
         if (record.t != probe.t || record.lane != probe.lane) continue;
-        printf("%s: writes end t+%d to t+14: weights of t+7 give %2u, expected %2u, design %2u kind %u\n", name,
-               probe.first, probe.before, record.uplink, record.seen_uplink, record.seen_kind);
+        printf("%s: writes end t+%d to t+14, %d of them move the member: weights of t+7 give %2u, expected %2u, "
+               "design %2u kind %u\n",
+               name, probe.first, probe.moved, probe.before, record.uplink, record.seen_uplink, record.seen_kind);
         if (record.uplink != probe.before)
           predictor.fail("probe table and own check disagree for writes from t+" + std::to_string(probe.first));
       }
