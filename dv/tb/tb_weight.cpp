@@ -1040,7 +1040,7 @@ bool test_weight_writes(Env& env) {
 
   // random writes in the middle of a run
   {
-    int64_t end      = env.cycle() + 2500;
+    int64_t end      = env.cycle() + 6000;
     int writes       = 0;
     predictor.source = [&](Env& e, CycleIn&, std::array<std::optional<Desc>, kLanes>& lanes) {
       if (e.cycle() >= end) return;
@@ -1076,7 +1076,7 @@ bool test_weight_writes(Env& env) {
     std::vector<uint8_t> before_members;
     Weights weights = predictor.weights.last();
     int64_t t       = env.cycle() + 20;
-    for (int round = 0; round < 3; round++) {
+    for (int round = 0; round < 6; round++) {
       for (int offset = 4; offset <= 9; offset++) {
         RegWrite write;
         Weights next;
@@ -1144,7 +1144,7 @@ bool test_weight_writes(Env& env) {
     std::vector<Probe> probes;
     Weights weights = predictor.weights.last();
     int64_t t       = env.cycle() + 20;
-    for (int round = 0; round < 8; round++) {
+    for (int round = 0; round < 16; round++) {
       int first = round % 2 ? 9 : 8;
       int lane  = round % kLanes;
       std::vector<RegWrite> writes;
@@ -1236,7 +1236,7 @@ bool test_weight_writes(Env& env) {
       weights = next;
       totals.insert(live_total(live, weights));
     }
-    for (int64_t c = t; c < t + 60; c++)
+    for (int64_t c = t - 8; c < t + 60; c++)
       for (int lane = 0; lane < kLanes; lane++) {
         Start fill;
         fill.t     = c;
