@@ -36,13 +36,22 @@ module asl_chg_mod (
     end
   endfunction
 
-  wire [ASL_DIV_W-1:0] chg_recip_tab[0:TABLE-1];
+  // Each bit of the table is its own ROM. Synthesis takes a whole table read
+  // by one index for a memory, and 1024 x 16 bits is above the flow's limit.
+  wire [ASL_DIV_W-1:0] chg_recip_s11;
 
   genvar n;
+  genvar k;
   generate
-    for (n = 0; n < TABLE; n = n + 1) begin : g_recip
-      localparam integer RECIP = recip_of(n);
-      assign chg_recip_tab[n] = RECIP[ASL_DIV_W-1:0];
+    for (k = 0; k < ASL_DIV_W; k = k + 1) begin : g_recip
+      wire [TABLE-1:0] chg_column;
+
+      for (n = 0; n < TABLE; n = n + 1) begin : g_entry
+        localparam integer RECIP = recip_of(n);
+        assign chg_column[n] = RECIP[k];
+      end
+
+      assign chg_recip_s11[k] = chg_column[chg_wsum_s11];
     end
   endgenerate
 
@@ -52,7 +61,7 @@ module asl_chg_mod (
   reg [SUM_W-1:0] chg_wsum_s12;
 
   always @(posedge clk) begin
-    chg_recip_s12 <= chg_recip_tab[chg_wsum_s11];
+    chg_recip_s12 <= chg_recip_s11;
     chg_div_s12   <= chg_div_s11;
     chg_wsum_s12  <= chg_wsum_s11;
   end
