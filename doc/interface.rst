@@ -583,7 +583,8 @@ uplink m in the descriptor's weight vector (section 6.5). The hash path is:
 * no path, kind no-path, when L is empty.
 
 The remap member is found from the total weight W of the live members, the
-sum of w[m] over the uplinks m of L, which lies between 1 and 960. With
+sum of w[m] over the uplinks m of L. W is at most 945 (63 live members of
+weight 15), because the slot member is down. With
 k = H1[31:16] mod W and P(m) the sum of w[j] over the uplinks j of L below m,
 it is the uplink m of L with P(m) <= k < P(m) + w[m]. Each live member thus
 takes w[m] of every W consecutive dividends. With every weight 1, W is
