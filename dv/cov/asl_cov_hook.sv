@@ -3,7 +3,9 @@
 // ============================================================================
 // Bound into the coverage builds only. The file named by ASL_COV_FILE (else
 // the context's coverage file) is written from every hook's final block; the
-// static pointer keeps it to one write per context.
+// static pointer keeps it to one write per context. A bound module that is
+// absent from a build adds nothing, and one that sits below the top adds a
+// hook per instance that finds the context already written.
 
 /* verilator coverage_off */
 module asl_cov_hook;
@@ -16,15 +18,16 @@ endmodule
 /* verilator coverage_on */
 
 // -------------------------------------------------------------- unit-test tops and asl_top
-bind asl_top     asl_cov_hook u_asl_cov_hook ();
-bind asl_age     asl_cov_hook u_asl_cov_hook ();
-bind asl_chg     asl_cov_hook u_asl_cov_hook ();
-bind asl_chg_kth asl_cov_hook u_asl_cov_hook ();
-bind asl_chg_mod asl_cov_hook u_asl_cov_hook ();
-bind asl_csr     asl_cov_hook u_asl_cov_hook ();
-bind asl_ctb     asl_cov_hook u_asl_cov_hook ();
-bind asl_dre     asl_cov_hook u_asl_cov_hook ();
-bind asl_fbrx    asl_cov_hook u_asl_cov_hook ();
-bind asl_flt     asl_cov_hook u_asl_cov_hook ();
-bind asl_hash    asl_cov_hook u_asl_cov_hook ();
-bind asl_sel     asl_cov_hook u_asl_cov_hook ();
+bind asl_top      asl_cov_hook u_asl_cov_hook ();
+bind asl_age      asl_cov_hook u_asl_cov_hook ();
+bind asl_chg      asl_cov_hook u_asl_cov_hook ();
+bind asl_chg_mod  asl_cov_hook u_asl_cov_hook ();
+bind asl_chg_wsel asl_cov_hook u_asl_cov_hook ();
+bind asl_chg_wsum asl_cov_hook u_asl_cov_hook ();
+bind asl_csr      asl_cov_hook u_asl_cov_hook ();
+bind asl_ctb      asl_cov_hook u_asl_cov_hook ();
+bind asl_dre      asl_cov_hook u_asl_cov_hook ();
+bind asl_fbrx     asl_cov_hook u_asl_cov_hook ();
+bind asl_flt      asl_cov_hook u_asl_cov_hook ();
+bind asl_hash     asl_cov_hook u_asl_cov_hook ();
+bind asl_sel      asl_cov_hook u_asl_cov_hook ();
