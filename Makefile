@@ -186,26 +186,35 @@ outside-%:
 port-budget:
 	python3 syn/port_budget.py --work $(BUILD)/port_budget
 
-# The lane's replicas in two banks, proved equal to the lane with its eight
-# replicas inline (the RTL of EQUIV_CHG_LANE_GOLD). A copy with the bank
-# select inverted must fail the same check.
+# The lane with its replicas in two banks, as it stood at EQUIV_CHG_LANE_GATE
+# (39e0cb8, the last revision before the weighted remap), proved equal to the
+# lane with its eight replicas inline at EQUIV_CHG_LANE_GOLD (d856c1a). Both
+# lanes are read from git, and both are read with the include files, RAM
+# wrapper, modulo and k-th select of the gate revision. The current lane
+# carries the weighted remap and is not part of this check. A copy of the gate
+# lane with the bank select inverted must fail the same check.
 EQUIV_CHG_LANE_GOLD ?= d856c1a
+EQUIV_CHG_LANE_GATE ?= 39e0cb8
 EQUIV_WORK          := $(BUILD)/equiv/chg_lane
+EQUIV_CHG_LANE_TREE := rtl/include rtl/lib/asl_ram_sp.v rtl/units/asl_chg_lane.v \
+                       rtl/units/asl_chg_bank.v rtl/units/asl_chg_mod.v rtl/units/asl_chg_kth.v
 
 equiv-chg_lane:
-	@mkdir -p $(EQUIV_WORK)/gold $(EQUIV_WORK)/flip
+	@echo "equiv-chg_lane: banked lane of $(EQUIV_CHG_LANE_GATE) against inline lane of $(EQUIV_CHG_LANE_GOLD)"
+	@rm -rf $(EQUIV_WORK) && mkdir -p $(EQUIV_WORK)/gold $(EQUIV_WORK)/gate $(EQUIV_WORK)/flip
+	set -o pipefail; git archive $(EQUIV_CHG_LANE_GATE) $(EQUIV_CHG_LANE_TREE) | tar -x -C $(EQUIV_WORK)/gate
 	git show $(EQUIV_CHG_LANE_GOLD):rtl/units/asl_chg_lane.v > $(EQUIV_WORK)/gold/asl_chg_lane.v
-	cp rtl/units/asl_chg_bank.v $(EQUIV_WORK)/flip/
+	cp $(EQUIV_WORK)/gate/rtl/units/asl_chg_bank.v $(EQUIV_WORK)/flip/
 	sed 's/chg_bank_word_s9\[chg_macro_s9\[MACRO_W-1\]\*/chg_bank_word_s9[!chg_macro_s9[MACRO_W-1]*/' \
-	  rtl/units/asl_chg_lane.v > $(EQUIV_WORK)/flip/asl_chg_lane.v
-	! cmp -s rtl/units/asl_chg_lane.v $(EQUIV_WORK)/flip/asl_chg_lane.v
-	ASL_EQUIV_GOLD=$(EQUIV_WORK)/gold/asl_chg_lane.v ASL_EQUIV_GATE=rtl/units \
-	  $(YOSYS) -q -l $(EQUIV_WORK)/banked.log -c syn/asl_chg_lane_equiv.tcl
-	@echo "equiv-chg_lane: banked lane equal to $(EQUIV_CHG_LANE_GOLD)"
+	  $(EQUIV_WORK)/gate/rtl/units/asl_chg_lane.v > $(EQUIV_WORK)/flip/asl_chg_lane.v
+	! cmp -s $(EQUIV_WORK)/gate/rtl/units/asl_chg_lane.v $(EQUIV_WORK)/flip/asl_chg_lane.v
+	ASL_EQUIV_GOLD=$(EQUIV_WORK)/gold/asl_chg_lane.v ASL_EQUIV_GATE=$(EQUIV_WORK)/gate/rtl/units \
+	  ASL_EQUIV_ROOT=$(EQUIV_WORK)/gate $(YOSYS) -q -l $(EQUIV_WORK)/banked.log -c syn/asl_chg_lane_equiv.tcl
+	@echo "equiv-chg_lane: banked lane of $(EQUIV_CHG_LANE_GATE) equal to inline lane of $(EQUIV_CHG_LANE_GOLD)"
 	! ASL_EQUIV_GOLD=$(EQUIV_WORK)/gold/asl_chg_lane.v ASL_EQUIV_GATE=$(EQUIV_WORK)/flip \
-	  $(YOSYS) -q -l $(EQUIV_WORK)/flip.log -c syn/asl_chg_lane_equiv.tcl
+	  ASL_EQUIV_ROOT=$(EQUIV_WORK)/gate $(YOSYS) -q -l $(EQUIV_WORK)/flip.log -c syn/asl_chg_lane_equiv.tcl
 	grep -q "unproven" $(EQUIV_WORK)/flip.log
-	@echo "equiv-chg_lane: inverted bank select fails as it must"
+	@echo "equiv-chg_lane: banked lane of $(EQUIV_CHG_LANE_GATE) with its bank select inverted fails as it must"
 
 # config.mk stops a parent run whose part abstracts are missing.
 pnr-%:

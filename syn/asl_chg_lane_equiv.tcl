@@ -2,14 +2,16 @@
 # asl_chg_lane_equiv.tcl : lane against its unbanked form
 # ============================================================================
 # Run from the repository root by make equiv-chg_lane. ASL_EQUIV_GOLD names
-# the lane with its eight replicas inline and ASL_EQUIV_GATE the folder with
-# the asl_chg_lane.v and asl_chg_bank.v to check. The RAM wrapper and the
-# unchanged modulo and k-th select modules are black boxes, so their
-# instances become ports of both designs: their inputs are compared as
-# outputs, and their outputs are shared free inputs.
+# the lane with its eight replicas inline, ASL_EQUIV_GATE the folder with the
+# asl_chg_lane.v and asl_chg_bank.v to check, and ASL_EQUIV_ROOT the tree whose
+# rtl/include, RAM wrapper, modulo and k-th select both designs are read with.
+# The RAM wrapper and the unchanged modulo and k-th select modules are black
+# boxes, so their instances become ports of both designs: their inputs are
+# compared as outputs, and their outputs are shared free inputs.
 
 set gold     $::env(ASL_EQUIV_GOLD)
 set gate_dir $::env(ASL_EQUIV_GATE)
+set root     $::env(ASL_EQUIV_ROOT)
 set macros   8
 set banks    2
 
@@ -17,10 +19,11 @@ set banks    2
 # The gate's replicas sit one level down, so they take the gold names before
 # the instances become ports.
 proc asl_read { name files banked } {
-  global macros banks
-  yosys read_verilog -lib rtl/lib/asl_ram_sp.v
-  yosys read_verilog -lib -Irtl/include rtl/units/asl_chg_mod.v rtl/units/asl_chg_kth.v
-  yosys read_verilog -Irtl/include {*}$files
+  global macros banks root
+  yosys read_verilog -lib $root/rtl/lib/asl_ram_sp.v
+  yosys read_verilog -lib -I$root/rtl/include $root/rtl/units/asl_chg_mod.v \
+    $root/rtl/units/asl_chg_kth.v
+  yosys read_verilog -I$root/rtl/include {*}$files
   yosys hierarchy -check -top asl_chg_lane
   yosys proc
   yosys async2sync
