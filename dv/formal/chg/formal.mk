@@ -1,12 +1,30 @@
 # ============================================================================
-# formal.mk : live select and modulo proofs at 4 paths
+# formal.mk : weighted remap select and modulo proofs
 # ============================================================================
 
-FORMAL_TARGETS += formal-chg_select
+SBY ?= sby
+CHG_FORMAL_TIMEOUT ?= 2400
+CHG_PROOF_DIR = $(BUILD)/formal_chg
 
+FORMAL_TARGETS += formal-chg_select
 .PHONY: formal-chg_select
+
+# Passes only when every task reports PASS from a k-induction proof; a
+# failed, undecided or timed-out task fails the target, and so does an empty
+# task list.
 formal-chg_select:
-	@mkdir -p $(BUILD)/formal_chg
-	sby -f -d $(BUILD)/formal_chg/select dv/formal/chg/asl_chg_select.sby > $(BUILD)/formal_chg/select.log 2>&1; \
-	  rc=$$?; tail -4 $(BUILD)/formal_chg/select.log; \
-	  [ $$rc -eq 0 ] && grep -q "successful proof by k-induction" $(BUILD)/formal_chg/select.log
+	@mkdir -p $(BUILD)/results $(CHG_PROOF_DIR)
+	@rm -rf $(CHG_PROOF_DIR)/select_*
+	@timeout $(CHG_FORMAL_TIMEOUT) $(SBY) -f -j 2 --prefix $(CHG_PROOF_DIR)/select \
+	  dv/formal/chg/asl_chg_select.sby >$(BUILD)/results/formal_chg_select.log 2>&1; \
+	  tasks=$$($(SBY) --dumptasks dv/formal/chg/asl_chg_select.sby); \
+	  bad=""; [ -n "$$tasks" ] || bad=" no tasks listed"; \
+	  for t in $$tasks; do \
+	    [ -f $(CHG_PROOF_DIR)/select_$$t/PASS ] && \
+	      grep -q "successful proof by k-induction" $(CHG_PROOF_DIR)/select_$$t/logfile.txt || \
+	      bad="$$bad $$t"; \
+	  done; \
+	  if [ -z "$$bad" ]; then echo PASS; else echo "FAIL not passed:$$bad"; fi \
+	  >$(BUILD)/results/formal_chg_select.result; \
+	  printf '%-40s %s\n' formal_chg_select "$$(cat $(BUILD)/results/formal_chg_select.result)"; \
+	  [ -z "$$bad" ]

@@ -95,12 +95,14 @@ module asl_chg_wsel_tb_sva (
 
   // ---------------------------------------------------------------- total weight
   a_wsum :
-  assert property (@(posedge clk) primed[0] |->
-      int'(chg_wsum_s11) == weight_below(chg_live_s11, chg_weight_s11, 0, PATHS));
+  assert property (@(posedge clk) primed[0] |-> int'(chg_wsum_s11) == weight_below(
+      chg_live_s11, chg_weight_s11, 0, PATHS
+  ));
 
   a_bsum :
-  assert property (@(posedge clk) primed[0] |->
-      blocks_match(chg_live_s11, chg_weight_s11, chg_bsum_s11));
+  assert property (@(posedge clk) primed[0] |-> blocks_match(
+      chg_live_s11, chg_weight_s11, chg_bsum_s11
+  ));
 
   // ---------------------------------------------------------------- modulo
   a_part_zero :
