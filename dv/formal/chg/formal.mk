@@ -3,6 +3,9 @@
 # ============================================================================
 
 SBY ?= sby
+# With two jobs the eighteen tasks took 30 minutes in one run on a machine
+# with a load of about 12 on 8 cores. Tasks m13 to m15 were the slowest, at
+# up to ten minutes each.
 CHG_FORMAL_TIMEOUT ?= 2400
 CHG_PROOF_DIR = $(BUILD)/formal_chg
 
