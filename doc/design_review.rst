@@ -647,3 +647,80 @@ release. Each was worked through cycle by cycle with the case in its row.
        (CTB_DROP and TL_DROP read taking their data exactly four cycles
        after the last drop), every top-level test (reads against the
        model), ``gate-block`` and the second ``make timing-quick``.
+
+8 Weighted groups
+=================
+
+The weighted groups of sections 6.3, 6.5 and 8.2 of the specification were
+reviewed from their plan before design work, by a reviewer who had only the
+requirements and the plan. The findings and their fixes are given in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WG1
+     - A weight delay line whose stages were enabled only by register
+       writes, so that stage j held the vector of j writes ago. After a
+       write of w0 = 8 and three more writes, the remap sum saw w0 = 8 and
+       the select w0 = 1. Group {0, 1, 2, 3} with slot member 3 down and
+       dividend 9 gave W = 10 and k = 9, no member matched the select's
+       total of 3, and the encoder default (uplink 0) was chosen.
+     - serious
+     - Each descriptor takes one weight vector, in cycle t+7 with its
+       status snapshot. Stage j of the shared delay line loads in the j-th
+       cycle after a WEIGHT write, from a shift register of the write
+       strobe, so it always holds the vector of j cycles ago. The remap
+       sum reads stage 3, the tiles stage 5 and the select stage 7.
+     - ``top_weight_writes`` (writes ending in t+4 to t+9 of a remapped
+       descriptor and landing in t+8 to t+14, back-to-back writes),
+       ``top_weight_random`` (all builds), ``chg_tables`` (strobes in
+       consecutive cycles and in t+10 to t+14 of remapped descriptors), and
+       the bound assertions that each delay stage holds the register value
+       of its age and that the select finds a member whenever W is not 0
+   * - WG2
+     - One tie pointer and run count per tile, shared by every group.
+       Group X {0..3} with weights 1, 2, 4 and 8 and group Y {4..7} with
+       weights 1, all tied and alternating in one tile: X took uplink 0 in
+       every choice, and a random interleave gave 49.8, 38.2, 11.3 and
+       0.7% against the weighted 6.7, 13.3, 26.7 and 53.3%. Choices with
+       a single minimum also moved the pointer.
+     - serious
+     - A tie pointer and a run count for each group in each tile, read in
+       the cycle before the decision with the entry of the tile's own
+       previous decision forwarded, and changed only by a choice among
+       two or more tied uplinks. The rule applies at every weight.
+     - ``top_weight_ties`` (exact shares over whole turns, alone, with two
+       other groups interleaved and with two groups alternating),
+       ``sel_directed`` and ``sel_random`` (forwarding between decisions of
+       one group in consecutive cycles), ``top_weight_random`` and T2
+       measured again (``top_t2``, 1.068)
+   * - WG3
+     - The remap modulo in t+11 and t+12 as before, with a 960-entry
+       reciprocal lookup and a 16 x 16 multiply in one cycle (about 2.9 to
+       3.2 ns) and the multiply back, subtraction and correction in the
+       next (about 2.9 ns), at a 3.125 ns clock.
+     - minor
+     - W and the block sums in t+10, the reciprocal lookup in t+11, the
+       quotient in t+12, the multiply back and subtraction in t+13, and
+       the correction folded into the select in t+14.
+     - Module synthesis estimates only: t+12 about 1.2 ns and t+14 about
+       1.5 ns. ``make synth`` and ``make timing-quick`` have not been run on
+       this RTL.
+   * - WG4
+     - A proof of the weighted select at 4 paths has one block of eight,
+       so the block pick is never exercised. A select that picks the first
+       block whose prefix is at most k (L = {0, 8}, W = 2, k = 1 at 16
+       paths) chooses nothing, and the 4-path proof passes.
+     - minor
+     - The weighted select is proved at 16 paths (two blocks, k free
+       below W) and the modulo at 4 paths.
+     - ``formal-chg_select`` (the select at 16 paths and the modulo at 4
+       paths, k-induction), ``chg_mod`` (every dividend for every W from 1
+       to 960) and ``chg_wsel``

@@ -125,7 +125,9 @@ of the word of the macro named by the low slot bits, and it has no register.
 ``make equiv-chg_lane`` proves the banked lane equal to the lane with its
 eight replicas inline, with the RAM wrapper and the unchanged modulo and k-th
 select modules as black boxes, and a copy with the bank select inverted
-fails the same check.
+fails the same check. Both lanes are read from the revisions before the
+weighted remap (the banked lane of 39e0cb8, the inline lane of d856c1a),
+because the remap changed the lane after the split.
 
 The abstract of a part holds its LEF and one timing model a corner. The LEF
 keeps the part's real shapes on the top routing layer, so that the parent's

@@ -665,19 +665,63 @@ chg_words              all                  eight groups whose 32-slot member wo
                                             time, must lie between the model's counts
                                             four cycles before and in its data cycle
                                             and grow by F-C-1
+weight_ties            full                 one group of members 0 to 3 at weights
+                                            1, 2, 4 and 8, every member tied, alone
+                                            and with two other groups' starts
+                                            interleaved in the same tile, then two
+                                            groups strictly alternating; the tie
+                                            choices of each group must equal its
+                                            weight shares exactly over whole turns,
+                                            and a run over both tiles is checked
+                                            choice by choice (WG2)
+weight_remap           full, hash_only      a mixed-weight group with one member
+                                            down, then two (one through ADMIN_DOWN),
+                                            then new weights; every remap checked
+                                            against section 6.3 computed in the
+                                            test, each survivor's share printed
+                                            beside w/W
+weight_max             all                  W = 945 with k = W-1 and k = 0, W = 512
+                                            with dividend 65535, and one live member
+                                            of weight 15 at every k
+weight_writes          all                  WEIGHT writes under traffic, writes
+                                            ending in t+4 to t+9 of a remapped
+                                            descriptor, writes landing in t+8 to
+                                            t+14, back-to-back writes, a write of 0
+                                            and partial PSTRB writes (WG1)
+weight_commit          full                 commits, an uplink down and an ADMIN_DOWN
+                                            uplink while weights differ, under
+                                            traffic
+weight_ones            all                  every weight 1, at reset and written back
+                                            after other values: remaps against the
+                                            unweighted k-th set bit, ties taken in
+                                            turn
+weight_random          all                  random weight vectors and fields (zero
+                                            fields included) written under traffic
+                                            in bursts, random member sets, commits,
+                                            disables, flaps and a flush; every remap
+                                            recomputed from a list of live members
+                                            repeated by weight, and the tiles' group
+                                            state replayed
+t2w                    full, hash_only      the T2 fabric with 16 members each of
+                                            100G, 200G, 400G and 800G, SPEED codes to
+                                            match, weights 1, 2, 4 and 8 and slots in
+                                            proportion, 70% load and the
+                                            heavy-tailed mix; fails above 1.15 in the
+                                            full build
 =====================  ===================  =========================================
 
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
 ``tb_bound.cpp``, ``tb_incast.cpp``, ``tb_wbuf.cpp``, ``tb_sweep.cpp``,
-``tb_fwd.cpp``, ``tb_chg.cpp`` or ``tb_cover.cpp``),
+``tb_fwd.cpp``, ``tb_chg.cpp``, ``tb_weight.cpp`` or ``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
 ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk``, ``tb_review.mk``,
 ``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk``, ``tb_wbuf.mk``,
-``tb_sweep.mk``, ``tb_fwd.mk``, ``tb_chg.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+``tb_sweep.mk``, ``tb_fwd.mk``, ``tb_chg.mk``, ``tb_weight.mk`` or
+``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
 2.2 Unit tests
@@ -694,10 +738,16 @@ Test                    Unit            Check
 age                     asl_age         timebase, tick, epoch and init start
                                         against a cycle model
 chg_mod                 asl_chg_mod     the remap modulo for every dividend and
-                                        every count (DR7)
-chg_kth                 asl_chg_kth     the k-th live select against a reference,
-                                        including ranks at or above the live
-                                        count
+                                        every total weight W from 0 to 960
+                                        (DR7, WG3)
+chg_wsel                asl_chg_wsum,   the weight sums, modulo and weighted
+                        asl_chg_mod,    select chained as in the lane, 703,120
+                        asl_chg_wsel    descriptors back to back: 512 for every
+                                        W from 1 to 960 with k = W-1 and 0, all
+                                        weights 1 against the k-th set bit, one
+                                        live member, all 64 at weight 15 and
+                                        none live, each against section 6.3
+                                        computed in the test
 chg_tables              asl_chg         group tables, window accesses, commits
                                         and the hash path against a model, with
                                         reads racing a commit
@@ -783,13 +833,14 @@ smtbmc engine and bitwuzla. They are listed in the table below.
 ==================  =============================================  ==================
 Target              Property                                       Bound
 ==================  =============================================  ==================
-formal-chg_select   at 4 paths, the k-th select finds the live     unbounded proof,
-                    path of the given rank and nothing when the    k-induction at
-                    rank is not below the live count, the modulo   depth 4
-                    equals the dividend modulo counts 1 to 4, and
-                    the modulo feeding the select from a
-                    non-empty live vector always finds a live
-                    path
+formal-chg_select   at 16 paths (two blocks), W and block sums     unbounded proof,
+                    are the live weight totals, found is set       k-induction at
+                    exactly when W is not 0, and for every k       depth 5 (select)
+                    below W given as k or k+W the select chooses   and 4 (modulo),
+                    the live member m with P(m) <= k < P(m)+w[m]   18 tasks that
+                    (one task a member); at 4 paths the modulo     must all pass
+                    gives k or k+W for every dividend and every
+                    W up to 60, and 0 for W = 0 (WG4)
 formal-flt          at 16 entries (2 rows a bank) and a 16-entry   unbounded proof,
                     write buffer, the entry read at s8 and the     k-induction at
                     lane's views of s7, s14 and s15 (the store     depth 1 in 25
@@ -962,3 +1013,14 @@ The items below are not modelled or not tested at the top level.
   feedback from it, and keep the feedback pairs of the block's responses,
   from which they choose their uplinks toward the block. They run only this
   table and feedback behaviour, not the full reference model.
+* A remap never sees a total weight W above 945, because its slot member is
+  down, so W from 946 to 960 is reached only by the unit tests of the modulo
+  and the weighted select.
+* APB completes at most one write every second cycle, so WEIGHT strobes in
+  consecutive cycles are driven only by the chg_tables unit bench, which
+  drives the weight vector and its strobe directly. The top-level tests reach
+  back-to-back transfers, one value of W every second cycle.
+* weight_ties raises no congestion, so its own check assumes that every live
+  member ties. Tied sets narrowed by congestion, and the rule that a granted
+  request whose decision does not use the tile result still changes the tie
+  state, are checked by the model alone (weight_random, cong_cases, random).

@@ -5,7 +5,8 @@
 SBY ?= sby
 # With two jobs the eighteen tasks took 30 minutes in one run on a machine
 # with a load of about 12 on 8 cores. Tasks m13 to m15 were the slowest, at
-# up to ten minutes each.
+# up to ten minutes each, so the tasks run four at a time.
+CHG_FORMAL_JOBS    ?= 4
 CHG_FORMAL_TIMEOUT ?= 2400
 CHG_PROOF_DIR = $(BUILD)/formal_chg
 
@@ -18,7 +19,7 @@ FORMAL_TARGETS += formal-chg_select
 formal-chg_select:
 	@mkdir -p $(BUILD)/results $(CHG_PROOF_DIR)
 	@rm -rf $(CHG_PROOF_DIR)/select_*
-	@timeout $(CHG_FORMAL_TIMEOUT) $(SBY) -f -j 2 --prefix $(CHG_PROOF_DIR)/select \
+	@timeout $(CHG_FORMAL_TIMEOUT) $(SBY) -f -j $(CHG_FORMAL_JOBS) --prefix $(CHG_PROOF_DIR)/select \
 	  dv/formal/chg/asl_chg_select.sby >$(BUILD)/results/formal_chg_select.log 2>&1; \
 	  tasks=$$($(SBY) --dumptasks dv/formal/chg/asl_chg_select.sby); \
 	  bad=""; [ -n "$$tasks" ] || bad=" no tasks listed"; \

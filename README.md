@@ -6,12 +6,13 @@ cycle and return one of 64 uplinks exactly 16 cycles later, with no stall and
 no drop. A flow keeps its path inside a flowlet. A new flowlet takes the least
 congested live member of its group, judged by local byte-rate estimators and
 by congestion fed back from the destination leaf, and otherwise the resilient
-consistent-hash path. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
+consistent-hash path. Groups of uplinks of mixed speeds share their traffic by
+per-uplink weights. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
 
 ```
  desc x4 ──> asl_hash ──> asl_flt (8 banks, write buffer, sweeper) ──┐   per lane
                                                                      v
- uplink_up, ADMIN_DOWN ──> asl_chg (snapshot, group tables, k-th live) ──> asl_lane x4 ──> decision x4
+ uplink_up, ADMIN_DOWN ──> asl_chg (snapshot, weights, tables, remap)  ──> asl_lane x4 ──> decision x4
                                                                      ^
  tx events x4 ──> asl_dre ──> asl_sel (2 tiles: max-merge, min tree) ─┘
  arrivals x4 ──> asl_fbrx ──> asl_ctb (from-leaf table, queues, ageing) ──> asl_sel
@@ -24,11 +25,12 @@ consistent-hash path. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
 - Four lanes, one decision per lane per cycle, fixed 16-cycle latency, no stall and no drop.
 - 16K flowlet entries per lane in eight 2048x39 single-port banks, with a write buffer, in-flight forwarding and a sweeper that keeps timestamps from wrapping. Packets of one lane behave as if processed one at a time.
 - Programmable gap (1 to 3072 quanta) and quantum (64 ns to 4.096 us).
-- 256 groups of 256 slots, atomic per-group commit from a shadow copy, and a k-th live member select for slots whose member is down.
+- 256 groups of 256 slots, atomic per-group commit from a shadow copy, and a weighted live member select for slots whose member is down.
+- A weight of 1 to 15 for each uplink (WEIGHT0..7), taken by each descriptor with its status snapshot. The remap of a down slot member divides by the total weight of the live members, and the tiles share ties by weight with a pointer and run count for each group.
 - 64 byte-rate estimators with round-robin decay, speed normalization for 100G to 800G uplinks and seven thresholds.
 - A from-leaf table of remote metrics per leaf and path, fed by a 32-bit fabric shim, with merging write queues and exact ageing by epoch. Its scrub owns every eighth write cycle and takes a read port from tile 1 after five cycles of both tiles on its bank.
 - A to-leaf table of the path congestion reported by each source leaf, with change bits and a pick pointer per leaf. Four valid-ready pick requests a cycle each return the next changed entry of their leaf, or a refresh, six cycles later, and one leaf can be picked in every cycle.
-- Two selector tiles with rotating lane arbitration and rotating tie pointers.
+- Two selector tiles with rotating lane arbitration and weighted tie pointers for each group.
 - APB4 registers (writes with no wait state, reads with one), 35 saturating counters and a level interrupt, with the register header `sw/include/asl_regs.h`.
 - Three builds from one source: full, flowlets with hashing (`ASL_CONG=0`), and hashing only (`ASL_CONG=0`, `ASL_FLOWLET=0`).
 
@@ -36,7 +38,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This is release 1.0, which contains every feature listed above. The VERSION register (0x078) reads 0x00010000, major version 1 and minor version 0. The release netlist meets placed timing at 320 MHz. The layout figures that it misses, each with its best value, and the other open points are listed under known issues.
+This is release 1.0 with the weighted multi-speed groups added in RTL. The VERSION register (0x078) reads 0x00010000, major version 1 and minor version 0, until the weighted groups have their own synthesis, timing, gate-level and layout figures. The release netlist, which meets placed timing at 320 MHz, is the netlist of the release 1.0 RTL without weights. The layout figures that it misses, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -83,8 +85,11 @@ Each figure was measured by the make target in its row, on the design named in i
 | --- | --- | --- | --- | --- |
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | RTL | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | RTL | `make test` |
-| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.081 | RTL, full build | `make test-top_t2_full` |
-| T2 max/mean, hashing only | none, for comparison | 2.551 | RTL, hash-only build | `make test-top_t2_hash_only` |
+| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.068 | RTL, full build | `make test-top_t2_full` |
+| T2 max/mean, hashing only | none, for comparison | 2.974 | RTL, hash-only build | `make test-top_t2_hash_only` |
+| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL, full build | `make test-top_t2w_full` |
+| T2W max/mean, hashing only | none, for comparison | 1.624 | RTL, hash-only build | `make test-top_t2w_hash_only` |
+| Tie choices of one group with a constant tied set, weights 1, 2, 4 and 8, other groups interleaved in the tile | exactly the weight shares over whole turns | 20, 40, 80 and 160 of 300, alone and interleaved | RTL, full build | `make test-top_weight_ties_full` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
 | T3 flowlet writes per packet | at most 0.25 | 0.239 | RTL | `make test-top_t3_full` |
 | T3 flowlet writes per packet at 10% load | none, T3 runs at full rate | 0.99 (see known issues) | RTL | `make test-top_t3_load10_full` |
@@ -97,9 +102,10 @@ Each figure was measured by the make target in its row, on the design named in i
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 1,663 lines, 592 of 593 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 43 rows, 41 killed, 2 waived with reasons | RTL | `make mutants` |
-| k-th live select and remap modulo at 4 paths | proved | proved by k-induction (unbounded) | RTL | `make formal-chg_select` |
+| Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
+| Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
-| Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL | `make equiv-chg_lane` |
+| Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL before the weighted remap (39e0cb8 against d856c1a) | `make equiv-chg_lane` |
 | `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
 | Synthesis cells and area, full build | none | 562,539 cells, 344,648 um2 | release netlist | `make synth` |
@@ -119,6 +125,10 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 
 ## Known issues
 
+- The weighted groups (WEIGHT registers in `asl_csr`, the weight delay line and weighted remap in `asl_chg`, the group tie state in the `asl_sel` tiles) have not been synthesized with the block, timed after placement, tested at gate level or laid out. Every netlist, timing, gate-level, power and layout figure above belongs to the RTL before them. Module synthesis estimates put the remap's slowest stage at about 1.5 ns (the select in t+14) and the tile's decision stage at about 2.75 ns of its 3.075 ns before placement, so the tile stage is the one to watch.
+- The tie tables make `asl_sel` about five times larger (about 32,000 cells and 512 more clock gates by a module synthesis estimate), past the 20,000 cells at which units are laid out in parts, and its layout plan has not been revisited.
+- T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
+- `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
 - `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route.
 - `asl_chg_lane` misses hold at BC by 2.3 ps (`make pnr-chg_lane pnr-eco-chg_lane`). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The parent routed with no violation and missed by 18.8 ps, and the post-route repair on extracted parasitics left 2.3 ps.
