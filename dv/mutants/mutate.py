@@ -4,13 +4,20 @@
 # ============================================================================
 """Mutant table tool.
 
-draw N [SEED [FILE...]]: append N rows drawn with shuf from the unit RTL (or
-          from the named files only), half from control lines
+draw N [SEED [FILE[:FIRST-LAST]...]]: append N rows drawn with shuf from
+          the unit RTL (or from the named files only, or from the named line
+          ranges of a file, both ends included), half from control lines
 apply ID DIR: write the mutated copy of the row's file into DIR (a tree copy)
-list UNITS: print the row ids of the given units, waived rows left out
-rows UNITS: count the raw table lines of the given units less the waived ones
-waived:   print the waived rows with their reasons
+list UNITS: print the row ids of the given units, waived and equivalent rows
+          left out
+rows UNITS: count the raw table lines of the given units less the waived and
+          equivalent ones
+waived:   print the waived and the equivalent rows with their reasons
 status ID TEXT: set the status column of a row
+
+A row whose fault no test can catch has the status "waived: REASON" or
+"equivalent: REASON", the latter naming the make target of its equivalence
+proof. Neither kind is run.
 """
 import csv
 import os
@@ -62,6 +69,11 @@ class TableError(Exception):
     pass
 
 
+def left_out(status):
+    """Waived and proved-equivalent rows are listed but never run."""
+    return status.startswith(("waived", "equivalent"))
+
+
 def read_table():
     """Rows of the table; any row that does not parse in full is an error."""
     if not os.path.exists(TABLE):
@@ -89,12 +101,13 @@ def read_table():
 
 
 def raw_rows(units):
-    """Rows of the given units less the waived ones, counted on the raw lines."""
+    """Rows of the given units less the waived and equivalent ones, counted on
+    the raw lines."""
     lines = [l.rstrip("\n") for l in open(TABLE) if l.strip() and not l.startswith("#")]
     count = 0
     for line in lines[1:]:
         fields = line.split("\t")
-        if len(fields) > 1 and fields[1] in units and not fields[-1].startswith("waived"):
+        if len(fields) > 1 and fields[1] in units and not left_out(fields[-1]):
             count += 1
     return count
 
@@ -121,14 +134,37 @@ def unit_of(path):
     return match.group(1) if match else None
 
 
+def parse_only(arguments):
+    """File arguments of draw as {path: [(first, last), ...]}, with None for a
+    whole file. An unknown file or a malformed range is an error."""
+    only = {}
+    for argument in arguments:
+        match = re.fullmatch(r"(.+?)(?::(\d+)-(\d+))?", argument)
+        path = match.group(1)
+        if unit_of(path) is None or not os.path.isfile(path):
+            raise TableError(f"draw: {path} is not a unit RTL file")
+        if match.group(2) is None:
+            only[path] = None
+            continue
+        first, last = int(match.group(2)), int(match.group(3))
+        if first < 1 or last < first:
+            raise TableError(f"draw: bad line range in {argument}")
+        if only.get(path, []) is not None:
+            only.setdefault(path, []).append((first, last))
+    return only
+
+
 def candidates(only=None):
     control, data = [], []
     files = sorted(f for f in os.listdir("rtl/units") if f.endswith(".v"))
     for name in files:
-        if only and os.path.join("rtl/units", name) not in only:
-            continue
         path = os.path.join("rtl/units", name)
+        if only and path not in only:
+            continue
+        ranges = only.get(path) if only else None
         for number, text in enumerate(open(path), 1):
+            if ranges and not any(first <= number <= last for first, last in ranges):
+                continue
             body = text.split("//")[0]
             stripped = body.strip()
             if not stripped or stripped.startswith(("input", "output", "wire", "reg", "localparam",
@@ -189,6 +225,7 @@ def draw(count, seed, only=None):
     control, data = candidates(only)
     control = [e for e in control if tuple(e.rsplit(":", 1)) not in taken]
     data = [e for e in data if tuple(e.rsplit(":", 1)) not in taken]
+    print(f"draw: {len(control)} control and {len(data)} data lines free to draw", file=sys.stderr)
     tests = load_tests()
     picked = [(e, "control") for e in shuf(control, count // 2, seed)]
     picked += [(e, "data") for e in shuf(data, count - count // 2, seed)]
@@ -219,7 +256,7 @@ def apply(ident, tree):
 def main():
     command = sys.argv[1] if len(sys.argv) > 1 else ""
     if command == "draw":
-        draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else "asansol", set(sys.argv[4:]))
+        draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else "asansol", parse_only(sys.argv[4:]))
     elif command == "apply":
         apply(sys.argv[2], sys.argv[3])
     elif command == "list":
@@ -227,7 +264,7 @@ def main():
         if not units:
             raise TableError("no units given")
         ids = [r["id"] for r in read_table()
-               if r["unit"] in units and not r["status"].startswith("waived")]
+               if r["unit"] in units and not left_out(r["status"])]
         if not ids:
             raise TableError(f"no rows for units {' '.join(sorted(units))}")
         print(" ".join(ids))
@@ -235,7 +272,7 @@ def main():
         print(raw_rows(set(sys.argv[2:])))
     elif command == "waived":
         for r in read_table():
-            if r["status"].startswith("waived"):
+            if left_out(r["status"]):
                 print(f"{r['id']} {r['status']}")
     elif command == "status":
         ident, text = sys.argv[2], " ".join(sys.argv[3:])
