@@ -502,7 +502,15 @@ parasitics at a 3 ps margin (354 endpoints, 661 buffers, +3.1 ps before the
 incremental route) and routed again with 0 violations, which left WC hold at
 25.8 ps and BC hold at -11.9 ps. The table of section 2.6 gives the figures
 after that repair, with a run time and peak memory that cover both targets'
-last steps. On the RTL before the lane and flowlet change, one repair at
+last steps. A later ``make pnr-flt`` added 110 ps of hold uncertainty at the
+eight macro clock pins for the second repair after clock tree synthesis
+(``ASL_HOLD_REPAIR_asl_flt`` = 20 50 110, the SDC's 50 ps plus 60 ps for
+the measured shift), which inserted 2,186 hold buffers and left 20 ps of
+estimated slack. It routed with no violation in 1 h 28 min at 17.9 GB and
+met setup (159.1 ps WC), but missed hold by 40.7 ps at BC (TNS -3,702.7 ps)
+and 34.2 ps at WC, worst from the sweeper's write data to the bank 7 macro,
+whose clock pin was 54 ps later than the register's. The unit keeps the
+repair of its best figure. On the RTL before the lane and flowlet change, one repair at
 10 ps missed by 1.154 ps on one port input.
 
 ``asl_chg_lane`` was first laid out whole, with its eight macros in the

@@ -194,15 +194,17 @@ endif
 # so it takes the selector's settings. Its routed BC hold still missed by
 # 46.3 ps, at the RAM macro inputs, whose clock pins end up about 53 ps
 # later than the registers' after routing, and by 11.9 ps after the
-# post-route repair of make pnr-eco-flt. Its second repair therefore takes a
-# hold uncertainty of 110 ps at the macro clock pins, the SDC's 50 ps plus
-# 60 ps for the shift that routing was measured to add there.
+# post-route repair of make pnr-eco-flt. A run whose second repair took a
+# hold uncertainty of 110 ps at the macro clock pins (a third value of 110,
+# the SDC's 50 ps plus 60 ps for that shift) missed routed hold by 40.7 ps
+# at BC and 34.2 ps at WC, still at macro data inputs, so the unit keeps the
+# repair that gave its best figure.
 ASL_HOLD_MARGIN_asl_lane     = 1
 ASL_HOLD_MARGIN_asl_sel      = 5
 ASL_HOLD_MARGIN_asl_flt      = 5
 ASL_HOLD_REPAIR_asl_lane     = 10 50
 ASL_HOLD_REPAIR_asl_sel      = 20 50
-ASL_HOLD_REPAIR_asl_flt      = 20 50 110
+ASL_HOLD_REPAIR_asl_flt      = 20 50
 
 # Every input of a member bank goes to a macro pin that holds 50 ps after the
 # clock, and the port's minimum delay is taken from a macro clock pin, so

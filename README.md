@@ -130,7 +130,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
-- `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route.
+- `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route. An attempt different in kind, 110 ps of hold uncertainty at the macro clock pins during the repair after clock tree synthesis, missed by 40.7 ps at BC and 34.2 ps at WC after routing (`make pnr-flt` with `ASL_HOLD_REPAIR_asl_flt = 20 50 110`), so the best figure stays -11.9 ps.
 - `asl_chg_lane` misses hold at BC by 2.3 ps (`make pnr-chg_lane pnr-eco-chg_lane`). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The parent routed with no violation and missed by 18.8 ps, and the post-route repair on extracted parasitics left 2.3 ps.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
