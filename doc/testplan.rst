@@ -857,6 +857,19 @@ formal-pick         at 1 bank of 2 rows by 16 tags, with the       bounded, 12
                     arrival is cleared only by a pick whose        reset
                     response carries that arrival's metric or a
                     later one (DR5)
+formal-mutant_m49   mutant M49 of the table (a deliberate test     unbounded proof,
+                    fault) is equivalent: the weight total never   k-induction at
+                    exceeds 960, the two reciprocal tables agree   depth 5, with two
+                    below it, and a zero total gives a zero        negative controls
+                    remainder in both copies                       that must fail
+formal-mutant_m56   mutant M56 is equivalent: the tile and its     unbounded proof,
+                    mutant give equal outputs, sel_found_s14       k-induction at
+                    whenever sel_vld_s14 is set                    depth 4, with a
+                                                                   negative control
+formal-mutant_m59   mutant M59 is equivalent: asl_csr and its      unbounded proof,
+                    mutant give equal outputs in every cycle,      k-induction at
+                    WEIGHT transfers included                      depth 4, with a
+                                                                   negative control
 ==================  =============================================  ==================
 
 The flowlet-store proof assumes no init clear, no write-buffer drop, lane
