@@ -326,6 +326,14 @@ class Predictor {
     }
   }
 
+  // Closes the test and prints the count of the own check.
+  bool finish(const char* name) {
+    close();
+    printf("%s: %llu decisions checked by own computation, %d mismatched\n", name,
+           static_cast<unsigned long long>(checked()), mismatches());
+    return env_.finish(name);
+  }
+
   std::vector<Record> take_log() {
     settle_through(env_.cycle() - asl::kLatency - 1);
     std::vector<Record> taken;
@@ -872,10 +880,7 @@ bool test_weight_remap(Env& env) {
   predictor.set_admin(0);
   predictor.up_mask = ~0ull;
   predictor.drain();
-  predictor.close();
-  printf("%s: %llu decisions checked by own computation, %d mismatched\n", name,
-         static_cast<unsigned long long>(predictor.checked()), predictor.mismatches());
-  return env.finish(name);
+  return predictor.finish(name);
 }
 
 // -------------------------------------------------------------- weight_max
@@ -990,10 +995,7 @@ bool test_weight_max(Env& env) {
 
   predictor.up_mask = ~0ull;
   predictor.drain();
-  predictor.close();
-  printf("%s: %llu decisions checked by own computation, %d mismatched\n", name,
-         static_cast<unsigned long long>(predictor.checked()), predictor.mismatches());
-  return env.finish(name);
+  return predictor.finish(name);
 }
 
 // -------------------------------------------------------------- weight_writes
@@ -1294,10 +1296,7 @@ bool test_weight_writes(Env& env) {
 
   predictor.up_mask = ~0ull;
   predictor.drain();
-  predictor.close();
-  printf("%s: %llu decisions checked by own computation, %d mismatched\n", name,
-         static_cast<unsigned long long>(predictor.checked()), predictor.mismatches());
-  return env.finish(name);
+  return predictor.finish(name);
 }
 
 // -------------------------------------------------------------- weight_commit
@@ -1382,10 +1381,7 @@ bool test_weight_commit(Env& env) {
   running = false;
   predictor.drain();
   report("drain");
-  predictor.close();
-  printf("%s: %llu decisions checked by own computation, %d mismatched\n", name,
-         static_cast<unsigned long long>(predictor.checked()), predictor.mismatches());
-  return env.finish(name);
+  return predictor.finish(name);
 }
 
 // -------------------------------------------------------------- weight_ones
@@ -1506,10 +1502,7 @@ bool test_weight_ones(Env& env) {
   predictor.up_mask = ~0ull;
   predictor.set_admin(0);
   predictor.drain();
-  predictor.close();
-  printf("%s: %llu decisions checked by own computation, %d mismatched\n", name,
-         static_cast<unsigned long long>(predictor.checked()), predictor.mismatches());
-  return env.finish(name);
+  return predictor.finish(name);
 }
 
 }  // namespace tb
