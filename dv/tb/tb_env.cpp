@@ -285,12 +285,12 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
     if (lost_before) lost_write = -1;
 
     // reorder invariant
-    // A remapped flow is spread by the total weight of the live members, so
-    // a new status or weight vector may move it (section 6.4).
     // the quantum in force when the descriptor was on the pins
     uint64_t limit = static_cast<uint64_t>(trace->gap) << q_hist_[t % kHist];
     if (usable && ns - prev.ns < limit && uplink != prev.uplink) {
       stats_.flow_pairs++;
+      // A remapped flow is spread by the total weight of the live members,
+      // so a new status or weight vector may move it (section 6.4).
       bool excused = init_between || commit_between || raised_between || lost_before ||
                      uplink_down_between(prev.uplink, prev.t + 7, t + 7) ||
                      (prev.kind == asl::kRemap && status_change_between(prev.t + 7, t + 7)) ||
