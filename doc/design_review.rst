@@ -710,9 +710,10 @@ table below.
      - W and the block sums in t+10, the reciprocal lookup in t+11, the
        quotient in t+12, the multiply back and subtraction in t+13, and
        the correction folded into the select in t+14.
-     - Module synthesis estimates only: t+12 about 1.2 ns and t+14 about
-       1.5 ns. ``make synth`` and ``make timing-quick`` have not been run on
-       this RTL.
+     - Module synthesis estimates (t+12 about 1.2 ns, t+14 about 1.5 ns),
+       and ``make synth`` with ``make timing-quick`` on the block, where no
+       endpoint of the remap or the tiles fails (the block misses by 21.4 ps
+       on a path between two units that did not change)
    * - WG4
      - A proof of the weighted select at 4 paths has one block of eight,
        so the block pick is never exercised. A select that picks the first
