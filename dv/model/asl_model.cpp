@@ -71,6 +71,11 @@ WeightRegs weight_regs_of(const Weights& weights) {
   return regs;
 }
 
+int weight_reg_index(uint16_t addr) {
+  if (addr < reg::kWeight0 || addr >= reg::kWeight0 + 4 * kWeightRegs) return -1;
+  return (addr - reg::kWeight0) / 4;
+}
+
 uint32_t weight_stored(uint32_t merged) {
   uint32_t stored = merged;
   for (int i = 0; i < kWeightsPerReg; i++)
@@ -1051,8 +1056,7 @@ uint32_t Model::reg_value(uint16_t addr) const {
   }
   if (addr >= reg::kDreThr0 && addr < reg::kDreThr0 + 28) return dre_thr_[(addr - reg::kDreThr0) / 4];
   if (addr >= reg::kSpeed0 && addr < reg::kSpeed0 + 16) return speed_[(addr - reg::kSpeed0) / 4];
-  if (addr >= reg::kWeight0 && addr < reg::kWeight0 + 4 * kWeightRegs)
-    return weight_regs_[(addr - reg::kWeight0) / 4];
+  if (weight_reg_index(addr) >= 0) return weight_regs_[weight_reg_index(addr)];
   if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters)
     return counters_[(addr - reg::kCounters) / 4];
   return 0;
@@ -1148,7 +1152,7 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
     rw(irq_status_, mask, true);
   } else if (addr == reg::kIrqEnable) {
     rw(irq_enable_, 0x7FF, true);
-  } else if (addr >= reg::kWeight0 && addr < reg::kWeight0 + 4 * kWeightRegs) {
+  } else if (weight_reg_index(addr) >= 0) {
     rw(reg_value(addr), 0xFFFFFFFFu, true);
   } else if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) {
     int index = (addr - reg::kCounters) / 4;
@@ -1321,8 +1325,8 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
   }
 
   // weights hold from the next cycle, in every build
-  if (addr >= reg::kWeight0 && addr < reg::kWeight0 + 4 * kWeightRegs) {
-    uint32_t& value = weight_regs_[(addr - reg::kWeight0) / 4];
+  if (weight_reg_index(addr) >= 0) {
+    uint32_t& value = weight_regs_[weight_reg_index(addr)];
     uint32_t stored = weight_stored(merged(value));
     if (stored != value) {
       value = stored;

@@ -193,6 +193,8 @@ Weights weights_of(const WeightRegs& regs);
 WeightRegs weight_regs_of(const Weights& weights);
 // a register as stored after the PSTRB merge, with every field of 0 taken as 1
 uint32_t weight_stored(uint32_t merged);
+// WEIGHT register of a byte address, or -1 outside WEIGHT0..7
+int weight_reg_index(uint16_t addr);
 
 // -------------------------------------------------------------- port records
 struct Key {

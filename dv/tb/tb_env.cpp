@@ -475,9 +475,8 @@ void Env::tick() {
           gap_seen_ = value;
         }
         if (apb_addr_ == reg::kCommit) commit_cycles_.push_back({cycle_, apb_wdata_ & 0xFF});
-        if (apb_addr_ >= reg::kWeight0 && apb_addr_ < reg::kWeight0 + 4 * asl::kWeightRegs &&
-            !(apb_addr_ & 3)) {
-          uint32_t& stored = weight_seen_[(apb_addr_ - reg::kWeight0) / 4];
+        if (asl::weight_reg_index(apb_addr_) >= 0 && !(apb_addr_ & 3)) {
+          uint32_t& stored = weight_seen_[asl::weight_reg_index(apb_addr_)];
           uint32_t value   = asl::weight_stored((stored & ~bytes) | (apb_wdata_ & bytes));
           if (value != stored) weight_changes_.push_back(cycle_ + 1);
           stored = value;
