@@ -66,7 +66,7 @@ localparam [11:0] ASL_REG_CNT_LAST         = 12'h188;
 
 // ---------------------------------------------------------------- fields
 localparam [31:0] ASL_ID_VALUE          = 32'h41534C01;
-localparam [31:0] ASL_VERSION_VALUE     = 32'h00010000;
+localparam [31:0] ASL_VERSION_VALUE     = 32'h00010001;
 localparam [31:0] ASL_WEIGHT_RESET      = 32'h11111111;
 localparam        ASL_CTRL_CONG_EN      = 0;
 localparam        ASL_CMD_FLUSH         = 0;
