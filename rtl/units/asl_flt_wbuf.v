@@ -92,8 +92,10 @@ module asl_flt_wbuf (
 
   // An entry updated by this cycle's push is held back from draining, so
   // the bank never receives the value that the push replaces. An entry in
-  // the bank that the lane reads is held back too, which is only known late
-  // in the cycle, so the drain picks are made both ways and chosen last.
+  // the bank that the lane reads is held back too. Both signals arrive late
+  // in the cycle, the push from a lane flop across the block, so every pick
+  // is made from registered state with and without the pushed entry, and
+  // the push and then the lane read choose among them last.
   reg [DEPTH-1:0] wb_free_lo;
   reg [DEPTH-1:0] wb_free_hi;
   reg [DEPTH-1:0] wb_avoid_lo;
@@ -103,7 +105,7 @@ module asl_flt_wbuf (
 
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      wb_ready = wb_v_q[e] & ~flush & ~(push_v & wb_push_match[e]);
+      wb_ready = wb_v_q[e] & ~flush;
       wb_lane_bank = wb_idx_q[e][ASL_FLT_BANK_W-1:0] == look_idx[ASL_FLT_BANK_W-1:0];
       wb_free_lo[e] = wb_ready & ~wb_idx_q[e][ASL_FLT_BANK_W-1];
       wb_free_hi[e] = wb_ready & wb_idx_q[e][ASL_FLT_BANK_W-1];
@@ -122,48 +124,64 @@ module asl_flt_wbuf (
 
   // ---------------------------------------------------------------- drain select
   // first eligible entry of each half, with and without the lane's bank,
-  // and the first free entry
-  wire [DEPTH-1:0] wb_pick_idle_lo;
-  wire [DEPTH-1:0] wb_pick_idle_hi;
-  wire [DEPTH-1:0] wb_pick_read_lo;
-  wire [DEPTH-1:0] wb_pick_read_hi;
+  // each with and without the entry at the push index, and the first free
+  // entry
+  wire [DEPTH-1:0] wb_keep_idle_lo;
+  wire [DEPTH-1:0] wb_keep_idle_hi;
+  wire [DEPTH-1:0] wb_keep_read_lo;
+  wire [DEPTH-1:0] wb_keep_read_hi;
+  wire [DEPTH-1:0] wb_skip_idle_lo;
+  wire [DEPTH-1:0] wb_skip_idle_hi;
+  wire [DEPTH-1:0] wb_skip_read_lo;
+  wire [DEPTH-1:0] wb_skip_read_hi;
   wire [DEPTH-1:0] wb_alloc;
 
   asl_flt_first #(
       .WIDTH(DEPTH),
-      .COUNT(5)
+      .COUNT(9)
   ) u_first (
-      .request({~wb_v_q, wb_avoid_hi, wb_avoid_lo, wb_free_hi, wb_free_lo}),
-      .first  ({wb_alloc, wb_pick_read_hi, wb_pick_read_lo, wb_pick_idle_hi, wb_pick_idle_lo})
+      .request({
+        ~wb_v_q,
+        wb_avoid_hi & ~wb_push_match,
+        wb_avoid_lo & ~wb_push_match,
+        wb_free_hi & ~wb_push_match,
+        wb_free_lo & ~wb_push_match,
+        wb_avoid_hi,
+        wb_avoid_lo,
+        wb_free_hi,
+        wb_free_lo
+      }),
+      .first({
+        wb_alloc,
+        wb_skip_read_hi,
+        wb_skip_read_lo,
+        wb_skip_idle_hi,
+        wb_skip_idle_lo,
+        wb_keep_read_hi,
+        wb_keep_read_lo,
+        wb_keep_idle_hi,
+        wb_keep_idle_lo
+      })
   );
+
+  wire [DEPTH-1:0] wb_pick_idle_lo = push_v ? wb_skip_idle_lo : wb_keep_idle_lo;
+  wire [DEPTH-1:0] wb_pick_idle_hi = push_v ? wb_skip_idle_hi : wb_keep_idle_hi;
+  wire [DEPTH-1:0] wb_pick_read_lo = push_v ? wb_skip_read_lo : wb_keep_read_lo;
+  wire [DEPTH-1:0] wb_pick_read_hi = push_v ? wb_skip_read_hi : wb_keep_read_hi;
 
   wire [DEPTH-1:0] wb_sel_lo = look_rd ? wb_pick_read_lo : wb_pick_idle_lo;
   wire [DEPTH-1:0] wb_sel_hi = look_rd ? wb_pick_read_hi : wb_pick_idle_hi;
 
-  // One-hot bank, row and entry of the first eligible entry, zero if there
-  // is none. Each tree node keeps its lower half unless that half has no
-  // eligible entry.
-  function [DATA_W-1:0] wb_first_data;
-    input [DEPTH-1:0] eligible;
+  // One-hot bank, row and entry of the picked entry, zero if there is none.
+  function [DATA_W-1:0] wb_pick_data;
+    input [DEPTH-1:0] pick;
     input [DEPTH*DATA_W-1:0] data;
-    integer span;
     integer node;
-    reg [DEPTH-1:0] any;
-    reg [DEPTH*DATA_W-1:0] pick;
     begin
-      any = eligible;
+      wb_pick_data = {DATA_W{1'b0}};
       for (node = 0; node < DEPTH; node = node + 1) begin
-        pick[node*DATA_W+:DATA_W] = {DATA_W{eligible[node]}} & data[node*DATA_W+:DATA_W];
+        wb_pick_data = wb_pick_data | ({DATA_W{pick[node]}} & data[node*DATA_W+:DATA_W]);
       end
-      for (span = 1; span < DEPTH; span = span * 2) begin
-        for (node = 0; node + span < DEPTH; node = node + 2 * span) begin
-          if (!any[node]) begin
-            pick[node*DATA_W+:DATA_W] = pick[(node+span)*DATA_W+:DATA_W];
-          end
-          any[node] = any[node] | any[node+span];
-        end
-      end
-      wb_first_data = pick[0+:DATA_W];
     end
   endfunction
 
@@ -178,10 +196,10 @@ module asl_flt_wbuf (
   end
 
   // Both picks are read out, and the lane read chooses between them last.
-  wire [DATA_W-1:0] wb_data_idle_lo = wb_first_data(wb_free_lo, wb_data);
-  wire [DATA_W-1:0] wb_data_idle_hi = wb_first_data(wb_free_hi, wb_data);
-  wire [DATA_W-1:0] wb_data_read_lo = wb_first_data(wb_avoid_lo, wb_data);
-  wire [DATA_W-1:0] wb_data_read_hi = wb_first_data(wb_avoid_hi, wb_data);
+  wire [DATA_W-1:0] wb_data_idle_lo = wb_pick_data(wb_pick_idle_lo, wb_data);
+  wire [DATA_W-1:0] wb_data_idle_hi = wb_pick_data(wb_pick_idle_hi, wb_data);
+  wire [DATA_W-1:0] wb_data_read_lo = wb_pick_data(wb_pick_read_lo, wb_data);
+  wire [DATA_W-1:0] wb_data_read_hi = wb_pick_data(wb_pick_read_hi, wb_data);
   wire [DRAIN_W-1:0] wb_take_lo = look_rd ? wb_data_read_lo[DRAIN_W-1:0]
       : wb_data_idle_lo[DRAIN_W-1:0];
   wire [DRAIN_W-1:0] wb_take_hi = look_rd ? wb_data_read_hi[DRAIN_W-1:0]
@@ -197,9 +215,9 @@ module asl_flt_wbuf (
   end
 
   // ---------------------------------------------------------------- drain banks
-  // The banks that drain are worked out for both picks from registered
-  // state, and the lane read only chooses between them. The sweeper's free
-  // banks come from the same two vectors.
+  // The banks that drain are worked out for both picks, and the lane read
+  // only chooses between them. The sweeper's free banks come from the same
+  // two vectors.
   wire [ASL_FLT_BANKS-1:0] wb_go_idle = wb_data_idle_lo[DATA_W-1:DRAIN_W]
       | wb_data_idle_hi[DATA_W-1:DRAIN_W];
   wire [ASL_FLT_BANKS-1:0] wb_go_read = wb_data_read_lo[DATA_W-1:DRAIN_W]
