@@ -218,6 +218,7 @@ equiv-chg_lane:
 
 # config.mk stops a parent run whose part abstracts are missing.
 pnr-%:
+	python3 syn/pnr_table.py --stamp $(PNR_WORK) asl_$*
 	$(PNR_ORFS) ASL_UNIT=asl_$* finish
 	$(PNR_ORFS) ASL_UNIT=asl_$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners
 	python3 syn/pnr_table.py $(PNR_WORK) asl_$*

@@ -6,12 +6,15 @@
 
 Exit status 1 means a report, a section or a line could not be read, and
 exit status 2 means every run was read but at least one fails a limit.
+With --stamp, write the RTL stamp of each unit into its run folder instead.
 """
 
 import argparse
+import hashlib
 import math
 import pathlib
 import re
+import subprocess
 import sys
 
 PLATFORM = "asap7"
@@ -37,6 +40,13 @@ ELAPSED_RE = re.compile(
 )
 REQUIRED = ("cells", "macros", "physical", "area_um2", "core_um2",
             "nets_routed", "nets_unrouted")
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+STAMP_NAME = "rtl_stamp.txt"
+MODULE_DIRS = ("rtl/units", "rtl/lib")
+COMMON_SOURCES = ("syn/constraints.sdc", "syn/port_budget.tcl", "syn/config.mk")
+CONFIG_RE = re.compile(r"^(ASL_TOP|ASL_PARTS|ASL_PART_SDC)_(asl_\w+)\s*[:?]?=\s*(.*?)\s*$")
+STAMP_RE = re.compile(r"^(commit|modified|sha256|file) (.+)$")
 
 
 class ReportError(Exception):
@@ -116,6 +126,161 @@ def read_elapsed(log_dir):
     return seconds, peak_kb
 
 
+# ---------------------------------------------------------------- RTL stamp
+def read_config(root):
+    path = root / "syn/config.mk"
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    config = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = CONFIG_RE.match(line)
+        if not match:
+            continue
+        if "$" in match.group(3) or match.group(3).endswith("\\"):
+            raise ReportError(f"{path}:{number}: value not read: {line.strip()}")
+        config[(match.group(1), match.group(2))] = match.group(3).split()
+    return config
+
+
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def read_modules(root):
+    files = {}
+    bodies = {}
+    for folder in MODULE_DIRS:
+        for path in sorted((root / folder).glob("*.v")):
+            text = strip_comments(path.read_text())
+            for name in re.findall(r"\bmodule\s+(\w+)", text):
+                if name in files:
+                    raise ReportError(f"module {name} declared in {files[name]} and {path}")
+                files[name] = path
+            bodies[path] = re.sub(r"\bmodule\s+\w+", " ", text)
+    return files, bodies
+
+
+# A name counts as an instance when a parameter list or an instance name
+# and its port list follow it.
+def children(body, names):
+    pattern = re.compile(r"\b(" + "|".join(map(re.escape, names)) + r")\s*"
+                         r"(?:#|[A-Za-z_]\w*\s*(?:\[[^\]]*\]\s*)?\()")
+    return set(pattern.findall(body))
+
+
+def unit_sources(root, unit):
+    config = read_config(root)
+    top = config.get(("ASL_TOP", unit), [unit])[0]
+    parts = {config.get(("ASL_TOP", part), [part])[0]
+             for part in config.get(("ASL_PARTS", unit), [])}
+    files, bodies = read_modules(root)
+    if top not in files:
+        raise ReportError(f"no module {top} for {unit} in {' or '.join(MODULE_DIRS)}")
+
+    # Hierarchy below the unit, parts left out
+    seen = {top}
+    pending = [top]
+    while pending:
+        path = files[pending.pop()]
+        for child in sorted(children(bodies[path], files) - seen - parts):
+            seen.add(child)
+            pending.append(child)
+
+    sources = {files[name] for name in seen}
+    sources.update((root / "rtl/include").glob("*.vh"))
+    for name in COMMON_SOURCES + tuple(config.get(("ASL_PART_SDC", unit), [])):
+        path = root / name
+        if path.is_file():
+            sources.add(path)
+        elif name in COMMON_SOURCES:
+            raise ReportError(f"missing {path}")
+    return sorted(path.relative_to(root).as_posix() for path in sources)
+
+
+def file_digest(root, name):
+    return hashlib.sha256((root / name).read_bytes()).hexdigest()
+
+
+# Each file enters the hash with its path from the repository root and its
+# length, so a file moved or split changes the hash as well.
+def tree_digest(root, names):
+    total = hashlib.sha256()
+    for name in names:
+        data = (root / name).read_bytes()
+        total.update(f"{name}\0{len(data)}\0".encode())
+        total.update(data)
+    return total.hexdigest()
+
+
+def git(root, *command):
+    try:
+        result = subprocess.run(["git", "-C", str(root), *command],
+                                capture_output=True, text=True, check=False)
+    except OSError:
+        return None
+    return result.stdout.strip() if result.returncode == 0 else None
+
+
+# A copy of the tree inside another checkout would report that checkout's
+# commit, so git counts only when its top level is this root.
+def git_state(root, names):
+    top = git(root, "rev-parse", "--show-toplevel")
+    if top is None or pathlib.Path(top).resolve() != root.resolve():
+        return "none", "unknown"
+    commit = git(root, "rev-parse", "--short", "HEAD")
+    status = git(root, "status", "--porcelain", "--untracked-files=all", "--", *names)
+    if commit is None or status is None:
+        return "none", "unknown"
+    return commit, "yes" if status else "no"
+
+
+def stamp_path(work, unit):
+    return work / "logs" / PLATFORM / unit / VARIANT / STAMP_NAME
+
+
+# The stamp is written when make pnr-<unit> starts. The flow reruns
+# synthesis when a Verilog file changes but not for an include file, SDC or
+# config.mk, so a rerun on a finished folder after such a change stamps a
+# layout that was not rebuilt.
+def write_stamp(root, work, unit):
+    names = unit_sources(root, unit)
+    commit, modified = git_state(root, names)
+    lines = [f"commit {commit}", f"modified {modified}", f"sha256 {tree_digest(root, names)}"]
+    lines += [f"file {file_digest(root, name)} {name}" for name in names]
+    path = stamp_path(work, unit)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+def read_stamp(path):
+    if not path.is_file():
+        return None
+    stamp = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = STAMP_RE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        if match.group(1) != "file":
+            stamp[match.group(1)] = match.group(2)
+    for key in ("commit", "modified", "sha256"):
+        if key not in stamp:
+            raise ReportError(f"{path}: no {key} record")
+    return stamp
+
+
+def rtl_state(root, work, unit):
+    stamp = read_stamp(stamp_path(work, unit))
+    digest = tree_digest(root, unit_sources(root, unit))
+    if stamp is None:
+        return "no stamp"
+    if stamp["sha256"] == digest:
+        return "current"
+    suffix = "-dirty" if stamp["modified"] == "yes" else ""
+    return f"earlier ({stamp['commit']}{suffix})"
+
+
 # ---------------------------------------------------------------- checks
 def failures(record, drc):
     found = []
@@ -141,9 +306,20 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=pathlib.Path, help="flow WORK_HOME")
     parser.add_argument("units", nargs="+", help="design tops of the runs")
+    parser.add_argument("--stamp", action="store_true",
+                        help="write the RTL stamp of each unit into its run folder")
     args = parser.parse_args()
 
-    header = ("| Unit | Cells | Macros | Cell area um2 | Routed nets | Unrouted | DRC "
+    if args.stamp:
+        try:
+            for unit in args.units:
+                print(f"pnr_table: stamp {write_stamp(ROOT, args.work, unit)}")
+        except (ReportError, OSError) as error:
+            print(f"pnr_table: {error}", file=sys.stderr)
+            return 1
+        return 0
+
+    header = ("| Unit | RTL | Cells | Macros | Cell area um2 | Routed nets | Unrouted | DRC "
               "| WC setup slack ps | WC TNS ps | WC hold slack ps | BC setup slack ps | BC TNS ps | BC hold slack ps "
               "| Power WC mW | Run time | Peak GB | Result |")
     print(header)
@@ -153,12 +329,14 @@ def main():
     failing = False
     for unit in args.units:
         tail = pathlib.Path(PLATFORM) / unit / VARIANT
+        rtl = "-"
         try:
+            rtl = rtl_state(ROOT, args.work, unit)
             record = read_corners(args.work / "reports" / tail / "7_corners.rpt")
             drc = read_drc(args.work / "logs" / tail / "5_2_route.log")
             seconds, peak_kb = read_elapsed(args.work / "logs" / tail)
         except ReportError as error:
-            print(f"| {unit} | " + " | ".join(["-"] * 15) + " | unreadable |")
+            print(f"| {unit} | {rtl} | " + " | ".join(["-"] * 15) + " | unreadable |")
             print(f"pnr_table: {error}", file=sys.stderr)
             unreadable = True
             continue
@@ -168,6 +346,7 @@ def main():
         bc = record["timing"]["BC"]
         cells = [
             unit,
+            rtl,
             f"{record['cells']:,.0f}",
             f"{record['macros']:.0f}",
             f"{record['area_um2']:,.1f}",
