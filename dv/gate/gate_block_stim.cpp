@@ -128,6 +128,12 @@ struct Counts {
   uint64_t arrivals = 0, bad_arrivals = 0, tx = 0, down_decisions = 0;
   uint64_t reserved = 0, reserved_cycles = 0, reserved_tile1_elsewhere = 0;
   int max_tile_run = 0;
+
+  // weighted groups, from the traces and the WEIGHT transfers
+  uint64_t remap_unequal = 0, remap_weighted_total = 0;
+  uint64_t tied = 0, tied_unequal = 0, tie_run_held = 0, tie_run_ended = 0;
+  uint64_t weight_writes = 0, weight_set = 0, weight_zero_field = 0, weight_partial = 0;
+  uint64_t weight_reads = 0, weight_reads_checked = 0, weight_straddled = 0;
 };
 
 // expected data of the last read of one register
@@ -190,6 +196,7 @@ class Writer {
  private:
   void expect_outputs(Row& row, uint8_t ready);
   void note_decisions(int64_t c);
+  void note_weight_access(int index, const asl::ApbExpect& expect);
   void track_tiles();
 
   asl::Model model_;
@@ -365,6 +372,8 @@ void Writer::tick() {
       if (expect.err_known) rows_[r].want(kExpPslverr, 1, expect.err, 1);
       if (!apb_now_.write) rows_[r].want(kExpPrdata, 32, expect.rdata, expect.rdata_mask);
     }
+    const int weight_index = asl::weight_reg_index(apb_now_.addr);
+    if (weight_index >= 0) note_weight_access(weight_index, expect);
     if (apb_now_.write) {
       counts.writes++;
     } else {
@@ -431,6 +440,17 @@ void Writer::expect_outputs(Row& row, uint8_t ready) {
   row.want(kExpIrq, 1, level != 0, known ? 1 : 0);
 }
 
+// whether every uplink of a set has one weight in the descriptor's vector
+bool same_weights(const asl::DescTrace& trace, uint64_t uplinks) {
+  int first = -1;
+  for (int m = 0; m < asl::kUplinks; m++) {
+    if (!((uplinks >> m) & 1)) continue;
+    if (first < 0) first = trace.weight_of(m);
+    if (trace.weight_of(m) != first) return false;
+  }
+  return true;
+}
+
 // decision statistics from the model's traces
 void Writer::note_decisions(int64_t c) {
   const asl::CycleOut& out = model_.outputs();
@@ -447,7 +467,40 @@ void Writer::note_decisions(int64_t c) {
     if (trace->wrote_inherited) counts.inherited++;
     if (trace->window && trace->cls == asl::kClassStart) counts.window_starts++;
     if (~trace->snap & trace->members) counts.down_decisions++;
+
+    // remaps and tie choices of the weighted groups
+    const uint64_t live = trace->snap & trace->members;
+    const asl::Weights taken = asl::weights_of(trace->weight);
+    if (taken != model_.weights_at(trace->t) || taken != model_.weights_at(c)) counts.weight_straddled++;
+    if (out.dec[lane].kind == asl::kRemap && live) {
+      if (!same_weights(*trace, live)) counts.remap_unequal++;
+      if (trace->total_weight != __builtin_popcountll(live)) counts.remap_weighted_total++;
+    }
+    if (out.dec[lane].kind == asl::kCong && __builtin_popcountll(trace->tied) >= 2) {
+      counts.tied++;
+      if (!same_weights(*trace, trace->tied)) counts.tied_unequal++;
+      if (trace->tie_c_after > 0) counts.tie_run_held++;
+      if (trace->choice == trace->tie_p_before && trace->tie_c_before > 0 && trace->tie_c_after == 0)
+        counts.tie_run_ended++;
+    }
   }
+}
+
+// WEIGHT transfers, with the register as the model holds it after a write
+void Writer::note_weight_access(int index, const asl::ApbExpect& expect) {
+  if (!apb_now_.write) {
+    counts.weight_reads++;
+    if (expect.rdata_mask == 0xFFFFFFFFu) counts.weight_reads_checked++;
+    return;
+  }
+  counts.weight_writes++;
+  if (model_.weight_reg(index) != asl::kWeightReset) counts.weight_set++;
+  if (apb_now_.strb != 0xF) counts.weight_partial++;
+  for (int field = 0; field < asl::kWeightsPerReg; field++)
+    if (((apb_now_.strb >> (field / 2)) & 1) && ((apb_now_.data >> (4 * field)) & 0xF) == 0) {
+      counts.weight_zero_field++;
+      break;
+    }
 }
 
 // Runs of cycles with both tiles on one from-leaf bank, from the grants in
@@ -559,6 +612,16 @@ void Writer::summary() const {
          (unsigned long long)counts.picks_refresh, (unsigned long long)counts.picks_without,
          (unsigned long long)counts.pick_held, counts.max_tile_run, (unsigned long long)counts.reserved_cycles,
          (unsigned long long)counts.reserved, (unsigned long long)counts.reserved_tile1_elsewhere);
+  printf("stim: weight_writes=%llu weight_set=%llu weight_zero_field=%llu weight_partial=%llu "
+         "weight_reads=%llu (%llu checked) remap_unequal=%llu remap_weighted_total=%llu tied=%llu "
+         "tied_unequal=%llu tie_run_held=%llu tie_run_ended=%llu weight_straddled=%llu\n",
+         (unsigned long long)counts.weight_writes, (unsigned long long)counts.weight_set,
+         (unsigned long long)counts.weight_zero_field, (unsigned long long)counts.weight_partial,
+         (unsigned long long)counts.weight_reads, (unsigned long long)counts.weight_reads_checked,
+         (unsigned long long)counts.remap_unequal, (unsigned long long)counts.remap_weighted_total,
+         (unsigned long long)counts.tied, (unsigned long long)counts.tied_unequal,
+         (unsigned long long)counts.tie_run_held, (unsigned long long)counts.tie_run_ended,
+         (unsigned long long)counts.weight_straddled);
   printf("stim: counters");
   for (int i = 0; i < asl::kNumCounters; i++)
     printf(" %s=%u", asl::counter_name(i), model_.counter(i));
@@ -582,6 +645,9 @@ struct Scene {
   // fresh starts towards one from-leaf bank
   int bank     = -1;
   double stray = 0;  // share of leaves in other banks
+
+  // fresh starts on every lane, over all banks
+  bool starts = false;
 };
 
 Flow make_flow(Writer& writer, uint8_t group) {
@@ -626,12 +692,12 @@ void fill_pool(Writer& writer, Scene& scene, int lane) {
 void drive_bank(Writer& writer, Scene& scene, asl::CycleIn& in) {
   std::vector<uint16_t> known;
   for (uint16_t leaf : kLeaves)
-    if ((leaf & 7) == scene.bank) known.push_back(leaf);
+    if (scene.bank < 0 || (leaf & 7) == scene.bank) known.push_back(leaf);
   for (int lane = 0; lane < kLanes; lane++) {
-    int bank = scene.bank;
+    int bank = scene.bank < 0 ? static_cast<int>(writer.below(8)) : scene.bank;
     if (writer.chance(scene.stray)) bank = (bank + 1 + static_cast<int>(writer.below(7))) & 7;
     uint16_t leaf = static_cast<uint16_t>(bank + 8 * writer.below(128));
-    if (bank == scene.bank && !known.empty() && writer.chance(0.5))
+    if ((scene.bank < 0 || bank == scene.bank) && !known.empty() && writer.chance(0.5))
       leaf = known[writer.below(static_cast<uint32_t>(known.size()))];
     asl::DescIn& desc = in.desc[lane];
     desc.valid = true;
@@ -644,7 +710,7 @@ void drive_bank(Writer& writer, Scene& scene, asl::CycleIn& in) {
 
 void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
   const int64_t c = writer.cycle();
-  if (scene.descriptors && scene.bank >= 0) {
+  if (scene.descriptors && (scene.bank >= 0 || scene.starts)) {
     drive_bank(writer, scene, in);
   } else if (scene.descriptors) {
     for (int lane = 0; lane < kLanes; lane++) {
@@ -806,6 +872,51 @@ int main(int argc, char** argv) {
     writer.run(40);
   }
 
+  // Weights of 1 to 15 within each group, written under traffic. The first
+  // write holds two fields of 0 (stored as 1), and the next two write one
+  // byte each. Group 1 holds uplinks 1 to 8, 20 and 21, group 2 41 to 48.
+  auto weight_addr = [](int index) { return static_cast<uint16_t>(ASL_REG_WEIGHT(index)); };
+  scene.stray = 0;
+  writer.write(weight_addr(0), 0x03F84210u);
+  writer.write(weight_addr(1), 0xFFFFFF05u, 0x1);
+  writer.write(weight_addr(2), 0x00B60000u, 0x4);
+  writer.write(weight_addr(5), 0x12F48121u);
+  writer.write(weight_addr(6), 0x11111113u);
+  writer.read(weight_addr(0));
+  writer.read(weight_addr(1));
+  writer.read(weight_addr(2));
+
+  // Starts on every lane, so that both tiles choose in every cycle and the
+  // tied members of a group run through their weights
+  for (int burst = 0; burst < 3; burst++) {
+    scene.starts = true;
+    writer.run(60);
+    scene.starts = false;
+    writer.run(40);
+    if (burst == 0) writer.write(weight_addr(5), 0x00000300u, 0x2);
+  }
+  writer.read(weight_addr(5));
+
+  // With the congestion choice off, starts whose slot member is down remap
+  // by the weights of the live members. Uplink 5 is written in the middle.
+  writer.uplink_up = ~((1ull << 4) | (1ull << 43));
+  writer.write(reg::kAdminLo, 1u << 2);
+  writer.write(reg::kCtrl, 0);
+  for (int burst = 0; burst < 3; burst++) {
+    scene.starts = true;
+    writer.run(60);
+    scene.starts = false;
+    writer.run(40);
+    if (burst == 1) writer.write(weight_addr(0), 0x00780000u, 0x4);
+  }
+  writer.read(weight_addr(0));
+  writer.write(reg::kCtrl, 1);
+  writer.uplink_up = ~0ull;
+  writer.write(reg::kAdminLo, 0);
+  writer.write(weight_addr(5), 0);
+  writer.read(weight_addr(5));
+  writer.run(100);
+
   // drain, then read back the state and every counter of section 9.2
   scene.descriptors = false;
   scene.events      = false;
@@ -840,6 +951,14 @@ int main(int argc, char** argv) {
   need(counts.max_tile_run == kTileRun, "tile runs of the reservation length");
   need(counts.reserved > 0, "reservation refusals");
   need(counts.reserved_tile1_elsewhere > 0, "tile 1 grants on another bank in reserved cycles");
+  need(counts.weight_set > 0, "WEIGHT writes of a value other than the reset value");
+  need(counts.weight_zero_field > 0 && counts.weight_partial > 0,
+       "WEIGHT writes with a field of 0 and a partial PSTRB");
+  need(counts.weight_reads_checked > 0, "checked WEIGHT reads");
+  need(counts.remap_unequal > 0, "remap decisions among live members of unequal weight");
+  need(counts.remap_weighted_total > 0, "remap decisions with a total weight other than the live count");
+  need(counts.tied_unequal > 0, "tied congestion choices among members of unequal weight");
+  need(counts.tie_run_held > 0 && counts.tie_run_ended > 0, "tie runs held and ended by the run count");
   auto checked = [](const ReadSeen& read) { return read.seen && read.mask == 0xFFFFFFFFu && read.value != 0; };
   need(checked(writer.tile_ovf_read), "a checked non-zero TILE_OVF read");
   need(checked(writer.tile_rsv_read), "a checked non-zero TILE_RSV read");
