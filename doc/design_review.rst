@@ -571,8 +571,9 @@ shown to fail on a scratch copy with the stage moved by one cycle.
 7 Release changes
 =================
 
-The three changes below close faults that stood between the design and its
-release. Each was worked through cycle by cycle with the case in its row.
+The changes below close faults that stood between the design and a release
+(W2 between the weighted groups and release 1.1). Each was worked through
+cycle by cycle with the case in its row.
 
 .. list-table::
    :header-rows: 1
@@ -647,6 +648,29 @@ release. Each was worked through cycle by cycle with the case in its row.
        (CTB_DROP and TL_DROP read taking their data exactly four cycles
        after the last drop), every top-level test (reads against the
        model), ``gate-block`` and the second ``make timing-quick``.
+   * - W2
+     - A lane write in s16 to an index already held in the write buffer,
+       in a cycle where that entry would be the first to drain. The entry
+       must be held back so that the bank never takes the value the push
+       replaces, so the push valid, which leaves a lane flop and crosses
+       the block to ``asl_flt``, fed the drain eligibility, the first-entry
+       select and a priority tree of the drained row and entry, and then
+       the bank address. On the weighted netlist ``make timing-quick``
+       placed lane 1 far from its flowlet banks and missed by 21.4 ps at
+       the address of bank 7.
+     - high
+     - Every drain pick is made from registered state twice, with and
+       without the entry at the push index, which is known early from a
+       flop of ``asl_flt``. The push valid selects between the two one-hot
+       picks, and the row and entry come from an AND-OR of the chosen
+       pick. The drained entry, the banks and every counter are unchanged
+       in every cycle.
+     - ``formal-wbuf_equiv`` (the buffer against its revision before the
+       change, every output and register, unbounded, and a copy with one
+       pick's push select inverted fails), ``flt_unit``, ``flt_sweep``,
+       ``lane_flt``, ``top_wbuf_drop`` (two builds), ``top_wbuf_drop_cong``,
+       ``formal-flt`` and the second ``make timing-quick`` on the weighted
+       netlist
 
 8 Weighted groups
 =================

@@ -31,41 +31,44 @@ Make target            Run
 -----------
 
 The figures below were measured on the netlist of ``make synth`` of the
-release RTL. Placed timing was measured with ``make timing-quick``.
-``make timing`` has not been run. The netlist before the member banks of
-``asl_chg_lane`` and the ``asl_csr`` clean-up (563,787 cells, 344,798 um2)
-gave an unplaced WNS of -961.6 ps and a placed WNS of 147.3 ps on the same
-paths.
+release 1.1 RTL (commit 4a08a51, the RTL of this tree), with the weighted
+groups. Placed timing was measured with ``make timing-quick``.
+``make timing`` has not been run. The netlist of the release 1.0 RTL, which
+has no weights, is given beside it.
 
 The synthesis and placed-timing figures are given in the table below.
 
-=====================================  ======================================  =======================
-Figure                                 Value                                   Make target
-=====================================  ======================================  =======================
-Cells after synthesis                  562,539                                 ``make synth``
-Cell area                              344,648 um2                             ``make synth``
-Unplaced WNS, slow corner              -655.4 ps, on an unbuffered fan-out of  ``make synth``
-                                       902 loads that ``repair_design``
-                                       buffers
-Buffers added by ``repair_design``     71,909                                  ``make timing-quick``
-Placed WNS, slow corner                80.8 ps                                 ``make timing-quick``
-Placed TNS, slow corner                0 ps                                    ``make timing-quick``
-Failing endpoints                      0                                       ``make timing-quick``
-=====================================  ======================================  =======================
+=====================================  ==================================  ==================================  =======================
+Figure                                 Release 1.1 netlist                 Release 1.0 netlist                 Make target
+=====================================  ==================================  ==================================  =======================
+Cells after synthesis                  599,347                             562,539                             ``make synth``
+Cell area                              350,713 um2                         344,648 um2                         ``make synth``
+Unplaced WNS, slow corner              -1,044.7 ps, on an unbuffered       -655.4 ps, on an unbuffered         ``make synth``
+                                       fan-out of 1,028 loads              fan-out of 902 loads
+Buffers added by ``repair_design``     70,895                              71,909                              ``make timing-quick``
+Placed WNS, slow corner                53.7 ps                             80.8 ps                             ``make timing-quick``
+Placed TNS, slow corner                0 ps                                0 ps                                ``make timing-quick``
+Failing endpoints                      0                                   0                                   ``make timing-quick``
+=====================================  ==================================  ==================================  =======================
 
 The unplaced estimate is led by the epoch of ``asl_age``, which reaches every
-from-leaf queue entry through one inverter before buffering. The worst placed
-endpoints are the to-leaf table macros of ``asl_ctb``, reached from the tag
-stage of ``asl_fbtx`` (30 endpoints under 150 ps), and no other pair of units
-has an endpoint within 150 ps of failing.
+from-leaf queue entry through one inverter before buffering. On the release
+1.1 netlist the one placed endpoint under 150 ps is the write entry register
+of lane 3 (``lane_wr_entry_s16``), inside ``asl_lane``, and no endpoint of
+the weighted remap or the tiles is under 150 ps. On the release 1.0 netlist
+the worst endpoints were the to-leaf table macros of ``asl_ctb``, reached
+from the tag stage of ``asl_fbtx``.
 
-Two faults were closed in the RTL before this run, each a path that placement
-stretched across the die. The write of a lane's flowlet entry crossed from
-the lane into ``asl_flt`` and back in one cycle (311.7 ps short on the netlist
-before the change), and PADDR reached about 2,000 read-select gates and every
-write enable of ``asl_csr`` in the cycle it arrived (786.9 ps short, 686
-endpoints). Rows W1 and R1 of section 7 of the design review give the
-changes.
+Three faults were closed in the RTL before these runs, each a path that
+placement stretched across the die. The write of a lane's flowlet entry
+crossed from the lane into ``asl_flt`` and back in one cycle (311.7 ps short
+on the netlist before the change), and PADDR reached about 2,000 read-select
+gates and every write enable of ``asl_csr`` in the cycle it arrived (786.9 ps
+short, 686 endpoints). On the first netlist with the weighted groups (600,726
+cells), the push valid of lane 1's write reached the address of its flowlet
+bank 7 through the write buffer's drain select, and placement missed by
+21.4 ps (TNS -140.9 ps, 12 endpoints). Rows W1, R1 and W2 of section 7 of the
+design review give the changes.
 
 2 Layout
 ========
@@ -73,7 +76,7 @@ changes.
 2.1 Units, parts and parents
 ----------------------------
 
-The block (about 588,000 cells) is too large for one layout run in the memory
+The block (about 600,000 cells) is too large for one layout run in the memory
 of the build machines, so it is laid out one unit at a time. Every run takes
 the same ``config.mk`` and SDC with ``ASL_UNIT`` naming the top, and keeps the
 full widths and table depths of the unit.

@@ -38,7 +38,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This is release 1.0 with the weighted multi-speed groups added in RTL. The VERSION register (0x078) reads 0x00010000, major version 1 and minor version 0, until the weighted groups meet placed timing and have gate-level and layout figures. The release netlist, which meets placed timing at 320 MHz, is the netlist of the release 1.0 RTL without weights, and the weighted netlist misses it by 21.4 ps. The layout figures that it misses, each with its best value, and the other open points are listed under known issues.
+This is release 1.1: release 1.0 with the weighted multi-speed groups. The VERSION register (0x078) reads 0x00010001, major version 1 and minor version 1. The release 1.1 netlist meets placed timing at 320 MHz after coarse placement. T2W, the weighted traffic figure, misses its target (1.213 against 1.15), and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -79,7 +79,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Weighted netlist" is the `make synth` netlist of the RTL with the weighted groups (commit e84c379, with the RTL of this tree). "Release netlist" is the `make synth` netlist of the release RTL (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release 1.1 netlist" is the `make synth` netlist of the RTL of this tree (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -106,29 +106,27 @@ Each figure was measured by the make target in its row, on the design named in i
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
 | Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL before the weighted remap (39e0cb8 against d856c1a) | `make equiv-chg_lane` |
+| Write buffer against its revision before the drain picks were made with and without the pushed entry | proved equal | proved by k-induction (unbounded), every output and register; a copy with one pick's push select inverted fails | RTL | `make formal-wbuf_equiv` |
 | `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
-| Synthesis cells and area, full build | none | 562,539 cells, 344,648 um2 | release netlist | `make synth` |
-| Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -655.4 ps, on a fan-out of 902 that `repair_design` buffers | release netlist | `make synth` |
-| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release netlist | `make timing-quick` |
-| Synthesis cells and area, full build | none | 600,726 cells, 350,783 um2 | weighted netlist | `make synth` |
-| Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -1,044.7 ps, on a fan-out of 1,028 (`u_age`) that `repair_design` buffers | weighted netlist | `make synth` |
-| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | not met: WNS -21.4 ps, TNS -140.9 ps, 12 failing endpoints, all from `lane_wr_v_s16` of lane 1 to the address of its flowlet bank 7 macro (first attempt) | weighted netlist | `make timing-quick` |
+| Synthesis cells and area, full build | none | 599,347 cells, 350,713 um2 | release 1.1 netlist | `make synth` |
+| Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -1,044.7 ps, on a fan-out of 1,028 (`u_age`) that `repair_design` buffers | release 1.1 netlist | `make synth` |
+| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
+| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 18 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 42.7 ps (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -2.3 ps (`asl_chg_lane` parent), each after a post-route repair, 2.6 ps worst of the 16 other runs (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT pnr-eco-UNIT` |
-| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release netlist | `make gate-xstart-top` |
+| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.0 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads, on the release netlist and on the earlier netlist; a copy of the earlier netlist with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release netlist | `make gate-block` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads, on the release 1.0 netlist and on the earlier netlist; a copy of the earlier netlist with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release 1.0 netlist | `make gate-block` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 7 of them | unit layouts, those of `asl_lane`, `asl_flt` and `asl_csr` from the release RTL | `make gate-smoke-UNIT gate-random-UNIT` |
-| T3 power at 10% load, TT corner, unplaced | printed | 460 mW, of which 441 mW RAM macros | release netlist | `make power` |
-| T3 power at 100% load, TT corner, unplaced | printed | 489 mW, of which 441 mW RAM macros | release netlist | `make power` |
+| T3 power at 10% load, TT corner, unplaced | printed | 460 mW, of which 441 mW RAM macros | release 1.0 netlist | `make power` |
+| T3 power at 100% load, TT corner, unplaced | printed | 489 mW, of which 441 mW RAM macros | release 1.0 netlist | `make power` |
 
 The layout, gate-level and power figures are broken down in `doc/implementation.rst`.
 
 ## Known issues
 
-- The weighted netlist misses placed timing after coarse placement by 21.4 ps (`make timing-quick`, first attempt), on 12 endpoints of one family: `lane_wr_v_s16` of lane 1 crosses about 500 ps of repeaters to the address inputs of its flowlet bank 7 macro. Neither unit changed for the weighted groups, and the release netlist met with 80.8 ps on the same flow, so the placement of the larger netlist set it apart. No endpoint of the weighted logic fails. A second attempt has not been made.
 - The weighted groups (WEIGHT registers in `asl_csr`, the weight delay line and weighted remap in `asl_chg`, the group tie state in the `asl_sel` tiles) have not been tested at gate level or laid out, and no power figure was measured on them. Every gate-level, power and layout figure above belongs to the RTL before them. Module synthesis estimates put the remap's slowest stage at about 1.5 ns (the select in t+14) and the tile's decision stage at about 2.75 ns of its 3.075 ns before placement.
 - The tie tables make `asl_sel` about five times larger (about 32,000 cells and 512 more clock gates by a module synthesis estimate), past the 20,000 cells at which units are laid out in parts, and its layout plan has not been revisited.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
