@@ -350,7 +350,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_age``               1,631   0       201.1     1,675   0         0    0:03      1.3      ``make pnr-age``
 ``asl_lane``              8,285   0       1,115.3   8,842   0         0    0:12      2.7      ``make pnr-lane``
 ``asl_sel``               13,482  0       1,450.0   14,294  0         0    0:29      4.1      ``make pnr-sel``
-``asl_csr``               18,222  0       2,212.4   18,623  0         0    0:31      5.4      ``make pnr-csr``
+``asl_csr``               20,808  0       2,504.2   21,193  0         0    0:35      6.5      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         6,689   0       721.1     6,764   0         0    0:14      1.9      ``make part-budget-fbtx_pick pnr-fbtx_pick``
@@ -377,7 +377,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_age``               63.2      0.0     41.3     303.7     0.0     4.3      0.26   met                              ``make pnr-age``
 ``asl_lane``              152.4     0.0     31.1     284.6     0.0     3.7      1.29   met                              ``make pnr-lane``
 ``asl_sel``               179.1     0.0     62.0     333.0     0.0     5.9      1.64   met                              ``make pnr-sel``
-``asl_csr``               131.4     0.0     30.4     284.0     0.0     3.0      2.57   met                              ``make pnr-csr``
+``asl_csr``               111.8     0.0     39.4     269.3     0.0     1.3      3.04   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         263.3     0.0     78.0     1374.2    0.0     15.1     0.42   met                              ``make part-budget-fbtx_pick pnr-fbtx_pick``
@@ -392,11 +392,18 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_chg_lane``          168.2     0.0     46.8     630.5     0.0     -2.3     3.72   not met: hold -2.3 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
-The ``asl_lane``, ``asl_csr``, ``asl_flt``, ``asl_fbtx_pick``,
-``asl_fbtx``, ``asl_chg_bank``, ``asl_chg_lane``, ``asl_age`` and
-``asl_ctb_tol_arrival`` rows were run on the release RTL (for the two
-``asl_chg`` rows, with the lane split into banks, and for ``asl_csr``, before
-the clean-up of its read select and window data, both proved equal). The
+The ``asl_csr`` row was run on the release 1.1 RTL (commit a593679, whose
+``asl_csr`` sources, include files and flow settings are those of this tree,
+so ``syn/pnr_table.py`` prints it as current RTL). The ``asl_lane``,
+``asl_flt``, ``asl_fbtx_pick``, ``asl_fbtx``, ``asl_chg_bank``,
+``asl_chg_lane``, ``asl_age`` and ``asl_ctb_tol_arrival`` rows were run on
+the release 1.0 RTL (for the two ``asl_chg`` rows, with the lane split into
+banks). Of these, ``asl_flt`` has changed since (the write buffer of section
+7 of the design review, proved equal by ``make formal-wbuf_equiv``) and
+``asl_chg_lane`` has gained the weighted remap, while the files of
+``asl_lane`` and ``asl_chg_bank`` have not changed. The ``asl_sel`` row
+belongs to the selector before its tie tables, and the selector of this tree
+has no layout (section 2.7). The
 ``asl_fbtx`` parent was synthesized at commit 3252aaf, whose ``asl_fbtx``
 files are those of the release and whose ``asl_defs.vh`` lacks only
 localparams that ``asl_fbtx`` does not read. The ``asl_age`` and
@@ -491,6 +498,24 @@ took 46 minutes and set the peak of 20.0 GB.
 
 The layout of the block is not complete. The runs below miss their target,
 have not finished, or met only after several attempts.
+
+``asl_sel`` with its tie tables (``make pnr-sel``, 28,892 cells and 4,536 um2
+after synthesis, against 13,482 cells before them) is past the 20,000 cells
+at which units are laid out in parts, and it was first run whole at 30%
+under the unit budgets. Placement and clock tree synthesis met (hold
+repair added 1,558 buffers for 979 endpoints, and 80.5 ps of WC setup slack
+was left on estimated parasitics), and global routing finished without
+overflow at 14% of the routing resources. Detailed routing left 12,117
+violations after its first pass (36.6 minutes at three threads, 12.6 GB
+peak), mostly end-of-line keep-out, shorts and spacing on M2 and M3 among
+the tie table's 5,120 flops, their 512 clock gates and the read select, and
+it was stopped in its second pass at 9,048 violations and 13.0 GB, because
+each pass took about 45 minutes and the memory was needed for the
+``asl_chg_lane`` parent. A second attempt, on a sparser die (the
+``asl_dre`` remedy of a lower placement density) or with the tiles as parts,
+has not been made. The tie tables would be about 16,000 fewer cells in one
+128 by 64 two-port register file a tile (``asl_ram_rf``, four groups a row
+written through the bit mask), which has not been tried.
 
 ``asl_flt`` (``make pnr-flt``, eight macros, 40%) is routed with no DRC
 violation and meets setup at both corners, but misses hold at BC. After
@@ -637,9 +662,10 @@ The results are given in the table below.
 ==============================================  ====================================  ======  ===================================
 Netlist                                         Run                                   Result  Make target
 ==============================================  ====================================  ======  ===================================
-Block, release netlist, 562,539 cells           2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
-``asl_csr`` synthesis, 13,747 cells             reset check, 83 cycles                pass    ``make gate-xstart-csr``
-``asl_csr`` routed, 18,222 cells                reset check, 83 cycles                pass    ``make gate-xstart-csr-final``
+Block, release 1.1 netlist, 599,347 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
+Block, release 1.0 netlist, 562,539 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
+``asl_csr`` synthesis, 15,586 cells             reset check, 83 cycles                pass    ``make gate-xstart-csr``
+``asl_csr`` routed, 20,808 cells                reset check, 83 cycles                pass    ``make gate-xstart-csr-final``
 ==============================================  ====================================  ======  ===================================
 
 3.2 Block test
@@ -676,14 +702,14 @@ PRDATA, PSLVERR                                                   in the complet
                                                                   mask, PSLVERR on every transfer
 ``irq``                                                           every cycle from cycle 0 except the 5 cycles after a
                                                                   change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after
-                                                                  a COMMIT write (4,452 of 4,612 cycles)
+                                                                  a COMMIT write (5,194 of 5,354 cycles)
 ================================================================  ============================================================
 
 A WIN_DATA write waits for the shadow table, and the specification gives no
 upper bound, so the stimulus holds its access phase for up to 8 cycles and
 fails when no PREADY comes in those 8 cycles. A read whose value the model
-does not predict (FLT_WRITES among them) checks PSLVERR only, and 50 of the
-52 reads are compared bit for bit under the model's mask.
+does not predict (FLT_WRITES among them) checks PSLVERR only, and 57 of the
+58 reads are compared under the model's mask.
 
 The stimulus is generated at build time from a fixed seed, and ``make
 gate-block-stim`` prints its figures. Traffic runs on all four lanes over
@@ -696,10 +722,26 @@ bursts of 60 cycles in which every lane carries a new flow to a leaf of one
 from-leaf bank (bank 5, bank 2, then both again with 15% of the leaves in
 other banks), so that both tiles read that bank until the reservation refuses
 tile 1. Of the 29 reserved cycles, 28 refuse a request and 1 grants tile 1 on
-another bank. At the end the test reads STATUS, IRQ_STATUS, COMMIT_STAT,
-GROUP_VALID0 and every counter from 0x100 to TILE_RSV (0x188).
+another bank.
 
-The writer fails when the stimulus lacks any of these cases, when the longest
+The weighted groups come next. WEIGHT0, 1, 2, 5 and 6 are written under
+traffic with weights of 1 to 15 within each group (two fields of 0, stored
+as 1, and two writes of one byte), and three are read back. Three bursts of
+60 cycles then carry a new flow on every lane, so that both tiles choose in
+every cycle and tied members run through their weights, with a one-byte
+write to WEIGHT5 after the first. With CTRL.CONG_EN off, uplinks 4 and 43
+down and uplink 2 ADMIN_DOWN, three more bursts remap starts by the weights
+of the live members, with a one-byte write to WEIGHT0 after the second.
+The test then writes WEIGHT5 with 0 and reads it back. At the end it reads
+STATUS, IRQ_STATUS, COMMIT_STAT, GROUP_VALID0 and every counter from 0x100
+to TILE_RSV (0x188).
+
+The writer fails when the stimulus lacks any of these cases (among them a
+WEIGHT write of a value other than the reset, writes with a field of 0 and
+with a partial PSTRB, a checked WEIGHT read, remaps among live members of
+unequal weight with a total weight other than the live count, tied choices
+among members of unequal weight, and tie runs held and ended by the run
+count, all counted from the model's traces), when the longest
 run of cycles in which both tiles read one bank is not exactly 5, and unless
 TILE_OVF and TILE_RSV are read with non-zero values, compared bit for bit,
 that equal the refused and reserved requests in the model's traces.
@@ -709,18 +751,24 @@ The content of the stimulus is given in the table below.
 ==========================  ==============================================================
 Item                        Count
 ==========================  ==============================================================
-Cycles                      4,622 (8 in reset, 2 after release, 4,612 from cycle 0)
-Decisions                   7,024 (keep 4,456, congestion 1,148, hash 1,057, remap 18,
-                            no path 345)
-Flowlets                    1,946 starts, 116 collisions, 798 inherited installs
-Tile requests               1,908, of which 548 get no tile and 28 of those are refused
+Cycles                      5,364 (8 in reset, 2 after release, 5,354 from cycle 0)
+Decisions                   9,547 (keep 5,129, congestion 1,698, hash 2,153, remap 167,
+                            no path 400)
+Flowlets                    3,728 starts, 129 collisions, 2,030 inherited installs
+Tile requests               2,861, of which 923 get no tile and 28 of those are refused
                             by the tile reservation
 Commits                     3 (two during the init, one under traffic)
-Transmit events             9,049
-Fabric arrivals             3,366 (109 with a bad version)
-Pick responses              834 (685 changed, 149 refresh), 151 lane cycles held by
+WEIGHT transfers            8 writes (7 leave a value other than the reset, 4 hold a
+                            field of 0, 4 with a partial PSTRB), 6 reads, all checked
+Weighted decisions          149 remaps among live members of unequal weight, 1,698 tied
+                            choices of which 555 among unequal weights, 433 held by the
+                            run count and 87 runs ended, 204 decisions whose weight
+                            vector differs from that of their first or last cycle
+Transmit events             11,422
+Fabric arrivals             4,250 (149 with a bad version)
+Pick responses              1,057 (872 changed, 185 refresh), 190 lane cycles held by
                             ``pick_ready``
-APB transfers               214 (52 reads, 162 writes)
+APB transfers               232 (58 reads, 174 writes)
 ==========================  ==============================================================
 
 The test passed on the ``make synth`` netlist of the release RTL (562,539
@@ -765,9 +813,12 @@ Verilator's default -Os the largest class files of the block had not compiled
 after 20 minutes.
 
 The results are given in the table below (smoke seed 11 with 12,000
-decisions, random seed 23). The ``asl_lane``, ``asl_csr`` and ``asl_flt``
-rows were run on the layouts of the release RTL (``asl_flt`` before its
-post-route hold repair), and the ``asl_fbtx_pick`` row on its layout under
+decisions, random seed 23). The ``asl_csr`` row was run on its layout of
+the release 1.1 RTL (section 2.6), with the WEIGHT registers. The ``asl_lane``
+and ``asl_flt`` rows were run on the layouts of the release 1.0 RTL
+(``asl_flt`` before its post-route hold repair and its write buffer change),
+the ``asl_sel`` row on the selector before its tie tables, which has no
+layout now (section 2.7), and the ``asl_fbtx_pick`` row on its layout under
 the port delays from the ``asl_fbtx`` parent (section 2.6, random test with
 204,019 decisions), the others on the layouts of section 2.6.
 
@@ -781,11 +832,17 @@ Unit                      Instances  Layout cells        Result                 
 ``asl_fbtx_pick``         4          6,693               smoke and random pass   ``make gate-smoke-fbtx_pick gate-random-fbtx_pick``
 ``asl_ctb_queue``         64         1,066               smoke pass              ``make gate-smoke-ctb_queue``
 ``asl_sel``               1          13,482              smoke and random pass   ``make gate-smoke-sel gate-random-sel``
-``asl_csr``               1          18,228              smoke and random pass   ``make gate-smoke-csr gate-random-csr``
+``asl_csr``               1          20,808              smoke and random pass   ``make gate-smoke-csr gate-random-csr``
 ``asl_dre``               1          22,113              smoke and random pass   ``make gate-smoke-dre gate-random-dre``
 ``asl_flt``               4          25,756 (8 macros)   smoke and random pass   ``make gate-smoke-flt gate-random-flt``
 ``asl_ctb_scrub_bank``    8          4,874               smoke and random pass   ``make gate-smoke-ctb_scrub_bank gate-random-ctb_scrub_bank``
 ========================  =========  ==================  ======================  ================================================================
+
+The cell counts other than that of ``asl_csr`` were read from the
+``swap.txt`` of each build, which also counts the lines of the parameter
+check that ``dv/gate/gate_swap.py`` adds, so they are higher than the
+layout's standard cells (by 6 for ``asl_csr``, whose count here is that of
+its layout).
 
 The ``asl_ctb_queue`` row was run on the earlier queue part. That part now
 sits inside the arrival bank, where the swap no longer reaches it, so
@@ -826,20 +883,22 @@ capacitance only.
 -----------
 
 The figures below were measured on the netlist of ``make synth`` of the
-release RTL (562,539 cells), with the activity of that RTL. On the netlist
-before the member banks and the ``asl_csr`` clean-up (563,787 cells) the
-figures were the same at 10% load and 1 mW lower at 100% load.
+release 1.1 RTL (599,347 cells, section 1.1), with the activity of that RTL.
+On the release 1.0 netlist (562,539 cells) the totals were 460 mW at 10%
+load and 489 mW at 100% load. The T3 test writes no WEIGHT register, so the
+weight delay line and the tie tables see only their reset values and the
+tie-state writes of the congestion choices.
 
 The T3 power is given in the table below (OpenSTA, TT corner, unplaced).
 
 =====================================================================  ============================  ============================  =================================
 Figure                                                                 10% load                      100% load                     Make target
 =====================================================================  ============================  ============================  =================================
-Total mW (internal / switching / leakage)                              460 (423 / 2.35 / 35.1)       489 (442 / 12.1 / 35.1)       ``make power``
-Sequential / combinational / clock mW                                  14.3 / 5.16 / 0.0196          18.6 / 29.2 / 0.0339          ``make power``
+Total mW (internal / switching / leakage)                              461 (424 / 2.49 / 35.1)       488 (441 / 11.0 / 35.1)       ``make power``
+Sequential / combinational / clock mW                                  15.0 / 5.33 / 0.132           19.5 / 26.6 / 0.147           ``make power``
 272 RAM macros mW (internal / switching / leakage)                     441 (406 / 0 / 35.1)          441 (406 / 0 / 35.1)          ``make power``
-Register bits with activity from the RTL                               40,730 of 43,063 (94.6%)      same                          ``make power``
-Pins annotated (flop outputs, 1,258 ports, 65,392 macro pins)          107,380 of 2,124,888 (5.1%),  same                          ``make power``
+Register bits with activity from the RTL                               49,527 of 51,860 (95.5%)      same                          ``make power``
+Pins annotated (flop outputs, ports, 65,392 macro pins)                116,177 of 2,265,819 (5.1%),  same                          ``make power``
                                                                        the rest propagated
 T3 row reads / flowlet writes per packet / selector use                0.0500 / 0.9932 / 1.00%       0.0500 / 0.2387 / 10.00%      ``make test-top_t3_load10_full``,
                                                                                                                                    ``make test-top_t3_full``

@@ -120,8 +120,8 @@ Each figure was measured by the make target in its row, on the design named in i
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads, on the release 1.0 netlist and on the earlier netlist; a copy of the earlier netlist with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release 1.0 netlist | `make gate-block` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 7 of them | unit layouts, those of `asl_lane`, `asl_flt` and `asl_csr` from the release RTL | `make gate-smoke-UNIT gate-random-UNIT` |
-| T3 power at 10% load, TT corner, unplaced | printed | 460 mW, of which 441 mW RAM macros | release 1.0 netlist | `make power` |
-| T3 power at 100% load, TT corner, unplaced | printed | 489 mW, of which 441 mW RAM macros | release 1.0 netlist | `make power` |
+| T3 power at 10% load, TT corner, unplaced | printed | 461 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
+| T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 
 The layout, gate-level and power figures are broken down in `doc/implementation.rst`.
 
