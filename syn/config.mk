@@ -98,7 +98,7 @@ ASL_UTIL_asl_ctb_tol         = 30
 ASL_UTIL_asl_flt             = 40
 ASL_UTIL_asl_csr             = 35
 ASL_UTIL_asl_dre             = 30
-ASL_UTIL_asl_sel             = 30
+ASL_UTIL_asl_sel             = 25
 
 # Global placement packs cells to PLACE_DENSITY whatever the utilization, so
 # a sparse die alone leaves the local density of the cells unchanged. The
@@ -106,6 +106,12 @@ ASL_UTIL_asl_sel             = 30
 # violations after two passes at 35% utilization and the common 0.55
 # density, so it takes a sparser die and its cells are spread over it.
 ASL_DENSITY_asl_dre          = 0.40
+
+# The selector's tie tables (5,120 flops, 512 clock gates and their read
+# select in two tiles) left 12,117 detailed-routing violations after the
+# first pass at 30% and 0.55, mostly on M2 and M3, so the selector takes
+# the same remedy as asl_dre.
+ASL_DENSITY_asl_sel          = 0.40
 
 # A unit whose pins rather than its cells set its size takes a die and core
 # area in um (ASL_DIE_*, ASL_CORE_*) in place of a utilization, and can put
