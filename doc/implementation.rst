@@ -771,16 +771,22 @@ Pick responses              1,057 (872 changed, 185 refresh), 190 lane cycles he
 APB transfers               232 (58 reads, 174 writes)
 ==========================  ==============================================================
 
-The test passed on the ``make synth`` netlist of the release RTL (562,539
-cells) with 0 mismatches, in 18 minutes at 6.3 GB peak for the build and
-run (``make gate-block``). It had passed in the same way on the netlist
-before the member banks and the ``asl_csr`` clean-up (563,787 cells), where
-the Icarus build took 61 s at 6.3 GB and the run 19.6 minutes at 2.3 GB. A
-copy of that earlier netlist with a
-tie-low cell on bit 5 of the uplink of lane 0 (a deliberate test fault)
-failed at cycle 2,007. Under an earlier stimulus, whose groups used only
-uplinks 1 to 21, the same copy passed, so group 2 was moved to uplinks 41 to
-48 and its ADMIN_DOWN step to ADMIN_HI. The random and directed tests of
+The test passed on the ``make synth`` netlist of the release 1.1 RTL
+(599,347 cells) with 0 mismatches (``make gate-block``). The Icarus build
+took 52 s at 6.9 GB and the run 18.1 minutes at 2.5 GB. A copy of that
+netlist in which the D input of ``chg_weight_s12[22]`` (bit 2 of uplink 5's
+weight in the delay-line stage read by the tiles, 15 in the stimulus) is
+tied low (a deliberate test fault) failed at cycle 4,431, in the tied
+choices, with 258 mismatches. Every congestion choice of the stimulus is a
+tie of two or more uplinks, so the rule that a choice with a single minimum
+leaves the tie state unchanged is checked here only through the choices
+that follow it. The earlier stimulus, without the weighted phases, passed
+on the release 1.0 netlist (562,539 cells) in 18 minutes, and on the
+netlist before the member banks and the ``asl_csr`` clean-up (563,787
+cells), where a copy with a tie-low cell on bit 5 of the uplink of lane 0
+failed at cycle 2,007. Under a still earlier stimulus, whose groups used
+only uplinks 1 to 21, that copy passed, so group 2 was moved to uplinks 41
+to 48 and its ADMIN_DOWN step to ADMIN_HI. The random and directed tests of
 ``make test`` have not been run on the block netlist, because its Verilator
 build takes hours here.
 

@@ -116,10 +116,10 @@ Each figure was measured by the make target in its row, on the design named in i
 | Layout runs routed | every net routed, no DRC violation | 18 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 42.7 ps (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -2.3 ps (`asl_chg_lane` parent), each after a post-route repair, 2.6 ps worst of the 16 other runs (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT pnr-eco-UNIT` |
-| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.0 netlist | `make gate-xstart-top` |
-| Reset from unknown state, `asl_csr` | as above | met | synthesis (13,747 cells) and routed (18,222 cells) netlists of `asl_csr` | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 4,622 cycles, 7,024 decisions, 834 pick responses and 50 register reads, on the release 1.0 netlist and on the earlier netlist; a copy of the earlier netlist with bit 5 of one lane's uplink tied low (a deliberate test fault) failed at cycle 2,007 | release 1.0 netlist | `make gate-block` |
-| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 7 of them | unit layouts, those of `asl_lane`, `asl_flt` and `asl_csr` from the release RTL | `make gate-smoke-UNIT gate-random-UNIT` |
+| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.1 netlist | `make gate-xstart-top` |
+| Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 5,364 cycles, 9,547 decisions (167 remaps, 149 of them among live members of unequal weight, 1,698 tied choices, 555 of them among unequal weights), 1,057 pick responses and 57 register reads; a copy with bit 2 of uplink 5's weight in the tiles' delay-line stage tied low (a deliberate test fault) failed at cycle 4,431 | release 1.1 netlist | `make gate-block` |
+| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 7 of them | unit layouts, that of `asl_csr` from the release 1.1 RTL, those of `asl_lane`, `asl_flt` and `asl_sel` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 461 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 
@@ -127,8 +127,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 
 ## Known issues
 
-- The weighted groups (WEIGHT registers in `asl_csr`, the weight delay line and weighted remap in `asl_chg`, the group tie state in the `asl_sel` tiles) have not been tested at gate level or laid out, and no power figure was measured on them. Every gate-level, power and layout figure above belongs to the RTL before them. Module synthesis estimates put the remap's slowest stage at about 1.5 ns (the select in t+14) and the tile's decision stage at about 2.75 ns of its 3.075 ns before placement.
-- The tie tables make `asl_sel` about five times larger (about 32,000 cells and 512 more clock gates by a module synthesis estimate), past the 20,000 cells at which units are laid out in parts, and its layout plan has not been revisited.
+- The block test on the release 1.1 netlist (`make gate-block`) takes tied congestion choices only (every one of its 1,698 congestion choices is a tie of two or more uplinks), so the rule that a single minimum leaves the tie state unchanged is checked at gate level only through the choices after it. The T3 power figures come from a test that writes no WEIGHT register.
+- `asl_sel` with its tie tables (28,892 cells after synthesis, past the 20,000 cells at which units are laid out in parts) has no layout. Run whole at 30% (`make pnr-sel`), it met after clock tree synthesis and routed globally without overflow, but detailed routing left 12,117 violations after its first pass at 12.6 GB and was stopped in its second. SEL2_PLACEHOLDER Its unit netlist tests (`make gate-smoke-sel gate-random-sel`) therefore have not run, and the figures of the `asl_sel` rows belong to the selector before its tie tables. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
