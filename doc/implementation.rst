@@ -331,7 +331,15 @@ Each run goes through the flow's ``finish`` step. ``syn/pnr_corners.tcl``
 then reads the routed database with its extracted parasitics and writes the
 cell count, area, routed and unrouted nets, setup and hold slack and TNS at
 the WC and BC corners and vectorless power into ``7_corners.rpt``.
-``syn/pnr_table.py`` turns those reports into the rows below. It exits with
+``syn/pnr_table.py`` turns those reports into the rows below. It also
+prints whether a run was made on the current RTL, from a stamp that ``make
+pnr-UNIT`` writes into the run folder when it starts: a hash of the files
+of the unit's module hierarchy (parts left out), the include files, the SDC,
+the port budgets and the lines of ``config.mk`` that the unit's run reads.
+A run folder without a stamp is shown as such. The flow does not synthesize
+again when only an include file, the SDC or ``config.mk`` changed, so a
+rerun on a finished folder after such a change is stamped with sources that
+its layout did not see. It exits with
 status 1 if a report, section or line cannot be read, and with status 2 if a
 run has an unrouted net, a router DRC violation, a negative slack or a
 negative TNS. Power uses the tool's default activity (0.1 toggles a cycle on

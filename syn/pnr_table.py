@@ -47,6 +47,8 @@ MODULE_DIRS = ("rtl/units", "rtl/lib")
 COMMON_SOURCES = ("syn/constraints.sdc", "syn/port_budget.tcl", "syn/config.mk")
 CONFIG_RE = re.compile(r"^(ASL_TOP|ASL_PARTS|ASL_PART_SDC)_(asl_\w+)\s*[:?]?=\s*(.*?)\s*$")
 STAMP_RE = re.compile(r"^(commit|modified|sha256|file) (.+)$")
+UNIT_SETTING_RE = re.compile(r"^ASL_[A-Z_]+?_(asl_\w+)\s*[:?+]?=")
+UNIT_BLOCK_RE = re.compile(r"^ifn?eq\s*\(\$\(ASL_UNIT\),\s*(asl_\w+)\)")
 
 
 class ReportError(Exception):
@@ -195,19 +197,49 @@ def unit_sources(root, unit):
             sources.add(path)
         elif name in COMMON_SOURCES:
             raise ReportError(f"missing {path}")
-    return sorted(path.relative_to(root).as_posix() for path in sources)
+    return sorted(path.relative_to(root).as_posix() for path in sources), {unit}
 
 
 def file_digest(root, name):
     return hashlib.sha256((root / name).read_bytes()).hexdigest()
 
 
+# The lines of config.mk that a unit's run reads: comments and the settings
+# and ifeq blocks of other units are left out, so that a change made for one
+# unit does not date the runs of the others.
+def config_view(text, units):
+    joined = re.sub(r"\\\n", " ", text)
+    kept = []
+    skip_depth = 0
+    for line in joined.splitlines():
+        bare = line.strip()
+        if not bare or bare.startswith("#"):
+            continue
+        if skip_depth:
+            if re.match(r"^if(n?eq|n?def)\b", bare):
+                skip_depth += 1
+            elif bare == "endif":
+                skip_depth -= 1
+            continue
+        block = UNIT_BLOCK_RE.match(bare)
+        if block and block.group(1) not in units:
+            skip_depth = 1
+            continue
+        setting = UNIT_SETTING_RE.match(bare)
+        if setting and setting.group(1) not in units:
+            continue
+        kept.append(bare)
+    return ("\n".join(kept) + "\n").encode()
+
+
 # Each file enters the hash with its path from the repository root and its
 # length, so a file moved or split changes the hash as well.
-def tree_digest(root, names):
+def tree_digest(root, names, units):
     total = hashlib.sha256()
     for name in names:
         data = (root / name).read_bytes()
+        if name == "syn/config.mk":
+            data = config_view(data.decode(), units)
         total.update(f"{name}\0{len(data)}\0".encode())
         total.update(data)
     return total.hexdigest()
@@ -244,9 +276,9 @@ def stamp_path(work, unit):
 # config.mk, so a rerun on a finished folder after such a change stamps a
 # layout that was not rebuilt.
 def write_stamp(root, work, unit):
-    names = unit_sources(root, unit)
+    names, units = unit_sources(root, unit)
     commit, modified = git_state(root, names)
-    lines = [f"commit {commit}", f"modified {modified}", f"sha256 {tree_digest(root, names)}"]
+    lines = [f"commit {commit}", f"modified {modified}", f"sha256 {tree_digest(root, names, units)}"]
     lines += [f"file {file_digest(root, name)} {name}" for name in names]
     path = stamp_path(work, unit)
     path.parent.mkdir(parents=True, exist_ok=True)
@@ -272,7 +304,7 @@ def read_stamp(path):
 
 def rtl_state(root, work, unit):
     stamp = read_stamp(stamp_path(work, unit))
-    digest = tree_digest(root, unit_sources(root, unit))
+    digest = tree_digest(root, *unit_sources(root, unit))
     if stamp is None:
         return "no stamp"
     if stamp["sha256"] == digest:
