@@ -48,7 +48,7 @@ COMMON_SOURCES = ("syn/constraints.sdc", "syn/port_budget.tcl", "syn/config.mk")
 CONFIG_RE = re.compile(r"^(ASL_TOP|ASL_PARTS|ASL_PART_SDC)_(asl_\w+)\s*[:?]?=\s*(.*?)\s*$")
 STAMP_RE = re.compile(r"^(commit|modified|sha256|file) (.+)$")
 UNIT_SETTING_RE = re.compile(r"^ASL_[A-Z_]+?_(asl_\w+)\s*[:?+]?=")
-UNIT_BLOCK_RE = re.compile(r"^ifn?eq\s*\(\$\(ASL_UNIT\),\s*(asl_\w+)\)")
+UNIT_BLOCK_RE = re.compile(r"^ifeq\s*\(\$\(ASL_UNIT\),\s*(asl_\w+)\)")
 
 
 class ReportError(Exception):
