@@ -9,11 +9,16 @@
 # hold buffers from repair on the same placement. The flow's repair after
 # CTS is skipped (SKIP_CTS_REPAIR_TIMING) and run here instead, so that it
 # sees the delayed tree.
+#
+# In the lane parent the bank clock pins end up later after routing than the
+# placement estimate shows, so the bank inputs take a hold target of 40 ps
+# here. The chain then skews the register tree later than the banks by at
+# least that shift, in place of hold buffers on every bank input.
 
 set asl_block       [ord::get_db_block]
 set asl_delay_cell  BUFx4_ASAP7_75t_R
 set asl_delay_limit 40
-set asl_hold_target 0
+set asl_hold_target 40
 
 proc asl_worst_slack { pins } {
   return [tcl::mathfunc::min {*}[lmap pin $pins { get_property $pin slack_min }]]
@@ -32,11 +37,43 @@ proc asl_report_latency { label macro_pins register_pins data_pins } {
   report_tns -min
 }
 
+# Clock arrival at BC, from the capture clock of each pin's worst hold path
+proc asl_capture_clock_bc { pins } {
+  set arrivals {}
+  foreach path_end [find_timing_paths -to $pins -path_delay min -scenes BC \
+                      -group_path_count [llength $pins] -endpoint_path_count 1] {
+    lappend arrivals [expr { [[$path_end target_clk_path] arrival] * 1e12 }]
+  }
+  return $arrivals
+}
+
+# A sink with no timed hold path is reported as such, not left out.
+proc asl_report_bc_clock { label bank_inputs register_inputs } {
+  dict for {bank pins} $bank_inputs {
+    set arrivals [asl_capture_clock_bc $pins]
+    if { [llength $arrivals] == 0 } {
+      puts "asl_chg_lane_cts: $label BC clock at $bank/clk not measured, no hold path"
+      continue
+    }
+    puts [format "asl_chg_lane_cts: %-6s BC clock at %s/clk %.1f ps" \
+      $label $bank [tcl::mathfunc::max {*}$arrivals]]
+  }
+  set arrivals [asl_capture_clock_bc $register_inputs]
+  if { [llength $arrivals] == 0 } {
+    puts "asl_chg_lane_cts: $label BC clock at registers not measured, no hold path"
+    return
+  }
+  puts [format "asl_chg_lane_cts: %-6s BC clock at registers %.1f to %.1f ps (mean %.1f, %d pins)" \
+    $label [tcl::mathfunc::min {*}$arrivals] [tcl::mathfunc::max {*}$arrivals] \
+    [expr { [tcl::mathop::+ {*}$arrivals] / [llength $arrivals] }] [llength $arrivals]]
+}
+
 # ---------------------------------------------------------------- sinks
 # all_registers counts the macros too, so they are split off by master.
 set macro_pins    {}
 set register_pins {}
 set data_pins     {}
+set bank_inputs   [dict create]
 foreach pin [all_registers -clock_pins] {
   set cell [get_cells -of_objects $pin]
   if { [[[sta::sta_to_db_inst $cell] getMaster] isBlock] } {
@@ -44,10 +81,18 @@ foreach pin [all_registers -clock_pins] {
     foreach input [get_pins -of_objects $cell -filter "direction == input"] {
       if { $input ne $pin } {
         lappend data_pins $input
+        dict lappend bank_inputs [get_full_name $cell] $input
       }
     }
   } else {
     lappend register_pins $pin
+  }
+}
+set register_inputs {}
+foreach pin [all_registers -edge_triggered -data_pins] {
+  set cell [get_cells -of_objects $pin]
+  if { ![[[sta::sta_to_db_inst $cell] getMaster] isBlock] } {
+    lappend register_inputs $pin
   }
 }
 
@@ -58,6 +103,7 @@ if { $register_root eq "NULL" || [llength $macro_pins] == 0 } {
 
 estimate_parasitics -placement
 asl_report_latency before $macro_pins $register_pins $data_pins
+asl_report_bc_clock before $bank_inputs $register_inputs
 
 # ---------------------------------------------------------------- delay chain
 # Each buffer goes straight in front of the root, at the root's location.
@@ -101,3 +147,4 @@ detailed_placement
 check_placement -verbose
 estimate_parasitics -placement
 asl_report_latency repair $macro_pins $register_pins $data_pins
+asl_report_bc_clock repair $bank_inputs $register_inputs

@@ -252,7 +252,13 @@ endif
 #
 # The lane is now a parent of two asl_chg_bank parts, which hold the macros.
 # The same script runs after its CTS, where the bank inputs met hold with no
-# buffer in front of the register tree.
+# buffer in front of the register tree. That parent then missed BC hold by
+# 18.8 ps after routing and by 2.3 ps after make pnr-eco-chg_lane, at bank
+# inputs, because the bank clock pins end up later after routing than the
+# placement estimate shows. From the 10 ps that repair had left, the worst
+# path lost 28.8 ps. The script therefore takes a 40 ps hold target at the
+# bank inputs, so that the chain runs the register tree later than the banks
+# by more than that loss, and the bank inputs need no extra hold buffers.
 ifeq ($(ASL_UNIT),asl_chg_lane)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL          = $(ASL_ROOT)/syn/asl_chg_lane_cts.tcl
