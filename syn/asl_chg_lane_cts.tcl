@@ -10,10 +10,12 @@
 # CTS is skipped (SKIP_CTS_REPAIR_TIMING) and run here instead, so that it
 # sees the delayed tree.
 #
-# In the lane parent the bank clock pins end up later after routing than the
-# placement estimate shows, so the bank inputs take a hold target of 40 ps
-# here. The chain then skews the register tree later than the banks by at
-# least that shift, in place of hold buffers on every bank input.
+# In the lane parent the placement estimate overstates the delay of the
+# register tree more than that of the two bank clock pins, so after routing
+# the banks are clocked later against the registers than CTS shows. The bank
+# inputs therefore take a hold target of 40 ps here, and the chain skews the
+# register tree later than the banks in place of hold buffers on every bank
+# input.
 
 set asl_block       [ord::get_db_block]
 set asl_delay_cell  BUFx4_ASAP7_75t_R

@@ -254,11 +254,19 @@ endif
 # The same script runs after its CTS, where the bank inputs met hold with no
 # buffer in front of the register tree. That parent then missed BC hold by
 # 18.8 ps after routing and by 2.3 ps after make pnr-eco-chg_lane, at bank
-# inputs, because the bank clock pins end up later after routing than the
-# placement estimate shows. From the 10 ps that repair had left, the worst
-# path lost 28.8 ps. The script therefore takes a 40 ps hold target at the
-# bank inputs, so that the chain runs the register tree later than the banks
-# by more than that loss, and the bank inputs need no extra hold buffers.
+# inputs, from the 10 ps that repair had left after CTS. The script
+# therefore takes a 40 ps hold target at the bank inputs, so that the chain
+# runs the register tree later than the banks by more than that 28.8 ps loss.
+#
+# With the weighted remap, the chain took three buffers (bank inputs +52.4 ps
+# after CTS) and repair 2,973 hold buffers, and the routed parent still
+# missed BC hold by 7.9 ps, from the ports chg_buf_mask_q and chg_buf_slots_q
+# to bank 0. At BC, extraction after routing puts the register clocks 115.7 ps
+# earlier on average than the estimate after CTS, the register that the port
+# delays refer to 128.1 ps earlier, and the clock pins of banks 0 and 1 only
+# 52.7 and 91.7 ps earlier. Against the registers, bank 0 is therefore
+# clocked 63.0 ps later than CTS saw (75.4 ps against the port reference),
+# which is more than the 40 ps target covers.
 ifeq ($(ASL_UNIT),asl_chg_lane)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL          = $(ASL_ROOT)/syn/asl_chg_lane_cts.tcl
