@@ -339,7 +339,8 @@ the port budgets and the lines of ``config.mk`` that the unit's run reads.
 A run folder without a stamp is shown as such. The flow does not synthesize
 again when only an include file, the SDC or ``config.mk`` changed, so a
 rerun on a finished folder after such a change is stamped with sources that
-its layout did not see. It exits with
+its layout did not see. The scripts that a run sources (``syn/pnr_hold.tcl``
+and the macro and clock tree scripts) are not part of the stamp. It exits with
 status 1 if a report, section or line cannot be read, and with status 2 if a
 run has an unrouted net, a router DRC violation, a negative slack or a
 negative TNS. Power uses the tool's default activity (0.1 toggles a cycle on
@@ -369,8 +370,8 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_ctb_arrival``       10,692  0       1,333.4   10,767  0         0    0:25      3.8      ``make pnr-ctb_arrival``
 ``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:21      3.4      ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
-``asl_chg_bank``          5,830   4       11,639.1  7,713   0         0    0:18      7.9      ``make part-budget-chg_bank pnr-chg_bank``
-``asl_chg_lane``          17,841  2       56,354.9  20,273  0         0    1:03      13.8     ``make pnr-chg_lane pnr-eco-chg_lane``
+``asl_chg_bank``          5,830   4       11,639.1  7,713   0         0    0:13      7.9      ``make part-budget-chg_bank pnr-chg_bank``
+``asl_chg_lane``          21,737  2       56,897.6  24,662  0         0    1:16      13.6     ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 
 The timing and power figures of the same runs are given in the table below
@@ -397,19 +398,19 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_ctb_tol_arrival``   1042.7    0.0     68.7     1263.1    0.0     4.7      0.46   met                              ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
 ``asl_chg_bank``          79.6      0.0     72.2     277.7     0.0     11.9     4.22   met                              ``make part-budget-chg_bank pnr-chg_bank``
-``asl_chg_lane``          168.2     0.0     46.8     630.5     0.0     -2.3     3.72   not met: hold -2.3 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
+``asl_chg_lane``          170.1     0.0     6.7      693.6     0.0     -1.7     4.24   not met: hold -1.7 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
-The ``asl_csr`` row was run on the release 1.1 RTL (commit a593679, whose
-``asl_csr`` sources, include files and flow settings are those of this tree,
-so ``syn/pnr_table.py`` prints it as current RTL). The ``asl_lane``,
-``asl_flt``, ``asl_fbtx_pick``, ``asl_fbtx``, ``asl_chg_bank``,
-``asl_chg_lane``, ``asl_age`` and ``asl_ctb_tol_arrival`` rows were run on
-the release 1.0 RTL (for the two ``asl_chg`` rows, with the lane split into
-banks). Of these, ``asl_flt`` has changed since (the write buffer of section
-7 of the design review, proved equal by ``make formal-wbuf_equiv``) and
-``asl_chg_lane`` has gained the weighted remap, while the files of
-``asl_lane`` and ``asl_chg_bank`` have not changed. The ``asl_sel`` row
+The ``asl_csr``, ``asl_chg_bank`` and ``asl_chg_lane`` rows were run on
+the release 1.1 RTL (``asl_csr`` at commit a593679, the other two at
+4a08a51), whose
+sources, include files and flow settings are those of this tree, so
+``syn/pnr_table.py`` prints them as current RTL). The ``asl_lane``,
+``asl_flt``, ``asl_fbtx_pick``, ``asl_fbtx``, ``asl_age`` and
+``asl_ctb_tol_arrival`` rows were run on the release 1.0 RTL. Of these,
+``asl_flt`` has changed since (the write buffer of section 7 of the design
+review, proved equal by ``make formal-wbuf_equiv``), while the files of
+``asl_lane`` have not changed. The ``asl_sel`` row
 belongs to the selector before its tie tables, and the selector of this tree
 has no layout (section 2.7). The
 ``asl_fbtx`` parent was synthesized at commit 3252aaf, whose ``asl_fbtx``
@@ -519,9 +520,14 @@ peak), mostly end-of-line keep-out, shorts and spacing on M2 and M3 among
 the tie table's 5,120 flops, their 512 clock gates and the read select, and
 it was stopped in its second pass at 9,048 violations and 13.0 GB, because
 each pass took about 45 minutes and the memory was needed for the
-``asl_chg_lane`` parent. A second attempt, on a sparser die (the
-``asl_dre`` remedy of a lower placement density) or with the tiles as parts,
-has not been made. The tie tables would be about 16,000 fewer cells in one
+``asl_chg_lane`` parent. The second attempt takes the remedy of ``asl_dre``,
+25% and a placement density of 0.40 (``ASL_UTIL_asl_sel``,
+``ASL_DENSITY_asl_sel``). Clock tree synthesis met (1,586 hold buffers,
+47.3 ps of WC setup slack on estimated parasitics), and global routing
+finished without overflow at 13% of the resources, but detailed routing was
+stopped at 10% of its first pass (no violation yet, 9.0 GB) when the
+machine ran short of memory beside the post-route hold repair of the
+``asl_chg_lane`` parent. SEL2_DOC_PLACEHOLDER The tie tables would be about 16,000 fewer cells in one
 128 by 64 two-port register file a tile (``asl_ram_rf``, four groups a row
 written through the bit mask), which has not been tried.
 
@@ -568,8 +574,37 @@ register tree and 2,263 hold buffers, routed globally without overflow and
 in detail with no violation at 11.5 GB, and missed BC hold by 18.8 ps.
 ``make pnr-eco-chg_lane`` then repaired hold on the extracted parasitics and
 routed again with no violation, which left BC hold at -2.3 ps (the figure in
-section 2.6, best of the two attempts) at 13.8 GB. The bank was then laid
+the best of the two attempts on the release 1.0 RTL) at 13.8 GB. The bank was then laid
 out again under port delays taken from this parent (section 2.3).
+
+The parent was laid out again with the weighted remap (``make pnr-chg_bank``,
+``make pnr-abstract-chg_bank``, then ``make pnr-chg_lane``, section 2.6),
+with one attempt at its hold miss different in kind from the repairs after
+routing. ``syn/asl_chg_lane_cts.tcl`` gives the bank inputs a hold target of
+40 ps (0 before), so that clock buffers in front of the register tree clock
+the registers later than the banks, in place of hold buffers on every bank
+input. The target covers the 28.8 ps that the worst path lost from clock
+tree synthesis to routing in the earlier run. The chain took three buffers
+(bank inputs +52.4 ps after clock tree synthesis), repair added 2,973 hold
+buffers, and the parent routed with no violation at 12.5 GB but missed BC
+hold by 7.9 ps, from the ports ``chg_buf_mask_q`` and ``chg_buf_slots_q`` to
+bank 0. At BC, extraction after routing puts the register clocks 115.7 ps
+earlier on average than the estimate after clock tree synthesis, and the
+clock pins of banks 0 and 1 only 52.7 and 91.7 ps earlier, so bank 0 is
+clocked 63.0 ps later against the registers than clock tree synthesis saw,
+more than the target covers. A clock tree that accounts for the insertion
+delay of the bank macros was already in effect, because the abstract's
+Liberty carries it (73.8 to 79.8 ps at BC) and the installed clock tree
+synthesis uses it. The routed shift was measured with a script outside the
+repository, which is not part of the flow. ``make pnr-eco-chg_lane`` then
+repaired hold on the extracted parasitics (67 hold buffers) and routed again
+with no violation at 13.6 GB, which left BC hold at -1.7 ps (section 2.6),
+the unit's best figure. The bank's port
+delays (``syn/budgets/asl_chg_bank.sdc``) still come from the earlier parent
+and have not been taken again from this one. The parent's routed netlist
+passed ``make gate-smoke-chg_lane`` (four instances, 12,000 decisions) and
+``make gate-random-chg_lane`` (204,019 decisions), with the banks inside it
+as RTL.
 
 ``make pnr-fbtx`` (27,293 cells after synthesis, four of them the pick macros
 from ``make pnr-abstract-fbtx_pick``) met only after the runs below. With the macros in
@@ -847,6 +882,8 @@ Unit                      Instances  Layout cells        Result                 
 ``asl_ctb_queue``         64         1,066               smoke pass              ``make gate-smoke-ctb_queue``
 ``asl_sel``               1          13,482              smoke and random pass   ``make gate-smoke-sel gate-random-sel``
 ``asl_csr``               1          20,808              smoke and random pass   ``make gate-smoke-csr gate-random-csr``
+``asl_chg_lane``          4          21,739 (2 banks     smoke and random pass   ``make gate-smoke-chg_lane gate-random-chg_lane``
+                                     as RTL)
 ``asl_dre``               1          22,113              smoke and random pass   ``make gate-smoke-dre gate-random-dre``
 ``asl_flt``               4          25,756 (8 macros)   smoke and random pass   ``make gate-smoke-flt gate-random-flt``
 ``asl_ctb_scrub_bank``    8          4,874               smoke and random pass   ``make gate-smoke-ctb_scrub_bank gate-random-ctb_scrub_bank``
@@ -866,9 +903,10 @@ the current netlists of ``asl_hash``, ``asl_fbrx`` and ``asl_age``.
 the lane was split into banks (4 instances, 14,424 cells and eight macros,
 copied as ``6_final.v`` into a scratch folder given as ``PNR_WORK``) and
 passed the smoke test and the random test. That run checks the synthesized
-logic and the macro models, not a layout. The swap takes one netlist for a
-unit, so the parent layouts of ``asl_fbtx`` and ``asl_chg_lane``, whose parts
-are macros in them, and the ``asl_chg_bank`` layout have not been run in the
+logic and the macro models, not a layout. The ``asl_chg_lane`` row is the routed parent
+of the release 1.1 RTL after its post-route repair, in which the two banks
+are instances of the ``asl_chg_bank`` RTL, so the bank layout itself and the
+``asl_fbtx`` parent, whose parts are macros in it, have not been run in the
 top-level test.
 
 4 Power

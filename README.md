@@ -100,7 +100,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,728 lines, 622 of 623 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 1,723 lines, 628 of 629 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 58 rows, 53 killed, 2 waived with reasons, 3 proved equivalent (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59`) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
@@ -115,11 +115,11 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 18 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 42.7 ps (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -2.3 ps (`asl_chg_lane` parent), each after a post-route repair, 2.6 ps worst of the 16 other runs (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT pnr-eco-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 1.3 ps worst of the 16 other runs (`asl_csr`) | unit, part and parent layouts, `asl_csr`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.1 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 5,364 cycles, 9,547 decisions (167 remaps, 149 of them among live members of unequal weight, 1,698 tied choices, 555 of them among unequal weights), 1,057 pick responses and 57 register reads; a copy with bit 2 of uplink 5's weight in the tiles' delay-line stage tied low (a deliberate test fault) failed at cycle 4,431 | release 1.1 netlist | `make gate-block` |
-| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 11 unit netlists, random test on 7 of them | unit layouts, that of `asl_csr` from the release 1.1 RTL, those of `asl_lane`, `asl_flt` and `asl_sel` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT` |
+| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them | unit layouts, those of `asl_csr` and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane`, `asl_flt` and `asl_sel` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 461 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 
@@ -133,10 +133,10 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
 - `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route. An attempt different in kind, 110 ps of hold uncertainty at the macro clock pins during the repair after clock tree synthesis, missed by 40.7 ps at BC and 34.2 ps at WC after routing (`make pnr-flt` with `ASL_HOLD_REPAIR_asl_flt = 20 50 110`), so the best figure stays -11.9 ps.
-- `asl_chg_lane` misses hold at BC by 2.3 ps (`make pnr-chg_lane pnr-eco-chg_lane`). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The parent routed with no violation and missed by 18.8 ps, and the post-route repair on extracted parasitics left 2.3 ps.
+- `asl_chg_lane` misses hold at BC by 1.7 ps (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The attempt different in kind from the repairs after routing, a 40 ps hold target at the bank inputs that clocks the register tree later than the banks, routed with no violation and missed by 7.9 ps (18.8 ps on the release 1.0 RTL without it), because extraction after routing moves the register clocks 115.7 ps earlier than the estimate after clock tree synthesis and bank 0's clock pin only 52.7 ps earlier. The post-route repair then left 1.7 ps.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
-- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent (`make part-budget-chg_bank pnr-chg_bank`, met with 79.6 ps of WC setup slack). Its minimum delays keep the block's values, because the parent's BC arrivals left it 174.7 ps short of hold before repair. The parent, which misses BC hold by 2.3 ps at the bank inputs, has not been rerun with the new bank.
+- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent (`make part-budget-chg_bank pnr-chg_bank`, met with 79.6 ps of WC setup slack). Its minimum delays keep the block's values, because the parent's BC arrivals left it 174.7 ps short of hold before repair. Those delays come from the parent of the release 1.0 RTL. The parent of the release 1.1 RTL, laid out with this bank, clocks its registers later against the banks, and the delays have not been taken again from it.
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 263.3 ps of WC setup and 15.1 ps of BC hold slack) and keeps the block's minimum delays. The `asl_fbtx` parent has not been rerun with that layout, so its figures belong to the pick layout under the earlier fixed delays.
 - The other parts take the block's 800 ps port delays, because only `asl_chg_bank` and `asl_fbtx_pick` have a routed parent.
 - `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
