@@ -527,7 +527,10 @@ each pass took about 45 minutes and the memory was needed for the
 finished without overflow at 13% of the resources, but detailed routing was
 stopped at 10% of its first pass (no violation yet, 9.0 GB) when the
 machine ran short of memory beside the post-route hold repair of the
-``asl_chg_lane`` parent. SEL2_DOC_PLACEHOLDER The tie tables would be about 16,000 fewer cells in one
+``asl_chg_lane`` parent. Started again from global routing, the first pass
+stood at 6,295 violations at 90% after 25 minutes at 13.4 GB (7,731 at the
+same point in the first attempt) and was stopped there, because the passes
+left would not finish in the time of the run. The tie tables would be about 16,000 fewer cells in one
 128 by 64 two-port register file a tile (``asl_ram_rf``, four groups a row
 written through the bit mask), which has not been tried.
 

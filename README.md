@@ -128,7 +128,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 ## Known issues
 
 - The block test on the release 1.1 netlist (`make gate-block`) takes tied congestion choices only (every one of its 1,698 congestion choices is a tie of two or more uplinks), so the rule that a single minimum leaves the tie state unchanged is checked at gate level only through the choices after it. The T3 power figures come from a test that writes no WEIGHT register.
-- `asl_sel` with its tie tables (28,892 cells after synthesis, past the 20,000 cells at which units are laid out in parts) has no layout. Run whole at 30% (`make pnr-sel`), it met after clock tree synthesis and routed globally without overflow, but detailed routing left 12,117 violations after its first pass at 12.6 GB and was stopped in its second. SEL2_PLACEHOLDER Its unit netlist tests (`make gate-smoke-sel gate-random-sel`) therefore have not run, and the figures of the `asl_sel` rows belong to the selector before its tie tables. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
+- `asl_sel` with its tie tables (28,892 cells after synthesis, past the 20,000 cells at which units are laid out in parts) has no layout. Run whole at 30% (`make pnr-sel`), it met after clock tree synthesis and routed globally without overflow, but detailed routing left 12,117 violations after its first pass at 12.6 GB and was stopped in its second. The second attempt, at 25% and a placement density of 0.40, met after clock tree synthesis and routed globally without overflow, and its first detailed-routing pass stood at 6,295 violations at 90% (7,731 at that point in the first attempt) after 25 minutes at 13.4 GB when it was stopped, so neither attempt has a routed figure. Its unit netlist tests (`make gate-smoke-sel gate-random-sel`) therefore have not run, and the figures of the `asl_sel` rows belong to the selector before its tie tables. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
