@@ -846,9 +846,37 @@ under ``PNR_WORK`` into the full build at every instance of that unit, keeps
 the other units in RTL, and runs the top-level smoke test with the reference
 model checking every decision. ``make gate-smoke`` runs every unit that has a
 netlist and lists the rest. The smoke test sends no fabric arrivals, so
-``make gate-random-UNIT`` runs the random test on the same build.
+``make gate-random-UNIT`` runs the random test on the same build. Neither
+test writes a WEIGHT register, so ``make gate-weight-UNIT`` runs
+``weight_random`` (seed 269) and ``weight_ties`` (seed 401) on the same
+build as well, and passes only when both pass. ``weight_random`` writes
+weight vectors and single fields under traffic, fields of 0 and partial
+strobes included, and the model checks every decision while the test
+recomputes every remap and replays the tie state. ``weight_ties`` commits
+groups of weights up to 15, requires exact tie shares over whole turns, and
+makes no remap.
 ``make gate-smoke-block`` builds the whole block netlist in Verilator and has
 not been run.
+
+The weight runs are given in the table below. Both netlists are the routed
+layouts of the release 1.1 RTL, ``asl_csr`` and the ``asl_chg_lane`` parent
+with its two ``asl_chg_bank`` parts as RTL, and both gave the same counts.
+``weight_random`` took 3,118 remaps (3,097 with W above the live count) and
+109,481 ties (104,326 on an uplink of weight above 1) under 920 writes from
+the traffic hook, 756 fields of 0 and 259 partial writes among them.
+
+=======================  =================  =======  =========  ======  =====  ===============================
+Netlist                  Test               Cycles   Decisions  Result  Run    Make target
+=======================  =================  =======  =========  ======  =====  ===============================
+``asl_csr``              ``weight_random``  125,659  408,011    pass    21 s   ``make gate-weight-csr``
+``asl_csr``              ``weight_ties``    5,698    3,480      pass    1 s    ``make gate-weight-csr``
+``asl_chg_lane`` parent  ``weight_random``  125,659  408,011    pass    21 s   ``make gate-weight-chg_lane``
+``asl_chg_lane`` parent  ``weight_ties``    5,698    3,480      pass    1 s    ``make gate-weight-chg_lane``
+=======================  =================  =======  =========  ======  =====  ===============================
+
+The Verilator build that these runs share with ``make gate-smoke-UNIT`` took
+198 s for ``asl_csr`` and 256 s for ``asl_chg_lane`` at two jobs, with 1.2
+and 1.3 GB in its largest process.
 
 Verilator does not take the UDP tables of the platform's models, so
 ``dv/gate/liberty_models.py`` writes cell models from the Liberty functions at

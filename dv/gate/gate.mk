@@ -179,6 +179,31 @@ gate-random-%:
 	@dv/scripts/run_test.sh $(BUILD)/results gate_random_$* 3600 $(call GATE_UNIT_DIR,$*)/obj/Vasl_top $(GATE_RANDOM_FLAGS)
 	@grep -qx PASS $(BUILD)/results/gate_random_$*.result
 
+# Neither test above writes a WEIGHT register. weight_random writes weights
+# under traffic and has the model check every remap and tie, and weight_ties
+# checks the tie shares of weights up to 15 exactly. Both run on the same
+# build, each with the seed of its RTL rule, and the rule fails unless both
+# pass.
+GATE_WEIGHT_TESTS := weight_random:269 weight_ties:401
+GATE_WEIGHT_NAME   = $(word 1,$(subst :, ,$(1)))
+GATE_WEIGHT_SEED   = $(word 2,$(subst :, ,$(1)))
+GATE_WEIGHT_OUT    = $(BUILD)/results/gate_$(call GATE_WEIGHT_NAME,$(1))_$(2)
+
+gate-weight-%:
+	@test -f $(call GATE_UNIT_NETLIST,$*) || { echo "gate-weight-$*: no netlist $(call GATE_UNIT_NETLIST,$*)"; exit 1; }
+	@$(MAKE) --no-print-directory $(call GATE_UNIT_DIR,$*)/obj/Vasl_top
+	@$(foreach run,$(GATE_WEIGHT_TESTS), \
+	  rm -f $(call GATE_WEIGHT_OUT,$(run),$*).time; \
+	  dv/scripts/run_test.sh $(BUILD)/results gate_$(call GATE_WEIGHT_NAME,$(run))_$* 3600 \
+	    $(GATE_TIME) -f "run %e s, largest process %M KiB" -o $(call GATE_WEIGHT_OUT,$(run),$*).time \
+	    $(call GATE_UNIT_DIR,$*)/obj/Vasl_top +test=$(call GATE_WEIGHT_NAME,$(run)) \
+	    +verilator+rand+reset+2 +verilator+seed+$(call GATE_WEIGHT_SEED,$(run)); \
+	  echo "gate-weight-$*: $(call GATE_WEIGHT_NAME,$(run))" \
+	    "$$(grep -o 'cycles=[0-9]* decisions=[0-9]*' $(call GATE_WEIGHT_OUT,$(run),$*).log)" \
+	    "$$(cat $(call GATE_WEIGHT_OUT,$(run),$*).time 2>/dev/null)";)
+	@status=0; $(foreach run,$(GATE_WEIGHT_TESTS), \
+	  grep -qx PASS $(call GATE_WEIGHT_OUT,$(run),$*).result || status=1;) exit $$status
+
 # Every unit with a layout netlist under PNR_WORK runs, and one failing does
 # not stop the others. No netlist at all fails.
 .PHONY: gate-smoke

@@ -119,7 +119,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.1 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 5,364 cycles, 9,547 decisions (167 remaps, 149 of them among live members of unequal weight, 1,698 tied choices, 555 of them among unequal weights), 1,057 pick responses and 57 register reads; a copy with bit 2 of uplink 5's weight in the tiles' delay-line stage tied low (a deliberate test fault) failed at cycle 4,431 | release 1.1 netlist | `make gate-block` |
-| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them | unit layouts, those of `asl_csr` and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane`, `asl_flt` and `asl_sel` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT` |
+| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr` and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane`, `asl_flt` and `asl_sel` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 461 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 
