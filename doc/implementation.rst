@@ -330,17 +330,10 @@ unit.
 Each run goes through the flow's ``finish`` step. ``syn/pnr_corners.tcl``
 then reads the routed database with its extracted parasitics and writes the
 cell count, area, routed and unrouted nets, setup and hold slack and TNS at
-the WC and BC corners and vectorless power into ``7_corners.rpt``.
-``syn/pnr_table.py`` turns those reports into the rows below. It also
-prints whether a run was made on the current RTL, from a stamp that ``make
-pnr-UNIT`` writes into the run folder when it starts: a hash of the files
-of the unit's module hierarchy (parts left out), the include files, the SDC,
-the port budgets and the lines of ``config.mk`` that the unit's run reads.
-A run folder without a stamp is shown as such. The flow does not synthesize
-again when only an include file, the SDC or ``config.mk`` changed, so a
-rerun on a finished folder after such a change is stamped with sources that
-its layout did not see. The scripts that a run sources (``syn/pnr_hold.tcl``
-and the macro and clock tree scripts) are not part of the stamp. It exits with
+the WC and BC corners and vectorless power into ``7_corners.rpt``. A run
+with macros also gets the clock records described at the end of this
+section.
+``syn/pnr_table.py`` turns those reports into the rows below. It exits with
 status 1 if a report, section or line cannot be read, and with status 2 if a
 run has an unrouted net, a router DRC violation, a negative slack or a
 negative TNS. Power uses the tool's default activity (0.1 toggles a cycle on
@@ -502,6 +495,90 @@ and the steps from clock tree synthesis of its last. ``asl_flt`` and
 two cores up to global routing and at four from detailed routing on, which
 took 46 minutes and set the peak of 20.0 GB.
 
+The RTL column tells whether a run was made on the sources and scripts of
+this tree. ``make pnr-UNIT`` writes a stamp (``rtl_stamp.txt``) into the run
+folder when it starts, and the stamp holds two hashes. The RTL hash covers
+the files of the unit's module hierarchy (parts left out), the include
+files, the SDC, the port budgets and the lines of ``config.mk`` that the
+unit's run reads. The script hash covers the project scripts that the run
+sources. These are the ``syn/*.tcl`` and ``syn/*.py`` files named in the
+recipe of the Makefile's ``pnr-%`` rule (``syn/pnr_corners.tcl``) and in the
+``config.mk`` lines that the unit reads, and any project script that one of
+them sources by name. A ``config.mk`` line counts only inside the ``ifeq``
+and ``ifneq`` blocks that the unit takes, and a condition that the table
+script does not decide counts as taken. Files already in the RTL hash
+(``syn/port_budget.tcl``) and ``syn/pnr_table.py`` itself are left out. For
+example, ``asl_hash`` stamps ``syn/pnr_corners.tcl`` alone, ``asl_sel`` adds
+``syn/pnr_hold.tcl``, and ``asl_chg_lane`` adds its clock tree and macro
+placement scripts and ``syn/pnr_parent_pdn.tcl``. The scripts of ``make
+pnr-eco-UNIT`` and ``make pnr-abstract-PART`` are not stamped, because those
+targets write no stamp.
+
+The states of the RTL column are listed in the table below. COMMIT is the
+commit of the tree when the stamp was written, followed by ``-dirty`` when a
+stamped file had uncommitted changes, or ``none`` for a copy of the tree
+outside its checkout.
+
+=========================================  ==================================================
+RTL column                                 Stamp against this tree
+=========================================  ==================================================
+``current``                                both hashes equal
+``earlier (COMMIT)``                       RTL hash differs
+``scripts changed (COMMIT)``               RTL hash equal, script hash differs
+``current, scripts not stamped``           stamp without a script hash, RTL hash equal
+``earlier (COMMIT), scripts not stamped``  stamp without a script hash, RTL hash differs
+``no stamp``                               no stamp in the run folder
+=========================================  ==================================================
+
+A stamp without a script hash was written before scripts were stamped, and
+its RTL hash is read as before. The flow does not synthesize again when only
+an include file, the SDC or ``config.mk`` changed, so a rerun on a finished
+folder after such a change is stamped with sources that its layout did not
+see. The RTL column does not change the exit status.
+
+Routing moves the clock pins of the macros against those of the registers,
+which the placement estimate after clock tree synthesis does not show
+(section 2.7). In a run with macros (instances whose master is a block, RAM
+macros and part abstracts alike), ``syn/pnr_corners.tcl`` therefore writes
+the BC clock arrivals at the macro and register clock pins, with the SPEF
+that the timing records use. Each arrival is the capture clock arrival of
+the worst hold path at one data pin, the highest of those at a macro and
+the minimum, mean and maximum over the register data pins. The records are
+listed in the table below. ``syn/pnr_table.py`` checks them and does not
+tabulate them.
+
+======================================================================  ==================================================
+Record                                                                  Content
+======================================================================  ==================================================
+``clock_bc registers pins N of M min_ps MIN mean_ps MEAN max_ps MAX``   N of the M register data pins have a hold path
+``clock_bc registers none``                                             the run has no register
+``clock_bc registers no_hold_path``                                     no register data pin has a hold path
+``clock_bc macro PIN clk_ps ARRIVAL shift_ps SHIFT``                    SHIFT is ARRIVAL minus MEAN, and is left out
+                                                                        when there is no MEAN
+``clock_bc macro PIN no_hold_path``                                     no data pin of the macro has a hold path
+``clock_bc macro INSTANCE no_clock_pin``                                the macro has no clock pin (the pick parts)
+======================================================================  ==================================================
+
+The records for the ``asl_chg_lane`` parent of the tables above are given in
+the table below, against the estimate that ``syn/asl_chg_lane_cts.tcl``
+prints after its repair. The estimate comes from ``make pnr-chg_lane``. The
+routed figures come from the corner step of ``make pnr-eco-chg_lane`` run
+again with the current script on a copy of that run folder, so they are
+taken after the post-route repair (67 hold buffers). The figures of section
+2.7 (52.7, 91.7 and 115.7 ps) were taken before that repair, and differ from
+these by up to 1.6 ps.
+
+=================================  ==============  ==============  =========
+BC clock arrival                   After CTS, ps   Routed, ps      Change, ps
+=================================  ==============  ==============  =========
+Registers, mean of 1,631 pins      376.5           261.6           -114.9
+Registers, minimum to maximum      320.1 to 602.6  237.3 to 408.7
+Bank 0 clock pin                   269.6           217.5           -52.1
+Bank 1 clock pin                   269.4           179.3           -90.1
+Bank 0 less the register mean      -106.9          -44.1           62.8
+Bank 1 less the register mean      -107.1          -82.3           24.8
+=================================  ==============  ==============  =========
+
 2.7 Open layout work
 --------------------
 
@@ -598,8 +675,8 @@ clocked 63.0 ps later against the registers than clock tree synthesis saw,
 more than the target covers. A clock tree that accounts for the insertion
 delay of the bank macros was already in effect, because the abstract's
 Liberty carries it (73.8 to 79.8 ps at BC) and the installed clock tree
-synthesis uses it. The routed shift was measured with a script outside the
-repository, which is not part of the flow. ``make pnr-eco-chg_lane`` then
+synthesis uses it. ``syn/pnr_corners.tcl`` now reports this shift on every
+run with macros (section 2.6). ``make pnr-eco-chg_lane`` then
 repaired hold on the extracted parasitics (67 hold buffers) and routed again
 with no violation at 13.6 GB, which left BC hold at -1.7 ps (section 2.6),
 the unit's best figure. The bank's port

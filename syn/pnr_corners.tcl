@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr_corners.tcl : routed timing, routing and power of one layout run
+# pnr_corners.tcl : routed timing, routing, power and macro clock shift
 # ============================================================================
 # Run by the flow's "run" target, so its environment names the run's folders.
 # Every line written to the report is a tagged record for syn/pnr_table.py.
@@ -88,6 +88,94 @@ foreach corner $::env(CORNERS) {
   set power [sta::design_power $scene]
   puts $report [format "power %s internal_w %.6e switching_w %.6e leakage_w %.6e total_w %.6e" \
     $corner [lindex $power 0] [lindex $power 1] [lindex $power 2] [lindex $power 3]]
+}
+
+# ---------------------------------------------------------------- macro clock
+# Routing moves the macro clock pins against the register clock pins, and the
+# placement estimate after CTS does not show it. Each arrival is the BC
+# capture clock of the worst hold path at a data pin. A sink with no timed
+# hold path gets a record of its own.
+proc asl_capture_clock_bc { pins } {
+  set arrivals {}
+  if { [llength $pins] == 0 } {
+    return $arrivals
+  }
+  foreach path_end [find_timing_paths -to $pins -path_delay min -scenes BC \
+                      -group_path_count [llength $pins] -endpoint_path_count 1] {
+    lappend arrivals [expr { [[$path_end target_clk_path] arrival] * 1e12 }]
+  }
+  return $arrivals
+}
+
+proc asl_record { report line } {
+  puts $report $line
+  puts $line
+}
+
+if { $macros > 0 } {
+  # Macro clock pins, split from all_registers by master
+  set macro_clock_pins [dict create]
+  foreach pin [all_registers -clock_pins] {
+    set inst [sta::sta_to_db_inst [get_cells -of_objects $pin]]
+    if { [[$inst getMaster] isBlock] } {
+      dict lappend macro_clock_pins [$inst getName] $pin
+    }
+  }
+
+  # Register data pins
+  set register_inputs {}
+  foreach pin [all_registers -edge_triggered -data_pins] {
+    set cell [get_cells -of_objects $pin]
+    if { ![[[sta::sta_to_db_inst $cell] getMaster] isBlock] } {
+      lappend register_inputs $pin
+    }
+  }
+
+  set arrivals      [asl_capture_clock_bc $register_inputs]
+  set register_mean ""
+  if { [llength $register_inputs] == 0 } {
+    asl_record $report "clock_bc registers none"
+  } elseif { [llength $arrivals] == 0 } {
+    asl_record $report "clock_bc registers no_hold_path"
+  } else {
+    set register_mean [expr { [tcl::mathop::+ {*}$arrivals] / [llength $arrivals] }]
+    asl_record $report [format "clock_bc registers pins %d of %d min_ps %.1f mean_ps %.1f max_ps %.1f" \
+      [llength $arrivals] [llength $register_inputs] \
+      [tcl::mathfunc::min {*}$arrivals] $register_mean [tcl::mathfunc::max {*}$arrivals]]
+  }
+
+  # One record a macro
+  foreach inst [$block getInsts] {
+    if { ![[$inst getMaster] isBlock] } {
+      continue
+    }
+    set name [$inst getName]
+    if { ![dict exists $macro_clock_pins $name] } {
+      asl_record $report "clock_bc macro $name no_clock_pin"
+      continue
+    }
+    set clock_pins [dict get $macro_clock_pins $name]
+    set data_pins  {}
+    foreach input [get_pins -of_objects [get_cells -of_objects [lindex $clock_pins 0]] \
+                     -filter "direction == input"] {
+      if { [lsearch -exact $clock_pins $input] < 0 } {
+        lappend data_pins $input
+      }
+    }
+    set clock_pin [get_full_name [lindex $clock_pins 0]]
+    set arrivals  [asl_capture_clock_bc $data_pins]
+    if { [llength $arrivals] == 0 } {
+      asl_record $report "clock_bc macro $clock_pin no_hold_path"
+      continue
+    }
+    set arrival [tcl::mathfunc::max {*}$arrivals]
+    if { $register_mean eq "" } {
+      asl_record $report [format "clock_bc macro %s clk_ps %.1f" $clock_pin $arrival]
+    } else {
+      asl_record $report [format "clock_bc macro %s clk_ps %.1f shift_ps %.1f" \
+        $clock_pin $arrival [expr { $arrival - $register_mean }]]
+    }
+  }
 }
 
 close $report

@@ -6,7 +6,8 @@
 
 Exit status 1 means a report, a section or a line could not be read, and
 exit status 2 means every run was read but at least one fails a limit.
-With --stamp, write the RTL stamp of each unit into its run folder instead.
+With --stamp, write the stamp of each unit's sources and scripts into its
+run folder instead.
 """
 
 import argparse
@@ -33,6 +34,10 @@ TIMING_RE = re.compile(
 POWER_RE = re.compile(
     r"^power (\w+) internal_w (\S+) switching_w (\S+) leakage_w (\S+) total_w (\S+)$"
 )
+CLOCK_RE = re.compile(
+    r"^clock_bc (?:registers (?:none|no_hold_path|pins (\d+) of (\d+) min_ps (\S+) mean_ps (\S+) max_ps (\S+))|"
+    r"macro \S+ (?:no_clock_pin|no_hold_path|clk_ps (\S+)(?: shift_ps (\S+))?))$"
+)
 DRC_RE = re.compile(r"Number of violations = (\d+)")
 ELAPSED_RE = re.compile(
     r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
@@ -46,9 +51,15 @@ STAMP_NAME = "rtl_stamp.txt"
 MODULE_DIRS = ("rtl/units", "rtl/lib")
 COMMON_SOURCES = ("syn/constraints.sdc", "syn/port_budget.tcl", "syn/config.mk")
 CONFIG_RE = re.compile(r"^(ASL_TOP|ASL_PARTS|ASL_PART_SDC)_(asl_\w+)\s*[:?]?=\s*(.*?)\s*$")
-STAMP_RE = re.compile(r"^(commit|modified|sha256|file) (.+)$")
+STAMP_RE = re.compile(r"^(commit|modified|sha256|scripts_sha256|file|script) (.+)$")
 UNIT_SETTING_RE = re.compile(r"^ASL_[A-Z_]+?_(asl_\w+)\s*[:?+]?=")
 UNIT_BLOCK_RE = re.compile(r"^ifeq\s*\(\$\(ASL_UNIT\),\s*(asl_\w+)\)")
+SCRIPT_RE = re.compile(r"\bsyn/[\w-]+\.(?:tcl|py)\b")
+SOURCE_RE = re.compile(r"^\s*source\s+(.*)$", re.M)
+SETTING_RE = re.compile(r"^(?:override\s+)?(?:export\s+)?([A-Za-z_]\w*)\s*[:?+]?=\s*(.*)$")
+CONDITION_RE = re.compile(r"^(ifn?eq)\s*\((.*),(.*)\)$")
+RUN_RULE = "pnr-%:"
+NOT_RUN_SCRIPTS = ("syn/pnr_table.py",)
 
 
 class ReportError(Exception):
@@ -85,6 +96,14 @@ def read_corners(path):
         match = POWER_RE.match(line)
         if match:
             record["power"][match.group(1)] = [to_float(v, where) for v in match.groups()[1:]]
+            continue
+        # Macro clock shift records are checked here and printed by the
+        # corner script, not tabulated.
+        match = CLOCK_RE.match(line)
+        if match:
+            for value in match.groups():
+                if value is not None:
+                    to_float(value, where)
             continue
         raise ReportError(f"{where}: unparsed line: {line}")
     for key in REQUIRED:
@@ -232,6 +251,119 @@ def config_view(text, units):
     return ("\n".join(kept) + "\n").encode()
 
 
+# ---------------------------------------------------------------- script stamp
+# The project scripts of a run are the syn/*.tcl and syn/*.py files named in
+# the recipe of the pnr-<unit> rule and in the config.mk lines that the unit
+# reads, with the scripts that those source. A config.mk line counts only
+# inside the ifeq and ifneq blocks that the unit takes, so that a hold or
+# parent script does not date the runs of units that do not source it. A
+# condition that is not decided here counts as taken. Files already in the
+# RTL stamp (syn/port_budget.tcl) are left out, and so is this script, which
+# only writes the stamp and reads the reports.
+def unit_settings(lines):
+    settings = {}
+    for line in lines:
+        match = SETTING_RE.match(line)
+        if match:
+            settings[match.group(1)] = match.group(2).strip()
+    return settings
+
+
+# The value of a make expression for the unit, or None when it is not a form
+# decided here: $(ASL_UNIT), $(NAME_$(ASL_UNIT)), a name defined as the
+# latter, or a literal.
+def expand(text, unit, settings):
+    text = text.strip()
+    if text == "$(ASL_UNIT)":
+        return unit
+    match = re.fullmatch(r"\$\((\w+)\)", text)
+    if match and settings.get(match.group(1), "").startswith("$("):
+        text = settings[match.group(1)]
+    match = re.fullmatch(r"\$\((\w+_)\$\(ASL_UNIT\)\)", text)
+    if match:
+        return settings.get(match.group(1) + unit, "")
+    if "$" in text:
+        return None
+    return text
+
+
+def condition_taken(line, unit, settings):
+    match = CONDITION_RE.match(line)
+    if not match:
+        return None
+    left = expand(match.group(2), unit, settings)
+    right = expand(match.group(3), unit, settings)
+    if left is None or right is None:
+        return None
+    return (left == right) == (match.group(1) == "ifeq")
+
+
+def config_scripts(text, unit):
+    lines = [line.strip() for line in re.sub(r"\\\n", " ", text).splitlines()]
+    lines = [line for line in lines if line and not line.startswith("#")]
+    settings = unit_settings(lines)
+    names = set()
+    blocks = []
+    for line in lines:
+        if re.match(r"^if(n?eq|n?def)\b", line):
+            blocks.append(condition_taken(line, unit, settings))
+            continue
+        if line == "else" and blocks:
+            blocks[-1] = None if blocks[-1] is None else not blocks[-1]
+            continue
+        if line == "endif" and blocks:
+            blocks.pop()
+            continue
+        if False in blocks:
+            continue
+        setting = UNIT_SETTING_RE.match(line)
+        if setting and setting.group(1) != unit:
+            continue
+        names.update(SCRIPT_RE.findall(line))
+    return names
+
+
+def rule_scripts(text, rule):
+    lines = text.splitlines()
+    starts = [number for number, line in enumerate(lines) if line.startswith(rule)]
+    if not starts:
+        raise ReportError(f"no {rule} rule in the Makefile")
+    start = starts[0]
+    names = set()
+    for line in lines[start + 1:]:
+        if not line.startswith("\t"):
+            break
+        names.update(SCRIPT_RE.findall(line))
+    return names
+
+
+def unit_scripts(root, unit, rtl_names):
+    makefile = root / "Makefile"
+    if not makefile.is_file():
+        raise ReportError(f"missing {makefile}")
+    names = rule_scripts(makefile.read_text(), RUN_RULE)
+    names |= config_scripts((root / "syn/config.mk").read_text(), unit)
+    names -= set(rtl_names) | set(NOT_RUN_SCRIPTS)
+
+    # Scripts sourced by these, by a name relative to syn
+    pending = sorted(names)
+    while pending:
+        path = root / pending.pop()
+        if not path.is_file():
+            raise ReportError(f"missing {path}")
+        if path.suffix != ".tcl":
+            continue
+        for command in SOURCE_RE.findall(path.read_text()):
+            if "::env(" in command:
+                continue
+            for base in re.findall(r"\b([\w-]+\.tcl)\b", command):
+                name = f"syn/{base}"
+                if name not in names and (root / name).is_file():
+                    names.add(name)
+                    pending.append(name)
+    return sorted(names)
+
+
 # Each file enters the hash with its path from the repository root and its
 # length, so a file moved or split changes the hash as well.
 def tree_digest(root, names, units):
@@ -277,9 +409,13 @@ def stamp_path(work, unit):
 # layout that was not rebuilt.
 def write_stamp(root, work, unit):
     names, units = unit_sources(root, unit)
-    commit, modified = git_state(root, names)
-    lines = [f"commit {commit}", f"modified {modified}", f"sha256 {tree_digest(root, names, units)}"]
+    scripts = unit_scripts(root, unit, names)
+    commit, modified = git_state(root, names + scripts)
+    lines = [f"commit {commit}", f"modified {modified}",
+             f"sha256 {tree_digest(root, names, units)}",
+             f"scripts_sha256 {tree_digest(root, scripts, units)}"]
     lines += [f"file {file_digest(root, name)} {name}" for name in names]
+    lines += [f"script {file_digest(root, name)} {name}" for name in scripts]
     path = stamp_path(work, unit)
     path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text("\n".join(lines) + "\n")
@@ -294,7 +430,7 @@ def read_stamp(path):
         match = STAMP_RE.match(line.strip())
         if not match:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
-        if match.group(1) != "file":
+        if match.group(1) not in ("file", "script"):
             stamp[match.group(1)] = match.group(2)
     for key in ("commit", "modified", "sha256"):
         if key not in stamp:
@@ -302,15 +438,26 @@ def read_stamp(path):
     return stamp
 
 
+# A stamp written before the scripts were stamped has no scripts_sha256
+# line. Its RTL hash is still compared, and the state says that its scripts
+# are unknown.
 def rtl_state(root, work, unit):
     stamp = read_stamp(stamp_path(work, unit))
-    digest = tree_digest(root, *unit_sources(root, unit))
+    names, units = unit_sources(root, unit)
+    digest = tree_digest(root, names, units)
+    scripts_digest = tree_digest(root, unit_scripts(root, unit, names), units)
     if stamp is None:
         return "no stamp"
-    if stamp["sha256"] == digest:
-        return "current"
     suffix = "-dirty" if stamp["modified"] == "yes" else ""
-    return f"earlier ({stamp['commit']}{suffix})"
+    commit = f"{stamp['commit']}{suffix}"
+    if "scripts_sha256" not in stamp:
+        state = "current" if stamp["sha256"] == digest else f"earlier ({commit})"
+        return state + ", scripts not stamped"
+    if stamp["sha256"] != digest:
+        return f"earlier ({commit})"
+    if stamp["scripts_sha256"] != scripts_digest:
+        return f"scripts changed ({commit})"
+    return "current"
 
 
 # ---------------------------------------------------------------- checks
@@ -339,7 +486,7 @@ def main():
     parser.add_argument("work", type=pathlib.Path, help="flow WORK_HOME")
     parser.add_argument("units", nargs="+", help="design tops of the runs")
     parser.add_argument("--stamp", action="store_true",
-                        help="write the RTL stamp of each unit into its run folder")
+                        help="write the stamp of each unit's sources and scripts into its run folder")
     args = parser.parse_args()
 
     if args.stamp:
