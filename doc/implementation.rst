@@ -748,14 +748,14 @@ PRDATA, PSLVERR                                                   in the complet
                                                                   mask, PSLVERR on every transfer
 ``irq``                                                           every cycle from cycle 0 except the 5 cycles after a
                                                                   change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after
-                                                                  a COMMIT write (5,194 of 5,354 cycles)
+                                                                  a COMMIT write (6,028 of 6,188 cycles)
 ================================================================  ============================================================
 
 A WIN_DATA write waits for the shadow table, and the specification gives no
 upper bound, so the stimulus holds its access phase for up to 8 cycles and
 fails when no PREADY comes in those 8 cycles. A read whose value the model
-does not predict (FLT_WRITES among them) checks PSLVERR only, and 57 of the
-58 reads are compared under the model's mask.
+does not predict (FLT_WRITES among them) checks PSLVERR only, and 59 of the
+60 reads are compared under the model's mask.
 
 The stimulus is generated at build time from a fixed seed, and ``make
 gate-block-stim`` prints its figures. Traffic runs on all four lanes over
@@ -778,7 +778,23 @@ every cycle and tied members run through their weights, with a one-byte
 write to WEIGHT5 after the first. With CTRL.CONG_EN off, uplinks 4 and 43
 down and uplink 2 ADMIN_DOWN, three more bursts remap starts by the weights
 of the live members, with a one-byte write to WEIGHT0 after the second.
-The test then writes WEIGHT5 with 0 and reads it back. At the end it reads
+The test then writes WEIGHT5 with 0 and reads it back.
+
+The last phase places congestion choices with a single minimum between tied
+choices of the same group and tile. Transmit events go only to the loaded
+uplinks 2, 5, 21 and 41 to 46, and to uplink 7 from the third round. DRE_CFG
+is written with 0, which empties every estimator within 64 cycles, and after
+about 80 cycles with 1, so that only the loaded uplinks rise again. WEIGHT0
+and WEIGHT5 are written in between, which gives the spare members of group 1
+(uplinks 1, 3, 4, 6, 7, 8 and 20) weights of 3, 1, 4, 2, 5, 5 and 6, and
+uplinks 47 and 48 of group 2 weights of 4 and 3. Five rounds follow. In each,
+six single leaves (512 to 557, one in each of banks 0 to 5) report all spare
+members but one in each group as congested, through one feedback arrival a
+cycle in place of the random arrivals. The free member reads 0 (1
+in the third round), the others 1 to 4 more, and the free member moves on
+by one in each round. After 70 cycles, 60 cycles of starts on every lane go
+to the single leaves and to four tied leaves (614, 623, 632 and 641) that
+report nothing, where the spare members tie. At the end the test reads
 STATUS, IRQ_STATUS, COMMIT_STAT, GROUP_VALID0 and every counter from 0x100
 to TILE_RSV (0x188).
 
@@ -786,8 +802,11 @@ The writer fails when the stimulus lacks any of these cases (among them a
 WEIGHT write of a value other than the reset, writes with a field of 0 and
 with a partial PSTRB, a checked WEIGHT read, remaps among live members of
 unequal weight with a total weight other than the live count, tied choices
-among members of unequal weight, and tie runs held and ended by the run
-count, all counted from the model's traces), when the longest
+among members of unequal weight, tie runs held and ended by the run count,
+100 congestion choices with a single minimum, and 100 tied choices that
+follow a single minimum of the same group and tile, of which 50 would take
+another uplink had the single minima moved the tie state, all counted from
+the model's traces), when the longest
 run of cycles in which both tiles read one bank is not exactly 5, and unless
 TILE_OVF and TILE_RSV are read with non-zero values, compared bit for bit,
 that equal the refused and reserved requests in the model's traces.
@@ -797,24 +816,27 @@ The content of the stimulus is given in the table below.
 ==========================  ==============================================================
 Item                        Count
 ==========================  ==============================================================
-Cycles                      5,364 (8 in reset, 2 after release, 5,354 from cycle 0)
-Decisions                   9,547 (keep 5,129, congestion 1,698, hash 2,153, remap 167,
-                            no path 400)
-Flowlets                    3,728 starts, 129 collisions, 2,030 inherited installs
-Tile requests               2,861, of which 923 get no tile and 28 of those are refused
+Cycles                      6,198 (8 in reset, 2 after release, 6,188 from cycle 0)
+Decisions                   12,286 (keep 6,238, congestion 2,593, hash 2,799, remap 167,
+                            no path 489)
+Flowlets                    5,250 starts, 148 collisions, 2,657 inherited installs
+Tile requests               4,444, of which 1,541 get no tile and 28 of those are refused
                             by the tile reservation
 Commits                     3 (two during the init, one under traffic)
-WEIGHT transfers            8 writes (7 leave a value other than the reset, 4 hold a
-                            field of 0, 4 with a partial PSTRB), 6 reads, all checked
-Weighted decisions          149 remaps among live members of unequal weight, 1,698 tied
-                            choices of which 555 among unequal weights, 433 held by the
-                            run count and 87 runs ended, 204 decisions whose weight
+WEIGHT transfers            10 writes (9 leave a value other than the reset, 4 hold a
+                            field of 0, 4 with a partial PSTRB), 7 reads, all checked
+Weighted decisions          149 remaps among live members of unequal weight, 2,160 tied
+                            choices of which 1,017 among unequal weights, 768 held by
+                            the run count and 201 runs ended, 256 decisions whose weight
                             vector differs from that of their first or last cycle
-Transmit events             11,422
-Fabric arrivals             4,250 (149 with a bad version)
-Pick responses              1,057 (872 changed, 185 refresh), 190 lane cycles held by
+Single minima               433 congestion choices with a single minimum, 192 tied
+                            choices that follow one in the same group and tile, of which
+                            122 would take another uplink had it moved the tie state
+Transmit events             14,123
+Fabric arrivals             5,187 (175 with a bad version)
+Pick responses              1,309 (1,089 changed, 220 refresh), 226 lane cycles held by
                             ``pick_ready``
-APB transfers               232 (58 reads, 174 writes)
+APB transfers               238 (60 reads, 178 writes)
 ==========================  ==============================================================
 
 The test passed on the ``make synth`` netlist of the release 1.1 RTL

@@ -1,6 +1,7 @@
 // ============================================================================
 // gate_block_stim.cpp : stimulus and expected outputs for gate_block
 // ============================================================================
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -134,6 +135,9 @@ struct Counts {
   uint64_t tied = 0, tied_unequal = 0, tie_run_held = 0, tie_run_ended = 0;
   uint64_t weight_writes = 0, weight_set = 0, weight_zero_field = 0, weight_partial = 0;
   uint64_t weight_reads = 0, weight_reads_checked = 0, weight_straddled = 0;
+
+  // single minima and the tie state carried across them
+  uint64_t single = 0, tied_after_single = 0, tied_exposed = 0;
 };
 
 // expected data of the last read of one register
@@ -218,6 +222,12 @@ class Writer {
   // tile runs per bank
   std::array<int, 8> bank_run_{};
   std::vector<std::array<int, 2>> tile_bank_;
+
+  // Per tile and group, whether the last choice had a single minimum, and
+  // the tie state as it would stand had the single minima changed it
+  std::array<std::array<bool, asl::kGroups>, asl::kTiles> after_single_{};
+  std::array<std::array<uint8_t, asl::kGroups>, asl::kTiles> moved_pointer_{};
+  std::array<std::array<uint8_t, asl::kGroups>, asl::kTiles> moved_count_{};
 };
 
 void Writer::reset_rows() {
@@ -483,6 +493,40 @@ void Writer::note_decisions(int64_t c) {
       if (trace->choice == trace->tie_p_before && trace->tie_c_before > 0 && trace->tie_c_after == 0)
         counts.tie_run_ended++;
     }
+
+    // Tile choices in grant order, with or without a decision that uses
+    // them. A tied choice is exposed when it would take another uplink had
+    // the single minima since the last tied choice moved the tie state.
+    if (trace->tile < 0 || trace->choice < 0) continue;
+    const int tile     = trace->tile & 1;
+    bool& after_single = after_single_[tile][trace->group];
+    uint8_t& pointer   = moved_pointer_[tile][trace->group];
+    uint8_t& run       = moved_count_[tile][trace->group];
+    const bool cong    = out.dec[lane].kind == asl::kCong;
+    const int chosen   = trace->choice;
+    if (__builtin_popcountll(trace->tied) == 1) {
+      if (cong) counts.single++;
+      const int next = chosen == pointer ? run + 1 : 1;
+      if (next >= trace->weight_of(chosen)) {
+        pointer = static_cast<uint8_t>((chosen + 1) % asl::kUplinks);
+        run     = 0;
+      } else {
+        pointer = static_cast<uint8_t>(chosen);
+        run     = static_cast<uint8_t>(next);
+      }
+      after_single = true;
+      continue;
+    }
+    if (cong && after_single) {
+      counts.tied_after_single++;
+      int moved = -1;
+      for (int i = 0; i < asl::kUplinks && moved < 0; i++)
+        if ((trace->tied >> ((pointer + i) % asl::kUplinks)) & 1) moved = (pointer + i) % asl::kUplinks;
+      if (moved != chosen) counts.tied_exposed++;
+    }
+    pointer      = trace->tie_p_after;
+    run          = trace->tie_c_after;
+    after_single = false;
   }
 }
 
@@ -622,6 +666,8 @@ void Writer::summary() const {
          (unsigned long long)counts.tied, (unsigned long long)counts.tied_unequal,
          (unsigned long long)counts.tie_run_held, (unsigned long long)counts.tie_run_ended,
          (unsigned long long)counts.weight_straddled);
+  printf("stim: single=%llu tied_after_single=%llu tied_exposed=%llu\n", (unsigned long long)counts.single,
+         (unsigned long long)counts.tied_after_single, (unsigned long long)counts.tied_exposed);
   printf("stim: counters");
   for (int i = 0; i < asl::kNumCounters; i++)
     printf(" %s=%u", asl::counter_name(i), model_.counter(i));
@@ -648,6 +694,12 @@ struct Scene {
 
   // fresh starts on every lane, over all banks
   bool starts = false;
+
+  // destination leaves of the starts and uplinks of the transmit events,
+  // where set, and feedback sent one a cycle in place of the random arrivals
+  std::vector<uint16_t> leaves;
+  std::vector<uint8_t> loaded;
+  std::deque<uint32_t> feedback;
 };
 
 Flow make_flow(Writer& writer, uint8_t group) {
@@ -694,6 +746,15 @@ void drive_bank(Writer& writer, Scene& scene, asl::CycleIn& in) {
   for (uint16_t leaf : kLeaves)
     if (scene.bank < 0 || (leaf & 7) == scene.bank) known.push_back(leaf);
   for (int lane = 0; lane < kLanes; lane++) {
+    if (!scene.leaves.empty()) {
+      asl::DescIn& desc = in.desc[lane];
+      desc.valid = true;
+      desc.key   = writer.random_key();
+      desc.group = static_cast<uint8_t>(1 + writer.below(2));
+      desc.leaf  = scene.leaves[writer.below(static_cast<uint32_t>(scene.leaves.size()))];
+      desc.len   = static_cast<uint16_t>(64 + writer.below(9000));
+      continue;
+    }
     int bank = scene.bank < 0 ? static_cast<int>(writer.below(8)) : scene.bank;
     if (writer.chance(scene.stray)) bank = (bank + 1 + static_cast<int>(writer.below(7))) & 7;
     uint16_t leaf = static_cast<uint16_t>(bank + 8 * writer.below(128));
@@ -706,6 +767,12 @@ void drive_bank(Writer& writer, Scene& scene, asl::CycleIn& in) {
     desc.leaf  = leaf;
     desc.len   = static_cast<uint16_t>(64 + writer.below(9000));
   }
+}
+
+// a good arrival from a leaf with one feedback pair
+uint32_t feedback_shim(Writer& writer, uint16_t leaf, int uplink, int metric) {
+  return writer.below(64) | (writer.below(8) << 6) | (1u << 9) | (static_cast<uint32_t>(uplink) << 10) |
+         (static_cast<uint32_t>(metric) << 16) | (static_cast<uint32_t>(leaf) << 19) | (1u << 29);
 }
 
 void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
@@ -742,11 +809,23 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
     in.tx[lane].valid  = true;
     in.tx[lane].uplink = static_cast<uint8_t>(writer.chance(0.6) ? 1 + writer.below(1 + 2 * lane)
                                                                  : writer.below(64));
+    if (!scene.loaded.empty())
+      in.tx[lane].uplink = scene.loaded[writer.below(static_cast<uint32_t>(scene.loaded.size()))];
     in.tx[lane].bytes  = static_cast<uint16_t>(64 + writer.below(16000));
   }
 
+  // Queued feedback goes alone, at most one write a cycle, so that no
+  // from-leaf queue overflows.
+  const bool fed = !scene.feedback.empty();
+  if (fed) {
+    const int lane     = static_cast<int>(c % kLanes);
+    in.arr[lane].valid = true;
+    in.arr[lane].shim  = scene.feedback.front();
+    scene.feedback.pop_front();
+  }
+
   // fabric arrivals from the descriptors' leaves, some with a bad version
-  for (int lane = 0; lane < kLanes; lane++) {
+  for (int lane = 0; lane < kLanes && !fed; lane++) {
     if (!writer.chance(0.3)) continue;
     uint32_t leaf    = kLeaves[writer.below(kLeafCount)];
     uint32_t tag     = 1 + writer.below(16);
@@ -917,6 +996,49 @@ int main(int argc, char** argv) {
   writer.read(weight_addr(5));
   writer.run(100);
 
+  // Single minima between tied choices of the same group and tile. A decay
+  // shift of 0 empties every estimator within 64 cycles, and with a shift of
+  // 1 only the loaded uplinks rise again. Each round the single leaves report
+  // all spare members but one in each group as congested, and the tied
+  // leaves report nothing, so they tie over the spare members by weight.
+  const std::vector<uint16_t> single_leaves = {512, 521, 530, 539, 548, 557};
+  const std::vector<uint16_t> tied_leaves   = {614, 623, 632, 641};
+  std::vector<std::vector<uint8_t>> spare   = {{1, 3, 4, 6, 7, 8, 20}, {47, 48}};
+  scene.loaded = {2, 5, 21, 41, 42, 43, 44, 45, 46};
+  writer.write(reg::kDreCfg, 0);
+  writer.write(weight_addr(0), 0x52241231u);
+  writer.write(weight_addr(5), 0x42131211u);
+  writer.read(reg::kDreCfg);
+  writer.run(70);
+  writer.write(reg::kDreCfg, 1);
+  scene.leaves = single_leaves;
+  scene.leaves.insert(scene.leaves.end(), tied_leaves.begin(), tied_leaves.end());
+  for (int round = 0; round < 5; round++) {
+    // uplink 7 takes load from the third round
+    if (round == 2) {
+      scene.loaded.push_back(7);
+      spare[0].erase(std::find(spare[0].begin(), spare[0].end(), 7));
+    }
+    const int low = round % 3 == 2 ? 1 : 0;
+    for (size_t i = 0; i < single_leaves.size(); i++) {
+      for (const auto& members : spare) {
+        const size_t least = (i + static_cast<size_t>(round)) % members.size();
+        for (size_t m = 0; m < members.size(); m++) {
+          const int metric = m == least ? low : low + 1 + static_cast<int>((m + i + round) % 4);
+          scene.feedback.push_back(feedback_shim(writer, single_leaves[i], members[m], metric));
+        }
+      }
+    }
+    writer.run(70);
+    scene.starts = true;
+    writer.run(60);
+    scene.starts = false;
+    writer.run(20);
+  }
+  scene.leaves.clear();
+  scene.loaded.clear();
+  writer.read(weight_addr(0));
+
   // drain, then read back the state and every counter of section 9.2
   scene.descriptors = false;
   scene.events      = false;
@@ -959,6 +1081,9 @@ int main(int argc, char** argv) {
   need(counts.remap_weighted_total > 0, "remap decisions with a total weight other than the live count");
   need(counts.tied_unequal > 0, "tied congestion choices among members of unequal weight");
   need(counts.tie_run_held > 0 && counts.tie_run_ended > 0, "tie runs held and ended by the run count");
+  need(counts.single >= 100, "100 congestion choices with a single minimum");
+  need(counts.tied_after_single >= 100, "100 tied choices that follow a single minimum of their group and tile");
+  need(counts.tied_exposed >= 50, "50 tied choices whose uplink depends on the single minima leaving the tie state");
   auto checked = [](const ReadSeen& read) { return read.seen && read.mask == 0xFFFFFFFFu && read.value != 0; };
   need(checked(writer.tile_ovf_read), "a checked non-zero TILE_OVF read");
   need(checked(writer.tile_rsv_read), "a checked non-zero TILE_RSV read");
