@@ -57,6 +57,7 @@ TOP_TESTS  :=
 -include dv/tb/tb_fwd.mk
 -include dv/tb/tb_chg.mk
 -include dv/tb/tb_weight.mk
+-include dv/tb/tb_wedge.mk
 -include dv/cov/cov.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)

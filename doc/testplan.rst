@@ -708,6 +708,50 @@ t2w                    full, hash_only      the T2 fabric with 16 members each o
                                             proportion, 70% load and the
                                             heavy-tailed mix; fails above 1.15 in the
                                             full build
+wedge_commit           all                  a WEIGHT write ending 12 cycles before
+                                            to 12 cycles after a COMMIT, a disable
+                                            or a COMMIT beside a flush of the group
+                                            whose live members it weights, under
+                                            fresh flows on all four lanes; keys at
+                                            t = C, C+1, W-7 and W-6 are chosen so
+                                            that each side of the edge gives another
+                                            decision, and every decision is worked
+                                            out with the members of cycle t and the
+                                            weights of t+7
+wedge_flows            all                  flows sent again after writes to the
+                                            weights of non-members, of members down
+                                            on the port or by ADMIN_DOWN, and of
+                                            live members, with SPEED codes that
+                                            disagree with the weights. No flow may
+                                            move, except a remapped flow of the
+                                            hash-only build after a live member's
+                                            weight changes, and at least one must
+                                            move there
+wedge_tie_writes       full                 WEIGHT writes every 4 to 12 cycles of a
+                                            one-start-a-cycle tie run, at least 100
+                                            choices whose run update differs under
+                                            a vector of t+1 to t+6 and 100 under
+                                            t+8 to t+16; status changes that leave
+                                            one, none or part of the tied set live;
+                                            all 64 uplinks at weight 15 with one
+                                            ADMIN_DOWN (W = 945), two whole turns
+                                            in each tile. Every choice is replayed
+                                            from section 8.2 of the specification
+wedge_tie_state        full                 the tie state of a group held in
+                                            mid-run across a commit of the same
+                                            slots, a commit that drops the uplink
+                                            under the pointer, a disable and
+                                            commit, a flush, and one or no live
+                                            member; eight granted requests whose
+                                            class is a collision take the hash path
+                                            and must still move the state
+wedge_lanes            full                 one group started on four, three and two
+                                            lanes in every cycle, so that both tiles
+                                            choose for it in one cycle; exact weight
+                                            shares in each tile over ten turns, the
+                                            same under weight writes, and TILE_USE
+                                            and TILE_OVF against the test's own
+                                            arbitration
 =====================  ===================  =========================================
 
 A test is added by writing a function in one of the test files

@@ -22,6 +22,7 @@
 #include "tb_tile.h"
 #include "tb_sweep.h"
 #include "tb_wbuf.h"
+#include "tb_wedge.h"
 #include "tb_weight.h"
 #include "tb_tests.h"
 #include "verilated.h"
@@ -118,6 +119,11 @@ int main(int argc, char** argv) {
       {"weight_ones", tb::test_weight_ones},
       {"weight_random", tb::test_weight_random},
       {"t2w", tb::test_t2w},
+      {"wedge_commit", tb::test_wedge_commit},
+      {"wedge_flows", tb::test_wedge_flows},
+      {"wedge_tie_writes", tb::test_wedge_tie_writes},
+      {"wedge_tie_state", tb::test_wedge_tie_state},
+      {"wedge_lanes", tb::test_wedge_lanes},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
