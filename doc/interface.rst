@@ -704,7 +704,8 @@ The tied set M holds the uplinks of L with the smallest v. When L is empty the
 tile finds nothing.
 
 Each tile keeps a tie pointer P[g] of 6 bits and a run count C[g] of 4 bits
-for every group g. Both are 0 after reset, and a flush leaves them. The tile
+for every group g. Both are 0 after reset, and a flush, a commit or a
+disable of g leaves them. The tile
 chooses u, the first uplink of M at or after P[g], counting upward and
 wrapping from 63 to 0. When M holds two or more uplinks the state of g then
 changes, with the weight w[u] of the descriptor's weight vector (section
