@@ -299,8 +299,8 @@ margin with a higher buffer cap (``ASL_HOLD_REPAIR_*``) and legalizes the
 placement.
 
 Hold is not repaired after detailed routing, so the margin must cover the
-change from estimated to extracted parasitics (about 6 ps in ``asl_lane`` and
-12 ps in ``asl_sel``). The SDC's 50 ps uncertainty also applies to hold, so
+change from estimated to extracted parasitics (about 6 ps in ``asl_lane``,
+12 ps in ``asl_sel`` before its tie tables and 20 ps with them). The SDC's 50 ps uncertainty also applies to hold, so
 every back-to-back flop pair is about 10 ps short of hold at BC before repair.
 
 The two repairs are given in the table below.
@@ -309,7 +309,7 @@ The two repairs are given in the table below.
 Unit          First margin, ps   Second margin, ps   Hold buffers  Routed BC hold, ps  Make target
 ============  =================  ==================  ============  ==================  ===================
 ``asl_lane``  1                  10                  1,806         3.7                 ``make pnr-lane``
-``asl_sel``   5                  20                  3,536         5.9                 ``make pnr-sel``
+``asl_sel``   5                  20                  4,166         0.1                 ``make pnr-sel``
 ``asl_flt``   5                  20                  2,275         -46.3, then -11.9   ``make pnr-flt``,
                                                                    after the repair    ``make pnr-eco-flt``
                                                                    on the routed
@@ -351,7 +351,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_fbrx``              849     0       103.6     968     0         0    0:02      1.2      ``make pnr-fbrx``
 ``asl_age``               1,631   0       201.1     1,675   0         0    0:03      1.3      ``make pnr-age``
 ``asl_lane``              8,285   0       1,115.3   8,842   0         0    0:12      2.7      ``make pnr-lane``
-``asl_sel``               13,482  0       1,450.0   14,294  0         0    0:29      4.1      ``make pnr-sel``
+``asl_sel``               41,475  0       5,995.7   42,229  0         0    1:01      15.8     ``make pnr-sel``
 ``asl_csr``               20,808  0       2,504.2   21,193  0         0    0:35      6.5      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
@@ -378,7 +378,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_fbrx``              253.5     0.0     33.1     334.3     0.0     12.4     0.10   met                              ``make pnr-fbrx``
 ``asl_age``               63.2      0.0     41.3     303.7     0.0     4.3      0.26   met                              ``make pnr-age``
 ``asl_lane``              152.4     0.0     31.1     284.6     0.0     3.7      1.29   met                              ``make pnr-lane``
-``asl_sel``               179.1     0.0     62.0     333.0     0.0     5.9      1.64   met                              ``make pnr-sel``
+``asl_sel``               85.2      0.0     52.2     328.5     0.0     0.1      11.53  met                              ``make pnr-sel``
 ``asl_csr``               111.8     0.0     39.4     269.3     0.0     1.3      3.04   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
@@ -394,18 +394,19 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_chg_lane``          170.1     0.0     6.7      693.6     0.0     -1.7     4.24   not met: hold -1.7 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
-The ``asl_csr``, ``asl_chg_bank`` and ``asl_chg_lane`` rows were run on
-the release 1.1 RTL (``asl_csr`` at commit a593679, the other two at
-4a08a51), whose
-sources, include files and flow settings are those of this tree, so
-``syn/pnr_table.py`` prints them as current RTL). The ``asl_lane``,
+The ``asl_csr``, ``asl_sel``, ``asl_chg_bank`` and ``asl_chg_lane`` rows
+were run on the release 1.1 RTL (``asl_csr`` at commit a593679, ``asl_sel``
+at da11f8f, the lane parent at 4a08a51), whose sources, include files and
+flow settings are those of this tree, so ``syn/pnr_table.py`` prints their
+RTL as current. The stamps of ``asl_csr`` and the lane parent predate the
+script hash, and ``asl_sel`` prints "scripts changed", because
+``syn/pnr_corners.tcl`` has since gained the macro clock records, which a
+run without macros does not write. The ``asl_lane``,
 ``asl_flt``, ``asl_fbtx_pick``, ``asl_fbtx``, ``asl_age`` and
 ``asl_ctb_tol_arrival`` rows were run on the release 1.0 RTL. Of these,
 ``asl_flt`` has changed since (the write buffer of section 7 of the design
 review, proved equal by ``make formal-wbuf_equiv``), while the files of
-``asl_lane`` have not changed. The ``asl_sel`` row
-belongs to the selector before its tie tables, and the selector of this tree
-has no layout (section 2.7). The
+``asl_lane`` have not changed. The
 ``asl_fbtx`` parent was synthesized at commit 3252aaf, whose ``asl_fbtx``
 files are those of the release and whose ``asl_defs.vh`` lacks only
 localparams that ``asl_fbtx`` does not read. The ``asl_age`` and
@@ -437,8 +438,6 @@ Row                        Figures from  RTL since      Constraints       Dating
                                                                                        compare from the registered quantum (proved equal),
                                                                                        and the run may predate it. A rerun on the release
                                                                                        RTL gave the same figures
-``asl_sel``                4d84d25       unchanged      unchanged         sure         RTL last changed before the 20 ps hold repair of the
-                                                                                       run
 ``asl_dre``                4d84d25       unchanged      unchanged         sure         RTL last changed before the die settings of the run
 ``asl_ctb_queue``          7dd5436       logic changed  delays unchanged  not settled  run on the queue of 647ebe7 or an older one, and
                                                                                        41f647f and 4b2e79e then moved the flush onto the
@@ -489,8 +488,10 @@ repeated as it was measured. The ``asl_ctb_arrival`` and
 ``asl_ctb_tol_arrival`` rows are the arrival bank parts with those queues
 inside.
 
-The run time of ``asl_sel`` counts synthesis to placement of its first run
-and the steps from clock tree synthesis of its last. ``asl_flt`` and
+The ``asl_sel`` run ran to global routing at three cores, and its detailed
+routing, stopped twice (section 2.7), was run again from the saved global
+route at six cores with no other layout beside it. Its run time counts the
+last start of each step. ``asl_flt`` and
 ``asl_dre`` were run at six and four cores. The ``asl_fbtx`` parent ran at
 two cores up to global routing and at four from detailed routing on, which
 took 46 minutes and set the peak of 20.0 GB.
@@ -587,29 +588,30 @@ have not finished, or met only after several attempts.
 
 ``asl_sel`` with its tie tables (``make pnr-sel``, 28,892 cells and 4,536 um2
 after synthesis, against 13,482 cells before them) is past the 20,000 cells
-at which units are laid out in parts, and it was first run whole at 30%
-under the unit budgets. Placement and clock tree synthesis met (hold
-repair added 1,558 buffers for 979 endpoints, and 80.5 ps of WC setup slack
-was left on estimated parasitics), and global routing finished without
-overflow at 14% of the routing resources. Detailed routing left 12,117
-violations after its first pass (36.6 minutes at three threads, 12.6 GB
-peak), mostly end-of-line keep-out, shorts and spacing on M2 and M3 among
-the tie table's 5,120 flops, their 512 clock gates and the read select, and
-it was stopped in its second pass at 9,048 violations and 13.0 GB, because
-each pass took about 45 minutes and the memory was needed for the
-``asl_chg_lane`` parent. The second attempt takes the remedy of ``asl_dre``,
-25% and a placement density of 0.40 (``ASL_UTIL_asl_sel``,
-``ASL_DENSITY_asl_sel``). Clock tree synthesis met (1,586 hold buffers,
+at which units are laid out in parts, and it was laid out whole under the
+unit budgets. The first attempt, at 30%, met after clock tree synthesis
+(hold repair added 1,558 buffers for 979 endpoints, and 80.5 ps of WC
+setup slack was left on estimated parasitics) and routed globally without overflow at 14% of the
+routing resources. Detailed routing left 12,117 violations after its first
+pass (36.6 minutes at three threads, 12.6 GB), mostly end-of-line keep-out,
+shorts and spacing on M2 and M3 among the tie table's 5,120 flops, their 512
+clock gates and the read select, and was stopped in its second pass at 9,048
+violations, because the memory was needed for the ``asl_chg_lane`` parent.
+
+The second attempt takes the remedy of ``asl_dre``, 25% and a placement
+density of 0.40 (``ASL_UTIL_asl_sel``, ``ASL_DENSITY_asl_sel``). Clock tree
+synthesis met (4,166 hold buffers from the two repairs, 19.9 ps of hold and
 47.3 ps of WC setup slack on estimated parasitics), and global routing
-finished without overflow at 13% of the resources, but detailed routing was
-stopped at 10% of its first pass (no violation yet, 9.0 GB) when the
-machine ran short of memory beside the post-route hold repair of the
-``asl_chg_lane`` parent. Started again from global routing, the first pass
-stood at 6,295 violations at 90% after 25 minutes at 13.4 GB (7,731 at the
-same point in the first attempt) and was stopped there, because the passes
-left would not finish in the time of the run. The tie tables would be about 16,000 fewer cells in one
-128 by 64 two-port register file a tile (``asl_ram_rf``, four groups a row
-written through the bit mask), which has not been tried.
+finished without overflow at 13% of the resources. Detailed routing was
+stopped twice beside other runs, once by the machine's memory and once at
+6,295 violations at 90% of its first pass (7,731 at that point in the first
+attempt) for lack of time. Run again from the saved global route at six
+threads with no other layout beside it, it converged in five iterations
+(10,385, 1,407, 679, 19 and 0 violations) in 44.7 minutes at 16.2 GB, and
+the unit met (section 2.6). Extraction took 19.8 ps of the hold slack, so
+0.1 ps is left at BC. The tie tables would take about 16,000 fewer cells in
+one 128 by 64 two-port register file a tile (``asl_ram_rf``, four groups a
+row written through the bit mask), which has not been tried.
 
 ``asl_flt`` (``make pnr-flt``, eight macros, 40%) is routed with no DRC
 violation and meets setup at both corners, but misses hold at BC. After
