@@ -5,14 +5,14 @@
 # Maximum delays are the parent's WC arrival and required times at the
 # part's pins, the worse of its instances, referred to the clock edge at
 # the clk pin. Clock latency at those pins, early to late:
-#   g_bank[0].u_bank         WC 274.9 to 280.7 ps, BC 213.5 to 217.8 ps
-#   g_bank[1].u_bank         WC 233.3 to 239.4 ps, BC 172.7 to 177.2 ps
+#   g_bank[0].u_bank         WC 293.9 to 299.6 ps, BC 213.3 to 217.5 ps
+#   g_bank[1].u_bank         WC 255.3 to 261.2 ps, BC 174.9 to 179.3 ps
 # Every delay is then referred to a macro clock pin, as in constraints.sdc,
-# by the model's insertion delay (111.2 ps early, 115.2 ps late at WC).
+# by the model's insertion delay (108.2 ps early, 114.5 ps late at WC).
 # Transitions are the parent's, WC for the maximum and BC for the minimum,
 # and loads are the WC net capacitance. The clock keeps an ideal edge,
 # because the part model carries its insertion delay as a fixed value, so
-# the parent's transition of 308.4 ps (WC) at clk is not applied.
+# the parent's transition of 299.8 ps (WC) at clk is not applied.
 # Minimum delays keep the block's values.
 # Every port is reached by a parent path.
 
@@ -22,1128 +22,1128 @@ set reference [lindex [all_registers -clock_pins] 0]
 
 # port  max_ps  transition_max_ps  transition_min_ps
 set part_inputs {
-  {chg_bank_macro_s9[0]      400.3  126.7  42.9}
-  {chg_bank_macro_s9[1]      403.6  608.9  23.6}
-  {chg_buf_group_q[0]       1293.2  116.2  55.6}
-  {chg_buf_group_q[1]       1307.7  125.2  44.0}
-  {chg_buf_group_q[2]       1304.2  155.3  65.3}
-  {chg_buf_group_q[3]       1336.4  155.0  60.3}
-  {chg_buf_group_q[4]       1383.3  124.1  47.0}
-  {chg_buf_group_q[5]       1312.0  133.9  64.3}
-  {chg_buf_group_q[6]       1295.1  157.8  58.5}
-  {chg_buf_group_q[7]       1361.3  158.3  58.9}
-  {chg_buf_mask_q[0]        1386.6  116.4  21.2}
-  {chg_buf_mask_q[1]        1315.6  109.8  35.8}
-  {chg_buf_mask_q[2]        1323.7   70.5  30.1}
-  {chg_buf_mask_q[3]        1398.9  145.0  42.3}
-  {chg_buf_mask_q[4]        1359.9   78.8  36.3}
-  {chg_buf_mask_q[5]        1378.0  115.8  28.1}
-  {chg_buf_mask_q[6]        1431.8  158.2  27.9}
-  {chg_buf_mask_q[7]        1353.9   73.5  32.6}
-  {chg_buf_mask_q[8]        1250.8   79.0  30.9}
-  {chg_buf_mask_q[9]        1335.0   91.1  35.2}
-  {chg_buf_mask_q[10]       1388.5  184.6  47.7}
-  {chg_buf_mask_q[11]       1352.6   61.8  24.3}
-  {chg_buf_mask_q[12]       1435.0  108.5  24.8}
-  {chg_buf_mask_q[13]       1246.9   76.3  29.0}
-  {chg_buf_mask_q[14]       1382.7   85.9  15.3}
-  {chg_buf_mask_q[15]       1306.2   57.4  24.7}
-  {chg_buf_mask_q[16]       1352.4  143.0  33.4}
-  {chg_buf_mask_q[17]       1397.8   99.7  32.2}
-  {chg_buf_mask_q[18]       1279.8   99.5  39.9}
-  {chg_buf_mask_q[19]       1286.8   85.7  39.3}
-  {chg_buf_mask_q[20]       1423.7  118.6  30.1}
-  {chg_buf_mask_q[21]       1302.8   86.7  40.6}
-  {chg_buf_mask_q[22]       1376.5   97.1  22.4}
-  {chg_buf_mask_q[23]       1299.6  103.1  29.5}
-  {chg_buf_mask_q[24]       1384.6   79.3  13.4}
-  {chg_buf_mask_q[25]       1316.2   54.4  20.4}
-  {chg_buf_mask_q[26]       1294.4  109.2  24.9}
-  {chg_buf_mask_q[27]       1271.0   65.9  20.2}
-  {chg_buf_mask_q[28]       1338.7   81.3  13.6}
-  {chg_buf_mask_q[29]       1325.9   93.1  22.9}
-  {chg_buf_mask_q[30]       1332.9  103.7  26.9}
-  {chg_buf_mask_q[31]       1309.1  107.8  24.0}
-  {chg_buf_mask_q[32]       1368.6  100.8  21.0}
-  {chg_buf_mask_q[33]       1340.2  108.8  28.9}
-  {chg_buf_mask_q[34]       1324.9   63.7  14.9}
-  {chg_buf_mask_q[35]       1262.1   80.3  23.9}
-  {chg_buf_mask_q[36]       1349.7  103.4  18.3}
-  {chg_buf_mask_q[37]       1335.5  120.9  22.7}
-  {chg_buf_mask_q[38]       1344.1  120.3  22.4}
-  {chg_buf_mask_q[39]       1314.8   62.4  26.3}
-  {chg_buf_mask_q[40]       1324.6   71.9  13.9}
-  {chg_buf_mask_q[41]       1322.6   96.3  21.0}
-  {chg_buf_mask_q[42]       1251.6  122.4  42.7}
-  {chg_buf_mask_q[43]       1299.9   65.1  17.5}
-  {chg_buf_mask_q[44]       1433.7   88.5  14.9}
-  {chg_buf_mask_q[45]       1295.1  120.8  22.0}
-  {chg_buf_mask_q[46]       1258.2   62.7  27.3}
-  {chg_buf_mask_q[47]       1342.9  130.0  34.9}
-  {chg_buf_mask_q[48]       1308.5  129.7  19.1}
-  {chg_buf_mask_q[49]       1290.3   83.9  17.0}
-  {chg_buf_mask_q[50]       1242.7   65.9  32.1}
-  {chg_buf_mask_q[51]       1318.9  107.6  38.1}
-  {chg_buf_mask_q[52]       1306.2   76.4  14.8}
-  {chg_buf_mask_q[53]       1353.1  132.5  35.4}
-  {chg_buf_mask_q[54]       1345.2  122.0  29.5}
-  {chg_buf_mask_q[55]       1359.5  150.6  42.4}
-  {chg_buf_mask_q[56]       1247.5   74.5  32.5}
-  {chg_buf_mask_q[57]       1262.9  107.7  21.2}
-  {chg_buf_mask_q[58]       1298.9  125.7  26.6}
-  {chg_buf_mask_q[59]       1343.4  110.8  14.7}
-  {chg_buf_mask_q[60]       1261.4   67.9  34.2}
-  {chg_buf_mask_q[61]       1405.3   99.3  15.7}
-  {chg_buf_mask_q[62]       1286.6  109.7  17.9}
-  {chg_buf_mask_q[63]       1327.2   90.2  16.4}
-  {chg_buf_slots_q[0]        896.5  138.1  30.6}
-  {chg_buf_slots_q[1]        948.2   60.8  25.2}
-  {chg_buf_slots_q[2]        910.6  161.1  16.7}
-  {chg_buf_slots_q[3]        928.1   77.7  12.8}
-  {chg_buf_slots_q[4]        925.6   80.1  25.8}
-  {chg_buf_slots_q[5]        903.9  133.9  20.0}
-  {chg_buf_slots_q[6]        946.9   97.5  25.3}
-  {chg_buf_slots_q[7]        944.2   79.9  25.7}
-  {chg_buf_slots_q[8]        929.9  101.0  41.6}
-  {chg_buf_slots_q[9]        933.3   61.7  18.7}
-  {chg_buf_slots_q[10]       928.0   42.7  14.6}
-  {chg_buf_slots_q[11]       949.3   64.6  14.3}
-  {chg_buf_slots_q[12]       914.4  139.8  20.8}
-  {chg_buf_slots_q[13]       926.9   34.7  13.1}
-  {chg_buf_slots_q[14]       927.5   49.0  16.9}
-  {chg_buf_slots_q[15]       947.6   46.7  15.4}
-  {chg_buf_slots_q[16]       946.8   53.1  18.4}
-  {chg_buf_slots_q[17]       950.6   79.2  13.7}
-  {chg_buf_slots_q[18]       914.7  176.5  37.5}
-  {chg_buf_slots_q[19]       932.8   83.7  16.5}
-  {chg_buf_slots_q[20]       907.8   44.4  14.6}
-  {chg_buf_slots_q[21]       963.6   86.1  14.9}
-  {chg_buf_slots_q[22]       928.9   45.5  16.8}
-  {chg_buf_slots_q[23]       929.9   79.5  14.6}
-  {chg_buf_slots_q[24]       935.7   67.8  13.3}
-  {chg_buf_slots_q[25]       951.8   82.1  19.4}
-  {chg_buf_slots_q[26]       921.9   84.3  14.8}
-  {chg_buf_slots_q[27]       933.3   39.8  14.7}
-  {chg_buf_slots_q[28]       926.4   37.2  14.1}
-  {chg_buf_slots_q[29]       922.2  113.2  37.4}
-  {chg_buf_slots_q[30]       937.5   85.1  15.4}
-  {chg_buf_slots_q[31]       928.1   36.8  14.1}
-  {chg_buf_slots_q[32]       925.4   72.0  18.8}
-  {chg_buf_slots_q[33]       944.7   75.5  14.8}
-  {chg_buf_slots_q[34]       938.0   70.5  18.6}
-  {chg_buf_slots_q[35]       915.3   43.9  12.7}
-  {chg_buf_slots_q[36]       936.2   95.0  14.1}
-  {chg_buf_slots_q[37]       925.9   68.6  16.2}
-  {chg_buf_slots_q[38]       930.1   45.0  15.4}
-  {chg_buf_slots_q[39]       946.5   73.0  16.6}
-  {chg_buf_slots_q[40]       931.0   73.8  19.0}
-  {chg_buf_slots_q[41]       911.1  137.5  31.2}
-  {chg_buf_slots_q[42]       928.4  201.0  31.2}
-  {chg_buf_slots_q[43]       927.6   79.1  16.8}
-  {chg_buf_slots_q[44]       941.4   71.1  19.1}
-  {chg_buf_slots_q[45]       929.9   79.2  15.6}
-  {chg_buf_slots_q[46]       934.2   74.1  18.2}
-  {chg_buf_slots_q[47]       911.7   84.2  15.7}
-  {chg_buf_slots_q[48]       910.3  137.5  36.2}
-  {chg_buf_slots_q[49]       926.7   86.4  13.1}
-  {chg_buf_slots_q[50]       917.2  171.0  32.4}
-  {chg_buf_slots_q[51]       938.0   78.2  14.6}
-  {chg_buf_slots_q[52]       912.6   75.6  12.8}
-  {chg_buf_slots_q[53]       947.7   80.7  13.5}
-  {chg_buf_slots_q[54]       930.3   67.2  14.9}
-  {chg_buf_slots_q[55]       945.5   65.6  22.2}
-  {chg_buf_slots_q[56]       946.4   63.7  15.4}
-  {chg_buf_slots_q[57]       919.0  168.1  30.7}
-  {chg_buf_slots_q[58]       909.9  171.8  36.5}
-  {chg_buf_slots_q[59]       934.4   82.1  13.4}
-  {chg_buf_slots_q[60]       958.0   61.2  15.2}
-  {chg_buf_slots_q[61]       939.5  100.6  16.1}
-  {chg_buf_slots_q[62]       920.0   88.0  15.3}
-  {chg_buf_slots_q[63]       923.8   60.0  12.9}
-  {chg_buf_slots_q[64]       939.8   40.7  15.8}
-  {chg_buf_slots_q[65]       926.5   82.3  29.7}
-  {chg_buf_slots_q[66]       933.1   83.9  13.2}
-  {chg_buf_slots_q[67]       908.7  122.2  36.6}
-  {chg_buf_slots_q[68]       922.8   89.1  15.5}
-  {chg_buf_slots_q[69]       918.2  187.0  39.4}
-  {chg_buf_slots_q[70]       941.9  101.9  32.1}
-  {chg_buf_slots_q[71]       954.3   95.2  19.5}
-  {chg_buf_slots_q[72]       933.0   71.2  15.5}
-  {chg_buf_slots_q[73]       953.4   50.7  19.8}
-  {chg_buf_slots_q[74]       966.5   47.4  18.0}
-  {chg_buf_slots_q[75]       967.8   47.0  16.3}
-  {chg_buf_slots_q[76]       939.6   41.0  14.3}
-  {chg_buf_slots_q[77]       956.3   50.2  15.5}
-  {chg_buf_slots_q[78]       953.6   53.6  16.9}
-  {chg_buf_slots_q[79]       971.9   90.5  23.7}
-  {chg_buf_slots_q[80]       954.3   51.0  19.4}
-  {chg_buf_slots_q[81]       947.4   57.9  18.8}
-  {chg_buf_slots_q[82]       950.6   40.3  15.7}
-  {chg_buf_slots_q[83]       961.8   45.9  17.6}
-  {chg_buf_slots_q[84]       977.3   89.7  16.7}
-  {chg_buf_slots_q[85]       946.4   90.4  20.9}
-  {chg_buf_slots_q[86]       948.2   48.0  19.2}
-  {chg_buf_slots_q[87]       975.9   89.6  20.3}
-  {chg_buf_slots_q[88]       929.2   85.7  14.9}
-  {chg_buf_slots_q[89]       968.6   64.9  15.2}
-  {chg_buf_slots_q[90]       966.0   87.9  15.9}
-  {chg_buf_slots_q[91]       950.5   87.1  21.2}
-  {chg_buf_slots_q[92]       959.7   51.7  18.4}
-  {chg_buf_slots_q[93]       971.6   98.3  22.8}
-  {chg_buf_slots_q[94]       962.4   93.1  19.8}
-  {chg_buf_slots_q[95]       954.2   84.8  15.8}
-  {chg_buf_slots_q[96]       934.1  141.5  21.2}
-  {chg_buf_slots_q[97]       925.9  207.8  32.8}
-  {chg_buf_slots_q[98]       978.9   64.5  18.4}
-  {chg_buf_slots_q[99]       905.9  159.8  31.6}
-  {chg_buf_slots_q[100]      918.7   77.2  19.3}
-  {chg_buf_slots_q[101]      921.3   85.0  22.7}
-  {chg_buf_slots_q[102]      926.8   78.2  14.6}
-  {chg_buf_slots_q[103]      912.4   84.7  16.0}
-  {chg_buf_slots_q[104]      899.6   40.6  15.1}
-  {chg_buf_slots_q[105]      906.7   95.0  20.4}
-  {chg_buf_slots_q[106]      925.6   46.5  17.7}
-  {chg_buf_slots_q[107]      913.5  101.9  25.5}
-  {chg_buf_slots_q[108]      924.7   72.8  13.8}
-  {chg_buf_slots_q[109]      923.5   83.0  18.2}
-  {chg_buf_slots_q[110]      933.5   53.5  18.2}
-  {chg_buf_slots_q[111]      916.2   62.9  22.1}
-  {chg_buf_slots_q[112]      907.6   61.6  20.8}
-  {chg_buf_slots_q[113]      901.6  137.5  28.8}
-  {chg_buf_slots_q[114]      929.6   58.0  15.9}
-  {chg_buf_slots_q[115]      925.0   79.8  16.9}
-  {chg_buf_slots_q[116]      927.9   44.4  16.8}
-  {chg_buf_slots_q[117]      914.6   88.7  19.2}
-  {chg_buf_slots_q[118]      924.1   82.1  20.2}
-  {chg_buf_slots_q[119]      912.6   63.4  17.5}
-  {chg_buf_slots_q[120]      936.7   77.5  16.7}
-  {chg_buf_slots_q[121]      944.4   85.0  21.5}
-  {chg_buf_slots_q[122]      923.3   69.7  26.4}
-  {chg_buf_slots_q[123]      926.5   71.1  29.3}
-  {chg_buf_slots_q[124]      916.9   73.7  17.5}
-  {chg_buf_slots_q[125]      927.6   87.1  19.2}
-  {chg_buf_slots_q[126]      933.4   99.0  18.7}
-  {chg_buf_slots_q[127]      938.2   60.4  21.9}
-  {chg_buf_slots_q[128]      913.2   78.2  19.8}
-  {chg_buf_slots_q[129]      924.3   67.7  19.2}
-  {chg_buf_slots_q[130]      936.1   91.1  31.0}
-  {chg_buf_slots_q[131]      919.3  151.3  34.4}
-  {chg_buf_slots_q[132]      929.4   72.7  19.1}
-  {chg_buf_slots_q[133]      921.3   51.8  18.6}
-  {chg_buf_slots_q[134]      923.9   58.2  20.6}
-  {chg_buf_slots_q[135]      913.2   71.4  21.8}
-  {chg_buf_slots_q[136]      924.3   92.8  19.5}
-  {chg_buf_slots_q[137]      929.4   96.2  35.3}
-  {chg_buf_slots_q[138]      908.6   79.4  18.0}
-  {chg_buf_slots_q[139]      948.2   71.0  23.8}
-  {chg_buf_slots_q[140]      942.3   89.2  26.8}
-  {chg_buf_slots_q[141]      921.3   83.2  20.0}
-  {chg_buf_slots_q[142]      920.1   84.5  22.2}
-  {chg_buf_slots_q[143]      935.2   56.1  19.4}
-  {chg_buf_slots_q[144]      916.2   45.4  17.9}
-  {chg_buf_slots_q[145]      928.3   94.2  21.6}
-  {chg_buf_slots_q[146]      930.1   61.4  20.3}
-  {chg_buf_slots_q[147]      933.0   84.8  27.9}
-  {chg_buf_slots_q[148]      922.3   92.9  26.0}
-  {chg_buf_slots_q[149]      928.5  182.6  48.6}
-  {chg_buf_slots_q[150]      964.9   84.0  33.2}
-  {chg_buf_slots_q[151]      946.3   93.1  21.4}
-  {chg_buf_slots_q[152]      934.0   90.7  29.8}
-  {chg_buf_slots_q[153]      922.9   72.6  21.7}
-  {chg_buf_slots_q[154]      927.8   60.2  21.5}
-  {chg_buf_slots_q[155]      944.2  249.3  32.9}
-  {chg_buf_slots_q[156]      930.0   46.2  18.3}
-  {chg_buf_slots_q[157]      943.1  132.7  24.0}
-  {chg_buf_slots_q[158]      923.6   78.6  22.2}
-  {chg_buf_slots_q[159]      933.3   87.8  32.1}
-  {chg_buf_slots_q[160]      922.6  168.7  51.7}
-  {chg_buf_slots_q[161]      909.3  155.1  45.3}
-  {chg_buf_slots_q[162]      938.3   83.9  33.9}
-  {chg_buf_slots_q[163]      926.3   52.0  20.2}
-  {chg_buf_slots_q[164]      933.7  102.5  29.9}
-  {chg_buf_slots_q[165]      909.1   53.9  20.5}
-  {chg_buf_slots_q[166]      931.3  137.8  53.8}
-  {chg_buf_slots_q[167]      912.2  131.4  38.7}
-  {chg_buf_slots_q[168]      946.6  127.3  59.0}
-  {chg_buf_slots_q[169]      929.2   48.8  17.5}
-  {chg_buf_slots_q[170]      934.0   92.5  19.2}
-  {chg_buf_slots_q[171]      915.4  184.9  23.1}
-  {chg_buf_slots_q[172]      914.5   54.9  19.4}
-  {chg_buf_slots_q[173]      940.0  115.1  51.1}
-  {chg_buf_slots_q[174]      932.4   49.1  18.0}
-  {chg_buf_slots_q[175]      946.5  107.4  26.6}
-  {chg_buf_slots_q[176]      920.4   74.7  17.9}
-  {chg_buf_slots_q[177]      940.4   83.9  33.9}
-  {chg_buf_slots_q[178]      929.5   60.5  17.9}
-  {chg_buf_slots_q[179]      913.9  165.3  17.9}
-  {chg_buf_slots_q[180]      934.8   41.5  16.3}
-  {chg_buf_slots_q[181]      926.4   75.4  17.8}
-  {chg_buf_slots_q[182]      945.1  105.6  30.2}
-  {chg_buf_slots_q[183]      924.2   66.9  20.6}
-  {chg_buf_slots_q[184]      932.8  127.6  30.8}
-  {chg_buf_slots_q[185]      903.3   86.3  31.7}
-  {chg_buf_slots_q[186]      928.4   76.7  21.2}
-  {chg_buf_slots_q[187]      926.2   91.7  20.5}
-  {chg_buf_slots_q[188]      929.5   95.6  18.7}
-  {chg_buf_slots_q[189]      925.8   73.6  20.4}
-  {chg_buf_slots_q[190]      927.1  182.7  19.5}
-  {chg_buf_slots_q[191]      922.2   73.3  24.1}
-  {chg_buf_slots_q[192]      891.3   78.0  29.1}
-  {chg_buf_slots_q[193]      922.9   75.0  14.3}
-  {chg_buf_slots_q[194]      912.3   59.5  16.9}
-  {chg_buf_slots_q[195]      904.5   56.5  17.4}
-  {chg_buf_slots_q[196]      879.2   56.6  16.7}
-  {chg_buf_slots_q[197]      890.0   82.3  12.8}
-  {chg_buf_slots_q[198]      882.3   92.1  29.5}
-  {chg_buf_slots_q[199]      889.9   66.9  18.3}
-  {chg_buf_slots_q[200]      917.8   96.8  17.6}
-  {chg_buf_slots_q[201]      882.7   76.2  14.8}
-  {chg_buf_slots_q[202]      926.0   85.0  18.3}
-  {chg_buf_slots_q[203]      885.8   65.2  16.5}
-  {chg_buf_slots_q[204]      885.6   60.4  25.5}
-  {chg_buf_slots_q[205]      916.6   61.6  15.5}
-  {chg_buf_slots_q[206]      889.1   72.9  17.1}
-  {chg_buf_slots_q[207]      901.5   57.0  19.2}
-  {chg_buf_slots_q[208]      872.2   74.9  18.3}
-  {chg_buf_slots_q[209]      893.0   61.2  14.0}
-  {chg_buf_slots_q[210]      893.6   72.1  26.0}
-  {chg_buf_slots_q[211]      903.7   70.8  16.1}
-  {chg_buf_slots_q[212]      909.4   74.9  15.7}
-  {chg_buf_slots_q[213]      893.7  100.9  17.5}
-  {chg_buf_slots_q[214]      891.9   57.2  17.0}
-  {chg_buf_slots_q[215]      910.3   75.7  17.6}
-  {chg_buf_slots_q[216]      888.9   78.3  22.6}
-  {chg_buf_slots_q[217]      903.2   85.3  14.2}
-  {chg_buf_slots_q[218]      882.5   73.4  18.7}
-  {chg_buf_slots_q[219]      907.4   97.5  22.4}
-  {chg_buf_slots_q[220]      894.0   76.6  18.8}
-  {chg_buf_slots_q[221]      894.4   78.7  14.0}
-  {chg_buf_slots_q[222]      882.8   99.9  25.5}
-  {chg_buf_slots_q[223]      879.0   60.2  17.6}
-  {chg_buf_slots_q[224]      873.7   85.4  20.1}
-  {chg_buf_slots_q[225]      894.9   81.1  17.8}
-  {chg_buf_slots_q[226]      893.1   95.9  17.9}
-  {chg_buf_slots_q[227]      916.7   67.5  19.3}
-  {chg_buf_slots_q[228]      888.7   75.6  23.3}
-  {chg_buf_slots_q[229]      909.1   63.0  14.4}
-  {chg_buf_slots_q[230]      886.9   64.8  19.6}
-  {chg_buf_slots_q[231]      901.9   60.8  23.0}
-  {chg_buf_slots_q[232]      897.7   63.0  18.4}
-  {chg_buf_slots_q[233]      884.5   60.7  13.1}
-  {chg_buf_slots_q[234]      898.8   90.9  22.2}
-  {chg_buf_slots_q[235]      897.4   72.6  16.4}
-  {chg_buf_slots_q[236]      904.8   83.0  21.1}
-  {chg_buf_slots_q[237]      899.7   82.9  19.2}
-  {chg_buf_slots_q[238]      894.5   59.9  15.0}
-  {chg_buf_slots_q[239]      896.3   83.4  18.5}
-  {chg_buf_slots_q[240]      879.9   58.4  20.9}
-  {chg_buf_slots_q[241]      913.9   81.0  15.7}
-  {chg_buf_slots_q[242]      891.2   58.9  20.6}
-  {chg_buf_slots_q[243]      885.5   98.4  23.5}
-  {chg_buf_slots_q[244]      876.6   76.7  19.3}
-  {chg_buf_slots_q[245]      911.8   77.3  17.2}
-  {chg_buf_slots_q[246]      904.7   77.9  20.0}
-  {chg_buf_slots_q[247]      902.1   79.6  18.4}
-  {chg_buf_slots_q[248]      875.7   79.5  19.2}
-  {chg_buf_slots_q[249]      896.2   65.8  21.3}
-  {chg_buf_slots_q[250]      892.7   80.6  21.1}
-  {chg_buf_slots_q[251]      902.6   76.5  19.3}
-  {chg_buf_slots_q[252]      895.5   76.6  21.7}
-  {chg_buf_slots_q[253]      888.6   63.3  13.4}
-  {chg_buf_slots_q[254]      885.4   71.2  19.5}
-  {chg_buf_slots_q[255]      896.9   79.6  23.9}
-  {chg_buf_slots_q[256]      880.7   58.5  19.9}
-  {chg_buf_slots_q[257]      916.7   69.3  18.1}
-  {chg_buf_slots_q[258]      905.8   66.9  20.5}
-  {chg_buf_slots_q[259]      922.4   69.3  19.8}
-  {chg_buf_slots_q[260]      879.2   73.7  18.2}
-  {chg_buf_slots_q[261]      891.6   72.1  20.0}
-  {chg_buf_slots_q[262]      900.0   84.3  19.5}
-  {chg_buf_slots_q[263]      886.7   68.9  19.8}
-  {chg_buf_slots_q[264]      876.4   76.2  20.0}
-  {chg_buf_slots_q[265]      902.0   79.2  15.0}
-  {chg_buf_slots_q[266]      877.0   74.1  18.8}
-  {chg_buf_slots_q[267]      875.9  183.5  28.7}
-  {chg_buf_slots_q[268]      889.8   75.5  20.5}
-  {chg_buf_slots_q[269]      902.1   77.8  17.1}
-  {chg_buf_slots_q[270]      879.2  100.1  19.5}
-  {chg_buf_slots_q[271]      895.3   83.0  20.9}
-  {chg_buf_slots_q[272]      899.5   71.5  23.2}
-  {chg_buf_slots_q[273]      892.6  101.5  21.5}
-  {chg_buf_slots_q[274]      893.8   61.4  24.6}
-  {chg_buf_slots_q[275]      907.5   87.1  22.2}
-  {chg_buf_slots_q[276]      886.9   68.7  28.3}
-  {chg_buf_slots_q[277]      916.1   78.2  17.7}
-  {chg_buf_slots_q[278]      886.5   78.8  30.5}
-  {chg_buf_slots_q[279]      897.8  216.8  46.5}
-  {chg_buf_slots_q[280]      892.4   98.5  35.7}
-  {chg_buf_slots_q[281]      889.3   74.2  17.6}
-  {chg_buf_slots_q[282]      885.2   63.0  25.6}
-  {chg_buf_slots_q[283]      915.3   69.5  21.9}
-  {chg_buf_slots_q[284]      896.8   85.3  30.6}
-  {chg_buf_slots_q[285]      879.9   58.1  18.0}
-  {chg_buf_slots_q[286]      892.8  113.0  29.0}
-  {chg_buf_slots_q[287]      910.6   70.4  23.5}
-  {chg_buf_slots_q[288]      900.6   97.4  17.1}
-  {chg_buf_slots_q[289]      896.7   66.0  17.4}
-  {chg_buf_slots_q[290]      884.4   71.8  18.0}
-  {chg_buf_slots_q[291]      884.6   86.2  20.2}
-  {chg_buf_slots_q[292]      886.7   80.5  17.4}
-  {chg_buf_slots_q[293]      904.8   71.3  19.3}
-  {chg_buf_slots_q[294]      894.8   96.5  15.6}
-  {chg_buf_slots_q[295]      882.0  208.5  34.6}
-  {chg_buf_slots_q[296]      893.7   90.5  16.5}
-  {chg_buf_slots_q[297]      875.7   82.0  14.1}
-  {chg_buf_slots_q[298]      894.4   64.5  16.1}
-  {chg_buf_slots_q[299]      928.6   86.4  18.8}
-  {chg_buf_slots_q[300]      887.3   59.6  13.4}
-  {chg_buf_slots_q[301]      897.3   76.8  18.4}
-  {chg_buf_slots_q[302]      884.2   60.5  14.3}
-  {chg_buf_slots_q[303]      898.1   80.9  19.3}
-  {chg_buf_slots_q[304]      882.0   63.2  16.9}
-  {chg_buf_slots_q[305]      903.3   61.3  16.9}
-  {chg_buf_slots_q[306]      899.6   68.8  16.2}
-  {chg_buf_slots_q[307]      897.2   88.7  32.3}
-  {chg_buf_slots_q[308]      891.9   79.9  18.6}
-  {chg_buf_slots_q[309]      888.5   79.1  15.0}
-  {chg_buf_slots_q[310]      876.9   93.7  19.6}
-  {chg_buf_slots_q[311]      912.6   80.1  16.6}
-  {chg_buf_slots_q[312]      895.2   79.0  14.7}
-  {chg_buf_slots_q[313]      891.4   95.1  22.0}
-  {chg_buf_slots_q[314]      926.4   64.5  19.0}
-  {chg_buf_slots_q[315]      902.3   80.7  15.5}
-  {chg_buf_slots_q[316]      905.0   79.9  21.1}
-  {chg_buf_slots_q[317]      907.5   82.6  14.5}
-  {chg_buf_slots_q[318]      893.4   71.2  18.7}
-  {chg_buf_slots_q[319]      898.2   78.2  31.0}
-  {chg_buf_slots_q[320]      887.3   60.2  18.1}
-  {chg_buf_slots_q[321]      899.9   84.8  15.8}
-  {chg_buf_slots_q[322]      897.4   75.6  19.5}
-  {chg_buf_slots_q[323]      929.3   82.0  18.8}
-  {chg_buf_slots_q[324]      917.7   82.7  18.7}
-  {chg_buf_slots_q[325]      907.5   84.0  21.1}
-  {chg_buf_slots_q[326]      903.2   99.6  22.3}
-  {chg_buf_slots_q[327]      911.4   79.7  17.4}
-  {chg_buf_slots_q[328]      904.2   72.9  20.8}
-  {chg_buf_slots_q[329]      918.6   71.7  16.6}
-  {chg_buf_slots_q[330]      878.4   82.2  17.2}
-  {chg_buf_slots_q[331]      881.1  107.2  42.2}
-  {chg_buf_slots_q[332]      901.8   93.1  17.7}
-  {chg_buf_slots_q[333]      919.9   77.8  17.9}
-  {chg_buf_slots_q[334]      897.4   84.8  21.4}
-  {chg_buf_slots_q[335]      899.6   82.4  19.5}
-  {chg_buf_slots_q[336]      888.3   57.2  16.2}
-  {chg_buf_slots_q[337]      895.6   86.8  13.7}
-  {chg_buf_slots_q[338]      872.8  153.6  36.8}
-  {chg_buf_slots_q[339]      926.3  118.6  23.5}
-  {chg_buf_slots_q[340]      888.4   89.8  37.3}
-  {chg_buf_slots_q[341]      906.5   67.0  15.9}
-  {chg_buf_slots_q[342]      901.0   82.5  19.3}
-  {chg_buf_slots_q[343]      912.8   94.4  21.7}
-  {chg_buf_slots_q[344]      891.7  117.7  38.7}
-  {chg_buf_slots_q[345]      899.8   76.3  14.1}
-  {chg_buf_slots_q[346]      909.6   78.1  14.3}
-  {chg_buf_slots_q[347]      913.5  111.1  21.4}
-  {chg_buf_slots_q[348]      895.9   78.8  18.6}
-  {chg_buf_slots_q[349]      914.4   91.7  22.2}
-  {chg_buf_slots_q[350]      900.0   86.7  22.5}
-  {chg_buf_slots_q[351]      914.5   82.2  21.8}
-  {chg_buf_slots_q[352]      926.6   95.1  24.1}
-  {chg_buf_slots_q[353]      934.9  109.6  25.2}
-  {chg_buf_slots_q[354]      919.2  111.4  28.8}
-  {chg_buf_slots_q[355]      907.4   89.5  20.6}
-  {chg_buf_slots_q[356]      911.6  112.6  37.5}
-  {chg_buf_slots_q[357]      902.9  108.3  22.4}
-  {chg_buf_slots_q[358]      895.1  109.8  21.9}
-  {chg_buf_slots_q[359]      917.8   97.1  20.3}
-  {chg_buf_slots_q[360]      931.1  106.0  22.8}
-  {chg_buf_slots_q[361]      922.5   84.7  24.3}
-  {chg_buf_slots_q[362]      916.9  115.1  22.6}
-  {chg_buf_slots_q[363]      909.0   98.1  20.6}
-  {chg_buf_slots_q[364]      907.5  105.5  24.5}
-  {chg_buf_slots_q[365]      940.0  110.3  24.3}
-  {chg_buf_slots_q[366]      928.2   84.7  21.9}
-  {chg_buf_slots_q[367]      931.1   99.1  20.9}
-  {chg_buf_slots_q[368]      900.9   99.6  22.1}
-  {chg_buf_slots_q[369]      911.8  102.6  22.5}
-  {chg_buf_slots_q[370]      917.9  102.6  21.5}
-  {chg_buf_slots_q[371]      892.1  101.0  20.2}
-  {chg_buf_slots_q[372]      930.2  103.4  24.0}
-  {chg_buf_slots_q[373]      923.6  101.2  19.7}
-  {chg_buf_slots_q[374]      933.7   96.3  22.6}
-  {chg_buf_slots_q[375]      934.6  100.0  23.5}
-  {chg_buf_slots_q[376]      904.3   84.7  20.3}
-  {chg_buf_slots_q[377]      933.4   83.2  20.9}
-  {chg_buf_slots_q[378]      899.3  101.3  24.0}
-  {chg_buf_slots_q[379]      927.8  101.5  20.3}
-  {chg_buf_slots_q[380]      907.5   78.7  21.1}
-  {chg_buf_slots_q[381]      904.3   92.3  23.6}
-  {chg_buf_slots_q[382]      923.0  105.9  22.7}
-  {chg_buf_slots_q[383]      895.9  103.0  19.6}
-  {chg_buf_slots_q[384]      925.7   70.4  28.5}
-  {chg_buf_slots_q[385]      925.3   80.1  15.1}
-  {chg_buf_slots_q[386]      910.2   43.4  16.4}
-  {chg_buf_slots_q[387]      922.2   75.2  28.2}
-  {chg_buf_slots_q[388]      947.5   83.9  16.6}
-  {chg_buf_slots_q[389]      950.2   82.9  13.8}
-  {chg_buf_slots_q[390]      913.5   61.2  14.2}
-  {chg_buf_slots_q[391]      945.6   73.1  17.9}
-  {chg_buf_slots_q[392]      928.3   49.6  18.4}
-  {chg_buf_slots_q[393]      908.9  103.1  29.7}
-  {chg_buf_slots_q[394]      943.6   45.9  16.2}
-  {chg_buf_slots_q[395]      934.6   70.3  14.8}
-  {chg_buf_slots_q[396]      916.8   82.0  26.5}
-  {chg_buf_slots_q[397]      924.1   84.1  13.4}
-  {chg_buf_slots_q[398]      903.8   52.0  15.8}
-  {chg_buf_slots_q[399]      918.2  201.4  30.2}
-  {chg_buf_slots_q[400]      936.5   84.9  19.5}
-  {chg_buf_slots_q[401]      929.2   62.5  12.9}
-  {chg_buf_slots_q[402]      924.4   70.0  27.7}
-  {chg_buf_slots_q[403]      956.3   65.8  15.2}
-  {chg_buf_slots_q[404]      922.7   69.0  18.5}
-  {chg_buf_slots_q[405]      936.2   80.2  19.0}
-  {chg_buf_slots_q[406]      941.3   72.5  21.4}
-  {chg_buf_slots_q[407]      943.2   79.1  18.3}
-  {chg_buf_slots_q[408]      910.7   76.6  20.0}
-  {chg_buf_slots_q[409]      944.4   72.7  14.7}
-  {chg_buf_slots_q[410]      915.5   62.9  18.3}
-  {chg_buf_slots_q[411]      895.7  138.7  36.9}
-  {chg_buf_slots_q[412]      951.9   62.5  18.1}
-  {chg_buf_slots_q[413]      946.7   83.2  14.2}
-  {chg_buf_slots_q[414]      912.9   83.2  21.0}
-  {chg_buf_slots_q[415]      942.4   63.2  19.6}
-  {chg_buf_slots_q[416]      945.9   77.9  20.1}
-  {chg_buf_slots_q[417]      939.1   81.7  29.3}
-  {chg_buf_slots_q[418]      931.0   91.4  18.2}
-  {chg_buf_slots_q[419]      937.0   72.2  15.8}
-  {chg_buf_slots_q[420]      920.5   94.3  21.4}
-  {chg_buf_slots_q[421]      918.9   64.6  14.3}
-  {chg_buf_slots_q[422]      935.2   67.7  15.2}
-  {chg_buf_slots_q[423]      940.2   78.0  23.7}
-  {chg_buf_slots_q[424]      950.7   75.1  17.0}
-  {chg_buf_slots_q[425]      912.3   82.5  15.3}
-  {chg_buf_slots_q[426]      916.6   70.4  21.3}
-  {chg_buf_slots_q[427]      930.6   85.2  15.9}
-  {chg_buf_slots_q[428]      945.8   66.3  17.8}
-  {chg_buf_slots_q[429]      911.1  170.1  35.8}
-  {chg_buf_slots_q[430]      910.4   59.2  16.8}
-  {chg_buf_slots_q[431]      930.2   70.4  16.3}
-  {chg_buf_slots_q[432]      907.7   64.3  18.7}
-  {chg_buf_slots_q[433]      933.9  100.1  17.2}
-  {chg_buf_slots_q[434]      915.2   81.5  18.0}
-  {chg_buf_slots_q[435]      898.4  143.6  37.2}
-  {chg_buf_slots_q[436]      917.9   75.3  18.8}
-  {chg_buf_slots_q[437]      939.3   69.8  17.5}
-  {chg_buf_slots_q[438]      916.6   86.4  20.7}
-  {chg_buf_slots_q[439]      958.4   53.7  17.0}
-  {chg_buf_slots_q[440]      906.2   59.7  17.7}
-  {chg_buf_slots_q[441]      912.5   73.9  15.2}
-  {chg_buf_slots_q[442]      937.8   81.8  20.3}
-  {chg_buf_slots_q[443]      928.6   76.2  19.4}
-  {chg_buf_slots_q[444]      916.2   76.0  19.9}
-  {chg_buf_slots_q[445]      926.6   80.2  13.9}
-  {chg_buf_slots_q[446]      925.0   78.0  16.8}
-  {chg_buf_slots_q[447]      920.7  196.3  25.6}
-  {chg_buf_slots_q[448]      926.4   80.2  20.7}
-  {chg_buf_slots_q[449]      922.6   86.5  14.0}
-  {chg_buf_slots_q[450]      895.8   76.6  18.6}
-  {chg_buf_slots_q[451]      946.9   86.8  19.0}
-  {chg_buf_slots_q[452]      931.0   77.3  21.6}
-  {chg_buf_slots_q[453]      950.0   97.0  16.6}
-  {chg_buf_slots_q[454]      939.8   75.9  20.0}
-  {chg_buf_slots_q[455]      937.9   77.2  26.0}
-  {chg_buf_slots_q[456]      940.1   63.8  18.6}
-  {chg_buf_slots_q[457]      948.2   89.6  15.3}
-  {chg_buf_slots_q[458]      920.0   80.7  19.6}
-  {chg_buf_slots_q[459]      918.5   95.0  33.0}
-  {chg_buf_slots_q[460]      928.1   79.8  21.2}
-  {chg_buf_slots_q[461]      929.2   72.2  17.4}
-  {chg_buf_slots_q[462]      912.7   83.8  25.7}
-  {chg_buf_slots_q[463]      933.1   76.6  18.0}
-  {chg_buf_slots_q[464]      927.8   58.2  19.3}
-  {chg_buf_slots_q[465]      921.8   74.2  14.6}
-  {chg_buf_slots_q[466]      920.5   53.5  18.5}
-  {chg_buf_slots_q[467]      930.5   71.1  20.4}
-  {chg_buf_slots_q[468]      929.2   85.0  34.0}
-  {chg_buf_slots_q[469]      927.0   74.1  14.9}
-  {chg_buf_slots_q[470]      931.0   85.4  34.2}
-  {chg_buf_slots_q[471]      924.3  206.6  16.9}
-  {chg_buf_slots_q[472]      907.9   80.2  29.2}
-  {chg_buf_slots_q[473]      921.5   41.0  15.0}
-  {chg_buf_slots_q[474]      912.4   76.6  26.4}
-  {chg_buf_slots_q[475]      940.5   50.6  18.2}
-  {chg_buf_slots_q[476]      926.0   96.3  37.1}
-  {chg_buf_slots_q[477]      930.0   58.7  16.5}
-  {chg_buf_slots_q[478]      921.4  110.2  37.1}
-  {chg_buf_slots_q[479]      952.5   72.5  24.7}
-  {chg_buf_slots_q[480]      953.0   93.5  15.8}
-  {chg_buf_slots_q[481]      950.0   44.1  17.0}
-  {chg_buf_slots_q[482]      936.2   93.0  18.2}
-  {chg_buf_slots_q[483]      930.5   49.6  16.5}
-  {chg_buf_slots_q[484]      940.9   89.8  18.3}
-  {chg_buf_slots_q[485]      910.6   83.9  12.5}
-  {chg_buf_slots_q[486]      913.1   78.0  14.4}
-  {chg_buf_slots_q[487]      942.3  105.2  38.4}
-  {chg_buf_slots_q[488]      928.0   49.5  19.0}
-  {chg_buf_slots_q[489]      928.4   44.1  17.3}
-  {chg_buf_slots_q[490]      923.4   43.8  16.1}
-  {chg_buf_slots_q[491]      949.8   45.5  17.9}
-  {chg_buf_slots_q[492]      934.5   42.3  16.3}
-  {chg_buf_slots_q[493]      899.8   91.9  18.5}
-  {chg_buf_slots_q[494]      929.1   96.9  17.7}
-  {chg_buf_slots_q[495]      930.1   86.8  20.2}
-  {chg_buf_slots_q[496]      930.9   41.9  16.5}
-  {chg_buf_slots_q[497]      940.1   41.1  14.8}
-  {chg_buf_slots_q[498]      908.5   66.3  16.3}
-  {chg_buf_slots_q[499]      940.8   51.9  16.1}
-  {chg_buf_slots_q[500]      934.5   49.4  17.6}
-  {chg_buf_slots_q[501]      931.7   79.1  17.8}
-  {chg_buf_slots_q[502]      933.6   49.0  17.0}
-  {chg_buf_slots_q[503]      950.6   96.4  25.1}
-  {chg_buf_slots_q[504]      935.8   47.5  14.6}
-  {chg_buf_slots_q[505]      937.0   38.6  15.0}
-  {chg_buf_slots_q[506]      941.4   77.7  17.6}
-  {chg_buf_slots_q[507]      953.2   87.3  18.3}
-  {chg_buf_slots_q[508]      914.1  128.3  41.4}
-  {chg_buf_slots_q[509]      946.3   46.7  16.4}
-  {chg_buf_slots_q[510]      946.2   82.0  15.0}
-  {chg_buf_slots_q[511]      943.2   79.8  23.3}
-  {chg_buf_slots_q[512]      918.4   55.2  17.8}
-  {chg_buf_slots_q[513]      955.0   89.3  20.7}
-  {chg_buf_slots_q[514]      940.5   97.2  18.7}
-  {chg_buf_slots_q[515]      976.9   87.6  24.3}
-  {chg_buf_slots_q[516]      937.1   49.3  16.4}
-  {chg_buf_slots_q[517]      972.3  101.5  21.1}
-  {chg_buf_slots_q[518]      932.2   85.3  19.8}
-  {chg_buf_slots_q[519]      950.5   90.8  20.1}
-  {chg_buf_slots_q[520]      934.9   58.7  17.6}
-  {chg_buf_slots_q[521]      935.2   92.0  19.2}
-  {chg_buf_slots_q[522]      916.8   48.2  17.0}
-  {chg_buf_slots_q[523]      943.9  107.2  26.1}
-  {chg_buf_slots_q[524]      933.1   51.9  20.0}
-  {chg_buf_slots_q[525]      941.0   98.3  19.2}
-  {chg_buf_slots_q[526]      947.1   82.0  19.5}
-  {chg_buf_slots_q[527]      940.3  109.7  24.0}
-  {chg_buf_slots_q[528]      935.1   59.1  23.8}
-  {chg_buf_slots_q[529]      979.8   58.1  20.2}
-  {chg_buf_slots_q[530]      960.5  102.3  25.2}
-  {chg_buf_slots_q[531]      973.7   60.9  22.7}
-  {chg_buf_slots_q[532]      951.8   96.1  28.0}
-  {chg_buf_slots_q[533]      931.2  115.7  25.4}
-  {chg_buf_slots_q[534]      931.4   92.6  38.8}
-  {chg_buf_slots_q[535]      970.3   57.5  15.7}
-  {chg_buf_slots_q[536]      936.1   92.2  24.7}
-  {chg_buf_slots_q[537]      978.4  122.5  27.8}
-  {chg_buf_slots_q[538]      960.4   99.8  22.9}
-  {chg_buf_slots_q[539]      976.3   75.2  22.7}
-  {chg_buf_slots_q[540]      944.5   88.4  19.7}
-  {chg_buf_slots_q[541]      947.3   56.7  16.4}
-  {chg_buf_slots_q[542]      918.2   98.2  37.4}
-  {chg_buf_slots_q[543]      964.8  106.1  20.5}
-  {chg_buf_slots_q[544]      926.2   63.8  22.1}
-  {chg_buf_slots_q[545]      948.2   81.7  21.6}
-  {chg_buf_slots_q[546]      916.5   95.3  20.6}
-  {chg_buf_slots_q[547]      963.3   58.9  15.5}
-  {chg_buf_slots_q[548]      897.7  117.2  53.2}
-  {chg_buf_slots_q[549]      938.6   99.4  22.7}
-  {chg_buf_slots_q[550]      937.4  101.7  21.0}
-  {chg_buf_slots_q[551]      963.9   96.5  20.6}
-  {chg_buf_slots_q[552]      939.1   96.0  18.7}
-  {chg_buf_slots_q[553]      952.1   54.4  21.0}
-  {chg_buf_slots_q[554]      958.3   55.5  17.7}
-  {chg_buf_slots_q[555]      971.9   82.0  20.1}
-  {chg_buf_slots_q[556]      926.7  106.8  22.5}
-  {chg_buf_slots_q[557]      950.1   62.3  24.1}
-  {chg_buf_slots_q[558]      925.7   97.0  23.2}
-  {chg_buf_slots_q[559]      976.4   77.3  26.7}
-  {chg_buf_slots_q[560]      940.2   57.5  17.1}
-  {chg_buf_slots_q[561]      959.0  103.9  23.5}
-  {chg_buf_slots_q[562]      953.8   94.6  22.6}
-  {chg_buf_slots_q[563]      956.8  105.8  23.3}
-  {chg_buf_slots_q[564]      943.7  124.3  23.6}
-  {chg_buf_slots_q[565]      969.8   76.8  25.2}
-  {chg_buf_slots_q[566]      964.0   75.9  28.1}
-  {chg_buf_slots_q[567]      961.2  118.1  27.9}
-  {chg_buf_slots_q[568]      977.1   63.2  20.9}
-  {chg_buf_slots_q[569]      966.8  101.8  21.0}
-  {chg_buf_slots_q[570]      959.2   99.0  21.8}
-  {chg_buf_slots_q[571]      977.2   73.8  24.7}
-  {chg_buf_slots_q[572]      957.2   49.3  15.1}
-  {chg_buf_slots_q[573]      959.3   83.9  23.9}
-  {chg_buf_slots_q[574]      946.7   72.4  20.4}
-  {chg_buf_slots_q[575]      979.5   68.6  25.0}
-  {chg_buf_slots_q[576]      867.1   68.6  18.4}
-  {chg_buf_slots_q[577]      878.2   88.5  12.9}
-  {chg_buf_slots_q[578]      884.3   53.1  12.3}
-  {chg_buf_slots_q[579]      884.2   69.0  15.6}
-  {chg_buf_slots_q[580]      878.5   86.7  19.2}
-  {chg_buf_slots_q[581]      871.0   79.4  18.7}
-  {chg_buf_slots_q[582]      871.4   80.5  17.4}
-  {chg_buf_slots_q[583]      890.1   60.6  15.6}
-  {chg_buf_slots_q[584]      891.5   73.6  11.7}
-  {chg_buf_slots_q[585]      887.4   61.2  17.1}
-  {chg_buf_slots_q[586]      872.1   79.9  18.9}
-  {chg_buf_slots_q[587]      892.6   66.5  17.8}
-  {chg_buf_slots_q[588]      878.5   88.7  18.0}
-  {chg_buf_slots_q[589]      907.6   64.7  21.8}
-  {chg_buf_slots_q[590]      876.4   54.6  12.0}
-  {chg_buf_slots_q[591]      889.1   57.0  16.2}
-  {chg_buf_slots_q[592]      868.4   52.2  12.2}
-  {chg_buf_slots_q[593]      883.7   88.3  18.9}
-  {chg_buf_slots_q[594]      879.5   86.5  22.0}
-  {chg_buf_slots_q[595]      892.2   68.6  18.4}
-  {chg_buf_slots_q[596]      900.6   75.4  20.3}
-  {chg_buf_slots_q[597]      903.2   84.2  17.5}
-  {chg_buf_slots_q[598]      886.6  162.9  10.5}
-  {chg_buf_slots_q[599]      907.6  109.0  21.2}
-  {chg_buf_slots_q[600]      904.8   73.9  17.0}
-  {chg_buf_slots_q[601]      895.3   68.0  19.2}
-  {chg_buf_slots_q[602]      881.0   70.9  16.1}
-  {chg_buf_slots_q[603]      875.1  110.0  27.8}
-  {chg_buf_slots_q[604]      888.5   93.3  30.8}
-  {chg_buf_slots_q[605]      898.2   79.5  13.3}
-  {chg_buf_slots_q[606]      892.1   79.4  31.3}
-  {chg_buf_slots_q[607]      900.1   76.5  16.6}
-  {chg_buf_slots_q[608]      902.4   82.8  13.6}
-  {chg_buf_slots_q[609]      908.8   60.9  14.8}
-  {chg_buf_slots_q[610]      899.5  118.1  30.5}
-  {chg_buf_slots_q[611]      884.4   73.8  14.0}
-  {chg_buf_slots_q[612]      897.6   68.3  28.5}
-  {chg_buf_slots_q[613]      882.7  104.6  44.6}
-  {chg_buf_slots_q[614]      873.8   73.0  12.8}
-  {chg_buf_slots_q[615]      912.6   63.2  21.4}
-  {chg_buf_slots_q[616]      867.3  102.2  12.0}
-  {chg_buf_slots_q[617]      874.8  192.0  36.6}
-  {chg_buf_slots_q[618]      880.2   76.1  26.7}
-  {chg_buf_slots_q[619]      887.4  152.6  35.1}
-  {chg_buf_slots_q[620]      889.5   68.7  15.5}
-  {chg_buf_slots_q[621]      890.0  171.0  40.4}
-  {chg_buf_slots_q[622]      871.0  170.6  13.7}
-  {chg_buf_slots_q[623]      870.7  142.9  35.8}
-  {chg_buf_slots_q[624]      879.1   64.5  15.3}
-  {chg_buf_slots_q[625]      875.2  185.4  35.1}
-  {chg_buf_slots_q[626]      876.5   61.5  15.4}
-  {chg_buf_slots_q[627]      884.8   65.4  16.2}
-  {chg_buf_slots_q[628]      890.1  156.8  28.8}
-  {chg_buf_slots_q[629]      901.9   53.0  15.2}
-  {chg_buf_slots_q[630]      892.4   65.0  18.4}
-  {chg_buf_slots_q[631]      870.1  167.9  34.5}
-  {chg_buf_slots_q[632]      883.3   61.9  14.6}
-  {chg_buf_slots_q[633]      909.7   87.2  28.4}
-  {chg_buf_slots_q[634]      887.4   97.0  36.8}
-  {chg_buf_slots_q[635]      886.6   83.9  15.7}
-  {chg_buf_slots_q[636]      881.2  116.6  37.8}
-  {chg_buf_slots_q[637]      869.8  179.9  27.1}
-  {chg_buf_slots_q[638]      895.9   62.0  13.9}
-  {chg_buf_slots_q[639]      892.2   70.9  18.8}
-  {chg_buf_slots_q[640]      893.7  174.2  14.1}
-  {chg_buf_slots_q[641]      911.2   64.4  14.3}
-  {chg_buf_slots_q[642]      886.4   72.0  23.8}
-  {chg_buf_slots_q[643]      872.6  121.4  26.9}
-  {chg_buf_slots_q[644]      902.1   71.1  15.6}
-  {chg_buf_slots_q[645]      902.9   92.4  17.5}
-  {chg_buf_slots_q[646]      892.3   94.0  14.0}
-  {chg_buf_slots_q[647]      898.0   88.6  14.6}
-  {chg_buf_slots_q[648]      887.5   62.6  16.7}
-  {chg_buf_slots_q[649]      868.4  176.1  29.3}
-  {chg_buf_slots_q[650]      884.1   70.0  16.3}
-  {chg_buf_slots_q[651]      905.0   80.0  29.0}
-  {chg_buf_slots_q[652]      881.1  129.1  33.1}
-  {chg_buf_slots_q[653]      895.6   81.8  15.0}
-  {chg_buf_slots_q[654]      876.8   78.9  19.7}
-  {chg_buf_slots_q[655]      883.0   79.3  14.8}
-  {chg_buf_slots_q[656]      878.8   93.2  17.1}
-  {chg_buf_slots_q[657]      888.2   68.2  22.1}
-  {chg_buf_slots_q[658]      883.0  102.5  35.0}
-  {chg_buf_slots_q[659]      899.9   66.6  14.9}
-  {chg_buf_slots_q[660]      895.0   64.0  15.5}
-  {chg_buf_slots_q[661]      895.1  238.4  37.0}
-  {chg_buf_slots_q[662]      901.9   89.4  20.2}
-  {chg_buf_slots_q[663]      883.2  145.1  37.5}
-  {chg_buf_slots_q[664]      877.2  134.1  40.3}
-  {chg_buf_slots_q[665]      917.9   75.3  14.6}
-  {chg_buf_slots_q[666]      888.5   62.7  16.5}
-  {chg_buf_slots_q[667]      896.6   66.3  16.5}
-  {chg_buf_slots_q[668]      887.9  101.0  17.2}
-  {chg_buf_slots_q[669]      919.2  104.7  33.9}
-  {chg_buf_slots_q[670]      900.7  114.4  44.7}
-  {chg_buf_slots_q[671]      889.9   83.3  14.8}
-  {chg_buf_slots_q[672]      889.6   79.6  14.6}
-  {chg_buf_slots_q[673]      895.4  108.8  27.6}
-  {chg_buf_slots_q[674]      928.6   76.4  24.7}
-  {chg_buf_slots_q[675]      873.6   69.3  13.2}
-  {chg_buf_slots_q[676]      882.1   90.0  36.4}
-  {chg_buf_slots_q[677]      901.0   78.0  15.1}
-  {chg_buf_slots_q[678]      894.3  165.1  32.2}
-  {chg_buf_slots_q[679]      910.8   86.4  19.0}
-  {chg_buf_slots_q[680]      900.2  113.9  23.4}
-  {chg_buf_slots_q[681]      871.4   66.9  16.2}
-  {chg_buf_slots_q[682]      893.4   94.2  30.2}
-  {chg_buf_slots_q[683]      902.5   93.4  17.1}
-  {chg_buf_slots_q[684]      898.4   79.2  15.9}
-  {chg_buf_slots_q[685]      883.6   60.2  15.8}
-  {chg_buf_slots_q[686]      906.2   73.0  22.0}
-  {chg_buf_slots_q[687]      893.1   62.4  15.8}
-  {chg_buf_slots_q[688]      880.4  199.0  21.1}
-  {chg_buf_slots_q[689]      912.5   93.1  18.8}
-  {chg_buf_slots_q[690]      895.3   97.2  16.7}
-  {chg_buf_slots_q[691]      896.1  118.6  34.2}
-  {chg_buf_slots_q[692]      919.9   80.6  25.6}
-  {chg_buf_slots_q[693]      913.6   65.3  15.1}
-  {chg_buf_slots_q[694]      928.8   90.9  35.2}
-  {chg_buf_slots_q[695]      913.5   84.9  20.3}
-  {chg_buf_slots_q[696]      903.5   82.4  24.4}
-  {chg_buf_slots_q[697]      901.1   87.2  23.3}
-  {chg_buf_slots_q[698]      910.9  106.5  25.8}
-  {chg_buf_slots_q[699]      893.4   75.7  14.1}
-  {chg_buf_slots_q[700]      875.7  159.7  42.6}
-  {chg_buf_slots_q[701]      896.5   89.3  19.6}
-  {chg_buf_slots_q[702]      889.7   81.1  17.4}
-  {chg_buf_slots_q[703]      896.9   77.6  17.7}
-  {chg_buf_slots_q[704]      898.4  128.1  31.4}
-  {chg_buf_slots_q[705]      888.5   82.3  15.9}
-  {chg_buf_slots_q[706]      895.0   99.8  38.9}
-  {chg_buf_slots_q[707]      906.6  108.7  20.4}
-  {chg_buf_slots_q[708]      866.2  134.5  31.2}
-  {chg_buf_slots_q[709]      901.9   86.1  15.9}
-  {chg_buf_slots_q[710]      903.8   73.3  21.4}
-  {chg_buf_slots_q[711]      890.5   82.5  27.9}
-  {chg_buf_slots_q[712]      893.9   85.9  15.6}
-  {chg_buf_slots_q[713]      907.5   94.3  19.2}
-  {chg_buf_slots_q[714]      919.7   93.9  19.3}
-  {chg_buf_slots_q[715]      915.3   81.7  26.7}
-  {chg_buf_slots_q[716]      889.8   70.3  15.9}
-  {chg_buf_slots_q[717]      901.2  109.6  26.6}
-  {chg_buf_slots_q[718]      896.1   93.2  27.1}
-  {chg_buf_slots_q[719]      924.0   96.3  19.3}
-  {chg_buf_slots_q[720]      927.7   88.7  28.2}
-  {chg_buf_slots_q[721]      897.9  107.5  23.3}
-  {chg_buf_slots_q[722]      885.6   85.9  14.6}
-  {chg_buf_slots_q[723]      913.9   86.5  27.4}
-  {chg_buf_slots_q[724]      881.9  104.8  29.1}
-  {chg_buf_slots_q[725]      911.0  109.4  24.9}
-  {chg_buf_slots_q[726]      911.7   80.3  18.1}
-  {chg_buf_slots_q[727]      902.1  119.4  34.0}
-  {chg_buf_slots_q[728]      879.7   81.2  15.6}
-  {chg_buf_slots_q[729]      904.8   85.8  19.1}
-  {chg_buf_slots_q[730]      886.2   74.8  29.8}
-  {chg_buf_slots_q[731]      922.9  126.4  22.5}
-  {chg_buf_slots_q[732]      889.4   92.3  24.8}
-  {chg_buf_slots_q[733]      911.9   84.0  22.6}
-  {chg_buf_slots_q[734]      873.2  103.3  29.8}
-  {chg_buf_slots_q[735]      912.2  103.9  27.8}
-  {chg_buf_slots_q[736]      894.0  106.3  43.3}
-  {chg_buf_slots_q[737]      897.6   96.5  18.8}
-  {chg_buf_slots_q[738]      908.1   83.6  14.9}
-  {chg_buf_slots_q[739]      908.5  112.7  28.4}
-  {chg_buf_slots_q[740]      891.1   80.3  23.0}
-  {chg_buf_slots_q[741]      892.8   82.1  18.0}
-  {chg_buf_slots_q[742]      904.2  197.8  43.9}
-  {chg_buf_slots_q[743]      922.0  100.2  21.0}
-  {chg_buf_slots_q[744]      912.2   91.9  18.6}
-  {chg_buf_slots_q[745]      926.2   81.8  20.7}
-  {chg_buf_slots_q[746]      883.6  191.2  52.3}
-  {chg_buf_slots_q[747]      898.2   87.0  19.2}
-  {chg_buf_slots_q[748]      914.5  105.2  37.9}
-  {chg_buf_slots_q[749]      926.3   95.7  20.1}
-  {chg_buf_slots_q[750]      893.6  107.9  43.1}
-  {chg_buf_slots_q[751]      885.7   96.6  26.6}
-  {chg_buf_slots_q[752]      895.6  115.2  21.8}
-  {chg_buf_slots_q[753]      924.6  111.3  23.5}
-  {chg_buf_slots_q[754]      903.8  100.4  21.8}
-  {chg_buf_slots_q[755]      918.1  105.5  24.3}
-  {chg_buf_slots_q[756]      886.0  199.3  43.8}
-  {chg_buf_slots_q[757]      888.5   97.1  21.1}
-  {chg_buf_slots_q[758]      916.9  130.1  47.9}
-  {chg_buf_slots_q[759]      922.7   94.2  27.7}
-  {chg_buf_slots_q[760]      924.7   98.7  39.0}
-  {chg_buf_slots_q[761]      908.5   97.6  20.8}
-  {chg_buf_slots_q[762]      929.1   93.5  28.1}
-  {chg_buf_slots_q[763]      915.6   95.2  30.0}
-  {chg_buf_slots_q[764]      895.0  109.5  24.3}
-  {chg_buf_slots_q[765]      909.3  100.3  21.9}
-  {chg_buf_slots_q[766]      912.8  109.3  22.7}
-  {chg_buf_slots_q[767]      903.1   98.6  22.1}
-  {chg_rd_en_s8[0]          1907.7  470.8  36.4}
-  {chg_rd_en_s8[1]          1966.9  710.6  88.6}
-  {chg_rd_en_s8[2]          2014.2  989.5 118.6}
-  {chg_rd_en_s8[3]          2006.9  793.3  90.8}
-  {chg_wr_pend[0]            968.3  122.2  44.0}
-  {chg_wr_pend[1]            944.4   66.6  23.7}
-  {chg_wr_pend[2]            908.0   77.5  28.1}
-  {chg_wr_pend[3]            937.6  118.2  43.6}
-  {lane_group_s8[0]         1453.3  157.3  35.2}
-  {lane_group_s8[1]         1325.2  109.4  34.9}
-  {lane_group_s8[2]         1312.6  128.9  57.5}
-  {lane_group_s8[3]         1488.1  157.2  58.5}
-  {lane_group_s8[4]         1356.7  165.7  48.2}
-  {lane_group_s8[5]         1381.3  178.6  51.5}
-  {lane_group_s8[6]         1362.5  239.0  54.4}
-  {lane_group_s8[7]         1507.3  160.2  57.4}
+  {chg_bank_macro_s9[0]      581.8  294.0  14.1}
+  {chg_bank_macro_s9[1]      454.6  322.7  35.5}
+  {chg_buf_group_q[0]       1345.8  164.3  57.0}
+  {chg_buf_group_q[1]       1332.0  139.4  54.3}
+  {chg_buf_group_q[2]       1353.2  146.3  60.6}
+  {chg_buf_group_q[3]       1367.9  162.3  54.9}
+  {chg_buf_group_q[4]       1360.8  140.2  55.8}
+  {chg_buf_group_q[5]       1418.5  165.3  55.6}
+  {chg_buf_group_q[6]       1367.9  144.6  65.1}
+  {chg_buf_group_q[7]       1340.3  166.0  56.5}
+  {chg_buf_mask_q[0]        1349.5   53.9  25.0}
+  {chg_buf_mask_q[1]        1293.2   58.7  28.1}
+  {chg_buf_mask_q[2]        1419.6   75.1  15.7}
+  {chg_buf_mask_q[3]        1399.7  106.2  40.8}
+  {chg_buf_mask_q[4]        1240.7   58.0  25.4}
+  {chg_buf_mask_q[5]        1320.4   60.4  27.7}
+  {chg_buf_mask_q[6]        1275.7   58.3  28.4}
+  {chg_buf_mask_q[7]        1282.8   59.4  19.7}
+  {chg_buf_mask_q[8]        1327.5   57.6  23.4}
+  {chg_buf_mask_q[9]        1355.1   71.2  36.0}
+  {chg_buf_mask_q[10]       1382.2   79.7  37.4}
+  {chg_buf_mask_q[11]       1312.8   59.3  23.2}
+  {chg_buf_mask_q[12]       1298.6   61.0  21.3}
+  {chg_buf_mask_q[13]       1268.8   59.2  28.4}
+  {chg_buf_mask_q[14]       1284.8   69.2  27.4}
+  {chg_buf_mask_q[15]       1312.4   67.2  18.6}
+  {chg_buf_mask_q[16]       1348.9   61.0  25.5}
+  {chg_buf_mask_q[17]       1345.3   93.6  23.4}
+  {chg_buf_mask_q[18]       1434.9   88.1  24.9}
+  {chg_buf_mask_q[19]       1405.3  116.9  37.5}
+  {chg_buf_mask_q[20]       1386.7   83.1  38.6}
+  {chg_buf_mask_q[21]       1282.6   87.4  29.4}
+  {chg_buf_mask_q[22]       1322.9   59.4  22.5}
+  {chg_buf_mask_q[23]       1306.4   50.6  18.1}
+  {chg_buf_mask_q[24]       1276.6   42.7  17.8}
+  {chg_buf_mask_q[25]       1350.6   59.0  15.8}
+  {chg_buf_mask_q[26]       1280.5   75.4  29.9}
+  {chg_buf_mask_q[27]       1311.1  103.7  20.1}
+  {chg_buf_mask_q[28]       1375.4  226.0  46.2}
+  {chg_buf_mask_q[29]       1378.7   95.1  36.9}
+  {chg_buf_mask_q[30]       1377.2  136.7  26.7}
+  {chg_buf_mask_q[31]       1433.7   73.6  14.6}
+  {chg_buf_mask_q[32]       1304.5  107.1  17.8}
+  {chg_buf_mask_q[33]       1345.2  137.4  44.8}
+  {chg_buf_mask_q[34]       1350.0   87.3  35.0}
+  {chg_buf_mask_q[35]       1360.9  142.1  22.8}
+  {chg_buf_mask_q[36]       1390.0  143.4  46.0}
+  {chg_buf_mask_q[37]       1371.4  166.6  68.9}
+  {chg_buf_mask_q[38]       1369.5  183.2  52.1}
+  {chg_buf_mask_q[39]       1312.3   95.8  21.5}
+  {chg_buf_mask_q[40]       1387.5  123.1  42.0}
+  {chg_buf_mask_q[41]       1273.6  125.6  17.1}
+  {chg_buf_mask_q[42]       1334.7   99.3  37.9}
+  {chg_buf_mask_q[43]       1406.0  127.4  29.7}
+  {chg_buf_mask_q[44]       1300.1  122.2  31.5}
+  {chg_buf_mask_q[45]       1376.2  113.9  43.0}
+  {chg_buf_mask_q[46]       1333.5  116.2  26.8}
+  {chg_buf_mask_q[47]       1395.3  131.5  41.9}
+  {chg_buf_mask_q[48]       1409.4  107.8  34.8}
+  {chg_buf_mask_q[49]       1311.7   89.8  21.0}
+  {chg_buf_mask_q[50]       1336.0   95.8  40.6}
+  {chg_buf_mask_q[51]       1352.9   96.2  46.1}
+  {chg_buf_mask_q[52]       1295.5  116.1  51.3}
+  {chg_buf_mask_q[53]       1352.9  101.9  39.2}
+  {chg_buf_mask_q[54]       1336.4  106.9  39.9}
+  {chg_buf_mask_q[55]       1313.8  111.5  40.5}
+  {chg_buf_mask_q[56]       1338.8  126.6  17.9}
+  {chg_buf_mask_q[57]       1377.6   93.1  16.2}
+  {chg_buf_mask_q[58]       1317.2   61.2  27.3}
+  {chg_buf_mask_q[59]       1342.8  120.3  45.3}
+  {chg_buf_mask_q[60]       1396.4   66.3  29.1}
+  {chg_buf_mask_q[61]       1305.3   59.7  27.8}
+  {chg_buf_mask_q[62]       1424.8   83.5  26.9}
+  {chg_buf_mask_q[63]       1376.8  105.8  43.4}
+  {chg_buf_slots_q[0]        951.7  128.1  27.4}
+  {chg_buf_slots_q[1]        968.5  157.5  37.8}
+  {chg_buf_slots_q[2]        973.7   56.7  14.3}
+  {chg_buf_slots_q[3]        987.6   77.4  13.1}
+  {chg_buf_slots_q[4]        964.0   91.8  34.0}
+  {chg_buf_slots_q[5]        974.1   75.2  12.4}
+  {chg_buf_slots_q[6]        978.3  175.2  36.3}
+  {chg_buf_slots_q[7]        962.6  136.2  33.0}
+  {chg_buf_slots_q[8]        985.2   84.0  29.5}
+  {chg_buf_slots_q[9]        998.9   85.9  25.5}
+  {chg_buf_slots_q[10]       967.6   82.5  13.9}
+  {chg_buf_slots_q[11]       986.7   81.2  16.7}
+  {chg_buf_slots_q[12]       957.6  101.7  32.5}
+  {chg_buf_slots_q[13]       990.8   76.7  11.7}
+  {chg_buf_slots_q[14]       981.6   62.8  18.7}
+  {chg_buf_slots_q[15]       956.9  118.1  25.1}
+  {chg_buf_slots_q[16]       963.3  121.8  44.1}
+  {chg_buf_slots_q[17]       989.7   76.1  17.1}
+  {chg_buf_slots_q[18]       983.3   66.4  19.1}
+  {chg_buf_slots_q[19]       985.7   72.8  17.2}
+  {chg_buf_slots_q[20]       954.8   82.7  15.5}
+  {chg_buf_slots_q[21]       985.2   80.5  18.2}
+  {chg_buf_slots_q[22]       976.2   59.5  19.2}
+  {chg_buf_slots_q[23]       995.5   75.6  17.4}
+  {chg_buf_slots_q[24]       974.7   68.9  19.0}
+  {chg_buf_slots_q[25]       962.4  178.1  38.2}
+  {chg_buf_slots_q[26]       964.5   55.7  13.9}
+  {chg_buf_slots_q[27]       963.1  145.0  40.8}
+  {chg_buf_slots_q[28]       957.1  132.8  36.5}
+  {chg_buf_slots_q[29]       966.3  151.8  29.5}
+  {chg_buf_slots_q[30]       960.3  138.5  26.7}
+  {chg_buf_slots_q[31]       965.7   73.0  14.2}
+  {chg_buf_slots_q[32]       996.9   82.4  19.8}
+  {chg_buf_slots_q[33]       963.1   59.5  14.9}
+  {chg_buf_slots_q[34]       965.8   67.4  18.7}
+  {chg_buf_slots_q[35]       954.8   90.6  10.9}
+  {chg_buf_slots_q[36]       988.7   80.3  17.2}
+  {chg_buf_slots_q[37]       961.5   64.7  18.4}
+  {chg_buf_slots_q[38]       968.9   70.0  15.2}
+  {chg_buf_slots_q[39]       954.3  157.4  29.0}
+  {chg_buf_slots_q[40]       964.7   67.3  21.4}
+  {chg_buf_slots_q[41]       957.2  161.2  30.9}
+  {chg_buf_slots_q[42]       988.6   69.0  18.2}
+  {chg_buf_slots_q[43]       961.3  149.3  29.5}
+  {chg_buf_slots_q[44]       978.7   58.6  18.2}
+  {chg_buf_slots_q[45]       968.5   86.4  13.0}
+  {chg_buf_slots_q[46]       982.3   91.4  19.2}
+  {chg_buf_slots_q[47]       999.4   83.9  18.0}
+  {chg_buf_slots_q[48]      1000.5   86.5  13.0}
+  {chg_buf_slots_q[49]      1007.7   63.3  13.8}
+  {chg_buf_slots_q[50]       994.4   61.4  16.0}
+  {chg_buf_slots_q[51]       961.5  133.2  42.3}
+  {chg_buf_slots_q[52]       987.6   58.3  14.5}
+  {chg_buf_slots_q[53]       985.4   69.7  16.0}
+  {chg_buf_slots_q[54]      1003.2   99.4  15.6}
+  {chg_buf_slots_q[55]       975.0  179.0  35.0}
+  {chg_buf_slots_q[56]       999.1   61.0  14.4}
+  {chg_buf_slots_q[57]       996.6   79.9  14.9}
+  {chg_buf_slots_q[58]       974.6   56.7  13.1}
+  {chg_buf_slots_q[59]       989.6  105.7  19.0}
+  {chg_buf_slots_q[60]       967.8  156.4  15.7}
+  {chg_buf_slots_q[61]       957.8  122.2  41.7}
+  {chg_buf_slots_q[62]       963.0   60.7  15.0}
+  {chg_buf_slots_q[63]       999.8   80.4  12.7}
+  {chg_buf_slots_q[64]       974.7  146.9  45.4}
+  {chg_buf_slots_q[65]      1009.6   78.7  15.0}
+  {chg_buf_slots_q[66]       983.1   95.8  15.0}
+  {chg_buf_slots_q[67]       953.8  122.4  35.1}
+  {chg_buf_slots_q[68]       999.3   82.4  17.3}
+  {chg_buf_slots_q[69]       980.7   95.7  13.3}
+  {chg_buf_slots_q[70]       984.9  127.7  38.3}
+  {chg_buf_slots_q[71]       995.5  133.4  34.8}
+  {chg_buf_slots_q[72]      1011.7  100.8  21.5}
+  {chg_buf_slots_q[73]       983.8  194.8  30.1}
+  {chg_buf_slots_q[74]       992.4   72.8  20.9}
+  {chg_buf_slots_q[75]      1006.5   69.8  25.7}
+  {chg_buf_slots_q[76]      1009.2   89.6  19.5}
+  {chg_buf_slots_q[77]      1003.9   75.9  24.9}
+  {chg_buf_slots_q[78]      1019.9   86.0  22.4}
+  {chg_buf_slots_q[79]      1026.6   83.1  25.0}
+  {chg_buf_slots_q[80]       994.8  102.5  22.3}
+  {chg_buf_slots_q[81]      1009.9  100.4  22.6}
+  {chg_buf_slots_q[82]      1006.5   68.7  21.0}
+  {chg_buf_slots_q[83]       993.9   83.0  27.6}
+  {chg_buf_slots_q[84]       997.3   83.0  21.7}
+  {chg_buf_slots_q[85]       976.6  196.8  31.1}
+  {chg_buf_slots_q[86]      1012.7   67.0  20.4}
+  {chg_buf_slots_q[87]      1002.3   79.4  23.2}
+  {chg_buf_slots_q[88]       995.2   70.8  20.1}
+  {chg_buf_slots_q[89]      1012.3   95.3  23.2}
+  {chg_buf_slots_q[90]       995.9   66.9  21.4}
+  {chg_buf_slots_q[91]      1007.1   62.7  19.0}
+  {chg_buf_slots_q[92]       975.6   68.6  20.3}
+  {chg_buf_slots_q[93]      1022.9   83.1  24.9}
+  {chg_buf_slots_q[94]      1013.1   74.2  20.0}
+  {chg_buf_slots_q[95]      1018.0   65.2  23.5}
+  {chg_buf_slots_q[96]       969.9  192.8  33.9}
+  {chg_buf_slots_q[97]       972.3  199.9  36.5}
+  {chg_buf_slots_q[98]       949.3  142.9  34.0}
+  {chg_buf_slots_q[99]       973.3  205.8  32.1}
+  {chg_buf_slots_q[100]      953.9  159.7  38.4}
+  {chg_buf_slots_q[101]      953.2  152.3  43.7}
+  {chg_buf_slots_q[102]      959.2  141.6  32.0}
+  {chg_buf_slots_q[103]      982.3   96.1  14.5}
+  {chg_buf_slots_q[104]      961.3   93.2  17.2}
+  {chg_buf_slots_q[105]      976.7   89.6  21.4}
+  {chg_buf_slots_q[106]      963.6  109.4  38.2}
+  {chg_buf_slots_q[107]      960.2   80.7  25.9}
+  {chg_buf_slots_q[108]      955.2  159.2  41.9}
+  {chg_buf_slots_q[109]      969.0  188.1  40.5}
+  {chg_buf_slots_q[110]      939.4  120.2  34.5}
+  {chg_buf_slots_q[111]      956.8   76.2  33.4}
+  {chg_buf_slots_q[112]      940.1  124.1  35.4}
+  {chg_buf_slots_q[113]      951.1  141.4  31.7}
+  {chg_buf_slots_q[114]      956.3   92.6  32.7}
+  {chg_buf_slots_q[115]      982.3   63.7  15.6}
+  {chg_buf_slots_q[116]      974.1   67.6  17.1}
+  {chg_buf_slots_q[117]      957.4  153.7  40.9}
+  {chg_buf_slots_q[118]      968.3   69.3  22.8}
+  {chg_buf_slots_q[119]      969.7   79.8  22.7}
+  {chg_buf_slots_q[120]      957.3  141.7  31.3}
+  {chg_buf_slots_q[121]      968.5   73.7  21.6}
+  {chg_buf_slots_q[122]      986.1   61.6  23.3}
+  {chg_buf_slots_q[123]      994.9   90.2  33.0}
+  {chg_buf_slots_q[124]      961.8   67.5  22.3}
+  {chg_buf_slots_q[125]      963.1  127.1  42.7}
+  {chg_buf_slots_q[126]      962.6   72.3  23.3}
+  {chg_buf_slots_q[127]      986.5   81.2  24.8}
+  {chg_buf_slots_q[128]      962.3   86.6  22.8}
+  {chg_buf_slots_q[129]      971.6   81.6  26.6}
+  {chg_buf_slots_q[130]      975.5   88.0  29.4}
+  {chg_buf_slots_q[131]      950.3  117.0  36.0}
+  {chg_buf_slots_q[132]      968.9  129.4  38.8}
+  {chg_buf_slots_q[133]      967.2   84.2  23.8}
+  {chg_buf_slots_q[134]      980.6   74.8  19.4}
+  {chg_buf_slots_q[135]      973.5   67.7  26.0}
+  {chg_buf_slots_q[136]      964.5  132.9  38.6}
+  {chg_buf_slots_q[137]      974.1   90.3  26.5}
+  {chg_buf_slots_q[138]      979.2   82.4  23.7}
+  {chg_buf_slots_q[139]      996.7   86.2  26.7}
+  {chg_buf_slots_q[140]      958.1   70.3  25.9}
+  {chg_buf_slots_q[141]      975.6   89.3  21.8}
+  {chg_buf_slots_q[142]      982.8   89.2  34.8}
+  {chg_buf_slots_q[143]      955.5  137.8  41.6}
+  {chg_buf_slots_q[144]      971.0  188.5  38.2}
+  {chg_buf_slots_q[145]      971.9   83.0  27.2}
+  {chg_buf_slots_q[146]      963.8   61.5  23.5}
+  {chg_buf_slots_q[147]      975.1  173.1  37.2}
+  {chg_buf_slots_q[148]      971.5  165.3  39.0}
+  {chg_buf_slots_q[149]      967.6  189.6  42.4}
+  {chg_buf_slots_q[150]      978.6  116.1  35.7}
+  {chg_buf_slots_q[151]      981.7   73.3  21.8}
+  {chg_buf_slots_q[152]      976.1   82.2  24.3}
+  {chg_buf_slots_q[153]      968.2  101.0  21.1}
+  {chg_buf_slots_q[154]      978.2   76.9  30.1}
+  {chg_buf_slots_q[155]      966.8  147.2  39.9}
+  {chg_buf_slots_q[156]      969.7  153.6  37.5}
+  {chg_buf_slots_q[157]      975.4   95.9  32.9}
+  {chg_buf_slots_q[158]      991.4   74.1  22.8}
+  {chg_buf_slots_q[159]      962.9  169.6  46.0}
+  {chg_buf_slots_q[160]      962.0  127.2  42.7}
+  {chg_buf_slots_q[161]      957.1  110.9  29.3}
+  {chg_buf_slots_q[162]      972.2   99.1  42.6}
+  {chg_buf_slots_q[163]      974.9   79.6  21.4}
+  {chg_buf_slots_q[164]      981.6   81.4  25.0}
+  {chg_buf_slots_q[165]      966.9   85.9  25.7}
+  {chg_buf_slots_q[166]      980.2   89.1  36.1}
+  {chg_buf_slots_q[167]      967.0  150.8  41.7}
+  {chg_buf_slots_q[168]      997.5  194.2  52.1}
+  {chg_buf_slots_q[169]      957.0   97.0  17.5}
+  {chg_buf_slots_q[170]      981.5   95.2  18.1}
+  {chg_buf_slots_q[171]      979.8   85.6  25.5}
+  {chg_buf_slots_q[172]      968.4   68.4  29.4}
+  {chg_buf_slots_q[173]      974.5  106.3  44.8}
+  {chg_buf_slots_q[174]      961.1   85.4  32.8}
+  {chg_buf_slots_q[175]      970.3   72.2  22.0}
+  {chg_buf_slots_q[176]      959.3   69.4  18.4}
+  {chg_buf_slots_q[177]      991.5   85.6  26.4}
+  {chg_buf_slots_q[178]      973.7   84.3  35.8}
+  {chg_buf_slots_q[179]      950.5  127.5  36.6}
+  {chg_buf_slots_q[180]      940.3  125.7  35.1}
+  {chg_buf_slots_q[181]      972.4   68.5  17.8}
+  {chg_buf_slots_q[182]      992.9   72.7  31.4}
+  {chg_buf_slots_q[183]      958.5  101.3  22.6}
+  {chg_buf_slots_q[184]      965.8  135.4  31.0}
+  {chg_buf_slots_q[185]      942.5  127.5  37.1}
+  {chg_buf_slots_q[186]      936.5  104.0  47.1}
+  {chg_buf_slots_q[187]      977.3  103.8  19.6}
+  {chg_buf_slots_q[188]      989.7   68.8  19.9}
+  {chg_buf_slots_q[189]      964.8   99.1  22.0}
+  {chg_buf_slots_q[190]      983.2   92.9  21.5}
+  {chg_buf_slots_q[191]      959.8   95.4  36.9}
+  {chg_buf_slots_q[192]      926.2  155.4  27.0}
+  {chg_buf_slots_q[193]      959.6   75.3  12.8}
+  {chg_buf_slots_q[194]      912.8  145.9  28.2}
+  {chg_buf_slots_q[195]      948.2   53.7  19.6}
+  {chg_buf_slots_q[196]      917.0  133.3  33.2}
+  {chg_buf_slots_q[197]      963.3   66.8  16.2}
+  {chg_buf_slots_q[198]      923.7  137.5  29.1}
+  {chg_buf_slots_q[199]      966.9   68.6  16.1}
+  {chg_buf_slots_q[200]      922.7  171.1  29.8}
+  {chg_buf_slots_q[201]      931.8   74.9  15.6}
+  {chg_buf_slots_q[202]      919.1  115.2  35.0}
+  {chg_buf_slots_q[203]      958.1   94.8  16.8}
+  {chg_buf_slots_q[204]      913.9  153.8  30.1}
+  {chg_buf_slots_q[205]      968.9   79.7  12.8}
+  {chg_buf_slots_q[206]      917.2  158.0  28.3}
+  {chg_buf_slots_q[207]      948.5   67.4  24.2}
+  {chg_buf_slots_q[208]      917.2  152.7  33.7}
+  {chg_buf_slots_q[209]      944.1   63.2  16.9}
+  {chg_buf_slots_q[210]      926.5  139.1  34.2}
+  {chg_buf_slots_q[211]      949.3   61.0  12.8}
+  {chg_buf_slots_q[212]      939.8  198.9  36.5}
+  {chg_buf_slots_q[213]      937.6   93.7  15.5}
+  {chg_buf_slots_q[214]      913.3  133.2  27.7}
+  {chg_buf_slots_q[215]      938.0   77.3  17.7}
+  {chg_buf_slots_q[216]      923.4  135.8  36.7}
+  {chg_buf_slots_q[217]      926.6   94.9  29.5}
+  {chg_buf_slots_q[218]      912.3  136.7  28.3}
+  {chg_buf_slots_q[219]      943.1   88.6  17.1}
+  {chg_buf_slots_q[220]      925.8  140.2  30.9}
+  {chg_buf_slots_q[221]      947.8   82.1  13.8}
+  {chg_buf_slots_q[222]      927.8  161.3  30.6}
+  {chg_buf_slots_q[223]      925.8  144.3  43.1}
+  {chg_buf_slots_q[224]      918.4  165.2  30.7}
+  {chg_buf_slots_q[225]      924.7   90.9  18.8}
+  {chg_buf_slots_q[226]      919.9  147.9  35.0}
+  {chg_buf_slots_q[227]      943.0   79.6  17.7}
+  {chg_buf_slots_q[228]      912.8  118.2  28.6}
+  {chg_buf_slots_q[229]      923.9  168.2  24.1}
+  {chg_buf_slots_q[230]      920.6  166.4  38.1}
+  {chg_buf_slots_q[231]      926.1   68.2  20.9}
+  {chg_buf_slots_q[232]      923.2  162.2  42.6}
+  {chg_buf_slots_q[233]      918.2   58.0  16.1}
+  {chg_buf_slots_q[234]      931.6  156.9  46.1}
+  {chg_buf_slots_q[235]      959.5   79.4  15.4}
+  {chg_buf_slots_q[236]      918.9  167.8  36.1}
+  {chg_buf_slots_q[237]      935.7   75.9  17.6}
+  {chg_buf_slots_q[238]      912.1  119.3  25.3}
+  {chg_buf_slots_q[239]      945.7   69.7  19.6}
+  {chg_buf_slots_q[240]      940.5  181.2  27.0}
+  {chg_buf_slots_q[241]      956.0   84.5  16.3}
+  {chg_buf_slots_q[242]      922.6  170.0  27.5}
+  {chg_buf_slots_q[243]      945.4   60.8  19.6}
+  {chg_buf_slots_q[244]      922.0  125.0  28.4}
+  {chg_buf_slots_q[245]      961.4   72.4  17.2}
+  {chg_buf_slots_q[246]      926.0  160.8  27.2}
+  {chg_buf_slots_q[247]      951.3   99.8  20.2}
+  {chg_buf_slots_q[248]      912.6  138.9  27.6}
+  {chg_buf_slots_q[249]      959.0   81.1  18.4}
+  {chg_buf_slots_q[250]      924.0  161.5  34.1}
+  {chg_buf_slots_q[251]      946.3   72.9  20.5}
+  {chg_buf_slots_q[252]      922.6  147.8  37.5}
+  {chg_buf_slots_q[253]      930.8   83.6  21.4}
+  {chg_buf_slots_q[254]      925.3  178.3  37.4}
+  {chg_buf_slots_q[255]      965.0   79.1  21.7}
+  {chg_buf_slots_q[256]      924.7  140.6  38.2}
+  {chg_buf_slots_q[257]      939.4   78.7  16.7}
+  {chg_buf_slots_q[258]      942.6  198.2  37.5}
+  {chg_buf_slots_q[259]      951.1   86.0  16.5}
+  {chg_buf_slots_q[260]      920.8  142.3  37.8}
+  {chg_buf_slots_q[261]      939.3   66.8  16.7}
+  {chg_buf_slots_q[262]      930.5  124.2  28.8}
+  {chg_buf_slots_q[263]      947.0  103.2  21.7}
+  {chg_buf_slots_q[264]      917.4  135.2  29.3}
+  {chg_buf_slots_q[265]      946.8   71.6  16.0}
+  {chg_buf_slots_q[266]      927.5  136.0  29.9}
+  {chg_buf_slots_q[267]      957.8   74.4  21.9}
+  {chg_buf_slots_q[268]      928.6  158.5  35.7}
+  {chg_buf_slots_q[269]      961.5   69.2  19.7}
+  {chg_buf_slots_q[270]      914.7  126.5  29.4}
+  {chg_buf_slots_q[271]      943.7   69.4  29.2}
+  {chg_buf_slots_q[272]      943.6   81.3  17.3}
+  {chg_buf_slots_q[273]      938.5   82.4  21.2}
+  {chg_buf_slots_q[274]      915.9  158.5  23.9}
+  {chg_buf_slots_q[275]      966.4   83.0  21.6}
+  {chg_buf_slots_q[276]      919.4  164.0  29.4}
+  {chg_buf_slots_q[277]      924.6   90.1  14.0}
+  {chg_buf_slots_q[278]      920.3  167.0  38.0}
+  {chg_buf_slots_q[279]      969.0   86.1  23.8}
+  {chg_buf_slots_q[280]      936.9  173.9  31.1}
+  {chg_buf_slots_q[281]      946.1   70.5  15.8}
+  {chg_buf_slots_q[282]      920.5  167.8  36.1}
+  {chg_buf_slots_q[283]      950.7   93.8  16.0}
+  {chg_buf_slots_q[284]      934.0   67.2  21.4}
+  {chg_buf_slots_q[285]      929.4   68.0  18.4}
+  {chg_buf_slots_q[286]      920.4  155.6  36.1}
+  {chg_buf_slots_q[287]      971.7   67.9  22.5}
+  {chg_buf_slots_q[288]      947.6   94.5  17.7}
+  {chg_buf_slots_q[289]      957.1   75.8  17.3}
+  {chg_buf_slots_q[290]      942.2   84.3  19.7}
+  {chg_buf_slots_q[291]      944.8  178.2  38.6}
+  {chg_buf_slots_q[292]      947.6   58.1  14.6}
+  {chg_buf_slots_q[293]      931.2  159.4  33.8}
+  {chg_buf_slots_q[294]      933.4   80.9  16.3}
+  {chg_buf_slots_q[295]      954.9   64.1  19.2}
+  {chg_buf_slots_q[296]      921.8  151.2  38.4}
+  {chg_buf_slots_q[297]      933.4   82.9  14.8}
+  {chg_buf_slots_q[298]      942.7   69.0  16.9}
+  {chg_buf_slots_q[299]      932.8  156.8  35.9}
+  {chg_buf_slots_q[300]      950.3   58.6  15.7}
+  {chg_buf_slots_q[301]      948.8   81.7  16.8}
+  {chg_buf_slots_q[302]      951.0   98.4  19.2}
+  {chg_buf_slots_q[303]      948.9   87.3  32.7}
+  {chg_buf_slots_q[304]      926.4   93.2  15.5}
+  {chg_buf_slots_q[305]      945.2  171.4  25.9}
+  {chg_buf_slots_q[306]      949.6   85.9  16.7}
+  {chg_buf_slots_q[307]      943.3  193.9  30.2}
+  {chg_buf_slots_q[308]      933.8  163.4  44.6}
+  {chg_buf_slots_q[309]      952.8   67.6  13.7}
+  {chg_buf_slots_q[310]      936.9   83.8  16.7}
+  {chg_buf_slots_q[311]      937.2   92.8  24.2}
+  {chg_buf_slots_q[312]      926.1  168.7  45.3}
+  {chg_buf_slots_q[313]      954.3   81.0  17.5}
+  {chg_buf_slots_q[314]      933.4  168.8  31.7}
+  {chg_buf_slots_q[315]      931.9   77.8  14.5}
+  {chg_buf_slots_q[316]      934.5  180.1  42.5}
+  {chg_buf_slots_q[317]      926.1  141.4  42.2}
+  {chg_buf_slots_q[318]      924.9   82.7  18.1}
+  {chg_buf_slots_q[319]      942.2  109.8  44.4}
+  {chg_buf_slots_q[320]      930.1  153.8  28.4}
+  {chg_buf_slots_q[321]      960.8   80.0  15.3}
+  {chg_buf_slots_q[322]      931.0  191.6  35.6}
+  {chg_buf_slots_q[323]      963.4   88.7  21.3}
+  {chg_buf_slots_q[324]      953.7   79.6  18.6}
+  {chg_buf_slots_q[325]      936.0   80.5  36.0}
+  {chg_buf_slots_q[326]      940.6  166.0  35.5}
+  {chg_buf_slots_q[327]      955.4   68.3  18.8}
+  {chg_buf_slots_q[328]      949.6  174.4  40.0}
+  {chg_buf_slots_q[329]      952.0  170.8  37.0}
+  {chg_buf_slots_q[330]      949.6   65.6  18.9}
+  {chg_buf_slots_q[331]      938.6  131.2  30.8}
+  {chg_buf_slots_q[332]      936.6  195.3  28.1}
+  {chg_buf_slots_q[333]      946.9   85.5  15.4}
+  {chg_buf_slots_q[334]      936.7  167.4  30.2}
+  {chg_buf_slots_q[335]      938.2  185.4  35.0}
+  {chg_buf_slots_q[336]      938.2  203.7  29.2}
+  {chg_buf_slots_q[337]      959.4   85.7  13.4}
+  {chg_buf_slots_q[338]      929.8   66.9  20.5}
+  {chg_buf_slots_q[339]      972.8   67.1  17.9}
+  {chg_buf_slots_q[340]      946.3   83.8  15.4}
+  {chg_buf_slots_q[341]      959.9   71.9  16.7}
+  {chg_buf_slots_q[342]      922.7  169.7  38.4}
+  {chg_buf_slots_q[343]      968.0   64.5  16.0}
+  {chg_buf_slots_q[344]      935.6   99.3  37.6}
+  {chg_buf_slots_q[345]      937.4   92.7  16.5}
+  {chg_buf_slots_q[346]      968.2   74.9  14.3}
+  {chg_buf_slots_q[347]      937.9   86.0  16.3}
+  {chg_buf_slots_q[348]      945.7  188.5  44.3}
+  {chg_buf_slots_q[349]      968.8   71.0  16.3}
+  {chg_buf_slots_q[350]      959.6   68.4  17.8}
+  {chg_buf_slots_q[351]      954.9   83.6  17.4}
+  {chg_buf_slots_q[352]      963.9   73.2  15.4}
+  {chg_buf_slots_q[353]      955.2   68.8  16.2}
+  {chg_buf_slots_q[354]      946.7  209.4  41.6}
+  {chg_buf_slots_q[355]      972.7  102.2  15.8}
+  {chg_buf_slots_q[356]      940.4  161.7  34.4}
+  {chg_buf_slots_q[357]      948.1   89.8  17.3}
+  {chg_buf_slots_q[358]      969.9   95.0  18.1}
+  {chg_buf_slots_q[359]      963.7   67.1  15.2}
+  {chg_buf_slots_q[360]      951.0   67.5  16.2}
+  {chg_buf_slots_q[361]      950.2   64.0  16.0}
+  {chg_buf_slots_q[362]      958.7   57.4  14.0}
+  {chg_buf_slots_q[363]      962.0   61.7  17.0}
+  {chg_buf_slots_q[364]      953.3   93.7  15.0}
+  {chg_buf_slots_q[365]      976.2   96.5  18.7}
+  {chg_buf_slots_q[366]      947.1   69.7  16.5}
+  {chg_buf_slots_q[367]      983.0   74.0  17.0}
+  {chg_buf_slots_q[368]      953.0   74.9  14.7}
+  {chg_buf_slots_q[369]      953.2   98.0  20.7}
+  {chg_buf_slots_q[370]      946.4   64.9  14.6}
+  {chg_buf_slots_q[371]      939.8   79.7  17.8}
+  {chg_buf_slots_q[372]      969.1   73.9  15.8}
+  {chg_buf_slots_q[373]      965.0   85.4  16.9}
+  {chg_buf_slots_q[374]      959.3   71.5  14.7}
+  {chg_buf_slots_q[375]      963.1   68.1  20.7}
+  {chg_buf_slots_q[376]      968.6   72.5  16.7}
+  {chg_buf_slots_q[377]      965.5   68.3  17.1}
+  {chg_buf_slots_q[378]      947.3   78.8  20.1}
+  {chg_buf_slots_q[379]      945.1   68.0  14.2}
+  {chg_buf_slots_q[380]      974.5   85.3  18.9}
+  {chg_buf_slots_q[381]      955.8   89.7  21.3}
+  {chg_buf_slots_q[382]      965.6   92.7  18.0}
+  {chg_buf_slots_q[383]      960.0   64.4  16.5}
+  {chg_buf_slots_q[384]      942.9  127.6  33.4}
+  {chg_buf_slots_q[385]      970.9   80.7  14.5}
+  {chg_buf_slots_q[386]      955.6  144.3  35.0}
+  {chg_buf_slots_q[387]      968.0   72.9  25.1}
+  {chg_buf_slots_q[388]      962.4  142.5  37.4}
+  {chg_buf_slots_q[389]      979.0   67.1  13.6}
+  {chg_buf_slots_q[390]      963.1   72.8  19.7}
+  {chg_buf_slots_q[391]      977.8   88.5  17.0}
+  {chg_buf_slots_q[392]      959.0   82.2  27.3}
+  {chg_buf_slots_q[393]      983.1   81.4  20.0}
+  {chg_buf_slots_q[394]      964.2  191.3  33.5}
+  {chg_buf_slots_q[395]      988.6   81.3  16.0}
+  {chg_buf_slots_q[396]      946.4  136.0  35.4}
+  {chg_buf_slots_q[397]      975.9   62.1  13.8}
+  {chg_buf_slots_q[398]      943.2  128.1  40.2}
+  {chg_buf_slots_q[399]      981.5   71.1  21.8}
+  {chg_buf_slots_q[400]      972.4   67.5  20.6}
+  {chg_buf_slots_q[401]      991.3   62.7  12.9}
+  {chg_buf_slots_q[402]      949.7  153.7  35.4}
+  {chg_buf_slots_q[403]      965.5   65.6  14.8}
+  {chg_buf_slots_q[404]      972.3   86.4  28.8}
+  {chg_buf_slots_q[405]      975.3   74.6  20.8}
+  {chg_buf_slots_q[406]      947.6  122.1  35.4}
+  {chg_buf_slots_q[407]      973.8   80.6  20.2}
+  {chg_buf_slots_q[408]      927.7   91.3  26.8}
+  {chg_buf_slots_q[409]      987.8   83.6  14.3}
+  {chg_buf_slots_q[410]      960.7  182.0  28.0}
+  {chg_buf_slots_q[411]      976.0  119.4  33.1}
+  {chg_buf_slots_q[412]      950.8  124.6  29.8}
+  {chg_buf_slots_q[413]      971.5   94.4  12.8}
+  {chg_buf_slots_q[414]      945.1  137.5  27.0}
+  {chg_buf_slots_q[415]      995.2   80.0  17.7}
+  {chg_buf_slots_q[416]      963.2  175.6  25.4}
+  {chg_buf_slots_q[417]      958.2  152.5  37.2}
+  {chg_buf_slots_q[418]      956.9  159.6  33.2}
+  {chg_buf_slots_q[419]      981.4   70.1  15.2}
+  {chg_buf_slots_q[420]      957.7  159.6  18.1}
+  {chg_buf_slots_q[421]      959.2   87.3  14.8}
+  {chg_buf_slots_q[422]      941.7  128.1  37.4}
+  {chg_buf_slots_q[423]      963.9  190.6  28.5}
+  {chg_buf_slots_q[424]      964.2   67.6  22.7}
+  {chg_buf_slots_q[425]      968.8   71.5  17.2}
+  {chg_buf_slots_q[426]      963.0  187.7  44.2}
+  {chg_buf_slots_q[427]      988.6   65.6  16.9}
+  {chg_buf_slots_q[428]      955.4  167.5  31.1}
+  {chg_buf_slots_q[429]      968.9  196.7  33.7}
+  {chg_buf_slots_q[430]      946.9  123.5  37.9}
+  {chg_buf_slots_q[431]      978.3   80.3  18.5}
+  {chg_buf_slots_q[432]      939.2  118.0  28.9}
+  {chg_buf_slots_q[433]     1000.1   84.5  18.7}
+  {chg_buf_slots_q[434]      940.8  128.1  28.4}
+  {chg_buf_slots_q[435]      952.5  158.7  35.9}
+  {chg_buf_slots_q[436]      949.5  146.3  27.4}
+  {chg_buf_slots_q[437]      983.8   82.5  15.5}
+  {chg_buf_slots_q[438]      944.8  139.2  34.8}
+  {chg_buf_slots_q[439]      988.8   65.1  21.0}
+  {chg_buf_slots_q[440]      962.6  175.0  30.8}
+  {chg_buf_slots_q[441]      975.6   72.2  17.5}
+  {chg_buf_slots_q[442]      953.6   66.6  23.7}
+  {chg_buf_slots_q[443]      985.5   70.7  18.4}
+  {chg_buf_slots_q[444]      937.1  111.9  37.3}
+  {chg_buf_slots_q[445]      979.2   56.7  14.3}
+  {chg_buf_slots_q[446]      949.8  152.8  25.2}
+  {chg_buf_slots_q[447]      969.8  192.2  25.3}
+  {chg_buf_slots_q[448]      957.0  151.1  35.1}
+  {chg_buf_slots_q[449]      982.5   83.6  15.7}
+  {chg_buf_slots_q[450]      937.1  112.0  26.8}
+  {chg_buf_slots_q[451]      985.0   65.2  20.2}
+  {chg_buf_slots_q[452]      948.4  148.8  36.7}
+  {chg_buf_slots_q[453]      987.3   63.9  19.8}
+  {chg_buf_slots_q[454]      953.0  159.8  39.7}
+  {chg_buf_slots_q[455]      975.5  100.5  21.1}
+  {chg_buf_slots_q[456]      941.3  122.6  44.3}
+  {chg_buf_slots_q[457]      976.4   73.0  17.6}
+  {chg_buf_slots_q[458]      947.5  145.7  37.1}
+  {chg_buf_slots_q[459]      953.6  155.7  39.1}
+  {chg_buf_slots_q[460]      952.3  152.6  39.3}
+  {chg_buf_slots_q[461]      989.0   80.1  15.7}
+  {chg_buf_slots_q[462]      946.9  136.6  23.9}
+  {chg_buf_slots_q[463]      988.9   82.5  20.3}
+  {chg_buf_slots_q[464]      948.7  149.8  35.9}
+  {chg_buf_slots_q[465]      971.8  203.3  29.1}
+  {chg_buf_slots_q[466]      961.0   73.6  17.5}
+  {chg_buf_slots_q[467]      975.3   83.1  19.1}
+  {chg_buf_slots_q[468]      956.5  171.6  39.0}
+  {chg_buf_slots_q[469]      956.3   86.6  15.8}
+  {chg_buf_slots_q[470]      965.4  184.1  39.8}
+  {chg_buf_slots_q[471]      969.9  203.7  42.1}
+  {chg_buf_slots_q[472]      954.3   92.5  33.9}
+  {chg_buf_slots_q[473]      982.8   69.6  18.5}
+  {chg_buf_slots_q[474]      966.6   83.5  22.9}
+  {chg_buf_slots_q[475]      964.1   61.5  19.0}
+  {chg_buf_slots_q[476]      963.1   83.2  22.9}
+  {chg_buf_slots_q[477]      959.7  170.4  29.6}
+  {chg_buf_slots_q[478]      960.9   84.1  34.8}
+  {chg_buf_slots_q[479]      971.8  201.9  31.1}
+  {chg_buf_slots_q[480]      971.5   76.5  15.5}
+  {chg_buf_slots_q[481]      976.3   83.8  16.7}
+  {chg_buf_slots_q[482]      954.7  166.4  45.1}
+  {chg_buf_slots_q[483]      976.9   64.1  18.8}
+  {chg_buf_slots_q[484]      955.2  168.9  38.5}
+  {chg_buf_slots_q[485]      962.2   63.9  14.0}
+  {chg_buf_slots_q[486]      958.9   62.2  17.1}
+  {chg_buf_slots_q[487]      983.7   76.0  22.1}
+  {chg_buf_slots_q[488]      970.5  197.2  31.8}
+  {chg_buf_slots_q[489]      973.1   68.4  16.4}
+  {chg_buf_slots_q[490]      963.6  101.3  15.7}
+  {chg_buf_slots_q[491]      973.5  103.6  39.4}
+  {chg_buf_slots_q[492]      988.0   80.2  16.0}
+  {chg_buf_slots_q[493]      953.7   85.7  16.4}
+  {chg_buf_slots_q[494]      950.9  127.9  46.8}
+  {chg_buf_slots_q[495]      983.3   64.1  23.2}
+  {chg_buf_slots_q[496]      970.0  209.4  35.5}
+  {chg_buf_slots_q[497]      958.6  134.9  36.2}
+  {chg_buf_slots_q[498]      959.5   99.9  16.7}
+  {chg_buf_slots_q[499]      983.2  104.2  19.6}
+  {chg_buf_slots_q[500]      970.4  206.1  29.7}
+  {chg_buf_slots_q[501]     1002.1   82.6  17.7}
+  {chg_buf_slots_q[502]      979.9   67.8  16.0}
+  {chg_buf_slots_q[503]      985.0  239.6  35.2}
+  {chg_buf_slots_q[504]      947.4   83.1  16.3}
+  {chg_buf_slots_q[505]      985.9   97.0  14.9}
+  {chg_buf_slots_q[506]      944.8  142.2  29.0}
+  {chg_buf_slots_q[507]      961.0   67.1  14.9}
+  {chg_buf_slots_q[508]      934.7  113.1  41.9}
+  {chg_buf_slots_q[509]      979.7   93.4  15.2}
+  {chg_buf_slots_q[510]      972.4   78.4  14.5}
+  {chg_buf_slots_q[511]      988.0   84.0  20.1}
+  {chg_buf_slots_q[512]      952.0  144.2  45.7}
+  {chg_buf_slots_q[513]      975.3   85.5  15.6}
+  {chg_buf_slots_q[514]      954.1   86.5  18.7}
+  {chg_buf_slots_q[515]      976.2  103.4  44.6}
+  {chg_buf_slots_q[516]     1003.2   62.1  17.4}
+  {chg_buf_slots_q[517]      982.8   88.1  17.7}
+  {chg_buf_slots_q[518]      930.4   87.9  27.8}
+  {chg_buf_slots_q[519]     1000.1   65.2  17.5}
+  {chg_buf_slots_q[520]      962.4  173.5  30.3}
+  {chg_buf_slots_q[521]     1005.6   68.9  15.4}
+  {chg_buf_slots_q[522]      980.7   69.4  18.7}
+  {chg_buf_slots_q[523]      987.0  102.1  23.7}
+  {chg_buf_slots_q[524]      979.6  230.9  37.0}
+  {chg_buf_slots_q[525]      981.9   75.0  15.4}
+  {chg_buf_slots_q[526]      977.1   93.3  22.1}
+  {chg_buf_slots_q[527]      975.7   98.9  18.4}
+  {chg_buf_slots_q[528]      967.1  188.5  38.3}
+  {chg_buf_slots_q[529]      984.3   64.4  16.9}
+  {chg_buf_slots_q[530]      952.7  124.6  34.6}
+  {chg_buf_slots_q[531]     1003.3   75.6  19.3}
+  {chg_buf_slots_q[532]      980.5   77.9  14.6}
+  {chg_buf_slots_q[533]     1001.6   67.3  15.4}
+  {chg_buf_slots_q[534]      968.1  153.8  33.1}
+  {chg_buf_slots_q[535]      967.7   86.4  17.8}
+  {chg_buf_slots_q[536]      974.4  222.9  39.4}
+  {chg_buf_slots_q[537]      977.2   81.2  17.2}
+  {chg_buf_slots_q[538]      973.0   72.2  16.0}
+  {chg_buf_slots_q[539]      992.7   74.5  16.1}
+  {chg_buf_slots_q[540]      958.9   97.5  39.1}
+  {chg_buf_slots_q[541]      996.1   78.0  16.9}
+  {chg_buf_slots_q[542]      966.0  184.8  37.8}
+  {chg_buf_slots_q[543]      958.4   66.9  16.0}
+  {chg_buf_slots_q[544]     1003.0   81.3  15.8}
+  {chg_buf_slots_q[545]     1005.6   97.1  16.3}
+  {chg_buf_slots_q[546]      984.8  213.1  47.1}
+  {chg_buf_slots_q[547]      969.1   72.1  17.6}
+  {chg_buf_slots_q[548]      967.2  195.1  50.1}
+  {chg_buf_slots_q[549]      980.9   76.4  17.0}
+  {chg_buf_slots_q[550]      971.7   78.9  16.9}
+  {chg_buf_slots_q[551]      985.0   88.1  16.6}
+  {chg_buf_slots_q[552]      977.0   65.3  14.8}
+  {chg_buf_slots_q[553]      975.5   73.3  16.1}
+  {chg_buf_slots_q[554]     1006.4   77.5  16.4}
+  {chg_buf_slots_q[555]      969.7   78.4  16.1}
+  {chg_buf_slots_q[556]      964.5   67.0  15.0}
+  {chg_buf_slots_q[557]      988.6   79.2  15.9}
+  {chg_buf_slots_q[558]      992.5   89.2  16.2}
+  {chg_buf_slots_q[559]      987.0  105.6  22.1}
+  {chg_buf_slots_q[560]      997.1   89.2  16.9}
+  {chg_buf_slots_q[561]      982.3   89.2  19.0}
+  {chg_buf_slots_q[562]     1001.5   74.0  17.2}
+  {chg_buf_slots_q[563]      990.7   65.9  16.5}
+  {chg_buf_slots_q[564]      985.8   70.8  15.4}
+  {chg_buf_slots_q[565]      983.7   51.5  18.0}
+  {chg_buf_slots_q[566]      998.7  102.7  21.3}
+  {chg_buf_slots_q[567]     1008.2  103.4  23.9}
+  {chg_buf_slots_q[568]      999.2   80.1  15.1}
+  {chg_buf_slots_q[569]      986.5   84.1  15.2}
+  {chg_buf_slots_q[570]      998.1  100.5  19.6}
+  {chg_buf_slots_q[571]     1003.7   56.8  18.6}
+  {chg_buf_slots_q[572]     1002.4   86.0  16.5}
+  {chg_buf_slots_q[573]      999.2   99.9  22.8}
+  {chg_buf_slots_q[574]     1011.9  101.5  20.6}
+  {chg_buf_slots_q[575]     1003.9  104.9  23.2}
+  {chg_buf_slots_q[576]      921.7  136.4  40.7}
+  {chg_buf_slots_q[577]      919.9  151.2  38.4}
+  {chg_buf_slots_q[578]      920.0  147.3  37.3}
+  {chg_buf_slots_q[579]      923.7  126.8  41.6}
+  {chg_buf_slots_q[580]      939.3   77.1  20.6}
+  {chg_buf_slots_q[581]      911.3  114.7  26.7}
+  {chg_buf_slots_q[582]      918.0  164.1  33.4}
+  {chg_buf_slots_q[583]      933.3   78.3  14.9}
+  {chg_buf_slots_q[584]      917.1  159.5  32.5}
+  {chg_buf_slots_q[585]      925.0  145.5  41.7}
+  {chg_buf_slots_q[586]      946.8   92.4  20.4}
+  {chg_buf_slots_q[587]      933.2   82.6  23.8}
+  {chg_buf_slots_q[588]      915.7  125.1  31.8}
+  {chg_buf_slots_q[589]      926.5  149.5  46.2}
+  {chg_buf_slots_q[590]      919.0  137.9  36.5}
+  {chg_buf_slots_q[591]      915.6   94.1  31.7}
+  {chg_buf_slots_q[592]      927.0  136.1  46.9}
+  {chg_buf_slots_q[593]      919.2   76.9  22.7}
+  {chg_buf_slots_q[594]      927.2   75.7  14.3}
+  {chg_buf_slots_q[595]      921.5  174.4  26.7}
+  {chg_buf_slots_q[596]      923.1   94.5  24.9}
+  {chg_buf_slots_q[597]      914.3  154.2  28.3}
+  {chg_buf_slots_q[598]      943.9  103.5  25.7}
+  {chg_buf_slots_q[599]      922.5  101.0  23.3}
+  {chg_buf_slots_q[600]      916.5   70.4  14.0}
+  {chg_buf_slots_q[601]      920.1  158.1  35.5}
+  {chg_buf_slots_q[602]      938.2   86.5  34.8}
+  {chg_buf_slots_q[603]      936.1  190.0  33.1}
+  {chg_buf_slots_q[604]      918.6  151.4  36.4}
+  {chg_buf_slots_q[605]      946.1   81.2  13.7}
+  {chg_buf_slots_q[606]      950.2   65.4  24.3}
+  {chg_buf_slots_q[607]      938.1   86.8  29.0}
+  {chg_buf_slots_q[608]      934.8   83.5  20.4}
+  {chg_buf_slots_q[609]      918.2  157.6  26.6}
+  {chg_buf_slots_q[610]      920.5  159.4  35.4}
+  {chg_buf_slots_q[611]      940.9   81.9  13.2}
+  {chg_buf_slots_q[612]      940.7   85.7  18.8}
+  {chg_buf_slots_q[613]      927.5   97.5  30.6}
+  {chg_buf_slots_q[614]      966.1   77.8  24.3}
+  {chg_buf_slots_q[615]      924.3  154.6  42.5}
+  {chg_buf_slots_q[616]      920.5   85.1  35.7}
+  {chg_buf_slots_q[617]      948.2   65.8  13.4}
+  {chg_buf_slots_q[618]      951.4   79.1  23.9}
+  {chg_buf_slots_q[619]      938.9   99.3  30.8}
+  {chg_buf_slots_q[620]      937.9  155.3  27.0}
+  {chg_buf_slots_q[621]      920.3  157.5  36.9}
+  {chg_buf_slots_q[622]      921.9   84.4  30.7}
+  {chg_buf_slots_q[623]      960.9   64.8  14.4}
+  {chg_buf_slots_q[624]      924.1   69.2  13.6}
+  {chg_buf_slots_q[625]      917.5  112.8  33.9}
+  {chg_buf_slots_q[626]      948.5   80.2  14.2}
+  {chg_buf_slots_q[627]      937.4   91.1  21.4}
+  {chg_buf_slots_q[628]      918.4  126.1  34.3}
+  {chg_buf_slots_q[629]      951.2   64.6  13.6}
+  {chg_buf_slots_q[630]      932.6   62.0  14.4}
+  {chg_buf_slots_q[631]      920.4  153.5  37.5}
+  {chg_buf_slots_q[632]      925.3   77.9  15.7}
+  {chg_buf_slots_q[633]      932.6  191.2  28.5}
+  {chg_buf_slots_q[634]      920.9  168.0  28.6}
+  {chg_buf_slots_q[635]      969.3   81.3  15.0}
+  {chg_buf_slots_q[636]      949.9   59.4  15.6}
+  {chg_buf_slots_q[637]      928.2  185.2  29.0}
+  {chg_buf_slots_q[638]      961.3   82.1  15.3}
+  {chg_buf_slots_q[639]      918.8   76.5  28.5}
+  {chg_buf_slots_q[640]      923.3   73.2  28.3}
+  {chg_buf_slots_q[641]      958.1   62.8  14.2}
+  {chg_buf_slots_q[642]      948.1  101.5  21.8}
+  {chg_buf_slots_q[643]      922.9   55.0  20.3}
+  {chg_buf_slots_q[644]      944.7   70.0  16.8}
+  {chg_buf_slots_q[645]      920.5  157.4  37.4}
+  {chg_buf_slots_q[646]      933.2   94.0  35.1}
+  {chg_buf_slots_q[647]      947.9   75.0  13.8}
+  {chg_buf_slots_q[648]      925.8   77.7  14.2}
+  {chg_buf_slots_q[649]      930.9  200.4  46.2}
+  {chg_buf_slots_q[650]      925.0   83.8  15.7}
+  {chg_buf_slots_q[651]      919.8  132.6  29.9}
+  {chg_buf_slots_q[652]      928.5   86.2  23.5}
+  {chg_buf_slots_q[653]      937.3   85.2  13.5}
+  {chg_buf_slots_q[654]      957.9   86.9  21.6}
+  {chg_buf_slots_q[655]      954.1   87.7  20.0}
+  {chg_buf_slots_q[656]      939.9   79.0  17.3}
+  {chg_buf_slots_q[657]      921.5  164.1  35.9}
+  {chg_buf_slots_q[658]      915.8  157.6  28.3}
+  {chg_buf_slots_q[659]      942.1   93.0  14.3}
+  {chg_buf_slots_q[660]      933.7   81.9  18.1}
+  {chg_buf_slots_q[661]      935.4   77.6  25.7}
+  {chg_buf_slots_q[662]      952.7   57.0  18.3}
+  {chg_buf_slots_q[663]      934.2   95.3  29.1}
+  {chg_buf_slots_q[664]      923.7  178.3  41.7}
+  {chg_buf_slots_q[665]      943.6   53.2  13.6}
+  {chg_buf_slots_q[666]      938.4   82.5  15.5}
+  {chg_buf_slots_q[667]      928.1  176.1  43.8}
+  {chg_buf_slots_q[668]      953.0   86.1  17.0}
+  {chg_buf_slots_q[669]      938.1   86.5  28.4}
+  {chg_buf_slots_q[670]      921.8  159.7  38.6}
+  {chg_buf_slots_q[671]      932.8   66.2  15.2}
+  {chg_buf_slots_q[672]      922.9   60.4  18.1}
+  {chg_buf_slots_q[673]      941.5  214.6  38.7}
+  {chg_buf_slots_q[674]      931.2   62.6  16.7}
+  {chg_buf_slots_q[675]      936.5   80.4  17.3}
+  {chg_buf_slots_q[676]      919.5  116.7  37.4}
+  {chg_buf_slots_q[677]      972.6   70.3  15.1}
+  {chg_buf_slots_q[678]      919.5  150.8  29.4}
+  {chg_buf_slots_q[679]      936.8   69.7  15.0}
+  {chg_buf_slots_q[680]      943.6   71.1  18.3}
+  {chg_buf_slots_q[681]      923.6   78.4  15.9}
+  {chg_buf_slots_q[682]      913.0  123.5  27.0}
+  {chg_buf_slots_q[683]      948.9   66.8  15.4}
+  {chg_buf_slots_q[684]      936.4   94.7  18.4}
+  {chg_buf_slots_q[685]      917.9  126.9  34.1}
+  {chg_buf_slots_q[686]      944.0   77.7  15.9}
+  {chg_buf_slots_q[687]      963.9   77.3  21.5}
+  {chg_buf_slots_q[688]      928.1  192.8  42.7}
+  {chg_buf_slots_q[689]      956.0   93.3  13.4}
+  {chg_buf_slots_q[690]      949.1   80.6  18.9}
+  {chg_buf_slots_q[691]      950.9  240.3  36.3}
+  {chg_buf_slots_q[692]      922.1   82.9  17.4}
+  {chg_buf_slots_q[693]      943.6   66.1  15.3}
+  {chg_buf_slots_q[694]      930.5  192.0  38.5}
+  {chg_buf_slots_q[695]      947.5   99.7  13.4}
+  {chg_buf_slots_q[696]      935.2   81.3  17.1}
+  {chg_buf_slots_q[697]      918.5  119.3  34.5}
+  {chg_buf_slots_q[698]      939.1   80.3  20.7}
+  {chg_buf_slots_q[699]      940.8   77.1  14.4}
+  {chg_buf_slots_q[700]      924.9   73.4  23.1}
+  {chg_buf_slots_q[701]      973.7   85.2  15.2}
+  {chg_buf_slots_q[702]      939.3   62.8  14.9}
+  {chg_buf_slots_q[703]      942.4   73.1  15.2}
+  {chg_buf_slots_q[704]      941.9   90.5  34.1}
+  {chg_buf_slots_q[705]      918.8   74.8  14.8}
+  {chg_buf_slots_q[706]      928.9   99.2  36.2}
+  {chg_buf_slots_q[707]      938.3   72.8  15.4}
+  {chg_buf_slots_q[708]      922.5   74.6  12.6}
+  {chg_buf_slots_q[709]      943.3   69.4  15.2}
+  {chg_buf_slots_q[710]      933.2   93.6  19.2}
+  {chg_buf_slots_q[711]      936.2   79.5  19.6}
+  {chg_buf_slots_q[712]      924.0   89.1  18.8}
+  {chg_buf_slots_q[713]      946.9   77.3  14.5}
+  {chg_buf_slots_q[714]      953.5   83.1  17.7}
+  {chg_buf_slots_q[715]      935.9  202.0  41.3}
+  {chg_buf_slots_q[716]      937.8   84.9  19.5}
+  {chg_buf_slots_q[717]      943.6   88.3  21.6}
+  {chg_buf_slots_q[718]      930.7  134.0  50.1}
+  {chg_buf_slots_q[719]      954.2   79.4  19.4}
+  {chg_buf_slots_q[720]      912.9   58.7  21.4}
+  {chg_buf_slots_q[721]      936.0   93.7  14.5}
+  {chg_buf_slots_q[722]      924.4   78.7  14.9}
+  {chg_buf_slots_q[723]      945.8   81.2  21.5}
+  {chg_buf_slots_q[724]      934.4   62.7  17.5}
+  {chg_buf_slots_q[725]      953.5   78.2  17.8}
+  {chg_buf_slots_q[726]      926.5   94.8  16.3}
+  {chg_buf_slots_q[727]      943.7   71.3  20.3}
+  {chg_buf_slots_q[728]      957.8   77.1  19.1}
+  {chg_buf_slots_q[729]      938.0   78.2  15.9}
+  {chg_buf_slots_q[730]      941.7   72.2  19.2}
+  {chg_buf_slots_q[731]      959.5  106.0  19.0}
+  {chg_buf_slots_q[732]      933.7   80.3  18.8}
+  {chg_buf_slots_q[733]      928.7   77.4  15.4}
+  {chg_buf_slots_q[734]      954.0   81.1  17.2}
+  {chg_buf_slots_q[735]      960.3   79.9  23.4}
+  {chg_buf_slots_q[736]      937.2  218.1  47.0}
+  {chg_buf_slots_q[737]      961.6   71.0  16.2}
+  {chg_buf_slots_q[738]      951.1   79.6  16.4}
+  {chg_buf_slots_q[739]      960.0   73.5  22.2}
+  {chg_buf_slots_q[740]      937.5   83.4  18.4}
+  {chg_buf_slots_q[741]      926.9   94.0  14.4}
+  {chg_buf_slots_q[742]      929.6   81.4  30.2}
+  {chg_buf_slots_q[743]      934.6   74.4  17.9}
+  {chg_buf_slots_q[744]      941.4   79.2  13.5}
+  {chg_buf_slots_q[745]      941.9   70.0  16.8}
+  {chg_buf_slots_q[746]      933.4  195.6  43.9}
+  {chg_buf_slots_q[747]      945.7   71.9  19.8}
+  {chg_buf_slots_q[748]      922.8  146.0  40.8}
+  {chg_buf_slots_q[749]      947.2   77.1  13.8}
+  {chg_buf_slots_q[750]      943.1  119.5  49.6}
+  {chg_buf_slots_q[751]      951.2   74.8  22.5}
+  {chg_buf_slots_q[752]      958.9  108.5  23.9}
+  {chg_buf_slots_q[753]      946.8   65.2  18.6}
+  {chg_buf_slots_q[754]      936.1   71.7  18.4}
+  {chg_buf_slots_q[755]      942.9   74.0  15.7}
+  {chg_buf_slots_q[756]      920.5   81.0  16.3}
+  {chg_buf_slots_q[757]      942.4   96.7  16.4}
+  {chg_buf_slots_q[758]      943.4  218.4  44.3}
+  {chg_buf_slots_q[759]      960.6  100.5  24.4}
+  {chg_buf_slots_q[760]      928.2  100.8  46.8}
+  {chg_buf_slots_q[761]      947.9   84.6  17.0}
+  {chg_buf_slots_q[762]      948.3   79.8  23.6}
+  {chg_buf_slots_q[763]      960.0  105.9  31.2}
+  {chg_buf_slots_q[764]      953.8   89.3  21.3}
+  {chg_buf_slots_q[765]      941.7   90.0  17.2}
+  {chg_buf_slots_q[766]      930.2  103.7  18.2}
+  {chg_buf_slots_q[767]      952.8   87.8  17.2}
+  {chg_rd_en_s8[0]          2096.8   54.7  19.5}
+  {chg_rd_en_s8[1]          2016.5   99.1  31.3}
+  {chg_rd_en_s8[2]          2150.1  223.1  77.5}
+  {chg_rd_en_s8[3]          2129.1  248.0  28.0}
+  {chg_wr_pend[0]           1028.7  118.4  34.9}
+  {chg_wr_pend[1]            990.3  107.3  28.0}
+  {chg_wr_pend[2]            984.5  133.3  36.6}
+  {chg_wr_pend[3]            987.5  132.7  39.9}
+  {lane_group_s8[0]         1412.0  102.1  49.7}
+  {lane_group_s8[1]         1413.3  177.5  53.9}
+  {lane_group_s8[2]         1339.6  136.4  53.3}
+  {lane_group_s8[3]         1346.7  134.1  56.2}
+  {lane_group_s8[4]         1380.2  100.0  50.3}
+  {lane_group_s8[5]         1359.5  144.1  55.2}
+  {lane_group_s8[6]         1367.3  218.8  58.4}
+  {lane_group_s8[7]         1561.4  107.1  44.1}
 }
 
 # port  max_ps  load_ff
 set part_outputs {
-  {chg_bank_word_s9[0]       810.3  4.68}
-  {chg_bank_word_s9[1]       791.7  3.63}
-  {chg_bank_word_s9[2]       726.9  4.03}
-  {chg_bank_word_s9[3]       740.0  3.59}
-  {chg_bank_word_s9[4]       780.4 31.97}
-  {chg_bank_word_s9[5]       835.2  3.95}
-  {chg_bank_word_s9[6]       757.1  3.83}
-  {chg_bank_word_s9[7]       873.6  4.55}
-  {chg_bank_word_s9[8]       879.5  3.55}
-  {chg_bank_word_s9[9]       783.1  7.02}
-  {chg_bank_word_s9[10]      775.5  6.23}
-  {chg_bank_word_s9[11]      789.9  3.82}
-  {chg_bank_word_s9[12]      788.2  3.69}
-  {chg_bank_word_s9[13]      805.7  5.15}
-  {chg_bank_word_s9[14]      819.3  5.38}
-  {chg_bank_word_s9[15]      824.2  4.06}
-  {chg_bank_word_s9[16]      776.8  3.46}
-  {chg_bank_word_s9[17]      845.8  4.19}
-  {chg_bank_word_s9[18]      791.8  3.41}
-  {chg_bank_word_s9[19]      824.3  3.29}
-  {chg_bank_word_s9[20]      685.5  3.90}
-  {chg_bank_word_s9[21]      809.5  4.81}
-  {chg_bank_word_s9[22]      739.5  3.32}
-  {chg_bank_word_s9[23]      745.7  4.32}
-  {chg_bank_word_s9[24]      835.6  3.19}
-  {chg_bank_word_s9[25]      832.6  3.53}
-  {chg_bank_word_s9[26]      792.4  4.58}
-  {chg_bank_word_s9[27]      776.3  4.86}
-  {chg_bank_word_s9[28]      744.3  3.65}
-  {chg_bank_word_s9[29]      788.2  3.50}
-  {chg_bank_word_s9[30]      800.4  5.74}
-  {chg_bank_word_s9[31]      815.1  3.60}
-  {chg_bank_word_s9[32]      773.4  3.62}
-  {chg_bank_word_s9[33]      788.2  4.23}
-  {chg_bank_word_s9[34]      786.7  4.26}
-  {chg_bank_word_s9[35]      812.8  3.93}
-  {chg_bank_word_s9[36]      836.4  4.15}
-  {chg_bank_word_s9[37]      846.2  4.99}
-  {chg_bank_word_s9[38]      749.8 21.34}
-  {chg_bank_word_s9[39]      733.9  4.78}
-  {chg_bank_word_s9[40]      758.7  3.60}
-  {chg_bank_word_s9[41]      845.4  4.69}
-  {chg_bank_word_s9[42]      742.0  3.61}
-  {chg_bank_word_s9[43]      867.2  3.97}
-  {chg_bank_word_s9[44]      769.6  4.15}
-  {chg_bank_word_s9[45]      787.8  4.97}
-  {chg_bank_word_s9[46]      826.3  4.20}
-  {chg_bank_word_s9[47]      785.7  4.43}
-  {chg_bank_word_s9[48]      816.4  4.67}
-  {chg_bank_word_s9[49]      795.7  3.91}
-  {chg_bank_word_s9[50]      796.5 37.23}
-  {chg_bank_word_s9[51]      766.6  4.06}
-  {chg_bank_word_s9[52]      796.6  7.03}
-  {chg_bank_word_s9[53]      743.7  4.08}
-  {chg_bank_word_s9[54]      716.3  6.41}
-  {chg_bank_word_s9[55]      789.5  3.88}
-  {chg_bank_word_s9[56]      723.7  5.59}
-  {chg_bank_word_s9[57]      742.9  9.78}
-  {chg_bank_word_s9[58]      718.6  6.86}
-  {chg_bank_word_s9[59]      709.0  8.80}
-  {chg_bank_word_s9[60]      722.2  4.43}
-  {chg_bank_word_s9[61]      737.6  6.65}
-  {chg_bank_word_s9[62]      799.9 38.14}
-  {chg_bank_word_s9[63]      793.1  6.89}
-  {chg_bank_word_s9[64]      810.1  7.81}
-  {chg_bank_word_s9[65]      754.1 30.56}
-  {chg_bank_word_s9[66]      738.3  7.47}
-  {chg_bank_word_s9[67]      737.5  6.09}
-  {chg_bank_word_s9[68]      696.2  4.87}
-  {chg_bank_word_s9[69]      777.3  3.72}
-  {chg_bank_word_s9[70]      702.4  4.45}
-  {chg_bank_word_s9[71]      781.8 35.85}
-  {chg_bank_word_s9[72]      780.3  5.24}
-  {chg_bank_word_s9[73]      744.0  6.32}
-  {chg_bank_word_s9[74]      706.1  5.80}
-  {chg_bank_word_s9[75]      772.8  8.77}
-  {chg_bank_word_s9[76]      713.8  4.80}
-  {chg_bank_word_s9[77]      751.0  5.89}
-  {chg_bank_word_s9[78]      720.5  6.55}
-  {chg_bank_word_s9[79]      785.1  6.24}
-  {chg_bank_word_s9[80]      777.2  5.00}
-  {chg_bank_word_s9[81]      767.3  6.88}
-  {chg_bank_word_s9[82]      708.3  5.43}
-  {chg_bank_word_s9[83]      780.6  7.67}
-  {chg_bank_word_s9[84]      740.6  4.63}
-  {chg_bank_word_s9[85]      757.8  6.54}
-  {chg_bank_word_s9[86]      762.5  7.42}
-  {chg_bank_word_s9[87]      732.1  9.84}
-  {chg_bank_word_s9[88]      667.3  6.52}
-  {chg_bank_word_s9[89]      797.0  4.90}
-  {chg_bank_word_s9[90]      726.8  5.44}
-  {chg_bank_word_s9[91]      754.8  5.61}
-  {chg_bank_word_s9[92]      686.9  8.33}
-  {chg_bank_word_s9[93]      620.9  7.27}
-  {chg_bank_word_s9[94]      758.9  5.19}
-  {chg_bank_word_s9[95]      744.1  5.35}
-  {chg_bank_word_s9[96]      767.7  7.35}
-  {chg_bank_word_s9[97]      833.3  4.84}
-  {chg_bank_word_s9[98]      835.1  6.86}
-  {chg_bank_word_s9[99]      635.9  7.53}
-  {chg_bank_word_s9[100]     700.5 11.94}
-  {chg_bank_word_s9[101]     747.1 34.95}
-  {chg_bank_word_s9[102]     695.1  5.03}
-  {chg_bank_word_s9[103]     748.2  8.52}
-  {chg_bank_word_s9[104]     690.5 36.24}
-  {chg_bank_word_s9[105]     760.5  6.25}
-  {chg_bank_word_s9[106]     732.7  6.53}
-  {chg_bank_word_s9[107]     753.4 26.22}
-  {chg_bank_word_s9[108]     720.7  5.57}
-  {chg_bank_word_s9[109]     681.9  9.25}
-  {chg_bank_word_s9[110]     784.5 10.92}
-  {chg_bank_word_s9[111]     743.4 25.36}
-  {chg_bank_word_s9[112]     776.0  9.07}
-  {chg_bank_word_s9[113]     778.5  6.64}
-  {chg_bank_word_s9[114]     758.5  6.30}
-  {chg_bank_word_s9[115]     714.1  9.30}
-  {chg_bank_word_s9[116]     776.0  9.20}
-  {chg_bank_word_s9[117]     738.3  6.14}
-  {chg_bank_word_s9[118]     691.0  6.10}
-  {chg_bank_word_s9[119]     731.2  9.57}
-  {chg_bank_word_s9[120]     723.6  6.22}
-  {chg_bank_word_s9[121]     686.1  8.14}
-  {chg_bank_word_s9[122]     747.0  9.49}
-  {chg_bank_word_s9[123]     762.9  4.09}
-  {chg_bank_word_s9[124]     745.9  8.56}
-  {chg_bank_word_s9[125]     715.5  8.99}
-  {chg_bank_word_s9[126]     729.2  5.65}
-  {chg_bank_word_s9[127]     785.2 13.77}
-  {chg_bank_word_s9[128]     771.1 27.01}
-  {chg_bank_word_s9[129]     757.2  9.25}
-  {chg_bank_word_s9[130]     756.1  4.82}
-  {chg_bank_word_s9[131]     743.6  9.68}
-  {chg_bank_word_s9[132]     711.1  7.34}
-  {chg_bank_word_s9[133]     728.2 12.03}
-  {chg_bank_word_s9[134]     706.4  6.95}
-  {chg_bank_word_s9[135]     836.5  6.24}
-  {chg_bank_word_s9[136]     696.3 10.80}
-  {chg_bank_word_s9[137]     697.9  9.15}
-  {chg_bank_word_s9[138]     797.1  7.00}
-  {chg_bank_word_s9[139]     717.1 13.26}
-  {chg_bank_word_s9[140]     800.4 30.97}
-  {chg_bank_word_s9[141]     769.6 37.65}
-  {chg_bank_word_s9[142]     797.8 10.94}
-  {chg_bank_word_s9[143]     745.7 10.43}
-  {chg_bank_word_s9[144]     766.2  7.35}
-  {chg_bank_word_s9[145]     782.9  5.62}
-  {chg_bank_word_s9[146]     775.4 30.71}
-  {chg_bank_word_s9[147]     707.7  8.81}
-  {chg_bank_word_s9[148]     703.1  5.13}
-  {chg_bank_word_s9[149]     746.9  6.07}
-  {chg_bank_word_s9[150]     754.2  5.54}
-  {chg_bank_word_s9[151]     739.3  8.31}
-  {chg_bank_word_s9[152]     718.1  8.77}
-  {chg_bank_word_s9[153]     741.5  9.09}
-  {chg_bank_word_s9[154]     746.9  8.04}
-  {chg_bank_word_s9[155]     729.5  6.18}
-  {chg_bank_word_s9[156]     778.0  5.79}
-  {chg_bank_word_s9[157]     802.6  4.65}
-  {chg_bank_word_s9[158]     790.5  6.82}
-  {chg_bank_word_s9[159]     869.1  5.59}
-  {chg_bank_word_s9[160]     746.6  5.15}
-  {chg_bank_word_s9[161]     687.1  6.26}
-  {chg_bank_word_s9[162]     753.7  6.95}
-  {chg_bank_word_s9[163]     813.6  6.08}
-  {chg_bank_word_s9[164]     803.6  5.19}
-  {chg_bank_word_s9[165]     815.7  6.54}
-  {chg_bank_word_s9[166]     770.1  7.90}
-  {chg_bank_word_s9[167]     722.0  5.73}
-  {chg_bank_word_s9[168]     727.8  5.58}
-  {chg_bank_word_s9[169]     831.7  7.56}
-  {chg_bank_word_s9[170]     770.4  5.31}
-  {chg_bank_word_s9[171]     759.4 10.60}
-  {chg_bank_word_s9[172]     721.8  6.48}
-  {chg_bank_word_s9[173]     796.4  4.83}
-  {chg_bank_word_s9[174]     867.7  4.93}
-  {chg_bank_word_s9[175]     792.7  8.46}
-  {chg_bank_word_s9[176]     768.6  8.33}
-  {chg_bank_word_s9[177]     751.3  7.58}
-  {chg_bank_word_s9[178]     744.3  6.98}
-  {chg_bank_word_s9[179]     707.3  6.66}
-  {chg_bank_word_s9[180]     743.7  5.56}
-  {chg_bank_word_s9[181]     794.2  5.09}
-  {chg_bank_word_s9[182]     765.0  4.66}
-  {chg_bank_word_s9[183]     877.2  5.63}
-  {chg_bank_word_s9[184]     848.5  7.20}
-  {chg_bank_word_s9[185]     742.2  5.17}
-  {chg_bank_word_s9[186]     777.6  6.21}
-  {chg_bank_word_s9[187]     862.3  5.13}
-  {chg_bank_word_s9[188]     814.6  4.75}
-  {chg_bank_word_s9[189]     834.5  5.66}
-  {chg_bank_word_s9[190]     759.2  5.72}
-  {chg_bank_word_s9[191]     770.0  6.47}
-  {chg_bank_word_s9[192]     721.3  7.06}
-  {chg_bank_word_s9[193]     846.0  5.31}
-  {chg_bank_word_s9[194]     835.3  6.07}
-  {chg_bank_word_s9[195]     730.3  4.85}
-  {chg_bank_word_s9[196]     850.2  5.48}
-  {chg_bank_word_s9[197]     782.5  4.71}
-  {chg_bank_word_s9[198]     772.4  7.85}
-  {chg_bank_word_s9[199]     660.3 10.15}
-  {chg_bank_word_s9[200]     606.4 13.32}
-  {chg_bank_word_s9[201]     822.0  4.80}
-  {chg_bank_word_s9[202]     687.3  5.07}
-  {chg_bank_word_s9[203]     825.6  5.17}
-  {chg_bank_word_s9[204]     791.2  5.09}
-  {chg_bank_word_s9[205]     667.3 11.21}
-  {chg_bank_word_s9[206]     761.1  6.08}
-  {chg_bank_word_s9[207]     733.9 11.85}
-  {chg_bank_word_s9[208]     685.7 10.28}
-  {chg_bank_word_s9[209]     773.6  5.17}
-  {chg_bank_word_s9[210]     783.7  6.96}
-  {chg_bank_word_s9[211]     701.5  9.50}
-  {chg_bank_word_s9[212]     791.3  5.80}
-  {chg_bank_word_s9[213]     742.0 12.03}
-  {chg_bank_word_s9[214]     717.0 11.71}
-  {chg_bank_word_s9[215]     763.8  4.65}
-  {chg_bank_word_s9[216]     749.3  8.13}
-  {chg_bank_word_s9[217]     698.0 10.95}
-  {chg_bank_word_s9[218]     684.4  4.85}
-  {chg_bank_word_s9[219]     840.9  5.35}
-  {chg_bank_word_s9[220]     715.6  8.97}
-  {chg_bank_word_s9[221]     744.8 11.94}
-  {chg_bank_word_s9[222]     629.2 12.51}
-  {chg_bank_word_s9[223]     720.5  5.17}
-  {chg_bank_word_s9[224]     697.7  5.00}
-  {chg_bank_word_s9[225]     697.7 10.12}
-  {chg_bank_word_s9[226]     805.3  6.53}
-  {chg_bank_word_s9[227]     673.3 15.43}
-  {chg_bank_word_s9[228]     754.6 12.63}
-  {chg_bank_word_s9[229]     762.1  7.87}
-  {chg_bank_word_s9[230]     727.7 10.63}
-  {chg_bank_word_s9[231]     752.0  5.92}
-  {chg_bank_word_s9[232]     804.3  5.75}
-  {chg_bank_word_s9[233]     708.5  5.52}
-  {chg_bank_word_s9[234]     711.4 11.09}
-  {chg_bank_word_s9[235]     755.7 13.66}
-  {chg_bank_word_s9[236]     700.5  9.31}
-  {chg_bank_word_s9[237]     678.0  9.62}
-  {chg_bank_word_s9[238]     716.8  8.59}
-  {chg_bank_word_s9[239]     683.9 10.22}
-  {chg_bank_word_s9[240]     707.6 10.52}
-  {chg_bank_word_s9[241]     728.5 28.27}
-  {chg_bank_word_s9[242]     679.7 12.72}
-  {chg_bank_word_s9[243]     687.5  9.52}
-  {chg_bank_word_s9[244]     785.9  7.46}
-  {chg_bank_word_s9[245]     702.6 13.80}
-  {chg_bank_word_s9[246]     672.0  9.86}
-  {chg_bank_word_s9[247]     698.6  5.24}
-  {chg_bank_word_s9[248]     698.0  8.60}
-  {chg_bank_word_s9[249]     678.6  9.38}
-  {chg_bank_word_s9[250]     633.9  8.78}
-  {chg_bank_word_s9[251]     631.7 12.47}
-  {chg_bank_word_s9[252]     849.8  6.66}
-  {chg_bank_word_s9[253]     718.7  6.65}
-  {chg_bank_word_s9[254]     676.6  9.42}
-  {chg_bank_word_s9[255]     654.7 10.84}
-  {chg_wr_done[0]            581.8 12.24}
-  {chg_wr_done[1]            566.7 11.72}
-  {chg_wr_done[2]            533.6 30.32}
-  {chg_wr_done[3]            544.1 11.05}
+  {chg_bank_word_s9[0]       885.6  3.63}
+  {chg_bank_word_s9[1]       830.8  4.39}
+  {chg_bank_word_s9[2]       835.9  4.72}
+  {chg_bank_word_s9[3]       846.4  5.21}
+  {chg_bank_word_s9[4]       869.1  4.02}
+  {chg_bank_word_s9[5]       850.4  3.31}
+  {chg_bank_word_s9[6]       845.5  3.59}
+  {chg_bank_word_s9[7]       818.2  4.66}
+  {chg_bank_word_s9[8]       769.9  5.76}
+  {chg_bank_word_s9[9]       853.5  6.01}
+  {chg_bank_word_s9[10]      875.6  4.65}
+  {chg_bank_word_s9[11]      905.8  3.62}
+  {chg_bank_word_s9[12]      904.7  3.79}
+  {chg_bank_word_s9[13]      796.5  6.22}
+  {chg_bank_word_s9[14]      911.2  7.18}
+  {chg_bank_word_s9[15]      821.5  4.52}
+  {chg_bank_word_s9[16]      881.0  5.61}
+  {chg_bank_word_s9[17]      871.7  4.05}
+  {chg_bank_word_s9[18]      904.2  3.61}
+  {chg_bank_word_s9[19]      831.0  5.17}
+  {chg_bank_word_s9[20]      847.3  7.85}
+  {chg_bank_word_s9[21]      796.6  4.83}
+  {chg_bank_word_s9[22]      876.6  3.55}
+  {chg_bank_word_s9[23]      853.1  3.79}
+  {chg_bank_word_s9[24]      933.1  3.86}
+  {chg_bank_word_s9[25]      857.1  4.36}
+  {chg_bank_word_s9[26]      861.8  4.17}
+  {chg_bank_word_s9[27]      807.4  4.98}
+  {chg_bank_word_s9[28]      812.1  4.06}
+  {chg_bank_word_s9[29]      884.4  3.20}
+  {chg_bank_word_s9[30]      921.0  5.71}
+  {chg_bank_word_s9[31]      837.4  5.27}
+  {chg_bank_word_s9[32]      849.9  4.03}
+  {chg_bank_word_s9[33]      894.8  5.26}
+  {chg_bank_word_s9[34]      897.1  4.38}
+  {chg_bank_word_s9[35]      835.4  4.58}
+  {chg_bank_word_s9[36]      914.8  3.99}
+  {chg_bank_word_s9[37]      888.0  5.44}
+  {chg_bank_word_s9[38]      935.6  3.98}
+  {chg_bank_word_s9[39]      808.2  6.85}
+  {chg_bank_word_s9[40]      903.6  5.17}
+  {chg_bank_word_s9[41]      872.5  4.60}
+  {chg_bank_word_s9[42]      886.1  4.88}
+  {chg_bank_word_s9[43]      834.6  5.76}
+  {chg_bank_word_s9[44]      877.3  4.76}
+  {chg_bank_word_s9[45]      789.1  5.09}
+  {chg_bank_word_s9[46]      882.8  5.02}
+  {chg_bank_word_s9[47]      777.3  4.55}
+  {chg_bank_word_s9[48]      755.0  6.82}
+  {chg_bank_word_s9[49]      868.8  5.50}
+  {chg_bank_word_s9[50]      881.2 42.73}
+  {chg_bank_word_s9[51]      754.8  5.18}
+  {chg_bank_word_s9[52]      846.9  7.00}
+  {chg_bank_word_s9[53]      825.2  4.17}
+  {chg_bank_word_s9[54]      819.6  4.75}
+  {chg_bank_word_s9[55]      763.2  7.59}
+  {chg_bank_word_s9[56]      787.3  8.98}
+  {chg_bank_word_s9[57]      853.7  8.29}
+  {chg_bank_word_s9[58]      773.4  8.90}
+  {chg_bank_word_s9[59]      869.0  7.59}
+  {chg_bank_word_s9[60]      868.9  3.80}
+  {chg_bank_word_s9[61]      794.9  5.06}
+  {chg_bank_word_s9[62]      788.8 26.68}
+  {chg_bank_word_s9[63]      836.4  6.57}
+  {chg_bank_word_s9[64]      849.5  6.34}
+  {chg_bank_word_s9[65]      812.8  5.12}
+  {chg_bank_word_s9[66]      846.9  6.42}
+  {chg_bank_word_s9[67]      798.3  5.43}
+  {chg_bank_word_s9[68]      952.7  8.80}
+  {chg_bank_word_s9[69]      815.6  5.81}
+  {chg_bank_word_s9[70]      856.4  6.18}
+  {chg_bank_word_s9[71]      826.9  6.49}
+  {chg_bank_word_s9[72]      766.5  5.11}
+  {chg_bank_word_s9[73]      740.9  5.97}
+  {chg_bank_word_s9[74]      843.1  5.49}
+  {chg_bank_word_s9[75]      789.1  7.66}
+  {chg_bank_word_s9[76]      775.6  5.57}
+  {chg_bank_word_s9[77]      833.7  5.98}
+  {chg_bank_word_s9[78]      795.9  3.74}
+  {chg_bank_word_s9[79]      865.6  7.60}
+  {chg_bank_word_s9[80]      825.0  6.74}
+  {chg_bank_word_s9[81]      795.4  6.39}
+  {chg_bank_word_s9[82]      841.8  6.67}
+  {chg_bank_word_s9[83]      810.3  7.07}
+  {chg_bank_word_s9[84]      844.1  6.11}
+  {chg_bank_word_s9[85]      825.2  5.19}
+  {chg_bank_word_s9[86]      840.6  5.01}
+  {chg_bank_word_s9[87]      766.0  6.81}
+  {chg_bank_word_s9[88]      743.6  7.23}
+  {chg_bank_word_s9[89]      798.8  6.20}
+  {chg_bank_word_s9[90]      792.3  4.80}
+  {chg_bank_word_s9[91]      727.2  4.83}
+  {chg_bank_word_s9[92]      849.0  5.97}
+  {chg_bank_word_s9[93]      850.0  6.24}
+  {chg_bank_word_s9[94]      799.6  6.45}
+  {chg_bank_word_s9[95]      802.8  6.69}
+  {chg_bank_word_s9[96]      869.4  6.19}
+  {chg_bank_word_s9[97]      869.4 31.57}
+  {chg_bank_word_s9[98]      887.6  8.43}
+  {chg_bank_word_s9[99]      894.7  4.63}
+  {chg_bank_word_s9[100]     833.0  5.38}
+  {chg_bank_word_s9[101]     801.6 32.86}
+  {chg_bank_word_s9[102]     838.7  4.89}
+  {chg_bank_word_s9[103]     853.5  6.97}
+  {chg_bank_word_s9[104]     790.1 32.67}
+  {chg_bank_word_s9[105]     860.3  4.94}
+  {chg_bank_word_s9[106]     820.1  5.70}
+  {chg_bank_word_s9[107]     828.8  6.80}
+  {chg_bank_word_s9[108]     779.2  5.95}
+  {chg_bank_word_s9[109]     739.0  6.59}
+  {chg_bank_word_s9[110]     886.7  8.06}
+  {chg_bank_word_s9[111]     802.5  5.49}
+  {chg_bank_word_s9[112]     803.9  5.41}
+  {chg_bank_word_s9[113]     855.6  4.69}
+  {chg_bank_word_s9[114]     923.4 35.20}
+  {chg_bank_word_s9[115]     773.9  5.23}
+  {chg_bank_word_s9[116]     814.0  5.13}
+  {chg_bank_word_s9[117]     841.6  5.34}
+  {chg_bank_word_s9[118]     893.3  4.82}
+  {chg_bank_word_s9[119]     865.3  6.50}
+  {chg_bank_word_s9[120]     824.4  4.62}
+  {chg_bank_word_s9[121]     773.7  5.49}
+  {chg_bank_word_s9[122]     827.9  4.15}
+  {chg_bank_word_s9[123]     897.3  6.19}
+  {chg_bank_word_s9[124]     824.6  7.23}
+  {chg_bank_word_s9[125]     880.2  6.49}
+  {chg_bank_word_s9[126]     783.5  6.87}
+  {chg_bank_word_s9[127]     795.9  5.72}
+  {chg_bank_word_s9[128]     872.6  4.76}
+  {chg_bank_word_s9[129]     885.4  6.94}
+  {chg_bank_word_s9[130]     880.2  6.13}
+  {chg_bank_word_s9[131]     881.9  6.65}
+  {chg_bank_word_s9[132]     798.0  5.96}
+  {chg_bank_word_s9[133]     792.2  5.13}
+  {chg_bank_word_s9[134]     935.8  4.47}
+  {chg_bank_word_s9[135]     803.8  6.83}
+  {chg_bank_word_s9[136]     829.4  7.38}
+  {chg_bank_word_s9[137]     855.0  6.06}
+  {chg_bank_word_s9[138]     888.6  7.04}
+  {chg_bank_word_s9[139]     878.7  5.14}
+  {chg_bank_word_s9[140]     811.9 26.25}
+  {chg_bank_word_s9[141]     808.2  6.05}
+  {chg_bank_word_s9[142]     885.7  5.62}
+  {chg_bank_word_s9[143]     864.7  5.76}
+  {chg_bank_word_s9[144]     818.9 34.65}
+  {chg_bank_word_s9[145]     789.7  5.38}
+  {chg_bank_word_s9[146]     778.0 26.13}
+  {chg_bank_word_s9[147]     770.9 26.40}
+  {chg_bank_word_s9[148]     774.2  8.38}
+  {chg_bank_word_s9[149]     813.0  7.39}
+  {chg_bank_word_s9[150]     783.8  4.78}
+  {chg_bank_word_s9[151]     800.9  9.44}
+  {chg_bank_word_s9[152]     905.3  8.49}
+  {chg_bank_word_s9[153]     720.3  9.61}
+  {chg_bank_word_s9[154]     812.0  9.41}
+  {chg_bank_word_s9[155]     789.4  6.37}
+  {chg_bank_word_s9[156]     857.8  7.56}
+  {chg_bank_word_s9[157]     838.6  7.36}
+  {chg_bank_word_s9[158]     850.9  5.46}
+  {chg_bank_word_s9[159]     847.8  6.93}
+  {chg_bank_word_s9[160]     930.8  7.91}
+  {chg_bank_word_s9[161]     825.4  7.06}
+  {chg_bank_word_s9[162]     865.2  4.51}
+  {chg_bank_word_s9[163]     796.1  6.89}
+  {chg_bank_word_s9[164]     826.3  5.69}
+  {chg_bank_word_s9[165]     830.4  6.49}
+  {chg_bank_word_s9[166]     782.5  6.16}
+  {chg_bank_word_s9[167]     874.3  8.34}
+  {chg_bank_word_s9[168]     787.1  8.93}
+  {chg_bank_word_s9[169]     821.7  6.50}
+  {chg_bank_word_s9[170]     915.5  8.11}
+  {chg_bank_word_s9[171]     878.9  8.14}
+  {chg_bank_word_s9[172]     841.9  7.45}
+  {chg_bank_word_s9[173]     816.9  8.36}
+  {chg_bank_word_s9[174]     922.7  8.94}
+  {chg_bank_word_s9[175]     735.0  7.01}
+  {chg_bank_word_s9[176]     869.5  6.92}
+  {chg_bank_word_s9[177]     841.0  7.62}
+  {chg_bank_word_s9[178]     809.5  7.58}
+  {chg_bank_word_s9[179]     789.3  8.46}
+  {chg_bank_word_s9[180]     713.8  7.38}
+  {chg_bank_word_s9[181]     771.5  7.73}
+  {chg_bank_word_s9[182]     901.6  7.02}
+  {chg_bank_word_s9[183]     834.8  5.38}
+  {chg_bank_word_s9[184]     860.3  7.56}
+  {chg_bank_word_s9[185]     810.2  6.60}
+  {chg_bank_word_s9[186]     772.9  5.47}
+  {chg_bank_word_s9[187]     832.3  7.43}
+  {chg_bank_word_s9[188]     946.3  7.16}
+  {chg_bank_word_s9[189]     869.3  5.20}
+  {chg_bank_word_s9[190]     823.9  7.46}
+  {chg_bank_word_s9[191]     819.4  8.71}
+  {chg_bank_word_s9[192]     647.9  8.47}
+  {chg_bank_word_s9[193]     785.8  5.24}
+  {chg_bank_word_s9[194]     749.9  7.56}
+  {chg_bank_word_s9[195]     613.2  9.57}
+  {chg_bank_word_s9[196]     786.6  5.32}
+  {chg_bank_word_s9[197]     624.6 11.82}
+  {chg_bank_word_s9[198]     784.2  5.95}
+  {chg_bank_word_s9[199]     650.9  9.09}
+  {chg_bank_word_s9[200]     639.3 10.29}
+  {chg_bank_word_s9[201]     742.9  6.62}
+  {chg_bank_word_s9[202]     654.3 10.85}
+  {chg_bank_word_s9[203]     702.4  4.79}
+  {chg_bank_word_s9[204]     713.8  4.93}
+  {chg_bank_word_s9[205]     660.5 11.07}
+  {chg_bank_word_s9[206]     654.0 11.51}
+  {chg_bank_word_s9[207]     649.1 12.10}
+  {chg_bank_word_s9[208]     732.1  4.93}
+  {chg_bank_word_s9[209]     649.3  6.51}
+  {chg_bank_word_s9[210]     733.2  7.33}
+  {chg_bank_word_s9[211]     714.3  6.96}
+  {chg_bank_word_s9[212]     769.8  5.53}
+  {chg_bank_word_s9[213]     704.7 10.46}
+  {chg_bank_word_s9[214]     743.2  5.64}
+  {chg_bank_word_s9[215]     637.7  9.31}
+  {chg_bank_word_s9[216]     711.5  6.28}
+  {chg_bank_word_s9[217]     743.8  9.89}
+  {chg_bank_word_s9[218]     645.7 12.35}
+  {chg_bank_word_s9[219]     630.6  9.40}
+  {chg_bank_word_s9[220]     685.5  8.41}
+  {chg_bank_word_s9[221]     743.7 11.10}
+  {chg_bank_word_s9[222]     672.9 11.48}
+  {chg_bank_word_s9[223]     672.7  9.43}
+  {chg_bank_word_s9[224]     706.8  4.79}
+  {chg_bank_word_s9[225]     637.7 11.30}
+  {chg_bank_word_s9[226]     784.4 10.98}
+  {chg_bank_word_s9[227]     775.8  5.36}
+  {chg_bank_word_s9[228]     682.3 11.04}
+  {chg_bank_word_s9[229]     707.2  8.77}
+  {chg_bank_word_s9[230]     737.9  9.64}
+  {chg_bank_word_s9[231]     682.5 11.19}
+  {chg_bank_word_s9[232]     675.9  7.81}
+  {chg_bank_word_s9[233]     627.3  4.81}
+  {chg_bank_word_s9[234]     683.7  9.93}
+  {chg_bank_word_s9[235]     622.7  5.72}
+  {chg_bank_word_s9[236]     674.4  9.48}
+  {chg_bank_word_s9[237]     663.4 10.02}
+  {chg_bank_word_s9[238]     758.0  7.72}
+  {chg_bank_word_s9[239]     683.6 12.59}
+  {chg_bank_word_s9[240]     704.6 10.26}
+  {chg_bank_word_s9[241]     739.5  7.50}
+  {chg_bank_word_s9[242]     786.1  5.17}
+  {chg_bank_word_s9[243]     686.9  8.96}
+  {chg_bank_word_s9[244]     672.5  8.54}
+  {chg_bank_word_s9[245]     659.6 15.30}
+  {chg_bank_word_s9[246]     679.0 14.33}
+  {chg_bank_word_s9[247]     779.4  5.55}
+  {chg_bank_word_s9[248]     639.9  7.35}
+  {chg_bank_word_s9[249]     708.1  8.60}
+  {chg_bank_word_s9[250]     708.9  5.31}
+  {chg_bank_word_s9[251]     693.7 12.49}
+  {chg_bank_word_s9[252]     762.4  5.67}
+  {chg_bank_word_s9[253]     605.6 13.69}
+  {chg_bank_word_s9[254]     639.1  9.94}
+  {chg_bank_word_s9[255]     616.0 10.74}
+  {chg_wr_done[0]            524.2 18.02}
+  {chg_wr_done[1]            534.2 16.18}
+  {chg_wr_done[2]            470.2  6.90}
+  {chg_wr_done[3]            490.3 18.81}
 }
 
 foreach entry $part_inputs {
