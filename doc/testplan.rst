@@ -758,14 +758,15 @@ A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
 ``tb_bound.cpp``, ``tb_incast.cpp``, ``tb_wbuf.cpp``, ``tb_sweep.cpp``,
-``tb_fwd.cpp``, ``tb_chg.cpp``, ``tb_weight.cpp`` or ``tb_cover.cpp``),
+``tb_fwd.cpp``, ``tb_chg.cpp``, ``tb_weight.cpp``, ``tb_wedge.cpp`` or
+``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
 ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk``, ``tb_review.mk``,
 ``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk``, ``tb_wbuf.mk``,
-``tb_sweep.mk``, ``tb_fwd.mk``, ``tb_chg.mk``, ``tb_weight.mk`` or
-``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+``tb_sweep.mk``, ``tb_fwd.mk``, ``tb_chg.mk``, ``tb_weight.mk``,
+``tb_wedge.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
 2.2 Unit tests
