@@ -237,9 +237,10 @@ without writing the file when a file, model, clock value or report line is
 missing or cannot be read, and a port that no parent path reaches takes the
 block's delay and is listed in the file. ``asl_chg_bank`` and
 ``asl_fbtx_pick`` have budgets.
-In the routed ``asl_chg_lane`` the bank pins have at least 168.2 ps of WC setup
-slack (from ``chg_rd_en_s8`` through the bank to ``chg_wr_done``) and at
-worst -2.3 ps of BC hold slack (``chg_buf_slots_q``).
+In the routed ``asl_chg_lane`` of the release 1.1 RTL, after its post-route
+repair, the bank pins have at least 170.1 ps of WC setup slack (from
+``chg_rd_en_s8`` through the bank to ``chg_wr_done``) and at worst -1.7 ps
+of BC hold slack (``chg_buf_slots_q``).
 
 ``asl_fbtx_pick`` has no clock pin. Its delays are referred to the parent's
 clock source, so they include the parent's clock latency at the launching
@@ -363,7 +364,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_ctb_arrival``       10,692  0       1,333.4   10,767  0         0    0:25      3.8      ``make pnr-ctb_arrival``
 ``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:21      3.4      ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
-``asl_chg_bank``          5,830   4       11,639.1  7,713   0         0    0:13      7.9      ``make part-budget-chg_bank pnr-chg_bank``
+``asl_chg_bank``          5,785   4       11,635.5  7,668   0         0    0:12      8.7      ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          21,737  2       56,897.6  24,662  0         0    1:16      13.6     ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 
@@ -390,16 +391,16 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_ctb_arrival``       921.4     0.0     43.1     1274.1    0.0     7.4      0.75   met                              ``make pnr-ctb_arrival``
 ``asl_ctb_tol_arrival``   1042.7    0.0     68.7     1263.1    0.0     4.7      0.46   met                              ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
-``asl_chg_bank``          79.6      0.0     72.2     277.7     0.0     11.9     4.22   met                              ``make part-budget-chg_bank pnr-chg_bank``
+``asl_chg_bank``          59.0      0.0     76.5     250.7     0.0     16.3     4.22   met                              ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          170.1     0.0     6.7      693.6     0.0     -1.7     4.24   not met: hold -1.7 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
 The ``asl_csr``, ``asl_sel``, ``asl_chg_bank`` and ``asl_chg_lane`` rows
 were run on the release 1.1 RTL (``asl_csr`` at commit a593679, ``asl_sel``
-at da11f8f, the lane parent at 4a08a51), whose sources, include files and
+at da11f8f, the lane parent at 4a08a51 and ``asl_chg_bank`` at 438e7ef), whose sources, include files and
 flow settings are those of this tree, so ``syn/pnr_table.py`` prints their
 RTL as current. The stamps of ``asl_csr`` and the lane parent predate the
-script hash, and ``asl_sel`` prints "scripts changed", because
+script hash (``current, scripts not stamped``), and ``asl_sel`` prints "scripts changed", because
 ``syn/pnr_corners.tcl`` has since gained the macro clock records, which a
 run without macros does not write. The ``asl_lane``,
 ``asl_flt``, ``asl_fbtx_pick``, ``asl_fbtx``, ``asl_age`` and
@@ -464,9 +465,13 @@ The rows differ in the port delays they were measured under:
   parent has a run. ``asl_ctb_decode`` has no register and is timed against
   a virtual clock at those delays.
 - ``asl_chg_bank`` takes the maximum delays of ``syn/budgets/asl_chg_bank.sdc``
-  from the routed ``asl_chg_lane`` (section 2.3). Its worst WC setup path
-  runs from ``chg_rd_en_s8`` to ``chg_wr_done``, which the parent leaves
-  528 to 590 ps. Under the block's delays (5,619 cells) it had 668.6 ps of WC
+  from the routed ``asl_chg_lane`` parent of the release 1.1 RTL after its
+  post-route repair (section 2.3). Its worst WC setup path runs from
+  ``chg_rd_en_s8`` to ``chg_wr_done``, which the parent leaves 470 to
+  534 ps (528 to 590 ps in the parent of the release 1.0 RTL, under whose
+  delays the bank had 79.6 ps of WC setup and 11.9 ps of BC hold slack).
+  The lane parent of the tables was laid out with the bank of those earlier
+  delays and has not been run again with this one. Under the block's delays (5,619 cells) it had 668.6 ps of WC
   setup slack and 14.0 ps of BC hold slack.
 - ``asl_fbtx_pick`` takes the maximum delays of
   ``syn/budgets/asl_fbtx_pick.sdc`` from the routed ``asl_fbtx``, referred
@@ -995,11 +1000,11 @@ after 20 minutes.
 
 The results are given in the table below (smoke seed 11 with 12,000
 decisions, random seed 23). The ``asl_csr`` row was run on its layout of
-the release 1.1 RTL (section 2.6), with the WEIGHT registers. The ``asl_lane``
-and ``asl_flt`` rows were run on the layouts of the release 1.0 RTL
-(``asl_flt`` before its post-route hold repair and its write buffer change),
-the ``asl_sel`` row on the selector before its tie tables, which has no
-layout now (section 2.7), and the ``asl_fbtx_pick`` row on its layout under
+the release 1.1 RTL (section 2.6), with the WEIGHT registers, and the
+``asl_sel`` row on its layout of the release 1.1 RTL, with the tie tables.
+The ``asl_lane`` and ``asl_flt`` rows were run on the layouts of the release
+1.0 RTL (``asl_flt`` before its post-route hold repair and its write buffer
+change), and the ``asl_fbtx_pick`` row on its layout under
 the port delays from the ``asl_fbtx`` parent (section 2.6, random test with
 204,019 decisions), the others on the layouts of section 2.6.
 
@@ -1012,7 +1017,7 @@ Unit                      Instances  Layout cells        Result                 
 ``asl_lane``              4          8,289               smoke and random pass   ``make gate-smoke-lane gate-random-lane``
 ``asl_fbtx_pick``         4          6,693               smoke and random pass   ``make gate-smoke-fbtx_pick gate-random-fbtx_pick``
 ``asl_ctb_queue``         64         1,066               smoke pass              ``make gate-smoke-ctb_queue``
-``asl_sel``               1          13,482              smoke and random pass   ``make gate-smoke-sel gate-random-sel``
+``asl_sel``               1          41,475              smoke and random pass   ``make gate-smoke-sel gate-random-sel``
 ``asl_csr``               1          20,808              smoke and random pass   ``make gate-smoke-csr gate-random-csr``
 ``asl_chg_lane``          4          21,739 (2 banks     smoke and random pass   ``make gate-smoke-chg_lane gate-random-chg_lane``
                                      as RTL)
