@@ -115,11 +115,11 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 18 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 42.7 ps (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 1.3 ps worst of the 16 other runs (`asl_csr`) | unit, part and parent layouts, `asl_csr`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL | `make pnr-UNIT pnr-eco-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 16 other runs (`asl_sel`) | unit, part and parent layouts, `asl_csr`, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.1 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 5,364 cycles, 9,547 decisions (167 remaps, 149 of them among live members of unequal weight, 1,698 tied choices, 555 of them among unequal weights), 1,057 pick responses and 57 register reads; a copy with bit 2 of uplink 5's weight in the tiles' delay-line stage tied low (a deliberate test fault) failed at cycle 4,431 | release 1.1 netlist | `make gate-block` |
-| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr` and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane`, `asl_flt` and `asl_sel` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
+| Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 461 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 
@@ -128,7 +128,6 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 ## Known issues
 
 - The block test on the release 1.1 netlist (`make gate-block`) takes tied congestion choices only (every one of its 1,698 congestion choices is a tie of two or more uplinks), so the rule that a single minimum leaves the tie state unchanged is checked at gate level only through the choices after it. The T3 power figures come from a test that writes no WEIGHT register.
-- `asl_sel` with its tie tables (28,892 cells after synthesis, past the 20,000 cells at which units are laid out in parts) has no layout. Run whole at 30% (`make pnr-sel`), it met after clock tree synthesis and routed globally without overflow, but detailed routing left 12,117 violations after its first pass at 12.6 GB and was stopped in its second. The second attempt, at 25% and a placement density of 0.40, met after clock tree synthesis and routed globally without overflow, and its first detailed-routing pass stood at 6,295 violations at 90% (7,731 at that point in the first attempt) after 25 minutes at 13.4 GB when it was stopped, so neither attempt has a routed figure. Its unit netlist tests (`make gate-smoke-sel gate-random-sel`) therefore have not run, and the figures of the `asl_sel` rows belong to the selector before its tie tables. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
@@ -136,10 +135,10 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_chg_lane` misses hold at BC by 1.7 ps (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The attempt different in kind from the repairs after routing, a 40 ps hold target at the bank inputs that clocks the register tree later than the banks, routed with no violation and missed by 7.9 ps (18.8 ps on the release 1.0 RTL without it), because extraction after routing moves the register clocks 115.7 ps earlier than the estimate after clock tree synthesis and bank 0's clock pin only 52.7 ps earlier. The post-route repair then left 1.7 ps.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
-- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent (`make part-budget-chg_bank pnr-chg_bank`, met with 79.6 ps of WC setup slack). Its minimum delays keep the block's values, because the parent's BC arrivals left it 174.7 ps short of hold before repair. Those delays come from the parent of the release 1.0 RTL. The parent of the release 1.1 RTL, laid out with this bank, clocks its registers later against the banks, and the delays have not been taken again from it.
+- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL after its post-route repair (`make part-budget-chg_bank pnr-chg_bank`, met with 59.0 ps of WC setup and 16.3 ps of BC hold slack). Its minimum delays keep the block's values, because the BC arrivals of the release 1.0 parent left it 174.7 ps short of hold before repair. The parent was laid out with the bank of the earlier delays, from the parent of the release 1.0 RTL, and has not been run again with this one.
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 263.3 ps of WC setup and 15.1 ps of BC hold slack) and keeps the block's minimum delays. The `asl_fbtx` parent has not been rerun with that layout, so its figures belong to the pick layout under the earlier fixed delays.
 - The other parts take the block's 800 ps port delays, because only `asl_chg_bank` and `asl_fbtx_pick` have a routed parent.
-- `asl_lane` and `asl_sel` keep only 3.7 ps and 5.9 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold.
+- `asl_lane` and `asl_sel` keep only 3.7 ps and 0.1 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold. `asl_sel` with its tie tables (28,892 cells after synthesis, 41,475 routed) is laid out whole, past the 20,000 cells at which units are laid out in parts, at 25% and a placement density of 0.40 (`make pnr-sel`). Its detailed routing needs 16.2 GB at six threads, so it cannot run beside another large layout, and it was stopped twice before it finished from the saved global route. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
