@@ -955,6 +955,45 @@ The Verilator build that these runs share with ``make gate-smoke-UNIT`` took
 198 s for ``asl_csr`` and 256 s for ``asl_chg_lane`` at two jobs, with 1.2
 and 1.3 GB in its largest process.
 
+``make gate-weight-UNIT`` and ``make gate-random-UNIT`` were also run on
+copies of the three routed netlists, each with one net of the weighted logic
+tied low through a TIELO cell added to the copy. These are deliberate test
+faults, applied by hand to copies of the netlists in a scratch folder given
+as ``PNR_WORK``, and the layouts are unchanged. In ``asl_csr`` the fault is on the output buffer of the port, so
+the WEIGHT register and its read-back keep the written value and only the
+decisions can show it. The ``asl_chg_lane`` netlist stands in for all four
+lanes, so each lane carries the fault. The mismatches of the ``asl_sel``
+copy show its bit to be the low bit of the run count of group 20 in tile 0.
+Its run count then never passes 1, and the pointer stays on a tied uplink
+of weight 2 or more.
+
+The fault runs are given in the table below, with the cycle of the first
+mismatch that the model or the test's own check reported. The unchanged
+``asl_sel`` netlist passed both weight tests in the same build folder
+(``make gate-weight-sel``).
+
+=======================  ================================  =============  =============  =============  ==================================================
+Netlist copy             Net tied low                      weight_random  weight_ties    random         Make targets
+=======================  ================================  =============  =============  =============  ==================================================
+``asl_csr``              A of the buffer of port           fail at 6,725  fail at 2,849  pass           ``make gate-weight-csr gate-random-csr``
+                         ``csr_weight[97]`` (bit 1 of the
+                         weight of uplink 24)
+``asl_chg_lane`` parent  D of ``u_wsum.chg_wsum_s11[3]``   fail at 5,665  pass           fail at 8,114  ``make gate-weight-chg_lane gate-random-chg_lane``
+                         (bit 3 of the total weight W)
+``asl_sel``              D of ``sel_entry_q[0]`` of        fail at 9,037  fail at 2,830  pass           ``make gate-weight-sel gate-random-sel``
+                         ``g_entry[20]`` in
+                         ``g_tile[0].u_tile/u_tie``
+=======================  ================================  =============  =============  =============  ==================================================
+
+``weight_ties`` makes no remap, so it does not see the total-weight fault.
+The random test writes no WEIGHT register, so every weight stays 1, bit 1 of
+every weight is 0 and the run count is 0 after every choice. Neither the
+``asl_csr`` fault nor the ``asl_sel`` fault changes a decision there, and the
+total-weight fault is caught because W is then the live count. One net was
+tried in each unit, tied low only. The swapped build is remade only when its
+netlist is newer than the build, so ``BUILD/gate/smoke_UNIT/obj/Vasl_top``
+must be removed before a run on an older netlist follows a run on a copy.
+
 Verilator does not take the UDP tables of the platform's models, so
 ``dv/gate/liberty_models.py`` writes cell models from the Liberty functions at
 build time. ``dv/gate/gate_swap.py`` declares the unit's parameters on the
