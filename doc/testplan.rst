@@ -752,6 +752,29 @@ wedge_lanes            full                 one group started on four, three and
                                             same under weight writes, and TILE_USE
                                             and TILE_OVF against the test's own
                                             arbitration
+wedge_cong             full                 two weighted groups interleaved in one
+                                            tile while feedback arrivals and
+                                            transmit load on chosen members narrow
+                                            the tied set, with a new M in each of
+                                            ten phases, a member down in one and new
+                                            weights half way. The test works out v
+                                            of section 8.2 from its own estimators
+                                            and the feedback it sent, and checks
+                                            that every congestion choice lies in M,
+                                            that over whole turns of P with M fixed
+                                            every uplink of M takes exactly its
+                                            weight's share, and that a single
+                                            minimum leaves P and C, so the next tied
+                                            choice carries on from them. Each group
+                                            needs in tile 0 three strict tied sets
+                                            with whole turns, 40 whole turns, 150
+                                            single minima and 60 tied choices after
+                                            one, 20 of them inside a run and 20
+                                            where a moved state would choose
+                                            otherwise, and 50 choices must have M
+                                            narrowed by a local estimate. The test's
+                                            estimators and M are compared with the
+                                            model's in every cycle and choice
 =====================  ===================  =========================================
 
 A test is added by writing a function in one of the test files

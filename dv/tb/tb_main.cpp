@@ -124,6 +124,7 @@ int main(int argc, char** argv) {
       {"wedge_tie_writes", tb::test_wedge_tie_writes},
       {"wedge_tie_state", tb::test_wedge_tie_state},
       {"wedge_lanes", tb::test_wedge_lanes},
+      {"wedge_cong", tb::test_wedge_cong},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -6,6 +6,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <limits>
 #include <map>
@@ -186,6 +187,7 @@ struct Record {
   Desc     desc;
   uint32_t h1    = 0;
   uint64_t live  = 0;
+  uint64_t tied  = 0;
   int      tile  = -1;
   int      choice = -1;
   Tie      before;
@@ -198,7 +200,8 @@ struct Record {
 
 // Drives planned descriptors, register transfers and uplink status, and
 // works out every decision from the specification with the values that the
-// test drove. Metrics stay at zero, so every live member ties in a tile.
+// test drove. Unless tied_of is set, metrics stay at zero and every live
+// member ties in a tile.
 class Bench {
  public:
   Bench(Env& env, const char* name) : env_(env), name_(name) {
@@ -222,6 +225,10 @@ class Bench {
 
   // called for every tile choice as it is settled, with the state before it
   std::function<void(const Record&, const Tie& state)> on_choice;
+
+  // tied set M of a granted descriptor, and more inputs for each cycle
+  std::function<uint64_t(const Desc&, int64_t t, uint64_t live)> tied_of;
+  std::function<void(Env&, CycleIn&)> extra;
 
   // ------------------------------------------------ keys
   Key fresh(int lane, const std::function<bool(uint32_t h1)>& accept = nullptr) {
@@ -404,6 +411,7 @@ class Bench {
     }
     in.uplink_up = up_now_;
     e.uplink_up  = up_now_;
+    if (extra) extra(e, in);
 
     auto planned = transfers_.find(c);
     if (planned != transfers_.end()) {
@@ -493,10 +501,11 @@ class Bench {
 
       if (record.tile >= 0 && record.live != 0) {
         Tie& state      = tie_[record.tile][desc.group];
+        record.tied     = tied_of ? tied_of(desc, t, record.live) : record.live;
         record.before   = state;
-        record.choice   = tie_choice(state, record.live);
+        record.choice   = tie_choice(state, record.tied);
         record.weight_u = w[record.choice];
-        state           = tie_next(state, record.live, record.choice, record.weight_u);
+        state           = tie_next(state, record.tied, record.choice, record.weight_u);
         record.after    = state;
         if (on_choice) on_choice(record, record.before);
       }
@@ -544,6 +553,9 @@ class Bench {
     record.seen    = Outcome{uplink, kind};
     checked_++;
     if (!(record.desc.key == trace.key)) fail("trace key differs from the driven key");
+    if (tied_of && record.tile >= 0 && record.live != 0 && trace.tied != record.tied)
+      fail("t=" + std::to_string(record.t) + " lane " + std::to_string(lane) + ": the test's M " +
+           hex(record.tied) + " and the model's " + hex(trace.tied) + " differ");
     if (record.seen == record.want) return;
     mismatches_++;
     fail("own check: t=" + std::to_string(record.t) + " lane " + std::to_string(lane) + " group " +
@@ -1196,6 +1208,407 @@ bool test_wedge_lanes(Env& env) {
          static_cast<unsigned long long>(overflows));
   if (use_after - use_before != grants || ovf_after - ovf_before != overflows)
     bench.fail("tile counters disagree with the own arbitration");
+  return bench.finish();
+}
+
+// -------------------------------------------------------------- wedge_cong
+namespace {
+
+constexpr int      kReadCycle     = asl::kRemoteReadCycle;  // local and remote values of t+9
+constexpr int64_t  kSettle        = 12;
+constexpr int      kThresholds    = ASL_DRE_THR_COUNT;
+constexpr uint32_t kThresholdStep = 0x9C40;  // DRE_THRi resets to (i+1) x 0x9C40
+constexpr uint32_t kDreShift      = 4;
+
+// a good arrival from a leaf with one feedback pair
+uint32_t feedback_shim(Env& env, uint16_t leaf, int uplink, int metric) {
+  return env.rand_below(64) | (env.rand_below(8) << 6) | (1u << 9) | (static_cast<uint32_t>(uplink) << 10) |
+         (static_cast<uint32_t>(metric) << 16) | (static_cast<uint32_t>(leaf) << 19) | (1u << 29);
+}
+
+// Values v of section 8.2 as the test works them out. The local metrics come
+// from the test's own estimators of section 8.3, fed with the transmit load
+// it drives, and the remote metrics from the feedback it sends. AGE_PERIOD is
+// 0, so the epoch holds and a remote metric reads as written (section 8.4).
+class Congestion {
+ public:
+  using Metrics = std::array<uint8_t, kUplinks>;
+
+  Congestion(Env& env, Bench& bench) : env_(env), bench_(bench) {
+    for (int i = 0; i < kThresholds; i++) thresholds_[i] = static_cast<uint32_t>(i + 1) * kThresholdStep;
+  }
+
+  // ------------------------------------------------ stimulus
+  void feedback(uint16_t leaf, int uplink, int metric) { queue_.push_back({leaf, uplink, metric}); }
+  bool feeding() const { return !queue_.empty(); }
+  void load(int uplink, uint16_t bytes) { load_[uplink] = bytes; }
+  void unload() { load_.clear(); }
+
+  // The write starts on an idle APB, so the new shift holds from two cycles
+  // after its setup cycle.
+  void set_shift(uint32_t value) {
+    while (env_.apb_busy()) env_.tick();
+    shift_.set(env_.cycle() + 2, value);
+    bench_.write_now(reg::kDreCfg, value);
+  }
+
+  // ------------------------------------------------ per cycle
+  void drive(Env& env, CycleIn& in) {
+    const int64_t c = env.cycle();
+    if (c < 0) return;
+
+    // One arrival every other cycle leaves at most one write waiting in a
+    // from-leaf queue, so a row read from a+4 on sees it. Rows are read only
+    // outside a+3 to a+11.
+    if (!queue_.empty() && c % 2 == 0) {
+      const Pending& next = queue_.front();
+      in.arr[0]           = asl::ArrIn{true, feedback_shim(env, next.leaf, next.uplink, next.metric)};
+      auto found = remote_.find(next.leaf);
+      if (found == remote_.end()) found = remote_.emplace(next.leaf, History<Metrics>(Metrics{})).first;
+      Metrics row        = found->second.last();
+      row[next.uplink]   = static_cast<uint8_t>(next.metric);
+      found->second.set(c + kSettle, row);
+      arrivals_[next.leaf].push_back(c);
+      sent_++;
+      queue_.pop_front();
+    }
+
+    // transmit load, one uplink a lane from lane 3 down
+    int lane = kLanes - 1;
+    for (const auto& entry : load_) {
+      if (lane < 0) break;
+      in.tx[lane] = asl::TxIn{true, static_cast<uint8_t>(entry.first), entry.second};
+      lane--;
+    }
+
+    // metrics held in cycle c, against the model's estimators
+    if (metric_ != local_.last()) local_.set(c, metric_);
+    for (int p = 0; p < kUplinks; p++) {
+      if (env.model().local_metric(p) == metric_[p]) continue;
+      if (estimator_reports_++ < 5)
+        bench_.fail("cycle " + std::to_string(c) + ": own estimator of uplink " + std::to_string(p) + " holds " +
+                    std::to_string(metric_[p]) + ", the model " + std::to_string(env.model().local_metric(p)));
+    }
+
+    // section 8.3 step of cycle c, with the events of cycle c-1
+    const int port       = static_cast<int>(c % kUplinks);
+    const uint32_t decay = bytes_[port] >> shift_.at(c);
+    const uint64_t level_of = static_cast<uint64_t>(bytes_[port] - decay);  // SPEED 800G, k = 0
+    uint8_t level = 0;
+    for (uint32_t threshold : thresholds_) level += threshold <= level_of;
+    for (int p = 0; p < kUplinks; p++) {
+      const uint64_t next = static_cast<uint64_t>(bytes_[p]) - (p == port ? decay : 0) + added_[p];
+      bytes_[p]           = static_cast<uint32_t>(std::min<uint64_t>(next, 0xFFFFFF));
+    }
+    metric_[port] = level;
+    added_.fill(0);
+    for (const asl::TxIn& tx : in.tx)
+      if (tx.valid) added_[tx.uplink & 0x3F] += tx.bytes & 0x3FFF;
+  }
+
+  // ------------------------------------------------ tied set
+  // M of a descriptor to leaf D whose row and metrics are taken in cycle r
+  uint64_t tied(uint16_t leaf, int64_t r, uint64_t live) {
+    for (int64_t a : arrivals_[leaf])
+      if (a + 3 <= r && r < a + kSettle)
+        bench_.fail("stimulus: a row of leaf " + std::to_string(leaf) + " read in cycle " + std::to_string(r) +
+                    " while the arrival of cycle " + std::to_string(a) + " may be on its way");
+    Metrics remote{};
+    auto found = remote_.find(leaf);
+    if (found != remote_.end()) remote = found->second.at(r);
+    const Metrics& local = local_.at(r);
+    uint64_t tied = 0, remote_only = 0;
+    int best = 8, best_remote = 8;
+    for (int m = 0; m < kUplinks; m++) {
+      if (!((live >> m) & 1)) continue;
+      const int v = std::max(local[m], remote[m]);
+      if (v < best) {
+        tied = 0;
+        best = v;
+      }
+      if (v == best) tied |= bit(m);
+      if (remote[m] < best_remote) {
+        remote_only = 0;
+        best_remote = remote[m];
+      }
+      if (remote[m] == best_remote) remote_only |= bit(m);
+    }
+    if (tied != remote_only) narrowed_by_local_++;
+    return tied;
+  }
+
+  uint64_t narrowed_by_local() const { return narrowed_by_local_; }
+  uint64_t sent() const { return sent_; }
+
+ private:
+  struct Pending {
+    uint16_t leaf;
+    int      uplink;
+    int      metric;
+  };
+
+  Env& env_;
+  Bench& bench_;
+  std::deque<Pending> queue_;
+  std::map<int, uint16_t> load_;
+  std::map<uint16_t, History<Metrics>> remote_;
+  std::map<uint16_t, std::vector<int64_t>> arrivals_;
+  History<uint32_t> shift_{kDreShift};
+  std::array<uint32_t, kThresholds> thresholds_{};
+  std::array<uint32_t, kUplinks> bytes_{};
+  std::array<uint32_t, kUplinks> added_{};
+  Metrics metric_{};
+  History<Metrics> local_{Metrics{}};
+  uint64_t narrowed_by_local_ = 0, sent_ = 0;
+  int estimator_reports_ = 0;
+};
+
+// explicit checks on the choices of one tile and group, in grant order
+class TieWatch {
+ public:
+  void choose(Bench& bench, const Record& record, const Weights& weights) {
+    const uint64_t tied = record.tied;
+    const int seen      = record.seen.uplink;
+    const std::string where = "t=" + std::to_string(record.t) + " tile " + std::to_string(record.tile) + " group " +
+                              std::to_string(record.desc.group) + " M=" + hex(tied);
+    if (record.seen.kind != asl::kCong) {
+      bench.fail(where + ": granted start with a live member took " + text(record.seen));
+      return;
+    }
+    if (!((tied >> seen) & 1)) {
+      bench.fail(where + ": congestion choice " + std::to_string(seen) + " lies outside M");
+      return;
+    }
+    in_m++;
+
+    // A single minimum leaves P and C, so the next tied choice carries on
+    // from the state before it. alt is the state had it moved them.
+    if (__builtin_popcountll(tied) == 1) {
+      singles++;
+      if (!pending_) {
+        pending_ = record.before;
+        alt_     = record.before;
+      }
+      const uint8_t w = weights[seen];
+      const int count = seen == alt_.pointer ? alt_.count + 1 : 1;
+      alt_            = count >= w ? Tie{(seen + 1) % kUplinks, 0} : Tie{seen, count};
+      return;
+    }
+    if (pending_) {
+      const int want = tie_choice(*pending_, tied);
+      if (seen != want)
+        bench.fail(where + ": after a single minimum the tied choice is " + std::to_string(seen) + ", expected " +
+                   std::to_string(want) + " from P=" + std::to_string(pending_->pointer) +
+                   " C=" + std::to_string(pending_->count));
+      continued++;
+      if (pending_->count > 0 && ((tied >> pending_->pointer) & 1)) in_run++;
+      if (tie_choice(alt_, tied) != want) telling++;
+      pending_.reset();
+    }
+
+    // whole turns of P while M and its weights hold
+    uint64_t key_weights = 0;
+    for (int m = 0; m < kUplinks; m++)
+      if ((tied >> m) & 1) key_weights = key_weights * 16 + weights[m];
+    if (tied != segment_tied_ || key_weights != segment_weights_) {
+      close(bench);
+      segment_tied_    = tied;
+      segment_weights_ = key_weights;
+      segment_strict_  = tied != record.live;
+      segment_started_ = false;
+      segment_.clear();
+      turn_ = 0;
+      for (int m = 0; m < kUplinks; m++) {
+        share_[m] = (tied >> m) & 1 ? weights[m] : 0;
+        turn_ += share_[m];
+      }
+    }
+    if (!segment_started_)
+      segment_started_ = record.before.count == 0 || !((tied >> record.before.pointer) & 1);
+    if (segment_started_) segment_.push_back(seen);
+  }
+
+  // shares over the whole turns of the segment that is open
+  void close(Bench& bench) {
+    if (segment_.empty() || turn_ == 0) return;
+    const size_t turns = segment_.size() / turn_;
+    if (turns == 0) return;
+    std::array<uint64_t, kUplinks> count{};
+    for (size_t i = 0; i < turns * turn_; i++) count[segment_[i]]++;
+    for (int m = 0; m < kUplinks; m++) {
+      if (count[m] == turns * share_[m]) continue;
+      bench.fail("M=" + hex(segment_tied_) + ": uplink " + std::to_string(m) + " took " + std::to_string(count[m]) +
+                 " of " + std::to_string(turns) + " whole turns, exact share " + std::to_string(turns * share_[m]));
+    }
+    whole_turns += turns;
+    if (segment_strict_ && __builtin_popcountll(segment_tied_) >= 2) strict_sets[segment_tied_] += turns;
+    segment_.clear();
+  }
+
+  uint64_t in_m = 0, singles = 0, continued = 0, in_run = 0, telling = 0, whole_turns = 0;
+  std::map<uint64_t, uint64_t> strict_sets;  // M, a strict subset of L, and its whole turns
+
+ private:
+  std::optional<Tie> pending_;
+  Tie alt_;
+  uint64_t segment_tied_ = 0, segment_weights_ = 0;
+  bool segment_strict_ = false, segment_started_ = false;
+  std::vector<int> segment_;
+  std::array<uint32_t, kUplinks> share_{};
+  uint32_t turn_ = 0;
+};
+
+struct CongGroup {
+  uint8_t id;
+  std::vector<uint8_t> members;
+  std::vector<uint8_t> first_weights;
+  std::vector<uint8_t> second_weights;
+  uint16_t tied_leaf;
+  uint16_t single_leaf;
+};
+
+}  // namespace
+
+// Two weighted groups interleaved in one tile while feedback and transmit
+// load narrow their tied sets (sections 8.2 to 8.4).
+bool test_wedge_cong(Env& env) {
+  const char* name = "wedge_cong";
+  start_block(env);
+  if (!need_full(env, name)) return env.finish(name);
+  Bench bench(env, name);
+  Congestion cong(env, bench);
+  bench.extra   = [&](Env& e, CycleIn& in) { cong.drive(e, in); };
+  bench.tied_of = [&](const Desc& desc, int64_t t, uint64_t live) { return cong.tied(desc.leaf, t + kReadCycle, live); };
+
+  // leaves in four banks, so tile 1 is never reserved
+  const std::array<CongGroup, 2> groups{{
+      {90, {8, 9, 10, 11, 12}, {3, 2, 5, 2, 4}, {4, 3, 2, 6, 2}, 100, 107},
+      {91, {40, 41, 42, 43, 45}, {2, 6, 3, 4, 7}, {5, 2, 6, 3, 2}, 210, 217},
+  }};
+  Weights start = bench.weights.last();
+  for (const CongGroup& group : groups) {
+    bench.commit_now(group.id, spread(env, group.members));
+    for (size_t i = 0; i < group.members.size(); i++) start[group.members[i]] = group.first_weights[i];
+  }
+  bench.set_weights(start);
+  bench.write_now(reg::kAgePeriod, 0);
+  env.wait_commit_idle();
+  bench.enable_requests();
+
+  std::array<std::array<TieWatch, 2>, kTiles> watch;
+  std::array<uint64_t, 2> previous{};
+  constexpr int kPhases = 10;
+  constexpr int kBurst  = 480;
+  for (int phase = 0; phase < kPhases; phase++) {
+    // new weights half way through
+    if (phase == kPhases / 2) {
+      Weights next = bench.weights.last();
+      for (const CongGroup& group : groups)
+        for (size_t i = 0; i < group.members.size(); i++) next[group.members[i]] = group.second_weights[i];
+      bench.set_weights(next);
+    }
+
+    // Remote metrics: the tied leaf gives a planned M the least value, the
+    // single leaf one member. A loaded member of M leaves it once its local
+    // metric rises above the others.
+    int loaded = -1, down = -1;
+    std::string plan;
+    for (size_t g = 0; g < groups.size(); g++) {
+      const CongGroup& group = groups[g];
+      const int n            = static_cast<int>(group.members.size());
+      const bool to_load     = static_cast<int>(g) == (phase / 2) % 2 && phase % 2 == 1;
+      const bool to_down     = g == 0 && phase == 7;
+      const int smallest     = to_load || to_down ? 3 : 2;
+      uint64_t planned = 0;
+      std::vector<uint8_t> inside;
+      do {
+        planned = 0;
+        inside.clear();
+        const int size = smallest + static_cast<int>(env.rand_below(static_cast<uint32_t>(n - smallest)));
+        std::vector<uint8_t> order = group.members;
+        std::shuffle(order.begin(), order.end(), env.rng);
+        for (int i = 0; i < size; i++) {
+          planned |= bit(order[i]);
+          inside.push_back(order[i]);
+        }
+      } while (planned == previous[g]);
+      previous[g]     = planned;
+      const int base  = static_cast<int>(env.rand_below(3));
+      const int least = group.members[env.rand_below(static_cast<uint32_t>(n))];
+      const int floor = static_cast<int>(env.rand_below(3));
+      for (uint8_t m : group.members) {
+        const bool in_m = (planned >> m) & 1;
+        cong.feedback(group.tied_leaf, m, in_m ? base : base + 1 + static_cast<int>(env.rand_below(7 - base - 1)));
+        cong.feedback(group.single_leaf, m, m == least ? floor : floor + 1 + static_cast<int>(env.rand_below(7 - floor - 1)));
+      }
+      if (to_load) loaded = inside[0];
+      if (to_down) down = inside[1];
+      plan += " group " + std::to_string(group.id) + " M " + hex(planned) + " single " + std::to_string(least);
+    }
+    while (cong.feeding()) env.tick();
+    env.run(kSettle + 4);
+    if (loaded >= 0) cong.load(loaded, 6000);
+    if (down >= 0) bench.set_up(~bit(down));
+
+    // one start a cycle, a second in about a third of the cycles
+    const int64_t base = env.cycle() + 10;
+    for (int i = 0; i < kBurst; i++) {
+      const int lane     = i % kLanes;
+      const size_t first = env.rand_below(2);
+      for (size_t k = 0; k < (env.chance(0.3) ? 2u : 1u); k++) {
+        const CongGroup& group = groups[(first + k) % 2];
+        const int use          = (lane + 2 * static_cast<int>(k)) % kLanes;
+        const uint16_t leaf    = env.chance(0.25) ? group.single_leaf : group.tied_leaf;
+        bench.at(base + i, use, Desc{bench.fresh(use), group.id, leaf, true, false});
+      }
+    }
+    bench.play();
+    std::vector<Record> log = bench.take();
+    for (const Record& record : log) {
+      if (record.tile < 0 || record.live == 0) continue;
+      const size_t g = record.desc.group == groups[0].id ? 0 : 1;
+      watch[record.tile][g].choose(bench, record, bench.weights.at(record.t + kSnap));
+    }
+    printf("%s: phase %d,%s, loaded %d, down %d, %zu decisions\n", name, phase, plan.c_str(), loaded, down,
+           log.size());
+
+    // a decay shift of 0 empties every estimator within 64 cycles
+    if (loaded >= 0) {
+      cong.unload();
+      cong.set_shift(0);
+      env.run(2 * kUplinks);
+      cong.set_shift(kDreShift);
+    }
+    if (down >= 0) bench.set_up(~0ull);
+  }
+
+  for (auto& tile : watch)
+    for (TieWatch& one : tile) one.close(bench);
+  for (int tile = 0; tile < kTiles; tile++) {
+    for (size_t g = 0; g < groups.size(); g++) {
+      const TieWatch& one = watch[tile][g];
+      std::string sets;
+      for (const auto& entry : one.strict_sets)
+        sets += " " + hex(entry.first) + " (" + std::to_string(entry.second) + ")";
+      printf("%s: tile %d group %u, %llu choices in M, %llu whole turns, %llu single minima, %llu tied choices "
+             "after one (%llu in a run, %llu where a moved state would choose otherwise), strict M with whole "
+             "turns:%s\n",
+             name, tile, groups[g].id, static_cast<unsigned long long>(one.in_m),
+             static_cast<unsigned long long>(one.whole_turns), static_cast<unsigned long long>(one.singles),
+             static_cast<unsigned long long>(one.continued), static_cast<unsigned long long>(one.in_run),
+             static_cast<unsigned long long>(one.telling), sets.c_str());
+      if (tile != 0) continue;
+      const std::string group = "group " + std::to_string(groups[g].id) + " in tile 0";
+      need(bench, one.strict_sets.size() >= 3, group + ", three strict tied sets with whole turns");
+      need(bench, one.whole_turns >= 40, group + ", 40 whole turns");
+      need(bench, one.singles >= 150, group + ", 150 single minima");
+      need(bench, one.continued >= 60 && one.in_run >= 20 && one.telling >= 20,
+           group + ", tied choices after single minima");
+    }
+  }
+  printf("%s: %llu feedback arrivals, %llu choices whose M the local estimate narrowed\n", name,
+         static_cast<unsigned long long>(cong.sent()), static_cast<unsigned long long>(cong.narrowed_by_local()));
+  need(bench, cong.narrowed_by_local() >= 50, "50 choices narrowed by a local estimate");
   return bench.finish();
 }
 

@@ -12,5 +12,6 @@ bool test_wedge_flows(Env& env);
 bool test_wedge_tie_writes(Env& env);
 bool test_wedge_tie_state(Env& env);
 bool test_wedge_lanes(Env& env);
+bool test_wedge_cong(Env& env);
 
 }  // namespace tb
