@@ -924,15 +924,17 @@ APB transfers               238 (60 reads, 178 writes)
 ==========================  ==============================================================
 
 The test passed on the ``make synth`` netlist of the release 1.1 RTL
-(599,347 cells) with 0 mismatches (``make gate-block``). The Icarus build
-took 52 s at 6.9 GB and the run 18.1 minutes at 2.5 GB. A copy of that
-netlist in which the D input of ``chg_weight_s12[22]`` (bit 2 of uplink 5's
-weight in the delay-line stage read by the tiles, 15 in the stimulus) is
-tied low (a deliberate test fault) failed at cycle 4,431, in the tied
-choices, with 258 mismatches. Every congestion choice of the stimulus is a
-tie of two or more uplinks, so the rule that a choice with a single minimum
-leaves the tie state unchanged is checked here only through the choices
-that follow it. The earlier stimulus, without the weighted phases, passed
+(599,347 cells) with 0 mismatches over 6,198 cycles (``make gate-block``).
+The Icarus build took 64 s at 6.9 GB and the run 22.6 minutes at 2.5 GB. A
+copy of that netlist in which the D input of ``sel_multi_s12`` in tile 0 is
+tied high (a deliberate test fault, so that every granted choice writes the
+tie state, single minima included) failed with 259 mismatches, the first at
+cycle 5,174 in the single-minimum phase, and none before it. The stimulus
+before that phase, with every congestion choice a tie, passed on the same
+netlist over 5,364 cycles, where a copy with the D input of
+``chg_weight_s12[22]`` (bit 2 of uplink 5's weight in the delay-line stage
+read by the tiles, 15 in the stimulus) tied low failed at cycle 4,431 with
+258 mismatches. The earlier stimulus, without the weighted phases, passed
 on the release 1.0 netlist (562,539 cells) in 18 minutes, and on the
 netlist before the member banks and the ``asl_csr`` clean-up (563,787
 cells), where a copy with a tie-low cell on bit 5 of the uplink of lane 0
@@ -991,9 +993,9 @@ faults, applied by hand to copies of the netlists in a scratch folder given
 as ``PNR_WORK``, and the layouts are unchanged. In ``asl_csr`` the fault is on the output buffer of the port, so
 the WEIGHT register and its read-back keep the written value and only the
 decisions can show it. The ``asl_chg_lane`` netlist stands in for all four
-lanes, so each lane carries the fault. The mismatches of the ``asl_sel``
-copy show its bit to be the low bit of the run count of group 20 in tile 0.
-Its run count then never passes 1, and the pointer stays on a tied uplink
+lanes, so each lane carries the fault. The ``asl_sel`` bit is the low bit
+of the run count of group 20 in tile 0 (a tie-table entry holds the pointer
+above the count). Its run count then never passes 1, and the pointer stays on a tied uplink
 of weight 2 or more.
 
 The fault runs are given in the table below, with the cycle of the first
@@ -1019,9 +1021,11 @@ The random test writes no WEIGHT register, so every weight stays 1, bit 1 of
 every weight is 0 and the run count is 0 after every choice. Neither the
 ``asl_csr`` fault nor the ``asl_sel`` fault changes a decision there, and the
 total-weight fault is caught because W is then the live count. One net was
-tried in each unit, tied low only. The swapped build is remade only when its
-netlist is newer than the build, so ``BUILD/gate/smoke_UNIT/obj/Vasl_top``
-must be removed before a run on an older netlist follows a run on a copy.
+tried in each unit, tied low only. The swap runs on every call and rewrites
+``swap.sum`` only when a swapped file changes, so a run on an older netlist
+after a run on a copy builds again (``make gate-weight-sel`` on the routed
+netlist, then on the copy, then on the routed netlist again: pass, fail,
+pass, with a build before each run).
 
 Verilator does not take the UDP tables of the platform's models, so
 ``dv/gate/liberty_models.py`` writes cell models from the Liberty functions at

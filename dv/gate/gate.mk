@@ -140,8 +140,12 @@ GATE_UNITS                := $(filter-out ctb_queue,$(GATE_UNITS)) ctb_tol_arriv
 GATE_SWAP_ctb_arrival     := --keep-rtl asl_ctb_tol
 GATE_SWAP_ctb_tol_arrival := --module asl_ctb_arrival --params VALUE_W=3 --only-in asl_ctb_tol
 
+# The swap runs on every call, because PNR_WORK can name a netlist older than
+# the one last built. It rewrites swap.sum only when a swapped file changes.
+.PHONY: gate-swap-always
 .PRECIOUS: $(BUILD)/gate/smoke_%/swap.sum
-$(BUILD)/gate/smoke_%/swap.sum: dv/gate/gate_swap.py $(TB_RTL) $(SVA_FILES) $(PNR_WORK)/results/asap7/asl_%/base/6_final.v
+$(BUILD)/gate/smoke_%/swap.sum: dv/gate/gate_swap.py $(TB_RTL) $(SVA_FILES) $(PNR_WORK)/results/asap7/asl_%/base/6_final.v \
+                                gate-swap-always
 	python3 dv/gate/gate_swap.py --unit asl_$* --netlist $(call GATE_UNIT_NETLIST,$*) $(GATE_SWAP_$*) \
 	  --sva $(SVA_FILES) --out $(call GATE_UNIT_DIR,$*)
 

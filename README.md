@@ -118,7 +118,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 16 other runs (`asl_sel`) | unit, part and parent layouts, `asl_csr`, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.1 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 5,364 cycles, 9,547 decisions (167 remaps, 149 of them among live members of unequal weight, 1,698 tied choices, 555 of them among unequal weights), 1,057 pick responses and 57 register reads; a copy with bit 2 of uplink 5's weight in the tiles' delay-line stage tied low (a deliberate test fault) failed at cycle 4,431 | release 1.1 netlist | `make gate-block` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 6,198 cycles, 12,286 decisions (167 remaps, 149 of them among live members of unequal weight, 2,160 tied choices, 1,017 of them among unequal weights, 433 choices with a single minimum followed by 192 tied choices of the same group and tile), 1,309 pick responses and 59 register reads; a copy in which tile 0 writes its tie state on every choice (a deliberate test fault) failed at cycle 5,174, and one with bit 2 of uplink 5's weight in the tiles' delay-line stage tied low failed at cycle 4,431 under the stimulus before the single-minimum phase | release 1.1 netlist | `make gate-block` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 461 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
@@ -127,7 +127,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 
 ## Known issues
 
-- The block test on the release 1.1 netlist (`make gate-block`) takes tied congestion choices only (every one of its 1,698 congestion choices is a tie of two or more uplinks), so the rule that a single minimum leaves the tie state unchanged is checked at gate level only through the choices after it. The T3 power figures come from a test that writes no WEIGHT register.
+- The single minima of the block test on the release 1.1 netlist (`make gate-block`) come from leaf-to-leaf feedback, with the local estimators only raising the loaded uplinks, so no gate-level choice has a single minimum set by the local estimators alone. The T3 power figures come from a test that writes no WEIGHT register.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
