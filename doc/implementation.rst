@@ -966,9 +966,10 @@ makes no remap.
 ``make gate-smoke-block`` builds the whole block netlist in Verilator and has
 not been run.
 
-The weight runs are given in the table below. Both netlists are the routed
-layouts of the release 1.1 RTL, ``asl_csr`` and the ``asl_chg_lane`` parent
-with its two ``asl_chg_bank`` parts as RTL, and both gave the same counts.
+The weight runs are given in the table below. The netlists are the routed
+layouts of the release 1.1 RTL, ``asl_csr``, ``asl_sel`` with its tie tables
+and the ``asl_chg_lane`` parent with its two ``asl_chg_bank`` parts as RTL,
+and all gave the same counts.
 ``weight_random`` took 3,118 remaps (3,097 with W above the live count) and
 109,481 ties (104,326 on an uplink of weight above 1) under 920 writes from
 the traffic hook, 756 fields of 0 and 259 partial writes among them.
@@ -980,11 +981,13 @@ Netlist                  Test               Cycles   Decisions  Result  Run    M
 ``asl_csr``              ``weight_ties``    5,698    3,480      pass    1 s    ``make gate-weight-csr``
 ``asl_chg_lane`` parent  ``weight_random``  125,659  408,011    pass    21 s   ``make gate-weight-chg_lane``
 ``asl_chg_lane`` parent  ``weight_ties``    5,698    3,480      pass    1 s    ``make gate-weight-chg_lane``
+``asl_sel``              ``weight_random``  125,659  408,011    pass    22 s   ``make gate-weight-sel``
+``asl_sel``              ``weight_ties``    5,698    3,480      pass    1 s    ``make gate-weight-sel``
 =======================  =================  =======  =========  ======  =====  ===============================
 
 The Verilator build that these runs share with ``make gate-smoke-UNIT`` took
-198 s for ``asl_csr`` and 256 s for ``asl_chg_lane`` at two jobs, with 1.2
-and 1.3 GB in its largest process.
+198 s for ``asl_csr`` and 256 s for ``asl_chg_lane`` at two jobs, and 184 s
+for ``asl_sel`` at three, with 1.2, 1.3 and 1.4 GB in its largest process.
 
 ``make gate-weight-UNIT`` and ``make gate-random-UNIT`` were also run on
 copies of the three routed netlists, each with one net of the weighted logic
