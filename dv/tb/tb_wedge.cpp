@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "tb_weight_util.h"
 
 namespace tb {
 
@@ -27,49 +28,11 @@ using asl::kUplinks;
 namespace {
 
 // -------------------------------------------------------------- sizes
-constexpr int      kSnap       = asl::kWeightCycle;  // status and weights of t+7
-constexpr int      kTiles      = asl::kTiles;
-constexpr int      kRunLimit   = asl::kTileRsvRun;
-constexpr int      kPerReg     = ASL_WEIGHT_PER_REG;
-constexpr int      kWeightRegs = ASL_WEIGHT_COUNT;
-constexpr uint32_t kIndexMask  = 0x3FFF;
-constexpr long     kKeyTries   = 20000000;
+constexpr int  kSnap     = asl::kWeightCycle;  // status and weights of t+7
+constexpr int  kTiles    = asl::kTiles;
+constexpr long kKeyTries = 20000000;
 
-using Weights = asl::Weights;
-using Slots   = std::array<uint8_t, kSlots>;
-
-uint64_t bit(int uplink) { return 1ull << uplink; }
-
-uint16_t weight_addr(int index) { return static_cast<uint16_t>(ASL_REG_WEIGHT(index)); }
-
-Weights all_weights(uint8_t value) {
-  Weights weights;
-  weights.fill(value);
-  return weights;
-}
-
-uint32_t pack(const Weights& weights, int index) {
-  uint32_t word = 0;
-  for (int i = 0; i < kPerReg; i++) word |= static_cast<uint32_t>(weights[kPerReg * index + i] & 0xF) << (4 * i);
-  return word;
-}
-
-// PSTRB merge, then a field of 0 is stored as 1
-Weights merge(const Weights& old, int index, uint32_t data, uint8_t strb) {
-  Weights next = old;
-  for (int i = 0; i < kPerReg; i++) {
-    if (!((strb >> (i / 2)) & 1)) continue;
-    uint8_t field             = static_cast<uint8_t>((data >> (4 * i)) & 0xF);
-    next[kPerReg * index + i] = field ? field : 1;
-  }
-  return next;
-}
-
-uint64_t members_of(const Slots& slots) {
-  uint64_t members = 0;
-  for (uint8_t uplink : slots) members |= bit(uplink & 0x3F);
-  return members;
-}
+using namespace weighted;
 
 // Members take equal shares of the slots in a shuffled order.
 Slots spread(Env& env, const std::vector<uint8_t>& members) {
@@ -81,32 +44,6 @@ Slots spread(Env& env, const std::vector<uint8_t>& members) {
   return slots;
 }
 
-uint32_t h1_of(const Key& key) { return asl::hash_h1(0, key); }
-uint32_t index_of(const Key& key) { return asl::hash_h0(0, key) & kIndexMask; }
-
-// -------------------------------------------------------------- value history
-template <typename T>
-class History {
- public:
-  explicit History(const T& first) { steps_.push_back({std::numeric_limits<int64_t>::min(), first}); }
-
-  void set(int64_t from, const T& value) {
-    while (steps_.size() > 1 && steps_.back().first >= from) steps_.pop_back();
-    steps_.push_back({from, value});
-  }
-
-  const T& at(int64_t cycle) const {
-    auto found = std::upper_bound(steps_.begin(), steps_.end(), cycle,
-                                  [](int64_t c, const std::pair<int64_t, T>& step) { return c < step.first; });
-    return std::prev(found)->second;
-  }
-
-  const T& last() const { return steps_.back().second; }
-
- private:
-  std::vector<std::pair<int64_t, T>> steps_;
-};
-
 // -------------------------------------------------------------- hash path
 struct Outcome {
   uint8_t uplink = 0;
@@ -115,55 +52,20 @@ struct Outcome {
   bool operator!=(const Outcome& other) const { return !(*this == other); }
 };
 
-struct Group {
-  bool  committed = false;
-  Slots slots{};
-};
-
 // section 6.3 with the weighted remap
 Outcome hash_path(const Group& group, uint64_t snap, const Weights& weights, uint32_t h1) {
   if (!group.committed) return Outcome{};
   const uint64_t live = snap & members_of(group.slots);
   if (live == 0) return Outcome{};
-  const uint8_t member = group.slots[h1 & 0xFF];
+  const uint8_t member = group.slots[slot_of(h1)];
   if ((snap >> member) & 1) return Outcome{member, asl::kHash};
-  uint32_t total = 0;
-  for (int m = 0; m < kUplinks; m++)
-    if ((live >> m) & 1) total += weights[m];
-  const uint32_t k = (h1 >> 16) % total;
-  uint32_t below   = 0;
-  for (int m = 0; m < kUplinks; m++) {
-    if (!((live >> m) & 1)) continue;
-    if (k < below + weights[m]) return Outcome{static_cast<uint8_t>(m), asl::kRemap};
-    below += weights[m];
-  }
-  return Outcome{};
+  const int remap = weighted_remap(live, weights, dividend_of(h1));
+  if (remap < 0) return Outcome{};
+  return Outcome{static_cast<uint8_t>(remap), asl::kRemap};
 }
 
 std::string text(const Outcome& outcome) {
   return "uplink " + std::to_string(outcome.uplink) + " kind " + std::to_string(outcome.kind);
-}
-
-// -------------------------------------------------------------- tie rule
-struct Tie {
-  int pointer = 0;
-  int count   = 0;
-};
-
-// first uplink of M at or after P, then the run update of section 8.2
-int tie_choice(const Tie& state, uint64_t tied) {
-  for (int i = 0; i < kUplinks; i++) {
-    int m = (state.pointer + i) % kUplinks;
-    if ((tied >> m) & 1) return m;
-  }
-  return -1;
-}
-
-Tie tie_next(const Tie& state, uint64_t tied, int u, uint8_t weight) {
-  if (__builtin_popcountll(tied) < 2) return state;
-  int count = u == state.pointer ? state.count + 1 : 1;
-  if (count >= weight) return Tie{(u + 1) % kUplinks, 0};
-  return Tie{u, count};
 }
 
 // -------------------------------------------------------------- bench
@@ -173,12 +75,6 @@ struct Desc {
   uint16_t leaf      = 0;
   bool     request   = false;  // a start that requests a tile when requests are on
   bool     collision = false;  // classified as a collision (section 5.3)
-};
-
-struct Transfer {
-  uint16_t addr = 0;
-  uint32_t data = 0;
-  uint8_t  strb = 0xF;
 };
 
 struct Record {
@@ -204,12 +100,14 @@ struct Record {
 // member ties in a tile.
 class Bench {
  public:
-  Bench(Env& env, const char* name) : env_(env), name_(name) {
+  Bench(Env& env, const char* name)
+      : env_(env),
+        name_(name),
+        keys_(env, kKeyTries, [this](long tries) { fail("no key found within " + std::to_string(tries) + " tries"); }) {
     env_.traffic     = [this](Env& e, CycleIn& in) { drive(e, in); };
     env_.on_decision = [this](Env&, int lane, const asl::DescTrace& trace, uint8_t uplink, uint8_t kind) {
       check(lane, trace, uplink, kind);
     };
-    for (auto& lane : used_) lane.assign(kIndexMask + 1, false);
   }
 
   ~Bench() {
@@ -231,17 +129,7 @@ class Bench {
   std::function<void(Env&, CycleIn&)> extra;
 
   // ------------------------------------------------ keys
-  Key fresh(int lane, const std::function<bool(uint32_t h1)>& accept = nullptr) {
-    for (long tries = 0; tries < kKeyTries; tries++) {
-      Key key = env_.random_key();
-      if (used_[lane][index_of(key)]) continue;
-      if (accept && !accept(h1_of(key))) continue;
-      used_[lane][index_of(key)] = true;
-      return key;
-    }
-    fail("no key found within " + std::to_string(kKeyTries) + " tries");
-    return env_.random_key();
-  }
+  Key fresh(int lane, const KeySource::Accept& accept = nullptr) { return keys_.draw(lane, accept); }
 
   // ------------------------------------------------ stimulus
   void at(int64_t t, int lane, const Desc& desc) {
@@ -253,7 +141,7 @@ class Bench {
   void transfer(int64_t setup, uint16_t addr, uint32_t data, uint8_t strb = 0xF) {
     for (int64_t c = setup - 1; c <= setup + 1; c++)
       if (transfers_.count(c)) fail("planned transfers overlap at setup cycle " + std::to_string(setup));
-    transfers_[setup] = Transfer{addr, data, strb};
+    transfers_[setup] = RegWrite{addr, data, strb};
   }
 
   void status(int64_t c, uint64_t mask) { up_plan_[c] = mask; }
@@ -321,14 +209,7 @@ class Bench {
   }
 
   void wait_window() {
-    env_.wait_init_done();
-    uint32_t value = 0;
-    for (int i = 0; i < 2000; i++) {
-      value = env_.apb_read(reg::kStatus);
-      if (!(value & ASL_STATUS_WINDOW_MASK)) break;
-      env_.run(40);
-    }
-    if (value & ASL_STATUS_WINDOW_MASK) fail("STATUS.WINDOW stayed set");
+    if (!weighted::wait_window(env_)) fail("STATUS.WINDOW stayed set");
     requests.set(env_.cycle(), env_.cong());
   }
 
@@ -364,8 +245,8 @@ class Bench {
 
   int  mismatches() const { return mismatches_; }
   uint64_t checked() const { return checked_; }
-  uint64_t grants() const { return grants_; }
-  uint64_t overflows() const { return overflows_; }
+  uint64_t grants() const { return arbiter_.grants(); }
+  uint64_t overflows() const { return arbiter_.overflows(); }
 
   void fail(const std::string& what) { env_.fail(std::string(name_) + ": " + what); }
 
@@ -383,14 +264,10 @@ class Bench {
  private:
   void note(uint16_t addr, uint32_t data, uint8_t strb, int64_t end) {
     const int64_t from = end + 1;
-    if (addr >= weight_addr(0) && addr <= weight_addr(kWeightRegs - 1) && (addr & 3) == 0) {
-      weights.set(from, merge(weights.last(), (addr - weight_addr(0)) / 4, data, strb));
+    if (is_weight_addr(addr)) {
+      weights.set(from, merge(weights.last(), weight_index(addr), data, strb));
     } else if (addr == reg::kAdminLo || addr == reg::kAdminHi) {
-      uint64_t mask = 0;
-      for (int i = 0; i < 4; i++)
-        if ((strb >> i) & 1) mask |= 0xFFull << (8 * i);
-      int shift = addr == reg::kAdminLo ? 0 : 32;
-      admin.set(from, (admin.last() & ~(mask << shift)) | ((static_cast<uint64_t>(data) & mask) << shift));
+      admin.set(from, admin_after(admin.last(), addr, data, strb));
     } else if (addr == reg::kCommit) {
       int group = static_cast<int>(data & 0xFF);
       int op    = static_cast<int>((data >> ASL_COMMIT_OP_SHIFT) & 3);
@@ -428,12 +305,7 @@ class Bench {
     if (row == plan_.end()) return;
     for (int lane = 0; lane < kLanes; lane++) {
       if (!row->second[lane]) continue;
-      asl::DescIn& desc = in.desc[lane];
-      desc.valid        = true;
-      desc.key          = row->second[lane]->key;
-      desc.group        = row->second[lane]->group;
-      desc.leaf         = row->second[lane]->leaf;
-      desc.len          = 64;
+      put_desc(in.desc[lane], row->second[lane]->key, row->second[lane]->group, row->second[lane]->leaf);
     }
     sent_[c] = row->second;
     plan_.erase(row);
@@ -441,36 +313,10 @@ class Bench {
 
   // tile arbitration of section 8.1 for the requests of cycle t
   std::array<int, kLanes> arbitrate(int64_t t, const std::array<std::optional<Desc>, kLanes>& row) {
-    std::array<int, kLanes> tile{-1, -1, -1, -1};
-    if (t != last_arbitrated_ + 1) runs_.fill(0);
-    std::array<bool, 8> reserved{};
-    for (int bank = 0; bank < 8; bank++) reserved[bank] = runs_[bank] >= kRunLimit;
-    int next = 0, last = -1;
-    std::array<int, kTiles> bank_read{-1, -1};
-    for (int i = 0; i < kLanes; i++) {
-      int lane = (rotate_ + i) % kLanes;
-      if (!row[lane] || !row[lane]->request) continue;
-      int bank = row[lane]->leaf & 7;
-      if (next == 1 && reserved[bank]) {
-        next = 2;
-        overflows_++;
-      } else if (next < kTiles) {
-        tile[lane]      = next;
-        bank_read[next] = bank;
-        next++;
-        last = lane;
-        grants_++;
-      } else {
-        overflows_++;
-      }
-    }
-    if (last >= 0) rotate_ = (last + 1) % kLanes;
-    for (int bank = 0; bank < 8; bank++) {
-      bool both   = bank_read[0] == bank && bank_read[1] == bank;
-      runs_[bank] = both ? std::min(runs_[bank] + 1, kRunLimit) : 0;
-    }
-    last_arbitrated_ = t;
-    return tile;
+    std::array<int, kLanes> bank{-1, -1, -1, -1};
+    for (int lane = 0; lane < kLanes; lane++)
+      if (row[lane] && row[lane]->request) bank[lane] = row[lane]->leaf & 7;
+    return arbiter_.arbitrate(t, bank);
   }
 
   void settle_through(int64_t t) {
@@ -559,8 +405,8 @@ class Bench {
     if (record.seen == record.want) return;
     mismatches_++;
     fail("own check: t=" + std::to_string(record.t) + " lane " + std::to_string(lane) + " group " +
-         std::to_string(record.desc.group) + " slot " + std::to_string(record.h1 & 0xFF) + " dividend " +
-         std::to_string(record.h1 >> 16) + " L=" + hex(record.live) + " tile " + std::to_string(record.tile) +
+         std::to_string(record.desc.group) + " slot " + std::to_string(slot_of(record.h1)) + " dividend " +
+         std::to_string(dividend_of(record.h1)) + " L=" + hex(record.live) + " tile " + std::to_string(record.tile) +
          " P=" + std::to_string(record.before.pointer) + " C=" + std::to_string(record.before.count) +
          ": expected " + text(record.want) + ", design " + text(record.seen));
   }
@@ -570,29 +416,22 @@ class Bench {
 
   Env& env_;
   const char* name_;
-  std::array<std::vector<bool>, kLanes> used_;
+  KeySource keys_;
   std::map<int, History<Group>> groups_;
   std::map<int, Slots> shadow_;
   std::map<int64_t, std::array<std::optional<Desc>, kLanes>> plan_;
   std::map<int64_t, std::array<std::optional<Desc>, kLanes>> sent_;
-  std::map<int64_t, Transfer> transfers_;
+  std::map<int64_t, RegWrite> transfers_;
   std::map<int64_t, uint64_t> up_plan_;
   uint64_t up_now_ = ~0ull;
   std::map<FlowKey, std::pair<int64_t, uint8_t>> flows_;
   std::vector<Record> log_;
   std::map<std::pair<int64_t, int>, size_t> index_;
   std::array<std::array<Tie, asl::kGroups>, kTiles> tie_{};
-  int rotate_ = 0;
-  int64_t last_arbitrated_ = -10;
-  std::array<int, 8> runs_{};
+  TileArbiter arbiter_;
   int mismatches_ = 0;
-  uint64_t checked_ = 0, grants_ = 0, overflows_ = 0;
+  uint64_t checked_ = 0;
 };
-
-void start_block(Env& env) {
-  env.reset(4);
-  env.run(2);
-}
 
 bool need_full(Env& env, const char* name) {
   if (env.cong()) return true;
@@ -787,7 +626,7 @@ bool test_wedge_flows(Env& env) {
   for (int lane = 0; lane < kLanes; lane++)
     for (int i = 0; i < 12; i++)
       flows[lane].push_back(bench.fresh(lane, [&](uint32_t h1) {
-        uint8_t member = slots[h1 & 0xFF];
+        uint8_t member = slots[slot_of(h1)];
         return (member == port_down || member == admin_down) == (i % 2 == 0);
       }));
 

@@ -3,8 +3,6 @@
 // ============================================================================
 #include "tb_weight.h"
 
-#include <zlib.h>
-
 #include <algorithm>
 #include <array>
 #include <cstdio>
@@ -18,6 +16,7 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "tb_weight_util.h"
 
 namespace tb {
 
@@ -31,87 +30,10 @@ namespace {
 // -------------------------------------------------------------- sizes
 constexpr int      kSnapCycle   = 7;  // status and weights of a descriptor (section 3.2)
 constexpr int      kTiles       = 2;
-constexpr int      kRunLimit    = 5;  // K of the tile 1 reservation (section 8.1)
-constexpr int      kWeightRegs  = ASL_WEIGHT_COUNT;
-constexpr int      kPerReg      = ASL_WEIGHT_PER_REG;
 constexpr uint32_t kWeightMax   = ASL_WEIGHT_MAX;
-constexpr uint32_t kIndexMask   = 0x3FFF;
-constexpr uint32_t kSeedReset   = 0;
 constexpr long     kSearchLimit = 40000000;
 
-using Weights = std::array<uint8_t, kUplinks>;
-using Slots   = std::array<uint8_t, kSlots>;
-
-uint16_t weight_addr(int index) { return static_cast<uint16_t>(ASL_REG_WEIGHT(index)); }
-
-Weights all_weights(uint8_t value) {
-  Weights weights;
-  weights.fill(value);
-  return weights;
-}
-
-uint32_t pack(const Weights& weights, int index) {
-  uint32_t word = 0;
-  for (int i = 0; i < kPerReg; i++) word |= static_cast<uint32_t>(weights[kPerReg * index + i] & 0xF) << (4 * i);
-  return word;
-}
-
-// PSTRB merge, then a field of 0 is stored as 1
-Weights merge(const Weights& old, int index, uint32_t data, uint8_t strb) {
-  Weights next = old;
-  for (int i = 0; i < kPerReg; i++) {
-    if (!((strb >> (i / 2)) & 1)) continue;
-    uint8_t field             = static_cast<uint8_t>((data >> (4 * i)) & 0xF);
-    next[kPerReg * index + i] = field ? field : 1;
-  }
-  return next;
-}
-
-uint64_t bit(int uplink) { return 1ull << uplink; }
-
-uint64_t members_of(const Slots& slots) {
-  uint64_t members = 0;
-  for (uint8_t uplink : slots) members |= bit(uplink & 0x3F);
-  return members;
-}
-
-uint32_t live_total(uint64_t live, const Weights& weights) {
-  uint32_t total = 0;
-  for (int m = 0; m < kUplinks; m++)
-    if ((live >> m) & 1) total += weights[m];
-  return total;
-}
-
-// -------------------------------------------------------------- hashes
-// zlib CRC-32 of the 16 key bytes, b0 = key[127:120] first, or reversed
-uint32_t key_crc(uint32_t seed, const Key& key, bool reversed) {
-  unsigned char bytes[16];
-  for (int i = 0; i < 16; i++) {
-    int low                      = 120 - 8 * i;
-    bytes[reversed ? 15 - i : i] = static_cast<unsigned char>(key.word[low / 32] >> (low % 32));
-  }
-  return static_cast<uint32_t>(crc32(seed, bytes, 16));
-}
-
-uint32_t index_of(const Key& key) { return key_crc(kSeedReset, key, false) & kIndexMask; }
-uint32_t h1_of(const Key& key) { return key_crc(kSeedReset, key, true); }
-int slot_of(uint32_t h1) { return static_cast<int>(h1 & 0xFF); }
-uint32_t dividend_of(uint32_t h1) { return h1 >> 16; }
-
-// -------------------------------------------------------------- remap
-// member m of L with P(m) <= k < P(m) + w[m], k = dividend mod W
-int weighted_remap(uint64_t live, const Weights& weights, uint32_t dividend) {
-  uint32_t total = live_total(live, weights);
-  if (total == 0) return -1;
-  uint32_t k     = dividend % total;
-  uint32_t below = 0;
-  for (int m = 0; m < kUplinks; m++) {
-    if (!((live >> m) & 1)) continue;
-    if (k < below + weights[m]) return m;
-    below += weights[m];
-  }
-  return -1;
-}
+using namespace weighted;
 
 // unweighted remap: the k-th set bit of L, k = dividend mod popcount(L)
 int kth_live(uint64_t live, uint32_t dividend) {
@@ -122,65 +44,11 @@ int kth_live(uint64_t live, uint32_t dividend) {
   return __builtin_ctzll(rest);
 }
 
-// -------------------------------------------------------------- value history
-template <typename T>
-class History {
- public:
-  explicit History(const T& first) { steps_.push_back({std::numeric_limits<int64_t>::min(), first}); }
-
-  void set(int64_t from, const T& value) {
-    if (steps_.back().first == from)
-      steps_.back().second = value;
-    else
-      steps_.push_back({std::max(from, steps_.back().first + 1), value});
-  }
-
-  const T& at(int64_t cycle) const {
-    auto found = std::upper_bound(steps_.begin(), steps_.end(), cycle,
-                                  [](int64_t c, const std::pair<int64_t, T>& step) { return c < step.first; });
-    return std::prev(found)->second;
-  }
-
-  const T& last() const { return steps_.back().second; }
-
- private:
-  std::vector<std::pair<int64_t, T>> steps_;
-};
-
-// -------------------------------------------------------------- fresh keys
-// Every key takes an index not used before on its lane, so that each
-// descriptor is a start on an empty, uncontended entry and never dependent.
-class KeySource {
- public:
-  explicit KeySource(Env& env) : env_(env) {
-    for (auto& lane : used_) lane.assign(kIndexMask + 1, false);
-  }
-
-  // a key with a new index on the lane, left unclaimed
-  Key peek(int lane, const std::function<bool(uint32_t h1)>& accept) {
-    for (long tries = 0; tries < kSearchLimit; tries++) {
-      Key key = env_.random_key();
-      if (accept && !accept(h1_of(key))) continue;
-      if (!used_[lane][index_of(key)]) return key;
-    }
-    env_.fail("no key found for the requested hash within " + std::to_string(kSearchLimit) + " tries");
-    return env_.random_key();
-  }
-
-  void claim(int lane, const Key& key) { used_[lane][index_of(key)] = true; }
-
-  Key draw(int lane, const std::function<bool(uint32_t h1)>& accept) {
-    Key key = peek(lane, accept);
-    claim(lane, key);
-    return key;
-  }
-
-  Key any(int lane) { return draw(lane, nullptr); }
-
- private:
-  Env& env_;
-  std::array<std::vector<bool>, kLanes> used_;
-};
+KeySource fresh_keys(Env& env) {
+  return KeySource(env, kSearchLimit, [&env](long tries) {
+    env.fail("no key found for the requested hash within " + std::to_string(tries) + " tries");
+  });
+}
 
 // -------------------------------------------------------------- decision predictor
 struct Desc {
@@ -188,11 +56,6 @@ struct Desc {
   Key      key;
   uint8_t  group = 0;
   uint16_t leaf  = 0;
-};
-
-struct GroupState {
-  bool  committed = false;
-  Slots slots{};
 };
 
 struct Record {
@@ -209,17 +72,6 @@ struct Record {
   bool     seen        = false;
   uint8_t  seen_uplink = 0;
   uint8_t  seen_kind   = 0;
-};
-
-struct TieState {
-  int pointer = 0;
-  int count   = 0;
-};
-
-struct RegWrite {
-  uint16_t addr = 0;
-  uint32_t data = 0;
-  uint8_t  strb = 0xF;
 };
 
 // Expected decision of every descriptor from sections 6.3, 8.1 and 8.2 with
@@ -307,7 +159,7 @@ class Predictor {
       return;
     }
     // the access ends in setup + 1, the C of section 6.2
-    group_history(group).set(setup + 2, GroupState{true, slots});
+    group_history(group).set(setup + 2, Group{true, slots});
   }
 
   // Runs until every descriptor driven so far has its decision.
@@ -345,35 +197,29 @@ class Predictor {
     return taken;
   }
 
-  const TieState& tie(int tile, int group) const { return tie_[tile][group]; }
+  const Tie& tie(int tile, int group) const { return tie_[tile][group]; }
   int mismatches() const { return mismatches_; }
   uint64_t checked() const { return checked_; }
 
   void fail(const std::string& text) { env_.fail(std::string(name_) + ": " + text); }
 
  private:
-  History<GroupState>& group_history(int group) {
+  History<Group>& group_history(int group) {
     auto found = groups_.find(group);
-    if (found == groups_.end()) found = groups_.emplace(group, History<GroupState>(GroupState())).first;
+    if (found == groups_.end()) found = groups_.emplace(group, History<Group>(Group())).first;
     return found->second;
   }
 
-  GroupState group_at(int group, int64_t t) {
+  Group group_at(int group, int64_t t) {
     auto found = groups_.find(group);
-    return found == groups_.end() ? GroupState() : found->second.at(t);
+    return found == groups_.end() ? Group() : found->second.at(t);
   }
 
   void note_write(uint16_t addr, uint32_t data, uint8_t strb, int64_t from) {
-    if (addr >= weight_addr(0) && addr <= weight_addr(kWeightRegs - 1) && (addr & 3) == 0) {
-      weights.set(from, merge(weights.last(), (addr - weight_addr(0)) / 4, data, strb));
-    } else if (addr == reg::kAdminLo || addr == reg::kAdminHi) {
-      uint64_t mask = 0;
-      for (int i = 0; i < 4; i++)
-        if ((strb >> i) & 1) mask |= 0xFFull << (8 * i);
-      int shift      = addr == reg::kAdminLo ? 0 : 32;
-      uint64_t value = (admin.last() & ~(mask << shift)) | ((static_cast<uint64_t>(data) & mask) << shift);
-      admin.set(from, value);
-    }
+    if (is_weight_addr(addr))
+      weights.set(from, merge(weights.last(), weight_index(addr), data, strb));
+    else if (addr == reg::kAdminLo || addr == reg::kAdminHi)
+      admin.set(from, admin_after(admin.last(), addr, data, strb));
   }
 
   void drive(Env& e, CycleIn& in) {
@@ -400,12 +246,7 @@ class Predictor {
     if (up.last() != up_mask) up.set(c, up_mask);
     for (int lane = 0; lane < kLanes; lane++) {
       if (!lanes[lane]) continue;
-      asl::DescIn& desc = in.desc[lane];
-      desc.valid        = true;
-      desc.key          = lanes[lane]->key;
-      desc.group        = lanes[lane]->group;
-      desc.leaf         = lanes[lane]->leaf;
-      desc.len          = 64;
+      put_desc(in.desc[lane], lanes[lane]->key, lanes[lane]->group, lanes[lane]->leaf);
       lanes[lane]->lane = lane;
       pending_[c][lane] = lanes[lane];
     }
@@ -420,50 +261,17 @@ class Predictor {
 
   // tile arbitration of the requests of cycle t in cycle t+9
   std::array<int, kLanes> arbitrate(int64_t t, const std::array<std::optional<Desc>, kLanes>& row) {
-    std::array<int, kLanes> tile{-1, -1, -1, -1};
-    if (t != last_arbitrated_ + 1) runs_.fill(0);
-    std::array<bool, 8> reserved{};
-    for (int bank = 0; bank < 8; bank++) reserved[bank] = runs_[bank] >= kRunLimit;
-    int next = 0, last = -1;
-    std::array<int, kTiles> bank_read{-1, -1};
-    for (int i = 0; i < kLanes; i++) {
-      int lane = (rotate_ + i) % kLanes;
-      if (!row[lane]) continue;
-      int bank = row[lane]->leaf & 7;
-      if (next == 1 && reserved[bank]) {
-        next = 2;
-      } else if (next < kTiles) {
-        tile[lane]      = next;
-        bank_read[next] = bank;
-        next++;
-        last = lane;
-      }
-    }
-    if (last >= 0) rotate_ = (last + 1) % kLanes;
-    for (int bank = 0; bank < 8; bank++) {
-      bool both   = bank_read[0] == bank && bank_read[1] == bank;
-      runs_[bank] = both ? std::min(runs_[bank] + 1, kRunLimit) : 0;
-    }
-    last_arbitrated_ = t;
-    return tile;
+    std::array<int, kLanes> bank{-1, -1, -1, -1};
+    for (int lane = 0; lane < kLanes; lane++)
+      if (row[lane]) bank[lane] = row[lane]->leaf & 7;
+    return arbiter_.arbitrate(t, bank);
   }
 
   // tie rule of section 8.2
   uint8_t choose(int tile, int group, uint64_t tied, const Weights& w) {
-    TieState& state  = tie_[tile][group];
-    int p            = state.pointer;
-    uint64_t rotated = p ? ((tied >> p) | (tied << (kUplinks - p))) : tied;
-    int u            = (p + __builtin_ctzll(rotated)) % kUplinks;
-    if (__builtin_popcountll(tied) >= 2) {
-      int count = u == state.pointer ? state.count + 1 : 1;
-      if (count >= w[u]) {
-        state.pointer = (u + 1) % kUplinks;
-        state.count   = 0;
-      } else {
-        state.pointer = u;
-        state.count   = count;
-      }
-    }
+    Tie& state  = tie_[tile][group];
+    const int u = tie_choice(state, tied);
+    state       = tie_next(state, tied, u, w[u]);
     return static_cast<uint8_t>(u);
   }
 
@@ -476,7 +284,7 @@ class Predictor {
     for (int lane = 0; lane < kLanes; lane++) {
       if (!row[lane]) continue;
       const Desc& desc = *row[lane];
-      GroupState group = group_at(desc.group, t);
+      Group group = group_at(desc.group, t);
       Record record;
       record.t     = t;
       record.lane  = lane;
@@ -533,17 +341,15 @@ class Predictor {
 
   Env& env_;
   const char* name_;
-  std::map<int, History<GroupState>> groups_;
+  std::map<int, History<Group>> groups_;
   std::map<int64_t, std::array<std::optional<Desc>, kLanes>> pending_;
   std::map<std::pair<int64_t, int>, size_t> results_;
   std::map<std::pair<int64_t, int>, Key> keys_;
   std::vector<Record> log_;
   std::map<int64_t, RegWrite> planned_;
   int64_t write_idle_at_ = -1;
-  std::array<std::array<TieState, asl::kGroups>, kTiles> tie_{};
-  int rotate_ = 0;
-  int64_t last_arbitrated_ = -10;
-  std::array<int, 8> runs_{};
+  std::array<std::array<Tie, asl::kGroups>, kTiles> tie_{};
+  TileArbiter arbiter_;
   int mismatches_ = 0;
   uint64_t checked_ = 0;
 };
@@ -583,22 +389,10 @@ Weights with_group(Weights base, const WeightedGroup& group) {
   return base;
 }
 
-void start_block(Env& env) {
-  env.reset(4);
-  env.run(2);
-}
-
 // Congestion requests need CONG_EN, a finished init and a clear window.
 void enable_requests(Env& env, Predictor& predictor) {
   predictor.write_now(reg::kCtrl, ASL_CTRL_CONG_EN_MASK);
-  env.wait_init_done();
-  uint32_t status = 0;
-  for (int i = 0; i < 2000; i++) {
-    status = env.apb_read(reg::kStatus);
-    if (!(status & ASL_STATUS_WINDOW_MASK)) break;
-    env.run(40);
-  }
-  if (status & ASL_STATUS_WINDOW_MASK) predictor.fail("STATUS.WINDOW stayed set");
+  if (!wait_window(env)) predictor.fail("STATUS.WINDOW stayed set");
   predictor.requests.set(env.cycle(), true);
 }
 
@@ -690,7 +484,7 @@ bool test_weight_ties(Env& env) {
     return env.finish(name);
   }
   Predictor predictor(env, name);
-  KeySource keys(env);
+  KeySource keys = fresh_keys(env);
 
   // Group 30 shares uplink 3 with group 10 and wraps from 63 to 3.
   const WeightedGroup first{10, {0, 1, 2, 3}, {1, 2, 4, 8}};
@@ -843,7 +637,7 @@ bool test_weight_remap(Env& env) {
   const char* name = "weight_remap";
   start_block(env);
   Predictor predictor(env, name);
-  KeySource keys(env);
+  KeySource keys = fresh_keys(env);
 
   const WeightedGroup group{50, {2, 7, 13, 21, 34, 45, 52, 60}, {1, 2, 4, 8, 15, 3, 6, 1}};
   const Slots slots = weighted_slots(env, group.members, group.weights);
@@ -888,7 +682,7 @@ bool test_weight_max(Env& env) {
   const char* name = "weight_max";
   start_block(env);
   Predictor predictor(env, name);
-  KeySource keys(env);
+  KeySource keys = fresh_keys(env);
 
   // Every uplink is a member, and uplink 5 holds 193 of the 256 slots so that
   // most keys land on it.
@@ -1017,7 +811,7 @@ RegWrite random_weight_write(Env& env, const WeightedGroup& group, bool zeros) {
 }
 
 Weights after_write(const Weights& weights, const RegWrite& write) {
-  return merge(weights, (write.addr - weight_addr(0)) / 4, write.data, write.strb);
+  return merge(weights, weight_index(write.addr), write.data, write.strb);
 }
 
 }  // namespace
@@ -1026,7 +820,7 @@ bool test_weight_writes(Env& env) {
   const char* name = "weight_writes";
   start_block(env);
   Predictor predictor(env, name);
-  KeySource keys(env);
+  KeySource keys = fresh_keys(env);
 
   const WeightedGroup group{60, {1, 6, 11, 12, 27, 38, 44, 49, 55, 62}, {4, 1, 7, 2, 15, 3, 9, 5, 1, 12}};
   const Slots slots = weighted_slots(env, group.members, group.weights);
@@ -1308,7 +1102,7 @@ bool test_weight_commit(Env& env) {
     return env.finish(name);
   }
   Predictor predictor(env, name);
-  KeySource keys(env);
+  KeySource keys = fresh_keys(env);
 
   WeightedGroup first{80, {4, 9, 17, 30, 33, 47, 58}, {3, 1, 7, 15, 2, 5, 9}};
   WeightedGroup second{81, {9, 17, 22, 40, 63}, {1, 7, 4, 12, 1}};
@@ -1389,7 +1183,7 @@ bool test_weight_ones(Env& env) {
   const char* name = "weight_ones";
   start_block(env);
   Predictor predictor(env, name);
-  KeySource keys(env);
+  KeySource keys = fresh_keys(env);
 
   WeightedGroup group{90, {}, {}};
   {
