@@ -90,6 +90,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL, full build | `make test-top_t2w_full` |
 | T2W max/mean, hashing only | none, for comparison | 1.624 | RTL, hash-only build | `make test-top_t2w_hash_only` |
 | Tie choices of one group with a constant tied set, weights 1, 2, 4 and 8, other groups interleaved in the tile | exactly the weight shares over whole turns | 20, 40, 80 and 160 of 300, alone and interleaved | RTL, full build | `make test-top_weight_ties_full` |
+| Tie choices with congestion narrowing the tied set to a part of the live members, weights 2 to 7, two groups in tile 0 | every choice in the tied set, the weight shares over whole turns, a single minimum leaving the tie state | met, 4,800 choices in tile 0 over 336 whole turns and 18 tied sets, 1,153 single minima followed by 877 tied choices | RTL, full build | `make test-top_wedge_cong_full` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
 | T3 flowlet writes per packet | at most 0.25 | 0.239 | RTL | `make test-top_t3_full` |
 | T3 flowlet writes per packet at 10% load | none, T3 runs at full rate | 0.99 (see known issues) | RTL | `make test-top_t3_load10_full` |
