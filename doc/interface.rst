@@ -64,6 +64,8 @@ desc_len        in     56     length in bytes, 14 bits a lane
 dec_valid       out    4      decision valid
 dec_uplink      out    24     uplink, 6 bits a lane
 dec_kind        out    12     decision kind, 3 bits a lane (section 7)
+dec_stamp       out    36     stamp of the descriptor's cycle, 9 bits a lane
+                              (section 12.1)
 uplink_up       in     64     uplink status, 1 = up
 tx_valid        in     4      transmit event valid
 tx_uplink       in     24     transmit event uplink
@@ -74,6 +76,8 @@ pick_valid      in     4      pick request valid
 pick_ready      out    4      pick request ready
 pick_leaf       in     40     pick destination leaf
 pick_uplink     in     24     uplink that will carry the feedback
+pick_stamp      in     36     stamp of the packet that will carry the
+                              response, 9 bits a lane (section 12.1)
 rsp_valid       out    4      pick response valid
 rsp_shim        out    128    response shim
 psel..pslverr                 APB4 slave, 12-bit byte address, 32-bit data
@@ -106,7 +110,11 @@ shown.
 Value                  Cycle    Source
 =====================  =======  ============================================
 timestamp T            t        timebase (section 5.6)
-gap G                  t        GAP register
+GAP                    t        GAP register
+stamp                  t        stamp of the cycle (section 12.1)
+adaptive gap inputs    t+1      ADAPT_EN, report of the destination leaf and
+                                its freshness, STAMP_SHIFT, GAP_MIN and
+                                GAP_MARGIN (section 12.6)
 tracked                t        init not busy and ``ASL_FLOWLET = 1``
 window                 t        post-init window flag (section 5.7)
 congestion enable      t        CTRL.CONG_EN and ``ASL_CONG = 1``
@@ -183,17 +191,24 @@ a full write buffer is the only exception (section 5.10).
 5.3 Classification
 ------------------
 
-For a tracked descriptor with timestamp T, gap G, snapshot S, tag and live
-vector L (section 6.3) the entry E is *fresh* when E.valid is set and
-(T - E.ts) mod 4096 <= G. The class is then:
+For a tracked descriptor with timestamp T, gap G (section 12.6), snapshot S,
+tag and live vector L (section 6.3), let a = (T - E.ts) mod 4096 be the age of
+the entry E. E is *fresh* when E.valid is set and a <= G, and *held* when
+E.valid is set and a <= GAP. The class is then:
 
 * *hit* when E is fresh, E.tag equals the tag, E.path is a member of the
   group and S[E.path] is set;
 * *start* when E is fresh, E.tag equals the tag, E.path is a member of the
   group and S[E.path] is clear;
-* *collision* when E is fresh and E.tag differs from the tag, or E is fresh
+* *collision* when E is held and E.tag differs from the tag, or E is fresh
   and E.tag equals the tag but E.path is not a member of the group;
 * *start* in every other case.
+
+A matching tag is judged against the descriptor's own gap G, and an entry of
+another flow against GAP, the largest gap that any descriptor can have. An
+entry is therefore never evicted inside its owner's gap by a descriptor with
+a shorter one. Without the adaptive gap G equals GAP and the two tests are
+one.
 
 A path that is not a member of the group can only come from another flow with
 the same 31 bits of H0, so it is treated as a collision and the packet takes
@@ -201,7 +216,7 @@ its own group's hash path.
 
 The timestamp and the gap are in quanta and both times are rounded down, so a
 packet less than G quanta behind the previous one of its flow always finds
-the entry fresh.
+the entry fresh, where G is the gap of the later packet.
 
 5.4 Writes
 ----------
@@ -820,23 +835,27 @@ reads as metric 0 from cycle F+136 until written again.
 8.5 Fabric shim
 ---------------
 
-The shim carries the fields in the table below. Spines raise the path
-congestion to the maximum of their queue marks on the path.
+The shim (version 2) carries the fields in the table below. Spines raise the
+path congestion to the maximum of their queue marks on the path. The payload
+kind says what the 9-bit payload holds.
 
 =======  ================  ===================================================
 Bits     Field             Meaning
 =======  ================  ===================================================
 5:0      path tag          uplink of the source leaf that carried the packet
 8:6      path congestion   largest congestion mark on the path
-9        feedback valid    bits 18:10 hold a feedback pair
-15:10    feedback tag      uplink of the receiving leaf that the pair is for
-18:16    feedback metric   remote metric for that uplink
-28:19    source leaf       leaf that sent the packet
-31:29    version           1
+10:9     payload kind      0 none, 1 feedback pair, 2 stamp, 3 skew report
+19:11    payload           pair: [16:11] feedback tag (uplink of the receiving
+                           leaf that the pair is for), [19:17] feedback
+                           metric; stamp: the sender's stamp (section 12.1);
+                           skew report: the skew measured by the sender
+                           (section 12.3)
+29:20    source leaf       leaf that sent the packet
+31:30    version           2
 =======  ================  ===================================================
 
 An arrival in cycle a with another version is dropped and counted in SHIM_BAD.
-A good arrival with feedback valid writes from-leaf[source leaf][feedback tag]
+A good arrival of kind feedback pair writes from-leaf[source leaf][feedback tag]
 with the feedback metric and the epoch of cycle a+1, entering the queue in
 cycle a+1. It is therefore seen at the earliest by a row read in cycle a+3.
 Every good arrival is counted in ARRIVALS.
@@ -899,19 +918,23 @@ therefore name one leaf. In the builds without congestion ``pick_ready`` is
 high whenever the block is out of reset.
 
 Read. The row of an accepted request is read in cycle a+1. The read sees the
-pointer and every entry as written to the macros up to cycle a, with these
-changes for the requests of the same leaf accepted in cycles a-3 to a-1 whose
-reads were valid:
+pointer word (pointer, response count and skew result, section 12.3) and
+every entry as written to the macros up to cycle a, with these changes for
+the requests of the same leaf accepted in cycles a-3 to a-1 whose reads were
+valid:
 
-* the pointer is the one left by the latest of those requests;
+* the pointer and the response count are the ones left by the latest of
+  those requests;
+* the skew report reads as not pending when one of them carried it;
 * an entry that one of them returned as changed reads as unchanged, whether
   or not its clear was later cancelled.
 
 An entry with a parity error reads as unchanged. A read in cycles F+8 to F+135
 of an init is not valid (section 8.6).
 
-Choice. The accepted requests of one leaf in one cycle take entries in lane
-order, from lane 0 up. A position Q starts at the pointer. Each request takes
+Choice. The requests that carry a stamp or a skew report are set aside first
+(section 12.3). The other accepted requests of one leaf in one cycle take
+entries in lane order, from lane 0 up. A position Q starts at the pointer. Each request takes
 the first entry at or after Q, cyclically over the 64 tags, that reads as
 changed and that no earlier request of the cycle took, and is then a changed
 pick. When there is none it takes the entry at Q and is a refresh pick. Q then
@@ -919,8 +942,8 @@ moves to the taken tag plus 1, modulo 64, and the pointer of the leaf becomes
 the last Q.
 
 Clear and pointer write. In cycle a+4 each changed pick writes its entry with
-the metric that it read and the change bit clear, and the pointer of each leaf
-that was read is written. A clear is cancelled when an arrival for that entry
+the metric that it read and the change bit clear, and the pointer word of each
+leaf that was read is written (section 12.3). A clear is cancelled when an arrival for that entry
 was written to the macro in cycles a+1 to a+3, or still waits in the queue at
 the start of cycle a+4. So a pick never clears a change that it did not report,
 and every arrival not seen by its read leaves the change bit set. A request
@@ -935,20 +958,21 @@ Bits     Field             Value
 =======  ================  ===================================================
 5:0      path tag          the request's uplink
 8:6      path congestion   the local metric of that uplink (section 8.3)
-9        feedback valid    1 when the read was valid and the taken entry had
-                           no parity error, and 0 otherwise
-15:10    feedback tag      the taken tag, or 0 when feedback valid is 0
-18:16    feedback metric   the metric read for the taken tag, or 0 when
-                           feedback valid is 0
-28:19    source leaf       LEAF_ID
-31:29    version           1
+10:9     payload kind      section 12.3; for a request that takes an entry,
+                           1 (pair) when the read was valid and the taken
+                           entry had no parity error, and 0 (none) otherwise
+19:11    payload           section 12.3; for a pair, [16:11] the taken tag
+                           and [19:17] the metric read for it; 0 for kind
+                           none
+29:20    source leaf       LEAF_ID
+31:30    version           2
 =======  ================  ===================================================
 
-Every response is counted in PICKS. A response with feedback valid set is
-counted in PICK_CHANGED or PICK_REFRESH by its kind. A taken entry with a
-parity error is counted in TL_PERR and raises its interrupt. Its pointer still
-moves. In the builds without congestion every response has feedback valid 0,
-and the counters of this section read as zero.
+Every response is counted in PICKS. A response of kind pair is counted in
+PICK_CHANGED or PICK_REFRESH by its pick. A taken entry with a parity error
+is counted in TL_PERR and raises its interrupt. Its pointer still moves. In
+the builds without congestion every response has kind none and payload 0,
+and the counters of this section and of section 12 read as zero.
 
 9 Registers
 ===========
@@ -956,8 +980,8 @@ and the counters of this section read as zero.
 9.1 Access
 ----------
 
-A write completes with no wait state. A read waits one cycle, and WIN_DATA
-waits at least one cycle for the shadow table. PSLVERR and the busy checks of
+A write completes with no wait state. A read waits one cycle, WIN_DATA
+waits at least one cycle for the shadow table, and SKEW_INFO waits two. PSLVERR and the busy checks of
 a refused command are taken in the setup cycle of the transfer. The read data
 of any register other than WIN_DATA is taken in the cycle after the setup
 cycle, so a read returns the register as it stood in that cycle. The block
@@ -971,7 +995,8 @@ raised, and nothing changes, for an unmapped address, a write to a read-only
 register, a refused command and a value out of range. A read of an unmapped
 address returns 0. While the block is in reset PREADY is low. In a build
 without congestion, CTRL.CONG_EN, DRE_CFG, DRE_THR0..6, SPEED0..3 and
-AGE_PERIOD read as zero and ignore writes without error.
+AGE_PERIOD, CTRL.SKEW_EN, CTRL.ADAPT_EN and the registers from 0x200 to
+0x25C read as zero and ignore writes without error.
 
 The registers are listed in the table below. Offsets are byte addresses.
 
@@ -980,7 +1005,8 @@ Offset   Name              Type  Reset       Fields
 =======  ================  ====  ==========  ==================================
 0x000    ID                RO    0x41534C01  identification
 0x004    BUILD             RO    build       [0] ASL_CONG, [1] ASL_FLOWLET
-0x008    CTRL              RW    0           [0] CONG_EN
+0x008    CTRL              RW    0           [0] CONG_EN, [1] SKEW_EN,
+                                             [2] ADAPT_EN
 0x00C    CMD               WO    0           [0] FLUSH, [1] CLEAR_CNT
 0x010    STATUS            RO    -           [0] INIT_BUSY, [1] COMMIT_BUSY,
                                              [2] WINDOW
@@ -1018,7 +1044,33 @@ Offset   Name              Type  Reset       Fields
                                              field of 0 is stored as 1; up
                                              to 0x0DC
 0x100    counters          RO    0           section 9.2
+0x200    STAMP_SHIFT       RW    0           [2:0] s, stamp unit 2^(q+s) ns
+0x204    STAMP_EVERY       RW    8           [4:0] 2, 4, 8 or 16 responses
+                                             a stamp
+0x208    SKEW_WINDOW       RW    64          [15:0] ticks of 1.024 us, 1 to
+                                             65535
+0x20C    SKEW_CLASSES      RW    2           [3:0] path classes a window
+                                             needs, 1 to 8
+0x210    SKEW_AGE          RW    3           [2:0] windows a report stays
+                                             fresh, 1 to 7
+0x214    GAP_MIN           RW    16          [11:0] quanta, 1 to 3072
+0x218    GAP_MARGIN        RW    8           [11:0] quanta, 0 to 3072
+0x21C    SKEW_LEAF         RW    0           [9:0] leaf read by SKEW_INFO
+0x220    SKEW_INFO         RO    -           [7:0] report R, [10:8] age
+                                             counter, [23:12] gap G of the
+                                             leaf SKEW_LEAF (section 12)
+0x240    PATH_CLASS0..7    RW    0x76543210  4 bits a path tag, tag p at
+                                             register p/8, bits
+                                             4(p%8)+2:4(p%8) the class, bit
+                                             4(p%8)+3 reads 0; up to 0x25C
 =======  ================  ====  ==========  ==================================
+
+SKEW_INFO waits two cycles. It returns the report, age counter and gap of
+the leaf named by SKEW_LEAF as they stand in the cycle after the setup cycle,
+with G formed by the rule of section 12.6 for a descriptor whose values were
+all taken in that cycle. A field of a configuration register outside its
+range gives PSLVERR. A write to STAMP_SHIFT that changes its value clears
+the report freshness (section 12.5).
 
 A WIN_DATA read returns four shadow slots of the addressed group and quad,
 with bits 7:6 of each byte zero. A write stores the slots whose PSTRB bit is
@@ -1073,6 +1125,15 @@ Offset   Name            Counts
                          back by a lane read (section 6.2)
 0x188    TILE_RSV        tile requests refused tile 1 on a reserved bank
                          (section 8.1), counted in the arbitration cycle
+0x18C    SKEW_SAMPLES    stamps measured (section 12.4)
+0x190    SKEW_SKIP       stamps not measured while SKEW_EN is set
+0x194    SKEW_RESULTS    skew results presented to a result slot
+0x198    SKEW_LOST       results replaced in a slot by another leaf's
+0x19C    STAMPS_SENT     responses of kind stamp
+0x1A0    REPORTS_SENT    responses of kind skew report
+0x1A4    REPORTS_RECV    good arrivals of kind skew report
+0x1A8    GAP_DROP        skew reports dropped at a full report queue
+0x1AC    SKEW_PERR       window entries and results read with a parity error
 =======  ==============  =====================================================
 
 9.3 Interrupts
@@ -1098,6 +1159,9 @@ Bit  Name          Event
 8    SCRUB_OVR     a scrub pass over its time
 9    TL_PERR       a to-leaf parity error on a pick
 10   TL_DROP       a to-leaf write dropped
+11   GAP_DROP      a skew report dropped
+12   SKEW_PERR     a window entry or result parity error
+13   SKEW_LOST     a skew result lost in its slot
 ===  ============  ===========================================================
 
 10 Reset
@@ -1158,6 +1222,268 @@ interrupt set and W1C clear       the set wins
 counter increment and clear       the clear wins
 ADMIN_DOWN write and snapshot     the value in cycle t+7
 WEIGHT write and a descriptor     the value in cycle t+7 (section 6.5)
+report write and a descriptor     seen when written before cycle t+1
+                                  (section 12.6)
+GAP and an adaptive gap           G = GAP when GAP is below it
+skew result and a pick of its     the pick's pending clear is cancelled
+leaf                              (section 12.3)
+skew result and a pointer write   the pointer write first, the result waits
+of another leaf                   in its bank's slot (section 12.4)
+two skew reports for one leaf     the later value is written
+in the queue
+STAMP_SHIFT write and reports     freshness cleared, queue emptied
+                                  (section 12.5)
 seed or quantum write             used from the next init
 gap write                         used by descriptors from the next cycle
 ================================  ===========================================
+
+12 Adaptive gap
+===============
+
+12.1 Operation
+--------------
+
+A flowlet may move to another path only after an idle time longer than the
+spread of one-way delay between the paths it can take, or its packets arrive
+out of order at the destination leaf. Each leaf therefore measures, for every
+source leaf, the spread of delay over the paths from that leaf, reports it
+back to the source in the shim, and uses the last report from each
+destination leaf to set the gap G of its descriptors (section 12.6). The
+function is part of the full build only and is enabled by CTRL.SKEW_EN
+(stamps, reports and measurement) and CTRL.ADAPT_EN (use of reports).
+
+Delays are measured with stamps. The stamp of cycle c is
+
+  st(c) = (floor(A(c) / 2^16) >> (q + s)) mod 512
+
+where A(c) is the timebase of section 5.6, q the active quantum of cycle c
+and s the STAMP_SHIFT value of cycle c, so a stamp counts units of
+U = 2^(q+s) ns. In the builds without congestion s is 0. Each decision
+carries the stamp of its descriptor's cycle on ``dec_stamp``, which the
+switch keeps with the packet, and a pick request carries on ``pick_stamp``
+the stamp of the packet that will take the response. A stamp response
+(section 12.3) returns ``pick_stamp`` to the destination leaf, which
+subtracts it from its own stamp of the arrival cycle. The clocks of two
+leaves are not aligned, but the offset is the same for every path between
+them, so the spread of these differences over paths is the delay skew.
+
+Configuration rule. Every leaf of the fabric must program the same quantum,
+STAMP_SHIFT and PATH_CLASS values. STAMP_SHIFT must keep the largest
+expected skew below 256 U, because a larger spread aliases and a stored
+result saturates at 255. To change any of them, software clears
+CTRL.ADAPT_EN on every leaf, changes the values, and sets ADAPT_EN again
+SKEW_AGE + 2 windows after the last leaf has changed. A write that changes
+STAMP_SHIFT, and every init, clear the report freshness of section 12.5, and
+window state and results measured with another STAMP_SHIFT are not used, so
+no stored value is read in the wrong unit.
+
+12.2 Shim kinds
+---------------
+
+An arrival of kind stamp or skew report (section 8.5) writes the to-leaf
+table as every good arrival does. A stamp is measured (section 12.4) and a
+skew report enters the report queue (section 12.5). A stamp is ignored while
+CTRL.SKEW_EN is clear in cycle a+1. A skew report payload above 255 is taken
+as 255. Good report arrivals are counted in REPORTS_RECV.
+
+12.3 Payload choice
+-------------------
+
+Each destination leaf D has, beside its pick pointer, a 4-bit response count
+K[D], a measured skew result R[D] with the STAMP_SHIFT value it was measured
+with and a parity bit, and a pending bit. All are 0 after an init.
+
+The accepted requests of one leaf in one cycle a, whose read is valid, are
+numbered j = 0, 1, ... in lane order. Request j has the count
+k_j = (K + j) mod 16, where K is the count read in cycle a+1 with the
+forwarding of section 8.7 (the count left by the latest request of D
+accepted in cycles a-3 to a-1 whose read was valid). K[D] becomes
+(K + n) mod 16 for n such requests, whatever CTRL.SKEW_EN. With the values of
+STAMP_EVERY and CTRL.SKEW_EN of cycle a+2:
+
+* request j carries a stamp when SKEW_EN is set and k_j mod STAMP_EVERY
+  is 0;
+* otherwise, the first request of D in lane order that does not carry a
+  stamp carries the skew report of D when SKEW_EN is set and the report is
+  pending;
+* every other request takes a to-leaf entry as in section 8.7 and carries a
+  feedback pair.
+
+The report of D is pending when the pending bit read in cycle a+1 is set,
+the stored STAMP_SHIFT equals STAMP_SHIFT of cycle a+2, the result has even
+parity, and no request of D accepted in cycles a-3 to a-1 with a valid read
+carried the report. A result with a parity error is not reported, and each
+group of requests of one leaf in one cycle that reads it with the pending bit
+set counts one in SKEW_PERR, with the event cycle a+6 (section 9.2).
+
+A request that carries a stamp or a report takes no to-leaf entry. The
+requests that carry pairs take entries among themselves, in lane order, by
+the choice rule of section 8.7, and the pointer moves only past the entries
+they take. A request whose read is not valid writes nothing and its response
+has kind none.
+
+In cycle a+4 the group's pointer word is written with the new pointer and
+count. When the group carried the report, the pending bit is cleared in the
+same write, unless a result of D was written to the macro in cycles a+1 to
+a+4 (section 12.4), so a pick never clears a report newer than its read.
+
+The response fields are given in the table below. Every response is counted
+in PICKS, a stamp in STAMPS_SENT, a report in REPORTS_SENT, and a pair by its
+kind as in section 8.7.
+
+=======  ================  ===================================================
+Kind     Payload [19:11]   Value
+=======  ================  ===================================================
+0 none   0                 read not valid, a taken entry with a parity error,
+                           or a build without congestion
+1 pair   [16:11] tag,      as in section 8.7
+         [19:17] metric
+2 stamp  ``pick_stamp``    the request's stamp
+3 report R[D]              the measured skew, bit 19 zero
+=======  ================  ===================================================
+
+12.4 Measurement
+----------------
+
+Sample. A stamp arrival in cycle a from source leaf S on path tag p gives the
+sample x = (st(a) - stamp) mod 512. At most one stamp is measured a cycle.
+The stamp arrivals of cycle a are taken in cycle m = a+1 in the lane order
+Q, Q+1, Q+2, Q+3 (modulo 4): the first is measured and Q becomes its lane
+plus 1, and the others are counted in SKEW_SKIP. Q is 0 after reset. In
+cycles F+1 to F+135 of an init that starts in cycle F no stamp is measured,
+every one is counted in SKEW_SKIP and Q holds. Measured stamps are counted
+in SKEW_SAMPLES. The event cycle of both counts is m.
+
+Windows. A window tick count advances at every age tick of section 8.4,
+whatever AGE_PERIOD. A tick in cycle c that brings the count to SKEW_WINDOW
+(value of cycle c) or beyond restarts it at 0 and advances the 15-bit window
+number N, seen from cycle c+1. Cycle c is then a window boundary. Both are 0
+after reset and only reset clears them.
+
+Window entry. Each source leaf S has an entry of the fields in the table
+below, 0 after an init. The entry is *usable* when valid is set, the parity
+is even and the stored shift equals STAMP_SHIFT of cycle m.
+
+=======  =========  ===========================================================
+Bits     Field      Meaning
+=======  =========  ===========================================================
+0        valid      the entry holds a window
+3:1      shift      STAMP_SHIFT of the samples
+18:4     window     window number N of the samples
+27:19    base       first sample of the window
+36:28    lo         least offset (x - base) mod 512 seen, as a signed 9-bit
+                    value
+45:37    hi         greatest such offset
+53:46    classes    bit k set when a sample of path class k was seen
+62:54    zero
+63       parity     even parity over bits 63:0
+=======  =========  ===========================================================
+
+The path class of tag p is field p of PATH_CLASS, and the offset of a sample
+is d = (x - base) mod 512 read as a signed value from -256 to 255. A sample
+measured in cycle m, with window number N and class k of cycle m, updates the
+entry of S as follows:
+
+* when the entry is not usable, the sample opens a window: valid 1, shift s,
+  window N, base x, lo = hi = 0, classes = 1 << k;
+* when it is usable and its window is N, lo becomes min(lo, d), hi becomes
+  max(hi, d), and bit k of classes is set;
+* when it is usable and its window is another, the window is finished and the
+  sample opens a new one as above. When the finished window is N - 1
+  (mod 2^15) and its classes hold at least SKEW_CLASSES (value of cycle m)
+  set bits, the result r = min(255, hi - lo) is stored for S with the entry's
+  shift. Otherwise nothing is stored, because a window that saw one path or
+  one sample would report a spread near zero, and an older one is out of
+  date.
+
+Samples of one leaf are applied in the order of their cycles, each to the
+entry as left by the one before. An entry read with a parity error is not
+usable, and is counted in SKEW_PERR with the event cycle m+1 and raises its
+interrupt. A sample reads the stored entry unless a sample of the same leaf
+was measured in cycle m-1 or m-2, whose state it then takes in place of the
+stored one, so a parity error is found only by a sample that reads the
+entry.
+
+Result store. Results are stored beside the pick pointers in the to-leaf
+pointer macro of the leaf's bank (leaf bits 2:0), which has one write port.
+A result of a sample measured in cycle m is presented in cycle m+2 and counted
+in SKEW_RESULTS with that event cycle. Each bank has one result slot. In
+every cycle c the write port of bank b serves, in this order, the init clear,
+the pointer write of the picks of cycle c-4 (section 8.7), and the slot:
+
+* when the slot holds a result of leaf D at the start of cycle c and the
+  pointer write of cycle c is for leaf D, the result is written with it;
+* when the slot holds a result at the start of cycle c and there is no
+  pointer write in bank b in cycle c and no clear, the result is written;
+* otherwise the result waits in the slot.
+
+A written result sets R[D], its shift and parity and the pending bit, and
+the slot is empty from the next cycle. A result presented in cycle p is
+loaded into its bank's slot at the end of cycle p. A result still in the
+slot and not written in cycle p is then replaced, and when its leaf differs
+it is counted in SKEW_LOST with the event cycle p+1 and raises its
+interrupt. Results held in a slot at the start of cycle F+8 of an init are
+discarded.
+
+12.5 Report queue and freshness
+-------------------------------
+
+A good skew report arrival in cycle a from leaf D enters the report queue in
+cycle a+1. In every cycle the queue first writes its oldest report and then
+takes the cycle's new reports in lane order. A report for a leaf that already
+waits replaces the waiting value in place. Any other report is added when
+fewer than four wait and is otherwise dropped, counted in GAP_DROP with the
+event cycle a+1, and raises its interrupt.
+
+A report written in cycle w sets the table entry of D to its value and the
+age counter of D to SKEW_AGE (value of cycle w), both seen from cycle w+1.
+At every window boundary (section 12.4) each age counter that is not 0, and
+not set in the same cycle, steps down by one. The report of D is *fresh*
+while its age counter is not 0, that is until the SKEW_AGE-th window boundary
+after the write.
+
+An init that starts in cycle F and a write that changes STAMP_SHIFT in cycle
+W clear every age counter and empty the queue at the end of that cycle, and
+the queue neither writes nor takes a report in it. No report is fresh from
+cycle F+1 or W+1 until a new one is written.
+
+12.6 Gap of a descriptor
+------------------------
+
+The gap G of a descriptor with destination leaf D in cycle t is
+
+* GAP, when ADAPT_EN is clear or the report of D is not fresh;
+* otherwise min(GAP, max(GAP_MIN, min(4095, R * 2^s) + GAP_MARGIN)),
+
+in quanta, where GAP is the value of cycle t, and ADAPT_EN, the freshness
+and report value R of D, s = STAMP_SHIFT, GAP_MIN and GAP_MARGIN are the
+values of cycle t+1. The shifted report saturates before the margin is added,
+so a large skew cannot wrap to a small gap. G never exceeds GAP, so the
+sweeper, the timestamp wrap and the post-init window keep using GAP. In the
+builds without congestion G is GAP.
+
+G enters the classification of section 5.3 only for the descriptor's own
+flow: a matching tag is judged against G, and another flow's entry against
+GAP, so an entry is never evicted inside its owner's gap by a descriptor
+with a shorter one.
+
+12.7 Errors
+-----------
+
+The errors of the function and their effects are listed in the table below.
+
+=============================  =============================================
+Error                          Effect
+=============================  =============================================
+window entry parity error      entry not usable, the sample opens a new
+                               window, SKEW_PERR
+result parity error            no report of that result, SKEW_PERR
+result replaced in its slot    the result is lost, SKEW_LOST
+report queue full              the report is lost, GAP_DROP; the gap of D
+                               is updated by the next report
+shim with another version      dropped, SHIM_BAD
+=============================  =============================================
+
+A lost result or report only delays an update. A lost update can leave a
+stale but fresh report in use for at most SKEW_AGE windows, and G never
+exceeds GAP.

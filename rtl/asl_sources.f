@@ -13,5 +13,7 @@ rtl/lib/asl_onehot_mux.v
 -f rtl/units/asl_ctb.f
 -f rtl/units/asl_fbrx.f
 -f rtl/units/asl_fbtx.f
+-f rtl/units/asl_skew.f
+-f rtl/units/asl_gap.f
 -f rtl/units/asl_csr.f
 rtl/asl_top.v

@@ -13,6 +13,7 @@ module asl_top (
     dec_valid,
     dec_uplink,
     dec_kind,
+    dec_stamp,
     uplink_up,
     tx_valid,
     tx_uplink,
@@ -23,6 +24,7 @@ module asl_top (
     pick_ready,
     pick_leaf,
     pick_uplink,
+    pick_stamp,
     rsp_valid,
     rsp_shim,
     psel,
@@ -56,6 +58,7 @@ module asl_top (
   output wire [ASL_LANES-1:0] dec_valid;
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] dec_uplink;
   output wire [ASL_LANES*ASL_KIND_W-1:0] dec_kind;
+  output wire [ASL_LANES*ASL_STAMP_W-1:0] dec_stamp;
 
   // uplink status and transmit events
   input wire [ASL_UPLINKS-1:0] uplink_up;
@@ -70,6 +73,7 @@ module asl_top (
   output wire [ASL_LANES-1:0] pick_ready;
   input wire [ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
   input wire [ASL_LANES*ASL_UPLINK_W-1:0] pick_uplink;
+  input wire [ASL_LANES*ASL_STAMP_W-1:0] pick_stamp;
   output wire [ASL_LANES-1:0] rsp_valid;
   output wire [ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
 
@@ -210,7 +214,7 @@ module asl_top (
   wire [ASL_CTB_BANKS-1:0] fbtx_tl_rd_en;
   wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
   wire [ASL_CTB_BANKS*ASL_TL_LEAF_W-1:0] ctb_tl_rd_data;
-  wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  wire [ASL_CTB_BANKS*ASL_PW_W-1:0] ctb_tl_rd_ptr;
   wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
   wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
@@ -218,7 +222,7 @@ module asl_top (
   wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
   wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
-  wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  wire [ASL_CTB_BANKS*ASL_PW_PICK_W-1:0] fbtx_tl_ptr_value;
   wire [2:0] ctb_tl_drop_count;
   wire [ASL_LANES-1:0] fbtx_ev_pick;
   wire [ASL_LANES-1:0] fbtx_ev_changed;
@@ -228,6 +232,47 @@ module asl_top (
 
   wire [ASL_LANES*ASL_LEV_W-1:0] lane_events;
   wire [ASL_LANES*ASL_LEN_W-1:0] lane_bytes;
+
+  // adaptive gap
+  wire csr_skew_en;
+  wire csr_adapt_en;
+  wire [ASL_STAMP_SHIFT_W-1:0] csr_stamp_shift;
+  wire csr_shift_change;
+  wire [ASL_STAMP_EVERY_W-1:0] csr_stamp_every;
+  wire [ASL_SKEW_WINDOW_W-1:0] csr_skew_window;
+  wire [ASL_SKEW_CLASSES_W-1:0] csr_skew_classes;
+  wire [ASL_SKEW_AGE_W-1:0] csr_skew_age;
+  wire [ASL_TS_W-1:0] csr_gap_min;
+  wire [ASL_TS_W-1:0] csr_gap_margin;
+  wire [ASL_PATH_CLASS_W-1:0] csr_path_class;
+  wire [ASL_LEAF_W-1:0] csr_skew_leaf;
+  wire csr_info_rd;
+  wire [ASL_STAMP_W-1:0] age_stamp;
+  wire [ASL_STAMP_W-1:0] age_dec_stamp;
+  wire age_win_step;
+  wire [ASL_SKEW_WNUM_W-1:0] age_win_num;
+  wire age_tbl_clear;
+  wire [ASL_LANES-1:0] fbrx_st_valid;
+  wire [ASL_LANES-1:0] fbrx_rp_valid;
+  wire [ASL_LANES*ASL_SHIM_PAY_W-1:0] fbrx_payload;
+  wire skew_res_valid;
+  wire [ASL_LEAF_W-1:0] skew_res_leaf;
+  wire [ASL_SKEW_W-1:0] skew_res_value;
+  wire [ASL_STAMP_SHIFT_W-1:0] skew_res_shift;
+  wire skew_ev_sample;
+  wire [2:0] skew_ev_skip;
+  wire skew_ev_result;
+  wire skew_ev_perr;
+  wire ctb_ev_lost;
+  wire [ASL_CTB_BANKS-1:0] fbtx_tl_pend_clr;
+  wire [ASL_LANES-1:0] fbtx_ev_stamp;
+  wire [ASL_LANES-1:0] fbtx_ev_report;
+  wire [ASL_LANES-1:0] fbtx_ev_rperr;
+  wire [ASL_LANES*ASL_LEAF_W-1:0] lane_leaf_s1;
+  wire [ASL_LANES-1:0] gap_use_s3;
+  wire [ASL_LANES*ASL_TS_W-1:0] gap_value_s3;
+  wire [31:0] gap_info;
+  wire [2:0] gap_ev_drop;
 
   // ---------------------------------------------------------------- registers
   asl_csr #(
@@ -262,6 +307,20 @@ module asl_top (
       .csr_age_period  (csr_age_period),
       .csr_weight      (csr_weight),
       .csr_weight_wr   (csr_weight_wr),
+      .csr_skew_en     (csr_skew_en),
+      .csr_adapt_en    (csr_adapt_en),
+      .csr_stamp_shift (csr_stamp_shift),
+      .csr_shift_change(csr_shift_change),
+      .csr_stamp_every (csr_stamp_every),
+      .csr_skew_window (csr_skew_window),
+      .csr_skew_classes(csr_skew_classes),
+      .csr_skew_age    (csr_skew_age),
+      .csr_gap_min     (csr_gap_min),
+      .csr_gap_margin  (csr_gap_margin),
+      .csr_path_class  (csr_path_class),
+      .csr_skew_leaf   (csr_skew_leaf),
+      .csr_info_rd     (csr_info_rd),
+      .gap_info        (gap_info),
       .csr_flush       (csr_flush),
       .csr_win_req     (csr_win_req),
       .csr_win_write   (csr_win_write),
@@ -297,6 +356,16 @@ module asl_top (
       .fbtx_ev_refresh   (fbtx_ev_refresh),
       .fbtx_ev_perr      (fbtx_ev_perr),
       .ctb_tl_drop_count (ctb_tl_drop_count),
+      .skew_ev_sample    (skew_ev_sample),
+      .skew_ev_skip      (skew_ev_skip),
+      .skew_ev_result    (skew_ev_result),
+      .skew_ev_perr      (skew_ev_perr),
+      .ctb_ev_lost       (ctb_ev_lost),
+      .fbtx_ev_stamp     (fbtx_ev_stamp),
+      .fbtx_ev_report    (fbtx_ev_report),
+      .fbtx_ev_rperr     (fbtx_ev_rperr),
+      .fbrx_rp_valid     (fbrx_rp_valid),
+      .gap_ev_drop       (gap_ev_drop),
       .chg_ev_commit_wait(chg_ev_commit_wait)
   );
 
@@ -309,6 +378,8 @@ module asl_top (
       .csr_gap         (csr_gap),
       .csr_age_period  (csr_age_period),
       .csr_flush       (csr_flush),
+      .csr_stamp_shift (csr_stamp_shift),
+      .csr_skew_window (csr_skew_window),
       .age_now_q       (age_now_q),
       .age_init_busy   (age_init_busy),
       .age_window      (age_window),
@@ -319,8 +390,16 @@ module asl_top (
       .age_clr_bank    (age_clr_bank),
       .age_clr_lane_row(age_clr_lane_row),
       .age_rmt_epoch   (age_rmt_epoch),
-      .age_ev_init_done(age_ev_init_done)
+      .age_ev_init_done(age_ev_init_done),
+      .age_stamp       (age_stamp),
+      .age_dec_stamp   (age_dec_stamp),
+      .age_win_step    (age_win_step),
+      .age_win_num     (age_win_num),
+      .age_tbl_clear   (age_tbl_clear)
   );
+
+  // Every lane shows the stamp of its descriptor's cycle, the same for all.
+  assign dec_stamp = {ASL_LANES{age_dec_stamp}};
 
   // ---------------------------------------------------------------- hashes
   asl_hash u_hash (
@@ -388,12 +467,15 @@ module asl_top (
           .desc_len         (desc_len[lane*ASL_LEN_W+:ASL_LEN_W]),
           .lane_valid_s1    (lane_valid_s1[lane]),
           .lane_key_s1      (lane_key_s1[lane*ASL_KEY_W+:ASL_KEY_W]),
+          .lane_leaf_s1     (lane_leaf_s1[lane*ASL_LEAF_W+:ASL_LEAF_W]),
           .hash_h0_s3       (hash_h0_s3[lane*ASL_HASH_W+:ASL_HASH_W]),
           .hash_h1_s3       (hash_h1_s3[lane*ASL_HASH_W+:ASL_HASH_W]),
           .age_now_q        (age_now_q),
           .age_init_busy    (age_init_busy),
           .age_window       (age_window),
           .csr_gap          (csr_gap_lane[lane*ASL_TS_W+:ASL_TS_W]),
+          .gap_use_s3       (gap_use_s3[lane]),
+          .gap_value_s3     (gap_value_s3[lane*ASL_TS_W+:ASL_TS_W]),
           .csr_cong_en      (csr_cong_en_lane[lane]),
           .uplink_up        (uplink_up),
           .csr_admin_down   (csr_admin_down),
@@ -504,6 +586,9 @@ module asl_top (
           .fbrx_tl_leaf   (fbrx_tl_leaf),
           .fbrx_tl_tag    (fbrx_tl_tag),
           .fbrx_tl_metric (fbrx_tl_metric),
+          .fbrx_st_valid  (fbrx_st_valid),
+          .fbrx_rp_valid  (fbrx_rp_valid),
+          .fbrx_payload   (fbrx_payload),
           .fbrx_ev_bad    (fbrx_ev_bad),
           .fbrx_ev_arrival(fbrx_ev_arrival)
       );
@@ -541,7 +626,62 @@ module asl_top (
           .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
           .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
           .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+          .fbtx_tl_pend_clr  (fbtx_tl_pend_clr),
+          .skew_res_valid    (skew_res_valid),
+          .skew_res_leaf     (skew_res_leaf),
+          .skew_res_value    (skew_res_value),
+          .skew_res_shift    (skew_res_shift),
+          .ctb_ev_lost       (ctb_ev_lost),
           .ctb_tl_drop_count (ctb_tl_drop_count)
+      );
+
+      asl_skew u_skew (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .csr_skew_en     (csr_skew_en),
+          .csr_stamp_shift (csr_stamp_shift),
+          .csr_skew_classes(csr_skew_classes),
+          .csr_path_class  (csr_path_class),
+          .age_stamp       (age_stamp),
+          .age_win_num     (age_win_num),
+          .age_tbl_clear   (age_tbl_clear),
+          .fbrx_st_valid   (fbrx_st_valid),
+          .fbrx_tl_leaf    (fbrx_tl_leaf),
+          .fbrx_tl_tag     (fbrx_tl_tag),
+          .fbrx_payload    (fbrx_payload),
+          .skew_res_valid  (skew_res_valid),
+          .skew_res_leaf   (skew_res_leaf),
+          .skew_res_value  (skew_res_value),
+          .skew_res_shift  (skew_res_shift),
+          .skew_ev_sample  (skew_ev_sample),
+          .skew_ev_skip    (skew_ev_skip),
+          .skew_ev_result  (skew_ev_result),
+          .skew_ev_perr    (skew_ev_perr)
+      );
+
+      asl_gap u_gap (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .fbrx_rp_valid   (fbrx_rp_valid),
+          .fbrx_tl_leaf    (fbrx_tl_leaf),
+          .fbrx_payload    (fbrx_payload),
+          .age_win_step    (age_win_step),
+          .age_seed_load   (age_seed_load),
+          .csr_adapt_en    (csr_adapt_en),
+          .csr_stamp_shift (csr_stamp_shift),
+          .csr_shift_change(csr_shift_change),
+          .csr_skew_age    (csr_skew_age),
+          .csr_gap         (csr_gap),
+          .csr_gap_min     (csr_gap_min),
+          .csr_gap_margin  (csr_gap_margin),
+          .csr_skew_leaf   (csr_skew_leaf),
+          .csr_info_rd     (csr_info_rd),
+          .lane_valid_s1   (lane_valid_s1),
+          .lane_leaf_s1    (lane_leaf_s1),
+          .gap_use_s3      (gap_use_s3),
+          .gap_value_s3    (gap_value_s3),
+          .gap_info        (gap_info),
+          .gap_ev_drop     (gap_ev_drop)
       );
 
       asl_sel u_sel (
@@ -598,7 +738,29 @@ module asl_top (
         fbtx_tl_clr_par,
         fbtx_tl_ptr_wen,
         fbtx_tl_ptr_row,
-        fbtx_tl_ptr_value
+        fbtx_tl_ptr_value,
+        fbtx_tl_pend_clr,
+        csr_skew_en,
+        csr_adapt_en,
+        csr_shift_change,
+        csr_skew_classes,
+        csr_skew_age,
+        csr_gap_min,
+        csr_gap_margin,
+        csr_path_class,
+        csr_skew_leaf,
+        csr_info_rd,
+        age_stamp,
+        age_win_step,
+        age_win_num,
+        age_tbl_clear,
+        lane_leaf_s1,
+        fbrx_st_valid,
+        fbrx_payload,
+        skew_res_valid,
+        skew_res_leaf,
+        skew_res_value,
+        skew_res_shift
       };
 
       assign dre_metric       = {ASL_UPLINKS * ASL_METRIC_W{1'b0}};
@@ -625,8 +787,24 @@ module asl_top (
       assign fbrx_ev_arrival  = {ASL_LANES{1'b0}};
       assign ctb_tl_clr_q      = 1'b0;
       assign ctb_tl_rd_data    = {ASL_CTB_BANKS * ASL_TL_LEAF_W{1'b0}};
-      assign ctb_tl_rd_ptr     = {ASL_CTB_BANKS * ASL_PTR_W{1'b0}};
+      assign ctb_tl_rd_ptr     = {ASL_CTB_BANKS * ASL_PW_W{1'b0}};
       assign ctb_tl_drop_count = 3'd0;
+      assign fbrx_st_valid     = {ASL_LANES{1'b0}};
+      assign fbrx_rp_valid     = {ASL_LANES{1'b0}};
+      assign fbrx_payload      = {ASL_LANES * ASL_SHIM_PAY_W{1'b0}};
+      assign skew_res_valid    = 1'b0;
+      assign skew_res_leaf     = {ASL_LEAF_W{1'b0}};
+      assign skew_res_value    = {ASL_SKEW_W{1'b0}};
+      assign skew_res_shift    = {ASL_STAMP_SHIFT_W{1'b0}};
+      assign skew_ev_sample    = 1'b0;
+      assign skew_ev_skip      = 3'd0;
+      assign skew_ev_result    = 1'b0;
+      assign skew_ev_perr      = 1'b0;
+      assign ctb_ev_lost       = 1'b0;
+      assign gap_use_s3        = {ASL_LANES{1'b0}};
+      assign gap_value_s3      = {ASL_LANES * ASL_TS_W{1'b0}};
+      assign gap_info          = 32'd0;
+      assign gap_ev_drop       = 3'd0;
     end
   endgenerate
 
@@ -647,10 +825,14 @@ module asl_top (
       .pick_ready        (pick_ready),
       .pick_leaf         (pick_leaf),
       .pick_uplink       (pick_uplink),
+      .pick_stamp        (pick_stamp),
       .rsp_valid         (rsp_valid),
       .rsp_shim          (rsp_shim),
       .csr_leaf_id       (csr_leaf_id),
       .dre_metric        (dre_metric),
+      .csr_skew_en       (csr_skew_en),
+      .csr_stamp_every   (csr_stamp_every),
+      .csr_stamp_shift   (csr_stamp_shift),
       .ctb_tl_clr_q      (ctb_tl_clr_q),
       .fbtx_tl_rd_en     (fbtx_tl_rd_en),
       .fbtx_tl_rd_row    (fbtx_tl_rd_row),
@@ -664,10 +846,14 @@ module asl_top (
       .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
       .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
       .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+      .fbtx_tl_pend_clr  (fbtx_tl_pend_clr),
       .fbtx_ev_pick      (fbtx_ev_pick),
       .fbtx_ev_changed   (fbtx_ev_changed),
       .fbtx_ev_refresh   (fbtx_ev_refresh),
-      .fbtx_ev_perr      (fbtx_ev_perr)
+      .fbtx_ev_perr      (fbtx_ev_perr),
+      .fbtx_ev_stamp     (fbtx_ev_stamp),
+      .fbtx_ev_report    (fbtx_ev_report),
+      .fbtx_ev_rperr     (fbtx_ev_rperr)
   );
 
 endmodule

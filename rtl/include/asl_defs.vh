@@ -110,16 +110,62 @@ localparam ASL_TL_LEAF_W      = ASL_UPLINKS * ASL_TL_W;
 localparam ASL_PTR_W          = 6;
 
 // ---------------------------------------------------------------- fabric shim
+// version 2: a payload kind and a 9-bit payload replace the feedback pair
 localparam ASL_SHIM_W         = 32;
 localparam ASL_SHIM_PTAG_LSB  = 0;
 localparam ASL_SHIM_PCONG_LSB = 6;
-localparam ASL_SHIM_FBV_BIT   = 9;
-localparam ASL_SHIM_FTAG_LSB  = 10;
-localparam ASL_SHIM_FMET_LSB  = 16;
-localparam ASL_SHIM_LEAF_LSB  = 19;
-localparam ASL_SHIM_VER_LSB   = 29;
-localparam ASL_SHIM_VER_W     = 3;
-localparam [2:0] ASL_SHIM_VERSION = 3'd1;
+localparam ASL_SHIM_KIND_LSB  = 9;
+localparam ASL_SHIM_KIND_W    = 2;
+localparam ASL_SHIM_PAY_LSB   = 11;
+localparam ASL_SHIM_PAY_W     = 9;
+localparam ASL_SHIM_FTAG_LSB  = 11;
+localparam ASL_SHIM_FMET_LSB  = 17;
+localparam ASL_SHIM_LEAF_LSB  = 20;
+localparam ASL_SHIM_VER_LSB   = 30;
+localparam ASL_SHIM_VER_W     = 2;
+localparam [1:0] ASL_SHIM_VERSION     = 2'd2;
+localparam [1:0] ASL_SHIM_KIND_NONE   = 2'd0;
+localparam [1:0] ASL_SHIM_KIND_PAIR   = 2'd1;
+localparam [1:0] ASL_SHIM_KIND_STAMP  = 2'd2;
+localparam [1:0] ASL_SHIM_KIND_REPORT = 2'd3;
+
+// ---------------------------------------------------------------- stamps and skew
+localparam ASL_STAMP_W        = 9;
+localparam ASL_STAMP_SHIFT_W  = 3;
+localparam ASL_STAMP_EVERY_W  = 5;
+localparam ASL_RSP_COUNT_W    = 4;
+localparam ASL_SKEW_W         = 8;
+localparam ASL_SKEW_WINDOW_W  = 16;
+localparam ASL_SKEW_WNUM_W    = 15;
+localparam ASL_SKEW_CLASSES_W = 4;
+localparam ASL_SKEW_AGE_W     = 3;
+localparam ASL_CLASS_W        = 3;
+localparam ASL_CLASSES        = 8;
+localparam ASL_PATH_CLASS_W   = ASL_UPLINKS * ASL_CLASS_W;
+localparam ASL_GAP_QUEUE      = 4;
+localparam ASL_GAP_SAT        = 4095;
+
+// window entry of a source leaf, one to a 64-bit row of eight macros
+localparam ASL_WIN_VALID_BIT  = 0;
+localparam ASL_WIN_SHIFT_LSB  = 1;
+localparam ASL_WIN_NUM_LSB    = 4;
+localparam ASL_WIN_BASE_LSB   = 19;
+localparam ASL_WIN_LO_LSB     = 28;
+localparam ASL_WIN_HI_LSB     = 37;
+localparam ASL_WIN_CLASS_LSB  = 46;
+localparam ASL_WIN_PAR_BIT    = 63;
+localparam ASL_WIN_W          = 64;
+
+// pick pointer word of a destination leaf: pointer, response count and the
+// skew result measured for it, whose parity covers result and shift only
+localparam ASL_PW_PTR_LSB     = 0;
+localparam ASL_PW_COUNT_LSB   = 6;
+localparam ASL_PW_PEND_BIT    = 10;
+localparam ASL_PW_RES_LSB     = 11;
+localparam ASL_PW_SHIFT_LSB   = 19;
+localparam ASL_PW_PAR_BIT     = 22;
+localparam ASL_PW_W           = 23;
+localparam ASL_PW_PICK_W      = ASL_PTR_W + ASL_RSP_COUNT_W;
 
 // ---------------------------------------------------------------- estimators
 localparam ASL_DRE_X_W        = 24;
@@ -131,7 +177,7 @@ localparam ASL_SPEED_W        = 2;
 // ---------------------------------------------------------------- time
 localparam ASL_PERIOD_W       = 24;
 localparam ASL_PERIOD_FRAC    = 16;
-localparam ASL_NS_W           = 40;
+localparam ASL_NS_W           = 44;
 localparam ASL_QUANT_W        = 4;
 localparam ASL_QUANT_MIN      = 6;
 localparam ASL_QUANT_MAX      = 12;

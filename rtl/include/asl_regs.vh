@@ -32,6 +32,18 @@ localparam [11:0] ASL_REG_IRQ_STATUS   = 12'h0A0;
 localparam [11:0] ASL_REG_IRQ_ENABLE   = 12'h0A4;
 localparam [11:0] ASL_REG_WEIGHT0      = 12'h0C0;
 
+// ---------------------------------------------------------------- adaptive gap
+localparam [11:0] ASL_REG_STAMP_SHIFT  = 12'h200;
+localparam [11:0] ASL_REG_STAMP_EVERY  = 12'h204;
+localparam [11:0] ASL_REG_SKEW_WINDOW  = 12'h208;
+localparam [11:0] ASL_REG_SKEW_CLASSES = 12'h20C;
+localparam [11:0] ASL_REG_SKEW_AGE     = 12'h210;
+localparam [11:0] ASL_REG_GAP_MIN      = 12'h214;
+localparam [11:0] ASL_REG_GAP_MARGIN   = 12'h218;
+localparam [11:0] ASL_REG_SKEW_LEAF    = 12'h21C;
+localparam [11:0] ASL_REG_SKEW_INFO    = 12'h220;
+localparam [11:0] ASL_REG_PATH_CLASS0  = 12'h240;
+
 // ---------------------------------------------------------------- counters
 localparam [11:0] ASL_REG_CNT_DECISIONS0 = 12'h100;
 localparam [11:0] ASL_REG_CNT_BYTES0     = 12'h110;
@@ -62,13 +74,32 @@ localparam [11:0] ASL_REG_CNT_TL_PERR      = 12'h17C;
 localparam [11:0] ASL_REG_CNT_TL_DROP      = 12'h180;
 localparam [11:0] ASL_REG_CNT_COMMIT_WAIT  = 12'h184;
 localparam [11:0] ASL_REG_CNT_TILE_RSV     = 12'h188;
-localparam [11:0] ASL_REG_CNT_LAST         = 12'h188;
+localparam [11:0] ASL_REG_CNT_SKEW_SAMPLES = 12'h18C;
+localparam [11:0] ASL_REG_CNT_SKEW_SKIP    = 12'h190;
+localparam [11:0] ASL_REG_CNT_SKEW_RESULTS = 12'h194;
+localparam [11:0] ASL_REG_CNT_SKEW_LOST    = 12'h198;
+localparam [11:0] ASL_REG_CNT_STAMPS_SENT  = 12'h19C;
+localparam [11:0] ASL_REG_CNT_REPORTS_SENT = 12'h1A0;
+localparam [11:0] ASL_REG_CNT_REPORTS_RECV = 12'h1A4;
+localparam [11:0] ASL_REG_CNT_GAP_DROP     = 12'h1A8;
+localparam [11:0] ASL_REG_CNT_SKEW_PERR    = 12'h1AC;
+localparam [11:0] ASL_REG_CNT_LAST         = 12'h1AC;
 
 // ---------------------------------------------------------------- fields
 localparam [31:0] ASL_ID_VALUE          = 32'h41534C01;
 localparam [31:0] ASL_VERSION_VALUE     = 32'h00010001;
 localparam [31:0] ASL_WEIGHT_RESET      = 32'h11111111;
 localparam        ASL_CTRL_CONG_EN      = 0;
+localparam        ASL_CTRL_SKEW_EN      = 1;
+localparam        ASL_CTRL_ADAPT_EN     = 2;
+localparam [2:0]  ASL_STAMP_SHIFT_RESET = 3'd0;
+localparam [4:0]  ASL_STAMP_EVERY_RESET = 5'd8;
+localparam [15:0] ASL_SKEW_WINDOW_RESET = 16'd64;
+localparam [3:0]  ASL_SKEW_CLASSES_RESET = 4'd2;
+localparam [2:0]  ASL_SKEW_AGE_RESET    = 3'd3;
+localparam [11:0] ASL_GAP_MIN_RESET     = 12'd16;
+localparam [11:0] ASL_GAP_MARGIN_RESET  = 12'd8;
+localparam [31:0] ASL_PATH_CLASS_RESET  = 32'h76543210;
 localparam        ASL_CMD_FLUSH         = 0;
 localparam        ASL_CMD_CLEAR_CNT     = 1;
 localparam        ASL_STATUS_INIT_BUSY  = 0;
@@ -89,4 +120,7 @@ localparam ASL_IRQ_COMMIT_DONE = 7;
 localparam ASL_IRQ_SCRUB_OVR   = 8;
 localparam ASL_IRQ_TL_PERR     = 9;
 localparam ASL_IRQ_TL_DROP     = 10;
-localparam ASL_IRQ_W           = 11;
+localparam ASL_IRQ_GAP_DROP    = 11;
+localparam ASL_IRQ_SKEW_PERR   = 12;
+localparam ASL_IRQ_SKEW_LOST   = 13;
+localparam ASL_IRQ_W           = 14;

@@ -10,6 +10,8 @@ module asl_age (
     csr_gap,
     csr_age_period,
     csr_flush,
+    csr_stamp_shift,
+    csr_skew_window,
     age_now_q,
     age_init_busy,
     age_window,
@@ -20,7 +22,12 @@ module asl_age (
     age_clr_bank,
     age_clr_lane_row,
     age_rmt_epoch,
-    age_ev_init_done
+    age_ev_init_done,
+    age_stamp,
+    age_dec_stamp,
+    age_win_step,
+    age_win_num,
+    age_tbl_clear
 );
 
   `include "asl_defs.vh"
@@ -32,6 +39,8 @@ module asl_age (
   input wire [ASL_TS_W-1:0] csr_gap;
   input wire [ASL_AGE_PERIOD_W-1:0] csr_age_period;
   input wire csr_flush;
+  input wire [ASL_STAMP_SHIFT_W-1:0] csr_stamp_shift;
+  input wire [ASL_SKEW_WINDOW_W-1:0] csr_skew_window;
   output wire [ASL_TS_W-1:0] age_now_q;
   output wire age_init_busy;
   output wire age_window;
@@ -43,6 +52,11 @@ module asl_age (
   output wire [ASL_LANES*ASL_FLT_ROW_W-1:0] age_clr_lane_row;
   output wire [ASL_RMT_STAMP_W-1:0] age_rmt_epoch;
   output wire age_ev_init_done;
+  output wire [ASL_STAMP_W-1:0] age_stamp;
+  output wire [ASL_STAMP_W-1:0] age_dec_stamp;
+  output wire age_win_step;
+  output wire [ASL_SKEW_WNUM_W-1:0] age_win_num;
+  output wire age_tbl_clear;
 
   // ---------------------------------------------------------------- constants
   localparam AGE_STEP_W = 12;
@@ -87,23 +101,25 @@ module asl_age (
 
   assign age_ns = age_time_q[ASL_NS_W-1:AGE_NS_LSB];
 
-  function [ASL_TS_W-1:0] age_stamp;
+  localparam AGE_TS_NS_W = ASL_TS_W + ASL_QUANT_MAX - ASL_QUANT_MIN;
+
+  function [ASL_TS_W-1:0] age_ts;
     input [ASL_QUANT_W-1:0] quant;
-    input [AGE_NS_W-1:0] ns;
+    input [AGE_TS_NS_W-1:0] ns;
     begin
       case (quant)
-        4'd7:    age_stamp = ns[1+:ASL_TS_W];
-        4'd8:    age_stamp = ns[2+:ASL_TS_W];
-        4'd9:    age_stamp = ns[3+:ASL_TS_W];
-        4'd10:   age_stamp = ns[4+:ASL_TS_W];
-        4'd11:   age_stamp = ns[5+:ASL_TS_W];
-        4'd12:   age_stamp = ns[6+:ASL_TS_W];
-        default: age_stamp = ns[0+:ASL_TS_W];
+        4'd7:    age_ts = ns[1+:ASL_TS_W];
+        4'd8:    age_ts = ns[2+:ASL_TS_W];
+        4'd9:    age_ts = ns[3+:ASL_TS_W];
+        4'd10:   age_ts = ns[4+:ASL_TS_W];
+        4'd11:   age_ts = ns[5+:ASL_TS_W];
+        4'd12:   age_ts = ns[6+:ASL_TS_W];
+        default: age_ts = ns[0+:ASL_TS_W];
       endcase
     end
   endfunction
 
-  assign age_now = age_stamp(age_quant, age_ns);
+  assign age_now = age_ts(age_quant, age_ns[AGE_TS_NS_W-1:0]);
 
   // ---------------------------------------------------------------- init sequencer
   // Reset leaves the start flag set, so cycle 0 is the first init start.
@@ -209,7 +225,7 @@ module asl_age (
   // The flush forces the flag low in its own cycle, so the age is taken
   // from the registered quantum, which keeps the flush and the new quantum
   // off the compare.
-  assign age_win_age = age_stamp(age_quant_q, age_ns) - age_win_t0_q;
+  assign age_win_age = age_ts(age_quant_q, age_ns[AGE_TS_NS_W-1:0]) - age_win_t0_q;
   assign age_window_next = ~age_start & (age_done_q | (age_win_q & (age_win_age <= csr_gap)));
 
   always @(posedge clk or negedge rst_n) begin
@@ -261,5 +277,69 @@ module asl_age (
   assign age_clr_lane_row = age_clr_lane_row_q;
   assign age_rmt_epoch    = age_epoch_q;
   assign age_ev_init_done = age_done_q;
+
+  // ---------------------------------------------------------------- stamps
+  // A stamp counts units of 2^(q+s) ns, so it is the integer ns count from
+  // bit 6 shifted down by q - 6 + s, 0 to 13 places.
+  localparam AGE_STAMP_SHIFT_W = 4;
+  localparam AGE_STAMP_STAGES = ASL_LATENCY;
+
+  wire [AGE_STAMP_SHIFT_W-1:0] age_stamp_shift =
+      age_quant - ASL_QUANT_MIN[AGE_STAMP_SHIFT_W-1:0] + {1'b0, csr_stamp_shift};
+  wire [AGE_NS_W-1:0] age_stamp_ns = age_ns >> age_stamp_shift;
+
+  assign age_stamp = age_stamp_ns[ASL_STAMP_W-1:0];
+
+  // The stamp reaches 13 places up and the timestamp 6, so both leave
+  // high bits of the count unused.
+  wire unused_stamp_ns = ^age_stamp_ns[AGE_NS_W-1:ASL_STAMP_W];
+
+  // decision stamps, the stamp of the cycle 16 cycles back
+  reg [ASL_STAMP_W-1:0] age_dec_stamp_q[1:AGE_STAMP_STAGES];
+  integer stamp_stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stamp_stage = 1; stamp_stage <= AGE_STAMP_STAGES; stamp_stage = stamp_stage + 1) begin
+        age_dec_stamp_q[stamp_stage] <= {ASL_STAMP_W{1'b0}};
+      end
+    end else begin
+      age_dec_stamp_q[1] <= age_stamp;
+      for (stamp_stage = 2; stamp_stage <= AGE_STAMP_STAGES; stamp_stage = stamp_stage + 1) begin
+        age_dec_stamp_q[stamp_stage] <= age_dec_stamp_q[stamp_stage-1];
+      end
+    end
+  end
+
+  assign age_dec_stamp = age_dec_stamp_q[AGE_STAMP_STAGES];
+
+  // ---------------------------------------------------------------- skew windows
+  // Counted from the age ticks whatever AGE_PERIOD, so windows keep closing
+  // with the remote ageing off.
+  reg  [ASL_SKEW_WINDOW_W-1:0] age_win_cnt_q;
+  reg  [  ASL_SKEW_WNUM_W-1:0] age_win_num_q;
+  wire                         age_win_next;
+
+  assign age_win_next = age_tick & (age_win_cnt_q >= csr_skew_window - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_win_cnt_q <= {ASL_SKEW_WINDOW_W{1'b0}};
+      age_win_num_q <= {ASL_SKEW_WNUM_W{1'b0}};
+    end else if (age_win_next) begin
+      age_win_cnt_q <= {ASL_SKEW_WINDOW_W{1'b0}};
+      age_win_num_q <= age_win_num_q + 1'b1;
+    end else if (age_tick) begin
+      age_win_cnt_q <= age_win_cnt_q + 1'b1;
+    end
+  end
+
+  assign age_win_step = age_win_next;
+  assign age_win_num  = age_win_num_q;
+
+  // skew table clear, cycles F+1 to F+135 of an init
+  localparam [AGE_STEP_W-1:0] AGE_STEP_TBL_LAST = 12'd135;
+
+  assign age_tbl_clear = (age_step_q != {AGE_STEP_W{1'b0}}) & (age_step_q <= AGE_STEP_TBL_LAST);
 
 endmodule

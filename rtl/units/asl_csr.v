@@ -31,6 +31,20 @@ module asl_csr (
     csr_age_period,
     csr_weight,
     csr_weight_wr,
+    csr_skew_en,
+    csr_adapt_en,
+    csr_stamp_shift,
+    csr_shift_change,
+    csr_stamp_every,
+    csr_skew_window,
+    csr_skew_classes,
+    csr_skew_age,
+    csr_gap_min,
+    csr_gap_margin,
+    csr_path_class,
+    csr_skew_leaf,
+    csr_info_rd,
+    gap_info,
     csr_flush,
     csr_win_req,
     csr_win_write,
@@ -66,6 +80,16 @@ module asl_csr (
     fbtx_ev_refresh,
     fbtx_ev_perr,
     ctb_tl_drop_count,
+    skew_ev_sample,
+    skew_ev_skip,
+    skew_ev_result,
+    skew_ev_perr,
+    ctb_ev_lost,
+    fbtx_ev_stamp,
+    fbtx_ev_report,
+    fbtx_ev_rperr,
+    fbrx_rp_valid,
+    gap_ev_drop,
     chg_ev_commit_wait
 );
 
@@ -108,6 +132,22 @@ module asl_csr (
   output wire [ASL_AGE_PERIOD_W-1:0] csr_age_period;
   output wire [ASL_WEIGHT_VEC_W-1:0] csr_weight;
   output wire csr_weight_wr;
+
+  // adaptive gap
+  output wire csr_skew_en;
+  output wire csr_adapt_en;
+  output wire [ASL_STAMP_SHIFT_W-1:0] csr_stamp_shift;
+  output wire csr_shift_change;
+  output wire [ASL_STAMP_EVERY_W-1:0] csr_stamp_every;
+  output wire [ASL_SKEW_WINDOW_W-1:0] csr_skew_window;
+  output wire [ASL_SKEW_CLASSES_W-1:0] csr_skew_classes;
+  output wire [ASL_SKEW_AGE_W-1:0] csr_skew_age;
+  output wire [ASL_TS_W-1:0] csr_gap_min;
+  output wire [ASL_TS_W-1:0] csr_gap_margin;
+  output wire [ASL_PATH_CLASS_W-1:0] csr_path_class;
+  output wire [ASL_LEAF_W-1:0] csr_skew_leaf;
+  output wire csr_info_rd;
+  input wire [31:0] gap_info;
   output wire csr_flush;
 
   // shadow window and commit
@@ -148,6 +188,16 @@ module asl_csr (
   input wire [ASL_LANES-1:0] fbtx_ev_refresh;
   input wire [ASL_LANES-1:0] fbtx_ev_perr;
   input wire [2:0] ctb_tl_drop_count;
+  input wire skew_ev_sample;
+  input wire [2:0] skew_ev_skip;
+  input wire skew_ev_result;
+  input wire skew_ev_perr;
+  input wire ctb_ev_lost;
+  input wire [ASL_LANES-1:0] fbtx_ev_stamp;
+  input wire [ASL_LANES-1:0] fbtx_ev_report;
+  input wire [ASL_LANES-1:0] fbtx_ev_rperr;
+  input wire [ASL_LANES-1:0] fbrx_rp_valid;
+  input wire [2:0] gap_ev_drop;
 
   // ---------------------------------------------------------------- constants
   localparam CSR_THR_NUM = ASL_DRE_THRESHOLDS;
@@ -784,5 +834,34 @@ module asl_csr (
   assign csr_commit_req   = csr_commit_req_q;
   assign csr_commit_op    = csr_commit_op_q;
   assign csr_commit_group = csr_commit_group_q;
+
+  // ---------------------------------------------------------------- adaptive gap
+  assign csr_skew_en      = 1'b0;
+  assign csr_adapt_en     = 1'b0;
+  assign csr_stamp_shift  = ASL_STAMP_SHIFT_RESET;
+  assign csr_shift_change = 1'b0;
+  assign csr_stamp_every  = ASL_STAMP_EVERY_RESET;
+  assign csr_skew_window  = ASL_SKEW_WINDOW_RESET;
+  assign csr_skew_classes = ASL_SKEW_CLASSES_RESET;
+  assign csr_skew_age     = ASL_SKEW_AGE_RESET;
+  assign csr_gap_min      = ASL_GAP_MIN_RESET;
+  assign csr_gap_margin   = ASL_GAP_MARGIN_RESET;
+  assign csr_path_class   = {ASL_UPLINKS / ASL_CLASSES{24'o76543210}};
+  assign csr_skew_leaf    = {ASL_LEAF_W{1'b0}};
+  assign csr_info_rd      = 1'b0;
+
+  wire unused_skew = ^{
+    gap_info,
+    skew_ev_sample,
+    skew_ev_skip,
+    skew_ev_result,
+    skew_ev_perr,
+    ctb_ev_lost,
+    fbtx_ev_stamp,
+    fbtx_ev_report,
+    fbtx_ev_rperr,
+    fbrx_rp_valid,
+    gap_ev_drop
+  };
 
 endmodule

@@ -35,7 +35,13 @@ module asl_ctb (
     fbtx_tl_ptr_wen,
     fbtx_tl_ptr_row,
     fbtx_tl_ptr_value,
-    ctb_tl_drop_count
+    fbtx_tl_pend_clr,
+    skew_res_valid,
+    skew_res_leaf,
+    skew_res_value,
+    skew_res_shift,
+    ctb_tl_drop_count,
+    ctb_ev_lost
 );
 
   `include "asl_defs.vh"
@@ -91,7 +97,7 @@ module asl_ctb (
   input wire [ASL_CTB_BANKS-1:0] fbtx_tl_rd_en;
   input wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
   output wire [ASL_CTB_BANKS*ASL_TL_LEAF_W-1:0] ctb_tl_rd_data;
-  output wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  output wire [ASL_CTB_BANKS*ASL_PW_W-1:0] ctb_tl_rd_ptr;
   input wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
   input wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   input wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
@@ -99,8 +105,14 @@ module asl_ctb (
   input wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   input wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
   input wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
-  input wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  input wire [ASL_CTB_BANKS*ASL_PW_PICK_W-1:0] fbtx_tl_ptr_value;
+  input wire [ASL_CTB_BANKS-1:0] fbtx_tl_pend_clr;
+  input wire skew_res_valid;
+  input wire [ASL_LEAF_W-1:0] skew_res_leaf;
+  input wire [ASL_SKEW_W-1:0] skew_res_value;
+  input wire [ASL_STAMP_SHIFT_W-1:0] skew_res_shift;
   output wire [2:0] ctb_tl_drop_count;
+  output wire ctb_ev_lost;
 
   // ---------------------------------------------------------------- clear window
   // The window is decoded a cycle early from the init row counter, which
@@ -459,6 +471,12 @@ module asl_ctb (
       .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
       .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
       .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+      .fbtx_tl_pend_clr  (fbtx_tl_pend_clr),
+      .skew_res_valid    (skew_res_valid),
+      .skew_res_leaf     (skew_res_leaf),
+      .skew_res_value    (skew_res_value),
+      .skew_res_shift    (skew_res_shift),
+      .ctb_ev_lost       (ctb_ev_lost),
       .ctb_tl_drop_count (ctb_tl_drop_count)
   );
 

@@ -23,7 +23,13 @@ module asl_ctb_tol (
     fbtx_tl_ptr_wen,
     fbtx_tl_ptr_row,
     fbtx_tl_ptr_value,
-    ctb_tl_drop_count
+    fbtx_tl_pend_clr,
+    skew_res_valid,
+    skew_res_leaf,
+    skew_res_value,
+    skew_res_shift,
+    ctb_tl_drop_count,
+    ctb_ev_lost
 );
 
   `include "asl_defs.vh"
@@ -62,7 +68,7 @@ module asl_ctb_tol (
   input wire [BANKS-1:0] fbtx_tl_rd_en;
   input wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
   output wire [BANKS*BANK_ROW_W-1:0] ctb_tl_rd_data;
-  output wire [BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  output wire [BANKS*ASL_PW_W-1:0] ctb_tl_rd_ptr;
 
   // pick clears and pointer writes
   input wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
@@ -72,10 +78,18 @@ module asl_ctb_tol (
   input wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   input wire [BANKS-1:0] fbtx_tl_ptr_wen;
   input wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
-  input wire [BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  input wire [BANKS*ASL_PW_PICK_W-1:0] fbtx_tl_ptr_value;
+  input wire [BANKS-1:0] fbtx_tl_pend_clr;
+
+  // skew results, one a cycle
+  input wire skew_res_valid;
+  input wire [ASL_LEAF_W-1:0] skew_res_leaf;
+  input wire [ASL_SKEW_W-1:0] skew_res_value;
+  input wire [ASL_STAMP_SHIFT_W-1:0] skew_res_shift;
 
   // events
   output wire [2:0] ctb_tl_drop_count;
+  output wire ctb_ev_lost;
 
   // ---------------------------------------------------------------- pick clears
   wire [ASL_LANES*BANK_W-1:0] tol_clr_bank;
@@ -308,7 +322,7 @@ module asl_ctb_tol (
       wire tol_ptr_write = fbtx_tl_ptr_wen[bank] & ~tol_init;
       wire [WORD_W-1:0] tol_ptr_rdata;
       wire [WORD_W-1:0] tol_ptr_wdata = tol_init ? {WORD_W{1'b0}} : {
-        {WORD_W - ASL_PTR_W{1'b0}}, fbtx_tl_ptr_value[bank*ASL_PTR_W+:ASL_PTR_W]
+        {WORD_W - ASL_PW_PICK_W{1'b0}}, fbtx_tl_ptr_value[bank*ASL_PW_PICK_W+:ASL_PW_PICK_W]
       };
       wire [ASL_CTB_ROW_W-1:0] tol_ptr_waddr = tol_init ?
           tol_init_row : fbtx_tl_ptr_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
@@ -328,10 +342,10 @@ module asl_ctb_tol (
           .wmask({WORD_W{1'b1}})
       );
 
-      assign ctb_tl_rd_ptr[bank*ASL_PTR_W+:ASL_PTR_W] = tol_ptr_rdata[ASL_PTR_W-1:0];
+      assign ctb_tl_rd_ptr[bank*ASL_PW_W+:ASL_PW_W] = tol_ptr_rdata[ASL_PW_W-1:0];
 
-      // Only the pointer bits of the word are used.
-      wire unused_ptr = ^tol_ptr_rdata[WORD_W-1:ASL_PTR_W];
+      // Only the pointer word bits of the row are used.
+      wire unused_ptr = ^tol_ptr_rdata[WORD_W-1:ASL_PW_W];
     end
   endgenerate
 
@@ -344,5 +358,10 @@ module asl_ctb_tol (
       .ctb_bank_drop_q(tol_bank_drop_q),
       .ctb_drop_count (ctb_tl_drop_count)
   );
+
+  // ---------------------------------------------------------------- skew results
+  assign ctb_ev_lost = 1'b0;
+
+  wire unused_skew = ^{fbtx_tl_pend_clr, skew_res_valid, skew_res_leaf, skew_res_value, skew_res_shift};
 
 endmodule

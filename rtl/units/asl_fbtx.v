@@ -9,10 +9,14 @@ module asl_fbtx (
     pick_ready,
     pick_leaf,
     pick_uplink,
+    pick_stamp,
     rsp_valid,
     rsp_shim,
     csr_leaf_id,
     dre_metric,
+    csr_skew_en,
+    csr_stamp_every,
+    csr_stamp_shift,
     ctb_tl_clr_q,
     fbtx_tl_rd_en,
     fbtx_tl_rd_row,
@@ -26,10 +30,14 @@ module asl_fbtx (
     fbtx_tl_ptr_wen,
     fbtx_tl_ptr_row,
     fbtx_tl_ptr_value,
+    fbtx_tl_pend_clr,
     fbtx_ev_pick,
     fbtx_ev_changed,
     fbtx_ev_refresh,
-    fbtx_ev_perr
+    fbtx_ev_perr,
+    fbtx_ev_stamp,
+    fbtx_ev_report,
+    fbtx_ev_rperr
 );
 
   `include "asl_defs.vh"
@@ -55,10 +63,14 @@ module asl_fbtx (
   output wire [ASL_LANES-1:0] pick_ready;
   input wire [ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
   input wire [ASL_LANES*ASL_UPLINK_W-1:0] pick_uplink;
+  input wire [ASL_LANES*ASL_STAMP_W-1:0] pick_stamp;
   output wire [ASL_LANES-1:0] rsp_valid;
   output wire [ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
   input wire [ASL_LEAF_W-1:0] csr_leaf_id;
   input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
+  input wire csr_skew_en;
+  input wire [ASL_STAMP_EVERY_W-1:0] csr_stamp_every;
+  input wire [ASL_STAMP_SHIFT_W-1:0] csr_stamp_shift;
 
   // Zero in the builds without congestion tables, which answer every pick
   // with the feedback valid bit low.
@@ -69,7 +81,7 @@ module asl_fbtx (
   output wire [BANKS-1:0] fbtx_tl_rd_en;
   output wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
   input wire [BANKS*BANK_ROW_W-1:0] ctb_tl_rd_data;
-  input wire [BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  input wire [BANKS*ASL_PW_W-1:0] ctb_tl_rd_ptr;
   output wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
   output wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
@@ -77,13 +89,17 @@ module asl_fbtx (
   output wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   output wire [BANKS-1:0] fbtx_tl_ptr_wen;
   output wire [BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
-  output wire [BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  output wire [BANKS*ASL_PW_PICK_W-1:0] fbtx_tl_ptr_value;
+  output wire [BANKS-1:0] fbtx_tl_pend_clr;
 
   // events, valid with the response
   output wire [ASL_LANES-1:0] fbtx_ev_pick;
   output wire [ASL_LANES-1:0] fbtx_ev_changed;
   output wire [ASL_LANES-1:0] fbtx_ev_refresh;
   output wire [ASL_LANES-1:0] fbtx_ev_perr;
+  output wire [ASL_LANES-1:0] fbtx_ev_stamp;
+  output wire [ASL_LANES-1:0] fbtx_ev_report;
+  output wire [ASL_LANES-1:0] fbtx_ev_rperr;
 
   // ---------------------------------------------------------------- path pair
   // Every build answers with the request's uplink and its local metric.
@@ -132,7 +148,7 @@ module asl_fbtx (
           csr_leaf_id,
           fbtx_fb_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W],
           fbtx_fb_tag_s5[lane*ASL_UPLINK_W+:ASL_UPLINK_W],
-          fbtx_fb_valid_s5[lane],
+          fbtx_fb_valid_s5[lane] ? ASL_SHIM_KIND_PAIR : ASL_SHIM_KIND_NONE,
           dre_metric[fbtx_path*ASL_METRIC_W+:ASL_METRIC_W],
           fbtx_path
         };
@@ -338,12 +354,20 @@ module asl_fbtx (
           );
 
           if (word == 0) begin : g_ptr
+            wire [BANKS*ASL_PTR_W-1:0] fbtx_ptr_ways;
+            genvar way_bank;
+
+            for (way_bank = 0; way_bank < BANKS; way_bank = way_bank + 1) begin : g_ptr_bank
+              assign fbtx_ptr_ways[way_bank*ASL_PTR_W+:ASL_PTR_W] =
+                  ctb_tl_rd_ptr[way_bank*ASL_PW_W+ASL_PW_PTR_LSB+:ASL_PTR_W];
+            end
+
             asl_onehot_mux #(
                 .WIDTH(ASL_PTR_W),
                 .WAYS (BANKS)
             ) u_ptr (
                 .select(fbtx_copy_s2),
-                .ways  (ctb_tl_rd_ptr),
+                .ways  (fbtx_ptr_ways),
                 .word  (fbtx_ptr)
             );
           end
@@ -454,7 +478,7 @@ module asl_fbtx (
       wire [ASL_LANES-1:0] fbtx_perr_s4;
       reg [BANKS-1:0] fbtx_ptr_wen;
       reg [BANKS*ASL_CTB_ROW_W-1:0] fbtx_ptr_row;
-      reg [BANKS*ASL_PTR_W-1:0] fbtx_ptr_value;
+      reg [BANKS*ASL_PW_PICK_W-1:0] fbtx_ptr_value;
       integer ptr_bank;
       integer ptr_lane;
 
@@ -478,7 +502,7 @@ module asl_fbtx (
       always @(*) begin
         fbtx_ptr_wen   = {BANKS{1'b0}};
         fbtx_ptr_row   = {BANKS * ASL_CTB_ROW_W{1'b0}};
-        fbtx_ptr_value = {BANKS * ASL_PTR_W{1'b0}};
+        fbtx_ptr_value = {BANKS * ASL_PW_PICK_W{1'b0}};
         for (ptr_bank = 0; ptr_bank < BANKS; ptr_bank = ptr_bank + 1) begin
           for (ptr_lane = 0; ptr_lane < ASL_LANES; ptr_lane = ptr_lane + 1) begin
             if (fbtx_live_s4[ptr_lane] &&
@@ -487,7 +511,7 @@ module asl_fbtx (
               fbtx_ptr_wen[ptr_bank] = 1'b1;
               fbtx_ptr_row[ptr_bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] =
                   fbtx_leaf_q[ASL_PICK_CLEAR][ptr_lane*ASL_LEAF_W+BANK_W+:ASL_CTB_ROW_W];
-              fbtx_ptr_value[ptr_bank*ASL_PTR_W+:ASL_PTR_W] = fbtx_end_q[4][ptr_lane];
+              fbtx_ptr_value[ptr_bank*ASL_PW_PICK_W+:ASL_PTR_W] = fbtx_end_q[4][ptr_lane];
             end
           end
         end
@@ -496,6 +520,13 @@ module asl_fbtx (
       assign fbtx_tl_ptr_wen   = fbtx_ptr_wen;
       assign fbtx_tl_ptr_row   = fbtx_ptr_row;
       assign fbtx_tl_ptr_value = fbtx_ptr_value;
+      assign fbtx_tl_pend_clr  = {BANKS{1'b0}};
+      assign fbtx_ev_stamp     = {ASL_LANES{1'b0}};
+      assign fbtx_ev_report    = {ASL_LANES{1'b0}};
+      assign fbtx_ev_rperr     = {ASL_LANES{1'b0}};
+
+      wire unused_skew = ^{pick_stamp, csr_skew_en, csr_stamp_every, csr_stamp_shift,
+                           ctb_tl_rd_ptr};
 
       // ============================================================ a+5: feedback pair
       reg [ASL_LANES-1:0] fbtx_live_s5;
@@ -560,7 +591,11 @@ module asl_fbtx (
       assign fbtx_tl_clr_par    = {ASL_LANES{1'b0}};
       assign fbtx_tl_ptr_wen    = {BANKS{1'b0}};
       assign fbtx_tl_ptr_row    = {BANKS * ASL_CTB_ROW_W{1'b0}};
-      assign fbtx_tl_ptr_value  = {BANKS * ASL_PTR_W{1'b0}};
+      assign fbtx_tl_ptr_value  = {BANKS * ASL_PW_PICK_W{1'b0}};
+      assign fbtx_tl_pend_clr   = {BANKS{1'b0}};
+      assign fbtx_ev_stamp      = {ASL_LANES{1'b0}};
+      assign fbtx_ev_report     = {ASL_LANES{1'b0}};
+      assign fbtx_ev_rperr      = {ASL_LANES{1'b0}};
       assign fbtx_ev_pick       = {ASL_LANES{1'b0}};
       assign fbtx_ev_changed    = {ASL_LANES{1'b0}};
       assign fbtx_ev_refresh    = {ASL_LANES{1'b0}};
@@ -569,7 +604,16 @@ module asl_fbtx (
       assign fbtx_fb_tag_s5     = {ASL_LANES * ASL_UPLINK_W{1'b0}};
       assign fbtx_fb_metric_s5  = {ASL_LANES * ASL_METRIC_W{1'b0}};
 
-      wire unused_table = ^{pick_leaf, ctb_tl_clr_q, ctb_tl_rd_data, ctb_tl_rd_ptr};
+      wire unused_table = ^{
+        pick_leaf,
+        pick_stamp,
+        csr_skew_en,
+        csr_stamp_every,
+        csr_stamp_shift,
+        ctb_tl_clr_q,
+        ctb_tl_rd_data,
+        ctb_tl_rd_ptr
+      };
     end
   endgenerate
 

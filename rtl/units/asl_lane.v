@@ -12,12 +12,15 @@ module asl_lane (
     desc_len,
     lane_valid_s1,
     lane_key_s1,
+    lane_leaf_s1,
     hash_h0_s3,
     hash_h1_s3,
     age_now_q,
     age_init_busy,
     age_window,
     csr_gap,
+    gap_use_s3,
+    gap_value_s3,
     csr_cong_en,
     uplink_up,
     csr_admin_down,
@@ -72,6 +75,7 @@ module asl_lane (
   // hash
   output wire lane_valid_s1;
   output wire [ASL_KEY_W-1:0] lane_key_s1;
+  output wire [ASL_LEAF_W-1:0] lane_leaf_s1;
   input wire [ASL_HASH_W-1:0] hash_h0_s3;
   input wire [ASL_HASH_W-1:0] hash_h1_s3;
 
@@ -80,6 +84,8 @@ module asl_lane (
   input wire age_init_busy;
   input wire age_window;
   input wire [ASL_TS_W-1:0] csr_gap;
+  input wire gap_use_s3;
+  input wire [ASL_TS_W-1:0] gap_value_s3;
   input wire csr_cong_en;
   input wire [ASL_UPLINKS-1:0] uplink_up;
   input wire [ASL_UPLINKS-1:0] csr_admin_down;
@@ -176,7 +182,7 @@ module asl_lane (
 
   reg [ASL_KEY_W-1:0] lane_key_q;
   reg [ASL_GROUP_W-1:0] lane_group_s1;
-  reg [ASL_LEAF_W-1:0] lane_leaf_s1;
+  reg [ASL_LEAF_W-1:0] lane_dest_q;
   reg [ASL_LEN_W-1:0] lane_len_s1;
   reg [ASL_TS_W-1:0] lane_ts_s1;
   reg [ASL_TS_W-1:0] lane_gap_s1;
@@ -188,7 +194,7 @@ module asl_lane (
     if (desc_valid) begin
       lane_key_q      <= desc_key;
       lane_group_s1   <= desc_group;
-      lane_leaf_s1    <= desc_leaf;
+      lane_dest_q     <= desc_leaf;
       lane_len_s1     <= desc_len;
       lane_ts_s1      <= age_now_q;
       lane_gap_s1     <= csr_gap;
@@ -200,6 +206,7 @@ module asl_lane (
 
   assign lane_valid_s1 = lane_stage_valid[1];
   assign lane_key_s1   = lane_key_q;
+  assign lane_leaf_s1  = lane_dest_q;
 
   // ---------------------------------------------------------------- stages s1 to s3
   // The window's low end is now - gap, split over two stages at bit 6 to
@@ -214,7 +221,7 @@ module asl_lane (
 
   wire [LANE_FIRST_W-1:0] lane_first_s1 = {
     lane_group_s1,
-    lane_leaf_s1,
+    lane_dest_q,
     lane_len_s1,
     lane_ts_s1,
     lane_gap_s1[ASL_TS_W-1:LANE_HALF_W],
@@ -675,5 +682,8 @@ module asl_lane (
   assign dec_kind    = lane_kind_s16;
   assign lane_events = lane_events_s16;
   assign lane_bytes  = lane_bytes_s16;
+
+  // ---------------------------------------------------------------- adaptive gap
+  wire unused_gap = ^{gap_use_s3, gap_value_s3};
 
 endmodule

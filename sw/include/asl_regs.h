@@ -46,6 +46,20 @@
 #define ASL_REG_WEIGHT(i)           (ASL_REG_WEIGHT0 + 4u * (uint32_t)(i))
 #define ASL_WEIGHT_COUNT            8u
 
+/* ---------------------------------------------------------------- adaptive gap */
+#define ASL_REG_STAMP_SHIFT         0x200u
+#define ASL_REG_STAMP_EVERY         0x204u
+#define ASL_REG_SKEW_WINDOW         0x208u
+#define ASL_REG_SKEW_CLASSES        0x20Cu
+#define ASL_REG_SKEW_AGE            0x210u
+#define ASL_REG_GAP_MIN             0x214u
+#define ASL_REG_GAP_MARGIN          0x218u
+#define ASL_REG_SKEW_LEAF           0x21Cu
+#define ASL_REG_SKEW_INFO           0x220u
+#define ASL_REG_PATH_CLASS0         0x240u
+#define ASL_REG_PATH_CLASS(i)       (ASL_REG_PATH_CLASS0 + 4u * (uint32_t)(i))
+#define ASL_PATH_CLASS_COUNT        8u
+
 /* ---------------------------------------------------------------- counters */
 #define ASL_REG_CNT_DECISIONS0      0x100u
 #define ASL_REG_CNT_DECISIONS(lane) (ASL_REG_CNT_DECISIONS0 + 4u * (uint32_t)(lane))
@@ -78,7 +92,16 @@
 #define ASL_REG_CNT_TL_DROP         0x180u
 #define ASL_REG_CNT_COMMIT_WAIT     0x184u
 #define ASL_REG_CNT_TILE_RSV        0x188u
-#define ASL_REG_CNT_LAST            0x188u
+#define ASL_REG_CNT_SKEW_SAMPLES    0x18Cu
+#define ASL_REG_CNT_SKEW_SKIP       0x190u
+#define ASL_REG_CNT_SKEW_RESULTS    0x194u
+#define ASL_REG_CNT_SKEW_LOST       0x198u
+#define ASL_REG_CNT_STAMPS_SENT     0x19Cu
+#define ASL_REG_CNT_REPORTS_SENT    0x1A0u
+#define ASL_REG_CNT_REPORTS_RECV    0x1A4u
+#define ASL_REG_CNT_GAP_DROP        0x1A8u
+#define ASL_REG_CNT_SKEW_PERR       0x1ACu
+#define ASL_REG_CNT_LAST            0x1ACu
 
 /* ---------------------------------------------------------------- ID, VERSION and BUILD */
 #define ASL_ID_VALUE                0x41534C01u
@@ -95,6 +118,10 @@
 /* ---------------------------------------------------------------- CTRL and CMD */
 #define ASL_CTRL_CONG_EN_SHIFT      0u
 #define ASL_CTRL_CONG_EN_MASK       0x00000001u
+#define ASL_CTRL_SKEW_EN_SHIFT      1u
+#define ASL_CTRL_SKEW_EN_MASK       0x00000002u
+#define ASL_CTRL_ADAPT_EN_SHIFT     2u
+#define ASL_CTRL_ADAPT_EN_MASK      0x00000004u
 #define ASL_CMD_FLUSH_SHIFT         0u
 #define ASL_CMD_FLUSH_MASK          0x00000001u
 #define ASL_CMD_CLEAR_CNT_SHIFT     1u
@@ -130,6 +157,42 @@
 #define ASL_AGE_PERIOD_MASK         0x0000FFFFu
 #define ASL_AGE_PERIOD_RESET        100u
 #define ASL_AGE_PERIOD_MIN          2u
+
+/* ---------------------------------------------------------------- adaptive gap fields
+ * Every leaf of a fabric must program the same QUANTUM, STAMP_SHIFT and
+ * PATH_CLASS values. To change them, clear CTRL.ADAPT_EN on every leaf,
+ * change them, and set ADAPT_EN again SKEW_AGE + 2 windows after the last
+ * leaf changed. Path tag p has its class in PATH_CLASS(p / 8), bits
+ * 4(p % 8)+2 to 4(p % 8).
+ */
+#define ASL_STAMP_SHIFT_MASK        0x00000007u
+#define ASL_STAMP_SHIFT_RESET       0u
+#define ASL_STAMP_EVERY_MASK        0x0000001Fu
+#define ASL_STAMP_EVERY_RESET       8u
+#define ASL_SKEW_WINDOW_MASK        0x0000FFFFu
+#define ASL_SKEW_WINDOW_RESET       64u
+#define ASL_SKEW_CLASSES_MASK       0x0000000Fu
+#define ASL_SKEW_CLASSES_MIN        1u
+#define ASL_SKEW_CLASSES_MAX        8u
+#define ASL_SKEW_CLASSES_RESET      2u
+#define ASL_SKEW_AGE_MASK           0x00000007u
+#define ASL_SKEW_AGE_RESET          3u
+#define ASL_GAP_MIN_MASK            0x00000FFFu
+#define ASL_GAP_MIN_RESET           16u
+#define ASL_GAP_MARGIN_MASK         0x00000FFFu
+#define ASL_GAP_MARGIN_MAX          3072u
+#define ASL_GAP_MARGIN_RESET        8u
+#define ASL_SKEW_LEAF_MASK          0x000003FFu
+#define ASL_SKEW_INFO_REPORT_SHIFT  0u
+#define ASL_SKEW_INFO_REPORT_MASK   0x000000FFu
+#define ASL_SKEW_INFO_AGE_SHIFT     8u
+#define ASL_SKEW_INFO_AGE_MASK      0x00000700u
+#define ASL_SKEW_INFO_GAP_SHIFT     12u
+#define ASL_SKEW_INFO_GAP_MASK      0x00FFF000u
+#define ASL_PATH_CLASS_BITS         4u
+#define ASL_PATH_CLASS_FIELD_MASK   0x7u
+#define ASL_PATH_CLASS_PER_REG      8u
+#define ASL_PATH_CLASS_RESET        0x76543210u
 
 /* ---------------------------------------------------------------- uplink weights
  * Uplink p has its weight in WEIGHT(p / 8), bits 4(p % 8)+3 to 4(p % 8). A
@@ -172,7 +235,10 @@
 #define ASL_IRQ_SCRUB_OVR_SHIFT     8u
 #define ASL_IRQ_TL_PERR_SHIFT       9u
 #define ASL_IRQ_TL_DROP_SHIFT       10u
-#define ASL_IRQ_W                   11u
+#define ASL_IRQ_GAP_DROP_SHIFT      11u
+#define ASL_IRQ_SKEW_PERR_SHIFT     12u
+#define ASL_IRQ_SKEW_LOST_SHIFT     13u
+#define ASL_IRQ_W                   14u
 
 #define ASL_IRQ_WB_DROP             (1u << ASL_IRQ_WB_DROP_SHIFT)
 #define ASL_IRQ_SWEEP_OVR           (1u << ASL_IRQ_SWEEP_OVR_SHIFT)
@@ -185,6 +251,9 @@
 #define ASL_IRQ_SCRUB_OVR           (1u << ASL_IRQ_SCRUB_OVR_SHIFT)
 #define ASL_IRQ_TL_PERR             (1u << ASL_IRQ_TL_PERR_SHIFT)
 #define ASL_IRQ_TL_DROP             (1u << ASL_IRQ_TL_DROP_SHIFT)
+#define ASL_IRQ_GAP_DROP            (1u << ASL_IRQ_GAP_DROP_SHIFT)
+#define ASL_IRQ_SKEW_PERR           (1u << ASL_IRQ_SKEW_PERR_SHIFT)
+#define ASL_IRQ_SKEW_LOST           (1u << ASL_IRQ_SKEW_LOST_SHIFT)
 #define ASL_IRQ_ALL                 ((1u << ASL_IRQ_W) - 1u)
 
 #endif /* ASL_REGS_H */

@@ -1,0 +1,1 @@
+rtl/units/asl_gap.v
