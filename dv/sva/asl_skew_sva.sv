@@ -107,10 +107,9 @@ module asl_skew_sva (
       (cand != '0) && !age_tbl_clear |-> skew_sample_s0);
 
   a_turn_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      skew_sample_s0 |=> skew_turn_q == LANE_W'($past(
+  assert property (@(posedge clk) disable iff (!rst_n) skew_sample_s0 |=> skew_turn_q == $past(
       skew_lane_s0
-  ) + 1'b1));
+  ) + 1'b1);
 
   a_turn_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !skew_sample_s0 |=> skew_turn_q == $past(
@@ -191,7 +190,7 @@ module asl_skew_sva (
 
   a_result_last_window :
   assert property (@(posedge clk) disable iff (!rst_n) skew_res_valid |-> $past(
-      ASL_SKEW_WNUM_W'(skew_old_num_s1 + 1'b1) == skew_num_s1
+      skew_old_num_s1 + 1'b1 == skew_num_s1
   ));
 
   a_result_classes :

@@ -214,6 +214,8 @@ module asl_skew (
   // ==========================================================================
 
   // ---------------------------------------------------------------- init clear
+  // The row count wraps while the clear stays high, so the last 128 cycles
+  // of a longer clear still write every row.
   reg  [CLR_WAIT_W-1:0] skew_clr_wait_q;
   reg  [     ROW_W-1:0] skew_clr_row_q;
   wire                  skew_clr_write;
@@ -326,21 +328,17 @@ module asl_skew (
   assign skew_finish_s1 = skew_usable_s1 & ~skew_same_s1;
 
   // ---------------------------------------------------------------- offset range
-  wire [OFFSET_W-1:0] skew_offset_s1;
-  wire [OFFSET_W-1:0] skew_lo_s1;
-  wire [OFFSET_W-1:0] skew_hi_s1;
+  wire signed [OFFSET_W-1:0] skew_offset_s1;
+  wire signed [OFFSET_W-1:0] skew_lo_bound_s1;
+  wire signed [OFFSET_W-1:0] skew_hi_bound_s1;
+  wire        [OFFSET_W-1:0] skew_lo_s1;
+  wire        [OFFSET_W-1:0] skew_hi_s1;
 
-  assign skew_offset_s1 = skew_x_s1 - skew_old_base_s1;
-  assign skew_lo_s1 = ($signed(
-      skew_offset_s1
-  ) < $signed(
-      skew_old_lo_s1
-  )) ? skew_offset_s1 : skew_old_lo_s1;
-  assign skew_hi_s1 = ($signed(
-      skew_offset_s1
-  ) > $signed(
-      skew_old_hi_s1
-  )) ? skew_offset_s1 : skew_old_hi_s1;
+  assign skew_offset_s1   = skew_x_s1 - skew_old_base_s1;
+  assign skew_lo_bound_s1 = skew_old_lo_s1;
+  assign skew_hi_bound_s1 = skew_old_hi_s1;
+  assign skew_lo_s1       = (skew_offset_s1 < skew_lo_bound_s1) ? skew_offset_s1 : skew_lo_bound_s1;
+  assign skew_hi_s1       = (skew_offset_s1 > skew_hi_bound_s1) ? skew_offset_s1 : skew_hi_bound_s1;
 
   // ---------------------------------------------------------------- new state
   reg [STATE_W-1:0] skew_state_s1;
