@@ -457,8 +457,8 @@ class Bench {
 };
 
 // ---------------------------------------------------------------- directed cases
-// Each case names the results that the specification gives for it, worked
-// out by hand, and the model checks every cycle as well.
+// Each case states the results its inputs must give, apart from the model,
+// which checks every cycle as well.
 struct Directed {
   Bench& b;
   long hand_checks = 0;
