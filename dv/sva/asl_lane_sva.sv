@@ -10,21 +10,29 @@ module asl_lane_sva #(
     input logic        rst_n,
     input logic        desc_valid,
     input logic        lane_valid_s3,
+    input logic        gap_use_s3,
+    input logic [11:0] gap_value_s3,
     input logic        lane_valid_s8,
     input logic        lane_valid_s15,
     input logic        lane_tracked_s15,
     input logic        lane_tracked_s8,
     input logic [11:0] lane_ts_s8,
     input logic [11:0] lane_low_s8,
+    input logic        lane_wrap_s8,
+    input logic [11:0] lane_low_g_s8,
+    input logic        lane_wrap_g_s8,
     input logic [16:0] lane_tag_s8,
     input logic [37:0] flt_entry_s8,
     input logic        lane_fresh_s8,
+    input logic        lane_held_s8,
     input logic        lane_tag_hit_s8,
     input logic [11:0] lane_ts_s15,
     input logic [11:0] lane_low_s14,
+    input logic [11:0] lane_low_g_s14,
     input logic [16:0] lane_tag_s15,
     input logic [37:0] lane_ent_s15,
     input logic        lane_fresh_s15,
+    input logic        lane_held_s15,
     input logic        lane_tag_hit_s15,
     input logic        lane_ts_new_s15,
     input logic        lane_granted_s15,
@@ -102,10 +110,43 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sel_found_s15 |-> lane_valid_s15 && lane_granted_s15);
 
+  // ---------------------------------------------------------------- own gap
+  // The two windows of a descriptor give back GAP and G. G is the adaptive
+  // value of s3 when it is in use and below GAP, and GAP otherwise.
+  logic [11:0] sva_gap_s8, sva_own_s8, sva_want_s8;
+  logic [4:8] sva_use_q;
+  logic [11:0] sva_value_q[4:8];
+
+  always_ff @(posedge clk) begin
+    sva_use_q[4]   <= gap_use_s3;
+    sva_value_q[4] <= gap_value_s3;
+    for (int stage = 5; stage <= 8; stage++) begin
+      sva_use_q[stage]   <= sva_use_q[stage-1];
+      sva_value_q[stage] <= sva_value_q[stage-1];
+    end
+  end
+
+  assign sva_gap_s8 = lane_ts_s8 - lane_low_s8;
+  assign sva_own_s8 = lane_ts_s8 - lane_low_g_s8;
+
+  always_comb begin
+    sva_want_s8 = sva_gap_s8;
+    if (ASL_CONG != 0 && sva_use_q[8] && sva_value_q[8] < sva_gap_s8) sva_want_s8 = sva_value_q[8];
+  end
+
+  a_own_gap_s8 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s8 |-> sva_own_s8 == sva_want_s8 && sva_own_s8 <= sva_gap_s8);
+
+  a_wrap_s8 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s8 |-> lane_wrap_s8 == (sva_gap_s8 > lane_ts_s8)
+      && lane_wrap_g_s8 == (sva_own_s8 > lane_ts_s8));
+
   // ---------------------------------------------------------------- early compares
   // The class bits worked out a cycle ahead match the rule of section 5.3
-  // applied to the entry the stage holds. The gap is recovered from the
-  // window's low end.
+  // applied to the entry the stage holds: fresh against G, held against
+  // GAP. The gaps are recovered from the windows' low ends.
   function automatic logic fresh(input logic [37:0] ent, input logic [11:0] now,
                                  input logic [11:0] low);
     logic [11:0] age, gap;
@@ -117,6 +158,12 @@ module asl_lane_sva #(
   a_fresh_s8 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s8 && lane_tracked_s8 |-> lane_fresh_s8 == fresh(
+      flt_entry_s8, lane_ts_s8, lane_low_g_s8
+  ));
+
+  a_held_s8 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s8 && lane_tracked_s8 |-> lane_held_s8 == fresh(
       flt_entry_s8, lane_ts_s8, lane_low_s8
   ));
 
@@ -128,6 +175,12 @@ module asl_lane_sva #(
   a_fresh_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |-> lane_fresh_s15 == fresh(
+      lane_ent_s15, lane_ts_s15, $past(lane_low_g_s14)
+  ));
+
+  a_held_s15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && lane_tracked_s15 |-> lane_held_s15 == fresh(
       lane_ent_s15, lane_ts_s15, $past(lane_low_s14)
   ));
 
@@ -206,21 +259,29 @@ bind asl_lane asl_lane_sva #(
     .rst_n            (rst_n),
     .desc_valid       (desc_valid),
     .lane_valid_s3    (lane_stage_valid[3]),
+    .gap_use_s3       (gap_use_s3),
+    .gap_value_s3     (gap_value_s3),
     .lane_valid_s8    (lane_valid_s8),
     .lane_valid_s15   (lane_valid_s15),
     .lane_tracked_s15 (lane_tracked_s15),
     .lane_tracked_s8  (lane_tracked_s8),
     .lane_ts_s8       (lane_ts_s8),
     .lane_low_s8      (lane_low_s8),
+    .lane_wrap_s8     (lane_wrap_s8),
+    .lane_low_g_s8    (lane_low_g_s8),
+    .lane_wrap_g_s8   (lane_wrap_g_s8),
     .lane_tag_s8      (lane_tag_s8),
     .flt_entry_s8     (flt_entry_s8),
     .lane_fresh_s8    (lane_fresh_s8),
+    .lane_held_s8     (lane_held_s8),
     .lane_tag_hit_s8  (lane_tag_hit_s8),
     .lane_ts_s15      (lane_ts_s15),
     .lane_low_s14     (lane_low_s14),
+    .lane_low_g_s14   (lane_low_g_s14),
     .lane_tag_s15     (lane_tag_s15),
     .lane_ent_s15     (lane_ent_s15),
     .lane_fresh_s15   (lane_fresh_s15),
+    .lane_held_s15    (lane_held_s15),
     .lane_tag_hit_s15 (lane_tag_hit_s15),
     .lane_ts_new_s15  (lane_ts_new_s15),
     .lane_granted_s15 (lane_granted_s15),

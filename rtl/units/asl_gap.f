@@ -1,1 +1,5 @@
+rtl/units/asl_gap_clamp.v
+rtl/units/asl_gap_age.v
+rtl/units/asl_gap_read.v
+rtl/units/asl_gap_info.v
 rtl/units/asl_gap.v

@@ -209,12 +209,14 @@ module asl_lane (
   assign lane_leaf_s1  = lane_dest_q;
 
   // ---------------------------------------------------------------- stages s1 to s3
-  // The window's low end is now - gap, split over two stages at bit 6 to
+  // The window's low end is now - GAP, split over two stages at bit 6 to
   // keep each borrow chain short. The borrow out of the top half is the
-  // wrap flag.
+  // wrap flag. GAP itself goes on to s4 for the descriptor's own gap G.
   localparam LANE_HALF_W = ASL_TS_W / 2;
-  localparam LANE_FIRST_W = ASL_GROUP_W + ASL_LEAF_W + ASL_LEN_W + ASL_TS_W + ASL_TS_W + 1 + 3;
-  localparam LANE_EARLY_W = ASL_GROUP_W + ASL_LEAF_W + ASL_LEN_W + 2 * ASL_TS_W + 1 + 3;
+  localparam LANE_TOP_W = ASL_TS_W - LANE_HALF_W;
+  localparam LANE_FIELDS_W = ASL_GROUP_W + ASL_LEAF_W + ASL_LEN_W;
+  localparam LANE_FIRST_W = LANE_FIELDS_W + 2 * ASL_TS_W + LANE_HALF_W + 1 + 3;
+  localparam LANE_EARLY_W = LANE_FIELDS_W + 3 * ASL_TS_W + 1 + 3;
 
   wire [LANE_HALF_W:0] lane_low_lo_s1 = {1'b0, lane_ts_s1[LANE_HALF_W-1:0]}
       - {1'b0, lane_gap_s1[LANE_HALF_W-1:0]};
@@ -224,7 +226,7 @@ module asl_lane (
     lane_dest_q,
     lane_len_s1,
     lane_ts_s1,
-    lane_gap_s1[ASL_TS_W-1:LANE_HALF_W],
+    lane_gap_s1,
     lane_low_lo_s1,
     lane_tracked_s1,
     lane_window_s1,
@@ -242,23 +244,25 @@ module asl_lane (
       .data_out(lane_first_s2)
   );
 
-  wire [ASL_GROUP_W+ASL_LEAF_W+ASL_LEN_W-1:0] lane_fields_s2;
+  wire [LANE_FIELDS_W-1:0] lane_fields_s2;
   wire [ASL_TS_W-1:0] lane_ts_s2;
-  wire [ASL_TS_W-LANE_HALF_W-1:0] lane_gap_hi_s2;
+  wire [ASL_TS_W-1:0] lane_gap_s2;
   wire [LANE_HALF_W:0] lane_low_lo_s2;
   wire [2:0] lane_flags_s2;
 
-  assign {lane_fields_s2, lane_ts_s2, lane_gap_hi_s2, lane_low_lo_s2, lane_flags_s2} = lane_first_s2;
+  assign {lane_fields_s2, lane_ts_s2, lane_gap_s2, lane_low_lo_s2, lane_flags_s2} = lane_first_s2;
 
-  wire [ASL_TS_W-LANE_HALF_W:0] lane_low_hi_s2 = {1'b0, lane_ts_s2[ASL_TS_W-1:LANE_HALF_W]}
-      - {1'b0, lane_gap_hi_s2} - {{(ASL_TS_W - LANE_HALF_W) {1'b0}}, lane_low_lo_s2[LANE_HALF_W]};
+  wire [LANE_TOP_W:0] lane_low_hi_s2 = {1'b0, lane_ts_s2[ASL_TS_W-1:LANE_HALF_W]}
+      - {1'b0, lane_gap_s2[ASL_TS_W-1:LANE_HALF_W]}
+      - {{LANE_TOP_W{1'b0}}, lane_low_lo_s2[LANE_HALF_W]};
 
   wire [LANE_EARLY_W-1:0] lane_early_s2 = {
     lane_fields_s2,
     lane_ts_s2,
-    lane_low_hi_s2[ASL_TS_W-LANE_HALF_W-1:0],
+    lane_gap_s2,
+    lane_low_hi_s2[LANE_TOP_W-1:0],
     lane_low_lo_s2[LANE_HALF_W-1:0],
-    lane_low_hi_s2[ASL_TS_W-LANE_HALF_W],
+    lane_low_hi_s2[LANE_TOP_W],
     lane_flags_s2
   };
   wire [LANE_EARLY_W-1:0] lane_early_s3;
@@ -272,6 +276,16 @@ module asl_lane (
       .data_in (lane_early_s2),
       .data_out(lane_early_s3)
   );
+
+  wire [LANE_FIELDS_W-1:0] lane_fields_s3;
+  wire [ASL_TS_W-1:0] lane_ts_s3;
+  wire [ASL_TS_W-1:0] lane_gap_s3;
+  wire [ASL_TS_W-1:0] lane_low_s3;
+  wire lane_wrap_s3;
+  wire [2:0] lane_flags_s3;
+
+  assign {lane_fields_s3, lane_ts_s3, lane_gap_s3, lane_low_s3, lane_wrap_s3, lane_flags_s3} =
+      lane_early_s3;
 
   // ---------------------------------------------------------------- stage s3
   // The flowlet unit's lookup valid has flops of its own, so the stage valid
@@ -296,31 +310,114 @@ module asl_lane (
   wire [ASL_SLOT_W-1:0] lane_slot_s3 = hash_h1_s3[ASL_H1_SLOT_LSB+:ASL_SLOT_W];
   wire [ASL_DIV_W-1:0] lane_div_s3 = hash_h1_s3[ASL_H1_DIV_LSB+:ASL_DIV_W];
 
-  // ---------------------------------------------------------------- stages s3 to s8
-  localparam LANE_MID_W = LANE_EARLY_W + ASL_FLT_TAG_W + ASL_SLOT_W + ASL_DIV_W;
+  // ---------------------------------------------------------------- stages s3 and s4 own gap
+  // G is the adaptive value when it is in use and below GAP, and GAP
+  // otherwise. Its window's low end is split at bit 6 like the one above,
+  // with the compare against GAP split at the same bit, and s4 picks the
+  // window. Without congestion G is GAP, so the G window equals the GAP
+  // window bit for bit and synthesis merges the two.
+  localparam LANE_ADAPT = (ASL_CONG != 0);
+  localparam LANE_OWN_W = 1 + 1 + LANE_TOP_W + LANE_TOP_W + LANE_HALF_W + 1;
 
-  wire [LANE_MID_W-1:0] lane_mid_s3 = {lane_early_s3, lane_tag_s3, lane_slot_s3, lane_div_s3};
-  wire [LANE_MID_W-1:0] lane_mid_s7;
-  wire [LANE_MID_W-1:0] lane_mid_s8;
+  wire [LANE_HALF_W:0] lane_own_lo_s3 = {1'b0, lane_ts_s3[LANE_HALF_W-1:0]}
+      - {1'b0, gap_value_s3[LANE_HALF_W-1:0]};
+  wire lane_below_lo_s3 = gap_value_s3[LANE_HALF_W-1:0] < lane_gap_s3[LANE_HALF_W-1:0];
+
+  wire [LANE_OWN_W-1:0] lane_own_s3 = {
+    LANE_ADAPT & gap_use_s3,
+    lane_below_lo_s3,
+    gap_value_s3[ASL_TS_W-1:LANE_HALF_W],
+    lane_gap_s3[ASL_TS_W-1:LANE_HALF_W],
+    lane_own_lo_s3
+  };
+  wire [LANE_OWN_W-1:0] lane_own_s4;
 
   asl_lane_delay #(
-      .WIDTH (LANE_MID_W),
-      .STAGES(4)
-  ) u_delay_s7 (
+      .WIDTH (LANE_OWN_W),
+      .STAGES(1)
+  ) u_delay_own_s4 (
       .clk     (clk),
-      .stage_en(lane_stage_valid[6:3]),
-      .data_in (lane_mid_s3),
-      .data_out(lane_mid_s7)
+      .stage_en(lane_stage_valid[3]),
+      .data_in (lane_own_s3),
+      .data_out(lane_own_s4)
   );
+
+  // ---------------------------------------------------------------- stages s3 to s8
+  localparam LANE_MID_W = LANE_FIELDS_W + 2 * ASL_TS_W + 1 + 3 + ASL_FLT_TAG_W + ASL_SLOT_W
+      + ASL_DIV_W;
+  localparam LANE_WIN_W = LANE_MID_W + ASL_TS_W + 1;
+
+  wire [LANE_MID_W-1:0] lane_mid_s3 = {
+    lane_fields_s3,
+    lane_ts_s3,
+    lane_low_s3,
+    lane_wrap_s3,
+    lane_flags_s3,
+    lane_tag_s3,
+    lane_slot_s3,
+    lane_div_s3
+  };
+  wire [LANE_MID_W-1:0] lane_mid_s4;
 
   asl_lane_delay #(
       .WIDTH (LANE_MID_W),
       .STAGES(1)
+  ) u_delay_s4 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[3]),
+      .data_in (lane_mid_s3),
+      .data_out(lane_mid_s4)
+  );
+
+  wire lane_use_s4;
+  wire lane_below_lo_s4;
+  wire [LANE_TOP_W-1:0] lane_value_hi_s4;
+  wire [LANE_TOP_W-1:0] lane_gap_hi_s4;
+  wire [LANE_HALF_W:0] lane_own_lo_s4;
+
+  assign {lane_use_s4, lane_below_lo_s4, lane_value_hi_s4, lane_gap_hi_s4, lane_own_lo_s4} =
+      lane_own_s4;
+
+  localparam LANE_MID_TS_LSB = LANE_MID_W - LANE_FIELDS_W - ASL_TS_W;
+  localparam LANE_MID_LOW_LSB = LANE_MID_TS_LSB - ASL_TS_W;
+  localparam LANE_MID_WRAP_BIT = LANE_MID_LOW_LSB - 1;
+
+  wire [LANE_TOP_W-1:0] lane_ts_hi_s4 = lane_mid_s4[LANE_MID_TS_LSB+LANE_HALF_W+:LANE_TOP_W];
+  wire [ASL_TS_W-1:0] lane_low_s4 = lane_mid_s4[LANE_MID_LOW_LSB+:ASL_TS_W];
+  wire lane_wrap_s4 = lane_mid_s4[LANE_MID_WRAP_BIT];
+
+  wire [LANE_TOP_W:0] lane_own_hi_s4 = {1'b0, lane_ts_hi_s4} - {1'b0, lane_value_hi_s4}
+      - {{LANE_TOP_W{1'b0}}, lane_own_lo_s4[LANE_HALF_W]};
+  wire lane_below_s4 = (lane_value_hi_s4 < lane_gap_hi_s4)
+      | ((lane_value_hi_s4 == lane_gap_hi_s4) & lane_below_lo_s4);
+  wire lane_narrow_s4 = lane_use_s4 & lane_below_s4;
+
+  wire [ASL_TS_W-1:0] lane_low_g_s4 = lane_narrow_s4
+      ? {lane_own_hi_s4[LANE_TOP_W-1:0], lane_own_lo_s4[LANE_HALF_W-1:0]} : lane_low_s4;
+  wire lane_wrap_g_s4 = lane_narrow_s4 ? lane_own_hi_s4[LANE_TOP_W] : lane_wrap_s4;
+
+  wire [LANE_WIN_W-1:0] lane_win_s4 = {lane_mid_s4, lane_low_g_s4, lane_wrap_g_s4};
+  wire [LANE_WIN_W-1:0] lane_win_s7;
+  wire [LANE_WIN_W-1:0] lane_win_s8;
+
+  asl_lane_delay #(
+      .WIDTH (LANE_WIN_W),
+      .STAGES(3)
+  ) u_delay_s7 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[6:4]),
+      .data_in (lane_win_s4),
+      .data_out(lane_win_s7)
+  );
+
+  asl_lane_delay #(
+      .WIDTH (LANE_WIN_W),
+      .STAGES(1)
   ) u_delay_s8 (
       .clk     (clk),
       .stage_en(lane_stage_valid[7]),
-      .data_in (lane_mid_s7),
-      .data_out(lane_mid_s8)
+      .data_in (lane_win_s7),
+      .data_out(lane_win_s8)
   );
 
   // ---------------------------------------------------------------- write s16
@@ -355,30 +452,27 @@ module asl_lane (
   wire [ASL_ENT_DATA_W-1:0] lane_ent_s15 = lane_fwd_s15 ? lane_wr_entry_q : flt_entry_s15;
 
   // ---------------------------------------------------------------- stage s7 early compares
-  // Freshness and tag are compared against the entry that s8 loads at the
-  // next edge, so the t+8 class starts from flops.
-  localparam LANE_TAG_LSB = ASL_SLOT_W + ASL_DIV_W;
-  localparam LANE_WRAP_BIT = LANE_TAG_LSB + ASL_FLT_TAG_W + 3;
-  localparam LANE_LOW_LSB = LANE_WRAP_BIT + 1;
-  localparam LANE_TS_LSB = LANE_LOW_LSB + ASL_TS_W;
+  // Freshness against G and GAP and the tag are compared against the entry
+  // that s8 loads at the next edge, so the t+8 class starts from flops.
+  localparam LANE_TAG_LSB = ASL_TS_W + 1 + ASL_SLOT_W + ASL_DIV_W;
 
-  wire [ASL_TS_W-1:0] lane_ts_s7 = lane_mid_s7[LANE_TS_LSB+:ASL_TS_W];
-  wire [ASL_TS_W-1:0] lane_low_s7 = lane_mid_s7[LANE_LOW_LSB+:ASL_TS_W];
-  wire lane_wrap_s7 = lane_mid_s7[LANE_WRAP_BIT];
-  wire [ASL_FLT_TAG_W-1:0] lane_tag_s7 = lane_mid_s7[LANE_TAG_LSB+:ASL_FLT_TAG_W];
+  wire [ASL_TS_W-1:0] lane_ts_s7 = lane_win_s7[LANE_MID_TS_LSB+ASL_TS_W+1+:ASL_TS_W];
+  wire [ASL_TS_W-1:0] lane_low_s7 = lane_win_s7[LANE_MID_LOW_LSB+ASL_TS_W+1+:ASL_TS_W];
+  wire lane_wrap_s7 = lane_win_s7[LANE_MID_WRAP_BIT+ASL_TS_W+1];
+  wire [ASL_TS_W-1:0] lane_low_g_s7 = lane_win_s7[1+:ASL_TS_W];
+  wire lane_wrap_g_s7 = lane_win_s7[0];
+  wire [ASL_FLT_TAG_W-1:0] lane_tag_s7 = lane_win_s7[LANE_TAG_LSB+:ASL_FLT_TAG_W];
+  wire [ASL_TS_W-1:0] lane_e7_ts = lane_ent_s7[ASL_ENT_TS_LSB+:ASL_TS_W];
+  wire lane_e7_valid = lane_ent_s7[ASL_ENT_VALID_BIT];
 
   reg lane_fresh_s8;
+  reg lane_held_s8;
   reg lane_tag_hit_s8;
 
   always @(posedge clk) begin
     if (lane_valid_s7) begin
-      lane_fresh_s8 <= lane_fresh(
-          lane_ent_s7[ASL_ENT_VALID_BIT],
-          lane_ts_s7,
-          lane_low_s7,
-          lane_wrap_s7,
-          lane_ent_s7[ASL_ENT_TS_LSB+:ASL_TS_W]
-      );
+      lane_fresh_s8 <= lane_fresh(lane_e7_valid, lane_ts_s7, lane_low_g_s7, lane_wrap_g_s7, lane_e7_ts);
+      lane_held_s8 <= lane_fresh(lane_e7_valid, lane_ts_s7, lane_low_s7, lane_wrap_s7, lane_e7_ts);
       lane_tag_hit_s8 <= lane_ent_s7[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s7;
     end
   end
@@ -393,6 +487,8 @@ module asl_lane (
   wire lane_window_s8;
   wire lane_cong_s8;
   wire [ASL_FLT_TAG_W-1:0] lane_tag_s8;
+  wire [ASL_TS_W-1:0] lane_low_g_s8;
+  wire lane_wrap_g_s8;
 
   assign {
     lane_grp_s8,
@@ -406,19 +502,23 @@ module asl_lane (
     lane_cong_s8,
     lane_tag_s8,
     lane_slot_s8,
-    lane_div_s8
-  } = lane_mid_s8;
+    lane_div_s8,
+    lane_low_g_s8,
+    lane_wrap_g_s8
+  } = lane_win_s8;
 
   // ---------------------------------------------------------------- stage s8 requests
   assign lane_mem_valid_s8 = lane_valid_s8;
   assign lane_group_s8 = lane_grp_s8;
 
-  // early class against the entry of s8, without the member check
+  // Early class against the entry of s8, without the member check. A
+  // matching tag is judged against G and another tag against GAP.
   wire lane_e8_contended = flt_entry_s8[ASL_ENT_CON_BIT];
   wire [ASL_UPLINK_W-1:0] lane_e8_path = flt_entry_s8[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
 
   wire lane_path_up_s8 = lane_snap_q[lane_e8_path];
-  wire lane_early_start_s8 = ~lane_fresh_s8 | (lane_tag_hit_s8 & ~lane_path_up_s8);
+  wire lane_early_start_s8 =
+      lane_tag_hit_s8 ? ~lane_fresh_s8 | ~lane_path_up_s8 : ~lane_held_s8;
 
   wire lane_tile_req_s8 = lane_valid_s8 & lane_tracked_s8 & lane_cong_s8 & ~lane_window_s8
       & ~flt_dep_s8 & lane_early_start_s8 & ~lane_e8_contended;
@@ -458,10 +558,17 @@ module asl_lane (
   );
 
   // ---------------------------------------------------------------- stages s8 to s15
-  localparam LANE_LATE_W = ASL_LEN_W + 2 * ASL_TS_W + 1 + ASL_FLT_TAG_W + 1;
+  localparam LANE_LATE_W = ASL_LEN_W + 3 * ASL_TS_W + 2 + ASL_FLT_TAG_W + 1;
 
   wire [LANE_LATE_W-1:0] lane_late_s8 = {
-    lane_len_s8, lane_ts_s8, lane_low_s8, lane_wrap_s8, lane_tag_s8, lane_tracked_s8
+    lane_len_s8,
+    lane_ts_s8,
+    lane_low_s8,
+    lane_wrap_s8,
+    lane_low_g_s8,
+    lane_wrap_g_s8,
+    lane_tag_s8,
+    lane_tracked_s8
   };
   wire [LANE_LATE_W-1:0] lane_late_s14;
 
@@ -479,15 +586,24 @@ module asl_lane (
   wire [ASL_TS_W-1:0] lane_ts_s14;
   wire [ASL_TS_W-1:0] lane_low_s14;
   wire lane_wrap_s14;
+  wire [ASL_TS_W-1:0] lane_low_g_s14;
+  wire lane_wrap_g_s14;
   wire [ASL_FLT_TAG_W-1:0] lane_tag_s14;
   wire lane_tracked_s14;
 
   assign {
-    lane_len_s14, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_tag_s14, lane_tracked_s14
+    lane_len_s14,
+    lane_ts_s14,
+    lane_low_s14,
+    lane_wrap_s14,
+    lane_low_g_s14,
+    lane_wrap_g_s14,
+    lane_tag_s14,
+    lane_tracked_s14
   } = lane_late_s14;
 
-  // the window is last used in s14
-  localparam LANE_LAST_W = LANE_LATE_W - ASL_TS_W - 1;
+  // the windows are last used in s14
+  localparam LANE_LAST_W = ASL_LEN_W + ASL_TS_W + ASL_FLT_TAG_W + 1;
 
   wire [LANE_LAST_W-1:0] lane_last_s14 = {
     lane_len_s14, lane_ts_s14, lane_tag_s14, lane_tracked_s14
@@ -522,63 +638,69 @@ module asl_lane (
 
   // ---------------------------------------------------------------- stage s14 compares
   // The s15 entry is either the one s15 loads from the flowlet unit or the
-  // lane's own write of the descriptor ahead. Freshness, tag and timestamp
-  // are compared against both a cycle early and chosen in s15 by the
-  // forward select, so the one-cycle write loop holds no subtract.
+  // lane's own write of the descriptor ahead. Freshness against G and GAP,
+  // tag and timestamp are compared against both a cycle early and chosen in
+  // s15 by the forward select, so the one-cycle write loop holds no subtract.
   //
   // The forwarded write holds T and the tag of the descriptor ahead after a
   // start or a hit, and its entry's own fields after a collision. It is
-  // always valid, because a hit and a collision both need a fresh entry.
+  // always valid, because a hit and a collision both need a valid entry.
   wire lane_hit_s15;
   wire lane_start_s15;
   wire lane_own_s15 = lane_start_s15 | lane_hit_s15;
 
-  wire lane_fresh_st_s14 = lane_fresh(
-      lane_ent_s14[ASL_ENT_VALID_BIT],
-      lane_ts_s14,
-      lane_low_s14,
-      lane_wrap_s14,
-      lane_ent_s14[ASL_ENT_TS_LSB+:ASL_TS_W]
-  );
-  wire lane_tag_st_s14 = lane_ent_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
-  wire lane_new_st_s14 = lane_ent_s14[ASL_ENT_TS_LSB+:ASL_TS_W] != lane_ts_s14;
+  wire [ASL_TS_W-1:0] lane_e14_ts = lane_ent_s14[ASL_ENT_TS_LSB+:ASL_TS_W];
+  wire lane_e14_valid = lane_ent_s14[ASL_ENT_VALID_BIT];
 
-  wire lane_fresh_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_ts_s15);
-  wire lane_fresh_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e15_ts);
+  wire lane_fresh_st_s14 = lane_fresh(lane_e14_valid, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e14_ts);
+  wire lane_held_st_s14 = lane_fresh(lane_e14_valid, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e14_ts);
+  wire lane_tag_st_s14 = lane_ent_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
+  wire lane_new_st_s14 = lane_e14_ts != lane_ts_s14;
+
+  wire lane_fresh_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_ts_s15);
+  wire lane_held_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_ts_s15);
+  wire lane_fresh_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e15_ts);
+  wire lane_held_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e15_ts);
   wire lane_tag_own_s14 = lane_tag_s15 == lane_tag_s14;
   wire lane_tag_old_s14 = lane_e15_tag == lane_tag_s14;
   wire lane_new_own_s14 = lane_ts_s15 != lane_ts_s14;
   wire lane_new_old_s14 = lane_e15_ts != lane_ts_s14;
 
   reg lane_fresh_st_s15;
+  reg lane_held_st_s15;
   reg lane_tag_st_s15;
   reg lane_new_st_s15;
   reg lane_fresh_fw_s15;
+  reg lane_held_fw_s15;
   reg lane_tag_fw_s15;
   reg lane_new_fw_s15;
 
   always @(posedge clk) begin
     if (lane_valid_s14) begin
       lane_fresh_st_s15 <= lane_fresh_st_s14;
+      lane_held_st_s15  <= lane_held_st_s14;
       lane_tag_st_s15   <= lane_tag_st_s14;
       lane_new_st_s15   <= lane_new_st_s14;
       lane_fresh_fw_s15 <= lane_own_s15 ? lane_fresh_own_s14 : lane_fresh_old_s14;
+      lane_held_fw_s15  <= lane_own_s15 ? lane_held_own_s14 : lane_held_old_s14;
       lane_tag_fw_s15   <= lane_own_s15 ? lane_tag_own_s14 : lane_tag_old_s14;
       lane_new_fw_s15   <= lane_own_s15 ? lane_new_own_s14 : lane_new_old_s14;
     end
   end
 
   // ---------------------------------------------------------------- stage s15 class
+  // fresh is the test against G, held the one against GAP
   wire lane_fresh_s15 = lane_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
+  wire lane_held_s15 = lane_fwd_s15 ? lane_held_fw_s15 : lane_held_st_s15;
   wire lane_tag_hit_s15 = lane_fwd_s15 ? lane_tag_fw_s15 : lane_tag_st_s15;
   wire lane_ts_new_s15 = lane_fwd_s15 ? lane_new_fw_s15 : lane_new_st_s15;
   wire lane_member_s15 = chg_mask_s15[lane_e15_path];
   wire lane_path_live_s15 = chg_live_s15[lane_e15_path];
 
-  assign lane_hit_s15 = lane_fresh_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
-  wire lane_collision_s15 = lane_fresh_s15 & (~lane_tag_hit_s15 | ~lane_member_s15);
+  assign lane_hit_s15 = lane_tag_hit_s15 & lane_fresh_s15 & lane_member_s15 & lane_path_live_s15;
+  wire lane_collision_s15 = (~lane_tag_hit_s15 & lane_held_s15)
+      | (lane_tag_hit_s15 & lane_fresh_s15 & ~lane_member_s15);
   assign lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;
-
   // ---------------------------------------------------------------- stage s15 decision
   wire lane_hash_none_s15 = chg_hash_kind_s15 == ASL_KIND_NOPATH;
   wire [ASL_UPLINK_W-1:0] lane_hash_path_s15 =
@@ -682,8 +804,5 @@ module asl_lane (
   assign dec_kind    = lane_kind_s16;
   assign lane_events = lane_events_s16;
   assign lane_bytes  = lane_bytes_s16;
-
-  // ---------------------------------------------------------------- adaptive gap
-  wire unused_gap = ^{gap_use_s3, gap_value_s3};
 
 endmodule
