@@ -114,7 +114,7 @@ module asl_lane_sva #(
   // The two windows of a descriptor give back GAP and G. G is the adaptive
   // value of s3 when it is in use and below GAP, and GAP otherwise.
   logic [11:0] sva_gap_s8, sva_own_s8, sva_want_s8;
-  logic [4:8] sva_use_q;
+  logic [8:4] sva_use_q;
   logic [11:0] sva_value_q[4:8];
 
   always_ff @(posedge clk) begin
