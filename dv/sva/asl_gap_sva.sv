@@ -116,7 +116,9 @@ module asl_gap_sva (
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live_q && !clear_q |-> queue_count <= count_q - 3'(write_q) + 3'($countones(report_q)));
+      live_q && !clear_q |-> queue_count <= count_q - 3'(write_q) + 3'($countones(
+      report_q
+  )));
 
   a_drop_only_full :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -127,7 +129,9 @@ module asl_gap_sva (
 
   a_drop_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live_q |-> gap_ev_drop == (clear_q ? 3'd0 : 3'($countones(drop_q))));
+      live_q |-> gap_ev_drop == (clear_q ? 3'd0 : 3'($countones(
+      drop_q
+  ))));
 
   // ---------------------------------------------------------------- order
   // A waiting report stays in its slot with its leaf until it is the oldest
@@ -173,8 +177,13 @@ module asl_gap_sva (
       a_value_range :
       assert property (@(posedge clk) disable iff (!rst_n)
           read_valid_s2[lane] |=> gap_value_s3[lane*ASL_TS_W+:ASL_TS_W] >= floor_q)
-      else $error("lane %0d gap value %0d below floor %0d", lane,
-                  gap_value_s3[lane*ASL_TS_W+:ASL_TS_W], floor_q);
+      else
+        $error(
+            "lane %0d gap value %0d below floor %0d",
+            lane,
+            gap_value_s3[lane*ASL_TS_W+:ASL_TS_W],
+            floor_q
+        );
 
       a_use_needs_adapt :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -191,33 +200,49 @@ module asl_gap_sva (
 endmodule
 
 bind asl_gap asl_gap_sva u_gap_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .gap_clear     (gap_clear),
-    .fbrx_rp_valid (fbrx_rp_valid),
-    .queue_first   (u_queue.ctb_first_q),
-    .queue_count   (u_queue.ctb_count_q),
-    .key0          (u_queue.ctb_key_q[0]),
-    .key1          (u_queue.ctb_key_q[1]),
-    .key2          (u_queue.ctb_key_q[2]),
-    .key3          (u_queue.ctb_key_q[3]),
-    .gap_wr_valid  (gap_wr_valid),
-    .gap_wr_col    (gap_wr_col),
-    .gap_wmask     (gap_wmask),
-    .gap_lane_drop (gap_lane_drop),
-    .gap_ev_drop   (gap_ev_drop),
-    .gap_fresh     (gap_fresh),
-    .read_valid_s2 ({g_lane[3].u_read.gap_valid_s2, g_lane[2].u_read.gap_valid_s2,
-                     g_lane[1].u_read.gap_valid_s2, g_lane[0].u_read.gap_valid_s2}),
-    .read_min_s2   ({g_lane[3].u_read.gap_min_s2, g_lane[2].u_read.gap_min_s2,
-                     g_lane[1].u_read.gap_min_s2, g_lane[0].u_read.gap_min_s2}),
-    .read_margin_s2({g_lane[3].u_read.gap_margin_s2, g_lane[2].u_read.gap_margin_s2,
-                     g_lane[1].u_read.gap_margin_s2, g_lane[0].u_read.gap_margin_s2}),
-    .read_adapt_s2 ({g_lane[3].u_read.gap_adapt_s2, g_lane[2].u_read.gap_adapt_s2,
-                     g_lane[1].u_read.gap_adapt_s2, g_lane[0].u_read.gap_adapt_s2}),
-    .gap_use_s3    (gap_use_s3),
-    .gap_value_s3  (gap_value_s3),
-    .info_gap_s2   (u_info.gap_gap_s2),
-    .info_min_s2   (u_info.gap_min_s2),
-    .gap_info      (gap_info)
+    .clk(clk),
+    .rst_n(rst_n),
+    .gap_clear(gap_clear),
+    .fbrx_rp_valid(fbrx_rp_valid),
+    .queue_first(u_queue.ctb_first_q),
+    .queue_count(u_queue.ctb_count_q),
+    .key0(u_queue.ctb_key_q[0]),
+    .key1(u_queue.ctb_key_q[1]),
+    .key2(u_queue.ctb_key_q[2]),
+    .key3(u_queue.ctb_key_q[3]),
+    .gap_wr_valid(gap_wr_valid),
+    .gap_wr_col(gap_wr_col),
+    .gap_wmask(gap_wmask),
+    .gap_lane_drop(gap_lane_drop),
+    .gap_ev_drop(gap_ev_drop),
+    .gap_fresh(gap_fresh),
+    .read_valid_s2({
+      g_lane[3].u_read.gap_valid_s2,
+      g_lane[2].u_read.gap_valid_s2,
+      g_lane[1].u_read.gap_valid_s2,
+      g_lane[0].u_read.gap_valid_s2
+    }),
+    .read_min_s2({
+      g_lane[3].u_read.gap_min_s2,
+      g_lane[2].u_read.gap_min_s2,
+      g_lane[1].u_read.gap_min_s2,
+      g_lane[0].u_read.gap_min_s2
+    }),
+    .read_margin_s2({
+      g_lane[3].u_read.gap_margin_s2,
+      g_lane[2].u_read.gap_margin_s2,
+      g_lane[1].u_read.gap_margin_s2,
+      g_lane[0].u_read.gap_margin_s2
+    }),
+    .read_adapt_s2({
+      g_lane[3].u_read.gap_adapt_s2,
+      g_lane[2].u_read.gap_adapt_s2,
+      g_lane[1].u_read.gap_adapt_s2,
+      g_lane[0].u_read.gap_adapt_s2
+    }),
+    .gap_use_s3(gap_use_s3),
+    .gap_value_s3(gap_value_s3),
+    .info_gap_s2(u_info.gap_gap_s2),
+    .info_min_s2(u_info.gap_min_s2),
+    .gap_info(gap_info)
 );

@@ -114,7 +114,7 @@ module asl_lane_sva #(
   // The two windows of a descriptor give back GAP and G. G is the adaptive
   // value of s3 when it is in use and below GAP, and GAP otherwise.
   logic [11:0] sva_gap_s8, sva_own_s8, sva_want_s8;
-  logic [8:4] sva_use_q;
+  logic [ 8:4] sva_use_q;
   logic [11:0] sva_value_q[4:8];
 
   always_ff @(posedge clk) begin
@@ -205,9 +205,11 @@ module asl_lane_sva #(
 
   // The write leaves the lane from its own registers, one cycle after s15.
   a_write_s16 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_wr_v_s16 == $past(lane_wr_en_s15) &&
-      (lane_wr_v_s16 -> lane_wr_entry_s16 == $past(lane_wr_entry_s15)));
+  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_v_s16 == $past(
+      lane_wr_en_s15
+  ) && (lane_wr_v_s16 -> lane_wr_entry_s16 == $past(
+      lane_wr_entry_s15
+  )));
 
   // ---------------------------------------------------------------- decision and events
   a_event_decision :

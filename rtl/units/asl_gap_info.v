@@ -78,7 +78,7 @@ module asl_gap_info (
 
   // ---------------------------------------------------------------- result cycle
   wire [ASL_SKEW_W-1:0] gap_report_s2 = gap_rdata_s2[gap_col_s2*ASL_SKEW_W+:ASL_SKEW_W];
-  wire [ASL_TS_W-1:0] gap_value_s2;
+  wire [  ASL_TS_W-1:0] gap_value_s2;
 
   asl_gap_clamp u_clamp (
       .gap_report(gap_report_s2),

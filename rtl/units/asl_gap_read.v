@@ -53,7 +53,7 @@ module asl_gap_read (
   // The freshness of the leaf's row is picked here and its column in s2, so
   // the 1,024-to-1 select is split over the two cycles of the table read.
   wire [ROW_W-1:0] gap_row_s1 = lane_leaf_s1[ASL_LEAF_W-1:COL_W];
-  wire [COLS-1:0] gap_row_fresh_s1 = gap_fresh[gap_row_s1*COLS+:COLS];
+  wire [ COLS-1:0] gap_row_fresh_s1 = gap_fresh[gap_row_s1*COLS+:COLS];
 
   assign gap_ren_s1   = lane_valid_s1;
   assign gap_raddr_s1 = gap_row_s1;

@@ -314,8 +314,8 @@ module asl_lane (
   // G is the adaptive value when it is in use and below GAP, and GAP
   // otherwise. Its window's low end is split at bit 6 like the one above,
   // with the compare against GAP split at the same bit, and s4 picks the
-  // window. Without congestion G is GAP, so the G window equals the GAP
-  // window bit for bit and synthesis merges the two.
+  // window. Without congestion G is GAP, so the compares take the GAP
+  // window in place of the G window, and synthesis removes the G pipeline.
   localparam LANE_ADAPT = (ASL_CONG != 0);
   localparam LANE_OWN_W = 1 + 1 + LANE_TOP_W + LANE_TOP_W + LANE_HALF_W + 1;
 
@@ -459,8 +459,8 @@ module asl_lane (
   wire [ASL_TS_W-1:0] lane_ts_s7 = lane_win_s7[LANE_MID_TS_LSB+ASL_TS_W+1+:ASL_TS_W];
   wire [ASL_TS_W-1:0] lane_low_s7 = lane_win_s7[LANE_MID_LOW_LSB+ASL_TS_W+1+:ASL_TS_W];
   wire lane_wrap_s7 = lane_win_s7[LANE_MID_WRAP_BIT+ASL_TS_W+1];
-  wire [ASL_TS_W-1:0] lane_low_g_s7 = lane_win_s7[1+:ASL_TS_W];
-  wire lane_wrap_g_s7 = lane_win_s7[0];
+  wire [ASL_TS_W-1:0] lane_low_g_s7 = LANE_ADAPT ? lane_win_s7[1+:ASL_TS_W] : lane_low_s7;
+  wire lane_wrap_g_s7 = LANE_ADAPT ? lane_win_s7[0] : lane_wrap_s7;
   wire [ASL_FLT_TAG_W-1:0] lane_tag_s7 = lane_win_s7[LANE_TAG_LSB+:ASL_FLT_TAG_W];
   wire [ASL_TS_W-1:0] lane_e7_ts = lane_ent_s7[ASL_ENT_TS_LSB+:ASL_TS_W];
   wire lane_e7_valid = lane_ent_s7[ASL_ENT_VALID_BIT];
@@ -471,7 +471,9 @@ module asl_lane (
 
   always @(posedge clk) begin
     if (lane_valid_s7) begin
-      lane_fresh_s8 <= lane_fresh(lane_e7_valid, lane_ts_s7, lane_low_g_s7, lane_wrap_g_s7, lane_e7_ts);
+      lane_fresh_s8 <= lane_fresh(
+          lane_e7_valid, lane_ts_s7, lane_low_g_s7, lane_wrap_g_s7, lane_e7_ts
+      );
       lane_held_s8 <= lane_fresh(lane_e7_valid, lane_ts_s7, lane_low_s7, lane_wrap_s7, lane_e7_ts);
       lane_tag_hit_s8 <= lane_ent_s7[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s7;
     end
@@ -513,12 +515,12 @@ module asl_lane (
 
   // Early class against the entry of s8, without the member check. A
   // matching tag is judged against G and another tag against GAP.
+  wire lane_judged_s8 = lane_tag_hit_s8 ? lane_fresh_s8 : lane_held_s8;
   wire lane_e8_contended = flt_entry_s8[ASL_ENT_CON_BIT];
   wire [ASL_UPLINK_W-1:0] lane_e8_path = flt_entry_s8[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
 
   wire lane_path_up_s8 = lane_snap_q[lane_e8_path];
-  wire lane_early_start_s8 =
-      lane_tag_hit_s8 ? ~lane_fresh_s8 | ~lane_path_up_s8 : ~lane_held_s8;
+  wire lane_early_start_s8 = ~lane_judged_s8 | (lane_tag_hit_s8 & ~lane_path_up_s8);
 
   wire lane_tile_req_s8 = lane_valid_s8 & lane_tracked_s8 & lane_cong_s8 & ~lane_window_s8
       & ~flt_dep_s8 & lane_early_start_s8 & ~lane_e8_contended;
@@ -586,21 +588,26 @@ module asl_lane (
   wire [ASL_TS_W-1:0] lane_ts_s14;
   wire [ASL_TS_W-1:0] lane_low_s14;
   wire lane_wrap_s14;
-  wire [ASL_TS_W-1:0] lane_low_g_s14;
-  wire lane_wrap_g_s14;
+  wire [ASL_TS_W-1:0] lane_low_late_s14;
+  wire lane_wrap_late_s14;
   wire [ASL_FLT_TAG_W-1:0] lane_tag_s14;
   wire lane_tracked_s14;
+  wire [ASL_TS_W-1:0] lane_low_g_s14;
+  wire lane_wrap_g_s14;
 
   assign {
     lane_len_s14,
     lane_ts_s14,
     lane_low_s14,
     lane_wrap_s14,
-    lane_low_g_s14,
-    lane_wrap_g_s14,
+    lane_low_late_s14,
+    lane_wrap_late_s14,
     lane_tag_s14,
     lane_tracked_s14
   } = lane_late_s14;
+
+  assign lane_low_g_s14 = LANE_ADAPT ? lane_low_late_s14 : lane_low_s14;
+  assign lane_wrap_g_s14 = LANE_ADAPT ? lane_wrap_late_s14 : lane_wrap_s14;
 
   // the windows are last used in s14
   localparam LANE_LAST_W = ASL_LEN_W + ASL_TS_W + ASL_FLT_TAG_W + 1;
@@ -652,14 +659,22 @@ module asl_lane (
   wire [ASL_TS_W-1:0] lane_e14_ts = lane_ent_s14[ASL_ENT_TS_LSB+:ASL_TS_W];
   wire lane_e14_valid = lane_ent_s14[ASL_ENT_VALID_BIT];
 
-  wire lane_fresh_st_s14 = lane_fresh(lane_e14_valid, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e14_ts);
-  wire lane_held_st_s14 = lane_fresh(lane_e14_valid, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e14_ts);
+  wire lane_fresh_st_s14 = lane_fresh(
+      lane_e14_valid, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e14_ts
+  );
+  wire lane_held_st_s14 = lane_fresh(
+      lane_e14_valid, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e14_ts
+  );
   wire lane_tag_st_s14 = lane_ent_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
   wire lane_new_st_s14 = lane_e14_ts != lane_ts_s14;
 
-  wire lane_fresh_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_ts_s15);
+  wire lane_fresh_own_s14 = lane_fresh(
+      1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_ts_s15
+  );
   wire lane_held_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_ts_s15);
-  wire lane_fresh_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e15_ts);
+  wire lane_fresh_old_s14 = lane_fresh(
+      1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e15_ts
+  );
   wire lane_held_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e15_ts);
   wire lane_tag_own_s14 = lane_tag_s15 == lane_tag_s14;
   wire lane_tag_old_s14 = lane_e15_tag == lane_tag_s14;
@@ -689,7 +704,8 @@ module asl_lane (
   end
 
   // ---------------------------------------------------------------- stage s15 class
-  // fresh is the test against G, held the one against GAP
+  // Fresh is the test against G and held the one against GAP. The tag
+  // match picks the one that judges the entry.
   wire lane_fresh_s15 = lane_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
   wire lane_held_s15 = lane_fwd_s15 ? lane_held_fw_s15 : lane_held_st_s15;
   wire lane_tag_hit_s15 = lane_fwd_s15 ? lane_tag_fw_s15 : lane_tag_st_s15;
@@ -697,9 +713,10 @@ module asl_lane (
   wire lane_member_s15 = chg_mask_s15[lane_e15_path];
   wire lane_path_live_s15 = chg_live_s15[lane_e15_path];
 
-  assign lane_hit_s15 = lane_tag_hit_s15 & lane_fresh_s15 & lane_member_s15 & lane_path_live_s15;
-  wire lane_collision_s15 = (~lane_tag_hit_s15 & lane_held_s15)
-      | (lane_tag_hit_s15 & lane_fresh_s15 & ~lane_member_s15);
+  wire lane_judged_s15 = lane_tag_hit_s15 ? lane_fresh_s15 : lane_held_s15;
+
+  assign lane_hit_s15 = lane_judged_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
+  wire lane_collision_s15 = lane_judged_s15 & (~lane_tag_hit_s15 | ~lane_member_s15);
   assign lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;
   // ---------------------------------------------------------------- stage s15 decision
   wire lane_hash_none_s15 = chg_hash_kind_s15 == ASL_KIND_NOPATH;

@@ -11,7 +11,13 @@ module asl_flt_formal (
     age_now_q,
     csr_gap,
     age_clr_en,
-    age_clr_row
+    age_clr_row,
+    desc_ts_s3,
+    desc_gap_s3,
+    desc_tag_s3,
+    chg_mask,
+    chg_live,
+    lane_snap
 );
 
   `include "asl_defs.vh"
@@ -43,6 +49,16 @@ module asl_flt_formal (
   input wire [ASL_TS_W-1:0] csr_gap;
   input wire age_clr_en;
   input wire [ASL_FLT_ROW_W-1:0] age_clr_row;
+
+  // Free per-descriptor values for the class check: the timestamp T of
+  // cycle t, the descriptor's own gap G and its tag, taken at s3, and the
+  // group's member and live vectors and the status snapshot at the check.
+  input wire [ASL_TS_W-1:0] desc_ts_s3;
+  input wire [ASL_TS_W-1:0] desc_gap_s3;
+  input wire [ASL_FLT_TAG_W-1:0] desc_tag_s3;
+  input wire [ASL_UPLINKS-1:0] chg_mask;
+  input wire [ASL_UPLINKS-1:0] chg_live;
+  input wire [ASL_UPLINKS-1:0] lane_snap;
 
   // ---------------------------------------------------------------- reset
   reg rst_n = 1'b0;
@@ -103,14 +119,23 @@ module asl_flt_formal (
   // Stage k holds the descriptor that was at s3 k-3 cycles ago.
   reg [16:4] h_v = 13'd0;
   reg [IDX_W-1:0] h_idx[4:16];
+  reg [ASL_TS_W-1:0] h_ts[4:16];
+  reg [ASL_TS_W-1:0] h_gap[4:16];
+  reg [ASL_FLT_TAG_W-1:0] h_tag[4:16];
   integer k;
 
   always @(posedge clk) begin
     h_v[4]   <= rst_n & lane_flt_valid_s3;
     h_idx[4] <= lane_index_s3;
+    h_ts[4]  <= desc_ts_s3;
+    h_gap[4] <= desc_gap_s3;
+    h_tag[4] <= desc_tag_s3;
     for (k = 4; k < 16; k = k + 1) begin
       h_v[k+1]   <= h_v[k];
       h_idx[k+1] <= h_idx[k];
+      h_ts[k+1]  <= h_ts[k];
+      h_gap[k+1] <= h_gap[k];
+      h_tag[k+1] <= h_tag[k];
     end
   end
 
@@ -151,12 +176,16 @@ module asl_flt_formal (
     age = age_now_q - data[ASL_ENT_TS_LSB+:ASL_TS_W];
   endfunction
 
+  // An entry is stale when the sweeper may clear it, older than 4095 - L
+  // with L = (4095 - GAP) / 2 (section 5.8).
+  wire [ASL_TS_W-1:0] clear_age = TS_MAX - ((TS_MAX - csr_gap) >> 1);
+
   function automatic stale;
     input [ASL_ENT_DATA_W-1:0] data;
-    stale = data[ASL_ENT_VALID_BIT] && age(data) > csr_gap;
+    stale = data[ASL_ENT_VALID_BIT] && age(data) > clear_age;
   endfunction
 
-  // The sweeper may have cleared valid on an entry older than the gap.
+  // The sweeper may have cleared valid on a stale entry.
   // Entries in flight carry no parity.
   function automatic accept;
     input [ASL_ENT_DATA_W-1:0] got;
@@ -213,6 +242,11 @@ module asl_flt_formal (
       assume (age_now_q == prev_now || age_now_q == prev_now + 1'b1);
       assume (csr_gap == prev_gap);
     end
+    assume (csr_gap >= 1 && csr_gap <= ASL_GAP_MAX);
+    if (lane_flt_valid_s3) begin
+      assume (desc_gap_s3 <= csr_gap);
+      assume (ts_lag(desc_ts_s3) <= 3);
+    end
   end
 
   // No valid entry of the reference reaches age 4095, so its age never wraps.
@@ -224,6 +258,41 @@ module asl_flt_formal (
       end
     end
   endgenerate
+
+  // ---------------------------------------------------------------- class rule
+  // Section 5.3 with the descriptor's own gap G: a matching tag is judged
+  // against G (fresh) and another tag against GAP (held). The class is
+  // 1 hit, 2 collision and 0 start, and bit 2 is the early start of the
+  // tile request, which leaves out the member check.
+  function automatic [ASL_TS_W-1:0] ts_lag;
+    input [ASL_TS_W-1:0] ts;
+    ts_lag = age_now_q - ts;
+  endfunction
+
+  function automatic [2:0] lane_class;
+    input [ASL_ENT_DATA_W-1:0] data;
+    input [ASL_TS_W-1:0] ts;
+    input [ASL_TS_W-1:0] own_gap;
+    input [ASL_FLT_TAG_W-1:0] tag;
+    reg [ASL_TS_W-1:0] entry_age;
+    reg [ASL_UPLINK_W-1:0] path;
+    reg fresh;
+    reg held;
+    reg same;
+    reg hit;
+    reg collision;
+    begin
+      entry_age = ts - data[ASL_ENT_TS_LSB+:ASL_TS_W];
+      path = data[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
+      fresh = data[ASL_ENT_VALID_BIT] && entry_age <= own_gap;
+      held = data[ASL_ENT_VALID_BIT] && entry_age <= csr_gap;
+      same = data[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == tag;
+      hit = same && fresh && chg_mask[path] && chg_live[path];
+      collision = (!same && held) || (same && fresh && !chg_mask[path]);
+      lane_class[1:0] = hit ? 2'd1 : collision ? 2'd2 : 2'd0;
+      lane_class[2] = same ? !fresh || !lane_snap[path] : !held;
+    end
+  endfunction
 
   // ---------------------------------------------------------------- lane views
   // The lane forwards its own write under the registered match flags.
@@ -262,6 +331,22 @@ module asl_flt_formal (
       if (rst_n && h_v[8] && known8) assert (accept(flt_entry_s8, want8));
       if (rst_n && h_v[7] && known7) assert (accept(view7, want7));
       if (rst_n && h_v[8]) assert (flt_dep_s8 == dep8);
+      if (rst_n && h_v[15] && known15) begin
+        assert (lane_class(view15, h_ts[15], h_gap[15], h_tag[15])
+            == lane_class(want15, h_ts[15], h_gap[15], h_tag[15]));
+      end
+      if (rst_n && h_v[14] && known14) begin
+        assert (lane_class(view14, h_ts[14], h_gap[14], h_tag[14])
+            == lane_class(want14, h_ts[14], h_gap[14], h_tag[14]));
+      end
+      if (rst_n && h_v[8] && known8) begin
+        assert (lane_class(flt_entry_s8, h_ts[8], h_gap[8], h_tag[8])
+            == lane_class(want8, h_ts[8], h_gap[8], h_tag[8]));
+      end
+      if (rst_n && h_v[7] && known7) begin
+        assert (lane_class(view7, h_ts[7], h_gap[7], h_tag[7])
+            == lane_class(want7, h_ts[7], h_gap[7], h_tag[7]));
+      end
     end
   end
 
@@ -349,6 +434,11 @@ module asl_flt_formal (
     if (rst_n && flt_match_s15 != (h_v[16] && u_dut.flt_wr_idx_s16 == u_dut.flt_idx_q[15])) a_ok = 1'b0;
     if (rst_n && flt_match_s14 != (h_v[16] && u_dut.flt_wr_idx_s16 == u_dut.flt_idx_q[14])) a_ok = 1'b0;
     if (rst_n && flt_match_s7 != (h_v[16] && u_dut.flt_wr_idx_s16 == u_dut.flt_idx_q[7])) a_ok = 1'b0;
+    // each descriptor's T lags now by at most its stage, and its G is at
+    // most GAP
+    for (k = 4; k <= 16; k = k + 1) begin
+      if (rst_n && h_v[k] && (ts_lag(h_ts[k]) > k || h_gap[k] > csr_gap)) a_ok = 1'b0;
+    end
   end
 
   generate
