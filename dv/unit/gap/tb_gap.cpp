@@ -538,8 +538,11 @@ static void run_directed(Bench& bench) {
   info = bench.read_info(402);
   bench.expect_true(((info >> 12) & 0xfff) == 3072, "stale report gives GAP");
 
-  // A report set in a boundary cycle takes SKEW_AGE and skips the step.
+  // A report written in a boundary cycle takes SKEW_AGE and skips the step,
+  // here for a leaf whose report is already fresh.
   bench.cycle(reports(bench, {403}, {5}));
+  settle(bench, 2);
+  bench.cycle(reports(bench, {403}, {6}));
   in = bench.next_base();
   in.win_step = true;
   bench.cycle(in);

@@ -1,0 +1,448 @@
+// ============================================================================
+// tb_lane_gap.cpp : one lane with its own gap against a cycle model
+// ============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <random>
+
+#include "Vasl_lane_gap_pair.h"
+#include "verilated.h"
+
+// ---------------------------------------------------------------- sizes and fields
+static const int kLatency = 16;
+static const int kClearCycles = 2048;
+static const int kRing = 64;
+static const int kTsMask = 4095;
+static const int kIndexMask = (1 << 14) - 1;
+static const int kTagMask = (1 << 17) - 1;
+
+static const int kTsLsb = 0;
+static const int kPathLsb = 12;
+static const int kTagLsb = 18;
+static const int kInhBit = 35;
+static const int kConBit = 36;
+static const int kValidBit = 37;
+
+static const int kKindKeep = 0;
+static const int kKindCong = 1;
+static const int kKindHash = 2;
+static const int kKindRemap = 3;
+static const int kKindNopath = 4;
+
+static const int kEvDecision = 0;
+static const int kEvStart = 1;
+static const int kEvHit = 2;
+static const int kEvCollision = 3;
+static const int kEvInherited = 4;
+static const int kEvTileOvf = 5;
+static const int kEvNopath = 6;
+static const int kEvCong = 7;
+static const int kEvRemap = 8;
+
+// ---------------------------------------------------------------- entry
+struct Entry {
+  bool valid = false;
+  bool con = false;
+  bool inh = false;
+  uint32_t tag = 0;
+  int path = 0;
+  int ts = 0;
+};
+
+// ---------------------------------------------------------------- descriptor
+struct Desc {
+  bool v = false;
+  bool tracked = false;
+  bool cong = false;
+  bool window = false;
+  int ts = 0;
+  int gap = 0;
+  bool use = false;
+  int value = 0;
+  int own = 0;
+  uint32_t index = 0;
+  uint32_t tag = 0;
+  uint32_t h0 = 0;
+  uint32_t h1 = 0;
+  uint64_t snap = 0;
+  bool req = false;
+  bool granted = false;
+  // expected outputs, one cycle after s15
+  int uplink = 0;
+  int kind = 0;
+  uint32_t events = 0;
+};
+
+// ---------------------------------------------------------------- bench
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : dut_(new Vasl_lane_gap_pair), rng_(seed) {
+    for (int i = 0; i < 8; ++i) hot_[i] = rng_() & kIndexMask;
+    for (int i = 0; i < 8; ++i) hot_tag_[i][0] = rng_() & kTagMask;
+    for (int i = 0; i < 8; ++i) hot_tag_[i][1] = rng_() & kTagMask;
+  }
+
+  int errors() const { return errors_; }
+  int64_t cycle() const { return cycle_; }
+  int count(int ev) const { return counts_[ev]; }
+  // Same index as the descriptor 1, 2 and 9 cycles ahead, the spacings at
+  // which the lane forwards its write to s15, s14 and s7.
+  int forwards(int view) const { return forwards_[view]; }
+  // classes where the own gap and GAP disagree
+  int own_starts() const { return own_starts_; }
+  int other_collisions() const { return other_collisions_; }
+
+  void reset() {
+    zero_inputs();
+    dut_->rst_n = 0;
+    dut_->clk = 0;
+    dut_->eval();
+    for (int i = 0; i < 4; ++i) {
+      dut_->clk = !dut_->clk;
+      dut_->eval();
+    }
+    dut_->rst_n = 1;
+    dut_->eval();
+  }
+
+  // Init clear of every row with no traffic, as after reset.
+  void clear() {
+    for (int row = 0; row < kClearCycles; ++row) step(false, row);
+    for (int i = 0; i < 4; ++i) step(false, -1);
+  }
+
+  void run(int cycles, double rate, int quantum, int max_gap) {
+    rate_ = rate;
+    quantum_ = quantum;
+    max_gap_ = max_gap;
+    for (int i = 0; i < cycles; ++i) step(true, -1);
+  }
+
+  // Drain the pipeline.
+  void idle(int cycles) {
+    rate_ = 0.0;
+    for (int i = 0; i < cycles; ++i) step(true, -1);
+  }
+
+ private:
+  void zero_inputs() {
+    dut_->desc_valid = 0;
+    for (int w = 0; w < 4; ++w) dut_->desc_key[w] = 0;
+    dut_->desc_group = 0;
+    dut_->desc_leaf = 0;
+    dut_->desc_len = 0;
+    dut_->hash_h0_s3 = 0;
+    dut_->hash_h1_s3 = 0;
+    dut_->age_now_q = 0;
+    dut_->age_init_busy = 1;
+    dut_->age_window = 0;
+    dut_->csr_gap = 0;
+    dut_->gap_use_s3 = 0;
+    dut_->gap_value_s3 = 0;
+    dut_->csr_cong_en = 0;
+    dut_->uplink_up = ~0ull;
+    dut_->csr_admin_down = 0;
+    dut_->age_clr_en = 0;
+    dut_->age_clr_row = 0;
+    dut_->chg_live_s15 = 0;
+    dut_->chg_mask_s15 = 0;
+    dut_->chg_hash_path_s15 = 0;
+    dut_->chg_hash_kind_s15 = kKindHash;
+    dut_->chg_grp_ok_s15 = 0;
+    dut_->sel_grant_s9 = 0;
+    dut_->sel_found_s15 = 0;
+    dut_->sel_path_s15 = 0;
+  }
+
+  bool coin(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+
+  void error(const char* what, int64_t t, uint64_t got, uint64_t want) {
+    if (errors_ < 20) {
+      std::printf("ERROR cycle %lld %s (descriptor of cycle %lld) got %llx want %llx\n",
+                  static_cast<long long>(cycle_), what, static_cast<long long>(t),
+                  static_cast<unsigned long long>(got), static_cast<unsigned long long>(want));
+    }
+    ++errors_;
+  }
+
+  Desc& at(int64_t t) { return ring_[t & (kRing - 1)]; }
+
+  bool fresh(const Entry& e, int now, int gap) const {
+    return e.valid && ((now - e.ts) & kTsMask) <= gap;
+  }
+
+  // ---------------------------------------------------------------- new descriptor
+  void new_descriptor(bool traffic) {
+    Desc& d = at(cycle_);
+    d = Desc();
+    if (!traffic || !coin(rate_)) return;
+    d.v = true;
+    d.tracked = true;
+    d.cong = coin(0.9);
+    d.window = coin(0.05);
+    d.ts = now_ & kTsMask;
+    d.gap = gap_;
+    d.use = coin(0.7);
+    d.value = rng_() % (2 * max_gap_ + 2);
+    d.own = d.use && d.value < d.gap ? d.value : d.gap;
+    if (coin(0.8)) {
+      int h = rng_() % 8;
+      d.index = hot_[h];
+      d.tag = hot_tag_[h][coin(0.9) ? 0 : 1];
+    } else {
+      d.index = rng_() & kIndexMask;
+      d.tag = rng_() & kTagMask;
+    }
+    d.h0 = d.index | (d.tag << 14) | ((rng_() & 1u) << 31);
+    d.h1 = rng_();
+  }
+
+  // ---------------------------------------------------------------- early class in t+8
+  void request(int64_t t) {
+    Desc& d = at(t);
+    if (!d.v) return;
+    bool dep = false;
+    for (int back = 1; back <= 8; ++back) {
+      const Desc& o = at(t - back);
+      if (o.v && o.tracked && o.index == d.index) dep = true;
+    }
+    const Entry& e = table_[d.index];
+    bool same = e.tag == d.tag;
+    bool up = (d.snap >> e.path) & 1;
+    bool early_start = same ? !fresh(e, d.ts, d.own) || !up : !fresh(e, d.ts, d.gap);
+    d.req = d.tracked && d.cong && !d.window && !dep && early_start && !e.con;
+  }
+
+  // ---------------------------------------------------------------- class in t+15
+  void classify(int64_t t, uint64_t mask, uint64_t live, int hash_path, int hash_kind,
+                bool grp_ok, bool found, int sel_path) {
+    Desc& d = at(t);
+    if (!d.v) return;
+    Entry& e = table_[d.index];
+    bool f = fresh(e, d.ts, d.own);
+    bool held = fresh(e, d.ts, d.gap);
+    bool tag_hit = e.tag == d.tag;
+    bool member = (mask >> e.path) & 1;
+    bool up = (live >> e.path) & 1;
+    bool hit = f && tag_hit && member && up;
+    bool collision = (!tag_hit && held) || (tag_hit && f && !member);
+    bool start = !hit && !collision;
+    if (d.tracked && grp_ok && tag_hit && held && !f) ++own_starts_;
+    if (d.tracked && grp_ok && !tag_hit && held && !fresh(e, d.ts, d.own)) ++other_collisions_;
+    bool cong_used = start && d.granted && found;
+    bool hash_none = hash_kind == kKindNopath;
+
+    if (!grp_ok) {
+      d.uplink = 0;
+      d.kind = kKindNopath;
+    } else if (d.tracked && hit) {
+      d.uplink = e.path;
+      d.kind = kKindKeep;
+    } else if (d.tracked && cong_used) {
+      d.uplink = sel_path;
+      d.kind = kKindCong;
+    } else {
+      d.uplink = hash_none ? 0 : hash_path;
+      d.kind = hash_kind;
+    }
+
+    bool classed = d.tracked && grp_ok;
+    bool write = classed && d.kind != kKindNopath &&
+                 ((hit && e.ts != d.ts) || (collision && !e.con) || start);
+    uint32_t ev = 1u << kEvDecision;
+    if (classed && start) ev |= 1u << kEvStart;
+    if (classed && hit) ev |= 1u << kEvHit;
+    if (classed && collision) ev |= 1u << kEvCollision;
+    if (write && start && !cong_used) ev |= 1u << kEvInherited;
+    if (d.req && !d.granted) ev |= 1u << kEvTileOvf;
+    if (d.kind == kKindNopath) ev |= 1u << kEvNopath;
+    if (d.kind == kKindCong) ev |= 1u << kEvCong;
+    if (d.kind == kKindRemap) ev |= 1u << kEvRemap;
+    d.events = ev;
+
+    if (write) {
+      if (start) {
+        e.valid = true;
+        e.con = false;
+        e.inh = !cong_used;
+        e.tag = d.tag;
+        e.path = d.uplink;
+        e.ts = d.ts;
+      } else if (hit) {
+        e.ts = d.ts;
+      } else {
+        e.con = true;
+      }
+    }
+  }
+
+  // ---------------------------------------------------------------- one cycle
+  void step(bool traffic, int clear_row) {
+    // time, gap and status of this cycle
+    if (traffic && ++quantum_count_ >= quantum_) {
+      quantum_count_ = 0;
+      ++now_;
+    }
+    if (traffic && coin(0.02)) gap_ = rng_() % (max_gap_ + 1);
+    if (coin(0.01)) snap_ ^= 1ull << (rng_() % 64);
+
+    dut_->age_now_q = now_ & kTsMask;
+    dut_->csr_gap = gap_;
+    dut_->age_init_busy = !traffic;
+    dut_->age_clr_en = clear_row >= 0;
+    dut_->age_clr_row = clear_row >= 0 ? clear_row : 0;
+    dut_->uplink_up = snap_;
+    dut_->csr_admin_down = 0;
+
+    // descriptor of this cycle
+    new_descriptor(traffic);
+    const Desc& d0 = at(cycle_);
+    dut_->desc_valid = d0.v;
+    dut_->csr_cong_en = d0.cong;
+    dut_->age_window = d0.window;
+    dut_->desc_group = rng_() & 0xFF;
+    dut_->desc_leaf = rng_() & 0x3FF;
+    dut_->desc_len = rng_() & 0x3FFF;
+
+    // snapshot taken in t+7, hashes in t+3
+    at(cycle_ - 7).snap = snap_;
+    const Desc& d3 = at(cycle_ - 3);
+    dut_->hash_h0_s3 = d3.v ? d3.h0 : rng_();
+    dut_->hash_h1_s3 = d3.v ? d3.h1 : rng_();
+    dut_->gap_use_s3 = d3.v ? d3.use : rng_() & 1;
+    dut_->gap_value_s3 = d3.v ? d3.value : rng_() & kTsMask;
+
+    // grant in t+9 for the request of t+8
+    Desc& d9 = at(cycle_ - 9);
+    bool req9 = dut_->lane_tile_req_s9;
+    if (req9 != (d9.v && d9.req)) error("lane_tile_req_s9", cycle_ - 9, req9, d9.v && d9.req);
+    bool grant = req9 && coin(0.7);
+    dut_->sel_grant_s9 = grant;
+    d9.granted = d9.v && d9.req && grant;
+
+    // group state and tile result in t+15
+    uint64_t mask = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+    mask |= (static_cast<uint64_t>(rng_()) << 32) | rng_();
+    uint64_t live = mask & snap_;
+    if (coin(0.1)) live &= ~(1ull << (rng_() % 64));
+    int hash_path = rng_() % 64;
+    int hash_kind = coin(0.05) ? kKindNopath : (coin(0.2) ? kKindRemap : kKindHash);
+    bool grp_ok = !coin(0.03);
+    const Desc& d15 = at(cycle_ - 15);
+    bool found = d15.v && d15.granted && coin(0.8);
+    int sel_path = rng_() % 64;
+    dut_->chg_mask_s15 = mask;
+    dut_->chg_live_s15 = live;
+    dut_->chg_hash_path_s15 = hash_none_path(hash_kind, hash_path);
+    dut_->chg_hash_kind_s15 = hash_kind;
+    dut_->chg_grp_ok_s15 = grp_ok;
+    dut_->sel_found_s15 = found;
+    dut_->sel_path_s15 = sel_path;
+
+    // decisions of the descriptor classified last cycle
+    check_decision(at(cycle_ - kLatency), cycle_ - kLatency);
+
+    // model: requests of t+8 see the table before this cycle's class
+    request(cycle_ - 8);
+    classify(cycle_ - 15, mask, live, hash_none_path(hash_kind, hash_path), hash_kind, grp_ok,
+             found, sel_path);
+
+    // clock edge
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  static int hash_none_path(int kind, int path) { return kind == kKindNopath ? 0 : path; }
+
+  void check_decision(const Desc& d, int64_t t) {
+    bool v = dut_->dec_valid;
+    if (v != d.v) {
+      error("dec_valid", t, v, d.v);
+      return;
+    }
+    uint32_t ev = dut_->lane_events;
+    if (!d.v) {
+      if (ev != 0) error("lane_events without a decision", t, ev, 0);
+      return;
+    }
+    if (dut_->dec_uplink != d.uplink) error("dec_uplink", t, dut_->dec_uplink, d.uplink);
+    if (dut_->dec_kind != d.kind) error("dec_kind", t, dut_->dec_kind, d.kind);
+    if (ev != d.events) error("lane_events", t, ev, d.events);
+    for (int b = 0; b < 9; ++b) counts_[b] += (d.events >> b) & 1;
+    const int spacing[3] = {1, 2, 9};
+    for (int i = 0; i < 3; ++i) {
+      const Desc& prev = at(t - spacing[i]);
+      if (prev.v && prev.index == d.index) ++forwards_[i];
+    }
+  }
+
+  std::unique_ptr<Vasl_lane_gap_pair> dut_;
+  std::mt19937 rng_;
+  std::map<uint32_t, Entry> table_;
+  Desc ring_[kRing];
+  uint32_t hot_[8];
+  uint32_t hot_tag_[8][2];
+
+  int64_t cycle_ = 0;
+  int64_t now_ = 0;
+  int quantum_count_ = 0;
+  int quantum_ = 8;
+  int gap_ = 4;
+  int max_gap_ = 8;
+  double rate_ = 0.0;
+  uint64_t snap_ = ~0ull;
+
+  int errors_ = 0;
+  int counts_[9] = {};
+  int forwards_[3] = {};
+  int own_starts_ = 0;
+  int other_collisions_ = 0;
+};
+
+// ---------------------------------------------------------------- main
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  const char* arg = Verilated::commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = static_cast<uint32_t>(std::strtoul(arg + 6, nullptr, 10));
+
+  Bench bench(seed);
+  bench.reset();
+  bench.clear();
+
+  // Timestamps stay below 2048 quanta, so no entry ages into the sweeper's
+  // clear and no timestamp wraps.
+  bench.run(4000, 0.9, 8, 8);
+  bench.run(4000, 0.6, 4, 20);
+  bench.run(4000, 1.0, 16, 2);
+  bench.idle(kLatency + 4);
+
+  std::printf("cycles %lld, starts %d, hits %d, collisions %d, inherited %d\n",
+              static_cast<long long>(bench.cycle()), bench.count(kEvStart), bench.count(kEvHit),
+              bench.count(kEvCollision), bench.count(kEvInherited));
+  std::printf("congestion %d, tile overflows %d\n", bench.count(kEvCong), bench.count(kEvTileOvf));
+  std::printf("same index at spacing 1, 2 and 9: %d, %d, %d\n", bench.forwards(0), bench.forwards(1),
+              bench.forwards(2));
+  std::printf("own flow held but past its own gap %d, other flow inside GAP past the own gap %d\n",
+              bench.own_starts(), bench.other_collisions());
+
+  bool mix = bench.count(kEvHit) > 100 && bench.count(kEvStart) > 100 &&
+             bench.count(kEvCollision) > 20 && bench.count(kEvCong) > 20 &&
+             bench.forwards(0) > 100 && bench.forwards(1) > 20 && bench.forwards(2) > 20 &&
+             bench.own_starts() > 20 && bench.other_collisions() > 20;
+  if (!mix) std::printf("ERROR traffic mix too thin\n");
+  if (bench.errors() == 0 && mix) {
+    std::printf("TEST PASS lane_gap\n");
+    return 0;
+  }
+  std::printf("TEST FAIL lane_gap (%d errors)\n", bench.errors());
+  return 1;
+}
