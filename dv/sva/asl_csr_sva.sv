@@ -15,8 +15,8 @@ module asl_csr_sva (
     input wire [ 31:0] prdata,
     input wire         pslverr,
     input wire         irq,
-    input wire [ 10:0] csr_irq_status,
-    input wire [ 10:0] csr_irq_enable_q,
+    input wire [ 13:0] csr_irq_status,
+    input wire [ 13:0] csr_irq_enable_q,
     input wire [ 23:0] csr_clk_period,
     input wire [  3:0] csr_quantum,
     input wire [ 11:0] csr_gap,
@@ -39,7 +39,21 @@ module asl_csr_sva (
     input wire         csr_commit_req,
     input wire [  1:0] csr_commit_op,
     input wire         chg_commit_busy,
-    input wire         age_init_busy
+    input wire         age_init_busy,
+    input wire         build_cong,
+    input wire         csr_skew_en,
+    input wire         csr_adapt_en,
+    input wire [  2:0] csr_stamp_shift,
+    input wire         csr_shift_change,
+    input wire [  4:0] csr_stamp_every,
+    input wire [ 15:0] csr_skew_window,
+    input wire [  3:0] csr_skew_classes,
+    input wire [  2:0] csr_skew_age,
+    input wire [ 11:0] csr_gap_min,
+    input wire [ 11:0] csr_gap_margin,
+    input wire [191:0] csr_path_class,
+    input wire [  9:0] csr_skew_leaf,
+    input wire         csr_info_rd
 );
 
   `include "asl_defs.vh"
@@ -65,8 +79,14 @@ module asl_csr_sva (
   a_ready_in_access :
   assert property (pready |-> psel && penable);
 
+  wire long_read = paddr == ASL_REG_WIN_DATA || paddr == ASL_REG_SKEW_INFO;
+
   a_read_waits_one :
-  assert property (psel && !penable && !pwrite && paddr != ASL_REG_WIN_DATA |=> !pready ##1 pready);
+  assert property (psel && !penable && !pwrite && !long_read |=> !pready ##1 pready);
+
+  a_info_waits_two :
+  assert property (psel && !penable && !pwrite && paddr == ASL_REG_SKEW_INFO |=>
+      !pready ##1 !pready ##1 pready);
 
   a_write_no_wait :
   assert property (psel && !penable && pwrite && paddr != ASL_REG_WIN_DATA |=> pready);
@@ -201,6 +221,51 @@ module asl_csr_sva (
   a_weight_write_value :
   assert property (weight_write_done |=> csr_weight == $past(weight_next));
 
+  // ---------------------------------------------------------------- adaptive gap
+  wire info_setup = psel && !penable && !pwrite && paddr == ASL_REG_SKEW_INFO;
+
+  a_info_rd_source :
+  assert property (csr_info_rd |-> build_cong && $past(info_setup));
+
+  a_info_rd_taken :
+  assert property (build_cong && info_setup |=> csr_info_rd);
+
+  a_shift_change_source :
+  assert property (csr_shift_change |-> apb_done && pwrite && !pslverr
+      && paddr == ASL_REG_STAMP_SHIFT);
+
+  a_shift_change_value :
+  assert property (csr_shift_change |=> csr_stamp_shift != $past(csr_stamp_shift));
+
+  a_shift_only_on_change :
+  assert property (!$stable(csr_stamp_shift) |-> $past(csr_shift_change));
+
+  a_stamp_every_legal :
+  assert property (build_cong |-> csr_stamp_every == 5'd2 || csr_stamp_every == 5'd4
+      || csr_stamp_every == 5'd8 || csr_stamp_every == 5'd16);
+
+  a_skew_ranges_legal :
+  assert property (build_cong |-> csr_skew_window != 16'd0 && csr_skew_classes >= 4'd1
+      && csr_skew_classes <= 4'd8 && csr_skew_age != 3'd0 && csr_gap_min != 12'd0
+      && csr_gap_min <= ASL_GAP_MAX && csr_gap_margin <= ASL_GAP_MAX);
+
+  a_skew_zero_reduced :
+  assert property (!build_cong |-> {
+      csr_skew_en,
+      csr_adapt_en,
+      csr_stamp_shift,
+      csr_shift_change,
+      csr_stamp_every,
+      csr_skew_window,
+      csr_skew_classes,
+      csr_skew_age,
+      csr_gap_min,
+      csr_gap_margin,
+      csr_path_class,
+      csr_skew_leaf,
+      csr_info_rd
+    } == 0);
+
   // ---------------------------------------------------------------- interrupt
   a_irq_level :
   assert property (irq == $past(|(csr_irq_status & csr_irq_enable_q)));
@@ -244,5 +309,19 @@ bind asl_csr asl_csr_sva u_csr_sva (
     .csr_commit_req  (csr_commit_req),
     .csr_commit_op   (csr_commit_op),
     .chg_commit_busy (chg_commit_busy),
-    .age_init_busy   (age_init_busy)
+    .age_init_busy   (age_init_busy),
+    .build_cong      (ASL_CONG != 0),
+    .csr_skew_en     (csr_skew_en),
+    .csr_adapt_en    (csr_adapt_en),
+    .csr_stamp_shift (csr_stamp_shift),
+    .csr_shift_change(csr_shift_change),
+    .csr_stamp_every (csr_stamp_every),
+    .csr_skew_window (csr_skew_window),
+    .csr_skew_classes(csr_skew_classes),
+    .csr_skew_age    (csr_skew_age),
+    .csr_gap_min     (csr_gap_min),
+    .csr_gap_margin  (csr_gap_margin),
+    .csr_path_class  (csr_path_class),
+    .csr_skew_leaf   (csr_skew_leaf),
+    .csr_info_rd     (csr_info_rd)
 );

@@ -220,6 +220,11 @@ module asl_csr (
   localparam [ASL_WEIGHT_W-1:0] CSR_WEIGHT_ZERO = {ASL_WEIGHT_W{1'b0}};
   localparam [ASL_WEIGHT_W-1:0] CSR_WEIGHT_MIN = 1;
 
+  localparam CSR_SKEW_SINGLE = 8;
+  localparam CSR_PATH_FIELDS = 8;
+  localparam CSR_PATH_NUM = ASL_UPLINKS / CSR_PATH_FIELDS;
+  localparam CSR_SKEW_NUM = CSR_SKEW_SINGLE + CSR_PATH_NUM;
+
   localparam [ASL_APB_ADDR_W-1:0] CSR_REG_GV_LAST = ASL_REG_GROUP_VALID0 + 4 * (CSR_GV_NUM - 1);
   localparam CSR_CNT_IDX_W = 6;
   localparam CSR_CLEAR_GROUPS = 10;
@@ -257,6 +262,18 @@ module asl_csr (
   wire [CSR_THR_NUM-1:0] csr_hit_thr;
   wire [CSR_SPEED_NUM-1:0] csr_hit_speed;
   wire [CSR_WEIGHT_NUM-1:0] csr_hit_weight;
+  wire csr_hit_skew_info = (paddr == ASL_REG_SKEW_INFO);
+  wire [CSR_SKEW_NUM-1:0] csr_hit_skew;
+
+  // adaptive gap registers, STAMP_SHIFT to SKEW_LEAF and then PATH_CLASS0..7
+  assign csr_hit_skew[0] = (paddr == ASL_REG_STAMP_SHIFT);
+  assign csr_hit_skew[1] = (paddr == ASL_REG_STAMP_EVERY);
+  assign csr_hit_skew[2] = (paddr == ASL_REG_SKEW_WINDOW);
+  assign csr_hit_skew[3] = (paddr == ASL_REG_SKEW_CLASSES);
+  assign csr_hit_skew[4] = (paddr == ASL_REG_SKEW_AGE);
+  assign csr_hit_skew[5] = (paddr == ASL_REG_GAP_MIN);
+  assign csr_hit_skew[6] = (paddr == ASL_REG_GAP_MARGIN);
+  assign csr_hit_skew[7] = (paddr == ASL_REG_SKEW_LEAF);
 
   generate
     for (idx = 0; idx < CSR_THR_NUM; idx = idx + 1) begin : g_hit_thr
@@ -268,15 +285,18 @@ module asl_csr (
     for (idx = 0; idx < CSR_WEIGHT_NUM; idx = idx + 1) begin : g_hit_weight
       assign csr_hit_weight[idx] = (paddr == ASL_REG_WEIGHT0 + 4 * idx);
     end
+    for (idx = 0; idx < CSR_PATH_NUM; idx = idx + 1) begin : g_hit_path
+      assign csr_hit_skew[CSR_SKEW_SINGLE+idx] = (paddr == ASL_REG_PATH_CLASS0 + 4 * idx);
+    end
   endgenerate
 
   wire csr_hit_read_only = csr_hit_id | csr_hit_build | csr_hit_status | csr_hit_commit_stat
-      | csr_hit_version | csr_hit_gv | csr_hit_cnt;
+      | csr_hit_version | csr_hit_gv | csr_hit_cnt | csr_hit_skew_info;
   wire csr_mapped = csr_hit_read_only | csr_hit_ctrl | csr_hit_cmd | csr_hit_leaf | csr_hit_seed0
       | csr_hit_seed1 | csr_hit_clk | csr_hit_quant | csr_hit_gap | csr_hit_admin_lo
       | csr_hit_admin_hi | csr_hit_dre_cfg | (|csr_hit_thr) | (|csr_hit_speed) | csr_hit_age
       | csr_hit_win_addr | csr_hit_win_data | csr_hit_commit | csr_hit_irq_status
-      | csr_hit_irq_enable | (|csr_hit_weight);
+      | csr_hit_irq_enable | (|csr_hit_weight) | (|csr_hit_skew);
 
   // ---------------------------------------------------------------- transfer capture
   // The address, write select and write data are held from the setup cycle.
@@ -304,7 +324,8 @@ module asl_csr (
   localparam CSR_WS_THR0 = 17;
   localparam CSR_WS_SPEED0 = CSR_WS_THR0 + CSR_THR_NUM;
   localparam CSR_WS_WEIGHT0 = CSR_WS_SPEED0 + CSR_SPEED_NUM;
-  localparam CSR_WS_W = CSR_WS_WEIGHT0 + CSR_WEIGHT_NUM;
+  localparam CSR_WS_SKEW0 = CSR_WS_WEIGHT0 + CSR_WEIGHT_NUM;
+  localparam CSR_WS_W = CSR_WS_SKEW0 + CSR_SKEW_NUM;
 
   wire [CSR_WS_W-1:0] csr_wsel;
 
@@ -328,6 +349,7 @@ module asl_csr (
   assign csr_wsel[CSR_WS_THR0+:CSR_THR_NUM]       = csr_hit_thr;
   assign csr_wsel[CSR_WS_SPEED0+:CSR_SPEED_NUM]   = csr_hit_speed;
   assign csr_wsel[CSR_WS_WEIGHT0+:CSR_WEIGHT_NUM] = csr_hit_weight;
+  assign csr_wsel[CSR_WS_SKEW0+:CSR_SKEW_NUM]     = csr_hit_skew;
 
   reg [ASL_APB_ADDR_W-1:0] csr_addr_q;
   reg [CSR_WS_W-1:0] csr_wsel_q;
@@ -385,20 +407,24 @@ module asl_csr (
   wire csr_clk_bad = (csr_clk_setup == {ASL_PERIOD_W{1'b0}});
   wire csr_quant_bad = (csr_quant_setup < CSR_QUANT_MIN) | (csr_quant_setup > CSR_QUANT_MAX);
   wire csr_gap_bad = (csr_gap_setup == {ASL_TS_W{1'b0}}) | (csr_gap_setup > CSR_GAP_MAX);
+  wire csr_skew_bad;
 
   wire csr_err = ~csr_mapped | (pwrite & (csr_hit_read_only
       | (csr_hit_cmd & csr_flush_refused)
       | (csr_hit_commit & csr_commit_refused)
       | (csr_hit_clk & csr_clk_bad)
       | (csr_hit_quant & csr_quant_bad)
-      | (csr_hit_gap & csr_gap_bad)));
+      | (csr_hit_gap & csr_gap_bad)
+      | csr_skew_bad));
 
   // ---------------------------------------------------------------- transfer control
   // A write completes in the cycle after its setup cycle. A read waits one
   // cycle, in which its data is taken through the held address. WIN_DATA
-  // completes after the shadow acknowledge.
+  // completes after the shadow acknowledge. SKEW_INFO waits one more cycle
+  // for the gap unit, which starts its look-up on csr_info_q.
   reg csr_pready_q;
   reg csr_read_q;
+  reg csr_info_q;
   reg csr_read_err_q;
   reg csr_pslverr_q;
   reg [31:0] csr_prdata_q;
@@ -417,6 +443,7 @@ module asl_csr (
       csr_open_q     <= 1'b0;
       csr_pready_q   <= 1'b0;
       csr_read_q     <= 1'b0;
+      csr_info_q     <= 1'b0;
       csr_read_err_q <= 1'b0;
       csr_pslverr_q  <= 1'b0;
       csr_prdata_q   <= 32'd0;
@@ -424,7 +451,8 @@ module asl_csr (
     end else if (csr_take) begin
       csr_open_q     <= 1'b1;
       csr_pready_q   <= pwrite & ~csr_hit_win_data;
-      csr_read_q     <= ~pwrite & ~csr_hit_win_data;
+      csr_read_q     <= ~pwrite & ~csr_hit_win_data & ~csr_hit_skew_info;
+      csr_info_q     <= ~pwrite & csr_hit_skew_info;
       csr_read_err_q <= ~pwrite & csr_err;
       csr_pslverr_q  <= pwrite & csr_err;
       csr_wr_ok_q    <= pwrite & ~csr_err & ~csr_hit_win_data;
@@ -434,6 +462,9 @@ module asl_csr (
       csr_read_err_q <= 1'b0;
       csr_pslverr_q  <= csr_read_err_q;
       csr_prdata_q   <= csr_read_err_q ? 32'd0 : csr_rdata;
+    end else if (csr_info_q) begin
+      csr_info_q <= 1'b0;
+      csr_read_q <= 1'b1;
     end else if (csr_win_ack) begin
       csr_pready_q <= 1'b1;
       csr_prdata_q <= csr_win_write_q ? 32'd0 : chg_win_rdata;
@@ -603,6 +634,21 @@ module asl_csr (
   wire [CSR_THR_NUM*ASL_DRE_THR_W-1:0] csr_dre_thr_rd;
   wire [ASL_UPLINKS*ASL_SPEED_W-1:0] csr_speed_rd;
   wire [ASL_AGE_PERIOD_W-1:0] csr_age_period_rd;
+  wire csr_skew_en_rd;
+  wire csr_adapt_en_rd;
+  wire [ASL_STAMP_SHIFT_W-1:0] csr_stamp_shift_rd;
+  wire csr_shift_change_rd;
+  wire [ASL_STAMP_EVERY_W-1:0] csr_stamp_every_rd;
+  wire [ASL_SKEW_WINDOW_W-1:0] csr_skew_window_rd;
+  wire [ASL_SKEW_CLASSES_W-1:0] csr_skew_classes_rd;
+  wire [ASL_SKEW_AGE_W-1:0] csr_skew_age_rd;
+  wire [ASL_TS_W-1:0] csr_gap_min_rd;
+  wire [ASL_TS_W-1:0] csr_gap_margin_rd;
+  wire [ASL_PATH_CLASS_W-1:0] csr_path_class_rd;
+  wire [ASL_LEAF_W-1:0] csr_skew_leaf_rd;
+  wire [31:0] csr_skew_rdata;
+  wire [31:0] csr_gap_info_rd;
+  wire csr_info_pulse;
 
   generate
     if (ASL_CONG != 0) begin : g_cong
@@ -666,19 +712,66 @@ module asl_csr (
         end
       end
 
+      asl_csr_skew u_skew (
+          .cfg_clk         (csr_cfg_clk),
+          .rst_n           (rst_n),
+          .csr_write       (csr_write),
+          .csr_ctrl_write  (csr_wsel_q[CSR_WS_CTRL] & csr_strb_q[0]),
+          .csr_wsel_q      (csr_wsel_q[CSR_WS_SKEW0+:CSR_SKEW_NUM]),
+          .csr_wdata_q     (csr_wdata_q),
+          .csr_wmask       (csr_wmask),
+          .csr_hit         (csr_hit_skew),
+          .csr_setup_wdata (pwdata[15:0]),
+          .csr_setup_strb  (pstrb[1:0]),
+          .csr_range_bad   (csr_skew_bad),
+          .csr_skew_rdata  (csr_skew_rdata),
+          .csr_skew_en     (csr_skew_en_rd),
+          .csr_adapt_en    (csr_adapt_en_rd),
+          .csr_stamp_shift (csr_stamp_shift_rd),
+          .csr_shift_change(csr_shift_change_rd),
+          .csr_stamp_every (csr_stamp_every_rd),
+          .csr_skew_window (csr_skew_window_rd),
+          .csr_skew_classes(csr_skew_classes_rd),
+          .csr_skew_age    (csr_skew_age_rd),
+          .csr_gap_min     (csr_gap_min_rd),
+          .csr_gap_margin  (csr_gap_margin_rd),
+          .csr_path_class  (csr_path_class_rd),
+          .csr_skew_leaf   (csr_skew_leaf_rd)
+      );
+
       assign csr_ctrl_rd       = csr_ctrl_q;
       assign csr_ctrl_lane     = csr_ctrl_lane_q;
       assign csr_dre_shift_rd  = csr_dre_shift_q;
       assign csr_dre_thr_rd    = csr_dre_thr_q;
       assign csr_speed_rd      = csr_speed_q;
       assign csr_age_period_rd = csr_age_period_q;
+      assign csr_gap_info_rd   = gap_info;
+      assign csr_info_pulse    = csr_info_q;
     end else begin : g_no_cong
-      assign csr_ctrl_rd       = 1'b0;
-      assign csr_ctrl_lane     = {ASL_LANES{1'b0}};
-      assign csr_dre_shift_rd  = {ASL_DRE_SHIFT_W{1'b0}};
-      assign csr_dre_thr_rd    = {CSR_THR_NUM * ASL_DRE_THR_W{1'b0}};
-      assign csr_speed_rd      = {ASL_UPLINKS * ASL_SPEED_W{1'b0}};
-      assign csr_age_period_rd = {ASL_AGE_PERIOD_W{1'b0}};
+      assign csr_ctrl_rd         = 1'b0;
+      assign csr_ctrl_lane       = {ASL_LANES{1'b0}};
+      assign csr_dre_shift_rd    = {ASL_DRE_SHIFT_W{1'b0}};
+      assign csr_dre_thr_rd      = {CSR_THR_NUM * ASL_DRE_THR_W{1'b0}};
+      assign csr_speed_rd        = {ASL_UPLINKS * ASL_SPEED_W{1'b0}};
+      assign csr_age_period_rd   = {ASL_AGE_PERIOD_W{1'b0}};
+      assign csr_skew_bad        = 1'b0;
+      assign csr_skew_rdata      = 32'd0;
+      assign csr_skew_en_rd      = 1'b0;
+      assign csr_adapt_en_rd     = 1'b0;
+      assign csr_stamp_shift_rd  = {ASL_STAMP_SHIFT_W{1'b0}};
+      assign csr_shift_change_rd = 1'b0;
+      assign csr_stamp_every_rd  = {ASL_STAMP_EVERY_W{1'b0}};
+      assign csr_skew_window_rd  = {ASL_SKEW_WINDOW_W{1'b0}};
+      assign csr_skew_classes_rd = {ASL_SKEW_CLASSES_W{1'b0}};
+      assign csr_skew_age_rd     = {ASL_SKEW_AGE_W{1'b0}};
+      assign csr_gap_min_rd      = {ASL_TS_W{1'b0}};
+      assign csr_gap_margin_rd   = {ASL_TS_W{1'b0}};
+      assign csr_path_class_rd   = {ASL_PATH_CLASS_W{1'b0}};
+      assign csr_skew_leaf_rd    = {ASL_LEAF_W{1'b0}};
+      assign csr_gap_info_rd     = 32'd0;
+      assign csr_info_pulse      = 1'b0;
+
+      wire unused_gap_info = ^gap_info;
     end
   endgenerate
 
@@ -753,7 +846,17 @@ module asl_csr (
       .fbtx_ev_changed   (fbtx_ev_changed),
       .fbtx_ev_refresh   (fbtx_ev_refresh),
       .fbtx_ev_perr      (fbtx_ev_perr),
-      .ctb_tl_drop_count (ctb_tl_drop_count)
+      .ctb_tl_drop_count (ctb_tl_drop_count),
+      .fbtx_ev_stamp     (fbtx_ev_stamp),
+      .fbtx_ev_report    (fbtx_ev_report),
+      .fbtx_ev_rperr     (fbtx_ev_rperr),
+      .fbrx_rp_valid     (fbrx_rp_valid),
+      .skew_ev_sample    (skew_ev_sample),
+      .skew_ev_skip      (skew_ev_skip),
+      .skew_ev_result    (skew_ev_result),
+      .skew_ev_perr      (skew_ev_perr),
+      .ctb_ev_lost       (ctb_ev_lost),
+      .gap_ev_drop       (gap_ev_drop)
   );
 
   // ---------------------------------------------------------------- read data
@@ -769,7 +872,7 @@ module asl_csr (
     case (csr_addr_q)
       ASL_REG_ID:          csr_rdata = ASL_ID_VALUE;
       ASL_REG_BUILD:       csr_rdata = csr_build_value;
-      ASL_REG_CTRL:        csr_rdata = {31'd0, csr_ctrl_rd};
+      ASL_REG_CTRL:        csr_rdata = {29'd0, csr_adapt_en_rd, csr_skew_en_rd, csr_ctrl_rd};
       ASL_REG_STATUS:      csr_rdata = {29'd0, age_window, chg_commit_busy, age_init_busy};
       ASL_REG_LEAF_ID:     csr_rdata = {{(32 - ASL_LEAF_W) {1'b0}}, csr_leaf_q};
       ASL_REG_SEED0:       csr_rdata = csr_seed0_q;
@@ -786,6 +889,7 @@ module asl_csr (
       ASL_REG_VERSION:     csr_rdata = ASL_VERSION_VALUE;
       ASL_REG_IRQ_STATUS:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_status};
       ASL_REG_IRQ_ENABLE:  csr_rdata = {{(32 - ASL_IRQ_W) {1'b0}}, csr_irq_enable_q};
+      ASL_REG_SKEW_INFO:   csr_rdata = csr_gap_info_rd;
       default:             csr_rdata = 32'd0;
     endcase
     // DRE_THR, SPEED and WEIGHT share the held write select
@@ -801,6 +905,7 @@ module asl_csr (
     for (entry = 0; entry < CSR_WEIGHT_NUM; entry = entry + 1) begin
       if (csr_wsel_q[CSR_WS_WEIGHT0+entry]) csr_rdata = csr_weight_q[entry*32+:32];
     end
+    if (|csr_wsel_q[CSR_WS_SKEW0+:CSR_SKEW_NUM]) csr_rdata = csr_skew_rdata;
     if (csr_rd_gv) csr_rdata = chg_grp_valid[csr_gv_idx*32+:32];
     if (csr_rd_cnt) csr_rdata = csr_cnt_rdata;
   end
@@ -834,34 +939,18 @@ module asl_csr (
   assign csr_commit_req   = csr_commit_req_q;
   assign csr_commit_op    = csr_commit_op_q;
   assign csr_commit_group = csr_commit_group_q;
-
-  // ---------------------------------------------------------------- adaptive gap
-  assign csr_skew_en      = 1'b0;
-  assign csr_adapt_en     = 1'b0;
-  assign csr_stamp_shift  = ASL_STAMP_SHIFT_RESET;
-  assign csr_shift_change = 1'b0;
-  assign csr_stamp_every  = ASL_STAMP_EVERY_RESET;
-  assign csr_skew_window  = ASL_SKEW_WINDOW_RESET;
-  assign csr_skew_classes = ASL_SKEW_CLASSES_RESET;
-  assign csr_skew_age     = ASL_SKEW_AGE_RESET;
-  assign csr_gap_min      = ASL_GAP_MIN_RESET;
-  assign csr_gap_margin   = ASL_GAP_MARGIN_RESET;
-  assign csr_path_class   = {ASL_UPLINKS / ASL_CLASSES{24'o76543210}};
-  assign csr_skew_leaf    = {ASL_LEAF_W{1'b0}};
-  assign csr_info_rd      = 1'b0;
-
-  wire unused_skew = ^{
-    gap_info,
-    skew_ev_sample,
-    skew_ev_skip,
-    skew_ev_result,
-    skew_ev_perr,
-    ctb_ev_lost,
-    fbtx_ev_stamp,
-    fbtx_ev_report,
-    fbtx_ev_rperr,
-    fbrx_rp_valid,
-    gap_ev_drop
-  };
+  assign csr_skew_en      = csr_skew_en_rd;
+  assign csr_adapt_en     = csr_adapt_en_rd;
+  assign csr_stamp_shift  = csr_stamp_shift_rd;
+  assign csr_shift_change = csr_shift_change_rd;
+  assign csr_stamp_every  = csr_stamp_every_rd;
+  assign csr_skew_window  = csr_skew_window_rd;
+  assign csr_skew_classes = csr_skew_classes_rd;
+  assign csr_skew_age     = csr_skew_age_rd;
+  assign csr_gap_min      = csr_gap_min_rd;
+  assign csr_gap_margin   = csr_gap_margin_rd;
+  assign csr_path_class   = csr_path_class_rd;
+  assign csr_skew_leaf    = csr_skew_leaf_rd;
+  assign csr_info_rd      = csr_info_pulse;
 
 endmodule

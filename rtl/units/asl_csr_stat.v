@@ -31,7 +31,17 @@ module asl_csr_stat (
     fbtx_ev_changed,
     fbtx_ev_refresh,
     fbtx_ev_perr,
-    ctb_tl_drop_count
+    ctb_tl_drop_count,
+    fbtx_ev_stamp,
+    fbtx_ev_report,
+    fbtx_ev_rperr,
+    fbrx_rp_valid,
+    skew_ev_sample,
+    skew_ev_skip,
+    skew_ev_result,
+    skew_ev_perr,
+    ctb_ev_lost,
+    gap_ev_drop
 );
 
   `include "asl_defs.vh"
@@ -75,8 +85,21 @@ module asl_csr_stat (
   input wire [ASL_LANES-1:0] fbtx_ev_perr;
   input wire [2:0] ctb_tl_drop_count;
 
+  // adaptive gap events, those of the skew, gap and to-leaf units one cycle
+  // after their event cycle
+  input wire [ASL_LANES-1:0] fbtx_ev_stamp;
+  input wire [ASL_LANES-1:0] fbtx_ev_report;
+  input wire [ASL_LANES-1:0] fbtx_ev_rperr;
+  input wire [ASL_LANES-1:0] fbrx_rp_valid;
+  input wire skew_ev_sample;
+  input wire [2:0] skew_ev_skip;
+  input wire skew_ev_result;
+  input wire skew_ev_perr;
+  input wire ctb_ev_lost;
+  input wire [2:0] gap_ev_drop;
+
   // ---------------------------------------------------------------- constants
-  localparam CSR_CNT_NUM = 35;
+  localparam CSR_CNT_NUM = 44;
   localparam CSR_CNT_INC_W = 14;
 
   genvar idx;
@@ -160,6 +183,52 @@ module asl_csr_stat (
     end
   end
 
+  // ---------------------------------------------------------------- adaptive gap staging
+  // The skew, gap and lost-result events arrive one cycle after their event
+  // cycle, so their staging also drops the cycle after a clear. The clear
+  // then wins over the events of its own cycle for them as for the rest.
+  reg csr_clear_late_q;
+  reg [ASL_LANES-1:0] csr_stamp_sent_q;
+  reg [ASL_LANES-1:0] csr_report_sent_q;
+  reg [ASL_LANES-1:0] csr_report_recv_q;
+  reg [ASL_LANES-1:0] csr_rperr_q;
+  reg csr_sample_q;
+  reg [2:0] csr_skip_q;
+  reg csr_result_q;
+  reg csr_skew_perr_q;
+  reg csr_lost_q;
+  reg [2:0] csr_gap_drop_q;
+
+  wire csr_late_en = ~csr_cnt_clear[0] & ~csr_clear_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_clear_late_q  <= 1'b0;
+      csr_stamp_sent_q  <= {ASL_LANES{1'b0}};
+      csr_report_sent_q <= {ASL_LANES{1'b0}};
+      csr_report_recv_q <= {ASL_LANES{1'b0}};
+      csr_rperr_q       <= {ASL_LANES{1'b0}};
+      csr_sample_q      <= 1'b0;
+      csr_skip_q        <= 3'd0;
+      csr_result_q      <= 1'b0;
+      csr_skew_perr_q   <= 1'b0;
+      csr_lost_q        <= 1'b0;
+      csr_gap_drop_q    <= 3'd0;
+    end else begin
+      csr_clear_late_q  <= csr_cnt_clear[0];
+      csr_stamp_sent_q  <= fbtx_ev_stamp & {ASL_LANES{csr_stage_en}};
+      csr_report_sent_q <= fbtx_ev_report & {ASL_LANES{csr_stage_en}};
+      csr_report_recv_q <= fbrx_rp_valid & {ASL_LANES{csr_stage_en}};
+      csr_rperr_q       <= fbtx_ev_rperr & {ASL_LANES{csr_stage_en}};
+      csr_sample_q      <= skew_ev_sample & csr_late_en;
+      csr_skip_q        <= skew_ev_skip & {3{csr_late_en}};
+      csr_result_q      <= skew_ev_result & csr_late_en;
+      csr_skew_perr_q   <= skew_ev_perr & csr_late_en;
+      csr_lost_q        <= ctb_ev_lost & csr_late_en;
+      csr_gap_drop_q    <= gap_ev_drop & {3{csr_late_en}};
+    end
+  end
+
   // ---------------------------------------------------------------- counter increments
   // count of one event bit over the four lanes, lane l at bit l*stride+bit_pos
   function [2:0] csr_lane_sum;
@@ -171,6 +240,18 @@ module asl_csr_stat (
       csr_lane_sum = 3'd0;
       for (l = 0; l < ASL_LANES; l = l + 1) begin
         csr_lane_sum = csr_lane_sum + {2'd0, events[l*stride+bit_pos]};
+      end
+    end
+  endfunction
+
+  // count of the set bits of one lane vector
+  function [2:0] csr_lane_count;
+    input [ASL_LANES-1:0] events;
+    integer l;
+    begin
+      csr_lane_count = 3'd0;
+      for (l = 0; l < ASL_LANES; l = l + 1) begin
+        csr_lane_count = csr_lane_count + {2'd0, events[l]};
       end
     end
   endfunction
@@ -237,6 +318,15 @@ module asl_csr_stat (
     csr_cnt_inc[32*CSR_CNT_INC_W+:3] = csr_tl_drop_q;
     csr_cnt_inc[33*CSR_CNT_INC_W]    = csr_commit_wait_q;
     csr_cnt_inc[34*CSR_CNT_INC_W]    = csr_tile_rsv_q;
+    csr_cnt_inc[35*CSR_CNT_INC_W]    = csr_sample_q;
+    csr_cnt_inc[36*CSR_CNT_INC_W+:3] = csr_skip_q;
+    csr_cnt_inc[37*CSR_CNT_INC_W]    = csr_result_q;
+    csr_cnt_inc[38*CSR_CNT_INC_W]    = csr_lost_q;
+    csr_cnt_inc[39*CSR_CNT_INC_W+:3] = csr_lane_count(csr_stamp_sent_q);
+    csr_cnt_inc[40*CSR_CNT_INC_W+:3] = csr_lane_count(csr_report_sent_q);
+    csr_cnt_inc[41*CSR_CNT_INC_W+:3] = csr_lane_count(csr_report_recv_q);
+    csr_cnt_inc[42*CSR_CNT_INC_W+:3] = csr_gap_drop_q;
+    csr_cnt_inc[43*CSR_CNT_INC_W+:3] = csr_lane_count(csr_rperr_q) + {2'd0, csr_skew_perr_q};
   end
 
   // ---------------------------------------------------------------- counters
@@ -266,9 +356,20 @@ module asl_csr_stat (
 
   // ---------------------------------------------------------------- interrupts
   // Events set their bit in the cycle they occur. A set wins over a clear.
+  // The adaptive gap bits are set a cycle after their event cycle, so they
+  // take the clear a cycle late as well, and a set still wins over a clear
+  // written in its event cycle. Every APB read comes after both.
+  localparam [ASL_IRQ_W-1:0] CSR_IRQ_LATE = (1 << ASL_IRQ_GAP_DROP) | (1 << ASL_IRQ_SKEW_PERR)
+      | (1 << ASL_IRQ_SKEW_LOST);
+
   reg [ASL_IRQ_W-1:0] csr_irq_status_q;
   reg csr_irq_q;
   reg [ASL_IRQ_W-1:0] csr_irq_set;
+  reg [ASL_IRQ_W-1:0] csr_irq_clear_late_q;
+  reg csr_rperr_late_q;
+
+  wire [ASL_IRQ_W-1:0] csr_irq_clear_now = (csr_irq_clear & ~CSR_IRQ_LATE)
+      | (csr_irq_clear_late_q & CSR_IRQ_LATE);
 
   always @(*) begin
     csr_irq_set = {ASL_IRQ_W{1'b0}};
@@ -288,15 +389,22 @@ module asl_csr_stat (
     csr_irq_set[ASL_IRQ_SCRUB_OVR]   = ctb_ev_scrub_ovr;
     csr_irq_set[ASL_IRQ_TL_PERR]     = |fbtx_ev_perr;
     csr_irq_set[ASL_IRQ_TL_DROP]     = |ctb_tl_drop_count;
+    csr_irq_set[ASL_IRQ_GAP_DROP]    = |gap_ev_drop;
+    csr_irq_set[ASL_IRQ_SKEW_PERR]   = csr_rperr_late_q | skew_ev_perr;
+    csr_irq_set[ASL_IRQ_SKEW_LOST]   = ctb_ev_lost;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_irq_status_q <= {ASL_IRQ_W{1'b0}};
-      csr_irq_q        <= 1'b0;
+      csr_irq_status_q     <= {ASL_IRQ_W{1'b0}};
+      csr_irq_q            <= 1'b0;
+      csr_irq_clear_late_q <= {ASL_IRQ_W{1'b0}};
+      csr_rperr_late_q     <= 1'b0;
     end else begin
-      csr_irq_status_q <= (csr_irq_status_q & ~csr_irq_clear) | csr_irq_set;
-      csr_irq_q        <= |(csr_irq_status_q & csr_irq_enable);
+      csr_irq_status_q     <= (csr_irq_status_q & ~csr_irq_clear_now) | csr_irq_set;
+      csr_irq_q            <= |(csr_irq_status_q & csr_irq_enable);
+      csr_irq_clear_late_q <= csr_irq_clear & CSR_IRQ_LATE;
+      csr_rperr_late_q     <= |fbtx_ev_rperr;
     end
   end
 
