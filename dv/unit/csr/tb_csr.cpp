@@ -23,10 +23,14 @@
 #endif
 
 static const uint64_t CNT_MAX = (TB_CNT_W >= 32) ? 0xFFFFFFFFull : ((1ull << TB_CNT_W) - 1);
-static const int N_CNT = 35;
+static const int N_CNT = 44;
+
+// interrupt bits set by events that reach the unit a cycle after their event
+// cycle; they follow their events and clears one cycle late
+static const uint32_t IRQ_LATE = ASL_IRQ_GAP_DROP | ASL_IRQ_SKEW_PERR | ASL_IRQ_SKEW_LOST;
 
 // ---------------------------------------------------------------- register table
-enum Kind { RO, RW, WO, W1C, WIN };
+enum Kind { RO, RW, WO, W1C, WIN, INFO };
 
 struct Reg {
   uint32_t addr;
@@ -40,7 +44,7 @@ static std::vector<Reg> reg_table() {
   std::vector<Reg> t = {
       {ASL_REG_ID, RO, 0xFFFFFFFFu, ASL_ID_VALUE, false},
       {ASL_REG_BUILD, RO, 0x3u, (TB_CONG ? 1u : 0u) | (TB_FLOWLET ? 2u : 0u), false},
-      {ASL_REG_CTRL, RW, 0x1u, 0, true},
+      {ASL_REG_CTRL, RW, 0x7u, 0, true},
       {ASL_REG_CMD, WO, 0, 0, false},
       {ASL_REG_STATUS, RO, 0x7u, 0, false},
       {ASL_REG_LEAF_ID, RW, 0x3FFu, 0, false},
@@ -60,7 +64,18 @@ static std::vector<Reg> reg_table() {
       {ASL_REG_VERSION, RO, 0xFFFFFFFFu, ASL_VERSION_VALUE, false},
       {ASL_REG_IRQ_STATUS, W1C, ASL_IRQ_ALL, 0, false},
       {ASL_REG_IRQ_ENABLE, RW, ASL_IRQ_ALL, 0, false},
+      // adaptive gap, reset values of the register table
+      {ASL_REG_STAMP_SHIFT, RW, 0x7u, 0, true},
+      {ASL_REG_STAMP_EVERY, RW, 0x1Fu, 8, true},
+      {ASL_REG_SKEW_WINDOW, RW, 0xFFFFu, 64, true},
+      {ASL_REG_SKEW_CLASSES, RW, 0xFu, 2, true},
+      {ASL_REG_SKEW_AGE, RW, 0x7u, 3, true},
+      {ASL_REG_GAP_MIN, RW, 0xFFFu, 16, true},
+      {ASL_REG_GAP_MARGIN, RW, 0xFFFu, 8, true},
+      {ASL_REG_SKEW_LEAF, RW, 0x3FFu, 0, true},
+      {ASL_REG_SKEW_INFO, INFO, 0, 0, true},
   };
+  for (unsigned i = 0; i < 8; i++) t.push_back({ASL_REG_PATH_CLASS0 + 4 * i, RW, 0x77777777u, 0x76543210u, true});
   for (unsigned i = 0; i < 7; i++) t.push_back({ASL_REG_DRE_THR(i), RW, 0x0FFFFFFFu, (i + 1) * 0x9C40u, true});
   for (unsigned i = 0; i < 4; i++) t.push_back({ASL_REG_SPEED(i), RW, 0xFFFFFFFFu, 0, true});
   for (unsigned i = 0; i < 8; i++) t.push_back({ASL_REG_GROUP_VALID(i), RO, 0xFFFFFFFFu, 0, false});
@@ -72,7 +87,8 @@ static std::vector<Reg> reg_table() {
 // ---------------------------------------------------------------- model
 struct Model {
   std::map<uint32_t, uint32_t> rw;  // read-write registers that exist in this build
-  uint32_t irq_status = 0;
+  uint32_t irq_status = 0;       // as set by events in their event cycle
+  uint32_t irq_status_prev = 0;  // the same one cycle earlier
   bool irq = false;
   uint64_t cnt[N_CNT] = {};
   uint32_t last_group = 0;
@@ -84,6 +100,7 @@ struct Model {
       if (r.kind == RW && (!r.cong || TB_CONG)) rw[r.addr] = r.reset;
     }
     irq_status = 0;
+    irq_status_prev = 0;
     irq = false;
     for (auto& c : cnt) c = 0;
     last_group = 0;
@@ -93,6 +110,8 @@ struct Model {
     auto it = rw.find(a);
     return it == rw.end() ? 0 : it->second;
   }
+  // IRQ_STATUS as the unit shows it
+  uint32_t irq_seen() const { return (irq_status & ~IRQ_LATE) | (irq_status_prev & IRQ_LATE); }
 };
 
 static uint32_t strb_mask(unsigned strb) {
@@ -114,6 +133,30 @@ static uint32_t weight_fix(uint32_t v) {
     if (((v >> shift) & ASL_WEIGHT_FIELD_MASK) == 0) v |= ASL_WEIGHT_MIN << shift;
   }
   return v;
+}
+
+static bool is_path_class(uint32_t addr) {
+  return addr >= ASL_REG_PATH_CLASS(0) && addr <= ASL_REG_PATH_CLASS(7) && (addr & 3) == 0;
+}
+
+// range of a merged adaptive gap field (register table); true when refused
+static bool skew_range_bad(uint32_t addr, uint32_t merged) {
+  if (addr == ASL_REG_STAMP_EVERY) {
+    uint32_t v = merged & 0x1F;
+    return v != 2 && v != 4 && v != 8 && v != 16;
+  }
+  if (addr == ASL_REG_SKEW_WINDOW) return (merged & 0xFFFF) == 0;
+  if (addr == ASL_REG_SKEW_CLASSES) return (merged & 0xF) < 1 || (merged & 0xF) > 8;
+  if (addr == ASL_REG_SKEW_AGE) return (merged & 0x7) == 0;
+  if (addr == ASL_REG_GAP_MIN) return (merged & 0xFFF) < 1 || (merged & 0xFFF) > 3072;
+  if (addr == ASL_REG_GAP_MARGIN) return (merged & 0xFFF) > 3072;
+  return false;
+}
+
+static bool range_checked(uint32_t addr) {
+  return addr == ASL_REG_QUANTUM || addr == ASL_REG_GAP || addr == ASL_REG_CLK_PERIOD ||
+         addr == ASL_REG_STAMP_EVERY || addr == ASL_REG_SKEW_WINDOW || addr == ASL_REG_SKEW_CLASSES ||
+         addr == ASL_REG_SKEW_AGE || addr == ASL_REG_GAP_MIN || addr == ASL_REG_GAP_MARGIN;
 }
 
 static uint32_t wide_bits(const uint32_t* w, unsigned lsb, unsigned width) {
@@ -142,6 +185,10 @@ struct Events {
   uint32_t commit = 0, init_done = 0;
   uint32_t pick = 0, changed = 0, refresh = 0, tl_perr = 0, tl_drop = 0, commit_wait = 0;
   uint32_t tile_rsv = 0;
+  // adaptive gap: per lane, with the event cycle
+  uint32_t stamp = 0, report = 0, rperr = 0, rp_valid = 0;
+  // adaptive gap: driven one cycle after the event cycle
+  uint32_t sample = 0, skip = 0, result = 0, skew_perr = 0, lost = 0, gap_drop = 0;
 };
 
 struct Tb {
@@ -165,6 +212,7 @@ struct Tb {
   bool init_busy = false, commit_busy = false, window = false;
   uint32_t grp_valid[8] = {};
   Events ev{};
+  Events ev_late{};  // events of the previous cycle, for the late inputs
   bool traffic = false;
   unsigned ack_wait = 0;
   bool ack_pending = false;
@@ -174,6 +222,12 @@ struct Tb {
   unsigned commit_due_op = 0, commit_due_group = 0;
   unsigned win_xfers = 0, err_xfers = 0, irq_cycles = 0, set_wins = 0;
   unsigned weight_writes = 0, weight_strobes = 0;
+
+  // SKEW_INFO and STAMP_SHIFT
+  uint32_t gap_info = 0;
+  int64_t info_setup = -1;
+  unsigned info_reads = 0, shift_changes = 0;
+  bool shift_change_due = false;
 
   Tb(int argc, char** argv) : rng(0xC5A17ull) {
     ctx.commandArgs(argc, argv);
@@ -209,7 +263,7 @@ struct Tb {
     if (addr == ASL_REG_COMMIT_STAT) return (m.last_group << 8) | (commit_busy ? 1u : 0);
     if (addr >= ASL_REG_GROUP_VALID0 && addr <= ASL_REG_GROUP_VALID(7)) return grp_valid[(addr - ASL_REG_GROUP_VALID0) / 4];
     if (addr >= ASL_REG_CNT_DECISIONS0 && addr <= ASL_REG_CNT_LAST) return (uint32_t)m.cnt[(addr - ASL_REG_CNT_DECISIONS0) / 4];
-    if (addr == ASL_REG_IRQ_STATUS) return m.irq_status;
+    if (addr == ASL_REG_IRQ_STATUS) return m.irq_seen();
     if (r->kind == RW) return m.get(addr);
     return 0;
   }
@@ -218,7 +272,7 @@ struct Tb {
     const Reg* r = find(addr);
     if (!r) return true;
     if (!write) return false;
-    if (r->kind == RO) return true;
+    if (r->kind == RO || r->kind == INFO) return true;
     uint32_t merged = (m.get(addr) & ~strb_mask(strb)) | (data & strb_mask(strb));
     if (addr == ASL_REG_CMD) return (data & ASL_CMD_FLUSH_MASK) && init_busy;
     if (addr == ASL_REG_COMMIT) {
@@ -228,6 +282,8 @@ struct Tb {
     if (addr == ASL_REG_QUANTUM) return (merged & 0xF) < 6 || (merged & 0xF) > 12;
     if (addr == ASL_REG_GAP) return (merged & 0xFFF) == 0 || (merged & 0xFFF) > 3072;
     if (addr == ASL_REG_CLK_PERIOD) return (merged & 0xFFFFFF) == 0;
+    // the build without congestion ignores these writes without error
+    if (TB_CONG && skew_range_bad(addr, merged)) return true;
     return false;
   }
 
@@ -262,6 +318,33 @@ struct Tb {
     for (unsigned i = 0; i < ASL_WEIGHT_COUNT; i++) {
       uint32_t got = d->csr_weight[i];
       if (got != m.get(ASL_REG_WEIGHT(i))) error("csr_weight", got, m.get(ASL_REG_WEIGHT(i)));
+    }
+
+    // adaptive gap; m.get returns 0 for every one of them without congestion
+    struct Out {
+      const char* name;
+      uint32_t got, exp;
+    };
+    const Out outs[] = {
+        {"csr_skew_en", d->csr_skew_en, (ctrl >> 1) & 1},
+        {"csr_adapt_en", d->csr_adapt_en, (ctrl >> 2) & 1},
+        {"csr_stamp_shift", d->csr_stamp_shift, m.get(ASL_REG_STAMP_SHIFT)},
+        {"csr_stamp_every", d->csr_stamp_every, m.get(ASL_REG_STAMP_EVERY)},
+        {"csr_skew_window", d->csr_skew_window, m.get(ASL_REG_SKEW_WINDOW)},
+        {"csr_skew_classes", d->csr_skew_classes, m.get(ASL_REG_SKEW_CLASSES)},
+        {"csr_skew_age", d->csr_skew_age, m.get(ASL_REG_SKEW_AGE)},
+        {"csr_gap_min", d->csr_gap_min, m.get(ASL_REG_GAP_MIN)},
+        {"csr_gap_margin", d->csr_gap_margin, m.get(ASL_REG_GAP_MARGIN)},
+        {"csr_skew_leaf", d->csr_skew_leaf, m.get(ASL_REG_SKEW_LEAF)},
+    };
+    for (const Out& o : outs) {
+      if (o.got != o.exp) error(o.name, o.got, o.exp);
+    }
+    // tag p: 3 bits at 3p, from field p % 8 of PATH_CLASS(p / 8)
+    for (unsigned p = 0; p < 64; p++) {
+      uint32_t exp = (m.get(ASL_REG_PATH_CLASS(p / 8)) >> (4 * (p % 8))) & 7;
+      uint32_t got = wide_bits(d->csr_path_class.data(), 3 * p, 3);
+      if (got != exp) error("csr_path_class tag", (p << 8) | got, (p << 8) | exp);
     }
   }
 
@@ -306,6 +389,8 @@ struct Tb {
     d->chg_commit_busy = commit_busy;
     d->age_window = window;
     for (int i = 0; i < 8; i++) d->chg_grp_valid[i] = grp_valid[i];
+    gap_info = (uint32_t)rng();
+    d->gap_info = gap_info;
     if (traffic) random_events();
     apply_events();
 
@@ -324,7 +409,11 @@ struct Tb {
       error("csr_commit op and group", (d->csr_commit_op << 8) | d->csr_commit_group, (commit_due_op << 8) | commit_due_group);
 
     // irq of n+1 follows status and enable of n, before any write of n lands
-    bool irq_next = (m.irq_status & m.get(ASL_REG_IRQ_ENABLE)) != 0;
+    bool irq_next = (m.irq_seen() & m.get(ASL_REG_IRQ_ENABLE)) != 0;
+
+    // the gap unit is asked in the cycle after a SKEW_INFO setup cycle
+    bool info_rd_exp = TB_CONG && open && info_setup >= 0 && cycle == info_setup + 1;
+    if (d->csr_info_rd != info_rd_exp) error("csr_info_rd", d->csr_info_rd, info_rd_exp);
 
     // APB: take, then completion
     bool take = d->psel && !open;
@@ -333,9 +422,16 @@ struct Tb {
       cur.first = cycle;
       exp_err = model_error(d->pwrite, d->paddr, d->pwdata, d->pstrb);
       exp_rdata = 0;
+      bool info = !d->pwrite && d->paddr == ASL_REG_SKEW_INFO;
+      info_setup = info ? cycle : -1;
       if (d->paddr == ASL_REG_WIN_DATA) exp_ready = -1;
+      else if (info) exp_ready = cycle + 3;  // SKEW_INFO waits two cycles (section 9.1)
       else exp_ready = d->pwrite ? cycle + 1 : cycle + 2;
-      read_pending = !d->pwrite && d->paddr != ASL_REG_WIN_DATA;
+      read_pending = !d->pwrite && d->paddr != ASL_REG_WIN_DATA && !info;
+    } else if (info_setup >= 0 && cycle == info_setup + 2) {
+      // gap_info is valid two cycles after the setup cycle
+      exp_rdata = TB_CONG ? gap_info : 0;
+      info_reads++;
     } else if (read_pending) {
       // a read takes its data in the cycle after its setup cycle (section 9.1)
       exp_rdata = exp_err ? 0 : model_read(d->paddr);
@@ -374,12 +470,20 @@ struct Tb {
     weight_writes += weight_wr_exp;
     weight_strobes += d->csr_weight_wr;
 
+    // high in the cycle of a STAMP_SHIFT write that changes the value
+    bool shift_exp = done && shift_change_due;
+    if (d->csr_shift_change != shift_exp) error("csr_shift_change", d->csr_shift_change, shift_exp);
+    shift_changes += shift_exp;
+    shift_change_due = false;
+
     // ---------------------------------------------------------------- model state for n+1
     m.irq = irq_next;
     uint32_t set = irq_sets();
     if (set & clear_bits) set_wins++;
+    m.irq_status_prev = m.irq_status;
     m.irq_status = (m.irq_status & ~clear_bits) | set;
     count_events(clear_cnt);
+    ev_late = ev;
 
     d->clk = 1;
     d->eval();
@@ -400,7 +504,9 @@ struct Tb {
     } else if (addr == ASL_REG_IRQ_STATUS) {
       clear_bits = data & sm & ASL_IRQ_ALL;
     } else if (r && r->kind == RW && m.rw.count(addr)) {
+      uint32_t before = m.rw[addr];
       m.rw[addr] = ((m.rw[addr] & ~sm) | (data & sm)) & r->mask;
+      if (addr == ASL_REG_STAMP_SHIFT && m.rw[addr] != before) shift_change_due = true;
       if (addr == ASL_REG_AGE_PERIOD && m.rw[addr] == 1) m.rw[addr] = ASL_AGE_PERIOD_MIN;
       if (is_weight(addr)) m.rw[addr] = weight_fix(m.rw[addr]);
     }
@@ -443,6 +549,18 @@ struct Tb {
     e.tl_drop = rand(4) == 0 ? rand(8) : 0;
     e.commit_wait = rand(2);
     e.tile_rsv = rand(4) == 0;
+
+    // adaptive gap
+    e.stamp = rand(16);
+    e.report = rand(16) & ~e.stamp;
+    e.rperr = rand(8) == 0 ? rand(16) : 0;
+    e.rp_valid = rand(16);
+    e.sample = rand(2);
+    e.skip = rand(3) == 0 ? rand(5) : 0;
+    e.result = rand(3) == 0;
+    e.skew_perr = rand(8) == 0;
+    e.lost = rand(8) == 0;
+    e.gap_drop = rand(4) == 0 ? rand(5) : 0;
     ev = e;
   }
 
@@ -468,6 +586,16 @@ struct Tb {
     d->ctb_tl_drop_count = ev.tl_drop;
     d->chg_ev_commit_wait = ev.commit_wait;
     d->sel_tile_rsv = ev.tile_rsv;
+    d->fbtx_ev_stamp = ev.stamp;
+    d->fbtx_ev_report = ev.report;
+    d->fbtx_ev_rperr = ev.rperr;
+    d->fbrx_rp_valid = ev.rp_valid;
+    d->skew_ev_sample = ev_late.sample;
+    d->skew_ev_skip = ev_late.skip;
+    d->skew_ev_result = ev_late.result;
+    d->skew_ev_perr = ev_late.skew_perr;
+    d->ctb_ev_lost = ev_late.lost;
+    d->gap_ev_drop = ev_late.gap_drop;
   }
 
   static unsigned pop(uint32_t v) { return __builtin_popcount(v); }
@@ -488,6 +616,9 @@ struct Tb {
     if (ev.scrub) s |= ASL_IRQ_SCRUB_OVR;
     if (ev.tl_perr) s |= ASL_IRQ_TL_PERR;
     if (ev.tl_drop) s |= ASL_IRQ_TL_DROP;
+    if (ev.gap_drop) s |= ASL_IRQ_GAP_DROP;
+    if (ev.rperr || ev.skew_perr) s |= ASL_IRQ_SKEW_PERR;
+    if (ev.lost) s |= ASL_IRQ_SKEW_LOST;
     return s;
   }
 
@@ -527,6 +658,15 @@ struct Tb {
     inc[32] = ev.tl_drop;
     inc[33] = ev.commit_wait;
     inc[34] = ev.tile_rsv;
+    inc[35] = ev.sample;
+    inc[36] = ev.skip;
+    inc[37] = ev.result;
+    inc[38] = ev.lost;
+    inc[39] = pop(ev.stamp);
+    inc[40] = pop(ev.report);
+    inc[41] = pop(ev.rp_valid);
+    inc[42] = ev.gap_drop;
+    inc[43] = pop(ev.rperr) + ev.skew_perr;
     for (int i = 0; i < N_CNT; i++) {
       if (clear) m.cnt[i] = 0;
       else m.cnt[i] = m.cnt[i] + inc[i] > CNT_MAX ? CNT_MAX : m.cnt[i] + inc[i];
@@ -602,6 +742,9 @@ struct Tb {
     read_pending = false;
     ack_pending = false;
     flush_due = commit_due = -1;
+    info_setup = -1;
+    shift_change_due = false;
+    ev_late = Events{};
   }
 };
 
@@ -629,7 +772,7 @@ static void phase_reset_values(Tb& tb) {
     if (r.kind != WIN) tb.rd(r.addr);
   }
   for (const Reg& r : tb.table) {
-    if (r.kind == RO || r.kind == WIN) continue;
+    if (r.kind == RO || r.kind == WIN || r.kind == INFO) continue;
     uint32_t exp = (r.kind == RW && (!r.cong || TB_CONG)) ? r.reset : 0;
     uint32_t got = tb.rd(r.addr);
     if (got != exp) tb.error("reset value", got, exp);
@@ -650,6 +793,12 @@ static uint32_t legal_value(Tb& tb, uint32_t addr, uint32_t v) {
   if (addr == ASL_REG_QUANTUM) return (v & ~0xFu) | (6 + tb.rand(7));
   if (addr == ASL_REG_GAP) return (v & ~0xFFFu) | (1 + tb.rand(3072));
   if (addr == ASL_REG_CLK_PERIOD) return (v & ~0xFFFFFFu) | (1 + tb.rand(0xFFFFFF));
+  if (addr == ASL_REG_STAMP_EVERY) return (v & ~0x1Fu) | (2u << tb.rand(4));
+  if (addr == ASL_REG_SKEW_WINDOW) return (v & ~0xFFFFu) | (1 + tb.rand(0xFFFF));
+  if (addr == ASL_REG_SKEW_CLASSES) return (v & ~0xFu) | (1 + tb.rand(8));
+  if (addr == ASL_REG_SKEW_AGE) return (v & ~0x7u) | (1 + tb.rand(7));
+  if (addr == ASL_REG_GAP_MIN) return (v & ~0xFFFu) | (1 + tb.rand(3072));
+  if (addr == ASL_REG_GAP_MARGIN) return (v & ~0xFFFu) | tb.rand(3073);
   return v;
 }
 
@@ -665,7 +814,7 @@ static void phase_read_write(Tb& tb) {
       uint32_t v = (uint32_t)tb.rng();
       // a full-strobe legal value, or any value with partial strobes that
       // keeps the merged field legal
-      if (a == ASL_REG_QUANTUM || a == ASL_REG_GAP || a == ASL_REG_CLK_PERIOD) {
+      if (range_checked(a)) {
         v = legal_value(tb, a, v);
         strb = 0xF;
       }
@@ -679,8 +828,9 @@ static void phase_read_write(Tb& tb) {
 static void phase_errors(Tb& tb) {
   tb.reset(2);
   // unmapped, unaligned and reserved addresses
-  const uint32_t unmapped[] = {0x07A, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x18C, 0x1FC, 0x200, 0x400,
-                               0x800, 0xFFC, 0x001, 0x002, 0x003, 0x105, 0x16E, 0x0A1, 0x06D, 0x186};
+  const uint32_t unmapped[] = {0x07A, 0x07C, 0x0A8, 0x0AC, 0x0FC, 0x1B0, 0x1FC, 0x224, 0x23C, 0x260,
+                               0x400, 0x800, 0xFFC, 0x001, 0x002, 0x003, 0x105, 0x16E, 0x0A1, 0x06D,
+                               0x186, 0x1AE, 0x201, 0x222, 0x243};
   for (uint32_t a : unmapped) {
     Xfer r = tb.apb(false, a);
     Xfer w = tb.apb(true, a, 0xFFFFFFFF);
@@ -1034,7 +1184,10 @@ static void phase_interrupts(Tb& tb) {
       case 7: e.commit = 1; break;
       case 8: e.scrub = 1; break;
       case 9: e.pick = 4u; e.tl_perr = 4u; break;
-      default: e.tl_drop = 5; break;
+      case 10: e.tl_drop = 5; break;
+      case 11: e.gap_drop = 2; break;
+      case 12: e.rperr = 2u; break;
+      default: e.lost = 1; break;
     }
     tb.ev = e;
     tb.step();
@@ -1091,6 +1244,374 @@ static void phase_window(Tb& tb) {
   tb.apb(false, ASL_REG_WIN_DATA);
 }
 
+// ---------------------------------------------------------------- adaptive gap
+// Registers 0x200 to 0x25C and CTRL bits 1 and 2. Without congestion they
+// read as zero and take every write without error.
+static void phase_skew_registers(Tb& tb) {
+  tb.reset(2);
+  struct Case {
+    uint32_t addr, old_value, data;
+    unsigned strb;
+    uint32_t stored;
+  };
+  const Case cases[] = {
+      {ASL_REG_CTRL, 0x0u, 0xFFFFFFFEu, 0xF, 0x6u},
+      {ASL_REG_CTRL, 0x7u, 0x00000002u, 0x1, 0x2u},
+      {ASL_REG_CTRL, 0x5u, 0x00000000u, 0xE, 0x5u},
+      {ASL_REG_STAMP_SHIFT, 5, 0xFFFFFF02u, 0x1, 2},
+      {ASL_REG_STAMP_SHIFT, 5, 0xFFFFFF02u, 0xE, 5},
+      {ASL_REG_STAMP_SHIFT, 0, 0x0000000Fu, 0xF, 7},
+      {ASL_REG_STAMP_EVERY, 8, 0xFFFFFFF0u, 0x1, 16},
+      {ASL_REG_STAMP_EVERY, 4, 0x00000302u, 0x3, 2},
+      {ASL_REG_SKEW_WINDOW, 0x0040, 0x00001234u, 0x2, 0x1240},
+      {ASL_REG_SKEW_WINDOW, 0x1240, 0xABCD0000u, 0xD, 0x1200},
+      {ASL_REG_SKEW_WINDOW, 0x1240, 0xFFFFFFFFu, 0xF, 0xFFFF},
+      {ASL_REG_SKEW_CLASSES, 2, 0xFFFFFF18u, 0x1, 8},
+      {ASL_REG_SKEW_AGE, 3, 0xFFFFFFFFu, 0xF, 7},
+      {ASL_REG_SKEW_AGE, 7, 0x00000009u, 0x1, 1},
+      {ASL_REG_GAP_MIN, 0x010, 0x00000B00u, 0x2, 0xB10},
+      {ASL_REG_GAP_MIN, 0xB10, 0xFFFFF001u, 0x1, 0xB01},
+      {ASL_REG_GAP_MARGIN, 0x008, 0x00000000u, 0x1, 0},
+      {ASL_REG_GAP_MARGIN, 0x000, 0x00000C00u, 0x3, 3072},
+      {ASL_REG_SKEW_LEAF, 0, 0xFFFFFFFFu, 0xF, 0x3FF},
+      {ASL_REG_SKEW_LEAF, 0x3FF, 0x00000012u, 0x2, 0x0FF},
+      {ASL_REG_PATH_CLASS(0), 0x76543210u, 0xFFFFFFFFu, 0x4, 0x76773210u},
+      {ASL_REG_PATH_CLASS(3), 0x76543210u, 0x89ABCDEFu, 0xF, 0x01234567u},
+      {ASL_REG_PATH_CLASS(7), 0x01234567u, 0x88888888u, 0xF, 0x00000000u},
+      {ASL_REG_PATH_CLASS(5), 0x76543210u, 0x12345678u, 0x9, 0x12543270u},
+  };
+  for (const Case& c : cases) {
+    Xfer w = tb.apb(true, c.addr, c.old_value);
+    if (w.err) tb.error("adaptive gap register set-up write refused", c.addr, 0);
+    w = tb.apb(true, c.addr, c.data, c.strb);
+    if (w.err) tb.error("adaptive gap register write refused", c.addr, 0);
+    uint32_t exp = TB_CONG ? c.stored : 0;
+    uint32_t got = tb.rd(c.addr);
+    if (got != exp) tb.error("adaptive gap register after a strobed write", (c.addr << 20) | got, (c.addr << 20) | exp);
+  }
+
+  // every tag class on its own output field
+  for (unsigned r = 0; r < 8; r++) {
+    uint32_t v = 0;
+    for (unsigned f = 0; f < 8; f++) v |= ((r + 3 * f) % 8) << (4 * f);
+    tb.wr(ASL_REG_PATH_CLASS(r), v | 0x88888888u);
+  }
+  tb.idle(1);
+  for (unsigned p = 0; p < 64; p++) {
+    uint32_t exp = TB_CONG ? (p / 8 + 3 * (p % 8)) % 8 : 0;
+    uint32_t got = wide_bits(tb.dut->csr_path_class.data(), 3 * p, 3);
+    if (got != exp) tb.error("csr_path_class field of a tag", (p << 8) | got, (p << 8) | exp);
+  }
+
+  // random legal writes and reads, no idle cycle between transfers
+  std::vector<uint32_t> regs = {ASL_REG_CTRL,      ASL_REG_STAMP_SHIFT, ASL_REG_STAMP_EVERY, ASL_REG_SKEW_WINDOW,
+                                ASL_REG_SKEW_CLASSES, ASL_REG_SKEW_AGE, ASL_REG_GAP_MIN,     ASL_REG_GAP_MARGIN,
+                                ASL_REG_SKEW_LEAF};
+  for (unsigned i = 0; i < 8; i++) regs.push_back(ASL_REG_PATH_CLASS(i));
+  for (int i = 0; i < 1500; i++) {
+    uint32_t a = regs[tb.rand(regs.size())];
+    if (tb.rand(3) == 0) {
+      tb.apb(false, a);
+    } else {
+      uint32_t v = (uint32_t)tb.rng();
+      unsigned strb = tb.rand(16);
+      if (range_checked(a) && tb.rand(4)) {
+        v = legal_value(tb, a, v);
+        strb = 0xF;
+      }
+      tb.apb(true, a, v, strb);
+    }
+  }
+  tb.idle(2);
+}
+
+// Values out of range give PSLVERR and change nothing; the check applies to
+// the field after the strobe merge.
+static void phase_skew_ranges(Tb& tb) {
+  tb.reset(2);
+  struct Case {
+    uint32_t addr, old_value, data;
+    unsigned strb;
+    bool refused;
+  };
+  const Case cases[] = {
+      {ASL_REG_STAMP_EVERY, 8, 0, 0xF, true},           {ASL_REG_STAMP_EVERY, 8, 1, 0xF, true},
+      {ASL_REG_STAMP_EVERY, 8, 3, 0xF, true},           {ASL_REG_STAMP_EVERY, 8, 6, 0xF, true},
+      {ASL_REG_STAMP_EVERY, 8, 12, 0xF, true},          {ASL_REG_STAMP_EVERY, 8, 17, 0xF, true},
+      {ASL_REG_STAMP_EVERY, 8, 31, 0xF, true},          {ASL_REG_STAMP_EVERY, 8, 2, 0xF, false},
+      {ASL_REG_STAMP_EVERY, 8, 4, 0xF, false},          {ASL_REG_STAMP_EVERY, 8, 16, 0xF, false},
+      {ASL_REG_STAMP_EVERY, 8, 0x28, 0xF, false},       {ASL_REG_STAMP_EVERY, 8, 0x20, 0xF, true},
+      {ASL_REG_STAMP_EVERY, 8, 3, 0x2, false},          {ASL_REG_STAMP_EVERY, 8, 0xFFFFFF00u, 0xE, false},
+      {ASL_REG_SKEW_WINDOW, 64, 0, 0xF, true},          {ASL_REG_SKEW_WINDOW, 64, 0x10000, 0xF, true},
+      {ASL_REG_SKEW_WINDOW, 64, 1, 0xF, false},         {ASL_REG_SKEW_WINDOW, 64, 0xFFFF, 0xF, false},
+      {ASL_REG_SKEW_WINDOW, 0x0100, 0, 0x2, true},      {ASL_REG_SKEW_WINDOW, 0x0100, 0, 0x1, false},
+      {ASL_REG_SKEW_WINDOW, 0x0040, 0, 0x1, true},      {ASL_REG_SKEW_WINDOW, 0x0040, 0, 0xC, false},
+      {ASL_REG_SKEW_CLASSES, 2, 0, 0xF, true},          {ASL_REG_SKEW_CLASSES, 2, 9, 0xF, true},
+      {ASL_REG_SKEW_CLASSES, 2, 15, 0xF, true},         {ASL_REG_SKEW_CLASSES, 2, 0x10, 0xF, true},
+      {ASL_REG_SKEW_CLASSES, 2, 1, 0xF, false},         {ASL_REG_SKEW_CLASSES, 2, 8, 0xF, false},
+      {ASL_REG_SKEW_CLASSES, 2, 0x0F00, 0x2, false},    {ASL_REG_SKEW_AGE, 3, 0, 0xF, true},
+      {ASL_REG_SKEW_AGE, 3, 8, 0xF, true},              {ASL_REG_SKEW_AGE, 3, 1, 0xF, false},
+      {ASL_REG_SKEW_AGE, 3, 7, 0xF, false},             {ASL_REG_SKEW_AGE, 3, 0xF0, 0x1, true},
+      {ASL_REG_SKEW_AGE, 3, 0xF0, 0x0, false},          {ASL_REG_GAP_MIN, 16, 0, 0xF, true},
+      {ASL_REG_GAP_MIN, 16, 3073, 0xF, true},           {ASL_REG_GAP_MIN, 16, 4095, 0xF, true},
+      {ASL_REG_GAP_MIN, 16, 0x1000, 0xF, true},         {ASL_REG_GAP_MIN, 16, 1, 0xF, false},
+      {ASL_REG_GAP_MIN, 16, 3072, 0xF, false},          {ASL_REG_GAP_MIN, 16, 0x0C00, 0x2, true},
+      {ASL_REG_GAP_MIN, 0x100, 0, 0x1, false},          {ASL_REG_GAP_MIN, 0x100, 0, 0x2, true},
+      {ASL_REG_GAP_MARGIN, 8, 3073, 0xF, true},         {ASL_REG_GAP_MARGIN, 8, 4095, 0xF, true},
+      {ASL_REG_GAP_MARGIN, 8, 0, 0xF, false},           {ASL_REG_GAP_MARGIN, 8, 3072, 0xF, false},
+      {ASL_REG_GAP_MARGIN, 8, 0x0C00, 0x2, true},       {ASL_REG_GAP_MARGIN, 8, 0x0C00, 0x3, false},
+      {ASL_REG_GAP_MARGIN, 8, 0xFFFFF000u, 0xF, false},
+  };
+  for (const Case& c : cases) {
+    tb.wr(c.addr, c.old_value);
+    uint32_t before = tb.rd(c.addr);
+    Xfer w = tb.apb(true, c.addr, c.data, c.strb);
+    bool exp_err = TB_CONG && c.refused;
+    if (w.err != exp_err) tb.error("adaptive gap range check", (c.addr << 16) | c.data, exp_err);
+    if (w.done != w.first + 1) tb.error("adaptive gap write cycles", w.done - w.first, 1);
+    uint32_t after = tb.rd(c.addr);
+    if (c.refused && after != before) tb.error("refused write changed the register", after, before);
+  }
+  // STAMP_SHIFT, SKEW_LEAF and PATH_CLASS take any value
+  for (int i = 0; i < 50; i++) {
+    uint32_t a = tb.rand(3) == 0 ? ASL_REG_STAMP_SHIFT : tb.rand(2) ? ASL_REG_SKEW_LEAF : ASL_REG_PATH_CLASS(tb.rand(8));
+    Xfer w = tb.apb(true, a, (uint32_t)tb.rng(), tb.rand(16));
+    if (w.err) tb.error("write without a range refused", a, 0);
+  }
+  // SKEW_INFO is read-only
+  for (unsigned strb : {0xFu, 0x1u, 0x0u}) {
+    Xfer w = tb.apb(true, ASL_REG_SKEW_INFO, (uint32_t)tb.rng(), strb);
+    if (!w.err || w.done != w.first + 1) tb.error("SKEW_INFO write", w.err, 1);
+  }
+  tb.idle(2);
+}
+
+// Every new counter and interrupt bit from one event, read by a transfer
+// whose setup cycle is exactly three cycles after the event cycle.
+static void phase_skew_counters(Tb& tb) {
+  tb.reset(2);
+  struct Source {
+    const char* name;
+    uint32_t addr, irq;
+    unsigned inc;
+    void (*set)(Events&);
+  };
+  const Source sources[] = {
+      {"sample", ASL_REG_CNT_SKEW_SAMPLES, 0, 1, [](Events& e) { e.sample = 1; }},
+      {"skip 1", ASL_REG_CNT_SKEW_SKIP, 0, 1, [](Events& e) { e.skip = 1; }},
+      {"skip 4", ASL_REG_CNT_SKEW_SKIP, 0, 4, [](Events& e) { e.skip = 4; }},
+      {"result", ASL_REG_CNT_SKEW_RESULTS, 0, 1, [](Events& e) { e.result = 1; }},
+      {"lost", ASL_REG_CNT_SKEW_LOST, ASL_IRQ_SKEW_LOST, 1, [](Events& e) { e.lost = 1; }},
+      {"stamp lane 2", ASL_REG_CNT_STAMPS_SENT, 0, 1, [](Events& e) { e.stamp = 4; }},
+      {"stamp 4 lanes", ASL_REG_CNT_STAMPS_SENT, 0, 4, [](Events& e) { e.stamp = 15; }},
+      {"report lanes 0 and 3", ASL_REG_CNT_REPORTS_SENT, 0, 2, [](Events& e) { e.report = 9; }},
+      {"report received 3 lanes", ASL_REG_CNT_REPORTS_RECV, 0, 3, [](Events& e) { e.rp_valid = 7; }},
+      {"report received lane 3", ASL_REG_CNT_REPORTS_RECV, 0, 1, [](Events& e) { e.rp_valid = 8; }},
+      {"gap drop 1", ASL_REG_CNT_GAP_DROP, ASL_IRQ_GAP_DROP, 1, [](Events& e) { e.gap_drop = 1; }},
+      {"gap drop 4", ASL_REG_CNT_GAP_DROP, ASL_IRQ_GAP_DROP, 4, [](Events& e) { e.gap_drop = 4; }},
+      {"result parity lane 1", ASL_REG_CNT_SKEW_PERR, ASL_IRQ_SKEW_PERR, 1, [](Events& e) { e.rperr = 2; }},
+      {"window parity", ASL_REG_CNT_SKEW_PERR, ASL_IRQ_SKEW_PERR, 1, [](Events& e) { e.skew_perr = 1; }},
+      {"every parity source", ASL_REG_CNT_SKEW_PERR, ASL_IRQ_SKEW_PERR, 5,
+       [](Events& e) {
+         e.rperr = 15;
+         e.skew_perr = 1;
+       }},
+  };
+  Vasl_csr* d = tb.dut;
+  tb.quiet();
+  for (const Source& src : sources) {
+    uint32_t before = tb.rd(src.addr);
+    tb.idle(1);
+    int64_t event_cycle = tb.cycle;
+    Events e{};
+    src.set(e);
+    tb.ev = e;
+    tb.step();
+    tb.quiet();
+    tb.idle(2);
+    if (tb.cycle != event_cycle + 3) tb.error("event to setup cycles", tb.cycle - event_cycle, 3);
+    Xfer x = tb.apb(false, src.addr);
+    if (x.rdata != before + src.inc) {
+      printf("  counter of event %s\n", src.name);
+      tb.error("counter read three cycles after its event", x.rdata, before + src.inc);
+    }
+    uint32_t st = tb.rd(ASL_REG_IRQ_STATUS);
+    if (st != src.irq) {
+      printf("  interrupt of event %s\n", src.name);
+      tb.error("interrupt status after one event", st, src.irq);
+    }
+    tb.wr(ASL_REG_IRQ_STATUS, ASL_IRQ_ALL);
+  }
+
+  // an event before, in and after the CLEAR_CNT access cycle C; the clear
+  // wins over the events of its own cycle
+  const uint32_t counters[] = {ASL_REG_CNT_SKEW_SAMPLES, ASL_REG_CNT_SKEW_SKIP,    ASL_REG_CNT_SKEW_RESULTS,
+                               ASL_REG_CNT_SKEW_LOST,    ASL_REG_CNT_STAMPS_SENT,  ASL_REG_CNT_REPORTS_SENT,
+                               ASL_REG_CNT_REPORTS_RECV, ASL_REG_CNT_GAP_DROP,     ASL_REG_CNT_SKEW_PERR};
+  const unsigned all_inc[] = {1, 3, 1, 1, 2, 1, 4, 2, 2};
+  for (int off = -2; off <= 2; off++) {
+    Events e{};
+    e.sample = 1;
+    e.skip = 3;
+    e.result = 1;
+    e.lost = 1;
+    e.stamp = 5;
+    e.report = 2;
+    e.rp_valid = 15;
+    e.gap_drop = 2;
+    e.rperr = 1;
+    e.skew_perr = 1;
+    // C is the access cycle, C-1 the setup cycle
+    for (int c = -3; c <= 3; c++) {
+      tb.ev = c == off ? e : Events{};
+      if (c == -1) {
+        tb.cur = Xfer{true, ASL_REG_CMD, ASL_CMD_CLEAR_CNT_MASK, 0xF, 0, false, -1, -1};
+        d->psel = 1;
+        d->penable = 0;
+        d->pwrite = 1;
+        d->paddr = ASL_REG_CMD;
+        d->pwdata = ASL_CMD_CLEAR_CNT_MASK;
+        d->pstrb = 0xF;
+      }
+      if (c == 0) d->penable = 1;
+      if (c == 1) {
+        d->psel = 0;
+        d->penable = 0;
+      }
+      tb.step();
+    }
+    tb.quiet();
+    tb.idle(3);
+    for (unsigned i = 0; i < 9; i++) {
+      uint32_t exp = off > 0 ? all_inc[i] : 0;
+      uint32_t got = tb.rd(counters[i]);
+      if (got != exp) {
+        printf("  counter 0x%03x, event at C%+d\n", counters[i], off);
+        tb.error("counter after CLEAR_CNT", got, exp);
+      }
+    }
+  }
+
+  // a late interrupt bit set one cycle before, in and after the W1C access
+  // cycle; the set of the same event cycle wins
+  for (int off = -1; off <= 1; off++) {
+    for (unsigned bit : {11u, 12u, 13u}) {
+      Events e{};
+      if (bit == 11) e.gap_drop = 1;
+      if (bit == 12) e.skew_perr = 1;
+      if (bit == 13) e.lost = 1;
+      tb.cur = Xfer{true, ASL_REG_IRQ_STATUS, ASL_IRQ_ALL, 0xF, 0, false, -1, -1};
+      d->psel = 1;
+      d->penable = 0;
+      d->pwrite = 1;
+      d->paddr = ASL_REG_IRQ_STATUS;
+      d->pwdata = ASL_IRQ_ALL;
+      d->pstrb = 0xF;
+      tb.ev = off == -1 ? e : Events{};
+      tb.step();
+      d->penable = 1;
+      tb.ev = off == 0 ? e : Events{};
+      tb.step();
+      d->psel = 0;
+      d->penable = 0;
+      tb.ev = off == 1 ? e : Events{};
+      tb.step();
+      tb.quiet();
+      tb.idle(2);
+      uint32_t exp = off >= 0 ? 1u << bit : 0;
+      uint32_t st = tb.rd(ASL_REG_IRQ_STATUS);
+      if (st != exp) {
+        printf("  interrupt bit %u, event at C%+d\n", bit, off);
+        tb.error("late interrupt bit against W1C", st, exp);
+      }
+      tb.wr(ASL_REG_IRQ_STATUS, ASL_IRQ_ALL);
+    }
+  }
+  tb.idle(3);
+}
+
+// SKEW_INFO returns gap_info of two cycles after the setup cycle and
+// completes a cycle later than the other reads; csr_info_rd is checked in
+// every cycle by step().
+static void phase_skew_info(Tb& tb) {
+  tb.reset(2);
+  unsigned directed = 0;
+  for (int i = 0; i < 300; i++) {
+    unsigned r = tb.rand(6);
+    uint32_t leaf = (uint32_t)tb.rng();
+    if (r == 0) tb.apb(true, ASL_REG_SKEW_LEAF, leaf, tb.rand(16), tb.rand(2));
+    int64_t first = tb.cycle;
+    if (r < 4) {
+      // record the value driven two cycles after the setup cycle
+      Vasl_csr* d = tb.dut;
+      tb.cur = Xfer{false, ASL_REG_SKEW_INFO, 0, 0, 0, false, -1, -1};
+      d->psel = 1;
+      d->penable = 0;
+      d->pwrite = 0;
+      d->paddr = ASL_REG_SKEW_INFO;
+      d->pstrb = 0;
+      tb.step();
+      d->penable = 1;
+      uint32_t want = 0;
+      for (int c = 1; c <= 3; c++) {
+        tb.step();
+        if (c == 2) want = TB_CONG ? tb.gap_info : 0;
+      }
+      d->psel = 0;
+      d->penable = 0;
+      if (tb.cur.done != first + 3) tb.error("SKEW_INFO completion cycle", tb.cur.done - first, 3);
+      if (tb.cur.rdata != want || tb.cur.err) tb.error("SKEW_INFO data", tb.cur.rdata, want);
+      directed++;
+      tb.idle(tb.rand(2));
+    } else if (r == 4) {
+      Xfer x = tb.apb(false, ASL_REG_SKEW_LEAF);
+      if (x.done != x.first + 2) tb.error("SKEW_LEAF read cycles", x.done - x.first, 2);
+    } else {
+      Xfer x = tb.apb(false, ASL_REG_ID);
+      if (x.done != x.first + 2) tb.error("ID read cycles", x.done - x.first, 2);
+    }
+  }
+  // back to back with the driver, data checked against the model
+  for (int i = 0; i < 100; i++) {
+    Xfer x = tb.apb(false, tb.rand(3) ? ASL_REG_SKEW_INFO : ASL_REG_STAMP_SHIFT);
+    unsigned wait = x.addr == ASL_REG_SKEW_INFO ? 3 : 2;
+    if (x.done != x.first + wait) tb.error("read completion cycle", x.done - x.first, wait);
+  }
+  printf("SKEW_INFO reads %u directed, %u in all\n", directed, tb.info_reads);
+  tb.idle(2);
+}
+
+// csr_shift_change marks the cycle of a STAMP_SHIFT write that changes the
+// stored value, and no other.
+static void phase_shift_change(Tb& tb) {
+  tb.reset(2);
+  struct Case {
+    uint32_t data;
+    unsigned strb;
+    bool change;
+  };
+  const Case cases[] = {
+      {0, 0xF, false},           {3, 0xF, true},    {3, 0xF, false},      {0xFFFFFFFBu, 0x1, false},
+      {0xFFFFFFFBu, 0xE, false}, {4, 0x0, false},   {4, 0x1, true},       {0x0000000Cu, 0x1, false},
+      {0x00000005u, 0x2, false}, {7, 0x1, true},    {0x0000FF00u, 0xF, true}, {0, 0xF, false},
+  };
+  for (const Case& c : cases) {
+    unsigned before = tb.shift_changes;
+    Xfer w = tb.apb(true, ASL_REG_STAMP_SHIFT, c.data, c.strb, tb.rand(3));
+    bool exp = TB_CONG && c.change;
+    if (w.err) tb.error("STAMP_SHIFT write refused", c.data, 0);
+    if (tb.shift_changes - before != (exp ? 1u : 0u))
+      tb.error("csr_shift_change cycles for one write", tb.shift_changes - before, exp);
+  }
+  // writes to other registers with the same data leave it low
+  for (int i = 0; i < 200; i++) {
+    uint32_t a = tb.rand(2) ? ASL_REG_STAMP_SHIFT : ASL_REG_SKEW_LEAF;
+    tb.apb(tb.rand(4) != 0, a, (uint32_t)tb.rng(), tb.rand(16));
+  }
+  printf("csr_shift_change cycles %u\n", tb.shift_changes);
+  tb.idle(2);
+}
+
 static void phase_mixed(Tb& tb) {
   tb.reset(2);
   std::vector<uint32_t> addrs;
@@ -1102,7 +1623,7 @@ static void phase_mixed(Tb& tb) {
     if (tb.rand(50) == 0) tb.commit_busy = !tb.commit_busy;
     if (tb.rand(50) == 0) tb.window = !tb.window;
     uint32_t a = addrs[tb.rand(addrs.size())];
-    bool counter = a >= ASL_REG_CNT_DECISIONS0;
+    bool counter = a >= ASL_REG_CNT_DECISIONS0 && a <= ASL_REG_CNT_LAST;
     if (counter) {
       tb.quiet();
       tb.idle(2);
@@ -1140,6 +1661,11 @@ int main(int argc, char** argv) {
       {"saturation", phase_saturation},
       {"interrupts", phase_interrupts},
       {"shadow window", phase_window},
+      {"adaptive gap registers", phase_skew_registers},
+      {"adaptive gap range checks", phase_skew_ranges},
+      {"adaptive gap counters", phase_skew_counters},
+      {"SKEW_INFO read", phase_skew_info},
+      {"STAMP_SHIFT change", phase_shift_change},
       {"mixed traffic", phase_mixed},
   };
   for (const Phase& p : phases) {
@@ -1150,6 +1676,9 @@ int main(int argc, char** argv) {
   printf("window transfers %u, error responses %u, irq cycles %u, same-cycle set and clear %u\n",
          tb.win_xfers, tb.err_xfers, tb.irq_cycles, tb.set_wins);
   printf("WEIGHT writes %u, csr_weight_wr cycles %u\n", tb.weight_writes, tb.weight_strobes);
+  printf("SKEW_INFO reads %u, csr_shift_change cycles %u\n", tb.info_reads, tb.shift_changes);
+  if (tb.info_reads == 0) tb.error("no SKEW_INFO read completed", 0, 1);
+  if (TB_CONG && tb.shift_changes == 0) tb.error("no STAMP_SHIFT change seen", 0, 1);
   if (tb.weight_writes == 0) tb.error("no WEIGHT write completed", 0, 1);
   tb.dut->final();
   if (tb.errors) {
