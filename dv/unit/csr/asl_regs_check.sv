@@ -3,7 +3,7 @@
 // ============================================================================
 
 module asl_regs_check (
-    output wire [31:0] regs_value[99]
+    output wire [31:0] regs_value[146]
 );
 
   `include "asl_defs.vh"
@@ -120,5 +120,62 @@ module asl_regs_check (
   assign regs_value[96] = 32'(32 / ASL_WEIGHT_W);
   assign regs_value[97] = 32'((64'd1 << ASL_WEIGHT_W) - 1);
   assign regs_value[98] = 32'(ASL_WEIGHT_VEC_W);
+
+  // ---------------------------------------------------------------- adaptive gap registers
+  assign regs_value[99]  = 32'(ASL_REG_STAMP_SHIFT);
+  assign regs_value[100] = 32'(ASL_REG_STAMP_EVERY);
+  assign regs_value[101] = 32'(ASL_REG_SKEW_WINDOW);
+  assign regs_value[102] = 32'(ASL_REG_SKEW_CLASSES);
+  assign regs_value[103] = 32'(ASL_REG_SKEW_AGE);
+  assign regs_value[104] = 32'(ASL_REG_GAP_MIN);
+  assign regs_value[105] = 32'(ASL_REG_GAP_MARGIN);
+  assign regs_value[106] = 32'(ASL_REG_SKEW_LEAF);
+  assign regs_value[107] = 32'(ASL_REG_SKEW_INFO);
+  assign regs_value[108] = 32'(ASL_REG_PATH_CLASS0);
+
+  // ---------------------------------------------------------------- adaptive gap counters
+  assign regs_value[109] = 32'(ASL_REG_CNT_SKEW_SAMPLES);
+  assign regs_value[110] = 32'(ASL_REG_CNT_SKEW_SKIP);
+  assign regs_value[111] = 32'(ASL_REG_CNT_SKEW_RESULTS);
+  assign regs_value[112] = 32'(ASL_REG_CNT_SKEW_LOST);
+  assign regs_value[113] = 32'(ASL_REG_CNT_STAMPS_SENT);
+  assign regs_value[114] = 32'(ASL_REG_CNT_REPORTS_SENT);
+  assign regs_value[115] = 32'(ASL_REG_CNT_REPORTS_RECV);
+  assign regs_value[116] = 32'(ASL_REG_CNT_GAP_DROP);
+  assign regs_value[117] = 32'(ASL_REG_CNT_SKEW_PERR);
+
+  // ---------------------------------------------------------------- adaptive gap fields and reset values
+  assign regs_value[118] = 32'(ASL_CTRL_SKEW_EN);
+  assign regs_value[119] = 32'(ASL_CTRL_ADAPT_EN);
+  assign regs_value[120] = 32'(ASL_STAMP_SHIFT_RESET);
+  assign regs_value[121] = 32'(ASL_STAMP_EVERY_RESET);
+  assign regs_value[122] = 32'(ASL_SKEW_WINDOW_RESET);
+  assign regs_value[123] = 32'(ASL_SKEW_CLASSES_RESET);
+  assign regs_value[124] = 32'(ASL_SKEW_AGE_RESET);
+  assign regs_value[125] = 32'(ASL_GAP_MIN_RESET);
+  assign regs_value[126] = 32'(ASL_GAP_MARGIN_RESET);
+  assign regs_value[127] = ASL_PATH_CLASS_RESET;
+
+  // ---------------------------------------------------------------- adaptive gap interrupt bits
+  assign regs_value[128] = 32'(ASL_IRQ_GAP_DROP);
+  assign regs_value[129] = 32'(ASL_IRQ_SKEW_PERR);
+  assign regs_value[130] = 32'(ASL_IRQ_SKEW_LOST);
+
+  // ---------------------------------------------------------------- adaptive gap sizes in the header
+  assign regs_value[131] = 32'((64'd1 << ASL_STAMP_SHIFT_W) - 1);
+  assign regs_value[132] = 32'((64'd1 << ASL_STAMP_EVERY_W) - 1);
+  assign regs_value[133] = 32'((64'd1 << ASL_SKEW_WINDOW_W) - 1);
+  assign regs_value[134] = 32'((64'd1 << ASL_SKEW_CLASSES_W) - 1);
+  assign regs_value[135] = 32'((64'd1 << ASL_SKEW_AGE_W) - 1);
+  assign regs_value[136] = 32'((64'd1 << ASL_TS_W) - 1);
+  assign regs_value[137] = 32'((64'd1 << ASL_TS_W) - 1);
+  assign regs_value[138] = 32'((64'd1 << ASL_LEAF_W) - 1);
+  assign regs_value[139] = 32'(ASL_CLASSES);
+  assign regs_value[140] = 32'(ASL_GAP_MAX);
+  assign regs_value[141] = 32'((64'd1 << ASL_CLASS_W) - 1);
+  assign regs_value[142] = 32'((64'd1 << ASL_SKEW_W) - 1);
+  assign regs_value[143] = 32'(ASL_UPLINKS / 8);
+  assign regs_value[144] = 32'((64'd1 << ASL_SKEW_AGE_W) - 1);
+  assign regs_value[145] = 32'((64'd1 << ASL_TS_W) - 1);
 
 endmodule
