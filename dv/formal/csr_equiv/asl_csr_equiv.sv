@@ -37,7 +37,18 @@ module asl_csr_equiv (
     fbtx_ev_changed,
     fbtx_ev_refresh,
     fbtx_ev_perr,
-    ctb_tl_drop_count
+    ctb_tl_drop_count,
+    gap_info,
+    skew_ev_sample,
+    skew_ev_skip,
+    skew_ev_result,
+    skew_ev_perr,
+    ctb_ev_lost,
+    fbtx_ev_stamp,
+    fbtx_ev_report,
+    fbtx_ev_rperr,
+    fbrx_rp_valid,
+    gap_ev_drop
 );
 
   `include "asl_defs.vh"
@@ -56,6 +67,10 @@ module asl_csr_equiv (
   localparam WEIGHT_NUM = ASL_WEIGHT_REGS;
   localparam [ASL_APB_ADDR_W-1:0] WEIGHT_LAST = ASL_REG_WEIGHT0 + 4 * (WEIGHT_NUM - 1);
   localparam CNT_NUM = 35;
+  localparam SKEW_CNT_NUM = 9;
+  localparam WS_SKEW0 = WS_WEIGHT0 + WEIGHT_NUM;
+  localparam SKEW_NUM = 16;
+  localparam [ASL_APB_ADDR_W-1:0] SKEW_LAST = ASL_REG_PATH_CLASS0 + 4 * 7;
 
   genvar idx;
 
@@ -94,6 +109,17 @@ module asl_csr_equiv (
   input wire [ASL_LANES-1:0] fbtx_ev_refresh;
   input wire [ASL_LANES-1:0] fbtx_ev_perr;
   input wire [2:0] ctb_tl_drop_count;
+  input wire [31:0] gap_info;
+  input wire skew_ev_sample;
+  input wire [2:0] skew_ev_skip;
+  input wire skew_ev_result;
+  input wire skew_ev_perr;
+  input wire ctb_ev_lost;
+  input wire [ASL_LANES-1:0] fbtx_ev_stamp;
+  input wire [ASL_LANES-1:0] fbtx_ev_report;
+  input wire [ASL_LANES-1:0] fbtx_ev_rperr;
+  input wire [ASL_LANES-1:0] fbrx_rp_valid;
+  input wire [2:0] gap_ev_drop;
 
   // ---------------------------------------------------------------- reset
   // Reset is held over the first two clock edges and is free after them.
@@ -116,6 +142,28 @@ module asl_csr_equiv (
 
   always @(*) begin
     if (psel) assume (!weight_addr);
+  end
+
+  // ---------------------------------------------------------------- adaptive gap excluded
+  // The reference has none of the adaptive gap registers, counters or
+  // interrupt bits, so they are left out as WEIGHT is: no transfer presents
+  // STAMP_SHIFT to SKEW_INFO or PATH_CLASS0..7 while PSEL is high, no CTRL
+  // write with byte 0 enabled sets SKEW_EN or ADAPT_EN, and every event
+  // input of the new counters is low. The unmapped addresses between
+  // SKEW_INFO and PATH_CLASS0, and unaligned ones, stay in the proof.
+  wire skew_addr = (((paddr >= ASL_REG_STAMP_SHIFT) & (paddr <= ASL_REG_SKEW_INFO))
+      | ((paddr >= ASL_REG_PATH_CLASS0) & (paddr <= SKEW_LAST))) & (paddr[1:0] == 2'b00);
+  wire held_skew_addr = (((u_new.csr_addr_q >= ASL_REG_STAMP_SHIFT)
+      & (u_new.csr_addr_q <= ASL_REG_SKEW_INFO)) | ((u_new.csr_addr_q >= ASL_REG_PATH_CLASS0)
+      & (u_new.csr_addr_q <= SKEW_LAST))) & (u_new.csr_addr_q[1:0] == 2'b00);
+  wire ctrl_skew_bits = pwrite & (paddr == ASL_REG_CTRL) & pstrb[0]
+      & (pwdata[ASL_CTRL_SKEW_EN] | pwdata[ASL_CTRL_ADAPT_EN]);
+  wire skew_events = skew_ev_sample | (|skew_ev_skip) | skew_ev_result | skew_ev_perr | ctb_ev_lost
+      | (|fbtx_ev_stamp) | (|fbtx_ev_report) | (|fbtx_ev_rperr) | (|fbrx_rp_valid) | (|gap_ev_drop);
+
+  always @(*) begin
+    if (psel) assume (!skew_addr && !ctrl_skew_bits);
+    assume (!skew_events);
   end
 
   // ---------------------------------------------------------------- reference outputs
@@ -177,6 +225,19 @@ module asl_csr_equiv (
   wire [ASL_GROUP_W-1:0] new_commit_group;
   wire [ASL_WEIGHT_VEC_W-1:0] new_weight;
   wire new_weight_wr;
+  wire new_skew_en;
+  wire new_adapt_en;
+  wire [ASL_STAMP_SHIFT_W-1:0] new_stamp_shift;
+  wire new_shift_change;
+  wire [ASL_STAMP_EVERY_W-1:0] new_stamp_every;
+  wire [ASL_SKEW_WINDOW_W-1:0] new_skew_window;
+  wire [ASL_SKEW_CLASSES_W-1:0] new_skew_classes;
+  wire [ASL_SKEW_AGE_W-1:0] new_skew_age;
+  wire [ASL_TS_W-1:0] new_gap_min;
+  wire [ASL_TS_W-1:0] new_gap_margin;
+  wire [ASL_PATH_CLASS_W-1:0] new_path_class;
+  wire [ASL_LEAF_W-1:0] new_skew_leaf;
+  wire new_info_rd;
 
   // ---------------------------------------------------------------- reference revision
   asl_csr_ref #(
@@ -280,6 +341,20 @@ module asl_csr_equiv (
       .csr_age_period    (new_age_period),
       .csr_weight        (new_weight),
       .csr_weight_wr     (new_weight_wr),
+      .csr_skew_en       (new_skew_en),
+      .csr_adapt_en      (new_adapt_en),
+      .csr_stamp_shift   (new_stamp_shift),
+      .csr_shift_change  (new_shift_change),
+      .csr_stamp_every   (new_stamp_every),
+      .csr_skew_window   (new_skew_window),
+      .csr_skew_classes  (new_skew_classes),
+      .csr_skew_age      (new_skew_age),
+      .csr_gap_min       (new_gap_min),
+      .csr_gap_margin    (new_gap_margin),
+      .csr_path_class    (new_path_class),
+      .csr_skew_leaf     (new_skew_leaf),
+      .csr_info_rd       (new_info_rd),
+      .gap_info          (gap_info),
       .csr_flush         (new_flush),
       .csr_win_req       (new_win_req),
       .csr_win_write     (new_win_write),
@@ -315,6 +390,16 @@ module asl_csr_equiv (
       .fbtx_ev_refresh   (fbtx_ev_refresh),
       .fbtx_ev_perr      (fbtx_ev_perr),
       .ctb_tl_drop_count (ctb_tl_drop_count),
+      .skew_ev_sample    (skew_ev_sample),
+      .skew_ev_skip      (skew_ev_skip),
+      .skew_ev_result    (skew_ev_result),
+      .skew_ev_perr      (skew_ev_perr),
+      .ctb_ev_lost       (ctb_ev_lost),
+      .fbtx_ev_stamp     (fbtx_ev_stamp),
+      .fbtx_ev_report    (fbtx_ev_report),
+      .fbtx_ev_rperr     (fbtx_ev_rperr),
+      .fbrx_rp_valid     (fbrx_rp_valid),
+      .gap_ev_drop       (gap_ev_drop),
       .chg_ev_commit_wait(chg_ev_commit_wait)
   );
 
@@ -362,6 +447,27 @@ module asl_csr_equiv (
     assert (!new_weight_wr);
   end
 
+  // ---------------------------------------------------------------- adaptive gap outputs
+  // Without those transfers and events the new outputs keep their reset
+  // state, or 0 in the build without congestion.
+  localparam [ASL_PATH_CLASS_W-1:0] PATH_CLASS_RESET = {(ASL_UPLINKS / 8) {24'o76543210}};
+
+  always @(*) begin
+    assert (!new_skew_en);
+    assert (!new_adapt_en);
+    assert (!new_shift_change);
+    assert (!new_info_rd);
+    assert (new_stamp_shift == (CONG ? ASL_STAMP_SHIFT_RESET : 3'd0));
+    assert (new_stamp_every == (CONG ? ASL_STAMP_EVERY_RESET : 5'd0));
+    assert (new_skew_window == (CONG ? ASL_SKEW_WINDOW_RESET : 16'd0));
+    assert (new_skew_classes == (CONG ? ASL_SKEW_CLASSES_RESET : 4'd0));
+    assert (new_skew_age == (CONG ? ASL_SKEW_AGE_RESET : 3'd0));
+    assert (new_gap_min == (CONG ? ASL_GAP_MIN_RESET : 12'd0));
+    assert (new_gap_margin == (CONG ? ASL_GAP_MARGIN_RESET : 12'd0));
+    assert (new_path_class == (CONG ? PATH_CLASS_RESET : {ASL_PATH_CLASS_W{1'b0}}));
+    assert (new_skew_leaf == {ASL_LEAF_W{1'b0}});
+  end
+
   // ---------------------------------------------------------------- removed duplicates
   // The reference read select for DRE_THR and SPEED matches the held write
   // select, and its window data and strobes match the held transfer while a
@@ -382,6 +488,11 @@ module asl_csr_equiv (
     assert (u_new.csr_addr_q == u_ref.csr_addr_q);
     assert (u_new.csr_wsel_q[WS_WEIGHT0-1:0] == u_ref.csr_wsel_q);
     assert (u_new.csr_wsel_q[WS_WEIGHT0+:WEIGHT_NUM] == {WEIGHT_NUM{1'b0}});
+    assert (u_new.csr_wsel_q[WS_SKEW0+:SKEW_NUM] == {SKEW_NUM{1'b0}});
+    if (u_new.csr_wsel_q[0] && u_new.csr_strb_q[0] && u_new.csr_wr_ok_q)
+      assert (!u_new.csr_wdata_q[ASL_CTRL_SKEW_EN] && !u_new.csr_wdata_q[ASL_CTRL_ADAPT_EN]);
+    assert (!u_new.csr_info_q);
+    assert (!held_skew_addr);
     assert (u_new.csr_weight_q == {WEIGHT_NUM{ASL_WEIGHT_RESET}});
     assert (u_new.csr_wdata_q == u_ref.csr_wdata_q);
     assert (u_new.csr_strb_q == u_ref.csr_strb_q);
@@ -395,6 +506,9 @@ module asl_csr_equiv (
     assert (u_new.csr_win_req_q == u_ref.csr_win_req_q);
     assert (u_new.csr_win_write_q == u_ref.csr_win_write_q);
     assert (u_new.csr_cnt_clear_q == u_ref.csr_cnt_clear_q);
+    // The clear groups map to different counters in the two revisions, so
+    // the proof needs the copies equal to each other.
+    assert (u_new.csr_cnt_clear_q == {10{u_new.csr_cnt_clear_q[0]}});
     assert (u_new.csr_leaf_q == u_ref.csr_leaf_q);
     assert (u_new.csr_seed0_q == u_ref.csr_seed0_q);
     assert (u_new.csr_seed1_q == u_ref.csr_seed1_q);
@@ -449,6 +563,18 @@ module asl_csr_equiv (
     assert (u_new.u_stat.csr_tl_perr_q == u_ref.u_stat.csr_tl_perr_q);
     assert (u_new.u_stat.csr_tl_drop_q == u_ref.u_stat.csr_tl_drop_q);
     assert (u_new.u_stat.csr_irq_status_q == u_ref.u_stat.csr_irq_status_q);
+    assert (u_ref.u_stat.csr_irq_status_q[ASL_IRQ_SKEW_LOST:ASL_IRQ_GAP_DROP] == 3'd0);
+    assert (u_new.u_stat.csr_stamp_sent_q == {ASL_LANES{1'b0}});
+    assert (u_new.u_stat.csr_report_sent_q == {ASL_LANES{1'b0}});
+    assert (u_new.u_stat.csr_report_recv_q == {ASL_LANES{1'b0}});
+    assert (u_new.u_stat.csr_rperr_q == {ASL_LANES{1'b0}});
+    assert (!u_new.u_stat.csr_rperr_late_q);
+    assert (!u_new.u_stat.csr_sample_q);
+    assert (u_new.u_stat.csr_skip_q == 3'd0);
+    assert (!u_new.u_stat.csr_result_q);
+    assert (!u_new.u_stat.csr_skew_perr_q);
+    assert (!u_new.u_stat.csr_lost_q);
+    assert (u_new.u_stat.csr_gap_drop_q == 3'd0);
     assert (u_new.u_stat.csr_irq_q == u_ref.u_stat.csr_irq_q);
   end
 
@@ -457,6 +583,11 @@ module asl_csr_equiv (
     for (idx = 0; idx < CNT_NUM; idx = idx + 1) begin : g_cnt_state
       always @(*) begin
         assert (u_new.u_stat.g_cnt[idx].u_cnt.csr_cnt_q == u_ref.u_stat.g_cnt[idx].u_cnt.csr_cnt_q);
+      end
+    end
+    for (idx = CNT_NUM; idx < CNT_NUM + SKEW_CNT_NUM; idx = idx + 1) begin : g_skew_cnt_state
+      always @(*) begin
+        assert (u_new.u_stat.g_cnt[idx].u_cnt.csr_cnt_q == 32'd0);
       end
     end
   endgenerate

@@ -17,6 +17,17 @@
 # for one. Under the assumption the harness asserts that csr_weight holds
 # its reset value and csr_weight_wr stays low.
 #
+# Assumption: the adaptive gap registers are left out in the same way. PADDR
+# is none of STAMP_SHIFT to SKEW_INFO (0x200 to 0x220) and PATH_CLASS0..7
+# (0x240 to 0x25C), aligned, in any cycle with PSEL high, no CTRL write with
+# PSTRB[0] set has SKEW_EN or ADAPT_EN set, and the event inputs of the nine
+# counters at 0x18C to 0x1AC are low in every cycle. The reference has none
+# of these, so the proof says nothing about a transfer to them, the two CTRL
+# bits, those counters, interrupt bits 11 to 13 or SKEW_INFO. Under the
+# assumption the harness asserts that the new outputs keep their reset
+# values (0 without congestion), csr_shift_change and csr_info_rd stay low,
+# and the nine counters stay at 0.
+#
 # Tasks neg_thr and neg_win run the same miter as a bounded check over 16
 # steps on a copy with one deliberate change. Each must fail.
 #
@@ -42,8 +53,8 @@ multiclock on
 smtbmc bitwuzla
 
 [script]
-~nocong: read_slang -D CSR_EQUIV_CONG=1 -I . asl_cg.v asl_csr_cnt.v asl_csr_stat.v asl_csr.v asl_csr_cnt_ref.v asl_csr_stat_ref.v asl_csr_ref.v asl_csr_equiv.sv --top asl_csr_equiv
-nocong: read_slang -D CSR_EQUIV_CONG=0 -I . asl_cg.v asl_csr_cnt.v asl_csr_stat.v asl_csr.v asl_csr_cnt_ref.v asl_csr_stat_ref.v asl_csr_ref.v asl_csr_equiv.sv --top asl_csr_equiv
+~nocong: read_slang -D CSR_EQUIV_CONG=1 -I . asl_cg.v asl_csr_cnt.v asl_csr_stat.v asl_csr_skew.v asl_csr.v asl_csr_cnt_ref.v asl_csr_stat_ref.v asl_csr_ref.v asl_csr_equiv.sv --top asl_csr_equiv
+nocong: read_slang -D CSR_EQUIV_CONG=0 -I . asl_cg.v asl_csr_cnt.v asl_csr_stat.v asl_csr_skew.v asl_csr.v asl_csr_cnt_ref.v asl_csr_stat_ref.v asl_csr_ref.v asl_csr_equiv.sv --top asl_csr_equiv
 prep -top asl_csr_equiv
 
 [files]
@@ -52,6 +63,7 @@ asl_regs.vh rtl/include/asl_regs.vh
 asl_cg.v rtl/lib/asl_cg.v
 asl_csr_cnt.v rtl/units/asl_csr_cnt.v
 asl_csr_stat.v rtl/units/asl_csr_stat.v
+asl_csr_skew.v rtl/units/asl_csr_skew.v
 pos: asl_csr.v rtl/units/asl_csr.v
 neg_thr: asl_csr.v $CSR_EQUIV_SRC/asl_csr_neg_thr.v
 neg_win: asl_csr.v $CSR_EQUIV_SRC/asl_csr_neg_win.v
