@@ -37,13 +37,24 @@ module asl_mutant_csr (
     fbtx_ev_changed,
     fbtx_ev_refresh,
     fbtx_ev_perr,
-    ctb_tl_drop_count
+    ctb_tl_drop_count,
+    gap_info,
+    skew_ev_sample,
+    skew_ev_skip,
+    skew_ev_result,
+    skew_ev_perr,
+    ctb_ev_lost,
+    fbtx_ev_stamp,
+    fbtx_ev_report,
+    fbtx_ev_rperr,
+    fbrx_rp_valid,
+    gap_ev_drop
 );
 
   `include "asl_defs.vh"
   `include "asl_regs.vh"
 
-  localparam CNT_NUM = 35;
+  localparam CNT_NUM = 44;
 
   genvar idx;
 
@@ -82,6 +93,17 @@ module asl_mutant_csr (
   input wire [ASL_LANES-1:0] fbtx_ev_refresh;
   input wire [ASL_LANES-1:0] fbtx_ev_perr;
   input wire [2:0] ctb_tl_drop_count;
+  input wire [31:0] gap_info;
+  input wire skew_ev_sample;
+  input wire [2:0] skew_ev_skip;
+  input wire skew_ev_result;
+  input wire skew_ev_perr;
+  input wire ctb_ev_lost;
+  input wire [ASL_LANES-1:0] fbtx_ev_stamp;
+  input wire [ASL_LANES-1:0] fbtx_ev_report;
+  input wire [ASL_LANES-1:0] fbtx_ev_rperr;
+  input wire [ASL_LANES-1:0] fbrx_rp_valid;
+  input wire [2:0] gap_ev_drop;
 
   // ---------------------------------------------------------------- reset
   // Reset is held over the first two clock edges and is free after them.
@@ -154,6 +176,32 @@ module asl_mutant_csr (
   wire [ASL_GROUP_W-1:0] mut_commit_group;
   wire [ASL_WEIGHT_VEC_W-1:0] mut_weight;
   wire mut_weight_wr;
+  wire gold_skew_en;
+  wire gold_adapt_en;
+  wire [ASL_STAMP_SHIFT_W-1:0] gold_stamp_shift;
+  wire gold_shift_change;
+  wire [ASL_STAMP_EVERY_W-1:0] gold_stamp_every;
+  wire [ASL_SKEW_WINDOW_W-1:0] gold_skew_window;
+  wire [ASL_SKEW_CLASSES_W-1:0] gold_skew_classes;
+  wire [ASL_SKEW_AGE_W-1:0] gold_skew_age;
+  wire [ASL_TS_W-1:0] gold_gap_min;
+  wire [ASL_TS_W-1:0] gold_gap_margin;
+  wire [ASL_PATH_CLASS_W-1:0] gold_path_class;
+  wire [ASL_LEAF_W-1:0] gold_skew_leaf;
+  wire gold_info_rd;
+  wire mut_skew_en;
+  wire mut_adapt_en;
+  wire [ASL_STAMP_SHIFT_W-1:0] mut_stamp_shift;
+  wire mut_shift_change;
+  wire [ASL_STAMP_EVERY_W-1:0] mut_stamp_every;
+  wire [ASL_SKEW_WINDOW_W-1:0] mut_skew_window;
+  wire [ASL_SKEW_CLASSES_W-1:0] mut_skew_classes;
+  wire [ASL_SKEW_AGE_W-1:0] mut_skew_age;
+  wire [ASL_TS_W-1:0] mut_gap_min;
+  wire [ASL_TS_W-1:0] mut_gap_margin;
+  wire [ASL_PATH_CLASS_W-1:0] mut_path_class;
+  wire [ASL_LEAF_W-1:0] mut_skew_leaf;
+  wire mut_info_rd;
 
   // ---------------------------------------------------------------- both copies
   asl_csr u_gold (
@@ -185,6 +233,20 @@ module asl_mutant_csr (
       .csr_age_period    (gold_age_period),
       .csr_weight        (gold_weight),
       .csr_weight_wr     (gold_weight_wr),
+      .csr_skew_en       (gold_skew_en),
+      .csr_adapt_en      (gold_adapt_en),
+      .csr_stamp_shift   (gold_stamp_shift),
+      .csr_shift_change  (gold_shift_change),
+      .csr_stamp_every   (gold_stamp_every),
+      .csr_skew_window   (gold_skew_window),
+      .csr_skew_classes  (gold_skew_classes),
+      .csr_skew_age      (gold_skew_age),
+      .csr_gap_min       (gold_gap_min),
+      .csr_gap_margin    (gold_gap_margin),
+      .csr_path_class    (gold_path_class),
+      .csr_skew_leaf     (gold_skew_leaf),
+      .csr_info_rd       (gold_info_rd),
+      .gap_info          (gap_info),
       .csr_flush         (gold_flush),
       .csr_win_req       (gold_win_req),
       .csr_win_write     (gold_win_write),
@@ -220,6 +282,16 @@ module asl_mutant_csr (
       .fbtx_ev_refresh   (fbtx_ev_refresh),
       .fbtx_ev_perr      (fbtx_ev_perr),
       .ctb_tl_drop_count (ctb_tl_drop_count),
+      .skew_ev_sample    (skew_ev_sample),
+      .skew_ev_skip      (skew_ev_skip),
+      .skew_ev_result    (skew_ev_result),
+      .skew_ev_perr      (skew_ev_perr),
+      .ctb_ev_lost       (ctb_ev_lost),
+      .fbtx_ev_stamp     (fbtx_ev_stamp),
+      .fbtx_ev_report    (fbtx_ev_report),
+      .fbtx_ev_rperr     (fbtx_ev_rperr),
+      .fbrx_rp_valid     (fbrx_rp_valid),
+      .gap_ev_drop       (gap_ev_drop),
       .chg_ev_commit_wait(chg_ev_commit_wait)
   );
 
@@ -252,6 +324,20 @@ module asl_mutant_csr (
       .csr_age_period    (mut_age_period),
       .csr_weight        (mut_weight),
       .csr_weight_wr     (mut_weight_wr),
+      .csr_skew_en       (mut_skew_en),
+      .csr_adapt_en      (mut_adapt_en),
+      .csr_stamp_shift   (mut_stamp_shift),
+      .csr_shift_change  (mut_shift_change),
+      .csr_stamp_every   (mut_stamp_every),
+      .csr_skew_window   (mut_skew_window),
+      .csr_skew_classes  (mut_skew_classes),
+      .csr_skew_age      (mut_skew_age),
+      .csr_gap_min       (mut_gap_min),
+      .csr_gap_margin    (mut_gap_margin),
+      .csr_path_class    (mut_path_class),
+      .csr_skew_leaf     (mut_skew_leaf),
+      .csr_info_rd       (mut_info_rd),
+      .gap_info          (gap_info),
       .csr_flush         (mut_flush),
       .csr_win_req       (mut_win_req),
       .csr_win_write     (mut_win_write),
@@ -287,6 +373,16 @@ module asl_mutant_csr (
       .fbtx_ev_refresh   (fbtx_ev_refresh),
       .fbtx_ev_perr      (fbtx_ev_perr),
       .ctb_tl_drop_count (ctb_tl_drop_count),
+      .skew_ev_sample    (skew_ev_sample),
+      .skew_ev_skip      (skew_ev_skip),
+      .skew_ev_result    (skew_ev_result),
+      .skew_ev_perr      (skew_ev_perr),
+      .ctb_ev_lost       (ctb_ev_lost),
+      .fbtx_ev_stamp     (fbtx_ev_stamp),
+      .fbtx_ev_report    (fbtx_ev_report),
+      .fbtx_ev_rperr     (fbtx_ev_rperr),
+      .fbrx_rp_valid     (fbrx_rp_valid),
+      .gap_ev_drop       (gap_ev_drop),
       .chg_ev_commit_wait(chg_ev_commit_wait)
   );
 
@@ -321,15 +417,29 @@ module asl_mutant_csr (
     assert (mut_commit_group == gold_commit_group);
     assert (mut_weight == gold_weight);
     assert (mut_weight_wr == gold_weight_wr);
+    assert (mut_skew_en == gold_skew_en);
+    assert (mut_adapt_en == gold_adapt_en);
+    assert (mut_stamp_shift == gold_stamp_shift);
+    assert (mut_shift_change == gold_shift_change);
+    assert (mut_stamp_every == gold_stamp_every);
+    assert (mut_skew_window == gold_skew_window);
+    assert (mut_skew_classes == gold_skew_classes);
+    assert (mut_skew_age == gold_skew_age);
+    assert (mut_gap_min == gold_gap_min);
+    assert (mut_gap_margin == gold_gap_margin);
+    assert (mut_path_class == gold_path_class);
+    assert (mut_skew_leaf == gold_skew_leaf);
+    assert (mut_info_rd == gold_info_rd);
   end
 
   // ---------------------------------------------------------------- read error
-  // The flag is read only while a read is pending.
+  // The flag is read only while a read is pending. A SKEW_INFO read holds it
+  // from the setup cycle through its extra wait, so it is compared there too.
   always @(*) begin
 `ifdef MUTANT_EQUIV_NO_GUARD
     a_read_err : assert (u_mut.csr_read_err_q == u_gold.csr_read_err_q);
 `else
-    if (u_gold.csr_read_q) begin
+    if (u_gold.csr_read_q || u_gold.csr_info_q) begin
       a_read_err : assert (u_mut.csr_read_err_q == u_gold.csr_read_err_q);
     end
 `endif
@@ -345,6 +455,8 @@ module asl_mutant_csr (
     assert (u_mut.csr_open_q == u_gold.csr_open_q);
     assert (u_mut.csr_pready_q == u_gold.csr_pready_q);
     assert (u_mut.csr_read_q == u_gold.csr_read_q);
+    assert (u_mut.csr_info_q == u_gold.csr_info_q);
+    if (u_gold.csr_info_q) assert (u_gold.csr_open_q && !u_gold.csr_pready_q && !u_gold.csr_read_q);
     assert (u_mut.csr_pslverr_q == u_gold.csr_pslverr_q);
     assert (u_mut.csr_prdata_q == u_gold.csr_prdata_q);
     assert (u_mut.csr_wr_ok_q == u_gold.csr_wr_ok_q);
@@ -380,6 +492,21 @@ module asl_mutant_csr (
     assert (u_mut.g_cong.csr_age_period_q == u_gold.g_cong.csr_age_period_q);
   end
 
+  // adaptive gap registers
+  always @(*) begin
+    assert (u_mut.g_cong.u_skew.csr_skew_en_q == u_gold.g_cong.u_skew.csr_skew_en_q);
+    assert (u_mut.g_cong.u_skew.csr_adapt_en_q == u_gold.g_cong.u_skew.csr_adapt_en_q);
+    assert (u_mut.g_cong.u_skew.csr_shift_q == u_gold.g_cong.u_skew.csr_shift_q);
+    assert (u_mut.g_cong.u_skew.csr_every_q == u_gold.g_cong.u_skew.csr_every_q);
+    assert (u_mut.g_cong.u_skew.csr_window_q == u_gold.g_cong.u_skew.csr_window_q);
+    assert (u_mut.g_cong.u_skew.csr_classes_q == u_gold.g_cong.u_skew.csr_classes_q);
+    assert (u_mut.g_cong.u_skew.csr_age_q == u_gold.g_cong.u_skew.csr_age_q);
+    assert (u_mut.g_cong.u_skew.csr_gap_min_q == u_gold.g_cong.u_skew.csr_gap_min_q);
+    assert (u_mut.g_cong.u_skew.csr_margin_q == u_gold.g_cong.u_skew.csr_margin_q);
+    assert (u_mut.g_cong.u_skew.csr_leaf_q == u_gold.g_cong.u_skew.csr_leaf_q);
+    assert (u_mut.g_cong.u_skew.csr_path_class_q == u_gold.g_cong.u_skew.csr_path_class_q);
+  end
+
   // event staging and interrupts
   always @(*) begin
     assert (u_mut.u_stat.csr_lane_ev_q == u_gold.u_stat.csr_lane_ev_q);
@@ -403,6 +530,19 @@ module asl_mutant_csr (
     assert (u_mut.u_stat.csr_tl_drop_q == u_gold.u_stat.csr_tl_drop_q);
     assert (u_mut.u_stat.csr_irq_status_q == u_gold.u_stat.csr_irq_status_q);
     assert (u_mut.u_stat.csr_irq_q == u_gold.u_stat.csr_irq_q);
+    assert (u_mut.u_stat.csr_irq_clear_late_q == u_gold.u_stat.csr_irq_clear_late_q);
+    assert (u_mut.u_stat.csr_rperr_late_q == u_gold.u_stat.csr_rperr_late_q);
+    assert (u_mut.u_stat.csr_clear_late_q == u_gold.u_stat.csr_clear_late_q);
+    assert (u_mut.u_stat.csr_stamp_sent_q == u_gold.u_stat.csr_stamp_sent_q);
+    assert (u_mut.u_stat.csr_report_sent_q == u_gold.u_stat.csr_report_sent_q);
+    assert (u_mut.u_stat.csr_report_recv_q == u_gold.u_stat.csr_report_recv_q);
+    assert (u_mut.u_stat.csr_rperr_q == u_gold.u_stat.csr_rperr_q);
+    assert (u_mut.u_stat.csr_sample_q == u_gold.u_stat.csr_sample_q);
+    assert (u_mut.u_stat.csr_skip_q == u_gold.u_stat.csr_skip_q);
+    assert (u_mut.u_stat.csr_result_q == u_gold.u_stat.csr_result_q);
+    assert (u_mut.u_stat.csr_skew_perr_q == u_gold.u_stat.csr_skew_perr_q);
+    assert (u_mut.u_stat.csr_lost_q == u_gold.u_stat.csr_lost_q);
+    assert (u_mut.u_stat.csr_gap_drop_q == u_gold.u_stat.csr_gap_drop_q);
   end
 
   // counters

@@ -6,11 +6,14 @@
 # the same depth. Two copies of asl_csr with their own asl_csr_stat and
 # counters, the RTL and the M59 copy, take the same free inputs at the
 # default parameters (ASL_CONG = 1, ASL_FLOWLET = 1). Every output is
-# asserted equal in every step, WEIGHT transfers included. M59 changes the
-# clear of csr_read_err_q when a read completes (line 384), not its reset
-# value. The flag is asserted equal in every step with csr_read_q high, and
-# every other register of the two copies, counters included, is asserted
-# equal in every step, the clock-gate latch from the third step on.
+# asserted equal in every step, WEIGHT and adaptive gap transfers and events
+# included. M59 changes the clear of csr_read_err_q when a read completes
+# (the csr_read_q branch of the transfer control), not its reset value. The
+# flag is asserted equal in every step with csr_read_q or csr_info_q high,
+# since a SKEW_INFO read carries it through its extra wait, and every other
+# register of the two copies, counters included, is asserted equal in every
+# step, the clock-gate latch from the third step on. The harness also asserts
+# that csr_info_q is set only inside an open read before its data.
 #
 # Multiclock mode keeps the clock-gate latch and the asynchronous reset in
 # the model. The clock and every input are free, except that reset is held
@@ -37,8 +40,8 @@ multiclock on
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . asl_cg.v asl_csr_cnt.v asl_csr_stat.v asl_csr.v asl_csr_mut.v asl_mutant_csr.sv --top asl_mutant_csr
-neg_guard: read_slang -D MUTANT_EQUIV_NO_GUARD -I . asl_cg.v asl_csr_cnt.v asl_csr_stat.v asl_csr.v asl_csr_mut.v asl_mutant_csr.sv --top asl_mutant_csr
+prove: read_slang -I . asl_cg.v asl_csr_cnt.v asl_csr_stat.v asl_csr_skew.v asl_csr.v asl_csr_mut.v asl_mutant_csr.sv --top asl_mutant_csr
+neg_guard: read_slang -D MUTANT_EQUIV_NO_GUARD -I . asl_cg.v asl_csr_cnt.v asl_csr_stat.v asl_csr_skew.v asl_csr.v asl_csr_mut.v asl_mutant_csr.sv --top asl_mutant_csr
 prep -top asl_mutant_csr
 
 [files]
@@ -47,6 +50,7 @@ asl_regs.vh rtl/include/asl_regs.vh
 asl_cg.v rtl/lib/asl_cg.v
 asl_csr_cnt.v rtl/units/asl_csr_cnt.v
 asl_csr_stat.v rtl/units/asl_csr_stat.v
+asl_csr_skew.v rtl/units/asl_csr_skew.v
 asl_csr.v rtl/units/asl_csr.v
 asl_csr_mut.v $MUTANT_EQUIV_SRC/asl_csr_mut.v
 asl_mutant_csr.sv dv/formal/mutant_equiv/asl_mutant_csr.sv
