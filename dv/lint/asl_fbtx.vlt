@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/asl_ctb_tol.v" -match "*'tol_pick_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/asl_ctb_tol.v" -match "*'tol_head_key'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/asl_ctb_tol.v" -match "*'tol_queue_wait'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/asl_ctb_tol.v" -match "*'tol_queue_key'*"
+
+// The pointer macro write port of each bank, flattened for the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/asl_ctb_tol.v" -match "*'tol_pw_*'*"

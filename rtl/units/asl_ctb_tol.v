@@ -119,6 +119,11 @@ module asl_ctb_tol (
   wire [MACROS-1:0] tol_pick_wen;
   wire [MACROS*ENTRIES-1:0] tol_pick_bytes;
   wire [BANKS*ASL_CTB_ROW_W-1:0] tol_pick_row;
+  wire [BANKS-1:0] tol_bank_lost;
+  wire [BANKS-1:0] tol_pw_wen;
+  wire [BANKS*ASL_CTB_ROW_W-1:0] tol_pw_row;
+  wire [BANKS*ASL_PW_W-1:0] tol_pw_wdata;
+  wire [BANKS*ASL_PW_W-1:0] tol_pw_wmask;
 
   genvar bank;
   genvar col;
@@ -318,14 +323,130 @@ module asl_ctb_tol (
         );
       end
 
-      // ------------------------------------------------------------ pointers
+      // ------------------------------------------------------------ result slot
+      // One skew result waits here for the pointer macro's write port, which
+      // serves the init clear, then the pick pointer write, then the slot.
+      wire tol_res_hit = skew_res_valid & (skew_res_leaf[BANK_W-1:0] == BANK_ID);
+      wire [ASL_CTB_ROW_W-1:0] tol_res_row = skew_res_leaf[BANK_W+:ASL_CTB_ROW_W];
+      wire [ASL_CTB_ROW_W-1:0] tol_ptr_row = fbtx_tl_ptr_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+      reg tol_slot_valid_q;
+      reg [ASL_CTB_ROW_W-1:0] tol_slot_row_q;
+      reg [ASL_SKEW_W-1:0] tol_slot_value_q;
+      reg [ASL_STAMP_SHIFT_W-1:0] tol_slot_shift_q;
+      reg tol_slot_par_q;
+
       wire tol_ptr_write = fbtx_tl_ptr_wen[bank] & ~tol_init;
-      wire [WORD_W-1:0] tol_ptr_rdata;
-      wire [WORD_W-1:0] tol_ptr_wdata = tol_init ? {WORD_W{1'b0}} : {
-        {WORD_W - ASL_PW_PICK_W{1'b0}}, fbtx_tl_ptr_value[bank*ASL_PW_PICK_W+:ASL_PW_PICK_W]
+      wire tol_merge = tol_slot_valid_q & tol_ptr_write & (tol_slot_row_q == tol_ptr_row);
+      wire tol_alone = tol_slot_valid_q & ~fbtx_tl_ptr_wen[bank] & ~tol_init;
+      wire tol_res_write = tol_merge | tol_alone;
+
+      // A result still waiting is replaced by the new one, and is lost when
+      // it was for another leaf. The clear discards the slot.
+      assign tol_bank_lost[bank] = tol_slot_valid_q & ~tol_res_write & tol_res_hit & ~tol_init &
+          (tol_slot_row_q != tol_res_row);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) tol_slot_valid_q <= 1'b0;
+        else if (tol_init) tol_slot_valid_q <= 1'b0;
+        else if (tol_res_hit) tol_slot_valid_q <= 1'b1;
+        else if (tol_res_write) tol_slot_valid_q <= 1'b0;
+      end
+
+      // The parity is formed on the way into the slot, so the write path
+      // carries no parity tree.
+      always @(posedge clk) begin
+        if (tol_res_hit) begin
+          tol_slot_row_q   <= tol_res_row;
+          tol_slot_value_q <= skew_res_value;
+          tol_slot_shift_q <= skew_res_shift;
+          tol_slot_par_q   <= ^{skew_res_value, skew_res_shift};
+        end
+      end
+
+      // ------------------------------------------------------------ pending clear cancel
+      // Entry k holds the row of the result written k + 1 cycles back. A
+      // pick that carried the report leaves the pending bit set when a
+      // result of its leaf was written after its read, or merges with it.
+      reg [HISTORY-1:0] tol_rhist_valid_q;
+      reg [ASL_CTB_ROW_W-1:0] tol_rhist_row_q[0:HISTORY-1];
+      reg tol_res_seen;
+      integer rstep;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tol_rhist_valid_q <= {HISTORY{1'b0}};
+        end else begin
+          tol_rhist_valid_q <= {tol_rhist_valid_q[HISTORY-2:0], tol_res_write};
+        end
+      end
+
+      always @(posedge clk) begin
+        tol_rhist_row_q[0] <= tol_slot_row_q;
+        for (rstep = 1; rstep < HISTORY; rstep = rstep + 1) begin
+          tol_rhist_row_q[rstep] <= tol_rhist_row_q[rstep-1];
+        end
+      end
+
+      always @(*) begin
+        tol_res_seen = tol_merge;
+        for (rstep = 0; rstep < HISTORY; rstep = rstep + 1) begin
+          tol_res_seen = tol_res_seen |
+              (tol_rhist_valid_q[rstep] & (tol_rhist_row_q[rstep] == tol_ptr_row));
+        end
+      end
+
+      wire tol_pend_clear = tol_ptr_write & fbtx_tl_pend_clr[bank] & ~tol_res_seen;
+
+      // ------------------------------------------------------------ pointers
+      // A pick write always writes the pointer and the count. The result,
+      // its shift and parity are written only with a result, which sets the
+      // pending bit; a pick that carried the report clears it.
+      wire [ASL_PW_W-1:0] tol_res_word = {
+        tol_slot_par_q,
+        tol_slot_shift_q,
+        tol_slot_value_q,
+        1'b1,
+        {ASL_PW_PICK_W{1'b0}}
       };
-      wire [ASL_CTB_ROW_W-1:0] tol_ptr_waddr = tol_init ?
-          tol_init_row : fbtx_tl_ptr_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+      wire [ASL_PW_W-1:0] tol_res_mask = {
+        {ASL_PW_W - ASL_PW_PEND_BIT{1'b1}}, {ASL_PW_PICK_W{1'b0}}
+      };
+      wire [ASL_PW_W-1:0] tol_pick_word = {
+        {ASL_PW_W - ASL_PW_PICK_W{1'b0}}, fbtx_tl_ptr_value[bank*ASL_PW_PICK_W+:ASL_PW_PICK_W]
+      };
+      wire [ASL_PW_W-1:0] tol_pick_mask = {
+        {ASL_PW_W - ASL_PW_PEND_BIT - 1{tol_merge}},
+        tol_merge | tol_pend_clear,
+        {ASL_PW_PICK_W{1'b1}}
+      };
+      reg [ASL_PW_W-1:0] tol_pw_data;
+      reg [ASL_PW_W-1:0] tol_pw_mask;
+      reg [ASL_CTB_ROW_W-1:0] tol_ptr_waddr;
+
+      always @(*) begin
+        if (tol_init) begin
+          tol_pw_data   = {ASL_PW_W{1'b0}};
+          tol_pw_mask   = {ASL_PW_W{1'b1}};
+          tol_ptr_waddr = tol_init_row;
+        end else if (fbtx_tl_ptr_wen[bank]) begin
+          tol_pw_data   = tol_pick_word | ({ASL_PW_W{tol_merge}} & tol_res_word);
+          tol_pw_mask   = tol_pick_mask;
+          tol_ptr_waddr = tol_ptr_row;
+        end else begin
+          tol_pw_data   = tol_res_word;
+          tol_pw_mask   = tol_res_mask;
+          tol_ptr_waddr = tol_slot_row_q;
+        end
+      end
+
+      wire tol_ptr_wen = tol_init | tol_ptr_write | tol_alone;
+      wire [WORD_W-1:0] tol_ptr_rdata;
+
+      // The words of the pointer write port, for the bound checker.
+      assign tol_pw_wen[bank] = tol_ptr_wen;
+      assign tol_pw_row[bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] = tol_ptr_waddr;
+      assign tol_pw_wdata[bank*ASL_PW_W+:ASL_PW_W] = tol_pw_data;
+      assign tol_pw_wmask[bank*ASL_PW_W+:ASL_PW_W] = tol_pw_mask;
 
       asl_ram_rf #(
           .DEPTH (ROWS),
@@ -336,10 +457,10 @@ module asl_ctb_tol (
           .ren  (fbtx_tl_rd_en[bank]),
           .raddr(tol_rd_row),
           .rdata(tol_ptr_rdata),
-          .wen  (tol_init | tol_ptr_write),
+          .wen  (tol_ptr_wen),
           .waddr(tol_ptr_waddr),
-          .wdata(tol_ptr_wdata),
-          .wmask({WORD_W{1'b1}})
+          .wdata({{WORD_W - ASL_PW_W{1'b0}}, tol_pw_data}),
+          .wmask({{WORD_W - ASL_PW_W{1'b0}}, tol_pw_mask})
       );
 
       assign ctb_tl_rd_ptr[bank*ASL_PW_W+:ASL_PW_W] = tol_ptr_rdata[ASL_PW_W-1:0];
@@ -359,9 +480,16 @@ module asl_ctb_tol (
       .ctb_drop_count (ctb_tl_drop_count)
   );
 
-  // ---------------------------------------------------------------- skew results
-  assign ctb_ev_lost = 1'b0;
+  // ---------------------------------------------------------------- lost results
+  // Event cycle p + 1 for a result replaced in cycle p, shown one cycle
+  // after it as the other events are.
+  reg [1:0] tol_lost_q;
 
-  wire unused_skew = ^{fbtx_tl_pend_clr, skew_res_valid, skew_res_leaf, skew_res_value, skew_res_shift};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tol_lost_q <= 2'b00;
+    else tol_lost_q <= {tol_lost_q[0], |tol_bank_lost};
+  end
+
+  assign ctb_ev_lost = tol_lost_q[1];
 
 endmodule

@@ -130,10 +130,9 @@ module asl_fbtx (
 
   assign rsp_valid = fbtx_valid_q[ASL_PICK_LATENCY];
 
-  // feedback pair of each lane, valid in the cycle before the response
-  wire [ASL_LANES-1:0] fbtx_fb_valid_s5;
-  wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_fb_tag_s5;
-  wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_fb_metric_s5;
+  // payload kind and payload of each lane, in the cycle before the response
+  wire [ASL_LANES*ASL_SHIM_KIND_W-1:0] fbtx_kind_s5;
+  wire [ASL_LANES*ASL_SHIM_PAY_W-1:0] fbtx_pay_s5;
 
   genvar lane;
   generate
@@ -146,9 +145,8 @@ module asl_fbtx (
         fbtx_shim_q <= {
           ASL_SHIM_VERSION,
           csr_leaf_id,
-          fbtx_fb_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W],
-          fbtx_fb_tag_s5[lane*ASL_UPLINK_W+:ASL_UPLINK_W],
-          fbtx_fb_valid_s5[lane] ? ASL_SHIM_KIND_PAIR : ASL_SHIM_KIND_NONE,
+          fbtx_pay_s5[lane*ASL_SHIM_PAY_W+:ASL_SHIM_PAY_W],
+          fbtx_kind_s5[lane*ASL_SHIM_KIND_W+:ASL_SHIM_KIND_W],
           dre_metric[fbtx_path*ASL_METRIC_W+:ASL_METRIC_W],
           fbtx_path
         };
@@ -201,11 +199,16 @@ module asl_fbtx (
       // ============================================================ request registers
       reg [ASL_LANES*ASL_LEAF_W-1:0] fbtx_leaf_q[1:ASL_PICK_CLEAR];
       reg [ASL_LANES-1:0] fbtx_read_ok_q[2:ASL_PICK_CLEAR];
+      reg [ASL_LANES*ASL_STAMP_W-1:0] fbtx_stamp_q[1:ASL_PICK_LATENCY-1];
 
       always @(posedge clk) begin
-        fbtx_leaf_q[1] <= pick_leaf;
+        fbtx_leaf_q[1]  <= pick_leaf;
+        fbtx_stamp_q[1] <= pick_stamp;
         for (stage = 2; stage <= ASL_PICK_CLEAR; stage = stage + 1) begin
           fbtx_leaf_q[stage] <= fbtx_leaf_q[stage-1];
+        end
+        for (stage = 2; stage < ASL_PICK_LATENCY; stage = stage + 1) begin
+          fbtx_stamp_q[stage] <= fbtx_stamp_q[stage-1];
         end
       end
 
@@ -254,8 +257,8 @@ module asl_fbtx (
       reg [COUNT_W-1:0] fbtx_group_s1[0:ASL_LANES-1];
       reg [RANK_W-1:0] fbtx_rank_s1[0:ASL_LANES-1];
       reg [ASL_LANES-1:0] fbtx_match_s1[1:3][0:ASL_LANES-1];
-      reg [COUNT_W-1:0] fbtx_group_q[2:3][0:ASL_LANES-1];
-      reg [RANK_W-1:0] fbtx_order_q[2:3][0:ASL_LANES-1];
+      reg [COUNT_W-1:0] fbtx_group_q2[0:ASL_LANES-1];
+      reg [RANK_W-1:0] fbtx_order_q2[0:ASL_LANES-1];
       reg [ASL_LANES-1:0] fbtx_match_q[1:3][0:ASL_LANES-1];
       reg [ASL_LANES-1:0] fbtx_match1_s3[0:ASL_LANES-1];
       integer group_lane;
@@ -289,10 +292,8 @@ module asl_fbtx (
 
       always @(posedge clk) begin
         for (group_lane = 0; group_lane < ASL_LANES; group_lane = group_lane + 1) begin
-          fbtx_group_q[2][group_lane] <= fbtx_group_s1[group_lane];
-          fbtx_group_q[3][group_lane] <= fbtx_group_q[2][group_lane];
-          fbtx_order_q[2][group_lane] <= fbtx_rank_s1[group_lane];
-          fbtx_order_q[3][group_lane] <= fbtx_order_q[2][group_lane];
+          fbtx_group_q2[group_lane] <= fbtx_group_s1[group_lane];
+          fbtx_order_q2[group_lane] <= fbtx_rank_s1[group_lane];
           for (back = 1; back <= 3; back = back + 1) begin
             fbtx_match_q[back][group_lane] <= fbtx_match_s1[back][group_lane];
           end
@@ -300,18 +301,38 @@ module asl_fbtx (
         end
       end
 
+      // ============================================================ a+2: configuration
+      // STAMP_EVERY is a power of two from 2 to 16, so the stamp test is a
+      // mask of the low count bits, decoded here by ORs without a subtract.
+      wire [ASL_RSP_COUNT_W-1:0] fbtx_every_mask = {
+        csr_stamp_every[4], |csr_stamp_every[4:3], |csr_stamp_every[4:2], |csr_stamp_every[4:1]
+      };
+      wire unused_every_low = csr_stamp_every[0];
+
       // ============================================================ leaf results in flight
       // Stage 4 holds the results of the picks of the previous cycle, stage 5
-      // those of the cycle before.
+      // those of the cycle before. The count and the report state of a group
+      // are settled in its decode, one cycle ahead of its entries, so they
+      // are forwarded from stages 3, 4 and 5.
       reg [TAG_W-1:0] fbtx_end_q[4:5][0:ASL_LANES-1];
       reg [TAGS-1:0] fbtx_taken_s4[0:ASL_LANES-1];
       reg [TAGS-1:0] fbtx_taken_s5[0:ASL_LANES-1];
+      reg [ASL_RSP_COUNT_W-1:0] fbtx_count_q[3:5][0:ASL_LANES-1];
+      reg [ASL_LANES-1:0] fbtx_carry_q[3:5];
 
       // ============================================================ a+2: row decode
       reg [TAGS-1:0] fbtx_changed_s3[0:ASL_LANES-1];
       reg [TAGS-1:0] fbtx_perr_q[3:4][0:ASL_LANES-1];
       reg [METRICS_W-1:0] fbtx_metric_q[3:4][0:ASL_LANES-1];
       reg [TAG_W-1:0] fbtx_base_s3[0:ASL_LANES-1];
+
+      // payload choice of each lane, and the group's entry requests
+      reg [ASL_LANES-1:0] fbtx_st_q[3:5];
+      reg [ASL_LANES-1:0] fbtx_rp_q[3:5];
+      reg [ASL_LANES-1:0] fbtx_rperr_q[3:5];
+      reg [ASL_SKEW_W-1:0] fbtx_res_q[3:5][0:ASL_LANES-1];
+      reg [COUNT_W-1:0] fbtx_pair_group_s3[0:ASL_LANES-1];
+      reg [RANK_W-1:0] fbtx_pair_rank_s3[0:ASL_LANES-1];
 
       genvar tag;
       genvar word;
@@ -320,7 +341,7 @@ module asl_fbtx (
         wire [BANK_W-1:0] fbtx_bank_s1 = fbtx_leaf_q[1][lane*ASL_LEAF_W+:BANK_W];
         wire [BANK_ROW_W-1:0] fbtx_row;
         reg [BANKS-1:0] fbtx_bank_hot_s1;
-        wire [ASL_PTR_W-1:0] fbtx_ptr;
+        wire [ASL_PW_W-1:0] fbtx_pw;
         integer hot_bank;
 
         always @(*) begin
@@ -331,7 +352,6 @@ module asl_fbtx (
 
         // The read bank selects a whole row from every bank, so it is held
         // one-hot in a copy per word to keep each copy's load to one word.
-        // The first copy also selects the read pointer.
         for (word = 0; word < WORDS; word = word + 1) begin : g_word
           reg [BANKS-1:0] fbtx_copy_s2;
           wire [BANKS*WORD_W-1:0] fbtx_bank_words;
@@ -352,27 +372,25 @@ module asl_fbtx (
               .ways  (fbtx_bank_words),
               .word  (fbtx_row[word*WORD_W+:WORD_W])
           );
-
-          if (word == 0) begin : g_ptr
-            wire [BANKS*ASL_PTR_W-1:0] fbtx_ptr_ways;
-            genvar way_bank;
-
-            for (way_bank = 0; way_bank < BANKS; way_bank = way_bank + 1) begin : g_ptr_bank
-              assign fbtx_ptr_ways[way_bank*ASL_PTR_W+:ASL_PTR_W] =
-                  ctb_tl_rd_ptr[way_bank*ASL_PW_W+ASL_PW_PTR_LSB+:ASL_PTR_W];
-            end
-
-            asl_onehot_mux #(
-                .WIDTH(ASL_PTR_W),
-                .WAYS (BANKS)
-            ) u_ptr (
-                .select(fbtx_copy_s2),
-                .ways  (fbtx_ptr_ways),
-                .word  (fbtx_ptr)
-            );
-          end
         end
 
+        // The pointer word (pointer, count and skew result) has a copy of
+        // its own, whose load is one word.
+        reg [BANKS-1:0] fbtx_pw_copy_s2;
+
+        (* keep *)
+        always @(posedge clk) fbtx_pw_copy_s2 <= fbtx_bank_hot_s1;
+
+        asl_onehot_mux #(
+            .WIDTH(ASL_PW_W),
+            .WAYS (BANKS)
+        ) u_pw (
+            .select(fbtx_pw_copy_s2),
+            .ways  (ctb_tl_rd_ptr),
+            .word  (fbtx_pw)
+        );
+
+        wire [ASL_PTR_W-1:0] fbtx_ptr = fbtx_pw[ASL_PW_PTR_LSB+:ASL_PTR_W];
         wire [TAGS-1:0] fbtx_change;
         wire [TAGS-1:0] fbtx_perr;
         wire [METRICS_W-1:0] fbtx_metric;
@@ -419,12 +437,102 @@ module asl_fbtx (
           fbtx_metric_q[4][lane] <= fbtx_metric_q[3][lane];
           fbtx_base_s3[lane]     <= fbtx_base;
         end
+
+        // ---------------------------------------------------------- count and report
+        // The count and the report state left by the latest earlier group of
+        // the leaf, from one, two or three cycles back, or as read. Every
+        // lane of a group forms the same values.
+        wire [ASL_RSP_COUNT_W-1:0] fbtx_count_rd = fbtx_pw[ASL_PW_COUNT_LSB+:ASL_RSP_COUNT_W];
+        wire fbtx_res_good = ~^fbtx_pw[ASL_PW_PAR_BIT:ASL_PW_RES_LSB];
+        wire fbtx_shift_ok = fbtx_pw[ASL_PW_SHIFT_LSB+:ASL_STAMP_SHIFT_W] == csr_stamp_shift;
+        reg [ASL_RSP_COUNT_W-1:0] fbtx_count;
+        reg fbtx_carried;
+
+        always @(*) begin
+          fbtx_count   = fbtx_count_rd;
+          fbtx_carried = 1'b0;
+          for (older = 0; older < ASL_LANES; older = older + 1) begin
+            if (fbtx_match_q[3][lane][older]) fbtx_count = fbtx_count_q[5][older];
+            fbtx_carried = fbtx_carried | (fbtx_match_q[3][lane][older] & fbtx_carry_q[5][older]);
+          end
+          for (older = 0; older < ASL_LANES; older = older + 1) begin
+            if (fbtx_match_q[2][lane][older]) fbtx_count = fbtx_count_q[4][older];
+            fbtx_carried = fbtx_carried | (fbtx_match_q[2][lane][older] & fbtx_carry_q[4][older]);
+          end
+          for (older = 0; older < ASL_LANES; older = older + 1) begin
+            if (fbtx_match_q[1][lane][older]) fbtx_count = fbtx_count_q[3][older];
+            fbtx_carried = fbtx_carried | (fbtx_match_q[1][lane][older] & fbtx_carry_q[3][older]);
+          end
+        end
+
+        // The pending bit as the group reads it, and the report as it may
+        // be carried.
+        wire fbtx_pend_rd = fbtx_pw[ASL_PW_PEND_BIT] & ~fbtx_carried;
+        wire fbtx_pending = csr_skew_en & fbtx_pend_rd & fbtx_res_good & fbtx_shift_ok;
+
+        // Request j of the group has the count K + j. Every place j of a
+        // group is classed here, and the lane takes its own by its rank.
+        // STAMP_EVERY is at least 2, so the report goes to place 0 or 1.
+        wire [COUNT_W-1:0] fbtx_size = fbtx_group_q2[lane];
+        wire [RANK_W-1:0] fbtx_slot = fbtx_order_q2[lane];
+        reg [ASL_LANES-1:0] fbtx_in_group;
+        reg [ASL_LANES-1:0] fbtx_st_at;
+        reg [ASL_LANES-1:0] fbtx_rp_at;
+        reg [ASL_LANES-1:0] fbtx_pair_at;
+        reg [ASL_RSP_COUNT_W-1:0] fbtx_count_at;
+        reg fbtx_open;
+        reg [COUNT_W-1:0] fbtx_pairs_before[0:ASL_LANES];
+        integer at;
+
+        always @(*) begin
+          fbtx_open = fbtx_pending;
+          fbtx_pairs_before[0] = {COUNT_W{1'b0}};
+          for (at = 0; at < ASL_LANES; at = at + 1) begin
+            fbtx_count_at = fbtx_count + at[ASL_RSP_COUNT_W-1:0];
+            fbtx_in_group[at] = at[COUNT_W-1:0] < fbtx_size;
+            fbtx_st_at[at] = csr_skew_en & ((fbtx_count_at & fbtx_every_mask) == 4'd0);
+            fbtx_rp_at[at] = fbtx_open & ~fbtx_st_at[at] & fbtx_in_group[at];
+            fbtx_open = fbtx_open & fbtx_st_at[at];
+            fbtx_pair_at[at] = fbtx_in_group[at] & ~fbtx_st_at[at] & ~fbtx_rp_at[at];
+            fbtx_pairs_before[at+1] = fbtx_pairs_before[at] + {{COUNT_W - 1{1'b0}}, fbtx_pair_at[at]};
+          end
+        end
+
+        wire fbtx_read_ok = fbtx_read_ok_q[2][lane];
+
+        always @(posedge clk) begin
+          fbtx_count_q[3][lane] <= fbtx_count + {1'b0, fbtx_size};
+          fbtx_count_q[4][lane] <= fbtx_count_q[3][lane];
+          fbtx_count_q[5][lane] <= fbtx_count_q[4][lane];
+          fbtx_carry_q[3][lane] <= fbtx_read_ok & (|fbtx_rp_at);
+          fbtx_carry_q[4][lane] <= fbtx_carry_q[3][lane];
+          fbtx_carry_q[5][lane] <= fbtx_carry_q[4][lane];
+          fbtx_st_q[3][lane] <= fbtx_read_ok & fbtx_st_at[fbtx_slot];
+          fbtx_rp_q[3][lane] <= fbtx_read_ok & fbtx_rp_at[fbtx_slot];
+          fbtx_rperr_q[3][lane] <= fbtx_read_ok & (fbtx_slot == 2'd0) & fbtx_pend_rd &
+              ~fbtx_res_good;
+          fbtx_res_q[3][lane] <= fbtx_pw[ASL_PW_RES_LSB+:ASL_SKEW_W];
+          fbtx_res_q[4][lane] <= fbtx_res_q[3][lane];
+          fbtx_res_q[5][lane] <= fbtx_res_q[4][lane];
+          fbtx_pair_group_s3[lane] <= fbtx_pairs_before[ASL_LANES];
+          fbtx_pair_rank_s3[lane] <= fbtx_pairs_before[{1'b0, fbtx_slot}][RANK_W-1:0];
+        end
+      end
+
+      always @(posedge clk) begin
+        fbtx_st_q[4] <= fbtx_st_q[3];
+        fbtx_st_q[5] <= fbtx_st_q[4];
+        fbtx_rp_q[4] <= fbtx_rp_q[3];
+        fbtx_rp_q[5] <= fbtx_rp_q[4];
+        fbtx_rperr_q[4] <= fbtx_rperr_q[3];
+        fbtx_rperr_q[5] <= fbtx_rperr_q[4];
       end
 
       // ============================================================ a+3: choice
       // Picks of one leaf in back-to-back cycles chain through the stage 4
       // results, so the pointer select, mask, rotate and find of the previous
-      // cycle's picks form a one-cycle loop.
+      // cycle's picks form a one-cycle loop. Only the requests that carry
+      // pairs take entries, and their number may be zero.
       reg [TAG_W-1:0] fbtx_tag_s4[0:ASL_LANES-1];
       reg [ASL_LANES-1:0] fbtx_hit_s4;
 
@@ -454,8 +562,8 @@ module asl_fbtx (
         ) u_pick (
             .pick_changed(fbtx_changed_s3[lane] & ~fbtx_recent),
             .pick_ptr    (fbtx_start),
-            .pick_group  (fbtx_group_q[3][lane]),
-            .pick_rank   (fbtx_order_q[3][lane]),
+            .pick_group  (fbtx_pair_group_s3[lane]),
+            .pick_rank   (fbtx_pair_rank_s3[lane]),
             .pick_tag    (fbtx_tag),
             .pick_hit    (fbtx_hit),
             .pick_end    (fbtx_end),
@@ -474,11 +582,13 @@ module asl_fbtx (
 
       // ============================================================ a+4: clears and pointers
       wire [ASL_LANES-1:0] fbtx_live_s4 = fbtx_read_ok_q[ASL_PICK_CLEAR];
+      wire [ASL_LANES-1:0] fbtx_pair_s4 = ~fbtx_st_q[4] & ~fbtx_rp_q[4];
       wire [ASL_LANES*ASL_METRIC_W-1:0] fbtx_metric_s4;
       wire [ASL_LANES-1:0] fbtx_perr_s4;
       reg [BANKS-1:0] fbtx_ptr_wen;
       reg [BANKS*ASL_CTB_ROW_W-1:0] fbtx_ptr_row;
       reg [BANKS*ASL_PW_PICK_W-1:0] fbtx_ptr_value;
+      reg [BANKS-1:0] fbtx_pend_clr;
       integer ptr_bank;
       integer ptr_lane;
 
@@ -495,14 +605,17 @@ module asl_fbtx (
         assign fbtx_tl_clr_par[lane] = ^fbtx_metric_s4[lane*ASL_METRIC_W+:ASL_METRIC_W];
       end
 
-      assign fbtx_tl_clr_valid  = fbtx_live_s4 & fbtx_hit_s4;
+      assign fbtx_tl_clr_valid  = fbtx_live_s4 & fbtx_pair_s4 & fbtx_hit_s4;
       assign fbtx_tl_clr_leaf   = fbtx_leaf_q[ASL_PICK_CLEAR];
       assign fbtx_tl_clr_metric = fbtx_metric_s4;
 
+      // The pointer word of each leaf that was read takes the pointer left
+      // by its pair requests and the count advanced by all its requests.
       always @(*) begin
         fbtx_ptr_wen   = {BANKS{1'b0}};
         fbtx_ptr_row   = {BANKS * ASL_CTB_ROW_W{1'b0}};
         fbtx_ptr_value = {BANKS * ASL_PW_PICK_W{1'b0}};
+        fbtx_pend_clr  = {BANKS{1'b0}};
         for (ptr_bank = 0; ptr_bank < BANKS; ptr_bank = ptr_bank + 1) begin
           for (ptr_lane = 0; ptr_lane < ASL_LANES; ptr_lane = ptr_lane + 1) begin
             if (fbtx_live_s4[ptr_lane] &&
@@ -511,7 +624,11 @@ module asl_fbtx (
               fbtx_ptr_wen[ptr_bank] = 1'b1;
               fbtx_ptr_row[ptr_bank*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] =
                   fbtx_leaf_q[ASL_PICK_CLEAR][ptr_lane*ASL_LEAF_W+BANK_W+:ASL_CTB_ROW_W];
-              fbtx_ptr_value[ptr_bank*ASL_PW_PICK_W+:ASL_PTR_W] = fbtx_end_q[4][ptr_lane];
+              fbtx_ptr_value[ptr_bank*ASL_PW_PICK_W+ASL_PW_PTR_LSB+:ASL_PTR_W] =
+                  fbtx_end_q[4][ptr_lane];
+              fbtx_ptr_value[ptr_bank*ASL_PW_PICK_W+ASL_PW_COUNT_LSB+:ASL_RSP_COUNT_W] =
+                  fbtx_count_q[4][ptr_lane];
+              fbtx_pend_clr[ptr_bank] = fbtx_carry_q[4][ptr_lane];
             end
           end
         end
@@ -520,15 +637,9 @@ module asl_fbtx (
       assign fbtx_tl_ptr_wen   = fbtx_ptr_wen;
       assign fbtx_tl_ptr_row   = fbtx_ptr_row;
       assign fbtx_tl_ptr_value = fbtx_ptr_value;
-      assign fbtx_tl_pend_clr  = {BANKS{1'b0}};
-      assign fbtx_ev_stamp     = {ASL_LANES{1'b0}};
-      assign fbtx_ev_report    = {ASL_LANES{1'b0}};
-      assign fbtx_ev_rperr     = {ASL_LANES{1'b0}};
+      assign fbtx_tl_pend_clr  = fbtx_pend_clr;
 
-      wire unused_skew = ^{pick_stamp, csr_skew_en, csr_stamp_every, csr_stamp_shift,
-                           ctb_tl_rd_ptr};
-
-      // ============================================================ a+5: feedback pair
+      // ============================================================ a+5: payload
       reg [ASL_LANES-1:0] fbtx_live_s5;
       reg [ASL_LANES-1:0] fbtx_hit_s5;
       reg [ASL_LANES-1:0] fbtx_perr_s5;
@@ -546,30 +657,55 @@ module asl_fbtx (
         end
       end
 
-      wire [ASL_LANES-1:0] fbtx_good_s5 = fbtx_live_s5 & ~fbtx_perr_s5;
+      // The stamp and report flags already hold the read's validity.
+      wire [ASL_LANES-1:0] fbtx_st_s5 = fbtx_st_q[5];
+      wire [ASL_LANES-1:0] fbtx_rp_s5 = fbtx_rp_q[5];
+      wire [ASL_LANES-1:0] fbtx_pair_s5 = fbtx_live_s5 & ~fbtx_st_s5 & ~fbtx_rp_s5;
+      wire [ASL_LANES-1:0] fbtx_good_s5 = fbtx_pair_s5 & ~fbtx_perr_s5;
 
-      assign fbtx_fb_valid_s5 = fbtx_good_s5;
+      // One-hot payload select: pair, stamp or report, and zero for none.
       for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_pair
-        assign fbtx_fb_tag_s5[lane*ASL_UPLINK_W+:ASL_UPLINK_W] =
-            fbtx_tag_s5[lane*TAG_W+:TAG_W] & {TAG_W{fbtx_good_s5[lane]}};
-        assign fbtx_fb_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W] =
-            fbtx_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W] & {ASL_METRIC_W{fbtx_good_s5[lane]}};
+        wire [ASL_UPLINK_W-1:0] fbtx_pair_tag = fbtx_tag_s5[lane*TAG_W+:TAG_W];
+        wire [ASL_SHIM_PAY_W-1:0] fbtx_pair_pay = {
+          fbtx_metric_s5[lane*ASL_METRIC_W+:ASL_METRIC_W], fbtx_pair_tag
+        };
+        wire [ASL_SHIM_PAY_W-1:0] fbtx_stamp_pay =
+            fbtx_stamp_q[ASL_PICK_LATENCY-1][lane*ASL_STAMP_W+:ASL_STAMP_W];
+        wire [ASL_SHIM_PAY_W-1:0] fbtx_report_pay = {1'b0, fbtx_res_q[5][lane]};
+
+        assign fbtx_pay_s5[lane*ASL_SHIM_PAY_W+:ASL_SHIM_PAY_W] =
+            ({ASL_SHIM_PAY_W{fbtx_good_s5[lane]}} & fbtx_pair_pay) |
+            ({ASL_SHIM_PAY_W{fbtx_st_s5[lane]}} & fbtx_stamp_pay) |
+            ({ASL_SHIM_PAY_W{fbtx_rp_s5[lane]}} & fbtx_report_pay);
+        // pair 01, stamp 10, report 11
+        assign fbtx_kind_s5[lane*ASL_SHIM_KIND_W+:ASL_SHIM_KIND_W] = {
+          fbtx_st_s5[lane] | fbtx_rp_s5[lane], fbtx_good_s5[lane] | fbtx_rp_s5[lane]
+        };
       end
 
       // ============================================================ events
       reg [ASL_LANES-1:0] fbtx_changed_q;
       reg [ASL_LANES-1:0] fbtx_refresh_q;
       reg [ASL_LANES-1:0] fbtx_tl_perr_q;
+      reg [ASL_LANES-1:0] fbtx_stamp_ev_q;
+      reg [ASL_LANES-1:0] fbtx_report_ev_q;
+      reg [ASL_LANES-1:0] fbtx_rperr_ev_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          fbtx_changed_q <= {ASL_LANES{1'b0}};
-          fbtx_refresh_q <= {ASL_LANES{1'b0}};
-          fbtx_tl_perr_q <= {ASL_LANES{1'b0}};
+          fbtx_changed_q   <= {ASL_LANES{1'b0}};
+          fbtx_refresh_q   <= {ASL_LANES{1'b0}};
+          fbtx_tl_perr_q   <= {ASL_LANES{1'b0}};
+          fbtx_stamp_ev_q  <= {ASL_LANES{1'b0}};
+          fbtx_report_ev_q <= {ASL_LANES{1'b0}};
+          fbtx_rperr_ev_q  <= {ASL_LANES{1'b0}};
         end else begin
-          fbtx_changed_q <= fbtx_good_s5 & fbtx_hit_s5;
-          fbtx_refresh_q <= fbtx_good_s5 & ~fbtx_hit_s5;
-          fbtx_tl_perr_q <= fbtx_live_s5 & fbtx_perr_s5;
+          fbtx_changed_q   <= fbtx_good_s5 & fbtx_hit_s5;
+          fbtx_refresh_q   <= fbtx_good_s5 & ~fbtx_hit_s5;
+          fbtx_tl_perr_q   <= fbtx_pair_s5 & fbtx_perr_s5;
+          fbtx_stamp_ev_q  <= fbtx_valid_q[ASL_PICK_LATENCY-1] & fbtx_st_s5;
+          fbtx_report_ev_q <= fbtx_valid_q[ASL_PICK_LATENCY-1] & fbtx_rp_s5;
+          fbtx_rperr_ev_q  <= fbtx_valid_q[ASL_PICK_LATENCY-1] & fbtx_rperr_q[5];
         end
       end
 
@@ -577,10 +713,13 @@ module asl_fbtx (
       assign fbtx_ev_changed = fbtx_changed_q;
       assign fbtx_ev_refresh = fbtx_refresh_q;
       assign fbtx_ev_perr    = fbtx_tl_perr_q;
+      assign fbtx_ev_stamp   = fbtx_stamp_ev_q;
+      assign fbtx_ev_report  = fbtx_report_ev_q;
+      assign fbtx_ev_rperr   = fbtx_rperr_ev_q;
     end else begin : g_no_table
       // ============================================================ no table
-      // Every request is taken while out of reset and answered with the
-      // feedback valid bit low.
+      // Every request is taken while out of reset and answered with kind
+      // none and payload 0.
       assign pick_ready         = {ASL_LANES{rst_n}};
       assign fbtx_tl_rd_en      = {BANKS{1'b0}};
       assign fbtx_tl_rd_row     = {BANKS * ASL_CTB_ROW_W{1'b0}};
@@ -600,9 +739,8 @@ module asl_fbtx (
       assign fbtx_ev_changed    = {ASL_LANES{1'b0}};
       assign fbtx_ev_refresh    = {ASL_LANES{1'b0}};
       assign fbtx_ev_perr       = {ASL_LANES{1'b0}};
-      assign fbtx_fb_valid_s5   = {ASL_LANES{1'b0}};
-      assign fbtx_fb_tag_s5     = {ASL_LANES * ASL_UPLINK_W{1'b0}};
-      assign fbtx_fb_metric_s5  = {ASL_LANES * ASL_METRIC_W{1'b0}};
+      assign fbtx_kind_s5       = {ASL_LANES * ASL_SHIM_KIND_W{1'b0}};
+      assign fbtx_pay_s5        = {ASL_LANES * ASL_SHIM_PAY_W{1'b0}};
 
       wire unused_table = ^{
         pick_leaf,

@@ -30,7 +30,9 @@ module asl_fbtx_pick #(
   input wire [TAGS-1:0] pick_changed;
   input wire [TAG_W-1:0] pick_ptr;
 
-  // requests of the leaf in this cycle (1 to 4), and this lane's place among them
+  // requests of the leaf in this cycle that take entries (0 to 4), and this
+  // lane's place among them. A group of 0 takes no entry and leaves the
+  // pointer where it is, and the lane's own outputs are then not used.
   input wire [COUNT_W-1:0] pick_group;
   input wire [RANK_W-1:0] pick_rank;
 
@@ -101,6 +103,9 @@ module asl_fbtx_pick #(
   reg [TAGS-1:0] pick_taken_rot;
   integer take;
 
+  // A group of four and a group of none share the low bits of the size.
+  wire pick_some = |pick_group;
+
   always @(*) begin
     for (bit_index = 0; bit_index < TAGS; bit_index = bit_index + 1) begin
       pick_before = (bit_index == 0) ? {TAKES{1'b0}} : pick_therm[LEVELS][bit_index-1];
@@ -109,7 +114,8 @@ module asl_fbtx_pick #(
         pick_onehot[take][bit_index] = pick_rot[bit_index] & pick_before[take-1] &
             ~pick_before[take];
       end
-      pick_taken_rot[bit_index] = pick_rot[bit_index] & ~pick_before[pick_group[RANK_W-1:0]-2'd1];
+      pick_taken_rot[bit_index] = pick_rot[bit_index] & pick_some &
+          ~pick_before[pick_group[RANK_W-1:0]-2'd1];
     end
     for (take = 0; take < TAKES; take = take + 1) begin
       pick_found[take] = |pick_onehot[take];

@@ -16,37 +16,52 @@ static const int kLanes = 4;
 static const int kLeafW = 10;
 static const int kUplinkW = 6;
 static const int kMetricW = 3;
-static const uint32_t kVersion = 1;
+static const int kPayW = 9;
+static const uint32_t kVersion = 2;
+
+// payload kinds of the version 2 shim
+static const uint32_t kKindPair = 1;
+static const uint32_t kKindStamp = 2;
+static const uint32_t kKindReport = 3;
 
 // ---------------------------------------------------------------- expected outputs
 struct Expect {
-  uint32_t fl_valid = 0, tl_valid = 0, bad = 0, arrival = 0;
+  uint32_t fl_valid = 0, tl_valid = 0, st_valid = 0, rp_valid = 0, bad = 0, arrival = 0;
   uint32_t fl_leaf[kLanes] = {}, fl_tag[kLanes] = {}, fl_metric[kLanes] = {};
   uint32_t tl_leaf[kLanes] = {}, tl_tag[kLanes] = {}, tl_metric[kLanes] = {};
+  uint32_t payload[kLanes] = {};
 };
 
-// Shim fields as the specification lays them out.
+// Shim fields as section 8.5 of the specification lays them out: path tag
+// 5:0, path congestion 8:6, payload kind 10:9, payload 19:11 (for a pair the
+// feedback tag in 16:11 and metric in 19:17), source leaf 29:20, version
+// 31:30.
 static Expect model(uint32_t valid, const uint32_t shim[kLanes]) {
   Expect e;
   for (int lane = 0; lane < kLanes; ++lane) {
     if (!((valid >> lane) & 1)) continue;
     uint32_t s = shim[lane];
-    uint32_t version = (s >> 29) & 7;
+    uint32_t version = (s >> 30) & 3;
     if (version != kVersion) {
       e.bad |= 1u << lane;
       continue;
     }
+    uint32_t kind = (s >> 9) & 3;
+    uint32_t payload = (s >> 11) & 0x1ff;
     e.arrival |= 1u << lane;
     e.tl_valid |= 1u << lane;
-    e.tl_leaf[lane] = (s >> 19) & 0x3ff;
+    e.tl_leaf[lane] = (s >> 20) & 0x3ff;
     e.tl_tag[lane] = s & 0x3f;
     e.tl_metric[lane] = (s >> 6) & 7;
-    if ((s >> 9) & 1) {
+    e.payload[lane] = payload;
+    if (kind == kKindPair) {
       e.fl_valid |= 1u << lane;
-      e.fl_leaf[lane] = (s >> 19) & 0x3ff;
-      e.fl_tag[lane] = (s >> 10) & 0x3f;
-      e.fl_metric[lane] = (s >> 16) & 7;
+      e.fl_leaf[lane] = (s >> 20) & 0x3ff;
+      e.fl_tag[lane] = payload & 0x3f;
+      e.fl_metric[lane] = (payload >> 6) & 7;
     }
+    if (kind == kKindStamp) e.st_valid |= 1u << lane;
+    if (kind == kKindReport) e.rp_valid |= 1u << lane;
   }
   return e;
 }
@@ -69,7 +84,7 @@ int main(int argc, char** argv) {
   if (arg[0]) cycles = atol(arg + 8);
   std::mt19937_64 rng(seed);
 
-  long errors = 0, checked = 0, bad_seen = 0, fl_seen = 0;
+  long errors = 0, checked = 0, bad_seen = 0, fl_seen = 0, st_seen = 0, rp_seen = 0, none_seen = 0;
   Expect expect;
   bool expect_live = false;
 
@@ -90,7 +105,7 @@ int main(int argc, char** argv) {
     for (int lane = 0; lane < kLanes; ++lane) {
       shim[lane] = static_cast<uint32_t>(rng());
       uint32_t pick = rng() % 10;
-      if (pick < 8) shim[lane] = (shim[lane] & 0x1fffffffu) | (kVersion << 29);
+      if (pick < 8) shim[lane] = (shim[lane] & 0x3fffffffu) | (kVersion << 30);
       if (rng() % 10 < 7) valid |= 1u << lane;
     }
 
@@ -105,10 +120,12 @@ int main(int argc, char** argv) {
     Expect got;
     got.fl_valid = top->fbrx_fl_valid;
     got.tl_valid = top->fbrx_tl_valid;
+    got.st_valid = top->fbrx_st_valid;
+    got.rp_valid = top->fbrx_rp_valid;
     got.bad = top->fbrx_ev_bad;
     got.arrival = top->fbrx_ev_arrival;
     if (reset || !expect_live) {
-      if (got.fl_valid || got.tl_valid || got.bad || got.arrival) {
+      if (got.fl_valid || got.tl_valid || got.st_valid || got.rp_valid || got.bad || got.arrival) {
         if (errors < 20) printf("cycle %ld: valid output while idle after reset\n", cycle);
         ++errors;
       }
@@ -127,14 +144,22 @@ int main(int argc, char** argv) {
           ok &= lane_field(top->fbrx_tl_tag, lane, kUplinkW) == expect.tl_tag[lane];
           ok &= lane_field(top->fbrx_tl_metric, lane, kMetricW) == expect.tl_metric[lane];
         }
+        if (((expect.st_valid | expect.rp_valid) >> lane) & 1) {
+          ok &= lane_field(top->fbrx_payload, lane, kPayW) == expect.payload[lane];
+        }
       }
       bad_seen += __builtin_popcount(expect.bad);
       fl_seen += __builtin_popcount(expect.fl_valid);
+      st_seen += __builtin_popcount(expect.st_valid);
+      rp_seen += __builtin_popcount(expect.rp_valid);
+      none_seen += __builtin_popcount(expect.arrival & ~expect.fl_valid & ~expect.st_valid &
+                                      ~expect.rp_valid);
       if (!ok) {
         if (errors < 20) {
-          printf("cycle %ld: mismatch fl %x/%x tl %x/%x bad %x/%x arr %x/%x\n", cycle,
-                 got.fl_valid, expect.fl_valid, got.tl_valid, expect.tl_valid, got.bad,
-                 expect.bad, got.arrival, expect.arrival);
+          printf("cycle %ld: mismatch fl %x/%x tl %x/%x st %x/%x rp %x/%x bad %x/%x arr %x/%x\n",
+                 cycle, got.fl_valid, expect.fl_valid, got.tl_valid, expect.tl_valid, got.st_valid,
+                 expect.st_valid, got.rp_valid, expect.rp_valid, got.bad, expect.bad, got.arrival,
+                 expect.arrival);
         }
         ++errors;
       }
@@ -148,9 +173,9 @@ int main(int argc, char** argv) {
   }
   top->final();
 
-  printf("cycles %ld checked %ld bad %ld feedback %ld errors %ld\n", cycles, checked, bad_seen,
-         fl_seen, errors);
-  if (errors == 0 && bad_seen > 0 && fl_seen > 0) {
+  printf("cycles %ld checked %ld bad %ld pairs %ld stamps %ld reports %ld none %ld errors %ld\n",
+         cycles, checked, bad_seen, fl_seen, st_seen, rp_seen, none_seen, errors);
+  if (errors == 0 && bad_seen > 0 && fl_seen > 0 && st_seen > 0 && rp_seen > 0 && none_seen > 0) {
     printf("TEST PASS\n");
     return 0;
   }
