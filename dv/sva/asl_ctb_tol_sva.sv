@@ -13,7 +13,20 @@ module asl_ctb_tol_sva (
     pick_wen,
     pick_bytes,
     pick_row,
-    ctb_tl_drop_count
+    ptr_wen,
+    ptr_row,
+    ptr_value,
+    pend_clr,
+    res_valid,
+    res_leaf,
+    res_value,
+    res_shift,
+    pw_wen,
+    pw_row,
+    pw_wdata,
+    pw_wmask,
+    ctb_tl_drop_count,
+    ctb_ev_lost
 );
 
   `include "asl_defs.vh"
@@ -34,7 +47,20 @@ module asl_ctb_tol_sva (
   input logic [MACROS-1:0] pick_wen;
   input logic [MACROS*ENTRIES-1:0] pick_bytes;
   input logic [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] pick_row;
+  input logic [ASL_CTB_BANKS-1:0] ptr_wen;
+  input logic [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] ptr_row;
+  input logic [ASL_CTB_BANKS*ASL_PW_PICK_W-1:0] ptr_value;
+  input logic [ASL_CTB_BANKS-1:0] pend_clr;
+  input logic res_valid;
+  input logic [ASL_LEAF_W-1:0] res_leaf;
+  input logic [ASL_SKEW_W-1:0] res_value;
+  input logic [ASL_STAMP_SHIFT_W-1:0] res_shift;
+  input logic [ASL_CTB_BANKS-1:0] pw_wen;
+  input logic [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] pw_row;
+  input logic [ASL_CTB_BANKS*ASL_PW_W-1:0] pw_wdata;
+  input logic [ASL_CTB_BANKS*ASL_PW_W-1:0] pw_wmask;
   input logic [2:0] ctb_tl_drop_count;
+  input logic ctb_ev_lost;
 
   // ---------------------------------------------------------------- head history
   // The checker keeps its own record of the queue heads written to each
@@ -97,6 +123,112 @@ module asl_ctb_tol_sva (
     end
   endgenerate
 
+  // ---------------------------------------------------------------- pointer words and results
+  // The checker keeps, for every leaf, the last result presented and whether
+  // it is newer than the leaf's last result write, and for every bank the
+  // rows of the results written in the last HISTORY cycles. These are the
+  // properties of the bounded proof in dv/formal/pend (p_pend_only_pick,
+  // p_result_newer, p_pend_set_by_result), on the full table.
+  localparam LEAVES = ASL_CTB_BANKS * ASL_CTB_ROWS;
+
+  logic [ASL_SKEW_W-1:0] last_value[LEAVES];
+  logic [ASL_STAMP_SHIFT_W-1:0] last_shift[LEAVES];
+  logic [LEAVES-1:0] fresh;
+  logic [HISTORY-1:0] rhist_valid[ASL_CTB_BANKS];
+  logic [ASL_CTB_ROW_W-1:0] rhist_row[ASL_CTB_BANKS][HISTORY];
+  logic [1:0] res_valid_h;
+  logic [ASL_CTB_BANKS-1:0] res_write;
+
+  always_comb begin
+    for (int b = 0; b < ASL_CTB_BANKS; b++) begin
+      res_write[b] = pw_wen[b] && !ctb_clr_q[b] && pw_wmask[b*ASL_PW_W+ASL_PW_RES_LSB];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh <= '0;
+      res_valid_h <= '0;
+      for (int b = 0; b < ASL_CTB_BANKS; b++) rhist_valid[b] <= '0;
+    end else begin
+      res_valid_h <= {res_valid_h[0], res_valid};
+      for (int b = 0; b < ASL_CTB_BANKS; b++) begin
+        rhist_valid[b]  <= {rhist_valid[b][HISTORY-2:0], res_write[b]};
+        rhist_row[b][0] <= pw_row[b*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+        for (int k = 1; k < HISTORY; k++) rhist_row[b][k] <= rhist_row[b][k-1];
+        // A result write or the init clear of a row leaves no newer result.
+        if (pw_wen[b] && (res_write[b] || ctb_clr_q[b])) begin
+          fresh[{pw_row[b*ASL_CTB_ROW_W+:ASL_CTB_ROW_W], 3'(b)}] <= 1'b0;
+        end
+      end
+      if (res_valid) begin
+        fresh[res_leaf]      <= 1'b1;
+        last_value[res_leaf] <= res_value;
+        last_shift[res_leaf] <= res_shift;
+      end
+    end
+  end
+
+  generate
+    for (genvar b = 0; b < ASL_CTB_BANKS; b++) begin : g_pw
+      wire [ASL_CTB_ROW_W-1:0] row = pw_row[b*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+      wire [ASL_LEAF_W-1:0] leaf = {row, 3'(b)};
+      wire [ASL_PW_W-1:0] data = pw_wdata[b*ASL_PW_W+:ASL_PW_W];
+      wire [ASL_PW_W-1:0] mask = pw_wmask[b*ASL_PW_W+:ASL_PW_W];
+      wire live = pw_wen[b] && !ctb_clr_q[b];
+      logic seen;
+
+      always_comb begin
+        seen = 1'b0;
+        for (int k = 0; k < HISTORY; k++) seen |= rhist_valid[b][k] && rhist_row[b][k] == row;
+      end
+
+      // The pending bit is written 0 only by a pick pointer write of the
+      // row that carried the report, with no result of the row written in
+      // the three cycles before or in this one.
+      a_pend_only_pick :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live && mask[ASL_PW_PEND_BIT] && !data[ASL_PW_PEND_BIT] |->
+          ptr_wen[b] && pend_clr[b] && row == ptr_row[b*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] && !seen &&
+          !res_write[b]);
+
+      // The pending bit is set only with a result.
+      a_pend_set_by_result :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live && mask[ASL_PW_PEND_BIT] && data[ASL_PW_PEND_BIT] |-> res_write[b]);
+
+      // A result write stores the latest result presented for the leaf,
+      // newer than its last one, with the pending bit and even parity.
+      a_result_newer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          res_write[b] |-> fresh[leaf] && data[ASL_PW_RES_LSB+:ASL_SKEW_W] == last_value[leaf] &&
+          data[ASL_PW_SHIFT_LSB+:ASL_STAMP_SHIFT_W] == last_shift[leaf] &&
+          mask[ASL_PW_PAR_BIT:ASL_PW_PEND_BIT] == '1 && data[ASL_PW_PEND_BIT] &&
+          !(^data[ASL_PW_PAR_BIT:ASL_PW_RES_LSB]));
+
+      // A pick pointer write always writes its pointer and count.
+      a_pick_writes_pointer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ptr_wen[b] && !ctb_clr_q[b] |-> pw_wen[b] &&
+          row == ptr_row[b*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] && mask[ASL_PW_PICK_W-1:0] == '1 &&
+          data[ASL_PW_PICK_W-1:0] == ptr_value[b*ASL_PW_PICK_W+:ASL_PW_PICK_W]);
+
+      // Only a pick writes the pointer and count, and the init clear owns
+      // the port with a whole zero word.
+      a_pointer_only_pick :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live && mask[ASL_PW_PICK_W-1:0] != '0 |-> ptr_wen[b]);
+
+      a_init_clears_word :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctb_clr_q[b] |-> pw_wen[b] && mask == '1 && data == '0);
+    end
+  endgenerate
+
+  // A lost result is shown two cycles after a result was presented.
+  a_lost_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n) ctb_ev_lost |-> res_valid_h[1]);
+
   // ---------------------------------------------------------------- events
   a_drop_range :
   assert property (@(posedge clk) disable iff (!rst_n) ctb_tl_drop_count <= 3'(ASL_LANES));
@@ -114,7 +246,20 @@ bind asl_ctb_tol asl_ctb_tol_sva u_tol_sva (
     .pick_wen         (tol_pick_wen),
     .pick_bytes       (tol_pick_bytes),
     .pick_row         (tol_pick_row),
-    .ctb_tl_drop_count(ctb_tl_drop_count)
+    .ptr_wen          (fbtx_tl_ptr_wen),
+    .ptr_row          (fbtx_tl_ptr_row),
+    .ptr_value        (fbtx_tl_ptr_value),
+    .pend_clr         (fbtx_tl_pend_clr),
+    .res_valid        (skew_res_valid),
+    .res_leaf         (skew_res_leaf),
+    .res_value        (skew_res_value),
+    .res_shift        (skew_res_shift),
+    .pw_wen           (tol_pw_wen),
+    .pw_row           (tol_pw_row),
+    .pw_wdata         (tol_pw_wdata),
+    .pw_wmask         (tol_pw_wmask),
+    .ctb_tl_drop_count(ctb_tl_drop_count),
+    .ctb_ev_lost      (ctb_ev_lost)
 );
 
 // ============================================================================

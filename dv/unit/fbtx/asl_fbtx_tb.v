@@ -15,15 +15,27 @@ module asl_fbtx_tb (
     pick_ready,
     pick_leaf,
     pick_uplink,
+    pick_stamp,
     rsp_valid,
     rsp_shim,
     csr_leaf_id,
     dre_metric,
+    csr_skew_en,
+    csr_stamp_every,
+    csr_stamp_shift,
+    skew_res_valid,
+    skew_res_leaf,
+    skew_res_value,
+    skew_res_shift,
     fbtx_ev_pick,
     fbtx_ev_changed,
     fbtx_ev_refresh,
     fbtx_ev_perr,
-    ctb_tl_drop_count
+    fbtx_ev_stamp,
+    fbtx_ev_report,
+    fbtx_ev_rperr,
+    ctb_tl_drop_count,
+    ctb_ev_lost
 );
 
   `include "asl_defs.vh"
@@ -40,22 +52,34 @@ module asl_fbtx_tb (
   output wire [ASL_LANES-1:0] pick_ready;
   input wire [ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
   input wire [ASL_LANES*ASL_UPLINK_W-1:0] pick_uplink;
+  input wire [ASL_LANES*ASL_STAMP_W-1:0] pick_stamp;
   output wire [ASL_LANES-1:0] rsp_valid;
   output wire [ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
   input wire [ASL_LEAF_W-1:0] csr_leaf_id;
   input wire [ASL_UPLINKS*ASL_METRIC_W-1:0] dre_metric;
+  input wire csr_skew_en;
+  input wire [ASL_STAMP_EVERY_W-1:0] csr_stamp_every;
+  input wire [ASL_STAMP_SHIFT_W-1:0] csr_stamp_shift;
+  input wire skew_res_valid;
+  input wire [ASL_LEAF_W-1:0] skew_res_leaf;
+  input wire [ASL_SKEW_W-1:0] skew_res_value;
+  input wire [ASL_STAMP_SHIFT_W-1:0] skew_res_shift;
   output wire [ASL_LANES-1:0] fbtx_ev_pick;
   output wire [ASL_LANES-1:0] fbtx_ev_changed;
   output wire [ASL_LANES-1:0] fbtx_ev_refresh;
   output wire [ASL_LANES-1:0] fbtx_ev_perr;
+  output wire [ASL_LANES-1:0] fbtx_ev_stamp;
+  output wire [ASL_LANES-1:0] fbtx_ev_report;
+  output wire [ASL_LANES-1:0] fbtx_ev_rperr;
   output wire [2:0] ctb_tl_drop_count;
+  output wire ctb_ev_lost;
 
   // ---------------------------------------------------------------- table links
   wire ctb_tl_clr_q;
   wire [ASL_CTB_BANKS-1:0] fbtx_tl_rd_en;
   wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_rd_row;
   wire [ASL_CTB_BANKS*ASL_TL_LEAF_W-1:0] ctb_tl_rd_data;
-  wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] ctb_tl_rd_ptr;
+  wire [ASL_CTB_BANKS*ASL_PW_W-1:0] ctb_tl_rd_ptr;
   wire [ASL_LANES-1:0] fbtx_tl_clr_valid;
   wire [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] fbtx_tl_clr_tag;
@@ -63,7 +87,8 @@ module asl_fbtx_tb (
   wire [ASL_LANES-1:0] fbtx_tl_clr_par;
   wire [ASL_CTB_BANKS-1:0] fbtx_tl_ptr_wen;
   wire [ASL_CTB_BANKS*ASL_CTB_ROW_W-1:0] fbtx_tl_ptr_row;
-  wire [ASL_CTB_BANKS*ASL_PTR_W-1:0] fbtx_tl_ptr_value;
+  wire [ASL_CTB_BANKS*ASL_PW_PICK_W-1:0] fbtx_tl_ptr_value;
+  wire [ASL_CTB_BANKS-1:0] fbtx_tl_pend_clr;
 
   // The from-leaf side stays idle.
   wire [ASL_TILES*ASL_UPLINKS*ASL_METRIC_W-1:0] ctb_row_s10;
@@ -104,6 +129,12 @@ module asl_fbtx_tb (
       .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
       .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
       .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+      .fbtx_tl_pend_clr  (fbtx_tl_pend_clr),
+      .skew_res_valid    (skew_res_valid),
+      .skew_res_leaf     (skew_res_leaf),
+      .skew_res_value    (skew_res_value),
+      .skew_res_shift    (skew_res_shift),
+      .ctb_ev_lost       (ctb_ev_lost),
       .ctb_tl_drop_count (ctb_tl_drop_count)
   );
 
@@ -114,10 +145,14 @@ module asl_fbtx_tb (
       .pick_ready        (pick_ready),
       .pick_leaf         (pick_leaf),
       .pick_uplink       (pick_uplink),
+      .pick_stamp        (pick_stamp),
       .rsp_valid         (rsp_valid),
       .rsp_shim          (rsp_shim),
       .csr_leaf_id       (csr_leaf_id),
       .dre_metric        (dre_metric),
+      .csr_skew_en       (csr_skew_en),
+      .csr_stamp_every   (csr_stamp_every),
+      .csr_stamp_shift   (csr_stamp_shift),
       .ctb_tl_clr_q      (ctb_tl_clr_q),
       .fbtx_tl_rd_en     (fbtx_tl_rd_en),
       .fbtx_tl_rd_row    (fbtx_tl_rd_row),
@@ -131,10 +166,14 @@ module asl_fbtx_tb (
       .fbtx_tl_ptr_wen   (fbtx_tl_ptr_wen),
       .fbtx_tl_ptr_row   (fbtx_tl_ptr_row),
       .fbtx_tl_ptr_value (fbtx_tl_ptr_value),
+      .fbtx_tl_pend_clr  (fbtx_tl_pend_clr),
       .fbtx_ev_pick      (fbtx_ev_pick),
       .fbtx_ev_changed   (fbtx_ev_changed),
       .fbtx_ev_refresh   (fbtx_ev_refresh),
-      .fbtx_ev_perr      (fbtx_ev_perr)
+      .fbtx_ev_perr      (fbtx_ev_perr),
+      .fbtx_ev_stamp     (fbtx_ev_stamp),
+      .fbtx_ev_report    (fbtx_ev_report),
+      .fbtx_ev_rperr     (fbtx_ev_rperr)
   );
 
   wire unused_from_leaf = ^{ctb_row_s10, ctb_perr_count, ctb_drop_count, ctb_ev_scrub_ovr};

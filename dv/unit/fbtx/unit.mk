@@ -11,8 +11,8 @@ FBTX_DEPS := $(FBTX_RTL) $(FBTX_SVA) rtl/include/asl_defs.vh dv/unit/fbtx/fbtx_t
              dv/unit/fbtx/tb_fbtx.cpp
 FBTX_RUN  := +verilator+rand+reset+2
 
-UNIT_TESTS += test-fbtx_random test-fbtx_race test-fbtx_dense
-.PHONY: test-fbtx_random test-fbtx_race test-fbtx_dense
+UNIT_TESTS += test-fbtx_random test-fbtx_race test-fbtx_dense test-fbtx_pend
+.PHONY: test-fbtx_random test-fbtx_race test-fbtx_dense test-fbtx_pend
 
 $(FBTX_BIN): $(FBTX_DEPS)
 	@mkdir -p $(FBTX_DIR)
@@ -31,3 +31,7 @@ test-fbtx_race: $(FBTX_BIN)
 test-fbtx_dense: $(FBTX_BIN)
 	@dv/scripts/run_test.sh $(BUILD)/results fbtx_dense 300 $(FBTX_BIN) \
 	  $(FBTX_RUN) +verilator+seed+63 +mode=dense +seed=63
+
+test-fbtx_pend: $(FBTX_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results fbtx_pend 300 $(FBTX_BIN) \
+	  $(FBTX_RUN) +verilator+seed+64 +mode=pend +seed=64
