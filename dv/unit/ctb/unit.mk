@@ -10,9 +10,16 @@ CTB_DEPS := $(CTB_RTL) rtl/include/asl_defs.vh dv/sva/asl_ctb_sva.sv \
 CTB_RUN  := +verilator+rand+reset+2
 
 UNIT_TESTS += test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun \
-              test-ctb_saturate test-ctb_read_starve
+              test-ctb_saturate test-ctb_read_starve test-ctb_slot
 .PHONY: test-ctb_random test-ctb_queue test-ctb_scrub test-ctb_race test-ctb_overrun \
-        test-ctb_saturate test-ctb_read_starve
+        test-ctb_saturate test-ctb_read_starve test-ctb_slot
+
+# The to-leaf pointer words and skew result slots, driven from the table's
+# ports with the to-leaf bound checker, in a binary of their own.
+CTB_SLOT_DIR  := $(BUILD)/ctb_slot
+CTB_SLOT_BIN  := $(CTB_SLOT_DIR)/Vasl_ctb
+CTB_SLOT_SVA  := dv/sva/asl_ctb_sva.sv dv/sva/asl_ctb_tol_sva.sv
+CTB_SLOT_DEPS := $(CTB_RTL) $(CTB_SLOT_SVA) rtl/include/asl_defs.vh dv/unit/ctb/tb_ctb_slot.cpp
 
 $(CTB_BIN): $(CTB_DEPS)
 	@mkdir -p $(CTB_DIR)
@@ -50,3 +57,13 @@ test-ctb_saturate: $(CTB_BIN)
 test-ctb_read_starve: $(CTB_BIN)
 	@dv/scripts/run_test.sh $(BUILD)/results ctb_read_starve 240 $(CTB_BIN) \
 	  $(CTB_RUN) +verilator+seed+37 +mode=read_starve +seed=37
+
+$(CTB_SLOT_BIN): $(CTB_SLOT_DEPS)
+	@mkdir -p $(CTB_SLOT_DIR)
+	$(VERILATOR) $(VFLAGS) --Mdir $(CTB_SLOT_DIR) --top-module asl_ctb -o Vasl_ctb \
+	  $(CTB_RTL) $(CTB_SLOT_SVA) dv/unit/ctb/tb_ctb_slot.cpp \
+	  >$(CTB_SLOT_DIR)/build.log 2>&1 || { cat $(CTB_SLOT_DIR)/build.log; exit 1; }
+
+test-ctb_slot: $(CTB_SLOT_BIN)
+	@dv/scripts/run_test.sh $(BUILD)/results ctb_slot 240 $(CTB_SLOT_BIN) \
+	  $(CTB_RUN) +verilator+seed+38 +seed=38
