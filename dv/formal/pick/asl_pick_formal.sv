@@ -10,6 +10,14 @@ module asl_pick_formal (
     arr_metric,
     pick_valid,
     pick_row,
+    pick_stamp,
+    skew_en,
+    stamp_every,
+    stamp_shift,
+    res_valid,
+    res_row,
+    res_value,
+    res_shift,
     watch
 );
 
@@ -32,6 +40,14 @@ module asl_pick_formal (
   input wire [ASL_LANES*ASL_METRIC_W-1:0] arr_metric;
   input wire [ASL_LANES-1:0] pick_valid;
   input wire [ASL_LANES-1:0] pick_row;
+  input wire [ASL_LANES*ASL_STAMP_W-1:0] pick_stamp;
+  input wire skew_en;
+  input wire [ASL_STAMP_EVERY_W-1:0] stamp_every;
+  input wire [ASL_STAMP_SHIFT_W-1:0] stamp_shift;
+  input wire res_valid;
+  input wire res_row;
+  input wire [ASL_SKEW_W-1:0] res_value;
+  input wire [ASL_STAMP_SHIFT_W-1:0] res_shift;
   input wire [ENTRY_W-1:0] watch;
 
   // ---------------------------------------------------------------- reset
@@ -57,7 +73,7 @@ module asl_pick_formal (
   wire [BANKS-1:0] rd_en;
   wire [BANKS*ASL_CTB_ROW_W-1:0] rd_row;
   wire [BANKS*TAGS*ASL_TL_W-1:0] rd_data;
-  wire [BANKS*ASL_PTR_W-1:0] rd_ptr;
+  wire [BANKS*ASL_PW_W-1:0] rd_ptr;
   wire [ASL_LANES-1:0] clr_valid;
   wire [ASL_LANES*ASL_LEAF_W-1:0] clr_leaf;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] clr_tag;
@@ -65,7 +81,20 @@ module asl_pick_formal (
   wire [ASL_LANES-1:0] clr_par;
   wire [BANKS-1:0] ptr_wen;
   wire [BANKS*ASL_CTB_ROW_W-1:0] ptr_row;
-  wire [BANKS*ASL_PTR_W-1:0] ptr_value;
+  wire [BANKS*ASL_PW_PICK_W-1:0] ptr_value;
+  wire [BANKS-1:0] pend_clr;
+  wire ev_lost;
+  wire [ASL_LANES-1:0] ev_stamp;
+  wire [ASL_LANES-1:0] ev_report;
+  wire [ASL_LANES-1:0] ev_rperr;
+
+  // The skew function runs freely beside the pairs: SKEW_EN, STAMP_EVERY
+  // (2, 4, 8 or 16) and STAMP_SHIFT change at will, and results of either
+  // leaf are presented in any cycle.
+  always @(*) begin
+    m_every : assume (stamp_every == 5'd2 || stamp_every == 5'd4 || stamp_every == 5'd8 ||
+        stamp_every == 5'd16);
+  end
   wire [2:0] drop_count;
   wire [ASL_LANES-1:0] pick_ready;
   wire [ASL_LANES-1:0] rsp_valid;
@@ -100,6 +129,12 @@ module asl_pick_formal (
       .fbtx_tl_ptr_wen   (ptr_wen),
       .fbtx_tl_ptr_row   (ptr_row),
       .fbtx_tl_ptr_value (ptr_value),
+      .fbtx_tl_pend_clr  (pend_clr),
+      .skew_res_valid    (res_valid),
+      .skew_res_leaf     ({6'd0, res_row, 3'd0}),
+      .skew_res_value    (res_value),
+      .skew_res_shift    (res_shift),
+      .ctb_ev_lost       (ev_lost),
       .ctb_tl_drop_count (drop_count)
   );
 
@@ -114,10 +149,14 @@ module asl_pick_formal (
       .pick_ready        (pick_ready),
       .pick_leaf         (pick_leaf),
       .pick_uplink       ({ASL_LANES * ASL_UPLINK_W{1'b0}}),
+      .pick_stamp        (pick_stamp),
       .rsp_valid         (rsp_valid),
       .rsp_shim          (rsp_shim),
       .csr_leaf_id       ({ASL_LEAF_W{1'b0}}),
       .dre_metric        ({ASL_UPLINKS * ASL_METRIC_W{1'b0}}),
+      .csr_skew_en       (skew_en),
+      .csr_stamp_every   (stamp_every),
+      .csr_stamp_shift   (stamp_shift),
       .ctb_tl_clr_q      (1'b0),
       .fbtx_tl_rd_en     (rd_en),
       .fbtx_tl_rd_row    (rd_row),
@@ -131,10 +170,14 @@ module asl_pick_formal (
       .fbtx_tl_ptr_wen   (ptr_wen),
       .fbtx_tl_ptr_row   (ptr_row),
       .fbtx_tl_ptr_value (ptr_value),
+      .fbtx_tl_pend_clr  (pend_clr),
       .fbtx_ev_pick      (ev_pick),
       .fbtx_ev_changed   (ev_changed),
       .fbtx_ev_refresh   (ev_refresh),
-      .fbtx_ev_perr      (ev_perr)
+      .fbtx_ev_perr      (ev_perr),
+      .fbtx_ev_stamp     (ev_stamp),
+      .fbtx_ev_report    (ev_report),
+      .fbtx_ev_rperr     (ev_rperr)
   );
 
   // ---------------------------------------------------------------- start state
@@ -235,7 +278,7 @@ module asl_pick_formal (
         if (rst_n && expect_q[2][lane]) begin
           a_response_carries :
           assert (rsp_valid[lane] &&
-              rsp_shim[lane*ASL_SHIM_W+ASL_SHIM_FBV_BIT] &&
+              rsp_shim[lane*ASL_SHIM_W+ASL_SHIM_KIND_LSB+:ASL_SHIM_KIND_W] == ASL_SHIM_KIND_PAIR &&
               rsp_shim[lane*ASL_SHIM_W+ASL_SHIM_FTAG_LSB+:ASL_UPLINK_W] ==
               {2'd0, watch[TAG_W-1:0]} &&
               rsp_shim[lane*ASL_SHIM_W+ASL_SHIM_FMET_LSB+:ASL_METRIC_W] == expect_metric_q[2]);
@@ -370,6 +413,6 @@ module asl_pick_formal (
   end
 
   wire unused_formal = ^{ptr_wen, ptr_row, ptr_value, drop_count, ev_pick, ev_changed, ev_refresh,
-      ev_perr, rd_ptr};
+      ev_perr, rd_ptr, pend_clr, ev_lost, ev_stamp, ev_report, ev_rperr};
 
 endmodule

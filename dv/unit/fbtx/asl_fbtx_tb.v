@@ -178,4 +178,83 @@ module asl_fbtx_tb (
 
   wire unused_from_leaf = ^{ctb_row_s10, ctb_perr_count, ctb_drop_count, ctb_ev_scrub_ovr};
 
+  // ---------------------------------------------------------------- pending bit, end to end
+  // The end-to-end properties of dv/formal/pend (p_fall_unchanged and
+  // p_fall_reported) on the full table: when the pending bit of a stored
+  // pointer word falls in cycle c, the write is the pick pointer write of
+  // its row with fbtx_tl_pend_clr, the stored result is the one that the
+  // group's read returned in c - 2, and in c + 2 a report response of a
+  // request of that leaf accepted in c - 4 carries it.
+  localparam BANK_W = 3;
+
+  logic [ASL_LANES-1:0] sva_acc_h[1:ASL_PICK_LATENCY];
+  logic [ASL_LANES*ASL_LEAF_W-1:0] sva_leaf_h[1:ASL_PICK_LATENCY];
+  logic [ASL_CTB_BANKS*ASL_PW_W-1:0] sva_rdptr_h[1:2];
+  int unsigned sva_since_reset;
+
+  always_ff @(posedge clk) begin
+    sva_acc_h[1]  <= pick_valid & pick_ready;
+    sva_leaf_h[1] <= pick_leaf;
+    for (int k = 2; k <= ASL_PICK_LATENCY; k++) begin
+      sva_acc_h[k]  <= sva_acc_h[k-1];
+      sva_leaf_h[k] <= sva_leaf_h[k-1];
+    end
+    sva_rdptr_h[1] <= ctb_tl_rd_ptr;
+    sva_rdptr_h[2] <= sva_rdptr_h[1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_since_reset <= 0;
+    else if (sva_since_reset < ASL_PICK_LATENCY) sva_since_reset <= sva_since_reset + 1;
+  end
+
+  generate
+    for (genvar b = 0; b < ASL_CTB_BANKS; b++) begin : g_fall
+      wire [ASL_CTB_ROW_W-1:0] row = u_ctb.u_tol.tol_pw_row[b*ASL_CTB_ROW_W+:ASL_CTB_ROW_W];
+      wire [ASL_PW_W-1:0] data = u_ctb.u_tol.tol_pw_wdata[b*ASL_PW_W+:ASL_PW_W];
+      wire [ASL_PW_W-1:0] mask = u_ctb.u_tol.tol_pw_wmask[b*ASL_PW_W+:ASL_PW_W];
+      wire [63:0] word = u_ctb.u_tol.g_bank[b].u_ptr_ram.mem_q[row];
+      wire fall = rst_n && u_ctb.u_tol.tol_pw_wen[b] && mask[ASL_PW_PEND_BIT] &&
+          !data[ASL_PW_PEND_BIT] && word[ASL_PW_PEND_BIT] && !u_ctb.u_tol.ctb_clr_q[b];
+      logic [1:2] fall_h;
+      logic [ASL_CTB_ROW_W-1:0] row_h[1:2];
+      logic [ASL_SKEW_W-1:0] res_h[1:2];
+      logic told;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) fall_h <= '0;
+        else fall_h <= {fall, fall_h[1]};
+      end
+
+      always_ff @(posedge clk) begin
+        row_h[1] <= row;
+        row_h[2] <= row_h[1];
+        res_h[1] <= word[ASL_PW_RES_LSB+:ASL_SKEW_W];
+        res_h[2] <= res_h[1];
+      end
+
+      always_comb begin
+        told = 1'b0;
+        for (int i = 0; i < ASL_LANES; i++) begin
+          told |= rsp_valid[i] && sva_acc_h[ASL_PICK_LATENCY][i] &&
+              sva_leaf_h[ASL_PICK_LATENCY][i*ASL_LEAF_W+:ASL_LEAF_W] == {row_h[2], BANK_W'(b)} &&
+              rsp_shim[i*ASL_SHIM_W+ASL_SHIM_KIND_LSB+:ASL_SHIM_KIND_W] == ASL_SHIM_KIND_REPORT &&
+              rsp_shim[i*ASL_SHIM_W+ASL_SHIM_PAY_LSB+:ASL_SHIM_PAY_W] == {1'b0, res_h[2]};
+        end
+      end
+
+      a_fall_unchanged :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fall && sva_since_reset >= 2 |-> u_ctb.u_tol.fbtx_tl_ptr_wen[b] &&
+          u_ctb.u_tol.fbtx_tl_pend_clr[b] &&
+          row == u_ctb.u_tol.fbtx_tl_ptr_row[b*ASL_CTB_ROW_W+:ASL_CTB_ROW_W] &&
+          sva_rdptr_h[2][b*ASL_PW_W+ASL_PW_RES_LSB+:ASL_PW_W-ASL_PW_RES_LSB] ==
+          word[ASL_PW_PAR_BIT:ASL_PW_RES_LSB]);
+
+      a_fall_reported :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fall_h[2] && sva_since_reset >= ASL_PICK_LATENCY |-> told);
+    end
+  endgenerate
+
 endmodule

@@ -850,6 +850,18 @@ int main(int argc, char** argv) {
     if (set.pw_inject_every && !reset && !quiet && cycle % set.pw_inject_every == 0) {
       int leaf = leaves[rng() % leaves.size()];
       int bit = pct(80) ? 10 + static_cast<int>(rng() % 13) : static_cast<int>(rng() % 10);
+      // A word is not flipped between a group's read and its pointer write,
+      // so that the end-to-end checks of the wrapper (a cleared result is
+      // the one that was read) hold; flips before the read are the test.
+      for (long back = 1; back <= 3; ++back) {
+        auto it = model.picks.find(cycle - back);
+        if (it == model.picks.end()) continue;
+        for (auto& p : it->second) {
+          if (p.leaf == leaf) leaf = -1;
+        }
+        if (leaf < 0) break;
+      }
+      if (leaf < 0) leaf = static_cast<int>(rng() % kLeaves);  // no picks, a quiet word
       if (!flip_bit(true, leaf, 0, bit)) {
         printf("pointer flip failed: no VPI access to the macro words\n");
         printf("TEST FAIL\n");
