@@ -27,7 +27,12 @@
 #     the other registers without reset start with free values;
 #   - at most one arrival a cycle, so merges of arrivals of one cycle are
 #     left to the unit test;
-#   - no parity faults.
+#   - no parity faults;
+#   - the adaptive-gap inputs are free: SKEW_EN, STAMP_SHIFT and the
+#     requests' stamps in every cycle, STAMP_EVERY among 2, 4, 8 and 16, and
+#     a skew result of either leaf in any cycle, so stamps and reports take
+#     requests out of the pair choice (the pointer words start cleared).
+# The bmc task took 12 minutes here with the adaptive-gap inputs free.
 # The 64-tag, 8-bank build is not proved, and neither is any cycle past 12.
 
 [tasks]
