@@ -53,7 +53,7 @@ gate-xstart-top:
 # RTL run (Icarus, behavioural RAM models) shares the bench and the files.
 GATE_BLOCK_DIR   := $(BUILD)/gate/block
 GATE_BLOCK_STIM  := $(GATE_BLOCK_DIR)/gate_block_stim
-GATE_BLOCK_MODEL := $(TB_MODEL)/asl_model.cpp $(TB_MODEL)/asl_model_pick.cpp
+GATE_BLOCK_MODEL := $(TB_MODEL)/asl_model.cpp $(TB_MODEL)/asl_model_pick.cpp $(TB_MODEL)/asl_model_skew.cpp
 GATE_BLOCK_FILES := +stim=$(GATE_BLOCK_DIR)/stim.hex +expect=$(GATE_BLOCK_DIR)/expect.hex \
                     +meta=$(GATE_BLOCK_DIR)/meta.hex
 GATE_BLOCK_ARGS  ?=

@@ -21,27 +21,30 @@ const char* counter_name(int index) {
       "WB_DROP",    "SWEEP_OVR",  "COMMITS",    "CONG",       "REMAPS",
       "CTB_PERR",   "CTB_DROP",   "SHIM_BAD",   "SCRUB_OVR",  "ROW_READS",
       "FLT_WRITES", "TILE_USE",   "ARRIVALS",   "PICKS",      "PICK_CHANGED",
-      "PICK_REFRESH", "TL_PERR",  "TL_DROP",    "COMMIT_WAIT", "TILE_RSV"};
+      "PICK_REFRESH", "TL_PERR",  "TL_DROP",    "COMMIT_WAIT", "TILE_RSV",
+      "SKEW_SAMPLES", "SKEW_SKIP", "SKEW_RESULTS", "SKEW_LOST", "STAMPS_SENT",
+      "REPORTS_SENT", "REPORTS_RECV", "GAP_DROP", "SKEW_PERR"};
   return (index >= 0 && index < kNumCounters) ? names[index] : "?";
 }
 
 std::string describe(const DescTrace& trace) {
   static const char* const classes[] = {"untracked", "hit", "start", "collision"};
   static const char* const kinds[]   = {"keep", "cong", "hash", "remap", "nopath", "?", "?", "?"};
-  char text[1024];
+  char text[1280];
   int used = snprintf(
       text, sizeof(text),
       "t=%lld lane=%d key=%08x%08x%08x%08x group=%u leaf=%u h0=%08x h1=%08x "
       "tracked=%d window=%d committed=%d members=%016llx slot_member=%u snap=%016llx "
-      "class=%s request=%d dependent=%d granted=%d reserved=%d tile=%d gap=%u T=%lld "
+      "class=%s request=%d dependent=%d granted=%d reserved=%d tile=%d G=%u GAP=%u adapted=%d "
+      "report=%u stamp=%u T=%lld "
       "weights=%08x%08x%08x%08x%08x%08x%08x%08x W=%u k=%u",
       static_cast<long long>(trace.t), trace.lane, trace.key.word[3], trace.key.word[2],
       trace.key.word[1], trace.key.word[0], trace.group, trace.leaf, trace.h0, trace.h1,
       trace.tracked, trace.window, trace.committed,
       static_cast<unsigned long long>(trace.members), trace.slot_member,
       static_cast<unsigned long long>(trace.snap), classes[trace.cls & 3], trace.request,
-      trace.dependent, trace.granted, trace.reserved, trace.tile, trace.gap,
-      static_cast<long long>(trace.tq & 0xFFF), trace.weight[7], trace.weight[6], trace.weight[5],
+      trace.dependent, trace.granted, trace.reserved, trace.tile, trace.gap, trace.gap_reg,
+      trace.adapted, trace.report, trace.stamp, static_cast<long long>(trace.tq & 0xFFF), trace.weight[7], trace.weight[6], trace.weight[5],
       trace.weight[4], trace.weight[3], trace.weight[2], trace.weight[1], trace.weight[0],
       trace.total_weight, trace.dividend_k);
   if (trace.choice >= 0 && used > 0 && used < static_cast<int>(sizeof(text)))
@@ -74,6 +77,18 @@ WeightRegs weight_regs_of(const Weights& weights) {
 int weight_reg_index(uint16_t addr) {
   if (addr < reg::kWeight0 || addr >= reg::kWeight0 + 4 * kWeightRegs) return -1;
   return (addr - reg::kWeight0) / 4;
+}
+
+int path_class_reg(uint16_t addr) {
+  if (addr < reg::kPathClass0 || addr >= reg::kPathClass0 + 4 * ASL_PATH_CLASS_COUNT || (addr & 3)) return -1;
+  return (addr - reg::kPathClass0) / 4;
+}
+
+// Registers of section 12 from 0x200 to 0x25C, read as zero in a build
+// without congestion. The unused words between them stay unmapped.
+bool skew_reg(uint16_t addr) {
+  if (addr & 3) return false;
+  return (addr >= reg::kStampShift && addr <= reg::kSkewInfo) || path_class_reg(addr) >= 0;
 }
 
 uint32_t weight_stored(uint32_t merged) {
@@ -156,7 +171,13 @@ Model::Model(bool cong, bool flowlet)
       committed_(kGroups, false),
       table_(kLanes, std::vector<Entry>(kFltEntries)),
       flt_bad_(kLanes, std::vector<bool>(kFltEntries, false)),
-      ctb_(static_cast<size_t>(kLeaves) * kUplinks) {
+      ctb_(static_cast<size_t>(kLeaves) * kUplinks),
+      meter_(kLeaves),
+      report_(kLeaves, 0),
+      age_(kLeaves, 0),
+      age_set_(kLeaves, -1000) {
+  path_class_.fill(ASL_PATH_CLASS_RESET);
+  info_cycle_.fill(-1);
   for (auto& copy : ctb_bad_) copy.assign(static_cast<size_t>(kLeaves) * kUplinks, false);
   for (int i = 0; i < 7; i++) dre_thr_[i] = static_cast<uint32_t>((i + 1) * 0x9C40);
   for (auto& group : shadow_) group.fill(0);
@@ -255,6 +276,7 @@ ApbExpect Model::step(const CycleIn& in) {
   // A CLK_PERIOD write of this cycle holds from the next, so this cycle's
   // step of the timebase takes the old value (sections 3.1 and 5.6).
   const uint32_t period = clk_period_;
+  const uint32_t skew_window = skew_window_;
 
   // init start
   if (init_pending_ == c) {
@@ -286,6 +308,15 @@ ApbExpect Model::step(const CycleIn& in) {
       note_advance(c);
     }
   }
+
+  // adaptive gap stages that see the values of this cycle
+  run_due();
+  if (cong_) {
+    info_hist_[c % 8]  = skew_info();
+    info_cycle_[c % 8] = c;
+  }
+  adapt_descriptors(c - 1);
+  run_measure();
 
   ApbExpect expect;
   if (in.apb.done) expect = apb_read(in.apb);
@@ -325,8 +356,12 @@ ApbExpect Model::step(const CycleIn& in) {
 
   run_pick(in);
   run_ctb_queues();
+  run_reports(c == init_start_ || (in.apb.done && shift_write_changes(in.apb)));
   run_arrivals(in);
   run_estimators(in);
+
+  // an age tick of this cycle, with SKEW_WINDOW of this cycle
+  if (((acc_ >> 16) >> 10) != (((acc_ + period) >> 16) >> 10)) run_window(skew_window);
 
   if (in.apb.done && in.apb.write) apb_write(in.apb, expect);
 
@@ -386,6 +421,8 @@ void Model::accept_descriptors(const CycleIn& in) {
     trace.tracked = flowlet_ && !init_busy(c);
     trace.window  = window_;
     trace.gap     = gap_;
+    trace.gap_reg = gap_;
+    trace.stamp   = stamp_now();
     trace.tq      = quanta();
     trace.committed   = committed_[desc.group];
     trace.members     = committed_[desc.group] ? members_[desc.group] : 0;
@@ -471,18 +508,22 @@ void Model::classify_descriptors(int64_t t) {
     }
     const Entry& entry = flight.before;
 
-    bool fresh   = entry.valid && ((trace.tq - entry.ts) & 0xFFF) <= static_cast<int64_t>(trace.gap);
+    // the flow's own entry is judged by G, another flow's by GAP (section 5.3)
+    const int64_t age = (trace.tq - entry.ts) & 0xFFF;
+    bool fresh   = entry.valid && age <= static_cast<int64_t>(trace.gap);
+    bool held    = entry.valid && age <= static_cast<int64_t>(trace.gap_reg);
     bool tag_eq  = entry.tag == flight.tag;
     bool up      = (trace.snap >> entry.path) & 1;
     bool member  = (trace.members >> entry.path) & 1;
     if (fresh && tag_eq && member)
       trace.cls = up ? kClassHit : kClassStart;
-    else if (fresh)
+    else if ((held && !tag_eq) || (fresh && tag_eq))
       trace.cls = kClassCollision;
     else
       trace.cls = kClassStart;
-    uint8_t unchecked = fresh ? (tag_eq ? (up ? kClassHit : kClassStart) : kClassCollision)
-                              : kClassStart;
+    uint8_t unchecked = (fresh && tag_eq) ? (up ? kClassHit : kClassStart)
+                        : (held && !tag_eq) ? kClassCollision
+                                            : kClassStart;
 
     for (int back = 1; back <= 8; back++) {
       const Flight& older = flight_[slot(t - back)][lane];
@@ -600,6 +641,7 @@ void Model::finish_descriptors(int64_t t) {
       decision.kind   = kCong;
     }
     decision.valid = true;
+    decision.stamp = trace.stamp;
 
     // flowlet write
     flight.after = flight.before;
@@ -996,17 +1038,26 @@ void Model::run_arrivals(const CycleIn& in) {
   for (int lane = 0; lane < kLanes; lane++) {
     if (!in.arr[lane].valid) continue;
     uint32_t shim = in.arr[lane].shim;
-    if ((shim >> 29) != 1) {
+    if (shim_version(shim) != kShimVersion) {
       count(kCntShimBad);
       set_irq(kIrqShimBad);
       continue;
     }
     count(kCntArrivals);
-    if (!((shim >> 9) & 1)) continue;
+    const uint8_t kind = shim_kind(shim);
+    if (kind == kShimStamp) {
+      uint16_t x = skew_sample(stamp_now(), shim_payload(shim));
+      stamp_arrivals_.push_back(StampArrival{lane, shim_leaf(shim), shim_tag(shim), x});
+    } else if (kind == kShimReport) {
+      count(kCntReportsRecv);
+      uint16_t value = std::min<uint16_t>(shim_payload(shim), kSkewMax);
+      report_entering_.push_back(ReportWrite{shim_leaf(shim), static_cast<uint8_t>(value)});
+    }
+    if (kind != kShimPair) continue;
     CtbWrite write;
-    write.leaf   = static_cast<uint16_t>((shim >> 19) & 0x3FF);
-    write.uplink = static_cast<uint8_t>((shim >> 10) & 0x3F);
-    write.metric = static_cast<uint8_t>((shim >> 16) & 0x7);
+    write.leaf   = shim_leaf(shim);
+    write.uplink = shim_ftag(shim);
+    write.metric = shim_fmetric(shim);
     ctb_entering_.push_back(write);
   }
 }
@@ -1052,8 +1103,18 @@ uint32_t Model::reg_value(uint16_t addr) const {
     case reg::kWinAddr: return (win_group_ << 8) | win_quad_;
     case reg::kIrqEnable: return irq_enable_;
     case reg::kIrqStatus: return irq_status_;
+    case reg::kStampShift: return stamp_shift_;
+    case reg::kStampEvery: return stamp_every_;
+    case reg::kSkewWindow: return skew_window_;
+    case reg::kSkewClasses: return skew_classes_;
+    case reg::kSkewAge: return skew_age_;
+    case reg::kGapMin: return gap_min_;
+    case reg::kGapMargin: return gap_margin_;
+    case reg::kSkewLeaf: return skew_leaf_;
+    case reg::kSkewInfo: return skew_info();
     default: break;
   }
+  if (path_class_reg(addr) >= 0) return path_class_[path_class_reg(addr)];
   if (addr >= reg::kDreThr0 && addr < reg::kDreThr0 + 28) return dre_thr_[(addr - reg::kDreThr0) / 4];
   if (addr >= reg::kSpeed0 && addr < reg::kSpeed0 + 16) return speed_[(addr - reg::kSpeed0) / 4];
   if (weight_reg_index(addr) >= 0) return weight_regs_[weight_reg_index(addr)];
@@ -1101,7 +1162,7 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   } else if (addr == reg::kBuild) {
     rw((cong_ ? 1u : 0u) | (flowlet_ ? 2u : 0u), 0x3, true);
   } else if (addr == reg::kCtrl) {
-    rw(cong_ ? ctrl_ : 0u, 0x1, true);
+    rw(cong_ ? ctrl_ : 0u, 0x7, true);
   } else if (addr == reg::kCmd || addr == reg::kCommit) {
     expect.err_known = false;
   } else if (addr == reg::kStatus) {
@@ -1151,7 +1212,17 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
       if (irq_settled(bit) && !((irq_unknown_ >> bit) & 1)) mask |= 1u << bit;
     rw(irq_status_, mask, true);
   } else if (addr == reg::kIrqEnable) {
-    rw(irq_enable_, 0x7FF, true);
+    rw(irq_enable_, ASL_IRQ_ALL, true);
+  } else if (skew_reg(addr) && !cong_) {
+    rw(0, 0xFFFFFFFFu, true);
+  } else if (addr == reg::kSkewInfo) {
+    // the value of the cycle after setup
+    const int64_t at = apb.setup >= 0 ? apb.setup + 1 : c - 2;
+    const bool known = at >= 0 && info_cycle_[at % 8] == at;
+    rw(known ? info_hist_[at % 8] : 0u, ASL_SKEW_INFO_REPORT_MASK | ASL_SKEW_INFO_AGE_MASK | ASL_SKEW_INFO_GAP_MASK,
+       known);
+  } else if (skew_reg(addr)) {
+    rw(reg_value(addr), 0xFFFFFFFFu, true);
   } else if (weight_reg_index(addr) >= 0) {
     rw(reg_value(addr), 0xFFFFFFFFu, true);
   } else if (addr >= reg::kCounters && addr < reg::kCounters + 4 * kNumCounters) {
@@ -1209,7 +1280,7 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
   }
 
   switch (addr) {
-    case reg::kCtrl: ctrl_ = merged(ctrl_) & 1; return;
+    case reg::kCtrl: ctrl_ = merged(ctrl_) & 7; return;
     case reg::kLeafId: leaf_id_ = merged(leaf_id_) & 0x3FF; return;
     case reg::kSeed0: seed0_ = merged(seed0_); return;
     case reg::kSeed1: seed1_ = merged(seed1_); return;
@@ -1258,12 +1329,12 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
       win_quad_ = (win_quad_ + 1) & 0x3F;
       return;
     case reg::kIrqStatus: {
-      uint32_t clear = apb.wdata & bytes & 0x7FF;
+      uint32_t clear = apb.wdata & bytes & ASL_IRQ_ALL;
       irq_status_ &= ~clear;
       irq_unknown_ &= ~clear;
       return;
     }
-    case reg::kIrqEnable: irq_enable_ = merged(irq_enable_) & 0x7FF; return;
+    case reg::kIrqEnable: irq_enable_ = merged(irq_enable_) & ASL_IRQ_ALL; return;
     case reg::kCmd: {
       bool flush = apb.wdata & 1;
       if (flush && (init_busy(c) || init_pending_ > c)) {
@@ -1324,6 +1395,38 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
     return;
   }
 
+  // adaptive gap registers; a build without congestion ignores them
+  if (skew_reg(addr)) {
+    if (!cong_) return;
+    auto ranged = [&](uint32_t& field, uint32_t mask, uint32_t low, uint32_t high) {
+      uint32_t value = merged(field) & mask;
+      if (value < low || value > high) expect.err = true;
+      else field = value;
+    };
+    switch (addr) {
+      case reg::kStampShift: stamp_shift_ = merged(stamp_shift_) & ASL_STAMP_SHIFT_MASK; return;
+      case reg::kStampEvery: {
+        uint32_t value = merged(stamp_every_) & ASL_STAMP_EVERY_MASK;
+        if (value != 2 && value != 4 && value != 8 && value != 16) expect.err = true;
+        else stamp_every_ = value;
+        return;
+      }
+      case reg::kSkewWindow: ranged(skew_window_, ASL_SKEW_WINDOW_MASK, 1, 65535); return;
+      case reg::kSkewClasses:
+        ranged(skew_classes_, ASL_SKEW_CLASSES_MASK, ASL_SKEW_CLASSES_MIN, ASL_SKEW_CLASSES_MAX);
+        return;
+      case reg::kSkewAge: ranged(skew_age_, ASL_SKEW_AGE_MASK, 1, 7); return;
+      case reg::kGapMin: ranged(gap_min_, ASL_GAP_MIN_MASK, 1, ASL_GAP_MAX); return;
+      case reg::kGapMargin: ranged(gap_margin_, ASL_GAP_MARGIN_MASK, 0, ASL_GAP_MARGIN_MAX); return;
+      case reg::kSkewLeaf: skew_leaf_ = merged(skew_leaf_) & ASL_SKEW_LEAF_MASK; return;
+      case reg::kSkewInfo: expect.err = true; return;
+      default: break;
+    }
+    uint32_t& value = path_class_[path_class_reg(addr)];
+    value           = merged(value) & 0x77777777u;
+    return;
+  }
+
   // weights hold from the next cycle, in every build
   if (weight_reg_index(addr) >= 0) {
     uint32_t& value = weight_regs_[weight_reg_index(addr)];
@@ -1338,6 +1441,155 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
     return;
   }
   expect.err = true;
+}
+
+// -------------------------------------------------------------- adaptive gap
+void Model::due(int64_t when, int counter, int irq) { due_.push_back(DueEvent{when, counter, irq}); }
+
+// counts and interrupts whose event cycle lies after the step that found them
+void Model::run_due() {
+  const int64_t c = cycle_;
+  for (auto it = due_.begin(); it != due_.end();) {
+    if (it->when > c) {
+      ++it;
+      continue;
+    }
+    if (it->when == c) {
+      if (it->counter >= 0) count(it->counter);
+      if (it->irq >= 0) set_irq(it->irq);
+    }
+    it = due_.erase(it);
+  }
+}
+
+uint32_t Model::gap_of(uint16_t leaf) const {
+  const uint16_t d = leaf & 0x3FF;
+  if (!adapt_en() || age_[d] == 0) return gap_;
+  return adapted_gap(gap_, report_[d], stamp_shift_, gap_min_, gap_margin_);
+}
+
+uint32_t Model::skew_info() const {
+  if (!cong_) return 0;
+  const uint16_t d = skew_leaf_ & 0x3FF;
+  return static_cast<uint32_t>(report_[d]) << ASL_SKEW_INFO_REPORT_SHIFT |
+         static_cast<uint32_t>(age_[d] & 7) << ASL_SKEW_INFO_AGE_SHIFT |
+         (gap_of(d) & 0xFFF) << ASL_SKEW_INFO_GAP_SHIFT;
+}
+
+// G of the descriptors of cycle t, from the values of cycle t+1 and GAP of
+// cycle t (section 12.6). The classification in t+8 uses it.
+void Model::adapt_descriptors(int64_t t) {
+  if (t < 0 || !cong_) return;
+  for (int lane = 0; lane < kLanes; lane++) {
+    Flight& flight = flight_[slot(t)][lane];
+    if (!flight.valid || flight.trace.t != t) continue;
+    DescTrace& trace = flight.trace;
+    const uint16_t d = trace.leaf;
+    trace.adapted    = adapt_en() && age_[d] != 0;
+    trace.report     = report_[d];
+    trace.gap        = trace.adapted
+                           ? adapted_gap(trace.gap_reg, report_[d], stamp_shift_, gap_min_, gap_margin_)
+                           : trace.gap_reg;
+  }
+}
+
+// Stamp arrivals of the last cycle, measured in this one (section 12.4).
+// At most one is measured, the first in the rotating lane order from Q.
+void Model::run_measure() {
+  const int64_t m = cycle_;
+  if (m == init_start_ + kSkipFirst) meter_.clear();
+  std::vector<StampArrival> arrivals;
+  arrivals.swap(stamp_arrivals_);
+  if (!cong_ || !skew_en() || arrivals.empty()) return;
+
+  if (m >= init_start_ + kSkipFirst && m <= init_start_ + kSkipLast) {
+    count(kCntSkewSkip, static_cast<uint32_t>(arrivals.size()));
+    return;
+  }
+
+  const StampArrival* first = nullptr;
+  for (int i = 0; i < kLanes && !first; i++)
+    for (const StampArrival& arrival : arrivals)
+      if (arrival.lane == (skew_q_ + i) % kLanes) first = &arrival;
+  skew_q_ = (first->lane + 1) % kLanes;
+  count(kCntSkewSamples);
+  if (arrivals.size() > 1) count(kCntSkewSkip, static_cast<uint32_t>(arrivals.size() - 1));
+
+  std::optional<uint8_t> result =
+      meter_.sample(first->leaf, path_class(path_class_, first->tag), first->x,
+                    static_cast<uint16_t>(window_number_), static_cast<int>(stamp_shift_),
+                    static_cast<int>(skew_classes_), m);
+  if (meter_.last_parity_error()) due(m + kEntryErrorCycle, kCntSkewPerr, kIrqSkewPerr);
+  if (!result) return;
+  SkewResult presented;
+  presented.held  = true;
+  presented.leaf  = first->leaf;
+  presented.value = *result;
+  presented.shift = static_cast<uint8_t>(stamp_shift_);
+  presented_.push_back({m + kResultCycle, presented});
+  due(m + kResultCycle, kCntSkewResults);
+}
+
+// Report queue of section 12.5: the oldest report writes, then the reports
+// of the last cycle's arrivals enter in lane order. An init start or a
+// STAMP_SHIFT change empties it and clears every age counter instead.
+void Model::run_reports(bool emptied) {
+  const int64_t c = cycle_;
+  std::vector<ReportWrite> entering;
+  entering.swap(report_entering_);
+  if (!cong_) return;
+
+  if (emptied) {
+    report_queue_.clear();
+    std::fill(age_.begin(), age_.end(), 0);
+    return;
+  }
+
+  if (!report_queue_.empty()) {
+    const ReportWrite& oldest = report_queue_.front();
+    report_[oldest.leaf]      = oldest.value;
+    age_[oldest.leaf]         = static_cast<uint8_t>(skew_age_);
+    age_set_[oldest.leaf]     = c;
+    report_queue_.pop_front();
+  }
+
+  for (const ReportWrite& report : entering) {
+    bool merged = false;
+    for (ReportWrite& waiting : report_queue_) {
+      if (waiting.leaf != report.leaf) continue;
+      waiting.value = report.value;
+      merged        = true;
+    }
+    if (merged) continue;
+    if (report_queue_.size() < static_cast<size_t>(kReportQueue)) {
+      report_queue_.push_back(report);
+    } else {
+      count(kCntGapDrop);
+      set_irq(kIrqGapDrop);
+    }
+  }
+}
+
+// An age tick in this cycle advances the window tick count. A boundary
+// steps down every age counter not set in the same cycle.
+void Model::run_window(uint32_t limit) {
+  const int64_t c = cycle_;
+  window_ticks_++;
+  if (window_ticks_ < limit) return;
+  window_ticks_    = 0;
+  window_number_   = (window_number_ + 1) & kWindowMask;
+  window_boundary_ = c;
+  for (int d = 0; d < kLeaves; d++)
+    if (age_[d] != 0 && age_set_[d] != c) age_[d]--;
+}
+
+bool Model::shift_write_changes(const ApbIn& apb) const {
+  if (!cong_ || !apb.write || apb.addr != reg::kStampShift) return false;
+  uint32_t bytes = 0;
+  for (int i = 0; i < 4; i++)
+    if ((apb.strb >> i) & 1) bytes |= 0xFFu << (8 * i);
+  uint32_t value = ((stamp_shift_ & ~bytes) | (apb.wdata & bytes)) & ASL_STAMP_SHIFT_MASK;
+  return value != stamp_shift_;
 }
 
 }  // namespace asl

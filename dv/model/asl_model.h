@@ -10,7 +10,9 @@
 #include <utility>
 #include <vector>
 
+#include "asl_model_skew.h"
 #include "asl_regs.h"
+#include "asl_shim.h"
 
 namespace asl {
 
@@ -125,6 +127,16 @@ constexpr uint16_t kIrqStatus   = ASL_REG_IRQ_STATUS;
 constexpr uint16_t kIrqEnable   = ASL_REG_IRQ_ENABLE;
 constexpr uint16_t kWeight0     = ASL_REG_WEIGHT0;
 constexpr uint16_t kCounters    = ASL_REG_CNT_DECISIONS0;
+constexpr uint16_t kStampShift  = ASL_REG_STAMP_SHIFT;
+constexpr uint16_t kStampEvery  = ASL_REG_STAMP_EVERY;
+constexpr uint16_t kSkewWindow  = ASL_REG_SKEW_WINDOW;
+constexpr uint16_t kSkewClasses = ASL_REG_SKEW_CLASSES;
+constexpr uint16_t kSkewAge     = ASL_REG_SKEW_AGE;
+constexpr uint16_t kGapMin      = ASL_REG_GAP_MIN;
+constexpr uint16_t kGapMargin   = ASL_REG_GAP_MARGIN;
+constexpr uint16_t kSkewLeaf    = ASL_REG_SKEW_LEAF;
+constexpr uint16_t kSkewInfo    = ASL_REG_SKEW_INFO;
+constexpr uint16_t kPathClass0  = ASL_REG_PATH_CLASS0;
 }  // namespace reg
 
 // counter indices, offset 0x100 + 4 * index
@@ -158,13 +170,24 @@ enum Counter : int {
   kCntTlDrop     = 32,
   kCntCommitWait = 33,
   kCntTileRsv    = 34,
-  kNumCounters   = 35,
+  kCntSkewSamples = 35,
+  kCntSkewSkip   = 36,
+  kCntSkewResults = 37,
+  kCntSkewLost   = 38,
+  kCntStampsSent = 39,
+  kCntReportsSent = 40,
+  kCntReportsRecv = 41,
+  kCntGapDrop    = 42,
+  kCntSkewPerr   = 43,
+  kNumCounters   = 44,
 };
 
 // counter list against the register header
 static_assert(ASL_REG_CNT_TL_DROP == reg::kCounters + 4 * kCntTlDrop, "counter map out of step");
 static_assert(ASL_REG_CNT_COMMIT_WAIT == reg::kCounters + 4 * kCntCommitWait, "counter map out of step");
 static_assert(ASL_REG_CNT_TILE_RSV == reg::kCounters + 4 * kCntTileRsv, "counter map out of step");
+static_assert(ASL_REG_CNT_SKEW_SAMPLES == reg::kCounters + 4 * kCntSkewSamples, "counter map out of step");
+static_assert(ASL_REG_CNT_GAP_DROP == reg::kCounters + 4 * kCntGapDrop, "counter map out of step");
 static_assert(ASL_REG_CNT_LAST == reg::kCounters + 4 * (kNumCounters - 1), "counter map out of step");
 
 const char* counter_name(int index);
@@ -181,8 +204,12 @@ enum IrqBit : int {
   kIrqScrubOvr   = 8,
   kIrqTlPerr     = 9,
   kIrqTlDrop     = 10,
-  kNumIrq        = 11,
+  kIrqGapDrop    = 11,
+  kIrqSkewPerr   = 12,
+  kIrqSkewLost   = 13,
+  kNumIrq        = 14,
 };
+static_assert(kNumIrq == ASL_IRQ_W, "interrupt map out of step");
 
 // -------------------------------------------------------------- uplink weights
 // one weight per uplink, 1 to 15
@@ -195,6 +222,10 @@ WeightRegs weight_regs_of(const Weights& weights);
 uint32_t weight_stored(uint32_t merged);
 // WEIGHT register of a byte address, or -1 outside WEIGHT0..7
 int weight_reg_index(uint16_t addr);
+// PATH_CLASS register of a byte address, or -1 outside PATH_CLASS0..7
+int path_class_reg(uint16_t addr);
+// a register of the adaptive gap, 0x200 to 0x25C
+bool skew_reg(uint16_t addr);
 
 // -------------------------------------------------------------- port records
 struct Key {
@@ -228,6 +259,7 @@ struct PickIn {
   bool     valid  = false;  // accepted this cycle
   uint16_t leaf   = 0;
   uint8_t  uplink = 0;
+  int16_t  stamp  = -1;     // pick_stamp; the testbench draws one for -1
 };
 
 struct ApbIn {
@@ -238,6 +270,7 @@ struct ApbIn {
   uint8_t  strb  = 0xF;
   bool     observed_err = false;  // used only where the model cannot predict
   uint32_t observed_rdata = 0;      // likewise
+  int64_t  setup = -1;              // setup cycle, for SKEW_INFO
 };
 
 struct ApbExpect {
@@ -260,9 +293,10 @@ struct CycleIn {
 };
 
 struct Decision {
-  bool    valid  = false;
-  uint8_t uplink = 0;
-  uint8_t kind   = 0;
+  bool     valid  = false;
+  uint8_t  uplink = 0;
+  uint8_t  kind   = 0;
+  uint16_t stamp  = 0;  // dec_stamp, st(t)
 };
 
 struct CycleOut {
@@ -289,6 +323,14 @@ struct PickTrace {
   bool     cleared    = false;
   bool     cancelled  = false;
   bool     unknown    = false;  // read the power-up contents before the first clear
+
+  // payload choice (section 12.3)
+  uint16_t stamp      = 0;      // pick_stamp
+  uint8_t  use        = kUsePair;
+  uint8_t  count      = 0;      // k_j
+  uint8_t  kind       = kShimNone;
+  uint16_t payload    = 0;
+  bool     result_error = false;  // its group read a pending result with a parity error
 };
 
 std::string describe(const PickTrace& trace);
@@ -315,7 +357,11 @@ struct DescTrace {
   bool     granted = false;
   bool     reserved = false;  // refused tile 1 on a reserved bank
   int      tile    = -1;
-  uint32_t gap     = 0;
+  uint32_t gap     = 0;  // G (section 12.6)
+  uint32_t gap_reg = 0;  // GAP of cycle t
+  bool     adapted = false;  // ADAPT_EN set and a fresh report in cycle t+1
+  uint8_t  report  = 0;
+  uint16_t stamp   = 0;
   int64_t  tq      = 0;
   bool     wrote   = false;
   bool     wrote_inherited = false;
@@ -462,6 +508,35 @@ class Model {
   uint8_t tie_pointer(int tile, int group) const { return tie_pointer_[tile & 1][group & 0xFF]; }
   uint8_t tie_count(int tile, int group) const { return tie_count_[tile & 1][group & 0xFF]; }
 
+  // adaptive gap (section 12): stamps, measurement, payload choice, report
+  // table and the gap of a descriptor
+  uint16_t stamp_now() const { return stamp_of(acc_ >> 16, q_active_, cong_ ? stamp_shift_ : 0); }
+  uint32_t stamp_shift() const { return stamp_shift_; }
+  bool     skew_en() const { return cong_ && (ctrl_ & ASL_CTRL_SKEW_EN_MASK); }
+  bool     adapt_en() const { return cong_ && (ctrl_ & ASL_CTRL_ADAPT_EN_MASK); }
+  uint32_t window_number() const { return window_number_; }
+  uint32_t window_ticks() const { return window_ticks_; }
+  int64_t  last_window_boundary() const { return window_boundary_; }
+  int      skew_rotation() const { return skew_q_; }
+  const SkewMeter& skew_meter() const { return meter_; }
+  const PayloadChoice& payload_choice(uint16_t leaf) const { return choice_[leaf & 0x3FF]; }
+  uint32_t pointer_word(uint16_t leaf) const { return choice_[leaf & 0x3FF].stored().word(); }
+  uint64_t skew_entry_word(uint16_t leaf) const { return meter_.entry(leaf & 0x3FF).word(); }
+  uint8_t  gap_report(uint16_t leaf) const { return report_[leaf & 0x3FF]; }
+  uint8_t  gap_age(uint16_t leaf) const { return age_[leaf & 0x3FF]; }
+  bool     report_fresh(uint16_t leaf) const { return age_[leaf & 0x3FF] != 0; }
+  // G for a descriptor of leaf D whose values are all those of this cycle
+  uint32_t gap_of(uint16_t leaf) const;
+  uint32_t skew_info() const;
+  int      report_queue_size() const { return static_cast<int>(report_queue_.size()); }
+  bool     result_slot_held(int bank) const { return result_slot_[bank & 7].held; }
+  // A window entry with a parity error is found by the next sample of its
+  // leaf that reads it, and a result with one by every pick group of its leaf
+  // that reads it pending, until a sample or a result rewrites it. Inject
+  // only when no sample or result of the leaf is in flight.
+  void inject_skew_entry_error(uint16_t leaf) { meter_.inject_error(leaf & 0x3FF); }
+  void inject_skew_result_error(uint16_t leaf) { choice_[leaf & 0x3FF].stored().result_bad = true; }
+
   // hash-path helpers shared with the checkers; the three-argument form
   // takes every weight as 1
   static Decision hash_path(uint64_t live, uint8_t slot_member, uint32_t h1);
@@ -548,6 +623,38 @@ class Model {
     uint8_t  metric = 0;
   };
 
+  struct StampArrival {
+    int      lane = 0;
+    uint16_t leaf = 0;
+    uint8_t  tag  = 0;
+    uint16_t x    = 0;
+  };
+
+  struct SkewResult {
+    bool     held  = false;
+    uint16_t leaf  = 0;
+    uint8_t  value = 0;
+    uint8_t  shift = 0;
+  };
+
+  struct DueEvent {
+    int64_t  when    = 0;
+    int      counter = -1;
+    int      irq     = -1;
+  };
+
+  // row of one leaf as read by the picks of one cycle
+  struct PickRead {
+    int64_t  accepted = 0;
+    uint16_t leaf     = 0;
+    bool     valid    = false;
+    bool     known    = true;
+    PayloadChoice::Read view;
+    uint64_t changed  = 0;  // reads as changed, after forwarding
+    uint64_t bad      = 0;
+    std::array<uint8_t, kUplinks> metric{};
+  };
+
   static int slot(int64_t c) { return static_cast<int>(((c % kRing) + kRing) % kRing); }
 
   // cycle stages
@@ -566,6 +673,8 @@ class Model {
   void run_pick(const CycleIn& in);
   void tol_clear_all();
   void tol_reads(int64_t c);
+  void tol_choose(int64_t c);
+  void tol_results(int64_t c);
   void tol_clears(int64_t c, std::array<bool, kCtbQueues>& held);
   void tol_queues(int64_t c, const std::array<bool, kCtbQueues>& held);
   void tol_responses(int64_t c);
@@ -576,6 +685,13 @@ class Model {
     return static_cast<size_t>(leaf & 0x3FF) * kUplinks + (tag & 0x3F);
   }
   void run_arrivals(const CycleIn& in);
+  void run_due();
+  void due(int64_t when, int counter, int irq = -1);
+  void adapt_descriptors(int64_t t);
+  void run_measure();
+  void run_reports(bool emptied);
+  void run_window(uint32_t limit);
+  bool shift_write_changes(const ApbIn& apb) const;
   void run_ctb_queues();
   void run_estimators(const CycleIn& in);
   void run_timebase();
@@ -706,10 +822,44 @@ class Model {
   // to-leaf table
   std::vector<TolEntry> tol_;
   std::vector<bool> tol_bad_;
-  std::vector<uint8_t> tol_ptr_;
   std::vector<int64_t> tol_arrival_at_;
   std::array<std::deque<TolWrite>, kCtbQueues> tol_queue_;
   std::vector<TolWrite> tol_entering_;
+  std::deque<PickRead> pick_reads_;
+
+  // adaptive gap registers
+  uint32_t stamp_shift_  = ASL_STAMP_SHIFT_RESET;
+  uint32_t stamp_every_  = ASL_STAMP_EVERY_RESET;
+  uint32_t skew_window_  = ASL_SKEW_WINDOW_RESET;
+  uint32_t skew_classes_ = ASL_SKEW_CLASSES_RESET;
+  uint32_t skew_age_     = ASL_SKEW_AGE_RESET;
+  uint32_t gap_min_      = ASL_GAP_MIN_RESET;
+  uint32_t gap_margin_   = ASL_GAP_MARGIN_RESET;
+  uint32_t skew_leaf_    = 0;
+  std::array<uint32_t, ASL_PATH_CLASS_COUNT> path_class_{};
+
+  // windows, measurement and result slots
+  uint32_t window_ticks_    = 0;
+  uint32_t window_number_   = 0;
+  int64_t  window_boundary_ = -1;
+  int      skew_q_          = 0;
+  SkewMeter meter_;
+  std::vector<PayloadChoice> choice_;
+  std::vector<StampArrival> stamp_arrivals_;  // arrivals of the last cycle
+  std::vector<std::pair<int64_t, SkewResult>> presented_;  // cycle p and result
+  std::array<SkewResult, kBanks> result_slot_{};
+  std::vector<DueEvent> due_;
+
+  // report queue, gap table and age counters
+  std::deque<ReportWrite> report_queue_;
+  std::vector<ReportWrite> report_entering_;
+  std::vector<uint8_t> report_;
+  std::vector<uint8_t> age_;
+  std::vector<int64_t> age_set_;
+
+  // SKEW_INFO of the last cycles, for the read of the cycle after setup
+  std::array<uint32_t, 8> info_hist_{};
+  std::array<int64_t, 8> info_cycle_{};
 };
 
 }  // namespace asl

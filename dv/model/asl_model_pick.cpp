@@ -19,13 +19,15 @@ constexpr int kPickKept     = 256;  // finished picks kept for the checkers
 }  // namespace
 
 std::string describe(const PickTrace& trace) {
-  char text[320];
+  static const char* const uses[] = {"pair", "stamp", "report", "?"};
+  char text[400];
   snprintf(text, sizeof(text),
-           "pick accepted=%lld lane=%d leaf=%u uplink=%u read_valid=%d pointer=%u -> %s tag=%u "
-           "metric=%u parity_error=%d pointer_after=%u cleared=%d cancelled=%d",
-           static_cast<long long>(trace.accepted), trace.lane, trace.leaf, trace.uplink,
-           trace.read_valid, trace.pointer_in, trace.changed ? "changed" : "refresh", trace.tag,
-           trace.metric, trace.bad, trace.pointer_out, trace.cleared, trace.cancelled);
+           "pick accepted=%lld lane=%d leaf=%u uplink=%u stamp=%u read_valid=%d pointer=%u count=%u use=%s "
+           "-> %s tag=%u metric=%u parity_error=%d pointer_after=%u cleared=%d cancelled=%d kind=%u payload=%u",
+           static_cast<long long>(trace.accepted), trace.lane, trace.leaf, trace.uplink, trace.stamp,
+           trace.read_valid, trace.pointer_in, trace.count, uses[trace.use & 3],
+           trace.changed ? "changed" : "refresh", trace.tag, trace.metric, trace.bad, trace.pointer_out,
+           trace.cleared, trace.cancelled, trace.kind, trace.payload);
   return text;
 }
 
@@ -34,14 +36,15 @@ void Model::tol_clear_all() {
   const size_t entries = static_cast<size_t>(kLeaves) * kUplinks;
   tol_.assign(entries, TolEntry());
   tol_bad_.assign(entries, false);
-  tol_ptr_.assign(kLeaves, 0);
+  choice_.assign(kLeaves, PayloadChoice());
+  pick_reads_.clear();
   if (tol_arrival_at_.size() != entries) tol_arrival_at_.assign(entries, -1000);
   for (auto& queue : tol_queue_) queue.clear();
 }
 
 uint8_t Model::tol_metric(uint16_t leaf, int tag) const { return tol_[tol_index(leaf, tag)].metric; }
 bool Model::tol_change(uint16_t leaf, int tag) const { return tol_[tol_index(leaf, tag)].change; }
-uint8_t Model::tol_pointer(uint16_t leaf) const { return tol_ptr_[leaf & 0x3FF]; }
+uint8_t Model::tol_pointer(uint16_t leaf) const { return choice_[leaf & 0x3FF].stored().pointer; }
 
 int Model::tol_waiting(uint16_t leaf, int tag) const {
   int count = 0;
@@ -52,7 +55,9 @@ int Model::tol_waiting(uint16_t leaf, int tag) const {
 
 void Model::inject_tol_error(uint16_t leaf, int tag) { tol_bad_[tol_index(leaf, tag)] = true; }
 
-void Model::inject_tol_pointer(uint16_t leaf, uint8_t value) { tol_ptr_[leaf & 0x3FF] = value & 0x3F; }
+void Model::inject_tol_pointer(uint16_t leaf, uint8_t value) {
+  choice_[leaf & 0x3FF].stored().pointer = value & 0x3F;
+}
 
 const PickTrace* Model::pick_trace(int64_t accepted, int lane) const {
   for (const auto* list : {&picks_, &picks_done_})
@@ -84,13 +89,17 @@ uint8_t Model::pick_ready(const CycleIn& in) const {
 }
 
 // -------------------------------------------------------------- one cycle
+// Choices run before reads so that a read sees the pointer of the cycle
+// before, and the result slots write with or around the pointer writes.
 void Model::run_pick(const CycleIn& in) {
   const int64_t c = cycle_;
   if (cong_) {
     if (c == init_start_ + kTolClearFrom) tol_clear_all();
     std::array<bool, kCtbQueues> held{};
+    tol_choose(c);
     tol_reads(c);
     tol_clears(c, held);
+    tol_results(c);
     tol_queues(c, held);
   }
   tol_responses(c);
@@ -99,8 +108,8 @@ void Model::run_pick(const CycleIn& in) {
 }
 
 // Row reads of the requests accepted in c-1, one leaf at a time. The read
-// sees the macros as written up to c-1, with the pointer and the reported
-// changes of the same leaf's picks accepted in c-4 to c-2 forwarded.
+// sees the macros as written up to c-1, with the pointer word and the
+// reported changes of the same leaf's picks accepted in c-4 to c-2 forwarded.
 void Model::tol_reads(int64_t c) {
   const int64_t accepted = c - kPickRead;
   const bool valid = !(c >= init_start_ + kTolClearFrom && c <= init_start_ + kTolClearTo);
@@ -115,61 +124,107 @@ void Model::tol_reads(int64_t c) {
       leaves.push_back(pick.leaf);
 
   for (uint16_t leaf : leaves) {
-    uint8_t pointer  = tol_ptr_[leaf];
-    int64_t latest   = -1;
-    std::array<bool, kUplinks> masked{};
+    PickRead row;
+    row.accepted = accepted;
+    row.leaf     = leaf;
+    row.valid    = valid;
+    row.known    = known;
+    row.view     = choice_[leaf].read(accepted);
+
+    uint64_t masked = 0;
     for (const PickTrace& older : picks_) {
       if (older.leaf != leaf || !older.read_valid) continue;
       if (older.accepted < accepted - 3 || older.accepted > accepted - 1) continue;
-      if (older.accepted >= latest) {
-        latest  = older.accepted;
-        pointer = older.pointer_out;
-      }
-      if (older.changed) masked[older.tag] = true;
+      if (older.changed) masked |= 1ull << older.tag;
     }
-
-    // lane order from lane 0
-    uint8_t position = pointer;
-    std::array<bool, kUplinks> taken{};
-    std::vector<PickTrace*> group;
-    for (PickTrace& pick : picks_)
-      if (pick.accepted == accepted && pick.leaf == leaf) group.push_back(&pick);
-    std::sort(group.begin(), group.end(),
-              [](const PickTrace* a, const PickTrace* b) { return a->lane < b->lane; });
-    for (PickTrace* pick : group) {
-      pick->read_valid = valid;
-      pick->pointer_in = pointer;
-      pick->unknown    = !known;
-      if (!valid) continue;
-      int found = -1;
-      for (int i = 0; i < kUplinks && found < 0; i++) {
-        int tag       = (position + i) & 0x3F;
-        size_t index  = tol_index(leaf, tag);
-        bool changed  = tol_[index].change && !tol_bad_[index] && !masked[tag] && !taken[tag];
-        if (changed) found = tag;
-      }
-      pick->changed = found >= 0;
-      pick->tag     = static_cast<uint8_t>(found >= 0 ? found : position);
-      size_t index  = tol_index(leaf, pick->tag);
-      pick->bad     = tol_bad_[index];
-      pick->metric  = pick->bad ? 0 : tol_[index].metric;
-      taken[pick->tag] = true;
-      position         = static_cast<uint8_t>((pick->tag + 1) & 0x3F);
+    for (int tag = 0; tag < kUplinks; tag++) {
+      size_t index = tol_index(leaf, tag);
+      if (tol_bad_[index]) row.bad |= 1ull << tag;
+      if (tol_[index].change && !tol_bad_[index] && !((masked >> tag) & 1)) row.changed |= 1ull << tag;
+      row.metric[tag] = tol_bad_[index] ? 0 : tol_[index].metric;
     }
-    for (PickTrace* pick : group) pick->pointer_out = position;
+    for (PickTrace& pick : picks_) {
+      if (pick.accepted != accepted || pick.leaf != leaf) continue;
+      pick.read_valid = valid;
+      pick.pointer_in = row.view.word.pointer;
+      pick.count      = row.view.word.count;
+      pick.unknown    = !known;
+    }
+    pick_reads_.push_back(row);
   }
 }
 
-// Clears and pointer writes of the requests accepted in c-4. A clear is
-// cancelled by an arrival written to the entry in c-3 to c-1 or still
-// waiting in its queue, and a clear that writes holds its macro's queue.
+// Payload choice of the requests accepted in c-2, with STAMP_EVERY, SKEW_EN
+// and STAMP_SHIFT of this cycle (section 12.3). The requests that carry
+// pairs then take entries in lane order from the pointer (section 8.7).
+void Model::tol_choose(int64_t c) {
+  const int64_t accepted = c - 2;
+  while (!pick_reads_.empty() && pick_reads_.front().accepted <= accepted) {
+    PickRead row = pick_reads_.front();
+    pick_reads_.pop_front();
+    if (row.accepted != accepted || !row.valid) continue;
+
+    std::vector<PickTrace*> group;
+    for (PickTrace& pick : picks_)
+      if (pick.accepted == accepted && pick.leaf == row.leaf) group.push_back(&pick);
+    std::sort(group.begin(), group.end(),
+              [](const PickTrace* a, const PickTrace* b) { return a->lane < b->lane; });
+
+    PayloadPlan plan = PayloadChoice::choose(row.view, static_cast<int>(group.size()), skew_en(),
+                                             stamp_every_, stamp_shift_);
+    if (plan.result_error) {
+      if (row.known) due(accepted + kResultErrorCycle, kCntSkewPerr, kIrqSkewPerr);
+      else {
+        counter_tainted_[kCntSkewPerr] = true;
+        irq_unknown_ |= 1u << kIrqSkewPerr;
+      }
+    }
+
+    uint8_t position = row.view.word.pointer;
+    uint64_t taken   = 0;
+    for (size_t j = 0; j < group.size(); j++) {
+      PickTrace* pick = group[j];
+      pick->use       = plan.use[j];
+      pick->count     = plan.count[j];
+      pick->result_error = plan.result_error;
+      if (pick->use == kUseStamp) {
+        pick->kind    = kShimStamp;
+        pick->payload = static_cast<uint16_t>(pick->stamp & kStampMask);
+        continue;
+      }
+      if (pick->use == kUseReport) {
+        pick->kind    = kShimReport;
+        pick->payload = row.view.word.result;
+        continue;
+      }
+      int found = -1;
+      for (int i = 0; i < kUplinks && found < 0; i++) {
+        int tag = (position + i) & 0x3F;
+        if (((row.changed >> tag) & 1) && !((taken >> tag) & 1)) found = tag;
+      }
+      pick->changed = found >= 0;
+      pick->tag     = static_cast<uint8_t>(found >= 0 ? found : position);
+      pick->bad     = (row.bad >> pick->tag) & 1;
+      pick->metric  = row.metric[pick->tag];
+      pick->kind    = pick->bad ? kShimNone : kShimPair;
+      pick->payload = pick->bad ? 0 : pair_payload(pick->tag, pick->metric);
+      taken |= 1ull << pick->tag;
+      position = static_cast<uint8_t>((pick->tag + 1) & 0x3F);
+    }
+    for (PickTrace* pick : group) pick->pointer_out = position;
+    choice_[row.leaf].picked(accepted, position, plan);
+  }
+}
+
+// Clears of the requests accepted in c-4. A clear is cancelled by an arrival
+// written to the entry in c-3 to c-1 or still waiting in its queue, and a
+// clear that writes holds its macro's queue.
 void Model::tol_clears(int64_t c, std::array<bool, kCtbQueues>& held) {
   const int64_t accepted = c - kPickClear;
   const bool discard = c >= init_start_ + kTolClearFrom && c <= init_start_ + kTolClearTo;
   for (PickTrace& pick : picks_) {
     if (pick.accepted != accepted || !pick.read_valid || discard) continue;
-    tol_ptr_[pick.leaf] = pick.pointer_out;
-    if (!pick.changed) continue;
+    if (!pick.changed || pick.use != kUsePair) continue;
     size_t index = tol_index(pick.leaf, pick.tag);
     int64_t written = tol_arrival_at_[index];
     if ((written >= c - 3 && written <= c - 1) || tol_waiting(pick.leaf, pick.tag) > 0) {
@@ -181,6 +236,43 @@ void Model::tol_clears(int64_t c, std::array<bool, kCtbQueues>& held) {
     tol_bad_[index]    = false;
     held[tol_queue_of(pick.leaf, pick.tag)] = true;
     pick.cleared = true;
+  }
+}
+
+// Pointer macro port of every bank in cycle c (section 12.4): the init
+// clear, then the pointer write of the picks of c-4, then the result slot,
+// which also writes with a pointer write of its own leaf. A result presented
+// in c then loads the slot, replacing one that did not write.
+void Model::tol_results(int64_t c) {
+  const bool clearing = c >= init_start_ + kTolClearFrom && c <= init_start_ + kTolClearTo;
+  if (c == init_start_ + kSlotDiscard)
+    for (SkewResult& held : result_slot_) held = SkewResult();
+
+  std::array<int, kBanks> writer{};
+  writer.fill(-1);
+  for (const PickTrace& pick : picks_)
+    if (!clearing && pick.accepted == c - kPointerWrite && pick.read_valid) writer[pick.leaf & 7] = pick.leaf;
+
+  for (int bank = 0; bank < kBanks; bank++) {
+    SkewResult& held = result_slot_[bank];
+    if (!held.held || clearing) continue;
+    if (writer[bank] >= 0 && writer[bank] != held.leaf) continue;
+    choice_[held.leaf].result(c, held.value, held.shift);
+    held.held = false;
+  }
+  for (int bank = 0; bank < kBanks; bank++) {
+    if (writer[bank] >= 0) choice_[writer[bank]].write(c);
+  }
+
+  for (auto it = presented_.begin(); it != presented_.end();) {
+    if (it->first != c) {
+      ++it;
+      continue;
+    }
+    SkewResult& held = result_slot_[it->second.leaf & 7];
+    if (held.held && held.leaf != it->second.leaf) due(c + 1, kCntSkewLost, kIrqSkewLost);
+    held = it->second;
+    it   = presented_.erase(it);
   }
 }
 
@@ -227,11 +319,11 @@ void Model::tol_arrivals(const CycleIn& in) {
   for (int lane = 0; lane < kLanes; lane++) {
     if (!in.arr[lane].valid) continue;
     uint32_t shim = in.arr[lane].shim;
-    if ((shim >> 29) != 1) continue;
+    if (shim_version(shim) != kShimVersion) continue;
     TolWrite write;
-    write.leaf   = static_cast<uint16_t>((shim >> 19) & 0x3FF);
-    write.tag    = static_cast<uint8_t>(shim & 0x3F);
-    write.metric = static_cast<uint8_t>((shim >> 6) & 0x7);
+    write.leaf   = shim_leaf(shim);
+    write.tag    = shim_tag(shim);
+    write.metric = shim_cong(shim);
     tol_entering_.push_back(write);
   }
 }
@@ -244,6 +336,7 @@ void Model::tol_accept(const CycleIn& in) {
     pick.lane     = lane;
     pick.leaf     = in.pick[lane].leaf & 0x3FF;
     pick.uplink   = in.pick[lane].uplink & 0x3F;
+    pick.stamp    = static_cast<uint16_t>(in.pick[lane].stamp & kStampMask);
     picks_.push_back(pick);
   }
 }
@@ -256,26 +349,31 @@ void Model::tol_responses(int64_t c) {
     PickTrace pick = picks_.front();
     picks_.pop_front();
     if (pick.accepted != accepted) continue;
-    uint32_t word = (1u << 29) | ((leaf_id_ & 0x3FF) << 19) |
-                    (static_cast<uint32_t>(metric_[pick.uplink] & 7) << 6) | (pick.uplink & 0x3F);
-    bool feedback = cong_ && pick.read_valid && !pick.bad;
-    if (feedback)
-      word |= (1u << 9) | (static_cast<uint32_t>(pick.tag) << 10) |
-              (static_cast<uint32_t>(pick.metric & 7) << 16);
+    if (!cong_ || !pick.read_valid) {
+      pick.kind    = kShimNone;
+      pick.payload = 0;
+    }
+    uint32_t word = shim_word(static_cast<uint16_t>(leaf_id_), pick.uplink, metric_[pick.uplink], pick.kind,
+                              pick.payload);
+    bool pair     = pick.kind == kShimPair;
     CycleOut& out            = out_ring_[slot(c + 1)];
     out.rsp_valid[pick.lane] = true;
     out.rsp[pick.lane]       = word;
-    out.rsp_mask[pick.lane]  = pick.unknown ? ~0x7FE00u : ~0u;
-    out.rsp_changed[pick.lane] = feedback && pick.changed;
+    // kind and payload of a read of the power-up contents
+    out.rsp_mask[pick.lane]  = pick.unknown ? ~0xFFE00u : ~0u;
+    out.rsp_changed[pick.lane] = pair && pick.changed;
 
     if (cong_) {
       count(kCntPicks);
       if (pick.unknown) {
-        counter_tainted_[kCntPickChanged] = true;
-        counter_tainted_[kCntPickRefresh] = true;
-        counter_tainted_[kCntTlPerr]      = true;
+        for (int index : {kCntPickChanged, kCntPickRefresh, kCntTlPerr, kCntStampsSent, kCntReportsSent})
+          counter_tainted_[index] = true;
         irq_unknown_ |= 1u << kIrqTlPerr;
-      } else if (feedback) {
+      } else if (pick.kind == kShimStamp) {
+        count(kCntStampsSent);
+      } else if (pick.kind == kShimReport) {
+        count(kCntReportsSent);
+      } else if (pair) {
         count(pick.changed ? kCntPickChanged : kCntPickRefresh);
       } else if (pick.read_valid && pick.bad) {
         count(kCntTlPerr);
