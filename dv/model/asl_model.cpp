@@ -1527,6 +1527,7 @@ void Model::run_measure() {
   presented.value = *result;
   presented.shift = static_cast<uint8_t>(stamp_shift_);
   presented_.push_back({m + kResultCycle, presented});
+  results_total_++;
   due(m + kResultCycle, kCntSkewResults);
 }
 
@@ -1581,6 +1582,20 @@ void Model::run_window(uint32_t limit) {
   window_boundary_ = c;
   for (int d = 0; d < kLeaves; d++)
     if (age_[d] != 0 && age_set_[d] != c) age_[d]--;
+}
+
+bool Model::result_waiting(uint16_t leaf) const {
+  const SkewResult& held = result_slot_[leaf & 7];
+  if (held.held && held.leaf == (leaf & 0x3FF)) return true;
+  for (const auto& presented : presented_)
+    if (presented.second.leaf == (leaf & 0x3FF)) return true;
+  return false;
+}
+
+bool Model::pick_in_flight(uint16_t leaf) const {
+  for (const PickTrace& pick : picks_)
+    if (pick.leaf == (leaf & 0x3FF)) return true;
+  return false;
 }
 
 bool Model::shift_write_changes(const ApbIn& apb) const {

@@ -528,8 +528,13 @@ class Model {
   // G for a descriptor of leaf D whose values are all those of this cycle
   uint32_t gap_of(uint16_t leaf) const;
   uint32_t skew_info() const;
+  int64_t  skew_results_total() const { return results_total_; }
   int      report_queue_size() const { return static_cast<int>(report_queue_.size()); }
   bool     result_slot_held(int bank) const { return result_slot_[bank & 7].held; }
+  // a result of the leaf presented or waiting in its slot, or a pick of the
+  // leaf between acceptance and response
+  bool     result_waiting(uint16_t leaf) const;
+  bool     pick_in_flight(uint16_t leaf) const;
   // A window entry with a parity error is found by the next sample of its
   // leaf that reads it, and a result with one by every pick group of its leaf
   // that reads it pending, until a sample or a result rewrites it. Inject
@@ -849,6 +854,7 @@ class Model {
   std::vector<std::pair<int64_t, SkewResult>> presented_;  // cycle p and result
   std::array<SkewResult, kBanks> result_slot_{};
   std::vector<DueEvent> due_;
+  int64_t results_total_ = 0;
 
   // report queue, gap table and age counters
   std::deque<ReportWrite> report_queue_;

@@ -37,7 +37,6 @@ void Model::tol_clear_all() {
   tol_.assign(entries, TolEntry());
   tol_bad_.assign(entries, false);
   choice_.assign(kLeaves, PayloadChoice());
-  pick_reads_.clear();
   if (tol_arrival_at_.size() != entries) tol_arrival_at_.assign(entries, -1000);
   for (auto& queue : tol_queue_) queue.clear();
 }

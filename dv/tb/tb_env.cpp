@@ -8,6 +8,7 @@
 #include <limits>
 
 #include "Vasl_top.h"
+#include "tb_vpi.h"
 #include "verilated.h"
 
 namespace tb {
@@ -97,6 +98,7 @@ void Env::reset(int low_cycles) {
   top_->eval();
   model_.reset(new asl::Model(cong_, flowlet_));
   for (auto& queue : pick_queue_) queue.clear();
+  pick_stamp_held_.fill(-1);
   flows_.clear();
   std::fill(snap_hist_.begin(), snap_hist_.end(), ~0ull);
   std::fill(valid_hist_.begin(), valid_hist_.end(), 0);
@@ -119,7 +121,7 @@ void Env::reset(int low_cycles) {
 void Env::drive(const CycleIn& in) {
   uint32_t valid = 0, tx_valid = 0, arr_valid = 0, pick_valid = 0;
   uint32_t group = 0, uplinks = 0, pick_uplink = 0;
-  uint64_t leaf = 0, len = 0, tx_bytes = 0, pick_leaf = 0;
+  uint64_t leaf = 0, len = 0, tx_bytes = 0, pick_leaf = 0, pick_stamp = 0;
   for (int lane = 0; lane < kLanes; lane++) {
     const asl::DescIn& desc = in.desc[lane];
     if (desc.valid) valid |= 1u << lane;
@@ -138,6 +140,7 @@ void Env::drive(const CycleIn& in) {
     if (in.pick[lane].valid) pick_valid |= 1u << lane;
     pick_leaf |= static_cast<uint64_t>(in.pick[lane].leaf & 0x3FF) << (10 * lane);
     pick_uplink |= static_cast<uint32_t>(in.pick[lane].uplink & 0x3F) << (6 * lane);
+    pick_stamp |= static_cast<uint64_t>(in.pick[lane].stamp & asl::kStampMask) << (asl::kStampBits * lane);
   }
   top_->desc_valid  = valid;
   top_->desc_group  = group;
@@ -151,6 +154,7 @@ void Env::drive(const CycleIn& in) {
   top_->pick_valid  = pick_valid;
   top_->pick_leaf   = pick_leaf;
   top_->pick_uplink = pick_uplink;
+  top_->pick_stamp  = pick_stamp;
 }
 
 // -------------------------------------------------------------- output checks
@@ -169,6 +173,7 @@ void Env::check_outputs() {
     bool valid     = (top_->dec_valid >> lane) & 1;
     uint8_t uplink = static_cast<uint8_t>((top_->dec_uplink >> (6 * lane)) & 0x3F);
     uint8_t kind   = static_cast<uint8_t>((top_->dec_kind >> (3 * lane)) & 0x7);
+    uint16_t stamp = static_cast<uint16_t>((top_->dec_stamp >> (asl::kStampBits * lane)) & asl::kStampMask);
     int64_t t      = cycle_ - kLatency;
 
     // latency, independent of the model
@@ -188,8 +193,14 @@ void Env::check_outputs() {
            " kind " + std::to_string(want.kind) + " | " +
            (trace ? asl::describe(*trace) : std::string("no trace")));
     }
+    if (valid && want.valid && stamp != want.stamp)
+      fail("lane " + std::to_string(lane) + " dec_stamp " + std::to_string(stamp) + ", model " +
+           std::to_string(want.stamp) + " | " + (trace ? asl::describe(*trace) : std::string("no trace")));
     if (!valid) continue;
     stats_.decisions++;
+    if (want.valid) stats_.stamps_checked++;
+    if (trace && trace->adapted) stats_.adapted++;
+    if (trace && trace->adapted && trace->gap < trace->gap_reg) stats_.adapted_below++;
     stats_.kinds[kind & 7]++;
     if (trace && trace->tracked) stats_.classes[trace->cls & 3]++;
     if (trace && trace->dependent) stats_.dependent++;
@@ -213,7 +224,12 @@ void Env::check_outputs() {
     }
     if (!valid) continue;
     stats_.picks++;
-    if (!((expect.rsp[lane] >> 9) & 1))
+    const uint8_t rsp_kind = asl::shim_kind(expect.rsp[lane]);
+    if (rsp_kind == asl::kShimStamp)
+      stats_.stamps_sent++;
+    else if (rsp_kind == asl::kShimReport)
+      stats_.reports_sent++;
+    else if (rsp_kind != asl::kShimPair)
       stats_.picks_without++;
     else if (expect.rsp_changed[lane])
       stats_.picks_changed++;
@@ -339,9 +355,10 @@ void Env::record_cycle(const CycleIn& in) {
 }
 
 // -------------------------------------------------------------- pick driver
-void Env::queue_pick(int lane, uint16_t leaf, uint8_t uplink) {
+void Env::queue_pick(int lane, uint16_t leaf, uint8_t uplink, int stamp) {
+  uint16_t value = static_cast<uint16_t>(stamp < 0 ? rand_below(1u << asl::kStampBits) : stamp & asl::kStampMask);
   pick_queue_[lane & 3].push_back(PickRequest{static_cast<uint16_t>(leaf & 0x3FF),
-                                              static_cast<uint8_t>(uplink & 0x3F)});
+                                              static_cast<uint8_t>(uplink & 0x3F), value});
 }
 
 // pick_ready against the model, then the model's acceptance
@@ -367,6 +384,7 @@ void Env::check_pick_ready(CycleIn& in) {
       continue;
     }
     pick_accepted_ |= static_cast<uint8_t>(1u << lane);
+    pick_stamp_held_[lane] = -1;
     if (pick_from_queue_[lane]) pick_queue_[lane].pop_front();
   }
   if (cycle_ < 0) {
@@ -397,6 +415,7 @@ void Env::tick() {
     apb_state_  = 1;
     apb_queued_ = false;
     apb_wait_   = 0;
+    apb_setup_  = cycle_;
   } else if (apb_state_ == 1) {
     apb_state_ = 2;
   }
@@ -413,6 +432,23 @@ void Env::tick() {
     in.pick[lane].valid  = true;
     in.pick[lane].leaf   = pick_queue_[lane].front().leaf;
     in.pick[lane].uplink = pick_queue_[lane].front().uplink;
+    in.pick[lane].stamp  = static_cast<int16_t>(pick_queue_[lane].front().stamp);
+  }
+
+  // a request without a stamp keeps a random one until it is accepted
+  for (int lane = 0; lane < kLanes; lane++) {
+    asl::PickIn& pick = in.pick[lane];
+    if (!pick.valid) {
+      pick_stamp_held_[lane] = -1;
+      if (pick.stamp < 0) pick.stamp = 0;
+      continue;
+    }
+    if (pick.stamp < 0) {
+      if (pick_stamp_held_[lane] < 0) pick_stamp_held_[lane] = static_cast<int16_t>(rand_below(1u << asl::kStampBits));
+      pick.stamp = pick_stamp_held_[lane];
+    }
+    pick.stamp             = static_cast<int16_t>(pick.stamp & asl::kStampMask);
+    pick_stamp_held_[lane] = pick.stamp;
   }
   drive(in);
   top_->eval();
@@ -430,8 +466,10 @@ void Env::tick() {
     in.apb.strb      = apb_strb_;
     in.apb.observed_err = apb_err_;
     in.apb.observed_rdata = apb_rdata_;
+    in.apb.setup        = apb_setup_;
   } else if (apb_state_ == 2 && ++apb_wait_ > 2000) {
     fail("APB access to " + hex(apb_addr_) + " waited 2000 cycles for pready");
+    apb_setup_ = -1;
     apb_state_ = 0;
     apb_done_  = true;
     apb_err_   = true;
@@ -455,6 +493,17 @@ void Env::tick() {
         fail("read " + hex(apb_addr_) + " returned " + std::to_string(apb_rdata_) + ", model " +
              std::to_string(expect.rdata_low) + " to " + std::to_string(expect.rdata_high));
       stats_.apb_checked_bits += __builtin_popcount(expect.rdata_mask);
+
+      // wait states of section 9.1: none for a write, one for a read, two
+      // for SKEW_INFO, and at least one for WIN_DATA
+      if (apb_setup_ >= 0) {
+        int64_t waits = cycle_ - apb_setup_ - 1;
+        int64_t want  = apb_write_ ? 0 : (apb_addr_ == reg::kSkewInfo ? 2 : 1);
+        bool reduced_info = !cong_ && apb_addr_ == reg::kSkewInfo && !apb_write_;
+        if (apb_addr_ == reg::kWinData ? waits < want : (waits != want && !reduced_info))
+          fail(std::string(apb_write_ ? "write " : "read ") + hex(apb_addr_) + " took " +
+               std::to_string(waits) + " wait states, expected " + std::to_string(want));
+      }
 
       // bookkeeping the harness keeps for itself
       if (apb_write_ && !apb_err_) {
@@ -493,6 +542,7 @@ void Env::tick() {
   if (completed) {
     apb_state_ = 0;
     apb_done_  = true;
+    apb_setup_ = -1;
   }
 
   top_->clk = 1;
@@ -631,6 +681,87 @@ void Env::check_counters(const char* where) {
   for (int i = 0; i < 8; i++) apb_read(static_cast<uint16_t>(reg::kGroupValid0 + 4 * i));
 }
 
+// -------------------------------------------------------------- adaptive gap helpers
+bool Env::set_ctrl(bool cong_en, bool skew_en, bool adapt_en) {
+  uint32_t value = (cong_en ? ASL_CTRL_CONG_EN_MASK : 0u) | (skew_en ? ASL_CTRL_SKEW_EN_MASK : 0u) |
+                   (adapt_en ? ASL_CTRL_ADAPT_EN_MASK : 0u);
+  return apb_write(reg::kCtrl, value);
+}
+
+bool Env::set_stamp_shift(uint32_t shift) { return apb_write(reg::kStampShift, shift); }
+bool Env::set_stamp_every(uint32_t every) { return apb_write(reg::kStampEvery, every); }
+bool Env::set_skew_window(uint32_t ticks) { return apb_write(reg::kSkewWindow, ticks); }
+bool Env::set_skew_classes(uint32_t classes) { return apb_write(reg::kSkewClasses, classes); }
+bool Env::set_skew_age(uint32_t windows) { return apb_write(reg::kSkewAge, windows); }
+bool Env::set_gap_min(uint32_t quanta) { return apb_write(reg::kGapMin, quanta); }
+bool Env::set_gap_margin(uint32_t quanta) { return apb_write(reg::kGapMargin, quanta); }
+
+// The other fields of the register are written back as the model holds them.
+bool Env::set_path_class(int tag, int path_class) {
+  while (apb_busy()) tick();
+  const int index = (tag & 0x3F) / static_cast<int>(ASL_PATH_CLASS_PER_REG);
+  const int shift = static_cast<int>(ASL_PATH_CLASS_BITS) * ((tag & 0x3F) % static_cast<int>(ASL_PATH_CLASS_PER_REG));
+  uint16_t addr   = static_cast<uint16_t>(ASL_REG_PATH_CLASS(index));
+  uint32_t value  = model_->reg_value(addr);
+  value = (value & ~(0xFu << shift)) | (static_cast<uint32_t>(path_class & 7) << shift);
+  return apb_write(addr, value);
+}
+
+bool Env::set_path_classes(const std::array<uint8_t, asl::kUplinks>& classes) {
+  bool ok = true;
+  for (int i = 0; i < static_cast<int>(ASL_PATH_CLASS_COUNT); i++) {
+    uint32_t value = 0;
+    for (int j = 0; j < static_cast<int>(ASL_PATH_CLASS_PER_REG); j++)
+      value |= static_cast<uint32_t>(classes[i * ASL_PATH_CLASS_PER_REG + j] & 7) << (ASL_PATH_CLASS_BITS * j);
+    ok = apb_write(static_cast<uint16_t>(ASL_REG_PATH_CLASS(i)), value) && ok;
+  }
+  return ok;
+}
+
+Env::SkewInfo Env::read_skew_info(uint16_t leaf) {
+  apb_write(reg::kSkewLeaf, leaf & ASL_SKEW_LEAF_MASK);
+  uint32_t word = apb_read(reg::kSkewInfo);
+  SkewInfo info;
+  info.report = static_cast<uint8_t>((word & ASL_SKEW_INFO_REPORT_MASK) >> ASL_SKEW_INFO_REPORT_SHIFT);
+  info.age    = static_cast<uint8_t>((word & ASL_SKEW_INFO_AGE_MASK) >> ASL_SKEW_INFO_AGE_SHIFT);
+  info.gap    = (word & ASL_SKEW_INFO_GAP_MASK) >> ASL_SKEW_INFO_GAP_SHIFT;
+  return info;
+}
+
+bool Env::read_skew_entry(uint16_t leaf, uint64_t& word) {
+  return read_word(skew_window_ram(leaf & 7), (leaf & 0x3FF) >> 3, word);
+}
+
+bool Env::read_pointer_word(uint16_t leaf, uint64_t& word) {
+  return read_word(pointer_ram(leaf & 7), (leaf & 0x3FF) >> 3, word);
+}
+
+bool Env::inject_skew_entry_error(uint16_t leaf, int bit) {
+  uint64_t word = 0;
+  if (!read_skew_entry(leaf, word)) {
+    fail("no VPI access to " + skew_window_ram(leaf & 7));
+    return false;
+  }
+  write_word(skew_window_ram(leaf & 7), (leaf & 0x3FF) >> 3, word ^ (1ull << (bit & 63)));
+  model_->inject_skew_entry_error(leaf);
+  return true;
+}
+
+bool Env::inject_skew_result_error(uint16_t leaf, int bit) {
+  if (bit < 11 || bit > 22) {
+    fail("result fault bit " + std::to_string(bit) + " outside the checked bits 22:11");
+    return false;
+  }
+  uint64_t word = 0;
+  if (!read_pointer_word(leaf, word)) {
+    fail("no VPI access to " + pointer_ram(leaf & 7));
+    return false;
+  }
+  write_word(pointer_ram(leaf & 7), (leaf & 0x3FF) >> 3, word ^ (1ull << bit));
+  model_->inject_skew_result_error(leaf);
+  return true;
+}
+
 // -------------------------------------------------------------- end of test
 bool Env::finish(const char* test_name) {
   traffic = nullptr;
@@ -643,7 +774,8 @@ bool Env::finish(const char* test_name) {
          "hit=%llu start=%llu collision=%llu picks=%llu flow_pairs=%llu excused=%llu "
          "apb_reads=%llu commits_refused=%llu dependent=%llu window_starts=%llu granted=%llu "
          "pick_changed=%llu pick_refresh=%llu pick_without=%llu pick_held=%llu pick_shared=%llu "
-         "pick_four=%llu\n",
+         "pick_four=%llu stamps_sent=%llu reports_sent=%llu dec_stamps=%llu adapted=%llu "
+         "adapted_below_gap=%llu\n",
          static_cast<long long>(sim_cycles_), (unsigned long long)stats_.decisions,
          (unsigned long long)stats_.kinds[0], (unsigned long long)stats_.kinds[1],
          (unsigned long long)stats_.kinds[2], (unsigned long long)stats_.kinds[3],
@@ -655,7 +787,10 @@ bool Env::finish(const char* test_name) {
          (unsigned long long)stats_.window_starts, (unsigned long long)stats_.granted,
          (unsigned long long)stats_.picks_changed, (unsigned long long)stats_.picks_refresh,
          (unsigned long long)stats_.picks_without, (unsigned long long)stats_.pick_held,
-         (unsigned long long)stats_.pick_shared, (unsigned long long)stats_.pick_four);
+         (unsigned long long)stats_.pick_shared, (unsigned long long)stats_.pick_four,
+         (unsigned long long)stats_.stamps_sent, (unsigned long long)stats_.reports_sent,
+         (unsigned long long)stats_.stamps_checked, (unsigned long long)stats_.adapted,
+         (unsigned long long)stats_.adapted_below);
   if (context_->gotError()) fail("simulation reported an error");
   if (errors_ == 0) {
     printf("TEST PASS %s\n", test_name);

@@ -62,6 +62,11 @@ struct Stats {
   uint64_t pick_held = 0;       // lane cycles with a valid request and ready low
   uint64_t pick_shared = 0;     // cycles with two or more accepted picks of one leaf
   uint64_t pick_four = 0;       // cycles with four accepted picks of one leaf
+  uint64_t stamps_sent = 0;     // responses of kind stamp
+  uint64_t reports_sent = 0;    // responses of kind skew report
+  uint64_t stamps_checked = 0;  // decisions whose dec_stamp was compared
+  uint64_t adapted = 0;         // decisions with G from a fresh report
+  uint64_t adapted_below = 0;   // of those, G below GAP
 };
 
 // -------------------------------------------------------------- pick driver
@@ -69,6 +74,7 @@ struct Stats {
 struct PickRequest {
   uint16_t leaf   = 0;
   uint8_t  uplink = 0;
+  uint16_t stamp  = 0;
 };
 
 // -------------------------------------------------------------- environment
@@ -107,6 +113,33 @@ class Env {
   void start_weight_write(int index, uint32_t value, uint8_t strb = 0xF);
   void check_counters(const char* where);
 
+  // adaptive gap, written through APB; the setters return false on PSLVERR
+  bool set_ctrl(bool cong_en, bool skew_en, bool adapt_en);
+  bool set_stamp_shift(uint32_t shift);
+  bool set_stamp_every(uint32_t every);
+  bool set_skew_window(uint32_t ticks);
+  bool set_skew_classes(uint32_t classes);
+  bool set_skew_age(uint32_t windows);
+  bool set_gap_min(uint32_t quanta);
+  bool set_gap_margin(uint32_t quanta);
+  bool set_path_class(int tag, int path_class);
+  bool set_path_classes(const std::array<uint8_t, asl::kUplinks>& classes);
+  // SKEW_INFO of one leaf: report, age counter and G
+  struct SkewInfo {
+    uint8_t  report = 0;
+    uint8_t  age    = 0;
+    uint32_t gap    = 0;
+  };
+  SkewInfo read_skew_info(uint16_t leaf);
+
+  // Stored-bit faults, flipped in the RAM through VPI and told to the model.
+  // Window entry bits are 0 to 63 of the leaf's word (section 12.4), and a
+  // result parity error takes a bit from 11 to 22 of the pointer word.
+  bool inject_skew_entry_error(uint16_t leaf, int bit);
+  bool inject_skew_result_error(uint16_t leaf, int bit);
+  bool read_skew_entry(uint16_t leaf, uint64_t& word);
+  bool read_pointer_word(uint16_t leaf, uint64_t& word);
+
   // traffic
   Traffic traffic;
   uint64_t uplink_up = ~0ull;
@@ -132,8 +165,9 @@ class Env {
   bool cong() const { return cong_; }
   bool flowlet() const { return flowlet_; }
 
-  // pick requests held on their lane until accepted
-  void queue_pick(int lane, uint16_t leaf, uint8_t uplink);
+  // pick requests held on their lane until accepted; a stamp of -1 is drawn
+  // at random
+  void queue_pick(int lane, uint16_t leaf, uint8_t uplink, int stamp = -1);
   size_t picks_queued(int lane) const { return pick_queue_[lane].size(); }
   uint8_t pick_accepted() const { return pick_accepted_; }
 
@@ -170,6 +204,7 @@ class Env {
 
   // APB driver
   int apb_state_ = 0;  // 0 idle, 1 setup, 2 access
+  int64_t apb_setup_ = -1;
   bool apb_queued_ = false;
   bool apb_write_ = false;
   uint16_t apb_addr_ = 0;
@@ -202,6 +237,7 @@ class Env {
   // pick driver
   std::array<std::deque<PickRequest>, asl::kLanes> pick_queue_;
   std::array<bool, asl::kLanes> pick_from_queue_{};
+  std::array<int16_t, asl::kLanes> pick_stamp_held_{-1, -1, -1, -1};
   uint8_t pick_accepted_ = 0;
 
   struct LastDecision {

@@ -47,6 +47,17 @@ struct TrafficGen {
   std::vector<double> tx_weight = std::vector<double>(kUplinks, 1.0);
   double   arr_rate     = 0.0;
   double   bad_shim     = 0.02;
+  // payload kinds of the arrivals, none, pair, stamp and skew report
+  std::array<double, 4> kind_share{0.2, 0.75, 0.05, 0.0};
+  uint16_t arr_leaves   = 0;     // source leaves of the arrivals, 0 for leaves
+  // A sender's stamp is the receiver's stamp less the leaf's clock offset and
+  // the delay of the path's class, with some jitter; a few are random.
+  std::vector<uint16_t> leaf_offset;
+  std::array<uint16_t, kUplinks> path_delay{};
+  int      jitter       = 2;
+  double   random_stamp = 0.05;
+  double   report_small = 0.8;   // reports of at most 40
+  double   report_burst = 0.0;   // cycles whose four arrivals are reports of new leaves
   double   pick_rate    = 0.0;
   double   pick_local   = 0.0;  // share of picks to the arrival leaves
   double   storm_rate   = 0.0;  // picks and arrivals on one leaf and entry
@@ -90,16 +101,16 @@ struct TrafficGen {
         in.tx[lane].bytes  = static_cast<uint16_t>(64 + env.rand_below(16320));
       }
       if (arr_rate > 0 && env.chance(arr_rate)) {
-        uint32_t version = env.chance(bad_shim) ? (2 + env.rand_below(6)) : 1;
-        uint32_t shim    = version << 29;
-        shim |= (env.rand_below(leaves) & 0x3FF) << 19;
-        shim |= env.rand_below(8) << 16;
-        shim |= env.rand_below(kUplinks) << 10;
-        shim |= (env.chance(0.8) ? 1u : 0u) << 9;
-        shim |= env.rand_below(8) << 6;
-        shim |= env.rand_below(kUplinks);
         in.arr[lane].valid = true;
-        in.arr[lane].shim  = shim;
+        in.arr[lane].shim  = arrival(env);
+      }
+    }
+    if (report_burst > 0 && env.chance(report_burst)) {
+      for (int lane = 0; lane < kLanes; lane++) {
+        in.arr[lane].valid = true;
+        in.arr[lane].shim  = asl::shim_report(static_cast<uint16_t>(env.rand_below(1024)),
+                                              static_cast<uint8_t>(env.rand_below(kUplinks)),
+                                              static_cast<uint8_t>(env.rand_below(8)), report_value(env));
       }
     }
     picks(env, in);
@@ -122,6 +133,42 @@ struct TrafficGen {
   }
 
   void picks(Env& env, CycleIn& in);
+
+  uint16_t report_value(Env& env) const {
+    if (env.chance(report_small)) return static_cast<uint16_t>(env.rand_below(41));
+    return static_cast<uint16_t>(env.rand_below(env.chance(0.75) ? 256 : 512));
+  }
+
+  uint32_t arrival(Env& env) {
+    uint16_t leaf = static_cast<uint16_t>(env.rand_below(arr_leaves ? arr_leaves : leaves) & 0x3FF);
+    uint8_t tag   = static_cast<uint8_t>(env.rand_below(kUplinks));
+    uint8_t cong  = static_cast<uint8_t>(env.rand_below(8));
+    std::discrete_distribution<int> kinds(kind_share.begin(), kind_share.end());
+    uint32_t shim = 0;
+    switch (kinds(env.rng)) {
+      case asl::kShimNone: shim = asl::shim_none(leaf, tag, cong); break;
+      case asl::kShimPair:
+        shim = asl::shim_pair(leaf, tag, cong, static_cast<uint8_t>(env.rand_below(kUplinks)),
+                              static_cast<uint8_t>(env.rand_below(8)));
+        break;
+      case asl::kShimStamp: {
+        uint16_t sent = static_cast<uint16_t>(env.rand_below(512));
+        if (!env.chance(random_stamp)) {
+          uint16_t offset = leaf < leaf_offset.size() ? leaf_offset[leaf] : 0;
+          uint16_t noise  = static_cast<uint16_t>(env.rand_below(static_cast<uint32_t>(jitter + 1)));
+          sent = static_cast<uint16_t>(env.model().stamp_now() - offset - path_delay[tag] - noise);
+        }
+        shim = asl::shim_stamp(leaf, tag, cong, static_cast<uint16_t>(sent & asl::kStampMask));
+        break;
+      }
+      default: shim = asl::shim_report(leaf, tag, cong, report_value(env)); break;
+    }
+    if (env.chance(bad_shim)) {
+      uint32_t version = (asl::kShimVersion + 1 + env.rand_below(3)) & 3;
+      shim = (shim & ~(3u << asl::kShimVersionLsb)) | (version << asl::kShimVersionLsb);
+    }
+    return shim;
+  }
 };
 
 // A request stays on its lane until pick_ready takes it. A storm aims
@@ -156,9 +203,11 @@ void TrafficGen::picks(Env& env, CycleIn& in) {
     }
     if (pick_pending[lane]) in.pick[lane] = *pick_pending[lane];
     if (storm && env.chance(0.4)) {
-      uint32_t shim = (1u << 29) | (static_cast<uint32_t>(storm_leaf) << 19) |
-                      (env.rand_below(8) << 16) | (env.rand_below(kUplinks) << 10) |
-                      (env.chance(0.5) ? 1u << 9 : 0u) | (env.rand_below(8) << 6) | storm_tag;
+      uint8_t cong  = static_cast<uint8_t>(env.rand_below(8));
+      uint32_t shim = env.chance(0.5) ? asl::shim_pair(storm_leaf, storm_tag, cong,
+                                                       static_cast<uint8_t>(env.rand_below(kUplinks)),
+                                                       static_cast<uint8_t>(env.rand_below(8)))
+                                      : asl::shim_none(storm_leaf, storm_tag, cong);
       in.arr[lane].valid = true;
       in.arr[lane].shim  = shim;
     }
@@ -294,10 +343,18 @@ bool test_random(Env& env) {
       env.apb_read(0x0FC);                // unmapped
     } else if (event < 64) {
       env.apb_write(reg::kDreCfg, 2 + env.rand_below(5));
+    } else if (event < 67 && !env.cong()) {
+      // ignored without congestion, so dec_stamp keeps a shift of 0
+      env.set_stamp_shift(1 + env.rand_below(7));
+      env.set_ctrl(true, true, true);
+      env.apb_read(reg::kStampShift);
+      env.apb_read(reg::kCtrl);
+      env.read_skew_info(static_cast<uint16_t>(env.rand_below(1024)));
     }
     env.run(100 + env.rand_below(1500));
   }
   env.set_admin(0);
+  if (env.stats().stamps_checked == 0) env.fail("random: no dec_stamp compared");
   return env.finish("random");
 }
 
@@ -909,6 +966,208 @@ bool test_weight_random(Env& env) {
   need(after_change >= 50, "descriptors right after a weight change");
   if (env.cong()) need(ties.ties >= 200 && ties.held >= 50 && ties.moved >= 50, "weighted tile ties");
   if (model_errors > 20) env.fail(std::string(name) + ": " + std::to_string(model_errors) + " model errors in all");
+  return env.finish(name);
+}
+
+// -------------------------------------------------------------- adaptive gap under traffic
+namespace {
+
+// Feature writes started from the traffic hook land at random cycles: most
+// are in range, a few are refused.
+struct SkewWriter {
+  double   rate = 0.002;
+  uint64_t writes = 0, refused = 0, shifts = 0;
+
+  void operator()(Env& env) {
+    if (env.apb_busy() || !env.chance(rate)) return;
+    writes++;
+    switch (env.rand_below(9)) {
+      case 0:
+        shifts++;
+        env.apb_start(true, reg::kStampShift, env.rand_below(3));
+        break;
+      case 1: env.apb_start(true, reg::kStampEvery, 2u << env.rand_below(4)); break;
+      case 2: env.apb_start(true, reg::kSkewWindow, 1 + env.rand_below(3)); break;
+      case 3: env.apb_start(true, reg::kSkewClasses, 1 + env.rand_below(3)); break;
+      case 4: env.apb_start(true, reg::kSkewAge, 1 + env.rand_below(7)); break;
+      case 5: env.apb_start(true, reg::kGapMin, 1 + env.rand_below(24)); break;
+      case 6: env.apb_start(true, reg::kGapMargin, env.rand_below(24)); break;
+      case 7:
+        env.apb_start(true, static_cast<uint16_t>(ASL_REG_PATH_CLASS(env.rand_below(ASL_PATH_CLASS_COUNT))),
+                      static_cast<uint32_t>(env.rand64()), static_cast<uint8_t>(1 + env.rand_below(15)));
+        break;
+      default: {
+        refused++;
+        static const uint16_t addrs[] = {reg::kStampEvery, reg::kSkewWindow, reg::kSkewClasses,
+                                         reg::kSkewAge, reg::kGapMin, reg::kGapMargin};
+        static const uint32_t values[] = {3, 0, 9, 0, 3073, 3073};
+        int pick = static_cast<int>(env.rand_below(6));
+        env.apb_start(true, addrs[pick], values[pick]);
+        break;
+      }
+    }
+  }
+};
+
+// every register of section 12 read back, then the refused writes
+void check_skew_registers(Env& env) {
+  for (uint16_t addr = reg::kStampShift; addr <= reg::kSkewInfo; addr = static_cast<uint16_t>(addr + 4))
+    env.apb_read(addr);
+  for (int i = 0; i < static_cast<int>(ASL_PATH_CLASS_COUNT); i++)
+    env.apb_read(static_cast<uint16_t>(ASL_REG_PATH_CLASS(i)));
+  env.apb_write(reg::kStampEvery, 6);
+  env.apb_write(reg::kStampEvery, 32 | 4);  // bits outside the field are ignored
+  env.apb_write(reg::kSkewWindow, 0);
+  env.apb_write(reg::kSkewClasses, 0);
+  env.apb_write(reg::kSkewClasses, 9);
+  env.apb_write(reg::kSkewAge, 0);
+  env.apb_write(reg::kGapMin, 0);
+  env.apb_write(reg::kGapMin, 3073);
+  env.apb_write(reg::kGapMargin, 3073);
+  env.apb_write(reg::kSkewInfo, 0);
+  env.apb_write(static_cast<uint16_t>(reg::kSkewInfo + 4), 0);  // unmapped
+  env.apb_read(static_cast<uint16_t>(reg::kSkewInfo + 4));
+  env.apb_write(static_cast<uint16_t>(ASL_REG_PATH_CLASS(3)), 0xFFFFFFFFu);  // bit 3 of each tag reads 0
+  env.apb_read(static_cast<uint16_t>(ASL_REG_PATH_CLASS(3)));
+  env.apb_write(reg::kStampEvery, ASL_STAMP_EVERY_RESET, 0x2);  // strobe without the field's byte
+  for (uint16_t addr = reg::kStampShift; addr <= reg::kSkewLeaf; addr = static_cast<uint16_t>(addr + 4))
+    env.apb_read(addr);
+}
+
+}  // namespace
+
+bool test_skew_random(Env& env) {
+  const char* name = "skew_random";
+  start_block(env);
+  check_skew_registers(env);
+
+  std::vector<uint8_t> groups;
+  for (int g = 0; g < 12; g++) groups.push_back(static_cast<uint8_t>(g * 19 + 2));
+  program_random_groups(env, groups, 16);
+  setup_congestion(env, true);
+  env.apb_write(reg::kAgePeriod, 2 + env.rand_below(3));
+  env.apb_write(reg::kGap, 64);
+  env.apb_write(reg::kIrqEnable, ASL_IRQ_ALL);
+
+  // fast windows, so reports turn over within the test
+  const uint16_t leaves = 24;
+  std::array<uint8_t, kUplinks> classes{};
+  for (auto& one : classes) one = static_cast<uint8_t>(env.rand_below(asl::kPathClasses));
+  env.set_path_classes(classes);
+  env.set_stamp_shift(env.rand_below(2));
+  env.set_stamp_every(2u << env.rand_below(3));
+  env.set_skew_window(1 + env.rand_below(2));
+  env.set_skew_classes(1 + env.rand_below(2));
+  env.set_skew_age(2 + env.rand_below(4));
+  env.set_gap_min(2 + env.rand_below(8));
+  env.set_gap_margin(env.rand_below(8));
+  env.set_ctrl(true, true, true);
+  check_skew_registers(env);
+
+  auto gen          = std::make_shared<TrafficGen>();
+  gen->groups       = groups;
+  gen->groups.push_back(250);  // never committed
+  gen->load         = 0.85;
+  gen->continuation = 0.9;
+  gen->pool_size    = 160;
+  gen->leaves       = leaves;
+  gen->tx_rate      = 0.6;
+  gen->arr_rate     = 0.6;
+  gen->bad_shim     = 0.02;
+  gen->kind_share   = {0.1, 0.45, 0.33, 0.12};
+  gen->leaf_offset.resize(leaves);
+  for (auto& offset : gen->leaf_offset) offset = static_cast<uint16_t>(env.rand_below(512));
+  for (int tag = 0; tag < kUplinks; tag++)
+    gen->path_delay[tag] = static_cast<uint16_t>(3 * classes[tag] + env.rand_below(4));
+  gen->jitter       = 3;
+  gen->report_burst = 0.002;
+  gen->pick_rate    = 0.35;
+  gen->pick_local   = 0.8;
+  gen->storm_rate   = 0.01;
+  gen->flap_rate    = 0.005;
+  auto writer = std::make_shared<SkewWriter>();
+  env.traffic = [gen, writer](Env& e, CycleIn& in) {
+    (*gen)(e, in);
+    (*writer)(e);
+  };
+  env.wait_init_done();
+
+  // window entry and result faults, each on a leaf with nothing of its own in flight
+  uint64_t entry_faults = 0, result_faults = 0, infos = 0;
+  auto quiet = [&](uint16_t leaf) {
+    const asl::Model& model = env.model();
+    return model.skew_meter().last_sample(leaf) < env.cycle() - 8 && !model.result_waiting(leaf) &&
+           !model.pick_in_flight(leaf);
+  };
+
+  int64_t end = env.cycle() + 150000;
+  int flushes = 0;
+  while (env.cycle() < end) {
+    uint32_t event = env.rand_below(100);
+    if (event < 10) {
+      env.apb_write(reg::kGap, 24 + env.rand_below(80));
+    } else if (event < 14) {
+      env.set_stamp_shift(env.rand_below(3));
+    } else if (event < 22) {
+      env.read_skew_info(static_cast<uint16_t>(env.rand_below(leaves + 4)));
+      infos++;
+    } else if (event < 26) {
+      bool adapt = env.chance(0.8), skew = env.chance(0.85);
+      env.set_ctrl(true, skew, adapt);
+    } else if (event < 30) {
+      uint16_t leaf = static_cast<uint16_t>(env.rand_below(leaves));
+      if (quiet(leaf) && env.inject_skew_entry_error(leaf, static_cast<int>(env.rand_below(64)))) entry_faults++;
+    } else if (event < 34) {
+      uint16_t leaf = static_cast<uint16_t>(env.rand_below(leaves));
+      if (quiet(leaf) && (env.model().pointer_word(leaf) >> 10 & 1) &&
+          env.inject_skew_result_error(leaf, 11 + static_cast<int>(env.rand_below(12))))
+        result_faults++;
+    } else if (event < 40) {
+      uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
+      env.apb_write(reg::kWinAddr, (static_cast<uint32_t>(group) << 8) | env.rand_below(64));
+      env.apb_write(reg::kWinData, static_cast<uint32_t>(env.rand64()), static_cast<uint8_t>(1 + env.rand_below(15)));
+      env.commit(group, 1);
+    } else if (event < 43) {
+      env.apb_write(reg::kIrqStatus, ASL_IRQ_ALL);
+      env.apb_read(reg::kIrqStatus);
+    } else if (event < 50) {
+      env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * (asl::kCntSkewSamples + env.rand_below(9))));
+    } else if (event < 51 && flushes < 2) {
+      env.flush();
+      flushes++;
+    } else if (event < 52) {
+      env.apb_write(reg::kCmd, ASL_CMD_CLEAR_CNT_MASK);
+    } else if (event < 55) {
+      env.set_skew_window(1 + env.rand_below(3));
+      env.set_skew_age(1 + env.rand_below(7));
+    }
+    env.run(50 + env.rand_below(900));
+  }
+  env.traffic = nullptr;
+  env.run(100);
+  check_skew_registers(env);
+
+  // the stimulus must have reached what the test is for
+  const Stats& stats = env.stats();
+  auto counter = [&](int index) { return env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * index)); };
+  printf("%s: hook writes %llu (%llu refused, %llu STAMP_SHIFT), SKEW_INFO reads %llu, entry faults %llu, "
+         "result faults %llu, stamps sent %llu, reports sent %llu, adapted decisions %llu (%llu below GAP), "
+         "window number %u\n",
+         name, static_cast<unsigned long long>(writer->writes), static_cast<unsigned long long>(writer->refused),
+         static_cast<unsigned long long>(writer->shifts), static_cast<unsigned long long>(infos),
+         static_cast<unsigned long long>(entry_faults), static_cast<unsigned long long>(result_faults),
+         static_cast<unsigned long long>(stats.stamps_sent), static_cast<unsigned long long>(stats.reports_sent),
+         static_cast<unsigned long long>(stats.adapted), static_cast<unsigned long long>(stats.adapted_below),
+         env.model().window_number());
+  auto need = [&](bool met, const std::string& what) {
+    if (!met) env.fail(std::string(name) + ": stimulus short of its goal, " + what);
+  };
+  need(stats.stamps_sent >= 1000 && stats.reports_sent >= 100, "stamp and report responses");
+  need(stats.adapted_below >= 1000, "decisions with an adapted gap below GAP");
+  need(writer->writes >= 100 && writer->refused >= 5, "feature writes under traffic");
+  need(entry_faults >= 5 && result_faults >= 5, "window entry and result faults");
+  need(env.model().skew_results_total() >= 50, "skew results");
+  counter(asl::kCntSkewResults);
   return env.finish(name);
 }
 

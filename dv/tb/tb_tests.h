@@ -16,5 +16,6 @@ bool test_reset(Env& env);
 bool test_gap_edge(Env& env);
 bool test_wrap(Env& env);
 bool test_weight_random(Env& env);
+bool test_skew_random(Env& env);
 
 }  // namespace tb

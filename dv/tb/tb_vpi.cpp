@@ -19,6 +19,18 @@ std::string flt_ram(int lane, int bank) {
   return name;
 }
 
+std::string skew_window_ram(int bank) {
+  char name[160];
+  snprintf(name, sizeof(name), "%s.g_cong.u_skew.g_win[%d].u_ram.mem_q", kTop, bank);
+  return name;
+}
+
+std::string pointer_ram(int bank) {
+  char name[160];
+  snprintf(name, sizeof(name), "%s.g_cong.u_ctb.u_tol.g_bank[%d].u_ptr_ram.mem_q", kTop, bank);
+  return name;
+}
+
 namespace {
 
 vpiHandle ram_word(const std::string& array, int row) {

@@ -14,6 +14,9 @@ extern const char* const kTop;
 
 vpiHandle   vpi_lookup(const std::string& name);
 std::string flt_ram(int lane, int bank);
+// skew window entries and to-leaf pointer words, one row per leaf / 8
+std::string skew_window_ram(int bank);
+std::string pointer_ram(int bank);
 
 // a word of a RAM wrapper's array, masked to the word's width
 bool read_word(const std::string& array, int row, uint64_t& value);
