@@ -295,6 +295,8 @@ ApbExpect Model::step(const CycleIn& in) {
     window_t0_ = stamp();
     set_irq(kIrqInitDone);
   } else if (window_ && ((stamp() - window_t0_) & 0xFFF) > gap_) {
+    // Section 5.7 names G(c) here, and section 12.6 keeps the window on
+    // GAP. The flag follows GAP, which G never exceeds.
     window_ = false;
   }
 
@@ -1049,6 +1051,9 @@ void Model::run_arrivals(const CycleIn& in) {
       uint16_t x = skew_sample(stamp_now(), shim_payload(shim));
       stamp_arrivals_.push_back(StampArrival{lane, shim_leaf(shim), shim_tag(shim), x});
     } else if (kind == kShimReport) {
+      // Reports are received and queued whatever SKEW_EN, which section 12.5
+      // does not name. The event cycle is not given, so REPORTS_RECV counts
+      // with ARRIVALS in cycle a.
       count(kCntReportsRecv);
       uint16_t value = std::min<uint16_t>(shim_payload(shim), kSkewMax);
       report_entering_.push_back(ReportWrite{shim_leaf(shim), static_cast<uint8_t>(value)});
@@ -1396,6 +1401,8 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
   }
 
   // adaptive gap registers; a build without congestion ignores them
+  // Without congestion every write from 0x200 to 0x25C is ignored without
+  // error, SKEW_INFO included, as section 9.1 reads.
   if (skew_reg(addr)) {
     if (!cong_) return;
     auto ranged = [&](uint32_t& field, uint32_t mask, uint32_t low, uint32_t high) {
@@ -1497,6 +1504,8 @@ void Model::adapt_descriptors(int64_t t) {
 // At most one is measured, the first in the rotating lane order from Q.
 void Model::run_measure() {
   const int64_t m = cycle_;
+  // Entries read as 0 after an init. No stamp is measured in F+1 to F+135,
+  // so clearing them in F+1 is as good as any cycle of that span.
   if (m == init_start_ + kSkipFirst) meter_.clear();
   std::vector<StampArrival> arrivals;
   arrivals.swap(stamp_arrivals_);
@@ -1515,6 +1524,9 @@ void Model::run_measure() {
   count(kCntSkewSamples);
   if (arrivals.size() > 1) count(kCntSkewSkip, static_cast<uint32_t>(arrivals.size() - 1));
 
+  // x took the stamp of cycle a, and the window stores STAMP_SHIFT of cycle
+  // m. The two differ only for a STAMP_SHIFT write in cycle a, which the
+  // specification does not settle.
   std::optional<uint8_t> result =
       meter_.sample(first->leaf, path_class(path_class_, first->tag), first->x,
                     static_cast<uint16_t>(window_number_), static_cast<int>(stamp_shift_),
@@ -1540,6 +1552,8 @@ void Model::run_reports(bool emptied) {
   entering.swap(report_entering_);
   if (!cong_) return;
 
+  // The reports that would enter in this cycle are lost without a GAP_DROP
+  // count, and the report values stay, only the age counters clear.
   if (emptied) {
     report_queue_.clear();
     std::fill(age_.begin(), age_.end(), 0);

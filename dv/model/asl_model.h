@@ -510,6 +510,8 @@ class Model {
 
   // adaptive gap (section 12): stamps, measurement, payload choice, report
   // table and the gap of a descriptor
+  // The hash-only build takes q from the active quantum as the others do,
+  // although QUANTUM is not read back there.
   uint16_t stamp_now() const { return stamp_of(acc_ >> 16, q_active_, cong_ ? stamp_shift_ : 0); }
   uint32_t stamp_shift() const { return stamp_shift_; }
   bool     skew_en() const { return cong_ && (ctrl_ & ASL_CTRL_SKEW_EN_MASK); }

@@ -171,6 +171,8 @@ void Model::tol_choose(int64_t c) {
 
     PayloadPlan plan = PayloadChoice::choose(row.view, static_cast<int>(group.size()), skew_en(),
                                              stamp_every_, stamp_shift_);
+    // A pending result with a parity error counts whatever SKEW_EN and the
+    // stored shift, as the rule names only the pending bit.
     if (plan.result_error) {
       if (row.known) due(accepted + kResultErrorCycle, kCntSkewPerr, kIrqSkewPerr);
       else {
@@ -362,6 +364,8 @@ void Model::tol_responses(int64_t c) {
     out.rsp_mask[pick.lane]  = pick.unknown ? ~0xFFE00u : ~0u;
     out.rsp_changed[pick.lane] = pair && pick.changed;
 
+    // STAMPS_SENT and REPORTS_SENT have no event cycle of their own, so they
+    // count with PICKS.
     if (cong_) {
       count(kCntPicks);
       if (pick.unknown) {

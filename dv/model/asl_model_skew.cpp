@@ -183,6 +183,10 @@ bool PayloadChoice::has_write(int64_t c) const {
   return false;
 }
 
+// The pointer write leaves R, its shift and parity as stored, so a result
+// written after the read survives it and a result parity error stays until
+// the next result write. The specification does not say which fields the
+// pointer write rewrites.
 bool PayloadChoice::write(int64_t c) {
   for (const Group& group : groups_) {
     if (group.accepted != c - kPointerWrite) continue;

@@ -55,6 +55,7 @@ $(foreach b,full hash_flowlet,$(eval $(call TB_TEST,gap_edge,$(b),200,71)))
 $(eval $(call TB_TEST,wrap,full,300,79))
 $(foreach b,$(BUILDS),$(eval $(call TB_TEST,weight_random,$(b),240,269)))
 $(eval $(call TB_TEST,skew_random,full,400,283))
+$(foreach b,hash_flowlet hash_only,$(eval $(call TB_TEST,skew_reduced,$(b),200,293)))
 
 .PHONY: tb-build tb-tests
 tb-tests: $(filter test-top_%,$(TOP_TESTS))

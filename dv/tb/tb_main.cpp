@@ -119,6 +119,7 @@ int main(int argc, char** argv) {
       {"weight_ones", tb::test_weight_ones},
       {"weight_random", tb::test_weight_random},
       {"skew_random", tb::test_skew_random},
+      {"skew_reduced", tb::test_skew_reduced},
       {"t2w", tb::test_t2w},
       {"wedge_commit", tb::test_wedge_commit},
       {"wedge_flows", tb::test_wedge_flows},

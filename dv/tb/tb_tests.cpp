@@ -343,13 +343,6 @@ bool test_random(Env& env) {
       env.apb_read(0x0FC);                // unmapped
     } else if (event < 64) {
       env.apb_write(reg::kDreCfg, 2 + env.rand_below(5));
-    } else if (event < 67 && !env.cong()) {
-      // ignored without congestion, so dec_stamp keeps a shift of 0
-      env.set_stamp_shift(1 + env.rand_below(7));
-      env.set_ctrl(true, true, true);
-      env.apb_read(reg::kStampShift);
-      env.apb_read(reg::kCtrl);
-      env.read_skew_info(static_cast<uint16_t>(env.rand_below(1024)));
     }
     env.run(100 + env.rand_below(1500));
   }
@@ -1168,6 +1161,50 @@ bool test_skew_random(Env& env) {
   need(entry_faults >= 5 && result_faults >= 5, "window entry and result faults");
   need(env.model().skew_results_total() >= 50, "skew results");
   counter(asl::kCntSkewResults);
+  return env.finish(name);
+}
+
+// Without congestion the registers of section 12 read as zero and ignore
+// writes, so dec_stamp keeps a shift of 0 and every response has kind none,
+// whatever stamps, reports and feature writes arrive.
+bool test_skew_reduced(Env& env) {
+  const char* name = "skew_reduced";
+  start_block(env);
+  std::vector<uint8_t> groups{3, 30, 77};
+  program_random_groups(env, groups, 12);
+  env.apb_write(reg::kGap, 20);
+  env.set_ctrl(true, true, true);
+  env.set_stamp_shift(3);
+  check_skew_registers(env);
+
+  auto gen        = std::make_shared<TrafficGen>();
+  gen->groups     = groups;
+  gen->load       = 0.8;
+  gen->pool_size  = 100;
+  gen->leaves     = 16;
+  gen->arr_rate   = 0.5;
+  gen->kind_share = {0.2, 0.3, 0.3, 0.2};
+  gen->pick_rate  = 0.3;
+  auto writer     = std::make_shared<SkewWriter>();
+  writer->rate    = 0.01;
+  env.traffic     = [gen, writer](Env& e, CycleIn& in) {
+    (*gen)(e, in);
+    (*writer)(e);
+  };
+  env.wait_init_done();
+  for (int round = 0; round < 40; round++) {
+    env.set_stamp_shift(1 + env.rand_below(7));
+    env.set_ctrl(true, true, true);
+    env.apb_read(reg::kCtrl);
+    env.read_skew_info(static_cast<uint16_t>(env.rand_below(1024)));
+    env.run(200 + env.rand_below(800));
+  }
+  env.traffic = nullptr;
+  env.run(40);
+  check_skew_registers(env);
+  const Stats& stats = env.stats();
+  if (stats.stamps_checked < 10000 || writer->writes < 50 || stats.picks < 1000)
+    env.fail(std::string(name) + ": stimulus short of its goal");
   return env.finish(name);
 }
 

@@ -17,5 +17,6 @@ bool test_gap_edge(Env& env);
 bool test_wrap(Env& env);
 bool test_weight_random(Env& env);
 bool test_skew_random(Env& env);
+bool test_skew_reduced(Env& env);
 
 }  // namespace tb
