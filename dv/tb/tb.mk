@@ -9,7 +9,7 @@ TB_SOURCES  := $(abspath $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_env.cpp $(TB_DIR)/tb
                 $(TB_DIR)/tb_review.cpp $(TB_DIR)/tb_pick.cpp $(TB_DIR)/tb_tile.cpp $(TB_DIR)/tb_bound.cpp \
                 $(TB_DIR)/tb_incast.cpp $(TB_DIR)/tb_wbuf.cpp $(TB_DIR)/tb_sweep.cpp $(TB_DIR)/tb_fwd.cpp \
                 $(TB_DIR)/tb_chg.cpp $(TB_DIR)/tb_vpi.cpp $(TB_DIR)/tb_weight.cpp $(TB_DIR)/tb_wedge.cpp \
-                $(TB_MODEL)/asl_model.cpp $(TB_MODEL)/asl_model_pick.cpp)
+                $(TB_MODEL)/asl_model.cpp $(TB_MODEL)/asl_model_pick.cpp $(TB_MODEL)/asl_model_skew.cpp)
 TB_HEADERS  := $(wildcard $(TB_DIR)/*.h $(TB_MODEL)/*.h sw/include/asl_regs.h)
 TB_RTL      := $(wildcard rtl/*.v rtl/*.f rtl/units/*.v rtl/lib/*.v rtl/include/*.vh)
 
@@ -54,6 +54,8 @@ $(eval $(call TB_TEST,t1,full,200,67))
 $(foreach b,full hash_flowlet,$(eval $(call TB_TEST,gap_edge,$(b),200,71)))
 $(eval $(call TB_TEST,wrap,full,300,79))
 $(foreach b,$(BUILDS),$(eval $(call TB_TEST,weight_random,$(b),240,269)))
+$(eval $(call TB_TEST,skew_random,full,400,283))
+$(foreach b,hash_flowlet hash_only,$(eval $(call TB_TEST,skew_reduced,$(b),200,293)))
 
 .PHONY: tb-build tb-tests
 tb-tests: $(filter test-top_%,$(TOP_TESTS))
