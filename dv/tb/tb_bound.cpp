@@ -13,6 +13,7 @@
 #include <string>
 #include <vector>
 
+#include "asl_shim.h"
 #include "tb_env.h"
 #include "tb_irq.h"
 #include "verilated_vpi.h"
@@ -253,15 +254,16 @@ bool test_bound_drops(Env& env) {
       for (int lane = 0; lane < per_cycle[i]; lane++, m++) {
         uint16_t leaf = fill_leaves[static_cast<size_t>(m / 8)];
         uint8_t slot  = static_cast<uint8_t>(m % 8);
-        uint32_t shim = (1u << 29) | (static_cast<uint32_t>(leaf) << 19) | (env.rand_below(8) << 6);
+        uint8_t path_cong = static_cast<uint8_t>(env.rand_below(8));
         uint8_t path_tag;
         if (table == kFromLeaf)
           path_tag = static_cast<uint8_t>(((column_to + lane) % 8) * 8 + env.rand_below(8));
         else
           path_tag = static_cast<uint8_t>(column_to * 8 + slot);
-        shim |= path_tag;
+        uint32_t shim = asl::shim_none(leaf, path_tag, path_cong);
         if (table != kToLeaf)
-          shim |= (1u << 9) | (env.rand_below(8) << 16) | (static_cast<uint32_t>(column_from * 8 + slot) << 10);
+          shim = asl::shim_pair(leaf, path_tag, path_cong, static_cast<uint8_t>(column_from * 8 + slot),
+                                static_cast<uint8_t>(env.rand_below(8)));
         bench.arrivals[c].push_back({lane, shim});
       }
       if (table != kToLeaf) from_in[c + 1] = per_cycle[i];
@@ -319,8 +321,8 @@ bool test_bound_drops(Env& env) {
     // writes the to-leaf column macro in the cycle of the drop
     if (trial.held) {
       uint16_t leaf = take_leaf(bank);
-      uint32_t shim = (1u << 29) | (static_cast<uint32_t>(leaf) << 19) | (env.rand_below(8) << 6) |
-                      static_cast<uint32_t>(column_to * 8 + env.rand_below(8));
+      uint8_t path_cong = static_cast<uint8_t>(env.rand_below(8));
+      uint32_t shim     = asl::shim_none(leaf, static_cast<uint8_t>(column_to * 8 + env.rand_below(8)), path_cong);
       bench.arrivals[trial.a - 36].push_back({0, shim});
       trial.pick_cycle = held_cycle - 4;
       bench.picks[trial.pick_cycle].push_back({0, leaf});

@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "asl_shim.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -67,11 +68,16 @@ struct CovTraffic {
         in.tx[lane].bytes  = static_cast<uint16_t>(env.rand_below(16384));
       }
       if (env.chance(arr_rate)) {
-        uint32_t version = env.chance(bad_shim) ? env.rand_below(8) : 1;
-        uint32_t shim = (version << 29) | ((env.rand_below(leaves) & 0x3FF) << 19) |
-                        (env.rand_below(8) << 16) | (env.rand_below(kUplinks) << 10) |
-                        ((env.chance(0.8) ? 1u : 0u) << 9) | (env.rand_below(8) << 6) |
-                        env.rand_below(kUplinks);
+        static const uint32_t kBadVersions[] = {0, 1, 3};
+        uint32_t version = env.chance(bad_shim) ? kBadVersions[env.rand_below(3)] : asl::kShimVersion;
+        uint16_t leaf    = static_cast<uint16_t>(env.rand_below(leaves) & 0x3FF);
+        uint8_t metric   = static_cast<uint8_t>(env.rand_below(8));
+        uint8_t ftag     = static_cast<uint8_t>(env.rand_below(kUplinks));
+        uint8_t kind     = env.chance(0.8) ? asl::kShimPair : asl::kShimNone;
+        uint8_t cong     = static_cast<uint8_t>(env.rand_below(8));
+        uint8_t tag      = static_cast<uint8_t>(env.rand_below(kUplinks));
+        uint16_t payload = kind == asl::kShimPair ? asl::pair_payload(ftag, metric) : 0;
+        uint32_t shim    = asl::shim_word(leaf, tag, cong, kind, payload, version);
         in.arr[lane].valid = true;
         in.arr[lane].shim  = shim;
       }
@@ -352,8 +358,10 @@ bool test_cov_points(Env& env) {
         uint32_t leaf = ((row & 0x7F) << 3) | bank;
         uint32_t tag  = (column << 3) | (row & 7);
         in.arr[lane].valid = true;
-        in.arr[lane].shim  = (1u << 29) | (leaf << 19) | (e.rand_below(8) << 16) | (tag << 10) |
-                            (1u << 9) | e.rand_below(kUplinks);
+        uint8_t metric     = static_cast<uint8_t>(e.rand_below(8));
+        uint8_t path_tag   = static_cast<uint8_t>(e.rand_below(kUplinks));
+        in.arr[lane].shim  = asl::shim_pair(static_cast<uint16_t>(leaf), path_tag, 0,
+                                            static_cast<uint8_t>(tag), metric);
       }
     };
     env.run(8);
@@ -372,8 +380,10 @@ bool test_cov_points(Env& env) {
         uint32_t leaf = (static_cast<uint32_t>((rel * kLanes + lane) & 0x7F) << 3) | 3u;
         uint32_t tag  = (2u << 3) | e.rand_below(8);
         in.arr[lane].valid = true;
-        in.arr[lane].shim  = (1u << 29) | (leaf << 19) | (e.rand_below(8) << 16) | (tag << 10) |
-                            (1u << 9) | e.rand_below(kUplinks);
+        uint8_t metric     = static_cast<uint8_t>(e.rand_below(8));
+        uint8_t path_tag   = static_cast<uint8_t>(e.rand_below(kUplinks));
+        in.arr[lane].shim  = asl::shim_pair(static_cast<uint16_t>(leaf), path_tag, 0,
+                                            static_cast<uint8_t>(tag), metric);
       }
     };
     env.run(50);

@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "asl_shim.h"
 #include "tb_env.h"
 #include "tb_vpi.h"
 
@@ -162,9 +163,11 @@ struct Bench {
         uint16_t leaf  = arr_leaves[env.rand_below(static_cast<uint32_t>(arr_leaves.size()))];
         uint8_t uplink = static_cast<uint8_t>(env.rand_below(kUplinks));
         if (arr_avoid.count({leaf, uplink})) continue;
-        uint32_t shim = (1u << 29) | (static_cast<uint32_t>(leaf) << 19) | (env.rand_below(8) << 16) |
-                        (static_cast<uint32_t>(uplink) << 10) | (env.chance(0.8) ? 1u << 9 : 0u) |
-                        (env.rand_below(8) << 6) | env.rand_below(kUplinks);
+        uint8_t metric = static_cast<uint8_t>(env.rand_below(8));
+        bool pair      = env.chance(0.8);
+        uint8_t cong   = static_cast<uint8_t>(env.rand_below(8));
+        uint8_t tag    = static_cast<uint8_t>(env.rand_below(kUplinks));
+        uint32_t shim  = pair ? asl::shim_pair(leaf, tag, cong, uplink, metric) : asl::shim_none(leaf, tag, cong);
         in.arr[lane].valid = true;
         in.arr[lane].shim  = shim;
       }
@@ -280,9 +283,9 @@ struct Bench {
   }
 
   void arrival(int lane, uint16_t leaf, uint8_t uplink, uint8_t metric) {
-    arr[lane] = (1u << 29) | (static_cast<uint32_t>(leaf & 0x3FF) << 19) |
-                (static_cast<uint32_t>(metric & 7) << 16) | (static_cast<uint32_t>(uplink & 0x3F) << 10) |
-                (1u << 9) | (env.rand_below(8) << 6) | env.rand_below(kUplinks);
+    uint8_t cong = static_cast<uint8_t>(env.rand_below(8));
+    uint8_t tag  = static_cast<uint8_t>(env.rand_below(kUplinks));
+    arr[lane]    = asl::shim_pair(leaf, tag, cong, uplink, metric);
   }
 };
 
@@ -851,9 +854,12 @@ bool test_irq(Env& env) {
   int64_t a = env.cycle();
   for (int lane = 0; lane < kLanes; lane++) {
     if (lane != 0 && !env.chance(0.5)) continue;
-    uint32_t version = 2 + env.rand_below(6);
+    static const uint32_t kBadVersions[] = {0, 1, 3};
+    uint32_t version = kBadVersions[env.rand_below(3)];
     if (lane == 3) version = 0;
-    bench.arr[lane] = (version << 29) | (env.rand_below(1024) << 19) | (1u << 9) | env.rand_below(1u << 9);
+    uint16_t leaf = static_cast<uint16_t>(env.rand_below(1024));
+    uint32_t low  = env.rand_below(1u << 9);
+    bench.arr[lane] = asl::shim_word(leaf, low & 0x3F, (low >> 6) & 7, asl::kShimPair, 0, version);
     bad_lanes++;
   }
   // the count read takes its data exactly four cycles after the arrivals
@@ -892,14 +898,14 @@ bool test_irq(Env& env) {
 
   // a W1C in the cycle of a set leaves the bit set; one cycle either side does not
   for (int offset : {0, -1, 1, 0}) {
-    bench.arr[1] = (3u << 29) | (1u << 9);
+    bench.arr[1] = asl::shim_word(0, 0, 0, asl::kShimPair, 0, 3);
     env.tick();
     env.run(10);
     a              = env.cycle() + 4;
     int64_t x      = a + lag;  // cycle of the set
     int64_t w_plan = x + offset;
     while (env.cycle() <= x + 6) {
-      if (env.cycle() == a) bench.arr[2] = (5u << 29) | (1u << 9);
+      if (env.cycle() == a) bench.arr[2] = asl::shim_word(0, 0, 0, asl::kShimPair, 0, 1);
       if (env.cycle() == w_plan - 1) env.apb_start(true, reg::kIrqStatus, kBitShimBad, 0xF);
       env.tick();
     }
@@ -969,8 +975,7 @@ bool test_tol_parity(Env& env) {
   size_t next_leaf = 0;
 
   auto arrive = [&](int lane, uint16_t leaf, uint8_t tag, uint8_t metric) {
-    bench.arr[lane] = (1u << 29) | (static_cast<uint32_t>(leaf) << 19) |
-                      (static_cast<uint32_t>(metric & 7) << 6) | tag;
+    bench.arr[lane] = asl::shim_none(leaf, tag, metric);
   };
   auto pick = [&](uint16_t leaf) {
     int64_t accepted = env.cycle();
@@ -984,8 +989,8 @@ bool test_tol_parity(Env& env) {
     return found->second;
   };
   auto fields = [](uint32_t word) {
-    return "feedback " + std::to_string((word >> 9) & 1) + " tag " + std::to_string((word >> 10) & 0x3F) +
-           " metric " + std::to_string((word >> 16) & 7);
+    return "kind " + std::to_string(asl::shim_kind(word)) + " tag " + std::to_string(asl::shim_ftag(word)) +
+           " metric " + std::to_string(asl::shim_fmetric(word));
   };
 
   // entry flips
@@ -1027,14 +1032,14 @@ bool test_tol_parity(Env& env) {
     // unless another entry has changed
     uint32_t answer = pick(leaf);
     if (second) {
-      if (!((answer >> 9) & 1) || ((answer >> 10) & 0x3F) != other)
+      if (asl::shim_kind(answer) != asl::kShimPair || asl::shim_ftag(answer) != other)
         env.fail("round " + std::to_string(round) + ": pick with tag " + std::to_string(e) +
                  " flipped and tag " + std::to_string(other) + " changed answered " + fields(answer));
     } else {
       perr_expected++;
-      if (answer & (0x3FFu << 9))
+      if (asl::shim_kind(answer) != asl::kShimNone || asl::shim_payload(answer) != 0)
         env.fail("round " + std::to_string(round) + ": pick of flipped tag " + std::to_string(e) + " (bit " +
-                 std::to_string(bit) + ") answered " + fields(answer) + ", expected feedback 0 and zero fields");
+                 std::to_string(bit) + ") answered " + fields(answer) + ", expected kind none and a zero payload");
     }
     bool raised = !second;
     env.run(20);
@@ -1055,7 +1060,8 @@ bool test_tol_parity(Env& env) {
     arrive(2, leaf, e, fresh);
     env.run(10);
     answer = pick(leaf);
-    if (!second && (!((answer >> 9) & 1) || ((answer >> 10) & 0x3F) != e || ((answer >> 16) & 7) != fresh))
+    if (!second && (asl::shim_kind(answer) != asl::kShimPair || asl::shim_ftag(answer) != e ||
+                    asl::shim_fmetric(answer) != fresh))
       env.fail("round " + std::to_string(round) + ": pick after the rewrite answered " + fields(answer) +
                ", expected tag " + std::to_string(e) + " metric " + std::to_string(fresh));
     env.run(20);
@@ -1082,7 +1088,7 @@ bool test_tol_parity(Env& env) {
     env.run(5);
     uint32_t answer = pick(leaf);
     uint8_t want    = static_cast<uint8_t>(pointer ^ (1u << bit));
-    if (!((answer >> 9) & 1) || ((answer >> 10) & 0x3F) != want)
+    if (asl::shim_kind(answer) != asl::kShimPair || asl::shim_ftag(answer) != want)
       env.fail("pointer round " + std::to_string(round) + ": pick after pointer flip " + std::to_string(pointer) +
                " -> " + std::to_string(want) + " answered " + fields(answer));
   }

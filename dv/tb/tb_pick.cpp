@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "asl_shim.h"
 #include "tb_env.h"
 #include "verilated_vpi.h"
 
@@ -21,8 +22,7 @@ using asl::kLanes;
 using asl::kUplinks;
 
 uint32_t tol_arrival_shim(uint16_t leaf, uint8_t tag, uint8_t congestion) {
-  return (1u << 29) | (static_cast<uint32_t>(leaf & 0x3FF) << 19) |
-         (static_cast<uint32_t>(congestion & 7) << 6) | (tag & 0x3Fu);
+  return asl::shim_none(leaf, tag, congestion);
 }
 
 namespace {
@@ -34,25 +34,26 @@ uint16_t counter_addr(int index) { return static_cast<uint16_t>(reg::kCounters +
 // -------------------------------------------------------------- response fields
 struct Answer {
   bool    seen     = false;
-  bool    feedback = false;
+  uint8_t kind     = asl::kShimNone;
   uint8_t tag      = 0;
   uint8_t metric   = 0;
   uint32_t word    = 0;
+  bool    pair() const { return kind == asl::kShimPair; }
 };
 
 Answer decode(uint32_t word) {
   Answer answer;
   answer.seen     = true;
   answer.word     = word;
-  answer.feedback = (word >> 9) & 1;
-  answer.tag      = static_cast<uint8_t>((word >> 10) & 0x3F);
-  answer.metric   = static_cast<uint8_t>((word >> 16) & 7);
+  answer.kind     = asl::shim_kind(word);
+  answer.tag      = asl::shim_ftag(word);
+  answer.metric   = asl::shim_fmetric(word);
   return answer;
 }
 
 std::string text(const Answer& answer) {
   if (!answer.seen) return "no response";
-  return "feedback " + std::to_string(answer.feedback) + " tag " + std::to_string(answer.tag) +
+  return "kind " + std::to_string(answer.kind) + " tag " + std::to_string(answer.tag) +
          " metric " + std::to_string(answer.metric) + " (" + hex(answer.word) + ")";
 }
 
@@ -178,14 +179,14 @@ bool test_pick_dr5(Env& env) {
       std::string name = where("pick_dr5", trial) + " (offset " + std::to_string(offset) +
                          (mode ? ", picks every cycle)" : ", one later pick)");
       Answer first = bench.answer(a, lane);
-      if (!first.feedback || first.tag != e || first.metric != old_value)
+      if (!first.pair() || first.tag != e || first.metric != old_value)
         env.fail(name + ": first pick " + text(first) + ", expected tag " + std::to_string(e) +
                  " metric " + std::to_string(old_value));
       bool reported = false;
       for (int64_t c : follow) {
         Answer next = bench.answer(c, lane);
         if (!next.seen) env.fail(name + ": no response to the pick of cycle " + std::to_string(c));
-        if (!next.feedback || next.tag != e) continue;
+        if (!next.pair() || next.tag != e) continue;
         if (next.metric != new_value)
           env.fail(name + ": next report of tag " + std::to_string(e) + " (pick of cycle " +
                    std::to_string(c) + ") " + text(next) + ", expected metric " +
@@ -247,14 +248,14 @@ bool test_pick_queued(Env& env) {
       bool sees = a + 1 > x + 2 + position;
       Answer first = bench.answer(a, 0);
       uint8_t want = sees ? new_value : old_value;
-      if (!first.feedback || first.tag != e || first.metric != want)
+      if (!first.pair() || first.tag != e || first.metric != want)
         env.fail(name + ": pick " + text(first) + ", expected tag " + std::to_string(e) + " metric " +
                  std::to_string(want));
       Answer last = bench.answer(later, 1);
-      if (!sees && (!last.feedback || last.tag != e || last.metric != new_value))
+      if (!sees && (!last.pair() || last.tag != e || last.metric != new_value))
         env.fail(name + ": later pick " + text(last) + ", expected the queued arrival's change: tag " +
                  std::to_string(e) + " metric " + std::to_string(new_value));
-      if (sees && (!last.feedback || last.tag != ((e + 1) & 0x3F)))
+      if (sees && (!last.pair() || last.tag != ((e + 1) & 0x3F)))
         env.fail(name + ": later pick " + text(last) + ", expected a refresh of tag " +
                  std::to_string((e + 1) & 0x3F));
     }
@@ -413,7 +414,7 @@ bool test_pick_four(Env& env) {
         position = (tag + 1) & 0x3F;
         uint8_t want = metric.count(tag) ? metric[tag] : 0;
         Answer got   = bench.answer(cycle, lane);
-        if (!got.feedback || got.tag != tag || got.metric != want)
+        if (!got.pair() || got.tag != tag || got.metric != want)
           env.fail(where("pick_four", trial) + " cycle " + std::to_string(cycle - a) + " lane " +
                    std::to_string(lane) + ": " + text(got) + ", expected tag " + std::to_string(tag) +
                    " metric " + std::to_string(want) + " (pointer " + std::to_string(pointer) + ", " +
@@ -470,18 +471,18 @@ bool test_pick_init(Env& env) {
     std::string name = where("pick_init", trial);
     for (int64_t p = f + 7; p <= f + 134; p++) {
       Answer got = bench.answer(p, 0);
-      if (!got.seen || got.feedback)
+      if (!got.seen || got.kind != asl::kShimNone)
         env.fail(name + ": pick of cycle F+" + std::to_string(p - f) + " reading in the clear window: " +
-                 text(got) + ", expected feedback 0");
+                 text(got) + ", expected kind none");
     }
     int expect_tag = 0;
     for (int64_t p = f + 135; p < from + 400; p++) {
       Answer got = bench.answer(p, 0);
-      if (got.feedback && got.tag == late_tag && got.metric == 6 && p > f + 140) {
+      if (got.pair() && got.tag == late_tag && got.metric == 6 && p > f + 140) {
         expect_tag = (late_tag + 1) & 0x3F;
         continue;
       }
-      if (!got.feedback || got.tag != expect_tag || got.metric != 0) {
+      if (!got.pair() || got.tag != expect_tag || got.metric != 0) {
         env.fail(name + ": pick of cycle F+" + std::to_string(p - f) + " " + text(got) +
                  ", expected a refresh of tag " + std::to_string(expect_tag) + " with metric 0");
         break;
@@ -498,7 +499,7 @@ bool test_pick_init(Env& env) {
 // both parities, and refresh picks then take every entry of those rows
 // again. A refresh read of a cleared entry in a+5 or later sees the word
 // that the clear wrote in a+4, so a wrong clear parity shows there as
-// feedback 0, TL_PERR and its interrupt (section 8.6 and 8.7).
+// kind none, TL_PERR and its interrupt (section 8.6 and 8.7).
 namespace {
 
 constexpr uint32_t kBitTlPerr = 1u << asl::kIrqTlPerr;
@@ -754,9 +755,9 @@ struct RefreshBench {
         env.fail(name + ": model " + asl::describe(*trace) + " for the " + pick);
         continue;
       }
-      std::string want = "model feedback 1 tag " + std::to_string(trace->tag) + " metric " +
+      std::string want = "model kind pair tag " + std::to_string(trace->tag) + " metric " +
                          std::to_string(trace->metric);
-      bool good = got.feedback && got.tag == trace->tag && got.metric == trace->metric;
+      bool good = got.pair() && got.tag == trace->tag && got.metric == trace->metric;
 
       if (trace->changed) {
         (*changed)++;

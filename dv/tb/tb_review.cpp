@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "asl_shim.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -37,8 +38,7 @@ void wait_window_clear(Env& env) {
 }
 
 uint32_t feedback_shim(uint16_t source_leaf, uint8_t tag, uint8_t metric) {
-  return (1u << 29) | (static_cast<uint32_t>(source_leaf & 0x3FF) << 19) |
-         (static_cast<uint32_t>(metric & 7) << 16) | (static_cast<uint32_t>(tag & 0x3F) << 10) | (1u << 9);
+  return asl::shim_pair(source_leaf, 0, 0, tag, metric);
 }
 
 namespace {

@@ -15,6 +15,7 @@
 #include <utility>
 #include <vector>
 
+#include "asl_shim.h"
 #include "tb_env.h"
 #include "tb_weight_util.h"
 
@@ -1061,8 +1062,9 @@ constexpr uint32_t kDreShift      = 4;
 
 // a good arrival from a leaf with one feedback pair
 uint32_t feedback_shim(Env& env, uint16_t leaf, int uplink, int metric) {
-  return env.rand_below(64) | (env.rand_below(8) << 6) | (1u << 9) | (static_cast<uint32_t>(uplink) << 10) |
-         (static_cast<uint32_t>(metric) << 16) | (static_cast<uint32_t>(leaf) << 19) | (1u << 29);
+  uint8_t path_tag  = static_cast<uint8_t>(env.rand_below(64));
+  uint8_t path_cong = static_cast<uint8_t>(env.rand_below(8));
+  return asl::shim_pair(leaf, path_tag, path_cong, static_cast<uint8_t>(uplink), static_cast<uint8_t>(metric));
 }
 
 // Values v of section 8.2 as the test works them out. The local metrics come

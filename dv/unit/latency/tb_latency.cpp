@@ -10,6 +10,7 @@
 #include <random>
 #include <string>
 
+#include "../../model/asl_shim.h"
 #include "Vasl_top.h"
 #include "verilated.h"
 
@@ -163,13 +164,14 @@ class Bench {
     dut_->tx_bytes = rng_() & ((1ull << 56) - 1);
     dut_->arr_valid = rng_() % 16;
     for (int lane = 0; lane < kLanes; lane++) {
-      uint32_t shim = static_cast<uint32_t>(rng_()) & 0x1FFFFFFFu;
-      uint32_t version = rng_() % 32 == 0 ? rng_() % 8 : 1;
-      dut_->arr_shim[lane] = shim | (version << 29);
+      uint32_t shim = static_cast<uint32_t>(rng_()) & ((1u << asl::kShimVersionLsb) - 1);
+      uint32_t version = rng_() % 32 == 0 ? rng_() % 4 : asl::kShimVersion;
+      dut_->arr_shim[lane] = shim | (version << asl::kShimVersionLsb);
     }
     dut_->pick_valid = rng_() % 16;
     dut_->pick_leaf = rng_() & ((1ull << 40) - 1);
     dut_->pick_uplink = static_cast<uint32_t>(rng_()) & 0xFFFFFF;
+    dut_->pick_stamp = rng_() & ((1ull << 36) - 1);
   }
 
   // ---------------------------------------------------------------- APB master
