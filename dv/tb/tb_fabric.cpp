@@ -94,13 +94,18 @@ constexpr double   kT5BaseMaxUs  = 8.0;
 constexpr double   kT5IdleMinUs  = 1.0;
 constexpr double   kT5IdleMaxUs  = 64.0;
 constexpr double   kT5OrderLimit = 0.001;
+// One-way delays reach about 62 us with spine queues, above the 32.8 us
+// (256 units) that a shift of 0 can hold, so the unit is 512 ns.
+constexpr uint32_t kT5StampShift = 2;
 // A 4 MB flow is 123 bursts, each about 1.8k cycles of packets and 4.8k
 // cycles of mean idle time, so it lives about 820k cycles.
 constexpr int64_t  kT5Preroll    = 1000000;
 // Reports need a finished window of the remote leaf and a sample in the next
 // one, so the first report lands two to three windows (21k cycles each) in.
-constexpr int64_t  kT5Warmup     = 120000;
-constexpr int64_t  kT5Measure    = 480000;
+// The warm-up spans seven windows and the measurement 31 windows, 31 of the
+// longest idle times.
+constexpr int64_t  kT5Warmup     = 150000;
+constexpr int64_t  kT5Measure    = 640000;
 constexpr int64_t  kT5DrainMax   = 200000;
 
 // -------------------------------------------------------------- helpers
@@ -152,7 +157,7 @@ struct Setup {
     SkewSetup skew;
     skew.quantum = kQuantum;
     skew.gap     = kGapQuanta;
-    for (int s = 0; s < kSpines; s++) skew.path_class[s] = static_cast<uint32_t>(s);
+    for (int s = 0; s < kSpines; s++) skew.path_class[s] = static_cast<uint32_t>(s) * 0x11111111u;
     return skew;
   }
 };
@@ -220,6 +225,7 @@ Setup t5_setup(bool adapt, double gap_us) {
   setup.skew.skew_en   = true;
   setup.skew.adapt_en  = adapt;
   setup.skew.quantum   = kT5Quantum;
+  setup.skew.stamp_shift = kT5StampShift;
   setup.skew.gap       = quanta_of(gap_us, kT5Quantum);
   setup.skew.gap_min   = quanta_of(kT5GapMinUs, kT5Quantum);
   for (int s = 0; s < kSpines; s++) setup.base_us[s] = kT5BaseMaxUs * s / (kSpines - 1);
@@ -444,7 +450,7 @@ class Fabric {
       if (!env.apb_write(write.first, write.second))
         env.fail(setup_.name + ": write to " + hex(write.first) + " refused");
     for (int i = 0; i < static_cast<int>(ASL_PATH_CLASS_COUNT); i++)
-      if (!env.apb_write(static_cast<uint16_t>(ASL_REG_PATH_CLASS(i)), skew.path_class[i] * 0x11111111u))
+      if (!env.apb_write(static_cast<uint16_t>(ASL_REG_PATH_CLASS(i)), skew.path_class[i]))
         env.fail(setup_.name + ": PATH_CLASS write refused");
   }
 
@@ -495,6 +501,7 @@ class Fabric {
   void place(Env& env, const asl::DescTrace& trace, uint8_t uplink, uint8_t kind) {
     int64_t now  = env.cycle();
     Sent&   sent = sent_[ring(trace.t)][trace.lane & 3];
+    if (trace.stamp != LeafClock{}.stamp(trace.t, setup_.skew)) stamp_wrong_++;
     if (!sent.valid || sent.t != trace.t) {
       env.fail(setup_.name + ": decision for a descriptor the fabric did not send");
       return;
@@ -548,7 +555,7 @@ class Fabric {
     ev.packet.uplink  = uplink;
     ev.packet.leaf    = static_cast<uint16_t>(li);
     ev.packet.len     = trace.len;
-    ev.packet.stamp   = LeafClock{}.stamp(trace.t, setup_.skew);
+    ev.packet.stamp   = trace.stamp;
     ev.packet.decided = trace.t;
     ev.packet.counted = counted;
     ev.packet.id      = sent.id;
@@ -820,6 +827,10 @@ class Fabric {
 
     if (placed_total <= 0 || window_decisions_ == 0) {
       env.fail(setup_.name + ": no decisions in the measurement window");
+      ok = false;
+    }
+    if (stamp_wrong_) {
+      env.fail(setup_.name + ": " + std::to_string(stamp_wrong_) + " decisions with a stamp other than st(t)");
       ok = false;
     }
     if (offered < kLoad - 0.05 || offered > kLoad + 0.05) {
@@ -1118,8 +1129,9 @@ class Fabric {
         break;
       case asl::kShimStamp:
         if (skew.skew_en)
-          leaf.skew.sample(asl::shim_payload(ev.shim), leaf.clock.stamp(now, skew), skew.class_of(packet.uplink),
-                           leaf.clock.window(now, skew), skew);
+          leaf.skew.sample(kOurLeaf, skew.class_of(packet.uplink),
+                           asl::skew_sample(leaf.clock.stamp(now, skew), asl::shim_payload(ev.shim)),
+                           leaf.clock.window(now, skew), now, skew);
         stamps_in_++;
         break;
       case asl::kShimReport:
@@ -1170,18 +1182,19 @@ class Fabric {
     if (late_peer) out_of_order_++;
   }
 
-  // A remote leaf carries a stamp or its skew report when section 12.3 says
-  // so, and otherwise piggybacks a changed entry, else the next entry it knows.
+  // A remote leaf carries a stamp or its skew report by the payload choice of
+  // section 12.3, and otherwise piggybacks a changed entry, else the next
+  // entry it knows.
   void reverse_packets(int64_t now) {
     const SkewSetup& skew = setup_.skew;
     while (next_reverse_ <= static_cast<double>(now)) {
       next_reverse_ += exponential(rng_, kReverseRate);
       RemoteLeaf& leaf = remote_[rng_() % kRemoteLeaves];
-      LeafSkew::Payload payload = leaf.skew.choose(skew);
-      int pick = -1;
-      if (payload == LeafSkew::kStamp) {
+      uint8_t use      = leaf.skew.next_use(now, skew);
+      int pick         = -1;
+      if (use == asl::kUseStamp) {
         stamps_out_++;
-      } else if (payload == LeafSkew::kReport) {
+      } else if (use == asl::kUseReport) {
         reports_out_++;
       } else {
         for (int i = 0; i < kUplinks && pick < 0; i++) {
@@ -1231,10 +1244,10 @@ class Fabric {
 
       uint8_t tag6 = static_cast<uint8_t>(tag);
       uint32_t shim;
-      if (payload == LeafSkew::kStamp)
+      if (use == asl::kUseStamp)
         shim = asl::shim_stamp(leaf.id, tag6, mark, leaf.clock.stamp(now, skew));
-      else if (payload == LeafSkew::kReport)
-        shim = asl::shim_report(leaf.id, tag6, mark, static_cast<uint16_t>(leaf.skew.result()));
+      else if (use == asl::kUseReport)
+        shim = asl::shim_report(leaf.id, tag6, mark, leaf.skew.carried());
       else if (pick >= 0)
         shim = asl::shim_pair(leaf.id, tag6, mark, static_cast<uint8_t>(pick), leaf.metric[pick]);
       else
@@ -1306,7 +1319,7 @@ class Fabric {
   std::array<double, kSpines> delay_sum_{};
   std::array<int64_t, kSpines> delay_high_{};
   std::array<uint64_t, kSpines> delay_count_{};
-  uint64_t stamps_in_ = 0, stamps_out_ = 0, reports_out_ = 0;
+  uint64_t stamps_in_ = 0, stamps_out_ = 0, reports_out_ = 0, stamp_wrong_ = 0;
   uint64_t gap_sum_ = 0, gap_adapted_ = 0;
   uint32_t gap_low_ = ~0u, gap_high_ = 0;
   std::vector<uint32_t> skew_info_;

@@ -4,8 +4,11 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
+#include <deque>
 
+#include "asl_model_skew.h"
 #include "asl_regs.h"
 
 namespace tb {
@@ -24,14 +27,11 @@ struct SkewSetup {
   uint32_t gap          = ASL_GAP_RESET;
   uint32_t gap_min      = ASL_GAP_MIN_RESET;
   uint32_t gap_margin   = ASL_GAP_MARGIN_RESET;
-  uint32_t path_class[8] = {0, 1, 2, 3, 4, 5, 6, 7};  // class of each spine
+  std::array<uint32_t, ASL_PATH_CLASS_COUNT> path_class{};  // register values
 
-  uint32_t class_of(int tag) const { return path_class[(tag >> 3) & 7]; }
-
-  // section 12.6, for a fresh report R
+  int class_of(int tag) const { return asl::path_class(path_class, tag); }
   uint32_t gap_of(uint32_t report) const {
-    uint32_t shifted = std::min<uint32_t>(4095, report << stamp_shift);
-    return std::min(gap, std::max(gap_min, shifted + gap_margin));
+    return asl::adapted_gap(gap, report, stamp_shift, gap_min, gap_margin);
   }
 };
 
@@ -46,103 +46,93 @@ struct LeafClock {
   }
   uint64_t ns(int64_t cycle) const { return block_ns(cycle) + offset; }
   uint16_t stamp(int64_t cycle, const SkewSetup& setup) const {
-    return static_cast<uint16_t>((ns(cycle) >> (setup.quantum + setup.stamp_shift)) & 0x1FF);
+    return asl::stamp_of(ns(cycle), setup.quantum, setup.stamp_shift);
   }
   // Age ticks fall where bit 10 of the count changes, once every 1,024 ns.
   uint32_t window(int64_t cycle, const SkewSetup& setup) const {
-    return static_cast<uint32_t>((ns(cycle) >> 10) / setup.skew_window) & 0x7FFF;
+    return static_cast<uint32_t>((ns(cycle) >> 10) / setup.skew_window) & asl::kWindowMask;
   }
 };
 
 // -------------------------------------------------------------- one leaf's skew state
-// A remote leaf measures the stamps of the block (section 12.4), carries its
-// result back by the payload choice of section 12.3, and keeps the block's
-// report to it as a gap table would (section 12.5). Every stamp is measured,
-// because a remote leaf here receives at most one packet a cycle from the block.
+// A remote leaf measures the stamps of the block with the model's window
+// rules, chooses the payload of its packets to the block with the model's
+// payload choice, and keeps the block's report to it as a gap table does
+// (section 12.5). Its pointer words are written four cycles after their
+// packets, as in the block, and applied before the next read or result.
 class LeafSkew {
  public:
-  enum Payload { kPair, kStamp, kReport };
-
-  // window entry of the block as a source leaf
-  void sample(uint16_t stamp, uint16_t now_stamp, uint32_t klass, uint32_t window, const SkewSetup& setup) {
-    int x = (now_stamp - stamp) & 0x1FF;
+  void sample(uint16_t source, int klass, uint16_t x, uint32_t window, int64_t now, const SkewSetup& setup) {
+    close_group();
+    write_due(now - 1);
     samples_++;
-    bool usable = valid_ && shift_ == setup.stamp_shift;
-    if (usable && window_ == window) {
-      int d = signed_offset(x - base_);
-      lo_ = std::min(lo_, d);
-      hi_ = std::max(hi_, d);
-      classes_ |= 1u << klass;
-      return;
-    }
-    if (usable && window_ == ((window - 1) & 0x7FFF) &&
-        static_cast<uint32_t>(__builtin_popcount(classes_)) >= setup.skew_classes) {
-      result_       = static_cast<uint32_t>(std::min(255, hi_ - lo_));
-      result_shift_ = shift_;
-      pending_      = true;
-      results_++;
-    }
-    valid_   = true;
-    shift_   = setup.stamp_shift;
-    window_  = window;
-    base_    = x;
-    lo_      = 0;
-    hi_      = 0;
-    classes_ = 1u << klass;
+    auto result = meter_.sample(source, klass, x, static_cast<uint16_t>(window), static_cast<int>(setup.stamp_shift),
+                                static_cast<int>(setup.skew_classes));
+    if (!result) return;
+    choice_.result(now, *result, static_cast<uint8_t>(setup.stamp_shift));
+    results_++;
   }
 
-  // payload of the next packet to the block
-  Payload choose(const SkewSetup& setup) {
-    uint32_t k = count_;
-    count_     = (count_ + 1) & 0xF;
-    if (!setup.skew_en) return kPair;
-    if (k % setup.stamp_every == 0) return kStamp;
-    if (pending_ && result_shift_ == setup.stamp_shift) {
-      pending_ = false;
-      return kReport;
+  // Use of the next packet to the block, decided in cycle now. The packets
+  // of one cycle form one group, and the use of packet j does not depend on
+  // the packets after it, so the group is planned again as each one joins.
+  uint8_t next_use(int64_t now, const SkewSetup& setup) {
+    if (!open_ || group_at_ != now) {
+      close_group();
+      write_due(now);
+      read_     = choice_.read(now);
+      group_at_ = now;
+      members_  = 0;
+      open_     = true;
     }
-    return kPair;
+    members_++;
+    plan_ = asl::PayloadChoice::choose(read_, members_, setup.skew_en, setup.stamp_every, setup.stamp_shift);
+    return members_ <= 4 ? plan_.use[members_ - 1] : static_cast<uint8_t>(asl::kUsePair);
   }
+  // R as the group's read saw it, the payload of a report
+  uint8_t carried() const { return read_.word.result; }
 
   // the block's report to this leaf
   void take_report(uint32_t value, uint32_t window, const SkewSetup& setup) {
-    report_        = std::min<uint32_t>(255, value);
+    report_        = std::min<uint32_t>(asl::kSkewMax, value);
     report_window_ = window;
     report_age_    = setup.skew_age;
     reports_++;
   }
-
-  bool fresh(uint32_t window) const {
-    return report_age_ > ((window - report_window_) & 0x7FFF);
-  }
+  bool fresh(uint32_t window) const { return report_age_ > ((window - report_window_) & asl::kWindowMask); }
   uint32_t gap(uint32_t window, const SkewSetup& setup) const {
     return setup.adapt_en && fresh(window) ? setup.gap_of(report_) : setup.gap;
   }
 
-  uint32_t result() const { return result_; }
+  uint32_t result() const { return choice_.stored().result; }
   uint32_t report() const { return report_; }
   uint64_t samples() const { return samples_; }
   uint64_t results() const { return results_; }
   uint64_t reports() const { return reports_; }
 
  private:
-  static int signed_offset(int value) {
-    value &= 0x1FF;
-    return value >= 256 ? value - 512 : value;
+  void close_group() {
+    if (!open_) return;
+    choice_.picked(group_at_, 0, plan_);
+    due_.push_back(group_at_ + asl::kPointerWrite);
+    open_ = false;
   }
 
-  bool     valid_   = false;
-  uint32_t shift_   = 0;
-  uint32_t window_  = 0;
-  int      base_    = 0;
-  int      lo_      = 0;
-  int      hi_      = 0;
-  uint32_t classes_ = 0;
+  void write_due(int64_t upto) {
+    while (!due_.empty() && due_.front() <= upto) {
+      choice_.write(due_.front());
+      due_.pop_front();
+    }
+  }
 
-  uint32_t result_       = 0;
-  uint32_t result_shift_ = 0;
-  bool     pending_      = false;
-  uint32_t count_        = 0;
+  asl::SkewMeter      meter_{1};
+  asl::PayloadChoice  choice_;
+  std::deque<int64_t> due_;
+  asl::PayloadChoice::Read read_;
+  asl::PayloadPlan    plan_;
+  bool                open_     = false;
+  int64_t             group_at_ = 0;
+  int                 members_  = 0;
 
   uint32_t report_        = 0;
   uint32_t report_window_ = 0;
