@@ -94,8 +94,9 @@ constexpr double   kT5BaseMaxUs  = 8.0;
 constexpr double   kT5IdleMinUs  = 1.0;
 constexpr double   kT5IdleMaxUs  = 64.0;
 constexpr double   kT5OrderLimit = 0.001;
-// One-way delays reach about 62 us with spine queues, above the 32.8 us
-// (256 units) that a shift of 0 can hold, so the unit is 512 ns.
+// One-way delays from the decision reach about 67 us in the fixed-gap
+// variants, above the 32.8 us (256 units) that a shift of 0 can hold, so the
+// unit is 512 ns.
 constexpr uint32_t kT5StampShift = 2;
 // A 4 MB flow is 123 bursts, each about 1.8k cycles of packets and 4.8k
 // cycles of mean idle time, so it lives about 820k cycles.
