@@ -995,8 +995,9 @@ raised, and nothing changes, for an unmapped address, a write to a read-only
 register, a refused command and a value out of range. A read of an unmapped
 address returns 0. While the block is in reset PREADY is low. In a build
 without congestion, CTRL.CONG_EN, DRE_CFG, DRE_THR0..6, SPEED0..3 and
-AGE_PERIOD, CTRL.SKEW_EN, CTRL.ADAPT_EN and the registers from 0x200 to
-0x25C read as zero and ignore writes without error.
+AGE_PERIOD, CTRL.SKEW_EN, CTRL.ADAPT_EN and the read-write registers from
+0x200 to 0x25C read as zero and ignore writes without error, and SKEW_INFO
+reads as zero.
 
 The registers are listed in the table below. Offsets are byte addresses.
 
@@ -1068,7 +1069,9 @@ Offset   Name              Type  Reset       Fields
 SKEW_INFO waits two cycles. It returns the report, age counter and gap of
 the leaf named by SKEW_LEAF as they stand in the cycle after the setup cycle,
 with G formed by the rule of section 12.6 for a descriptor whose values were
-all taken in that cycle. A field of a configuration register outside its
+all taken in that cycle. The report field reads 0 while the age counter is 0,
+because the gap tables are not cleared and hold no defined value after
+reset. A field of a configuration register outside its
 range gives PSLVERR. A write to STAMP_SHIFT that changes its value clears
 the report freshness (section 12.5).
 

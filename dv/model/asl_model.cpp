@@ -1400,11 +1400,13 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
     return;
   }
 
-  // adaptive gap registers; a build without congestion ignores them
-  // Without congestion every write from 0x200 to 0x25C is ignored without
-  // error, SKEW_INFO included, as section 9.1 reads.
+  // adaptive gap registers; a build without congestion ignores writes to
+  // the read-write ones, and SKEW_INFO stays read-only (section 9.1)
   if (skew_reg(addr)) {
-    if (!cong_) return;
+    if (!cong_) {
+      if (addr == reg::kSkewInfo) expect.err = true;
+      return;
+    }
     auto ranged = [&](uint32_t& field, uint32_t mask, uint32_t low, uint32_t high) {
       uint32_t value = merged(field) & mask;
       if (value < low || value > high) expect.err = true;
@@ -1478,7 +1480,9 @@ uint32_t Model::gap_of(uint16_t leaf) const {
 uint32_t Model::skew_info() const {
   if (!cong_) return 0;
   const uint16_t d = skew_leaf_ & 0x3FF;
-  return static_cast<uint32_t>(report_[d]) << ASL_SKEW_INFO_REPORT_SHIFT |
+  // The report field reads 0 while the report is not fresh (section 9.1).
+  const uint32_t report = age_[d] != 0 ? report_[d] : 0;
+  return report << ASL_SKEW_INFO_REPORT_SHIFT |
          static_cast<uint32_t>(age_[d] & 7) << ASL_SKEW_INFO_AGE_SHIFT |
          (gap_of(d) & 0xFFF) << ASL_SKEW_INFO_GAP_SHIFT;
 }

@@ -172,13 +172,13 @@ void Model::tol_choose(int64_t c) {
     PayloadPlan plan = PayloadChoice::choose(row.view, static_cast<int>(group.size()), skew_en(),
                                              stamp_every_, stamp_shift_);
     // A pending result with a parity error counts whatever SKEW_EN and the
-    // stored shift, as the rule names only the pending bit.
-    if (plan.result_error) {
-      if (row.known) due(accepted + kResultErrorCycle, kCntSkewPerr, kIrqSkewPerr);
-      else {
-        counter_tainted_[kCntSkewPerr] = true;
-        irq_unknown_ |= 1u << kIrqSkewPerr;
-      }
+    // stored shift, as the rule names only the pending bit. A read of the
+    // power-up contents may find one whatever the model holds.
+    if (!row.known) {
+      counter_tainted_[kCntSkewPerr] = true;
+      irq_unknown_ |= 1u << kIrqSkewPerr;
+    } else if (plan.result_error) {
+      due(accepted + kResultErrorCycle, kCntSkewPerr, kIrqSkewPerr);
     }
 
     uint8_t position = row.view.word.pointer;
