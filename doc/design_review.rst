@@ -749,3 +749,120 @@ table below.
      - ``formal-chg_select`` (the select at 16 paths and the modulo at 4
        paths, k-induction), ``chg_mod`` (every dividend for every W from 1
        to 960) and ``chg_wsel``
+
+9 Adaptive gap
+==============
+
+The adaptive gap of section 12 of the specification was reviewed from its
+plan before design work, by a reviewer who had the requirements, the plan and
+the specification of release 1.1. The cases use a quantum of 128 ns,
+STAMP_SHIFT 0, GAP_MIN 16 and GAP_MARGIN 8 quanta, and spine base delays of
+0 to 12 us. The findings and their fixes are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AG1
+     - A colliding flow judged an entry by its own short gap and evicted it
+       inside the owner's gap. Flow f1 (leaf D1, G 102) installs uplink 56
+       at T = 1000. Flow f2 (leaf D2, G 16, same index, other tag) at
+       T = 1020 finds the entry stale by its own G and overwrites it, and
+       f1's next packet at T = 1040 collides and takes the hash path with
+       its path still up.
+     - serious
+     - A matching tag is a hit when the entry is younger than the
+       descriptor's G, and another tag a collision when it is younger than
+       GAP (section 5.3). Collisions last as in release 1.1.
+     - ``top_skew_collide``, ``formal-flt`` (a free gap up to GAP for each
+       descriptor), ``gap_unit`` and the flowlet invariant checker of every
+       top-level test, which uses G of the later packet
+   * - AG2
+     - Empty, single-sample and single-path windows reported a skew of 0.
+       After a flush the cleared entries looked like finished windows, so
+       every source leaf was sent 0 and its gap fell to GAP_MIN against a
+       true skew of 12 us. A source that sends one flow on one spine was
+       reported the same way.
+     - serious
+     - A valid bit in each window entry, cleared by an init, by another
+       STAMP_SHIFT and by a parity error, a mask of the path classes seen,
+       and a result only from a window that saw at least SKEW_CLASSES
+       classes (section 12.4).
+     - ``top_skew_windows`` (flush in mid-traffic, one flow on one spine,
+       windows below and at SKEW_CLASSES, a parity error in a window
+       entry), ``skew_directed``, ``skew_random``
+   * - AG3
+     - Stamps chosen by a lane's response count locked onto one leaf. With
+       STAMP_EVERY 2 and lane 0 alternating leaves A and B, A received only
+       stamps and B only pairs, so A's feedback decayed and B could not be
+       measured.
+     - serious
+     - One 4-bit response count for each destination leaf, kept in its
+       pointer word and forwarded with the pointer (section 12.3).
+     - ``top_skew_every`` (one lane alternating two leaves at STAMP_EVERY
+       2, 4, 8 and 16), ``top_skew_random``, ``fbtx_random``
+   * - AG4
+     - A STAMP_SHIFT or quantum change rescaled stored reports. With the
+       shift changed from 3 to 0 on every leaf at once, a stored report of
+       12 turned a gap of 104 quanta into 20 for up to SKEW_AGE windows,
+       and a flow idle for 4 us was reordered by 8 us.
+     - serious
+     - A STAMP_SHIFT change and every init clear all report freshness and
+       empty the report queue, and window entries and results measured
+       with another shift are not used. The specification gives the
+       change procedure (section 12.1).
+     - ``top_skew_shift`` (a STAMP_SHIFT write and a flush under traffic),
+       ``gap_unit``, ``skew_directed``
+   * - AG5
+     - Stamps taken at the pick, on departure, miss the wait in the leaf's
+       own uplink queue. A flow's first packet waited 30 us behind the 40%
+       link, the second was decided 15 us later on an empty uplink and
+       arrived 16.7 us ahead, and the measured skew never held the queue.
+     - serious
+     - The stamp is taken at the decision and shown on ``dec_stamp``, and a
+       pick request carries the stamp of its packet on ``pick_stamp``,
+       which a stamp response returns.
+     - ``top_t5`` (the fabric carries ``dec_stamp`` with each packet and
+       the weak link's queue), ``dec_stamp`` and every response word
+       checked in every top-level test
+   * - AG6
+     - The budget assumed two-port macros with a write mask for every
+       table and a result store in flops, about 32,000 cells. The 12-bit
+       clamp add wrapped: a skew of 128 at shift 5 gave the gap GAP_MIN.
+     - minor
+     - The result, its pending bit and the response count sit in the
+       spare columns of the pick pointer words. The shifted skew saturates
+       at 4095 before the margin is added. The 128 x 64 register file has
+       a bit write mask, so the gap tables take four macros for the lanes
+       and one for the register read, with no read-modify-write copy.
+     - ``top_skew_saturate`` (the largest skew at the largest shift),
+       ``gap_unit``; cell and macro counts are open for ``make synth``
+   * - AG7
+     - Windows counted in from-leaf epochs stop while AGE_PERIOD is 0, so
+       no window closes and a stored report stays fresh for ever.
+     - minor
+     - Skew windows count the 1.024 us ticks themselves (section 12.4).
+     - ``top_skew_age0``
+   * - AG8
+     - T5 as first written could not run or could not fail. A gap of
+       200 us is 3,125 quanta at 64 ns, above GAP's limit, and T2's flow
+       mix idles only 1.6 to 4.7 us, so with a 13 us gap every flow keeps
+       its first path and nothing is reordered whether or not the feature
+       works.
+     - minor
+     - T5 at a quantum of 128 ns, with idle times spread over 1 to 64 us
+       and spine delays over 0 to 8 us, and both fixed-gap figures printed
+       beside it.
+     - ``top_t5``, ``top_t5_gap2``, ``top_t5_gap200``
+
+The reviewer also checked, and found sound, that the gap table read and the
+clamp fit before the classification, so the 16-cycle latency holds, that the
+clock offset between two leaves cancels in hi - lo, with a rate difference of
+200 ppm widening the spread by about 20 ns in a 102 us window, and that the
+sweeper, the timestamp wrap and the post-init window can keep GAP because G
+never exceeds it.
