@@ -13,12 +13,19 @@
 #           cycle, as the s8 and s15 stages load them. flt_dep_s8 is set
 #           exactly when an older tracked descriptor with the same index
 #           entered 1 to 8 cycles before. An entry whose valid bit the
-#           sweeper cleared is accepted only while it is stale (age > gap).
+#           sweeper cleared is accepted only while it is stale, older than
+#           the sweeper's clear age 4095 - (4095 - GAP) / 2.
+#           The class of section 5.3, with a free gap G of each descriptor
+#           up to GAP, its own timestamp T and tag and free member, live
+#           and status vectors, is the same on each of those four views as
+#           on the reference entry: a matching tag judged against G, another
+#           tag against GAP, and the early class of the tile request. So a
+#           sweep write never changes a class for any G up to GAP.
 #   inv_*   strengthening invariants in the order t a c w d m s l g; each
 #           task assumes all groups in the previous cycle and the earlier
 #           groups in the current cycle, and prop assumes them all:
 #           t old entries stay stale, a stage and s16 registers and the
-#           match flags track the descriptors, c the s4 source, w one
+#           match flags track the descriptors, whose T and G stay in range, c the s4 source, w one
 #           buffer slot per entry holding the latest write, d drains and
 #           buffer lookups return the reference, m bank words and buffered
 #           s4 data, s the entry state of every descriptor in flight (one
@@ -37,14 +44,19 @@
 #     accounting are therefore not exercised or proved;
 #   - the lane writes only for a tracked descriptor at s15, with timestamp
 #     equal to age_now_q;
-#   - age_now_q moves by 0 or 1 per cycle and csr_gap is constant;
+#   - age_now_q moves by 0 or 1 per cycle and csr_gap is constant, 1 to
+#     3072;
+#   - at s3 a descriptor's G is at most csr_gap and its T lags age_now_q
+#     by 0 to 3 quanta (cycle t is three cycles before s3);
 #   - no valid reference entry reaches age 4095, so no timestamp wraps.
 #     The sweep period of section 5.8 that makes this hold in the design is
 #     not proved, and a gap change is not covered.
 # Only ROWS = 2 is proved, not the 2048-row banks. The lane write register
 # is modelled in the harness as a flop loaded from the free s15 write ports,
-# and the views as the lane forms them; the rest of the lane and its
-# classification are outside this proof.
+# and the views as the lane forms them. The class rule is applied in the
+# harness to those views; the lane's own class logic (its two windows and
+# compares) is outside this proof and is checked by its bound assertions
+# and the lane unit tests.
 
 [tasks]
 prop
