@@ -25,12 +25,12 @@
 #           task assumes all groups in the previous cycle and the earlier
 #           groups in the current cycle, and prop assumes them all:
 #           t old entries stay stale, a stage and s16 registers and the
-#           match flags track the descriptors, whose T and G stay in range, c the s4 source, w one
-#           buffer slot per entry holding the latest write, d drains and
-#           buffer lookups return the reference, m bank words and buffered
-#           s4 data, s the entry state of every descriptor in flight (one
-#           task per entry), l the s4 entry, g bank read data and the sweep
-#           engines.
+#           match flags track the descriptors, whose T and G stay in
+#           range, c the s4 source, w one buffer slot per entry holding the
+#           latest write, d drains and buffer lookups return the reference,
+#           m bank words and buffered s4 data, s the entry state of every
+#           descriptor in flight (one task per entry), l the s4 entry, g
+#           bank read data and the sweep engines.
 # The write buffer path (s16 register, buffer, drain to the bank, later read
 # from the bank or from the buffer) and the sweeper lie inside the proof for
 # any number of cycles.
