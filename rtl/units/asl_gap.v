@@ -144,7 +144,7 @@ module asl_gap (
       .ctb_wait_key  (gap_wait_leaf)
   );
 
-  // Only the checker reads the waiting slots.
+  // waiting slots, not needed here
   wire unused_wait = ^{gap_wait_valid, gap_wait_leaf};
 
   // ---------------------------------------------------------------- drops
