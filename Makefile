@@ -58,6 +58,7 @@ TOP_TESTS  :=
 -include dv/tb/tb_chg.mk
 -include dv/tb/tb_weight.mk
 -include dv/tb/tb_wedge.mk
+-include dv/tb/tb_skew.mk
 -include dv/cov/cov.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
