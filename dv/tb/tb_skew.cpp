@@ -15,7 +15,6 @@
 
 #include "asl_shim.h"
 #include "tb_env.h"
-#include "tb_vpi.h"
 
 namespace tb {
 
@@ -520,75 +519,36 @@ struct SkewBench {
 };
 
 // ---------------------------------------------------------------- fault injection
-// Scopes below the top that hold a RAM array, found once through the scope
-// tree because the array names are not part of the specification.
-void collect_arrays(vpiHandle scope, std::vector<std::string>& arrays, int depth) {
-  if (!scope || depth > 16) return;
-  const char* name = vpi_get_str(vpiFullName, scope);
-  if (name) {
-    // scope names come without the TOP prefix that name lookups need
-    std::string array = "TOP." + std::string(name) + ".mem_q";
-    if (vpi_handle_by_name(const_cast<char*>(array.c_str()), nullptr)) arrays.push_back(array);
-  }
-  vpiHandle children = vpi_iterate(vpiInternalScope, scope);
-  if (!children) return;
-  while (vpiHandle child = vpi_scan(children)) collect_arrays(child, arrays, depth + 1);
-}
-
-const std::vector<std::string>& ram_arrays() {
-  static std::vector<std::string> arrays;
-  static bool done = false;
-  if (!done) {
-    collect_arrays(vpi_lookup(kTop), arrays, 0);
-    done = true;
-  }
-  return arrays;
-}
-
-// The window entry of a leaf is found by its contents, in the layout of
-// section 12.4, and its parity bit is flipped.
+// The stored word is compared with the model before its bit is flipped, so
+// that a flip always lands on the entry of the leaf. The window entry has the
+// layout of section 12.4, and bit 63 is its parity. Bit 11 is bit 0 of the
+// result in the pointer word.
 bool flip_window_entry(Env& env, uint16_t leaf) {
-  const uint64_t want = env.model().skew_entry_word(leaf);
-  std::vector<std::pair<std::string, int>> found;
-  for (const std::string& array : ram_arrays()) {
-    vpiHandle mem = vpi_lookup(array);
-    vpiHandle first = mem ? vpi_handle_by_index(mem, 0) : nullptr;
-    if (!first || vpi_get(vpiSize, first) != 64) continue;
-    int rows = vpi_get(vpiSize, mem);
-    for (int row = 0; row < rows; row++) {
-      uint64_t word = 0;
-      if (read_word(array, row, word) && word == want) found.push_back({array, row});
-    }
-  }
-  if (found.size() != 1) {
-    env.fail("window entry " + hex(want) + " of leaf " + num(leaf) + " found in " + num(found.size()) +
-             " places of " + num(ram_arrays().size()) + " RAM arrays");
+  uint64_t word = 0;
+  if (!env.read_skew_entry(leaf, word)) {
+    env.fail("no VPI access to the window entry of leaf " + num(leaf));
     return false;
   }
-  write_word(found[0].first, found[0].second, want ^ (1ull << 63));
-  env.model().inject_skew_entry_error(leaf);
-  printf("window entry of leaf %u at %s row %d flipped\n", leaf, found[0].first.c_str(), found[0].second);
-  return true;
+  if (word != env.model().skew_entry_word(leaf)) {
+    env.fail("window entry of leaf " + num(leaf) + " holds " + hex(word) + ", model " +
+             hex(env.model().skew_entry_word(leaf)));
+    return false;
+  }
+  return env.inject_skew_entry_error(leaf, 63);
 }
 
-// The result of a leaf sits in the to-leaf pointer word of its bank. Bit 0 of
-// the result is flipped, after the word is compared with the model's layout.
 bool flip_result(Env& env, uint16_t leaf) {
-  char name[160];
-  snprintf(name, sizeof(name), "%s.g_cong.u_ctb.u_tol.g_bank[%d].u_ptr_ram.mem_q", kTop, leaf & 7);
   uint64_t word = 0;
-  if (!read_word(name, leaf >> 3, word)) {
-    env.fail(std::string("no VPI access to ") + name);
+  if (!env.read_pointer_word(leaf, word)) {
+    env.fail("no VPI access to the pointer word of leaf " + num(leaf));
     return false;
   }
   const uint32_t want = env.model().pointer_word(leaf);
   if ((word & 0x7FFFFF) != want) {
-    env.fail("pointer word of leaf " + num(leaf) + " holds " + hex(word) + ", model layout " + hex(want));
+    env.fail("pointer word of leaf " + num(leaf) + " holds " + hex(word) + ", model " + hex(want));
     return false;
   }
-  write_word(name, leaf >> 3, word ^ (1ull << 11));
-  env.model().inject_skew_result_error(leaf);
-  return true;
+  return env.inject_skew_result_error(leaf, 11);
 }
 
 // ---------------------------------------------------------------- start
