@@ -88,10 +88,13 @@ module asl_gap_info (
       .gap_value (gap_value_s2)
   );
 
-  wire gap_use_s2 = gap_adapt_s2 & (|gap_age_s2);
+  // A stale report reads 0, because the tables are never cleared.
+  wire gap_fresh_s2 = |gap_age_s2;
+  wire [ASL_SKEW_W-1:0] gap_shown_s2 = gap_report_s2 & {ASL_SKEW_W{gap_fresh_s2}};
+  wire gap_use_s2 = gap_adapt_s2 & gap_fresh_s2;
   wire gap_narrow_s2 = gap_use_s2 & (gap_value_s2 < gap_gap_s2);
   wire [ASL_TS_W-1:0] gap_g_s2 = gap_narrow_s2 ? gap_value_s2 : gap_gap_s2;
 
-  assign gap_info = {{INFO_PAD_W{1'b0}}, gap_g_s2, 1'b0, gap_age_s2, gap_report_s2};
+  assign gap_info = {{INFO_PAD_W{1'b0}}, gap_g_s2, 1'b0, gap_age_s2, gap_shown_s2};
 
 endmodule

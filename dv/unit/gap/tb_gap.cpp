@@ -108,8 +108,9 @@ class GapModel {
       int leaf = in.skew_leaf;
       next1.info_valid = true;
       next1.info_age = age_[leaf];
-      next1.info_report_known = known_[leaf];
-      next1.info_report = table_[leaf];
+      // The report field reads 0 while the age counter is 0.
+      next1.info_report_known = known_[leaf] || age_[leaf] == 0;
+      next1.info_report = age_[leaf] != 0 ? table_[leaf] : 0;
       bool use = in.adapt_en && age_[leaf] != 0;
       int value = clamp(table_[leaf], in.stamp_shift, in.gap_min, in.gap_margin);
       next1.info_gap = use && value < in.gap ? value : in.gap;
