@@ -115,11 +115,11 @@ struct Seen {
 };
 
 struct Answer {
-  bool     seen  = false;
+  bool     seen     = false;
   int64_t  accepted = 0;
-  uint32_t word  = 0;
-  uint16_t stamp = 0;  // pick_stamp of the request
-  int      count = 0;  // K of the request, as the bench counts it
+  uint32_t word     = 0;
+  uint16_t stamp    = 0;  // pick_stamp of the request
+  int      count    = 0;  // K of the request, as the bench counts it
   uint8_t  kind() const { return asl::shim_kind(word); }
   uint16_t payload() const { return asl::shim_payload(word); }
 };
