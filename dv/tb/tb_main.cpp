@@ -15,6 +15,7 @@
 #include "tb_env.h"
 #include "tb_errors.h"
 #include "tb_fabric.h"
+#include "tb_skew.h"
 #include "tb_fwd.h"
 #include "tb_incast.h"
 #include "tb_review.h"
@@ -123,6 +124,18 @@ int main(int argc, char** argv) {
       {"weight_random", tb::test_weight_random},
       {"skew_random", tb::test_skew_random},
       {"skew_reduced", tb::test_skew_reduced},
+      {"skew_collide", tb::test_skew_collide},
+      {"skew_windows", tb::test_skew_windows},
+      {"skew_every", tb::test_skew_every},
+      {"skew_shift", tb::test_skew_shift},
+      {"skew_saturate", tb::test_skew_saturate},
+      {"skew_age0", tb::test_skew_age0},
+      {"skew_result_race", tb::test_skew_result_race},
+      {"skew_reports", tb::test_skew_reports},
+      {"skew_writes", tb::test_skew_writes},
+      {"skew_fresh", tb::test_skew_fresh},
+      {"skew_unpicked", tb::test_skew_unpicked},
+      {"skew_reset", tb::test_skew_reset},
       {"t2w", tb::test_t2w},
       {"wedge_commit", tb::test_wedge_commit},
       {"wedge_flows", tb::test_wedge_flows},
