@@ -33,7 +33,12 @@ Make target            Run
 The figures below were measured on the netlist of ``make synth`` of the
 release 1.1 RTL (commit 4a08a51, the RTL of this tree), with the weighted
 groups. Placed timing was measured with ``make timing-quick``.
-``make timing`` has not been run. The netlist of the release 1.0 RTL, which
+``make timing`` was run twice on the release 1.1 netlist and stopped both
+times in the flow's macro placement (MPL-0040, the annealer found no valid
+solution for a cluster of the 16 from-leaf macros and eight column queues of
+bank 7), once with the flow's settings and once with clusters of at most
+eight macros (``RTLMP_MAX_MACRO=8 RTLMP_MIN_MACRO=2``), so it gives no
+figure. The netlist of the release 1.0 RTL, which
 has no weights, is given beside it.
 
 The synthesis and placed-timing figures are given in the table below.

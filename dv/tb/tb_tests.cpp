@@ -1111,10 +1111,15 @@ bool test_skew_random(Env& env) {
       uint16_t leaf = static_cast<uint16_t>(env.rand_below(leaves));
       if (quiet(leaf) && env.inject_skew_entry_error(leaf, static_cast<int>(env.rand_below(64)))) entry_faults++;
     } else if (event < 34) {
-      uint16_t leaf = static_cast<uint16_t>(env.rand_below(leaves));
-      if (quiet(leaf) && (env.model().pointer_word(leaf) >> 10 & 1) &&
-          env.inject_skew_result_error(leaf, 11 + static_cast<int>(env.rand_below(12))))
-        result_faults++;
+      // Pending results are cleared by the next pick of their leaf, so the
+      // fault goes to the first quiet leaf that holds one.
+      uint32_t first = env.rand_below(leaves);
+      for (uint32_t step = 0; step < leaves; step++) {
+        uint16_t leaf = static_cast<uint16_t>((first + step) % leaves);
+        if (!quiet(leaf) || !(env.model().pointer_word(leaf) >> 10 & 1)) continue;
+        if (env.inject_skew_result_error(leaf, 11 + static_cast<int>(env.rand_below(12)))) result_faults++;
+        break;
+      }
     } else if (event < 40) {
       uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
       env.apb_write(reg::kWinAddr, (static_cast<uint32_t>(group) << 8) | env.rand_below(64));

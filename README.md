@@ -7,7 +7,10 @@ no drop. A flow keeps its path inside a flowlet. A new flowlet takes the least
 congested live member of its group, judged by local byte-rate estimators and
 by congestion fed back from the destination leaf, and otherwise the resilient
 consistent-hash path. Groups of uplinks of mixed speeds share their traffic by
-per-uplink weights. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
+per-uplink weights. Each leaf measures the spread of one-way delay over the
+paths from every source leaf, reports it back in the shim, and sets the gap of
+a descriptor from the last report of its destination leaf. The RTL is
+Verilog-2005 for the ASAP7 flow at 320 MHz.
 
 ```
  desc x4 ──> asl_hash ──> asl_flt (8 banks, write buffer, sweeper) ──┐   per lane
@@ -16,8 +19,10 @@ per-uplink weights. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
                                                                      ^
  tx events x4 ──> asl_dre ──> asl_sel (2 tiles: max-merge, min tree) ─┘
  arrivals x4 ──> asl_fbrx ──> asl_ctb (from-leaf table, queues, ageing) ──> asl_sel
- pick req x4 ──> asl_fbtx ──> pick rsp x4
- APB4 <──> asl_csr (registers, counters, irq)        asl_age: timebase, init, epochs
+                     │ ├──> asl_skew (stamp windows, skew results) ──> asl_ctb pointer words
+                     │ └──> asl_gap (report queue, gap tables, freshness) ──> asl_lane (gap G)
+ pick req x4 ──> asl_fbtx (stamps, skew reports, pairs) ──> pick rsp x4
+ APB4 <──> asl_csr (registers, counters, irq)        asl_age: timebase, init, epochs, stamps
 ```
 
 ## Features
@@ -31,7 +36,8 @@ per-uplink weights. The RTL is Verilog-2005 for the ASAP7 flow at 320 MHz.
 - A from-leaf table of remote metrics per leaf and path, fed by a 32-bit fabric shim, with merging write queues and exact ageing by epoch. Its scrub owns every eighth write cycle and takes a read port from tile 1 after five cycles of both tiles on its bank.
 - A to-leaf table of the path congestion reported by each source leaf, with change bits and a pick pointer per leaf. Four valid-ready pick requests a cycle each return the next changed entry of their leaf, or a refresh, six cycles later, and one leaf can be picked in every cycle.
 - Two selector tiles with rotating lane arbitration and weighted tie pointers for each group.
-- APB4 registers (writes with no wait state, reads with one), 35 saturating counters and a level interrupt, with the register header `sw/include/asl_regs.h`.
+- An adaptive gap from measured path-delay skew. Decisions carry a 9-bit stamp (`dec_stamp`), pick responses carry stamps, skew reports or feedback pairs in the version 2 shim, every source leaf gets a window of path-class coverage and delay spread, and each descriptor takes min(GAP, max(GAP_MIN, skew + GAP_MARGIN)) for a destination leaf with a fresh report. An entry of another flow is still judged against GAP.
+- APB4 registers (writes with no wait state, reads with one), 44 saturating counters and a level interrupt, with the register header `sw/include/asl_regs.h`.
 - Three builds from one source: full, flowlets with hashing (`ASL_CONG=0`), and hashing only (`ASL_CONG=0`, `ASL_FLOWLET=0`).
 
 The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the review record `doc/design_review.rst`, and the synthesis, layout, gate-level and power method `doc/implementation.rst`.
