@@ -131,6 +131,20 @@ module asl_skew_sva (
       skew_sample_s0
   ));
 
+  // ---------------------------------------------------------------- stage valids
+  // The history is kept in the checker from reset, so a stage valid that
+  // holds no sample measured since reset is caught in the first cycle.
+  logic [1:2] sample_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sample_hist_q <= '0;
+    else sample_hist_q <= {skew_sample_s0, sample_hist_q[1]};
+  end
+
+  a_stage_valids :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skew_valid_s1 == sample_hist_q[1] && skew_valid_s2 == sample_hist_q[2]);
+
   // ---------------------------------------------------------------- forwarding
   a_fwd_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

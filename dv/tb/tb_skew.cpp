@@ -477,6 +477,8 @@ struct SkewBench {
   }
 
   void expect_info(uint16_t leaf, int report, int age, int gap, const std::string& what) {
+    // The report field reads 0 while the age counter is 0 (section 9.1).
+    if (age == 0) report = 0;
     Info seen_info = info(leaf);
     if ((report >= 0 && seen_info.report != report) || (age >= 0 && seen_info.age != age) ||
         (gap >= 0 && static_cast<int>(seen_info.gap) != gap))

@@ -294,20 +294,15 @@ module asl_age (
   // high bits of the count unused.
   wire unused_stamp_ns = ^age_stamp_ns[AGE_NS_W-1:ASL_STAMP_W];
 
-  // decision stamps, the stamp of the cycle 16 cycles back
+  // decision stamps, the stamp of the cycle 16 cycles back; data only, so
+  // no reset, as the lane's own delay lines
   reg [ASL_STAMP_W-1:0] age_dec_stamp_q[1:AGE_STAMP_STAGES];
   integer stamp_stage;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (stamp_stage = 1; stamp_stage <= AGE_STAMP_STAGES; stamp_stage = stamp_stage + 1) begin
-        age_dec_stamp_q[stamp_stage] <= {ASL_STAMP_W{1'b0}};
-      end
-    end else begin
-      age_dec_stamp_q[1] <= age_stamp;
-      for (stamp_stage = 2; stamp_stage <= AGE_STAMP_STAGES; stamp_stage = stamp_stage + 1) begin
-        age_dec_stamp_q[stamp_stage] <= age_dec_stamp_q[stamp_stage-1];
-      end
+  always @(posedge clk) begin
+    age_dec_stamp_q[1] <= age_stamp;
+    for (stamp_stage = 2; stamp_stage <= AGE_STAMP_STAGES; stamp_stage = stamp_stage + 1) begin
+      age_dec_stamp_q[stamp_stage] <= age_dec_stamp_q[stamp_stage-1];
     end
   end
 

@@ -44,7 +44,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This is release 1.1: release 1.0 with the weighted multi-speed groups. The VERSION register (0x078) reads 0x00010001, major version 1 and minor version 1. The release 1.1 netlist meets placed timing at 320 MHz after coarse placement. T2W, the weighted traffic figure, misses its target (1.213 against 1.15), and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
+This tree is release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap of the later work added in RTL and tests. The adaptive gap has not yet been taken through synthesis, placed timing, the netlist tests or layout, so it is not a release, the VERSION register (0x078) still reads 0x00010001 (major version 1, minor version 1), and every synthesis, layout, gate-level and power figure below comes from the release 1.1 RTL without it. The release 1.1 netlist meets placed timing at 320 MHz after coarse placement. T2W, the weighted traffic figure, misses its target (1.213 against 1.15), and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -95,6 +95,9 @@ Each figure was measured by the make target in its row, on the design named in i
 | T2 max/mean, hashing only | none, for comparison | 2.974 | RTL, hash-only build | `make test-top_t2_hash_only` |
 | T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL, full build | `make test-top_t2w_full` |
 | T2W max/mean, hashing only | none, for comparison | 1.624 | RTL, hash-only build | `make test-top_t2w_hash_only` |
+| T5 out-of-order deliveries, T2's fabric with spine base delays 0 to 8 us, idle times 1 to 64 us, 70% load, quantum 128 ns, adaptive gap with GAP_MIN 2 us and GAP 200 us | at most 0.1% of packets | 0.0147% (110 of 748,987 packets in a 2 ms window, 799,432 cycles in all), gaps in use 68 to 172 quanta at the window's end | RTL, full build | `make test-top_t5_full` |
+| T5 max/mean normalized uplink utilization, same run | at most 1.15 | 1.023 | RTL, full build | `make test-top_t5_full` |
+| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | printed by the targets (out-of-order share and max/mean of each) | RTL, full build | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
 | Tie choices of one group with a constant tied set, weights 1, 2, 4 and 8, other groups interleaved in the tile | exactly the weight shares over whole turns | 20, 40, 80 and 160 of 300, alone and interleaved | RTL, full build | `make test-top_weight_ties_full` |
 | Tie choices with congestion narrowing the tied set to a part of the live members, weights 2 to 7, two groups in tile 0 | every choice in the tied set, the weight shares over whole turns, a single minimum leaving the tie state | met, 4,800 choices in tile 0 over 336 whole turns and 18 tied sets, 1,153 single minima followed by 877 tied choices | RTL, full build | `make test-top_wedge_cong_full` |
 | T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
@@ -108,7 +111,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 1,723 lines, 628 of 629 branches (99.8%), 6 exclusions with reasons | RTL | `make coverage` |
-| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 58 rows, 53 killed, 2 waived with reasons, 3 proved equivalent (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59`) | RTL | `make mutants` |
+| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 80 rows, 75 killed, 2 waived with reasons, 3 proved equivalent; 24 rows drawn on the adaptive gap lines; M32 and M79 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, and the reset of the decision stamp delay line, which holds data only) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59`) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
@@ -116,6 +119,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Write buffer against its revision before the drain picks were made with and without the pushed entry | proved equal | proved by k-induction (unbounded), every output and register; a copy with one pick's push select inverted fails | RTL | `make formal-wbuf_equiv` |
 | `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
+| A skew result's pending bit is cleared only by the pick group that carried its report, and is set again by a newer result | proved | bounded, 16 cycles, one bank of two leaves, no init and no arrivals, assumptions in `dv/formal/pend/pend.sby` | RTL | `make formal-pend` |
 | Synthesis cells and area, full build | none | 599,347 cells, 350,713 um2 | release 1.1 netlist | `make synth` |
 | Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -1,044.7 ps, on a fan-out of 1,028 (`u_age`) that `repair_design` buffers | release 1.1 netlist | `make synth` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
@@ -137,7 +141,13 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The single minima of the block test on the release 1.1 netlist (`make gate-block`) come from leaf-to-leaf feedback, with the local estimators only raising the loaded uplinks, so no gate-level choice has a single minimum set by the local estimators alone. The T3 power figures come from a test that writes no WEIGHT register.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
-- `make timing` (macro placement and full global placement) has not been run, so every placed figure comes from the coarse placement of `make timing-quick`.
+- `make timing` (macro placement and full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040 on a cluster of the 16 from-leaf macros and eight column queues of bank 7), once with the flow's settings and once with clusters of at most eight macros, so every placed figure comes from the coarse placement of `make timing-quick`.
+- The adaptive gap (`asl_skew`, `asl_gap` and the changes to `asl_fbrx`, `asl_fbtx`, `asl_ctb_tol`, `asl_lane`, `asl_age` and `asl_csr`) has no synthesis, placed timing, netlist test, layout or power figure yet. Its new paths (the 64-bit parity and result decision of `asl_skew`, the freshness selects and clamp of `asl_gap`, the payload decode of `asl_fbtx`, the SKEW_INFO path into the `asl_csr` read register and the clear of 3,072 age flops) have not been timed, and its macro count (eight window macros and five gap tables) has not been checked by `make synth`.
+- T5 does not separate the feature from a fixed gap: with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets, because congestion choices at flowlet starts keep the balance without re-pathing, and the 2 us fixed gap reorders packets. The fabric's remote leaves measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
+- Bits 11 to 13 of IRQ_STATUS (GAP_DROP, SKEW_PERR, SKEW_LOST) and the `irq` pin follow their events and their write-one-to-clear one cycle later than the other bits, which no register read can see but the pin can. The specification does not give the delay from an event to its interrupt bit.
+- The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle of an init start or of a STAMP_SHIFT change is lost without a GAP_DROP count (section 12.5).
+- The flowlet-store proof (`make formal-flt`) covers the store with a free gap for each descriptor; the lane's own class logic for the two gaps is checked by its bound assertions and the lane unit test (`make test-lane_gap`), not formally.
+- `dv/unit/flt/asl_lane_flt_pair.sv` leaves the lane's adaptive gap inputs unconnected, so `make test-lane_flt` covers only G = GAP.
 - `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route. An attempt different in kind, 110 ps of hold uncertainty at the macro clock pins during the repair after clock tree synthesis, missed by 40.7 ps at BC and 34.2 ps at WC after routing (`make pnr-flt` with `ASL_HOLD_REPAIR_asl_flt = 20 50 110`), so the best figure stays -11.9 ps.
 - `asl_chg_lane` misses hold at BC by 1.7 ps (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The attempt different in kind from the repairs after routing, a 40 ps hold target at the bank inputs that clocks the register tree later than the banks, routed with no violation and missed by 7.9 ps (18.8 ps on the release 1.0 RTL without it), because extraction after routing moves the register clocks 115.7 ps earlier than the estimate after clock tree synthesis and bank 0's clock pin only 52.7 ps earlier. The post-route repair then left 1.7 ps.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
