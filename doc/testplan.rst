@@ -775,14 +775,58 @@ wedge_cong             full                 two weighted groups interleaved in o
                                             narrowed by a local estimate. The test's
                                             estimators and M are compared with the
                                             model's in every cycle and choice
+skew_random            full                 150,000 cycles with SKEW_EN and ADAPT_EN
+                                            set, stamp and report arrivals from
+                                            random leaves, random ``pick_stamp``,
+                                            feature register writes, SKEW_INFO
+                                            reads, flushes, and window entry and
+                                            result faults on quiet leaves
+skew_reduced           hash_flowlet,        feature registers read as zero and
+                       hash_only            ignore writes, ``dec_stamp`` checked
+skew_collide           full                 two flows of one index with a short
+                                            adaptive gap and GAP (AG1)
+skew_windows           full                 one path class, windows below and at
+                                            SKEW_CLASSES, a window two back, a
+                                            window entry parity error, a flush with
+                                            a result pending (AG2)
+skew_every             full                 one lane alternating two leaves at
+                                            STAMP_EVERY 2, 4, 8 and 16 (AG3)
+skew_shift             full                 STAMP_SHIFT write and flush around
+                                            written, queued and arriving reports
+                                            (AG4)
+skew_saturate          full                 the largest report at the largest
+                                            shift, payloads above 255, spreads of
+                                            400 and 511 (AG6)
+skew_age0              full                 AGE_PERIOD 0 with windows closing and
+                                            reports going stale (AG7)
+skew_result_race       full                 results written at a+0 to a+4 of a pick
+                                            of their leaf, SKEW_LOST, a result
+                                            parity error
+skew_reports           full                 four reports in one cycle, a full
+                                            report queue, GAP_DROP
+skew_writes            full                 ADAPT_EN and GAP written under traffic,
+                                            GAP below a fresh adaptive gap
+skew_fresh             full                 freshness running out, writes at window
+                                            boundaries, SKEW_INFO reads
+skew_unpicked          full                 a report for a leaf never picked and
+                                            stamps from a leaf never picked
+skew_reset             full                 reset in mid-traffic with the feature
+                                            on, then an APB write, a stamp and a
+                                            report in cycle 0
+t5                     full                 T5 (AG8): T2's fabric with spine base
+                                            delays, leaf clocks, stamps, skew
+                                            reports and out-of-order counts, 2 ms
+                                            window; fails on either T5 target
+t5_gap2, t5_gap200     full                 the same fabric with ADAPT_EN clear at
+                                            GAP 2 us and 200 us, figures printed
 =====================  ===================  =========================================
 
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
 ``tb_bound.cpp``, ``tb_incast.cpp``, ``tb_wbuf.cpp``, ``tb_sweep.cpp``,
-``tb_fwd.cpp``, ``tb_chg.cpp``, ``tb_weight.cpp``, ``tb_wedge.cpp`` or
-``tb_cover.cpp``),
+``tb_fwd.cpp``, ``tb_chg.cpp``, ``tb_weight.cpp``, ``tb_wedge.cpp``,
+``tb_skew.cpp`` or ``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
@@ -890,6 +934,21 @@ sel_directed            asl_sel         tile arbitration and choice in directed
                                         request and a reset
 sel_random              asl_sel         300,000 random cycles against the model,
                                         with phases of leaves in one bank
+skew_directed           asl_skew        24 directed cases of section 12.4 with
+                                        results worked out by hand
+skew_random, skew_hot   asl_skew        1,000,000 and 500,000 random cycles
+                                        against a cycle model of section 12.4,
+                                        window words compared through VPI
+gap_directed            asl_gap         27 directed checks of sections 12.5 and
+                                        12.6
+gap_random              asl_gap         200,000 random cycles against a model of
+                                        the queue, ages, clamp and SKEW_INFO
+lane_gap                asl_lane        lane and store with a random own gap,
+                        asl_flt         against the class rule of section 5.3
+fbtx_pend               asl_fbtx        results at -2 to +5 cycles of a pick
+                                        that carries a report
+ctb_slot                asl_ctb_tol     result slots, merges, cancels and lost
+                                        results from the table's ports
 ======================  ==============  ==========================================
 
 2.3 Formal runs
@@ -919,7 +978,14 @@ formal-flt          at 16 entries (2 rows a bank) and a 16-entry   unbounded pro
                     tracked descriptor of the index entered 1 to
                     8 cycles before, and an entry cleared by the
                     sweeper is accepted only while it is stale
-                    (DR1)
+                    (DR1); each descriptor has a free gap up to
+                    GAP, and the class of each view follows
+                    section 5.3 (AG1)
+formal-pend         at 1 bank of two leaves, with no init and no   bounded, 16
+                    arrivals, a skew result's pending bit is       cycles from
+                    written 0 only by the pointer write of the     reset
+                    pick group that carried its report, and 1
+                    only with a result
 formal-pick         at 1 bank of 2 rows by 16 tags, with the       bounded, 12
                     queue depth as built, a change set by an       cycles from
                     arrival is cleared only by a pick whose        reset
