@@ -1033,7 +1033,7 @@ Offset   Name              Type  Reset       Fields
 0x070    COMMIT            WO    0           [7:0] group, [9:8] op,
                                              1 commit, 2 disable
 0x074    COMMIT_STAT       RO    0           [0] busy, [15:8] last accepted group
-0x078    VERSION           RO    0x00010001  [31:16] major, [15:0] minor
+0x078    VERSION           RO    0x00010002  [31:16] major, [15:0] minor
                                              release
 0x080    GROUP_VALID0..7   RO    0           group g at register g/32,
                                              bit g%32, up to 0x09C

@@ -328,7 +328,7 @@ cov_regs               all                  every word offset below 0x200 is rea
                                             commands and commits are sent while busy,
                                             and each quantum from 6 to 12 and three
                                             clock periods are used under traffic.
-                                            VERSION must read 0x00010001 and refuse
+                                            VERSION must read 0x00010002 and refuse
                                             a write, and AGE_PERIOD fields of 1
                                             after the strobe merge (a full write of
                                             1, and 0x0101 with its high byte then

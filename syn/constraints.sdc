@@ -92,6 +92,10 @@ set port_splits {
   {asl_age.age_seed_load         asl_hash.age_seed_load       1875 1400}
   {asl_age.age_window            asl_csr.age_window           1875 1400}
   {asl_age.age_window            asl_lane.age_window          1875 1400}
+  {asl_age.age_seed_load         asl_gap.age_seed_load        1875 1400}
+  {asl_age.age_tbl_clear         asl_skew.age_tbl_clear       1875 1400}
+  {asl_age.age_win_step          asl_gap.age_win_step         1875 1400}
+  {asl_csr.csr_shift_change      asl_gap.csr_shift_change     1600 1675}
   {asl_chg.chg_commit_busy       asl_csr.chg_commit_busy      1600 1675}
   {asl_chg.chg_win_ack           asl_csr.chg_win_ack          1600 1675}
   {asl_ctb.ctb_row_s10           asl_sel.ctb_row_s10          1600 1675}
@@ -102,12 +106,15 @@ set port_splits {
   {asl_fbtx.fbtx_tl_clr_metric   asl_ctb.fbtx_tl_clr_metric   1600 1675}
   {asl_fbtx.fbtx_tl_clr_par      asl_ctb.fbtx_tl_clr_par      1600 1675}
   {asl_fbtx.fbtx_tl_clr_valid    asl_ctb.fbtx_tl_clr_valid    1600 1675}
+  {asl_fbtx.fbtx_tl_pend_clr     asl_ctb.fbtx_tl_pend_clr     1600 1675}
   {asl_fbtx.fbtx_tl_ptr_row      asl_ctb.fbtx_tl_ptr_row      1600 1675}
   {asl_fbtx.fbtx_tl_ptr_value    asl_ctb.fbtx_tl_ptr_value    1600 1675}
   {asl_fbtx.fbtx_tl_ptr_wen      asl_ctb.fbtx_tl_ptr_wen      1600 1675}
   {asl_fbtx.fbtx_tl_rd_en        asl_ctb.fbtx_tl_rd_en        1600 1675}
   {asl_fbtx.fbtx_tl_rd_row       asl_ctb.fbtx_tl_rd_row       1600 1675}
   {asl_flt.flt_wr_count          asl_csr.flt_wr_count         1600 1675}
+  {asl_gap.gap_ev_drop           asl_csr.gap_ev_drop          1600 1675}
+  {asl_gap.gap_info              asl_csr.gap_info             1600 1675}
   {asl_lane.lane_index_s3        asl_flt.lane_index_s3        2075 1200}
   {asl_sel.sel_grant_s9          asl_lane.sel_grant_s9        1600 1675}
   {asl_sel.sel_rd_en_s9          asl_csr.sel_rd_en_s9         1600 1675}

@@ -87,7 +87,7 @@ localparam [11:0] ASL_REG_CNT_LAST         = 12'h1AC;
 
 // ---------------------------------------------------------------- fields
 localparam [31:0] ASL_ID_VALUE          = 32'h41534C01;
-localparam [31:0] ASL_VERSION_VALUE     = 32'h00010001;
+localparam [31:0] ASL_VERSION_VALUE     = 32'h00010002;
 localparam [31:0] ASL_WEIGHT_RESET      = 32'h11111111;
 localparam        ASL_CTRL_CONG_EN      = 0;
 localparam        ASL_CTRL_SKEW_EN      = 1;

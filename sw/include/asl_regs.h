@@ -105,7 +105,7 @@
 
 /* ---------------------------------------------------------------- ID, VERSION and BUILD */
 #define ASL_ID_VALUE                0x41534C01u
-#define ASL_VERSION_VALUE           0x00010001u
+#define ASL_VERSION_VALUE           0x00010002u
 #define ASL_VERSION_MAJOR_SHIFT     16u
 #define ASL_VERSION_MAJOR_MASK      0xFFFF0000u
 #define ASL_VERSION_MINOR_SHIFT     0u

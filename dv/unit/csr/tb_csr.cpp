@@ -882,7 +882,7 @@ static void phase_errors(Tb& tb) {
 
 static void phase_version(Tb& tb) {
   tb.reset(2);
-  const uint32_t version = 0x00010001u;  // major 1, minor 1
+  const uint32_t version = 0x00010002u;  // major 1, minor 2
   Xfer r = tb.apb(false, ASL_REG_VERSION);
   if (r.err || r.rdata != version) tb.error("VERSION read", r.rdata, version);
   const unsigned strobes[] = {0xF, 0x1, 0xC, 0x0};

@@ -265,9 +265,9 @@ int main(int argc, char** argv) {
   }
 
   // values the register table and section 8.4 fix
-  if (ASL_VERSION_VALUE != 0x00010001u || (ASL_VERSION_VALUE & ASL_VERSION_MAJOR_MASK) >> ASL_VERSION_MAJOR_SHIFT != 1u ||
-      (ASL_VERSION_VALUE & ASL_VERSION_MINOR_MASK) >> ASL_VERSION_MINOR_SHIFT != 1u) {
-    printf("ERROR asl_regs.h VERSION 0x%x is not release 1.1\n", ASL_VERSION_VALUE);
+  if (ASL_VERSION_VALUE != 0x00010002u || (ASL_VERSION_VALUE & ASL_VERSION_MAJOR_MASK) >> ASL_VERSION_MAJOR_SHIFT != 1u ||
+      (ASL_VERSION_VALUE & ASL_VERSION_MINOR_MASK) >> ASL_VERSION_MINOR_SHIFT != 2u) {
+    printf("ERROR asl_regs.h VERSION 0x%x is not release 1.2\n", ASL_VERSION_VALUE);
     errors++;
   }
   if (ASL_AGE_PERIOD_MIN != 2u || ASL_AGE_PERIOD_MIN > ASL_AGE_PERIOD_MASK) {
