@@ -29,5 +29,7 @@ bind asl_ctb      asl_cov_hook u_asl_cov_hook ();
 bind asl_dre      asl_cov_hook u_asl_cov_hook ();
 bind asl_fbrx     asl_cov_hook u_asl_cov_hook ();
 bind asl_flt      asl_cov_hook u_asl_cov_hook ();
+bind asl_gap      asl_cov_hook u_asl_cov_hook ();
 bind asl_hash     asl_cov_hook u_asl_cov_hook ();
 bind asl_sel      asl_cov_hook u_asl_cov_hook ();
+bind asl_skew     asl_cov_hook u_asl_cov_hook ();

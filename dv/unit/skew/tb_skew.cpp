@@ -284,6 +284,7 @@ class Bench {
     context->commandArgs(argc, argv);
     dut.reset(new Vasl_skew(context.get()));
   }
+  ~Bench() { dut->final(); }
 
   // Reset for a few edges; cycle 0 of the new run is an init start, as the
   // timebase makes it after reset.
