@@ -17,6 +17,8 @@ module asl_lane_flt_pair (
     age_init_busy,
     age_window,
     csr_gap,
+    gap_use_s3,
+    gap_value_s3,
     csr_cong_en,
     uplink_up,
     csr_admin_down,
@@ -53,6 +55,8 @@ module asl_lane_flt_pair (
   input logic age_init_busy;
   input logic age_window;
   input logic [ASL_TS_W-1:0] csr_gap;
+  input logic gap_use_s3;
+  input logic [ASL_TS_W-1:0] gap_value_s3;
   input logic csr_cong_en;
   input logic [ASL_UPLINKS-1:0] uplink_up;
   input logic [ASL_UPLINKS-1:0] csr_admin_down;
@@ -88,6 +92,7 @@ module asl_lane_flt_pair (
 
   // ---------------------------------------------------------------- unused outputs
   logic [      ASL_KEY_W-1:0] lane_key_s1;
+  logic [     ASL_LEAF_W-1:0] lane_leaf_s1;
   logic                       lane_mem_valid_s8;
   logic [    ASL_GROUP_W-1:0] lane_group_s8;
   logic [     ASL_SLOT_W-1:0] lane_slot_s8;
@@ -107,12 +112,15 @@ module asl_lane_flt_pair (
       .desc_len         (desc_len),
       .lane_valid_s1    (lane_valid_s1),
       .lane_key_s1      (lane_key_s1),
+      .lane_leaf_s1     (lane_leaf_s1),
       .hash_h0_s3       (hash_h0_s3),
       .hash_h1_s3       (hash_h1_s3),
       .age_now_q        (age_now_q),
       .age_init_busy    (age_init_busy),
       .age_window       (age_window),
       .csr_gap          (csr_gap),
+      .gap_use_s3       (gap_use_s3),
+      .gap_value_s3     (gap_value_s3),
       .csr_cong_en      (csr_cong_en),
       .uplink_up        (uplink_up),
       .csr_admin_down   (csr_admin_down),

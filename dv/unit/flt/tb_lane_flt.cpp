@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_lane_flt.cpp : one lane with its flowlet store against a cycle model
+// tb_lane_flt.cpp : one lane with its store against a cycle model
 // ============================================================================
 
 #include <cstdint>
@@ -8,6 +8,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <string>
 
 #include "Vasl_lane_flt_pair.h"
 #include "verilated.h"
@@ -43,6 +44,21 @@ static const int kEvNopath = 6;
 static const int kEvCong = 7;
 static const int kEvRemap = 8;
 
+// ---------------------------------------------------------------- adaptive gap stimulus
+// Off leaves the adaptive inputs low, as in release 1.1. Free draws a value
+// up to twice the largest GAP of the phase for 70% of descriptors. Bands
+// puts each descriptor in one band of the adaptive value against GAP, with
+// GAP and every value inside the register ranges.
+enum class GapMix { kOff, kFree, kBands };
+
+static const int kBandUnused = 0;
+static const int kBandBelow = 1;
+static const int kBandEqual = 2;
+static const int kBandAbove = 3;
+static const int kBands = 4;
+static const char* const kBandName[kBands] = {"not in use", "below GAP", "equal to GAP",
+                                              "above GAP"};
+
 // ---------------------------------------------------------------- entry
 struct Entry {
   bool valid = false;
@@ -61,6 +77,10 @@ struct Desc {
   bool window = false;
   int ts = 0;
   int gap = 0;
+  bool use = false;
+  int value = 0;
+  int own = 0;
+  int band = kBandUnused;
   uint32_t index = 0;
   uint32_t tag = 0;
   uint32_t h0 = 0;
@@ -77,11 +97,14 @@ struct Desc {
 // ---------------------------------------------------------------- bench
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : dut_(new Vasl_lane_flt_pair), rng_(seed) {
+  // The mix applies from the first cycle, because the free mix also drives
+  // the adaptive inputs of cycles without a descriptor, the clear included.
+  Bench(uint32_t seed, GapMix mix) : dut_(new Vasl_lane_flt_pair), rng_(seed), mix_(mix) {
     for (int i = 0; i < 8; ++i) hot_[i] = rng_() & kIndexMask;
     for (int i = 0; i < 8; ++i) hot_tag_[i][0] = rng_() & kTagMask;
     for (int i = 0; i < 8; ++i) hot_tag_[i][1] = rng_() & kTagMask;
   }
+  ~Bench() { dut_->final(); }
 
   int errors() const { return errors_; }
   int64_t cycle() const { return cycle_; }
@@ -89,6 +112,12 @@ class Bench {
   // Same index as the descriptor 1, 2 and 9 cycles ahead, the spacings at
   // which the lane forwards its write to s15, s14 and s7.
   int forwards(int view) const { return forwards_[view]; }
+  // classes where the own gap and GAP disagree
+  int own_starts() const { return own_starts_; }
+  int other_collisions() const { return other_collisions_; }
+  int band_count(int band, int ev) const { return band_counts_[band][ev]; }
+  int band_own_starts(int band) const { return band_own_starts_[band]; }
+  int band_other_collisions(int band) const { return band_other_collisions_[band]; }
 
   void reset() {
     zero_inputs();
@@ -103,16 +132,20 @@ class Bench {
     dut_->eval();
   }
 
-  // Init clear of every row with no traffic, as after reset.
+  // Init clear of every row with no traffic, as after reset. The pipeline
+  // must be idle, and the clear empties the model's table.
   void clear() {
     for (int row = 0; row < kClearCycles; ++row) step(false, row);
     for (int i = 0; i < 4; ++i) step(false, -1);
+    table_.clear();
   }
 
-  void run(int cycles, double rate, int quantum, int max_gap) {
+  void run(int cycles, double rate, int quantum, int max_gap, GapMix mix) {
     rate_ = rate;
     quantum_ = quantum;
     max_gap_ = max_gap;
+    mix_ = mix;
+    if (mix_ == GapMix::kBands) gap_ = draw_gap();
     for (int i = 0; i < cycles; ++i) step(true, -1);
   }
 
@@ -135,6 +168,8 @@ class Bench {
     dut_->age_init_busy = 1;
     dut_->age_window = 0;
     dut_->csr_gap = 0;
+    dut_->gap_use_s3 = 0;
+    dut_->gap_value_s3 = 0;
     dut_->csr_cong_en = 0;
     dut_->uplink_up = ~0ull;
     dut_->csr_admin_down = 0;
@@ -151,6 +186,30 @@ class Bench {
   }
 
   bool coin(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+
+  // GAP is 1 to 3072 in the bands phases. The other phases keep their
+  // release 1.1 draw, which includes 0.
+  int draw_gap() {
+    if (mix_ == GapMix::kBands) return 1 + static_cast<int>(rng_() % max_gap_);
+    return static_cast<int>(rng_() % (max_gap_ + 1));
+  }
+
+  // adaptive inputs of a descriptor, and its G by section 12.6
+  void draw_adaptive(Desc& d) {
+    if (mix_ == GapMix::kFree) {
+      d.use = coin(0.7);
+      d.value = rng_() % (2 * max_gap_ + 2);
+    } else if (mix_ == GapMix::kBands) {
+      d.band = static_cast<int>(rng_() % kBands);
+      if (d.band == kBandBelow && d.gap < 2) d.band = kBandEqual;
+      d.use = d.band != kBandUnused;
+      if (d.band == kBandUnused) d.value = rng_() & kTsMask;
+      if (d.band == kBandBelow) d.value = 1 + static_cast<int>(rng_() % (d.gap - 1));
+      if (d.band == kBandEqual) d.value = d.gap;
+      if (d.band == kBandAbove) d.value = d.gap + 1 + static_cast<int>(rng_() % (kTsMask - d.gap));
+    }
+    d.own = d.use && d.value < d.gap ? d.value : d.gap;
+  }
 
   void error(const char* what, int64_t t, uint64_t got, uint64_t want) {
     if (errors_ < 20) {
@@ -178,6 +237,7 @@ class Bench {
     d.window = coin(0.05);
     d.ts = now_ & kTsMask;
     d.gap = gap_;
+    draw_adaptive(d);
     if (coin(0.8)) {
       int h = rng_() % 8;
       d.index = hot_[h];
@@ -200,9 +260,9 @@ class Bench {
       if (o.v && o.tracked && o.index == d.index) dep = true;
     }
     const Entry& e = table_[d.index];
-    bool f = fresh(e, d.ts, d.gap);
+    bool same = e.tag == d.tag;
     bool up = (d.snap >> e.path) & 1;
-    bool early_start = !f || (e.tag == d.tag && !up);
+    bool early_start = same ? !fresh(e, d.ts, d.own) || !up : !fresh(e, d.ts, d.gap);
     d.req = d.tracked && d.cong && !d.window && !dep && early_start && !e.con;
   }
 
@@ -212,13 +272,26 @@ class Bench {
     Desc& d = at(t);
     if (!d.v) return;
     Entry& e = table_[d.index];
-    bool f = fresh(e, d.ts, d.gap);
+    bool f = fresh(e, d.ts, d.own);
+    bool held = fresh(e, d.ts, d.gap);
     bool tag_hit = e.tag == d.tag;
     bool member = (mask >> e.path) & 1;
     bool up = (live >> e.path) & 1;
     bool hit = f && tag_hit && member && up;
-    bool collision = f && (!tag_hit || !member);
+    bool collision = (!tag_hit && held) || (tag_hit && f && !member);
     bool start = !hit && !collision;
+    bool classed = d.tracked && grp_ok;
+    if (classed && tag_hit && held && !f) {
+      ++own_starts_;
+      ++band_own_starts_[d.band];
+    }
+    if (classed && !tag_hit && held && !fresh(e, d.ts, d.own)) {
+      ++other_collisions_;
+      ++band_other_collisions_[d.band];
+    }
+    if (classed && mix_ == GapMix::kBands) {
+      ++band_counts_[d.band][hit ? kEvHit : collision ? kEvCollision : kEvStart];
+    }
     bool cong_used = start && d.granted && found;
     bool hash_none = hash_kind == kKindNopath;
 
@@ -236,7 +309,6 @@ class Bench {
       d.kind = hash_kind;
     }
 
-    bool classed = d.tracked && grp_ok;
     bool write = classed && d.kind != kKindNopath &&
                  ((hit && e.ts != d.ts) || (collision && !e.con) || start);
     uint32_t ev = 1u << kEvDecision;
@@ -273,7 +345,7 @@ class Bench {
       quantum_count_ = 0;
       ++now_;
     }
-    if (traffic && coin(0.02)) gap_ = rng_() % (max_gap_ + 1);
+    if (traffic && coin(0.02)) gap_ = draw_gap();
     if (coin(0.01)) snap_ ^= 1ull << (rng_() % 64);
 
     dut_->age_now_q = now_ & kTsMask;
@@ -299,6 +371,13 @@ class Bench {
     const Desc& d3 = at(cycle_ - 3);
     dut_->hash_h0_s3 = d3.v ? d3.h0 : rng_();
     dut_->hash_h1_s3 = d3.v ? d3.h1 : rng_();
+    if (d3.v || mix_ == GapMix::kOff) {
+      dut_->gap_use_s3 = d3.use;
+      dut_->gap_value_s3 = d3.value;
+    } else {
+      dut_->gap_use_s3 = rng_() & 1;
+      dut_->gap_value_s3 = rng_() & kTsMask;
+    }
 
     // grant in t+9 for the request of t+8
     Desc& d9 = at(cycle_ - 9);
@@ -370,6 +449,7 @@ class Bench {
 
   std::unique_ptr<Vasl_lane_flt_pair> dut_;
   std::mt19937 rng_;
+  GapMix mix_;
   std::map<uint32_t, Entry> table_;
   Desc ring_[kRing];
   uint32_t hot_[8];
@@ -387,7 +467,72 @@ class Bench {
   int errors_ = 0;
   int counts_[9] = {};
   int forwards_[3] = {};
+  int own_starts_ = 0;
+  int other_collisions_ = 0;
+  int band_counts_[kBands][9] = {};
+  int band_own_starts_[kBands] = {};
+  int band_other_collisions_[kBands] = {};
 };
+
+// ---------------------------------------------------------------- summaries
+static void print_counts(const Bench& bench) {
+  std::printf("cycles %lld, starts %d, hits %d, collisions %d, inherited %d\n",
+              static_cast<long long>(bench.cycle()), bench.count(kEvStart), bench.count(kEvHit),
+              bench.count(kEvCollision), bench.count(kEvInherited));
+  std::printf("congestion %d, tile overflows %d\n", bench.count(kEvCong), bench.count(kEvTileOvf));
+  std::printf("same index at spacing 1, 2 and 9: %d, %d, %d\n", bench.forwards(0), bench.forwards(1),
+              bench.forwards(2));
+}
+
+static bool release_mix(const Bench& bench) {
+  return bench.count(kEvHit) > 100 && bench.count(kEvStart) > 100 &&
+         bench.count(kEvCollision) > 20 && bench.count(kEvCong) > 20 && bench.forwards(0) > 100 &&
+         bench.forwards(1) > 20 && bench.forwards(2) > 20;
+}
+
+// ---------------------------------------------------------------- lane_flt
+// The release 1.1 phases with the adaptive inputs low, then an init and the
+// same phases with every descriptor in one band of the adaptive value.
+// Timestamps stay below 2048 quanta after each clear, so no entry ages into
+// the sweeper's clear and no timestamp wraps.
+static bool run_flt(Bench& bench) {
+  bench.run(4000, 0.9, 8, 8, GapMix::kOff);
+  bench.run(4000, 0.6, 4, 20, GapMix::kOff);
+  bench.run(4000, 1.0, 16, 2, GapMix::kOff);
+  bench.idle(kLatency + 4);
+  print_counts(bench);
+  bool mix = release_mix(bench);
+
+  bench.clear();
+  bench.run(4000, 0.9, 8, 8, GapMix::kBands);
+  bench.run(4000, 0.6, 4, 20, GapMix::kBands);
+  bench.run(4000, 1.0, 16, 2, GapMix::kBands);
+  bench.idle(kLatency + 4);
+  for (int b = 0; b < kBands; ++b) {
+    std::printf("adaptive value %-12s starts %d, hits %d, collisions %d, own flow held but past "
+                "G %d, other flow inside GAP past G %d\n",
+                kBandName[b], bench.band_count(b, kEvStart), bench.band_count(b, kEvHit),
+                bench.band_count(b, kEvCollision), bench.band_own_starts(b),
+                bench.band_other_collisions(b));
+    mix = mix && bench.band_count(b, kEvStart) > 100 && bench.band_count(b, kEvHit) > 100 &&
+          bench.band_count(b, kEvCollision) > 50;
+  }
+  mix = mix && bench.band_own_starts(kBandBelow) > 20 && bench.band_other_collisions(kBandBelow) > 20;
+  return mix;
+}
+
+// ---------------------------------------------------------------- lane_gap
+// The same phases with a free adaptive value for 70% of descriptors.
+static bool run_gap(Bench& bench) {
+  bench.run(4000, 0.9, 8, 8, GapMix::kFree);
+  bench.run(4000, 0.6, 4, 20, GapMix::kFree);
+  bench.run(4000, 1.0, 16, 2, GapMix::kFree);
+  bench.idle(kLatency + 4);
+  print_counts(bench);
+  std::printf("own flow held but past its own gap %d, other flow inside GAP past the own gap %d\n",
+              bench.own_starts(), bench.other_collisions());
+  return release_mix(bench) && bench.own_starts() > 20 && bench.other_collisions() > 20;
+}
 
 // ---------------------------------------------------------------- main
 int main(int argc, char** argv) {
@@ -395,33 +540,29 @@ int main(int argc, char** argv) {
   uint32_t seed = 1;
   const char* arg = Verilated::commandArgsPlusMatch("seed=");
   if (arg && *arg) seed = static_cast<uint32_t>(std::strtoul(arg + 6, nullptr, 10));
+  arg = Verilated::commandArgsPlusMatch("mode=");
+  const std::string mode = arg && *arg ? std::string(arg + 6) : std::string();
+  if (mode != "flt" && mode != "gap") {
+    std::printf("TEST FAIL lane (no mode, +mode=flt or +mode=gap)\n");
+    return 1;
+  }
+  const std::string name = "lane_" + mode;
 
-  Bench bench(seed);
-  bench.reset();
-  bench.clear();
+  int errors = 0;
+  bool mix = false;
+  {
+    Bench bench(seed, mode == "flt" ? GapMix::kOff : GapMix::kFree);
+    bench.reset();
+    bench.clear();
+    mix = mode == "flt" ? run_flt(bench) : run_gap(bench);
+    errors = bench.errors();
+  }
 
-  // Timestamps stay below 2048 quanta, so no entry ages into the sweeper's
-  // clear and no timestamp wraps.
-  bench.run(4000, 0.9, 8, 8);
-  bench.run(4000, 0.6, 4, 20);
-  bench.run(4000, 1.0, 16, 2);
-  bench.idle(kLatency + 4);
-
-  std::printf("cycles %lld, starts %d, hits %d, collisions %d, inherited %d\n",
-              static_cast<long long>(bench.cycle()), bench.count(kEvStart), bench.count(kEvHit),
-              bench.count(kEvCollision), bench.count(kEvInherited));
-  std::printf("congestion %d, tile overflows %d\n", bench.count(kEvCong), bench.count(kEvTileOvf));
-  std::printf("same index at spacing 1, 2 and 9: %d, %d, %d\n", bench.forwards(0), bench.forwards(1),
-              bench.forwards(2));
-
-  bool mix = bench.count(kEvHit) > 100 && bench.count(kEvStart) > 100 &&
-             bench.count(kEvCollision) > 20 && bench.count(kEvCong) > 20 &&
-             bench.forwards(0) > 100 && bench.forwards(1) > 20 && bench.forwards(2) > 20;
   if (!mix) std::printf("ERROR traffic mix too thin\n");
-  if (bench.errors() == 0 && mix) {
-    std::printf("TEST PASS lane_flt\n");
+  if (errors == 0 && mix) {
+    std::printf("TEST PASS %s\n", name.c_str());
     return 0;
   }
-  std::printf("TEST FAIL lane_flt (%d errors)\n", bench.errors());
+  std::printf("TEST FAIL %s (%d errors)\n", name.c_str(), errors);
   return 1;
 }

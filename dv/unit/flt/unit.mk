@@ -45,6 +45,8 @@ test-flt_sweep: $(FLT_SWEEP_BIN)
 	  +verilator+rand+reset+2 +verilator+seed+23 +seed=23
 
 # ---------------------------------------------------------------- lane with its store
+# One build serves lane_flt and lane_gap, which differ in the adaptive gap
+# stimulus chosen by +mode. lane_gap is declared in dv/unit/gap/unit.mk.
 LANE_FLT_DIR  := $(BUILD)/lane_flt
 LANE_FLT_BIN  := $(LANE_FLT_DIR)/Vasl_lane_flt_pair
 LANE_FLT_RTL  := $(FLT_RTL) $(shell cat rtl/units/asl_lane.f)
@@ -63,4 +65,4 @@ $(LANE_FLT_BIN): $(LANE_FLT_DEPS)
 
 test-lane_flt: $(LANE_FLT_BIN)
 	@dv/scripts/run_test.sh $(BUILD)/results lane_flt 300 $(LANE_FLT_BIN) \
-	  +verilator+rand+reset+2 +verilator+seed+29 +seed=29
+	  +verilator+rand+reset+2 +verilator+seed+29 +mode=flt +seed=29

@@ -25,22 +25,12 @@ test-gap_random: $(GAP_BIN)
 	  +verilator+rand+reset+2 +verilator+seed+42 +mode=random +seed=42 +cycles=200000
 
 # ---------------------------------------------------------------- lane with its own gap
-LANE_GAP_DIR  := $(BUILD)/lane_gap
-LANE_GAP_BIN  := $(LANE_GAP_DIR)/Vasl_lane_gap_pair
-LANE_GAP_RTL  := rtl/lib/asl_ram_sp.v $(shell cat rtl/units/asl_flt.f) $(shell cat rtl/units/asl_lane.f)
-LANE_GAP_DEPS := $(LANE_GAP_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/sva/asl_lane_sva.sv \
-                 dv/unit/gap/asl_lane_gap_pair.sv dv/unit/gap/tb_lane_gap.cpp
-
+# The lane and store build of dv/unit/flt/unit.mk, with a free adaptive
+# value. The path is spelled out, so the rule does not depend on the order
+# in which the unit.mk files are read.
 UNIT_TESTS += test-lane_gap
 .PHONY: test-lane_gap
 
-$(LANE_GAP_BIN): $(LANE_GAP_DEPS)
-	@mkdir -p $(LANE_GAP_DIR)
-	$(VERILATOR) $(VFLAGS) --Mdir $(LANE_GAP_DIR) --top-module asl_lane_gap_pair -o Vasl_lane_gap_pair \
-	  $(LANE_GAP_RTL) dv/sva/asl_flt_sva.sv dv/sva/asl_lane_sva.sv dv/unit/gap/asl_lane_gap_pair.sv \
-	  dv/unit/gap/tb_lane_gap.cpp >$(LANE_GAP_DIR)/build.log 2>&1 \
-	  || { cat $(LANE_GAP_DIR)/build.log; exit 1; }
-
-test-lane_gap: $(LANE_GAP_BIN)
-	@dv/scripts/run_test.sh $(BUILD)/results lane_gap 300 $(LANE_GAP_BIN) \
-	  +verilator+rand+reset+2 +verilator+seed+43 +seed=43
+test-lane_gap: $(BUILD)/lane_flt/Vasl_lane_flt_pair
+	@dv/scripts/run_test.sh $(BUILD)/results lane_gap 300 $(BUILD)/lane_flt/Vasl_lane_flt_pair \
+	  +verilator+rand+reset+2 +verilator+seed+43 +mode=gap +seed=43
