@@ -1,0 +1,100 @@
+# ============================================================================
+# lane_gap.sby : lane classes with two gaps, k-induction
+# ============================================================================
+# Result: unbounded for tasks prove (ASL_CONG = 1) and prove_nocong
+# (ASL_CONG = 0). Each is a k-induction proof at depth 20 (smtbmc with
+# bitwuzla), with a basecase from reset over the same depth. asl_lane is the
+# design, with ASL_FLOWLET = 1. The harness stands in for the store and the
+# other units and keeps its own model of the entries and of every
+# descriptor in flight.
+#
+# Checked in every cycle after reset, against the model:
+#   - the class of section 5.3 in the decision's events. For the descriptor
+#     of cycle t with timestamp T, tag and entry E, a = (T - E.ts) mod 4096,
+#     the class is hit when E.valid, the tags match, a <= G, E.path is a
+#     member and S[E.path] is set; collision when E.valid, the tags differ
+#     and a <= GAP, or when the tags match, a <= G and E.path is not a
+#     member; start otherwise. GAP is the value of cycle t, and G that of
+#     section 12.6 from the adaptive inputs of t+3 (gap_use_s3 and
+#     gap_value_s3, which asl_gap forms from the values of t+1), that is
+#     the adaptive value when it is in use and below GAP, and GAP otherwise.
+#     In the build without congestion G is GAP;
+#   - the other event bits, the decision of section 7 and the write of
+#     section 5.4 (lane_wr_v_s16 and the whole entry);
+#   - the tile request of t+8 (section 8.1): the class without the member
+#     check, with the same two gaps, the snapshot of t+7, no contended bit,
+#     congestion enabled and the window clear in t, and no tracked
+#     descriptor of the index in t-8 to t-1;
+#   - the lookup request of t+3 and the decision latency.
+# The entry E of a descriptor is the one left by every older tracked
+# descriptor, and the initial entries are free, so every stored tag, age,
+# path and flag is reached.
+#
+# Task cover reaches, from reset, a hit at a == G < GAP, a start of the own
+# flow with G < a <= GAP, a collision with G < a <= GAP and one at a == GAP,
+# a hit on the write of the descriptor one cycle ahead, and a congestion
+# decision with G below GAP.
+#
+# Negative controls, each a bounded check over 20 steps that must fail on a
+# copy of asl_lane written by formal.mk: neg_swap swaps GAP and the adaptive
+# value in the lane's logic, and neg_fixed never takes the adaptive gap.
+# neg_fixed_class runs the fixed copy without the tile request check, so a
+# class, decision or write check must fail.
+#
+# Assumptions (environment):
+#   - the store contract that make formal-flt proves: the entry of s8 and
+#     the views of s7, s14 and s15 are the in-order entry, a view being the
+#     lane's s16 write under the stage's match flag and the store entry
+#     otherwise, and flt_dep_s8 is the dependence of section 8.1. The store
+#     entry under a taken match is free. The store never returns an entry
+#     cleared by the sweeper, whose class formal-flt proves unchanged;
+#   - four store slots on the low index bits, and two tracked descriptors in
+#     flight together with the same low bits have the same index;
+#   - chg_live_s15 is chg_mask_s15 & S (section 6.3), the hash kind is hash,
+#     remap or no path with uplink 0 for no path, a grant answers a request
+#     and sel_found_s15 comes only with a granted descriptor;
+#   - GAP is 1 to 3072 in every cycle; the timestamp, GAP and the adaptive
+#     inputs are otherwise free and may change in any cycle;
+#   - the flow key is zero, because the lane only passes it to the hash.
+
+[tasks]
+prove
+prove_nocong
+cover
+neg_swap
+neg_fixed
+neg_fixed_class
+
+[options]
+prove: mode prove
+prove: depth 20
+prove_nocong: mode prove
+prove_nocong: depth 20
+cover: mode cover
+cover: depth 20
+neg_swap: mode bmc
+neg_swap: depth 20
+neg_fixed: mode bmc
+neg_fixed: depth 20
+neg_fixed_class: mode bmc
+neg_fixed_class: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+prove: read_slang -I . asl_lane_delay.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+prove_nocong: read_slang -D LANE_GAP_CONG=0 -I . asl_lane_delay.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+cover: read_slang -D LANE_GAP_COVER -I . asl_lane_delay.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_swap: read_slang -I . asl_lane_delay.v asl_lane_swap.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fixed: read_slang -I . asl_lane_delay.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fixed_class: read_slang -D LANE_GAP_NO_REQ -I . asl_lane_delay.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+prep -top asl_lane_gap_formal
+
+[files]
+asl_defs.vh rtl/include/asl_defs.vh
+asl_lane_delay.v rtl/units/asl_lane_delay.v
+asl_lane.v rtl/units/asl_lane.v
+asl_lane_swap.v $LANE_GAP_SRC/asl_lane_swap.v
+asl_lane_fixed.v $LANE_GAP_SRC/asl_lane_fixed.v
+asl_lane_gap_formal.sv dv/formal/lane_gap/asl_lane_gap_formal.sv
