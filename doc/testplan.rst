@@ -922,7 +922,10 @@ lane_flt                asl_lane and    one lane with its store: classes, tile
                         asl_flt         requests, decisions and events against a
                                         one-at-a-time cycle model, with the gap,
                                         status and group state changing at
-                                        random (L1 to L4)
+                                        random (L1 to L4), then after an init
+                                        the same phases with the adaptive value
+                                        of each descriptor not in use, below,
+                                        equal to or above GAP (AG1)
 latency_<build>         asl_top         decision latency and reset behaviour,
                                         with a descriptor and an ID read in
                                         cycle 0, in each build
@@ -943,8 +946,9 @@ gap_directed            asl_gap         27 directed checks of sections 12.5 and
                                         12.6
 gap_random              asl_gap         200,000 random cycles against a model of
                                         the queue, ages, clamp and SKEW_INFO
-lane_gap                asl_lane        lane and store with a random own gap,
-                        asl_flt         against the class rule of section 5.3
+lane_gap                asl_lane and    the lane_flt build and model with a
+                        asl_flt         free adaptive value, up to twice GAP,
+                                        for 70% of descriptors (AG1)
 fbtx_pend               asl_fbtx        results at -2 to +5 cycles of a pick
                                         that carries a report
 ctb_slot                asl_ctb_tol     result slots, merges, cancels and lost
@@ -981,6 +985,14 @@ formal-flt          at 16 entries (2 rows a bank) and a 16-entry   unbounded pro
                     (DR1); each descriptor has a free gap up to
                     GAP, and the class of each view follows
                     section 5.3 (AG1)
+formal-lane_gap     asl_lane alone, with the store contract that   unbounded proof,
+                    formal-flt proves, four store slots and free   k-induction at
+                    initial entries: the class of section 5.3      depth 20 in both
+                    (a matching tag against G, another against     builds with
+                    GAP), G of section 12.6 from the adaptive      flowlets, a cover
+                    inputs of t+3 and GAP of t, the tile request,  task, and three
+                    the events, the decision and the write (AG1)   negative controls
+                                                                   that must fail
 formal-pend         at 1 bank of two leaves, with no init and no   bounded, 16
                     arrivals, a skew result's pending bit is       cycles from
                     written 0 only by the pointer write of the     reset

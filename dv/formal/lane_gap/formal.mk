@@ -17,9 +17,8 @@ LANE_GAP_BODY  := /^ *output wire \[ASL_LEN_W-1:0\] lane_bytes;/,$$
 LANE_GAP_SWAP  := s/\<csr_gap\>/@GAP@/g; s/\<gap_value_s3\>/csr_gap/g; s/@GAP@/gap_value_s3/g
 LANE_GAP_FIXED := s/\<gap_use_s3\>/1'"'"'b0/g
 
-# With three jobs the two proofs took 5 min 16 s (prove) and 2 min 30 s
-# (prove_nocong), the cover task 2 min 25 s and each negative control under
-# 20 s, so the run is part of make formal.
+# All six tasks took 6 min 38 s of wall-clock time with three jobs, so the
+# run is part of make formal.
 FORMAL_TARGETS += formal-lane_gap
 .PHONY: formal-lane_gap
 
