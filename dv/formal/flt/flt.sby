@@ -54,9 +54,9 @@
 # Only ROWS = 2 is proved, not the 2048-row banks. The lane write register
 # is modelled in the harness as a flop loaded from the free s15 write ports,
 # and the views as the lane forms them. The class rule is applied in the
-# harness to those views; the lane's own class logic (its two windows and
-# compares) is outside this proof and is checked by its bound assertions
-# and the lane unit tests.
+# harness to those views. The lane's own class logic (its two windows and
+# compares) is outside this proof and is proved by dv/formal/lane_gap
+# against the views that this proof gives.
 
 [tasks]
 prop
