@@ -780,7 +780,8 @@ STAMP_SHIFT 0, GAP_MIN 16 and GAP_MARGIN 8 quanta, and spine base delays of
        descriptor's G, and another tag a collision when it is younger than
        GAP (section 5.3). Collisions last as in release 1.1.
      - ``top_skew_collide``, ``formal-flt`` (a free gap up to GAP for each
-       descriptor), ``gap_unit`` and the flowlet invariant checker of every
+       descriptor), ``formal-lane_gap`` (the lane's class rule for the two
+       gaps), ``lane_gap``, ``lane_flt`` and the flowlet invariant checker of every
        top-level test, which uses G of the later packet
    * - AG2
      - Empty, single-sample and single-path windows reported a skew of 0.
@@ -817,7 +818,7 @@ STAMP_SHIFT 0, GAP_MIN 16 and GAP_MARGIN 8 quanta, and spine base delays of
        with another shift are not used. The specification gives the
        change procedure (section 12.1).
      - ``top_skew_shift`` (a STAMP_SHIFT write and a flush under traffic),
-       ``gap_unit``, ``skew_directed``
+       ``gap_directed``, ``gap_random``, ``skew_directed``
    * - AG5
      - Stamps taken at the pick, on departure, miss the wait in the leaf's
        own uplink queue. A flow's first packet waited 30 us behind the 40%
@@ -841,7 +842,7 @@ STAMP_SHIFT 0, GAP_MIN 16 and GAP_MARGIN 8 quanta, and spine base delays of
        a bit write mask, so the gap tables take four macros for the lanes
        and one for the register read, with no read-modify-write copy.
      - ``top_skew_saturate`` (the largest skew at the largest shift),
-       ``gap_unit``; cell and macro counts are open for ``make synth``
+       ``gap_directed``, ``gap_random``; cell and macro counts are open for ``make synth``
    * - AG7
      - Windows counted in from-leaf epochs stop while AGE_PERIOD is 0, so
        no window closes and a stored report stays fresh for ever.

@@ -279,7 +279,7 @@ quantum is 2^q ns with q from 6 (64 ns) to 12 (4.096 us).
 For a while after an init, flows still ride the hash paths that they took
 during it. The window flag is cleared at every init start, is set in cycle F+2048,
 when the tables become usable, and records that cycle's timestamp T0. It stays set while
-(T(c) - T0) mod 4096 <= G(c) and clears in the first cycle where that fails,
+(T(c) - T0) mod 4096 <= GAP(c), the GAP value of cycle c, and clears in the first cycle where that fails,
 until the next init. A start in a cycle with the flag set takes the hash path
 and installs it inherited.
 
@@ -289,10 +289,10 @@ and installs it inherited.
 Timestamps wrap every 4096 quanta, so an entry left idle long enough would
 read fresh again. Each lane has a sweeper that visits the lane's entries in
 bank cycles that the lane does not use and clears the valid bit of every
-entry close to the wrap. For the gap G of a cycle the pass limit L is
-(4095 - G) / 2 rounded down, in quanta, and an entry older than 4095 - L
+entry close to the wrap. For the GAP value of a cycle the pass limit L is
+(4095 - GAP) / 2 rounded down, in quanta, and an entry older than 4095 - L
 quanta is cleared. Such an entry is stale, because 4095 - L is greater than
-G, and while every pass ends within L quanta it would wrap before the next
+GAP, and while every pass ends within L quanta it would wrap before the next
 visit. Younger stale entries are left alone, because a lookup finds them
 stale by itself and most are overwritten by new flowlets. A sweep write is
 cancelled when the lane looks up, writes or drains the entry after the

@@ -21,10 +21,10 @@ COV_MAKE       = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -
 
 # ---------------------------------------------------------------- tests
 # csr_header checks a C header against a DV module and covers no RTL;
-# flt_unit, flt_sweep and lane_flt never finalize their model, so no data file
+# flt_unit and flt_sweep never finalize their model, so no data file
 # would be written; the latency tests build asl_top three more times for
 # stimulus that the top-level tests already give.
-COV_UNIT_SKIP := test-csr_header test-flt_unit test-flt_sweep test-lane_flt test-latency_%
+COV_UNIT_SKIP := test-csr_header test-flt_unit test-flt_sweep test-latency_%
 COV_TOP_TESTS  = $(filter test-top_%,$(TOP_TESTS))
 COV_UNIT_TESTS = $(filter-out $(COV_UNIT_SKIP),$(UNIT_TESTS))
 

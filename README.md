@@ -115,6 +115,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
+| Lane class rule with two gaps (hit within G, collision within GAP), against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
 | Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL before the weighted remap (39e0cb8 against d856c1a) | `make equiv-chg_lane` |
 | Write buffer against its revision before the drain picks were made with and without the pushed entry | proved equal | proved by k-induction (unbounded), every output and register; a copy with one pick's push select inverted fails | RTL | `make formal-wbuf_equiv` |
 | `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
@@ -146,8 +147,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - T5 does not separate the feature from a fixed gap: with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets, because congestion choices at flowlet starts keep the balance without re-pathing, and the 2 us fixed gap reorders packets. The fabric's remote leaves measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
 - Bits 11 to 13 of IRQ_STATUS (GAP_DROP, SKEW_PERR, SKEW_LOST) and the `irq` pin follow their events and their write-one-to-clear one cycle later than the other bits, which no register read can see but the pin can. The specification does not give the delay from an event to its interrupt bit.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle of an init start or of a STAMP_SHIFT change is lost without a GAP_DROP count (section 12.5).
-- The flowlet-store proof (`make formal-flt`) covers the store with a free gap for each descriptor; the lane's own class logic for the two gaps is checked by its bound assertions and the lane unit test (`make test-lane_gap`), not formally.
-- `dv/unit/flt/asl_lane_flt_pair.sv` leaves the lane's adaptive gap inputs unconnected, so `make test-lane_flt` covers only G = GAP.
+- `make formal-lane_gap` proves the lane's class rule for the two gaps on the lane alone, at four store slots, assuming the store behaviour that `make formal-flt` proves. `make formal-flt` keeps GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
+- `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. They keep GAP at 20 quanta or less and timestamps below 2,048 quanta after each init, so neither reaches the sweeper's clear or the timestamp wrap with an adaptive gap.
 - `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route. An attempt different in kind, 110 ps of hold uncertainty at the macro clock pins during the repair after clock tree synthesis, missed by 40.7 ps at BC and 34.2 ps at WC after routing (`make pnr-flt` with `ASL_HOLD_REPAIR_asl_flt = 20 50 110`), so the best figure stays -11.9 ps.
 - `asl_chg_lane` misses hold at BC by 1.7 ps (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The attempt different in kind from the repairs after routing, a 40 ps hold target at the bank inputs that clocks the register tree later than the banks, routed with no violation and missed by 7.9 ps (18.8 ps on the release 1.0 RTL without it), because extraction after routing moves the register clocks 115.7 ps earlier than the estimate after clock tree synthesis and bank 0's clock pin only 52.7 ps earlier. The post-route repair then left 1.7 ps.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
