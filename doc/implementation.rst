@@ -75,6 +75,48 @@ bank 7 through the write buffer's drain select, and placement missed by
 21.4 ps (TNS -140.9 ps, 12 endpoints). Rows W1, R1 and W2 of section 7 of the
 design review give the changes.
 
+1.2 Budget of the adaptive gap
+------------------------------
+
+The adaptive gap adds 13 RAM macros, eight 128 by 64 two-port register files
+for the skew windows of ``asl_skew`` and five for the gap tables of
+``asl_gap``, which is the plan's budget of up to 13. The result, pending bit,
+shift, parity and response count of each leaf sit in the spare columns of the
+to-leaf pointer words, so the pointer macros were not widened. The block
+netlist of ``make synth`` has 285 macros against 272 before.
+
+The plan put the cells at about 3% more than release 1.1. The block netlist
+has 664,552 cells against 599,347, 10.9% more, so the budget is missed. The
+cell counts of the new units and of the units that grew most are given in the
+table below, from the hierarchy report of ``make synth`` (cells including
+submodules, macros not counted).
+
+==============================================  ================  ================  ==============
+Unit or submodule                               Release 1.1       Release 1.2       Make target
+==============================================  ================  ================  ==============
+``asl_skew``                                    none              2,752             ``make synth``
+``asl_gap_age`` (3,072 age flops, clear, four   none              26,573            ``make synth``
+1,024-to-1 freshness reads)
+``asl_gap_read``, four lanes                    none              11,652            ``make synth``
+``asl_gap_info`` (SKEW_INFO)                    none              7,582             ``make synth``
+``asl_gap`` alone, unit synthesis               none              44,866            ``make pnr-gap``
+``asl_csr_skew``                                none              1,627             ``make synth``
+``asl_csr_stat`` (nine more counters)           8,692             10,828            ``make synth``
+``asl_lane``, four lanes                        22,828            26,128            ``make synth``
+``asl_fbtx``                                    27,193            29,492            ``make synth``
+``asl_age``                                     1,212             1,800             ``make synth``
+Block                                           599,347           664,552           ``make synth``
+==============================================  ================  ================  ==============
+
+Most of the excess is the freshness state of ``asl_gap`` in flops. The plan
+counted 2,048 to 3,072 age flops with four one-bit reads of 1,024 to 1, but
+with their decrement at each window boundary, the clear and the read trees
+they take 26,573 cells. Keeping the three age bits of eight leaves in one
+word of a further register file, read by each lane with the gap table, would
+remove most of them and has not been tried. The from-leaf merge queues of
+``asl_ctb``, whose source file did not change, came out 110 cells larger each
+(1,297 against 1,187), about 7,000 cells in all, which has not been traced.
+
 2 Layout
 ========
 
@@ -1123,37 +1165,39 @@ capacitance only.
 -----------
 
 The figures below were measured on the netlist of ``make synth`` of the
-release 1.1 RTL (599,347 cells, section 1.1), with the activity of that RTL.
-On the release 1.0 netlist (562,539 cells) the totals were 460 mW at 10%
-load and 489 mW at 100% load. The T3 test writes no WEIGHT register, so the
-weight delay line and the tie tables see only their reset values and the
-tie-state writes of the congestion choices.
+release 1.2 RTL (664,552 cells, section 1.1), with the activity of that RTL.
+On the release 1.1 netlist (599,347 cells) the totals were 461 mW at 10% load
+and 488 mW at 100% load, and on the release 1.0 netlist (562,539 cells) 460 mW
+and 489 mW. The T3 test writes no WEIGHT register and leaves CTRL.SKEW_EN and
+CTRL.ADAPT_EN clear, so the weight delay line, the tie tables, ``asl_skew``
+and ``asl_gap`` see only their reset values, the tie-state writes of the
+congestion choices and the decision stamps.
 
 The T3 power is given in the table below (OpenSTA, TT corner, unplaced).
 
 =====================================================================  ============================  ============================  =================================
 Figure                                                                 10% load                      100% load                     Make target
 =====================================================================  ============================  ============================  =================================
-Total mW (internal / switching / leakage)                              461 (424 / 2.49 / 35.1)       488 (441 / 11.0 / 35.1)       ``make power``
-Sequential / combinational / clock mW                                  15.0 / 5.33 / 0.132           19.5 / 26.6 / 0.147           ``make power``
-272 RAM macros mW (internal / switching / leakage)                     441 (406 / 0 / 35.1)          441 (406 / 0 / 35.1)          ``make power``
-Register bits with activity from the RTL                               49,527 of 51,860 (95.5%)      same                          ``make power``
-Pins annotated (flop outputs, ports, 65,392 macro pins)                116,177 of 2,265,819 (5.1%),  same                          ``make power``
+Total mW (internal / switching / leakage)                              487 (448 / 2.54 / 36.7)       514 (466 / 11.4 / 36.7)       ``make power``
+Sequential / combinational / clock mW                                  16.6 / 5.46 / 0.132           21.1 / 27.5 / 0.147           ``make power``
+285 RAM macros mW (internal / switching / leakage)                     465 (428 / 0 / 36.8)          465 (429 / 0 / 36.8)          ``make power``
+Register bits with activity from the RTL                               55,161 of 57,762 (95.5%)      same                          ``make power``
+Pins annotated (flop outputs, ports, 68,096 macro pins)                124,587 of 2,474,102 (5.0%),  same                          ``make power``
                                                                        the rest propagated
 T3 row reads / flowlet writes per packet / selector use                0.0500 / 0.9932 / 1.00%       0.0500 / 0.2387 / 10.00%      ``make test-top_t3_load10_full``,
                                                                                                                                    ``make test-top_t3_full``
 =====================================================================  ============================  ============================  =================================
 
-The RAM macros take 441 mW at both loads, because the platform's stand-in
+The RAM macros take 465 mW at both loads, because the platform's stand-in
 Liberty views charge the clock pin's internal power in every cycle whatever
 the chip enable does. Their enables therefore do not show in the figure.
 
-The 2,333 register bits without RTL activity take the activity that OpenSTA
+The 2,601 register bits without RTL activity take the activity that OpenSTA
 propagates to them. On an earlier netlist they were the ``asl_fbtx`` tables
 (two-dimensional and flattened arrays that the mapper does not follow, idle
 in T3, which sends no pick requests), 128 sweeper state bits that synthesis
-re-encoded and three bits of ``chg_win_state_q``. On this netlist the count
-is the same and the first bits listed are the sweeper state bits, but the two
-sets have not been compared bit by bit. The mapping of vector bit offsets
-from the RTL trace onto the netlist has not been checked against a gate-level
-simulation.
+re-encoded and three bits of ``chg_win_state_q``. The release 1.1 netlist
+had 2,333 such bits. The 268 more of the release 1.2 netlist have not been
+listed, and the sets have not been compared bit by bit. The mapping of
+vector bit offsets from the RTL trace onto the netlist has not been checked
+against a gate-level simulation.

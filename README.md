@@ -85,7 +85,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release 1.1 netlist" is the `make synth` netlist of the RTL of this tree (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the RTL of this tree (commit b2a2a9c, 664,552 cells, 285 RAM macros). "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -110,7 +110,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 1,723 lines, 628 of 629 branches (99.8%), 6 exclusions with reasons | release 1.1 RTL, not yet measured with the adaptive gap | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 2,087 lines, 759 of 760 branches (99.9%), 7 exclusions with reasons; the branch left is the implicit else at line 213 of `asl_ctb_queue.v` | RTL | `make coverage` |
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 80 rows, 75 killed, 2 waived with reasons, 3 proved equivalent; 24 rows drawn on the adaptive gap lines; M32 and M79 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, and the reset of the decision stamp delay line, which holds data only) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59`) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
@@ -128,12 +128,12 @@ Each figure was measured by the make target in its row, on the design named in i
 | Layout runs routed | every net routed, no DRC violation | 18 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 42.7 ps (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 16 other runs (`asl_sel`) | unit, part and parent layouts, `asl_csr`, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL | `make pnr-UNIT pnr-eco-UNIT` |
-| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.1 netlist | `make gate-xstart-top` |
+| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 6,198 cycles, 12,286 decisions (167 remaps, 149 of them among live members of unequal weight, 2,160 tied choices, 1,017 of them among unequal weights, 433 choices with a single minimum followed by 192 tied choices of the same group and tile), 1,309 pick responses and 59 register reads; a copy in which tile 0 writes its tie state on every choice (a deliberate test fault) failed at cycle 5,174, and one with bit 2 of uplink 5's weight in the tiles' delay-line stage tied low failed at cycle 4,431 under the stimulus before the single-minimum phase | release 1.1 netlist | `make gate-block` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
-| T3 power at 10% load, TT corner, unplaced | printed | 461 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
-| T3 power at 100% load, TT corner, unplaced | printed | 488 mW, of which 441 mW RAM macros | release 1.1 netlist | `make power` |
+| T3 power at 10% load, TT corner, unplaced | printed | 487 mW, of which 465 mW RAM macros (461 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
+| T3 power at 100% load, TT corner, unplaced | printed | 514 mW, of which 465 mW RAM macros (488 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
 
 The layout, gate-level and power figures are broken down in `doc/implementation.rst`.
 
@@ -160,8 +160,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
-- The 272 RAM macros take 441 mW at both T3 loads, because the platform's stand-in Liberty views charge the clock pin's internal power in every cycle whatever the chip enable does.
-- 2,333 register bits (mainly the `asl_fbtx` tables, idle in T3) take propagated activity in `make power`, because the mapper does not follow their arrays, and the mapping has not been checked against a gate-level simulation.
+- The 285 RAM macros take 465 mW at both T3 loads, because the platform's stand-in Liberty views charge the clock pin's internal power in every cycle whatever the chip enable does.
+- 2,601 register bits (mainly the `asl_fbtx` tables, idle in T3) take propagated activity in `make power`, because the mapper does not follow their arrays, and the mapping has not been checked against a gate-level simulation.
 - At 10% load T3 writes 0.99 flowlet entries a packet (`make test-top_t3_load10_full`, model 0.993), because the packets of a flow are then 40 cycles (125 ns) apart, more than the 64 ns quantum.
 - The 40% uplink of the T2 fabric must be given a SPEED code at or below its capacity (200G), because with 400G the saturated link reads as lightly loaded and draws traffic (max/mean 17.2, `make test-top_t2_speed400_full`).
 - The T3 selector figure sits at the 10% limit by construction, because at exactly 95% continuation four lanes start 0.2 flowlets a cycle, which fill two tiles 10% of the time.
