@@ -31,38 +31,48 @@ Make target            Run
 -----------
 
 The figures below were measured on the netlist of ``make synth`` of the
-release 1.1 RTL (commit 4a08a51, the RTL of this tree), with the weighted
-groups. Placed timing was measured with ``make timing-quick``.
+release 1.2 RTL (commit b2a2a9c, the RTL of this tree), with the adaptive
+gap. Placed timing was measured with ``make timing-quick``, which met at the
+first attempt. The netlists of the release 1.1 RTL, with the weighted groups
+and without the adaptive gap, and of the release 1.0 RTL, without either,
+are given beside it.
 ``make timing`` was run twice on the release 1.1 netlist and stopped both
 times in the flow's macro placement (MPL-0040, the annealer found no valid
 solution for a cluster of the 16 from-leaf macros and eight column queues of
 bank 7), once with the flow's settings and once with clusters of at most
 eight macros (``RTLMP_MAX_MACRO=8 RTLMP_MIN_MACRO=2``), so it gives no
-figure. The netlist of the release 1.0 RTL, which
-has no weights, is given beside it.
+figure, and it was not run again on the release 1.2 netlist.
 
 The synthesis and placed-timing figures are given in the table below.
 
-=====================================  ==================================  ==================================  =======================
-Figure                                 Release 1.1 netlist                 Release 1.0 netlist                 Make target
-=====================================  ==================================  ==================================  =======================
-Cells after synthesis                  599,347                             562,539                             ``make synth``
-Cell area                              350,713 um2                         344,648 um2                         ``make synth``
-Unplaced WNS, slow corner              -1,044.7 ps, on an unbuffered       -655.4 ps, on an unbuffered         ``make synth``
-                                       fan-out of 1,028 loads              fan-out of 902 loads
-Buffers added by ``repair_design``     70,895                              71,909                              ``make timing-quick``
-Placed WNS, slow corner                53.7 ps                             80.8 ps                             ``make timing-quick``
-Placed TNS, slow corner                0 ps                                0 ps                                ``make timing-quick``
-Failing endpoints                      0                                   0                                   ``make timing-quick``
-=====================================  ==================================  ==================================  =======================
+=====================================  ==============================  ==============================  ==============================  =======================
+Figure                                 Release 1.2 netlist             Release 1.1 netlist             Release 1.0 netlist             Make target
+=====================================  ==============================  ==============================  ==============================  =======================
+Cells after synthesis                  664,552                         599,347                         562,539                         ``make synth``
+RAM macros                             285                             272                             272                             ``make synth``
+Cell area                              361,799 um2                     350,713 um2                     344,648 um2                     ``make synth``
+Unplaced WNS, slow corner              -120.5 ps, on an unbuffered     -1,044.7 ps, on an unbuffered   -655.4 ps, on an unbuffered     ``make synth``
+                                       fan-out of 396 loads            fan-out of 1,028 loads          fan-out of 902 loads
+Buffers added by ``repair_design``     74,958                          70,895                          71,909                          ``make timing-quick``
+Placed WNS, slow corner                58.5 ps                         53.7 ps                         80.8 ps                         ``make timing-quick``
+Placed TNS, slow corner                0 ps                            0 ps                            0 ps                            ``make timing-quick``
+Failing endpoints                      0                               0                               0                               ``make timing-quick``
+=====================================  ==============================  ==============================  ==============================  =======================
 
-The unplaced estimate is led by the epoch of ``asl_age``, which reaches every
-from-leaf queue entry through one inverter before buffering. On the release
-1.1 netlist the one placed endpoint under 150 ps is the write entry register
-of lane 3 (``lane_wr_entry_s16``), inside ``asl_lane``, and no endpoint of
-the weighted remap or the tiles is under 150 ps. On the release 1.0 netlist
-the worst endpoints were the to-leaf table macros of ``asl_ctb``, reached
-from the tag stage of ``asl_fbtx``.
+On the release 1.2 netlist the unplaced estimate is led by a leaf register
+of ``asl_fbrx`` (lane 3), which reaches the to-leaf merge queues of
+``asl_ctb_tol`` before buffering. After placement the 36 endpoints under
+150 ps are the to-leaf table's write data and merge queue entries, 35 of
+them reached from the tag stage of ``asl_fbtx`` (58.5 ps worst) and one from
+``asl_ctb`` itself. No endpoint of ``asl_skew``, ``asl_gap`` or ``asl_lane``
+is under 150 ps, and the lane 1 flowlet-bank address path that missed on the
+first weighted netlist (below) is not among them. On the release 1.1 netlist
+the unplaced estimate was led by the epoch of ``asl_age``, which reaches every
+from-leaf queue entry through one inverter before buffering, and the one
+placed endpoint under 150 ps was the write entry register of lane 3
+(``lane_wr_entry_s16``), inside ``asl_lane``. On the release 1.0 netlist the
+worst endpoints were the to-leaf table macros of ``asl_ctb``, reached from the
+tag stage of ``asl_fbtx``.
 
 Three faults were closed in the RTL before these runs, each a path that
 placement stretched across the die. The write of a lane's flowlet entry
@@ -839,6 +849,7 @@ The results are given in the table below.
 ==============================================  ====================================  ======  ===================================
 Netlist                                         Run                                   Result  Make target
 ==============================================  ====================================  ======  ===================================
+Block, release 1.2 netlist, 664,552 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
 Block, release 1.1 netlist, 599,347 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
 Block, release 1.0 netlist, 562,539 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
 ``asl_csr`` synthesis, 15,586 cells             reset check, 83 cycles                pass    ``make gate-xstart-csr``

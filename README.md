@@ -121,8 +121,10 @@ Each figure was measured by the make target in its row, on the design named in i
 | `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
 | A skew result's pending bit is cleared only by the pick group that carried its report, and is set again by a newer result | proved | bounded, 16 cycles, one bank of two leaves, no init and no arrivals, assumptions in `dv/formal/pend/pend.sby` | RTL | `make formal-pend` |
-| Synthesis cells and area, full build | none | 599,347 cells, 350,713 um2 | release 1.1 netlist | `make synth` |
-| Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -1,044.7 ps, on a fan-out of 1,028 (`u_age`) that `repair_design` buffers | release 1.1 netlist | `make synth` |
+| Synthesis cells and area, full build | none | 664,552 cells, 361,799 um2, 285 RAM macros (599,347 cells and 272 macros on the release 1.1 netlist) | release 1.2 netlist | `make synth` |
+| Cells and macros of the adaptive gap | about 3% more cells, up to 13 more macros (plan budget) | 13 more macros, met; 10.9% more cells, missed (see known issues) | release 1.2 netlist | `make synth` |
+| Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -120.5 ps, on a fan-out of 396 (`u_fbrx` into `u_ctb`) that `repair_design` buffers | release 1.2 netlist | `make synth` |
+| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 18 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
@@ -142,7 +144,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The single minima of the block test on the release 1.1 netlist (`make gate-block`) come from leaf-to-leaf feedback, with the local estimators only raising the loaded uplinks, so no gate-level choice has a single minimum set by the local estimators alone. The T3 power figures come from a test that writes no WEIGHT register.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
-- `make timing` (macro placement and full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040 on a cluster of the 16 from-leaf macros and eight column queues of bank 7), once with the flow's settings and once with clusters of at most eight macros, so every placed figure comes from the coarse placement of `make timing-quick`.
+- `make timing` (macro placement and full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040 on a cluster of the 16 from-leaf macros and eight column queues of bank 7), once with the flow's settings and once with clusters of at most eight macros, so every placed figure comes from the coarse placement of `make timing-quick`. It was not run again on the release 1.2 netlist.
 - The adaptive gap (`asl_skew`, `asl_gap` and the changes to `asl_fbrx`, `asl_fbtx`, `asl_ctb_tol`, `asl_lane`, `asl_age` and `asl_csr`) has no synthesis, placed timing, netlist test, layout or power figure yet. Its new paths (the 64-bit parity and result decision of `asl_skew`, the freshness selects and clamp of `asl_gap`, the payload decode of `asl_fbtx`, the SKEW_INFO path into the `asl_csr` read register and the clear of 3,072 age flops) have not been timed, and its macro count (eight window macros and five gap tables) has not been checked by `make synth`.
 - T5 does not separate the feature from a fixed gap: with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets, because congestion choices at flowlet starts keep the balance without re-pathing, and the 2 us fixed gap reorders packets. The fabric's remote leaves measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
 - Bits 11 to 13 of IRQ_STATUS (GAP_DROP, SKEW_PERR, SKEW_LOST) and the `irq` pin follow their events and their write-one-to-clear one cycle later than the other bits, which no register read can see but the pin can. The specification does not give the delay from an event to its interrupt bit.
