@@ -18,7 +18,8 @@ std::string flt_ram(int lane, int bank);
 std::string skew_window_ram(int bank);
 std::string pointer_ram(int bank);
 
-// a word of a RAM wrapper's array, masked to the word's width
+// a word of a RAM wrapper's array, masked to the word's width, or of its
+// macro where the wrapper's unit is a layout netlist
 bool read_word(const std::string& array, int row, uint64_t& value);
 bool write_word(const std::string& array, int row, uint64_t value);
 
