@@ -131,6 +131,7 @@ GATE_UNITS       := $(patsubst rtl/units/asl_%.v,%,$(wildcard rtl/units/asl_*.v)
 GATE_UNIT_NETLIST = $(PNR_WORK)/results/asap7/asl_$(1)/base/6_final.v
 GATE_FOUND        = $(strip $(foreach u,$(GATE_UNITS),$(if $(wildcard $(call GATE_UNIT_NETLIST,$(u))),$(u))))
 GATE_UNIT_DIR     = $(BUILD)/gate/smoke_$(1)
+GATE_VLT         := $(TB_DIR)/tb_errors.vlt dv/gate/gate_errors.vlt
 
 # The to-leaf table sets the VALUE_W of its bank arrivals to 3, and the
 # netlist of asl_ctb_arrival has the default of 7, so those banks stay RTL.
@@ -150,11 +151,11 @@ $(BUILD)/gate/smoke_%/swap.sum: dv/gate/gate_swap.py $(TB_RTL) $(SVA_FILES) $(PN
 	  --sva $(SVA_FILES) --out $(call GATE_UNIT_DIR,$*)
 
 $(BUILD)/gate/smoke_%/obj/Vasl_top: $(BUILD)/gate/smoke_%/swap.sum $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) \
-                                    $(BUILD)/gate/asap7_cells.v $(GATE_MACROS)
+                                    $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) $(GATE_VLT)
 	$(GATE_TIME) -f "build %e s, largest process %M KiB" -o $(call GATE_UNIT_DIR,$*)/build_time.txt \
 	  $(VERILATOR) $(VFLAGS) $(GATE_OPT) --vpi --Mdir $(call GATE_UNIT_DIR,$*)/obj \
 	  -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wwarn-WIDTH -Wwarn-PINMISSING \
-	  -f $(call GATE_UNIT_DIR,$*)/sources.f $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) \
+	  $(GATE_VLT) -f $(call GATE_UNIT_DIR,$*)/sources.f $(BUILD)/gate/asap7_cells.v $(GATE_MACROS) \
 	  --top-module asl_top -o Vasl_top $(GATE_SMOKE_CFLAGS) \
 	  $(TB_SOURCES) >$(call GATE_UNIT_DIR,$*)/build.log 2>&1 || \
 	  { tail -40 $(call GATE_UNIT_DIR,$*)/build.log; exit 1; }
