@@ -310,19 +310,22 @@ module asl_age (
 
   // ---------------------------------------------------------------- skew windows
   // Counted from the age ticks whatever AGE_PERIOD, so windows keep closing
-  // with the remote ageing off.
+  // with the remote ageing off. The register holds the tick count plus one,
+  // so that SKEW_WINDOW reaches the window step through a compare alone.
+  localparam [ASL_SKEW_WINDOW_W-1:0] AGE_WIN_FIRST = 1;
+
   reg  [ASL_SKEW_WINDOW_W-1:0] age_win_cnt_q;
   reg  [  ASL_SKEW_WNUM_W-1:0] age_win_num_q;
   wire                         age_win_next;
 
-  assign age_win_next = age_tick & (age_win_cnt_q >= csr_skew_window - 1'b1);
+  assign age_win_next = age_tick & (age_win_cnt_q >= csr_skew_window);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_win_cnt_q <= {ASL_SKEW_WINDOW_W{1'b0}};
+      age_win_cnt_q <= AGE_WIN_FIRST;
       age_win_num_q <= {ASL_SKEW_WNUM_W{1'b0}};
     end else if (age_win_next) begin
-      age_win_cnt_q <= {ASL_SKEW_WINDOW_W{1'b0}};
+      age_win_cnt_q <= AGE_WIN_FIRST;
       age_win_num_q <= age_win_num_q + 1'b1;
     end else if (age_tick) begin
       age_win_cnt_q <= age_win_cnt_q + 1'b1;
