@@ -964,6 +964,13 @@ smtbmc engine and bitwuzla. They are listed in the table below.
 ==================  =============================================  ==================
 Target              Property                                       Bound
 ==================  =============================================  ==================
+formal-age_equiv    asl_age and its revision of the release 1.2    unbounded proof,
+                    netlist (b2a2a9c) give equal outputs in every  k-induction at
+                    cycle for a SKEW_WINDOW of 1 to 65535, the     depth 4 in two
+                    decision stamp from the 16th clock edge or,    tasks that must
+                    with equal power-up contents of its delay      pass, and a
+                    line, in every cycle                           negative control
+                                                                   that must fail
 formal-chg_select   at 16 paths (two blocks), W and block sums     unbounded proof,
                     are the live weight totals, found is set       k-induction at
                     exactly when W is not 0, and for every k       depth 5 (select)
