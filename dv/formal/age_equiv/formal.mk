@@ -16,6 +16,8 @@ AGE_EQUIV_REF := b2a2a9c
 # window tick count restarts at 0, so every window is one tick longer.
 AGE_EQUIV_NEG := s/AGE_WIN_FIRST = 1;/AGE_WIN_FIRST = 0;/
 
+# All three tasks finished in 7 s with three jobs, so the run is part of
+# make formal.
 FORMAL_TARGETS += formal-age_equiv
 .PHONY: formal-age_equiv
 
