@@ -31,8 +31,13 @@ Make target            Run
 -----------
 
 The figures below were measured on the netlist of ``make synth`` of the
-release 1.2 RTL (commit b2a2a9c, the RTL of this tree), with the adaptive
-gap. Placed timing was measured with ``make timing-quick``, which met at the
+release 1.2 RTL at commit b2a2a9c, with the adaptive gap. The RTL of this
+tree differs from it only in the skew window counter of ``asl_age``, which
+now holds the tick count plus one so that SKEW_WINDOW reaches the window
+step through a compare alone. The unit layout of ``asl_age`` had missed WC
+setup by 40.8 ps on the path from SKEW_WINDOW through the subtract and
+compare to the window step output. ``make formal-age_equiv`` proves the two
+revisions equal on every output. Placed timing was measured with ``make timing-quick``, which met at the
 first attempt. The netlists of the release 1.1 RTL, with the weighted groups
 and without the adaptive gap, and of the release 1.0 RTL, without either,
 are given beside it.
