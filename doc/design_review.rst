@@ -842,7 +842,9 @@ STAMP_SHIFT 0, GAP_MIN 16 and GAP_MARGIN 8 quanta, and spine base delays of
        a bit write mask, so the gap tables take four macros for the lanes
        and one for the register read, with no read-modify-write copy.
      - ``top_skew_saturate`` (the largest skew at the largest shift),
-       ``gap_directed``, ``gap_random``; cell and macro counts are open for ``make synth``
+       ``gap_directed``, ``gap_random``; ``make synth``: 13 more macros
+       (within the budget) and 10.9% more cells (against about 3%, missed,
+       mostly the age flops of ``asl_gap``)
    * - AG7
      - Windows counted in from-leaf epochs stop while AGE_PERIOD is 0, so
        no window closes and a stored report stays fresh for ever.

@@ -411,14 +411,14 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
                                           area um2  nets                   h:mm
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 ``asl_hash``              13,024  0       2,062.7   13,549  0         0    0:18      4.6      ``make pnr-hash``
-``asl_fbrx``              849     0       103.6     968     0         0    0:02      1.2      ``make pnr-fbrx``
+``asl_fbrx``              922     0       110.7     1,044   0         0    0:03      1.1      ``make pnr-fbrx``
 ``asl_age``               1,631   0       201.1     1,675   0         0    0:03      1.3      ``make pnr-age``
 ``asl_lane``              8,285   0       1,115.3   8,842   0         0    0:12      2.7      ``make pnr-lane``
 ``asl_sel``               41,475  0       5,995.7   42,229  0         0    1:01      15.8     ``make pnr-sel``
 ``asl_csr``               20,808  0       2,504.2   21,193  0         0    0:35      6.5      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
-``asl_fbtx_pick``         6,689   0       721.1     6,764   0         0    0:14      1.9      ``make part-budget-fbtx_pick pnr-fbtx_pick``
+``asl_fbtx_pick``         6,578   0       704.0     6,653   0         0    0:31      1.7      ``make pnr-fbtx_pick``
 ``asl_fbtx``              35,307  4       12,062.2  39,830  0         0    1:29      20.0     ``make pnr-fbtx``
 ``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
@@ -428,6 +428,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
 ``asl_chg_bank``          5,785   4       11,635.5  7,668   0         0    0:12      8.7      ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          21,737  2       56,897.6  24,662  0         0    1:16      13.6     ``make pnr-chg_lane pnr-eco-chg_lane``
+``asl_skew``              4,120   8       2,688.0   4,950   0         0    0:38      3.8      ``make pnr-skew``
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 
 The timing and power figures of the same runs are given in the table below
@@ -438,14 +439,14 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
                           ps        ps      ps       ps        ps      ps       WC mW
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 ``asl_hash``              248.5     0.0     44.9     328.3     0.0     3.9      4.00   met                              ``make pnr-hash``
-``asl_fbrx``              253.5     0.0     33.1     334.3     0.0     12.4     0.10   met                              ``make pnr-fbrx``
+``asl_fbrx``              255.6     0.0     28.9     334.2     0.0     12.5     0.10   met                              ``make pnr-fbrx``
 ``asl_age``               63.2      0.0     41.3     303.7     0.0     4.3      0.26   met                              ``make pnr-age``
 ``asl_lane``              152.4     0.0     31.1     284.6     0.0     3.7      1.29   met                              ``make pnr-lane``
 ``asl_sel``               85.2      0.0     52.2     328.5     0.0     0.1      11.53  met                              ``make pnr-sel``
 ``asl_csr``               111.8     0.0     39.4     269.3     0.0     1.3      3.04   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
-``asl_fbtx_pick``         263.3     0.0     78.0     1374.2    0.0     15.1     0.42   met                              ``make part-budget-fbtx_pick pnr-fbtx_pick``
+``asl_fbtx_pick``         227.0     0.0     88.3     1364.0    0.0     16.6     0.38   met                              ``make pnr-fbtx_pick``
 ``asl_fbtx``              42.7      0.0     50.5     193.8     0.0     2.6      5.00   met                              ``make pnr-fbtx``
 ``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
@@ -455,6 +456,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
 ``asl_chg_bank``          59.0      0.0     76.5     250.7     0.0     16.3     4.22   met                              ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          170.1     0.0     6.7      693.6     0.0     -1.7     4.24   not met: hold -1.7 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
+``asl_skew``              195.8     0.0     47.0     311.4     0.0     6.2      15.73  met                              ``make pnr-skew``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
 The ``asl_csr``, ``asl_sel``, ``asl_chg_bank`` and ``asl_chg_lane`` rows
