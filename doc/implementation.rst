@@ -371,7 +371,7 @@ The two repairs are given in the table below.
 ============  =================  ==================  ============  ==================  ===================
 Unit          First margin, ps   Second margin, ps   Hold buffers  Routed BC hold, ps  Make target
 ============  =================  ==================  ============  ==================  ===================
-``asl_lane``  1                  10                  1,806         3.7                 ``make pnr-lane``
+``asl_lane``  1                  10                  1,991         3.9                 ``make pnr-lane``
 ``asl_sel``   5                  20                  4,166         0.1                 ``make pnr-sel``
 ``asl_flt``   5                  20                  2,275         -46.3, then -11.9   ``make pnr-flt``,
                                                                    after the repair    ``make pnr-eco-flt``
@@ -412,8 +412,8 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 ``asl_hash``              13,024  0       2,062.7   13,549  0         0    0:18      4.6      ``make pnr-hash``
 ``asl_fbrx``              922     0       110.7     1,044   0         0    0:03      1.1      ``make pnr-fbrx``
-``asl_age``               1,631   0       201.1     1,675   0         0    0:03      1.3      ``make pnr-age``
-``asl_lane``              8,285   0       1,115.3   8,842   0         0    0:12      2.7      ``make pnr-lane``
+``asl_age``               2,455   0       317.2     2,517   0         0    0:07      1.6      ``make pnr-age``
+``asl_lane``              9,176   0       1,245.9   9,739   0         0    0:19      2.9      ``make pnr-lane``
 ``asl_sel``               41,475  0       5,995.7   42,229  0         0    1:01      15.8     ``make pnr-sel``
 ``asl_csr``               20,808  0       2,504.2   21,193  0         0    0:35      6.5      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
@@ -440,8 +440,8 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 ``asl_hash``              248.5     0.0     44.9     328.3     0.0     3.9      4.00   met                              ``make pnr-hash``
 ``asl_fbrx``              255.6     0.0     28.9     334.2     0.0     12.5     0.10   met                              ``make pnr-fbrx``
-``asl_age``               63.2      0.0     41.3     303.7     0.0     4.3      0.26   met                              ``make pnr-age``
-``asl_lane``              152.4     0.0     31.1     284.6     0.0     3.7      1.29   met                              ``make pnr-lane``
+``asl_age``               40.4      0.0     49.5     302.6     0.0     7.3      0.53   met                              ``make pnr-age``
+``asl_lane``              132.1     0.0     31.9     278.4     0.0     3.9      1.47   met                              ``make pnr-lane``
 ``asl_sel``               85.2      0.0     52.2     328.5     0.0     0.1      11.53  met                              ``make pnr-sel``
 ``asl_csr``               111.8     0.0     39.4     269.3     0.0     1.3      3.04   met                              ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``

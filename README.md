@@ -159,7 +159,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL after its post-route repair (`make part-budget-chg_bank pnr-chg_bank`, met with 59.0 ps of WC setup and 16.3 ps of BC hold slack). Its minimum delays keep the block's values, because the BC arrivals of the release 1.0 parent left it 174.7 ps short of hold before repair. The parent was laid out with the bank of the earlier delays, from the parent of the release 1.0 RTL, and has not been run again with this one.
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 263.3 ps of WC setup and 15.1 ps of BC hold slack) and keeps the block's minimum delays. The `asl_fbtx` parent has not been rerun with that layout, so its figures belong to the pick layout under the earlier fixed delays.
 - The other parts take the block's 800 ps port delays, because only `asl_chg_bank` and `asl_fbtx_pick` have a routed parent.
-- `asl_lane` and `asl_sel` keep only 3.7 ps and 0.1 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold. `asl_sel` with its tie tables (28,892 cells after synthesis, 41,475 routed) is laid out whole, past the 20,000 cells at which units are laid out in parts, at 25% and a placement density of 0.40 (`make pnr-sel`). Its detailed routing needs 16.2 GB at six threads, so it cannot run beside another large layout, and it was stopped twice before it finished from the saved global route. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
+- `asl_lane` and `asl_sel` keep only 3.9 ps and 0.1 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold. `asl_sel` with its tie tables (28,892 cells after synthesis, 41,475 routed) is laid out whole, past the 20,000 cells at which units are laid out in parts, at 25% and a placement density of 0.40 (`make pnr-sel`). Its detailed routing needs 16.2 GB at six threads, so it cannot run beside another large layout, and it was stopped twice before it finished from the saved global route. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
