@@ -208,6 +208,30 @@ gate-weight-%:
 	@status=0; $(foreach run,$(GATE_WEIGHT_TESTS), \
 	  grep -qx PASS $(call GATE_WEIGHT_OUT,$(run),$*).result || status=1;) exit $$status
 
+# The adaptive gap random test on the same build, with the seed of its RTL
+# rule. It flips stored window and result bits through the RAM wrappers' RTL
+# arrays, so on a build whose asl_skew or asl_ctb_tol is a netlist it finds no
+# such array and fails. The rule fails too when the test prints no cycle and
+# decision counts.
+GATE_SKEW_TEST := skew_random
+GATE_SKEW_SEED := 283
+GATE_SKEW_OUT   = $(BUILD)/results/gate_$(GATE_SKEW_TEST)_$(1)
+
+gate-skew-%:
+	@test -f $(call GATE_UNIT_NETLIST,$*) || { echo "gate-skew-$*: no netlist $(call GATE_UNIT_NETLIST,$*)"; exit 1; }
+	@$(MAKE) --no-print-directory $(call GATE_UNIT_DIR,$*)/obj/Vasl_top
+	@rm -f $(call GATE_SKEW_OUT,$*).time
+	@dv/scripts/run_test.sh $(BUILD)/results gate_$(GATE_SKEW_TEST)_$* 3600 \
+	  $(GATE_TIME) -f "run %e s, largest process %M KiB" -o $(call GATE_SKEW_OUT,$*).time \
+	  $(call GATE_UNIT_DIR,$*)/obj/Vasl_top +test=$(GATE_SKEW_TEST) \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_SKEW_SEED)
+	@echo "gate-skew-$*: $(GATE_SKEW_TEST)" \
+	  "$$(grep -o 'cycles=[0-9]* decisions=[0-9]*' $(call GATE_SKEW_OUT,$*).log)" \
+	  "$$(cat $(call GATE_SKEW_OUT,$*).time 2>/dev/null)"
+	@grep -q 'cycles=[0-9]* decisions=[0-9]*' $(call GATE_SKEW_OUT,$*).log || \
+	  { echo "gate-skew-$*: no cycle and decision counts in $(call GATE_SKEW_OUT,$*).log"; exit 1; }
+	@grep -qx PASS $(call GATE_SKEW_OUT,$*).result
+
 # Every unit with a layout netlist under PNR_WORK runs, and one failing does
 # not stop the others. No netlist at all fails.
 .PHONY: gate-smoke

@@ -41,7 +41,8 @@ module gate_block;
   localparam STIM_DESC_KEY = 531;
   localparam STIM_DESC_VALID = 1043;
   localparam STIM_RST_N = 1047;
-  localparam STIM_W = 1048;
+  localparam STIM_PICK_STAMP = 1048;
+  localparam STIM_W = 1088;
 
   localparam EXP_IRQ = 0;
   localparam EXP_PSLVERR = 1;
@@ -53,8 +54,9 @@ module gate_block;
   localparam EXP_DEC_KIND = 171;
   localparam EXP_DEC_UPLINK = 183;
   localparam EXP_DEC_VALID = 207;
-  localparam EXP_W = 211;
-  localparam EXP_ROW_W = 424;
+  localparam EXP_DEC_STAMP = 211;
+  localparam EXP_W = 247;
+  localparam EXP_ROW_W = 496;
 
   // ---------------------------------------------------------------- ports
   `include "gate_top_harness.vh"
@@ -146,6 +148,7 @@ module gate_block;
       pick_valid  = now_stim[STIM_PICK_VALID+:ASL_LANES];
       pick_leaf   = now_stim[STIM_PICK_LEAF+:ASL_LANES*ASL_LEAF_W];
       pick_uplink = now_stim[STIM_PICK_UPLINK+:ASL_LANES*ASL_UPLINK_W];
+      pick_stamp  = now_stim[STIM_PICK_STAMP+:ASL_LANES*ASL_STAMP_W];
       psel        = now_stim[STIM_PSEL] & ~apb_held;
       penable     = now_stim[STIM_PENABLE] & ~apb_held;
       pwrite      = now_stim[STIM_PWRITE];
@@ -158,7 +161,7 @@ module gate_block;
 
   // ---------------------------------------------------------------- compare
   wire    [    EXP_W-1:0] seen = {
-    dec_valid, dec_uplink, dec_kind, pick_ready, rsp_valid, rsp_shim, pready, prdata, pslverr, irq
+    dec_stamp, dec_valid, dec_uplink, dec_kind, pick_ready, rsp_valid, rsp_shim, pready, prdata, pslverr, irq
   };
   reg     [    EXP_W-1:0] want;
   reg     [    EXP_W-1:0] care;
@@ -184,6 +187,7 @@ module gate_block;
     apb_fields[EXP_PRDATA+:32]                                       = {32{1'b1}};
     dec_fields                                                       = {EXP_W{1'b0}};
     dec_fields[EXP_DEC_KIND+:ASL_LANES*(ASL_KIND_W+ASL_UPLINK_W+1)] = {ASL_LANES * (ASL_KIND_W + ASL_UPLINK_W + 1) {1'b1}};
+    dec_fields[EXP_DEC_STAMP+:ASL_LANES*ASL_STAMP_W]                 = {ASL_LANES * ASL_STAMP_W{1'b1}};
     pick_fields                                                      = {EXP_W{1'b0}};
     pick_fields[EXP_PICK_READY+:ASL_LANES]                           = {ASL_LANES{1'b1}};
     rsp_fields                                                       = {EXP_W{1'b0}};
@@ -243,14 +247,16 @@ module gate_block;
         for (lane = 0; lane < ASL_LANES; lane = lane + 1)
           if (mismatches <= REPORT_MAX)
             $display(
-                "      lane %0d: seen valid %b uplink %0d kind %0d, want valid %b uplink %0d kind %0d",
+                "      lane %0d: seen valid %b uplink %0d kind %0d stamp %0d, want valid %b uplink %0d kind %0d stamp %0d",
                 lane,
                 dec_valid[lane],
                 dec_uplink[ASL_UPLINK_W*lane+:ASL_UPLINK_W],
                 dec_kind[ASL_KIND_W*lane+:ASL_KIND_W],
+                dec_stamp[ASL_STAMP_W*lane+:ASL_STAMP_W],
                 want[EXP_DEC_VALID+lane],
                 want[EXP_DEC_UPLINK+ASL_UPLINK_W*lane+:ASL_UPLINK_W],
-                want[EXP_DEC_KIND+ASL_KIND_W*lane+:ASL_KIND_W]
+                want[EXP_DEC_KIND+ASL_KIND_W*lane+:ASL_KIND_W],
+                want[EXP_DEC_STAMP+ASL_STAMP_W*lane+:ASL_STAMP_W]
             );
       end
       if ((diff & pick_fields) !== {EXP_W{1'b0}}) report(row, "pick_ready", pick_fields);

@@ -8,6 +8,7 @@
 #include <cstdlib>
 #include <deque>
 #include <functional>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -52,7 +53,8 @@ constexpr int kStimDescGroup  = 499;
 constexpr int kStimDescKey    = 531;
 constexpr int kStimDescValid  = 1043;
 constexpr int kStimRstN       = 1047;
-constexpr int kStimBits       = 1048;
+constexpr int kStimPickStamp  = 1048;
+constexpr int kStimBits       = 1088;  // padded to whole bytes for the end row
 
 // Bit offsets of the expected row. The care bits follow the values.
 constexpr int kExpIrq       = 0;
@@ -65,8 +67,12 @@ constexpr int kExpPickReady = 167;
 constexpr int kExpDecKind   = 171;
 constexpr int kExpDecUplink = 183;
 constexpr int kExpDecValid  = 207;
-constexpr int kExpBits      = 211;
-constexpr int kExpRowBits   = 424;
+constexpr int kExpDecStamp  = 211;
+constexpr int kExpBits      = 247;
+constexpr int kExpRowBits   = 496;  // padded to whole bytes for the end row
+static_assert(kStimPickStamp + kLanes * asl::kStampBits <= kStimBits && kStimBits % 8 == 0,
+              "stimulus row layout out of step");
+static_assert(2 * kExpBits <= kExpRowBits && kExpRowBits % 8 == 0, "expected row layout out of step");
 
 // ---------------------------------------------------------------- bit rows
 struct Bits {
@@ -138,6 +144,12 @@ struct Counts {
 
   // single minima and the tie state carried across them
   uint64_t single = 0, tied_after_single = 0, tied_exposed = 0;
+
+  // adaptive gap: good arrivals and checked responses by payload kind
+  uint64_t arrival_kinds[4] = {}, response_kinds[4] = {}, stamp_doubles = 0;
+  uint64_t adapted = 0, adapted_below = 0, adapted_min = 0, adapted_clamped = 0, adapted_shifted = 0;
+  uint64_t adapt_starts = 0, adapt_hits = 0, clear_hits = 0, rival_collisions = 0;
+  uint64_t info_fresh = 0, info_stale = 0, info_unset = 0;
 };
 
 // expected data of the last read of one register
@@ -150,7 +162,7 @@ struct ReadSeen {
 // ---------------------------------------------------------------- writer
 class Writer {
  public:
-  Writer() : model_(true, true), rng_(2026) {}
+  Writer() : model_(true, true), rng_(2026), skew_rng_(1202) {}
 
   // one clock cycle, with the traffic callback filling the ports
   void tick();
@@ -188,6 +200,17 @@ class Writer {
     return key;
   }
 
+  // Draws of the adaptive gap stimulus have their own generator, so the
+  // phases before it keep their stimulus.
+  uint32_t skew_below(uint32_t limit) { return limit ? static_cast<uint32_t>(skew_rng_() % limit) : 0; }
+
+  // flows whose entry ages are followed, and keys of other flows on their
+  // entries, each with its lane
+  void add_probe(int lane, const asl::Key& key) { probes_[probe_key(lane, key)] = ProbeState(); }
+  void add_rival(int lane, const asl::Key& rival, const asl::Key& owner) {
+    rivals_[probe_key(lane, rival)] = probe_key(lane, owner);
+  }
+
   asl::Model& model() { return model_; }
   int64_t cycle() const { return cycle_; }
   uint64_t uplink_up = ~0ull;
@@ -201,11 +224,26 @@ class Writer {
   void expect_outputs(Row& row, uint8_t ready);
   void note_decisions(int64_t c);
   void note_weight_access(int index, const asl::ApbExpect& expect);
+  void note_skew_info(const asl::ApbExpect& expect);
+  void note_probe(const asl::DescTrace& trace, const asl::Decision& decision);
   void track_tiles();
+
+  using ProbeKey = std::array<uint32_t, 5>;
+  struct ProbeState {
+    bool    entry = false;  // the flow owns its entry
+    int64_t tq    = 0;      // timestamp of the entry, unwrapped quanta
+    uint8_t path  = 0;
+  };
+  static ProbeKey probe_key(int lane, const asl::Key& key) {
+    return {static_cast<uint32_t>(lane), key.word[0], key.word[1], key.word[2], key.word[3]};
+  }
 
   asl::Model model_;
   std::mt19937_64 rng_;
+  std::mt19937_64 skew_rng_;
   std::vector<Row> rows_;
+  std::map<ProbeKey, ProbeState> probes_;
+  std::map<ProbeKey, ProbeKey> rivals_;
   int64_t cycle_ = -kReleaseRows;
 
   // APB master
@@ -213,6 +251,7 @@ class Writer {
   Transfer apb_now_;
   int apb_state_  = 0;  // 0 idle, 1 setup, 2 access
   int apb_access_ = 0;
+  int64_t apb_setup_ = -1;
   size_t apb_first_row_ = 0;
 
   // interrupt line
@@ -267,6 +306,7 @@ void Writer::tick() {
     for (auto& pick : in.pick) {
       pick.valid = rng_() & 1;
       pick.leaf  = static_cast<uint16_t>(rng_() & 0x3FF);
+      pick.stamp = static_cast<int16_t>(skew_below(1u << asl::kStampBits));
     }
   }
 
@@ -275,6 +315,7 @@ void Writer::tick() {
     apb_now_ = apb_pending_.front();
     apb_pending_.pop_front();
     apb_state_ = 1;
+    apb_setup_ = c;
   } else if (apb_state_ == 1) {
     apb_state_  = 2;
     apb_access_ = 0;
@@ -291,9 +332,10 @@ void Writer::tick() {
   row.stim.set(kStimPstrb, 4, apb_now_.write ? apb_now_.strb : 0);
   row.stim.set(kStimPprot, 3, rng_() & 7);
   row.stim.set(kStimFlex, 1, busy && apb_now_.flex);
-  // a write completes in its first access cycle and a read in its second
-  // (section 9.1)
-  const int last_access = apb_now_.flex ? kFlexAccess - 1 : (apb_now_.write ? 0 : 1);
+  // A write completes in its first access cycle, a read in its second and a
+  // SKEW_INFO read in its third (section 9.1).
+  const bool info_read  = !apb_now_.write && apb_now_.addr == asl::reg::kSkewInfo;
+  const int last_access = apb_now_.flex ? kFlexAccess - 1 : (apb_now_.write ? 0 : (info_read ? 2 : 1));
   bool done = apb_state_ == 2 && apb_access_ == last_access;
   if (done) {
     in.apb.done  = true;
@@ -301,12 +343,16 @@ void Writer::tick() {
     in.apb.addr  = apb_now_.addr;
     in.apb.wdata = apb_now_.write ? apb_now_.data : 0;
     in.apb.strb  = apb_now_.write ? apb_now_.strb : 0;
+    in.apb.setup = apb_setup_;
   }
 
-  // pick requests wait on their lane until taken
+  // Pick requests wait on their lane until taken, each with the stamp drawn
+  // when it was first driven.
   for (int lane = 0; lane < kLanes; lane++) {
     if (in.pick[lane].valid || pick_queue[lane].empty()) continue;
-    in.pick[lane]       = pick_queue[lane].front();
+    asl::PickIn& waiting = pick_queue[lane].front();
+    if (waiting.stamp < 0) waiting.stamp = static_cast<int16_t>(skew_below(1u << asl::kStampBits));
+    in.pick[lane]       = waiting;
     in.pick[lane].valid = true;
   }
   uint8_t ready = model_.pick_ready(in);
@@ -329,6 +375,9 @@ void Writer::tick() {
     row.stim.set(kStimPickValid + lane, 1, in.pick[lane].valid);
     row.stim.set(kStimPickLeaf + 10 * lane, 10, in.pick[lane].leaf);
     row.stim.set(kStimPickUplink + 6 * lane, 6, in.pick[lane].uplink);
+    row.stim.set(kStimPickStamp + 9 * lane, 9,
+                 in.pick[lane].valid && in.pick[lane].stamp >= 0 ? static_cast<uint32_t>(in.pick[lane].stamp)
+                                                                 : skew_below(1u << asl::kStampBits));
   }
   row.stim.set(kStimUplinkUp, 64, in.uplink_up);
   row.stim.set(kStimRstN, 1, 1);
@@ -357,13 +406,21 @@ void Writer::tick() {
     }
     if (!pick_queue[lane].empty()) pick_queue[lane].pop_front();
   }
+  int stamps = 0;
   for (int lane = 0; lane < kLanes; lane++) {
     if (in.arr[lane].valid) {
       counts.arrivals++;
-      if ((in.arr[lane].shim >> 29) != 1) counts.bad_arrivals++;
+      const uint32_t shim = in.arr[lane].shim;
+      if (asl::shim_version(shim) != asl::kShimVersion) {
+        counts.bad_arrivals++;
+      } else {
+        counts.arrival_kinds[asl::shim_kind(shim)]++;
+        if (asl::shim_kind(shim) == asl::kShimStamp) stamps++;
+      }
     }
     if (in.tx[lane].valid) counts.tx++;
   }
+  if (stamps > 1) counts.stamp_doubles++;
 
   pending_.push_back(model_.reg_value(asl::reg::kIrqStatus) & model_.reg_value(asl::reg::kIrqEnable));
   asl::ApbExpect expect = model_.step(in);
@@ -392,6 +449,7 @@ void Writer::tick() {
       counts.read_bits += static_cast<uint64_t>(__builtin_popcount(expect.rdata_mask));
       if (apb_now_.addr == ASL_REG_CNT_TILE_OVF) tile_ovf_read = ReadSeen{true, expect.rdata, expect.rdata_mask};
       if (apb_now_.addr == ASL_REG_CNT_TILE_RSV) tile_rsv_read = ReadSeen{true, expect.rdata, expect.rdata_mask};
+      if (apb_now_.addr == asl::reg::kSkewInfo) note_skew_info(expect);
     }
     if (!expect.err_known) {
       printf("stim: cycle %lld write %03x with PSLVERR not predicted\n", static_cast<long long>(c),
@@ -407,6 +465,7 @@ void Writer::tick() {
       idle_cycle   = c + 1;
     }
     apb_state_ = 0;
+    apb_setup_ = -1;
   }
   cycle_++;
 }
@@ -420,16 +479,20 @@ void Writer::expect_outputs(Row& row, uint8_t ready) {
     row.want(kExpDecValid + lane, 1, dec.valid, 1);
     row.want(kExpDecUplink + 6 * lane, 6, dec.uplink, dec.valid ? 0x3F : 0);
     row.want(kExpDecKind + 3 * lane, 3, dec.kind, dec.valid ? 0x7 : 0);
+    row.want(kExpDecStamp + 9 * lane, 9, dec.stamp, dec.valid ? asl::kStampMask : 0);
     if (dec.valid) counts.decisions++;
     row.want(kExpRspValid + lane, 1, out.rsp_valid[lane], 1);
     row.want(kExpRspShim + 32 * lane, 32, out.rsp[lane], out.rsp_valid[lane] ? out.rsp_mask[lane] : 0);
     if (out.rsp_valid[lane]) {
       counts.responses++;
-      if (!((out.rsp[lane] >> 9) & 1))
+      const uint8_t kind = asl::shim_kind(out.rsp[lane]);
+      const uint32_t kind_bits = 0x3u << asl::kShimKindLsb;
+      if ((out.rsp_mask[lane] & kind_bits) == kind_bits) counts.response_kinds[kind]++;
+      if (kind == asl::kShimNone)
         counts.picks_without++;
-      else if (out.rsp_changed[lane])
+      else if (kind == asl::kShimPair && out.rsp_changed[lane])
         counts.picks_changed++;
-      else
+      else if (kind == asl::kShimPair)
         counts.picks_refresh++;
     }
   }
@@ -477,6 +540,21 @@ void Writer::note_decisions(int64_t c) {
     if (trace->wrote_inherited) counts.inherited++;
     if (trace->window && trace->cls == asl::kClassStart) counts.window_starts++;
     if (~trace->snap & trace->members) counts.down_decisions++;
+
+    // adaptive gaps, with the registers as they stand at the decision
+    if (trace->adapted) {
+      const uint32_t gap_min = model_.reg_value(asl::reg::kGapMin);
+      const uint32_t margin  = model_.reg_value(asl::reg::kGapMargin);
+      const uint32_t shift   = model_.stamp_shift();
+      const uint32_t raw =
+          std::max(gap_min, std::min<uint32_t>(4095u, static_cast<uint32_t>(trace->report) << shift) + margin);
+      counts.adapted++;
+      if (trace->gap < trace->gap_reg) counts.adapted_below++;
+      if (trace->gap == gap_min && raw == gap_min && gap_min < trace->gap_reg) counts.adapted_min++;
+      if (trace->gap == trace->gap_reg && raw > trace->gap_reg) counts.adapted_clamped++;
+      if (shift != 0 && trace->gap < trace->gap_reg) counts.adapted_shifted++;
+    }
+    note_probe(*trace, out.dec[lane]);
 
     // remaps and tie choices of the weighted groups
     const uint64_t live = trace->snap & trace->members;
@@ -528,6 +606,66 @@ void Writer::note_decisions(int64_t c) {
     run          = trace->tie_c_after;
     after_single = false;
   }
+}
+
+// Entry ages of the followed flows. The entry of a flow holds the timestamp
+// of its last hit or write, so its age at a later descriptor of the flow is
+// the difference of their timestamps. A start whose age lies above its
+// adapted gap G and at most GAP would have been a hit under GAP, and a hit
+// with ADAPT_EN clear whose age lies above the gap that the fresh report
+// would give would have been a start with ADAPT_EN set.
+void Writer::note_probe(const asl::DescTrace& trace, const asl::Decision& decision) {
+  if (!trace.tracked || !trace.committed) return;
+  const ProbeKey key = probe_key(trace.lane, trace.key);
+
+  // another flow on a followed entry, judged against GAP
+  auto rival = rivals_.find(key);
+  if (rival != rivals_.end()) {
+    auto owner = probes_.find(rival->second);
+    if (owner == probes_.end() || !owner->second.entry) return;
+    const int64_t age = trace.tq - owner->second.tq;
+    if (trace.cls == asl::kClassCollision && trace.adapted && age > trace.gap && age <= trace.gap_reg)
+      counts.rival_collisions++;
+    return;
+  }
+
+  auto found = probes_.find(key);
+  if (found == probes_.end()) return;
+  ProbeState& state = found->second;
+  const int64_t age = trace.tq - state.tq;
+  const bool live   = state.entry && ((trace.snap & trace.members) >> state.path & 1);
+  if (live && age <= trace.gap_reg) {
+    if (trace.adapted && age > trace.gap && trace.cls == asl::kClassStart) counts.adapt_starts++;
+    if (trace.adapted && trace.gap < trace.gap_reg && age <= trace.gap && trace.cls == asl::kClassHit)
+      counts.adapt_hits++;
+    const uint32_t would = asl::adapted_gap(trace.gap_reg, trace.report, model_.stamp_shift(),
+                                            model_.reg_value(asl::reg::kGapMin),
+                                            model_.reg_value(asl::reg::kGapMargin));
+    if (!trace.adapted && !model_.adapt_en() && model_.report_fresh(trace.leaf) && age > would &&
+        trace.cls == asl::kClassHit)
+      counts.clear_hits++;
+  }
+  if (trace.cls == asl::kClassHit || trace.wrote) {
+    state.entry = true;
+    state.tq    = trace.tq;
+    state.path  = decision.uplink;
+  }
+}
+
+// SKEW_INFO reads under the full mask, fresh with a gap below GAP, stale
+// over a stored report, and stale for a leaf never reported
+void Writer::note_skew_info(const asl::ApbExpect& expect) {
+  const uint32_t fields = ASL_SKEW_INFO_REPORT_MASK | ASL_SKEW_INFO_AGE_MASK | ASL_SKEW_INFO_GAP_MASK;
+  if ((expect.rdata_mask & fields) != fields) return;
+  const uint32_t age = (expect.rdata & ASL_SKEW_INFO_AGE_MASK) >> ASL_SKEW_INFO_AGE_SHIFT;
+  const uint32_t gap = (expect.rdata & ASL_SKEW_INFO_GAP_MASK) >> ASL_SKEW_INFO_GAP_SHIFT;
+  const uint16_t leaf = static_cast<uint16_t>(model_.reg_value(asl::reg::kSkewLeaf));
+  if (age != 0 && gap < model_.gap())
+    counts.info_fresh++;
+  else if (age == 0 && model_.gap_report(leaf) != 0)
+    counts.info_stale++;
+  else if (age == 0)
+    counts.info_unset++;
 }
 
 // WEIGHT transfers, with the register as the model holds it after a write
@@ -668,6 +806,22 @@ void Writer::summary() const {
          (unsigned long long)counts.weight_straddled);
   printf("stim: single=%llu tied_after_single=%llu tied_exposed=%llu\n", (unsigned long long)counts.single,
          (unsigned long long)counts.tied_after_single, (unsigned long long)counts.tied_exposed);
+  printf("stim: arrivals none=%llu pair=%llu stamp=%llu report=%llu stamp_doubles=%llu responses none=%llu "
+         "pair=%llu stamp=%llu report=%llu results=%lld\n",
+         (unsigned long long)counts.arrival_kinds[0], (unsigned long long)counts.arrival_kinds[1],
+         (unsigned long long)counts.arrival_kinds[2], (unsigned long long)counts.arrival_kinds[3],
+         (unsigned long long)counts.stamp_doubles, (unsigned long long)counts.response_kinds[0],
+         (unsigned long long)counts.response_kinds[1], (unsigned long long)counts.response_kinds[2],
+         (unsigned long long)counts.response_kinds[3], static_cast<long long>(model_.skew_results_total()));
+  printf("stim: adapted=%llu below_gap=%llu at_gap_min=%llu clamped=%llu shifted=%llu adapt_starts=%llu "
+         "adapt_hits=%llu clear_hits=%llu rival_collisions=%llu info_fresh=%llu info_stale=%llu "
+         "info_unset=%llu\n",
+         (unsigned long long)counts.adapted, (unsigned long long)counts.adapted_below,
+         (unsigned long long)counts.adapted_min, (unsigned long long)counts.adapted_clamped,
+         (unsigned long long)counts.adapted_shifted, (unsigned long long)counts.adapt_starts,
+         (unsigned long long)counts.adapt_hits, (unsigned long long)counts.clear_hits,
+         (unsigned long long)counts.rival_collisions, (unsigned long long)counts.info_fresh,
+         (unsigned long long)counts.info_stale, (unsigned long long)counts.info_unset);
   printf("stim: counters");
   for (int i = 0; i < asl::kNumCounters; i++)
     printf(" %s=%u", asl::counter_name(i), model_.counter(i));
@@ -700,6 +854,20 @@ struct Scene {
   std::vector<uint16_t> leaves;
   std::vector<uint8_t> loaded;
   std::deque<uint32_t> feedback;
+
+  // Adaptive gap: stamp sources with their clock offsets and path tags, the
+  // path class of each tag, reports sent one a cycle, leaves whose picks
+  // carry stamps and reports, and the descriptors of followed flows by cycle
+  struct StampSource {
+    uint16_t leaf   = 0;
+    uint16_t offset = 0;
+    std::vector<uint8_t> tags;
+  };
+  std::vector<StampSource> stamp_sources;
+  std::array<uint8_t, asl::kUplinks> path_class{};
+  std::deque<uint32_t> reports;
+  std::vector<uint16_t> pick_leaves;
+  std::map<int64_t, std::vector<std::pair<int, Flow>>> planned;
 };
 
 Flow make_flow(Writer& writer, uint8_t group) {
@@ -771,8 +939,9 @@ void drive_bank(Writer& writer, Scene& scene, asl::CycleIn& in) {
 
 // a good arrival from a leaf with one feedback pair
 uint32_t feedback_shim(Writer& writer, uint16_t leaf, int uplink, int metric) {
-  return writer.below(64) | (writer.below(8) << 6) | (1u << 9) | (static_cast<uint32_t>(uplink) << 10) |
-         (static_cast<uint32_t>(metric) << 16) | (static_cast<uint32_t>(leaf) << 19) | (1u << 29);
+  const uint8_t tag  = static_cast<uint8_t>(writer.below(64));
+  const uint8_t cong = static_cast<uint8_t>(writer.below(8));
+  return asl::shim_pair(leaf, tag, cong, static_cast<uint8_t>(uplink), static_cast<uint8_t>(metric));
 }
 
 void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
@@ -801,6 +970,20 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
       desc.len   = static_cast<uint16_t>(64 + writer.below(9000));
     }
   }
+
+  // followed flows take their lanes in their cycles
+  auto planned = scene.planned.find(c);
+  if (planned != scene.planned.end()) {
+    for (const auto& [lane, flow] : planned->second) {
+      asl::DescIn& desc = in.desc[lane];
+      desc.valid = true;
+      desc.key   = flow.key;
+      desc.group = flow.group;
+      desc.leaf  = flow.leaf;
+      desc.len   = static_cast<uint16_t>(64 + writer.skew_below(9000));
+    }
+    scene.planned.erase(planned);
+  }
   if (!scene.events) return;
 
   // transmit events, weighted towards the low members of group 1
@@ -824,16 +1007,52 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
     scene.feedback.pop_front();
   }
 
-  // fabric arrivals from the descriptors' leaves, some with a bad version
+  // Fabric arrivals from the descriptors' leaves, some with a bad version,
+  // most with a feedback pair and the rest without a payload
+  static const uint32_t kBadVersions[] = {0, 1, 3};
   for (int lane = 0; lane < kLanes && !fed; lane++) {
     if (!writer.chance(0.3)) continue;
-    uint32_t leaf    = kLeaves[writer.below(kLeafCount)];
-    uint32_t tag     = 1 + writer.below(16);
-    uint32_t version = writer.chance(0.03) ? 2 + writer.below(6) : 1;
-    uint32_t shim    = writer.below(64) | (writer.below(8) << 6) | ((writer.chance(0.85) ? 1u : 0u) << 9) |
-                    (tag << 10) | (writer.below(8) << 16) | (leaf << 19) | (version << 29);
+    const uint16_t leaf  = kLeaves[writer.below(kLeafCount)];
+    const uint8_t ftag   = static_cast<uint8_t>(1 + writer.below(16));
+    const bool bad       = writer.chance(0.03);
+    const uint32_t version = bad ? kBadVersions[writer.below(6) % 3] : asl::kShimVersion;
+    const uint8_t tag    = static_cast<uint8_t>(writer.below(64));
+    const uint8_t cong   = static_cast<uint8_t>(writer.below(8));
+    const uint8_t kind   = writer.chance(0.85) ? asl::kShimPair : asl::kShimNone;
+    const uint8_t metric = static_cast<uint8_t>(writer.below(8));
     in.arr[lane].valid = true;
-    in.arr[lane].shim  = shim;
+    in.arr[lane].shim  = asl::shim_word(leaf, tag, cong, kind,
+                                        kind == asl::kShimPair ? asl::pair_payload(ftag, metric) : 0, version);
+  }
+
+  // Queued skew reports go one a cycle, and stamps from the sources in about
+  // every second cycle, sometimes two in one cycle, each on a lane of its
+  // own. A stamp is sent as the sender's clock minus the path delay, which
+  // grows with the path class.
+  uint8_t taken = 0;
+  if (!scene.reports.empty()) {
+    const int lane     = static_cast<int>(c % kLanes);
+    in.arr[lane].valid = true;
+    in.arr[lane].shim  = scene.reports.front();
+    scene.reports.pop_front();
+    taken |= static_cast<uint8_t>(1u << lane);
+  }
+  if (!scene.stamp_sources.empty() && writer.skew_below(2) == 0) {
+    int lane         = static_cast<int>(writer.skew_below(kLanes));
+    const int stamps = writer.skew_below(12) == 0 ? 2 : 1;
+    for (int sent = 0; sent < stamps; lane = (lane + 1) % kLanes) {
+      if ((taken >> lane) & 1) continue;
+      const auto& source =
+          scene.stamp_sources[writer.skew_below(static_cast<uint32_t>(scene.stamp_sources.size()))];
+      const uint8_t tag    = source.tags[writer.skew_below(static_cast<uint32_t>(source.tags.size()))];
+      const uint32_t delay = 2u * scene.path_class[tag] + writer.skew_below(2);
+      const uint16_t stamp = static_cast<uint16_t>((writer.model().stamp_now() - source.offset - delay) &
+                                                   asl::kStampMask);
+      in.arr[lane].valid = true;
+      in.arr[lane].shim  = asl::shim_stamp(source.leaf, tag, static_cast<uint8_t>(writer.skew_below(8)), stamp);
+      taken |= static_cast<uint8_t>(1u << lane);
+      sent++;
+    }
   }
 
   // Pick requests, with pairs of one bank on different leaves, so that
@@ -849,6 +1068,69 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
       writer.pick_queue[other].push_back(asl::PickIn{true, pick, static_cast<uint8_t>(writer.below(64))});
     }
   }
+
+  // picks of the stamp sources, which carry their stamps and reports
+  if (!scene.pick_leaves.empty() && c % 5 == 2) {
+    const int lane      = static_cast<int>(writer.skew_below(kLanes));
+    const uint16_t leaf = scene.pick_leaves[writer.skew_below(static_cast<uint32_t>(scene.pick_leaves.size()))];
+    writer.pick_queue[lane].push_back(asl::PickIn{true, leaf, static_cast<uint8_t>(writer.skew_below(64))});
+  }
+}
+
+// ---------------------------------------------------------------- followed flows
+// Idle times in quanta of the adaptive gap phase, against GAP 40 and the
+// adapted gaps of 6, 14 and 16 of its reported leaves
+constexpr int kShortIdle = 3;
+constexpr int kLongIdle  = 24;
+
+// cycles of a number of quanta at the reset clock period and quantum
+int64_t quanta_cycles(int quanta) { return (static_cast<int64_t>(quanta) * 2048 + 99) / 100; }
+
+// A followed descriptor in the first cycle from `at` in which its lane has
+// no other, returning that cycle
+int64_t plan(Scene& scene, int lane, int64_t at, const Flow& flow) {
+  for (;; at++) {
+    auto& list = scene.planned[at];
+    bool busy  = false;
+    for (const auto& planned : list) busy = busy || planned.first == lane;
+    if (!busy) {
+      list.push_back({lane, flow});
+      return at;
+    }
+  }
+}
+
+// One new flow a lane for each leaf, each with a start, a packet after a
+// short idle time, one after a long idle time and one after a short one.
+// Flows to the rival leaves then see a flow of another tag on their entry
+// after another long idle time. Returns the last planned cycle.
+int64_t plan_batch(Writer& writer, Scene& scene, const std::vector<uint16_t>& leaves,
+                   const std::vector<uint16_t>& rival_leaves) {
+  const int64_t start = writer.cycle() + 4;
+  const int64_t brief = quanta_cycles(kShortIdle);
+  const int64_t idle  = quanta_cycles(kLongIdle);
+  int64_t last        = start;
+  int index           = 0;
+  for (uint16_t leaf : leaves) {
+    for (int lane = 0; lane < kLanes; lane++, index++) {
+      Flow flow;
+      flow.key   = writer.random_key();
+      flow.group = static_cast<uint8_t>(1 + index % 2);
+      flow.leaf  = leaf;
+      writer.add_probe(lane, flow.key);
+      int64_t at = plan(scene, lane, start + 3 * index, flow);
+      at         = plan(scene, lane, at + brief, flow);
+      at         = plan(scene, lane, at + idle, flow);
+      at         = plan(scene, lane, at + brief, flow);
+      if (std::find(rival_leaves.begin(), rival_leaves.end(), leaf) != rival_leaves.end()) {
+        const Flow rival = make_rival(writer, flow);
+        writer.add_rival(lane, rival.key, flow.key);
+        at = plan(scene, lane, at + idle, rival);
+      }
+      last = std::max(last, at);
+    }
+  }
+  return last;
 }
 
 }  // namespace
@@ -1039,6 +1321,110 @@ int main(int argc, char** argv) {
   scene.loaded.clear();
   writer.read(weight_addr(0));
 
+  // ---------------------------------------------------------------- adaptive gap
+  // Tag p has class (3p + p/8) mod 8. Three stamp sources send on tags of
+  // classes 0 to 4 and one on class 6 only, whose windows never hold the
+  // three classes a result needs. GAP_MIN 6 and GAP_MARGIN 2 give the
+  // reported leaves gaps at GAP_MIN, between GAP_MIN and GAP, and clamped to
+  // GAP from a payload above 255.
+  constexpr uint32_t kAdaptGap = 40;
+  const uint16_t leaf_min = 260, leaf_mid = 269, leaf_clamp = 278, leaf_none = 287, leaf_short = 296;
+  const uint32_t skew_on  = ASL_CTRL_CONG_EN_MASK | ASL_CTRL_SKEW_EN_MASK;
+  const uint32_t adapt_on = skew_on | ASL_CTRL_ADAPT_EN_MASK;
+  auto report = [&writer, &scene](uint16_t leaf, uint16_t skew) {
+    scene.reports.push_back(asl::shim_report(leaf, static_cast<uint8_t>(writer.skew_below(64)),
+                                             static_cast<uint8_t>(writer.skew_below(8)), skew));
+  };
+  auto skew_info = [&writer](uint16_t leaf) {
+    writer.write(reg::kSkewLeaf, leaf);
+    writer.read(reg::kSkewInfo);
+  };
+  auto finish_batch = [&writer, &scene](int64_t last) {
+    while (!scene.planned.empty() || writer.cycle() <= last + asl::kLatency) writer.tick();
+  };
+
+  scene.load = 0.5;
+  writer.write(reg::kIrqEnable, ASL_IRQ_ALL);
+  writer.write(reg::kGap, kAdaptGap);
+  for (int tag = 0; tag < asl::kUplinks; tag++) scene.path_class[tag] = static_cast<uint8_t>((3 * tag + tag / 8) % 8);
+  for (int index = 0; index < static_cast<int>(ASL_PATH_CLASS_COUNT); index++) {
+    uint32_t value = 0;
+    for (int field = 0; field < static_cast<int>(ASL_PATH_CLASS_PER_REG); field++)
+      value |= static_cast<uint32_t>(scene.path_class[index * ASL_PATH_CLASS_PER_REG + field])
+               << (ASL_PATH_CLASS_BITS * field);
+    writer.write(static_cast<uint16_t>(ASL_REG_PATH_CLASS(index)), value);
+  }
+  writer.write(reg::kStampEvery, 4);
+  writer.write(reg::kSkewWindow, 1);
+  writer.write(reg::kSkewClasses, 3);
+  writer.write(reg::kSkewAge, 7);
+  writer.write(reg::kGapMin, 6);
+  writer.write(reg::kGapMargin, 2);
+  writer.read(reg::kSkewClasses);
+  writer.read(static_cast<uint16_t>(ASL_REG_PATH_CLASS(5)));
+  writer.write(reg::kCtrl, skew_on);
+
+  std::vector<uint8_t> spread_tags, single_tags;
+  for (uint8_t tag = 0; tag < asl::kUplinks; tag++) {
+    if (scene.path_class[tag] <= 4 && spread_tags.size() < 16) spread_tags.push_back(tag);
+    if (scene.path_class[tag] == 6) single_tags.push_back(tag);
+  }
+  scene.stamp_sources = {{700, 137, spread_tags}, {717, 301, spread_tags}, {734, 455, spread_tags},
+                         {751, 60, single_tags}};
+  scene.pick_leaves   = {700, 717, 734, 751};
+
+  // two window boundaries of stamps before the reports, so that results are
+  // stored and picks carry them
+  writer.run(720);
+  report(leaf_min, 1);
+  report(leaf_mid, 12);
+  report(leaf_clamp, 300);
+  writer.run(12);
+  writer.write(reg::kCtrl, adapt_on);
+  skew_info(leaf_min);
+  skew_info(leaf_mid);
+  skew_info(leaf_clamp);
+  skew_info(leaf_none);
+
+  // With ADAPT_EN set the long idle time starts a new flowlet for the
+  // leaves whose G lies below it, and a flow of another tag on such an
+  // entry still collides. A report written with SKEW_AGE 1 goes stale at
+  // the next window boundary.
+  int64_t last = plan_batch(writer, scene, {leaf_min, leaf_mid, leaf_clamp, leaf_none}, {leaf_min, leaf_mid});
+  writer.write(reg::kSkewAge, 1);
+  report(leaf_short, 9);
+  writer.run(8);
+  writer.write(reg::kSkewAge, 7);
+  skew_info(leaf_short);
+  finish_batch(last);
+  for (uint16_t addr = ASL_REG_CNT_SKEW_SAMPLES; addr <= ASL_REG_CNT_SKEW_PERR; addr += 4) writer.read(addr);
+  skew_info(leaf_short);
+
+  // with ADAPT_EN clear and the reports fresh again, the same idle time hits
+  writer.write(reg::kCtrl, skew_on);
+  report(leaf_min, 1);
+  report(leaf_mid, 12);
+  report(leaf_clamp, 300);
+  writer.run(12);
+  skew_info(leaf_mid);
+  last = plan_batch(writer, scene, {leaf_min, leaf_mid, leaf_clamp, leaf_none}, {});
+  finish_batch(last);
+
+  // A STAMP_SHIFT change leaves every report stale. New reports then count
+  // in units of two quanta.
+  writer.write(reg::kStampShift, 1);
+  skew_info(leaf_min);
+  report(leaf_mid, 7);
+  report(leaf_min, 1);
+  writer.run(12);
+  writer.write(reg::kCtrl, adapt_on);
+  skew_info(leaf_mid);
+  last = plan_batch(writer, scene, {leaf_mid, leaf_min}, {});
+  finish_batch(last);
+  scene.stamp_sources.clear();
+  scene.pick_leaves.clear();
+  scene.load = 0.7;
+
   // drain, then read back the state and every counter of section 9.2
   scene.descriptors = false;
   scene.events      = false;
@@ -1084,6 +1470,21 @@ int main(int argc, char** argv) {
   need(counts.single >= 100, "100 congestion choices with a single minimum");
   need(counts.tied_after_single >= 100, "100 tied choices that follow a single minimum of their group and tile");
   need(counts.tied_exposed >= 50, "50 tied choices whose uplink depends on the single minima leaving the tie state");
+  need(counts.arrival_kinds[asl::kShimNone] > 0 && counts.arrival_kinds[asl::kShimPair] > 0 &&
+           counts.arrival_kinds[asl::kShimStamp] > 0 && counts.arrival_kinds[asl::kShimReport] > 0,
+       "good arrivals of every payload kind");
+  need(counts.stamp_doubles > 0, "cycles with two stamp arrivals");
+  need(counts.response_kinds[asl::kShimStamp] > 0, "stamp responses");
+  need(counts.response_kinds[asl::kShimReport] > 0, "skew report responses");
+  need(writer.model().skew_results_total() > 0, "skew results stored by a finished window");
+  need(counts.adapted_min > 0 && counts.adapted_clamped > 0 && counts.adapted_shifted > 0,
+       "adapted gaps at GAP_MIN, clamped to GAP, and with a STAMP_SHIFT of 1");
+  need(counts.adapt_starts > 0, "starts after an idle time above G and at most GAP");
+  need(counts.adapt_hits > 0, "hits inside an adapted gap below GAP");
+  need(counts.clear_hits > 0, "hits with ADAPT_EN clear after an idle time above the adapted gap");
+  need(counts.rival_collisions > 0, "collisions with another flow's entry older than the descriptor's G");
+  need(counts.info_fresh > 0, "a fresh SKEW_INFO read with a gap below GAP");
+  need(counts.info_stale > 0, "a stale SKEW_INFO read over a stored report");
   auto checked = [](const ReadSeen& read) { return read.seen && read.mask == 0xFFFFFFFFu && read.value != 0; };
   need(checked(writer.tile_ovf_read), "a checked non-zero TILE_OVF read");
   need(checked(writer.tile_rsv_read), "a checked non-zero TILE_RSV read");

@@ -12,6 +12,7 @@
   wire [             ASL_LANES-1:0] dec_valid;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] dec_uplink;
   wire [  ASL_LANES*ASL_KIND_W-1:0] dec_kind;
+  wire [ ASL_LANES*ASL_STAMP_W-1:0] dec_stamp;
   reg  [           ASL_UPLINKS-1:0] uplink_up;
   reg  [             ASL_LANES-1:0] tx_valid;
   reg  [ASL_LANES*ASL_UPLINK_W-1:0] tx_uplink;
@@ -22,6 +23,7 @@
   wire [             ASL_LANES-1:0] pick_ready;
   reg  [  ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
   reg  [ASL_LANES*ASL_UPLINK_W-1:0] pick_uplink;
+  reg  [ ASL_LANES*ASL_STAMP_W-1:0] pick_stamp;
   wire [             ASL_LANES-1:0] rsp_valid;
   wire [  ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
   reg                               psel;
@@ -47,6 +49,7 @@
       .dec_valid  (dec_valid),
       .dec_uplink (dec_uplink),
       .dec_kind   (dec_kind),
+      .dec_stamp  (dec_stamp),
       .uplink_up  (uplink_up),
       .tx_valid   (tx_valid),
       .tx_uplink  (tx_uplink),
@@ -57,6 +60,7 @@
       .pick_ready (pick_ready),
       .pick_leaf  (pick_leaf),
       .pick_uplink(pick_uplink),
+      .pick_stamp (pick_stamp),
       .rsp_valid  (rsp_valid),
       .rsp_shim   (rsp_shim),
       .psel       (psel),
@@ -71,6 +75,9 @@
       .pslverr    (pslverr),
       .irq        (irq)
   );
+
+  // A bench that sends no pick request leaves pick_stamp at 0.
+  initial pick_stamp = {ASL_LANES * ASL_STAMP_W{1'b0}};
 
   // ---------------------------------------------------------------- clock
   // The cell models have no delays, so the period only orders events.
