@@ -422,6 +422,13 @@ void Writer::tick() {
   }
   if (stamps > 1) counts.stamp_doubles++;
 
+  // The specification does not say which STAMP_SHIFT a stamp of the write's
+  // cycle is measured with, so the stimulus must not send one there.
+  if (stamps > 0 && done && apb_now_.write && apb_now_.addr == asl::reg::kStampShift) {
+    printf("stim: cycle %lld stamp arrival in the cycle of a STAMP_SHIFT write\n", static_cast<long long>(c));
+    failures++;
+  }
+
   pending_.push_back(model_.reg_value(asl::reg::kIrqStatus) & model_.reg_value(asl::reg::kIrqEnable));
   asl::ApbExpect expect = model_.step(in);
   rows_.push_back(row);
