@@ -210,10 +210,10 @@ gate-weight-%:
 	  grep -qx PASS $(call GATE_WEIGHT_OUT,$(run),$*).result || status=1;) exit $$status
 
 # The adaptive gap random test on the same build, with the seed of its RTL
-# rule. It flips stored window and result bits through the RAM wrappers' RTL
-# arrays, so on a build whose asl_skew or asl_ctb_tol is a netlist it finds no
-# such array and fails. The rule fails too when the test prints no cycle and
-# decision counts.
+# rule. It flips stored window and result bits through VPI, in the RAM
+# wrappers' arrays or, inside a netlist, in the macro models' arrays, which
+# dv/gate/gate_errors.vlt makes public. The rule fails too when the test
+# prints no cycle and decision counts.
 GATE_SKEW_TEST := skew_random
 GATE_SKEW_SEED := 283
 GATE_SKEW_OUT   = $(BUILD)/results/gate_$(GATE_SKEW_TEST)_$(1)
