@@ -809,6 +809,26 @@ stopped after 20 of its 30 extra iterations, so the parent has no routed
 layout and no figures. A placement that separates the arrival macros, or an
 abstract that leaves the upper layers to the parent, has not been tried.
 
+``asl_gap`` (``make pnr-gap``, five register-file macros, 45%) has 44,866
+cells after its unit synthesis, of which 26,573 are the age flops and their
+reads in ``asl_gap_age``, so it is past the 20,000 cells at which units are
+laid out in parts, and it was laid out whole once on the release 1.2 RTL.
+The macro placer raised the utilization to 63% to fit the macros, hold repair
+after clock tree synthesis added 1,490 buffers, and global routing finished
+without overflow at 19% of the routing resources with 26.6 ps of WC setup
+slack and no TNS on estimated parasitics. Detailed routing left 16,140
+violations after its first pass (46.7 minutes at two threads, 11.8 GB) and
+was stopped in its second pass, because the memory was needed for the
+continuous-integration run, so the unit has no routed layout and no
+figures. A layout with ``asl_gap_age`` as a part, or with the age bits in a
+register file (section 1.2), has not been tried.
+
+The ``asl_fbtx`` parent was not laid out again on the release 1.2 RTL. Its
+part ``asl_fbtx_pick`` was (section 2.6), but the parent's detailed routing
+needed 20.0 GB, which did not fit beside the other runs. The ``asl_ctb_tol``
+parent, which holds the pointer words and result slots of the adaptive gap,
+has no layout on any RTL, as above.
+
 ``asl_ctb`` and ``asl_chg`` have no parent run, so their logic outside the
 parts has no layout, and the port delays that their parts take from
 ``config.mk`` have not been checked against a parent. ``make outside-ctb``
