@@ -133,7 +133,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 16 other runs (`asl_sel`) | unit, part and parent layouts, `asl_csr`, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 6,198 cycles, 12,286 decisions (167 remaps, 149 of them among live members of unequal weight, 2,160 tied choices, 1,017 of them among unequal weights, 433 choices with a single minimum followed by 192 tied choices of the same group and tile), 1,309 pick responses and 59 register reads; a copy in which tile 0 writes its tie state on every choice (a deliberate test fault) failed at cycle 5,174, and one with bit 2 of uplink 5's weight in the tiles' delay-line stage tied low failed at cycle 4,431 under the stimulus before the single-minimum phase | release 1.1 netlist | `make gate-block` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 9,594 cycles, 19,164 decisions (88 at adaptive gaps, 72 of them below GAP, 16 flowlet starts and 8 collisions that GAP alone would have judged otherwise), 2,966 pick responses (414 stamps, 30 skew reports), 10,392 arrivals (1,764 stamps, 9 reports), 83 register reads checked (SKEW_INFO fresh, stale and unset among them), with the release 1.1 cases of weights, ties and remaps kept; 66 minutes in Icarus | release 1.2 netlist | `make gate-block` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 487 mW, of which 465 mW RAM macros (461 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 514 mW, of which 465 mW RAM macros (488 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
