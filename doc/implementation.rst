@@ -967,6 +967,24 @@ report nothing, where the spare members tie. At the end the test reads
 STATUS, IRQ_STATUS, COMMIT_STAT, GROUP_VALID0 and every counter from 0x100
 to TILE_RSV (0x188).
 
+The adaptive gap phase comes last, with GAP at 40 quanta, CTRL.SKEW_EN
+set, PATH_CLASS written so that tag p has class (3p + p/8) mod 8, and
+feedback pairs, stamps and skew reports arriving in the version 2 shim. Three
+stamp sources send on tags of classes 0 to 4, so their windows store
+results and the block sends skew reports for them in its pick responses, and
+one sends on class 6 only, so its windows never store one. Skew reports for
+five destination leaves, with GAP_MIN 6 and GAP_MARGIN 2, give gaps at
+GAP_MIN, between GAP_MIN and GAP, and clamped to GAP from a large payload,
+at STAMP_SHIFT 0 and above. Flows to those leaves are followed with idle
+times between the adaptive gap and GAP, with CTRL.ADAPT_EN set and clear,
+and SKEW_INFO is read for fresh, stale and unreported leaves. The writer
+also fails unless the phase has stamp and report responses, stored results,
+cycles with two stamp arrivals, adapted gaps at GAP_MIN, clamped and
+shifted, flowlet starts that only the adaptive gap makes, hits inside it,
+collisions of another flow judged by GAP beyond the adaptive gap, hits with
+ADAPT_EN clear that the adaptive gap would have ended, and the three kinds
+of SKEW_INFO read.
+
 The writer fails when the stimulus lacks any of these cases (among them a
 WEIGHT write of a value other than the reset, writes with a field of 0 and
 with a partial PSTRB, a checked WEIGHT read, remaps among live members of
@@ -985,28 +1003,42 @@ The content of the stimulus is given in the table below.
 ==========================  ==============================================================
 Item                        Count
 ==========================  ==============================================================
-Cycles                      6,198 (8 in reset, 2 after release, 6,188 from cycle 0)
-Decisions                   12,286 (keep 6,238, congestion 2,593, hash 2,799, remap 167,
-                            no path 489)
-Flowlets                    5,250 starts, 148 collisions, 2,657 inherited installs
-Tile requests               4,444, of which 1,541 get no tile and 28 of those are refused
+Cycles                      9,594 rows
+Decisions                   19,164 (keep 12,515, congestion 2,888, hash 2,851, remap 167,
+                            no path 743)
+Flowlets                    5,550 starts, 195 collisions, 2,662 inherited installs
+Tile requests               4,970, of which 1,542 get no tile and 28 of those are refused
                             by the tile reservation
 Commits                     3 (two during the init, one under traffic)
 WEIGHT transfers            10 writes (9 leave a value other than the reset, 4 hold a
                             field of 0, 4 with a partial PSTRB), 7 reads, all checked
-Weighted decisions          149 remaps among live members of unequal weight, 2,160 tied
-                            choices of which 1,017 among unequal weights, 768 held by
-                            the run count and 201 runs ended, 256 decisions whose weight
+Weighted decisions          149 remaps among live members of unequal weight, 2,287 tied
+                            choices of which 1,142 among unequal weights, 857 held by
+                            the run count and 225 runs ended, 256 decisions whose weight
                             vector differs from that of their first or last cycle
-Single minima               433 congestion choices with a single minimum, 192 tied
+Single minima               601 congestion choices with a single minimum, 225 tied
                             choices that follow one in the same group and tile, of which
-                            122 would take another uplink had it moved the tie state
-Transmit events             14,123
-Fabric arrivals             5,187 (175 with a bad version)
-Pick responses              1,309 (1,089 changed, 220 refresh), 226 lane cycles held by
-                            ``pick_ready``
-APB transfers               238 (60 reads, 178 writes)
+                            137 would take another uplink had it moved the tie state
+Transmit events             24,850
+Fabric arrivals             10,392 (272 with a bad version), of the others 1,202 without
+                            a payload, 7,145 feedback pairs, 1,764 stamps and 9 skew
+                            reports, with 125 cycles of two stamps
+Pick responses              2,966 (2,522 feedback pairs, 414 stamps, 30 skew reports),
+                            384 lane cycles held by ``pick_ready``
+Adaptive gap                30 results stored, 88 decisions at an adaptive gap (72 below
+                            GAP, 36 at GAP_MIN, 16 clamped, 32 at a non-zero
+                            STAMP_SHIFT), 16 starts and 32 hits decided by the adaptive
+                            gap, 8 collisions judged by GAP beyond it, 8 hits with
+                            ADAPT_EN clear beyond it, SKEW_INFO read 4 times fresh, twice
+                            stale and once unreported
+APB transfers               299 (89 reads, 83 of them compared, 210 writes)
 ==========================  ==============================================================
+
+The test passed on the ``make synth`` netlist of the release 1.2 RTL
+(664,552 cells) with 0 mismatches over 9,594 cycles (``make gate-block``).
+The Icarus build took 109 s at 7.7 GB and the run 66 minutes at 2.8 GB. The
+release 1.1 stimulus, without the adaptive gap phase and with the version 1
+shim, is described by the rest of this section.
 
 The test passed on the ``make synth`` netlist of the release 1.1 RTL
 (599,347 cells) with 0 mismatches over 6,198 cycles (``make gate-block``).
