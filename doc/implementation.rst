@@ -908,7 +908,7 @@ Output                                                            Checked
 ================================================================  ============================================================
 ``dec_valid``, ``rsp_valid``, ``pick_ready``, PREADY, ``irq``     low in every reset cycle and in the two cycles after reset
 ``dec_valid``, ``rsp_valid``, ``pick_ready``                      every cycle from cycle 0
-``dec_uplink``, ``dec_kind``                                      every cycle with a decision
+``dec_uplink``, ``dec_kind``, ``dec_stamp``                      every cycle with a decision
 ``rsp_shim``                                                      every response, under the model's mask
 PREADY                                                            high in the access cycle of every write and in the
                                                                   second access cycle of every read, low in the first
@@ -917,14 +917,14 @@ PRDATA, PSLVERR                                                   in the complet
                                                                   mask, PSLVERR on every transfer
 ``irq``                                                           every cycle from cycle 0 except the 5 cycles after a
                                                                   change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after
-                                                                  a COMMIT write (6,028 of 6,188 cycles)
+                                                                  a COMMIT write (9,424 rows)
 ================================================================  ============================================================
 
 A WIN_DATA write waits for the shadow table, and the specification gives no
 upper bound, so the stimulus holds its access phase for up to 8 cycles and
 fails when no PREADY comes in those 8 cycles. A read whose value the model
-does not predict (FLT_WRITES among them) checks PSLVERR only, and 59 of the
-60 reads are compared under the model's mask.
+does not predict (FLT_WRITES among them) checks PSLVERR only, and 83 of the
+89 reads are compared under the model's mask.
 
 The stimulus is generated at build time from a fixed seed, and ``make
 gate-block-stim`` prints its figures. Traffic runs on all four lanes over
