@@ -1147,6 +1147,34 @@ after a run on a copy builds again (``make gate-weight-sel`` on the routed
 netlist, then on the copy, then on the routed netlist again: pass, fail,
 pass, with a build before each run).
 
+``make gate-skew-UNIT`` runs the adaptive gap random test (``skew_random``,
+seed 283) on the same build. It writes the skew registers under traffic,
+sends stamps and reports, and flips stored window entry and result bits
+through VPI, which reaches the RAM wrappers' arrays or, inside a unit
+netlist, the macro models' arrays (``dv/gate/gate_errors.vlt``). The units
+laid out on the release 1.2 RTL were run as given in the table below, each
+with the smoke test (12,000 decisions), the random test (66,156 cycles,
+204,263 decisions) and ``skew_random`` (155,021 cycles, 510,516 decisions,
+54,863 stamps and about 6,070 skew reports sent, 9 window entry and 6 result
+faults), all checked against the reference model.
+
+========================  =========  ==================  ================================  ======================================================
+Unit                      Instances  Layout cells        Result                            Make target
+========================  =========  ==================  ================================  ======================================================
+``asl_skew``              1          4,128 (8 macros)    smoke, random and skew pass       ``make gate-smoke-skew gate-random-skew gate-skew-skew``
+``asl_fbrx``              1          922                 smoke, random and skew pass       ``make gate-smoke-fbrx gate-random-fbrx gate-skew-fbrx``
+``asl_age``               1          2,455               smoke, random and skew pass       ``make gate-smoke-age gate-random-age gate-skew-age``
+``asl_lane``              4          9,180               smoke, random and skew pass       ``make gate-smoke-lane gate-random-lane gate-skew-lane``
+``asl_fbtx_pick``         4          6,582               smoke, random and skew pass       ``make gate-smoke-fbtx_pick gate-random-fbtx_pick
+                                                                                           gate-skew-fbtx_pick``
+========================  =========  ==================  ================================  ======================================================
+
+``asl_gap`` has no routed netlist (section 2.7), and the ``asl_fbtx`` and
+``asl_ctb_tol`` parents, which hold the payload choice and the result
+slots, have no layout on the release 1.2 RTL, so that logic has been run at
+gate level only inside the block netlist (section 3.2). No planted fault
+was run on a release 1.2 unit netlist.
+
 Verilator does not take the UDP tables of the platform's models, so
 ``dv/gate/liberty_models.py`` writes cell models from the Liberty functions at
 build time. ``dv/gate/gate_swap.py`` declares the unit's parameters on the
