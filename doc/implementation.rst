@@ -1036,9 +1036,15 @@ APB transfers               299 (89 reads, 83 of them compared, 210 writes)
 
 The test passed on the ``make synth`` netlist of the release 1.2 RTL
 (664,552 cells) with 0 mismatches over 9,594 cycles (``make gate-block``).
-The Icarus build took 109 s at 7.7 GB and the run 66 minutes at 2.8 GB. The
-release 1.1 stimulus, without the adaptive gap phase and with the version 1
-shim, is described by the rest of this section.
+The Icarus build took 109 s at 7.7 GB and the run 66 minutes at 2.8 GB, and
+``make gate-block-rtl`` passed on the same files in 20 minutes. A copy of the
+netlist in which the D input of ``gap_value_s3[4]`` in the lane 1 read of
+``asl_gap`` is tied low (a deliberate test fault, bit 4 of lane 1's adaptive
+gap G) failed with 8 mismatches, the first at cycle 8,756, where lane 1 made
+a congestion choice in place of a keep, and none before the batch at
+STAMP_SHIFT 1, whose G of 16 is the only one with bit 4 set. The figures of
+the release 1.1 netlist below come from the earlier stimulus, without the
+adaptive gap phase and with the version 1 shim.
 
 The test passed on the ``make synth`` netlist of the release 1.1 RTL
 (599,347 cells) with 0 mismatches over 6,198 cycles (``make gate-block``).
