@@ -415,7 +415,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_age``               2,455   0       317.2     2,517   0         0    0:07      1.6      ``make pnr-age``
 ``asl_lane``              9,176   0       1,245.9   9,739   0         0    0:19      2.9      ``make pnr-lane``
 ``asl_sel``               41,475  0       5,995.7   42,229  0         0    1:01      15.8     ``make pnr-sel``
-``asl_csr``               20,808  0       2,504.2   21,193  0         0    0:35      6.5      ``make pnr-csr``
+``asl_csr``               25,798  0       3,105.8   26,216  0         0    1:27      7.4      ``make pnr-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         6,578   0       704.0     6,653   0         0    0:31      1.7      ``make pnr-fbtx_pick``
@@ -443,7 +443,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_age``               40.4      0.0     49.5     302.6     0.0     7.3      0.53   met                              ``make pnr-age``
 ``asl_lane``              132.1     0.0     31.9     278.4     0.0     3.9      1.47   met                              ``make pnr-lane``
 ``asl_sel``               85.2      0.0     52.2     328.5     0.0     0.1      11.53  met                              ``make pnr-sel``
-``asl_csr``               111.8     0.0     39.4     269.3     0.0     1.3      3.04   met                              ``make pnr-csr``
+``asl_csr``               64.6      0.0     48.1     250.0     0.0     -2.1     3.81   not met: hold -2.1 ps at BC      ``make pnr-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         227.0     0.0     88.3     1364.0    0.0     16.6     0.38   met                              ``make pnr-fbtx_pick``
@@ -459,23 +459,28 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_skew``              195.8     0.0     47.0     311.4     0.0     6.2      15.73  met                              ``make pnr-skew``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
-The ``asl_csr``, ``asl_sel``, ``asl_chg_bank`` and ``asl_chg_lane`` rows
-were run on the release 1.1 RTL (``asl_csr`` at commit a593679, ``asl_sel``
-at da11f8f, the lane parent at 4a08a51 and ``asl_chg_bank`` at 438e7ef), whose sources, include files and
-flow settings are those of this tree, so ``syn/pnr_table.py`` prints their
-RTL as current. The stamps of ``asl_csr`` and the lane parent predate the
-script hash (``current, scripts not stamped``), and ``asl_sel`` prints "scripts changed", because
+The ``asl_skew``, ``asl_fbrx``, ``asl_age``, ``asl_lane``,
+``asl_fbtx_pick`` and ``asl_csr`` rows were run on the release 1.2 RTL
+(``asl_age`` after its window counter change of section 1.1, the others at
+commit 408e01b, whose files of those units are those of this tree), and
+``syn/pnr_table.py`` prints their RTL as current. ``asl_fbtx_pick`` took the
+maximum port delays of ``syn/budgets/asl_fbtx_pick.sdc``, which come from the
+``asl_fbtx`` parent of the release 1.0 RTL. The ``asl_csr`` row is given
+before its post-route hold repair. The ``asl_sel``, ``asl_chg_bank`` and
+``asl_chg_lane`` rows were run on the release 1.1 RTL (``asl_sel`` at
+da11f8f, the lane parent at 4a08a51 and ``asl_chg_bank`` at 438e7ef), whose
+sources, include files and flow settings are those of this tree. The stamp
+of the lane parent predates the script hash (``current, scripts not
+stamped``), and ``asl_sel`` prints "scripts changed", because
 ``syn/pnr_corners.tcl`` has since gained the macro clock records, which a
-run without macros does not write. The ``asl_lane``,
-``asl_flt``, ``asl_fbtx_pick``, ``asl_fbtx``, ``asl_age`` and
+run without macros does not write. The ``asl_flt``, ``asl_fbtx`` and
 ``asl_ctb_tol_arrival`` rows were run on the release 1.0 RTL. Of these,
 ``asl_flt`` has changed since (the write buffer of section 7 of the design
-review, proved equal by ``make formal-wbuf_equiv``), while the files of
-``asl_lane`` have not changed. The
-``asl_fbtx`` parent was synthesized at commit 3252aaf, whose ``asl_fbtx``
-files are those of the release and whose ``asl_defs.vh`` lacks only
-localparams that ``asl_fbtx`` does not read. The ``asl_age`` and
-``asl_ctb_tol_arrival`` reruns gave the figures of the earlier runs. No run
+review, proved equal by ``make formal-wbuf_equiv``), and ``asl_fbtx`` has
+changed with the adaptive gap (stamps, reports and the payload choice), so
+its row is of the earlier RTL. The ``asl_fbtx`` parent was synthesized at
+commit 3252aaf. The ``asl_ctb_tol_arrival`` rerun gave the figures of the
+earlier run. No run
 folder of the other rows is left, so each of
 them is dated by the commit that last changed its figures, in this file or
 in the README that held the table before it. The run was made on the RTL of

@@ -128,9 +128,9 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
-| Layout runs routed | every net routed, no DRC violation | 18 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst setup slack, WC | no negative slack at 320 MHz | 42.7 ps (`asl_fbtx` parent) | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 16 other runs (`asl_sel`) | unit, part and parent layouts, `asl_csr`, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL | `make pnr-UNIT pnr-eco-UNIT` |
+| Layout runs routed | every net routed, no DRC violation | 19 runs, 0 unrouted nets, 0 DRC; `asl_gap` not routed (see known issues) | unit, part and parent layouts | `make pnr-UNIT` |
+| Layout worst setup slack, WC | no negative slack at 320 MHz | 40.4 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, -2.1 ps (`asl_csr`, release 1.2 RTL, before its post-route repair), 0.1 ps worst of the 16 other runs (`asl_sel`) | unit, part and parent layouts; `asl_skew`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 9,594 cycles, 19,164 decisions with their stamps (88 at an adaptive gap, 72 of them below GAP: 16 starts after an idle time above G within GAP, 32 hits inside G, 8 collisions of another flow held by GAP, and 8 hits with ADAPT_EN clear after the same idle time), 2,966 pick responses (414 stamps, 30 skew reports), 10,392 arrivals (1,764 stamps, 9 skew reports), 83 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept; a copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches | release 1.2 netlist | `make gate-block` |
