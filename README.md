@@ -157,6 +157,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_chg_lane` misses hold at BC by 1.7 ps (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The attempt different in kind from the repairs after routing, a 40 ps hold target at the bank inputs that clocks the register tree later than the banks, routed with no violation and missed by 7.9 ps (18.8 ps on the release 1.0 RTL without it), because extraction after routing moves the register clocks 115.7 ps earlier than the estimate after clock tree synthesis and bank 0's clock pin only 52.7 ps earlier. The post-route repair then left 1.7 ps.
 - `asl_gap` has no routed layout. Laid out whole once (`make pnr-gap`, 44,866 cells after unit synthesis, five macros), it met setup after global routing with 26.6 ps of WC slack and no overflow, but detailed routing left 16,140 violations after its first pass (46.7 minutes at two threads, 11.8 GB) and was stopped for lack of time and memory. The unit is past the 20,000 cells at which units are laid out in parts. A second attempt, with `asl_gap_age` as a part or the age bits in a register file, has not been made.
 - The `asl_fbtx` parent was not laid out again on the release 1.2 RTL, because its detailed routing needs about 20 GB, which did not fit beside the other runs. Its part `asl_fbtx_pick` was (`make pnr-fbtx_pick`, met), and its figures in `doc/implementation.rst` are those of the release 1.0 RTL. The pointer words and result slots of the adaptive gap are in the `asl_ctb_tol` parent, which has no layout on any RTL (below).
+- `asl_csr` on the release 1.2 RTL (25,798 cells routed, with the adaptive gap registers and nine more counters) misses hold at BC by 2.1 ps after `make pnr-csr`, with setup met (64.6 ps at WC). Its post-route hold repair (`make pnr-eco-csr`) is the second attempt.
+- `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so `asl_skew` and `asl_gap` are idle apart from the decision stamps and their power under the feature is not measured.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
