@@ -415,7 +415,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_age``               2,455   0       317.2     2,517   0         0    0:07      1.6      ``make pnr-age``
 ``asl_lane``              9,176   0       1,245.9   9,739   0         0    0:19      2.9      ``make pnr-lane``
 ``asl_sel``               41,475  0       5,995.7   42,229  0         0    1:01      15.8     ``make pnr-sel``
-``asl_csr``               25,798  0       3,105.8   26,216  0         0    1:27      7.4      ``make pnr-csr``
+``asl_csr``               25,800  0       3,106.0   26,218  0         0    1:47      8.3      ``make pnr-csr pnr-eco-csr``
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         6,578   0       704.0     6,653   0         0    0:31      1.7      ``make pnr-fbtx_pick``
@@ -443,7 +443,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_age``               40.4      0.0     49.5     302.6     0.0     7.3      0.53   met                              ``make pnr-age``
 ``asl_lane``              132.1     0.0     31.9     278.4     0.0     3.9      1.47   met                              ``make pnr-lane``
 ``asl_sel``               85.2      0.0     52.2     328.5     0.0     0.1      11.53  met                              ``make pnr-sel``
-``asl_csr``               64.6      0.0     48.1     250.0     0.0     -2.1     3.81   not met: hold -2.1 ps at BC      ``make pnr-csr``
+``asl_csr``               64.6      0.0     47.6     250.0     0.0     3.2      3.81   met                              ``make pnr-csr pnr-eco-csr``
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         227.0     0.0     88.3     1364.0    0.0     16.6     0.38   met                              ``make pnr-fbtx_pick``
@@ -465,8 +465,9 @@ The ``asl_skew``, ``asl_fbrx``, ``asl_age``, ``asl_lane``,
 commit 408e01b, whose files of those units are those of this tree), and
 ``syn/pnr_table.py`` prints their RTL as current. ``asl_fbtx_pick`` took the
 maximum port delays of ``syn/budgets/asl_fbtx_pick.sdc``, which come from the
-``asl_fbtx`` parent of the release 1.0 RTL. The ``asl_csr`` row is given
-before its post-route hold repair. The ``asl_sel``, ``asl_chg_bank`` and
+``asl_fbtx`` parent of the release 1.0 RTL. ``asl_csr`` missed hold at BC
+by 2.1 ps after ``make pnr-csr`` (setup met with 64.6 ps at WC) and met after
+the post-route repair of ``make pnr-eco-csr``, whose figures are given. The ``asl_sel``, ``asl_chg_bank`` and
 ``asl_chg_lane`` rows were run on the release 1.1 RTL (``asl_sel`` at
 da11f8f, the lane parent at 4a08a51 and ``asl_chg_bank`` at 438e7ef), whose
 sources, include files and flow settings are those of this tree. The stamp

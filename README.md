@@ -130,7 +130,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 19 runs, 0 unrouted nets, 0 DRC; `asl_gap` not routed (see known issues) | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 40.4 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, -2.1 ps (`asl_csr`, release 1.2 RTL, before its post-route repair), 0.1 ps worst of the 16 other runs (`asl_sel`) | unit, part and parent layouts; `asl_skew`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 17 other runs (`asl_sel`); `asl_csr` of the release 1.2 RTL met at 3.2 ps after its post-route repair (-2.1 ps before) | unit, part and parent layouts; `asl_skew`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 9,594 cycles, 19,164 decisions with their stamps (88 at an adaptive gap, 72 of them below GAP: 16 starts after an idle time above G within GAP, 32 hits inside G, 8 collisions of another flow held by GAP, and 8 hits with ADAPT_EN clear after the same idle time), 2,966 pick responses (414 stamps, 30 skew reports), 10,392 arrivals (1,764 stamps, 9 skew reports), 83 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept; a copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches | release 1.2 netlist | `make gate-block` |
@@ -157,7 +157,6 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_chg_lane` misses hold at BC by 1.7 ps (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The attempt different in kind from the repairs after routing, a 40 ps hold target at the bank inputs that clocks the register tree later than the banks, routed with no violation and missed by 7.9 ps (18.8 ps on the release 1.0 RTL without it), because extraction after routing moves the register clocks 115.7 ps earlier than the estimate after clock tree synthesis and bank 0's clock pin only 52.7 ps earlier. The post-route repair then left 1.7 ps.
 - `asl_gap` has no routed layout. Laid out whole once (`make pnr-gap`, 44,866 cells after unit synthesis, five macros), it met setup after global routing with 26.6 ps of WC slack and no overflow, but detailed routing left 16,140 violations after its first pass (46.7 minutes at two threads, 11.8 GB) and was stopped for lack of time and memory. The unit is past the 20,000 cells at which units are laid out in parts. A second attempt, with `asl_gap_age` as a part or the age bits in a register file, has not been made.
 - The `asl_fbtx` parent was not laid out again on the release 1.2 RTL, because its detailed routing needs about 20 GB, which did not fit beside the other runs. Its part `asl_fbtx_pick` was (`make pnr-fbtx_pick`, met), and its figures in `doc/implementation.rst` are those of the release 1.0 RTL. The pointer words and result slots of the adaptive gap are in the `asl_ctb_tol` parent, which has no layout on any RTL (below).
-- `asl_csr` on the release 1.2 RTL (25,798 cells routed, with the adaptive gap registers and nine more counters) misses hold at BC by 2.1 ps after `make pnr-csr`, with setup met (64.6 ps at WC). Its post-route hold repair (`make pnr-eco-csr`) is the second attempt.
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so `asl_skew` and `asl_gap` are idle apart from the decision stamps and their power under the feature is not measured.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer.
