@@ -914,7 +914,7 @@ Output                                                            Checked
 ================================================================  ============================================================
 ``dec_valid``, ``rsp_valid``, ``pick_ready``, PREADY, ``irq``     low in every reset cycle and in the two cycles after reset
 ``dec_valid``, ``rsp_valid``, ``pick_ready``                      every cycle from cycle 0
-``dec_uplink``, ``dec_kind``, ``dec_stamp``                      every cycle with a decision
+``dec_uplink``, ``dec_kind``, ``dec_stamp``                       every cycle with a decision
 ``rsp_shim``                                                      every response, under the model's mask
 PREADY                                                            high in the access cycle of every write and in the
                                                                   second access cycle of every read, low in the first

@@ -1334,16 +1334,16 @@ The response fields are given in the table below. Every response is counted
 in PICKS, a stamp in STAMPS_SENT, a report in REPORTS_SENT, and a pair by its
 kind as in section 8.7.
 
-=======  ================  ===================================================
-Kind     Payload [19:11]   Value
-=======  ================  ===================================================
-0 none   0                 read not valid, a taken entry with a parity error,
-                           or a build without congestion
-1 pair   [16:11] tag,      as in section 8.7
-         [19:17] metric
-2 stamp  ``pick_stamp``    the request's stamp
-3 report R[D]              the measured skew, bit 19 zero
-=======  ================  ===================================================
+=========  ================  ===================================================
+Kind       Payload [19:11]   Value
+=========  ================  ===================================================
+0 none     0                 read not valid, a taken entry with a parity error,
+                             or a build without congestion
+1 pair     [16:11] tag,      as in section 8.7
+           [19:17] metric
+2 stamp    ``pick_stamp``    the request's stamp
+3 report   R[D]              the measured skew, bit 19 zero
+=========  ================  ===================================================
 
 12.4 Measurement
 ----------------
