@@ -1179,6 +1179,7 @@ Unit                      Instances  Layout cells        Result                 
 ``asl_lane``              4          9,180               smoke, random and skew pass       ``make gate-smoke-lane gate-random-lane gate-skew-lane``
 ``asl_fbtx_pick``         4          6,582               smoke, random and skew pass       ``make gate-smoke-fbtx_pick gate-random-fbtx_pick
                                                                                            gate-skew-fbtx_pick``
+``asl_csr``               1          25,806              smoke, random and skew pass       ``make gate-smoke-csr gate-random-csr gate-skew-csr``
 ========================  =========  ==================  ================================  ======================================================
 
 ``asl_gap`` has no routed netlist (section 2.7), and the ``asl_fbtx`` and
