@@ -16,15 +16,8 @@ module asl_pend_formal (
 );
 
   `include "asl_defs.vh"
+  `include "asl_tl_formal_params.vh"
 
-  // Two leaves (0 and 8) share bank 0, whose pointer macro holds their two
-  // pointer words. The to-leaf entries take no arrivals.
-  localparam BANKS = 1;
-  localparam COLS = 2;
-  localparam ROWS = 2;
-  localparam TAGS = COLS * 8;
-  localparam TAG_W = 4;
-  localparam WORD_W = 8 * ASL_TL_W;
   localparam HISTORY = ASL_PICK_CLEAR - ASL_PICK_READ;
 
   input wire clk;
@@ -38,136 +31,19 @@ module asl_pend_formal (
   input wire [ASL_SKEW_W-1:0] res_value;
   input wire [ASL_STAMP_SHIFT_W-1:0] res_shift;
 
-  // ---------------------------------------------------------------- reset
-  reg rst_n = 1'b0;
-  always @(posedge clk) rst_n <= 1'b1;
+  // ---------------------------------------------------------------- arrivals and stamps
+  // The to-leaf entries take no arrivals, and the requests carry no stamps.
+  wire [ASL_LANES-1:0] arr_valid = {ASL_LANES{1'b0}};
+  wire [ASL_LANES*ASL_LEAF_W-1:0] tl_leaf = {ASL_LANES * ASL_LEAF_W{1'b0}};
+  wire [ASL_LANES*ASL_UPLINK_W-1:0] tl_tag = {ASL_LANES * ASL_UPLINK_W{1'b0}};
+  wire [ASL_LANES*ASL_METRIC_W-1:0] arr_metric = {ASL_LANES * ASL_METRIC_W{1'b0}};
+  wire [ASL_LANES*ASL_STAMP_W-1:0] pick_stamp = {ASL_LANES * ASL_STAMP_W{1'b0}};
 
-  // ---------------------------------------------------------------- stimulus
-  wire [ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
-  wire [ASL_LEAF_W-1:0] res_leaf = {6'd0, res_row, 3'd0};
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_stim
-      assign pick_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W] = {6'd0, pick_row[lane], 3'd0};
-    end
-  endgenerate
-
-  always @(*) begin
-    m_every : assume (stamp_every == 5'd2 || stamp_every == 5'd4 || stamp_every == 5'd8 ||
-        stamp_every == 5'd16);
-  end
-
-  // ---------------------------------------------------------------- design
-  wire [BANKS-1:0] rd_en;
-  wire [BANKS*ASL_CTB_ROW_W-1:0] rd_row;
-  wire [BANKS*TAGS*ASL_TL_W-1:0] rd_data;
-  wire [BANKS*ASL_PW_W-1:0] rd_ptr;
-  wire [ASL_LANES-1:0] clr_valid;
-  wire [ASL_LANES*ASL_LEAF_W-1:0] clr_leaf;
-  wire [ASL_LANES*ASL_UPLINK_W-1:0] clr_tag;
-  wire [ASL_LANES*ASL_METRIC_W-1:0] clr_metric;
-  wire [ASL_LANES-1:0] clr_par;
-  wire [BANKS-1:0] ptr_wen;
-  wire [BANKS*ASL_CTB_ROW_W-1:0] ptr_row;
-  wire [BANKS*ASL_PW_PICK_W-1:0] ptr_value;
-  wire [BANKS-1:0] pend_clr;
-  wire [2:0] drop_count;
-  wire ev_lost;
-  wire [ASL_LANES-1:0] pick_ready;
-  wire [ASL_LANES-1:0] rsp_valid;
-  wire [ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
-  wire [ASL_LANES-1:0] ev_pick;
-  wire [ASL_LANES-1:0] ev_changed;
-  wire [ASL_LANES-1:0] ev_refresh;
-  wire [ASL_LANES-1:0] ev_perr;
-  wire [ASL_LANES-1:0] ev_stamp;
-  wire [ASL_LANES-1:0] ev_report;
-  wire [ASL_LANES-1:0] ev_rperr;
-
-  asl_ctb_tol #(
-      .BANKS(BANKS),
-      .COLS (COLS),
-      .ROWS (ROWS)
-  ) u_tol (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ctb_clr_q         (1'b0),
-      .ctb_clr_row_q     ({ASL_CTB_ROW_W{1'b0}}),
-      .fbrx_tl_valid     ({ASL_LANES{1'b0}}),
-      .fbrx_tl_leaf      ({ASL_LANES * ASL_LEAF_W{1'b0}}),
-      .fbrx_tl_tag       ({ASL_LANES * ASL_UPLINK_W{1'b0}}),
-      .fbrx_tl_metric    ({ASL_LANES * ASL_METRIC_W{1'b0}}),
-      .fbtx_tl_rd_en     (rd_en),
-      .fbtx_tl_rd_row    (rd_row),
-      .ctb_tl_rd_data    (rd_data),
-      .ctb_tl_rd_ptr     (rd_ptr),
-      .fbtx_tl_clr_valid (clr_valid),
-      .fbtx_tl_clr_leaf  (clr_leaf),
-      .fbtx_tl_clr_tag   (clr_tag),
-      .fbtx_tl_clr_metric(clr_metric),
-      .fbtx_tl_clr_par   (clr_par),
-      .fbtx_tl_ptr_wen   (ptr_wen),
-      .fbtx_tl_ptr_row   (ptr_row),
-      .fbtx_tl_ptr_value (ptr_value),
-      .fbtx_tl_pend_clr  (pend_clr),
-      .skew_res_valid    (res_valid),
-      .skew_res_leaf     (res_leaf),
-      .skew_res_value    (res_value),
-      .skew_res_shift    (res_shift),
-      .ctb_ev_lost       (ev_lost),
-      .ctb_tl_drop_count (drop_count)
-  );
-
-  asl_fbtx #(
-      .BANKS(BANKS),
-      .TAGS (TAGS),
-      .TAG_W(TAG_W)
-  ) u_fbtx (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .pick_valid        (pick_valid),
-      .pick_ready        (pick_ready),
-      .pick_leaf         (pick_leaf),
-      .pick_uplink       ({ASL_LANES * ASL_UPLINK_W{1'b0}}),
-      .pick_stamp        ({ASL_LANES * ASL_STAMP_W{1'b0}}),
-      .rsp_valid         (rsp_valid),
-      .rsp_shim          (rsp_shim),
-      .csr_leaf_id       ({ASL_LEAF_W{1'b0}}),
-      .dre_metric        ({ASL_UPLINKS * ASL_METRIC_W{1'b0}}),
-      .csr_skew_en       (skew_en),
-      .csr_stamp_every   (stamp_every),
-      .csr_stamp_shift   (stamp_shift),
-      .ctb_tl_clr_q      (1'b0),
-      .fbtx_tl_rd_en     (rd_en),
-      .fbtx_tl_rd_row    (rd_row),
-      .ctb_tl_rd_data    (rd_data),
-      .ctb_tl_rd_ptr     (rd_ptr),
-      .fbtx_tl_clr_valid (clr_valid),
-      .fbtx_tl_clr_leaf  (clr_leaf),
-      .fbtx_tl_clr_tag   (clr_tag),
-      .fbtx_tl_clr_metric(clr_metric),
-      .fbtx_tl_clr_par   (clr_par),
-      .fbtx_tl_ptr_wen   (ptr_wen),
-      .fbtx_tl_ptr_row   (ptr_row),
-      .fbtx_tl_ptr_value (ptr_value),
-      .fbtx_tl_pend_clr  (pend_clr),
-      .fbtx_ev_pick      (ev_pick),
-      .fbtx_ev_changed   (ev_changed),
-      .fbtx_ev_refresh   (ev_refresh),
-      .fbtx_ev_perr      (ev_perr),
-      .fbtx_ev_stamp     (ev_stamp),
-      .fbtx_ev_report    (ev_report),
-      .fbtx_ev_rperr     (ev_rperr)
-  );
+  `include "asl_tl_formal_env.svh"
 
   // ---------------------------------------------------------------- start state
   // The to-leaf entries start cleared; the two pointer words start with
   // any value, so a stored result may be pending, stale or of bad parity.
-  wire [WORD_W-1:0] word00 = u_tol.g_bank[0].g_col[0].u_ram.mem_q[0];
-  wire [WORD_W-1:0] word01 = u_tol.g_bank[0].g_col[1].u_ram.mem_q[0];
-  wire [WORD_W-1:0] word10 = u_tol.g_bank[0].g_col[0].u_ram.mem_q[1];
-  wire [WORD_W-1:0] word11 = u_tol.g_bank[0].g_col[1].u_ram.mem_q[1];
   wire [ASL_PW_W-1:0] stored0 = u_tol.g_bank[0].u_ptr_ram.mem_q[0][ASL_PW_W-1:0];
   wire [ASL_PW_W-1:0] stored1 = u_tol.g_bank[0].u_ptr_ram.mem_q[1][ASL_PW_W-1:0];
 
@@ -294,6 +170,7 @@ module asl_pend_formal (
     end
   end
 
+  genvar lane;
   generate
     for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_report
       always @(*) begin

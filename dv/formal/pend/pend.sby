@@ -62,6 +62,8 @@ opt -fast
 
 [files]
 rtl/include/asl_defs.vh
+dv/formal/asl_tl_formal_params.vh
+dv/formal/asl_tl_formal_env.svh
 rtl/lib/asl_ram_rf.v
 rtl/lib/asl_onehot_mux.v
 rtl/units/asl_ctb_queue.v
