@@ -128,9 +128,17 @@ counted 2,048 to 3,072 age flops with four one-bit reads of 1,024 to 1, but
 with their decrement at each window boundary, the clear and the read trees
 they take 26,573 cells. Keeping the three age bits of eight leaves in one
 word of a further register file, read by each lane with the gap table, would
-remove most of them and has not been tried. The from-leaf merge queues of
-``asl_ctb``, whose source file did not change, came out 110 cells larger each
-(1,297 against 1,187), about 7,000 cells in all, which has not been traced.
+remove most of them and has not been tried. The 64 from-leaf merge queues of
+``asl_ctb``, whose source file did not change, came out at 1,297 cells each
+against 1,141 (1,187 for the first), 9,938 cells more in all (``make synth``).
+This is synthesis variation, not a change in the queue or in what the block
+gives it. Each queue is kept as its own module with the same elaborated input
+at both commits, yosys running the flow's synthesis steps on the queue alone
+gives the same 1,334-cell netlist from either commit, and beside one other
+unit in the same run the same 1,440 cells before ABC map to between 1,106 and
+1,334. Over the 450 modules whose elaborated input did not change the net
+growth is 3,397 cells (``make synth``), because others came out smaller
+(``asl_flt_wbuf`` by 5,762 cells).
 
 2 Layout
 ========
