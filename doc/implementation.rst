@@ -133,8 +133,10 @@ remove most of them and has not been tried. The 64 from-leaf merge queues of
 against 1,141 (1,187 for the first), 9,938 cells more in all (``make synth``).
 This is synthesis variation, not a change in the queue or in what the block
 gives it. Each queue is kept as its own module with the same elaborated input
-at both commits, yosys running the flow's synthesis steps on the queue alone
-gives the same 1,334-cell netlist from either commit, and beside one other
+at both commits, and the queue of bank 3, column 5 of the two netlists was
+proved equal by a yosys equivalence check. The flow's synthesis steps run by
+hand in yosys on the queue alone (no make target, the script was not kept)
+give the same 1,334-cell netlist from either commit, and beside one other
 unit in the same run the same 1,440 cells before ABC map to between 1,106 and
 1,334. Over the 450 modules whose elaborated input did not change the net
 growth is 3,397 cells (``make synth``), because others came out smaller

@@ -147,7 +147,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040 on a cluster of the 16 from-leaf macros and eight column queues of bank 7), once with the flow's settings and once with clusters of at most eight macros, so every placed figure comes from the coarse placement of `make timing-quick`. It was not run again on the release 1.2 netlist.
-- The adaptive gap misses the plan's cell budget: the release 1.2 netlist has 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, while its 13 macros are within the budget. Most of the excess is the freshness state of `asl_gap` in flops (`asl_gap_age`, 26,573 cells for 3,072 age flops with their decrement, clear and four 1,024-to-1 reads), and about 7,000 cells come from from-leaf merge queues whose source file did not change, which has not been traced. One design was measured. Keeping the age bits of eight leaves in one word of a further register file, read by each lane beside its gap table, would remove most of the flops and has not been tried. `asl_gap` (44,866 cells in its unit synthesis, `make pnr-gap`) is also past the 20,000 cells at which units are laid out in parts.
+- The adaptive gap misses the plan's cell budget: the release 1.2 netlist has 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, while its 13 macros are within the budget. Most of the excess is the freshness state of `asl_gap` in flops (`asl_gap_age`, 26,573 cells for 3,072 age flops with their decrement, clear and four 1,024-to-1 reads), and 9,938 cells come from the 64 from-leaf merge queues, whose RTL and inputs did not change and which synthesis mapped to 1,297 cells each against 1,141 (synthesis variation, `doc/implementation.rst` section 1.2). One design was measured. Keeping the age bits of eight leaves in one word of a further register file, read by each lane beside its gap table, would remove most of the flops and has not been tried. `asl_gap` (44,866 cells in its unit synthesis, `make pnr-gap`) is also past the 20,000 cells at which units are laid out in parts.
 - T5 does not separate the feature from a fixed gap: with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets, because congestion choices at flowlet starts keep the balance without re-pathing, and the 2 us fixed gap reorders packets. The fabric's remote leaves measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
 - Bits 11 to 13 of IRQ_STATUS (GAP_DROP, SKEW_PERR, SKEW_LOST) and the `irq` pin follow their events and their write-one-to-clear one cycle later than the other bits, which no register read can see but the pin can. The specification does not give the delay from an event to its interrupt bit.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle of an init start or of a STAMP_SHIFT change is lost without a GAP_DROP count (section 12.5).
