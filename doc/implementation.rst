@@ -439,6 +439,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_chg_bank``          5,785   4       11,635.5  7,668   0         0    0:12      8.7      ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          21,737  2       56,897.6  24,662  0         0    1:16      13.6     ``make pnr-chg_lane pnr-eco-chg_lane``
 ``asl_skew``              4,120   8       2,688.0   4,950   0         0    0:38      3.8      ``make pnr-skew``
+``asl_gap``               45,235  5       6,428.7   45,551  0         0    1:53      13.2     ``make pnr-gap``
 ========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
 
 The timing and power figures of the same runs are given in the table below
@@ -467,9 +468,10 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_chg_bank``          59.0      0.0     76.5     250.7     0.0     16.3     4.22   met                              ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          170.1     0.0     6.7      693.6     0.0     -1.7     4.24   not met: hold -1.7 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
 ``asl_skew``              195.8     0.0     47.0     311.4     0.0     6.2      15.73  met                              ``make pnr-skew``
+``asl_gap``               60.6      0.0     41.5     315.3     0.0     5.7      12.31  met                              ``make pnr-gap``
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
-The ``asl_skew``, ``asl_fbrx``, ``asl_age``, ``asl_lane``,
+The ``asl_skew``, ``asl_gap``, ``asl_fbrx``, ``asl_age``, ``asl_lane``,
 ``asl_fbtx_pick`` and ``asl_csr`` rows were run on the release 1.2 RTL
 (``asl_age`` after its window counter change of section 1.1, the others at
 commit 408e01b, whose files of those units are those of this tree), and
@@ -828,16 +830,19 @@ abstract that leaves the upper layers to the parent, has not been tried.
 ``asl_gap`` (``make pnr-gap``, five register-file macros, 45%) has 44,866
 cells after its unit synthesis, of which 26,573 are the age flops and their
 reads in ``asl_gap_age``, so it is past the 20,000 cells at which units are
-laid out in parts, and it was laid out whole once on the release 1.2 RTL.
-The macro placer raised the utilization to 63% to fit the macros, hold repair
-after clock tree synthesis added 1,490 buffers, and global routing finished
-without overflow at 19% of the routing resources with 26.6 ps of WC setup
-slack and no TNS on estimated parasitics. Detailed routing left 16,140
-violations after its first pass (46.7 minutes at two threads, 11.8 GB) and
-was stopped in its second pass, because the memory was needed for the
-continuous-integration run, so the unit has no routed layout and no
-figures. A layout with ``asl_gap_age`` as a part, or with the age bits in a
-register file (section 1.2), has not been tried.
+laid out in parts. It was laid out whole. The macro placer raised the
+utilization to 63% to fit the macros, hold repair after clock tree synthesis
+added 1,490 buffers, and global routing finished without overflow at 19% of
+the routing resources with 26.6 ps of WC setup slack on estimated
+parasitics. The first detailed routing, at two threads, left 16,140
+violations after its first pass (46.7 minutes, 11.8 GB) and was stopped in
+its second pass for memory. It was then run again from the saved global
+route, with the RTL stamp unchanged, at six threads with no other large
+layout beside it. The violations fell to 2,978, 2,283 and 77 in the next
+three passes, mostly end-of-line keep-out on M2, and to none in the eighth pass,
+63 minutes and 13.2 GB at peak. The routed unit met at both corners with
+the figures of section 2.6, whose run time counts the last start of each
+step.
 
 The ``asl_fbtx`` parent was not laid out again on the release 1.2 RTL. Its
 part ``asl_fbtx_pick`` was (section 2.6), but the parent's detailed routing

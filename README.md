@@ -128,9 +128,9 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
-| Layout runs routed | every net routed, no DRC violation | 19 runs, 0 unrouted nets, 0 DRC; `asl_gap` not routed (see known issues) | unit, part and parent layouts | `make pnr-UNIT` |
+| Layout runs routed | every net routed, no DRC violation | 20 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 40.4 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 17 other runs (`asl_sel`); `asl_csr` of the release 1.2 RTL met at 3.2 ps after its post-route repair (-2.1 ps before) | unit, part and parent layouts; `asl_skew`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 17 other runs (`asl_sel`); `asl_csr` of the release 1.2 RTL met at 3.2 ps after its post-route repair (-2.1 ps before), `asl_gap` met at 5.7 ps | unit, part and parent layouts; `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 9,594 cycles, 19,164 decisions with their stamps (88 at an adaptive gap, 72 of them below GAP: 16 starts after an idle time above G within GAP, 32 hits inside G, 8 collisions of another flow held by GAP, and 8 hits with ADAPT_EN clear after the same idle time), 2,966 pick responses (414 stamps, 30 skew reports), 10,392 arrivals (1,764 stamps, 9 skew reports), 83 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept; a copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches | release 1.2 netlist | `make gate-block` |
@@ -147,7 +147,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040 on a cluster of the 16 from-leaf macros and eight column queues of bank 7), once with the flow's settings and once with clusters of at most eight macros, so every placed figure comes from the coarse placement of `make timing-quick`. It was not run again on the release 1.2 netlist.
-- The adaptive gap misses the plan's cell budget: the release 1.2 netlist has 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, while its 13 macros are within the budget. Most of the excess is the freshness state of `asl_gap` in flops (`asl_gap_age`, 26,573 cells for 3,072 age flops with their decrement, clear and four 1,024-to-1 reads), and 9,938 cells come from the 64 from-leaf merge queues, whose RTL and inputs did not change and which synthesis mapped to 1,297 cells each against 1,141 (synthesis variation, `doc/implementation.rst` section 1.2). One design was measured. Keeping the age bits of eight leaves in one word of a further register file, read by each lane beside its gap table, would remove most of the flops and has not been tried. `asl_gap` (44,866 cells in its unit synthesis, `make pnr-gap`) is also past the 20,000 cells at which units are laid out in parts.
+- The adaptive gap misses the plan's cell budget: the release 1.2 netlist has 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, while its 13 macros are within the budget. Most of the excess is the freshness state of `asl_gap` in flops (`asl_gap_age`, 26,573 cells for 3,072 age flops with their decrement, clear and four 1,024-to-1 reads), and 9,938 cells come from the 64 from-leaf merge queues, whose RTL and inputs did not change and which synthesis mapped to 1,297 cells each against 1,141 (synthesis variation, `doc/implementation.rst` section 1.2). One design was measured. Keeping the age bits of eight leaves in one word of a further register file, read by each lane beside its gap table, would remove most of the flops and has not been tried. `asl_gap` (44,866 cells in its unit synthesis) is also past the 20,000 cells at which units are laid out in parts, and it was laid out whole (`make pnr-gap`, met, with a detailed routing of eight passes, 63 minutes and 13.2 GB at six threads).
 - T5 does not separate the feature from a fixed gap: with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets, because congestion choices at flowlet starts keep the balance without re-pathing, and the 2 us fixed gap reorders packets. The fabric's remote leaves measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
 - Bits 11 to 13 of IRQ_STATUS (GAP_DROP, SKEW_PERR, SKEW_LOST) and the `irq` pin follow their events and their write-one-to-clear one cycle later than the other bits, which no register read can see but the pin can. The specification does not give the delay from an event to its interrupt bit.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle of an init start or of a STAMP_SHIFT change is lost without a GAP_DROP count (section 12.5).
@@ -155,7 +155,6 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. They keep GAP at 20 quanta or less and timestamps below 2,048 quanta after each init, so neither reaches the sweeper's clear or the timestamp wrap with an adaptive gap.
 - `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route. An attempt different in kind, 110 ps of hold uncertainty at the macro clock pins during the repair after clock tree synthesis, missed by 40.7 ps at BC and 34.2 ps at WC after routing (`make pnr-flt` with `ASL_HOLD_REPAIR_asl_flt = 20 50 110`), so the best figure stays -11.9 ps.
 - `asl_chg_lane` misses hold at BC by 1.7 ps (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The attempt different in kind from the repairs after routing, a 40 ps hold target at the bank inputs that clocks the register tree later than the banks, routed with no violation and missed by 7.9 ps (18.8 ps on the release 1.0 RTL without it), because extraction after routing moves the register clocks 115.7 ps earlier than the estimate after clock tree synthesis and bank 0's clock pin only 52.7 ps earlier. The post-route repair then left 1.7 ps.
-- `asl_gap` has no routed layout. Laid out whole once (`make pnr-gap`, 44,866 cells after unit synthesis, five macros), it met setup after global routing with 26.6 ps of WC slack and no overflow, but detailed routing left 16,140 violations after its first pass (46.7 minutes at two threads, 11.8 GB) and was stopped for lack of time and memory. The unit is past the 20,000 cells at which units are laid out in parts. A second attempt, with `asl_gap_age` as a part or the age bits in a register file, has not been made.
 - The `asl_fbtx` parent was not laid out again on the release 1.2 RTL, because its detailed routing needs about 20 GB, which did not fit beside the other runs. Its part `asl_fbtx_pick` was (`make pnr-fbtx_pick`, met), and its figures in `doc/implementation.rst` are those of the release 1.0 RTL. The pointer words and result slots of the adaptive gap are in the `asl_ctb_tol` parent, which has no layout on any RTL (below).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so `asl_skew` and `asl_gap` are idle apart from the decision stamps and their power under the feature is not measured.
