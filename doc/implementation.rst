@@ -1189,6 +1189,7 @@ faults), all checked against the reference model.
 Unit                      Instances  Layout cells        Result                            Make target
 ========================  =========  ==================  ================================  ======================================================
 ``asl_skew``              1          4,128 (8 macros)    smoke, random and skew pass       ``make gate-smoke-skew gate-random-skew gate-skew-skew``
+``asl_gap``               1          45,240 (5 macros)   smoke, random and skew pass       ``make gate-smoke-gap gate-random-gap gate-skew-gap``
 ``asl_fbrx``              1          922                 smoke, random and skew pass       ``make gate-smoke-fbrx gate-random-fbrx gate-skew-fbrx``
 ``asl_age``               1          2,455               smoke, random and skew pass       ``make gate-smoke-age gate-random-age gate-skew-age``
 ``asl_lane``              4          9,180               smoke, random and skew pass       ``make gate-smoke-lane gate-random-lane gate-skew-lane``
@@ -1197,10 +1198,10 @@ Unit                      Instances  Layout cells        Result                 
 ``asl_csr``               1          25,806              smoke, random and skew pass       ``make gate-smoke-csr gate-random-csr gate-skew-csr``
 ========================  =========  ==================  ================================  ======================================================
 
-``asl_gap`` has no routed netlist (section 2.7), and the ``asl_fbtx`` and
-``asl_ctb_tol`` parents, which hold the payload choice and the result
-slots, have no layout on the release 1.2 RTL, so that logic has been run at
-gate level only inside the block netlist (section 3.2). No planted fault
+The ``asl_fbtx`` and ``asl_ctb_tol`` parents, which hold the payload
+choice and the result slots, have no layout on the release 1.2 RTL, so that
+logic has been run at gate level only inside the block netlist (section
+3.2). No planted fault
 was run on a release 1.2 unit netlist.
 
 Verilator does not take the UDP tables of the platform's models, so

@@ -134,7 +134,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 9,594 cycles, 19,164 decisions with their stamps (88 at an adaptive gap, 72 of them below GAP: 16 starts after an idle time above G within GAP, 32 hits inside G, 8 collisions of another flow held by GAP, and 8 hits with ADAPT_EN clear after the same idle time), 2,966 pick responses (414 stamps, 30 skew reports), 10,392 arrivals (1,764 stamps, 9 skew reports), 83 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept; a copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches | release 1.2 netlist | `make gate-block` |
-| Top-level tests on unit layout netlists, release 1.2 | reference model checks every decision | smoke, random and adaptive gap random test (`skew_random`, 510,516 decisions, stamps, reports and RAM faults) passed on the routed `asl_skew`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` (after its hold repair) | unit layouts of the release 1.2 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-UNIT` |
+| Top-level tests on unit layout netlists, release 1.2 | reference model checks every decision | smoke, random and adaptive gap random test (`skew_random`, 510,516 decisions, stamps, reports and RAM faults) passed on the routed `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` (after its hold repair) | unit layouts of the release 1.2 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-UNIT` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 487 mW, of which 465 mW RAM macros (461 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
 | T3 power at 100% load, TT corner, unplaced | printed | 514 mW, of which 465 mW RAM macros (488 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
