@@ -60,7 +60,8 @@ GATE_BLOCK_ARGS  ?=
 GATE_BLOCK_RTL    = $(shell sed -n 's/^-f //p' rtl/asl_sources.f | xargs cat) $(shell grep -v '^-f' rtl/asl_sources.f)
 CXX              ?= g++
 
-$(GATE_BLOCK_STIM): dv/gate/gate_block_stim.cpp $(GATE_BLOCK_MODEL) $(TB_MODEL)/asl_model.h sw/include/asl_regs.h
+$(GATE_BLOCK_STIM): dv/gate/gate_block_stim.cpp $(GATE_BLOCK_MODEL) $(TB_MODEL)/asl_model.h $(TB_MODEL)/asl_timebase.h \
+                    sw/include/asl_regs.h
 	@mkdir -p $(GATE_BLOCK_DIR)
 	$(CXX) -O1 -std=c++17 -Wall -I$(TB_MODEL) -Isw/include -o $@ dv/gate/gate_block_stim.cpp \
 	  $(GATE_BLOCK_MODEL) -lz

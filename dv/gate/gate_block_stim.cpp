@@ -3,6 +3,7 @@
 // ============================================================================
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -14,6 +15,7 @@
 #include <vector>
 
 #include "asl_model.h"
+#include "asl_timebase.h"
 
 namespace {
 
@@ -27,6 +29,8 @@ constexpr int kIrqSettle    = 4;   // cycles an exact interrupt change may take 
 constexpr int kCommitSettle = 48;  // cycles a commit may take to raise COMMIT_DONE
 constexpr int kTileRun      = 5;   // tile reservation run length (section 8.1)
 constexpr uint32_t kSentinel = 0xA5;
+constexpr int kGapBits      = 12;  // width of GAP and of G
+static_assert((1u << kGapBits) - 1 == ASL_GAP_MASK, "gap width out of step");
 
 // ---------------------------------------------------------------- row layout
 // Bit offsets of the stimulus row, from bit 0.
@@ -150,6 +154,11 @@ struct Counts {
   uint64_t adapted = 0, adapted_below = 0, adapted_min = 0, adapted_clamped = 0, adapted_shifted = 0;
   uint64_t adapt_starts = 0, adapt_hits = 0, clear_hits = 0, rival_collisions = 0;
   uint64_t info_fresh = 0, info_stale = 0, info_unset = 0;
+
+  // Decisions at an adaptive gap of a new flow, and of a followed flow whose
+  // class would change with bit k of G flipped, by bit and lane
+  std::array<uint64_t, kLanes> adapt_new{};
+  std::array<std::array<uint64_t, kLanes>, kGapBits> decisive_set{}, decisive_clear{};
 };
 
 // expected data of the last read of one register
@@ -213,6 +222,7 @@ class Writer {
 
   asl::Model& model() { return model_; }
   int64_t cycle() const { return cycle_; }
+  int64_t quanta_now() const { return static_cast<int64_t>(model_.now_ns() >> model_.quantum()); }
   uint64_t uplink_up = ~0ull;
   int64_t idle_cycle = -1;  // no descriptor on any lane in this cycle
   std::array<std::deque<asl::PickIn>, kLanes> pick_queue;
@@ -641,6 +651,20 @@ void Writer::note_probe(const asl::DescTrace& trace, const asl::Decision& decisi
   ProbeState& state = found->second;
   const int64_t age = trace.tq - state.tq;
   const bool live   = state.entry && ((trace.snap & trace.members) >> state.path & 1);
+
+  // A bit of G is decisive when flipping it moves G across the age. Only
+  // classes that agree with the age are counted.
+  if (trace.adapted && !state.entry) counts.adapt_new[trace.lane]++;
+  if (trace.adapted && live && trace.cls == (age <= trace.gap ? asl::kClassHit : asl::kClassStart)) {
+    for (int bit = 0; bit < kGapBits; bit++) {
+      const int64_t flipped = trace.gap ^ (1u << bit);
+      if ((age <= trace.gap) == (age <= flipped)) continue;
+      if ((trace.gap >> bit) & 1)
+        counts.decisive_set[bit][trace.lane]++;
+      else
+        counts.decisive_clear[bit][trace.lane]++;
+    }
+  }
   if (live && age <= trace.gap_reg) {
     if (trace.adapted && age > trace.gap && trace.cls == asl::kClassStart) counts.adapt_starts++;
     if (trace.adapted && trace.gap < trace.gap_reg && age <= trace.gap && trace.cls == asl::kClassHit)
@@ -829,6 +853,18 @@ void Writer::summary() const {
          (unsigned long long)counts.adapt_hits, (unsigned long long)counts.clear_hits,
          (unsigned long long)counts.rival_collisions, (unsigned long long)counts.info_fresh,
          (unsigned long long)counts.info_stale, (unsigned long long)counts.info_unset);
+  uint64_t adapt_new = 0;
+  for (uint64_t n : counts.adapt_new) adapt_new += n;
+  printf("stim: adapt_new=%llu decisive by G bit, set/clear:", (unsigned long long)adapt_new);
+  for (int bit = 0; bit < kGapBits; bit++) {
+    uint64_t set = 0, clear = 0;
+    for (int lane = 0; lane < kLanes; lane++) {
+      set += counts.decisive_set[bit][lane];
+      clear += counts.decisive_clear[bit][lane];
+    }
+    printf(" %d:%llu/%llu", bit, (unsigned long long)set, (unsigned long long)clear);
+  }
+  printf("\n");
   printf("stim: counters");
   for (int i = 0; i < asl::kNumCounters; i++)
     printf(" %s=%u", asl::counter_name(i), model_.counter(i));
@@ -875,6 +911,16 @@ struct Scene {
   std::deque<uint32_t> reports;
   std::vector<uint16_t> pick_leaves;
   std::map<int64_t, std::vector<std::pair<int, Flow>>> planned;
+
+  // Flows sent by timestamp: each waits for its due quantum (at once when
+  // -1), and the next idle time then sets the next due quantum.
+  struct Timed {
+    int lane = 0;
+    Flow flow;
+    std::deque<int64_t> idles;
+    int64_t due = -1;
+  };
+  std::vector<Timed> timed;
 };
 
 Flow make_flow(Writer& writer, uint8_t group) {
@@ -991,6 +1037,30 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
     }
     scene.planned.erase(planned);
   }
+
+  // timed flows, the oldest first on each lane
+  uint8_t sent = 0;
+  const int64_t now = writer.quanta_now();
+  for (auto it = scene.timed.begin(); it != scene.timed.end();) {
+    if (((sent >> it->lane) & 1) || it->due > now) {
+      ++it;
+      continue;
+    }
+    asl::DescIn& desc = in.desc[it->lane];
+    desc.valid = true;
+    desc.key   = it->flow.key;
+    desc.group = it->flow.group;
+    desc.leaf  = it->flow.leaf;
+    desc.len   = static_cast<uint16_t>(64 + writer.skew_below(9000));
+    sent |= static_cast<uint8_t>(1u << it->lane);
+    if (it->idles.empty()) {
+      it = scene.timed.erase(it);
+      continue;
+    }
+    it->due = now + it->idles.front();
+    it->idles.pop_front();
+    ++it;
+  }
   if (!scene.events) return;
 
   // transmit events, weighted towards the low members of group 1
@@ -1090,9 +1160,6 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
 constexpr int kShortIdle = 3;
 constexpr int kLongIdle  = 24;
 
-// cycles of a number of quanta at the reset clock period and quantum
-int64_t quanta_cycles(int quanta) { return (static_cast<int64_t>(quanta) * 2048 + 99) / 100; }
-
 // A followed descriptor in the first cycle from `at` in which its lane has
 // no other, returning that cycle
 int64_t plan(Scene& scene, int lane, int64_t at, const Flow& flow) {
@@ -1113,9 +1180,11 @@ int64_t plan(Scene& scene, int lane, int64_t at, const Flow& flow) {
 // after another long idle time. Returns the last planned cycle.
 int64_t plan_batch(Writer& writer, Scene& scene, const std::vector<uint16_t>& leaves,
                    const std::vector<uint16_t>& rival_leaves) {
-  const int64_t start = writer.cycle() + 4;
-  const int64_t brief = quanta_cycles(kShortIdle);
-  const int64_t idle  = quanta_cycles(kLongIdle);
+  const int64_t start     = writer.cycle() + 4;
+  const double per_quantum = asl::cycles_per_quantum(static_cast<int>(writer.model().quantum()),
+                                                     writer.model().reg_value(asl::reg::kClkPeriod));
+  const int64_t brief      = static_cast<int64_t>(std::ceil(kShortIdle * per_quantum));
+  const int64_t idle       = static_cast<int64_t>(std::ceil(kLongIdle * per_quantum));
   int64_t last        = start;
   int index           = 0;
   for (uint16_t leaf : leaves) {
@@ -1430,6 +1499,72 @@ int main(int argc, char** argv) {
   finish_batch(last);
   scene.stamp_sources.clear();
   scene.pick_leaves.clear();
+
+  // ---------------------------------------------------------------- gap bits
+  // With GAP_MARGIN 1900 and GAP_MIN 1950 the reports give G of 2047 and
+  // 2048, which hold every bit of G set in one and clear in the other, and
+  // 1950, 1985 and 2155. A flow idle for exactly G quanta hits and one idle
+  // for G + 1 starts, and each would change class with any set bit of G
+  // stuck at 0 or any clear bit stuck at 1.
+  //
+  // Such ages take about 42,000 cycles at the reset clock period, so
+  // CLK_PERIOD is raised while the flows wait, and set to one quantum a
+  // cycle while they are sent, which makes every age exact. AGE_PERIOD 0
+  // stops the epochs meanwhile, because three age periods of a few dozen
+  // cycles would leave SCRUB_OVR unpredicted. A window of 65535 ticks keeps
+  // the reports fresh.
+  constexpr uint32_t kSlowPeriod = 0x400000;  // 64 ns
+  constexpr uint32_t kFastPeriod = 0xFF0000;  // 255 ns
+  constexpr int kNearAges        = 40;
+  constexpr int kSlowQuanta      = 48;
+  const std::vector<std::pair<uint16_t, uint16_t>> gap_leaves = {
+      {305, 147}, {314, 148}, {323, 10}, {332, 255}, {341, 85}};
+  writer.write(reg::kAgePeriod, 0);
+  writer.write(reg::kSkewWindow, 65535);
+  writer.write(reg::kStampShift, 0);
+  writer.write(reg::kGap, ASL_GAP_MAX);
+  writer.write(reg::kGapMin, 1950);
+  writer.write(reg::kGapMargin, 1900);
+  for (const auto& [leaf, skew] : gap_leaves) report(leaf, skew);
+  writer.run(12);
+  for (const auto& [leaf, skew] : gap_leaves) skew_info(leaf);
+  writer.write(reg::kClkPeriod, kSlowPeriod);
+
+  // Four new flows a leaf on every lane, idle for G, G + 1, a little less
+  // than G and a little more than G + 1, then for three quanta
+  int index = 0;
+  for (int lane = 0; lane < kLanes; lane++) {
+    for (const auto& [leaf, skew] : gap_leaves) {
+      const int64_t gap = writer.model().gap_of(leaf);
+      const int64_t ages[] = {gap, gap + 1, gap - 1 - writer.skew_below(kNearAges),
+                              gap + 2 + writer.skew_below(kNearAges)};
+      for (int64_t age : ages) {
+        Scene::Timed timed;
+        timed.lane       = lane;
+        timed.flow.key   = writer.random_key();
+        timed.flow.group = static_cast<uint8_t>(1 + index++ % 2);
+        timed.flow.leaf  = leaf;
+        timed.idles      = {age, 3};
+        writer.add_probe(lane, timed.flow.key);
+        scene.timed.push_back(timed);
+      }
+    }
+  }
+  auto waiting_first = [&scene]() {
+    for (const auto& timed : scene.timed)
+      if (timed.due < 0) return true;
+    return false;
+  };
+  while (waiting_first()) writer.tick();
+  writer.write(reg::kClkPeriod, kFastPeriod);
+  int64_t first_due = INT64_MAX;
+  for (const auto& timed : scene.timed) first_due = std::min(first_due, timed.due);
+  while (writer.quanta_now() < first_due - kSlowQuanta) writer.tick();
+  writer.write(reg::kClkPeriod, kSlowPeriod);
+  while (!scene.timed.empty()) writer.tick();
+  writer.run(asl::kLatency);
+  writer.write(reg::kClkPeriod, ASL_CLK_PERIOD_RESET);
+  writer.write(reg::kAgePeriod, 2);
   scene.load = 0.7;
 
   // drain, then read back the state and every counter of section 9.2
@@ -1492,6 +1627,15 @@ int main(int argc, char** argv) {
   need(counts.rival_collisions > 0, "collisions with another flow's entry older than the descriptor's G");
   need(counts.info_fresh > 0, "a fresh SKEW_INFO read with a gap below GAP");
   need(counts.info_stale > 0, "a stale SKEW_INFO read over a stored report");
+  auto every_lane = [](const std::array<uint64_t, kLanes>& by_lane) {
+    return std::all_of(by_lane.begin(), by_lane.end(), [](uint64_t n) { return n > 0; });
+  };
+  need(every_lane(counts.adapt_new), "decisions of new flows at an adaptive gap on every lane");
+  for (int bit = 0; bit < kGapBits; bit++) {
+    const std::string name = "G bit " + std::to_string(bit);
+    need(every_lane(counts.decisive_set[bit]), (name + " set and decisive on every lane").c_str());
+    need(every_lane(counts.decisive_clear[bit]), (name + " clear and decisive on every lane").c_str());
+  }
   auto checked = [](const ReadSeen& read) { return read.seen && read.mask == 0xFFFFFFFFu && read.value != 0; };
   need(checked(writer.tile_ovf_read), "a checked non-zero TILE_OVF read");
   need(checked(writer.tile_rsv_read), "a checked non-zero TILE_RSV read");

@@ -18,6 +18,7 @@
 #include <vector>
 
 #include "asl_shim.h"
+#include "asl_timebase.h"
 #include "tb_env.h"
 #include "verilated.h"
 
@@ -38,7 +39,6 @@ constexpr uint64_t kPeriod = 0x032000;
 uint64_t ns_at(int64_t cycle) { return (static_cast<uint64_t>(cycle) * kPeriod) >> 16; }
 int64_t quanta_at(int64_t cycle, int q) { return static_cast<int64_t>(ns_at(cycle) >> q); }
 uint32_t stamp_at(int64_t cycle, int q) { return static_cast<uint32_t>(quanta_at(cycle, q) & 0xFFF); }
-double cycles_per_quantum(int q) { return static_cast<double>(1u << q) * 65536.0 / kPeriod; }
 
 int64_t first_cycle_with_quanta(int64_t from, int q, int64_t target) {
   while (quanta_at(from, q) < target) from++;
@@ -845,7 +845,7 @@ bool test_gap_phase(Env& env) {
     env.apb_write(reg::kGap, static_cast<uint32_t>(gap));
 
     // spacings around gap-1, gap and gap+1 quanta, in whole cycles
-    const double per_quantum = cycles_per_quantum(q);
+    const double per_quantum = asl::cycles_per_quantum(q, kPeriod);
     std::vector<int> spacings;
     for (int s = gap - 1; s <= gap + 1; s++) {
       int base = static_cast<int>(s * per_quantum);
