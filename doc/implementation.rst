@@ -844,11 +844,19 @@ three passes, mostly end-of-line keep-out on M2, and to none in the eighth pass,
 the figures of section 2.6, whose run time counts the last start of each
 step.
 
-The ``asl_fbtx`` parent was not laid out again on the release 1.2 RTL. Its
-part ``asl_fbtx_pick`` was (section 2.6), but the parent's detailed routing
-needed 20.0 GB, which did not fit beside the other runs. The ``asl_ctb_tol``
-parent, which holds the pointer words and result slots of the adaptive gap,
-has no layout on any RTL, as above.
+The ``asl_fbtx`` parent was laid out once on the release 1.2 RTL (``make
+pnr-fbtx``), with the pick part of section 2.6 as its macros. It ran at two
+threads up to global routing, which finished without overflow at 23% of the
+routing resources, with 37,003 cells and 92.0 ps of WC setup slack on
+estimated parasitics. Detailed routing at three threads left 12,973
+violations after its first pass (29 minutes, 19.1 GB, mostly end-of-line
+keep-out on M2), and was stopped at 80% of its second pass with 5,122
+violations and 20.5 GB in use, because the memory was needed for the
+continuous-integration run. The parent therefore has no routed layout on
+this RTL, and its row in section 2.6 is of the release 1.0 RTL, whose
+routing took 46 minutes at four threads. The ``asl_ctb_tol`` parent, which
+holds the pointer words and result slots of the adaptive gap, has no layout
+on any RTL, as above.
 
 ``asl_ctb`` and ``asl_chg`` have no parent run, so their logic outside the
 parts has no layout, and the port delays that their parts take from
