@@ -1014,6 +1014,18 @@ collisions of another flow judged by GAP beyond the adaptive gap, hits with
 ADAPT_EN clear that the adaptive gap would have ended, and the three kinds
 of SKEW_INFO read.
 
+The phase ends with one batch for the bits of G. With GAP 3,072, GAP_MARGIN
+1,900 and GAP_MIN 1,950, five reports give G of 2,047, 2,048, 1,950, 1,985
+and 2,155, so every bit of G is 1 in one fresh report and 0 in another. On
+every lane, new flows to those leaves are sent again after idle times of
+exactly G and G+1 quanta, just under G and just over G+1. CLK_PERIOD is set
+to 255 ns while the flows wait and to 64 ns, one quantum a cycle, while they
+are sent, so the batch stays short and the ages are exact. A bit of G counts
+as decisive for a decision of a followed flow whose class agrees with its
+age and would change with that bit flipped, and the writer fails unless
+every bit is decisive on every lane both when it is 1 and when it is 0, and
+every lane takes first packets of new flows at an adaptive gap.
+
 The writer fails when the stimulus lacks any of these cases (among them a
 WEIGHT write of a value other than the reset, writes with a field of 0 and
 with a partial PSTRB, a checked WEIGHT read, remaps among live members of
@@ -1032,41 +1044,53 @@ The content of the stimulus is given in the table below.
 ==========================  ==============================================================
 Item                        Count
 ==========================  ==============================================================
-Cycles                      9,594 rows
-Decisions                   19,164 (keep 12,515, congestion 2,888, hash 2,851, remap 167,
-                            no path 743)
-Flowlets                    5,550 starts, 195 collisions, 2,662 inherited installs
-Tile requests               4,970, of which 1,542 get no tile and 28 of those are refused
+Cycles                      10,475 rows
+Decisions                   21,089 (keep 14,168, congestion 3,045, hash 2,936, remap 167,
+                            no path 773)
+Flowlets                    5,751 starts, 236 collisions, 2,706 inherited installs
+Tile requests               5,192, of which 1,586 get no tile and 28 of those are refused
                             by the tile reservation
 Commits                     3 (two during the init, one under traffic)
 WEIGHT transfers            10 writes (9 leave a value other than the reset, 4 hold a
                             field of 0, 4 with a partial PSTRB), 7 reads, all checked
-Weighted decisions          149 remaps among live members of unequal weight, 2,287 tied
-                            choices of which 1,142 among unequal weights, 857 held by
-                            the run count and 225 runs ended, 256 decisions whose weight
+Weighted decisions          149 remaps among live members of unequal weight, 2,390 tied
+                            choices of which 1,245 among unequal weights, 922 held by
+                            the run count and 250 runs ended, 256 decisions whose weight
                             vector differs from that of their first or last cycle
-Single minima               601 congestion choices with a single minimum, 225 tied
+Single minima               655 congestion choices with a single minimum, 236 tied
                             choices that follow one in the same group and tile, of which
-                            137 would take another uplink had it moved the tie state
-Transmit events             24,850
-Fabric arrivals             10,392 (272 with a bad version), of the others 1,202 without
-                            a payload, 7,145 feedback pairs, 1,764 stamps and 9 skew
+                            143 would take another uplink had it moved the tie state
+Transmit events             27,695
+Fabric arrivals             11,449 (303 with a bad version), of the others 1,375 without
+                            a payload, 7,993 feedback pairs, 1,764 stamps and 14 skew
                             reports, with 125 cycles of two stamps
-Pick responses              2,966 (2,522 feedback pairs, 414 stamps, 30 skew reports),
-                            384 lane cycles held by ``pick_ready``
-Adaptive gap                30 results stored, 88 decisions at an adaptive gap (72 below
-                            GAP, 36 at GAP_MIN, 16 clamped, 32 at a non-zero
-                            STAMP_SHIFT), 16 starts and 32 hits decided by the adaptive
-                            gap, 8 collisions judged by GAP beyond it, 8 hits with
-                            ADAPT_EN clear beyond it, SKEW_INFO read 4 times fresh, twice
-                            stale and once unreported
-APB transfers               299 (89 reads, 83 of them compared, 210 writes)
+Pick responses              3,236 (2,724 feedback pairs, 482 stamps, 30 skew reports),
+                            427 lane cycles held by ``pick_ready``
+Adaptive gap                30 results stored, 328 decisions at an adaptive gap (312 below
+                            GAP, 84 at GAP_MIN, 16 clamped, 32 at a non-zero
+                            STAMP_SHIFT, 100 first packets of new flows), 57 starts and
+                            137 hits decided by the adaptive gap, 8 collisions judged by
+                            GAP beyond it, 8 hits with ADAPT_EN clear beyond it,
+                            SKEW_INFO read 9 times fresh, twice stale and once unreported
+Bits of G                   each of bits 0 to 11 decisive on every lane, 10 to 26
+                            decisions in all with the bit at 1 and 11 to 40 with it at 0
+APB transfers               320 (94 reads, 88 of them compared, 226 writes)
 ==========================  ==============================================================
 
 The test passed on the ``make synth`` netlist of the release 1.2 RTL
-(664,552 cells) with 0 mismatches over 9,594 cycles (``make gate-block``).
-The Icarus build took 109 s at 7.7 GB and the run 66 minutes at 2.8 GB, and
-``make gate-block-rtl`` passed on the same files in 20 minutes. A copy of the
+(664,552 cells) with 0 mismatches over 10,475 cycles (``make gate-block``).
+The Icarus build took 88 s at 7.7 GB and the run 65 minutes at 2.8 GB, and
+``make gate-block-rtl`` passed on the same files in 18 minutes. A copy of
+the netlist with the D input of ``gap_value_s3[0]`` in the lane 1 read of
+``asl_gap`` tied low (a deliberate test fault, bit 0 of lane 1's G) was not
+run to the batch for the bits of G, which starts at row 9,341. Both runs
+were stopped for memory beside a detailed routing, at rows 2,500 and 7,500,
+without a mismatch. A variant of the stimulus with that batch moved to just
+after the init, which is not committed and lacks one case of the tile
+reservation, passed on the RTL and failed on that copy at cycle 2,888, where
+lane 1 made a congestion choice in place of a keep, with 27 mismatches by
+row 3,000, when it was stopped. On the stimulus before the batch was added
+(9,594 cycles, 19,164 decisions, passed on the same netlist), a copy of the
 netlist in which the D input of ``gap_value_s3[4]`` in the lane 1 read of
 ``asl_gap`` is tied low (a deliberate test fault, bit 4 of lane 1's adaptive
 gap G) failed with 8 mismatches, the first at cycle 8,756, where lane 1 made

@@ -133,7 +133,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 17 other runs (`asl_sel`); `asl_csr` of the release 1.2 RTL met at 3.2 ps after its post-route repair (-2.1 ps before), `asl_gap` met at 5.7 ps | unit, part and parent layouts; `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 9,594 cycles, 19,164 decisions with their stamps (88 at an adaptive gap, 72 of them below GAP: 16 starts after an idle time above G within GAP, 32 hits inside G, 8 collisions of another flow held by GAP, and 8 hits with ADAPT_EN clear after the same idle time), 2,966 pick responses (414 stamps, 30 skew reports), 10,392 arrivals (1,764 stamps, 9 skew reports), 83 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept; a copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches | release 1.2 netlist | `make gate-block` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 10,475 cycles, 21,089 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 57 starts after an idle time above G within GAP, 137 hits inside G, 8 collisions of another flow held by GAP, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,236 pick responses (482 stamps, 30 skew reports), 11,449 arrivals (1,764 stamps, 14 skew reports), 88 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept. A copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches on the stimulus before the batch for the bits of G; the copy with bit 0 held low was not run to that batch (see known issues) | release 1.2 netlist | `make gate-block` |
 | Top-level tests on unit layout netlists, release 1.2 | reference model checks every decision | smoke, random and adaptive gap random test (`skew_random`, 510,516 decisions, stamps, reports and RAM faults) passed on the routed `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` (after its hold repair) | unit layouts of the release 1.2 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-UNIT` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 487 mW, of which 465 mW RAM macros (461 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
@@ -164,7 +164,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 263.3 ps of WC setup and 15.1 ps of BC hold slack) and keeps the block's minimum delays. The `asl_fbtx` parent has not been rerun with that layout, so its figures belong to the pick layout under the earlier fixed delays.
 - The other parts take the block's 800 ps port delays, because only `asl_chg_bank` and `asl_fbtx_pick` have a routed parent.
 - `asl_lane` and `asl_sel` keep only 3.9 ps and 0.1 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold. `asl_sel` with its tie tables (28,892 cells after synthesis, 41,475 routed) is laid out whole, past the 20,000 cells at which units are laid out in parts, at 25% and a placement density of 0.40 (`make pnr-sel`). Its detailed routing needs 16.2 GB at six threads, so it cannot run beside another large layout, and it was stopped twice before it finished from the saved global route. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
-- The block test's adaptive gap phase (`make gate-block`) takes only 88 decisions at an adaptive gap, all on followed flows, with G at 6, 14, 16 and 40 quanta, so bit 0 of G is never 1 and bit 4 only in the STAMP_SHIFT 1 batch, and a stuck bit elsewhere in G could pass it. Its stimulus refuses a stamp arrival in the cycle of a STAMP_SHIFT write, because the specification does not say which shift measures it.
+- A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) was not run to the block test's batch for the bits of G, which starts at row 9,341 of 10,475: both runs were stopped for memory beside a detailed routing, at rows 2,500 and 7,500. A variant of the stimulus with that batch just after the init caught it at cycle 2,888. Bits 9 to 11 of G are decisive in that batch only because it runs at CLK_PERIOD values of 64 ns and 255 ns, and the first packet of a new flow cannot depend on G, so every decisive decision is on a followed flow. The stimulus refuses a stamp arrival in the cycle of a STAMP_SHIFT write, because the specification does not say which shift measures it.
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
