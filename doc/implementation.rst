@@ -1233,8 +1233,12 @@ Unit                      Instances  Layout cells        Result                 
 The ``asl_fbtx`` and ``asl_ctb_tol`` parents, which hold the payload
 choice and the result slots, have no layout on the release 1.2 RTL, so that
 logic has been run at gate level only inside the block netlist (section
-3.2). No planted fault
-was run on a release 1.2 unit netlist.
+3.2). A copy of the routed ``asl_gap`` with the D input of
+``gap_value_s3[2]`` in the lane 0 read tied low (a deliberate test fault,
+bit 2 of lane 0's G) failed the adaptive gap random test on the swapped
+build (``make gate-skew-gap`` with ``PNR_WORK`` naming the copy) at cycle
+4,813, where lane 0 started a new flowlet on a flow that the model kept, and
+229,509 errors were counted by the end of the run.
 
 Verilator does not take the UDP tables of the platform's models, so
 ``dv/gate/liberty_models.py`` writes cell models from the Liberty functions at
