@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "asl_timebase.h"
 #include "tb_env.h"
 #include "tb_tests.h"
 
@@ -623,8 +624,7 @@ bool test_gap_edge(Env& env) {
     env.wait_init_done();
     env.run(static_cast<int64_t>(gap + 2) * (1 << quantum) * 16 / 50 + 100);
 
-    // quantum in cycles of 3.125 ns
-    double cycles_per_quantum = (1 << quantum) / 3.125;
+    const double cycles_per_quantum = asl::cycles_per_quantum(static_cast<int>(quantum));
     auto pairs = std::make_shared<std::vector<Pair>>();
     int64_t base = env.cycle() + 10;
     for (int i = 0; i < 160; i++) {
