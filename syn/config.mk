@@ -85,16 +85,8 @@ export ASL_PORT_BUDGET       = $(ASL_ROOT)/syn/port_budget.tcl
 # At 40% the macro clock net averages 196 um a sink and hold repair needs 674
 # buffers. At 50% the power grid cannot fill a 1 um channel that macro
 # placement leaves (PDN-0179).
-#
-# The asl_ctb_tol parent holds 72 register-file macros beside its part
-# macros. At 45%, with the merge queues as its parts, the top 2% of the
-# global placement congestion estimate stayed at about 1.26 after five
-# routability passes, and that run was stopped there for memory. Those
-# passes inflate cells only into free core area, so the parent now starts at
-# 30% to give them room.
 ASL_UTIL_asl_chg             = 25
 ASL_UTIL_asl_ctb             = 25
-ASL_UTIL_asl_ctb_tol         = 30
 ASL_UTIL_asl_flt             = 40
 ASL_UTIL_asl_csr             = 35
 ASL_UTIL_asl_dre             = 30
@@ -164,6 +156,27 @@ ASL_PINS_ARGS_asl_chg_bank   = -exclude left:* -exclude right:* \
 # the bank ports are.
 ASL_DIE_asl_chg_lane         = 0 0 200 492
 ASL_CORE_asl_chg_lane        = 1.08 1.08 198.92 490.92
+
+# The asl_ctb_tol parent holds 72 register files (8.36 by 33.6 um) and eight
+# arrival parts (52.44 um square), one part and nine files to a bank. At 45%
+# utilization, with the merge queues as its parts, the top 2% of the global
+# placement congestion estimate stayed at about 1.26 after five routability
+# passes. At 30% the macro placer packed the files into blocks with no rows
+# and six arrival parts into one block, over which global routing overflowed
+# (see the halo below).
+#
+# syn/asl_ctb_tol_macros.tcl now gives each bank a band of the core, with
+# its part at the left end and its nine files in a row to the right. The
+# bands must hold a part and a 25 um gap, so the core is 8 x 77.7 um tall.
+# A row is 10 um of channel, the part, 24 um, nine files at a pitch of
+# 26.36 um (an 18 um channel in front of each pin edge) and about 22 um to
+# the right core edge, 328 um in all. The macros then take 21% of the core.
+# The 4,750 port bits go on the right edge and on the top and bottom edges
+# right of x = 75 um, about 11,000 pin sites, and none in front of the
+# parts.
+ASL_DIE_asl_ctb_tol          = 0 0 330 624
+ASL_CORE_asl_ctb_tol         = 1.08 1.08 328.92 622.92
+ASL_PINS_ARGS_asl_ctb_tol    = -exclude left:* -exclude bottom:0-75 -exclude top:0-75
 
 ifneq ($(ASL_DIE_$(ASL_UNIT)),)
 export DIE_AREA              = $(ASL_DIE_$(ASL_UNIT))
@@ -239,6 +252,7 @@ endif
 ASL_MACROS_asl_chg_lane      = syn/asl_chg_lane_macros.tcl
 ASL_MACROS_asl_fbtx          = syn/asl_fbtx_macros.tcl
 ASL_MACROS_asl_chg_bank      = syn/asl_chg_bank_macros.tcl
+ASL_MACROS_asl_ctb_tol       = syn/asl_ctb_tol_macros.tcl
 
 ifneq ($(ASL_MACROS_$(ASL_UNIT)),)
 export MACRO_PLACEMENT_TCL   = $(ASL_ROOT)/$(ASL_MACROS_$(ASL_UNIT))
@@ -321,7 +335,8 @@ export GDS_ALLOW_EMPTY       = fake.*
 # clock tree synthesis pass, but global routing still overflows over the
 # block of six arrival part macros that the placer forms, whose abstract
 # blocks every routing layer. That run was stopped after 20 of its 30 extra
-# iterations.
+# iterations. The parent's macros are now placed by a script, and the halo
+# is kept for a run of the macro placer without it.
 ASL_HALO_asl_ctb_tol         = 5 5
 export MACRO_PLACE_HALO      = $(or $(ASL_HALO_$(ASL_UNIT)),2 2)
 
