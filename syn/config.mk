@@ -170,10 +170,10 @@ ASL_CORE_asl_chg_lane        = 1.08 1.08 198.92 490.92
 # bands must hold a part and a 25 um gap, so the core is 8 x 77.7 um tall.
 # A row is 10 um of channel, the part, 24 um, nine files at a pitch of
 # 26.36 um (an 18 um channel in front of each pin edge) and about 22 um to
-# the right core edge, 328 um in all. The macros then take 21% of the core.
-# The 4,750 port bits go on the right edge and on the top and bottom edges
-# right of x = 75 um, about 11,000 pin sites, and none in front of the
-# parts.
+# the right core edge, 328 um in all. The macros then take 21% of the core,
+# and 24% with the cells after synthesis. The 4,752 port bits go on the
+# right edge and on the top and bottom edges right of x = 75 um (about
+# 1,130 um of edge), and none in front of the parts.
 ASL_DIE_asl_ctb_tol          = 0 0 330 624
 ASL_CORE_asl_ctb_tol         = 1.08 1.08 328.92 622.92
 ASL_PINS_ARGS_asl_ctb_tol    = -exclude left:* -exclude bottom:0-75 -exclude top:0-75
