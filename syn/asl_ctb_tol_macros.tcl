@@ -21,7 +21,7 @@
 # the files to the right on M5 to M7 to reach the ports.
 #
 # This placement has been run as far as global placement, which was stopped
-# in its fourth routability pass. The first three passes estimated 4,949 to
+# after its third routability pass. The three passes estimated 4,949 to
 # 5,067 routing overflow over 12% of the tiles, with the top 2% of tiles at
 # 1.15, and did not improve. Global routing has not been run on it.
 
