@@ -824,8 +824,23 @@ after clock tree synthesis met hold with 5,843 buffers, with 0.1 ps of WC
 setup slack left. Global routing then overflowed over a block of six arrival
 part macros, whose abstract blocks every routing layer, and the run was
 stopped after 20 of its 30 extra iterations, so the parent has no routed
-layout and no figures. A placement that separates the arrival macros, or an
-abstract that leaves the upper layers to the parent, has not been tried.
+layout and no figures.
+
+A third run on the release 1.2 RTL places the macros by script
+(``syn/asl_ctb_tol_macros.tcl``). Each of the eight banks takes a band of a
+330 by 624 um die, with its arrival part at the left end and its nine
+register files in one row to the right, each file with an 18 um channel in
+front of its pin edge, so the parts stand about 25 um apart. The part was
+laid out again first (``make pnr-ctb_tol_arrival``, the figures of section
+2.6 unchanged). The parent passed floorplan, macro placement, power grid and
+pin placement, with the macros at 21% of the core, but global placement
+estimated 5,067, 5,010 and 4,949 routing overflow over 12% of the tiles in
+its three routability passes, with the top 2% of tiles at 1.15, without
+improving. Most of the port wire is the 4,096 read-data bits, which cross
+the files on M5 to M7 to reach the right edge. The run was stopped in its
+fourth routability pass for the landing time, and global routing was not
+reached. A smaller die with the files nearer their ports, or an abstract
+that leaves the upper layers to the parent, has not been tried.
 
 ``asl_gap`` (``make pnr-gap``, five register-file macros, 45%) has 44,866
 cells after its unit synthesis, of which 26,573 are the age flops and their

@@ -19,11 +19,6 @@
 # obstructs M1 to M4 only. In R0 each file therefore faces the channel to its
 # left, which holds its write select and history, and its read data crosses
 # the files to the right on M5 to M7 to reach the ports.
-#
-# This placement has been run as far as global placement, which was stopped
-# after its third routability pass. The three passes estimated 4,949 to
-# 5,067 routing overflow over 12% of the tiles, with the top 2% of tiles at
-# 1.15, and did not improve. Global routing has not been run on it.
 
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]

@@ -335,8 +335,9 @@ export GDS_ALLOW_EMPTY       = fake.*
 # clock tree synthesis pass, but global routing still overflows over the
 # block of six arrival part macros that the placer forms, whose abstract
 # blocks every routing layer. That run was stopped after 20 of its 30 extra
-# iterations. The parent's macros are now placed by a script, and the halo
-# is kept for a run of the macro placer without it.
+# iterations. The parent's macros are now placed by a script, and the macro
+# placer, which still runs, finds every macro fixed and places none, so the
+# halo no longer changes this run.
 ASL_HALO_asl_ctb_tol         = 5 5
 export MACRO_PLACE_HALO      = $(or $(ASL_HALO_$(ASL_UNIT)),2 2)
 
