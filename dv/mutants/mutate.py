@@ -24,6 +24,7 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
@@ -187,10 +188,11 @@ def candidates(only=None):
 
 def shuf(entries, count, seed):
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 100000"], capture_output=True).stdout
-    with open("/tmp/asl_mutant_seed", "wb") as handle:
+    with tempfile.NamedTemporaryFile(prefix="asl_mutant_seed_") as handle:
         handle.write(source)
-    out = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/asl_mutant_seed"],
-                         input="\n".join(entries), capture_output=True, text=True, check=True)
+        handle.flush()
+        out = subprocess.run(["shuf", "-n", str(count), f"--random-source={handle.name}"],
+                             input="\n".join(entries), capture_output=True, text=True, check=True)
     return [l for l in out.stdout.splitlines() if l]
 
 
