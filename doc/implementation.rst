@@ -34,9 +34,10 @@ The figures below were measured on the netlist of ``make synth`` of the
 release 1.2 RTL at commit b2a2a9c, with the adaptive gap. The RTL of this
 tree differs from it only in the skew window counter of ``asl_age``, which
 now holds the tick count plus one so that SKEW_WINDOW reaches the window
-step through a compare alone. The unit layout of ``asl_age`` had missed WC
-setup by 40.8 ps on the path from SKEW_WINDOW through the subtract and
-compare to the window step output. ``make formal-age_equiv`` proves the two
+step through a compare alone. The unit layout of ``asl_age`` (``make
+pnr-age`` at commit 408e01b) had missed WC setup by 40.8 ps on the path
+from SKEW_WINDOW through the subtract and compare to the window step
+output. ``make formal-age_equiv`` proves the two
 revisions equal on every output. Placed timing was measured with ``make timing-quick``, which met at the
 first attempt. The netlists of the release 1.1 RTL, with the weighted groups
 and without the adaptive gap, and of the release 1.0 RTL, without either,
@@ -117,7 +118,7 @@ Unit or submodule                               Release 1.1       Release 1.2   
 ``asl_gap`` alone, unit synthesis               none              44,866            ``make pnr-gap``
 ``asl_csr_skew``                                none              1,627             ``make synth``
 ``asl_csr_stat`` (nine more counters)           8,692             10,828            ``make synth``
-``asl_lane``, four lanes                        22,828            26,128            ``make synth``
+``asl_lane``, four lanes                        22,723            26,293            ``make synth``
 ``asl_fbtx``                                    27,193            29,492            ``make synth``
 ``asl_age``                                     1,212             1,800             ``make synth``
 Block                                           599,347           664,552           ``make synth``
@@ -134,11 +135,12 @@ against 1,141 (1,187 for the first), 9,938 cells more in all (``make synth``).
 This is synthesis variation, not a change in the queue or in what the block
 gives it. Each queue is kept as its own module with the same elaborated input
 at both commits, and the queue of bank 3, column 5 of the two netlists was
-proved equal by a yosys equivalence check. The flow's synthesis steps run by
-hand in yosys on the queue alone (no make target, the script was not kept)
-give the same 1,334-cell netlist from either commit, and beside one other
-unit in the same run the same 1,440 cells before ABC map to between 1,106 and
-1,334. Over the 450 modules whose elaborated input did not change the net
+proved equal by a Yosys equivalence check. The flow's synthesis steps, run
+in Yosys on the queue alone, give the same 1,334-cell netlist from either
+commit, and beside one other unit in the same run the same 1,440 cells
+before ABC map to between 1,106 and 1,334. The equivalence check and these
+synthesis runs were made by hand, and they have no make target and no kept
+script. Over the 450 modules whose elaborated input did not change the net
 growth is 3,397 cells (``make synth``), because others came out smaller
 (``asl_flt_wbuf`` by 5,762 cells).
 
@@ -434,7 +436,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
 ``asl_ctb_decode``        4,799   0       512.6     5,315   0         0    0:04      1.3      ``make pnr-ctb_decode``
 ``asl_ctb_arrival``       10,692  0       1,333.4   10,767  0         0    0:25      3.8      ``make pnr-ctb_arrival``
-``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:21      3.4      ``make pnr-ctb_tol_arrival``
+``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:32      3.2      ``make pnr-ctb_tol_arrival``
 ``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
 ``asl_chg_bank``          5,785   4       11,635.5  7,668   0         0    0:12      8.7      ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``          21,737  2       56,897.6  24,662  0         0    1:16      13.6     ``make pnr-chg_lane pnr-eco-chg_lane``
@@ -472,12 +474,13 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
 
 The ``asl_skew``, ``asl_gap``, ``asl_fbrx``, ``asl_age``, ``asl_lane``,
-``asl_fbtx_pick`` and ``asl_csr`` rows were run on the release 1.2 RTL
-(``asl_age`` after its window counter change of section 1.1, the others at
-commit 408e01b, whose files of those units are those of this tree), and
-``syn/pnr_table.py`` prints their RTL as current. ``asl_fbtx_pick`` took the
-maximum port delays of ``syn/budgets/asl_fbtx_pick.sdc``, which come from the
-``asl_fbtx`` parent of the release 1.0 RTL. ``asl_csr`` missed hold at BC
+``asl_fbtx_pick``, ``asl_csr`` and ``asl_ctb_tol_arrival`` rows were run on
+the release 1.2 RTL (``asl_age`` and ``asl_gap`` at commit 7132328, after
+the window counter change of section 1.1, ``asl_ctb_tol_arrival`` at
+d810330, and the others at 408e01b, whose files of those units are those of
+this tree), and ``syn/pnr_table.py`` prints their RTL as current.
+``asl_fbtx_pick`` took the maximum port delays of
+``syn/budgets/asl_fbtx_pick.sdc``, which come from the ``asl_fbtx`` parent of the release 1.0 RTL. ``asl_csr`` missed hold at BC
 by 2.1 ps after ``make pnr-csr`` (setup met with 64.6 ps at WC) and met after
 the post-route repair of ``make pnr-eco-csr``, whose figures are given. The ``asl_sel``, ``asl_chg_bank`` and
 ``asl_chg_lane`` rows were run on the release 1.1 RTL (``asl_sel`` at
@@ -486,14 +489,14 @@ sources, include files and flow settings are those of this tree. The stamp
 of the lane parent predates the script hash (``current, scripts not
 stamped``), and ``asl_sel`` prints "scripts changed", because
 ``syn/pnr_corners.tcl`` has since gained the macro clock records, which a
-run without macros does not write. The ``asl_flt``, ``asl_fbtx`` and
-``asl_ctb_tol_arrival`` rows were run on the release 1.0 RTL. Of these,
+run without macros does not write. The ``asl_flt`` and ``asl_fbtx`` rows
+were run on the release 1.0 RTL. Of these,
 ``asl_flt`` has changed since (the write buffer of section 7 of the design
 review, proved equal by ``make formal-wbuf_equiv``), and ``asl_fbtx`` has
 changed with the adaptive gap (stamps, reports and the payload choice), so
 its row is of the earlier RTL. The ``asl_fbtx`` parent was synthesized at
-commit 3252aaf. The ``asl_ctb_tol_arrival`` rerun gave the figures of the
-earlier run. No run
+commit 3252aaf. The ``asl_ctb_tol_arrival`` run repeated the cells and
+slacks of its run on the release 1.0 RTL. No run
 folder of the other rows is left, so each of
 them is dated by the commit that last changed its figures, in this file or
 in the README that held the table before it. The run was made on the RTL of
@@ -515,12 +518,6 @@ Row                        Figures from  RTL since      Constraints       Dating
                                                         since
 =========================  ============  =============  ================  ===========  ======================================================
 ``asl_hash``               31659c0       unchanged      unchanged         sure         RTL last changed before the unit budgets of the run
-``asl_fbrx``               31659c0       unchanged      unchanged         sure         run at the +20 ps minimum output delay of 1a019cc,
-                                                                                       after the last RTL change
-``asl_age``                31659c0       unchanged      unchanged         not settled  1a019cc, an hour before the row, took the window
-                                                                                       compare from the registered quantum (proved equal),
-                                                                                       and the run may predate it. A rerun on the release
-                                                                                       RTL gave the same figures
 ``asl_dre``                4d84d25       unchanged      unchanged         sure         RTL last changed before the die settings of the run
 ``asl_ctb_queue``          7dd5436       logic changed  delays unchanged  not settled  run on the queue of 647ebe7 or an older one, and
                                                                                        41f647f and 4b2e79e then moved the flush onto the
@@ -531,7 +528,6 @@ Row                        Figures from  RTL since      Constraints       Dating
                                                                                        64bc7e7, its last RTL change
 ``asl_ctb_arrival``        2d8a02d       unchanged      unchanged         likely       RTL last changed in 4b2e79e, and the part had not been
                                                                                        laid out at 0f4cff4, an hour later
-``asl_ctb_tol_arrival``    2d8a02d       unchanged      unchanged         sure         run set up in 3c22864, after the last RTL change
 ``asl_ctb_scrub_bank``     4d84d25       unchanged      unchanged         sure         module unchanged since it was split out in fc10228
 =========================  ============  =============  ================  ===========  ======================================================
 
@@ -843,8 +839,9 @@ reached. A smaller die with the files nearer their ports, or an abstract
 that leaves the upper layers to the parent, has not been tried.
 
 ``asl_gap`` (``make pnr-gap``, five register-file macros, 45%) has 44,866
-cells after its unit synthesis, of which 26,573 are the age flops and their
-reads in ``asl_gap_age``, so it is past the 20,000 cells at which units are
+cells after its unit synthesis, of which 24,491 are the age flops and their
+reads in ``asl_gap_age`` (26,573 in the block netlist of ``make synth``,
+section 1.2), so it is past the 20,000 cells at which units are
 laid out in parts. It was laid out whole. The macro placer raised the
 utilization to 63% to fit the macros, hold repair after clock tree synthesis
 added 1,490 buffers, and global routing finished without overflow at 19% of
@@ -961,14 +958,14 @@ PRDATA, PSLVERR                                                   in the complet
                                                                   mask, PSLVERR on every transfer
 ``irq``                                                           every cycle from cycle 0 except the 5 cycles after a
                                                                   change of IRQ_STATUS & IRQ_ENABLE and the 48 cycles after
-                                                                  a COMMIT write (9,424 rows)
+                                                                  a COMMIT write (10,300 rows)
 ================================================================  ============================================================
 
 A WIN_DATA write waits for the shadow table, and the specification gives no
 upper bound, so the stimulus holds its access phase for up to 8 cycles and
 fails when no PREADY comes in those 8 cycles. A read whose value the model
-does not predict (FLT_WRITES among them) checks PSLVERR only, and 83 of the
-89 reads are compared under the model's mask.
+does not predict (FLT_WRITES among them) checks PSLVERR only, and 88 of the
+94 reads are compared under the model's mask.
 
 The stimulus is generated at build time from a fixed seed, and ``make
 gate-block-stim`` prints its figures. Traffic runs on all four lanes over
@@ -1094,7 +1091,8 @@ APB transfers               320 (94 reads, 88 of them compared, 226 writes)
 
 The test passed on the ``make synth`` netlist of the release 1.2 RTL
 (664,552 cells) with 0 mismatches over 10,475 cycles (``make gate-block``).
-The Icarus build took 88 s at 7.7 GB and the run 65 minutes at 2.8 GB, and
+The Icarus build took 88 s at 7.3 GB and the run 65 minutes at 2.7 GB
+(largest process, in GB of 2^30 bytes as in section 2.6), and
 ``make gate-block-rtl`` passed on the same files in 18 minutes. A copy of
 the netlist with the D input of ``gap_value_s3[0]`` in the lane 1 read of
 ``asl_gap`` tied low (a deliberate test fault, bit 0 of lane 1's G) was not
@@ -1277,7 +1275,10 @@ The ``asl_lane`` and ``asl_flt`` rows were run on the layouts of the release
 1.0 RTL (``asl_flt`` before its post-route hold repair and its write buffer
 change), and the ``asl_fbtx_pick`` row on its layout under
 the port delays from the ``asl_fbtx`` parent (section 2.6, random test with
-204,019 decisions), the others on the layouts of section 2.6.
+204,019 decisions), the ``asl_hash``, ``asl_fbrx`` and ``asl_age`` rows on
+layouts from before release 1.2 (the table above gives the release 1.2
+layouts of ``asl_fbrx`` and ``asl_age``, and that of ``asl_hash`` in
+section 2.6 has 13,024 cells), and the others on the layouts of section 2.6.
 
 ========================  =========  ==================  ======================  ================================================================
 Unit                      Instances  Layout cells        Result                  Make target
@@ -1306,7 +1307,7 @@ its layout).
 The ``asl_ctb_queue`` row was run on the earlier queue part. That part now
 sits inside the arrival bank, where the swap no longer reaches it, so
 ``make gate-smoke`` no longer lists it. The random test has not been run on
-the current netlists of ``asl_hash``, ``asl_fbrx`` and ``asl_age``.
+an ``asl_hash`` netlist, and the smoke test only on its earlier layout.
 ``asl_chg_lane`` was run on its synthesis netlist before
 the lane was split into banks (4 instances, 14,424 cells and eight macros,
 copied as ``6_final.v`` into a scratch folder given as ``PNR_WORK``) and
@@ -1327,8 +1328,9 @@ top-level test.
 the OpenSTA power of the block netlist (``NETLIST``, by default the output of
 ``make synth``) for both loads side by side. Load is the share of lane cycles
 that carry a descriptor (``+load=10``), and transmit events and feedback
-arrivals come in those cycles only. A SAIF trace covers the counted span of
-29,992 cycles after init and warm-up, sampled once a cycle.
+arrivals come in those cycles only. A SAIF trace covers the 29,991 cycles
+from the counter clear after init and warm-up to the last loaded cycle,
+sampled once a cycle.
 
 Synthesis renames the register output nets but keeps the name of each
 register bit in its flop instance. ``syn/power_map.py`` therefore writes the

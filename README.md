@@ -130,7 +130,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 20 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 40.4 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 17 other runs (`asl_sel`); `asl_csr` of the release 1.2 RTL met at 3.2 ps after its post-route repair (-2.1 ps before), `asl_gap` met at 5.7 ps | unit, part and parent layouts; `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick` and `asl_csr` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
+| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 18 other runs (`asl_sel`); `asl_csr` of the release 1.2 RTL met at 3.2 ps after its post-route repair (-2.1 ps before), `asl_gap` met at 5.7 ps | unit, part and parent layouts; `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick`, `asl_csr` and `asl_ctb_tol_arrival` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 10,475 cycles, 21,089 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 57 starts after an idle time above G within GAP, 137 hits inside G, 8 collisions of another flow held by GAP, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,236 pick responses (482 stamps, 30 skew reports), 11,449 arrivals (1,764 stamps, 14 skew reports), 88 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept. A copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches on the stimulus before the batch for the bits of G; the copy with bit 0 held low was not run to that batch (see known issues) | release 1.2 netlist | `make gate-block` |
@@ -147,7 +147,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
 - `make timing` (macro placement and full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040 on a cluster of the 16 from-leaf macros and eight column queues of bank 7), once with the flow's settings and once with clusters of at most eight macros, so every placed figure comes from the coarse placement of `make timing-quick`. It was not run again on the release 1.2 netlist.
-- The adaptive gap misses the plan's cell budget: the release 1.2 netlist has 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, while its 13 macros are within the budget. Most of the excess is the freshness state of `asl_gap` in flops (`asl_gap_age`, 26,573 cells for 3,072 age flops with their decrement, clear and four 1,024-to-1 reads), and 9,938 cells come from the 64 from-leaf merge queues, whose RTL and inputs did not change and which synthesis mapped to 1,297 cells each against 1,141 (synthesis variation, `doc/implementation.rst` section 1.2). One design was measured. Keeping the age bits of eight leaves in one word of a further register file, read by each lane beside its gap table, would remove most of the flops and has not been tried. `asl_gap` (44,866 cells in its unit synthesis) is also past the 20,000 cells at which units are laid out in parts, and it was laid out whole (`make pnr-gap`, met, with a detailed routing of eight passes, 63 minutes and 13.2 GB at six threads).
+- The adaptive gap misses the plan's cell budget: the release 1.2 netlist has 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, while its 13 macros are within the budget. Most of the excess is the freshness state of `asl_gap` in flops (`asl_gap_age`, 26,573 cells in the release 1.2 netlist for 3,072 age flops with their decrement, clear and four 1,024-to-1 reads), and 9,938 cells come from the 64 from-leaf merge queues, whose RTL and inputs did not change and which synthesis mapped to 1,297 cells each against 1,141 (synthesis variation, `doc/implementation.rst` section 1.2). One design was measured. Keeping the age bits of eight leaves in one word of a further register file, read by each lane beside its gap table, would remove most of the flops and has not been tried. `asl_gap` (44,866 cells in its unit synthesis, 24,491 of them in `asl_gap_age`) is also past the 20,000 cells at which units are laid out in parts, and it was laid out whole (`make pnr-gap`, met, with a detailed routing of eight passes, 63 minutes and 13.2 GB at six threads).
 - T5 does not separate the feature from a fixed gap: with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets, because congestion choices at flowlet starts keep the balance without re-pathing, and the 2 us fixed gap reorders packets. The fabric's remote leaves measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
 - Bits 11 to 13 of IRQ_STATUS (GAP_DROP, SKEW_PERR, SKEW_LOST) and the `irq` pin follow their events and their write-one-to-clear one cycle later than the other bits, which no register read can see but the pin can. The specification does not give the delay from an event to its interrupt bit.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle of an init start or of a STAMP_SHIFT change is lost without a GAP_DROP count (section 12.5).
