@@ -1269,12 +1269,12 @@ after 20 minutes.
 
 The results are given in the table below (smoke seed 11 with 12,000
 decisions, random seed 23). The ``asl_csr`` row was run on its layout of
-the release 1.1 RTL (section 2.6), with the WEIGHT registers, and the
+the release 1.1 RTL, with the WEIGHT registers, and the
 ``asl_sel`` row on its layout of the release 1.1 RTL, with the tie tables.
 The ``asl_lane`` and ``asl_flt`` rows were run on the layouts of the release
 1.0 RTL (``asl_flt`` before its post-route hold repair and its write buffer
-change), and the ``asl_fbtx_pick`` row on its layout under
-the port delays from the ``asl_fbtx`` parent (section 2.6, random test with
+change), and the ``asl_fbtx_pick`` row on an earlier layout, before release 1.2,
+under the port delays from the ``asl_fbtx`` parent (random test with
 204,019 decisions), the ``asl_hash``, ``asl_fbrx`` and ``asl_age`` rows on
 layouts from before release 1.2 (the table above gives the release 1.2
 layouts of ``asl_fbrx`` and ``asl_age``, and that of ``asl_hash`` in
