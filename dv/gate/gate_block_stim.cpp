@@ -222,7 +222,6 @@ class Writer {
 
   asl::Model& model() { return model_; }
   int64_t cycle() const { return cycle_; }
-  int64_t quanta_now() const { return static_cast<int64_t>(model_.now_ns() >> model_.quantum()); }
   uint64_t uplink_up = ~0ull;
   int64_t idle_cycle = -1;  // no descriptor on any lane in this cycle
   std::array<std::deque<asl::PickIn>, kLanes> pick_queue;
@@ -1040,7 +1039,7 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
 
   // timed flows, the oldest first on each lane
   uint8_t sent = 0;
-  const int64_t now = writer.quanta_now();
+  const int64_t now = writer.model().quanta();
   for (auto it = scene.timed.begin(); it != scene.timed.end();) {
     if (((sent >> it->lane) & 1) || it->due > now) {
       ++it;
@@ -1559,7 +1558,7 @@ int main(int argc, char** argv) {
   writer.write(reg::kClkPeriod, kFastPeriod);
   int64_t first_due = INT64_MAX;
   for (const auto& timed : scene.timed) first_due = std::min(first_due, timed.due);
-  while (writer.quanta_now() < first_due - kSlowQuanta) writer.tick();
+  while (writer.model().quanta() < first_due - kSlowQuanta) writer.tick();
   writer.write(reg::kClkPeriod, kSlowPeriod);
   while (!scene.timed.empty()) writer.tick();
   writer.run(asl::kLatency);
