@@ -426,6 +426,8 @@ class Model {
   uint64_t now_ns() const { return acc_ >> 16; }
   // timestamp of this cycle, unwrapped quanta
   int64_t  quanta() const { return static_cast<int64_t>((acc_ >> 16) >> q_active_); }
+  // low twelve bits, the flowlet store's timestamp
+  uint32_t stamp() const { return static_cast<uint32_t>(quanta() & 0xFFF); }
   int64_t  epoch() const { return epoch_; }  // unwrapped
   // Section 8.4 bounds the scrub's pass time without fixing its timing, so
   // SCRUB_OVR and its interrupt bit are predicted as zero, and only until the
@@ -713,7 +715,6 @@ class Model {
 
   uint8_t remote_read(uint16_t leaf, int uplink) const;
   uint8_t tile_choose(int tile, uint64_t live, Flight& flight);
-  uint32_t stamp() const { return static_cast<uint32_t>(quanta() & 0xFFF); }
 
   bool cong_;
   bool flowlet_;

@@ -651,7 +651,7 @@ struct FlowletBench {
         flow.lane  = lane;
         if (collect_sleepers && e.chance(0.1)) {
           reserved[lane].insert(index_of(flow.key));
-          sleepers[lane].push_back(Sleeper{flow, static_cast<int64_t>(e.model().now_ns() >> 6)});
+          sleepers[lane].push_back(Sleeper{flow, e.model().quanta()});
         } else if (flows.size() < 256) {
           flows.push_back(flow);
         } else {
@@ -779,7 +779,7 @@ struct FlowletBench {
   // sleepers whose entries are past the sweep age
   bool sleeper_due(int lane, uint32_t gap) const {
     if (sleepers[lane].empty()) return false;
-    int64_t age   = static_cast<int64_t>(env.model().now_ns() >> 6) - sleepers[lane].front().quanta;
+    int64_t age   = env.model().quanta() - sleepers[lane].front().quanta;
     int64_t sweep = 4095 - (4095 - static_cast<int64_t>(gap)) / 2;
     return age > sweep + 2;
   }
@@ -824,8 +824,8 @@ bool test_bound_flowlet(Env& env) {
   bench.load             = 0.5;
   bench.fresh            = 1.0;
   bench.collect_sleepers = true;
-  int64_t warm_from = static_cast<int64_t>(env.model().now_ns() >> 6);
-  while ((static_cast<int64_t>(env.model().now_ns() >> 6) - warm_from) < 2100) env.run(64);
+  int64_t warm_from = env.model().quanta();
+  while ((env.model().quanta() - warm_from) < 2100) env.run(64);
   bench.collect_sleepers = false;
   bench.load             = 1.0;
   bench.fresh            = 0.25;

@@ -149,8 +149,7 @@ class SweepBench {
   void attach() {
     env.traffic = [this](Env& e, CycleIn& in) {
       const int64_t c = e.cycle();
-      stamps_[static_cast<size_t>(c) % kStampRing] =
-          static_cast<uint32_t>((e.model().now_ns() >> e.model().quantum()) & 0xFFF);
+      stamps_[static_cast<size_t>(c) % kStampRing] = e.model().stamp();
       gaps_[static_cast<size_t>(c) % kStampRing] = e.model().gap();
       for (int lane = 0; lane < kLanes; lane++) {
         asl::DescIn& desc = in.desc[lane];
