@@ -1006,7 +1006,9 @@ bool test_skew_saturate(Env& env) {
 // skew_age0
 // ============================================================================
 // With AGE_PERIOD 0 the from-leaf epoch holds, but the window count still
-// advances at every age tick, so windows close and reports go stale.
+// advances at every age tick, so windows close and reports go stale. The
+// window number then runs through its 15-bit wrap, where window 32767 is the
+// one just before window 0 and window 32766 is two back.
 bool test_skew_age0(Env& env) {
   SkewBench bench(env);
   Setup setup;
@@ -1056,6 +1058,39 @@ bool test_skew_age0(Env& env) {
   env.run(8);
   bench.expect_delta(asl::kCntSkewResults, results, 1, "window with AGE_PERIOD 0");
   bench.expect_lone(bench.probe(source), window_result(samples), "window with AGE_PERIOD 0");
+
+  // window number wrap
+  // A period of 255 ns gives an age tick about every four cycles, so 32,768
+  // one-tick windows pass in some 131,000 cycles. The lanes stay idle, and
+  // the period returns to 8 ns about 100 windows before the wrap.
+  const uint32_t last_window = asl::kWindowMask;
+  bench.background = false;
+  bench.write(reg::kSkewWindow, 1, "SKEW_WINDOW");
+  bench.write(reg::kClkPeriod, 255u << ASL_CLK_PERIOD_FRAC_BITS, "CLK_PERIOD");
+  while (env.model().window_number() < last_window - 100) env.run(64);
+  bench.write(reg::kClkPeriod, kClkPeriod, "CLK_PERIOD");
+  bench.background = true;
+
+  const uint16_t two_back = bench.fresh_leaf();
+  const uint16_t just_before = bench.fresh_leaf();
+  bench.probe(two_back);
+  bench.probe(just_before);
+  while (env.model().window_number() != last_window - 2) bench.wait_window();
+  const uint32_t wrap_results = bench.counter(asl::kCntSkewResults);
+  std::vector<Sample> early = spread_samples(3, 480, 30);
+  std::vector<Sample> late  = spread_samples(3, 500, 27);
+  bench.sample_window(two_back, early, bench.wait_window() + 2);
+  bench.sample_window(just_before, late, bench.wait_window() + 2);
+  int64_t zero = bench.wait_window();
+  if (env.model().window_number() != 0)
+    env.fail("window number " + num(env.model().window_number()) + " after window " + num(last_window) +
+             ", expected 0");
+  bench.sample_window(two_back, {{1, 480}}, zero + 2);
+  bench.sample_window(just_before, {{1, 500}}, zero + 8);
+  env.run(8);
+  bench.expect_delta(asl::kCntSkewResults, wrap_results, 1, "windows 32766 and 32767 finished in window 0");
+  bench.expect_lone(bench.probe(just_before), window_result(late), "window 32767 finished in window 0");
+  bench.expect_lone(bench.probe(two_back), -1, "window 32766 finished in window 0, no report");
   return env.finish("skew_age0");
 }
 
