@@ -672,7 +672,9 @@ bool test_skew_collide(Env& env) {
 // ============================================================================
 // Window rules of section 12.4: one path class gives no result, windows below
 // and at SKEW_CLASSES, a window two back, a window entry with a parity error,
-// and a flush in mid-traffic after which no report of skew 0 is made.
+// and a flush in mid-traffic after which no report of skew 0 is made. Last, a
+// result kept in its slot by pointer writes of another leaf of its bank until
+// cycle F+8 of an init is discarded and never reported.
 bool test_skew_windows(Env& env) {
   SkewBench bench(env);
   Setup setup;
@@ -782,6 +784,33 @@ bool test_skew_windows(Env& env) {
           one.second.payload() != window_result(later))
         env.fail("report " + text(one.second) + " of the pick of cycle " + num(one.first.first) +
                  " after the flush");
+  }
+
+  // result in its slot at the start of F+8
+  // The stamp of cycle F-1 is measured in F and finishes a window, so its
+  // result is presented in F+2. Picks of another leaf of the bank accepted in
+  // F-1 to F+3 write their pointers in F+3 to F+7 and keep it in the slot.
+  {
+    const uint16_t leaf  = bench.fresh_leaf();
+    const uint16_t other = bench.fresh_leaf(leaf & 7);
+    bench.probe(leaf);
+    bench.probe(other);
+    std::vector<Sample> held = spread_samples(3, 60, 29);
+    bench.sample_window(leaf, held, bench.wait_window() + 2);
+    const int64_t c = bench.wait_window() + 20;
+    bench.stamp(c, 1, leaf, Sample{1, 60});
+    for (int64_t a = c; a <= c + 4; a++) bench.pick(a, 0, other);
+    bench.write_at(c, reg::kCmd, ASL_CMD_FLUSH_MASK);
+    env.wait_init_done();
+    if (env.model().last_init() != c + 1)
+      env.fail("init started in cycle " + num(env.model().last_init()) + ", planned " + num(c + 1));
+    for (int64_t a = c; a <= c + 4; a++)
+      if (bench.answer(a, 0).kind() == asl::kShimNone)
+        env.fail("pick of leaf " + num(other) + " in cycle " + num(a) + " had no valid read");
+    wait_window_clear(env);
+    bench.counts.clear();
+    bench.expect_lone(bench.probe(leaf), -1, "first pick after the discarded result");
+    bench.expect_lone(bench.probe(leaf), -1, "second pick after the discarded result");
   }
   return env.finish("skew_windows");
 }
