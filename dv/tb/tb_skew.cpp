@@ -672,7 +672,9 @@ bool test_skew_collide(Env& env) {
 // ============================================================================
 // Window rules of section 12.4: one path class gives no result, windows below
 // and at SKEW_CLASSES, a window two back, a window entry with a parity error,
-// and a flush in mid-traffic after which no report of skew 0 is made.
+// and a flush in mid-traffic after which no report of skew 0 is made. Last, a
+// result kept in its slot by pointer writes of another leaf of its bank until
+// cycle F+8 of an init is discarded and never reported.
 bool test_skew_windows(Env& env) {
   SkewBench bench(env);
   Setup setup;
@@ -782,6 +784,33 @@ bool test_skew_windows(Env& env) {
           one.second.payload() != window_result(later))
         env.fail("report " + text(one.second) + " of the pick of cycle " + num(one.first.first) +
                  " after the flush");
+  }
+
+  // result in its slot at the start of F+8
+  // The stamp of cycle F-1 is measured in F and finishes a window, so its
+  // result is presented in F+2. Picks of another leaf of the bank accepted in
+  // F-1 to F+3 write their pointers in F+3 to F+7 and keep it in the slot.
+  {
+    const uint16_t leaf  = bench.fresh_leaf();
+    const uint16_t other = bench.fresh_leaf(leaf & 7);
+    bench.probe(leaf);
+    bench.probe(other);
+    std::vector<Sample> held = spread_samples(3, 60, 29);
+    bench.sample_window(leaf, held, bench.wait_window() + 2);
+    const int64_t c = bench.wait_window() + 20;
+    bench.stamp(c, 1, leaf, Sample{1, 60});
+    for (int64_t a = c; a <= c + 4; a++) bench.pick(a, 0, other);
+    bench.write_at(c, reg::kCmd, ASL_CMD_FLUSH_MASK);
+    env.wait_init_done();
+    if (env.model().last_init() != c + 1)
+      env.fail("init started in cycle " + num(env.model().last_init()) + ", planned " + num(c + 1));
+    for (int64_t a = c; a <= c + 4; a++)
+      if (bench.answer(a, 0).kind() == asl::kShimNone)
+        env.fail("pick of leaf " + num(other) + " in cycle " + num(a) + " had no valid read");
+    wait_window_clear(env);
+    bench.counts.clear();
+    bench.expect_lone(bench.probe(leaf), -1, "first pick after the discarded result");
+    bench.expect_lone(bench.probe(leaf), -1, "second pick after the discarded result");
   }
   return env.finish("skew_windows");
 }
@@ -1006,7 +1035,9 @@ bool test_skew_saturate(Env& env) {
 // skew_age0
 // ============================================================================
 // With AGE_PERIOD 0 the from-leaf epoch holds, but the window count still
-// advances at every age tick, so windows close and reports go stale.
+// advances at every age tick, so windows close and reports go stale. The
+// window number then runs through its 15-bit wrap, where window 32767 is the
+// one just before window 0 and window 32766 is two back.
 bool test_skew_age0(Env& env) {
   SkewBench bench(env);
   Setup setup;
@@ -1056,6 +1087,39 @@ bool test_skew_age0(Env& env) {
   env.run(8);
   bench.expect_delta(asl::kCntSkewResults, results, 1, "window with AGE_PERIOD 0");
   bench.expect_lone(bench.probe(source), window_result(samples), "window with AGE_PERIOD 0");
+
+  // window number wrap
+  // A period of 255 ns gives an age tick about every four cycles, so 32,768
+  // one-tick windows pass in some 131,000 cycles. The lanes stay idle, and
+  // the period returns to 8 ns about 100 windows before the wrap.
+  const uint32_t last_window = asl::kWindowMask;
+  bench.background = false;
+  bench.write(reg::kSkewWindow, 1, "SKEW_WINDOW");
+  bench.write(reg::kClkPeriod, 255u << ASL_CLK_PERIOD_FRAC_BITS, "CLK_PERIOD");
+  while (env.model().window_number() < last_window - 100) env.run(64);
+  bench.write(reg::kClkPeriod, kClkPeriod, "CLK_PERIOD");
+  bench.background = true;
+
+  const uint16_t two_back = bench.fresh_leaf();
+  const uint16_t just_before = bench.fresh_leaf();
+  bench.probe(two_back);
+  bench.probe(just_before);
+  while (env.model().window_number() != last_window - 2) bench.wait_window();
+  const uint32_t wrap_results = bench.counter(asl::kCntSkewResults);
+  std::vector<Sample> early = spread_samples(3, 480, 30);
+  std::vector<Sample> late  = spread_samples(3, 500, 27);
+  bench.sample_window(two_back, early, bench.wait_window() + 2);
+  bench.sample_window(just_before, late, bench.wait_window() + 2);
+  int64_t zero = bench.wait_window();
+  if (env.model().window_number() != 0)
+    env.fail("window number " + num(env.model().window_number()) + " after window " + num(last_window) +
+             ", expected 0");
+  bench.sample_window(two_back, {{1, 480}}, zero + 2);
+  bench.sample_window(just_before, {{1, 500}}, zero + 8);
+  env.run(8);
+  bench.expect_delta(asl::kCntSkewResults, wrap_results, 1, "windows 32766 and 32767 finished in window 0");
+  bench.expect_lone(bench.probe(just_before), window_result(late), "window 32767 finished in window 0");
+  bench.expect_lone(bench.probe(two_back), -1, "window 32766 finished in window 0, no report");
   return env.finish("skew_age0");
 }
 
