@@ -61,7 +61,9 @@ TOP_TESTS  :=
 -include dv/tb/tb_skew.mk
 -include dv/cov/cov.mk
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# Every test runs to its result file, and summary.sh sets the exit status.
+test:
+	-@ASL_TEST_RECORD_ONLY=1 $(MAKE) --no-print-directory -k $(UNIT_TESTS) $(TOP_TESTS)
 	@dv/scripts/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
 
 # ---------------------------------------------------------------- formal

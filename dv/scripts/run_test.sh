@@ -23,4 +23,10 @@ else
   fi
 fi
 printf '%-40s %s\n' "$name" "$(cat "$dir/$name.result")"
-exit 0
+
+# A failing test fails its own make target. make test runs every test with
+# ASL_TEST_RECORD_ONLY set and leaves the verdict to summary.sh, which knows
+# the listed failures.
+grep -q '^PASS' "$dir/$name.result" && exit 0
+[ -n "${ASL_TEST_RECORD_ONLY:-}" ] && exit 0
+exit 1

@@ -58,7 +58,9 @@ $(eval $(call TB_TEST,skew_random,full,400,283))
 $(foreach b,hash_flowlet hash_only,$(eval $(call TB_TEST,skew_reduced,$(b),200,293)))
 
 .PHONY: tb-build tb-tests
-tb-tests: $(filter test-top_%,$(TOP_TESTS))
+tb-tests:
+	-@ASL_TEST_RECORD_ONLY=1 $(MAKE) --no-print-directory -k $(filter test-top_%,$(TOP_TESTS))
+	@dv/scripts/summary.sh $(BUILD)/results $(filter test-top_%,$(TOP_TESTS))
 
 # pick port and to-leaf table tests
 include $(TB_DIR)/tb_pick.mk

@@ -71,7 +71,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 | --- | --- | --- |
 | `make lint` | yes | Verilator `-Wall` and slang on each build |
 | `make elab` | yes | Yosys structural checks on each build |
-| `make test` | yes | unit and top-level tests with the bound assertions on, from random initial state, on fixed seeds |
+| `make test` | yes | unit and top-level tests with the bound assertions on, from random initial state, on fixed seeds; every test runs, and the tests listed in `dv/known_failures.txt` do not fail the target. A single test target (`make test-NAME`) fails when its test fails |
 | `make formal` | yes | SymbiYosys proofs |
 | `make mutants` | yes | the deliberate test faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the tree |
 | `make coverage` | yes | line and branch coverage of `rtl/` |
