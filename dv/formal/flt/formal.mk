@@ -3,7 +3,7 @@
 # ============================================================================
 
 SBY ?= sby
-FLT_JOBS ?= 8
+FLT_JOBS ?= $(JOBS)
 # The proof is unbounded: every task is a k-induction proof at depth 1.
 # With the per-descriptor gap and class check, the 25 tasks took 5 min 53 s
 # of wall-clock time at three jobs. The wall-clock guard stays at an hour
