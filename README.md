@@ -158,7 +158,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The `asl_fbtx` parent has no routed layout on the release 1.2 RTL. Its one run (`make pnr-fbtx`) met setup after global routing with 92.0 ps of WC slack and no overflow, but detailed routing at three threads left 12,973 violations after its first pass and 5,122 at 80% of its second, at 20.5 GB, when it was stopped for the memory of the continuous-integration run. Its part `asl_fbtx_pick` was laid out (`make pnr-fbtx_pick`, met), and the parent's figures in `doc/implementation.rst` are those of the release 1.0 RTL. The pointer words and result slots of the adaptive gap are in the `asl_ctb_tol` parent, which has no layout on any RTL (below).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so `asl_skew` and `asl_gap` are idle apart from the decision stamps and their power under the feature is not measured.
-- The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer. A third run, with the macros placed by `syn/asl_ctb_tol_macros.tcl` (one band a bank, the arrival parts about 25 um apart), estimated about 5,000 routing overflow over 12% of the tiles in each of three routability passes of global placement, and was stopped before global routing.
+- The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer. A third run, with the macros placed by `syn/asl_ctb_tol_macros.tcl` (one band a bank, the arrival parts about 25 um apart), estimated about 5,000 routing overflow over 12% of the tiles in each of three routability passes of global placement, and was stopped before global routing. After these three runs the parent is not run again for release 1.2. Its best figures are those of the second run: hold met after clock tree synthesis with 5,843 buffers and 0.1 ps of WC setup slack left on estimated parasitics, and no global route. A smaller die with the files nearer their ports, or an abstract that leaves M5 to M7 to the parent, has not been tried.
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
 - `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL after its post-route repair (`make part-budget-chg_bank pnr-chg_bank`, met with 59.0 ps of WC setup and 16.3 ps of BC hold slack). Its minimum delays keep the block's values, because the BC arrivals of the release 1.0 parent left it 174.7 ps short of hold before repair. The parent was laid out with the bank of the earlier delays, from the parent of the release 1.0 RTL, and has not been run again with this one.
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 263.3 ps of WC setup and 15.1 ps of BC hold slack) and keeps the block's minimum delays. The `asl_fbtx` parent has not been rerun with that layout, so its figures belong to the pick layout under the earlier fixed delays.
