@@ -148,6 +148,7 @@ timing-quick:
 #   asl_ctb   ctb_arrival ctb_decode ctb_scrub_bank, and ctb_tol_arrival for asl_ctb_tol
 #   asl_chg   chg_lane
 #   asl_flt   flt, one instance with its eight macros
+# asl_gap and asl_sel are past that size and are laid out whole.
 # The pass control left in asl_ctb_scrub goes with the logic of asl_ctb
 # outside its parts.
 # A parent run then lays out the unit's own logic with each part as a macro,
@@ -156,7 +157,7 @@ timing-quick:
 # parents with their parts for make pnr, which runs them last. Parents are
 # set up for asl_fbtx, asl_ctb_tol and asl_chg_lane, and asl_ctb and asl_chg
 # have none yet.
-PNR_UNITS   := hash fbrx age lane sel csr dre \
+PNR_UNITS   := hash fbrx age lane sel csr dre skew gap \
                fbtx_pick ctb_arrival ctb_tol_arrival ctb_decode ctb_scrub_bank chg_bank flt
 PNR_PARENTS := fbtx ctb_tol chg_lane
 PNR_PARTS_fbtx     := fbtx_pick
