@@ -127,9 +127,10 @@ Block                                           599,347           664,552       
 Most of the excess is the freshness state of ``asl_gap`` in flops. The plan
 counted 2,048 to 3,072 age flops with four one-bit reads of 1,024 to 1, but
 with their decrement at each window boundary, the clear and the read trees
-they take 26,573 cells. Keeping the three age bits of eight leaves in one
-word of a further register file, read by each lane with the gap table, would
-remove most of them and has not been tried. The 64 from-leaf merge queues of
+they take 26,573 cells. Only this one design of the adaptive gap was
+measured. Keeping the three age bits of eight leaves in one word of a further
+register file, read by each lane with the gap table, would remove most of them
+and has not been tried. The 64 from-leaf merge queues of
 ``asl_ctb``, whose source file did not change, came out at 1,297 cells each
 against 1,141 (1,187 for the first), 9,938 cells more in all (``make synth``).
 This is synthesis variation, not a change in the queue or in what the block
@@ -304,9 +305,10 @@ input transitions and output loads, and ``config.mk`` gives that file to the
 part's run in place of ``syn/constraints.sdc``. The delays are then referred
 to a macro clock pin by the insertion delay of the part model that the parent
 was timed with, as in a unit run, so the part's own insertion delay cancels.
-The minimum delays keep the block's values, because the parent's BC arrivals
-referred to the ``clk`` pin left ``asl_chg_bank`` 174.7 ps short of hold
-before repair, and hold repair stopped at its buffer cap. The script stops
+The minimum delays keep the block's values, because the BC arrivals of the
+parent of the release 1.0 RTL, referred to the ``clk`` pin, left
+``asl_chg_bank`` 174.7 ps short of hold before repair, and hold repair
+stopped at its buffer cap. The script stops
 without writing the file when a file, model, clock value or report line is
 missing or cannot be read, and a port that no parent path reaches takes the
 block's delay and is listed in the file. ``asl_chg_bank`` and
@@ -707,7 +709,8 @@ pins at BC, while the second hold repair after clock tree synthesis (section
 pnr-eco-flt`` then repaired hold on the routed layout with extracted
 parasitics at a 3 ps margin (354 endpoints, 661 buffers, +3.1 ps before the
 incremental route) and routed again with 0 violations, which left WC hold at
-25.8 ps and BC hold at -11.9 ps. The table of section 2.6 gives the figures
+25.8 ps and BC hold at -11.9 ps, so the incremental route lost about 15 ps.
+The table of section 2.6 gives the figures
 after that repair, with a run time and peak memory that cover both targets'
 last steps. A later ``make pnr-flt`` added 110 ps of hold uncertainty at the
 eight macro clock pins for the second repair after clock tree synthesis
@@ -836,7 +839,11 @@ improving. Most of the port wire is the 4,096 read-data bits, which cross
 the files on M5 to M7 to reach the right edge. The run was stopped in its
 fourth routability pass for the landing time, and global routing was not
 reached. A smaller die with the files nearer their ports, or an abstract
-that leaves the upper layers to the parent, has not been tried.
+that leaves the upper layers (M5 to M7) to the parent, has not been tried.
+After these three runs the parent is not run again for release 1.2. Its best
+figures are those of the second run, hold met after clock tree synthesis with
+5,843 buffers and 0.1 ps of WC setup slack on estimated parasitics, with no
+global route.
 
 ``asl_gap`` (``make pnr-gap``, five register-file macros, 45%) has 44,866
 cells after its unit synthesis, of which 24,491 are the age flops and their
@@ -1024,7 +1031,9 @@ cycles with two stamp arrivals, adapted gaps at GAP_MIN, clamped and
 shifted, flowlet starts that only the adaptive gap makes, hits inside it,
 collisions of another flow judged by GAP beyond the adaptive gap, hits with
 ADAPT_EN clear that the adaptive gap would have ended, and the three kinds
-of SKEW_INFO read.
+of SKEW_INFO read. It also fails on a stamp arrival in the cycle of a
+STAMP_SHIFT write, because the specification does not say which shift
+measures it, so the block test has no such case.
 
 The phase ends with one batch for the bits of G. With GAP 3,072, GAP_MARGIN
 1,900 and GAP_MIN 1,950, five reports give G of 2,047, 2,048, 1,950, 1,985
@@ -1032,11 +1041,15 @@ and 2,155, so every bit of G is 1 in one fresh report and 0 in another. On
 every lane, new flows to those leaves are sent again after idle times of
 exactly G and G+1 quanta, just under G and just over G+1. CLK_PERIOD is set
 to 255 ns while the flows wait and to 64 ns, one quantum a cycle, while they
-are sent, so the batch stays short and the ages are exact. A bit of G counts
+are sent, so the batch stays short and the ages are exact. Bits 9 to 11 of G
+are decisive in the batch only because of these two CLK_PERIOD values. A bit
+of G counts
 as decisive for a decision of a followed flow whose class agrees with its
 age and would change with that bit flipped, and the writer fails unless
 every bit is decisive on every lane both when it is 1 and when it is 0, and
-every lane takes first packets of new flows at an adaptive gap.
+every lane takes first packets of new flows at an adaptive gap. The first
+packet of a new flow cannot depend on G, so every decisive decision is on a
+followed flow.
 
 The writer fails when the stimulus lacks any of these cases (among them a
 WEIGHT write of a value other than the reset, writes with a field of 0 and

@@ -821,6 +821,17 @@ t5_gap2, t5_gap200     full                 the same fabric with ADAPT_EN clear 
                                             GAP 2 us and 200 us, figures printed
 =====================  ===================  =========================================
 
+The t2w test fails in the full build, so it is listed in
+``dv/known_failures.txt``. Its max/mean is 1.213 against the 1.15 of T2W on
+its fixed seed (``make test-top_t2w_full``), and 1.202 and 1.210 on two other
+seeds. The worst uplinks are 100G members, whose extra load comes from flows
+kept inside their flowlets and not from the congestion choices, which are
+shared nearly evenly by weight. A second design kept a member's tie run across
+changes of the tied set, and a variant of it also counted single minima at the
+pointer. They gave 1.266 and 1.223 on the same seed and were not kept, so the
+tie rule is not the lever. A gap or flowlet rule that reflects the uplink's
+speed is not part of the weighted groups.
+
 A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
@@ -1167,6 +1178,13 @@ The items below are not modelled or not tested at the top level.
   incast_scrub_edge holds three periods 8 cycles above the bound, but whether
   its aged entries take scrub rewrites in the passes of its heaviest load is
   not seen at the ports.
+* A sweep pass that first exceeds its limit in a restart cycle is reached at
+  a flush's first clear cycle, at the end of an idle pass and with a GAP write
+  that lowers the limit from two cycles before to two cycles after such a
+  cycle (``make test-top_sweep_restart_full test-top_sweep_gap_full``). GAP
+  writes at the end of a pass are tested only on lanes without descriptors,
+  GAP writes at a clear only with the limit lowered for two cycles, and a GAP
+  raise in a restart cycle is not tested.
 * COMMIT_STAT.busy, COMMITS and GROUP_VALID are compared by the model only
   after a read has shown busy clear. The model finds the first free cycle F
   of a commit for COMMIT_WAIT but does not yet predict busy from it. The

@@ -143,28 +143,29 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 
 ## Known issues
 
-- The single minima of the block test on the release 1.1 netlist (`make gate-block`) come from leaf-to-leaf feedback, with the local estimators only raising the loaded uplinks, so no gate-level choice has a single minimum set by the local estimators alone. The T3 power figures come from a test that writes no WEIGHT register.
-- T2W misses its target: max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), and 1.202 and 1.210 on two other seeds. The worst uplinks are 100G members, whose extra load comes from flows kept inside their flowlets, not from the congestion choices, which are shared nearly evenly by weight. A second attempt kept a member's tie run across changes of the tied set (and, in a variant, counted single minima at the pointer): 1.266 and 1.223 on the same seed, so it was not kept. The tie rule is not the lever. A gap or flowlet rule that reflects the uplink's speed is not part of this feature.
+- The single minima of the block test on the release 1.1 netlist (`make gate-block`) come from leaf-to-leaf feedback, with the local estimators only raising the loaded uplinks, so no gate-level choice has a single minimum set by the local estimators alone.
+- T2W misses its target with max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), because the worst uplinks are 100G members loaded by flows kept inside their flowlets, while the congestion choices are shared nearly evenly by weight (other seeds and the designs tried in `doc/testplan.rst` section 2.1).
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
-- `make timing` (macro placement and full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040 on a cluster of the 16 from-leaf macros and eight column queues of bank 7), once with the flow's settings and once with clusters of at most eight macros, so every placed figure comes from the coarse placement of `make timing-quick`. It was not run again on the release 1.2 netlist.
-- The adaptive gap misses the plan's cell budget: the release 1.2 netlist has 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, while its 13 macros are within the budget. Most of the excess is the freshness state of `asl_gap` in flops (`asl_gap_age`, 26,573 cells in the release 1.2 netlist for 3,072 age flops with their decrement, clear and four 1,024-to-1 reads), and 9,938 cells come from the 64 from-leaf merge queues, whose RTL and inputs did not change and which synthesis mapped to 1,297 cells each against 1,141 (synthesis variation, `doc/implementation.rst` section 1.2). One design was measured. Keeping the age bits of eight leaves in one word of a further register file, read by each lane beside its gap table, would remove most of the flops and has not been tried. `asl_gap` (44,866 cells in its unit synthesis, 24,491 of them in `asl_gap_age`) is also past the 20,000 cells at which units are laid out in parts, and it was laid out whole (`make pnr-gap`, met, with a detailed routing of eight passes, 63 minutes and 13.2 GB at six threads).
-- T5 does not separate the feature from a fixed gap: with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets, because congestion choices at flowlet starts keep the balance without re-pathing, and the 2 us fixed gap reorders packets. The fabric's remote leaves measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
+- `make timing` (full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040) and was not run on the release 1.2 netlist, so every placed figure comes from the coarse placement of `make timing-quick` (`doc/implementation.rst` section 1.1).
+- The adaptive gap misses the plan's cell budget with 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, mostly because the freshness state of `asl_gap` is held in flops, while its 13 macros are within the budget (`doc/implementation.rst` section 1.2).
+- T5 does not separate the feature from a fixed gap, because with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets (`make test-top_t5_gap200_full`), as congestion choices at flowlet starts keep the balance without re-pathing, while the 2 us fixed gap reorders packets (`make test-top_t5_gap2_full`).
 - Bits 11 to 13 of IRQ_STATUS (GAP_DROP, SKEW_PERR, SKEW_LOST) and the `irq` pin follow their events and their write-one-to-clear one cycle later than the other bits, which no register read can see but the pin can. The specification does not give the delay from an event to its interrupt bit.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle of an init start or of a STAMP_SHIFT change is lost without a GAP_DROP count (section 12.5).
-- `make formal-lane_gap` proves the lane's class rule for the two gaps on the lane alone, at four store slots, assuming the store behaviour that `make formal-flt` proves. `make formal-flt` keeps GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
+- `make formal-lane_gap` proves the class rule for the two gaps on the lane alone at four store slots, assuming the store behaviour that `make formal-flt` proves with GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
 - `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. They keep GAP at 20 quanta or less and timestamps below 2,048 quanta after each init, so neither reaches the sweeper's clear or the timestamp wrap with an adaptive gap.
-- `asl_flt` misses hold at BC by 11.9 ps (`make pnr-flt pnr-eco-flt`), because its RAM macro clock pins end up about 53 ps later than the registers' after routing (46.3 ps short after `make pnr-flt`), and the post-route repair of `make pnr-eco-flt`, at a 3 ps margin on extracted parasitics, lost about 15 ps in its incremental route. An attempt different in kind, 110 ps of hold uncertainty at the macro clock pins during the repair after clock tree synthesis, missed by 40.7 ps at BC and 34.2 ps at WC after routing (`make pnr-flt` with `ASL_HOLD_REPAIR_asl_flt = 20 50 110`), so the best figure stays -11.9 ps.
-- `asl_chg_lane` misses hold at BC by 1.7 ps (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL). It is laid out as a parent of two `asl_chg_bank` parts, which met (`make pnr-chg_bank`), because the whole lane ran out of memory in detailed routing. The attempt different in kind from the repairs after routing, a 40 ps hold target at the bank inputs that clocks the register tree later than the banks, routed with no violation and missed by 7.9 ps (18.8 ps on the release 1.0 RTL without it), because extraction after routing moves the register clocks 115.7 ps earlier than the estimate after clock tree synthesis and bank 0's clock pin only 52.7 ps earlier. The post-route repair then left 1.7 ps.
+- `asl_flt` misses hold at BC by 11.9 ps after its post-route repair (`make pnr-flt pnr-eco-flt`), because after routing its RAM macro clock pins are about 53 ps later than the register clock pins, which the estimate after clock tree synthesis does not show. A larger hold margin at those pins missed by more (`doc/implementation.rst` section 2.7).
+- `asl_chg_lane` misses hold at BC by 1.7 ps after its post-route repair (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL), because extraction after routing moves its register clocks 115.7 ps earlier than the estimate after clock tree synthesis and the clock pin of bank 0 only 52.7 ps earlier, more than a 40 ps hold target at the bank inputs covers (`doc/implementation.rst` section 2.7).
 - The `asl_fbtx` parent has no routed layout on the release 1.2 RTL. Its one run (`make pnr-fbtx`) met setup after global routing with 92.0 ps of WC slack and no overflow, but detailed routing at three threads left 12,973 violations after its first pass and 5,122 at 80% of its second, at 20.5 GB, when it was stopped for the memory of the continuous-integration run. Its part `asl_fbtx_pick` was laid out (`make pnr-fbtx_pick`, met), and the parent's figures in `doc/implementation.rst` are those of the release 1.0 RTL. The pointer words and result slots of the adaptive gap are in the `asl_ctb_tol` parent, which has no layout on any RTL (below).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
-- The T3 power figures (`make power`) come from a test that leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so `asl_skew` and `asl_gap` are idle apart from the decision stamps and their power under the feature is not measured.
-- The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no figures. Its first run stopped in detailed placement (DPL-0036) inside a block of register-file macros packed with no row between them, and the run with a 5 um macro halo met hold after clock tree synthesis but was stopped in global routing, which overflowed over a block of six arrival part macros whose abstract blocks every routing layer. A third run, with the macros placed by `syn/asl_ctb_tol_macros.tcl` (one band a bank, the arrival parts about 25 um apart), estimated about 5,000 routing overflow over 12% of the tiles in each of three routability passes of global placement, and was stopped before global routing. After these three runs the parent is not run again for release 1.2. Its best figures are those of the second run: hold met after clock tree synthesis with 5,843 buffers and 0.1 ps of WC setup slack left on estimated parasitics, and no global route. A smaller die with the files nearer their ports, or an abstract that leaves M5 to M7 to the parent, has not been tried.
+- The T3 power figures (`make power`) come from a test that writes no WEIGHT register and leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so every weight stays 1, `asl_skew` and `asl_gap` are idle apart from the decision stamps, and the power of the weighted groups and of the adaptive gap in use is not measured.
+- The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no routed layout and is not run again for release 1.2, because its three runs stopped in detailed placement, global routing and global placement around its macros. Its best figures, from the second run, are hold met after clock tree synthesis with 0.1 ps of WC setup slack and no global route (`doc/implementation.rst` section 2.7).
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
-- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL after its post-route repair (`make part-budget-chg_bank pnr-chg_bank`, met with 59.0 ps of WC setup and 16.3 ps of BC hold slack). Its minimum delays keep the block's values, because the BC arrivals of the release 1.0 parent left it 174.7 ps short of hold before repair. The parent was laid out with the bank of the earlier delays, from the parent of the release 1.0 RTL, and has not been run again with this one.
+- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL (`make part-budget-chg_bank pnr-chg_bank`, met) but keeps the block's minimum delays, because the release 1.0 parent left it 174.7 ps short of hold. The parent was laid out with the bank of the earlier delays and not again with this one (`doc/implementation.rst` sections 2.3 and 2.6).
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 263.3 ps of WC setup and 15.1 ps of BC hold slack) and keeps the block's minimum delays. The `asl_fbtx` parent has not been rerun with that layout, so its figures belong to the pick layout under the earlier fixed delays.
 - The other parts take the block's 800 ps port delays, because only `asl_chg_bank` and `asl_fbtx_pick` have a routed parent.
-- `asl_lane` and `asl_sel` keep only 3.9 ps and 0.1 ps of routed BC hold slack after a second hold repair, because the 50 ps clock uncertainty of the SDC also applies to hold. `asl_sel` with its tie tables (28,892 cells after synthesis, 41,475 routed) is laid out whole, past the 20,000 cells at which units are laid out in parts, at 25% and a placement density of 0.40 (`make pnr-sel`). Its detailed routing needs 16.2 GB at six threads, so it cannot run beside another large layout, and it was stopped twice before it finished from the saved global route. A two-port register file for each tile's tie table (four groups a row) would remove about 16,000 cells and has not been tried.
-- A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) was not run to the block test's batch for the bits of G, which starts at row 9,341 of 10,475: both runs were stopped for memory beside a detailed routing, at rows 2,500 and 7,500. A variant of the stimulus with that batch just after the init caught it at cycle 2,888. Bits 9 to 11 of G are decisive in that batch only because it runs at CLK_PERIOD values of 64 ns and 255 ns, and the first packet of a new flow cannot depend on G, so every decisive decision is on a followed flow. The stimulus refuses a stamp arrival in the cycle of a STAMP_SHIFT write, because the specification does not say which shift measures it.
+- `asl_lane` and `asl_sel` keep only 3.9 ps and 0.1 ps of routed BC hold slack after a second hold repair (`make pnr-lane pnr-sel`), because the 50 ps clock uncertainty of the SDC also applies to hold (`doc/implementation.rst` section 2.5).
+- `asl_sel` with its tie tables (`make pnr-sel`, 28,892 cells after synthesis) and `asl_gap` (`make pnr-gap`, 44,866 in its unit synthesis) are past the 20,000 cells at which units are laid out in parts and were laid out whole, so their detailed routings need 16.2 and 13.2 GB at six threads and finished only with no other large layout beside them (`doc/implementation.rst` section 2.7).
+- A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) has not been run to the block test's batch for the bits of G (`make gate-block`), because both runs were stopped for memory before row 9,341, where that batch starts (`doc/implementation.rst` section 3.2).
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
 - The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
@@ -179,9 +180,9 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - Below about 170 MHz (clock periods above 5.9 ns) a saturated from-leaf column can make a scrub pass overrun (SCRUB_OVR) at AGE_PERIOD 2, the smallest period in force (section 8.4), where the reference model stops comparing SCRUB_OVR.
 - `make test-top_incast_age1_full` keeps SCRUB_OVR at zero even with a one-tick period, so a period of 1 in force would be caught there only by the AGE_PERIOD read-back and the decisions against the model.
 - A saturated from-leaf column drops about one write in eight (CTB_DROP), because its queue does not write in scrub cycles.
-- The remote leaves of the T2 fabric model run only the to-leaf table, the feedback pick and a table of the pairs in the block's responses, not the whole reference model.
+- The remote leaves of the T2 and T5 fabric model run only the to-leaf table, the feedback pick and a table of the pairs in the block's responses, not the whole reference model, and they measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
 - The write-buffer drain order is checked only through later decisions and drops, because the drain cycles show only in FLT_WRITES, which also counts the sweeper's writes and is not compared exactly.
-- A sweep pass first over its limit in a restart cycle is tested at a flush's first clear cycle, at the end of an idle pass, and with a GAP write that lowers the limit from two cycles before to two cycles after such a cycle (`make test-top_sweep_restart_full test-top_sweep_gap_full`). GAP writes at the end of a pass are tested only on lanes without descriptors, GAP writes at a clear only with the limit lowered for two cycles, and a GAP raise in a restart cycle is not tested.
+- A sweep pass first over its limit in a restart cycle is tested at a flush's first clear cycle, at the end of an idle pass and under GAP writes that lower the limit (`make test-top_sweep_restart_full test-top_sweep_gap_full`), and a GAP raise in a restart cycle is not tested (the other limits in `doc/testplan.rst` section 5).
 - The sweeper's skip of an expired entry with a parity error is tested only on a lane without other traffic and with flips of bits other than valid and ts (`make test-top_sweep_parity_full`).
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
