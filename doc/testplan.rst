@@ -1034,11 +1034,28 @@ formal-mutant_m59   mutant M59 is equivalent: asl_csr and its      unbounded pro
                     mutant give equal outputs in every cycle,      k-induction at
                     WEIGHT transfers included                      depth 4, with a
                                                                    negative control
+formal-csr_equiv    asl_csr against its revision before the read   unbounded proof,
+                    select and window clean-up (2c93f6d), window   k-induction, two
+                    data compared while a request is pending, in   negative controls
+                    the builds with and without congestion, with   that must fail
+                    no transfer to WEIGHT0..7
+formal-wbuf_equiv   the write buffer against its revision before   unbounded proof,
+                    the drain picks were made with and without     k-induction, also
+                    the pushed entry (a593679), every output and   without equal
+                    register                                       power-up contents,
+                                                                   with a negative
+                                                                   control
+formal-age_equiv    asl_age against its revision of the release    unbounded proof,
+                    1.2 netlist (b2a2a9c), every output and        k-induction, also
+                    register, SKEW_WINDOW 1 to 65535, the stamp    without equal
+                    delay line from equal power-up and from the    power-up contents,
+                    16th edge                                      with a negative
+                                                                   control
 ==================  =============================================  ==================
 
 The flowlet-store proof assumes no init clear, no write-buffer drop, lane
-writes stamped with the current timestamp, a constant gap and no timestamp
-wrap. The pick proof assumes no init clear, a cleared table at reset, at most
+writes stamped with the current timestamp, a timestamp that moves at most one
+quantum a cycle, a constant gap and no timestamp wrap. The pick proof assumes no init clear, a cleared table at reset, at most
 one arrival a cycle and no parity error.
 
 2.4 Coverage

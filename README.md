@@ -181,7 +181,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `make test-top_incast_age1_full` keeps SCRUB_OVR at zero even with a one-tick period, so a period of 1 in force would be caught there only by the AGE_PERIOD read-back and the decisions against the model.
 - A saturated from-leaf column drops about one write in eight (CTB_DROP), because its queue does not write in scrub cycles.
 - The remote leaves of the T2 and T5 fabric model run only the to-leaf table, the feedback pick and a table of the pairs in the block's responses, not the whole reference model, and they measure every stamp of the block (no one-a-cycle skip), store a result in the cycle it is measured and number windows in their own clocks.
-- The write-buffer drain order is checked only through later decisions and drops, because the drain cycles show only in FLT_WRITES, which also counts the sweeper's writes and is not compared exactly.
+- The write-buffer drain cycles are checked through FLT_WRITES only within the read window of section 9.2 (the count after cycle t-4 to the count after cycle t), so a drain moved by up to four cycles is seen only through later decisions and drops.
 - A sweep pass first over its limit in a restart cycle is tested at a flush's first clear cycle, at the end of an idle pass and under GAP writes that lower the limit (`make test-top_sweep_restart_full test-top_sweep_gap_full`), and a GAP raise in a restart cycle is not tested (the other limits in `doc/testplan.rst` section 5).
 - The sweeper's skip of an expired entry with a parity error is tested only on a lane without other traffic and with flips of bits other than valid and ts (`make test-top_sweep_parity_full`).
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
