@@ -289,7 +289,7 @@ $(POWER_DIR)/Vasl_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL) $(SVA_FILES) $(TB_D
 $(POWER_DIR)/t3_load%.saif: $(POWER_DIR)/Vasl_top
 	rm -f $@
 	@dv/scripts/run_test.sh $(BUILD)/results power_t3_load$* 1800 $(POWER_DIR)/Vasl_top \
-	  +test=t3 +load=$* +verilator+rand+reset+2 +verilator+seed+101 +saif=$@
+	  +test=t3 +load=$* +verilator+rand+reset+2 +verilator+seed+101 +saif=$@ || { rm -f $@; exit 1; }
 	@grep -qx PASS $(BUILD)/results/power_t3_load$*.result || { rm -f $@; exit 1; }
 
 $(POWER_DIR)/t3_load%.rpt: $(POWER_DIR)/t3_load%.saif $(NETLIST) syn/power_map.py syn/power_t3.tcl
