@@ -1086,16 +1086,55 @@ bool test_skew_random(Env& env) {
   env.wait_init_done();
 
   // window entry and result faults, each on a leaf with nothing of its own in flight
-  uint64_t entry_faults = 0, result_faults = 0, infos = 0;
+  uint64_t entry_faults = 0, result_faults = 0, fault_misses = 0, infos = 0;
+  int64_t  longest_search = 0;
   auto quiet = [&](uint16_t leaf) {
     const asl::Model& model = env.model();
-    return model.skew_meter().last_sample(leaf) < env.cycle() - 8 && !model.result_waiting(leaf) &&
-           !model.pick_in_flight(leaf);
+    return !model.init_busy(env.cycle()) && model.skew_meter().last_sample(leaf) < env.cycle() - 8 &&
+           !model.result_waiting(leaf) && !model.pick_in_flight(leaf);
   };
 
-  int64_t end = env.cycle() + 150000;
+  // A second flip of a word that still carries a fault restores its parity,
+  // while the model keeps only a flag, so such a leaf is skipped. A pending
+  // result is cleared by the next pick of its leaf, so a result fault goes
+  // only to a leaf that holds one.
+  auto entry_usable = [&](uint16_t leaf) { return quiet(leaf) && !env.model().skew_meter().entry_bad(leaf); };
+  auto result_usable = [&](uint16_t leaf) {
+    const asl::Model& model = env.model();
+    return quiet(leaf) && (model.pointer_word(leaf) >> 10 & 1) && !model.payload_choice(leaf).stored().result_bad;
+  };
+
+  // Few leaves are quiet at this load, so the search goes on cycle by cycle.
+  constexpr int64_t kFaultEvery  = 7500;
+  constexpr int64_t kFaultSearch = 3000;
+  auto inject = [&](bool result) {
+    const int64_t from = env.cycle();
+    for (; env.cycle() < from + kFaultSearch; env.run(1)) {
+      uint32_t first = env.rand_below(leaves);
+      for (uint32_t step = 0; step < leaves; step++) {
+        uint16_t leaf = static_cast<uint16_t>((first + step) % leaves);
+        if (!(result ? result_usable(leaf) : entry_usable(leaf))) continue;
+        longest_search = std::max(longest_search, env.cycle() - from);
+        if (result) return env.inject_skew_result_error(leaf, 11 + static_cast<int>(env.rand_below(12)));
+        return env.inject_skew_entry_error(leaf, static_cast<int>(env.rand_below(64)));
+      }
+    }
+    fault_misses++;
+    return false;
+  };
+
+  int64_t end        = env.cycle() + 150000;
+  int64_t next_fault = env.cycle() + kFaultEvery / 2;
+  bool    result_due = env.chance(0.5);
   int flushes = 0;
   while (env.cycle() < end) {
+    // faults alternate between the two kinds
+    if (env.cycle() >= next_fault) {
+      if (inject(result_due)) (result_due ? result_faults : entry_faults)++;
+      result_due = !result_due;
+      next_fault += kFaultEvery;
+    }
+
     uint32_t event = env.rand_below(100);
     if (event < 10) {
       env.apb_write(reg::kGap, 24 + env.rand_below(80));
@@ -1107,35 +1146,22 @@ bool test_skew_random(Env& env) {
     } else if (event < 26) {
       bool adapt = env.chance(0.8), skew = env.chance(0.85);
       env.set_ctrl(true, skew, adapt);
-    } else if (event < 30) {
-      uint16_t leaf = static_cast<uint16_t>(env.rand_below(leaves));
-      if (quiet(leaf) && env.inject_skew_entry_error(leaf, static_cast<int>(env.rand_below(64)))) entry_faults++;
-    } else if (event < 34) {
-      // Pending results are cleared by the next pick of their leaf, so the
-      // fault goes to the first quiet leaf that holds one.
-      uint32_t first = env.rand_below(leaves);
-      for (uint32_t step = 0; step < leaves; step++) {
-        uint16_t leaf = static_cast<uint16_t>((first + step) % leaves);
-        if (!quiet(leaf) || !(env.model().pointer_word(leaf) >> 10 & 1)) continue;
-        if (env.inject_skew_result_error(leaf, 11 + static_cast<int>(env.rand_below(12)))) result_faults++;
-        break;
-      }
-    } else if (event < 40) {
+    } else if (event < 32) {
       uint8_t group = groups[env.rand_below(static_cast<uint32_t>(groups.size()))];
       env.apb_write(reg::kWinAddr, (static_cast<uint32_t>(group) << 8) | env.rand_below(64));
       env.apb_write(reg::kWinData, static_cast<uint32_t>(env.rand64()), static_cast<uint8_t>(1 + env.rand_below(15)));
       env.commit(group, 1);
-    } else if (event < 43) {
+    } else if (event < 35) {
       env.apb_write(reg::kIrqStatus, ASL_IRQ_ALL);
       env.apb_read(reg::kIrqStatus);
-    } else if (event < 50) {
+    } else if (event < 42) {
       env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * (asl::kCntSkewSamples + env.rand_below(9))));
-    } else if (event < 51 && flushes < 2) {
+    } else if (event < 43 && flushes < 2) {
       env.flush();
       flushes++;
-    } else if (event < 52) {
+    } else if (event < 44) {
       env.apb_write(reg::kCmd, ASL_CMD_CLEAR_CNT_MASK);
-    } else if (event < 55) {
+    } else if (event < 47) {
       env.set_skew_window(1 + env.rand_below(3));
       env.set_skew_age(1 + env.rand_below(7));
     }
@@ -1149,11 +1175,12 @@ bool test_skew_random(Env& env) {
   const Stats& stats = env.stats();
   auto counter = [&](int index) { return env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * index)); };
   printf("%s: hook writes %llu (%llu refused, %llu STAMP_SHIFT), SKEW_INFO reads %llu, entry faults %llu, "
-         "result faults %llu, stamps sent %llu, reports sent %llu, adapted decisions %llu (%llu below GAP), "
-         "window number %u\n",
+         "result faults %llu (%llu searches without a usable leaf, longest search %lld cycles), stamps sent %llu, "
+         "reports sent %llu, adapted decisions %llu (%llu below GAP), window number %u\n",
          name, static_cast<unsigned long long>(writer->writes), static_cast<unsigned long long>(writer->refused),
          static_cast<unsigned long long>(writer->shifts), static_cast<unsigned long long>(infos),
          static_cast<unsigned long long>(entry_faults), static_cast<unsigned long long>(result_faults),
+         static_cast<unsigned long long>(fault_misses), static_cast<long long>(longest_search),
          static_cast<unsigned long long>(stats.stamps_sent), static_cast<unsigned long long>(stats.reports_sent),
          static_cast<unsigned long long>(stats.adapted), static_cast<unsigned long long>(stats.adapted_below),
          env.model().window_number());
