@@ -151,6 +151,8 @@ class SweepBench {
       const int64_t c = e.cycle();
       stamps_[static_cast<size_t>(c) % kStampRing] = e.model().stamp();
       gaps_[static_cast<size_t>(c) % kStampRing] = e.model().gap();
+      if (first_recorded_ < 0) first_recorded_ = c;
+      last_recorded_ = c;
       for (int lane = 0; lane < kLanes; lane++) {
         asl::DescIn& desc = in.desc[lane];
         auto it           = plan_.find({c, lane});
@@ -269,14 +271,32 @@ class SweepBench {
     return true;
   }
 
-  uint32_t stamp_at(int64_t c) const { return stamps_[static_cast<size_t>(c) % kStampRing]; }
+  // A ring slot of a cycle not yet run, or run before the bench was
+  // attached, holds an older cycle's value, so reading one fails the test.
+  bool recorded(int64_t c, const char* what) const {
+    if (c >= first_recorded_ && c <= last_recorded_ && c > last_recorded_ - static_cast<int64_t>(kStampRing))
+      return true;
+    env.fail(std::string(what) + " of cycle " + std::to_string(c) + " asked for, recorded cycles " +
+             std::to_string(std::max(first_recorded_, last_recorded_ - static_cast<int64_t>(kStampRing) + 1)) +
+             " to " + std::to_string(last_recorded_));
+    return false;
+  }
+
+  uint32_t stamp_at(int64_t c) const {
+    recorded(c, "timestamp");
+    return stamps_[static_cast<size_t>(c) % kStampRing];
+  }
 
   // GAP value in cycle c, recorded while the bench was attached
-  uint32_t gap_at(int64_t c) const { return gaps_[static_cast<size_t>(c) % kStampRing]; }
+  uint32_t gap_at(int64_t c) const {
+    recorded(c, "GAP");
+    return gaps_[static_cast<size_t>(c) % kStampRing];
+  }
 
   // Timestamp changes in the cycles c' with from < c' < to, from the stamps
   // recorded while the bench was attached (section 5.8, pass time).
   int stamp_changes(int64_t from, int64_t to) const {
+    if (to - 1 > from && !(recorded(from, "timestamp") && recorded(to - 1, "timestamp"))) return 0;
     int changes = 0;
     for (int64_t c = from + 1; c < to; c++)
       if (stamps_[static_cast<size_t>(c) % kStampRing] != stamps_[static_cast<size_t>(c - 1) % kStampRing])
@@ -294,7 +314,9 @@ class SweepBench {
   std::map<std::pair<int64_t, int>, uint8_t> classes_;
   std::map<std::pair<int64_t, int>, uint8_t> kinds_;
   std::map<std::pair<int64_t, int>, asl::DescTrace> traces_;
-  int64_t last_planned_ = 0;
+  int64_t last_planned_   = 0;
+  int64_t first_recorded_ = -1;
+  int64_t last_recorded_  = -1;
 };
 
 // Two packets of each sleeper, then one after an idle time of kWrap + age
@@ -1125,14 +1147,22 @@ bool test_sweep_gap(Env& env) {
               env.fail(what + ": lane " + std::to_string(lane) + " did not restart exactly in cycle " +
                        std::to_string(end) + ", 4,097 cycles after cycle " + std::to_string(restart));
       }
+      // The held write-back has its setup phase in end + kGapHold, so GAP
+      // returns two cycles later. The checks below read the GAP recorded in
+      // that cycle, so the run must pass it first.
+      const int64_t back = variant == kGapHeld ? end + kGapHold + 2 : effect + 2;
       if (variant == kGapHeld) {
-        bench.run_until(end + kGapHold);
-        env.apb_write(reg::kGap, kGapSlow);
+        while (env.apb_busy()) env.tick();
+        if (env.cycle() > back - 2) {
+          env.fail(what + ": GAP write-back planned for cycle " + std::to_string(back - 2) + " too late");
+          break;
+        }
+        bench.run_until(back - 2);
+        env.apb_start(true, reg::kGap, kGapSlow);
       }
-      bench.run_until(std::max(end, effect) + 100);
+      bench.run_until(std::max(std::max(end, effect), back) + 100);
 
       // the write took effect in the planned cycle (section 3.1)
-      const int64_t back = variant == kGapHeld ? end + kGapHold + 2 : effect + 2;
       if (bench.gap_at(effect - 1) != kGapSlow || bench.gap_at(effect) != low || bench.gap_at(back - 1) != low ||
           bench.gap_at(back) != kGapSlow)
         env.fail(what + ": GAP " + std::to_string(bench.gap_at(effect - 1)) + ", " +
