@@ -597,31 +597,37 @@ sweep_parity           full, hash_flowlet   at four cycles a quantum and gap 16,
 sweep_gap              full, hash_flowlet   with CONG_EN clear, a GAP write that
                                             lowers the pass limit takes effect from
                                             2 cycles before to 2 cycles after a
-                                            restart cycle (sections 3.1 and 5.8).
-                                            In end, no lane carries a descriptor,
+                                            restart cycle (sections 3.1 and 5.8). In
+                                            end, no lane carries a descriptor,
                                             passes take exactly 4,097 cycles at four
                                             cycles a quantum and gap 16, and 15
                                             trials lower the limit at every offset
                                             to 511 for two cycles or for 1,000
                                             cycles after the restart, or to one
-                                            below the pass time of the restart
-                                            cycle for two cycles. Two more trials
-                                            of the last kind, at offsets -1 and -2,
-                                            wait for a pass whose timestamp changes
-                                            in the cycle before its restart cycle,
-                                            so that only the restart cycle reaches
-                                            the new limit. In clear, at two
-                                            quanta a cycle, gap 64 and traffic on
-                                            every lane, six flushes place their
-                                            first clear cycle 1,000 cycles into a
-                                            pass and the write takes effect one
-                                            cycle before, in or after it, to 511 or
-                                            to one below the pass time of the clear
-                                            cycle. The outcome of each trial, worked
-                                            out from the recorded timestamps and GAP
-                                            values, must match the model's per-lane
-                                            counts, SWEEP_OVR must grow by four
-                                            exactly for a counted trial, its
+                                            below the pass time of the restart cycle
+                                            for two cycles. Two more trials of the
+                                            last kind, at offsets -1 and -2, wait
+                                            for a pass whose timestamp changes in
+                                            the cycle before its restart cycle, so
+                                            that only the restart cycle reaches the
+                                            new limit. In clear, at two quanta a
+                                            cycle, gap 64 and traffic on every lane,
+                                            six flushes place their first clear
+                                            cycle 1,000 cycles into a pass and the
+                                            write takes effect one cycle before, in
+                                            or after it, to 511 or to one below the
+                                            pass time of the clear cycle. Every
+                                            trial checks from the recorded GAP
+                                            values that each write took effect in
+                                            its planned cycle, which for the
+                                            write-back of a held trial is 1,002
+                                            cycles after the restart, and reading
+                                            the record of a cycle not yet run fails
+                                            the test. The outcome of each trial,
+                                            worked out from the recorded timestamps
+                                            and GAP values, must match the model's
+                                            per-lane counts, SWEEP_OVR must grow by
+                                            four exactly for a counted trial, its
                                             IRQ_STATUS bit must be set only then,
                                             and each phase must reach, at offset -1,
                                             both a counted pass and one over only in
@@ -779,8 +785,15 @@ skew_random            full                 150,000 cycles with SKEW_EN and ADAP
                                             set, stamp and report arrivals from
                                             random leaves, random ``pick_stamp``,
                                             feature register writes, SKEW_INFO
-                                            reads, flushes, and window entry and
-                                            result faults on quiet leaves
+                                            reads, flushes, and a window entry or
+                                            result fault every 7,500 cycles. Each
+                                            fault is placed on the first leaf found,
+                                            searching cycle by cycle, that has no
+                                            sample, result or pick of its own in
+                                            flight and no earlier fault still in the
+                                            word, because a second flip would
+                                            restore its parity. At least 5 faults of
+                                            each kind must be placed
 skew_reduced           hash_flowlet,        feature registers read as zero and
                        hash_only            ignore writes, ``dec_stamp`` checked
 skew_collide           full                 two flows of one index with a short
@@ -788,7 +801,11 @@ skew_collide           full                 two flows of one index with a short
 skew_windows           full                 one path class, windows below and at
                                             SKEW_CLASSES, a window two back, a
                                             window entry parity error, a flush with
-                                            a result pending (AG2)
+                                            a result pending (AG2). Last, a result
+                                            that pointer writes of another leaf of
+                                            its bank keep in its slot until cycle
+                                            F+8 of an init must be discarded and
+                                            never reported
 skew_every             full                 one lane alternating two leaves at
                                             STAMP_EVERY 2, 4, 8 and 16 (AG3)
 skew_shift             full                 STAMP_SHIFT write and flush around
@@ -798,7 +815,11 @@ skew_saturate          full                 the largest report at the largest
                                             shift, payloads above 255, spreads of
                                             400 and 511 (AG6)
 skew_age0              full                 AGE_PERIOD 0 with windows closing and
-                                            reports going stale (AG7)
+                                            reports going stale (AG7). The window
+                                            number then runs through its 15-bit
+                                            wrap, where window 32767 must count as
+                                            the one just before window 0 and window
+                                            32766 as two back, with no result
 skew_result_race       full                 results written at a+0 to a+4 of a pick
                                             of their leaf, SKEW_LOST, a result
                                             parity error
