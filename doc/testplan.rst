@@ -785,15 +785,17 @@ skew_random            full                 150,000 cycles with SKEW_EN and ADAP
                                             set, stamp and report arrivals from
                                             random leaves, random ``pick_stamp``,
                                             feature register writes, SKEW_INFO
-                                            reads, flushes, and a window entry or
-                                            result fault every 7,500 cycles. Each
-                                            fault is placed on the first leaf found,
-                                            searching cycle by cycle, that has no
-                                            sample, result or pick of its own in
-                                            flight and no earlier fault still in the
-                                            word, because a second flip would
-                                            restore its parity. At least 5 faults of
-                                            each kind must be placed
+                                            reads, flushes, and a window entry fault
+                                            and a result fault every 7,500 cycles, a
+                                            result fault only while SKEW_EN is set.
+                                            Each fault is placed on the first leaf
+                                            found, searching cycle by cycle, that
+                                            has no sample, result or pick of its own
+                                            in flight and no earlier fault still in
+                                            the word, because a second flip would
+                                            restore its parity. A result fault also
+                                            needs a pending result. At least 5
+                                            faults of each kind must be placed
 skew_reduced           hash_flowlet,        feature registers read as zero and
                        hash_only            ignore writes, ``dec_stamp`` checked
 skew_collide           full                 two flows of one index with a short

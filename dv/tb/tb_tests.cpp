@@ -1108,6 +1108,8 @@ bool test_skew_random(Env& env) {
   constexpr int64_t kFaultEvery  = 7500;
   constexpr int64_t kFaultSearch = 3000;
   auto inject = [&](bool result) {
+    // Without SKEW_EN no result is written, so a result fault waits for it.
+    if (result && !env.model().skew_en()) return false;
     const int64_t from = env.cycle();
     for (; env.cycle() < from + kFaultSearch; env.run(1)) {
       uint32_t first = env.rand_below(leaves);
@@ -1124,15 +1126,18 @@ bool test_skew_random(Env& env) {
   };
 
   int64_t end        = env.cycle() + 150000;
-  int64_t next_fault = env.cycle() + kFaultEvery / 2;
-  bool    result_due = env.chance(0.5);
+  int64_t entry_due  = env.cycle() + env.rand_below(kFaultEvery);
+  int64_t result_due = env.cycle() + env.rand_below(kFaultEvery);
   int flushes = 0;
   while (env.cycle() < end) {
-    // faults alternate between the two kinds
-    if (env.cycle() >= next_fault) {
-      if (inject(result_due)) (result_due ? result_faults : entry_faults)++;
-      result_due = !result_due;
-      next_fault += kFaultEvery;
+    // one fault of each kind per kFaultEvery cycles, tried again each step until placed
+    if (env.cycle() >= entry_due && inject(false)) {
+      entry_faults++;
+      entry_due = env.cycle() + kFaultEvery;
+    }
+    if (env.cycle() >= result_due && inject(true)) {
+      result_faults++;
+      result_due = env.cycle() + kFaultEvery;
     }
 
     uint32_t event = env.rand_below(100);
