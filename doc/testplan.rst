@@ -785,14 +785,15 @@ skew_random            full                 150,000 cycles with SKEW_EN and ADAP
                                             set, stamp and report arrivals from
                                             random leaves, random ``pick_stamp``,
                                             feature register writes, SKEW_INFO
-                                            reads, flushes, and a window entry fault
-                                            and a result fault every 7,500 cycles, a
-                                            result fault only while SKEW_EN is set.
-                                            Each fault is placed on the first leaf
-                                            found, searching cycle by cycle, that
-                                            has no sample, result or pick of its own
-                                            in flight and no earlier fault still in
-                                            the word, because a second flip would
+                                            reads, flushes, and window entry and
+                                            result faults, each placed 7,500 cycles
+                                            after the last of its kind (a result
+                                            fault only while SKEW_EN is set). Each
+                                            fault is placed on the first leaf found,
+                                            searching cycle by cycle, that has no
+                                            sample, result or pick of its own in
+                                            flight and no earlier fault still in the
+                                            word, because a second flip would
                                             restore its parity. A result fault also
                                             needs a pending result. At least 5
                                             faults of each kind must be placed
