@@ -433,7 +433,7 @@ Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run t
 ``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
 ``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         6,578   0       704.0     6,653   0         0    0:31      1.7      ``make pnr-fbtx_pick``
-``asl_fbtx``              35,307  4       12,062.2  39,830  0         0    1:29      20.0     ``make pnr-fbtx``
+``asl_fbtx``              37,009  4       12,237.9  41,699  0         0    3:02      22.1     ``make pnr-fbtx pnr-eco-fbtx``
 ``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
 ``asl_ctb_decode``        4,799   0       512.6     5,315   0         0    0:04      1.3      ``make pnr-ctb_decode``
@@ -462,7 +462,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
 ``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
 ``asl_fbtx_pick``         227.0     0.0     88.3     1364.0    0.0     16.6     0.38   met                              ``make pnr-fbtx_pick``
-``asl_fbtx``              42.7      0.0     50.5     193.8     0.0     2.6      5.00   met                              ``make pnr-fbtx``
+``asl_fbtx``              115.3     0.0     26.6     234.6     0.0     3.2      5.37   met                              ``make pnr-fbtx pnr-eco-fbtx``
 ``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
 ``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
 ``asl_ctb_decode``        671.8     0.0     67.3     1104.1    0.0     4.2      0.26   met                              ``make pnr-ctb_decode``
@@ -491,13 +491,12 @@ sources, include files and flow settings are those of this tree. The stamp
 of the lane parent predates the script hash (``current, scripts not
 stamped``), and ``asl_sel`` prints "scripts changed", because
 ``syn/pnr_corners.tcl`` has since gained the macro clock records, which a
-run without macros does not write. The ``asl_flt`` and ``asl_fbtx`` rows
-were run on the release 1.0 RTL. Of these,
-``asl_flt`` has changed since (the write buffer of section 7 of the design
-review, proved equal by ``make formal-wbuf_equiv``), and ``asl_fbtx`` has
-changed with the adaptive gap (stamps, reports and the payload choice), so
-its row is of the earlier RTL. The ``asl_fbtx`` parent was synthesized at
-commit 3252aaf. The ``asl_ctb_tol_arrival`` run repeated the cells and
+run without macros does not write. The ``asl_fbtx`` parent row was run on
+the release 1.2 RTL at commit 7132328, with the ``asl_fbtx_pick`` layout of
+this table as its macros, and its figures are those after the post-route
+repair of ``make pnr-eco-fbtx``. The ``asl_flt`` row was run on the release
+1.0 RTL, and ``asl_flt`` has changed since (the write buffer of section 7 of
+the design review, proved equal by ``make formal-wbuf_equiv``). The ``asl_ctb_tol_arrival`` run repeated the cells and
 slacks of its run on the release 1.0 RTL. No run
 folder of the other rows is left, so each of
 them is dated by the commit that last changed its figures, in this file or
@@ -554,7 +553,8 @@ The rows differ in the port delays they were measured under:
   delays and has not been run again with this one. Under the block's delays (5,619 cells) it had 668.6 ps of WC
   setup slack and 14.0 ps of BC hold slack.
 - ``asl_fbtx_pick`` takes the maximum delays of
-  ``syn/budgets/asl_fbtx_pick.sdc`` from the routed ``asl_fbtx``, referred
+  ``syn/budgets/asl_fbtx_pick.sdc`` from the routed ``asl_fbtx`` of the
+  release 1.0 RTL, referred
   to the parent's clock source (section 2.3). Its path from ``pick_ptr`` to
   ``pick_end`` (31 levels) starts and ends at flops of ``asl_fbtx``.
   ``pick_ptr`` arrives 791.0 to 821.7 ps after the clock edge, and
@@ -809,8 +809,9 @@ detailed routing reached 0 violations after eight iterations at a 20.0 GB peak, 
 the parent met (section 2.6), with 42.7 ps of WC setup slack on the same path
 and 2.6 ps of BC hold slack on the output port ``rsp_shim``. The port delays
 of ``asl_fbtx_pick`` were then taken from this parent (section 2.3), and the
-part was laid out again under them. The parent has not been rerun with that
-part.
+part was laid out again under them. That parent was not run again with the
+part, and the release 1.2 parent below was laid out with its release 1.2
+layout, whose delays still come from the release 1.0 parent.
 
 The part ``asl_ctb_tol_arrival`` was laid out again on the release RTL with
 the figures of section 2.6 unchanged, and its abstract was written. The
@@ -863,19 +864,25 @@ three passes, mostly end-of-line keep-out on M2, and to none in the eighth pass,
 the figures of section 2.6, whose run time counts the last start of each
 step.
 
-The ``asl_fbtx`` parent was laid out once on the release 1.2 RTL (``make
-pnr-fbtx``), with the pick part of section 2.6 as its macros. It ran at two
-threads up to global routing, which finished without overflow at 23% of the
-routing resources, with 37,003 cells and 92.0 ps of WC setup slack on
-estimated parasitics. Detailed routing at three threads left 12,973
-violations after its first pass (29 minutes, 19.1 GB, mostly end-of-line
-keep-out on M2), and was stopped at 80% of its second pass with 5,122
-violations and 20.5 GB in use, because the memory was needed for the
-continuous-integration run. The parent therefore has no routed layout on
-this RTL, and its row in section 2.6 is of the release 1.0 RTL, whose
-routing took 46 minutes at four threads. The ``asl_ctb_tol`` parent, which
-holds the pointer words and result slots of the adaptive gap, has no layout
-on any RTL, as above.
+The ``asl_fbtx`` parent was laid out on the release 1.2 RTL (``make
+pnr-fbtx``), with the pick part of section 2.6 as its macros. Global routing
+finished without overflow at 23% of the routing resources, with 37,003 cells
+and 92.0 ps of WC setup slack on estimated parasitics. The first detailed
+routing, at three threads, was stopped in its second pass, because the
+memory was needed for the continuous-integration run. Started again from
+the saved global route with the RTL stamp unchanged and no other large
+layout beside it, detailed routing went from 12,973 violations after its
+first pass (mostly end-of-line keep-out on M2) to 2,358, 1,695, 56, 2, 2
+and 0 in the seventh pass, in 83 minutes at three threads and 20.0 GB at
+peak. The routed parent met setup at both corners
+with 115.0 ps at WC and missed hold at BC by 0.3 ps on the output port
+``rsp_shim[7]``, from a flop of the response shim of lane 0. The post-route
+repair of ``make pnr-eco-fbtx`` added 6 hold buffers on extracted parasitics
+and left no routing violation, and the parent then met with 3.2 ps of BC
+hold slack and 115.3 ps of WC setup slack (section 2.6). Its peak memory of
+22.1 GB came from the repair's detailed route, which ran at four threads.
+The ``asl_ctb_tol`` parent, which holds the pointer words and result slots
+of the adaptive gap, has no layout on any RTL, as above.
 
 ``asl_ctb`` and ``asl_chg`` have no parent run, so their logic outside the
 parts has no layout, and the port delays that their parts take from
@@ -1254,10 +1261,16 @@ Unit                      Instances  Layout cells        Result                 
 ``asl_fbtx_pick``         4          6,582               smoke, random and skew pass       ``make gate-smoke-fbtx_pick gate-random-fbtx_pick
                                                                                            gate-skew-fbtx_pick``
 ``asl_csr``               1          25,806              smoke, random and skew pass       ``make gate-smoke-csr gate-random-csr gate-skew-csr``
+``asl_fbtx`` parent       1          37,021 (parts as    smoke, random and skew pass       ``make gate-smoke-fbtx gate-random-fbtx gate-skew-fbtx``
+                                     RTL)
 ========================  =========  ==================  ================================  ======================================================
 
-The ``asl_fbtx`` and ``asl_ctb_tol`` parents, which hold the payload
-choice and the result slots, have no layout on the release 1.2 RTL, so that
+The ``asl_fbtx`` parent row was run on its layout after the post-route
+repair, with its four ``asl_fbtx_pick`` instances as RTL, and the routed
+netlist before the repair passed the same three tests. Its ``skew_random``
+run used the test's later fault schedule, which places a fault of each kind
+every 7,500 cycles on a quiet leaf (155,186 cycles, 510,970 decisions). The
+``asl_ctb_tol`` parent, which holds the result slots, has no layout, so that
 logic has been run at gate level only inside the block netlist (section
 3.2). A copy of the routed ``asl_gap`` with the D input of
 ``gap_value_s3[2]`` in the lane 0 read tied low (a deliberate test fault,
@@ -1328,7 +1341,7 @@ passed the smoke test and the random test. That run checks the synthesized
 logic and the macro models, not a layout. The ``asl_chg_lane`` row is the routed parent
 of the release 1.1 RTL after its post-route repair, in which the two banks
 are instances of the ``asl_chg_bank`` RTL, so the bank layout itself and the
-``asl_fbtx`` parent, whose parts are macros in it, have not been run in the
+``asl_fbtx`` parent of earlier releases, whose parts are macros in it, have not been run in the
 top-level test.
 
 4 Power
