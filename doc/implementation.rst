@@ -1269,7 +1269,13 @@ The ``asl_fbtx`` parent row was run on its layout after the post-route
 repair, with its four ``asl_fbtx_pick`` instances as RTL, and the routed
 netlist before the repair passed the same three tests. Its ``skew_random``
 run used the test's later fault schedule, which places a fault of each kind
-every 7,500 cycles on a quiet leaf (155,186 cycles, 510,970 decisions). The
+every 7,500 cycles on a quiet leaf (155,186 cycles, 510,970 decisions). A
+copy of the repaired parent netlist with the D input of
+``g_table.fbtx_stamp_q[0][2]`` tied low (a deliberate test fault, bit 2 of
+lane 0's stamp in the pick pipeline) failed ``skew_random`` at cycle 4,513,
+where lane 0's pick response carried a stamp that differed from the model's
+in that bit, and 7,079 errors were counted by the end of the run (``make
+gate-skew-fbtx`` with ``PNR_WORK`` naming the copy). The
 ``asl_ctb_tol`` parent, which holds the result slots, has no layout, so that
 logic has been run at gate level only inside the block netlist (section
 3.2). A copy of the routed ``asl_gap`` with the D input of

@@ -1180,7 +1180,7 @@ bool test_skew_random(Env& env) {
   const Stats& stats = env.stats();
   auto counter = [&](int index) { return env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * index)); };
   printf("%s: hook writes %llu (%llu refused, %llu STAMP_SHIFT), SKEW_INFO reads %llu, entry faults %llu, "
-         "result faults %llu (%llu searches without a usable leaf, longest search %lld cycles), stamps sent %llu, "
+         "result faults %llu, fault searches without a usable leaf %llu (longest search %lld cycles), stamps sent %llu, "
          "reports sent %llu, adapted decisions %llu (%llu below GAP), window number %u\n",
          name, static_cast<unsigned long long>(writer->writes), static_cast<unsigned long long>(writer->refused),
          static_cast<unsigned long long>(writer->shifts), static_cast<unsigned long long>(infos),
