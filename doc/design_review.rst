@@ -95,8 +95,10 @@ high where a flow is reordered or a decision is wrong in normal traffic.
        not visited again before its age wrapped, so a flow idle for 262 us
        kept its path.
      - medium
-     - Every entry is visited within (4095 - gap) / 2 quanta, and an
-       overrun is counted and raised.
+     - Every entry older than the clear age, the larger of the gap and
+       2047 quanta, is cleared, and each pass must end within half of
+       4095 less the clear age, because two visits of one row can be two
+       passes apart. An overrun is counted and raised.
      - ``flt_unit`` wrap case, ``top_idle_wrap`` (idle past the wrap at
        64 ns and gap 3072 under full traffic), ``top_wrap``
    * - DR9

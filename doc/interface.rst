@@ -186,7 +186,8 @@ Bits       Field       Meaning
 The tracked descriptors of one lane behave as if processed one at a time in
 cycle order. Each is classified against the entry as left by every older
 tracked descriptor of the lane. Lanes never share entries. A write dropped at
-a full write buffer is the only exception (section 5.10).
+a full write buffer is the only exception (section 5.10), and section 5.11
+keeps the path of its flow.
 
 5.3 Classification
 ------------------
@@ -217,6 +218,9 @@ its own group's hash path.
 The timestamp and the gap are in quanta and both times are rounded down, so a
 packet less than G quanta behind the previous one of its flow always finds
 the entry fresh, where G is the gap of the later packet.
+
+A start that is not covered by the write buffer, or whose index is marked by
+a dropped write, is classified once more by the rules of section 5.11.
 
 5.4 Writes
 ----------
@@ -257,11 +261,10 @@ STATUS.INIT_BUSY is set in cycles F to F+2047. A flush command while it is set
 is refused. The group tables are not touched by a flush. The member shadow is
 cleared after reset only.
 
-A flush, a commit, a parity error in the flow's entry and a dropped write of
-the flow (section 5.10) are the only events that may move a flow to another
-path inside its gap while its path stays up. After a dropped write, the first
-packet of the flow that looks up its entry after the drop is started afresh.
-Raising the gap adds one more case: a flow whose last packet came before the
+A flush, a commit and a parity error in the flow's entry are the only events
+that may move a flow to another path inside its gap while its path stays up.
+A dropped write moves no flow (section 5.11). Raising the gap adds one more
+case: a flow whose last packet came before the
 raise and more than the old gap before its next one is started afresh.
 
 5.6 Timebase
@@ -289,12 +292,15 @@ and installs it inherited.
 Timestamps wrap every 4096 quanta, so an entry left idle long enough would
 read fresh again. Each lane has a sweeper that visits the lane's entries in
 bank cycles that the lane does not use and clears the valid bit of every
-entry close to the wrap. For the GAP value of a cycle the pass limit L is
-(4095 - GAP) / 2 rounded down, in quanta, and an entry older than 4095 - L
-quanta is cleared. Such an entry is stale, because 4095 - L is greater than
-GAP, and while every pass ends within L quanta it would wrap before the next
-visit. Younger stale entries are left alone, because a lookup finds them
-stale by itself and most are overwritten by new flowlets. A sweep write is
+stale entry that has reached the clear age. For the GAP value of a cycle the
+clear age A is the larger of GAP and 2047, and the pass limit L is
+(4095 - A) / 2 rounded down, both in quanta. An entry older than A quanta is
+cleared, and such an entry is stale because A is at least GAP. Two visits of
+one row are at most two passes apart, so while every pass ends within L
+quanta an entry that was not older than A at one visit is at most
+A + 2L <= 4095 quanta old at the next, and no entry wraps. The clear age
+stays at 2047 or more for small gaps because every clear is a bank write and
+younger stale entries are found stale by a lookup anyway. A sweep write is
 cancelled when the lane looks up, writes or drains the entry after the
 sweeper read it, so the sweeper changes no decision.
 
@@ -344,11 +350,13 @@ when all of these hold:
 
 * E has even parity (section 5.1);
 * E.valid is set;
-* (T(c) - E.ts) mod 4096 > 4095 - L(c), where T(c) is the timestamp of
-  cycle c (section 5.6) and L(c) the limit for the GAP value in cycle c.
+* (T(c) - E.ts) mod 4096 > A(c), where T(c) is the timestamp of cycle c
+  (section 5.6) and A(c) the clear age for the GAP value in cycle c;
+* the index of E is not marked in cycle c (section 5.11).
 
 An entry with a parity error is therefore never written by the sweeper,
-and a later lookup still finds the error. The sweep write replaces E with
+and a later lookup still finds the error. An entry whose index is marked is
+left for the next pass, because its flow may still depend on it. The sweep write replaces E with
 the same entry with the valid bit cleared and the parity bit recomputed.
 Every other field, the contended bit included, is kept.
 
@@ -412,7 +420,7 @@ cycle of each bank for every row and every sweep write, so heavy lookup
 traffic on one bank can hold a pass beyond its time. The top-level test
 ``top_idle_wrap`` checks that SWEEP_OVR stays at zero under hashed traffic
 on all four lanes at 64 ns quanta and a gap of 3072 (L = 511). When the gap
-is raised above 4095 - L of the old gap, an entry whose idle time lies
+is raised above the clear age of the old gap, an entry whose idle time lies
 between the two may already have been cleared and then reads as a start.
 
 5.9 Errors
@@ -466,7 +474,8 @@ a slot holds the same index          merge, the slot takes the new entry and
 no slot holds the index, and at      the write takes the free slot with the
 least one slot is free               lowest number
 no slot holds the index, and all     drop, the write is lost, counted in
-16 slots are held                    WB_DROP and raises its interrupt
+16 slots are held                    WB_DROP, raises its interrupt and
+                                     marks its index (section 5.11)
 ===================================  =========================================
 
 A write is dropped even when a slot drains in the same cycle, because a slot
@@ -518,11 +527,58 @@ Not guaranteed. The slot numbering, the drain order and the depth describe
 this implementation so that WB_DROP can be modelled, and software should not
 rely on them. The cycle in which an entry reaches its bank shows only in
 FLT_WRITES, together with the sweeper's writes (section 5.8). No traffic is guaranteed
-to be free of drops. The buffer fills only when lookups keep reading the
+to be free of drops, but section 5.11 keeps every flow on its path through them. The buffer fills only when lookups keep reading the
 banks of the buffered entries for many cycles, as many flows of one bank can.
 In the unit test
 (``make test-flt_unit``) 100,000 cycles of a lookup and a write at a random
 index in every cycle held at most 4 slots and dropped no write.
+
+5.11 Cover and drop marks
+-------------------------
+
+A bank with one port cannot take a lookup and a write for every descriptor,
+so traffic aimed at one bank fills the write buffer and drops writes. Two
+rules keep a flow on its path when its write is lost. A start takes a path
+that the table may lose only when the entry that its next packet will read
+gives that path again, and every dropped write marks its index, so that the
+next packet of the flow takes the path from that entry. The rules are given
+for one lane.
+
+Cover. The tracked descriptor of cycle t is *covered* when H + P <= 15,
+where H is the number of slots held at the start of cycle t+7 and P the
+number of tracked descriptors of the lane in cycles t-9 to t-1. Their pushes
+are the only ones in cycles t+7 to t+15, so the write of a covered
+descriptor always finds a slot and is never dropped.
+
+Marks. The lane has two mark vectors, current and previous, of 256 bits
+each. Bit m stands for every index whose bits [10:3] equal m. The vectors
+roll over in every cycle c with (T(c) - R) mod 4096 > GAP(c), where R is the
+timestamp of the last roll-over: previous takes current, current is cleared,
+and R becomes T(c). A write dropped in cycle c sets the bit of its index in
+current from cycle c+1, after a roll-over in cycle c. An index is *marked*
+in cycle c when its bit is set in either vector. In every cycle c of the
+clear (F+3 to F+2050 of an init) both vectors are cleared and R becomes
+T(c), and after reset both are clear and R is 0. A mark therefore stays for
+more than GAP quanta after the drop that set it.
+
+Fallback. The tracked descriptor of cycle t whose class in section 5.3 is
+start, and that is not covered or whose index is marked in cycle t+3, takes
+the class below instead, against the same entry E and without its age:
+
+* *hit* when E.valid is set, E.tag equals the tag, E.path is a member of the
+  group and S[E.path] is set;
+* *collision* when E.valid is set and E.tag differs from the tag;
+* *start* in every other case, with the hash path.
+
+The decision, the write and the counters then follow sections 5.4 and 7 for
+that class. Such a descriptor never requests a tile (section 8.1).
+
+The writes that can be dropped are therefore those of hits, collisions and
+fallback starts. Each one takes the path that the fallback finds in the
+entry left behind, whether or not its write lands, and the mark makes the
+next packet of the flow use the fallback while its previous packet is less
+than GAP quanta behind. A flow on a hash path that is not stored follows the
+hash path of section 6.3 as it changes with the live vector.
 
 6 Groups and consistent hashing
 ===============================
@@ -679,7 +735,8 @@ hold:
 * it is not *dependent*, which means that no tracked descriptor of the same
   lane with the same index was in any of the cycles t-8 to t-1;
 * its class is start and the entry is not contended, where the class is taken
-  from section 5.3 without the group member check.
+  from section 5.3 without the group member check;
+* it is covered and its index is not marked in cycle t+3 (section 5.11).
 
 A dependent descriptor is still classified exactly (section 5.2), but it
 never requests a tile, so when it starts it takes the hash path. The member
@@ -896,7 +953,9 @@ cycles as the from-leaf table. Writes waiting in a queue at the start of cycle
 F+8, writes that would enter a queue in cycles F+8 to F+135, and pick clears
 and pointer writes in those cycles are discarded. From cycle F+136 every entry
 reads as metric 0 with the change bit clear, and every pointer as 0, until
-written again.
+written again. After reset the rows and pointer words hold power-up contents
+until the clear of the init that starts in cycle 0, so no pick read before
+cycle 136 is valid.
 
 8.7 Pick port
 -------------
@@ -930,7 +989,8 @@ valid:
   or not its clear was later cancelled.
 
 An entry with a parity error reads as unchanged. A read in cycles F+8 to F+135
-of an init is not valid (section 8.6).
+of an init, and every read before cycle 136 after reset, is not valid
+(section 8.6). A read that is not valid counts no parity error.
 
 Choice. The requests that carry a stamp or a skew report are set aside first
 (section 12.3). The other accepted requests of one leaf in one cycle take
