@@ -280,11 +280,12 @@ quantum is 2^q ns with q from 6 (64 ns) to 12 (4.096 us).
 --------------------
 
 For a while after an init, flows still ride the hash paths that they took
-during it. The window flag is cleared at every init start, is set in cycle F+2048,
-when the tables become usable, and records that cycle's timestamp T0. It stays set while
-(T(c) - T0) mod 4096 <= GAP(c), the GAP value of cycle c, and clears in the first cycle where that fails,
-until the next init. A start in a cycle with the flag set takes the hash path
-and installs it inherited.
+during it. The window flag is cleared at every init start, is set in cycle
+F+2048, when the tables become usable, and records that cycle's timestamp T0.
+It stays set while (T(c) - T0) mod 4096 <= GAP(c), the GAP value of cycle c,
+and clears in the first cycle where that fails, until the next init. A start
+in a cycle with the flag set takes the hash path and installs it inherited.
+The flag follows this rule in every build, and STATUS.WINDOW shows it.
 
 5.8 Sweeper
 -----------
