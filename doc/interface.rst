@@ -600,10 +600,11 @@ shadow slots as they stand at the end of cycle C. Every descriptor in cycle
 C+1 or later sees the new slots and members, and every descriptor before C+1
 sees the old ones. A disable makes the group uncommitted from descriptors in
 cycle C+1. Groups are uncommitted after reset. COMMIT_STAT.busy is set from
-cycle C+1 until the commit has reached every lane, and GROUP_VALID shows the
-change from cycle C+9. A COMMIT write while busy is set is refused with
-PSLVERR. A commit made while the shadow is still being cleared after reset
-loads the cleared slots, which all name uplink 0.
+cycle C+1 until a commit has reached every lane (below), and for a disable
+from cycle C+1 to C+8. GROUP_VALID shows either change from cycle C+9. A
+COMMIT write while busy is set is refused with PSLVERR. A commit made while
+the shadow is still being cleared after reset loads the cleared slots, which
+all name uplink 0.
 
 Each lane reads its own copy of the member tables, held in eight macros.
 Macro m holds slots 32m to 32m+31 of every group, so a descriptor with slot s
