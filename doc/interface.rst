@@ -790,11 +790,13 @@ changes, with the weight w[u] of the descriptor's weight vector (section
 * otherwise P[g] becomes u and C[g] becomes C'.
 
 A choice with a single uplink in M, and a descriptor whose L is empty, leave
-P[g] and C[g] as they are. Each tile makes its choices in the order of its
-grants, and each choice sees the state left by every earlier grant of the
-same tile, a grant in the cycle before included. The two tiles keep separate
-state. A choice changes the state even when the decision of its descriptor
-does not use the tile result (section 8.1).
+P[g] and C[g] as they are. A descriptor of an uncommitted group still
+requests a tile (section 8.1), but its L is formed from members that are not
+defined, so P[g] and C[g] are free after its choice. Each tile makes its
+choices in the order of its grants, and each choice sees the state left by
+every earlier grant of the same tile, a grant in the cycle before included.
+The two tiles keep separate state. A choice changes the state even when the
+decision of its descriptor does not use the tile result (section 8.1).
 
 While the tied set of a group stays the same, each of its uplinks is chosen
 w[u] times in a row before the pointer moves on, so over whole turns of the
