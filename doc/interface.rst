@@ -1044,24 +1044,26 @@ and the counters of this section and of section 12 read as zero.
 9.1 Access
 ----------
 
-A write completes with no wait state. A read waits one cycle, WIN_DATA
-waits at least one cycle for the shadow table, and SKEW_INFO waits two. PSLVERR and the busy checks of
-a refused command are taken in the setup cycle of the transfer. The read data
-of any register other than WIN_DATA is taken in the cycle after the setup
-cycle, so a read returns the register as it stood in that cycle. The block
-holds the address and write data from the setup cycle, because the APB inputs
-arrive late and the read select reaches every register. Writes honour PSTRB on
+A write completes with no wait state and a read waits one cycle, with two
+exceptions. A WIN_DATA read or write waits three cycles for the shadow table,
+and longer only while the shadow is cleared after reset (section 10). A
+SKEW_INFO read waits two cycles. PSLVERR and the busy checks of a refused
+command are taken in the setup cycle of the transfer. The read data of any
+register other than WIN_DATA is taken in the cycle after the setup cycle, so a
+read returns the register as it stood in that cycle. The block holds the
+address and write data from the setup cycle, because the APB inputs arrive
+late and the read select reaches every register. Writes honour PSTRB on
 read-write registers and on the write-one-to-clear bits of IRQ_STATUS. Command
 registers act on PWDATA as written. Range checks apply to the field after the
 PSTRB merge, and bits outside a field are ignored. An unaligned address is
 unmapped. A refused FLUSH also drops a CLEAR_CNT in the same write. PSLVERR is
 raised, and nothing changes, for an unmapped address, a write to a read-only
 register, a refused command and a value out of range. A read of an unmapped
-address returns 0. While the block is in reset PREADY is low. In a build
-without congestion, CTRL.CONG_EN, DRE_CFG, DRE_THR0..6, SPEED0..3 and
-AGE_PERIOD, CTRL.SKEW_EN, CTRL.ADAPT_EN and the read-write registers from
-0x200 to 0x25C read as zero and ignore writes without error, and SKEW_INFO
-reads as zero.
+address returns 0, and a read of CMD or COMMIT returns 0 without PSLVERR.
+While the block is in reset PREADY is low. In a build without congestion,
+CTRL.CONG_EN, DRE_CFG, DRE_THR0..6, SPEED0..3 and AGE_PERIOD, CTRL.SKEW_EN,
+CTRL.ADAPT_EN and the read-write registers from 0x200 to 0x25C read as zero
+and ignore writes without error, and SKEW_INFO reads as zero.
 
 The registers are listed in the table below. Offsets are byte addresses.
 
@@ -1095,7 +1097,8 @@ Offset   Name              Type  Reset       Fields
 0x068    WIN_ADDR          RW    0           [15:8] group, [5:0] slot quad
 0x06C    WIN_DATA          RW    -           slot 4q+i in bits [8i+5:8i]
 0x070    COMMIT            WO    0           [7:0] group, [9:8] op,
-                                             1 commit, 2 disable
+                                             1 commit, 2 disable, 0 and 3
+                                             give PSLVERR and change nothing
 0x074    COMMIT_STAT       RO    0           [0] busy, [15:8] last accepted group
 0x078    VERSION           RO    0x00010002  [31:16] major, [15:0] minor
                                              release
@@ -1130,19 +1133,18 @@ Offset   Name              Type  Reset       Fields
                                              4(p%8)+3 reads 0; up to 0x25C
 =======  ================  ====  ==========  ==================================
 
-SKEW_INFO waits two cycles. It returns the report, age counter and gap of
-the leaf named by SKEW_LEAF as they stand in the cycle after the setup cycle,
-with G formed by the rule of section 12.6 for a descriptor whose values were
-all taken in that cycle. The report field reads 0 while the age counter is 0,
-because the gap tables are not cleared and hold no defined value after
-reset. A field of a configuration register outside its
-range gives PSLVERR. A write to STAMP_SHIFT that changes its value clears
-the report freshness (section 12.5).
+SKEW_INFO returns the report, age counter and gap of the leaf named by
+SKEW_LEAF as they stand in the cycle after the setup cycle, with G formed by
+the rule of section 12.6 for a descriptor whose values were all taken in that
+cycle. The report field reads 0 while the age counter is 0, because the gap
+tables are not cleared and hold no defined value after reset. A field of a
+configuration register outside its range gives PSLVERR. A write to STAMP_SHIFT
+that changes its value clears the report freshness (section 12.5).
 
 A WIN_DATA read returns four shadow slots of the addressed group and quad,
 with bits 7:6 of each byte zero. A write stores the slots whose PSTRB bit is
 set. Each completed WIN_DATA access advances the quad by one, wrapping within
-the group. WIN_DATA waits while the shadow is being cleared after reset.
+the group.
 
 9.2 Counters
 ------------
