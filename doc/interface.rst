@@ -1150,60 +1150,75 @@ the group.
 ------------
 
 Counters are 32 bits, saturate at their maximum and are cleared by
-CMD.CLEAR_CNT, which wins over an increment in the same cycle. Per-lane
-decision events are counted when the decision is valid. An event is seen by
-reads whose setup cycle is at least three cycles after it, which take their
-data at least four cycles after it.
+CMD.CLEAR_CNT, which wins over an increment in the same cycle. An event is
+seen by reads whose setup cycle is at least three cycles after its event
+cycle, which take their data at least four cycles after it.
 
-The counters are listed in the table below.
+The counters and their event cycles are listed in the table below. An event
+cycle is counted from the cycle t of the descriptor, or a of the arrival or
+of the accepted pick request, or is given in the section whose number is
+shown.
 
-=======  ==============  =====================================================
-Offset   Name            Counts
-=======  ==============  =====================================================
-0x100    DECISIONS0..3   decisions of lane 0 to 3, 4 bytes apart
-0x110    BYTES0..3       desc_len of the decisions of lane 0 to 3
-0x120    STARTS          tracked decisions of committed groups, class start
-0x124    HITS            tracked decisions of committed groups, class hit
-0x128    COLLISIONS      tracked decisions of committed groups, class
-                         collision
-0x12C    INHERITED       starts that install the hash path
-0x130    TILE_OVF        tile requests without a tile, counted with the
-                         decision of the request's descriptor
-0x134    NOPATH          no-path decisions
-0x138    FLT_PERR        flowlet entries read with a parity error
-0x13C    WB_DROP         flowlet writes dropped at a full write buffer
-0x140    SWEEP_OVR       sweep passes over their time (section 5.8)
-0x144    COMMITS         completed commits and disables
-0x148    CONG            congestion decisions
-0x14C    REMAPS          remap decisions
-0x150    CTB_PERR        row reads with a parity error
-0x154    CTB_DROP        from-leaf writes dropped at a full queue
-0x158    SHIM_BAD        arrivals with a bad version
-0x15C    SCRUB_OVR       scrub passes over their time
-0x160    ROW_READS       from-leaf row reads, one per granted tile request
-0x164    FLT_WRITES      flowlet bank writes of drains, the sweeper and the
-                         init clear (section 5.8)
-0x168    TILE_USE        granted tile requests, one tile-enable each
-0x16C    ARRIVALS        good arrivals
-0x170    PICKS           pick responses
-0x174    PICK_CHANGED    responses with feedback valid, changed picks
-0x178    PICK_REFRESH    responses with feedback valid, refresh picks
-0x17C    TL_PERR         picks whose taken entry had a parity error
-0x180    TL_DROP         to-leaf writes dropped at a full queue
-0x184    COMMIT_WAIT     cycles of a busy commit with a replica write held
-                         back by a lane read (section 6.2)
-0x188    TILE_RSV        tile requests refused tile 1 on a reserved bank
-                         (section 8.1), counted in the arbitration cycle
-0x18C    SKEW_SAMPLES    stamps measured (section 12.4)
-0x190    SKEW_SKIP       stamps not measured while SKEW_EN is set
-0x194    SKEW_RESULTS    skew results presented to a result slot
-0x198    SKEW_LOST       results replaced in a slot by another leaf's
-0x19C    STAMPS_SENT     responses of kind stamp
-0x1A0    REPORTS_SENT    responses of kind skew report
-0x1A4    REPORTS_RECV    good arrivals of kind skew report
-0x1A8    GAP_DROP        skew reports dropped at a full report queue
-0x1AC    SKEW_PERR       window entries and results read with a parity error
-=======  ==============  =====================================================
+=======  ==============  ==========  =========================================
+Offset   Name            Event       Counts
+=======  ==============  ==========  =========================================
+0x100    DECISIONS0..3   t+16        decisions of lane 0 to 3, 4 bytes apart
+0x110    BYTES0..3       t+16        desc_len of the decisions of lane 0 to 3
+0x120    STARTS          t+16        tracked decisions of committed groups,
+                                     class start
+0x124    HITS            t+16        tracked decisions of committed groups,
+                                     class hit
+0x128    COLLISIONS      t+16        tracked decisions of committed groups,
+                                     class collision
+0x12C    INHERITED       t+16        starts that install the hash path
+0x130    TILE_OVF        t+16        tile requests without a tile
+0x134    NOPATH          t+16        no-path decisions
+0x138    FLT_PERR        t+5         flowlet entries read with a parity error
+0x13C    WB_DROP         5.10        flowlet writes dropped at a full write
+                                     buffer
+0x140    SWEEP_OVR       5.8         sweep passes over their time
+0x144    COMMITS         F+9, C+9    completed commits, with F of section
+                                     6.2, and disables
+0x148    CONG            t+16        congestion decisions
+0x14C    REMAPS          t+16        remap decisions
+0x150    CTB_PERR        t+11        row reads with a parity error
+0x154    CTB_DROP        a+1         from-leaf writes dropped at a full queue
+0x158    SHIM_BAD        a+1         arrivals with a bad version
+0x15C    SCRUB_OVR       c+2         scrub passes that see a fourth epoch
+                                     advance, made by the age tick of cycle
+                                     c (section 8.4)
+0x160    ROW_READS       t+9         from-leaf row reads, one per granted
+                                     tile request
+0x164    FLT_WRITES      5.8         flowlet bank writes of drains, the
+                                     sweeper and the init clear
+0x168    TILE_USE        t+9         granted tile requests, one tile-enable
+                                     each
+0x16C    ARRIVALS        a+1         good arrivals
+0x170    PICKS           a+6         pick responses
+0x174    PICK_CHANGED    a+6         responses with feedback valid, changed
+                                     picks
+0x178    PICK_REFRESH    a+6         responses with feedback valid, refresh
+                                     picks
+0x17C    TL_PERR         a+6         picks whose taken entry had a parity
+                                     error
+0x180    TL_DROP         a+1         to-leaf writes dropped at a full queue
+0x184    COMMIT_WAIT     6.2         cycles of a busy commit with a replica
+                                     write held back by a lane read
+0x188    TILE_RSV        t+9         tile requests refused tile 1 on a
+                                     reserved bank (section 8.1)
+0x18C    SKEW_SAMPLES    12.4        stamps measured
+0x190    SKEW_SKIP       12.4        stamps not measured while SKEW_EN is set
+0x194    SKEW_RESULTS    12.4        skew results presented to a result slot
+0x198    SKEW_LOST       12.4        results replaced in a slot by another
+                                     leaf's
+0x19C    STAMPS_SENT     a+6         responses of kind stamp
+0x1A0    REPORTS_SENT    a+6         responses of kind skew report
+0x1A4    REPORTS_RECV    a+1         good arrivals of kind skew report
+0x1A8    GAP_DROP        12.5        skew reports dropped at a full report
+                                     queue
+0x1AC    SKEW_PERR       12.3, 12.4  results and window entries read with a
+                                     parity error
+=======  ==============  ==========  =========================================
 
 9.3 Interrupts
 --------------
