@@ -1223,30 +1223,36 @@ Offset   Name            Event       Counts
 9.3 Interrupts
 --------------
 
-Each interrupt bit is set by its event, cleared by writing 1, and a set in
-the same cycle as a clear wins. ``irq`` is high while any bit set in
-IRQ_STATUS is also set in IRQ_ENABLE, from the cycle after.
+Each interrupt bit is set by its event and cleared by a write of 1 to it. The
+bit of an event with event cycle e is held in IRQ_STATUS from the cycle given
+in the table below. A write whose access phase ends in cycle W clears the bit
+from cycle W+1. When a set and a clear of one bit take effect from the same
+cycle, the set wins and the bit stays set. ``irq`` is high in cycle c+1 when,
+in cycle c, a bit set in IRQ_STATUS is also set in IRQ_ENABLE.
 
-The interrupt bits are listed in the table below.
+The interrupt bits are listed in the table below. The event cycle of a bit is
+that of the counter of the same name in section 9.2, that of COMMITS for
+COMMIT_DONE, and F+2048 for INIT_DONE, the first cycle with INIT_BUSY clear
+after an init that starts in cycle F (section 5.5).
 
-===  ============  ===========================================================
-Bit  Name          Event
-===  ============  ===========================================================
-0    WB_DROP       a flowlet write dropped
-1    SWEEP_OVR     a sweep pass over its time
-2    FLT_PERR      a flowlet parity error
-3    CTB_PERR      a from-leaf parity error
-4    CTB_DROP      a from-leaf write dropped
-5    SHIM_BAD      an arrival with a bad version
-6    INIT_DONE     an init finished
-7    COMMIT_DONE   a commit or disable reached every lane
-8    SCRUB_OVR     a scrub pass over its time
-9    TL_PERR       a to-leaf parity error on a pick
-10   TL_DROP       a to-leaf write dropped
-11   GAP_DROP      a skew report dropped
-12   SKEW_PERR     a window entry or result parity error
-13   SKEW_LOST     a skew result lost in its slot
-===  ============  ===========================================================
+===  ============  =========================================  =========
+Bit  Name          Event                                      Held from
+===  ============  =========================================  =========
+0    WB_DROP       a flowlet write dropped                    e+1
+1    SWEEP_OVR     a sweep pass over its time                 e+1
+2    FLT_PERR      a flowlet parity error                     e+1
+3    CTB_PERR      a from-leaf parity error                   e+1
+4    CTB_DROP      a from-leaf write dropped                  e+3
+5    SHIM_BAD      an arrival with a bad version              e+1
+6    INIT_DONE     an init finished                           e+1
+7    COMMIT_DONE   a commit or disable reached every lane     e+1
+8    SCRUB_OVR     a scrub pass over its time                 e+1
+9    TL_PERR       a to-leaf parity error on a pick           e+1
+10   TL_DROP       a to-leaf write dropped                    e+3
+11   GAP_DROP      a skew report dropped                      e+2
+12   SKEW_PERR     a window entry or result parity error      e+2
+13   SKEW_LOST     a skew result lost in its slot             e+2
+===  ============  =========================================  =========
 
 10 Reset
 ========
