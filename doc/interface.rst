@@ -1484,7 +1484,10 @@ entry of S as follows:
   set bits, the result r = min(255, hi - lo) is stored for S with the entry's
   shift. Otherwise nothing is stored, because a window that saw one path or
   one sample would report a spread near zero, and an older one is out of
-  date.
+  date. The window number wraps, so a leaf with no stamp measured for 32,768
+  windows (2.1 s at the reset value of SKEW_WINDOW) has its old window
+  finished as N - 1 and reported, and a leaf silent for 32,767 windows adds
+  the sample to its old window.
 
 Samples of one leaf are applied in the order of their cycles, each to the
 entry as left by the one before. An entry read with a parity error is not
