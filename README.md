@@ -100,10 +100,10 @@ Each figure was measured by the make target in its row, on the design named in i
 | T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | printed by the targets (out-of-order share and max/mean of each) | RTL, full build | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
 | Tie choices of one group with a constant tied set, weights 1, 2, 4 and 8, other groups interleaved in the tile | exactly the weight shares over whole turns | 20, 40, 80 and 160 of 300, alone and interleaved | RTL, full build | `make test-top_weight_ties_full` |
 | Tie choices with congestion narrowing the tied set to a part of the live members, weights 2 to 7, two groups in tile 0 | every choice in the tied set, the weight shares over whole turns, a single minimum leaving the tie state | met, 4,800 choices in tile 0 over 336 whole turns and 18 tied sets, 1,153 single minima followed by 877 tied choices | RTL, full build | `make test-top_wedge_cong_full` |
-| T3 row reads per packet at 95% continuation | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
-| T3 flowlet writes per packet | at most 0.25 | 0.239 | RTL | `make test-top_t3_full` |
-| T3 flowlet writes per packet at 10% load | none, T3 runs at full rate | 0.99 (see known issues) | RTL | `make test-top_t3_load10_full` |
-| T3 selector use | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | RTL | `make test-top_t3_full` |
+| T3 row reads per packet, four flows a lane in turn at full rate with one new flow in 20 descriptors of each lane (95% continuation), 64 ns quantum | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
+| T3 flowlet writes per packet, same workload | at most 0.25 | 0.239 | RTL | `make test-top_t3_full` |
+| T3 flowlet writes per packet, same workload at 10% load | none, T3 runs at full rate | 0.99 (see known issues) | RTL | `make test-top_t3_load10_full` |
+| T3 selector use, same workload | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | RTL | `make test-top_t3_full` |
 | T4 failover, uplink status | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | T4 failover, ADMIN_DOWN | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | Incast on one from-leaf bank, AGE_PERIOD 2 | SCRUB_OVR zero, decisions and counters as the reference model | met, tile 1 refused once in 6.01 cycles, for one leaf and for two leaves of one bank | RTL | `make test-top_incast_full test-top_incast_pair_full` |
