@@ -602,9 +602,11 @@ sees the old ones. A disable makes the group uncommitted from descriptors in
 cycle C+1. Groups are uncommitted after reset. COMMIT_STAT.busy is set from
 cycle C+1 until a commit has reached every lane (below), and for a disable
 from cycle C+1 to C+8. GROUP_VALID shows either change from cycle C+9. A
-COMMIT write while busy is set is refused with PSLVERR. A commit made while
-the shadow is still being cleared after reset loads the cleared slots, which
-all name uplink 0.
+commit completes in cycle F+9 (below) and a disable in cycle C+9, the first
+cycle in which busy is clear, and that cycle is the event cycle of COMMITS and
+COMMIT_DONE (sections 9.2 and 9.3). A COMMIT write while busy is set is
+refused with PSLVERR. A commit made while the shadow is still being cleared
+after reset loads the cleared slots, which all name uplink 0.
 
 Each lane reads its own copy of the member tables, held in eight macros.
 Macro m holds slots 32m to 32m+31 of every group, so a descriptor with slot s
@@ -1177,8 +1179,7 @@ Offset   Name            Event       Counts
 0x13C    WB_DROP         5.10        flowlet writes dropped at a full write
                                      buffer
 0x140    SWEEP_OVR       5.8         sweep passes over their time
-0x144    COMMITS         F+9, C+9    completed commits, with F of section
-                                     6.2, and disables
+0x144    COMMITS         6.2         completed commits and disables
 0x148    CONG            t+16        congestion decisions
 0x14C    REMAPS          t+16        remap decisions
 0x150    CTB_PERR        t+11        row reads with a parity error
