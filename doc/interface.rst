@@ -1152,7 +1152,9 @@ the group.
 ------------
 
 Counters are 32 bits, saturate at their maximum and are cleared by
-CMD.CLEAR_CNT, which wins over an increment in the same cycle. An event is
+CMD.CLEAR_CNT. A clear whose access phase ends in cycle W removes every
+event with an event cycle up to W, except that CTB_DROP and TL_DROP still
+count their events of cycles W-1 and W. An event is
 seen by reads whose setup cycle is at least three cycles after its event
 cycle, which take their data at least four cycles after it.
 

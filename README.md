@@ -37,7 +37,7 @@ Verilog-2005 for the ASAP7 flow at 320 MHz.
 - A to-leaf table of the path congestion reported by each source leaf, with change bits and a pick pointer per leaf. Four valid-ready pick requests a cycle each return the next changed entry of their leaf, or a refresh, six cycles later, and one leaf can be picked in every cycle.
 - Two selector tiles with rotating lane arbitration and weighted tie pointers for each group.
 - An adaptive gap from measured path-delay skew. Decisions carry a 9-bit stamp (`dec_stamp`), pick responses carry stamps, skew reports or feedback pairs in the version 2 shim, every source leaf gets a window of path-class coverage and delay spread, and each descriptor takes min(GAP, max(GAP_MIN, skew + GAP_MARGIN)) for a destination leaf with a fresh report. An entry of another flow is still judged against GAP.
-- APB4 registers (writes with no wait state, reads with one), 44 saturating counters and a level interrupt, with the register header `sw/include/asl_regs.h`.
+- APB4 registers (writes with no wait state and reads with one, apart from WIN_DATA and SKEW_INFO), 44 saturating counters and a level interrupt, with the register header `sw/include/asl_regs.h`.
 - Three builds from one source: full, flowlets with hashing (`ASL_CONG=0`), and hashing only (`ASL_CONG=0`, `ASL_FLOWLET=0`).
 
 The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the review record `doc/design_review.rst`, and the synthesis, layout, gate-level and power method `doc/implementation.rst`.
