@@ -186,6 +186,7 @@ Model::Model(bool cong, bool flowlet)
   flt_extra_high_ = flowlet ? kResetSweepWrites : 0;
   counter_hist_cycle_.fill(-1);
   irq_event_.fill(-1000);
+  irq_hist_cycle_.fill(-1);
   weight_regs_.fill(kWeightReset);
   weight_hist_.push_back({0, weight_regs_});
   tol_clear_all();
@@ -243,6 +244,14 @@ bool Model::counter_range(int index, int64_t t, uint32_t* low, uint32_t* high) c
   *low  = bottom > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(bottom);
   *high = top > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(top);
   return true;
+}
+
+int Model::irq_level(int64_t c) const {
+  const int64_t held = c - 2;  // the step of c-2 leaves the values held in c-1
+  if (held < 0) return 0;
+  const size_t entry = static_cast<size_t>(held % kIrqHistory);
+  if (irq_hist_cycle_[entry] != held) return -1;
+  return (irq_hist_status_[entry] & irq_hist_enable_[entry]) != 0 ? 1 : 0;
 }
 
 bool Model::irq_settled(int bit) const {
@@ -387,7 +396,12 @@ ApbExpect Model::step(const CycleIn& in) {
       counters_[i] = 0;
     }
   }
-  irq_status_ |= irq_set_now_;
+  // a set wins over a clear that takes effect in the same cycle
+  irq_status_ |= (irq_set_now_ & ~kIrqLate) | irq_set_late_;
+  irq_set_late_ = irq_set_now_ & kIrqLate;
+  irq_hist_status_[c % kIrqHistory] = irq_status_;
+  irq_hist_enable_[c % kIrqHistory] = irq_enable_;
+  irq_hist_cycle_[c % kIrqHistory]  = c;
   counter_hist_[c % kCountHistory]       = counters_;
   counter_hist_cycle_[c % kCountHistory] = c;
 
@@ -1214,7 +1228,7 @@ ApbExpect Model::apb_read(const ApbIn& apb) {
   } else if (addr == reg::kIrqStatus) {
     uint32_t mask = 0;
     for (int bit = 0; bit < kNumIrq; bit++)
-      if (irq_settled(bit) && !((irq_unknown_ >> bit) & 1)) mask |= 1u << bit;
+      if (irq_settled(bit)) mask |= 1u << bit;
     rw(irq_status_, mask, true);
   } else if (addr == reg::kIrqEnable) {
     rw(irq_enable_, ASL_IRQ_ALL, true);
@@ -1336,7 +1350,6 @@ void Model::apb_write(const ApbIn& apb, ApbExpect& expect) {
     case reg::kIrqStatus: {
       uint32_t clear = apb.wdata & bytes & ASL_IRQ_ALL;
       irq_status_ &= ~clear;
-      irq_unknown_ &= ~clear;
       return;
     }
     case reg::kIrqEnable: irq_enable_ = merged(irq_enable_) & ASL_IRQ_ALL; return;

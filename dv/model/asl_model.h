@@ -211,6 +211,10 @@ enum IrqBit : int {
 };
 static_assert(kNumIrq == ASL_IRQ_W, "interrupt map out of step");
 
+// Sets of these bits reach IRQ_STATUS one cycle after those of the other
+// bits found in the same cycle. Clears take effect in W+1 for every bit.
+constexpr uint32_t kIrqLate = ASL_IRQ_GAP_DROP | ASL_IRQ_SKEW_PERR | ASL_IRQ_SKEW_LOST;
+
 // -------------------------------------------------------------- uplink weights
 // one weight per uplink, 1 to 15
 using Weights = std::array<uint8_t, kUplinks>;
@@ -322,7 +326,6 @@ struct PickTrace {
   uint8_t  pointer_out = 0;  // pointer left by the requests of its leaf and cycle
   bool     cleared    = false;
   bool     cancelled  = false;
-  bool     unknown    = false;  // read the power-up contents before the first clear
 
   // payload choice (section 12.3)
   uint16_t stamp      = 0;      // pick_stamp
@@ -417,6 +420,11 @@ class Model {
   // reads it sees, so the range closes once a read falls in a quiet cycle.
   bool     counter_range(int index, int64_t t, uint32_t* low, uint32_t* high) const;
   uint32_t reg_value(uint16_t addr) const;
+  // Level of irq in cycle c from IRQ_STATUS and IRQ_ENABLE as held in c-1,
+  // for c in the last kIrqHistory cycles, or -1. The specification ties no
+  // set to a cycle, so a set may reach the design's register a cycle after
+  // the model's. Compare only spans in which no set of an enabled bit falls.
+  int      irq_level(int64_t c) const;
   bool     init_busy(int64_t c) const;
   int64_t  last_init() const { return init_start_; }
   int64_t  last_commit_cycle() const { return last_commit_; }
@@ -659,7 +667,6 @@ class Model {
     int64_t  accepted = 0;
     uint16_t leaf     = 0;
     bool     valid    = false;
-    bool     known    = true;
     PayloadChoice::Read view;
     uint64_t changed  = 0;  // reads as changed, after forwarding
     uint64_t bad      = 0;
@@ -740,7 +747,10 @@ class Model {
   std::array<std::array<uint32_t, kNumCounters>, kCountHistory> counter_hist_{};
   std::array<int64_t, kCountHistory> counter_hist_cycle_{};
   uint32_t irq_set_now_ = 0;
-  uint32_t irq_unknown_ = 0;
+  uint32_t irq_set_late_ = 0;
+  static constexpr int kIrqHistory = 64;
+  std::array<uint32_t, kIrqHistory> irq_hist_status_{}, irq_hist_enable_{};
+  std::array<int64_t, kIrqHistory> irq_hist_cycle_{};
   bool clear_now_ = false;
 
   // timebase, init and window

@@ -111,10 +111,11 @@ void Model::run_pick(const CycleIn& in) {
 // reported changes of the same leaf's picks accepted in c-4 to c-2 forwarded.
 void Model::tol_reads(int64_t c) {
   const int64_t accepted = c - kPickRead;
-  const bool valid = !(c >= init_start_ + kTolClearFrom && c <= init_start_ + kTolClearTo);
 
-  // Reads before the first init's clear see the power-up contents.
-  const bool known = !(init_start_ == 0 && c < kTolClearFrom);
+  // After reset the rows hold power-up contents until the clear of the init
+  // of cycle 0 ends, so every read up to cycle 135 is not valid.
+  const bool clearing = c >= init_start_ + kTolClearFrom && c <= init_start_ + kTolClearTo;
+  const bool valid    = !clearing && c > kTolClearTo;
 
   std::vector<uint16_t> leaves;
   for (const PickTrace& pick : picks_)
@@ -127,7 +128,6 @@ void Model::tol_reads(int64_t c) {
     row.accepted = accepted;
     row.leaf     = leaf;
     row.valid    = valid;
-    row.known    = known;
     row.view     = choice_[leaf].read(accepted);
 
     uint64_t masked = 0;
@@ -147,7 +147,6 @@ void Model::tol_reads(int64_t c) {
       pick.read_valid = valid;
       pick.pointer_in = row.view.word.pointer;
       pick.count      = row.view.word.count;
-      pick.unknown    = !known;
     }
     pick_reads_.push_back(row);
   }
@@ -172,14 +171,8 @@ void Model::tol_choose(int64_t c) {
     PayloadPlan plan = PayloadChoice::choose(row.view, static_cast<int>(group.size()), skew_en(),
                                              stamp_every_, stamp_shift_);
     // A pending result with a parity error counts whatever SKEW_EN and the
-    // stored shift, as the rule names only the pending bit. A read of the
-    // power-up contents may find one whatever the model holds.
-    if (!row.known) {
-      counter_tainted_[kCntSkewPerr] = true;
-      irq_unknown_ |= 1u << kIrqSkewPerr;
-    } else if (plan.result_error) {
-      due(accepted + kResultErrorCycle, kCntSkewPerr, kIrqSkewPerr);
-    }
+    // stored shift, as the rule names only the pending bit.
+    if (plan.result_error) due(accepted + kResultErrorCycle, kCntSkewPerr, kIrqSkewPerr);
 
     uint8_t position = row.view.word.pointer;
     uint64_t taken   = 0;
@@ -360,19 +353,14 @@ void Model::tol_responses(int64_t c) {
     CycleOut& out            = out_ring_[slot(c + 1)];
     out.rsp_valid[pick.lane] = true;
     out.rsp[pick.lane]       = word;
-    // kind and payload of a read of the power-up contents
-    out.rsp_mask[pick.lane]  = pick.unknown ? ~0xFFE00u : ~0u;
+    out.rsp_mask[pick.lane]  = ~0u;
     out.rsp_changed[pick.lane] = pair && pick.changed;
 
     // STAMPS_SENT and REPORTS_SENT have no event cycle of their own, so they
     // count with PICKS.
     if (cong_) {
       count(kCntPicks);
-      if (pick.unknown) {
-        for (int index : {kCntPickChanged, kCntPickRefresh, kCntTlPerr, kCntStampsSent, kCntReportsSent})
-          counter_tainted_[index] = true;
-        irq_unknown_ |= 1u << kIrqTlPerr;
-      } else if (pick.kind == kShimStamp) {
+      if (pick.kind == kShimStamp) {
         count(kCntStampsSent);
       } else if (pick.kind == kShimReport) {
         count(kCntReportsSent);

@@ -70,3 +70,5 @@ include $(TB_DIR)/tb_bound.mk
 include $(TB_DIR)/tb_wbuf.mk
 # sweeper clear and overrun tests
 include $(TB_DIR)/tb_sweep.mk
+# picks after reset and late interrupt clears
+include $(TB_DIR)/tb_irqpick.mk

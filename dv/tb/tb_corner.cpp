@@ -1574,18 +1574,32 @@ bool test_t3(Env& env) {
   double tile_per_start    = new_flows ? static_cast<double>(tile_use) / new_flows : 0.0;
   double any_tile          = static_cast<double>(granted_cycles.size()) / cycles;
   double planned_use       = kLanes * load / 100.0 / period / 2.0;
-  auto verdict = [](bool met) { return met ? "met" : "missed"; };
+  // The targets apply at full rate. At a lower +load the workload differs,
+  // so its figures are printed against the same targets and not judged.
+  const bool judged     = load == 100;
+  const bool reads_met  = descriptors > 0 && uint64_t{row_reads} * 100 <= 8 * descriptors;
+  const bool writes_met = descriptors > 0 && uint64_t{flt_writes} * 4 <= descriptors;
+  const bool use_met    = uint64_t{tile_use} * 10 <= 2 * static_cast<uint64_t>(cycles);
+  auto verdict = [judged](bool met) { return met ? "met" : judged ? "missed" : "missed, not judged"; };
   printf("T3: %llu descriptors in %lld cycles at %d%% load, %d live flows a lane, %llu new flows, "
          "continuation %.4f, STARTS %u, HITS %u\n",
          static_cast<unsigned long long>(descriptors), static_cast<long long>(cycles), load, active,
          static_cast<unsigned long long>(new_flows), continuation, starts, hits);
   printf("T3: row reads per packet      %.4f (ROW_READS %u, target <= 0.08) %s\n", reads_per_packet, row_reads,
-         verdict(reads_per_packet <= 0.08));
+         verdict(reads_met));
   printf("T3: flowlet writes per packet %.4f (FLT_WRITES %u, target <= 0.25) %s\n", writes_per_packet, flt_writes,
-         verdict(writes_per_packet <= 0.25));
+         verdict(writes_met));
   printf("T3: selector use              %.2f%% (TILE_USE %u over 2 x cycles, target <= 10%%) %s, "
          "continuation %.4f, tile cycles per start %.3f\n",
-         100.0 * selector_use, tile_use, verdict(selector_use <= 0.10), continuation, tile_per_start);
+         100.0 * selector_use, tile_use, verdict(use_met), continuation, tile_per_start);
+  if (judged) {
+    bench.check(reads_met, "T3 row reads per packet " + std::to_string(reads_per_packet) + " above 0.08");
+    bench.check(writes_met, "T3 flowlet writes per packet " + std::to_string(writes_per_packet) + " above 0.25");
+    bench.check(use_met, "T3 selector use " + std::to_string(100.0 * selector_use) + "% above 10%");
+  } else {
+    printf("T3: %d%% load is not the full-rate workload of the targets, so the figures above are not judged\n",
+           load);
+  }
   printf("T3: selector use of the workload %.2f%% (one tile cycle for each of %d lanes x %d%% load / %d)\n",
          100.0 * planned_use, kLanes, load, period);
   printf("T3: cycles with any tile enabled %.2f%% (grants of the reference model, no target)\n", 100.0 * any_tile);

@@ -931,18 +931,6 @@ bool test_irq(Env& env) {
 // 8.6 and 8.7).
 namespace {
 
-std::string tol_ram(int bank, int column) {
-  char name[160];
-  snprintf(name, sizeof(name), "%s.g_cong.u_ctb.u_tol.g_bank[%d].g_col[%d].u_ram.mem_q", kTop, bank, column);
-  return name;
-}
-
-std::string tol_pointer_ram(int bank) {
-  char name[160];
-  snprintf(name, sizeof(name), "%s.g_cong.u_ctb.u_tol.g_bank[%d].u_ptr_ram.mem_q", kTop, bank);
-  return name;
-}
-
 uint32_t tol_byte(uint8_t metric, bool change) {
   uint32_t entry = (metric & 7u) | (change ? 8u : 0u);
   return entry | (static_cast<uint32_t>(__builtin_popcount(entry) & 1) << 7);
@@ -1072,7 +1060,7 @@ bool test_tol_parity(Env& env) {
     uint16_t leaf = leaves[next_leaf++];
     pick(leaf);
     env.run(20);
-    std::string ram = tol_pointer_ram(leaf & 7);
+    std::string ram = pointer_ram(leaf & 7);
     uint64_t word   = 0;
     if (!read_word(ram, leaf >> 3, word)) {
       env.fail("no VPI access to " + ram);

@@ -18,6 +18,7 @@
 #include "tb_skew.h"
 #include "tb_fwd.h"
 #include "tb_incast.h"
+#include "tb_irqpick.h"
 #include "tb_review.h"
 #include "tb_pick.h"
 #include "tb_tile.h"
@@ -143,6 +144,8 @@ int main(int argc, char** argv) {
       {"wedge_tie_state", tb::test_wedge_tie_state},
       {"wedge_lanes", tb::test_wedge_lanes},
       {"wedge_cong", tb::test_wedge_cong},
+      {"pick_reset", tb::test_pick_reset},
+      {"irq_clear_late", tb::test_irq_clear_late},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -751,7 +751,7 @@ struct RefreshBench {
         env.fail(name + ": no response to the " + pick);
         continue;
       }
-      if (trace->leaf != request.leaf || !trace->read_valid || trace->bad || trace->unknown) {
+      if (trace->leaf != request.leaf || !trace->read_valid || trace->bad) {
         env.fail(name + ": model " + asl::describe(*trace) + " for the " + pick);
         continue;
       }

@@ -33,6 +33,12 @@ std::string pointer_ram(int bank) {
   return name;
 }
 
+std::string tol_ram(int bank, int column) {
+  char name[160];
+  snprintf(name, sizeof(name), "%s.g_cong.u_ctb.u_tol.g_bank[%d].g_col[%d].u_ram.mem_q", kTop, bank, column);
+  return name;
+}
+
 namespace {
 
 // ---------------------------------------------------------------- netlist names

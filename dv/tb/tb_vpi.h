@@ -17,6 +17,8 @@ std::string flt_ram(int lane, int bank);
 // skew window entries and to-leaf pointer words, one row per leaf / 8
 std::string skew_window_ram(int bank);
 std::string pointer_ram(int bank);
+// to-leaf entries, eight tags of one column a word
+std::string tol_ram(int bank, int column);
 
 // a word of a RAM wrapper's array, masked to the word's width, or of its
 // macro where the wrapper's unit is a layout netlist

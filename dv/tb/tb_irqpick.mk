@@ -1,0 +1,18 @@
+# ============================================================================
+# tb_irqpick.mk : picks after reset and late interrupt clears
+# ============================================================================
+
+TB_SOURCES += $(abspath $(TB_DIR)/tb_irqpick.cpp)
+$(foreach b,$(BUILDS),$(BUILD)/tb/$(b)/Vasl_top): $(TB_DIR)/tb_irqpick.cpp
+
+# name, build, time-out in seconds, seed
+$(eval $(call TB_TEST,pick_reset,full,120,199))
+$(eval $(call TB_TEST,irq_clear_late,full,120,211))
+
+# pick_reset from two more power-up states
+PICK_RESET_SEEDS := 223 227
+$(foreach s,$(PICK_RESET_SEEDS),$(eval TOP_TESTS += test-top_pick_reset_s$(s)_full))
+.PHONY: $(foreach s,$(PICK_RESET_SEEDS),test-top_pick_reset_s$(s)_full)
+test-top_pick_reset_s%_full: $(BUILD)/tb/full/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results top_pick_reset_s$*_full 120 $(BUILD)/tb/full/Vasl_top \
+	  +test=pick_reset +verilator+rand+reset+2 +verilator+seed+$*
