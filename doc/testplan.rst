@@ -220,16 +220,23 @@ t3                     full                 30,000 cycles at full rate with four
                                             flow in 20 descriptors of each lane,
                                             transmit events and feedback arrivals.
                                             Row reads and flowlet writes per packet
-                                            and selector use are printed against
-                                            their T3 targets with the continuation
-                                            and the tile cycles per start, and
-                                            TILE_USE and ROW_READS must equal the
-                                            starts granted by the model (DR12, R3.3)
+                                            must be at most 0.08 and 0.25 and
+                                            selector use at most 10% of cycles, the
+                                            T3 targets, compared in whole counts
+                                            without a tolerance. They are printed
+                                            with the continuation and the tile
+                                            cycles per start, and TILE_USE and
+                                            ROW_READS must equal the starts granted
+                                            by the model (DR12, R3.3)
 t3_load10              full                 the t3 workload with descriptors on 10% of
                                             lane cycles (+load=10), transmit events and
                                             feedback arrivals in those cycles only,
-                                            with the same checks; its activity and
-                                            that of t3 give the power figures
+                                            with the same checks except the T3
+                                            targets. The targets apply to the
+                                            full-rate workload, so the figures are
+                                            printed against them and not judged, and
+                                            the log says so. Its activity and that
+                                            of t3 give the power figures
 t2                     full, hash_only      the fabric model of 8 spines and 48
                                             remote leaves, with uplink 13 at 40%
                                             capacity, carries flows of bounded Pareto
@@ -321,6 +328,34 @@ pick_refresh           full                 in 12 rounds, changed picks clear 4 
                                             model, and PICK_CHANGED and
                                             PICK_REFRESH must grow by the picks of
                                             each kind
+pick_reset             full                 four trials, the first from the power-up
+                                            contents drawn by the seed and the others
+                                            from random words written to the to-leaf
+                                            entry and pointer arrays through VPI
+                                            before reset, which must read mostly
+                                            nonzero. Each lane picks a leaf of its
+                                            own bank in cycles 0 to 6, and all 28
+                                            responses must have kind none and payload
+                                            0, with PICKS 28, PICK_CHANGED,
+                                            PICK_REFRESH, TL_PERR and SKEW_PERR 0 and
+                                            both interrupt bits clear. Picks reading
+                                            in cycles 135, 136 and 137 must answer
+                                            kind none, then refresh tags 0 and 1.
+                                            Also run from seeds 223 and 227
+                                            (``test-top_pick_reset_s<seed>_full``)
+irq_clear_late         full                 SHIM_BAD, GAP_DROP (eight reports of
+                                            different leaves in two cycles),
+                                            SKEW_PERR (a flipped window entry) and
+                                            SKEW_LOST (two results of one bank held
+                                            back by pointer writes) are each set with
+                                            only their bit enabled, and a W1C whose
+                                            access phase ends in W must bring ``irq``
+                                            low from W+2, also against the model.
+                                            The ``irq`` rise after each event cycle
+                                            is printed. GAP_DROP sets planned from
+                                            that rise to be held from W, W+1 and W+2
+                                            must be cleared, win over the clear, and
+                                            return after one low cycle
 cov_regs               all                  every word offset below 0x200 is read,
                                             writable fields are written with every
                                             strobe pattern, read-only registers and
@@ -1173,10 +1208,11 @@ cancelled pick clear           writes nothing, so it does not hold its
                                column queue
 pick counters                  PICKS, PICK_CHANGED, PICK_REFRESH and TL_PERR
                                count in the cycle before the response
-picks after reset              a read before cycle 8 sees the power-up
-                               contents, so its feedback fields,
-                               PICK_CHANGED, PICK_REFRESH, TL_PERR and its
-                               interrupt bit are not compared
+interrupt sets                 a set found in cycle c is held in IRQ_STATUS
+                               from c+1, and one of bits 11 to 13 from c+2.
+                               The specification ties no set to a cycle, so
+                               the model's ``irq`` level is compared only in
+                               spans in which no enabled bit is set
 init in the hash-only build    seeds are loaded at every init as in the other
                                builds
 FLT_PERR                       counted in cycle t+8 for a lookup that read a

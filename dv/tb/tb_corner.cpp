@@ -1592,6 +1592,11 @@ bool test_t3(Env& env) {
   printf("T3: selector use              %.2f%% (TILE_USE %u over 2 x cycles, target <= 10%%) %s, "
          "continuation %.4f, tile cycles per start %.3f\n",
          100.0 * selector_use, tile_use, verdict(use_met), continuation, tile_per_start);
+  printf("T3: selector use of the workload %.2f%% (one tile cycle for each of %d lanes x %d%% load / %d)\n",
+         100.0 * planned_use, kLanes, load, period);
+  printf("T3: cycles with any tile enabled %.2f%% (grants of the reference model, no target)\n", 100.0 * any_tile);
+  printf("T3: descriptor writes of the reference model %.4f a packet, the rest of FLT_WRITES is sweeper writes\n",
+         lane_writes / packets);
   if (judged) {
     bench.check(reads_met, "T3 row reads per packet " + std::to_string(reads_per_packet) + " above 0.08");
     bench.check(writes_met, "T3 flowlet writes per packet " + std::to_string(writes_per_packet) + " above 0.25");
@@ -1600,11 +1605,6 @@ bool test_t3(Env& env) {
     printf("T3: %d%% load is not the full-rate workload of the targets, so the figures above are not judged\n",
            load);
   }
-  printf("T3: selector use of the workload %.2f%% (one tile cycle for each of %d lanes x %d%% load / %d)\n",
-         100.0 * planned_use, kLanes, load, period);
-  printf("T3: cycles with any tile enabled %.2f%% (grants of the reference model, no target)\n", 100.0 * any_tile);
-  printf("T3: descriptor writes of the reference model %.4f a packet, the rest of FLT_WRITES is sweeper writes\n",
-         lane_writes / packets);
   return bench.finish();
 }
 

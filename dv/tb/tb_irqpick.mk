@@ -10,9 +10,11 @@ $(eval $(call TB_TEST,pick_reset,full,120,199))
 $(eval $(call TB_TEST,irq_clear_late,full,120,211))
 
 # pick_reset from two more power-up states
-PICK_RESET_SEEDS := 223 227
-$(foreach s,$(PICK_RESET_SEEDS),$(eval TOP_TESTS += test-top_pick_reset_s$(s)_full))
-.PHONY: $(foreach s,$(PICK_RESET_SEEDS),test-top_pick_reset_s$(s)_full)
-test-top_pick_reset_s%_full: $(BUILD)/tb/full/Vasl_top
-	@dv/scripts/run_test.sh $(BUILD)/results top_pick_reset_s$*_full 120 $(BUILD)/tb/full/Vasl_top \
-	  +test=pick_reset +verilator+rand+reset+2 +verilator+seed+$*
+define PICK_RESET_SEED
+TOP_TESTS += test-top_pick_reset_s$(1)_full
+.PHONY: test-top_pick_reset_s$(1)_full
+test-top_pick_reset_s$(1)_full: $(BUILD)/tb/full/Vasl_top
+	@dv/scripts/run_test.sh $(BUILD)/results top_pick_reset_s$(1)_full 120 $(BUILD)/tb/full/Vasl_top \
+	  +test=pick_reset +verilator+rand+reset+2 +verilator+seed+$(1)
+endef
+$(foreach s,223 227,$(eval $(call PICK_RESET_SEED,$(s))))
