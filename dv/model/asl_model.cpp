@@ -53,6 +53,9 @@ std::string describe(const DescTrace& trace) {
                      static_cast<unsigned long long>(trace.tied), trace.tie_p_before,
                      trace.tie_c_before, trace.choice, trace.weight_of(trace.choice),
                      trace.tie_p_after, trace.tie_c_after);
+  if (trace.tracked && used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used, " held=%d older=%d covered=%d marked=%d fallback=%d",
+                     trace.held, trace.older, trace.covered, trace.marked, trace.fallback);
   if (used > 0 && used < static_cast<int>(sizeof(text)))
     snprintf(text + used, sizeof(text) - used, " -> uplink=%u kind=%s", trace.result.uplink,
              kinds[trace.result.kind & 7]);
@@ -326,6 +329,7 @@ ApbExpect Model::step(const CycleIn& in) {
   // decision pipeline, oldest stage first
   run_wbuf();
   run_sweeper();
+  run_marks();
   tile_stages(c, kFinishCycle);
   finish_descriptors(c - kFinishCycle);
   classify_descriptors(c - kTileRequestCycle);
@@ -527,6 +531,22 @@ void Model::classify_descriptors(int64_t t) {
                         : (held && !tag_eq) ? kClassCollision
                                             : kClassStart;
 
+    // cover and marks; a start whose write may be lost takes the path its
+    // entry gives without the age, so the flow's next packet finds it again
+    trace.older = 0;
+    for (int back = 1; back <= kCoverSpan; back++) {
+      const Flight& older = flight_[slot(t - back)][lane];
+      if (older.valid && older.trace.t == t - back && older.trace.tracked) trace.older++;
+    }
+    trace.covered = trace.held + trace.older <= kWbufDepth - 1;
+    if (trace.cls == kClassStart && (!trace.covered || trace.marked)) {
+      trace.fallback = true;
+      if (entry.valid && tag_eq && member && up)
+        trace.cls = kClassHit;
+      else if (entry.valid && !tag_eq)
+        trace.cls = kClassCollision;
+    }
+
     for (int back = 1; back <= 8; back++) {
       const Flight& older = flight_[slot(t - back)][lane];
       if (older.valid && older.trace.t == t - back && older.trace.tracked &&
@@ -534,7 +554,7 @@ void Model::classify_descriptors(int64_t t) {
         trace.dependent = true;
     }
     trace.request = flight.cong_en && !trace.window && !trace.dependent &&
-                    unchecked == kClassStart && !entry.contended;
+                    unchecked == kClassStart && !entry.contended && trace.covered && !trace.marked;
   }
 }
 
@@ -723,25 +743,34 @@ void Model::run_wbuf() {
     for (int lane = 0; lane < kLanes; lane++) {
       std::fill(table_[lane].begin(), table_[lane].end(), Entry());
       std::fill(flt_bad_[lane].begin(), flt_bad_[lane].end(), false);
-      wbuf_[lane].fill(WbufSlot());
     }
   }
 
   for (int lane = 0; lane < kLanes; lane++) {
     auto& slots = wbuf_[lane];
-    for (int i = 0; i < kWbufDepth; i++)
+    int held_count = 0;
+    for (int i = 0; i < kWbufDepth; i++) {
       held_start_[lane][i] = slots[i].held ? static_cast<int32_t>(slots[i].index) : -1;
+      held_count += slots[i].held ? 1 : 0;
+    }
     auto held_at = [&slots](uint32_t index) {
       for (int i = 0; i < kWbufDepth; i++)
         if (slots[i].held && slots[i].index == index) return i;
       return -1;
     };
 
+    // slot count of the cover rule (section 5.11)
+    const int64_t covering = c - kCoverCycle;
+    Flight& cover          = flight_[slot(covering)][lane];
+    if (covering >= 0 && cover.valid && cover.trace.t == covering && cover.trace.tracked)
+      cover.trace.held = held_count;
+
     // lookup
     int read_bank     = -1;
     const int64_t t   = c - kLookupCycle;
     Flight& look      = flight_[slot(t)][lane];
     if (t >= 0 && look.valid && look.trace.t == t && look.trace.tracked) {
+      look.trace.marked = marked(lane, look.index);
       bool forwarded = false;
       for (int back = 1; back <= kForwardSpan; back++) {
         const Flight& older = flight_[slot(t - back)][lane];
@@ -774,6 +803,7 @@ void Model::run_wbuf() {
       if (merge < 0 && take < 0) {
         push = false;
         wbuf_drops_due_++;
+        marks_[lane].dropped.push_back(done.index);
         dropped_.push_back({w, lane});
         if (dropped_.size() > 65536) dropped_.pop_front();
       }
@@ -806,6 +836,10 @@ void Model::run_wbuf() {
     if (push && take >= 0) slots[take] = WbufSlot{true, done.index, done.after};
     wbuf_most_[lane] = std::max(wbuf_most_[lane], wbuf_held(lane));
   }
+
+  // slots held at the start of the first clear cycle are free from the next
+  if (c == init_start_ + kClearFirst)
+    for (int lane = 0; lane < kLanes; lane++) wbuf_[lane].fill(WbufSlot());
 }
 
 // -------------------------------------------------------------- sweeper
@@ -818,7 +852,8 @@ void Model::run_sweeper() {
   const uint32_t now     = stamp();
   const bool     changed = c > 0 && now != prev_stamp_;
   prev_stamp_            = now;
-  const int      limit   = static_cast<int>((4095 - gap_) / 2);
+  const uint32_t age_max = sweep_clear_age(gap_);
+  const int      limit   = sweep_limit(gap_);
   const bool     clearing = c >= init_start_ + kClearFirst && c <= init_start_ + kClearLast;
 
   for (int lane = 0; lane < kLanes; lane++) {
@@ -859,10 +894,12 @@ void Model::run_sweeper() {
         case kSweepCheck: {
           // the power-up row of cycle 1 is unknown, and its write lands before the first clear
           bool old_enough = c >= kClearFirst && engine.entry.valid &&
-                            ((now - static_cast<uint32_t>(engine.entry.ts)) & 0xFFF) >
-                                static_cast<uint32_t>(4095 - limit);
-          bool expired = old_enough && !engine.bad;
+                            ((now - static_cast<uint32_t>(engine.entry.ts)) & 0xFFF) > age_max;
+          bool kept_mark  = marked(lane, index);
+          bool expired    = old_enough && !engine.bad && !kept_mark;
           if (old_enough && engine.bad) sweeper.bad_skips.push_back({c, static_cast<uint32_t>(index)});
+          if (old_enough && !engine.bad && kept_mark)
+            sweeper.mark_skips.push_back({c, static_cast<uint32_t>(index)});
           if (expired)
             engine.state = kSweepWrite;
           else
@@ -889,6 +926,39 @@ void Model::run_sweeper() {
 
     if (changed) sweeper.changes = std::min(sweeper.changes + 1, kStampChangesMax);
   }
+}
+
+// -------------------------------------------------------------- drop marks
+// Roll-over and the marks of this cycle's drops take effect from the next
+// cycle, after the lookups and the sweeper have tested the marks of this one
+// (section 5.11).
+void Model::run_marks() {
+  const int64_t c = cycle_;
+  if (!flowlet_) return;
+  const uint32_t now      = stamp();
+  const bool     clearing = c >= init_start_ + kClearFirst && c <= init_start_ + kClearLast;
+  for (Marks& lane : marks_) {
+    if (clearing) {
+      lane.current.fill(0);
+      lane.previous.fill(0);
+      lane.rolled = now;
+    } else if (((now - lane.rolled) & 0xFFF) > gap_) {
+      lane.previous = lane.current;
+      lane.current.fill(0);
+      lane.rolled = now;
+    }
+    for (uint32_t index : lane.dropped) {
+      const uint32_t bit = (index >> 3) & (kMarkBits - 1);
+      lane.current[bit / 64] |= 1ull << (bit % 64);
+    }
+    lane.dropped.clear();
+  }
+}
+
+bool Model::marked(int lane, uint32_t index) const {
+  const uint32_t bit = (index >> 3) & (kMarkBits - 1);
+  const Marks& marks = marks_[lane];
+  return ((marks.current[bit / 64] | marks.previous[bit / 64]) >> (bit % 64)) & 1;
 }
 
 // A write waits on the entry as read, so any newer copy of the index in the

@@ -68,6 +68,19 @@ constexpr int kCancelFirst      = 15;
 constexpr int kCancelLast       = 4;
 constexpr int kStampChangesMax  = 4095;
 constexpr int kResetSweepWrites = kLanes * kBanks;
+constexpr int kClearAgeMin      = 2047;
+
+// clear age A and pass limit L of a GAP value, in quanta
+constexpr uint32_t sweep_clear_age(uint32_t gap) { return gap > kClearAgeMin ? gap : kClearAgeMin; }
+constexpr int sweep_limit(uint32_t gap) { return static_cast<int>((4095 - sweep_clear_age(gap)) / 2); }
+
+// -------------------------------------------------------------- cover and drop marks
+// cycle after t of the slot count, the span of older descriptors counted
+// with it, and the mark vector width (section 5.11)
+constexpr int kCoverCycle = 7;
+constexpr int kCoverSpan  = 9;
+constexpr int kMarkBits   = 256;
+static_assert(kCoverCycle + kCoverSpan == kPushCycle, "cover count out of step with the pushes");
 static_assert(kCancelFirst == kPushCycle - 1, "sweeper cancel window out of step");
 
 // -------------------------------------------------------------- tile stages
@@ -366,6 +379,13 @@ struct DescTrace {
   bool     wrote   = false;
   bool     wrote_inherited = false;
 
+  // cover and drop marks (section 5.11)
+  int      held     = 0;      // slots held at the start of cycle t+7
+  int      older    = 0;      // tracked descriptors of the lane in t-9 to t-1
+  bool     covered  = true;
+  bool     marked   = false;  // in cycle t+3
+  bool     fallback = false;  // classified again by the fallback rules
+
   // weight vector of cycle t+7, remap and tie state
   WeightRegs weight{};
   uint16_t total_weight = 0;   // W over the live vector, 0 when it is empty
@@ -497,6 +517,15 @@ class Model {
   const std::vector<std::pair<int64_t, uint32_t>>& sweep_bad_skips(int lane) const {
     return sweep_[lane].bad_skips;
   }
+  // Check cycles that found an entry expired but for its mark, with its index
+  const std::vector<std::pair<int64_t, uint32_t>>& sweep_mark_skips(int lane) const {
+    return sweep_[lane].mark_skips;
+  }
+
+  // drop marks (section 5.11): whether an index is marked in this cycle, and
+  // the timestamp of the last roll-over
+  bool     marked(int lane, uint32_t index) const;
+  uint32_t mark_rollover(int lane) const { return marks_[lane].rolled; }
 
   // uplink weights (section 6.5): the registers now, and the vector in
   // cycle c, for c from the last reset on
@@ -601,7 +630,15 @@ class Model {
     int64_t writes  = 0;
     int64_t overs   = 0;
     int64_t restart_overs = 0;
-    std::vector<std::pair<int64_t, uint32_t>> bad_skips;  // Check cycle and index
+    std::vector<std::pair<int64_t, uint32_t>> bad_skips;   // Check cycle and index
+    std::vector<std::pair<int64_t, uint32_t>> mark_skips;  // likewise
+  };
+
+  struct Marks {
+    std::array<uint64_t, kMarkBits / 64> current{};
+    std::array<uint64_t, kMarkBits / 64> previous{};
+    uint32_t rolled = 0;               // R
+    std::vector<uint32_t> dropped;     // indices dropped this cycle
   };
 
   struct WbufSlot {
@@ -671,6 +708,7 @@ class Model {
   // cycle stages
   void run_wbuf();
   void run_sweeper();
+  void run_marks();
   void sweep_drained(int lane, uint32_t index);
   bool sweep_cancelled(int lane, uint32_t index, const SweepEngine& engine) const;
   void finish_descriptors(int64_t t);
@@ -781,6 +819,7 @@ class Model {
   std::array<uint8_t, kLanes> bank_use_{};       // banks read or written this cycle
   std::array<std::array<int32_t, kWbufDepth>, kLanes> held_start_{};  // slot indices at the cycle start, or -1
   std::array<Sweeper, kLanes> sweep_{};
+  std::array<Marks, kLanes> marks_{};
   uint32_t prev_stamp_ = 0;
   uint32_t sweep_over_due_ = 0;                  // counted in the next cycle
   uint32_t flt_writes_due_ = 0;                  // counted in the next cycle

@@ -273,7 +273,6 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
   FlowKey flow{lane, trace->key};
   uint64_t ns  = static_cast<uint64_t>(ns_hist_[t % kHist]);
   auto found   = flows_.find(flow);
-  int64_t lost_write = -1;
   if (found != flows_.end()) {
     const LastDecision& prev = found->second;
     bool init_between = false;
@@ -293,13 +292,6 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
           ns - prev.ns >= (static_cast<uint64_t>(raise.second) << q_hist_[t % kHist]))
         raised_between = true;
 
-    // a flow whose write was dropped is started afresh by its first packet
-    // that looks up after the drop (sections 5.5 and 5.10)
-    lost_write = prev.lost_write;
-    if (model_->write_dropped(prev.t, lane)) lost_write = prev.t;
-    bool lost_before = lost_write >= 0 && t - lost_write > asl::kPushCycle - asl::kLookupCycle;
-    if (lost_before) lost_write = -1;
-
     // reorder invariant
     // the quantum in force when the descriptor was on the pins
     uint64_t limit = static_cast<uint64_t>(trace->gap) << q_hist_[t % kHist];
@@ -307,7 +299,7 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
       stats_.flow_pairs++;
       // A remapped flow is spread by the total weight of the live members,
       // so a new status or weight vector may move it (section 6.4).
-      bool excused = init_between || commit_between || raised_between || lost_before ||
+      bool excused = init_between || commit_between || raised_between ||
                      uplink_down_between(prev.uplink, prev.t + 7, t + 7) ||
                      (prev.kind == asl::kRemap && status_change_between(prev.t + 7, t + 7)) ||
                      (prev.kind == asl::kRemap && weight_change_between(prev.t + 7, t + 7));
@@ -330,7 +322,7 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
       fail("member loss: flow on live slot member " + std::to_string(prev.uplink) +
            " moved to " + std::to_string(uplink) + " | " + asl::describe(*trace));
   }
-  flows_[flow] = LastDecision{t, ns, uplink, kind, trace->group, trace->tracked, lost_write};
+  flows_[flow] = LastDecision{t, ns, uplink, kind, trace->group, trace->tracked};
 }
 
 void Env::record_cycle(const CycleIn& in) {

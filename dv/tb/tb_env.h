@@ -247,7 +247,6 @@ class Env {
     uint8_t kind;
     uint8_t group;
     bool tracked;
-    int64_t lost_write;  // cycle of a dropped write of the flow not yet looked past, or -1
   };
   std::map<FlowKey, LastDecision> flows_;
 };
