@@ -18,6 +18,7 @@
 #include "tb_skew.h"
 #include "tb_fwd.h"
 #include "tb_incast.h"
+#include "tb_keep.h"
 #include "tb_review.h"
 #include "tb_pick.h"
 #include "tb_tile.h"
@@ -111,6 +112,9 @@ int main(int argc, char** argv) {
       {"sweep_restart", tb::test_sweep_restart},
       {"sweep_parity", tb::test_sweep_parity},
       {"sweep_gap", tb::test_sweep_gap},
+      {"keep_drop", tb::test_keep_drop},
+      {"keep_drop_line", tb::test_keep_drop_line},
+      {"sweep_wrap_pass", tb::test_sweep_wrap_pass},
       {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
       {"incast_scrub_edge", tb::test_incast_scrub_edge},

@@ -13,31 +13,26 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "tb_review.h"
+#include "tb_sweep_bench.h"
 #include "tb_vpi.h"
 
 namespace tb {
 
-namespace reg = asl::reg;
-using asl::kLanes;
-using asl::kLatency;
+using namespace sweep;
 
 namespace {
 
 // -------------------------------------------------------------- settings
-constexpr uint8_t  kGroup      = 1;
-constexpr uint32_t kBitSweep   = 1u << asl::kIrqSweepOvr;
-constexpr int      kQuantum    = 6;
 constexpr uint32_t kPeriodSlow = 16u << 16;   // four cycles a quantum
+constexpr uint32_t kPeriodClear = 8u << 16;   // eight cycles a quantum
 constexpr uint32_t kPeriodFast = 128u << 16;  // two quanta a cycle
 constexpr uint32_t kGapSlow    = 16;
 constexpr uint32_t kGapFast    = 64;
 constexpr int      kWrap       = 4096;
-constexpr int      kSettle     = 48;
 constexpr uint32_t kGapRestart = 2049;  // L = 1023, one less than the changes of an idle pass
 constexpr int      kIdlePass   = 4097;  // restart to restart with no bank taken (section 5.8)
 constexpr uint32_t kBitFltPerr = 1u << asl::kIrqFltPerr;
-
-uint16_t counter_addr(int index) { return static_cast<uint16_t>(reg::kCounters + 4 * index); }
 
 // -------------------------------------------------------------- flowlet words
 // Entry layout of section 5.1, with even parity over bits 38:0
@@ -58,14 +53,7 @@ uint64_t start_word(const asl::DescTrace& trace) {
   return with_parity(word);
 }
 
-int pass_limit(uint32_t gap) { return static_cast<int>((4095 - gap) / 2); }
-
-std::vector<uint8_t> spread(Env& env, const std::vector<uint8_t>& members) {
-  std::vector<uint8_t> slots(asl::kSlots);
-  for (int s = 0; s < asl::kSlots; s++) slots[s] = members[s % members.size()];
-  std::shuffle(slots.begin(), slots.end(), env.rng);
-  return slots;
-}
+int pass_limit(uint32_t gap) { return asl::sweep_limit(gap); }
 
 // -------------------------------------------------------------- bench
 struct Sleeper {
@@ -74,249 +62,6 @@ struct Sleeper {
   int64_t last = 0;  // cycle of the write before the idle time
   int64_t back = 0;  // first packet after it
   int     age  = 0;  // wrapped age at the return, in quanta
-};
-
-class SweepBench {
- public:
-  explicit SweepBench(Env& e) : env(e) {}
-
-  Env& env;
-  double load    = 0.0;
-  int busy_lane  = -1;  // a new flow on busy_bank of this lane in every free cycle
-  int busy_bank  = 0;
-  int quiet_lane = -1;  // no background traffic on this lane
-  int quiet_mask = 0;   // nor on these lanes, one bit a lane
-  double reuse   = 0.0;  // share of background packets from a pool of flows
-  std::array<std::set<uint32_t>, kLanes> reserved;
-
-  uint32_t h0_of(const Key& key) const { return asl::hash_h0(env.model().active_seed(0), key); }
-
-  // a key off the reserved indices, on one bank when bank is not negative
-  Key key_on(int lane, int bank) {
-    for (;;) {
-      Key key        = env.random_key();
-      uint32_t h0    = h0_of(key);
-      uint32_t index = h0 & 0x3FFF;
-      if (bank >= 0 && static_cast<int>(h0 & 7) != bank) continue;
-      if (!reserved[lane].count(index)) return key;
-    }
-  }
-
-  // a background flow that comes back, drawn once per lane
-  Key pool_key(int lane) {
-    auto& pool = pool_[static_cast<size_t>(lane)];
-    while (pool.size() < kPoolFlows) pool.push_back(key_on(lane, -1));
-    return pool[env.rand_below(kPoolFlows)];
-  }
-
-  // a key of one index, reserved
-  Key key_at(int lane, uint32_t index) {
-    for (;;) {
-      Key key = env.random_key();
-      if ((h0_of(key) & 0x3FFF) != index) continue;
-      reserved[lane].insert(index);
-      return key;
-    }
-  }
-
-  Key reserve(int lane) {
-    Key key = key_on(lane, -1);
-    reserved[lane].insert(h0_of(key) & 0x3FFF);
-    return key;
-  }
-
-  // first free cycle of the lane at or after c
-  int64_t send(int64_t c, int lane, const Key& key) {
-    if (c <= env.cycle()) env.fail("packet planned in the past on lane " + std::to_string(lane));
-    while (plan_.count({c, lane})) c++;
-    plan_[{c, lane}] = key;
-    last_planned_    = std::max(last_planned_, c);
-    return c;
-  }
-
-  // Quanta of cycle c at the current CLK_PERIOD, once that period holds.
-  // The period is a whole number of nanoseconds, so the count is exact.
-  int64_t quanta_at(int64_t c, uint32_t period) const {
-    uint64_t ns = env.model().now_ns() + static_cast<uint64_t>(c - env.cycle()) * (period >> 16);
-    return static_cast<int64_t>(ns >> kQuantum);
-  }
-
-  int64_t cycle_with_quanta(int64_t from, int64_t target, uint32_t period) const {
-    while (quanta_at(from, period) < target) from++;
-    return from;
-  }
-
-  void attach() {
-    env.traffic = [this](Env& e, CycleIn& in) {
-      const int64_t c = e.cycle();
-      stamps_[static_cast<size_t>(c) % kStampRing] = e.model().stamp();
-      gaps_[static_cast<size_t>(c) % kStampRing] = e.model().gap();
-      if (first_recorded_ < 0) first_recorded_ = c;
-      last_recorded_ = c;
-      for (int lane = 0; lane < kLanes; lane++) {
-        asl::DescIn& desc = in.desc[lane];
-        auto it           = plan_.find({c, lane});
-        if (it != plan_.end())
-          desc.key = it->second;
-        else if (lane == busy_lane)
-          desc.key = key_on(lane, busy_bank);
-        else if (lane != quiet_lane && !((quiet_mask >> lane) & 1) && e.chance(load))
-          desc.key = reuse > 0 && e.chance(reuse) ? pool_key(lane) : key_on(lane, -1);
-        else
-          continue;
-        desc.valid = true;
-        desc.group = kGroup;
-        desc.leaf  = static_cast<uint16_t>(e.rand_below(asl::kLeaves));
-        desc.len   = static_cast<uint16_t>(64 + e.rand_below(1400));
-      }
-    };
-    env.on_decision = [this](Env&, int lane, const asl::DescTrace& trace, uint8_t, uint8_t kind) {
-      if (!plan_.count({trace.t, lane})) return;
-      classes_[{trace.t, lane}] = trace.cls;
-      kinds_[{trace.t, lane}]   = kind;
-      traces_[{trace.t, lane}]  = trace;
-    };
-  }
-
-  void detach() {
-    env.traffic     = nullptr;
-    env.on_decision = nullptr;
-  }
-
-  void run_until(int64_t c) {
-    while (env.cycle() < c) env.tick();
-  }
-
-  void settle() { run_until(last_planned_ + kLatency + 8); }
-
-  int class_of(int64_t t, int lane) const {
-    auto it = classes_.find({t, lane});
-    return it == classes_.end() ? -1 : it->second;
-  }
-
-  int kind_of(int64_t t, int lane) const {
-    auto it = kinds_.find({t, lane});
-    return it == kinds_.end() ? -1 : it->second;
-  }
-
-  const asl::DescTrace* trace_of(int64_t t, int lane) const {
-    auto it = traces_.find({t, lane});
-    return it == traces_.end() ? nullptr : &it->second;
-  }
-
-  int64_t sweep_writes() const {
-    int64_t total = 0;
-    for (int lane = 0; lane < kLanes; lane++) total += env.model().sweep_writes(lane);
-    return total;
-  }
-
-  // A read set up in cycle s takes its data in t = s+1 (section 9.1); low
-  // and high are the model's counts after cycles t-4 and t (section 9.2).
-  bool overrun_range(int64_t t, uint32_t* low, uint32_t* high) const {
-    return env.model().counter_range(asl::kCntSweepOvr, t, low, high);
-  }
-
-  // SWEEP_OVR once the last overrun is at least kSettle cycles old, against
-  // the model in the read's data cycle
-  uint32_t read_overruns(const std::string& what) {
-    while (env.cycle() - env.model().counter_event(asl::kCntSweepOvr) <= kSettle) env.tick();
-    while (env.apb_busy()) env.tick();
-    const int64_t t = env.cycle() + 1;
-    uint32_t value  = env.apb_read(counter_addr(asl::kCntSweepOvr));
-    uint32_t low = 0, high = 0;
-    if (!overrun_range(t, &low, &high))
-      env.fail(what + ": no model history of SWEEP_OVR around cycle " + std::to_string(t));
-    else if (value < low || value > high)
-      env.fail(what + ": SWEEP_OVR " + std::to_string(value) + " read taking its data in cycle " +
-               std::to_string(t) + ", model " +
-               (low == high ? std::to_string(low) : std::to_string(low) + " to " + std::to_string(high)));
-    return value;
-  }
-
-  // IRQ_STATUS.SWEEP_OVR against whether the phase overran, then cleared
-  void check_bit(const std::string& what, bool expected) {
-    while (env.cycle() - env.model().counter_event(asl::kCntSweepOvr) <= kSettle) env.tick();
-    uint32_t status = env.apb_read(reg::kIrqStatus);
-    if (((status & kBitSweep) != 0) != expected)
-      env.fail(what + ": IRQ_STATUS " + hex(status) + ", SWEEP_OVR bit expected " + std::to_string(expected));
-    env.apb_write(reg::kIrqStatus, kBitSweep);
-  }
-
-  // FLT_WRITES is held to the model's range by the environment on every read
-  uint32_t read_writes() { return env.apb_read(counter_addr(asl::kCntFltWrites)); }
-
-  // a counter once its last event is kSettle cycles old, which the
-  // environment then compares with the model exactly
-  uint32_t read_settled(int index) {
-    while (env.cycle() - env.model().counter_event(index) <= kSettle) env.tick();
-    return env.apb_read(counter_addr(index));
-  }
-
-  // A flush whose init starts in cycle f: the CMD write has its setup phase
-  // in f-2 and its access phase in f-1 (sections 3.1 and 5.5).
-  bool flush_at(int64_t f) {
-    while (env.apb_busy()) env.tick();
-    if (env.cycle() > f - 2) {
-      env.fail("flush planned for cycle " + std::to_string(f) + " too late to start");
-      return false;
-    }
-    run_until(f - 2);
-    env.apb_start(true, reg::kCmd, 1);
-    run_until(f + 1);
-    if (env.model().last_init() != f) {
-      env.fail("flush planned for cycle " + std::to_string(f) + " started its init in cycle " +
-               std::to_string(env.model().last_init()));
-      return false;
-    }
-    return true;
-  }
-
-  // A ring slot of a cycle not yet run, or run before the bench was
-  // attached, holds an older cycle's value, so reading one fails the test.
-  bool recorded(int64_t c, const char* what) const {
-    if (c >= first_recorded_ && c <= last_recorded_ && c > last_recorded_ - static_cast<int64_t>(kStampRing))
-      return true;
-    env.fail(std::string(what) + " of cycle " + std::to_string(c) + " asked for, recorded cycles " +
-             std::to_string(std::max(first_recorded_, last_recorded_ - static_cast<int64_t>(kStampRing) + 1)) +
-             " to " + std::to_string(last_recorded_));
-    return false;
-  }
-
-  uint32_t stamp_at(int64_t c) const {
-    recorded(c, "timestamp");
-    return stamps_[static_cast<size_t>(c) % kStampRing];
-  }
-
-  // GAP value in cycle c, recorded while the bench was attached
-  uint32_t gap_at(int64_t c) const {
-    recorded(c, "GAP");
-    return gaps_[static_cast<size_t>(c) % kStampRing];
-  }
-
-  // Timestamp changes in the cycles c' with from < c' < to, from the stamps
-  // recorded while the bench was attached (section 5.8, pass time).
-  int stamp_changes(int64_t from, int64_t to) const {
-    if (to - 1 > from && !(recorded(from, "timestamp") && recorded(to - 1, "timestamp"))) return 0;
-    int changes = 0;
-    for (int64_t c = from + 1; c < to; c++)
-      if (stamps_[static_cast<size_t>(c) % kStampRing] != stamps_[static_cast<size_t>(c - 1) % kStampRing])
-        changes++;
-    return std::min(changes, asl::kStampChangesMax);
-  }
-
- private:
-  static constexpr size_t kStampRing = 1u << 14;
-  static constexpr uint32_t kPoolFlows = 16;
-  std::array<std::vector<Key>, kLanes> pool_;
-  std::vector<uint32_t> stamps_ = std::vector<uint32_t>(kStampRing, 0);
-  std::vector<uint32_t> gaps_   = std::vector<uint32_t>(kStampRing, 0);
-  std::map<std::pair<int64_t, int>, Key> plan_;
-  std::map<std::pair<int64_t, int>, uint8_t> classes_;
-  std::map<std::pair<int64_t, int>, uint8_t> kinds_;
-  std::map<std::pair<int64_t, int>, asl::DescTrace> traces_;
-  int64_t last_planned_   = 0;
-  int64_t first_recorded_ = -1;
-  int64_t last_recorded_  = -1;
 };
 
 // Two packets of each sleeper, then one after an idle time of kWrap + age
@@ -348,7 +93,7 @@ std::vector<Sleeper> plan_sleepers(SweepBench& bench, int per_lane, int max_age,
 void start_block(Env& env) {
   env.reset(3 + static_cast<int>(env.rand_below(4)));
   env.run(2);
-  env.program_group(kGroup, spread(env, {3, 10, 18, 27, 34, 42, 51, 60}));
+  env.program_group(kGroup, spread_slots(env, {3, 10, 18, 27, 34, 42, 51, 60}));
   env.apb_write(reg::kIrqEnable, kBitSweep);
   env.wait_init_done();
   for (int i = 0; i < 200 && (env.apb_read(reg::kStatus) & ASL_STATUS_WINDOW_MASK); i++) env.run(40);
@@ -369,7 +114,7 @@ PassCount pass_count(Env& env, int lane) {
 
 // -------------------------------------------------------------- sweep
 // Phase cancel: packets aimed at the engine's read of expired entries, on both
-// sides of the window in which they cancel the sweep write. Phase clear: four
+// sides of the window in which they cancel the sweep write. Phase clear: eight
 // cycles a quantum and gap 16, light traffic, and sleepers that return kWrap
 // to kWrap + 15 quanta after their last write. Every pass ends in time, so
 // each sleeper's entry is cleared before it wraps and the return starts a
@@ -471,15 +216,25 @@ bool test_sweep(Env& env) {
     bench.quiet_lane = -1;
   }
 
-  // clear
+  // Clear. An idle pass takes 1,024 quanta at four cycles a quantum, which
+  // is the limit for gap 16, so this phase runs at eight.
   {
     env.apb_write(reg::kGap, kGapSlow);
-    env.apb_write(reg::kClkPeriod, kPeriodSlow);
+    env.apb_write(reg::kClkPeriod, kPeriodClear);
     env.run(4);
+
+    // passes begun at the slower rate may still go over, so start on new ones
+    std::array<int64_t, kLanes> begun{};
+    for (int lane = 0; lane < kLanes; lane++) begun[lane] = env.model().sweep_passes(lane);
+    const int64_t give_up = env.cycle() + 3 * 4200;
+    for (int lane = 0; lane < kLanes; lane++)
+      while (env.model().sweep_passes(lane) == begun[lane] && env.cycle() < give_up) env.tick();
+    if (env.cycle() >= give_up) env.fail("clear: a lane did not restart its pass");
     const uint32_t overruns = bench.read_overruns("clear, start");
+    env.apb_write(reg::kIrqStatus, kBitSweep);
     const int64_t writes    = bench.sweep_writes();
     bench.load              = 0.2;
-    std::vector<Sleeper> sleepers = plan_sleepers(bench, 24, static_cast<int>(kGapSlow) - 2, kPeriodSlow);
+    std::vector<Sleeper> sleepers = plan_sleepers(bench, 24, static_cast<int>(kGapSlow) - 2, kPeriodClear);
     bench.settle();
     int starts = 0;
     for (const Sleeper& one : sleepers) {
@@ -792,7 +547,7 @@ bool test_sweep_restart(Env& env) {
 // gets 24 flows of one packet each. Every second entry has one bit flipped
 // (parity, tag, path, inherited or contended, never valid or ts) and is
 // reported to the model. Once the engines have tested every entry while it
-// was older than 4095 - L quanta, the flipped words must be unchanged in the
+// was older than the clear age, the flipped words must be unchanged in the
 // banks and every other entry must have its valid bit cleared with the parity
 // recomputed, FLT_PERR and its interrupt bit must not have moved, and the
 // model must count a skip for every flipped entry and a sweep write for every
@@ -810,7 +565,7 @@ bool test_sweep_parity(Env& env) {
   env.apb_write(reg::kClkPeriod, kPeriodSlow);
   env.run(4);
   const int lane   = static_cast<int>(env.rand_below(kLanes));
-  const int limit  = pass_limit(kGapSlow);
+  const uint32_t clear_age = asl::sweep_clear_age(kGapSlow);
   bench.quiet_mask = 1 << lane;
   bench.load       = 0.2;
   bench.reuse      = 0.5;
@@ -918,16 +673,16 @@ bool test_sweep_parity(Env& env) {
       const uint32_t age = (bench.stamp_at(list[i].first) - static_cast<uint32_t>(one.word & 0xFFF)) & 0xFFF;
       youngest           = std::min(youngest, age);
       oldest             = std::max(oldest, age);
-      if (age <= static_cast<uint32_t>(4095 - limit))
+      if (age <= clear_age)
         env.fail("parity: the model skipped index " + std::to_string(one.index) + " at age " + std::to_string(age) +
-                 ", not older than " + std::to_string(4095 - limit));
+                 ", not older than " + std::to_string(clear_age));
     }
   }
   printf("sweep_parity: lane %d, %d entries flipped and %d not, flipped at cycle %lld, %zu skips of a flipped "
-         "expired entry at ages %u to %u quanta (expired above %d), %lld sweep writes, %d flipped words kept and "
+         "expired entry at ages %u to %u quanta (expired above %u), %lld sweep writes, %d flipped words kept and "
          "%d good words cleared in the banks, FLT_PERR %u before the returns\n",
          lane, bad_count, static_cast<int>(planted.size()) - bad_count, static_cast<long long>(flipped),
-         list.size() - skips, youngest, oldest, 4095 - limit, static_cast<long long>(sweep_writes), kept, cleared,
+         list.size() - skips, youngest, oldest, clear_age, static_cast<long long>(sweep_writes), kept, cleared,
          perr_quiet);
   if (sweep_writes != static_cast<int64_t>(planted.size()) - bad_count)
     env.fail("parity: the model made " + std::to_string(sweep_writes) + " sweep writes for " +
@@ -973,7 +728,7 @@ const char* variant_name(int variant) {
   return variant == kGapPulse ? "pulse" : variant == kGapHeld ? "held" : variant == kGapEdge ? "edge" : "late";
 }
 
-// GAP value whose limit is exactly limit
+// GAP value whose limit is exactly limit, for limits up to 1024
 uint32_t gap_for_limit(int limit) { return static_cast<uint32_t>(4095 - 2 * limit); }
 
 // Passes of one lane over their time from cycle restart+1 to cycle to, by
@@ -1020,12 +775,12 @@ const char* outcome_name(const GapOutcome& out) {
 // A GAP write lowers the pass limit so that it first takes effect two cycles
 // before to two cycles after a restart cycle. Phase end: no lane carries a
 // descriptor, so every pass takes exactly 4097 cycles at four cycles a quantum
-// with GAP 16 (L = 2039). The write takes the limit to 511 for two cycles
+// with GAP 16 (L = 1024). The write takes the limit to 511 for two cycles
 // (pulse) or for 1,000 cycles after the restart (held), or to one less than
 // the pass time of the restart cycle for two cycles (edge). A late trial is an
 // edge trial 1 or 2 cycles before a restart cycle whose pass time is one more
 // than that of the cycle before it. At offset -1 the pass then reaches the new
-// limit only in the restart cycle, and at offset -2 the limit is back to 2039
+// limit only in the restart cycle, and at offset -2 the limit is back to 1024
 // by then. A late trial waits for such a pass. Phase clear: at two quanta a
 // cycle, GAP 64 and traffic on every lane, a flush places its first clear
 // cycle 1,000 cycles into a pass and a pulse or edge write takes effect one
