@@ -44,16 +44,29 @@ reaches the later lookups of its entry, and WB_DROP and its interrupt bit are
 predicted exactly, with the drop counted in cycle t+17. FLT_PERR counts only
 lookups that read the bank.
 
+The cover and mark rules of section 5.11 are modelled per lane. The slots
+held at the start of cycle t+7 and the tracked descriptors of cycles t-9 to
+t-1 decide whether a descriptor is covered, and each dropped write sets the
+bit of its index bits [10:3] in the current mark vector from the next cycle.
+The two vectors roll over after the lookups and the sweeper of the cycle have
+tested them. A start that is not covered or whose index is marked in cycle
+t+3 is classified again without the age and requests no tile. The trace of
+each decision names the slot count, the older descriptors, and whether the
+descriptor was covered, marked and classified again.
+
 Each lane's sweeper is modelled engine by engine as section 5.8 of the
 specification gives it. The engine of a bank reads its next row in a cycle
 in which no lookup, drain or clear uses the bank, tests the entry in the next
 cycle against the timestamp and gap of that cycle, and writes it back with
-the valid bit clear in the first free cycle after, unless a tracked
+the valid bit clear in the first free cycle after, unless its index is
+marked in the Check cycle or a tracked
 descriptor of cycles c-15 to c-4, the push of cycle c, a waiting slot or a
 drain since the read holds the index. A pass restarts with the clear and
 when all eight engines are done, counts the timestamp changes since its
 start, and is counted once in SWEEP_OVR in the cycle after the count first
-exceeds (4095 - G) / 2. FLT_WRITES adds the drains, the sweep writes and
+exceeds the pass limit L = (4095 - A) / 2, where the clear age A is the
+larger of GAP and 2047. An entry is expired when it is older than A.
+FLT_WRITES adds the drains, the sweep writes and
 eight a cycle of the clear for each lane, counted in the cycle after the
 write, so the drain cycles of the write buffer are now checked through it.
 
@@ -74,11 +87,10 @@ snapshot               no decision names an uplink that was down, or
 reorder                two packets of one flow less than the gap apart take
                        one path unless that path went down, a flush or a
                        commit of the group came between, the first was a
-                       remap and some status changed, the gap was raised
+                       remap and some status changed, or the gap was raised
                        between them when the idle time had already reached
-                       the old gap, or the later packet is the first to look
-                       up after a dropped write of the flow (specification
-                       sections 5.5 and 5.10). The gap is
+                       the old gap (specification section 5.5). A dropped
+                       write of the flow is no excuse. The gap is
                        counted in the quantum in force in the cycle of the
                        later descriptor
 member loss            a flow on its live slot member keeps it while it
@@ -507,7 +519,9 @@ wbuf_drop              full, hash_flowlet   with CONG_EN clear and gap 2000, new
                                             with two lanes full; and a burst after
                                             that init. Every decision is checked by
                                             the model, so a flow whose write was
-                                            dropped must start again. The drops of
+                                            dropped must take the path that the
+                                            fallback of section 5.11 finds. The
+                                            drops of
                                             the single-lane bursts, of the four
                                             lanes and of the flush (the pushes of F
                                             to F+2, none later) must equal counts
@@ -524,11 +538,35 @@ wbuf_drop              full, hash_flowlet   with CONG_EN clear and gap 2000, new
                                             next cycle and be low two cycles after
                                             the W1C
 wbuf_drop_cong         full                 wbuf_drop with CONG_EN set, so that a
-                                            flow that starts again after a dropped
-                                            write can take another uplink within its
-                                            gap, which the reorder check excuses
-                                            only for the first packet that looks up
-                                            after the drop
+                                            start that is not covered takes the
+                                            hash path while a covered one takes a
+                                            tile, and the reorder check must find
+                                            no flow moved after a dropped write
+keep_drop              full                 CONG_EN set, GAP 400 and group 0 with
+                                            uplinks 0 to 12 in turn over its slots.
+                                            Lane 0 carries 40 new flows of bank 2,
+                                            each on its own row and found with the
+                                            model's H0, one a cycle, then the same
+                                            40 flows in the same order. The later
+                                            writes of the first round are dropped.
+                                            Every second packet must take the uplink
+                                            of the first, checked on the design's
+                                            outputs beside the model and the reorder
+                                            check, the phase must drop writes, and
+                                            WB_DROP is printed
+keep_drop_line         full                 keep_drop at line rate, 14 descriptors
+                                            in every 15 cycles, with 60 flows of
+                                            bank 5 and then the same 60. A second
+                                            phase sets GAP to 3 quanta and sends
+                                            eight flows of bank 1 every 50 cycles
+                                            for 32 rounds while new flows of bank 5
+                                            fill the other cycles at line rate and
+                                            hold the buffer full. The timestamp
+                                            writes of their hits are dropped, so the
+                                            bank's entry goes stale, and no flow may
+                                            move. The model must drop some of those
+                                            writes and classify some packets as
+                                            hits by the fallback of section 5.11
 sweep                  full, hash_flowlet   with CONG_EN clear, five phases. In
                                             cancel, 24 expired entries on one bank
                                             of a quiet lane each get a packet of
@@ -536,7 +574,7 @@ sweep                  full, hash_flowlet   with CONG_EN clear, five phases. In
                                             cycles from the engine's read of the
                                             row, aimed from the model's engine, and
                                             FLT_WRITES is read after each. In clear,
-                                            at four cycles a quantum and gap 16, 96
+                                            at eight cycles a quantum and gap 16, 96
                                             flows return one wrap and at most 16
                                             quanta after their last write and must
                                             start. In
@@ -562,7 +600,7 @@ sweep_restart          full, hash_flowlet   with CONG_EN clear and traffic on la
                                             0, two phases that make a pass reach
                                             its limit only in a restart cycle
                                             (section 5.8). In clear, at two quanta a
-                                            cycle and gap 64 (L = 2015), nine
+                                            cycle and gap 64 (L = 1024), nine
                                             flushes each place their first clear
                                             cycle -2 to +2 cycles from cycle R+L+2 of
                                             the pass that started after the last
@@ -634,6 +672,36 @@ sweep_gap              full, hash_flowlet   with CONG_EN clear, a GAP write that
                                             the restart cycle, one over in the
                                             restart cycle at offset 0 and none at
                                             offset +1
+sweep_wrap_pass        full, hash_flowlet   CLK_PERIOD 3.125 ns, 64 ns quanta and
+                                            GAP 1000, so A = 2047 and L = 1024, with
+                                            group 0 of members 0 to 7 and no other
+                                            traffic. In wrap, flow X at index 0 of
+                                            lane 0 is written just after the
+                                            engine reads its row, and the visits
+                                            about every 200 quanta are timed from
+                                            the model's engine rows. X's bank word
+                                            must stay valid up to age 2047 and be
+                                            cleared by the first visit past it.
+                                            Lane 0 then carries a new flow of bank 0
+                                            in every cycle for 870 quanta, idles to
+                                            row 2047, carries the same load from
+                                            three cycles before the restart, and X's
+                                            packet 100 cycles after the next visit
+                                            must start. In two passes, entry Y of
+                                            lane 1 is visited at age 2000 early in
+                                            a pass, a load on another bank holds
+                                            that pass to about 950 quanta, and a
+                                            load on Y's bank from the next restart
+                                            moves the next visit to age 3702, which
+                                            must clear Y with neither pass over L.
+                                            In mark, entry Z of lane 2 is marked by
+                                            a dropped write of another index with
+                                            the same bits [10:3] and visited at age
+                                            2204. Its bank word must stay valid,
+                                            the model must skip it, and Z's next
+                                            packet must keep its path by the
+                                            fallback. Every decision, SWEEP_OVR and
+                                            FLT_WRITES is checked by the model
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with
@@ -860,14 +928,14 @@ A test is added by writing a function in one of the test files
 (``dv/tb/tb_tests.cpp``, ``tb_corner.cpp``, ``tb_fabric.cpp``,
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
 ``tb_bound.cpp``, ``tb_incast.cpp``, ``tb_wbuf.cpp``, ``tb_sweep.cpp``,
-``tb_fwd.cpp``, ``tb_chg.cpp``, ``tb_weight.cpp``, ``tb_wedge.cpp``,
+``tb_keep.cpp``, ``tb_fwd.cpp``, ``tb_chg.cpp``, ``tb_weight.cpp``, ``tb_wedge.cpp``,
 ``tb_skew.cpp`` or ``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
 ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk``, ``tb_review.mk``,
 ``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk``, ``tb_wbuf.mk``,
-``tb_sweep.mk``, ``tb_fwd.mk``, ``tb_chg.mk``, ``tb_weight.mk``,
+``tb_sweep.mk``, ``tb_keep.mk``, ``tb_fwd.mk``, ``tb_chg.mk``, ``tb_weight.mk``,
 ``tb_wedge.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
