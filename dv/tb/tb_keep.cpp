@@ -412,7 +412,7 @@ bool test_sweep_wrap_pass(Env& env) {
     bench.settle();
     const asl::DescTrace* trace = bench.trace_of(back, lane);
     printf("sweep_wrap_pass wrap: restart planned in cycle %lld, %lld passes of lane 0 over the loads, next visit "
-           "in cycle %lld at wrapped age %u, X back at t=%lld class %d kind %d (model), sweep overruns of lane 0 "
+           "in cycle %lld at wrapped age %u, X back at t=%lld class %d (model) kind %d, sweep overruns of lane 0 "
            "%lld\n",
            static_cast<long long>(restart), static_cast<long long>(env.model().sweep_passes(lane) - passes),
            static_cast<long long>(after.read), after.age, static_cast<long long>(back), bench.class_of(back, lane),
@@ -513,16 +513,16 @@ bool test_sweep_wrap_pass(Env& env) {
       if (env.model().sweep_mark_skips(lane)[i].second == index) skipped = true;
     const asl::DescTrace* trace = bench.trace_of(back, lane);
     printf("sweep_wrap_pass mark: marker dropped %d, Z visited at age %u in cycle %lld, model skip %d, valid after "
-           "the visit %d, Z back at t=%lld class %d fallback %d kind %d\n",
+           "the visit %d, Z back at t=%lld class %d fallback %d kind %d, model kind %d\n",
            env.model().write_dropped(marked_t, lane), next.age, static_cast<long long>(next.read), skipped,
            next.valid, static_cast<long long>(back), bench.class_of(back, lane), trace ? trace->fallback : -1,
-           bench.kind_of(back, lane));
+           bench.kind_of(back, lane), trace ? trace->result.kind : -1);
     if (!env.model().write_dropped(marked_t, lane))
       env.fail("mark: the model keeps the marker's write, so the plan missed its case");
     if (next.age <= clear_age || !skipped)
       env.fail("mark: the model did not find Z expired and marked at the visit, so the plan missed its case");
     if (!next.valid) env.fail("mark: Z cleared by the visit in cycle " + std::to_string(next.read) + " while marked");
-    if (!trace || trace->cls != asl::kClassHit || bench.kind_of(back, lane) != asl::kKeep)
+    if (!trace || trace->cls != asl::kClassHit || trace->result.kind != asl::kKeep)
       env.fail("mark: Z's return at t=" + std::to_string(back) + " is not a kept hit in the model");
   }
 

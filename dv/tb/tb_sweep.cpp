@@ -24,15 +24,15 @@ using namespace sweep;
 namespace {
 
 // -------------------------------------------------------------- settings
-constexpr uint32_t kPeriodSlow = 16u << 16;   // four cycles a quantum
-constexpr uint32_t kPeriodClear = 8u << 16;   // eight cycles a quantum
-constexpr uint32_t kPeriodFast = 128u << 16;  // two quanta a cycle
-constexpr uint32_t kGapSlow    = 16;
-constexpr uint32_t kGapFast    = 64;
-constexpr int      kWrap       = 4096;
-constexpr uint32_t kGapRestart = 2049;  // L = 1023, one less than the changes of an idle pass
-constexpr int      kIdlePass   = 4097;  // restart to restart with no bank taken (section 5.8)
-constexpr uint32_t kBitFltPerr = 1u << asl::kIrqFltPerr;
+constexpr uint32_t kPeriodSlow  = 16u << 16;   // four cycles a quantum
+constexpr uint32_t kPeriodClear = 8u << 16;    // eight cycles a quantum
+constexpr uint32_t kPeriodFast  = 128u << 16;  // two quanta a cycle
+constexpr uint32_t kGapSlow     = 16;
+constexpr uint32_t kGapFast     = 64;
+constexpr int      kWrap        = 4096;
+constexpr uint32_t kGapRestart  = 2049;  // L = 1023, one less than the changes of an idle pass
+constexpr int      kIdlePass    = 4097;  // restart to restart with no bank taken (section 5.8)
+constexpr uint32_t kBitFltPerr  = 1u << asl::kIrqFltPerr;
 
 // -------------------------------------------------------------- flowlet words
 // Entry layout of section 5.1, with even parity over bits 38:0
