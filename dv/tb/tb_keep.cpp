@@ -68,7 +68,7 @@ void repeat_flows(wbuf::WbufBench& bench, const std::string& name, int lane, int
   for (size_t i = 0; i < second.size(); i++) bench.send(second[i], flows[i]);
   const wbuf::Figures done = bench.close_phase(name, true);
 
-  int moved = 0, uncovered = 0, fallback = 0, dropped = 0;
+  int moved = 0, model_moved = 0, uncovered = 0, fallback = 0, dropped = 0;
   for (size_t i = 0; i < flows.size(); i++) {
     const auto* one = bench.seen(first[i], lane);
     const auto* two = bench.seen(second[i], lane);
@@ -79,6 +79,12 @@ void repeat_flows(wbuf::WbufBench& bench, const std::string& name, int lane, int
     uncovered += one->trace.covered ? 0 : 1;
     fallback += two->trace.fallback ? 1 : 0;
     dropped += env.model().write_dropped(first[i], lane) ? 1 : 0;
+
+    // the model must keep the flow too, or the rules of section 5.11 do not hold
+    if (two->trace.result.uplink != one->trace.result.uplink) {
+      model_moved++;
+      env.fail(name + ": the model moves flow " + std::to_string(i) + " | " + asl::describe(two->trace));
+    }
     if (two->uplink == one->uplink) continue;
     moved++;
     env.fail(name + ": flow " + std::to_string(i) + " at index " + std::to_string(bench.flows[flows[i]].index) +
@@ -87,8 +93,8 @@ void repeat_flows(wbuf::WbufBench& bench, const std::string& name, int lane, int
              asl::describe(two->trace));
   }
   printf("%s: %zu flows of bank %d on lane %d, WB_DROP %d in the phase, %d first packets not covered, %d first "
-         "writes dropped, %d second packets classified by the fallback, %d flows moved\n",
-         name.c_str(), flows.size(), bank, lane, done.drops, uncovered, dropped, fallback, moved);
+         "writes dropped, %d second packets classified by the fallback, %d flows moved (model %d)\n",
+         name.c_str(), flows.size(), bank, lane, done.drops, uncovered, dropped, fallback, moved, model_moved);
 }
 
 // line rate: 14 descriptors in every 15 cycles from c
@@ -186,7 +192,7 @@ bool test_keep_drop_line(Env& env) {
       if (!taken.count(c) && (c - load) % 15 != 14) bench.send(c, bench.new_flow(lane, 5));
     const wbuf::Figures done = bench.close_phase("keep_drop_line continue", true);
 
-    int moved = 0, refresh_drops = 0, fallback_hits = 0;
+    int moved = 0, model_moved = 0, refresh_drops = 0, fallback_hits = 0;
     for (int j = 0; j < count; j++) {
       const auto& cycles = sent[static_cast<size_t>(j)];
       const auto* head   = bench.seen(cycles.front(), lane);
@@ -194,10 +200,14 @@ bool test_keep_drop_line(Env& env) {
         env.fail("continue: no decision of flow " + std::to_string(j));
         continue;
       }
-      bool flow_moved = false;
+      bool flow_moved = false, model_flow_moved = false;
       for (int64_t c : cycles) {
         const auto* one = bench.seen(c, lane);
         if (!one) continue;
+        if (one->trace.result.uplink != head->trace.result.uplink && !model_flow_moved) {
+          model_flow_moved = true;
+          env.fail("continue: the model moves flow " + std::to_string(j) + " | " + asl::describe(one->trace));
+        }
         if (one->trace.cls == asl::kClassHit && one->trace.wrote && env.model().write_dropped(c, lane))
           refresh_drops++;
         if (one->trace.fallback && one->trace.cls == asl::kClassHit) fallback_hits++;
@@ -209,10 +219,11 @@ bool test_keep_drop_line(Env& env) {
         }
       }
       moved += flow_moved ? 1 : 0;
+      model_moved += model_flow_moved ? 1 : 0;
     }
     printf("keep_drop_line continue: GAP %u, %d flows every %d cycles for %d rounds, WB_DROP %d in the phase, %d "
-           "timestamp writes of hits dropped, %d fallback hits, %d flows moved\n",
-           kGapStale, count, kSpacing, rounds, done.drops, refresh_drops, fallback_hits, moved);
+           "timestamp writes of hits dropped, %d fallback hits, %d flows moved (model %d)\n",
+           kGapStale, count, kSpacing, rounds, done.drops, refresh_drops, fallback_hits, moved, model_moved);
     if (refresh_drops == 0) env.fail("continue: the model drops no timestamp write of a hit, so the plan missed its case");
     if (fallback_hits == 0) env.fail("continue: the model finds no hit by the fallback, so the plan missed its case");
   }
