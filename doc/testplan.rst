@@ -550,10 +550,11 @@ keep_drop              full                 CONG_EN set, GAP 400 and group 0 wit
                                             40 flows in the same order. The later
                                             writes of the first round are dropped.
                                             Every second packet must take the uplink
-                                            of the first, checked on the design's
-                                            outputs beside the model and the reorder
-                                            check, the phase must drop writes, and
-                                            WB_DROP is printed
+                                            of the first, in the design's outputs
+                                            and in the model's decisions, beside the
+                                            decision compare and the reorder check.
+                                            The phase must drop writes, and WB_DROP
+                                            is printed
 keep_drop_line         full                 keep_drop at line rate, 14 descriptors
                                             in every 15 cycles, with 60 flows of
                                             bank 5 and then the same 60. A second
@@ -564,9 +565,11 @@ keep_drop_line         full                 keep_drop at line rate, 14 descripto
                                             hold the buffer full. The timestamp
                                             writes of their hits are dropped, so the
                                             bank's entry goes stale, and no flow may
-                                            move. The model must drop some of those
-                                            writes and classify some packets as
-                                            hits by the fallback of section 5.11
+                                            move in the design's outputs or in the
+                                            model's decisions. The model must drop
+                                            some of those writes and classify some
+                                            packets as hits by the fallback of
+                                            section 5.11
 sweep                  full, hash_flowlet   with CONG_EN clear, five phases. In
                                             cancel, 24 expired entries on one bank
                                             of a quiet lane each get a packet of
