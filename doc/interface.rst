@@ -556,10 +556,11 @@ each. Bit m stands for every index whose bits [10:3] equal m. The vectors
 roll over in every cycle c with (T(c) - R) mod 4096 > GAP(c), where R is the
 timestamp of the last roll-over: previous takes current, current is cleared,
 and R becomes T(c). A write dropped in cycle c sets the bit of its index in
-current from cycle c+1, after a roll-over in cycle c. An index is *marked*
-in cycle c when its bit is set in either vector. In every cycle c of the
-clear (F+3 to F+2050 of an init) both vectors are cleared and R becomes
-T(c), and after reset both are clear and R is 0. A mark therefore stays for
+current, after a roll-over in cycle c. In every cycle c of the clear (F+3
+to F+2050 of an init) both vectors are cleared and R becomes T(c), and after
+reset both are clear and R is 0. A roll-over, a drop or a clear in cycle c
+changes the vectors from cycle c+1. An index is *marked* in cycle c when its
+bit is set in either vector as they stand in that cycle. A mark therefore stays for
 more than GAP quanta after the drop that set it.
 
 Fallback. The tracked descriptor of cycle t whose class in section 5.3 is
