@@ -17,6 +17,7 @@ module asl_csr_sva (
     input wire         irq,
     input wire [ 13:0] csr_irq_status,
     input wire [ 13:0] csr_irq_enable_q,
+    input wire [ 13:0] csr_irq_set,
     input wire [ 23:0] csr_clk_period,
     input wire [  3:0] csr_quantum,
     input wire [ 11:0] csr_gap,
@@ -270,6 +271,25 @@ module asl_csr_sva (
   a_irq_level :
   assert property (irq == $past(|(csr_irq_status & csr_irq_enable_q)));
 
+  // W1C bits of an accepted IRQ_STATUS write
+  wire irq_status_write = apb_done && pwrite && !pslverr && paddr == ASL_REG_IRQ_STATUS;
+  wire [31:0] irq_byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  wire [13:0] irq_w1c = {14{irq_status_write}} & pwdata[13:0] & irq_byte_mask[13:0];
+
+  for (idx = 0; idx < 14; idx = idx + 1) begin : g_irq_bit
+    a_irq_cleared :
+    assert property (irq_w1c[idx] && !csr_irq_set[idx] |=> !csr_irq_status[idx]);
+
+    a_irq_set :
+    assert property (csr_irq_set[idx] |=> csr_irq_status[idx]);
+
+    a_irq_held :
+    assert property (csr_irq_status[idx] && !irq_w1c[idx] |=> csr_irq_status[idx]);
+
+    a_irq_no_set :
+    assert property (!csr_irq_status[idx] && !csr_irq_set[idx] |=> !csr_irq_status[idx]);
+  end
+
 endmodule
 
 bind asl_csr asl_csr_sva u_csr_sva (
@@ -287,6 +307,7 @@ bind asl_csr asl_csr_sva u_csr_sva (
     .irq             (irq),
     .csr_irq_status  (csr_irq_status),
     .csr_irq_enable_q(csr_irq_enable_q),
+    .csr_irq_set     (u_stat.csr_irq_set),
     .csr_clk_period  (csr_clk_period),
     .csr_quantum     (csr_quantum),
     .csr_gap         (csr_gap),

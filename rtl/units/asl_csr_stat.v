@@ -355,21 +355,15 @@ module asl_csr_stat (
   endgenerate
 
   // ---------------------------------------------------------------- interrupts
-  // Events set their bit in the cycle they occur. A set wins over a clear.
-  // The adaptive gap bits are set a cycle after their event cycle, so they
-  // take the clear a cycle late as well, and a set still wins over a clear
-  // written in its event cycle. Every APB read comes after both.
-  localparam [ASL_IRQ_W-1:0] CSR_IRQ_LATE = (1 << ASL_IRQ_GAP_DROP) | (1 << ASL_IRQ_SKEW_PERR)
-      | (1 << ASL_IRQ_SKEW_LOST);
-
+  // Every clear takes effect in the cycle after its write, and a set that
+  // reaches the register in that cycle wins. Bits 11 to 13 are set one cycle
+  // after the others, because their events reach the unit a cycle late. The
+  // result parity flag is held a cycle here to set bit 12 with the window
+  // parity flag.
   reg [ASL_IRQ_W-1:0] csr_irq_status_q;
   reg csr_irq_q;
   reg [ASL_IRQ_W-1:0] csr_irq_set;
-  reg [ASL_IRQ_W-1:0] csr_irq_clear_late_q;
   reg csr_rperr_late_q;
-
-  wire [ASL_IRQ_W-1:0] csr_irq_clear_now = (csr_irq_clear & ~CSR_IRQ_LATE)
-      | (csr_irq_clear_late_q & CSR_IRQ_LATE);
 
   always @(*) begin
     csr_irq_set = {ASL_IRQ_W{1'b0}};
@@ -396,15 +390,13 @@ module asl_csr_stat (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_irq_status_q     <= {ASL_IRQ_W{1'b0}};
-      csr_irq_q            <= 1'b0;
-      csr_irq_clear_late_q <= {ASL_IRQ_W{1'b0}};
-      csr_rperr_late_q     <= 1'b0;
+      csr_irq_status_q <= {ASL_IRQ_W{1'b0}};
+      csr_irq_q        <= 1'b0;
+      csr_rperr_late_q <= 1'b0;
     end else begin
-      csr_irq_status_q     <= (csr_irq_status_q & ~csr_irq_clear_now) | csr_irq_set;
-      csr_irq_q            <= |(csr_irq_status_q & csr_irq_enable);
-      csr_irq_clear_late_q <= csr_irq_clear & CSR_IRQ_LATE;
-      csr_rperr_late_q     <= |fbtx_ev_rperr;
+      csr_irq_status_q <= (csr_irq_status_q & ~csr_irq_clear) | csr_irq_set;
+      csr_irq_q        <= |(csr_irq_status_q & csr_irq_enable);
+      csr_rperr_late_q <= |fbtx_ev_rperr;
     end
   end
 

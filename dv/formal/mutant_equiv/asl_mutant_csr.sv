@@ -530,7 +530,6 @@ module asl_mutant_csr (
     assert (u_mut.u_stat.csr_tl_drop_q == u_gold.u_stat.csr_tl_drop_q);
     assert (u_mut.u_stat.csr_irq_status_q == u_gold.u_stat.csr_irq_status_q);
     assert (u_mut.u_stat.csr_irq_q == u_gold.u_stat.csr_irq_q);
-    assert (u_mut.u_stat.csr_irq_clear_late_q == u_gold.u_stat.csr_irq_clear_late_q);
     assert (u_mut.u_stat.csr_rperr_late_q == u_gold.u_stat.csr_rperr_late_q);
     assert (u_mut.u_stat.csr_clear_late_q == u_gold.u_stat.csr_clear_late_q);
     assert (u_mut.u_stat.csr_stamp_sent_q == u_gold.u_stat.csr_stamp_sent_q);

@@ -25,8 +25,8 @@
 static const uint64_t CNT_MAX = (TB_CNT_W >= 32) ? 0xFFFFFFFFull : ((1ull << TB_CNT_W) - 1);
 static const int N_CNT = 44;
 
-// interrupt bits set by events that reach the unit a cycle after their event
-// cycle; they follow their events and clears one cycle late
+// interrupt bits whose events reach the unit a cycle after their event cycle,
+// so their set reaches IRQ_STATUS a cycle later than the others
 static const uint32_t IRQ_LATE = ASL_IRQ_GAP_DROP | ASL_IRQ_SKEW_PERR | ASL_IRQ_SKEW_LOST;
 
 // ---------------------------------------------------------------- register table
@@ -87,8 +87,7 @@ static std::vector<Reg> reg_table() {
 // ---------------------------------------------------------------- model
 struct Model {
   std::map<uint32_t, uint32_t> rw;  // read-write registers that exist in this build
-  uint32_t irq_status = 0;       // as set by events in their event cycle
-  uint32_t irq_status_prev = 0;  // the same one cycle earlier
+  uint32_t irq_status = 0;
   bool irq = false;
   uint64_t cnt[N_CNT] = {};
   uint32_t last_group = 0;
@@ -100,7 +99,6 @@ struct Model {
       if (r.kind == RW && (!r.cong || TB_CONG)) rw[r.addr] = r.reset;
     }
     irq_status = 0;
-    irq_status_prev = 0;
     irq = false;
     for (auto& c : cnt) c = 0;
     last_group = 0;
@@ -110,8 +108,6 @@ struct Model {
     auto it = rw.find(a);
     return it == rw.end() ? 0 : it->second;
   }
-  // IRQ_STATUS as the unit shows it
-  uint32_t irq_seen() const { return (irq_status & ~IRQ_LATE) | (irq_status_prev & IRQ_LATE); }
 };
 
 static uint32_t strb_mask(unsigned strb) {
@@ -263,7 +259,7 @@ struct Tb {
     if (addr == ASL_REG_COMMIT_STAT) return (m.last_group << 8) | (commit_busy ? 1u : 0);
     if (addr >= ASL_REG_GROUP_VALID0 && addr <= ASL_REG_GROUP_VALID(7)) return grp_valid[(addr - ASL_REG_GROUP_VALID0) / 4];
     if (addr >= ASL_REG_CNT_DECISIONS0 && addr <= ASL_REG_CNT_LAST) return (uint32_t)m.cnt[(addr - ASL_REG_CNT_DECISIONS0) / 4];
-    if (addr == ASL_REG_IRQ_STATUS) return m.irq_seen();
+    if (addr == ASL_REG_IRQ_STATUS) return m.irq_status;
     if (r->kind == RW) return m.get(addr);
     return 0;
   }
@@ -409,7 +405,7 @@ struct Tb {
       error("csr_commit op and group", (d->csr_commit_op << 8) | d->csr_commit_group, (commit_due_op << 8) | commit_due_group);
 
     // irq of n+1 follows status and enable of n, before any write of n lands
-    bool irq_next = (m.irq_seen() & m.get(ASL_REG_IRQ_ENABLE)) != 0;
+    bool irq_next = (m.irq_status & m.get(ASL_REG_IRQ_ENABLE)) != 0;
 
     // the gap unit is asked in the cycle after a SKEW_INFO setup cycle
     bool info_rd_exp = TB_CONG && open && info_setup >= 0 && cycle == info_setup + 1;
@@ -478,9 +474,10 @@ struct Tb {
 
     // ---------------------------------------------------------------- model state for n+1
     m.irq = irq_next;
-    uint32_t set = irq_sets();
+    // every W1C takes effect in n+1, and a set that reaches the register in
+    // n+1 wins; the late bits take their set from the events of n-1
+    uint32_t set = (irq_sets(ev) & ~IRQ_LATE) | (irq_sets(ev_late) & IRQ_LATE);
     if (set & clear_bits) set_wins++;
-    m.irq_status_prev = m.irq_status;
     m.irq_status = (m.irq_status & ~clear_bits) | set;
     count_events(clear_cnt);
     ev_late = ev;
@@ -600,25 +597,25 @@ struct Tb {
 
   static unsigned pop(uint32_t v) { return __builtin_popcount(v); }
 
-  uint32_t irq_sets() const {
+  static uint32_t irq_sets(const Events& e) {
     uint32_t s = 0;
     for (int l = 0; l < 4; l++) {
-      uint32_t f = (ev.flt_events >> (3 * l)) & 7;
+      uint32_t f = (e.flt_events >> (3 * l)) & 7;
       if (f & 2) s |= ASL_IRQ_WB_DROP;
       if (f & 4) s |= ASL_IRQ_SWEEP_OVR;
       if (f & 1) s |= ASL_IRQ_FLT_PERR;
     }
-    if (ev.perr) s |= ASL_IRQ_CTB_PERR;
-    if (ev.drop) s |= ASL_IRQ_CTB_DROP;
-    if (ev.bad) s |= ASL_IRQ_SHIM_BAD;
-    if (ev.init_done) s |= ASL_IRQ_INIT_DONE;
-    if (ev.commit) s |= ASL_IRQ_COMMIT_DONE;
-    if (ev.scrub) s |= ASL_IRQ_SCRUB_OVR;
-    if (ev.tl_perr) s |= ASL_IRQ_TL_PERR;
-    if (ev.tl_drop) s |= ASL_IRQ_TL_DROP;
-    if (ev.gap_drop) s |= ASL_IRQ_GAP_DROP;
-    if (ev.rperr || ev.skew_perr) s |= ASL_IRQ_SKEW_PERR;
-    if (ev.lost) s |= ASL_IRQ_SKEW_LOST;
+    if (e.perr) s |= ASL_IRQ_CTB_PERR;
+    if (e.drop) s |= ASL_IRQ_CTB_DROP;
+    if (e.bad) s |= ASL_IRQ_SHIM_BAD;
+    if (e.init_done) s |= ASL_IRQ_INIT_DONE;
+    if (e.commit) s |= ASL_IRQ_COMMIT_DONE;
+    if (e.scrub) s |= ASL_IRQ_SCRUB_OVR;
+    if (e.tl_perr) s |= ASL_IRQ_TL_PERR;
+    if (e.tl_drop) s |= ASL_IRQ_TL_DROP;
+    if (e.gap_drop) s |= ASL_IRQ_GAP_DROP;
+    if (e.rperr || e.skew_perr) s |= ASL_IRQ_SKEW_PERR;
+    if (e.lost) s |= ASL_IRQ_SKEW_LOST;
     return s;
   }
 
@@ -1147,6 +1144,40 @@ static void phase_saturation(Tb& tb) {
   for (int i = 0; i < N_CNT; i++) tb.rd(ASL_REG_CNT_DECISIONS0 + 4 * i);
 }
 
+// one event that sets interrupt bit b, in its event cycle
+static Events irq_event(int bit) {
+  Events e{};
+  switch (bit) {
+    case 0: e.flt_events = 2u << 9; break;
+    case 1: e.flt_events = 4u << 3; break;
+    case 2: e.flt_events = 1u; break;
+    case 3: e.perr = 2; break;
+    case 4: e.drop = 3; break;
+    case 5: e.bad = 8; break;
+    case 6: e.init_done = 1; break;
+    case 7: e.commit = 1; break;
+    case 8: e.scrub = 1; break;
+    case 9: e.pick = 4u; e.tl_perr = 4u; break;
+    case 10: e.tl_drop = 5; break;
+    case 11: e.gap_drop = 2; break;
+    case 12: e.rperr = 2u; break;
+    default: e.lost = 1; break;
+  }
+  return e;
+}
+
+// setup cycle of an IRQ_STATUS write, driven by hand to place events
+static void w1c_setup(Tb& tb, uint32_t bits) {
+  Vasl_csr* d = tb.dut;
+  tb.cur = Xfer{true, ASL_REG_IRQ_STATUS, bits, 0xF, 0, false, -1, -1};
+  d->psel = 1;
+  d->penable = 0;
+  d->pwrite = 1;
+  d->paddr = ASL_REG_IRQ_STATUS;
+  d->pwdata = bits;
+  d->pstrb = 0xF;
+}
+
 static void phase_interrupts(Tb& tb) {
   tb.reset(2);
   for (int i = 0; i < 400; i++) {
@@ -1158,38 +1189,19 @@ static void phase_interrupts(Tb& tb) {
     else if (r == 2) tb.rd(ASL_REG_IRQ_STATUS);
     else tb.idle(tb.rand(4));
   }
-  // set and clear of one bit in the same cycle
+  // A set that reaches IRQ_STATUS in the cycle in which a W1C takes effect
+  // wins. The late bits take their event in the setup cycle to get there.
   tb.quiet();
+  Vasl_csr* d = tb.dut;
   for (int bit = 0; bit < (int)ASL_IRQ_W; bit++) {
     tb.wr(ASL_REG_IRQ_ENABLE, ASL_IRQ_ALL);
-    Vasl_csr* d = tb.dut;
-    tb.cur = Xfer{true, ASL_REG_IRQ_STATUS, ASL_IRQ_ALL, 0xF, 0, false, -1, -1};
-    d->psel = 1;
-    d->penable = 0;
-    d->pwrite = 1;
-    d->paddr = ASL_REG_IRQ_STATUS;
-    d->pwdata = ASL_IRQ_ALL;
-    d->pstrb = 0xF;
+    Events e = irq_event(bit);
+    bool late = (IRQ_LATE >> bit) & 1;
+    w1c_setup(tb, ASL_IRQ_ALL);
+    tb.ev = late ? e : Events{};
     tb.step();
     d->penable = 1;
-    Events e{};
-    switch (bit) {
-      case 0: e.flt_events = 2u << 9; break;
-      case 1: e.flt_events = 4u << 3; break;
-      case 2: e.flt_events = 1u; break;
-      case 3: e.perr = 2; break;
-      case 4: e.drop = 3; break;
-      case 5: e.bad = 8; break;
-      case 6: e.init_done = 1; break;
-      case 7: e.commit = 1; break;
-      case 8: e.scrub = 1; break;
-      case 9: e.pick = 4u; e.tl_perr = 4u; break;
-      case 10: e.tl_drop = 5; break;
-      case 11: e.gap_drop = 2; break;
-      case 12: e.rperr = 2u; break;
-      default: e.lost = 1; break;
-    }
-    tb.ev = e;
+    tb.ev = late ? Events{} : e;
     tb.step();
     tb.quiet();
     d->psel = 0;
@@ -1202,6 +1214,30 @@ static void phase_interrupts(Tb& tb) {
   tb.wr(ASL_REG_IRQ_STATUS, ASL_IRQ_ALL);
   tb.idle(2);
   if (tb.dut->irq) tb.error("irq after clear", 1, 0);
+
+  // W1C of a set bit in cycle W with no new set: irq high in W+1, low from W+2
+  for (int bit = 0; bit < (int)ASL_IRQ_W; bit++) {
+    tb.ev = irq_event(bit);
+    tb.step();
+    tb.quiet();
+    tb.idle(3);
+    w1c_setup(tb, 1u << bit);
+    tb.step();
+    d->penable = 1;
+    tb.step();
+    d->psel = 0;
+    d->penable = 0;
+    if (!d->irq) tb.error("irq in the cycle after the W1C", 0, 1);
+    tb.step();
+    if (d->irq) {
+      printf("  interrupt bit %d\n", bit);
+      tb.error("irq two cycles after the W1C", 1, 0);
+    }
+    tb.idle(1);
+    uint32_t st = tb.rd(ASL_REG_IRQ_STATUS);
+    if (st != 0) tb.error("IRQ_STATUS after the W1C", st, 0);
+  }
+  tb.idle(2);
 }
 
 static void phase_window(Tb& tb) {
@@ -1492,21 +1528,22 @@ static void phase_skew_counters(Tb& tb) {
     }
   }
 
-  // a late interrupt bit set one cycle before, in and after the W1C access
-  // cycle; the set of the same event cycle wins
-  for (int off = -1; off <= 1; off++) {
-    for (unsigned bit : {11u, 12u, 13u}) {
-      Events e{};
-      if (bit == 11) e.gap_drop = 1;
-      if (bit == 12) e.skew_perr = 1;
-      if (bit == 13) e.lost = 1;
-      tb.cur = Xfer{true, ASL_REG_IRQ_STATUS, ASL_IRQ_ALL, 0xF, 0, false, -1, -1};
-      d->psel = 1;
-      d->penable = 0;
-      d->pwrite = 1;
-      d->paddr = ASL_REG_IRQ_STATUS;
-      d->pwdata = ASL_IRQ_ALL;
-      d->pstrb = 0xF;
+  // A late interrupt bit against a W1C with access cycle C. Its set reaches
+  // IRQ_STATUS two cycles after its event, so an event in C-1 or later
+  // survives the clear, which takes effect in C+1.
+  Events late_sources[4] = {};
+  late_sources[0].gap_drop = 1;
+  late_sources[1].rperr = 4;
+  late_sources[2].skew_perr = 1;
+  late_sources[3].lost = 1;
+  const unsigned late_bits[4] = {11, 12, 12, 13};
+  for (int off = -2; off <= 1; off++) {
+    for (int source = 0; source < 4; source++) {
+      Events e = late_sources[source];
+      unsigned bit = late_bits[source];
+      tb.ev = off == -2 ? e : Events{};
+      tb.step();
+      w1c_setup(tb, ASL_IRQ_ALL);
       tb.ev = off == -1 ? e : Events{};
       tb.step();
       d->penable = 1;
@@ -1518,10 +1555,10 @@ static void phase_skew_counters(Tb& tb) {
       tb.step();
       tb.quiet();
       tb.idle(2);
-      uint32_t exp = off >= 0 ? 1u << bit : 0;
+      uint32_t exp = off >= -1 ? 1u << bit : 0;
       uint32_t st = tb.rd(ASL_REG_IRQ_STATUS);
       if (st != exp) {
-        printf("  interrupt bit %u, event at C%+d\n", bit, off);
+        printf("  interrupt bit %u, source %d, event at C%+d\n", bit, source, off);
         tb.error("late interrupt bit against W1C", st, exp);
       }
       tb.wr(ASL_REG_IRQ_STATUS, ASL_IRQ_ALL);
