@@ -356,10 +356,9 @@ module asl_csr_stat (
 
   // ---------------------------------------------------------------- interrupts
   // Every clear takes effect in the cycle after its write, and a set that
-  // reaches the register in that cycle wins. Bits 11 to 13 are set one cycle
-  // after the others, because their events reach the unit a cycle late. The
-  // result parity flag is held a cycle here to set bit 12 with the window
-  // parity flag.
+  // reaches the register in that cycle wins. Bits 11 to 13 are set two cycles
+  // after their event cycle. Their events reach the unit a cycle late, except
+  // the result parity flag, which is held a cycle here instead.
   reg [ASL_IRQ_W-1:0] csr_irq_status_q;
   reg csr_irq_q;
   reg [ASL_IRQ_W-1:0] csr_irq_set;
