@@ -6,6 +6,15 @@
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
+  // ---------------------------------------------------------------- clear window
+  // The macros start cleared, so cycle 0 stands for the last cycle of the
+  // first init's clear window. The window flag is high in it alone, which
+  // opens the pick reads from cycle 1 as that init would.
+  reg cleared = 1'b0;
+  always @(posedge clk) cleared <= rst_n;
+
+  wire tl_clr_q = rst_n & ~cleared;
+
   // ---------------------------------------------------------------- requests and results
   // Leaf 8r sits in row r of bank 0.
   wire [ASL_LANES*ASL_LEAF_W-1:0] pick_leaf;
@@ -108,7 +117,7 @@
       .csr_skew_en       (skew_en),
       .csr_stamp_every   (stamp_every),
       .csr_stamp_shift   (stamp_shift),
-      .ctb_tl_clr_q      (1'b0),
+      .ctb_tl_clr_q      (tl_clr_q),
       .fbtx_tl_rd_en     (rd_en),
       .fbtx_tl_rd_row    (rd_row),
       .ctb_tl_rd_data    (rd_data),

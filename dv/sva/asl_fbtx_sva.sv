@@ -13,6 +13,7 @@ module asl_fbtx_sva #(
     pick_stamp,
     rsp_valid,
     rsp_shim,
+    ctb_tl_clr_q,
     ctb_tl_rd_ptr,
     fbtx_tl_clr_valid,
     fbtx_tl_clr_leaf,
@@ -34,6 +35,9 @@ module asl_fbtx_sva #(
   localparam BANK_W = 3;
   localparam BANKS = ASL_CTB_BANKS;
 
+  // The clear of the init that starts in cycle 0 ends in cycle 135.
+  localparam int unsigned FIRST_READ = 8 + ASL_CTB_ROWS;
+
   input logic clk;
   input logic rst_n;
   input logic [ASL_LANES-1:0] pick_valid;
@@ -42,6 +46,7 @@ module asl_fbtx_sva #(
   input logic [ASL_LANES*ASL_STAMP_W-1:0] pick_stamp;
   input logic [ASL_LANES-1:0] rsp_valid;
   input logic [ASL_LANES*ASL_SHIM_W-1:0] rsp_shim;
+  input logic ctb_tl_clr_q;
   input logic [BANKS*ASL_PW_W-1:0] ctb_tl_rd_ptr;
   input logic [ASL_LANES-1:0] fbtx_tl_clr_valid;
   input logic [ASL_LANES*ASL_LEAF_W-1:0] fbtx_tl_clr_leaf;
@@ -72,6 +77,27 @@ module asl_fbtx_sva #(
     if (!rst_n) begin
       a_ready_low_in_reset : assert (pick_ready == '0);
     end
+  end
+
+  // ---------------------------------------------------------------- read window
+  // A read is not valid in an init's clear window (ctb_tl_clr_q) or before
+  // cycle FIRST_READ. The cycle number saturates once the responses of those
+  // reads are out. Entry k of the history holds the state of k cycles back,
+  // and reset fills it with closed cycles.
+  int unsigned cycle_number;
+  logic closed;
+  logic [1:ASL_PICK_LATENCY-1] closed_h;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle_number <= 0;
+    else if (cycle_number < FIRST_READ + ASL_PICK_LATENCY) cycle_number <= cycle_number + 1;
+  end
+
+  assign closed = ctb_tl_clr_q || cycle_number < FIRST_READ;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) closed_h <= '1;
+    else closed_h <= {closed, closed_h[1:ASL_PICK_LATENCY-2]};
   end
 
   // ---------------------------------------------------------------- history
@@ -195,6 +221,30 @@ module asl_fbtx_sva #(
   a_pend_clr_with_write :
   assert property (@(posedge clk) disable iff (!rst_n) (fbtx_tl_pend_clr & ~fbtx_tl_ptr_wen) == '0);
 
+  // ---------------------------------------------------------------- reads not valid
+  // A request read in a closed cycle a + 1 answers with kind none in a + 6,
+  // counts nothing but the pick, and writes nothing in a + 4.
+  a_closed_read_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closed_h[ASL_PICK_LATENCY-1] |-> (rsp_valid & (kind_pair | kind_stamp | kind_report)) == '0);
+
+  a_closed_read_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closed_h[ASL_PICK_LATENCY-1] |-> (fbtx_ev_changed | fbtx_ev_refresh | fbtx_ev_perr |
+      fbtx_ev_stamp | fbtx_ev_report | fbtx_ev_rperr) == '0);
+
+  a_closed_read_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closed_h[ASL_PICK_CLEAR-1] |-> fbtx_tl_clr_valid == '0 && fbtx_tl_ptr_wen == '0 &&
+      fbtx_tl_pend_clr == '0);
+
+  // The same before the first valid read, counted from reset alone.
+  a_no_pair_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cycle_number < FIRST_READ + ASL_PICK_LATENCY - 1 |->
+      (rsp_valid & (kind_pair | kind_stamp | kind_report)) == '0 &&
+      (fbtx_ev_perr | fbtx_ev_rperr) == '0);
+
   // ---------------------------------------------------------------- pending clear
   // A pointer write in cycle c = a + 4 clears the pending bit only for a
   // group that carried the report: in c + 2 a response of a request of that
@@ -277,6 +327,7 @@ bind asl_fbtx asl_fbtx_sva #(
     .pick_stamp       (pick_stamp),
     .rsp_valid        (rsp_valid),
     .rsp_shim         (rsp_shim),
+    .ctb_tl_clr_q     (ctb_tl_clr_q),
     .ctb_tl_rd_ptr    (ctb_tl_rd_ptr),
     .fbtx_tl_clr_valid(fbtx_tl_clr_valid),
     .fbtx_tl_clr_leaf (fbtx_tl_clr_leaf),

@@ -212,14 +212,25 @@ module asl_fbtx (
         end
       end
 
-      // Reads in the init clear window are not valid.
+      // ============================================================ read window
+      // Reads are not valid in an init's clear window. Reset sets the flag
+      // below to close reads until the first window starts, because the rows
+      // and pointer words hold power-up contents until its clear.
+      reg  fbtx_power_up_q;
+      wire fbtx_read_closed = ctb_tl_clr_q | fbtx_power_up_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) fbtx_power_up_q <= 1'b1;
+        else if (ctb_tl_clr_q) fbtx_power_up_q <= 1'b0;
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           for (stage = 2; stage <= ASL_PICK_CLEAR; stage = stage + 1) begin
             fbtx_read_ok_q[stage] <= {ASL_LANES{1'b0}};
           end
         end else begin
-          fbtx_read_ok_q[2] <= fbtx_valid_q[1] & {ASL_LANES{~ctb_tl_clr_q}};
+          fbtx_read_ok_q[2] <= fbtx_valid_q[1] & {ASL_LANES{~fbtx_read_closed}};
           for (stage = 3; stage <= ASL_PICK_CLEAR; stage = stage + 1) begin
             fbtx_read_ok_q[stage] <= fbtx_read_ok_q[stage-1];
           end

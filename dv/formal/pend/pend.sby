@@ -34,6 +34,9 @@
 #
 # Assumptions (environment):
 #   - no init clear, so the slot discard of the clear window is not covered;
+#     the pick port's window flag is high in cycle 0 alone, as at the end of
+#     the first init's clear, so reads are valid from cycle 1 and the reads
+#     before the first clear are left to the bound checker and the unit test;
 #   - STAMP_EVERY is 2, 4, 8 or 16 (its register range); SKEW_EN,
 #     STAMP_SHIFT, the requests and the results (value, shift, leaf 0 or 8,
 #     at most one a cycle as asl_skew presents them) are free in every cycle;

@@ -23,6 +23,9 @@
 #
 # Assumptions (environment):
 #   - no init clear (ctb_clr_q low), so the clear window is not covered;
+#     the pick port's window flag is high in cycle 0 alone, as at the end of
+#     the first init's clear, so reads are valid from cycle 1 and the reads
+#     before the first clear are left to the bound checker and the unit test;
 #   - the macros and pointers start cleared, as an init leaves them, and
 #     the other registers without reset start with free values;
 #   - at most one arrival a cycle, so merges of arrivals of one cycle are

@@ -29,6 +29,7 @@ static const int kTagW = 6;
 static const int kMetricW = 3;
 static const int kClearFirst = 5;
 static const int kInitCycles = 2048;
+static const int kFirstRead = kClearFirst + 3 + kRows;  // first valid read after reset
 static const int kLatency = 6;
 static const int kClear = 4;
 static const long kNever = -100;
@@ -505,6 +506,7 @@ int main(int argc, char** argv) {
   int exp_drop_next = -1;  // for the queue cycle one back
   long errors = 0, responses = 0, injections = 0, drops = 0, four_same = 0, table_checks = 0;
   long pw_injections = 0, lost_seen = 0, results_sent = 0;
+  long early_responses = 0;  // responses of reads before kFirstRead after a reset
 
   top->clk = 0;
   top->rst_n = 1;
@@ -654,8 +656,8 @@ int main(int argc, char** argv) {
     int leaf_id = static_cast<int>(rng() % kLeaves);
 
     // The macros hold random words until the first init has cleared them, so
-    // the test sends nothing before then.
-    bool quiet = cycle < kClearFirst + kRows + 8;
+    // only picks are sent before then, and their reads are not valid.
+    bool quiet = cycle < kFirstRead;
     // No result is presented in an init's clear window (section 12.4: no
     // stamp is measured from F + 1 to F + 135).
     if (reset || quiet || clear) rv = false;
@@ -665,10 +667,8 @@ int main(int argc, char** argv) {
     uint32_t avb = 0, pvb = 0;
     uint64_t alb = 0, atb = 0, amb = 0, plb = 0, pub = 0, psb = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
-      if (reset || quiet) {
-        av[lane] = false;
-        pv[lane] = false;
-      }
+      if (reset || quiet) av[lane] = false;
+      if (reset) pv[lane] = false;
       avb |= (av[lane] ? 1u : 0u) << lane;
       alb |= static_cast<uint64_t>(al[lane]) << (lane * kLeafW);
       atb |= static_cast<uint64_t>(at[lane]) << (lane * kTagW);
@@ -745,6 +745,7 @@ int main(int argc, char** argv) {
         }
         if (!p) continue;
         ++responses;
+        if (cycle - kLatency + 1 - cycle_base < kFirstRead) ++early_responses;
         // version 2 shim of section 8.7 and the payload table of 12.3
         int kind = p->read_ok ? p->kind : kNone;
         uint32_t payload = 0;
@@ -799,7 +800,7 @@ int main(int argc, char** argv) {
       exp_drop_next = -1;
     } else {
       model.choose(cycle, cfg);
-      model.read(cycle, !clear);
+      model.read(cycle, !clear && rel >= kFirstRead);
       exp_drop = exp_drop_next;
       bool lost_here = false;
       exp_drop_next = model.write(cycle, clear, clr_row - kClearFirst, av, al, at, am, rv, rl, rval,
@@ -908,6 +909,7 @@ int main(int argc, char** argv) {
          "cancels %ld forwards %ld drops %ld flips %ld four-lane picks %ld table checks %ld\n",
          set.mode.c_str(), set.cycles, responses, model.changed, model.refresh, model.perrs,
          model.clears, model.cancels, model.forwards, drops, injections, four_same, table_checks);
+  printf("responses to reads before cycle %d after reset %ld\n", kFirstRead, early_responses);
   printf("stamps %ld reports %ld result perr %ld results %ld merged %ld alone %ld lost %ld "
          "(seen %ld) pending clears %ld cancelled %ld groups without pairs %ld stale shift %ld "
          "pointer flips %ld\n",
@@ -945,8 +947,10 @@ int main(int argc, char** argv) {
       if (pend_trials[k] == 0 || !kept_ok) ok = false;
     }
   }
-  if (set.mode == "random" && (model.perrs == 0 || four_same == 0 || model.cancels == 0)) {
-    printf("random run missed parity errors, four-lane picks or cancelled clears\n");
+  if (set.mode == "random" &&
+      (model.perrs == 0 || four_same == 0 || model.cancels == 0 || early_responses == 0)) {
+    printf("random run missed parity errors, four-lane picks, cancelled clears or picks "
+           "before the first clear\n");
     ok = false;
   }
   if (set.mode == "dense" && drops == 0) {
