@@ -10,10 +10,10 @@
   // The macros start cleared, so cycle 0 stands for the last cycle of the
   // first init's clear window. The window flag is high in it alone, which
   // opens the pick reads from cycle 1 as that init would.
-  reg cleared = 1'b0;
-  always @(posedge clk) cleared <= rst_n;
+  reg clear_done = 1'b0;
+  always @(posedge clk) clear_done <= rst_n;
 
-  wire tl_clr_q = rst_n & ~cleared;
+  wire tl_clr_q = rst_n & ~clear_done;
 
   // ---------------------------------------------------------------- requests and results
   // Leaf 8r sits in row r of bank 0.

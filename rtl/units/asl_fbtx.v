@@ -198,7 +198,7 @@ module asl_fbtx (
 
       // ============================================================ request registers
       reg [ASL_LANES*ASL_LEAF_W-1:0] fbtx_leaf_q[1:ASL_PICK_CLEAR];
-      reg [ASL_LANES-1:0] fbtx_read_ok_q[2:ASL_PICK_CLEAR];
+      reg [ASL_LANES-1:0] fbtx_read_ok_q[2:ASL_PICK_LATENCY-1];
       reg [ASL_LANES*ASL_STAMP_W-1:0] fbtx_stamp_q[1:ASL_PICK_LATENCY-1];
 
       always @(posedge clk) begin
@@ -226,12 +226,12 @@ module asl_fbtx (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          for (stage = 2; stage <= ASL_PICK_CLEAR; stage = stage + 1) begin
+          for (stage = 2; stage < ASL_PICK_LATENCY; stage = stage + 1) begin
             fbtx_read_ok_q[stage] <= {ASL_LANES{1'b0}};
           end
         end else begin
           fbtx_read_ok_q[2] <= fbtx_valid_q[1] & {ASL_LANES{~fbtx_read_closed}};
-          for (stage = 3; stage <= ASL_PICK_CLEAR; stage = stage + 1) begin
+          for (stage = 3; stage < ASL_PICK_LATENCY; stage = stage + 1) begin
             fbtx_read_ok_q[stage] <= fbtx_read_ok_q[stage-1];
           end
         end
@@ -651,7 +651,7 @@ module asl_fbtx (
       assign fbtx_tl_pend_clr  = fbtx_pend_clr;
 
       // ============================================================ a+5: payload
-      reg [ASL_LANES-1:0] fbtx_live_s5;
+      wire [ASL_LANES-1:0] fbtx_live_s5 = fbtx_read_ok_q[ASL_PICK_LATENCY-1];
       reg [ASL_LANES-1:0] fbtx_hit_s5;
       reg [ASL_LANES-1:0] fbtx_perr_s5;
       reg [ASL_LANES*TAG_W-1:0] fbtx_tag_s5;
@@ -659,7 +659,6 @@ module asl_fbtx (
       integer pair_lane;
 
       always @(posedge clk) begin
-        fbtx_live_s5   <= fbtx_live_s4;
         fbtx_hit_s5    <= fbtx_hit_s4;
         fbtx_perr_s5   <= fbtx_perr_s4;
         fbtx_metric_s5 <= fbtx_metric_s4;
