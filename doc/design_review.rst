@@ -871,3 +871,72 @@ clock offset between two leaves cancels in hi - lo, with a rate difference of
 200 ppm widening the spread by about 20 ns in a 102 us window, and that the
 sweeper, the timestamp wrap and the post-init window can keep GAP because G
 never exceeds it.
+
+10 Repairs of the built design
+==============================
+
+The faults below were shown on the built design of release 1.2 by directed
+cases at the top level and by a reading of the timing constraints. Each row
+gives the case, the fix and the test that fails on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - CONG_EN set, GAP 400, lane 0 takes 40 new flows of flowlet bank 2
+       one a cycle and then the same 40 again. The lookups keep bank 2
+       busy, the buffer fills, 21 writes are dropped and 11 flows take
+       another uplink on their second packet with every uplink up. At line
+       rate 60 flows of one bank moved 22.
+     - high
+     - A start takes the congestion choice only when its write is covered
+       by a free slot, and every dropped write marks its index for more
+       than GAP quanta. Uncovered and marked starts fall back to the path
+       that the stored entry gives without its age, or to the hash path
+       (section 5.11 of the specification).
+     - ``top_keep_drop``, ``top_keep_drop_line`` (also refresh writes
+       dropped at GAP 3), ``top_wbuf_drop_cong`` with the reorder check
+       that no longer excuses a dropped write
+   * - K2
+     - 64 ns quanta, GAP 1000. An entry is visited early in one pass at
+       age 2401, under the clear age of 2548, and late in the next pass,
+       with each pass within its limit of 1547 quanta. It has wrapped to
+       age 302 by then and its flow keeps its path after 4,398 quanta.
+     - high
+     - The clear age A is the larger of GAP and 2047, and the pass limit
+       (4095 - A) / 2, so that two passes and the clear age fit in the
+       timestamp range. Marked entries are left for the next pass.
+     - ``top_sweep_wrap_pass`` (both builds with flowlets), the sweeper
+       tests with the new limit
+   * - K3
+     - Power-up with random memory, four pick requests a cycle in cycles
+       0 to 6. All 28 responses are feedback pairs read from rows that
+       nothing has written, and SKEW_PERR counts power-up pointer words.
+     - medium
+     - Every pick read before cycle 136 after reset is not valid and
+       answers with kind none, with no write and no parity count.
+     - ``top_pick_reset`` (three seeds), ``top_reset``, ``fbtx_random``
+   * - K4
+     - A write-one-to-clear of GAP_DROP, SKEW_PERR or SKEW_LOST took effect
+       a cycle after the other bits, so ``irq`` stayed high in W+2.
+     - minor
+     - Every clear takes effect in W+1, and a set that reaches the
+       register in that cycle wins (section 9.3).
+     - ``top_irq_clear_late``, ``csr`` (every bit, set and clear in each
+       cycle around the write)
+   * - K5
+     - The synchronized reset of about 20,000 flops, the clock-gate
+       enables and ``pick_ready`` were false-pathed in every run, so no
+       recovery, removal or release path was timed.
+     - medium
+     - Only the chip pin into the synchronizer stays false-pathed. Every
+       unit run takes ``rst_n`` with minimum and maximum input delays,
+       and the reports give recovery and removal slack beside setup and
+       hold.
+     - ``make timing-quick`` (block), the unit layouts of ``make pnr``
