@@ -21,14 +21,21 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
 # ---------------------------------------------------------------- data ports
-# Reset is asynchronous and released through the synchronizer, so it is not timed here.
+set block_run [expr { ![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) eq "asl_top" }]
+
+# The chip's rst_n is asynchronous and reaches only u_rst_sync, whose
+# release is timed from its own flops, so this one path is false. Inside the
+# block every unit's rst_n is the synchronizer's output, and a unit, part or
+# parent run times it as a data input (see the unit budgets below).
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
-set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_n]]
+if { $block_run } {
+  set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_n]]
+  set_false_path -from [get_ports rst_n]
+}
 set_input_delay  -max $in_max  -clock clk $data_inputs
 set_input_delay  -min $in_min  -clock clk $data_inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
-set_false_path -from [get_ports rst_n]
 
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
@@ -65,6 +72,14 @@ set unit_out_min    20
 # A path from a unit input through gates to a unit output must keep at
 # least this much inside the unit.
 set unit_through    300
+
+# The rst_n of every unit, part and parent is the output of the
+# synchronizer flop in asl_top, spread to about 20,000 flops, the clock-gate
+# enables and pick_ready by a reset tree that no unit run sees. Its maximum
+# input delay is reg_launch for the flop plus reset_tree for a buffered net
+# across the block. Its minimum is unit_in_min, the flop's BC clock-to-Q with
+# no credit for the tree, so removal is checked as strictly as hold.
+set reset_tree      800
 
 # Connections with logic on both sides, each split between the sender's
 # output delay and the receiver's input delay (ps). The sender's own share

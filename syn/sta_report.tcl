@@ -15,11 +15,27 @@ read_verilog $::env(ASL_NETLIST)
 link_design asl_top
 read_sdc syn/constraints.sdc
 
-# Reset is not buffered before placement, so only the clocked data paths are
-# reported here, and the reset synchronizer's fan-out (about 6,600 pins, also
-# into clock-gate enables) is left to the reset tree built at placement.
-set_false_path -from [get_cells u_rst_sync*]
+# The reset net is not yet buffered, so its recovery, removal and
+# clock-gate enable paths carry the unbuffered fan-out of the synchronizer
+# and show what the reset tree must make up at placement.
+set sta_recovery_removal_checks_enabled 1
+
+# ---------------------------------------------------------------- setup
 report_checks -path_delay max -path_group clk -group_path_count 30 -format end
 report_checks -path_delay max -path_group clk -group_path_count 3 -fields {slew cap fanout}
 report_worst_slack -max
 report_tns
+
+# ---------------------------------------------------------------- reset release
+# Path ends die with the next search, so each slack is read at once.
+foreach {role delay} {recovery max removal min} {
+  set worst [find_timing_paths -path_delay $delay -path_group asynchronous -group_path_count 1]
+  if { [llength $worst] == 0 } {
+    error "no $role check found, the reset release is not timed"
+  }
+  set worst_slack($role) [expr { [[lindex $worst 0] slack] * 1e12 }]
+}
+report_checks -path_delay max -path_group asynchronous -group_path_count 10 -format end
+report_checks -path_delay min -path_group asynchronous -group_path_count 10 -format end
+puts [format "recovery worst slack %.3f" $worst_slack(recovery)]
+puts [format "removal worst slack %.3f" $worst_slack(removal)]

@@ -6,24 +6,105 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 3_4_place_resized.odb 2_floorplan.sdc
 estimate_parasitics -placement
 
-# Reset is kept out of data timing. The synchronizer output is the reset net
-# of every unit and is only timed once the reset tree is built with the clock
-# tree; until then its recovery and removal checks and its load on clock-gate
-# enables would bury the data paths.
+# Recovery and removal are checked at every flop that the synchronized
+# reset releases. The run stops if the tool has them switched off or finds
+# none, because the release would then go untimed.
+set sta_recovery_removal_checks_enabled 1
 set reset_cells [get_cells u_rst_sync*]
 if { [llength $reset_cells] == 0 } {
   error "reset synchronizer cells u_rst_sync* not found"
 }
-set_false_path -from $reset_cells
 
 set corner  WC
 set digits  3
 
 # ---------------------------------------------------------------- summary
+# Slacks (ps) of the worst path to each endpoint of one check role. Only
+# recovery and removal, and paths from given cells, list every endpoint.
+# Setup and hold list the failing ones and the worst of each path group,
+# because every endpoint of the block would take too long.
+proc role_slacks { corner delay role from } {
+  set options [list -path_delay $delay -corner $corner -endpoint_path_count 1]
+  if { [llength $from] > 0 } {
+    lappend options -from $from
+  }
+  if { $role eq "recovery" || $role eq "removal" } {
+    lappend options -path_group asynchronous
+  }
+  if { [llength $from] > 0 || $role eq "recovery" || $role eq "removal" } {
+    set searches [list [concat $options -group_path_count 1000000]]
+  } else {
+    set searches [list [concat $options -group_path_count 1] \
+                    [concat $options -group_path_count 1000000 -slack_max 0]]
+  }
+  set slacks [dict create]
+  foreach search $searches {
+    foreach path_end [find_timing_paths {*}$search] {
+      # Output delays and clock-gate enables add a word, as in "output setup"
+      if { [lindex [$path_end check_role] end] eq $role } {
+        dict set slacks [get_full_name [$path_end pin]] [expr { [$path_end slack] * 1e12 }]
+      }
+    }
+  }
+  return [dict values $slacks]
+}
+
+proc print_roles { title corner roles from } {
+  upvar role_counts role_counts
+  puts "\n== $title"
+  puts [format "%-10s %10s %12s %9s %14s" "check" "endpoints" "worst (ps)" "failing" "TNS (ps)"]
+  foreach {role delay} $roles {
+    set slacks [role_slacks $corner $delay $role $from]
+    set role_counts($role) [llength $slacks]
+    if { [llength $slacks] == 0 } {
+      puts [format "%-10s %10s %12s %9s %14s" $role 0 "none" "-" "-"]
+      continue
+    }
+    set failing 0
+    set tns     0.0
+    foreach slack $slacks {
+      if { $slack < 0 } {
+        incr failing
+        set tns [expr { $tns + $slack }]
+      }
+    }
+    if { [llength $from] == 0 && ($role eq "setup" || $role eq "hold") } {
+      set endpoints "-"
+    } else {
+      set endpoints [llength $slacks]
+    }
+    puts [format "%-10s %10s %12.3f %9d %14.3f" $role $endpoints \
+      [tcl::mathfunc::min {*}$slacks] $failing $tns]
+  }
+}
+
 puts "\n== Slow corner ($corner), placement parasitics, ideal clock"
 report_worst_slack -max -digits $digits
 report_tns -digits $digits
 report_design_area
+
+set check_roles {setup max hold min recovery max removal min}
+print_roles "Worst slack by check" $corner $check_roles {}
+foreach role {recovery removal} {
+  if { $role_counts($role) == 0 } {
+    error "no $role check found, the reset release is not timed"
+  }
+}
+print_roles "Paths from the reset synchronizer by check" $corner $check_roles $reset_cells
+
+# ---------------------------------------------------------------- reset release
+puts "\n== 20 worst recovery endpoints"
+report_checks -path_delay max -corner $corner -path_group asynchronous \
+  -group_path_count 20 -endpoint_path_count 1 -format end -digits $digits
+puts "\n== 20 worst removal endpoints"
+report_checks -path_delay min -corner $corner -path_group asynchronous \
+  -group_path_count 20 -endpoint_path_count 1 -format end -digits $digits
+puts "\n== Worst recovery path"
+report_checks -path_delay max -corner $corner -path_group asynchronous \
+  -fields {slew cap fanout} -digits $digits
+puts "\n== Worst removal path"
+report_checks -path_delay min -corner $corner -path_group asynchronous \
+  -fields {slew cap fanout} -digits $digits
 
 # ---------------------------------------------------------------- endpoints
 puts "\n== 30 worst endpoints"
@@ -115,4 +196,7 @@ set near_keys [group_by_units $near_paths]
 puts "\n== Endpoints under 150 ps slack by start and end unit"
 print_units $near_keys count worst
 
-puts "\nfailing endpoints: $failing"
+set removal_paths [find_timing_paths -path_delay min -corner $corner -path_group asynchronous \
+  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+puts "\nfailing removal endpoints: [llength $removal_paths]"
+puts "failing endpoints: $failing"
