@@ -10,13 +10,16 @@ into multiplexers, and each port is classed:
 
   reg    output driven straight by a flop Q
   flop   input that reaches flop D pins only
+  reset  rst_n, the output of the reset synchronizer in asl_top
   logic  anything else (gates, macro pins, clock gate enables)
 
 The connections of asl_top pair every output with its receiving inputs, and
 the delays follow from the classes and the values in syn/constraints.sdc.
 A connection with logic on both sides must be listed in port_splits there,
 and a path from an input through gates to an output of the same unit must
-keep unit_through inside the unit. Exit status 1 means a connection is not
+keep unit_through inside the unit. The rst_n of every unit, and of every
+part and parent laid out on its own (PNR_UNITS and PNR_PARENTS in the
+Makefile), takes the reset budget of constraints.sdc. Exit status 1 means a connection is not
 listed, a split does not add up or a path through a unit has too little
 time, and the budget file is then not written.
 """
@@ -31,10 +34,14 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SDC = ROOT / "syn" / "constraints.sdc"
+MAKEFILE = ROOT / "Makefile"
+CONFIG = ROOT / "syn" / "config.mk"
 OUTPUT = ROOT / "syn" / "port_budget.tcl"
 FLOPS = {"$dff", "$adff"}
-SKIPPED_PORTS = {"clk", "rst_n"}
-NOT_UNITS = {"asl_rst_sync"}
+SKIPPED_PORTS = {"clk"}
+RESET_PORT = "rst_n"
+SYNCHRONIZER = "asl_rst_sync"
+NOT_UNITS = {SYNCHRONIZER}
 
 
 # ---------------------------------------------------------------- tool runs
@@ -103,6 +110,9 @@ def classify(netlist):
     for name, port in netlist["ports"].items():
         if name in SKIPPED_PORTS:
             continue
+        if name == RESET_PORT and port["direction"] == "input":
+            classes[name] = "reset"
+            continue
         bits = [bit for bit in port["bits"] if not isinstance(bit, str)]
         if port["direction"] == "input":
             used = [bit for bit in bits if readers[bit] or
@@ -169,7 +179,7 @@ def feedthroughs(netlist):
 def merge_class(old, new):
     if old is None or old == new:
         return new
-    order = ["unused", "const", "flop", "reg", "logic"]
+    order = ["unused", "const", "flop", "reg", "reset", "logic"]
     return max(old, new, key=order.index)
 
 
@@ -193,6 +203,12 @@ def connections(top):
     glue = []
     for cell_name, cell in top["cells"].items():
         unit = unit_of(cell["type"])
+        if unit == SYNCHRONIZER:
+            for pin, bits in cell["connections"].items():
+                if cell["port_directions"][pin] == "output":
+                    for bit in bits:
+                        driver_of[bit] = ("sync", pin)
+            continue
         if unit in NOT_UNITS:
             continue
         if cell["type"].startswith("$"):
@@ -222,7 +238,83 @@ def connections(top):
         if bit in driver_of:
             for sink in sinks:
                 pairs.add((driver_of[bit], sink))
+
+    # The chip's reset pin is false-pathed, which holds only while the
+    # synchronizer is its one load.
+    for sender, receiver in pairs:
+        if sender == ("chip", RESET_PORT):
+            sys.exit(f"port_budget: chip {RESET_PORT} reaches {receiver[0]}.{receiver[1]} "
+                     f"without the synchronizer")
     return pairs
+
+
+# ---------------------------------------------------------------- parts
+def layout_modules():
+    """Modules of the unit, part and parent layout runs."""
+    text = MAKEFILE.read_text().replace("\\\n", " ")
+    names = []
+    for variable in ("PNR_UNITS", "PNR_PARENTS"):
+        match = re.search(rf"^{variable}\s*:=(.*)$", text, re.M)
+        if not match:
+            sys.exit(f"port_budget: no {variable} in {MAKEFILE}")
+        names += match.group(1).split()
+    tops = dict(re.findall(r"^ASL_TOP_(\w+)\s*=\s*(\w+)\s*$", CONFIG.read_text(), re.M))
+    return sorted({tops.get(f"asl_{name}", f"asl_{name}") for name in names})
+
+
+def read_rtlil(path):
+    """Input ports and instance rst_n connections of every module."""
+    inputs = {}
+    instances = collections.defaultdict(list)
+    module = cell = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if line.startswith("module "):
+            module = words[1].lstrip("\\")
+            inputs[module] = set()
+        elif line.startswith("  wire ") and "input" in words:
+            inputs[module].add(words[-1].lstrip("\\"))
+        elif line.startswith("  cell "):
+            cell = [words[1].lstrip("\\"), None]
+            instances[unit_of(cell[0])].append((module, cell))
+        elif line.startswith("    connect ") and cell and words[1] == "\\" + RESET_PORT:
+            cell[1] = " ".join(words[2:])
+        elif line == "  end":
+            cell = None
+    return inputs, instances
+
+
+def part_resets(rtlil, units, modules):
+    """Parts and parents whose rst_n is wired from their unit's rst_n."""
+    inputs, instances = read_rtlil(rtlil)
+    errors = []
+    wired = {}
+
+    def wired_to_unit(module):
+        name = unit_of(module)
+        if name in units:
+            return True
+        if name not in wired:
+            wired[name] = False
+            holders = instances.get(name, [])
+            wired[name] = bool(holders) and all(
+                connection == "\\" + RESET_PORT and RESET_PORT in inputs[holder]
+                and wired_to_unit(holder) for holder, (_, connection) in holders)
+        return wired[name]
+
+    parts = []
+    for module in modules:
+        if module in units:
+            continue
+        variants = [name for name in inputs if unit_of(name) == module]
+        if not variants:
+            errors.append(f"layout module {module} is not in the build")
+        elif any(RESET_PORT in inputs[name] for name in variants):
+            if wired_to_unit(module):
+                parts.append(module)
+            else:
+                errors.append(f"{module}.{RESET_PORT} is not wired from its unit's {RESET_PORT}")
+    return parts, errors
 
 
 # ---------------------------------------------------------------- budgets
@@ -258,6 +350,13 @@ def budgets(classes, pairs, values, splits):
     out_max = collections.defaultdict(list)
     in_max = collections.defaultdict(list)
     for sender, receiver in pairs:
+        if sender[0] == "sync":
+            if receiver[0] == "chip" or receiver[1] != RESET_PORT:
+                errors.append(f"synchronizer output reaches {receiver[0]}.{receiver[1]}, "
+                              f"not a unit {RESET_PORT}")
+            else:
+                in_max[receiver].append(("sync", launch + values["reset_tree"]))
+            continue
         if sender[0] == "chip" or receiver[0] == "chip":
             if sender[0] != "chip":
                 out_max[sender].append(("chip", values["out_max"]))
@@ -307,8 +406,13 @@ def check_feedthroughs(through, out_max, in_max, values):
 
 
 # ---------------------------------------------------------------- output
-def write_budget(path, revision, classes, directions, out_max, in_max, values):
+def write_budget(path, revision, classes, directions, out_max, in_max, values, parts):
     rows = []
+    reset_max = values["reg_launch"] + values["reset_tree"]
+    for part in parts:
+        classes[(part, RESET_PORT)] = "reset"
+        directions[(part, RESET_PORT)] = "input"
+        in_max[(part, RESET_PORT)] = [("sync", reset_max)]
     for unit, port in sorted(classes):
         if directions[(unit, port)] == "input":
             needs = in_max.get((unit, port))
@@ -374,6 +478,13 @@ def main():
     pairs = connections(top)
     out_max, in_max, errors = budgets(classes, pairs, values, splits)
     errors += check_feedthroughs(through, out_max, in_max, values)
+    units = {unit for unit, _ in classes}
+    for unit in sorted(units):
+        if directions.get((unit, RESET_PORT)) == "input" and \
+                not any(kind == "sync" for kind, _ in in_max.get((unit, RESET_PORT), [])):
+            errors.append(f"{unit}.{RESET_PORT} is not driven by the synchronizer")
+    parts, part_errors = part_resets(work / "design.il", units, layout_modules())
+    errors += part_errors
 
     revision = git("log", "-1", "--format=%h", "--", "rtl") or "unknown"
     if git("status", "--porcelain", "--", "rtl"):
@@ -385,8 +496,10 @@ def main():
     if errors:
         print("\n".join(errors), file=sys.stderr)
         sys.exit(1)
+    for part in parts:
+        print(f"{part:14} {RESET_PORT:22} input  reset (part or parent)")
     write_budget(pathlib.Path(args.output), revision, classes, directions,
-                 out_max, in_max, values)
+                 out_max, in_max, values, parts)
 
 
 if __name__ == "__main__":
