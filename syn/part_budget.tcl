@@ -19,6 +19,7 @@ if { ![file readable $::env(SDC_FILE)] } {
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.v 6_final.sdc
+set sta_recovery_removal_checks_enabled 1
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
@@ -420,20 +421,22 @@ file rename -force $::env(ASL_BUDGET_SDC).tmp $::env(ASL_BUDGET_SDC)
 
 # ---------------------------------------------------------------- slack report
 # The parent's minimum delay of each bus, referred to the clk pin like the
-# maximum ones, is listed for comparison with the block's values.
+# maximum ones, is listed for comparison with the block's values. The slack
+# columns of rst_n are recovery at WC and removal at BC.
 set out [open $::env(ASL_BUDGET_REPORT) w]
 puts $out "# $part pins in $parent, worst over bits and instances, ps"
 foreach port [array names delay_ref] {
   set bus [regsub {\[[0-9]+\]$} $port ""]
   set bus_max($bus) [worse [get bus_max($bus)] $delay_ref($port) max]
 }
-puts $out [format "%-20s %-7s %10s %10s %10s %12s" port dir max_sdc setup_WC hold_BC parent_min]
+puts $out [format "%-20s %-7s %-16s %10s %10s %10s %12s" port dir check max_sdc max_WC min_BC parent_min]
 foreach bus [lsort -dictionary [array names bus_dir]] {
   set values {}
   foreach value [list [get bus_max($bus)] [get bus_setup($bus)] [get bus_hold($bus)] [get parent_min($bus)]] {
     lappend values [expr { $value eq "" ? "untimed" : [format %.1f $value] }]
   }
-  puts $out [format "%-20s %-7s %10s %10s %10s %12s" $bus $bus_dir($bus) {*}$values]
+  set check [expr { $bus eq "rst_n" ? "recovery/removal" : "setup/hold" }]
+  puts $out [format "%-20s %-7s %-16s %10s %10s %10s %12s" $bus $bus_dir($bus) $check {*}$values]
 }
 if { $clocked } {
   puts $out [format "clock_transition WC %.1f BC %.1f" $clock_slew_max $clock_slew_min]

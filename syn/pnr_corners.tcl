@@ -6,6 +6,7 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+set sta_recovery_removal_checks_enabled 1
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
@@ -79,6 +80,43 @@ foreach corner $::env(CORNERS) {
   puts $report [format "timing %s setup_ws_ps %.3f setup_tns_ps %.3f hold_ws_ps %.3f hold_tns_ps %.3f" \
     $corner [expr { $setup_ws * 1e12 }] [expr { $setup_tns * 1e12 }] \
     [expr { $hold_ws * 1e12 }] [expr { $hold_tns * 1e12 }]]
+}
+
+# ---------------------------------------------------------------- reset release
+# Recovery and removal at every asynchronous flop pin, from the worst path
+# of each endpoint. A run whose flops have asynchronous pins but no such
+# check stops here, so that no table reads an untimed release as a pass.
+# Path ends die with the next search, so each one is read at once.
+set async_pins [llength [all_registers -async_pins]]
+foreach corner $::env(CORNERS) {
+  if { $async_pins == 0 } {
+    puts $report "reset $corner async_pins 0"
+    continue
+  }
+  set fields {}
+  foreach {role delay} {recovery max removal min} {
+    set endpoints 0
+    set worst     ""
+    set tns       0.0
+    foreach path_end [find_timing_paths -path_delay $delay -path_group asynchronous \
+                        -scenes $corner -group_path_count 1000000 -endpoint_path_count 1] {
+      set slack [expr { [$path_end slack] * 1e12 }]
+      incr endpoints
+      if { $worst eq "" || $slack < $worst } {
+        set worst $slack
+      }
+      if { $slack < 0 } {
+        set tns [expr { $tns + $slack }]
+      }
+    }
+    if { $endpoints == 0 } {
+      close $report
+      error "no $role check at $corner for $async_pins asynchronous pins"
+    }
+    lappend fields [format "%s_endpoints %d %s_ws_ps %.3f %s_tns_ps %.3f" \
+      $role $endpoints $role $worst $role $tns]
+  }
+  puts $report "reset $corner async_pins $async_pins [join $fields { }]"
 }
 
 # ---------------------------------------------------------------- power

@@ -31,6 +31,10 @@ TIMING_RE = re.compile(
     r"^timing (\w+) setup_ws_ps (\S+) setup_tns_ps (\S+) "
     r"hold_ws_ps (\S+) hold_tns_ps (\S+)$"
 )
+RESET_RE = re.compile(
+    r"^reset (\w+) async_pins (\d+)(?: recovery_endpoints (\d+) recovery_ws_ps (\S+) "
+    r"recovery_tns_ps (\S+) removal_endpoints (\d+) removal_ws_ps (\S+) removal_tns_ps (\S+))?$"
+)
 POWER_RE = re.compile(
     r"^power (\w+) internal_w (\S+) switching_w (\S+) leakage_w (\S+) total_w (\S+)$"
 )
@@ -77,7 +81,7 @@ def to_float(text, where):
 def read_corners(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
-    record = {"timing": {}, "power": {}}
+    record = {"timing": {}, "reset": {}, "power": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         where = f"{path}:{number}"
         line = line.strip()
@@ -92,6 +96,18 @@ def read_corners(path):
         match = TIMING_RE.match(line)
         if match:
             record["timing"][match.group(1)] = [to_float(v, where) for v in match.groups()[1:]]
+            continue
+        # A run with no asynchronous flop pin has no recovery or removal
+        # check, and its record carries the pin count alone.
+        match = RESET_RE.match(line)
+        if match:
+            values = match.groups()[1:]
+            if values[1] is None:
+                if int(values[0]) != 0:
+                    raise ReportError(f"{where}: {values[0]} asynchronous pins and no checks")
+                record["reset"][match.group(1)] = None
+            else:
+                record["reset"][match.group(1)] = [to_float(v, where) for v in values]
             continue
         match = POWER_RE.match(line)
         if match:
@@ -112,6 +128,8 @@ def read_corners(path):
     for corner in CORNERS:
         if corner not in record["timing"]:
             raise ReportError(f"{path}: no timing record for corner {corner}")
+        if corner not in record["reset"]:
+            raise ReportError(f"{path}: no reset record for corner {corner}")
         if corner not in record["power"]:
             raise ReportError(f"{path}: no power record for corner {corner}")
     return record
@@ -473,7 +491,20 @@ def failures(record, drc):
             found.append(f"setup {setup_ws:.3f} ps at {corner}")
         if negative(hold_ws) or negative(hold_tns):
             found.append(f"hold {hold_ws:.3f} ps at {corner}")
+        reset = record["reset"][corner]
+        if reset is not None:
+            _, _, recovery_ws, recovery_tns, _, removal_ws, removal_tns = reset
+            if negative(recovery_ws) or negative(recovery_tns):
+                found.append(f"recovery {recovery_ws:.3f} ps at {corner}")
+            if negative(removal_ws) or negative(removal_tns):
+                found.append(f"removal {removal_ws:.3f} ps at {corner}")
     return found
+
+
+def reset_cells(reset):
+    if reset is None:
+        return ["none", "none"]
+    return [f"{reset[2]:.1f}", f"{reset[5]:.1f}"]
 
 
 # A slack printed as -0.0 by an older report is a miss, not a pass.
@@ -500,6 +531,7 @@ def main():
 
     header = ("| Unit | RTL | Cells | Macros | Cell area um2 | Routed nets | Unrouted | DRC "
               "| WC setup slack ps | WC TNS ps | WC hold slack ps | BC setup slack ps | BC TNS ps | BC hold slack ps "
+              "| WC recovery slack ps | WC removal slack ps | BC recovery slack ps | BC removal slack ps "
               "| Power WC mW | Run time | Peak GB | Result |")
     print(header)
     print("|" + " --- |" * (header.count("|") - 1))
@@ -515,7 +547,7 @@ def main():
             drc = read_drc(args.work / "logs" / tail / "5_2_route.log")
             seconds, peak_kb = read_elapsed(args.work / "logs" / tail)
         except ReportError as error:
-            print(f"| {unit} | {rtl} | " + " | ".join(["-"] * 15) + " | unreadable |")
+            print(f"| {unit} | {rtl} | " + " | ".join(["-"] * 19) + " | unreadable |")
             print(f"pnr_table: {error}", file=sys.stderr)
             unreadable = True
             continue
@@ -534,6 +566,8 @@ def main():
             f"{drc}",
             f"{wc[0]:.1f}", f"{wc[1]:.1f}", f"{wc[2]:.1f}",
             f"{bc[0]:.1f}", f"{bc[1]:.1f}", f"{bc[2]:.1f}",
+            *reset_cells(record["reset"]["WC"]),
+            *reset_cells(record["reset"]["BC"]),
             f"{record['power']['WC'][3] * 1e3:.2f}",
             f"{int(seconds // 3600)}:{int(seconds % 3600 // 60):02d}",
             f"{peak_kb / 1048576:.1f}",
