@@ -9,7 +9,8 @@ The block is implemented with the stock OpenROAD flow on the ASAP7 platform at
 320 MHz. Every run takes ``syn/config.mk`` and ``syn/constraints.sdc``, which
 set the clock, a 50 ps clock uncertainty and the port delays. Block timing is
 reported at the slow corner, and the layout runs report the WC and BC
-corners.
+corners. Every report that gives setup and hold slack also gives recovery
+and removal slack (section 1.3).
 
 The block-level targets are listed in the table below. None of them is part
 of ``make ci``.
@@ -17,11 +18,12 @@ of ``make ci``.
 =====================  ============================================================
 Make target            Run
 =====================  ============================================================
-``make synth``         flow synthesis, then an unplaced slow-corner estimate
-                       (``syn/sta_report.tcl``)
+``make synth``         flow synthesis, then an unplaced slow-corner estimate of
+                       setup, recovery and removal (``syn/sta_report.tcl``)
 ``make timing``        stock floorplan, macro and global placement, the flow's
-                       ``repair_design``, then WNS, TNS and the 30 worst
-                       endpoints with placement parasitics
+                       ``repair_design``, then WNS, TNS, the worst slack of
+                       each check (setup, hold, recovery, removal) and the 30
+                       worst endpoints with placement parasitics
 ``make timing-quick``  as ``make timing``, after a coarse global placement with
                        the macros left movable, for when the stock placement
                        does not fit the run time
@@ -145,6 +147,40 @@ script. Over the 450 modules whose elaborated input did not change the net
 growth is 3,397 cells (``make synth``), because others came out smaller
 (``asl_flt_wbuf`` by 5,762 cells).
 
+1.3 Reset release
+-----------------
+
+The chip's ``rst_n`` is asserted asynchronously and released through
+``u_rst_sync`` (``asl_rst_sync``, two flops) in ``asl_top``. Its output,
+``rst_sync_n``, is the ``rst_n`` of every unit and reaches about 20,000
+flops, the clock-gate enables of ``asl_chg``, ``asl_csr``, ``asl_dre`` and
+``asl_sel_tie`` and the ``pick_ready`` outputs of ``asl_fbtx``. Its release
+is timed like any other path launched by a flop of the clock.
+
+The timing exceptions on the reset are listed in the table below.
+
+==========================================================  ============================================
+Path                                                        Timing
+==========================================================  ============================================
+Chip ``rst_n`` to ``u_rst_sync``                            false path, because the pin is asynchronous
+                                                            to the clock and is released only through
+                                                            the synchronizer
+``u_rst_sync`` to flop reset pins                           recovery and removal
+``u_rst_sync`` to clock-gate enables and ``pick_ready``     setup and hold
+``rst_n`` of a unit, part or parent run                     input delays of the port budget (section 2.3)
+==========================================================  ============================================
+
+``syn/port_budget.py`` stops if the chip's ``rst_n`` reaches anything but
+the synchronizer, since the false path would then hide a real path. The
+reports set ``sta_recovery_removal_checks_enabled`` and stop when they find
+no recovery or removal check, so a run with the checks off gives no figure.
+``make timing-quick`` prints a table of the endpoint count, worst slack,
+failing endpoints and TNS of each check, for the whole block and for the
+paths from ``u_rst_sync``, the 20 worst recovery and removal endpoints, and
+ends with the count of failing removal endpoints beside that of the other
+checks. The synthesis estimate sees the reset net unbuffered, so its
+recovery figure shows only what the reset tree must make up.
+
 2 Layout
 ========
 
@@ -237,7 +273,8 @@ Make target                      Run
 ---------------
 
 Every unit has the block's ``clk`` and ``rst_n``, so the block's clock,
-uncertainty and port delays apply. In a unit run the port delays are referred
+uncertainty and port delays apply, and ``rst_n`` is timed as a data input
+with the reset budget of section 2.3. In a unit run the port delays are referred
 to one of the unit's register clock pins, because the ports face flops of
 sibling units on the same clock tree. Referred to the ideal clock, every input
 that goes straight to a flop would miss hold by the whole insertion delay. A
@@ -274,7 +311,22 @@ Logic into an input that reaches flop D pins only      600                      
 Logic on both sides                                    split listed in           split listed in
                                                        ``port_splits``           ``port_splits``
 To or from a block port                                800                       800
+From the reset synchronizer in ``asl_top`` (``rst_n``)  none                      1,200
 =====================================================  ========================  ========================
+
+The ``rst_n`` of a unit is driven by the synchronizer flop in ``asl_top``
+through a reset tree over the whole block, which no unit run sees. Its
+maximum input delay is 400 ps for the flop (``reg_launch``) and 800 ps for
+the tree (``reset_tree``). Its minimum is the 30 ps of every unit input, the
+flop's clock-to-Q at BC with no credit for the tree, so removal is checked as
+strictly as hold. The same delays are written for the ``rst_n`` of every part
+and parent of the layout runs (``PNR_UNITS`` and ``PNR_PARENTS`` in the
+Makefile) whose ``rst_n`` is wired from its unit's, which are
+``asl_chg_lane``, ``asl_ctb_arrival``, ``asl_ctb_scrub_bank`` and
+``asl_ctb_tol``. The script stops if such a part's ``rst_n`` comes from
+anything else. In ``asl_fbtx``, ``rst_n`` reaches ``pick_ready`` through
+gates, which leaves 1,075 ps inside the unit against the 800 ps output delay
+of the block port.
 
 The splits of ``port_splits`` in ``syn/constraints.sdc`` carry their reasons.
 For hold, a unit output must stay stable for 30 ps after the clock, which a
@@ -406,14 +458,18 @@ unit.
 
 Each run goes through the flow's ``finish`` step. ``syn/pnr_corners.tcl``
 then reads the routed database with its extracted parasitics and writes the
-cell count, area, routed and unrouted nets, setup and hold slack and TNS at
-the WC and BC corners and vectorless power into ``7_corners.rpt``. A run
+cell count, area, routed and unrouted nets, setup and hold slack and TNS,
+recovery and removal slack and TNS at the WC and BC corners and vectorless
+power into ``7_corners.rpt``. The setup and hold figures are the worst of
+every check, recovery and removal included. A run whose flops have
+asynchronous pins but no recovery or removal check stops there. A run
 with macros also gets the clock records described at the end of this
 section.
 ``syn/pnr_table.py`` turns those reports into the rows below. It exits with
 status 1 if a report, section or line cannot be read, and with status 2 if a
-run has an unrouted net, a router DRC violation, a negative slack or a
-negative TNS. Power uses the tool's default activity (0.1 toggles a cycle on
+run has an unrouted net, a router DRC violation, or a negative slack or TNS
+of setup, hold, recovery or removal. A report without the recovery and
+removal record of each corner cannot be read. Power uses the tool's default activity (0.1 toggles a cycle on
 inputs). Run time and peak memory cover the flow's steps at two cores on a
 machine shared with other runs, so times are up to three times those of an
 idle machine.
@@ -565,6 +621,11 @@ The rows differ in the port delays they were measured under:
   every path), the part had 6,699 cells, 524.4 ps of WC setup slack and
   19.8 ps of BC hold slack. At the block's 800 ps the ``pick_end`` path
   missed setup by 215 ps.
+
+Every row was measured while ``rst_n`` was a false path in the unit, part
+and parent runs, so no row has a recovery or removal figure, and
+``syn/pnr_table.py`` cannot read their reports, which have no reset record,
+until the runs are repeated.
 
 The ``asl_ctb_queue`` and ``asl_ctb_tol_queue`` rows are the merge queues
 alone, which were the parts before the arrival bank module took them in. The
