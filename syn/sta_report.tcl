@@ -26,6 +26,23 @@ report_checks -path_delay max -path_group clk -group_path_count 3 -fields {slew 
 report_worst_slack -max
 report_tns
 
+# The unbuffered reset net leads the list above, so the worst endpoint whose
+# worst path starts elsewhere is printed as the data-path estimate.
+set data_worst ""
+foreach path_end [find_timing_paths -path_delay max -path_group clk \
+                    -group_path_count 5000 -endpoint_path_count 1] {
+  set start [get_full_name [get_property $path_end startpoint]]
+  if { ![string match u_rst_sync* $start] } {
+    set data_worst [format "data setup worst slack %.3f from %s to %s" \
+      [expr { [$path_end slack] * 1e12 }] $start [get_full_name [get_property $path_end endpoint]]]
+    break
+  }
+}
+if { $data_worst eq "" } {
+  error "no setup path outside the reset net among the 5,000 worst endpoints"
+}
+puts $data_worst
+
 # ---------------------------------------------------------------- reset release
 # Path ends die with the next search, so each slack is read at once.
 foreach {role delay} {recovery max removal min} {
