@@ -178,8 +178,11 @@ no recovery or removal check, so a run with the checks off gives no figure.
 failing endpoints and TNS of each check, for the whole block and for the
 paths from ``u_rst_sync``, the 20 worst recovery and removal endpoints, and
 ends with the count of failing removal endpoints beside that of the other
-checks. The synthesis estimate sees the reset net unbuffered, so its
-recovery figure shows only what the reset tree must make up.
+checks. The synthesis estimate sees the reset net unbuffered (one inverter
+driving 20,066 loads), so its recovery and clock-gate enable figures show
+only what the reset tree must make up, and it also prints the worst setup
+endpoint whose worst path starts elsewhere, as the estimate of the data
+paths.
 
 2 Layout
 ========
