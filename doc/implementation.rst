@@ -184,6 +184,33 @@ only what the reset tree must make up, and it also prints the worst setup
 endpoint whose worst path starts elsewhere, as the estimate of the data
 paths.
 
+The first run under this rule was ``make timing-quick`` on the constraints
+and reports of commit 800d677, with the RTL of commit 7132328 (the release
+1.2 RTL with the ``asl_age`` window counter of section 1.1). Its figures at
+the slow corner, with placement parasitics and an ideal clock, are given in
+the table below.
+
+====================================  ===========  =======  ===========  =====================
+Check                                 Worst slack  Failing  TNS          Make target
+====================================  ===========  =======  ===========  =====================
+Setup, every endpoint                 -416.3 ps    276      -39,347 ps   ``make timing-quick``
+Setup, other endpoints                89.0 ps      0        0            ``make timing-quick``
+Hold, before any hold repair          -0.3 ps      10       -1.2 ps      ``make timing-quick``
+Recovery, 20,020 endpoints            -297.8 ps    1,021    -123,168 ps  ``make timing-quick``
+Removal, 20,020 endpoints             184.1 ps     0        0            ``make timing-quick``
+====================================  ===========  =======  ===========  =====================
+
+Every failing setup and recovery endpoint is reached from ``u_rst_sync``,
+and the other endpoints are those whose worst path starts elsewhere.
+1,293 are in ``asl_sel`` (the tie-table flops of tile 1 and the enables of
+their clock gates, -416.3 ps worst), and the other four are the
+``pick_ready`` outputs (-248.7 ps). ``repair_design`` (74,595 buffers in
+all) buffers the reset net, one inverter after the synchronizer driving
+20,066 loads, as chains of up to about 60 buffers, so the release reaches
+the tie tables of tile 1 3,394.6 ps after the clock edge. The reset release
+therefore does not meet timing at 320 MHz on this RTL, and the reset
+distribution must change before it can.
+
 2 Layout
 ========
 

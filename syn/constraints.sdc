@@ -148,7 +148,8 @@ set port_splits {
 #
 # A unit takes the delays of its ports from syn/port_budget.tcl. A part
 # takes the block's delays, or those of ASL_PORT_DELAY, with a minimum
-# output delay of the receiving flop's hold time (about 12 ps).
+# output delay of the receiving flop's hold time (about 12 ps), and the
+# rst_n of a part or parent also comes from syn/port_budget.tcl.
 set part_out_min -15
 
 # A combinational part (asl_fbtx_pick, asl_ctb_decode) has no clk port and
