@@ -58,6 +58,11 @@ localparam ASL_ENT_PAR_BIT   = 38;
 localparam ASL_ENT_W         = 39;
 localparam ASL_ENT_DATA_W    = 38;
 
+// ---------------------------------------------------------------- flowlet store
+// a drop mark stands for every index with the same row bits 7:0
+localparam ASL_FLT_MARK_W    = 8;
+localparam ASL_FLT_WB_DEPTH  = 16;
+
 // ---------------------------------------------------------------- member word
 // word {group, m} holds slots 32m to 32m+31 and the group's member mask
 localparam ASL_MEM_WORD_W    = 256;

@@ -11,6 +11,8 @@ module asl_flt (
     flt_match_s7,
     flt_entry_s8,
     flt_dep_s8,
+    flt_cover_s8,
+    flt_mark_s8,
     flt_entry_s14,
     flt_match_s14,
     flt_entry_s15,
@@ -30,7 +32,7 @@ module asl_flt (
 
   parameter ROWS = ASL_FLT_ROWS;
   parameter ROW_W = ASL_FLT_ROW_W;
-  parameter WB_DEPTH = 16;
+  parameter WB_DEPTH = ASL_FLT_WB_DEPTH;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam BANK_W = ASL_FLT_BANK_W;
@@ -45,6 +47,15 @@ module asl_flt (
   localparam AHEAD8 = 7;
   localparam AHEAD15 = 14;
 
+  // a write pushed in s16 is covered by the slots held in s7 and the
+  // descriptors of s8 to s16
+  localparam COVER_FIRST = 8;
+  localparam COVER_STAGES = LAST - COVER_FIRST + 2;
+  localparam COVER_W = $clog2(WB_DEPTH + COVER_STAGES + 1);
+  localparam MARK_W = ROW_W < ASL_FLT_MARK_W ? ROW_W : ASL_FLT_MARK_W;
+  localparam MARKS = 1 << MARK_W;
+  localparam [COVER_W-1:0] COVER_MAX = WB_DEPTH - 1;
+
   input wire clk;
   input wire rst_n;
   input wire lane_flt_valid_s3;
@@ -53,6 +64,8 @@ module asl_flt (
   output wire flt_match_s7;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s8;
   output wire flt_dep_s8;
+  output wire flt_cover_s8;
+  output wire flt_mark_s8;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   output wire flt_match_s14;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -72,14 +85,18 @@ module asl_flt (
 
   // ---------------------------------------------------------------- stage registers
   reg [LAST:FIRST] flt_v_q;
-  reg [ IDX_W-1:0] flt_idx_q [LAST:FIRST];
+  reg [IDX_W-1:0] flt_idx_q[LAST:FIRST];
   reg [OUT8:FIRST] flt_dep_q;
+  reg [OUT8:FIRST] flt_mark_q;
+  reg flt_v_s16;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flt_v_q <= {FLIGHT{1'b0}};
+      flt_v_q   <= {FLIGHT{1'b0}};
+      flt_v_s16 <= 1'b0;
     end else begin
-      flt_v_q <= {flt_v_q[LAST-1:FIRST], lane_flt_valid_s3};
+      flt_v_q   <= {flt_v_q[LAST-1:FIRST], lane_flt_valid_s3};
+      flt_v_s16 <= flt_v_q[LAST];
     end
   end
 
@@ -151,20 +168,20 @@ module asl_flt (
     end
   end
 
-  wire                 flt_fwd_s3 = |flt_fl_hit_s3;
-  wire                 flt_dep_s3 = |flt_fl_hit_s3[DEP_LAST:FIRST];
-  wire                 flt_bc_s3 = flt_wr_v_s16 & (flt_wr_idx_s16 == lane_index_s3);
+  wire flt_fwd_s3 = |flt_fl_hit_s3;
+  wire flt_dep_s3 = |flt_fl_hit_s3[DEP_LAST:FIRST];
+  wire flt_bc_s3 = flt_wr_v_s16 & (flt_wr_idx_s16 == lane_index_s3);
 
-  wire                 flt_wb_hit_s3;
+  wire flt_wb_hit_s3;
   wire [ASL_ENT_W-1:0] flt_wb_ent_s3;
 
   // The bank is read only when no newer copy exists in the lane.
-  wire                 flt_rd_s3 = lane_flt_valid_s3 & ~flt_fwd_s3 & ~flt_wb_hit_s3 & ~flt_bc_s3;
+  wire flt_rd_s3 = lane_flt_valid_s3 & ~flt_fwd_s3 & ~flt_wb_hit_s3 & ~flt_bc_s3;
 
-  reg                       flt_rd_s4;
-  reg                       flt_use_data_s4;
-  reg  [ASL_ENT_DATA_W-1:0] flt_data_s4;
-  reg  [   LAST:FIRST] flt_fsel_s4;
+  reg flt_rd_s4;
+  reg flt_use_data_s4;
+  reg [ASL_ENT_DATA_W-1:0] flt_data_s4;
+  reg [LAST:FIRST] flt_fsel_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,6 +307,59 @@ module asl_flt (
       .wb_idx       (flt_wb_idx)
   );
 
+  // ---------------------------------------------------------------- drop marks
+  // The mark of the lookup index is read beside the bank read and only
+  // registered here, so it never gates the s3 read.
+  wire [MARKS-1:0] flt_marked;
+  wire [MARK_W-1:0] flt_wr_mark_s16 = flt_wr_idx_s16[BANK_W+:MARK_W];
+  wire flt_mark_s3 = flt_marked[flt_row_s3[MARK_W-1:0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_mark_q <= {(OUT8 - FIRST + 1) {1'b0}};
+    end else begin
+      flt_mark_q <= {flt_mark_q[OUT8-1:FIRST], lane_flt_valid_s3 & flt_mark_s3};
+    end
+  end
+
+  asl_flt_mark #(
+      .MARK_W(MARK_W)
+  ) u_mark (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (age_clr_en),
+      .age_now_q(age_now_q),
+      .csr_gap  (csr_gap),
+      .drop     (flt_drop),
+      .drop_row (flt_wr_mark_s16),
+      .marked   (flt_marked)
+  );
+
+  // ---------------------------------------------------------------- cover s7
+  // Slots held in s7 plus the pushes still to come before s16. Both counts
+  // are taken from flops and the compare is registered for the s8 request.
+  reg [COVER_W-1:0] flt_cover_sum;
+  reg flt_cover_q;
+
+  always @(*) begin
+    flt_cover_sum = {COVER_W{1'b0}};
+    for (k = 0; k < WB_DEPTH; k = k + 1) begin
+      flt_cover_sum = flt_cover_sum + {{(COVER_W - 1) {1'b0}}, flt_wb_v[k]};
+    end
+    for (k = COVER_FIRST; k <= LAST; k = k + 1) begin
+      flt_cover_sum = flt_cover_sum + {{(COVER_W - 1) {1'b0}}, flt_v_q[k]};
+    end
+    flt_cover_sum = flt_cover_sum + {{(COVER_W - 1) {1'b0}}, flt_v_s16};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_cover_q <= 1'b0;
+    end else begin
+      flt_cover_q <= flt_cover_sum <= COVER_MAX;
+    end
+  end
+
   // ---------------------------------------------------------------- sweeper
   // Free banks for both outcomes of the lane read, chosen by it last.
   assign flt_bank_free = ~age_clr_bank
@@ -311,7 +381,8 @@ module asl_flt (
       .ROWS    (ROWS),
       .ROW_W   (ROW_W),
       .WB_DEPTH(WB_DEPTH),
-      .FLIGHT  (FLIGHT)
+      .FLIGHT  (FLIGHT),
+      .MARK_W  (MARK_W)
   ) u_sweep (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -329,6 +400,7 @@ module asl_flt (
       .wr_idx      (flt_wr_idx_s16),
       .wb_v        (flt_wb_v),
       .wb_idx      (flt_wb_idx),
+      .marked      (flt_marked),
       .sw_ce       (flt_sw_ce),
       .sw_we       (flt_sw_we),
       .sw_row      (flt_sw_row),
@@ -383,6 +455,8 @@ module asl_flt (
   assign flt_match_s7  = flt_match_s7_q;
   assign flt_entry_s8  = flt_st_q[OUT8];
   assign flt_dep_s8    = flt_dep_q[OUT8];
+  assign flt_cover_s8  = flt_cover_q;
+  assign flt_mark_s8   = flt_mark_q[OUT8];
   assign flt_entry_s14 = flt_st_q[AHEAD15];
   assign flt_match_s14 = flt_match_s14_q;
   assign flt_entry_s15 = flt_st_q[LAST];

@@ -19,6 +19,7 @@ module asl_flt_sweep (
     wr_idx,
     wb_v,
     wb_idx,
+    marked,
     sw_ce,
     sw_we,
     sw_row,
@@ -30,11 +31,13 @@ module asl_flt_sweep (
 
   parameter ROWS = ASL_FLT_ROWS;
   parameter ROW_W = ASL_FLT_ROW_W;
-  parameter WB_DEPTH = 16;
+  parameter WB_DEPTH = ASL_FLT_WB_DEPTH;
   parameter FLIGHT = 12;
+  parameter MARK_W = ASL_FLT_MARK_W;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam HALF = ASL_FLT_BANKS / 2;
+  localparam MARKS = 1 << MARK_W;
 
   localparam [1:0] SW_READ = 2'd0;
   localparam [1:0] SW_WAIT = 2'd1;
@@ -66,6 +69,9 @@ module asl_flt_sweep (
   input wire [IDX_W-1:0] wr_idx;
   input wire [WB_DEPTH-1:0] wb_v;
   input wire [WB_DEPTH*IDX_W-1:0] wb_idx;
+
+  // drop marks, one bit per row group
+  input wire [MARKS-1:0] marked;
 
   // bank requests
   output wire [ASL_FLT_BANKS-1:0] sw_ce;
@@ -126,7 +132,8 @@ module asl_flt_sweep (
       wire [IDX_W-1:0] sw_idx = {sw_row_q, b[ASL_FLT_BANK_W-1:0]};
       wire [ASL_ENT_W-1:0] sw_rd = ram_rdata[b*ASL_ENT_W+:ASL_ENT_W];
       wire [ASL_TS_W-1:0] sw_age = age_now_q - sw_rd[ASL_ENT_TS_LSB+:ASL_TS_W];
-      wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > sw_clear_age);
+      wire sw_marked = marked[sw_row_q[MARK_W-1:0]];
+      wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > sw_clear_age) & ~sw_marked;
       wire [ROW_W-1:0] sw_drain_row = (b < HALF) ? drain_row_lo : drain_row_hi;
 
       // staled entry, valid cleared and parity redone

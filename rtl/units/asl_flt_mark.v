@@ -1,0 +1,61 @@
+// ============================================================================
+// asl_flt_mark.v : drop marks of one lane's flowlet store
+// ============================================================================
+
+module asl_flt_mark (
+    clk,
+    rst_n,
+    clr,
+    age_now_q,
+    csr_gap,
+    drop,
+    drop_row,
+    marked
+);
+
+  `include "asl_defs.vh"
+
+  parameter MARK_W = ASL_FLT_MARK_W;
+
+  localparam MARKS = 1 << MARK_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clr;
+  input wire [ASL_TS_W-1:0] age_now_q;
+  input wire [ASL_TS_W-1:0] csr_gap;
+  input wire drop;
+  input wire [MARK_W-1:0] drop_row;
+  output wire [MARKS-1:0] marked;
+
+  // ---------------------------------------------------------------- roll-over
+  reg  [ASL_TS_W-1:0] mark_roll_ts_q;
+  wire [ASL_TS_W-1:0] mark_age = age_now_q - mark_roll_ts_q;
+  wire                mark_roll = mark_age > csr_gap;
+
+  // ---------------------------------------------------------------- vectors
+  reg  [   MARKS-1:0] mark_current_q;
+  reg  [   MARKS-1:0] mark_previous_q;
+  wire [   MARKS-1:0] mark_set = {{(MARKS - 1) {1'b0}}, drop} << drop_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_roll_ts_q  <= {ASL_TS_W{1'b0}};
+      mark_current_q  <= {MARKS{1'b0}};
+      mark_previous_q <= {MARKS{1'b0}};
+    end else if (clr) begin
+      mark_roll_ts_q  <= age_now_q;
+      mark_current_q  <= {MARKS{1'b0}};
+      mark_previous_q <= {MARKS{1'b0}};
+    end else if (mark_roll) begin
+      mark_roll_ts_q  <= age_now_q;
+      mark_current_q  <= mark_set;
+      mark_previous_q <= mark_current_q;
+    end else begin
+      mark_current_q <= mark_current_q | mark_set;
+    end
+  end
+
+  assign marked = mark_current_q | mark_previous_q;
+
+endmodule
