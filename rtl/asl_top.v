@@ -163,6 +163,8 @@ module asl_top (
   wire [ASL_LANES-1:0] flt_match_s7;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s8;
   wire [ASL_LANES-1:0] flt_dep_s8;
+  wire [ASL_LANES-1:0] flt_cover_s8;
+  wire [ASL_LANES-1:0] flt_mark_s8;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire [ASL_LANES-1:0] flt_match_s14;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -485,6 +487,8 @@ module asl_top (
           .flt_match_s7     (flt_match_s7[lane]),
           .flt_entry_s8     (flt_entry_s8[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
           .flt_dep_s8       (flt_dep_s8[lane]),
+          .flt_cover_s8     (flt_cover_s8[lane]),
+          .flt_mark_s8      (flt_mark_s8[lane]),
           .flt_entry_s14    (flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
           .flt_match_s14    (flt_match_s14[lane]),
           .flt_entry_s15    (flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
@@ -522,6 +526,8 @@ module asl_top (
             .flt_match_s7     (flt_match_s7[lane]),
             .flt_entry_s8     (flt_entry_s8[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .flt_dep_s8       (flt_dep_s8[lane]),
+            .flt_cover_s8     (flt_cover_s8[lane]),
+            .flt_mark_s8      (flt_mark_s8[lane]),
             .flt_entry_s14    (flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .flt_match_s14    (flt_match_s14[lane]),
             .flt_entry_s15    (flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
@@ -548,6 +554,8 @@ module asl_top (
         assign flt_match_s7[lane]                                 = 1'b0;
         assign flt_entry_s8[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]  = {ASL_ENT_DATA_W{1'b0}};
         assign flt_dep_s8[lane]                                   = 1'b0;
+        assign flt_cover_s8[lane]                                 = 1'b1;
+        assign flt_mark_s8[lane]                                  = 1'b0;
         assign flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W] = {ASL_ENT_DATA_W{1'b0}};
         assign flt_match_s14[lane]                                = 1'b0;
         assign flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W] = {ASL_ENT_DATA_W{1'b0}};

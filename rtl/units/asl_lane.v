@@ -30,6 +30,8 @@ module asl_lane (
     flt_match_s7,
     flt_entry_s8,
     flt_dep_s8,
+    flt_cover_s8,
+    flt_mark_s8,
     flt_entry_s14,
     flt_match_s14,
     flt_entry_s15,
@@ -97,6 +99,8 @@ module asl_lane (
   input wire flt_match_s7;
   input wire [ASL_ENT_DATA_W-1:0] flt_entry_s8;
   input wire flt_dep_s8;
+  input wire flt_cover_s8;
+  input wire flt_mark_s8;
   input wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   input wire flt_match_s14;
   input wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -522,14 +526,19 @@ module asl_lane (
   wire lane_path_up_s8 = lane_snap_q[lane_e8_path];
   wire lane_early_start_s8 = ~lane_judged_s8 | (lane_tag_hit_s8 & ~lane_path_up_s8);
 
+  // A start that the write buffer may drop, or whose index lost a write,
+  // falls back to the entry without its age and takes no tile.
+  wire lane_fallback_s8 = ~flt_cover_s8 | flt_mark_s8;
+
   wire lane_tile_req_s8 = lane_valid_s8 & lane_tracked_s8 & lane_cong_s8 & ~lane_window_s8
-      & ~flt_dep_s8 & lane_early_start_s8 & ~lane_e8_contended;
+      & ~flt_dep_s8 & lane_early_start_s8 & ~lane_e8_contended & ~lane_fallback_s8;
 
   // ---------------------------------------------------------------- stage s9 grant
   // The request and its leaf leave the lane from registers, so that the early
   // class and the tile arbitration fall in different cycles.
   reg lane_tile_req_q;
   reg [ASL_LEAF_W-1:0] lane_leaf_q;
+  reg lane_fallback_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lane_tile_req_q <= 1'b0;
@@ -540,17 +549,21 @@ module asl_lane (
     if (lane_tile_req_s8) lane_leaf_q <= lane_dest_s8;
   end
 
+  always @(posedge clk) begin
+    if (lane_valid_s8) lane_fallback_s9 <= lane_fallback_s8;
+  end
+
   assign lane_tile_req_s9 = lane_tile_req_q;
   assign lane_leaf_s9     = lane_leaf_q;
 
   wire lane_granted_s9 = lane_tile_req_q & sel_grant_s9;
   wire lane_tile_ovf_s9 = lane_tile_req_q & ~sel_grant_s9;
 
-  wire [1:0] lane_tile_s9 = {lane_granted_s9, lane_tile_ovf_s9};
-  wire [1:0] lane_tile_s15;
+  wire [2:0] lane_tile_s9 = {lane_granted_s9, lane_tile_ovf_s9, lane_fallback_s9};
+  wire [2:0] lane_tile_s15;
 
   asl_lane_delay #(
-      .WIDTH (2),
+      .WIDTH (3),
       .STAGES(6)
   ) u_delay_tile_s15 (
       .clk     (clk),
@@ -634,10 +647,12 @@ module asl_lane (
 
   assign {lane_len_s15, lane_ts_s15, lane_tag_s15, lane_tracked_s15} = lane_last_s15;
 
-  wire lane_granted_s15 = lane_tile_s15[1];
-  wire lane_tile_ovf_s15 = lane_tile_s15[0];
+  wire lane_granted_s15 = lane_tile_s15[2];
+  wire lane_tile_ovf_s15 = lane_tile_s15[1];
+  wire lane_fallback_s15 = lane_tile_s15[0];
 
   // ---------------------------------------------------------------- stage s15 entry
+  wire lane_e15_valid = lane_ent_s15[ASL_ENT_VALID_BIT];
   wire lane_e15_contended = lane_ent_s15[ASL_ENT_CON_BIT];
   wire [ASL_TS_W-1:0] lane_e15_ts = lane_ent_s15[ASL_ENT_TS_LSB+:ASL_TS_W];
   wire [ASL_UPLINK_W-1:0] lane_e15_path = lane_ent_s15[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
@@ -715,8 +730,13 @@ module asl_lane (
 
   wire lane_judged_s15 = lane_tag_hit_s15 ? lane_fresh_s15 : lane_held_s15;
 
-  assign lane_hit_s15 = lane_judged_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
-  wire lane_collision_s15 = lane_judged_s15 & (~lane_tag_hit_s15 | ~lane_member_s15);
+  // The fallback judges the entry by its valid bit alone. A matching tag
+  // whose path is no member still starts, on the hash path.
+  wire lane_kept_s15 = lane_judged_s15 | (lane_fallback_s15 & lane_e15_valid);
+
+  assign lane_hit_s15 = lane_kept_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
+  wire lane_collision_s15 = (lane_kept_s15 & ~lane_tag_hit_s15)
+      | (lane_judged_s15 & ~lane_member_s15);
   assign lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;
   // ---------------------------------------------------------------- stage s15 decision
   wire lane_hash_none_s15 = chg_hash_kind_s15 == ASL_KIND_NOPATH;

@@ -83,6 +83,8 @@ module asl_lane_flt_pair (
   logic                       flt_match_s7;
   logic [ ASL_ENT_DATA_W-1:0] flt_entry_s8;
   logic                       flt_dep_s8;
+  logic                       flt_cover_s8;
+  logic                       flt_mark_s8;
   logic [ ASL_ENT_DATA_W-1:0] flt_entry_s14;
   logic                       flt_match_s14;
   logic [ ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -130,6 +132,8 @@ module asl_lane_flt_pair (
       .flt_match_s7     (flt_match_s7),
       .flt_entry_s8     (flt_entry_s8),
       .flt_dep_s8       (flt_dep_s8),
+      .flt_cover_s8     (flt_cover_s8),
+      .flt_mark_s8      (flt_mark_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
@@ -166,6 +170,8 @@ module asl_lane_flt_pair (
       .flt_match_s7     (flt_match_s7),
       .flt_entry_s8     (flt_entry_s8),
       .flt_dep_s8       (flt_dep_s8),
+      .flt_cover_s8     (flt_cover_s8),
+      .flt_mark_s8      (flt_mark_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
