@@ -62,6 +62,7 @@ localparam ASL_ENT_DATA_W    = 38;
 // a drop mark stands for every index with the same row bits 7:0
 localparam ASL_FLT_MARK_W    = 8;
 localparam ASL_FLT_WB_DEPTH  = 16;
+localparam ASL_FLT_CLEAR_MIN = 2047;
 
 // ---------------------------------------------------------------- member word
 // word {group, m} holds slots 32m to 32m+31 and the group's member mask

@@ -45,6 +45,7 @@ module asl_flt_sweep (
   localparam [1:0] SW_DONE = 2'd3;
 
   localparam [ASL_TS_W-1:0] TS_MAX = {ASL_TS_W{1'b1}};
+  localparam [ASL_TS_W-1:0] CLEAR_MIN = ASL_FLT_CLEAR_MIN;
   localparam [ROW_W-1:0] LAST_ROW = ROWS[ROW_W-1:0] - 1'b1;
 
   input wire clk;
@@ -89,13 +90,10 @@ module asl_flt_sweep (
   reg  [     ASL_TS_W-1:0] sw_quanta_q;
   reg                      sw_over_q;
 
-  wire [     ASL_TS_W-1:0] sw_limit = (TS_MAX - csr_gap) >> 1;
-
-  // Entries are visited at least once every sw_limit quanta, so one that is
-  // younger than TS_MAX - sw_limit now cannot wrap before the next visit. Only
-  // older entries are cleared, which saves the writes of flowlets that end and
-  // are overwritten before their timestamps could wrap.
-  wire [     ASL_TS_W-1:0] sw_clear_age = TS_MAX - sw_limit;
+  // clear age and pass limit
+  wire                     sw_gap_large = csr_gap > CLEAR_MIN;
+  wire [     ASL_TS_W-1:0] sw_clear_age = sw_gap_large ? csr_gap : CLEAR_MIN;
+  wire [     ASL_TS_W-1:0] sw_limit = (TS_MAX - sw_clear_age) >> 1;
   wire                     sw_tick = age_now_q != sw_prev_q;
   wire                     sw_over = sw_quanta_q > sw_limit;
 
