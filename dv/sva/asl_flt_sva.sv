@@ -34,7 +34,11 @@ module asl_flt_sva (
     flt_entry_s7,
     flt_entry_s8,
     flt_entry_s14,
-    flt_st_s15
+    flt_st_s15,
+    lane_index_s3,
+    flt_cover_s8,
+    flt_mark_q,
+    flt_marked
 );
 
   `include "asl_defs.vh"
@@ -42,9 +46,11 @@ module asl_flt_sva (
   parameter ROW_W = ASL_FLT_ROW_W;
   parameter WB_DEPTH = 16;
   parameter FLIGHT = 12;
+  parameter MARK_W = ASL_FLT_MARK_W;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam BANKS = ASL_FLT_BANKS;
+  localparam MARKS = 1 << MARK_W;
 
   input logic clk;
   input logic rst_n;
@@ -78,6 +84,10 @@ module asl_flt_sva (
   input logic [ASL_ENT_DATA_W-1:0] flt_entry_s8;
   input logic [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   input logic [ASL_ENT_DATA_W-1:0] flt_st_s15;
+  input logic [IDX_W-1:0] lane_index_s3;
+  input logic flt_cover_s8;
+  input logic [8:4] flt_mark_q;
+  input logic [MARKS-1:0] flt_marked;
 
   // ---------------------------------------------------------------- helpers
   function automatic logic wb_dup();
@@ -183,12 +193,42 @@ module asl_flt_sva (
   a_wb_empty_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) $past(age_clr_en) |-> flt_wb_v == '0);
 
+  // ---------------------------------------------------------------- cover and marks
+  // The descriptor of s8 pushes eight cycles later.
+  a_covered_never_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_v_q[8] && flt_cover_s8 |-> ##8 !flt_drop);
+
+  logic [MARK_W-1:0] sva_drop_mark_q;
+  logic sva_look_mark_q;
+
+  always_ff @(posedge clk) begin
+    sva_drop_mark_q <= flt_wr_idx_s16[ASL_FLT_BANK_W+:MARK_W];
+    sva_look_mark_q <= flt_marked[lane_index_s3[ASL_FLT_BANK_W+:MARK_W]];
+  end
+
+  a_drop_sets_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      flt_drop
+  ) |-> flt_marked[sva_drop_mark_q]);
+
+  a_mark_read_s4 :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      lane_flt_valid_s3
+  ) |-> flt_mark_q[4] == sva_look_mark_q);
+
+  a_marks_empty_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(age_clr_en) |-> flt_marked == '0);
+
+  a_mark_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (flt_mark_q & ~flt_v_q[8:4]) == '0);
+
 endmodule
 
 bind asl_flt asl_flt_sva #(
     .ROW_W   (ROW_W),
     .WB_DEPTH(WB_DEPTH),
-    .FLIGHT  (FLIGHT)
+    .FLIGHT  (FLIGHT),
+    .MARK_W  (MARK_W)
 ) u_flt_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -221,5 +261,9 @@ bind asl_flt asl_flt_sva #(
     .flt_entry_s7     (flt_entry_s7),
     .flt_entry_s8     (flt_entry_s8),
     .flt_entry_s14    (flt_entry_s14),
-    .flt_st_s15       (flt_st_q[LAST])
+    .flt_st_s15       (flt_st_q[LAST]),
+    .lane_index_s3    (lane_index_s3),
+    .flt_cover_s8     (flt_cover_s8),
+    .flt_mark_q       (flt_mark_q),
+    .flt_marked       (flt_marked)
 );

@@ -39,6 +39,9 @@ module asl_lane_sva #(
     input logic        lane_flt_valid_s3,
     input logic        lane_mem_valid_s8,
     input logic        lane_tile_req_s8,
+    input logic        flt_cover_s8,
+    input logic        flt_mark_s8,
+    input logic        lane_fallback_s15,
     input logic        lane_tile_req_s9,
     input logic        sel_grant_s9,
     input logic        sel_found_s15,
@@ -99,6 +102,14 @@ module asl_lane_sva #(
   a_tile_req :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_tile_req_s8 |-> lane_valid_s8 && ASL_CONG != 0);
+
+  a_fallback_no_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_tile_req_s8 |-> flt_cover_s8 && !flt_mark_s8);
+
+  a_fallback_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && lane_fallback_s15 |-> !lane_granted_s15);
 
   a_req_registered :
   assert property (@(posedge clk) disable iff (!rst_n) lane_tile_req_s8 |=> lane_tile_req_s9);
@@ -290,6 +301,9 @@ bind asl_lane asl_lane_sva #(
     .lane_flt_valid_s3(lane_flt_valid_s3),
     .lane_mem_valid_s8(lane_mem_valid_s8),
     .lane_tile_req_s8 (lane_tile_req_s8),
+    .flt_cover_s8     (flt_cover_s8),
+    .flt_mark_s8      (flt_mark_s8),
+    .lane_fallback_s15(lane_fallback_s15),
     .lane_tile_req_s9 (lane_tile_req_s9),
     .sel_grant_s9     (sel_grant_s9),
     .sel_found_s15    (sel_found_s15),
