@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vasl_flt.h"
+#include "flt_wbuf_model.h"
 #include "verilated.h"
 
 // ---------------------------------------------------------------- sizes and fields
@@ -45,7 +46,7 @@ inline uint64_t swept(uint64_t ent) { return ent & kDataMask & ~(1ull << kValidB
 // decided at s15 and held in that register for s16.
 class FltBench {
  public:
-  FltBench(uint32_t seed, int entries) : rng_(seed) {
+  FltBench(uint32_t seed, int entries) : rng_(seed), marks_(mark_width(entries / kBanks)) {
     dut_.reset(new Vasl_flt);
     model_.assign(entries, 0);
     wtime_.assign(entries, 0);
@@ -80,6 +81,9 @@ class FltBench {
   int64_t cycle() const { return cycle_; }
   int drops() const { return drops_; }
   int sweeps() const { return sweeps_; }
+  int uncovered() const { return uncovered_; }
+  int marked_looks() const { return marked_looks_; }
+  int mark_rolls() const { return marks_.rolls(); }
   // Views that took the lane write, for s7, s14 and s15.
   int forwards(int view) const { return forwards_[view]; }
 
@@ -99,7 +103,17 @@ class FltBench {
     bool write = false;
     bool dep = false;
     bool must_sweep = false;
+    bool wrote = false;
+    bool cover = false;
+    bool mark = false;
   };
+
+  // Mark bits are the row bits 7:0, fewer on a smaller store.
+  static int mark_width(int rows) {
+    int width = 0;
+    while ((1 << width) < rows && width < 8) ++width;
+    return width;
+  }
 
   // ---------------------------------------------------------------- per-bench hooks
   // Time and model updates at the start of a cycle.
@@ -165,6 +179,7 @@ class FltBench {
     // lane write register, loaded at s15 last cycle
     bool wr_v = bc_v_;
     uint64_t wr_ent = bc_ent_;
+    uint32_t wr_idx = bc_idx_;
     dut_->lane_wr_v_s16 = wr_v;
     dut_->lane_wr_entry_s16 = wr_ent;
 
@@ -174,6 +189,7 @@ class FltBench {
       ++drops_;
       known_[last_push_idx_] = false;
     }
+    if (((ev >> kEvDrop) & 1) != model_drop_) error("WB_DROP against the slot model", 0, ev, model_drop_);
     on_events(ev);
 
     // s8 output, before this cycle's broadcast
@@ -181,6 +197,8 @@ class FltBench {
     if (d8.v) {
       if (dut_->flt_dep_s8 != d8.dep) error("flt_dep_s8", d8.idx, dut_->flt_dep_s8, d8.dep);
       check("flt_entry_s8", d8.idx, dut_->flt_entry_s8, d8.must_sweep);
+      if (dut_->flt_cover_s8 != d8.cover) error("flt_cover_s8", d8.idx, dut_->flt_cover_s8, d8.cover);
+      if (dut_->flt_mark_s8 != d8.mark) error("flt_mark_s8", d8.idx, dut_->flt_mark_s8, d8.mark);
     }
 
     // broadcast of the write decided last cycle
@@ -197,7 +215,7 @@ class FltBench {
     const Desc& d16 = pipe_[(cycle_ - 13) & 31];
     const Desc& d7 = pipe_[(cycle_ - 4) & 31];
     const Desc& d14 = pipe_[(cycle_ - 11) & 31];
-    const Desc& d15 = pipe_[(cycle_ - 12) & 31];
+    Desc& d15 = pipe_[(cycle_ - 12) & 31];
     check_match("flt_match_s7", d7, d16, dut_->flt_match_s7);
     check_match("flt_match_s14", d14, d16, dut_->flt_match_s14);
     check_match("flt_match_s15", d15, d16, dut_->flt_match_s15);
@@ -219,7 +237,8 @@ class FltBench {
     // s15 view and the stand-in write decision
     if (d15.v) {
       check("lane view s15", d15.idx, view15, d15.must_sweep);
-      if (write_now(d15)) {
+      d15.wrote = write_now(d15);
+      if (d15.wrote) {
         uint64_t data = view15 & kDataMask;
         uint64_t path = ((data >> kPathLsb) + 1) & 63;
         data &= ~(63ull << kPathLsb);
@@ -253,6 +272,34 @@ class FltBench {
     dut_->lane_flt_valid_s3 = d3.v;
     dut_->lane_index_s3 = d3.idx;
 
+    // bank read of the lookup, unless a newer copy is in flight or buffered
+    int read_bank = -1;
+    if (d3.v) {
+      bool newer = wbuf_.holds(d3.idx);
+      for (int back = 1; back <= 12; ++back) {
+        const Desc& older = pipe_[(cycle_ - back) & 31];
+        if (older.v && older.idx == d3.idx) newer = true;
+      }
+      const Desc& d16 = pipe_[(cycle_ - 13) & 31];
+      if (d16.v && d16.wrote && d16.idx == d3.idx) newer = true;
+      if (!newer) read_bank = static_cast<int>(d3.idx % kBanks);
+      d3.mark = marks_.marked(d3.idx);
+      marked_looks_ += d3.mark;
+    }
+
+    // cover of the descriptor of s7: slots held now and pushes to come
+    Desc& d7c = pipe_[(cycle_ - 4) & 31];
+    if (d7c.v) {
+      int pending = 0;
+      for (int back = 5; back <= 13; ++back) pending += pipe_[(cycle_ - back) & 31].v;
+      d7c.cover = wbuf_.count() + pending <= WbufModel::kDepth - 1;
+      uncovered_ += !d7c.cover;
+    }
+
+    // slots and marks for the next cycle
+    model_drop_ = wbuf_.step(read_bank, wr_v, wr_idx, clr);
+    marks_.step(static_cast<int>(now_ % kTsMod), gap(), clr, model_drop_, wr_idx);
+
     // clock edge
     dut_->eval();
     before_edge();
@@ -271,6 +318,11 @@ class FltBench {
   std::vector<int64_t> wtime_;
   std::vector<bool> known_;
   Desc pipe_[32];
+  WbufModel wbuf_;
+  MarkModel marks_;
+  bool model_drop_ = false;
+  int uncovered_ = 0;
+  int marked_looks_ = 0;
 
   int64_t cycle_ = 0;
   int64_t now_ = 0;

@@ -360,6 +360,10 @@ int main(int argc, char** argv) {
   checks.expect(bench.hammer_drops() >= 1, "full write buffer drops and pulses WB_DROP");
   checks.expect(bench.first_drop_push() == kWbDepth + 1,
                 "first drop is the write after a full buffer");
+  std::printf("cover and marks: %d uncovered descriptors, %d marked lookups, %d roll-overs\n",
+              bench.uncovered(), bench.marked_looks(), bench.mark_rolls());
+  checks.expect(bench.uncovered() > 0, "full buffer leaves descriptors uncovered");
+  checks.expect(bench.marked_looks() > 0, "lookups of marked indices");
   bench.set_mode(base);
   bench.run(20000);
 
@@ -392,18 +396,19 @@ int main(int argc, char** argv) {
   std::printf("sweeper: %d swept entries seen\n", bench.sweeps() - sweeps_before);
   checks.expect(bench.sweeps() > sweeps_before, "sweeper cleared stale entries under traffic");
 
-  // timestamp wrap with a small gap
+  // timestamp wrap with a small gap, eight cycles a quantum to keep each
+  // pass inside its limit of 1024 quanta
   Mode wrap = base;
   wrap.look_rate = 0.03;
   wrap.write_rate = 0.6;
   wrap.gap = 16;
-  wrap.quantum_cycles = 4;
+  wrap.quantum_cycles = 8;
   wrap.pool = make_pool(rng, 1024, 8);
   bench.set_mode(wrap);
   bench.run(12000);
   bench.require_sweep(true);
   int ovr_before = bench.ovr();
-  bench.run(80000);
+  bench.run(120000);
   bench.require_sweep(false);
   std::printf("wrap: %d lookups past the wrap checked\n", bench.must_checks());
   checks.expect(bench.must_checks() > 0, "entries idle past the wrap were looked up");

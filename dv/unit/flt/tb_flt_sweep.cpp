@@ -18,7 +18,6 @@
 // a few cycles of an idle lane.
 static const int kRows = 2;
 static const int kEntries = kBanks * kRows;
-static const int kTsMax = kTsMod - 1;
 static const int kStride = 32;
 static const int kSettle = 64;
 
@@ -27,7 +26,8 @@ static const int kStateWrite = 2;
 
 // ---------------------------------------------------------------- entry helpers
 // Age past which the sweeper may find an entry stale under a given gap.
-static int clear_age(int gap) { return kTsMax - (kTsMax - gap) / 2; }
+static const int kClearMin = 2047;
+static int clear_age(int gap) { return gap > kClearMin ? gap : kClearMin; }
 
 static uint32_t other_row(uint32_t idx) { return idx ^ kBanks; }
 

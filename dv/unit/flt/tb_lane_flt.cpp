@@ -9,8 +9,11 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "Vasl_lane_flt_pair.h"
+#include "flt_wbuf_model.h"
 #include "verilated.h"
 
 // ---------------------------------------------------------------- sizes and fields
@@ -20,6 +23,8 @@ static const int kRing = 64;
 static const int kTsMask = 4095;
 static const int kIndexMask = (1 << 14) - 1;
 static const int kTagMask = (1 << 17) - 1;
+static const int kBanks = 8;
+static const int kMarkW = 8;
 
 static const int kTsLsb = 0;
 static const int kPathLsb = 12;
@@ -88,6 +93,14 @@ struct Desc {
   uint64_t snap = 0;
   bool req = false;
   bool granted = false;
+  // store side: entry of the bank or buffer at t+3, mark of t+3, cover of
+  // t+7, and the entry as the descriptor leaves it
+  Entry look;
+  bool mark = false;
+  bool cover = false;
+  bool fallback = false;
+  bool wrote = false;
+  Entry after;
   // expected outputs, one cycle after s15
   int uplink = 0;
   int kind = 0;
@@ -99,7 +112,8 @@ class Bench {
  public:
   // The mix applies from the first cycle, because the free mix also drives
   // the adaptive inputs of cycles without a descriptor, the clear included.
-  Bench(uint32_t seed, GapMix mix) : dut_(new Vasl_lane_flt_pair), rng_(seed), mix_(mix) {
+  Bench(uint32_t seed, GapMix mix)
+      : dut_(new Vasl_lane_flt_pair), rng_(seed), mix_(mix), marks_(kMarkW) {
     for (int i = 0; i < 8; ++i) hot_[i] = rng_() & kIndexMask;
     for (int i = 0; i < 8; ++i) hot_tag_[i][0] = rng_() & kTagMask;
     for (int i = 0; i < 8; ++i) hot_tag_[i][1] = rng_() & kTagMask;
@@ -118,6 +132,29 @@ class Bench {
   int band_count(int band, int ev) const { return band_counts_[band][ev]; }
   int band_own_starts(int band) const { return band_own_starts_[band]; }
   int band_other_collisions(int band) const { return band_other_collisions_[band]; }
+  int drops() const { return drops_; }
+  int uncovered() const { return uncovered_; }
+  int marked() const { return marked_; }
+  int fallback_count(int ev) const { return fallback_counts_[ev]; }
+
+  // Flows of one bank, each on its own row, sent in turn so that every
+  // lookup reads the bank and the buffer cannot drain it.
+  void set_bank_flows(int count, int bank) {
+    flows_.clear();
+    for (int i = 0; i < count; ++i) {
+      uint32_t row = rng_() % 2048;
+      uint32_t index = (row * kBanks + bank) & kIndexMask;
+      bool dup = false;
+      for (const auto& f : flows_) dup = dup || f.first == index;
+      if (dup) {
+        --i;
+        continue;
+      }
+      flows_.push_back({index, rng_() & kTagMask});
+    }
+    next_flow_ = 0;
+  }
+  void clear_bank_flows() { flows_.clear(); }
 
   void reset() {
     zero_inputs();
@@ -137,7 +174,7 @@ class Bench {
   void clear() {
     for (int row = 0; row < kClearCycles; ++row) step(false, row);
     for (int i = 0; i < 4; ++i) step(false, -1);
-    table_.clear();
+    landed_.clear();
   }
 
   void run(int cycles, double rate, int quantum, int max_gap, GapMix mix) {
@@ -238,7 +275,11 @@ class Bench {
     d.ts = now_ & kTsMask;
     d.gap = gap_;
     draw_adaptive(d);
-    if (coin(0.8)) {
+    if (!flows_.empty()) {
+      d.index = flows_[next_flow_].first;
+      d.tag = flows_[next_flow_].second;
+      next_flow_ = (next_flow_ + 1) % flows_.size();
+    } else if (coin(0.8)) {
       int h = rng_() % 8;
       d.index = hot_[h];
       d.tag = hot_tag_[h][coin(0.9) ? 0 : 1];
@@ -250,6 +291,59 @@ class Bench {
     d.h1 = rng_();
   }
 
+  // ---------------------------------------------------------------- entry of a descriptor
+  // As left by the youngest descriptor of the index in t-12 to t-1, dropped
+  // write or not, else the write of t-13, else the bank or buffer at t+3.
+  Entry entry_of(int64_t t) {
+    const Desc& d = at(t);
+    for (int back = 1; back <= 12; ++back) {
+      const Desc& o = at(t - back);
+      if (o.v && o.tracked && o.index == d.index) return o.after;
+    }
+    const Desc& o = at(t - 13);
+    if (o.v && o.tracked && o.wrote && o.index == d.index) return o.after;
+    return d.look;
+  }
+
+  // ---------------------------------------------------------------- store side
+  // Lookup of t+3, cover of t+7 and push of t+16, then the slots and marks
+  // for the next cycle.
+  void store(bool clear) {
+    Desc& d3 = at(cycle_ - 3);
+    int read_bank = -1;
+    if (d3.v && d3.tracked) {
+      bool newer = wbuf_.holds(d3.index);
+      for (int back = 1; back <= 12; ++back) {
+        const Desc& o = at(cycle_ - 3 - back);
+        if (o.v && o.tracked && o.index == d3.index) newer = true;
+      }
+      const Desc& o = at(cycle_ - 16);
+      if (o.v && o.tracked && o.wrote && o.index == d3.index) newer = true;
+      if (!newer) read_bank = static_cast<int>(d3.index % kBanks);
+      d3.look = landed_[d3.index];
+      d3.mark = marks_.marked(d3.index);
+      marked_ += d3.mark;
+    }
+
+    Desc& d7 = at(cycle_ - 7);
+    if (d7.v && d7.tracked) {
+      int pending = 0;
+      for (int back = 1; back <= 9; ++back) {
+        const Desc& o = at(cycle_ - 7 - back);
+        pending += o.v && o.tracked;
+      }
+      d7.cover = wbuf_.count() + pending <= WbufModel::kDepth - 1;
+      uncovered_ += !d7.cover;
+    }
+
+    const Desc& d16 = at(cycle_ - 16);
+    bool push = d16.v && d16.tracked && d16.wrote;
+    bool drop = wbuf_.step(read_bank, push, d16.index, clear);
+    if (push && !clear && !drop) landed_[d16.index] = d16.after;
+    drops_ += drop;
+    marks_.step(now_ & kTsMask, gap_, clear, drop, d16.index);
+  }
+
   // ---------------------------------------------------------------- early class in t+8
   void request(int64_t t) {
     Desc& d = at(t);
@@ -259,11 +353,12 @@ class Bench {
       const Desc& o = at(t - back);
       if (o.v && o.tracked && o.index == d.index) dep = true;
     }
-    const Entry& e = table_[d.index];
+    const Entry e = entry_of(t);
     bool same = e.tag == d.tag;
     bool up = (d.snap >> e.path) & 1;
     bool early_start = same ? !fresh(e, d.ts, d.own) || !up : !fresh(e, d.ts, d.gap);
-    d.req = d.tracked && d.cong && !d.window && !dep && early_start && !e.con;
+    d.fallback = !d.cover || d.mark;
+    d.req = d.tracked && d.cong && !d.window && !dep && early_start && !e.con && !d.fallback;
   }
 
   // ---------------------------------------------------------------- class in t+15
@@ -271,7 +366,7 @@ class Bench {
                 bool grp_ok, bool found, int sel_path) {
     Desc& d = at(t);
     if (!d.v) return;
-    Entry& e = table_[d.index];
+    Entry e = entry_of(t);
     bool f = fresh(e, d.ts, d.own);
     bool held = fresh(e, d.ts, d.gap);
     bool tag_hit = e.tag == d.tag;
@@ -281,6 +376,15 @@ class Bench {
     bool collision = (!tag_hit && held) || (tag_hit && f && !member);
     bool start = !hit && !collision;
     bool classed = d.tracked && grp_ok;
+
+    // fallback of an uncovered or marked start, against the entry without
+    // its age
+    if (start && d.fallback) {
+      hit = e.valid && tag_hit && member && up;
+      collision = e.valid && !tag_hit;
+      start = !hit && !collision;
+      if (classed) ++fallback_counts_[hit ? kEvHit : collision ? kEvCollision : kEvStart];
+    }
     if (classed && tag_hit && held && !f) {
       ++own_starts_;
       ++band_own_starts_[d.band];
@@ -322,6 +426,7 @@ class Bench {
     if (d.kind == kKindRemap) ev |= 1u << kEvRemap;
     d.events = ev;
 
+    d.wrote = write;
     if (write) {
       if (start) {
         e.valid = true;
@@ -336,6 +441,7 @@ class Bench {
         e.con = true;
       }
     }
+    d.after = e;
   }
 
   // ---------------------------------------------------------------- one cycle
@@ -413,6 +519,7 @@ class Bench {
     request(cycle_ - 8);
     classify(cycle_ - 15, mask, live, hash_none_path(hash_kind, hash_path), hash_kind, grp_ok,
              found, sel_path);
+    store(clear_row >= 0);
 
     // clock edge
     dut_->eval();
@@ -450,7 +557,15 @@ class Bench {
   std::unique_ptr<Vasl_lane_flt_pair> dut_;
   std::mt19937 rng_;
   GapMix mix_;
-  std::map<uint32_t, Entry> table_;
+  std::map<uint32_t, Entry> landed_;
+  WbufModel wbuf_;
+  MarkModel marks_;
+  std::vector<std::pair<uint32_t, uint32_t>> flows_;
+  size_t next_flow_ = 0;
+  int drops_ = 0;
+  int uncovered_ = 0;
+  int marked_ = 0;
+  int fallback_counts_[9] = {};
   Desc ring_[kRing];
   uint32_t hot_[8];
   uint32_t hot_tag_[8][2];
@@ -518,6 +633,22 @@ static bool run_flt(Bench& bench) {
           bench.band_count(b, kEvCollision) > 50;
   }
   mix = mix && bench.band_own_starts(kBandBelow) > 20 && bench.band_other_collisions(kBandBelow) > 20;
+
+  // Flows of one bank back to back, 40 of bank 2 at full rate and 60 of
+  // bank 5 at 14 in 15 cycles, each sent again and again.
+  bench.clear();
+  bench.set_bank_flows(40, 2);
+  bench.run(2000, 1.0, 8, 40, GapMix::kOff);
+  bench.set_bank_flows(60, 5);
+  bench.run(2000, 14.0 / 15.0, 8, 40, GapMix::kOff);
+  bench.clear_bank_flows();
+  bench.idle(kLatency + 4);
+  std::printf("one bank: %d drops, %d uncovered, %d marked lookups, fallback starts %d, hits %d, "
+              "collisions %d\n",
+              bench.drops(), bench.uncovered(), bench.marked(), bench.fallback_count(kEvStart),
+              bench.fallback_count(kEvHit), bench.fallback_count(kEvCollision));
+  mix = mix && bench.drops() > 0 && bench.uncovered() > 0 && bench.marked() > 0 &&
+        bench.fallback_count(kEvHit) > 0 && bench.fallback_count(kEvStart) > 0;
   return mix;
 }
 

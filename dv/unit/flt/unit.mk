@@ -6,7 +6,7 @@ FLT_DIR  := $(BUILD)/flt
 FLT_BIN  := $(FLT_DIR)/Vasl_flt
 FLT_RTL  := rtl/lib/asl_ram_sp.v $(shell cat rtl/units/asl_flt.f)
 FLT_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt.cpp \
-            dv/unit/flt/flt_bench.h
+            dv/unit/flt/flt_bench.h dv/unit/flt/flt_wbuf_model.h
 
 UNIT_TESTS += test-flt_unit
 .PHONY: test-flt_unit
@@ -27,7 +27,7 @@ test-flt_unit: $(FLT_BIN)
 FLT_SWEEP_DIR  := $(BUILD)/flt_sweep
 FLT_SWEEP_BIN  := $(FLT_SWEEP_DIR)/Vasl_flt
 FLT_SWEEP_DEPS := $(FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/unit/flt/tb_flt_sweep.cpp \
-                  dv/unit/flt/flt_bench.h
+                  dv/unit/flt/flt_bench.h dv/unit/flt/flt_wbuf_model.h
 
 UNIT_TESTS += test-flt_sweep
 .PHONY: test-flt_sweep
@@ -51,7 +51,7 @@ LANE_FLT_DIR  := $(BUILD)/lane_flt
 LANE_FLT_BIN  := $(LANE_FLT_DIR)/Vasl_lane_flt_pair
 LANE_FLT_RTL  := $(FLT_RTL) $(shell cat rtl/units/asl_lane.f)
 LANE_FLT_DEPS := $(LANE_FLT_RTL) rtl/include/asl_defs.vh dv/sva/asl_flt_sva.sv dv/sva/asl_lane_sva.sv \
-                 dv/unit/flt/asl_lane_flt_pair.sv dv/unit/flt/tb_lane_flt.cpp
+                 dv/unit/flt/asl_lane_flt_pair.sv dv/unit/flt/tb_lane_flt.cpp dv/unit/flt/flt_wbuf_model.h
 
 UNIT_TESTS += test-lane_flt
 .PHONY: test-lane_flt
