@@ -350,9 +350,16 @@ when all of these hold:
 
 * E has even parity (section 5.1);
 * E.valid is set;
-* (T(c) - E.ts) mod 4096 > A(c), where T(c) is the timestamp of cycle c
-  (section 5.6) and A(c) the clear age for the GAP value in cycle c;
+* (T(c-1) - E.ts) mod 4096 > A(c), where T(c-1) is the timestamp of the
+  read cycle c-1 (section 5.6) and A(c) the clear age for the GAP value in
+  cycle c;
 * the index of E is not marked in cycle c (section 5.11).
+
+The age is taken at the read cycle because the first tracked descriptor
+that can read the cleared entry from the bank is the one of cycle c-1 (see
+Cancel below). Its own age of the entry is then also above A, so it finds
+the entry stale either way, even when the timestamp changes between cycles
+c-1 and c.
 
 An entry with a parity error is therefore never written by the sweeper,
 and a later lookup still finds the error. An entry whose index is marked is

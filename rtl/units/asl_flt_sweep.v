@@ -129,7 +129,9 @@ module asl_flt_sweep (
 
       wire [IDX_W-1:0] sw_idx = {sw_row_q, b[ASL_FLT_BANK_W-1:0]};
       wire [ASL_ENT_W-1:0] sw_rd = ram_rdata[b*ASL_ENT_W+:ASL_ENT_W];
-      wire [ASL_TS_W-1:0] sw_age = age_now_q - sw_rd[ASL_ENT_TS_LSB+:ASL_TS_W];
+      // Aged from the timestamp of the read cycle. The first descriptor that
+      // can read the cleared entry is of that cycle, so its age is as large.
+      wire [ASL_TS_W-1:0] sw_age = sw_prev_q - sw_rd[ASL_ENT_TS_LSB+:ASL_TS_W];
       wire sw_marked = marked[sw_row_q[MARK_W-1:0]];
       wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > sw_clear_age) & ~sw_marked;
       wire [ROW_W-1:0] sw_drain_row = (b < HALF) ? drain_row_lo : drain_row_hi;
