@@ -23,6 +23,8 @@ module asl_lane_gap_formal (
     any_match_s7,
     any_entry_s8,
     any_dep_s8,
+    any_cover_s8,
+    any_mark_s8,
     any_entry_s14,
     any_match_s14,
     any_entry_s15,
@@ -72,6 +74,8 @@ module asl_lane_gap_formal (
   input wire any_match_s7;
   input wire [ASL_ENT_DATA_W-1:0] any_entry_s8;
   input wire any_dep_s8;
+  input wire any_cover_s8;
+  input wire any_mark_s8;
   input wire [ASL_ENT_DATA_W-1:0] any_entry_s14;
   input wire any_match_s14;
   input wire [ASL_ENT_DATA_W-1:0] any_entry_s15;
@@ -150,6 +154,8 @@ module asl_lane_gap_formal (
       .flt_match_s7     (flt_match_s7),
       .flt_entry_s8     (flt_entry_s8),
       .flt_dep_s8       (flt_dep_s8),
+      .flt_cover_s8     (any_cover_s8),
+      .flt_mark_s8      (any_mark_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
@@ -181,13 +187,14 @@ module asl_lane_gap_formal (
   // Stage k holds the descriptor of cycle t in cycle t+k. The values of
   // cycle t (T, GAP, tracked, congestion enable, window) enter stage 1, the
   // index, tag and gap G of t+3 enter stage 4, the snapshot of t+7 stage 8,
-  // the request of t+8 stage 9 and the grant of t+9 stage 10.
+  // the request and fallback of t+8 stage 9 and the grant of t+9 stage 10.
   reg [LAST:1] h_v = {LAST{1'b0}};
   reg [LAST:1] h_tr;
   reg [LAST:1] h_cong;
   reg [LAST:1] h_win;
   reg [LAST:1] h_req;
   reg [LAST:1] h_grant;
+  reg [LAST:1] h_fb;
   reg [ASL_TS_W-1:0] h_ts[1:LAST];
   reg [ASL_TS_W-1:0] h_gap[1:LAST];
   reg [ASL_TS_W-1:0] h_own[1:LAST];
@@ -205,6 +212,9 @@ module asl_lane_gap_formal (
 
   wire [ASL_UPLINKS-1:0] s7_snap = uplink_up & ~csr_admin_down;
   wire s8_req;
+
+  // Section 5.11: the cover and mark of each descriptor are free.
+  wire s8_fallback = !any_cover_s8 || any_mark_s8;
 
   always @(posedge clk) begin
     h_v[1]    <= rst_n & desc_valid;
@@ -226,12 +236,14 @@ module asl_lane_gap_formal (
       h_snap[k+1] <= h_snap[k];
       h_req[k+1]  <= h_req[k];
       h_grant[k+1] <= h_grant[k];
+      h_fb[k+1]   <= h_fb[k];
     end
     h_own[4]    <= s3_own;
     h_idx[4]    <= hash_h0_s3[ASL_FLT_INDEX_W-1:0];
     h_tag[4]    <= hash_h0_s3[ASL_H0_TAG_LSB+:ASL_FLT_TAG_W];
     h_snap[8]   <= s7_snap;
     h_req[9]    <= s8_req;
+    h_fb[9]     <= s8_fallback;
     h_grant[10] <= sel_grant_s9;
   end
 
@@ -323,7 +335,7 @@ module asl_lane_gap_formal (
   wire early_hit8 = same8 && young(want8, h_ts[8], h_own[8]) && h_snap[8][path8];
   wire early_coll8 = !same8 && young(want8, h_ts[8], h_gap[8]);
   assign s8_req = h_look[8] && h_cong[8] && !h_win[8] && !dep8
-      && !early_hit8 && !early_coll8 && !want8[ASL_ENT_CON_BIT];
+      && !early_hit8 && !early_coll8 && !want8[ASL_ENT_CON_BIT] && !s8_fallback;
 
   // ---------------------------------------------------------------- class and decision
   wire [ASL_UPLINK_W-1:0] path15 = entry_path(want15);
@@ -331,8 +343,15 @@ module asl_lane_gap_formal (
   wire fresh15 = young(want15, h_ts[15], h_own[15]);
   wire held15 = young(want15, h_ts[15], h_gap[15]);
   wire member15 = chg_mask_s15[path15];
-  wire hit15 = same15 && fresh15 && member15 && h_snap[15][path15];
-  wire coll15 = (!same15 && held15) || (same15 && fresh15 && !member15);
+  wire class_hit15 = same15 && fresh15 && member15 && h_snap[15][path15];
+  wire class_coll15 = (!same15 && held15) || (same15 && fresh15 && !member15);
+  wire class_start15 = !class_hit15 && !class_coll15;
+
+  // Section 5.11 fallback of a start, against E without its age
+  wire valid15 = want15[ASL_ENT_VALID_BIT];
+  wire fb15 = class_start15 && h_fb[15];
+  wire hit15 = fb15 ? valid15 && same15 && member15 && h_snap[15][path15] : class_hit15;
+  wire coll15 = fb15 ? valid15 && !same15 : class_coll15;
   wire start15 = !hit15 && !coll15;
   wire classed15 = h_tr[15] && chg_grp_ok_s15;
   wire cong_used15 = h_tr[15] && start15 && h_grant[15] && sel_found_s15;
@@ -453,6 +472,7 @@ module asl_lane_gap_formal (
   wire [ASL_TS_W-1:0] age15 = entry_age(want15, h_ts[15]);
   wire narrow15 = h_own[15] < h_gap[15];
   reg cv_hit_edge, cv_own_start, cv_other_coll, cv_coll_edge, cv_forward, cv_cong;
+  reg cv_fb_hit, cv_fb_coll;
 
   always @(posedge clk) begin
     cv_hit_edge <= classed15 && hit15 && narrow15 && age15 == h_own[15];
@@ -461,6 +481,8 @@ module asl_lane_gap_formal (
     cv_coll_edge  <= classed15 && !same15 && narrow15 && age15 == h_gap[15] && want15[ASL_ENT_VALID_BIT];
     cv_forward <= h_look[15] && bc15 && wr16 && classed15 && hit15;
     cv_cong <= cong_used15 && h_own[15] < h_gap[15];
+    cv_fb_hit <= classed15 && fb15 && hit15 && !held15;
+    cv_fb_coll <= classed15 && fb15 && coll15 && !held15;
   end
 
   always @(*) begin
@@ -471,6 +493,8 @@ module asl_lane_gap_formal (
       cover (cv_coll_edge && lane_events[ASL_LEV_COLLISION]);
       cover (cv_forward && lane_events[ASL_LEV_HIT]);
       cover (cv_cong && dec_kind == ASL_KIND_CONG);
+      cover (cv_fb_hit && dec_kind == ASL_KIND_KEEP);
+      cover (cv_fb_coll && lane_events[ASL_LEV_COLLISION]);
     end
   end
 `endif

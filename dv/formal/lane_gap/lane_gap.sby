@@ -21,10 +21,13 @@
 #     In the build without congestion G is GAP;
 #   - the other event bits, the decision of section 7 and the write of
 #     section 5.4 (lane_wr_v_s16 and the whole entry);
+#   - the fallback of section 5.11: a start whose descriptor is not covered
+#     or is marked is classed again against E.valid, the tag, the member
+#     check and S[E.path], without the age;
 #   - the tile request of t+8 (section 8.1): the class without the member
 #     check, with the same two gaps, the snapshot of t+7, no contended bit,
-#     congestion enabled and the window clear in t, and no tracked
-#     descriptor of the index in t-8 to t-1;
+#     congestion enabled and the window clear in t, no tracked descriptor
+#     of the index in t-8 to t-1, and covered and not marked;
 #   - the lookup request of t+3 and the decision latency.
 # The entry E of a descriptor is the one left by every older tracked
 # descriptor, and the initial entries are free, so every stored tag, age,
@@ -32,8 +35,9 @@
 #
 # Task cover reaches, from reset, a hit at a == G < GAP, a start of the own
 # flow with G < a <= GAP, a collision with G < a <= GAP and one at a == GAP,
-# a hit on the write of the descriptor one cycle ahead, and a congestion
-# decision with G below GAP.
+# a hit on the write of the descriptor one cycle ahead, a congestion
+# decision with G below GAP, and a fallback hit and a fallback collision on
+# an entry older than GAP.
 #
 # Negative controls, each a bounded check over 20 steps that must fail on a
 # copy of asl_lane written by formal.mk: neg_swap swaps GAP and the adaptive
@@ -47,7 +51,9 @@
 #     lane's s16 write under the stage's match flag and the store entry
 #     otherwise, and flt_dep_s8 is the dependence of section 8.1. The store
 #     entry under a taken match is free. The store never returns an entry
-#     cleared by the sweeper, whose class formal-flt proves unchanged;
+#     cleared by the sweeper, whose class formal-flt proves unchanged. The
+#     cover and mark flags of s8 are free in every cycle, and no write is
+#     dropped, so the entries after a drop are not in this proof;
 #   - four store slots on the low index bits, and two tracked descriptors in
 #     flight together with the same low bits have the same index;
 #   - chg_live_s15 is chg_mask_s15 & S (section 6.3), the hash kind is hash,
