@@ -36,6 +36,7 @@ module asl_flt_formal (
   localparam ROW_W = 1;
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam ENTRIES = ROWS * ASL_FLT_BANKS;
+  localparam [1:0] SW_READ = 2'd0;
   localparam [1:0] SW_WAIT = 2'd1;
   localparam [1:0] SW_WRITE = 2'd2;
   localparam [ASL_TS_W-1:0] TS_MAX = {ASL_TS_W{1'b1}};
@@ -64,6 +65,10 @@ module asl_flt_formal (
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
+  // one cycle after reset, the registered timestamps agree
+  reg settled = 1'b0;
+  always @(posedge clk) settled <= rst_n;
+
   // ---------------------------------------------------------------- lane write register
   // The lane's s15 write is free at the ports and held here for s16, as the
   // lane holds it.
@@ -80,6 +85,8 @@ module asl_flt_formal (
   wire                      flt_match_s7;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s8;
   wire                      flt_dep_s8;
+  wire                      flt_cover_s8;
+  wire                      flt_mark_s8;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire                      flt_match_s14;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -100,6 +107,8 @@ module asl_flt_formal (
       .flt_match_s7     (flt_match_s7),
       .flt_entry_s8     (flt_entry_s8),
       .flt_dep_s8       (flt_dep_s8),
+      .flt_cover_s8     (flt_cover_s8),
+      .flt_mark_s8      (flt_mark_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
@@ -176,9 +185,11 @@ module asl_flt_formal (
     age = age_now_q - data[ASL_ENT_TS_LSB+:ASL_TS_W];
   endfunction
 
-  // An entry is stale when the sweeper may clear it, older than 4095 - L
-  // with L = (4095 - GAP) / 2 (section 5.8).
-  wire [ASL_TS_W-1:0] clear_age = TS_MAX - ((TS_MAX - csr_gap) >> 1);
+  // An entry is stale when the sweeper may clear it, older than the clear
+  // age, the larger of GAP and 2047 (section 5.8).
+  localparam [ASL_TS_W-1:0] CLEAR_MIN = ASL_FLT_CLEAR_MIN;
+  localparam [ASL_TS_W-1:0] GAP_PROVED_MAX = CLEAR_MIN - 12'd32;
+  wire [ASL_TS_W-1:0] clear_age = csr_gap > CLEAR_MIN ? csr_gap : CLEAR_MIN;
 
   function automatic stale;
     input [ASL_ENT_DATA_W-1:0] data;
@@ -242,7 +253,10 @@ module asl_flt_formal (
       assume (age_now_q == prev_now || age_now_q == prev_now + 1'b1);
       assume (csr_gap == prev_gap);
     end
-    assume (csr_gap >= 1 && csr_gap <= ASL_GAP_MAX);
+    // The harness takes staleness from the timestamp of the current cycle,
+    // and a descriptor at s16 may be 16 quanta behind it, so GAP is kept
+    // 32 below the smallest clear age for the class checks to hold.
+    assume (csr_gap >= 1 && csr_gap <= GAP_PROVED_MAX);
     if (lane_flt_valid_s3) begin
       assume (desc_gap_s3 <= csr_gap);
       assume (ts_lag(desc_ts_s3) <= 3);
@@ -586,7 +600,13 @@ module asl_flt_formal (
       always @(*) begin
         ok = 1'b1;
         if (lane_rd4 && rdata != rd_mem) ok = 1'b0;
+        if (settled && u_dut.u_sweep.sw_prev_q != prev_now) ok = 1'b0;
+        if (!settled && (u_dut.u_sweep.sw_prev_q != 0 || sw_state != SW_READ)) ok = 1'b0;
         if (sw_state == SW_WAIT && (lane_rd4 || rdata != sw_mem)) ok = 1'b0;
+        // A known word read in the cycle before holds no timestamp after that
+        // cycle. Unknown words keep their power-up contents.
+        if (settled && sw_state == SW_WAIT && known && !wb && rdata[ASL_ENT_VALID_BIT]
+            && prev_now - rdata[ASL_ENT_TS_LSB+:ASL_TS_W] == TS_MAX) ok = 1'b0;
         if (sw_state == SW_WRITE && !sw_touch) begin
           if (!sw_mem[ASL_ENT_VALID_BIT] || (^sw_mem)) ok = 1'b0;
           if (sw_ent != full(cleared(sw_mem[ASL_ENT_DATA_W-1:0]))) ok = 1'b0;

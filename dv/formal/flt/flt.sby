@@ -14,7 +14,7 @@
 #           exactly when an older tracked descriptor with the same index
 #           entered 1 to 8 cycles before. An entry whose valid bit the
 #           sweeper cleared is accepted only while it is stale, older than
-#           the sweeper's clear age 4095 - (4095 - GAP) / 2.
+#           the sweeper's clear age, the larger of GAP and 2047.
 #           The class of section 5.3, with a free gap G of each descriptor
 #           up to GAP, its own timestamp T and tag and free member, live
 #           and status vectors, is the same on each of those four views as
@@ -30,7 +30,8 @@
 #           latest write, d drains and buffer lookups return the reference,
 #           m bank words and buffered s4 data, s the entry state of every
 #           descriptor in flight (one task per entry), l the s4 entry, g
-#           bank read data and the sweep engines.
+#           bank read data, the sweep engines and the sweeper's registered
+#           timestamp.
 # The write buffer path (s16 register, buffer, drain to the bank, later read
 # from the bank or from the buffer) and the sweeper lie inside the proof for
 # any number of cycles.
@@ -42,10 +43,18 @@
 #     buffer holds every index (one slot per entry, group w), so a push
 #     always merges and no drop can occur; drop handling and WB_DROP
 #     accounting are therefore not exercised or proved;
+#   - the drop marks, the cover flag and the mark of each lookup are not
+#     checked. The marks are free in the induction step and only keep the
+#     sweeper from clearing a marked row, which the proof allows;
 #   - the lane writes only for a tracked descriptor at s15, with timestamp
 #     equal to age_now_q;
 #   - age_now_q moves by 0 or 1 per cycle and csr_gap is constant, 1 to
-#     3072;
+#     2015. The harness judges staleness at the current timestamp, which a
+#     descriptor in flight may trail by up to 16 quanta, so the class checks
+#     need the clear age (2047 for these gaps) well above GAP. GAP 2016 to
+#     3072, where the clear age equals GAP, is not proved here; there the
+#     sweeper ages an entry from the timestamp of its read cycle, which no
+#     later reader of the cleared entry trails (section 5.8);
 #   - at s3 a descriptor's G is at most csr_gap and its T lags age_now_q
 #     by 0 to 3 quanta (cycle t is three cycles before s3);
 #   - no valid reference entry reaches age 4095, so no timestamp wraps.
@@ -93,31 +102,31 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-prop: read_slang -D FLT_CHECK=1 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_t: read_slang -D FLT_CHECK=2 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_a: read_slang -D FLT_CHECK=4 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_c: read_slang -D FLT_CHECK=8 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_w: read_slang -D FLT_CHECK=16 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_d: read_slang -D FLT_CHECK=32 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_m: read_slang -D FLT_CHECK=64 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s0: read_slang -D FLT_CHECK=128 -D FLT_SEL=0 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s1: read_slang -D FLT_CHECK=128 -D FLT_SEL=1 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s2: read_slang -D FLT_CHECK=128 -D FLT_SEL=2 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s3: read_slang -D FLT_CHECK=128 -D FLT_SEL=3 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s4: read_slang -D FLT_CHECK=128 -D FLT_SEL=4 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s5: read_slang -D FLT_CHECK=128 -D FLT_SEL=5 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s6: read_slang -D FLT_CHECK=128 -D FLT_SEL=6 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s7: read_slang -D FLT_CHECK=128 -D FLT_SEL=7 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s8: read_slang -D FLT_CHECK=128 -D FLT_SEL=8 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s9: read_slang -D FLT_CHECK=128 -D FLT_SEL=9 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s10: read_slang -D FLT_CHECK=128 -D FLT_SEL=10 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s11: read_slang -D FLT_CHECK=128 -D FLT_SEL=11 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s12: read_slang -D FLT_CHECK=128 -D FLT_SEL=12 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s13: read_slang -D FLT_CHECK=128 -D FLT_SEL=13 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s14: read_slang -D FLT_CHECK=128 -D FLT_SEL=14 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_s15: read_slang -D FLT_CHECK=128 -D FLT_SEL=15 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_l: read_slang -D FLT_CHECK=256 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
-inv_g: read_slang -D FLT_CHECK=512 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+prop: read_slang -D FLT_CHECK=1 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_t: read_slang -D FLT_CHECK=2 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_a: read_slang -D FLT_CHECK=4 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_c: read_slang -D FLT_CHECK=8 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_w: read_slang -D FLT_CHECK=16 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_d: read_slang -D FLT_CHECK=32 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_m: read_slang -D FLT_CHECK=64 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s0: read_slang -D FLT_CHECK=128 -D FLT_SEL=0 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s1: read_slang -D FLT_CHECK=128 -D FLT_SEL=1 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s2: read_slang -D FLT_CHECK=128 -D FLT_SEL=2 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s3: read_slang -D FLT_CHECK=128 -D FLT_SEL=3 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s4: read_slang -D FLT_CHECK=128 -D FLT_SEL=4 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s5: read_slang -D FLT_CHECK=128 -D FLT_SEL=5 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s6: read_slang -D FLT_CHECK=128 -D FLT_SEL=6 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s7: read_slang -D FLT_CHECK=128 -D FLT_SEL=7 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s8: read_slang -D FLT_CHECK=128 -D FLT_SEL=8 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s9: read_slang -D FLT_CHECK=128 -D FLT_SEL=9 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s10: read_slang -D FLT_CHECK=128 -D FLT_SEL=10 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s11: read_slang -D FLT_CHECK=128 -D FLT_SEL=11 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s12: read_slang -D FLT_CHECK=128 -D FLT_SEL=12 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s13: read_slang -D FLT_CHECK=128 -D FLT_SEL=13 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s14: read_slang -D FLT_CHECK=128 -D FLT_SEL=14 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_s15: read_slang -D FLT_CHECK=128 -D FLT_SEL=15 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_l: read_slang -D FLT_CHECK=256 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
+inv_g: read_slang -D FLT_CHECK=512 -I . asl_ram_sp.v asl_flt_first.v asl_flt_wbuf.v asl_flt_sweep.v asl_flt_mark.v asl_flt.v asl_flt_formal.sv --top asl_flt_formal
 prep -top asl_flt_formal
 memory_map
 opt -fast
@@ -128,5 +137,6 @@ rtl/lib/asl_ram_sp.v
 rtl/units/asl_flt_first.v
 rtl/units/asl_flt_wbuf.v
 rtl/units/asl_flt_sweep.v
+rtl/units/asl_flt_mark.v
 rtl/units/asl_flt.v
 dv/formal/flt/asl_flt_formal.sv
