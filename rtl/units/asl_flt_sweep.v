@@ -19,6 +19,7 @@ module asl_flt_sweep (
     wr_idx,
     wb_v,
     wb_idx,
+    marked,
     sw_ce,
     sw_we,
     sw_row,
@@ -30,11 +31,13 @@ module asl_flt_sweep (
 
   parameter ROWS = ASL_FLT_ROWS;
   parameter ROW_W = ASL_FLT_ROW_W;
-  parameter WB_DEPTH = 16;
+  parameter WB_DEPTH = ASL_FLT_WB_DEPTH;
   parameter FLIGHT = 12;
+  parameter MARK_W = ASL_FLT_MARK_W;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam HALF = ASL_FLT_BANKS / 2;
+  localparam MARKS = 1 << MARK_W;
 
   localparam [1:0] SW_READ = 2'd0;
   localparam [1:0] SW_WAIT = 2'd1;
@@ -42,6 +45,7 @@ module asl_flt_sweep (
   localparam [1:0] SW_DONE = 2'd3;
 
   localparam [ASL_TS_W-1:0] TS_MAX = {ASL_TS_W{1'b1}};
+  localparam [ASL_TS_W-1:0] CLEAR_MIN = ASL_FLT_CLEAR_MIN;
   localparam [ROW_W-1:0] LAST_ROW = ROWS[ROW_W-1:0] - 1'b1;
 
   input wire clk;
@@ -67,6 +71,9 @@ module asl_flt_sweep (
   input wire [WB_DEPTH-1:0] wb_v;
   input wire [WB_DEPTH*IDX_W-1:0] wb_idx;
 
+  // drop marks, one bit per row group
+  input wire [MARKS-1:0] marked;
+
   // bank requests
   output wire [ASL_FLT_BANKS-1:0] sw_ce;
   output wire [ASL_FLT_BANKS-1:0] sw_we;
@@ -83,13 +90,10 @@ module asl_flt_sweep (
   reg  [     ASL_TS_W-1:0] sw_quanta_q;
   reg                      sw_over_q;
 
-  wire [     ASL_TS_W-1:0] sw_limit = (TS_MAX - csr_gap) >> 1;
-
-  // Entries are visited at least once every sw_limit quanta, so one that is
-  // younger than TS_MAX - sw_limit now cannot wrap before the next visit. Only
-  // older entries are cleared, which saves the writes of flowlets that end and
-  // are overwritten before their timestamps could wrap.
-  wire [     ASL_TS_W-1:0] sw_clear_age = TS_MAX - sw_limit;
+  // clear age and pass limit
+  wire                     sw_gap_large = csr_gap > CLEAR_MIN;
+  wire [     ASL_TS_W-1:0] sw_clear_age = sw_gap_large ? csr_gap : CLEAR_MIN;
+  wire [     ASL_TS_W-1:0] sw_limit = (TS_MAX - sw_clear_age) >> 1;
   wire                     sw_tick = age_now_q != sw_prev_q;
   wire                     sw_over = sw_quanta_q > sw_limit;
 
@@ -125,8 +129,11 @@ module asl_flt_sweep (
 
       wire [IDX_W-1:0] sw_idx = {sw_row_q, b[ASL_FLT_BANK_W-1:0]};
       wire [ASL_ENT_W-1:0] sw_rd = ram_rdata[b*ASL_ENT_W+:ASL_ENT_W];
-      wire [ASL_TS_W-1:0] sw_age = age_now_q - sw_rd[ASL_ENT_TS_LSB+:ASL_TS_W];
-      wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > sw_clear_age);
+      // Aged from the timestamp of the read cycle. The first descriptor that
+      // can read the cleared entry is of that cycle, so its age is as large.
+      wire [ASL_TS_W-1:0] sw_age = sw_prev_q - sw_rd[ASL_ENT_TS_LSB+:ASL_TS_W];
+      wire sw_marked = marked[sw_row_q[MARK_W-1:0]];
+      wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > sw_clear_age) & ~sw_marked;
       wire [ROW_W-1:0] sw_drain_row = (b < HALF) ? drain_row_lo : drain_row_hi;
 
       // staled entry, valid cleared and parity redone
