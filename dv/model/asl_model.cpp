@@ -901,6 +901,7 @@ void Model::run_sweeper() {
           if (!free) break;
           engine.state      = kSweepCheck;
           engine.read_at    = c;
+          engine.read_stamp = now;
           engine.drained_at = -1;
           engine.bad        = flt_bad_[lane][index];
           engine.entry      = table_[lane][index];
@@ -908,7 +909,7 @@ void Model::run_sweeper() {
         case kSweepCheck: {
           // the power-up row of cycle 1 is unknown, and its write lands before the first clear
           bool old_enough = c >= kClearFirst && engine.entry.valid &&
-                            ((now - static_cast<uint32_t>(engine.entry.ts)) & 0xFFF) > age_max;
+                            ((engine.read_stamp - static_cast<uint32_t>(engine.entry.ts)) & 0xFFF) > age_max;
           bool kept_mark  = marked(lane, index);
           bool expired    = old_enough && !engine.bad && !kept_mark;
           if (old_enough && engine.bad) sweeper.bad_skips.push_back({c, static_cast<uint32_t>(index)});

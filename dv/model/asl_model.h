@@ -625,6 +625,7 @@ class Model {
     SweepState state   = kSweepRead;
     int        row     = 0;
     int64_t    read_at = 0;
+    uint32_t   read_stamp = 0;   // timestamp of the read cycle, which ages the entry
     int64_t    drained_at = -1;  // first drain of the row's index after the read
     Entry      entry;
     bool       bad     = false;
