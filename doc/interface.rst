@@ -303,7 +303,10 @@ A + 2L <= 4095 quanta old at the next, and no entry wraps. The clear age
 stays at 2047 or more for small gaps because every clear is a bank write and
 younger stale entries are found stale by a lookup anyway. A sweep write is
 cancelled when the lane looks up, writes or drains the entry after the
-sweeper read it, so the sweeper changes no decision.
+sweeper read it, so the sweeper changes no decision of the class rule of
+section 5.3. The fallback of section 5.11 judges the valid bit without the
+age, so a fallback start keeps the path of its own entry when the sweeper
+has not cleared it yet and takes the hash path when it has.
 
 The rules below are given for one lane. They are exact for SWEEP_OVR and,
 with section 5.10, for FLT_WRITES. Each lane's sweeper depends only on the

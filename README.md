@@ -28,7 +28,7 @@ Verilog-2005 for the ASAP7 flow at 320 MHz.
 ## Features
 
 - Four lanes, one decision per lane per cycle, fixed 16-cycle latency, no stall and no drop.
-- 16K flowlet entries per lane in eight 2048x39 single-port banks, with a write buffer, in-flight forwarding and a sweeper that keeps timestamps from wrapping. Packets of one lane behave as if processed one at a time.
+- 16K flowlet entries per lane in eight 2048x39 single-port banks, with a write buffer, in-flight forwarding and a sweeper that keeps timestamps from wrapping. Packets of one lane behave as if processed one at a time. A start takes the congestion choice only when the write buffer is sure to take its write, and a dropped write marks its index, so a flow keeps its path through writes that the banks cannot take.
 - Programmable gap (1 to 3072 quanta) and quantum (64 ns to 4.096 us).
 - 256 groups of 256 slots, atomic per-group commit from a shadow copy, and a weighted live member select for slots whose member is down.
 - A weight of 1 to 15 for each uplink (WEIGHT0..7), taken by each descriptor with its status snapshot. The remap of a down slot member divides by the total weight of the live members, and the tiles share ties by weight with a pointer and run count for each group.
@@ -85,7 +85,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it only in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`). "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the five repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, and a registered reset stage for each unit), which no netlist or layout figure below includes. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -114,7 +114,9 @@ Each figure was measured by the make target in its row, on the design named in i
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 80 rows, 75 killed, 2 waived with reasons, 3 proved equivalent; 24 rows drawn on the adaptive gap lines; M32 and M79 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, and the reset of the decision stamp delay line, which holds data only) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59`) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
-| Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
+| Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded) for GAP 1 to 2015 with no dropped write, assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
+| A flow keeps its path through dropped flowlet writes: 40 new flows of one bank on lane 0 one a cycle and then again, and 60 at line rate (14 in 15 cycles) | every second packet on the uplink of the first | met, 0 of 40 flows moved with 22 writes dropped and 12 second packets taken by the fallback; 0 of 60 moved at line rate with 57 dropped; 0 of 8 continuing flows moved at GAP 3 with 49 timestamp writes of hits dropped | RTL, full build | `make test-top_keep_drop_full test-top_keep_drop_line_full` |
+| An entry visited just under the clear age early in one pass and late in the next, both passes within the limit, 64 ns quanta, GAP 1000 | cleared before its timestamp wraps | met, the flow's next packet starts; a marked entry past the clear age is left | RTL, builds with flowlets | `make test-top_sweep_wrap_pass_full test-top_sweep_wrap_pass_hash_flowlet` |
 | Lane class rule with two gaps (hit within G, collision within GAP), against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
 | Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL before the weighted remap (39e0cb8 against d856c1a) | `make equiv-chg_lane` |
 | Write buffer against its revision before the drain picks were made with and without the pushed entry | proved equal | proved by k-induction (unbounded), every output and register; a copy with one pick's push select inverted fails | RTL | `make formal-wbuf_equiv` |
@@ -145,7 +147,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 
 - The single minima of the block test on the release 1.1 netlist (`make gate-block`) come from leaf-to-leaf feedback, with the local estimators only raising the loaded uplinks, so no gate-level choice has a single minimum set by the local estimators alone.
 - T2W misses its target with max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), because the worst uplinks are 100G members loaded by flows kept inside their flowlets, while the congestion choices are shared nearly evenly by weight (other seeds and the designs tried in `doc/testplan.rst` section 2.1).
-- `make formal-csr_equiv` leaves out transfers to WEIGHT0..7, which the earlier revision of `asl_csr` does not have. Those registers are checked by the unit tests and the bound assertions only.
+- `make formal-csr_equiv` leaves out transfers to WEIGHT0..7 and the adaptive gap events, which the earlier revision of `asl_csr` does not have. Those registers and the set and clear of IRQ_STATUS bits 11 to 13 are checked by the unit tests and the bound assertions only.
 - `make timing` (full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040) and was not run on the release 1.2 netlist, so every placed figure comes from the coarse placement of `make timing-quick` (`doc/implementation.rst` section 1.1).
 - The adaptive gap misses the plan's cell budget with 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, mostly because the freshness state of `asl_gap` is held in flops, while its 13 macros are within the budget (`doc/implementation.rst` section 1.2).
 - T5 does not separate the feature from a fixed gap, because with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets (`make test-top_t5_gap200_full`), as congestion choices at flowlet starts keep the balance without re-pathing, while the 2 us fixed gap reorders packets (`make test-top_t5_gap2_full`).
@@ -165,8 +167,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_sel` with its tie tables (`make pnr-sel`, 28,892 cells after synthesis) and `asl_gap` (`make pnr-gap`, 44,866 in its unit synthesis) are past the 20,000 cells at which units are laid out in parts and were laid out whole, so their detailed routings need 16.2 and 13.2 GB at six threads and finished only with no other large layout beside them (`doc/implementation.rst` section 2.7).
 - A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) has not been run to the block test's batch for the bits of G (`make gate-block`), because both runs were stopped for memory before row 9,341, where that batch starts (`doc/implementation.rst` section 3.2).
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
-- The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap and no wrap, so those cases are covered by simulation only.
-- The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, so the full table and other cases are covered by simulation only.
+- The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap of 1 to 2015 quanta and no wrap, so those cases, the cover rule and the drop marks are covered by simulation and the bound assertions only. `make formal-lane_gap` takes the cover and mark flags as free inputs.
+- The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, and its harness opens pick reads from cycle 1, so the full table, the reads before cycle 136 after reset and other cases are covered by simulation and the bound assertions only.
 - The 285 RAM macros take 465 mW at both T3 loads, because the platform's stand-in Liberty views charge the clock pin's internal power in every cycle whatever the chip enable does.
 - 2,601 register bits (mainly the `asl_fbtx` tables, idle in T3) take propagated activity in `make power`, because the mapper does not follow their arrays, and the mapping has not been checked against a gate-level simulation.
 - At 10% load T3 writes 0.99 flowlet entries a packet (`make test-top_t3_load10_full`, model 0.993), because the packets of a flow are then 40 cycles (125 ns) apart, more than the 64 ns quantum.
@@ -185,3 +187,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
+- The five repairs of `doc/design_review.rst` section 10 have no layout. `asl_flt`, `asl_lane`, `asl_fbtx`, `asl_csr` and `asl_top` changed, every unit run now takes `rst_n` with input delays, and the existing layout reports have no recovery and removal record, which `syn/pnr_table.py` now requires, so every unit, part and parent must be laid out again. The layout and gate-level rows above are of the RTL before the repairs, with the reset false-pathed, and the routed `asl_fbtx` parent still answers picks before cycle 136 from power-up rows.
+- A dropped write keeps its mark for more than GAP quanta over 64 indices of a lane (index bits [10:3]), and the sweeper leaves marked rows, so drops that keep one mark set over several passes can let an entry outlast the clear age and read fresh again after the mark is gone. This was found by reasoning and is not tested.
+- Starts that are not covered or are marked take the hash path instead of a congestion choice, so traffic that fills a lane's write buffer on one bank loses congestion choices on that lane. The effect on T2 and T5 traffic, which does not fill the buffer, was not measured apart from those tests passing.
+- T3 counts FLT_WRITES over 30,000 cycles, less than the sweeper's clear age of 2,047 quanta at 64 ns, so no ended flow is cleared in its window. In a longer run each ended flow adds one sweeper write, about 0.05 a packet, which would take the write figure to about 0.29 against 0.25. This was found by reasoning and not measured.
