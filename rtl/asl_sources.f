@@ -2,6 +2,7 @@ rtl/lib/asl_ram_sp.v
 rtl/lib/asl_ram_rf.v
 rtl/lib/asl_cg.v
 rtl/lib/asl_rst_sync.v
+rtl/lib/asl_rst_pipe.v
 rtl/lib/asl_onehot_mux.v
 -f rtl/units/asl_hash.f
 -f rtl/units/asl_lane.f

@@ -99,6 +99,8 @@ module asl_top (
   endgenerate
 
   // ---------------------------------------------------------------- reset
+  // Every unit takes its reset from a stage flop of its own, placed beside
+  // it, so the synchronizer drives one flop a unit rather than the whole tree.
   wire rst_sync_n;
 
   asl_rst_sync u_rst_sync (
@@ -275,12 +277,20 @@ module asl_top (
   wire [2:0] gap_ev_drop;
 
   // ---------------------------------------------------------------- registers
+  wire rst_csr_n;
+
+  asl_rst_pipe u_rst_pipe_csr (
+      .clk      (clk),
+      .rst_in_n (rst_sync_n),
+      .rst_out_n(rst_csr_n)
+  );
+
   asl_csr #(
       .ASL_CONG   (ASL_CONG),
       .ASL_FLOWLET(ASL_FLOWLET)
   ) u_csr (
       .clk             (clk),
-      .rst_n           (rst_sync_n),
+      .rst_n           (rst_csr_n),
       .psel            (psel),
       .penable         (penable),
       .pwrite          (pwrite),
@@ -370,9 +380,17 @@ module asl_top (
   );
 
   // ---------------------------------------------------------------- timebase and init
+  wire rst_age_n;
+
+  asl_rst_pipe u_rst_pipe_age (
+      .clk      (clk),
+      .rst_in_n (rst_sync_n),
+      .rst_out_n(rst_age_n)
+  );
+
   asl_age u_age (
       .clk             (clk),
-      .rst_n           (rst_sync_n),
+      .rst_n           (rst_age_n),
       .csr_clk_period  (csr_clk_period),
       .csr_quantum     (csr_quantum),
       .csr_gap         (csr_gap),
@@ -402,9 +420,17 @@ module asl_top (
   assign dec_stamp = {ASL_LANES{age_dec_stamp}};
 
   // ---------------------------------------------------------------- hashes
+  wire rst_hash_n;
+
+  asl_rst_pipe u_rst_pipe_hash (
+      .clk      (clk),
+      .rst_in_n (rst_sync_n),
+      .rst_out_n(rst_hash_n)
+  );
+
   asl_hash u_hash (
       .clk          (clk),
-      .rst_n        (rst_sync_n),
+      .rst_n        (rst_hash_n),
       .csr_seed0    (csr_seed0),
       .csr_seed1    (csr_seed1),
       .age_seed_load(age_seed_load),
@@ -415,9 +441,17 @@ module asl_top (
   );
 
   // ---------------------------------------------------------------- group tables
+  wire rst_chg_n;
+
+  asl_rst_pipe u_rst_pipe_chg (
+      .clk      (clk),
+      .rst_in_n (rst_sync_n),
+      .rst_out_n(rst_chg_n)
+  );
+
   asl_chg u_chg (
       .clk              (clk),
-      .rst_n            (rst_sync_n),
+      .rst_n            (rst_chg_n),
       .uplink_up        (uplink_up),
       .csr_admin_down   (csr_admin_down),
       .csr_weight       (csr_weight),
@@ -454,12 +488,20 @@ module asl_top (
   genvar lane;
   generate
     for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_lane
+      wire rst_lane_n;
+
+      asl_rst_pipe u_rst_pipe_lane (
+          .clk      (clk),
+          .rst_in_n (rst_sync_n),
+          .rst_out_n(rst_lane_n)
+      );
+
       asl_lane #(
           .ASL_CONG   (ASL_CONG),
           .ASL_FLOWLET(ASL_FLOWLET)
       ) u_lane (
           .clk              (clk),
-          .rst_n            (rst_sync_n),
+          .rst_n            (rst_lane_n),
           .desc_valid       (desc_valid[lane]),
           .desc_key         (desc_key[lane*ASL_KEY_W+:ASL_KEY_W]),
           .desc_group       (desc_group[lane*ASL_GROUP_W+:ASL_GROUP_W]),
@@ -513,9 +555,17 @@ module asl_top (
       );
 
       if (ASL_FLOWLET != 0) begin : g_flt
+        wire rst_flt_n;
+
+        asl_rst_pipe u_rst_pipe_flt (
+            .clk      (clk),
+            .rst_in_n (rst_sync_n),
+            .rst_out_n(rst_flt_n)
+        );
+
         asl_flt u_flt (
             .clk              (clk),
-            .rst_n            (rst_sync_n),
+            .rst_n            (rst_flt_n),
             .lane_flt_valid_s3(lane_flt_valid_s3[lane]),
             .lane_index_s3    (lane_index_s3[lane*ASL_FLT_INDEX_W+:ASL_FLT_INDEX_W]),
             .flt_entry_s7     (flt_entry_s7[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
@@ -561,9 +611,17 @@ module asl_top (
   // ---------------------------------------------------------------- congestion units
   generate
     if (ASL_CONG != 0) begin : g_cong
+      wire rst_dre_n;
+
+      asl_rst_pipe u_rst_pipe_dre (
+          .clk      (clk),
+          .rst_in_n (rst_sync_n),
+          .rst_out_n(rst_dre_n)
+      );
+
       asl_dre u_dre (
           .clk          (clk),
-          .rst_n        (rst_sync_n),
+          .rst_n        (rst_dre_n),
           .tx_valid     (tx_valid),
           .tx_uplink    (tx_uplink),
           .tx_bytes     (tx_bytes),
@@ -573,9 +631,17 @@ module asl_top (
           .dre_metric   (dre_metric)
       );
 
+      wire rst_fbrx_n;
+
+      asl_rst_pipe u_rst_pipe_fbrx (
+          .clk      (clk),
+          .rst_in_n (rst_sync_n),
+          .rst_out_n(rst_fbrx_n)
+      );
+
       asl_fbrx u_fbrx (
           .clk            (clk),
-          .rst_n          (rst_sync_n),
+          .rst_n          (rst_fbrx_n),
           .arr_valid      (arr_valid),
           .arr_shim       (arr_shim),
           .fbrx_fl_valid  (fbrx_fl_valid),
@@ -593,9 +659,17 @@ module asl_top (
           .fbrx_ev_arrival(fbrx_ev_arrival)
       );
 
+      wire rst_ctb_n;
+
+      asl_rst_pipe u_rst_pipe_ctb (
+          .clk      (clk),
+          .rst_in_n (rst_sync_n),
+          .rst_out_n(rst_ctb_n)
+      );
+
       asl_ctb u_ctb (
           .clk             (clk),
-          .rst_n           (rst_sync_n),
+          .rst_n           (rst_ctb_n),
           .fbrx_fl_valid   (fbrx_fl_valid),
           .fbrx_fl_leaf    (fbrx_fl_leaf),
           .fbrx_fl_tag     (fbrx_fl_tag),
@@ -635,9 +709,17 @@ module asl_top (
           .ctb_tl_drop_count (ctb_tl_drop_count)
       );
 
+      wire rst_skew_n;
+
+      asl_rst_pipe u_rst_pipe_skew (
+          .clk      (clk),
+          .rst_in_n (rst_sync_n),
+          .rst_out_n(rst_skew_n)
+      );
+
       asl_skew u_skew (
           .clk             (clk),
-          .rst_n           (rst_sync_n),
+          .rst_n           (rst_skew_n),
           .csr_skew_en     (csr_skew_en),
           .csr_stamp_shift (csr_stamp_shift),
           .csr_skew_classes(csr_skew_classes),
@@ -659,9 +741,17 @@ module asl_top (
           .skew_ev_perr    (skew_ev_perr)
       );
 
+      wire rst_gap_n;
+
+      asl_rst_pipe u_rst_pipe_gap (
+          .clk      (clk),
+          .rst_in_n (rst_sync_n),
+          .rst_out_n(rst_gap_n)
+      );
+
       asl_gap u_gap (
           .clk             (clk),
-          .rst_n           (rst_sync_n),
+          .rst_n           (rst_gap_n),
           .fbrx_rp_valid   (fbrx_rp_valid),
           .fbrx_tl_leaf    (fbrx_tl_leaf),
           .fbrx_payload    (fbrx_payload),
@@ -684,9 +774,17 @@ module asl_top (
           .gap_ev_drop     (gap_ev_drop)
       );
 
+      wire rst_sel_n;
+
+      asl_rst_pipe u_rst_pipe_sel (
+          .clk      (clk),
+          .rst_in_n (rst_sync_n),
+          .rst_out_n(rst_sel_n)
+      );
+
       asl_sel u_sel (
           .clk             (clk),
-          .rst_n           (rst_sync_n),
+          .rst_n           (rst_sel_n),
           .lane_tile_req_s9(lane_tile_req_s9),
           .lane_leaf_s9    (lane_leaf_s9),
           .lane_group_s8   (lane_group_s8),
@@ -816,11 +914,19 @@ module asl_top (
   endgenerate
 
   // ---------------------------------------------------------------- feedback picks
+  wire rst_fbtx_n;
+
+  asl_rst_pipe u_rst_pipe_fbtx (
+      .clk      (clk),
+      .rst_in_n (rst_sync_n),
+      .rst_out_n(rst_fbtx_n)
+  );
+
   asl_fbtx #(
       .PICK_TABLE(ASL_CONG)
   ) u_fbtx (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_n             (rst_fbtx_n),
       .pick_valid        (pick_valid),
       .pick_ready        (pick_ready),
       .pick_leaf         (pick_leaf),

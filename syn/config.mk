@@ -312,6 +312,14 @@ endif
 export SYNTH_HDL_FRONTEND    = slang
 export SYNTH_ARGS            = -noabc
 export SYNTH_HIERARCHICAL    = 1
+
+# The reset stages in asl_top are identical flops on the same input, and
+# opt_merge would fold them into one that drives every unit again, because
+# modules under the platform's SYNTH_MINIMUM_KEEP_SIZE are flattened. The
+# stage module carries (* keep_hierarchy *) in its source instead of being
+# named in SYNTH_KEEP_MODULES, which takes exact module names and fails on
+# the per-instance names (asl_rst_pipe$asl_top.u_rst_pipe_csr) that the slang
+# frontend gives it.
 export ADDER_MAP_FILE        =
 
 # ---------------------------------------------------------------- macros

@@ -25,8 +25,9 @@ set block_run [expr { ![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) e
 
 # The chip's rst_n is asynchronous and reaches only u_rst_sync, whose
 # release is timed from its own flops, so this one path is false. Inside the
-# block every unit's rst_n is the synchronizer's output, and a unit, part or
-# parent run times it as a data input (see the unit budgets below).
+# block every unit's rst_n is the output of its own reset stage, a flop that
+# the synchronizer clears, and a unit, part or parent run times it as a data
+# input (see the unit budgets below).
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
 if { $block_run } {
   set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_n]]
@@ -73,12 +74,15 @@ set unit_out_min    20
 # least this much inside the unit.
 set unit_through    300
 
-# The rst_n of every unit, part and parent is the output of the
-# synchronizer flop in asl_top, spread to about 20,000 flops, the clock-gate
-# enables and pick_ready by a reset tree that no unit run sees. Its maximum
-# input delay is reg_launch for the flop plus reset_tree for a buffered net
-# across the block. Its minimum is unit_in_min, the flop's BC clock-to-Q with
-# no credit for the tree, so removal is checked as strictly as hold.
+# The rst_n of every unit, part and parent is the output of the unit's reset
+# stage in asl_top, a flop placed beside the unit, and a tree inside the unit
+# spreads it to the unit's flops, clock-gate enables and pick_ready. No unit
+# run sees the stage or the tree's wire out of the unit, and the largest
+# unit (asl_sel, over 5,000 reset flops in two tiles) spans much of the
+# block, so the maximum input delay stays reg_launch for the flop plus
+# reset_tree for a buffered net of that reach. Its minimum is unit_in_min,
+# the flop's BC clock-to-Q with no credit for the tree, so removal is checked
+# as strictly as hold.
 set reset_tree      800
 
 # Connections with logic on both sides, each split between the sender's

@@ -10,7 +10,7 @@ into multiplexers, and each port is classed:
 
   reg    output driven straight by a flop Q
   flop   input that reaches flop D pins only
-  reset  rst_n, the output of the reset synchronizer in asl_top
+  reset  rst_n, the output of the unit's reset stage in asl_top
   logic  anything else (gates, macro pins, clock gate enables)
 
 The connections of asl_top pair every output with its receiving inputs, and
@@ -41,7 +41,8 @@ FLOPS = {"$dff", "$adff"}
 SKIPPED_PORTS = {"clk"}
 RESET_PORT = "rst_n"
 SYNCHRONIZER = "asl_rst_sync"
-NOT_UNITS = {SYNCHRONIZER}
+RESET_STAGE = "asl_rst_pipe"
+NOT_UNITS = {SYNCHRONIZER, RESET_STAGE}
 
 
 # ---------------------------------------------------------------- tool runs
@@ -201,6 +202,7 @@ def connections(top):
                 receivers[bit].add(("chip", name))
 
     glue = []
+    stage_outputs = []
     for cell_name, cell in top["cells"].items():
         unit = unit_of(cell["type"])
         if unit == SYNCHRONIZER:
@@ -208,6 +210,19 @@ def connections(top):
                 if cell["port_directions"][pin] == "output":
                     for bit in bits:
                         driver_of[bit] = ("sync", pin)
+            continue
+        if unit == RESET_STAGE:
+            for pin, bits in cell["connections"].items():
+                if pin in SKIPPED_PORTS:
+                    continue
+                for bit in bits:
+                    if isinstance(bit, str):
+                        continue
+                    if cell["port_directions"][pin] == "output":
+                        driver_of[bit] = ("stage", pin)
+                        stage_outputs.append((cell_name, bit))
+                    else:
+                        receivers[bit].add(("stage", pin))
             continue
         if unit in NOT_UNITS:
             continue
@@ -245,6 +260,12 @@ def connections(top):
         if sender == ("chip", RESET_PORT):
             sys.exit(f"port_budget: chip {RESET_PORT} reaches {receiver[0]}.{receiver[1]} "
                      f"without the synchronizer")
+
+    # The reset budget assumes one stage flop beside each unit.
+    for cell_name, bit in stage_outputs:
+        if len(receivers.get(bit, ())) != 1:
+            sys.exit(f"port_budget: reset stage {cell_name} drives "
+                     f"{len(receivers.get(bit, ()))} inputs, not one unit {RESET_PORT}")
     return pairs
 
 
@@ -351,11 +372,20 @@ def budgets(classes, pairs, values, splits):
     in_max = collections.defaultdict(list)
     for sender, receiver in pairs:
         if sender[0] == "sync":
-            if receiver[0] == "chip" or receiver[1] != RESET_PORT:
+            if receiver[0] != "stage":
                 errors.append(f"synchronizer output reaches {receiver[0]}.{receiver[1]}, "
+                              f"not a reset stage")
+            continue
+        if receiver[0] == "stage":
+            errors.append(f"reset stage input {receiver[1]} is driven by "
+                          f"{sender[0]}.{sender[1]}, not the synchronizer")
+            continue
+        if sender[0] == "stage":
+            if receiver[0] == "chip" or receiver[1] != RESET_PORT:
+                errors.append(f"reset stage output reaches {receiver[0]}.{receiver[1]}, "
                               f"not a unit {RESET_PORT}")
             else:
-                in_max[receiver].append(("sync", launch + values["reset_tree"]))
+                in_max[receiver].append(("stage", launch + values["reset_tree"]))
             continue
         if sender[0] == "chip" or receiver[0] == "chip":
             if sender[0] != "chip":
@@ -412,7 +442,7 @@ def write_budget(path, revision, classes, directions, out_max, in_max, values, p
     for part in parts:
         classes[(part, RESET_PORT)] = "reset"
         directions[(part, RESET_PORT)] = "input"
-        in_max[(part, RESET_PORT)] = [("sync", reset_max)]
+        in_max[(part, RESET_PORT)] = [("stage", reset_max)]
     for unit, port in sorted(classes):
         if directions[(unit, port)] == "input":
             needs = in_max.get((unit, port))
@@ -481,8 +511,8 @@ def main():
     units = {unit for unit, _ in classes}
     for unit in sorted(units):
         if directions.get((unit, RESET_PORT)) == "input" and \
-                not any(kind == "sync" for kind, _ in in_max.get((unit, RESET_PORT), [])):
-            errors.append(f"{unit}.{RESET_PORT} is not driven by the synchronizer")
+                not any(kind == "stage" for kind, _ in in_max.get((unit, RESET_PORT), [])):
+            errors.append(f"{unit}.{RESET_PORT} is not driven by a reset stage")
     parts, part_errors = part_resets(work / "design.il", units, layout_modules())
     errors += part_errors
 

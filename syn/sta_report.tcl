@@ -15,9 +15,9 @@ read_verilog $::env(ASL_NETLIST)
 link_design asl_top
 read_sdc syn/constraints.sdc
 
-# The reset net is not yet buffered, so its recovery, removal and
-# clock-gate enable paths carry the unbuffered fan-out of the synchronizer
-# and show what the reset tree must make up at placement.
+# The reset nets are not yet buffered, so their recovery, removal and
+# clock-gate enable paths carry the unbuffered fan-out of each unit's reset
+# stage and show what the reset trees must make up at placement.
 set sta_recovery_removal_checks_enabled 1
 
 # ---------------------------------------------------------------- setup
@@ -26,20 +26,20 @@ report_checks -path_delay max -path_group clk -group_path_count 3 -fields {slew 
 report_worst_slack -max
 report_tns
 
-# The unbuffered reset net leads the list above, so the worst endpoint whose
+# The unbuffered reset nets lead the list above, so the worst endpoint whose
 # worst path starts elsewhere is printed as the data-path estimate.
 set data_worst ""
 foreach path_end [find_timing_paths -path_delay max -path_group clk \
                     -group_path_count 5000 -endpoint_path_count 1] {
   set start [get_full_name [get_property $path_end startpoint]]
-  if { ![string match u_rst_sync* $start] } {
+  if { ![string match u_rst_sync* $start] && ![string match *u_rst_pipe_* $start] } {
     set data_worst [format "data setup worst slack %.3f from %s to %s" \
       [expr { [$path_end slack] * 1e12 }] $start [get_full_name [get_property $path_end endpoint]]]
     break
   }
 }
 if { $data_worst eq "" } {
-  error "no setup path outside the reset net among the 5,000 worst endpoints"
+  error "no setup path outside the reset nets among the 5,000 worst endpoints"
 }
 puts $data_worst
 

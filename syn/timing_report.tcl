@@ -8,11 +8,19 @@ estimate_parasitics -placement
 
 # Recovery and removal are checked at every flop that the synchronized
 # reset releases. The run stops if the tool has them switched off or finds
-# none, because the release would then go untimed.
+# none, because the release would then go untimed. The synchronizer drives
+# one stage flop a unit (u_rst_pipe_*), and each stage drives its unit.
 set sta_recovery_removal_checks_enabled 1
-set reset_cells [get_cells u_rst_sync*]
-if { [llength $reset_cells] == 0 } {
+set sync_cells [get_cells u_rst_sync*]
+if { [llength $sync_cells] == 0 } {
   error "reset synchronizer cells u_rst_sync* not found"
+}
+set stage_cells [get_cells *u_rst_pipe_*]
+if { [llength $stage_cells] == 0 } {
+  set stage_cells [get_cells -hierarchical *u_rst_pipe_*]
+}
+if { [llength $stage_cells] == 0 } {
+  error "reset stage cells *u_rst_pipe_* not found"
 }
 
 set corner  WC
@@ -90,7 +98,9 @@ foreach role {recovery removal} {
     error "no $role check found, the reset release is not timed"
   }
 }
-print_roles "Paths from the reset synchronizer by check" $corner $check_roles $reset_cells
+puts "\nreset stage cells: [llength $stage_cells]"
+print_roles "Paths from the reset synchronizer by check" $corner $check_roles $sync_cells
+print_roles "Paths from the unit reset stages by check" $corner $check_roles $stage_cells
 
 # ---------------------------------------------------------------- reset release
 puts "\n== 20 worst recovery endpoints"

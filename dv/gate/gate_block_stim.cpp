@@ -23,7 +23,7 @@ using asl::kLanes;
 
 // ---------------------------------------------------------------- run shape
 constexpr int kResetRows    = 8;
-constexpr int kReleaseRows  = 2;
+constexpr int kReleaseRows  = 3;
 constexpr int kFlexAccess   = 8;   // access cycles a WIN_DATA transfer may wait
 constexpr int kIrqSettle    = 4;   // cycles an exact interrupt change may take to reach irq
 constexpr int kCommitSettle = 48;  // cycles a commit may take to raise COMMIT_DONE

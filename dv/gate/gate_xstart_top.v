@@ -12,7 +12,7 @@ module gate_xstart_top;
   localparam APB_WAIT_MAX = 16;
   localparam HALF_PERIOD = 1600;
   localparam RESET_CYCLES = 8;
-  localparam QUIET_CYCLES = 2;
+  localparam QUIET_CYCLES = 3;
   localparam INIT_CYCLES = 2200;
   localparam DESC_CYCLES = 16;
   localparam DRAIN_CYCLES = 40;
@@ -23,7 +23,7 @@ module gate_xstart_top;
 
   // ---------------------------------------------------------------- control checks
   // Sampled mid-cycle, from the first cycle of reset. Outputs must be low in
-  // reset and in the two cycles after it, and known in every cycle.
+  // reset and in the three cycles after it, and known in every cycle.
   wire    [CONTROL_W-1:0] control = {dec_valid, pick_ready, rsp_valid, pready, pslverr, irq};
   integer                 cycle;
   integer                 errors;

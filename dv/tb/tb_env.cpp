@@ -93,7 +93,7 @@ void Env::reset(int low_cycles) {
     tick();
   }
 
-  // release between edges, then two synchronizer cycles
+  // release between edges, then the synchronizer and the unit stage
   top_->rst_n = 1;
   top_->eval();
   model_.reset(new asl::Model(cong_, flowlet_));
@@ -114,7 +114,7 @@ void Env::reset(int low_cycles) {
   admin_next_      = 0;
   admin_effective_ = -1;
   last_snap_       = ~0ull;
-  cycle_           = -2;
+  cycle_           = -3;
 }
 
 // -------------------------------------------------------------- port drive
@@ -162,7 +162,7 @@ void Env::check_outputs() {
   if (cycle_ < 0 && sim_cycles_ == 0) return;
   if (cycle_ < 0) {
     if (top_->dec_valid || top_->rsp_valid || top_->pready || top_->pick_ready || top_->irq)
-      fail("output high in reset or its two release cycles: dec_valid=" + hex(top_->dec_valid) +
+      fail("output high in reset or its three release cycles: dec_valid=" + hex(top_->dec_valid) +
            " rsp_valid=" + hex(top_->rsp_valid) + " pready=" + hex(top_->pready) +
            " pick_ready=" + hex(top_->pick_ready) + " irq=" + hex(top_->irq));
     return;

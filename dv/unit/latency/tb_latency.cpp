@@ -83,7 +83,7 @@ class Bench {
       due_.clear();
       apb_state_ = 0;
     }
-    if (!asserted && !rst_n_) cycle0_ = now_ + 2;
+    if (!asserted && !rst_n_) cycle0_ = now_ + 3;
     rst_n_ = !asserted;
   }
   void set_traffic(Traffic traffic) { traffic_ = traffic; }
@@ -306,7 +306,7 @@ static void release_with_access(Bench& bench, Traffic after) {
   bench.run(3);
   bench.read_id_at_cycle0();
   bench.set_reset(false);
-  bench.run(2);  // the two synchronizer cycles, descriptors still ignored
+  bench.run(3);  // the three release cycles, descriptors still ignored
   bench.set_traffic(Traffic::kNone);
   bench.run(1);  // cycle 0
   bench.run(kLatency + 4);
