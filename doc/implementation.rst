@@ -151,11 +151,23 @@ growth is 3,397 cells (``make synth``), because others came out smaller
 -----------------
 
 The chip's ``rst_n`` is asserted asynchronously and released through
-``u_rst_sync`` (``asl_rst_sync``, two flops) in ``asl_top``. Its output,
-``rst_sync_n``, is the ``rst_n`` of every unit and reaches about 20,000
-flops, the clock-gate enables of ``asl_chg``, ``asl_csr``, ``asl_dre`` and
-``asl_sel_tie`` and the ``pick_ready`` outputs of ``asl_fbtx``. Its release
-is timed like any other path launched by a flop of the clock.
+``u_rst_sync`` (``asl_rst_sync``, two flops) in ``asl_top``. The
+synchronizer output, ``rst_sync_n``, clears one reset stage for each unit
+instance (``asl_rst_pipe``, one flop, named ``u_rst_pipe_<unit>``), and the
+output of each stage is the ``rst_n`` of its unit alone. The full build has
+19 stages (``asl_csr``, ``asl_age``, ``asl_hash``, ``asl_chg``, ``asl_fbtx``,
+four lanes, four flowlet units and the six congestion units). Assertion
+passes through every stage asynchronously, and the release reaches the units
+one clock edge after it leaves the synchronizer, so it takes three edges in
+all. Every stage is released in the same cycle, because all of them take
+the same synchronizer output.
+
+A stage placed beside its unit leaves the synchronizer net with one load a
+unit, and the reset tree of each unit spans that unit rather than the
+block. The stage module carries ``(* keep_hierarchy *)``, because synthesis
+flattens small modules and then merges identical flops on the same input
+into one. The release is timed like any other path launched by a flop of the
+clock.
 
 The timing exceptions on the reset are listed in the table below.
 
@@ -165,28 +177,32 @@ Path                                                        Timing
 Chip ``rst_n`` to ``u_rst_sync``                            false path, because the pin is asynchronous
                                                             to the clock and is released only through
                                                             the synchronizer
-``u_rst_sync`` to flop reset pins                           recovery and removal
-``u_rst_sync`` to clock-gate enables and ``pick_ready``     setup and hold
+``u_rst_sync`` to the reset stages                          recovery and removal
+Reset stages to flop reset pins                             recovery and removal
+Reset stages to clock-gate enables and ``pick_ready``       setup and hold
 ``rst_n`` of a unit, part or parent run                     input delays of the port budget (section 2.3)
 ==========================================================  ============================================
 
 ``syn/port_budget.py`` stops if the chip's ``rst_n`` reaches anything but
-the synchronizer, since the false path would then hide a real path. The
-reports set ``sta_recovery_removal_checks_enabled`` and stop when they find
-no recovery or removal check, so a run with the checks off gives no figure.
+the synchronizer, since the false path would then hide a real path. It also
+stops if the synchronizer drives anything but a reset stage, or a stage
+anything but the ``rst_n`` of one unit. The reports set
+``sta_recovery_removal_checks_enabled`` and stop when they find no recovery
+or removal check or no stage, so a run with the checks off gives no figure.
 ``make timing-quick`` prints a table of the endpoint count, worst slack,
-failing endpoints and TNS of each check, for the whole block and for the
-paths from ``u_rst_sync``, the 20 worst recovery and removal endpoints, and
-ends with the count of failing removal endpoints beside that of the other
-checks. The synthesis estimate sees the reset net unbuffered (one inverter
-driving 20,066 loads), so its recovery and clock-gate enable figures show
-only what the reset tree must make up, and it also prints the worst setup
-endpoint whose worst path starts elsewhere, as the estimate of the data
-paths.
+failing endpoints and TNS of each check, for the whole block, for the paths
+from ``u_rst_sync`` and for the paths from the stages, the 20 worst recovery
+and removal endpoints, and ends with the count of failing removal endpoints
+beside that of the other checks. The synthesis estimate sees each stage's
+net unbuffered, so its recovery and clock-gate enable figures show only what
+the reset trees must make up, and it also prints the worst setup endpoint
+whose worst path starts elsewhere, as the estimate of the data paths.
 
-The first run under this rule was ``make timing-quick`` on the constraints
-and reports of commit 800d677, with the RTL of commit 7132328 (the release
-1.2 RTL with the ``asl_age`` window counter of section 1.1). Its figures at
+The first run with the release timed was ``make timing-quick`` on the
+constraints and reports of commit 800d677, with the RTL of commit 7132328
+(the release 1.2 RTL with the ``asl_age`` window counter of section 1.1),
+before the reset stages, when ``rst_sync_n`` was the ``rst_n`` of every
+unit and reached about 20,000 flops. Its figures at
 the slow corner, with placement parasitics and an ideal clock, are given in
 the table below.
 
@@ -208,8 +224,8 @@ their clock gates, -416.3 ps worst), and the other four are the
 all) buffers the reset net, one inverter after the synchronizer driving
 20,066 loads, as chains of up to about 60 buffers, so the release reaches
 the tie tables of tile 1 3,394.6 ps after the clock edge. The reset release
-therefore does not meet timing at 320 MHz on this RTL, and the reset
-distribution must change before it can.
+did not meet timing at 320 MHz with that single net, and the reset stages
+above replace it.
 
 2 Layout
 ========

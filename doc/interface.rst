@@ -1261,11 +1261,11 @@ Bit  Name          Event                                      Held from
 10 Reset
 ========
 
-``rst_n`` is asserted asynchronously and released through a two-stage
-synchronizer. While it is asserted, and in the two cycles after it rises,
-every output valid, PREADY, ``pick_ready`` and ``irq`` are low, and no
+``rst_n`` is asserted asynchronously and released through three register
+stages. While it is asserted, and in the three cycles after it rises, every
+output valid, PREADY, ``pick_ready`` and ``irq`` are low, and no
 descriptor, event, arrival, pick request or APB transfer is taken. Cycle 0
-is the cycle after the second rising edge of ``clk`` with ``rst_n`` high.
+is the cycle after the third rising edge of ``clk`` with ``rst_n`` high.
 Descriptors in flight when reset is asserted get no decision. All state is
 reset; the flowlet and from-leaf tables are cleared by the init that starts in
 cycle 0, and the member shadow by a clear that holds WIN_DATA accesses for

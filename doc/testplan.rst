@@ -101,7 +101,7 @@ pick_ready             equals the model's rank rule in every cycle, with the
                        requests of that cycle
 APB                    PSLVERR and every read field that the model predicts
 reset                  valid outputs, PREADY, ``pick_ready`` and ``irq`` low
-                       in reset and the two cycles after release
+                       in reset and the three cycles after release
 counters               read at the end of every test and compared where the
                        model predicts them. FLT_WRITES is compared on every
                        read against the values after cycles t-4 to t, where

@@ -213,6 +213,11 @@ class Writer {
   // phases before it keep their stimulus.
   uint32_t skew_below(uint32_t limit) { return limit ? static_cast<uint32_t>(skew_rng_() % limit) : 0; }
 
+  // a STAMP_SHIFT write that completes in this cycle
+  bool stamp_shift_due() const {
+    return apb_state_ == 1 && apb_now_.write && !apb_now_.flex && apb_now_.addr == asl::reg::kStampShift;
+  }
+
   // flows whose entry ages are followed, and keys of other flows on their
   // entries, each with its lane
   void add_probe(int lane, const asl::Key& key) { probes_[probe_key(lane, key)] = ProbeState(); }
@@ -1113,7 +1118,7 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
     scene.reports.pop_front();
     taken |= static_cast<uint8_t>(1u << lane);
   }
-  if (!scene.stamp_sources.empty() && writer.skew_below(2) == 0) {
+  if (!scene.stamp_sources.empty() && !writer.stamp_shift_due() && writer.skew_below(2) == 0) {
     int lane         = static_cast<int>(writer.skew_below(kLanes));
     const int stamps = writer.skew_below(12) == 0 ? 2 : 1;
     for (int sent = 0; sent < stamps; lane = (lane + 1) % kLanes) {

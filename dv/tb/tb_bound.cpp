@@ -213,7 +213,7 @@ bool test_bound_drops(Env& env) {
     return env.finish("bound_drops");
   }
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   env.program_group(1, spread(env, {3, 11, 19, 27, 35, 43}));
   env.apb_write(reg::kCtrl, 1);
   env.apb_write(reg::kLeafId, env.rand_below(1024));
@@ -805,7 +805,7 @@ bool test_bound_flowlet(Env& env) {
     return env.finish("bound_flowlet");
   }
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   std::vector<uint8_t> members = {2, 7, 13, 21, 30, 38, 45, 59};
   env.program_group(1, spread(env, members));
   env.program_group(2, spread(env, {4, 50}));

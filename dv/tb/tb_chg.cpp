@@ -840,7 +840,7 @@ void WordTest::report() {
 bool test_chg_words(Env& env) {
   const char* name = "chg_words";
   env.reset(4);
-  env.run(2);
+  env.run_release();
 
   WordTest test(env, name);
   test.start();

@@ -420,7 +420,7 @@ class Bench {
 void bring_up(Bench& bench) {
   Env& env = bench.env;
   env.reset(4);
-  env.run(2);
+  env.run_release();
 
   // the hash fields of this file against the model's own hash lanes
   for (int i = 0; i < 16; i++) {

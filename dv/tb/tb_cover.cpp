@@ -102,7 +102,7 @@ static std::vector<uint8_t> spread_slots(Env& env, int members) {
 
 static void bring_up(Env& env, const std::vector<uint8_t>& groups) {
   env.reset(3);
-  env.run(2);
+  env.run_release();
   for (uint8_t group : groups) env.program_group(group, spread_slots(env, 2 + group % 9));
   env.wait_init_done();
 }
@@ -114,7 +114,7 @@ static void bring_up(Env& env, const std::vector<uint8_t>& groups) {
 bool test_cov_regs(Env& env) {
   // a commit while the shadow is still being cleared after reset
   env.reset(3);
-  env.run(2);
+  env.run_release();
   env.apb_write(reg::kCommit, 4u | (1u << 8));
   env.wait_commit_idle();
   for (uint8_t group : {1, 2}) env.program_group(group, spread_slots(env, 2 + group));
@@ -456,7 +456,7 @@ bool test_cov_points(Env& env) {
     env.run(env.rand_below(30));
     env.reset(1 + round);
     cover.hit("reset_under_traffic");
-    env.run(2);
+    env.run_release();
     if (env.cycle() == 0) {
       env.apb_start(false, reg::kStatus, 0);
       cover.hit("access_in_cycle0");

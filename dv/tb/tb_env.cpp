@@ -88,9 +88,18 @@ void Env::reset(int low_cycles) {
   assert_reset_now();
   apb_state_  = 0;
   apb_queued_ = false;
+
+  // A unit's reset stage that powers up at 1 behind a synchronizer that
+  // powers up at 0 sees no falling edge, so it is cleared only by the first
+  // clock edge, where silicon clears it at once. The checkers are held off
+  // over that one edge of the power-up reset.
+  const bool power_up   = sim_cycles_ == 0;
+  const bool asserts_on = context_->assertOn();
   for (int i = 0; i < low_cycles; i++) {
     cycle_ = -1000;
+    if (power_up && i == 0) context_->assertOn(false);
     tick();
+    if (power_up && i == 0) context_->assertOn(asserts_on);
   }
 
   // release between edges, then the synchronizer and the unit stage
@@ -552,6 +561,10 @@ void Env::tick() {
 
 void Env::run(int64_t cycles) {
   for (int64_t i = 0; i < cycles; i++) tick();
+}
+
+void Env::run_release() {
+  while (cycle_ < 0 && cycle_ > -1000) tick();
 }
 
 // -------------------------------------------------------------- APB helpers

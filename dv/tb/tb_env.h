@@ -88,6 +88,7 @@ class Env {
   // clocking and reset
   void tick();
   void run(int64_t cycles);
+  void run_release();  // ticks through the release cycles to cycle 0
   void reset(int low_cycles);
   void assert_reset_now();
 

@@ -307,7 +307,7 @@ std::vector<uint8_t> pick_members(Env& env, int count) {
 
 void start_block(Env& env) {
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
 }
 
 // the post-init window ends G quanta after the init; starts inside it take the hash path

@@ -1367,7 +1367,7 @@ bool run_fabric(Env& env, const Setup& setup, const char* name, const char* vari
   auto fabric   = std::make_shared<Fabric>(seed, setup);
 
   env.reset(4);
-  env.run(2);
+  env.run_release();
   fabric->configure(env);
 
   env.on_decision = [fabric](Env& e, int, const asl::DescTrace& trace, uint8_t uplink, uint8_t kind) {

@@ -95,7 +95,7 @@ struct Result {
 bool test_fwd_spacing(Env& env) {
   const char* name = "fwd_spacing";
   env.reset(4);
-  env.run(2);
+  env.run_release();
   if (!env.flowlet()) {
     env.fail(std::string(name) + ": this test needs a flowlet build");
     return env.finish(name);

@@ -108,7 +108,7 @@ struct AgeWindow {
 bool run_incast(Env& env, const char* name, int leaf_count, uint32_t period_written, int64_t fed_epochs,
                 const IncastLoad& load = IncastLoad()) {
   env.reset(4);
-  env.run(2);
+  env.run_release();
   if (!env.cong()) {
     env.fail(std::string(name) + ": this test needs the full build");
     return env.finish(name);
@@ -388,7 +388,7 @@ bool test_incast_scrub_edge(Env& env) {
 bool test_commit_line_rate(Env& env) {
   const char* name = "commit_line_rate";
   env.reset(4);
-  env.run(2);
+  env.run_release();
 
   // Groups 70 and 71 alternate on lane 0 with slots in one member macro, so
   // lane 0 frees that macro only in its idle cycles. The other lanes carry

@@ -375,7 +375,7 @@ bool test_irq_clear_late(Env& env) {
     return env.finish("irq_clear_late");
   }
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   IrqBench bench(env);
   if (!bench.attach()) return env.finish("irq_clear_late");
   env.wait_init_done();

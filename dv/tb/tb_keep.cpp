@@ -42,7 +42,7 @@ std::vector<uint8_t> in_turn(int count) {
 // reset, group 0, the post-init window closed, then GAP
 void start_keep(Env& env, int members, uint32_t gap, uint32_t irq_bits) {
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   env.program_group(kGroup, in_turn(members));
   if (env.cong()) env.apb_write(reg::kCtrl, 1);
   env.apb_write(reg::kIrqEnable, irq_bits);

@@ -132,7 +132,7 @@ struct PickBench {
 
 void start(Env& env, PickBench& bench) {
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   env.apb_write(reg::kLeafId, env.rand_below(1024));
   env.apb_write(reg::kCtrl, 1);
   env.wait_init_done();

@@ -82,7 +82,7 @@ Key key_in_macro(Env& env, int macro, std::set<uint32_t>& used_index) {
 bool test_commit_elephant(Env& env) {
   const char* name = "commit_elephant";
   env.reset(4);
-  env.run(2);
+  env.run_release();
 
   // one group a lane for the elephants, one group committed under them
   const std::array<uint8_t, kLanes> lane_group{30, 31, 32, 33};
@@ -189,7 +189,7 @@ bool test_commit_elephant(Env& env) {
 bool test_scrub_saturate(Env& env) {
   const char* name = "scrub_saturate";
   env.reset(4);
-  env.run(2);
+  env.run_release();
   if (!env.cong()) {
     env.fail(std::string(name) + ": this test needs the full build");
     return env.finish(name);

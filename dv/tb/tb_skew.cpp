@@ -560,7 +560,7 @@ void wait_window_clear(Env& env) {
 void start(Env& env, SkewBench& bench, const Setup& setup) {
   if (!env.cong()) env.fail("the adaptive gap tests need a congestion build");
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   bench.every = setup.stamp_every;
   const std::vector<std::pair<uint16_t, uint32_t>> writes = {
       {reg::kClkPeriod, kClkPeriod},          {reg::kLeafId, env.rand_below(1024)},
@@ -1495,7 +1495,7 @@ bool test_skew_reset(Env& env) {
   bench.stamp(0, 1, source, Sample{1, 3});
   bench.stamp(1, 2, source, Sample{2, 4});
   bench.report(0, 3, leaf, 12);
-  env.run(2);
+  env.run_release();
   if (env.cycle() != 0) env.fail("reset left the bench in cycle " + num(env.cycle()));
   env.apb_start(true, reg::kCtrl, kCtrlAll);
   env.tick();

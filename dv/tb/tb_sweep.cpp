@@ -92,7 +92,7 @@ std::vector<Sleeper> plan_sleepers(SweepBench& bench, int per_lane, int max_age,
 // the post-init window closed
 void start_block(Env& env) {
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   env.program_group(kGroup, spread_slots(env, {3, 10, 18, 27, 34, 42, 51, 60}));
   env.apb_write(reg::kIrqEnable, kBitSweep);
   env.wait_init_done();

@@ -224,7 +224,7 @@ static void check_identity(Env& env) {
 
 static void start_block(Env& env) {
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   check_identity(env);
 }
 
@@ -575,7 +575,7 @@ bool test_reset(Env& env) {
 
   for (int round = 0; round < 4; round++) {
     env.reset(1 + round);
-    env.run(2);
+    env.run_release();
     if (env.cycle() != 0) env.fail("cycle numbering after reset");
     env.apb_start(true, reg::kGap, 40 + round);  // setup phase in cycle 0
     env.run(3);
@@ -593,7 +593,7 @@ bool test_reset(Env& env) {
     env.run(env.rand_below(20));
   }
   env.reset(2);
-  env.run(2);
+  env.run_release();
   env.apb_start(false, reg::kId, 0);
   env.run(300);
   return env.finish("reset");

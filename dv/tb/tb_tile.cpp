@@ -145,7 +145,7 @@ std::vector<uint8_t> choices(const std::vector<Write>& writes, const std::vector
 bool test_remote_read_cycle(Env& env) {
   const char* name = "remote_read_cycle";
   env.reset(4);
-  env.run(2);
+  env.run_release();
   if (!env.cong()) {
     env.fail(std::string(name) + ": this test needs the full build");
     return env.finish(name);

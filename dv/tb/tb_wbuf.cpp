@@ -41,7 +41,7 @@ static bool run_wbuf_drop(Env& env, bool cong_en, const char* name) {
     return env.finish(name);
   }
   env.reset(3 + static_cast<int>(env.rand_below(4)));
-  env.run(2);
+  env.run_release();
   env.program_group(kGroup, spread_slots(env, {2, 9, 17, 26, 33, 41, 50, 58}));
   if (cong_en) env.apb_write(reg::kCtrl, 1);
   env.apb_write(reg::kIrqEnable, kBitWbDrop);

@@ -65,13 +65,20 @@ class Bench {
     dut_->eval();
     dut_->rst_n = 0;
     dut_->eval();
+
+    // A reset stage that powers up at 1 behind a synchronizer at 0 sees no
+    // falling edge and is cleared only by the first clock edge, so the
+    // checkers are held off over that edge.
+    const bool asserts_on = dut_->contextp()->assertOn();
     for (int i = 0; i < 2; i++) {
+      if (i == 0) dut_->contextp()->assertOn(false);
       dut_->contextp()->timeInc(1);
       dut_->clk = 1;
       dut_->eval();
       dut_->contextp()->timeInc(1);
       dut_->clk = 0;
       dut_->eval();
+      if (i == 0) dut_->contextp()->assertOn(asserts_on);
     }
   }
   ~Bench() { dut_->final(); }
