@@ -23,7 +23,7 @@ using asl::kLanes;
 
 // ---------------------------------------------------------------- run shape
 constexpr int kResetRows    = 8;
-constexpr int kReleaseRows  = 2;
+constexpr int kReleaseRows  = 3;
 constexpr int kFlexAccess   = 8;   // access cycles a WIN_DATA transfer may wait
 constexpr int kIrqSettle    = 4;   // cycles an exact interrupt change may take to reach irq
 constexpr int kCommitSettle = 48;  // cycles a commit may take to raise COMMIT_DONE
@@ -212,6 +212,11 @@ class Writer {
   // Draws of the adaptive gap stimulus have their own generator, so the
   // phases before it keep their stimulus.
   uint32_t skew_below(uint32_t limit) { return limit ? static_cast<uint32_t>(skew_rng_() % limit) : 0; }
+
+  // a STAMP_SHIFT write that completes in this cycle
+  bool stamp_shift_due() const {
+    return apb_state_ == 1 && apb_now_.write && !apb_now_.flex && apb_now_.addr == asl::reg::kStampShift;
+  }
 
   // flows whose entry ages are followed, and keys of other flows on their
   // entries, each with its lane
@@ -1113,7 +1118,7 @@ void drive_traffic(Writer& writer, Scene& scene, asl::CycleIn& in) {
     scene.reports.pop_front();
     taken |= static_cast<uint8_t>(1u << lane);
   }
-  if (!scene.stamp_sources.empty() && writer.skew_below(2) == 0) {
+  if (!scene.stamp_sources.empty() && !writer.stamp_shift_due() && writer.skew_below(2) == 0) {
     int lane         = static_cast<int>(writer.skew_below(kLanes));
     const int stamps = writer.skew_below(12) == 0 ? 2 : 1;
     for (int sent = 0; sent < stamps; lane = (lane + 1) % kLanes) {

@@ -88,12 +88,21 @@ void Env::reset(int low_cycles) {
   assert_reset_now();
   apb_state_  = 0;
   apb_queued_ = false;
+
+  // A unit's reset stage that powers up at 1 behind a synchronizer that
+  // powers up at 0 sees no falling edge, so it is cleared only by the first
+  // clock edge, where silicon clears it at once. The checkers are held off
+  // over that one edge of the power-up reset.
+  const bool power_up   = sim_cycles_ == 0;
+  const bool asserts_on = context_->assertOn();
   for (int i = 0; i < low_cycles; i++) {
     cycle_ = -1000;
+    if (power_up && i == 0) context_->assertOn(false);
     tick();
+    if (power_up && i == 0) context_->assertOn(asserts_on);
   }
 
-  // release between edges, then two synchronizer cycles
+  // release between edges, then the synchronizer and the unit stage
   top_->rst_n = 1;
   top_->eval();
   model_.reset(new asl::Model(cong_, flowlet_));
@@ -114,7 +123,7 @@ void Env::reset(int low_cycles) {
   admin_next_      = 0;
   admin_effective_ = -1;
   last_snap_       = ~0ull;
-  cycle_           = -2;
+  cycle_           = -3;
 }
 
 // -------------------------------------------------------------- port drive
@@ -162,7 +171,7 @@ void Env::check_outputs() {
   if (cycle_ < 0 && sim_cycles_ == 0) return;
   if (cycle_ < 0) {
     if (top_->dec_valid || top_->rsp_valid || top_->pready || top_->pick_ready || top_->irq)
-      fail("output high in reset or its two release cycles: dec_valid=" + hex(top_->dec_valid) +
+      fail("output high in reset or its three release cycles: dec_valid=" + hex(top_->dec_valid) +
            " rsp_valid=" + hex(top_->rsp_valid) + " pready=" + hex(top_->pready) +
            " pick_ready=" + hex(top_->pick_ready) + " irq=" + hex(top_->irq));
     return;
@@ -552,6 +561,10 @@ void Env::tick() {
 
 void Env::run(int64_t cycles) {
   for (int64_t i = 0; i < cycles; i++) tick();
+}
+
+void Env::run_release() {
+  while (cycle_ < 0 && cycle_ > -1000) tick();
 }
 
 // -------------------------------------------------------------- APB helpers

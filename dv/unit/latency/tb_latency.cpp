@@ -65,13 +65,20 @@ class Bench {
     dut_->eval();
     dut_->rst_n = 0;
     dut_->eval();
+
+    // A reset stage that powers up at 1 behind a synchronizer at 0 sees no
+    // falling edge and is cleared only by the first clock edge, so the
+    // checkers are held off over that edge.
+    const bool asserts_on = dut_->contextp()->assertOn();
     for (int i = 0; i < 2; i++) {
+      if (i == 0) dut_->contextp()->assertOn(false);
       dut_->contextp()->timeInc(1);
       dut_->clk = 1;
       dut_->eval();
       dut_->contextp()->timeInc(1);
       dut_->clk = 0;
       dut_->eval();
+      if (i == 0) dut_->contextp()->assertOn(asserts_on);
     }
   }
   ~Bench() { dut_->final(); }
@@ -83,7 +90,7 @@ class Bench {
       due_.clear();
       apb_state_ = 0;
     }
-    if (!asserted && !rst_n_) cycle0_ = now_ + 2;
+    if (!asserted && !rst_n_) cycle0_ = now_ + 3;
     rst_n_ = !asserted;
   }
   void set_traffic(Traffic traffic) { traffic_ = traffic; }
@@ -306,7 +313,7 @@ static void release_with_access(Bench& bench, Traffic after) {
   bench.run(3);
   bench.read_id_at_cycle0();
   bench.set_reset(false);
-  bench.run(2);  // the two synchronizer cycles, descriptors still ignored
+  bench.run(3);  // the three release cycles, descriptors still ignored
   bench.set_traffic(Traffic::kNone);
   bench.run(1);  // cycle 0
   bench.run(kLatency + 4);
