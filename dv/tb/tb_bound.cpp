@@ -15,6 +15,7 @@
 
 #include "asl_shim.h"
 #include "tb_env.h"
+#include "tb_plan.h"
 #include "tb_irq.h"
 #include "verilated_vpi.h"
 
@@ -85,8 +86,8 @@ struct DropBench {
   Env& env;
   IrqPin irq;
 
-  std::map<int64_t, std::vector<std::pair<int, uint32_t>>> arrivals;
-  std::map<int64_t, std::vector<std::pair<int, uint16_t>>> picks;
+  ArrivalPlan arrivals;
+  PickPlanMap picks;
   std::array<std::vector<Flow>, kLanes> pool;
   double load = 0.6;
 
@@ -98,23 +99,8 @@ struct DropBench {
   void generate(Env& e, CycleIn& in) {
     const int64_t c = e.cycle();
     irq.sample(c);
-    auto arrival = arrivals.find(c);
-    if (arrival != arrivals.end()) {
-      for (const auto& one : arrival->second) {
-        in.arr[one.first].valid = true;
-        in.arr[one.first].shim  = one.second;
-      }
-      arrivals.erase(arrival);
-    }
-    auto pick = picks.find(c);
-    if (pick != picks.end()) {
-      for (const auto& one : pick->second) {
-        in.pick[one.first].valid  = true;
-        in.pick[one.first].leaf   = one.second;
-        in.pick[one.first].uplink = static_cast<uint8_t>(e.rand_below(kUplinks));
-      }
-      picks.erase(pick);
-    }
+    drive_arrivals(arrivals, c, in);
+    drive_picks(picks, e, c, in);
     for (int lane = 0; lane < kLanes; lane++) {
       if (!e.chance(load)) continue;
       auto& flows = pool[lane];

@@ -14,6 +14,7 @@
 
 #include "asl_shim.h"
 #include "tb_env.h"
+#include "tb_plan.h"
 #include "tb_irq.h"
 #include "tb_vpi.h"
 
@@ -251,13 +252,12 @@ struct IrqBench {
 
   std::map<int64_t, std::vector<std::pair<int, uint32_t>>> shims;
   std::map<int64_t, std::vector<StampPlan>> stamps;
-  std::map<int64_t, std::vector<std::pair<int, uint16_t>>> picks;
+  PickPlanMap picks;
   std::map<int64_t, uint32_t> clears;  // W1C data by setup cycle
-  std::vector<uint16_t> free_leaves;
+  LeafPool leaves;
 
   bool attach() {
-    for (int leaf = 0; leaf < asl::kLeaves; leaf++) free_leaves.push_back(static_cast<uint16_t>(leaf));
-    std::shuffle(free_leaves.begin(), free_leaves.end(), env.rng);
+    leaves.fill(env, asl::kLeaves);
     env.traffic = [this](Env& e, CycleIn& in) { drive(e, in); };
     return irq.attach(env);
   }
@@ -280,15 +280,7 @@ struct IrqBench {
       for (const auto& one : shim->second) in.arr[one.first] = asl::ArrIn{true, one.second};
       shims.erase(shim);
     }
-    auto pick = picks.find(c);
-    if (pick != picks.end()) {
-      for (const auto& one : pick->second) {
-        in.pick[one.first].valid  = true;
-        in.pick[one.first].leaf   = one.second;
-        in.pick[one.first].uplink = static_cast<uint8_t>(e.rand_below(kUplinks));
-      }
-      picks.erase(pick);
-    }
+    drive_picks(picks, e, c, in);
     auto clear = clears.find(c);
     if (clear != clears.end()) {
       if (e.apb_busy()) e.fail("W1C planned for setup in cycle " + num(c) + " found the APB busy");
@@ -297,16 +289,7 @@ struct IrqBench {
     }
   }
 
-  uint16_t fresh_leaf(int bank = -1) {
-    for (size_t i = 0; i < free_leaves.size(); i++) {
-      if (bank >= 0 && (free_leaves[i] & 7) != bank) continue;
-      uint16_t leaf = free_leaves[i];
-      free_leaves.erase(free_leaves.begin() + static_cast<long>(i));
-      return leaf;
-    }
-    env.fail("no unused leaf left in bank " + num(bank));
-    return 0;
-  }
+  uint16_t fresh_leaf(int bank = -1) { return leaves.take(env, bank); }
 
   void run_until(int64_t c) {
     while (env.cycle() < c) env.tick();

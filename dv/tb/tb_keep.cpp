@@ -53,6 +53,21 @@ void start_keep(Env& env, int members, uint32_t gap, uint32_t irq_bits) {
   env.run(4);
 }
 
+// drop phase setup, full build only
+bool open_drop_phase(Env& env, const char* name, wbuf::WbufBench& bench) {
+  if (!env.cong() || !env.flowlet()) {
+    env.fail(std::string(name) + " needs the full build");
+    return false;
+  }
+  bench.group = kGroup;
+  bench.leaf  = 0;
+  start_keep(env, 13, kGapDrop, wbuf::kBitWbDrop);
+  bench.attach();
+  bench.quiet_from = env.cycle();
+  bench.open_phase();
+  return true;
+}
+
 // -------------------------------------------------------------- repeated flows
 // Each flow is sent in cycle first[i] and again in cycle second[i]. The
 // second packet must take the uplink of the first, and the phase must drop
@@ -114,17 +129,8 @@ std::vector<int64_t> line_rate(int64_t c, int count) {
 // uplink of the first.
 bool test_keep_drop(Env& env) {
   const char* name = "keep_drop";
-  if (!env.cong() || !env.flowlet()) {
-    env.fail("keep_drop needs the full build");
-    return env.finish(name);
-  }
   wbuf::WbufBench bench(env);
-  bench.group = kGroup;
-  bench.leaf  = 0;
-  start_keep(env, 13, kGapDrop, wbuf::kBitWbDrop);
-  bench.attach();
-  bench.quiet_from = env.cycle();
-  bench.open_phase();
+  if (!open_drop_phase(env, name, bench)) return env.finish(name);
 
   const int64_t c = bench.next_cycle();
   std::vector<int64_t> first, second;
@@ -146,17 +152,8 @@ bool test_keep_drop(Env& env) {
 // stale before the flow's next packet, which must keep the flow's uplink.
 bool test_keep_drop_line(Env& env) {
   const char* name = "keep_drop_line";
-  if (!env.cong() || !env.flowlet()) {
-    env.fail("keep_drop_line needs the full build");
-    return env.finish(name);
-  }
   wbuf::WbufBench bench(env);
-  bench.group = kGroup;
-  bench.leaf  = 0;
-  start_keep(env, 13, kGapDrop, wbuf::kBitWbDrop);
-  bench.attach();
-  bench.quiet_from = env.cycle();
-  bench.open_phase();
+  if (!open_drop_phase(env, name, bench)) return env.finish(name);
 
   // repeat
   {

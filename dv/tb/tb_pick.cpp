@@ -13,6 +13,7 @@
 
 #include "asl_shim.h"
 #include "tb_env.h"
+#include "tb_plan.h"
 #include "verilated_vpi.h"
 
 namespace tb {
@@ -62,33 +63,17 @@ struct PickBench {
   explicit PickBench(Env& e) : env(e) {}
   Env& env;
 
-  std::map<int64_t, std::vector<std::pair<int, uint32_t>>> arrivals;
-  std::map<int64_t, std::vector<std::pair<int, uint16_t>>> picks;
+  ArrivalPlan arrivals;
+  PickPlanMap picks;
   std::map<std::pair<int64_t, int>, Answer> answers;
   std::map<std::pair<int64_t, int>, asl::PickTrace> traces;
-  std::vector<uint16_t> free_leaves;
+  LeafPool leaves;
 
   void attach() {
-    for (int leaf = 0; leaf < asl::kLeaves; leaf++) free_leaves.push_back(static_cast<uint16_t>(leaf));
-    std::shuffle(free_leaves.begin(), free_leaves.end(), env.rng);
+    leaves.fill(env, asl::kLeaves);
     env.traffic = [this](Env& e, CycleIn& in) {
-      auto arrival = arrivals.find(e.cycle());
-      if (arrival != arrivals.end()) {
-        for (const auto& one : arrival->second) {
-          in.arr[one.first].valid = true;
-          in.arr[one.first].shim  = one.second;
-        }
-        arrivals.erase(arrival);
-      }
-      auto pick = picks.find(e.cycle());
-      if (pick != picks.end()) {
-        for (const auto& one : pick->second) {
-          in.pick[one.first].valid  = true;
-          in.pick[one.first].leaf   = one.second;
-          in.pick[one.first].uplink = static_cast<uint8_t>(e.rand_below(kUplinks));
-        }
-        picks.erase(pick);
-      }
+      drive_arrivals(arrivals, e.cycle(), in);
+      drive_picks(picks, e, e.cycle(), in);
     };
     env.on_response = [this](Env& e, int lane, uint32_t word, const asl::PickTrace* trace) {
       answers[{e.cycle() - asl::kPickLatency, lane}] = decode(word);
@@ -97,16 +82,7 @@ struct PickBench {
   }
 
   // a leaf of a given bank, or of any bank, not used before by the test
-  uint16_t fresh_leaf(int bank = -1) {
-    for (size_t i = 0; i < free_leaves.size(); i++) {
-      if (bank >= 0 && (free_leaves[i] & 7) != bank) continue;
-      uint16_t leaf = free_leaves[i];
-      free_leaves.erase(free_leaves.begin() + static_cast<long>(i));
-      return leaf;
-    }
-    env.fail("no unused leaf left in bank " + std::to_string(bank));
-    return 0;
-  }
+  uint16_t fresh_leaf(int bank = -1) { return leaves.take(env, bank); }
 
   void arrive(int64_t c, int lane, uint16_t leaf, uint8_t tag, uint8_t congestion) {
     arrivals[c].push_back({lane, tol_arrival_shim(leaf, tag, congestion)});

@@ -15,6 +15,7 @@
 
 #include "asl_shim.h"
 #include "tb_env.h"
+#include "tb_plan.h"
 
 namespace tb {
 
@@ -175,12 +176,11 @@ struct SkewBench {
   std::array<std::set<uint32_t>, kLanes> reserved;
   std::array<std::vector<Key>, kLanes> pool;
   std::array<std::vector<uint16_t>, kLanes> pool_leaf;
-  std::vector<uint16_t> free_leaves;
+  LeafPool leaves;
   std::map<uint16_t, int> counts;  // K of each leaf from the picks sent
 
   void attach() {
-    for (uint16_t leaf = 0; leaf < kBackgroundLeaf; leaf++) free_leaves.push_back(leaf);
-    std::shuffle(free_leaves.begin(), free_leaves.end(), env.rng);
+    leaves.fill(env, kBackgroundLeaf);
     for (int lane = 0; lane < kLanes; lane++) {
       for (int i = 0; i < kPoolFlows; i++) {
         pool[lane].push_back(env.random_key());
@@ -285,16 +285,7 @@ struct SkewBench {
     while (env.cycle() < c) env.tick();
   }
 
-  uint16_t fresh_leaf(int bank = -1) {
-    for (size_t i = 0; i < free_leaves.size(); i++) {
-      if (bank >= 0 && (free_leaves[i] & 7) != bank) continue;
-      uint16_t leaf = free_leaves[i];
-      free_leaves.erase(free_leaves.begin() + static_cast<long>(i));
-      return leaf;
-    }
-    env.fail("no unused leaf left in bank " + num(bank));
-    return 0;
-  }
+  uint16_t fresh_leaf(int bank = -1) { return leaves.take(env, bank); }
 
   // a flow key whose flowlet index no other directed or background flow of the lane uses
   Key flow_key(int lane) {
