@@ -251,7 +251,7 @@ class KeySource {
 // -------------------------------------------------------------- bench steps
 inline void start_block(Env& env) {
   env.reset(4);
-  env.run(2);
+  env.run_release();
 }
 
 // Waits for a finished init and a clear STATUS.WINDOW, false if it stays set.
