@@ -201,10 +201,9 @@ whose worst path starts elsewhere, as the estimate of the data paths.
 The first run with the release timed was ``make timing-quick`` on the
 constraints and reports of commit 800d677, with the RTL of commit 7132328
 (the release 1.2 RTL with the ``asl_age`` window counter of section 1.1),
-before the reset stages, when ``rst_sync_n`` was the ``rst_n`` of every
-unit and reached about 20,000 flops. Its figures at
-the slow corner, with placement parasitics and an ideal clock, are given in
-the table below.
+before the reset stages, when ``rst_sync_n`` was the ``rst_n`` of every unit
+and reached about 20,000 flops. Its figures at the slow corner, with
+placement parasitics and an ideal clock, are given in the table below.
 
 ====================================  ===========  =======  ===========  =====================
 Check                                 Worst slack  Failing  TNS          Make target
@@ -226,6 +225,40 @@ all) buffers the reset net, one inverter after the synchronizer driving
 the tie tables of tile 1 3,394.6 ps after the clock edge. The reset release
 did not meet timing at 320 MHz with that single net, and the reset stages
 above replace it.
+
+With the reset stages, ``make synth`` followed by ``make timing-quick`` ran
+on the RTL, constraints and reports of commit 706d229. The netlist keeps 19
+stage modules and has 666,061 cells, and ``repair_design`` inserted 76,555
+buffers. Its figures at the slow corner, with placement parasitics and an
+ideal clock, are given in the table below.
+
+=======================================  ===========  =======  ===========  =====================
+Check                                    Worst slack  Failing  TNS          Make target
+=======================================  ===========  =======  ===========  =====================
+Setup, every endpoint                    -67.0 ps     23       -818.4 ps    ``make timing-quick``
+Setup, from the stages (592 endpoints)   760.3 ps     0        0            ``make timing-quick``
+Hold, before any hold repair             -11.7 ps     16       -128.6 ps    ``make timing-quick``
+Recovery, 20,041 endpoints               900.6 ps     0        0            ``make timing-quick``
+Removal, 20,041 endpoints                62.1 ps      0        0            ``make timing-quick``
+Recovery, the 19 stages                  2,220.3 ps   0        0            ``make timing-quick``
+=======================================  ===========  =======  ===========  =====================
+
+Every reset check is met. The worst recovery endpoints are again the
+tie-table flops of tile 1 in ``asl_sel``, which the release now reaches
+2,198.9 ps after the clock edge through an inverter and 22 buffers from
+``u_rst_pipe_sel``. The 592 setup endpoints from the stages include the
+clock-gate enables and the ``pick_ready`` outputs that failed before. The
+worst removal endpoints are the ``csr_gap_lane`` flops of ``asl_csr``. The
+23 failing setup endpoints are data paths, none reached from the reset: 11
+from ``asl_lane`` into the flowlet RAM addresses of ``asl_flt`` (-67.0 ps,
+from ``lane_wr_v_s16`` through seven wire buffers in the lane), 11 from
+``csr_flush`` in ``asl_csr`` into the sweep engines of ``asl_flt`` (-25.0
+ps) and one from ``asl_fbtx`` into ``asl_ctb`` (-9.3 ps). The RTL of these
+units did not change, and in the run before the stages the paths from
+``asl_lane`` into ``asl_flt`` passed by 121.6 ps. The loss is therefore put
+down to the coarse placement of this run, whose unit positions were not
+examined. The synthesis estimate of the same netlist (``make synth``) gives
+-115.1 ps for the worst data path, from ``asl_fbrx`` into ``asl_ctb``.
 
 2 Layout
 ========
