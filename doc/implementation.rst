@@ -382,19 +382,19 @@ unit port. It pairs each output with its receiving inputs through
 
 The port classes and their maximum delays are given in the table below.
 
-=====================================================  ========================  ========================
-Connection                                             Sender output delay, ps   Receiver input delay, ps
-=====================================================  ========================  ========================
-From an output driven straight by a flop               2,675                     600
-Logic into an input that reaches flop D pins only      600                       2,675
-Logic on both sides                                    split listed in           split listed in
-                                                       ``port_splits``           ``port_splits``
-To or from a block port                                800                       800
-From the reset synchronizer in ``asl_top`` (``rst_n``)  none                      1,200
-=====================================================  ========================  ========================
+======================================================  ========================  ========================
+Connection                                              Sender output delay, ps   Receiver input delay, ps
+======================================================  ========================  ========================
+From an output driven straight by a flop                2,675                     600
+Logic into an input that reaches flop D pins only       600                       2,675
+Logic on both sides                                     split listed in           split listed in
+                                                        ``port_splits``           ``port_splits``
+To or from a block port                                 800                       800
+From the unit's reset stage in ``asl_top`` (``rst_n``)  none                      1,200
+======================================================  ========================  ========================
 
-The ``rst_n`` of a unit is driven by the synchronizer flop in ``asl_top``
-through a reset tree over the whole block, which no unit run sees. Its
+The ``rst_n`` of a unit is driven by its own reset stage flop in
+``asl_top`` (section 1.3) through a reset tree that no unit run sees. Its
 maximum input delay is 400 ps for the flop (``reg_launch``) and 800 ps for
 the tree (``reset_tree``). Its minimum is the 30 ps of every unit input, the
 flop's clock-to-Q at BC with no credit for the tree, so removal is checked as
