@@ -44,7 +44,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The release 1.2 netlist meets placed timing at 320 MHz after coarse placement (`make timing-quick`, WNS 58.5 ps), and T5, the adaptive gap's traffic figure, meets both its targets (0.0147% out-of-order deliveries against 0.1%, max/mean 1.023 against 1.15). T2W, the weighted traffic figure, misses its target (1.213 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
+This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries five repairs of the built design (`doc/design_review.rst` section 10), among them a registered reset stage for each unit, since the release of the reset is now timed in every run. With those stages and the other repairs except the flowlet store's, `make timing-quick` meets every recovery, removal and reset path but misses setup on 23 data endpoints by up to 67.0 ps (the release 1.2 netlist met with WNS 58.5 ps while the reset was not timed), and the repairs have no unit layout yet. T5, the adaptive gap's traffic figure, meets both its targets (0.0147% out-of-order deliveries against 0.1%, max/mean 1.023 against 1.15). T2W, the weighted traffic figure, misses its target (1.213 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -127,13 +127,15 @@ Each figure was measured by the make target in its row, on the design named in i
 | Synthesis cells and area, full build | none | 664,552 cells, 361,799 um2, 285 RAM macros (599,347 cells and 272 macros on the release 1.1 netlist) | release 1.2 netlist | `make synth` |
 | Cells and macros of the adaptive gap | about 3% more cells, up to 13 more macros (plan budget) | 13 more macros, met; 10.9% more cells, missed (see known issues) | release 1.2 netlist | `make synth` |
 | Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -120.5 ps, on a fan-out of 396 (`u_fbrx` into `u_ctb`) that `repair_design` buffers | release 1.2 netlist | `make synth` |
-| Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
+| Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -67.0 ps, TNS -818.4 ps, 23 failing data endpoints (lane to flowlet RAM address, `csr_flush` to the sweep engines, `asl_fbtx` to `asl_ctb`); recovery 900.6 ps and removal 62.1 ps over 20,041 endpoints, no reset path failing; 666,061 cells, 76,555 buffers from `repair_design` | RTL at 706d229 (every repair but the flowlet store's) | `make synth timing-quick` |
+| Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -416.3 ps and recovery -297.8 ps, 1,297 failing endpoints, every one on the reset from the synchronizer; 89.0 ps on the other endpoints | RTL at 7132328 (release 1.2 RTL before the repairs) | `make synth timing-quick` |
+| Placed WNS and TNS, slow corner, coarse placement, reset false-pathed | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
 | Layout runs routed | every net routed, no DRC violation | 20 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst setup slack, WC | no negative slack at 320 MHz | 40.4 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 18 other runs (`asl_sel`); `asl_csr` of the release 1.2 RTL met at 3.2 ps after its post-route repair (-2.1 ps before), the `asl_fbtx` parent at 3.2 ps after its post-route repair (-0.3 ps before), `asl_gap` met at 5.7 ps | unit, part and parent layouts; `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick`, the `asl_fbtx` parent, `asl_csr` and `asl_ctb_tol_arrival` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
-| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions | release 1.2 netlist | `make gate-xstart-top` |
+| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions, with the two release cycles of that netlist | release 1.2 netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 10,475 cycles, 21,089 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 57 starts after an idle time above G within GAP, 137 hits inside G, 8 collisions of another flow held by GAP, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,236 pick responses (482 stamps, 30 skew reports), 11,449 arrivals (1,764 stamps, 14 skew reports), 88 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept. A copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches on the stimulus before the batch for the bits of G; the copy with bit 0 held low was not run to that batch (see known issues) | release 1.2 netlist | `make gate-block` |
 | Top-level tests on unit layout netlists, release 1.2 | reference model checks every decision | smoke, random and adaptive gap random test (`skew_random`, 510,516 decisions, stamps, reports and RAM faults) passed on the routed `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick`, `asl_csr` and `asl_fbtx` parent (each after its hold repair, the parent with its pick parts as RTL); a copy of the routed `asl_gap` with bit 2 of lane 0's G held low (a deliberate test fault) failed `skew_random` at cycle 4,813, and a copy of the `asl_fbtx` parent with bit 2 of lane 0's pick stamp held low at cycle 4,513 | unit layouts of the release 1.2 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-UNIT` |
@@ -191,3 +193,5 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - A dropped write keeps its mark for more than GAP quanta over 64 indices of a lane (index bits [10:3]), and the sweeper leaves marked rows, so drops that keep one mark set over several passes can let an entry outlast the clear age and read fresh again after the mark is gone. This was found by reasoning and is not tested.
 - Starts that are not covered or are marked take the hash path instead of a congestion choice, so traffic that fills a lane's write buffer on one bank loses congestion choices on that lane. The effect on T2 and T5 traffic, which does not fill the buffer, was not measured apart from those tests passing.
 - T3 counts FLT_WRITES over 30,000 cycles, less than the sweeper's clear age of 2,047 quanta at 64 ns, so no ended flow is cleared in its window. In a longer run each ended flow adds one sweeper write, about 0.05 a packet, which would take the write figure to about 0.29 against 0.25. This was found by reasoning and not measured.
+- Placed timing with the reset release timed misses setup by 67.0 ps at 23 data endpoints (`make timing-quick` on 706d229, `doc/implementation.rst` section 1.3), on paths that met by 121.6 ps in the run before the reset stages, so the coarse placement moved the units. It is one run, without the flowlet store repair, and was not repeated on this tree's RTL.
+- `make gate-xstart-top` and `make gate-block` were not run on a netlist with the three release cycles, and the block test's stimulus writer now keeps stamp arrivals out of the cycle of a STAMP_SHIFT write, so its stimulus differs from the one behind the `gate-block` row (`make gate-block-rtl` passes on the RTL).
