@@ -85,7 +85,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the five repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, and a registered reset stage for each unit), which no netlist or layout figure below includes. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the five repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, and a registered reset stage for each unit), which no netlist or layout figure below includes apart from the rows that name the commit they ran on. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
