@@ -1043,6 +1043,18 @@ static void phase_weights(Tb& tb) {
   tb.idle(2);
 }
 
+// setup cycle of a full-word write, driven by hand to place it against events
+static void write_setup(Tb& tb, uint32_t addr, uint32_t data) {
+  Vasl_csr* d = tb.dut;
+  tb.cur = Xfer{true, addr, data, 0xF, 0, false, -1, -1};
+  d->psel = 1;
+  d->penable = 0;
+  d->pwrite = 1;
+  d->paddr = addr;
+  d->pwdata = data;
+  d->pstrb = 0xF;
+}
+
 // Commands take effect in C+1; busy flags count in the first cycle of the transfer.
 static void phase_commands(Tb& tb) {
   tb.reset(2);
@@ -1057,13 +1069,7 @@ static void phase_commands(Tb& tb) {
   }
   // busy high only in the first cycle: refused
   Vasl_csr* d = tb.dut;
-  d->psel = 1;
-  d->penable = 0;
-  d->pwrite = 1;
-  d->paddr = ASL_REG_CMD;
-  d->pwdata = ASL_CMD_FLUSH_MASK;
-  d->pstrb = 0xF;
-  tb.cur = Xfer{true, ASL_REG_CMD, ASL_CMD_FLUSH_MASK, 0xF, 0, false, -1, -1};
+  write_setup(tb, ASL_REG_CMD, ASL_CMD_FLUSH_MASK);
   tb.init_busy = true;
   tb.step();
   tb.init_busy = false;
@@ -1074,9 +1080,7 @@ static void phase_commands(Tb& tb) {
   if (!tb.cur.err) tb.error("flush with busy in the first cycle", 0, 1);
   tb.idle(3);
   // busy low in the first cycle only: accepted
-  d->psel = 1;
-  d->penable = 0;
-  tb.cur = Xfer{true, ASL_REG_CMD, ASL_CMD_FLUSH_MASK, 0xF, 0, false, -1, -1};
+  write_setup(tb, ASL_REG_CMD, ASL_CMD_FLUSH_MASK);
   tb.step();
   tb.init_busy = true;
   d->penable = 1;
@@ -1100,13 +1104,7 @@ static void phase_counters(Tb& tb) {
     tb.traffic = true;
     tb.idle(50 + tb.rand(50));
     Vasl_csr* d = tb.dut;
-    tb.cur = Xfer{true, ASL_REG_CMD, ASL_CMD_CLEAR_CNT_MASK, 0xF, 0, false, -1, -1};
-    d->psel = 1;
-    d->penable = 0;
-    d->pwrite = 1;
-    d->paddr = ASL_REG_CMD;
-    d->pwdata = ASL_CMD_CLEAR_CNT_MASK;
-    d->pstrb = 0xF;
+    write_setup(tb, ASL_REG_CMD, ASL_CMD_CLEAR_CNT_MASK);
     // events stop at C+off; C is the cycle after the setup cycle
     for (int c = -1; c <= 3; c++) {
       if (c > off) tb.quiet();
@@ -1167,16 +1165,7 @@ static Events irq_event(int bit) {
 }
 
 // setup cycle of an IRQ_STATUS write, driven by hand to place events
-static void w1c_setup(Tb& tb, uint32_t bits) {
-  Vasl_csr* d = tb.dut;
-  tb.cur = Xfer{true, ASL_REG_IRQ_STATUS, bits, 0xF, 0, false, -1, -1};
-  d->psel = 1;
-  d->penable = 0;
-  d->pwrite = 1;
-  d->paddr = ASL_REG_IRQ_STATUS;
-  d->pwdata = bits;
-  d->pstrb = 0xF;
-}
+static void w1c_setup(Tb& tb, uint32_t bits) { write_setup(tb, ASL_REG_IRQ_STATUS, bits); }
 
 static void phase_interrupts(Tb& tb) {
   tb.reset(2);
@@ -1501,13 +1490,7 @@ static void phase_skew_counters(Tb& tb) {
     for (int c = -3; c <= 3; c++) {
       tb.ev = c == off ? e : Events{};
       if (c == -1) {
-        tb.cur = Xfer{true, ASL_REG_CMD, ASL_CMD_CLEAR_CNT_MASK, 0xF, 0, false, -1, -1};
-        d->psel = 1;
-        d->penable = 0;
-        d->pwrite = 1;
-        d->paddr = ASL_REG_CMD;
-        d->pwdata = ASL_CMD_CLEAR_CNT_MASK;
-        d->pstrb = 0xF;
+        write_setup(tb, ASL_REG_CMD, ASL_CMD_CLEAR_CNT_MASK);
       }
       if (c == 0) d->penable = 1;
       if (c == 1) {
