@@ -194,8 +194,8 @@ keeps the path of its flow.
 
 For a tracked descriptor with timestamp T, gap G (section 12.6), snapshot S,
 tag and live vector L (section 6.3), let a = (T - E.ts) mod 4096 be the age of
-the entry E. E is *fresh* when E.valid is set and a <= G, and *held* when
-E.valid is set and a <= GAP. The class is then:
+the entry E. E is *fresh* when E.valid is set and a <= G + 1, and *held*
+when E.valid is set and a <= GAP + 1. The class is then:
 
 * *hit* when E is fresh, E.tag equals the tag, E.path is a member of the
   group and S[E.path] is set;
@@ -215,9 +215,14 @@ A path that is not a member of the group can only come from another flow with
 the same 31 bits of H0, so it is treated as a collision and the packet takes
 its own group's hash path.
 
-The timestamp and the gap are in quanta and both times are rounded down, so a
-packet less than G quanta behind the previous one of its flow always finds
-the entry fresh, where G is the gap of the later packet.
+The timestamp and the gap are in quanta and both times are rounded down. A
+hit rewrites the timestamp only when the entry is two or more quanta old
+(section 5.4), so the timestamp of an entry lags the last packet of its flow
+by at most one quantum, and the tests above allow for that quantum. A packet
+less than G quanta behind the previous one of its flow therefore always
+finds the entry fresh, where G is the gap of the later packet, and a packet
+more than G + 2 quanta behind finds it stale. The lag halves the timestamp
+writes of a flow whose packets are less than a quantum apart.
 
 A start that is not covered by the write buffer, or whose index is marked by
 a dropped write, is classified once more by the rules of section 5.11.
@@ -233,7 +238,7 @@ is visible to every younger descriptor of the lane, unless it is dropped
 =========  ===============================  =================================
 Class      Decision                         Write
 =========  ===============================  =================================
-hit        E.path, kind keep                ts = T, only when E.ts differs
+hit        E.path, kind keep                ts = T, only when a >= 2
 collision  hash path (section 6.3)          contended = 1, only when clear
 start      tile result, kind congestion,    {valid, tag, path, ts = T},
            when the congestion choice       contended = 0, inherited = 0
@@ -294,9 +299,10 @@ Timestamps wrap every 4096 quanta, so an entry left idle long enough would
 read fresh again. Each lane has a sweeper that visits the lane's entries in
 bank cycles that the lane does not use and clears the valid bit of every
 stale entry that has reached the clear age. For the GAP value of a cycle the
-clear age A is the larger of GAP and 2047, and the pass limit L is
+clear age A is the larger of GAP + 1 and 2047, and the pass limit L is
 (4095 - A) / 2 rounded down, both in quanta. An entry older than A quanta is
-cleared, and such an entry is stale because A is at least GAP. Two visits of
+cleared, and such an entry is stale because A is at least GAP + 1 (section
+5.3). Two visits of
 one row are at most two passes apart, so while every pass ends within L
 quanta an entry that was not older than A at one visit is at most
 A + 2L <= 4095 quanta old at the next, and no entry wraps. The clear age
