@@ -9,6 +9,7 @@ module asl_lane_sva #(
     input logic        clk,
     input logic        rst_n,
     input logic        desc_valid,
+    input logic [11:0] csr_gap,
     input logic        lane_valid_s3,
     input logic        gap_use_s3,
     input logic [11:0] gap_value_s3,
@@ -27,8 +28,6 @@ module asl_lane_sva #(
     input logic        lane_held_s8,
     input logic        lane_tag_hit_s8,
     input logic [11:0] lane_ts_s15,
-    input logic [11:0] lane_low_s14,
-    input logic [11:0] lane_low_g_s14,
     input logic [16:0] lane_tag_s15,
     input logic [37:0] lane_ent_s15,
     input logic        lane_fresh_s15,
@@ -121,61 +120,72 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sel_found_s15 |-> lane_valid_s15 && lane_granted_s15);
 
-  // ---------------------------------------------------------------- own gap
-  // The two windows of a descriptor give back GAP and G. G is the adaptive
-  // value of s3 when it is in use and below GAP, and GAP otherwise.
-  logic [11:0] sva_gap_s8, sva_own_s8, sva_want_s8;
-  logic [ 8:4] sva_use_q;
-  logic [11:0] sva_value_q[4:8];
+  // ---------------------------------------------------------------- gaps in flight
+  // GAP of the descriptor's cycle and its own gap G, carried beside the
+  // pipeline. G is the adaptive value of s3 when it is in use and below
+  // GAP, and GAP otherwise.
+  localparam int LAST = 15;
+
+  logic [11:0] sva_gap_q  [1:LAST];
+  logic        sva_use_q  [4:LAST];
+  logic [11:0] sva_value_q[4:LAST];
+  logic [11:0] sva_gap_s8, sva_own_s8, sva_gap_s15, sva_own_s15;
 
   always_ff @(posedge clk) begin
+    sva_gap_q[1]   <= csr_gap;
     sva_use_q[4]   <= gap_use_s3;
     sva_value_q[4] <= gap_value_s3;
-    for (int stage = 5; stage <= 8; stage++) begin
+    for (int stage = 2; stage <= LAST; stage++) sva_gap_q[stage] <= sva_gap_q[stage-1];
+    for (int stage = 5; stage <= LAST; stage++) begin
       sva_use_q[stage]   <= sva_use_q[stage-1];
       sva_value_q[stage] <= sva_value_q[stage-1];
     end
   end
 
-  assign sva_gap_s8 = lane_ts_s8 - lane_low_s8;
-  assign sva_own_s8 = lane_ts_s8 - lane_low_g_s8;
+  function automatic logic [11:0] own_gap(input logic use_value, input logic [11:0] value,
+                                          input logic [11:0] gap);
+    return ASL_CONG != 0 && use_value && value < gap ? value : gap;
+  endfunction
 
-  always_comb begin
-    sva_want_s8 = sva_gap_s8;
-    if (ASL_CONG != 0 && sva_use_q[8] && sva_value_q[8] < sva_gap_s8) sva_want_s8 = sva_value_q[8];
-  end
+  assign sva_gap_s8  = sva_gap_q[8];
+  assign sva_own_s8  = own_gap(sva_use_q[8], sva_value_q[8], sva_gap_q[8]);
+  assign sva_gap_s15 = sva_gap_q[LAST];
+  assign sva_own_s15 = own_gap(sva_use_q[LAST], sva_value_q[LAST], sva_gap_q[LAST]);
 
-  a_own_gap_s8 :
+  // ---------------------------------------------------------------- windows
+  // The windows reach one quantum past the gap, for the timestamp lag that
+  // a hit may leave. A window wraps when it reaches below 0.
+  a_window_s8 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s8 |-> sva_own_s8 == sva_want_s8 && sva_own_s8 <= sva_gap_s8);
+      lane_valid_s8 |-> lane_ts_s8 - lane_low_s8 == sva_gap_s8 + 12'd1
+      && lane_ts_s8 - lane_low_g_s8 == sva_own_s8 + 12'd1);
 
   a_wrap_s8 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s8 |-> lane_wrap_s8 == (sva_gap_s8 > lane_ts_s8)
-      && lane_wrap_g_s8 == (sva_own_s8 > lane_ts_s8));
+      lane_valid_s8 |-> lane_wrap_s8 == ({1'b0, sva_gap_s8} + 13'd1 > {1'b0, lane_ts_s8})
+      && lane_wrap_g_s8 == ({1'b0, sva_own_s8} + 13'd1 > {1'b0, lane_ts_s8}));
 
-  // ---------------------------------------------------------------- early compares
+  // ---------------------------------------------------------------- class compares
   // The class bits worked out a cycle ahead match the rule of section 5.3
-  // applied to the entry the stage holds: fresh against G, held against
-  // GAP. The gaps are recovered from the windows' low ends.
+  // applied to the entry the stage holds: fresh when the age is at most
+  // G + 1, held when it is at most GAP + 1.
   function automatic logic fresh(input logic [37:0] ent, input logic [11:0] now,
-                                 input logic [11:0] low);
-    logic [11:0] age, gap;
+                                 input logic [11:0] gap);
+    logic [11:0] age;
     age = now - ent[ASL_ENT_TS_LSB+:ASL_TS_W];
-    gap = now - low;
-    return ent[ASL_ENT_VALID_BIT] && age <= gap;
+    return ent[ASL_ENT_VALID_BIT] && {1'b0, age} <= {1'b0, gap} + 13'd1;
   endfunction
 
   a_fresh_s8 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s8 && lane_tracked_s8 |-> lane_fresh_s8 == fresh(
-      flt_entry_s8, lane_ts_s8, lane_low_g_s8
+      flt_entry_s8, lane_ts_s8, sva_own_s8
   ));
 
   a_held_s8 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s8 && lane_tracked_s8 |-> lane_held_s8 == fresh(
-      flt_entry_s8, lane_ts_s8, lane_low_s8
+      flt_entry_s8, lane_ts_s8, sva_gap_s8
   ));
 
   a_tag_s8 :
@@ -186,13 +196,13 @@ module asl_lane_sva #(
   a_fresh_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |-> lane_fresh_s15 == fresh(
-      lane_ent_s15, lane_ts_s15, $past(lane_low_g_s14)
+      lane_ent_s15, lane_ts_s15, sva_own_s15
   ));
 
   a_held_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |-> lane_held_s15 == fresh(
-      lane_ent_s15, lane_ts_s15, $past(lane_low_s14)
+      lane_ent_s15, lane_ts_s15, sva_gap_s15
   ));
 
   a_tag_s15 :
@@ -200,10 +210,11 @@ module asl_lane_sva #(
       lane_valid_s15 && lane_tracked_s15 |->
       lane_tag_hit_s15 == (lane_ent_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s15));
 
+  // A hit rewrites the timestamp only at an age of two quanta or more.
   a_ts_new_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |->
-      lane_ts_new_s15 == (lane_ent_s15[ASL_ENT_TS_LSB+:ASL_TS_W] != lane_ts_s15));
+      lane_ts_new_s15 == (12'(lane_ts_s15 - lane_ent_s15[ASL_ENT_TS_LSB+:ASL_TS_W]) >= 12'd2));
 
   // ---------------------------------------------------------------- flowlet writes
   a_write_tracked :
@@ -271,6 +282,7 @@ bind asl_lane asl_lane_sva #(
     .clk              (clk),
     .rst_n            (rst_n),
     .desc_valid       (desc_valid),
+    .csr_gap          (csr_gap),
     .lane_valid_s3    (lane_stage_valid[3]),
     .gap_use_s3       (gap_use_s3),
     .gap_value_s3     (gap_value_s3),
@@ -289,8 +301,6 @@ bind asl_lane asl_lane_sva #(
     .lane_held_s8     (lane_held_s8),
     .lane_tag_hit_s8  (lane_tag_hit_s8),
     .lane_ts_s15      (lane_ts_s15),
-    .lane_low_s14     (lane_low_s14),
-    .lane_low_g_s14   (lane_low_g_s14),
     .lane_tag_s15     (lane_tag_s15),
     .lane_ent_s15     (lane_ent_s15),
     .lane_fresh_s15   (lane_fresh_s15),

@@ -148,10 +148,11 @@ module asl_lane (
   wire lane_valid_s15 = lane_stage_valid[15];
 
   // ---------------------------------------------------------------- freshness
-  // An entry is fresh when its timestamp lies in the window now - gap to
-  // now, taken mod 4096. The window's low end and whether it wraps past 0
-  // are worked out in s2 and s3, so each test is two compares of the entry's
-  // timestamp and no subtract.
+  // An entry is fresh when its timestamp lies in the window now - gap - 1 to
+  // now, taken mod 4096. The extra quantum is the lag that a hit may leave
+  // in the stored timestamp. The window's low end and whether it wraps past
+  // 0 are worked out in s2 and s3, so each test is two compares of the
+  // entry's timestamp and no subtract.
   function lane_fresh;
     input valid;
     input [ASL_TS_W-1:0] now;
@@ -164,6 +165,17 @@ module asl_lane (
       above = ts >= low;
       below = ts <= now;
       lane_fresh = valid & (wrap ? above | below : above & below);
+    end
+  endfunction
+
+  // A hit rewrites the timestamp only when the entry is two or more quanta
+  // old, which is neither now nor the quantum before it.
+  function lane_aged;
+    input [ASL_TS_W-1:0] now;
+    input [ASL_TS_W-1:0] prev;
+    input [ASL_TS_W-1:0] ts;
+    begin
+      lane_aged = (ts != now) & (ts != prev);
     end
   endfunction
 
@@ -213,7 +225,7 @@ module asl_lane (
   assign lane_leaf_s1  = lane_dest_q;
 
   // ---------------------------------------------------------------- stages s1 to s3
-  // The window's low end is now - GAP, split over two stages at bit 6 to
+  // The window's low end is now - GAP - 1, split over two stages at bit 6 to
   // keep each borrow chain short. The borrow out of the top half is the
   // wrap flag. GAP itself goes on to s4 for the descriptor's own gap G.
   localparam LANE_HALF_W = ASL_TS_W / 2;
@@ -222,8 +234,10 @@ module asl_lane (
   localparam LANE_FIRST_W = LANE_FIELDS_W + 2 * ASL_TS_W + LANE_HALF_W + 1 + 3;
   localparam LANE_EARLY_W = LANE_FIELDS_W + 3 * ASL_TS_W + 1 + 3;
 
+  localparam [LANE_HALF_W:0] LANE_LAG = 1;
+
   wire [LANE_HALF_W:0] lane_low_lo_s1 = {1'b0, lane_ts_s1[LANE_HALF_W-1:0]}
-      - {1'b0, lane_gap_s1[LANE_HALF_W-1:0]};
+      - {1'b0, lane_gap_s1[LANE_HALF_W-1:0]} - LANE_LAG;
 
   wire [LANE_FIRST_W-1:0] lane_first_s1 = {
     lane_group_s1,
@@ -324,7 +338,7 @@ module asl_lane (
   localparam LANE_OWN_W = 1 + 1 + LANE_TOP_W + LANE_TOP_W + LANE_HALF_W + 1;
 
   wire [LANE_HALF_W:0] lane_own_lo_s3 = {1'b0, lane_ts_s3[LANE_HALF_W-1:0]}
-      - {1'b0, gap_value_s3[LANE_HALF_W-1:0]};
+      - {1'b0, gap_value_s3[LANE_HALF_W-1:0]} - LANE_LAG;
   wire lane_below_lo_s3 = gap_value_s3[LANE_HALF_W-1:0] < lane_gap_s3[LANE_HALF_W-1:0];
 
   wire [LANE_OWN_W-1:0] lane_own_s3 = {
@@ -573,11 +587,15 @@ module asl_lane (
   );
 
   // ---------------------------------------------------------------- stages s8 to s15
-  localparam LANE_LATE_W = ASL_LEN_W + 3 * ASL_TS_W + 2 + ASL_FLT_TAG_W + 1;
+  // T - 1 rides beside T, so the s14 hit write test has no subtract.
+  localparam LANE_LATE_W = ASL_LEN_W + 4 * ASL_TS_W + 2 + ASL_FLT_TAG_W + 1;
+
+  wire [ASL_TS_W-1:0] lane_prev_s8 = lane_ts_s8 - {{(ASL_TS_W - 1) {1'b0}}, 1'b1};
 
   wire [LANE_LATE_W-1:0] lane_late_s8 = {
     lane_len_s8,
     lane_ts_s8,
+    lane_prev_s8,
     lane_low_s8,
     lane_wrap_s8,
     lane_low_g_s8,
@@ -599,6 +617,7 @@ module asl_lane (
 
   wire [ASL_LEN_W-1:0] lane_len_s14;
   wire [ASL_TS_W-1:0] lane_ts_s14;
+  wire [ASL_TS_W-1:0] lane_prev_s14;
   wire [ASL_TS_W-1:0] lane_low_s14;
   wire lane_wrap_s14;
   wire [ASL_TS_W-1:0] lane_low_late_s14;
@@ -611,6 +630,7 @@ module asl_lane (
   assign {
     lane_len_s14,
     lane_ts_s14,
+    lane_prev_s14,
     lane_low_s14,
     lane_wrap_s14,
     lane_low_late_s14,
@@ -666,7 +686,9 @@ module asl_lane (
   //
   // The forwarded write holds T and the tag of the descriptor ahead after a
   // start or a hit, and its entry's own fields after a collision. It is
-  // always valid, because a hit and a collision both need a valid entry.
+  // always valid, because a hit and a collision both need a valid entry. A
+  // hit that leaves the timestamp one quantum behind makes no write and is
+  // not forwarded.
   wire lane_hit_s15;
   wire lane_start_s15;
   wire lane_own_s15 = lane_start_s15 | lane_hit_s15;
@@ -681,7 +703,7 @@ module asl_lane (
       lane_e14_valid, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e14_ts
   );
   wire lane_tag_st_s14 = lane_ent_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
-  wire lane_new_st_s14 = lane_e14_ts != lane_ts_s14;
+  wire lane_new_st_s14 = lane_aged(lane_ts_s14, lane_prev_s14, lane_e14_ts);
 
   wire lane_fresh_own_s14 = lane_fresh(
       1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_ts_s15
@@ -693,8 +715,8 @@ module asl_lane (
   wire lane_held_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e15_ts);
   wire lane_tag_own_s14 = lane_tag_s15 == lane_tag_s14;
   wire lane_tag_old_s14 = lane_e15_tag == lane_tag_s14;
-  wire lane_new_own_s14 = lane_ts_s15 != lane_ts_s14;
-  wire lane_new_old_s14 = lane_e15_ts != lane_ts_s14;
+  wire lane_new_own_s14 = lane_aged(lane_ts_s14, lane_prev_s14, lane_ts_s15);
+  wire lane_new_old_s14 = lane_aged(lane_ts_s14, lane_prev_s14, lane_e15_ts);
 
   reg lane_fresh_st_s15;
   reg lane_held_st_s15;

@@ -136,6 +136,15 @@ class Bench {
   int uncovered() const { return uncovered_; }
   int marked() const { return marked_; }
   int fallback_count(int ev) const { return fallback_counts_[ev]; }
+  // Hits that leave the timestamp one quantum behind, own flow fresh at
+  // exactly G + 1 and stale at G + 2, windows that reach below 0, and
+  // entries stamped before the timestamp wrapped, fresh or not.
+  int lag_hits() const { return lag_hits_; }
+  int edge_fresh() const { return edge_fresh_; }
+  int edge_stale() const { return edge_stale_; }
+  int wrap_windows() const { return wrap_windows_; }
+  int wrap_entries() const { return wrap_entries_; }
+  int wrap_fresh() const { return wrap_fresh_; }
 
   // Flows of one bank, each on its own row, sent in turn so that every
   // lookup reads the bank and the buffer cannot drain it.
@@ -171,7 +180,13 @@ class Bench {
 
   // Init clear of every row with no traffic, as after reset. The pipeline
   // must be idle, and the clear empties the model's table.
-  void clear() {
+  //
+  // Time jumps at the start of the clear, so that the timestamp wraps
+  // wrap_after quanta of traffic later. Neither a lookup nor an entry sees
+  // the jump.
+  void clear(int wrap_after) {
+    now_ = kTsMask + 1 - wrap_after;
+    quantum_count_ = 0;
     for (int row = 0; row < kClearCycles; ++row) step(false, row);
     for (int i = 0; i < 4; ++i) step(false, -1);
     landed_.clear();
@@ -259,9 +274,11 @@ class Bench {
 
   Desc& at(int64_t t) { return ring_[t & (kRing - 1)]; }
 
-  bool fresh(const Entry& e, int now, int gap) const {
-    return e.valid && ((now - e.ts) & kTsMask) <= gap;
-  }
+  static int age(const Entry& e, int now) { return (now - e.ts) & kTsMask; }
+
+  // A hit may leave the timestamp one quantum behind, so the tests allow
+  // one quantum more than the gap.
+  static bool fresh(const Entry& e, int now, int gap) { return e.valid && age(e, now) <= gap + 1; }
 
   // ---------------------------------------------------------------- new descriptor
   void new_descriptor(bool traffic) {
@@ -396,6 +413,15 @@ class Bench {
     if (classed && mix_ == GapMix::kBands) {
       ++band_counts_[d.band][hit ? kEvHit : collision ? kEvCollision : kEvStart];
     }
+    if (classed && tag_hit && e.valid) {
+      edge_fresh_ += age(e, d.ts) == d.own + 1;
+      edge_stale_ += age(e, d.ts) == d.own + 2;
+    }
+    if (classed && d.ts <= d.gap) ++wrap_windows_;
+    if (classed && e.valid && e.ts > d.ts) {
+      ++wrap_entries_;
+      wrap_fresh_ += held;
+    }
     bool cong_used = start && d.granted && found;
     bool hash_none = hash_kind == kKindNopath;
 
@@ -414,7 +440,8 @@ class Bench {
     }
 
     bool write = classed && d.kind != kKindNopath &&
-                 ((hit && e.ts != d.ts) || (collision && !e.con) || start);
+                 ((hit && age(e, d.ts) >= 2) || (collision && !e.con) || start);
+    if (classed && d.kind != kKindNopath && hit && age(e, d.ts) == 1) ++lag_hits_;
     uint32_t ev = 1u << kEvDecision;
     if (classed && start) ev |= 1u << kEvStart;
     if (classed && hit) ev |= 1u << kEvHit;
@@ -566,6 +593,12 @@ class Bench {
   int uncovered_ = 0;
   int marked_ = 0;
   int fallback_counts_[9] = {};
+  int lag_hits_ = 0;
+  int edge_fresh_ = 0;
+  int edge_stale_ = 0;
+  int wrap_windows_ = 0;
+  int wrap_entries_ = 0;
+  int wrap_fresh_ = 0;
   Desc ring_[kRing];
   uint32_t hot_[8];
   uint32_t hot_tag_[8][2];
@@ -597,19 +630,37 @@ static void print_counts(const Bench& bench) {
   std::printf("congestion %d, tile overflows %d\n", bench.count(kEvCong), bench.count(kEvTileOvf));
   std::printf("same index at spacing 1, 2 and 9: %d, %d, %d\n", bench.forwards(0), bench.forwards(1),
               bench.forwards(2));
+  std::printf("hits one quantum behind %d, own flow at G + 1 %d and at G + 2 %d\n",
+              bench.lag_hits(), bench.edge_fresh(), bench.edge_stale());
+}
+
+static void print_wrap(const Bench& bench) {
+  std::printf("windows below 0 %d, entries stamped before the wrap %d, of them held %d\n",
+              bench.wrap_windows(), bench.wrap_entries(), bench.wrap_fresh());
+}
+
+static bool wrap_mix(const Bench& bench) {
+  return bench.wrap_windows() > 50 && bench.wrap_entries() > 50 && bench.wrap_fresh() > 20;
 }
 
 static bool release_mix(const Bench& bench) {
   return bench.count(kEvHit) > 100 && bench.count(kEvStart) > 100 &&
          bench.count(kEvCollision) > 20 && bench.count(kEvCong) > 20 && bench.forwards(0) > 100 &&
-         bench.forwards(1) > 20 && bench.forwards(2) > 20;
+         bench.forwards(1) > 20 && bench.forwards(2) > 20 && bench.lag_hits() > 100 &&
+         bench.edge_fresh() > 20 && bench.edge_stale() > 20;
 }
+
+// ---------------------------------------------------------------- timestamp wrap
+// Quanta from a clear to the wrap: halfway through the second phase of a
+// series, and halfway through the first phase of one bank.
+static const int kWrapSecondPhase = 4000 / 8 + 4000 / 4 / 2;
+static const int kWrapBankPhase = 2000 / 8 / 2;
 
 // ---------------------------------------------------------------- lane_flt
 // The release 1.1 phases with the adaptive inputs low, then an init and the
 // same phases with every descriptor in one band of the adaptive value.
-// Timestamps stay below 2048 quanta after each clear, so no entry ages into
-// the sweeper's clear and no timestamp wraps.
+// Every series crosses the timestamp wrap. No entry grows older than 2,047
+// quanta after a clear, so none ages into the sweeper's clear.
 static bool run_flt(Bench& bench) {
   bench.run(4000, 0.9, 8, 8, GapMix::kOff);
   bench.run(4000, 0.6, 4, 20, GapMix::kOff);
@@ -618,7 +669,7 @@ static bool run_flt(Bench& bench) {
   print_counts(bench);
   bool mix = release_mix(bench);
 
-  bench.clear();
+  bench.clear(kWrapSecondPhase);
   bench.run(4000, 0.9, 8, 8, GapMix::kBands);
   bench.run(4000, 0.6, 4, 20, GapMix::kBands);
   bench.run(4000, 1.0, 16, 2, GapMix::kBands);
@@ -636,7 +687,7 @@ static bool run_flt(Bench& bench) {
 
   // Flows of one bank back to back, 40 of bank 2 at full rate and 60 of
   // bank 5 at 14 in 15 cycles, each sent again and again.
-  bench.clear();
+  bench.clear(kWrapBankPhase);
   bench.set_bank_flows(40, 2);
   bench.run(2000, 1.0, 8, 40, GapMix::kOff);
   bench.set_bank_flows(60, 5);
@@ -649,7 +700,8 @@ static bool run_flt(Bench& bench) {
               bench.fallback_count(kEvHit), bench.fallback_count(kEvCollision));
   mix = mix && bench.drops() > 0 && bench.uncovered() > 0 && bench.marked() > 0 &&
         bench.fallback_count(kEvHit) > 0 && bench.fallback_count(kEvStart) > 0;
-  return mix;
+  print_wrap(bench);
+  return mix && wrap_mix(bench);
 }
 
 // ---------------------------------------------------------------- lane_gap
@@ -662,6 +714,7 @@ static bool run_gap(Bench& bench) {
   print_counts(bench);
   std::printf("own flow held but past its own gap %d, other flow inside GAP past the own gap %d\n",
               bench.own_starts(), bench.other_collisions());
+  print_wrap(bench);
   return release_mix(bench) && bench.own_starts() > 20 && bench.other_collisions() > 20;
 }
 
@@ -684,7 +737,7 @@ int main(int argc, char** argv) {
   {
     Bench bench(seed, mode == "flt" ? GapMix::kOff : GapMix::kFree);
     bench.reset();
-    bench.clear();
+    bench.clear(kWrapSecondPhase);
     mix = mode == "flt" ? run_flt(bench) : run_gap(bench);
     errors = bench.errors();
   }
