@@ -169,11 +169,13 @@ module asl_lane_sva #(
   // The class bits worked out a cycle ahead match the rule of section 5.3
   // applied to the entry the stage holds: fresh when the age is at most
   // G + 1, held when it is at most GAP + 1.
+  function automatic logic [11:0] age(input logic [37:0] ent, input logic [11:0] now);
+    return now - ent[ASL_ENT_TS_LSB+:ASL_TS_W];
+  endfunction
+
   function automatic logic fresh(input logic [37:0] ent, input logic [11:0] now,
                                  input logic [11:0] gap);
-    logic [11:0] age;
-    age = now - ent[ASL_ENT_TS_LSB+:ASL_TS_W];
-    return ent[ASL_ENT_VALID_BIT] && {1'b0, age} <= {1'b0, gap} + 13'd1;
+    return ent[ASL_ENT_VALID_BIT] && {1'b0, age(ent, now)} <= {1'b0, gap} + 13'd1;
   endfunction
 
   a_fresh_s8 :
@@ -211,10 +213,13 @@ module asl_lane_sva #(
       lane_tag_hit_s15 == (lane_ent_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s15));
 
   // A hit rewrites the timestamp only at an age of two quanta or more.
+  logic [11:0] sva_age_s15;
+
+  assign sva_age_s15 = age(lane_ent_s15, lane_ts_s15);
+
   a_ts_new_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s15 && lane_tracked_s15 |->
-      lane_ts_new_s15 == (12'(lane_ts_s15 - lane_ent_s15[ASL_ENT_TS_LSB+:ASL_TS_W]) >= 12'd2));
+      lane_valid_s15 && lane_tracked_s15 |-> lane_ts_new_s15 == (sva_age_s15 >= 12'd2));
 
   // ---------------------------------------------------------------- flowlet writes
   a_write_tracked :
