@@ -38,7 +38,10 @@ module asl_flt_sva (
     lane_index_s3,
     flt_cover_s8,
     flt_mark_q,
-    flt_marked
+    flt_marked,
+    csr_gap,
+    sw_clear_age,
+    sw_limit
 );
 
   `include "asl_defs.vh"
@@ -51,6 +54,8 @@ module asl_flt_sva (
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam BANKS = ASL_FLT_BANKS;
   localparam MARKS = 1 << MARK_W;
+  localparam [ASL_TS_W:0] CLEAR_MIN = ASL_FLT_CLEAR_MIN;
+  localparam [ASL_TS_W:0] TS_MAX = (1 << ASL_TS_W) - 1;
 
   input logic clk;
   input logic rst_n;
@@ -88,6 +93,9 @@ module asl_flt_sva (
   input logic flt_cover_s8;
   input logic [8:4] flt_mark_q;
   input logic [MARKS-1:0] flt_marked;
+  input logic [ASL_TS_W-1:0] csr_gap;
+  input logic [ASL_TS_W-1:0] sw_clear_age;
+  input logic [ASL_TS_W-1:0] sw_limit;
 
   // ---------------------------------------------------------------- helpers
   function automatic logic wb_dup();
@@ -222,6 +230,22 @@ module asl_flt_sva (
   a_mark_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (flt_mark_q & ~flt_v_q[8:4]) == '0);
 
+  // ---------------------------------------------------------------- sweeper age
+  // The clear age is max(GAP + 1, 2047) and the pass limit (4095 - A) / 2,
+  // formed here one bit wider than in the sweeper.
+  logic [ASL_TS_W:0] sva_gap_next;
+  logic [ASL_TS_W:0] sva_clear_age;
+
+  assign sva_gap_next  = {1'b0, csr_gap} + 1'b1;
+  assign sva_clear_age = sva_gap_next > CLEAR_MIN ? sva_gap_next : CLEAR_MIN;
+
+  a_clear_age :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, sw_clear_age} == sva_clear_age);
+
+  a_pass_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, sw_limit} == (TS_MAX - sva_clear_age) >> 1);
+
 endmodule
 
 bind asl_flt asl_flt_sva #(
@@ -265,5 +289,8 @@ bind asl_flt asl_flt_sva #(
     .lane_index_s3    (lane_index_s3),
     .flt_cover_s8     (flt_cover_s8),
     .flt_mark_q       (flt_mark_q),
-    .flt_marked       (flt_marked)
+    .flt_marked       (flt_marked),
+    .csr_gap          (csr_gap),
+    .sw_clear_age     (u_sweep.sw_clear_age),
+    .sw_limit         (u_sweep.sw_limit)
 );

@@ -91,8 +91,10 @@ module asl_flt_sweep (
   reg                      sw_over_q;
 
   // clear age and pass limit
-  wire                     sw_gap_large = csr_gap > CLEAR_MIN;
-  wire [     ASL_TS_W-1:0] sw_clear_age = sw_gap_large ? csr_gap : CLEAR_MIN;
+  // The clear age is one quantum above GAP because a held entry may be
+  // GAP + 1 old. GAP tops out at 3072, so the increment cannot wrap.
+  wire                     sw_gap_large = csr_gap >= CLEAR_MIN;
+  wire [     ASL_TS_W-1:0] sw_clear_age = sw_gap_large ? csr_gap + 1'b1 : CLEAR_MIN;
   wire [     ASL_TS_W-1:0] sw_limit = (TS_MAX - sw_clear_age) >> 1;
   wire                     sw_tick = age_now_q != sw_prev_q;
   wire                     sw_over = sw_quanta_q > sw_limit;

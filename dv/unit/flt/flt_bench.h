@@ -19,6 +19,7 @@
 static const int kBanks = 8;
 static const int kClearCycles = 2048;
 static const int kTsMod = 4096;
+static const int kClearMin = 2047;
 
 static const int kTsLsb = 0;
 static const int kPathLsb = 12;
@@ -38,6 +39,9 @@ static const int kEvOvr = 2;
 inline bool is_valid(uint64_t ent) { return (ent >> kValidBit) & 1; }
 
 inline uint64_t swept(uint64_t ent) { return ent & kDataMask & ~(1ull << kValidBit); }
+
+// sweeper clear age of a GAP value
+inline int clear_age(int gap) { return gap + 1 > kClearMin ? gap + 1 : kClearMin; }
 
 // ---------------------------------------------------------------- bench core
 // One lane into the store, checked against an in-order model: lookups at s3,
@@ -131,15 +135,15 @@ class FltBench {
   virtual void after_edge() {}
 
   // ---------------------------------------------------------------- sweep rules
-  // An entry may read swept when its age passed the gap at some time since
-  // it was written, under the gap of that time.
+  // An entry may read swept when its age passed the clear age at some time
+  // since it was written, under the gap of that time.
   bool may_sweep(uint32_t idx) const {
     if (!is_valid(model_[idx])) return false;
     int64_t w = wtime_[idx];
     for (size_t i = 0; i < gaps_.size(); ++i) {
       int64_t end = (i + 1 < gaps_.size()) ? gaps_[i + 1].first : now_;
       if (end < w) continue;
-      if (end - w > gaps_[i].second) return true;
+      if (end - w > clear_age(gaps_[i].second)) return true;
     }
     return false;
   }

@@ -25,10 +25,6 @@ static const int kStateWait = 1;
 static const int kStateWrite = 2;
 
 // ---------------------------------------------------------------- entry helpers
-// Age past which the sweeper may find an entry stale under a given gap.
-static const int kClearMin = 2047;
-static int clear_age(int gap) { return gap > kClearMin ? gap : kClearMin; }
-
 static uint32_t other_row(uint32_t idx) { return idx ^ kBanks; }
 
 // ---------------------------------------------------------------- schedule slots
