@@ -107,6 +107,7 @@ class FltBench {
     bool write = false;
     bool dep = false;
     bool must_sweep = false;
+    int64_t seen = 0;
     bool wrote = false;
     bool cover = false;
     bool mark = false;
@@ -135,13 +136,16 @@ class FltBench {
   virtual void after_edge() {}
 
   // ---------------------------------------------------------------- sweep rules
-  // An entry may read swept when its age passed the clear age at some time
-  // since it was written, under the gap of that time.
-  bool may_sweep(uint32_t idx) const {
+  // An entry may read swept when its age passed the clear age under the gap
+  // of that time, at some time from its write to the lookup that reads it.
+  // The sweeper ages an entry at its bank read, which comes before any
+  // lookup that can see the cleared copy.
+  bool may_sweep(uint32_t idx, int64_t seen) const {
     if (!is_valid(model_[idx])) return false;
     int64_t w = wtime_[idx];
     for (size_t i = 0; i < gaps_.size(); ++i) {
       int64_t end = (i + 1 < gaps_.size()) ? gaps_[i + 1].first : now_;
+      if (end > seen) end = seen;
       if (end < w) continue;
       if (end - w > clear_age(gaps_[i].second)) return true;
     }
@@ -155,12 +159,13 @@ class FltBench {
     if (got != want) error(what, d.idx, got, want);
   }
 
-  void check(const char* what, uint32_t idx, uint64_t got, bool must_sweep) {
+  void check(const char* what, const Desc& d, uint64_t got) {
+    uint32_t idx = d.idx;
     if (!known_[idx]) return;
     uint64_t want = model_[idx];
-    if (must_sweep && is_valid(got)) error("entry kept past the timestamp wrap", idx, got, swept(want));
+    if (d.must_sweep && is_valid(got)) error("entry kept past its clear age", idx, got, swept(want));
     if (got == want) return;
-    if (may_sweep(idx) && got == swept(want)) {
+    if (may_sweep(idx, d.seen) && got == swept(want)) {
       model_[idx] = got;
       ++sweeps_;
       return;
@@ -200,7 +205,7 @@ class FltBench {
     const Desc& d8 = pipe_[(cycle_ - 5) & 31];
     if (d8.v) {
       if (dut_->flt_dep_s8 != d8.dep) error("flt_dep_s8", d8.idx, dut_->flt_dep_s8, d8.dep);
-      check("flt_entry_s8", d8.idx, dut_->flt_entry_s8, d8.must_sweep);
+      check("flt_entry_s8", d8, dut_->flt_entry_s8);
       if (dut_->flt_cover_s8 != d8.cover) error("flt_cover_s8", d8.idx, dut_->flt_cover_s8, d8.cover);
       if (dut_->flt_mark_s8 != d8.mark) error("flt_mark_s8", d8.idx, dut_->flt_mark_s8, d8.mark);
     }
@@ -235,12 +240,12 @@ class FltBench {
     forwards_[0] += d7.v && fwd7;
     forwards_[1] += d14.v && fwd14;
     forwards_[2] += d15.v && fwd15;
-    if (d7.v) check("lane view s7", d7.idx, view7, d7.must_sweep);
-    if (d14.v) check("lane view s14", d14.idx, view14, d14.must_sweep);
+    if (d7.v) check("lane view s7", d7, view7);
+    if (d14.v) check("lane view s14", d14, view14);
 
     // s15 view and the stand-in write decision
     if (d15.v) {
-      check("lane view s15", d15.idx, view15, d15.must_sweep);
+      check("lane view s15", d15, view15);
       d15.wrote = write_now(d15);
       if (d15.wrote) {
         uint64_t data = view15 & kDataMask;
@@ -268,6 +273,7 @@ class FltBench {
     if (next_lookup(clr, next)) {
       d3 = next;
       d3.v = true;
+      d3.seen = now_;
       for (int back = 1; back <= 8; ++back) {
         const Desc& older = pipe_[(cycle_ - back) & 31];
         if (older.v && older.idx == d3.idx) d3.dep = true;

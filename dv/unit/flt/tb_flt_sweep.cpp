@@ -32,6 +32,7 @@ struct Slot {
   bool v = false;
   uint32_t idx = 0;
   bool write = false;
+  bool must_sweep = false;
 };
 
 static Slot look(uint32_t idx, bool write) {
@@ -39,6 +40,12 @@ static Slot look(uint32_t idx, bool write) {
   s.v = true;
   s.idx = idx;
   s.write = write;
+  return s;
+}
+
+static Slot look_swept(uint32_t idx) {
+  Slot s = look(idx, false);
+  s.must_sweep = true;
   return s;
 }
 
@@ -74,6 +81,9 @@ class Bench : public FltBench {
     stride_ = 1;
     while (now_ < when) step(Slot());
   }
+
+  // Timestamp held from the next cycle, or moving one quantum a cycle.
+  void hold(bool on) { stride_ = on ? 0 : 1; }
 
   void run(const std::vector<Slot>& slots) {
     for (const Slot& s : slots) step(s);
@@ -184,6 +194,7 @@ class Bench : public FltBench {
     if (!slot_.v || clr) return false;
     d.idx = slot_.idx;
     d.write = slot_.write;
+    d.must_sweep = slot_.must_sweep;
     return true;
   }
 
@@ -226,6 +237,29 @@ static void drain_trial(Bench& bench, uint32_t target, int excess, int fillers) 
   // later lookups see the new write
   bench.run({look(target, false), Slot(), Slot(), look(target, true)});
   bench.idle(20);
+}
+
+// The entry is looked up at its clear age, where it must still be valid,
+// and one quantum later, where it must be cleared. Time is held at each age
+// for long enough that the sweeper visits the row several times.
+static void edge_trial(Bench& bench, uint32_t target) {
+  bench.run({look(target, true)});
+  bench.idle(24);
+
+  int64_t age = clear_age(bench.gap());
+  bench.idle_until(bench.wtime(target) + age);
+  bench.hold(true);
+  bench.idle(24);
+  bench.run({look(target, false)});
+  bench.idle(24);
+  bench.hold(false);
+
+  bench.idle_until(bench.wtime(target) + age + 1);
+  bench.hold(true);
+  bench.idle(24);
+  bench.run({look_swept(target)});
+  bench.idle(24);
+  bench.hold(false);
 }
 
 // Lookups of a stale entry, some writing, racing the sweeper's read of it.
@@ -291,6 +325,19 @@ int main(int argc, char** argv) {
   std::printf("lookup trials done at cycle %lld, %d lookups in the window\n",
               static_cast<long long>(bench.cycle()), bench.look_hits());
   checks.expect(bench.look_hits() > 0, "lookups landed between sweep read and write");
+
+  // clear age boundary, 2047 up to GAP 2046 and GAP + 1 above
+  const int edge_gaps[] = {16, 2046, 2047, 3072};
+  int sweeps_before = bench.sweeps();
+  for (int gap : edge_gaps) {
+    bench.set_gap(gap);
+    for (uint32_t target = 0; target < kEntries; ++target) edge_trial(bench, target);
+    bench.read_all();
+  }
+  std::printf("edge trials done at cycle %lld, %d swept reads\n",
+              static_cast<long long>(bench.cycle()), bench.sweeps() - sweeps_before);
+  checks.expect(bench.sweeps() - sweeps_before >= 4 * kEntries,
+                "entries cleared one quantum past the clear age");
 
   checks.expect(bench.sweeps() > 0, "stale entries were read swept");
   std::printf("lane write forwarded: s7 %d, s14 %d, s15 %d\n", bench.forwards(0), bench.forwards(1),
