@@ -94,8 +94,9 @@ module asl_flt_wbuf (
   // the bank never receives the value that the push replaces. An entry in
   // the bank that the lane reads is held back too. Both signals arrive late
   // in the cycle, the push from a lane flop across the block, so every pick
-  // is made from registered state with and without the pushed entry, and
-  // the push and then the lane read choose among them last.
+  // and its drain data are formed from registered state with and without
+  // the pushed entry, and the push and then the lane read choose among them
+  // last.
   reg [DEPTH-1:0] wb_free_lo;
   reg [DEPTH-1:0] wb_free_hi;
   reg [DEPTH-1:0] wb_avoid_lo;
@@ -195,11 +196,27 @@ module asl_flt_wbuf (
     end
   end
 
-  // Both picks are read out, and the lane read chooses between them last.
-  wire [DATA_W-1:0] wb_data_idle_lo = wb_pick_data(wb_pick_idle_lo, wb_data);
-  wire [DATA_W-1:0] wb_data_idle_hi = wb_pick_data(wb_pick_idle_hi, wb_data);
-  wire [DATA_W-1:0] wb_data_read_lo = wb_pick_data(wb_pick_read_lo, wb_data);
-  wire [DATA_W-1:0] wb_data_read_hi = wb_pick_data(wb_pick_read_hi, wb_data);
+  // The pushed entry lies in one half, and only that half's pick changes
+  // when it is skipped. Its skip picks are read out once, steered by the
+  // registered push index, so the push selects after the data trees.
+  wire wb_push_hi = push_idx[ASL_FLT_BANK_W-1];
+  wire wb_push_lo_v = push_v & ~wb_push_hi;
+  wire wb_push_hi_v = push_v & wb_push_hi;
+  wire [DEPTH-1:0] wb_skip_idle = wb_push_hi ? wb_skip_idle_hi : wb_skip_idle_lo;
+  wire [DEPTH-1:0] wb_skip_read = wb_push_hi ? wb_skip_read_hi : wb_skip_read_lo;
+
+  wire [DATA_W-1:0] wb_data_keep_idle_lo = wb_pick_data(wb_keep_idle_lo, wb_data);
+  wire [DATA_W-1:0] wb_data_keep_idle_hi = wb_pick_data(wb_keep_idle_hi, wb_data);
+  wire [DATA_W-1:0] wb_data_keep_read_lo = wb_pick_data(wb_keep_read_lo, wb_data);
+  wire [DATA_W-1:0] wb_data_keep_read_hi = wb_pick_data(wb_keep_read_hi, wb_data);
+  wire [DATA_W-1:0] wb_data_skip_idle = wb_pick_data(wb_skip_idle, wb_data);
+  wire [DATA_W-1:0] wb_data_skip_read = wb_pick_data(wb_skip_read, wb_data);
+
+  // push choice, then the lane read chooses last
+  wire [DATA_W-1:0] wb_data_idle_lo = wb_push_lo_v ? wb_data_skip_idle : wb_data_keep_idle_lo;
+  wire [DATA_W-1:0] wb_data_idle_hi = wb_push_hi_v ? wb_data_skip_idle : wb_data_keep_idle_hi;
+  wire [DATA_W-1:0] wb_data_read_lo = wb_push_lo_v ? wb_data_skip_read : wb_data_keep_read_lo;
+  wire [DATA_W-1:0] wb_data_read_hi = wb_push_hi_v ? wb_data_skip_read : wb_data_keep_read_hi;
   wire [DRAIN_W-1:0] wb_take_lo = look_rd ? wb_data_read_lo[DRAIN_W-1:0]
       : wb_data_idle_lo[DRAIN_W-1:0];
   wire [DRAIN_W-1:0] wb_take_hi = look_rd ? wb_data_read_hi[DRAIN_W-1:0]
