@@ -36,7 +36,7 @@ std::string describe(const DescTrace& trace) {
       "t=%lld lane=%d key=%08x%08x%08x%08x group=%u leaf=%u h0=%08x h1=%08x "
       "tracked=%d window=%d committed=%d members=%016llx slot_member=%u snap=%016llx "
       "class=%s request=%d dependent=%d granted=%d reserved=%d tile=%d G=%u GAP=%u adapted=%d "
-      "report=%u stamp=%u T=%lld "
+      "report=%u stamp=%u T=%lld age=%u "
       "weights=%08x%08x%08x%08x%08x%08x%08x%08x W=%u k=%u",
       static_cast<long long>(trace.t), trace.lane, trace.key.word[3], trace.key.word[2],
       trace.key.word[1], trace.key.word[0], trace.group, trace.leaf, trace.h0, trace.h1,
@@ -44,7 +44,7 @@ std::string describe(const DescTrace& trace) {
       static_cast<unsigned long long>(trace.members), trace.slot_member,
       static_cast<unsigned long long>(trace.snap), classes[trace.cls & 3], trace.request,
       trace.dependent, trace.granted, trace.reserved, trace.tile, trace.gap, trace.gap_reg,
-      trace.adapted, trace.report, trace.stamp, static_cast<long long>(trace.tq & 0xFFF), trace.weight[7], trace.weight[6], trace.weight[5],
+      trace.adapted, trace.report, trace.stamp, static_cast<long long>(trace.tq & 0xFFF), trace.age, trace.weight[7], trace.weight[6], trace.weight[5],
       trace.weight[4], trace.weight[3], trace.weight[2], trace.weight[1], trace.weight[0],
       trace.total_weight, trace.dividend_k);
   if (trace.choice >= 0 && used > 0 && used < static_cast<int>(sizeof(text)))
@@ -528,10 +528,12 @@ void Model::classify_descriptors(int64_t t) {
     }
     const Entry& entry = flight.before;
 
-    // the flow's own entry is judged by G, another flow's by GAP (section 5.3)
+    // the flow's own entry is judged by G, another flow's by GAP, each with
+    // one quantum more for the timestamp that a hit leaves behind (section 5.3)
     const int64_t age = (trace.tq - entry.ts) & 0xFFF;
-    bool fresh   = entry.valid && age <= static_cast<int64_t>(trace.gap);
-    bool held    = entry.valid && age <= static_cast<int64_t>(trace.gap_reg);
+    trace.age    = static_cast<uint32_t>(age);
+    bool fresh   = entry.valid && age <= static_cast<int64_t>(trace.gap) + 1;
+    bool held    = entry.valid && age <= static_cast<int64_t>(trace.gap_reg) + 1;
     bool tag_eq  = entry.tag == flight.tag;
     bool up      = (trace.snap >> entry.path) & 1;
     bool member  = (trace.members >> entry.path) & 1;
@@ -685,7 +687,7 @@ void Model::finish_descriptors(int64_t t) {
       Entry entry = flight.before;
       bool write  = false;
       if (trace.cls == kClassHit) {
-        if (((entry.ts ^ trace.tq) & 0xFFF) != 0) {
+        if (trace.age >= kHitWriteAge) {
           entry.ts = trace.tq;
           write    = true;
         }

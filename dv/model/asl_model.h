@@ -26,6 +26,7 @@ constexpr int kLatency     = 16;
 constexpr int kPickLatency = 6;
 constexpr int kInitCycles  = 2048;
 constexpr int kFltEntries  = 16384;
+constexpr int kHitWriteAge = 2;  // a hit rewrites ts only at this age or more (section 5.4)
 constexpr int kCtbQueues   = 64;
 constexpr int kCtbQueueMax = 4;
 constexpr int kCtbScrubSpacing = 8;  // cycle c is a scrub cycle when c mod 8 is 7
@@ -71,7 +72,7 @@ constexpr int kResetSweepWrites = kLanes * kBanks;
 constexpr int kClearAgeMin      = 2047;
 
 // clear age A and pass limit L of a GAP value, in quanta
-constexpr uint32_t sweep_clear_age(uint32_t gap) { return gap > kClearAgeMin ? gap : kClearAgeMin; }
+constexpr uint32_t sweep_clear_age(uint32_t gap) { return gap + 1 > kClearAgeMin ? gap + 1 : kClearAgeMin; }
 constexpr int sweep_limit(uint32_t gap) { return static_cast<int>((4095 - sweep_clear_age(gap)) / 2); }
 
 // -------------------------------------------------------------- cover and drop marks
@@ -379,6 +380,7 @@ struct DescTrace {
   uint8_t  report  = 0;
   uint16_t stamp   = 0;
   int64_t  tq      = 0;
+  uint32_t age     = 0;  // (T - E.ts) mod 4096 of the entry it was classified against
   bool     wrote   = false;
   bool     wrote_inherited = false;
 

@@ -20,6 +20,7 @@
 #include "asl_shim.h"
 #include "asl_timebase.h"
 #include "tb_env.h"
+#include "tb_vpi.h"
 #include "verilated.h"
 
 namespace tb {
@@ -844,14 +845,14 @@ bool test_gap_phase(Env& env) {
     wait_window_clear(env);
     env.apb_write(reg::kGap, static_cast<uint32_t>(gap));
 
-    // spacings around gap-1, gap and gap+1 quanta, in whole cycles
+    // spacings around gap-1 to gap+2 quanta, in whole cycles
     const double per_quantum = asl::cycles_per_quantum(q, kPeriod);
     std::vector<int> spacings;
-    for (int s = gap - 1; s <= gap + 1; s++) {
+    for (int s = gap - 1; s <= gap + 2; s++) {
       int base = static_cast<int>(s * per_quantum);
       for (int j = -1; j <= 2; j++) spacings.push_back(base + j);
     }
-    for (double fraction : {0.25, 0.5, 0.75}) spacings.push_back(static_cast<int>((gap + fraction) * per_quantum));
+    for (double fraction : {0.25, 0.5, 0.75}) spacings.push_back(static_cast<int>((gap + 1 + fraction) * per_quantum));
     if (q == 10 && gap == 10) spacings.push_back(2976);  // 9.3 us at 3.125 ns
 
     std::vector<Trial> trials;
@@ -867,7 +868,7 @@ bool test_gap_phase(Env& env) {
         bench.send(first, lane, key, 1, 2, flow);
         bench.send(first + spacing, lane, key, 1, 2, flow);
         uint32_t age = (stamp_at(first + spacing, q) - stamp_at(first, q)) & 0xFFF;
-        trials.push_back(Trial{flow, first, first + spacing, spacing, age <= static_cast<uint32_t>(gap)});
+        trials.push_back(Trial{flow, first, first + spacing, spacing, age <= static_cast<uint32_t>(gap) + 1});
         i++;
       }
     }
@@ -1405,6 +1406,342 @@ bool test_cong_cases(Env& env) {
   return bench.finish();
 }
 
+// -------------------------------------------------------------- timestamp lag
+// Phase writes: one flow of lane 0 at ages 0, 1, 2, 1 and 2 of its stored
+// timestamp, with FLT_WRITES read between the packets. Phases GAP 6 and GAP
+// 3072: a flow back at age G + 1 keeps its path and one at G + 2 starts, and
+// a flow of the same index and another tag at age GAP + 1 collides and at
+// GAP + 2 starts. At GAP 3072 the sweeper of lane 3 reads one entry at age
+// 3073, which it leaves, and another at age 3074, which it clears.
+namespace {
+
+constexpr int kLagQuantum = ASL_QUANTUM_MIN;
+constexpr int kLagOffset  = 8;  // cycles into a quantum, away from both edges
+constexpr int kBitValid   = 37;
+
+// a cycle well inside the quantum that lies age quanta after that of cycle written
+int64_t at_age(int64_t written, uint32_t age) {
+  return first_cycle_with_quanta(written, kLagQuantum, quanta_at(written, kLagQuantum) + age) + kLagOffset;
+}
+
+// the model's class of a decision, by name
+const char* class_text(const Seen* seen) {
+  static const char* const names[] = {"untracked", "hit", "start", "collision"};
+  return seen ? names[seen->trace.cls & 3] : "missing";
+}
+
+struct LagCounts {
+  uint32_t starts     = 0;
+  uint32_t hits       = 0;
+  uint32_t collisions = 0;
+};
+
+LagCounts lag_counts(Bench& bench) {
+  return {bench.counter(asl::kCntStarts), bench.counter(asl::kCntHits), bench.counter(asl::kCntCollisions)};
+}
+
+// A flow back at G + 1 and G + 2, and a second flow of the same index at
+// GAP + 1 and GAP + 2, on lanes 0 to 2. other_starts counts the starts of
+// packets planned elsewhere in the span. Returns the next free flow id.
+int lag_edges(Bench& bench, uint32_t gap, int flow_id, uint32_t other_starts) {
+  Env& env = bench.env;
+  const std::string label = "GAP " + std::to_string(gap);
+  const LagCounts before  = lag_counts(bench);
+  const int64_t start     = env.cycle() + 40;
+
+  // flows and their partners
+  const int keep = flow_id++, late = flow_id++;
+  const int owner_near = flow_id++, partner_near = flow_id++;
+  const int owner_far = flow_id++, partner_far = flow_id++;
+  const Key keep_key       = bench.new_key(0);
+  const Key late_key       = bench.new_key(1);
+  const Key owner_near_key = bench.new_key(2);
+  const Key owner_far_key  = bench.new_key(0);
+  const Key partner_near_key = bench.partner_key(owner_near_key);
+  const Key partner_far_key  = bench.partner_key(owner_far_key);
+
+  // first packets, each one quantum apart so the ages are exact
+  const int64_t keep_first = at_age(start, 0);
+  const int64_t late_first = at_age(start, 1);
+  const int64_t near_first = at_age(start, 2);
+  const int64_t far_first  = at_age(start, 3);
+  bench.send(keep_first, 0, keep_key, 1, 5, keep);
+  bench.send(late_first, 1, late_key, 1, 5, late);
+  bench.send(near_first, 2, owner_near_key, 1, 5, owner_near);
+  bench.send(far_first, 0, owner_far_key, 1, 5, owner_far);
+
+  // returns at the edges; the owners follow their partners in the same quantum
+  bench.send(at_age(keep_first, gap + 1), 0, keep_key, 1, 5, keep);
+  bench.send(at_age(late_first, gap + 2), 1, late_key, 1, 5, late);
+  const int64_t near_back = at_age(near_first, gap + 1) - 4;
+  bench.send(near_back, 2, partner_near_key, 1, 5, partner_near);
+  bench.send(near_back + 6, 2, owner_near_key, 1, 5, owner_near);
+  const int64_t far_back = at_age(far_first, gap + 2) - 4;
+  bench.send(far_back, 0, partner_far_key, 1, 5, partner_far);
+  bench.send(far_back + 6, 0, owner_far_key, 1, 5, owner_far);
+  bench.send(far_back + 11, 0, partner_far_key, 1, 5, partner_far);
+  while (env.cycle() < far_back + 11 + kLatency + 4) {
+    if (env.cycle() + 300 < far_back) env.run(256);
+    else env.tick();
+  }
+  bench.settle();
+
+  auto expect_gap = [&](const Seen* seen, const std::string& what) {
+    bench.check(seen && seen->trace.gap == gap && seen->trace.gap_reg == gap && !seen->trace.adapted,
+                label + " " + what + ": G " + std::to_string(seen ? seen->trace.gap : 0) + ", expected GAP");
+  };
+  auto expect_age = [&](const Seen* seen, uint32_t age, const std::string& what) {
+    bench.check(seen && seen->trace.age == age, label + " " + what + ": model age " +
+                                                    std::to_string(seen ? seen->trace.age : 0) + ", planned " +
+                                                    std::to_string(age));
+  };
+  auto expect_class = [&](const Seen* seen, uint8_t cls, const std::string& what) {
+    static const char* const names[] = {"untracked", "hit", "start", "collision"};
+    bench.check(seen && seen->trace.cls == cls,
+                label + " " + what + ": model class " + class_text(seen) + ", expected " + names[cls & 3]);
+  };
+
+  // G + 1: kept, and the hit rewrites the timestamp
+  const Seen* keep_one = bench.nth(keep, 0);
+  const Seen* keep_two = bench.nth(keep, 1);
+  bench.expect_start(keep_one, bench.members[1], label + " first packet of the kept flow");
+  if (keep_one) bench.expect_keep(keep_two, keep_one->uplink, label + " flow back at age G + 1");
+  expect_class(keep_two, asl::kClassHit, "flow back at age G + 1");
+  expect_age(keep_two, gap + 1, "flow back at age G + 1");
+  expect_gap(keep_two, "flow back at age G + 1");
+  bench.check(keep_two && keep_two->trace.wrote, label + " hit at age G + 1 wrote no timestamp in the model");
+
+  // G + 2: a new flowlet
+  const Seen* late_two = bench.nth(late, 1);
+  bench.expect_start(late_two, bench.members[1], label + " flow back at age G + 2");
+  expect_class(late_two, asl::kClassStart, "flow back at age G + 2");
+  expect_age(late_two, gap + 2, "flow back at age G + 2");
+  expect_gap(late_two, "flow back at age G + 2");
+
+  // GAP + 1, another tag: a collision on the hash path, the owner keeps its entry
+  const Seen* near_owner   = bench.nth(owner_near, 0);
+  const Seen* near_partner = bench.nth(partner_near, 0);
+  bench.expect_path(near_partner, bench.expected_hash(1, bench.hash(partner_near_key), ~0ull),
+                    label + " other flow of the index at age GAP + 1 takes its hash path");
+  expect_class(near_partner, asl::kClassCollision, "other flow of the index at age GAP + 1");
+  expect_age(near_partner, gap + 1, "other flow of the index at age GAP + 1");
+  if (near_owner)
+    bench.expect_keep(bench.nth(owner_near, 1), near_owner->uplink, label + " owner back after the collision");
+
+  // GAP + 2, another tag: a start that takes the entry over
+  const Seen* far_owner   = bench.nth(owner_far, 1);
+  const Seen* far_partner = bench.nth(partner_far, 0);
+  bench.expect_start(far_partner, bench.members[1], label + " other flow of the index at age GAP + 2");
+  expect_class(far_partner, asl::kClassStart, "other flow of the index at age GAP + 2");
+  expect_age(far_partner, gap + 2, "other flow of the index at age GAP + 2");
+  bench.expect_path(far_owner, bench.expected_hash(1, bench.hash(owner_far_key), ~0ull),
+                    label + " owner back after the takeover collides");
+  expect_class(far_owner, asl::kClassCollision, "owner back after the takeover");
+  if (far_partner)
+    bench.expect_keep(bench.nth(partner_far, 1), far_partner->uplink, label + " new owner keeps its flowlet");
+
+  // class counters: six starts, three hits, two collisions
+  const LagCounts after = lag_counts(bench);
+  const uint32_t starts = after.starts - before.starts - other_starts, hits = after.hits - before.hits;
+  const uint32_t collisions = after.collisions - before.collisions;
+  bench.check(starts == 6 && hits == 3 && collisions == 2,
+              label + " STARTS +" + std::to_string(starts) + ", HITS +" + std::to_string(hits) + ", COLLISIONS +" +
+                  std::to_string(collisions) + ", expected +6, +3 and +2");
+  printf("ts_lag GAP %u: G + 1 %s, G + 2 %s, other tag at GAP + 1 %s then owner %s, at GAP + 2 %s then owner %s\n",
+         gap, bench.describe(keep_two).c_str(), bench.describe(late_two).c_str(),
+         bench.describe(near_partner).c_str(), bench.describe(bench.nth(owner_near, 1)).c_str(),
+         bench.describe(far_partner).c_str(), bench.describe(far_owner).c_str());
+  return flow_id;
+}
+
+// the cycle of the model's next read of a sweeper row, or -1
+int64_t next_row_read(Env& env, int lane, uint32_t index, int64_t limit) {
+  const int bank = static_cast<int>(index & 7), row = static_cast<int>(index >> 3);
+  auto reading   = [&]() {
+    return env.model().sweep_reading(lane, bank) && env.model().sweep_row(lane, bank) == row;
+  };
+  bool before = reading();
+  while (env.cycle() < limit) {
+    env.tick();
+    const bool now = reading();
+    if (before && !now && env.model().sweep_row(lane, bank) == row) return env.cycle() - 1;
+    before = now;
+  }
+  env.fail("ts_lag: no sweeper read of lane " + std::to_string(lane) + " index " + std::to_string(index) +
+           " by cycle " + std::to_string(limit));
+  return -1;
+}
+
+bool entry_valid(Bench& bench, int lane, uint32_t index) {
+  uint64_t word = 0;
+  if (!read_word(flt_ram(lane, static_cast<int>(index & 7)), static_cast<int>(index >> 3), word)) {
+    bench.check(false, "no VPI access to " + flt_ram(lane, static_cast<int>(index & 7)));
+    return false;
+  }
+  return (word >> kBitValid) & 1;
+}
+
+}  // namespace
+
+bool test_ts_lag(Env& env) {
+  Bench bench(env, "ts_lag");
+  bring_up(bench);
+  if (!need_flowlet(bench)) return bench.finish();
+
+  bench.program(1, spread(env, {4, 9, 17, 22, 31, 36, 47, 53}));
+  if (env.cong()) env.apb_write(reg::kCtrl, ASL_CTRL_CONG_EN_MASK);
+  env.apb_write(reg::kGap, 6);
+  env.wait_init_done();
+  wait_window_clear(env);
+  bench.attach();
+  int flow_id = 0;
+
+  // writes
+  {
+    const int flow = flow_id++;
+    const Key key  = bench.new_key(0);
+    const int64_t first = first_cycle_with_quanta(env.cycle() + 40, kLagQuantum,
+                                                  quanta_at(env.cycle() + 40, kLagQuantum) + 1) + 1;
+    const std::array<uint32_t, 5> ages{0, 1, 2, 1, 2};
+    const std::array<bool, 5> writes{false, false, true, false, true};
+    std::array<int64_t, 6> sent{};
+    sent[0] = first;
+    sent[1] = first + 2;
+    sent[2] = at_age(first, 1) - 2;
+    sent[3] = at_age(first, 2) - 2;
+    sent[4] = at_age(sent[3], 1) - 2;
+    sent[5] = at_age(sent[3], 2) - 2;
+    for (int64_t t : sent) bench.send(t, 0, key, 1, 3, flow);
+
+    // FLT_WRITES before the flow and after each hit. A write of a packet
+    // in t drains in t+17 on a quiet lane and is read from t+22, and the
+    // start and the hit at age 0 are read together.
+    const uint16_t writes_addr = static_cast<uint16_t>(reg::kCounters + 4 * asl::kCntFltWrites);
+    auto writes_in = [&](int64_t cycle) {
+      bench.check(env.cycle() < cycle - 2, "writes: FLT_WRITES read for cycle " + std::to_string(cycle) + " is late");
+      return read_in_cycle(env, writes_addr, cycle);
+    };
+    const uint32_t base = writes_in(first - 4);
+    std::array<uint32_t, 5> seen{};
+    for (int i = 0; i < 5; i++) seen[i] = writes_in(sent[i + 1] + 23);
+    bench.settle();
+
+    const Seen* start = bench.nth(flow, 0);
+    bench.expect_start(start, bench.members[1], "writes: first packet");
+    bench.check(start && start->trace.wrote, "writes: the start wrote no entry in the model");
+    std::string row;
+    for (int i = 0; i < 5; i++) {
+      const Seen* seen_packet = bench.nth(flow, static_cast<size_t>(i + 1));
+      const std::string what  = "writes: packet at age " + std::to_string(ages[i]) + " (t=" + std::to_string(sent[i + 1]) + ")";
+      if (start) bench.expect_keep(seen_packet, start->uplink, what);
+      bench.check(seen_packet && seen_packet->trace.cls == asl::kClassHit && seen_packet->trace.age == ages[i],
+                  what + ": model class " + class_text(seen_packet) + " age " +
+                      std::to_string(seen_packet ? seen_packet->trace.age : 0));
+      bench.check(seen_packet && seen_packet->trace.wrote == writes[i],
+                  what + ": model write " + std::to_string(seen_packet ? seen_packet->trace.wrote : -1) +
+                      ", expected " + std::to_string(writes[i]));
+      row += " " + std::to_string(ages[i]) + (seen_packet && seen_packet->trace.wrote ? "w" : "-");
+    }
+    const std::array<uint32_t, 5> want{1, 1, 2, 2, 3};
+    std::string counts;
+    for (int i = 0; i < 5; i++) {
+      counts += " " + std::to_string(seen[i] - base);
+      bench.check(seen[i] - base == want[i], "writes: FLT_WRITES +" + std::to_string(seen[i] - base) +
+                                                 " after the hit at age " + std::to_string(ages[i]) + " (t=" +
+                                                 std::to_string(sent[i + 1]) + "), expected +" + std::to_string(want[i]));
+    }
+    printf("ts_lag writes: ages of the hits (w a write in the model):%s, FLT_WRITES after each hit:%s\n",
+           row.c_str(), counts.c_str());
+  }
+
+  // GAP 6
+  flow_id = lag_edges(bench, 6, flow_id, 0);
+
+  // GAP 3072, on a cleared table so that no older entry expires meanwhile
+  bench.check(env.flush(), "flush refused");
+  env.wait_init_done();
+  wait_window_clear(env);
+  env.apb_write(reg::kGap, ASL_GAP_MAX);
+
+  // sweeper rows of lane 3, read every pass at a fixed cycle while the lane is quiet
+  const int lane = 3;
+  const uint32_t clear_age = asl::sweep_clear_age(ASL_GAP_MAX);
+  struct Planted {
+    uint32_t index;
+    uint32_t age;
+    int      flow;
+    int64_t  read = -1;  // planned read cycle
+    int64_t  sent = -1;
+  };
+  std::array<Planted, 2> planted{Planted{8 * 700 + 5, clear_age, flow_id++}, Planted{8 * 1400 + 5, clear_age + 1, flow_id++}};
+  std::array<Key, 2> planted_key;
+  const int64_t watch_limit = env.cycle() + 3 * 4200;
+  const int64_t one_read    = next_row_read(env, lane, planted[0].index, watch_limit);
+  const int64_t two_read    = next_row_read(env, lane, planted[0].index, watch_limit);
+  const int64_t other_read  = next_row_read(env, lane, planted[1].index, watch_limit);
+  const int64_t pass        = one_read >= 0 && two_read >= 0 && other_read >= 0 ? two_read - one_read : 0;
+  const int64_t earliest    = env.cycle() + 2500;
+  for (size_t i = 0; i < planted.size() && pass > 0; i++) {
+    Planted& entry = planted[i];
+    planted_key[i] = bench.new_key(lane, [&](const Hash& hash) { return hash.index() == entry.index; });
+    const int64_t seen_read = i == 0 ? two_read : other_read;
+    for (int64_t k = 1; entry.read < 0; k++) {
+      // a planned read well inside its quantum, with room for a few cycles of delay
+      const int64_t read = seen_read + k * pass;
+      const int64_t q    = quanta_at(read, kLagQuantum);
+      if (quanta_at(read - 3, kLagQuantum) != q || quanta_at(read + 6, kLagQuantum) != q) continue;
+      const int64_t sent = first_cycle_with_quanta(earliest, kLagQuantum, q - entry.age) + kLagOffset;
+      if (quanta_at(sent, kLagQuantum) != q - entry.age || sent < earliest) continue;
+      entry.read = read;
+      entry.sent = sent;
+    }
+  }
+  bench.check(pass > 0, "sweeper: no pass time measured on lane 3");
+
+  // the edge flows of lanes 0 to 2 run while the planted entries age
+  for (size_t i = 0; i < planted.size() && pass > 0; i++)
+    bench.send(planted[i].sent, lane, planted_key[i], 1, 3, planted[i].flow);
+  flow_id = lag_edges(bench, ASL_GAP_MAX, flow_id, pass > 0 ? static_cast<uint32_t>(planted.size()) : 0u);
+
+  for (size_t i = 0; i < planted.size() && pass > 0; i++) {
+    Planted& entry   = planted[i];
+    const Seen* sent = bench.nth(entry.flow, 0);
+    bench.check(sent && sent->trace.wrote && sent->trace.cls == asl::kClassStart,
+                "sweeper: planted entry " + std::to_string(entry.index) + " was not written by a start");
+    if (env.cycle() > entry.read - 40) {
+      bench.check(false, "sweeper: planned read of index " + std::to_string(entry.index) + " in cycle " +
+                             std::to_string(entry.read) + " already passed");
+      continue;
+    }
+    while (env.cycle() < entry.read - 30) env.tick();
+    const uint16_t writes_addr = static_cast<uint16_t>(reg::kCounters + 4 * asl::kCntFltWrites);
+    const uint32_t writes_before = env.apb_read(writes_addr);
+    const int64_t read = next_row_read(env, lane, entry.index, entry.read + 40);
+    if (read < 0) continue;
+    while (env.cycle() < read + 8) env.tick();
+    const uint32_t age  = (stamp_at(read, kLagQuantum) - static_cast<uint32_t>(sent ? sent->trace.tq : 0)) & 0xFFF;
+    const bool valid    = entry_valid(bench, lane, entry.index);
+    const uint32_t writes = read_in_cycle(env, writes_addr, read + 12) - writes_before;
+    const bool cleared  = entry.age > clear_age;
+    printf("ts_lag sweeper: index %u written at t=%lld, read in cycle %lld (planned %lld) at age %u, clear age %u, "
+           "valid after the visit %d, FLT_WRITES +%u\n",
+           entry.index, static_cast<long long>(sent ? sent->t : -1), static_cast<long long>(read),
+           static_cast<long long>(entry.read), age, clear_age, valid, writes);
+    if (age != entry.age) {
+      bench.check(false, "sweeper: index " + std::to_string(entry.index) + " read at age " + std::to_string(age) +
+                             ", planned " + std::to_string(entry.age) + ", so the plan missed its case");
+      continue;
+    }
+    bench.check(valid != cleared, "sweeper: entry read at age " + std::to_string(age) + " is " +
+                                      (valid ? "still valid" : "cleared") + ", clear age " + std::to_string(clear_age));
+    bench.check(writes == (cleared ? 1u : 0u), "sweeper: FLT_WRITES +" + std::to_string(writes) + " over the visit at age " +
+                                                   std::to_string(age));
+  }
+
+  bench.check(bench.counter(asl::kCntSweepOvr) == 0, "SWEEP_OVR is not zero");
+  return bench.finish();
+}
+
 // -------------------------------------------------------------- T3 activity figures
 // The power build links dv/gate/power_saif.cpp, which records the switching
 // activity of the counted span. The test builds have no trace, so the hooks
@@ -1528,12 +1865,26 @@ bool test_t3(Env& env) {
                                 " lane " + std::to_string(seen.lane));
   };
   bench.attach();
-  env.run(3000);
+
+  // warm-up to steady state
+  // The sweeper clears a flow's entry more than A quanta after its last
+  // packet, and at most one pass later. The count starts only when the flows
+  // that ended early in the run have been cleared, so clears keep pace with
+  // the flows that end and FLT_WRITES holds both shares.
+  const uint32_t gap          = env.apb_read(reg::kGap);
+  const int64_t  warm_quanta  = static_cast<int64_t>(asl::sweep_clear_age(gap)) + asl::sweep_limit(gap) + 1;
+  const int64_t  warm_from    = env.model().quanta();
+  const int64_t  warm_started = env.cycle();
+  while (env.model().quanta() - warm_from < warm_quanta) env.run(64);
+  const int64_t warm_cycles = env.cycle() - warm_started;
+  const int64_t warm_run    = env.model().quanta() - warm_from;
 
   const int64_t cycles = 30000;
   env.apb_write(reg::kCmd, ASL_CMD_CLEAR_CNT_MASK);
   span_from = env.cycle() - 1 - 8;
   span_to   = span_from + cycles;
+  int64_t sweeps_before = 0;
+  for (int lane = 0; lane < kLanes; lane++) sweeps_before += env.model().sweep_writes(lane);
 
   // activity window, from the counter clear to the last loaded cycle
   const int64_t window_from = env.cycle();
@@ -1551,8 +1902,16 @@ bool test_t3(Env& env) {
            static_cast<long long>(window_from), static_cast<long long>(span_to),
            static_cast<long long>(span_to - window_from), saif.c_str());
   }
+  int64_t sweeps = -sweeps_before;
+  for (int lane = 0; lane < kLanes; lane++) sweeps += env.model().sweep_writes(lane);
   bench.background = nullptr;
   env.run(40);
+
+  // keys of unused indices for every new flow
+  size_t most_used = 0;
+  for (int lane = 0; lane < kLanes; lane++) most_used = std::max(most_used, bench.used[lane].size());
+  bench.check(most_used < static_cast<size_t>(asl::kFltEntries),
+              "the key pool of a lane ran out of unused indices (" + std::to_string(most_used) + ")");
 
   uint32_t row_reads  = bench.counter(asl::kCntRowReads);
   uint32_t flt_writes = bench.counter(asl::kCntFltWrites);
@@ -1585,6 +1944,10 @@ bool test_t3(Env& env) {
          "continuation %.4f, STARTS %u, HITS %u\n",
          static_cast<unsigned long long>(descriptors), static_cast<long long>(cycles), load, active,
          static_cast<unsigned long long>(new_flows), continuation, starts, hits);
+  printf("T3: counted after a warm-up of %lld cycles (%lld quanta, clear age %u plus pass limit %d of GAP %u), "
+         "%zu of %d indices used on the busiest lane\n",
+         static_cast<long long>(warm_cycles), static_cast<long long>(warm_run),
+         asl::sweep_clear_age(gap), asl::sweep_limit(gap), gap, most_used, asl::kFltEntries);
   printf("T3: row reads per packet      %.4f (ROW_READS %u, target <= 0.08) %s\n", reads_per_packet, row_reads,
          verdict(reads_met));
   printf("T3: flowlet writes per packet %.4f (FLT_WRITES %u, target <= 0.25) %s\n", writes_per_packet, flt_writes,
@@ -1597,6 +1960,10 @@ bool test_t3(Env& env) {
   printf("T3: cycles with any tile enabled %.2f%% (grants of the reference model, no target)\n", 100.0 * any_tile);
   printf("T3: descriptor writes of the reference model %.4f a packet, the rest of FLT_WRITES is sweeper writes\n",
          lane_writes / packets);
+  printf("T3: sweeper share of FLT_WRITES %.4f a packet (FLT_WRITES less descriptor writes %lld, "
+         "sweep writes of the reference model %lld)\n",
+         (static_cast<double>(flt_writes) - static_cast<double>(lane_writes)) / packets,
+         static_cast<long long>(flt_writes) - static_cast<long long>(lane_writes), static_cast<long long>(sweeps));
   if (judged) {
     bench.check(reads_met, "T3 row reads per packet " + std::to_string(reads_per_packet) + " above 0.08");
     bench.check(writes_met, "T3 flowlet writes per packet " + std::to_string(writes_per_packet) + " above 0.25");

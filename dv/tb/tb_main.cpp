@@ -72,6 +72,7 @@ int main(int argc, char** argv) {
       {"review_cases", tb::test_review_cases},
       {"idle_wrap", tb::test_idle_wrap},
       {"gap_phase", tb::test_gap_phase},
+      {"ts_lag", tb::test_ts_lag},
       {"seed_flush", tb::test_seed_flush},
       {"shadow_flush", tb::test_shadow_flush},
       {"member_loss", tb::test_member_loss},

@@ -604,7 +604,7 @@ bool test_reset(Env& env) {
 namespace tb {
 
 // -------------------------------------------------------------- spacing around the gap
-// Pairs of packets of one flow spaced from gap - 1 to gap + 1 quanta, at
+// Pairs of packets of one flow spaced from gap - 1 to gap + 3 quanta, at
 // every phase within the quantum, for 64 ns and 1.024 us quanta.
 bool test_gap_edge(Env& env) {
   start_block(env);
@@ -632,7 +632,7 @@ bool test_gap_edge(Env& env) {
       pair.flow   = env.new_flow(i % kLanes, {1}, 4);
       pair.first  = base + i * 3 + env.rand_below(static_cast<uint32_t>(cycles_per_quantum));
       double low  = (gap - 1) * cycles_per_quantum;
-      double high = (gap + 1) * cycles_per_quantum;
+      double high = (gap + 3) * cycles_per_quantum;
       pair.second = pair.first + static_cast<int64_t>(low + (high - low) * i / 160.0);
       pairs->push_back(pair);
     }
