@@ -630,10 +630,10 @@ bool test_skew_collide(Env& env) {
       bench.expect_collision(t2, lane, what + ", short-gap flow again");
       bench.expect_hit(t3, lane, true, t0, what + ", long-gap owner inside GAP");
     } else {
-      // short-gap owner: its own entry at the gap and one past it, and the
+      // short-gap owner: its own entry at the gap and two past it, and the
       // long-gap flow colliding with the short-gap entry inside GAP
       const int64_t t1 = t0 + short_gap * kQuantum;
-      const int64_t t2 = t1 + (short_gap + 1) * kQuantum;
+      const int64_t t2 = t1 + (short_gap + 2) * kQuantum;
       const int64_t t3 = t2 + (short_gap + 3) * kQuantum;
       bench.send(t0, lane, theirs, short_leaf);
       bench.send(t1, lane, theirs, short_leaf);
@@ -642,7 +642,7 @@ bool test_skew_collide(Env& env) {
       bench.run_until(t3 + 24);
       expected_collisions += 1;
       bench.expect_hit(t1, lane, true, t0, what + ", short-gap flow at its gap");
-      bench.expect_hit(t2, lane, false, t1, what + ", short-gap flow one quantum past its gap");
+      bench.expect_hit(t2, lane, false, t1, what + ", short-gap flow two quanta past its gap");
       bench.expect_collision(t3, lane, what + ", long-gap flow on the short-gap flow's entry");
     }
   }
@@ -1316,7 +1316,7 @@ bool test_skew_writes(Env& env) {
   bench.expect_info(leaf, 8, -1, 4, "GAP below the adaptive gap");
 
   w = env.cycle() + 200;
-  around(w, reg::kGap, 48, {{1, 0, true, 3}, {3, 2, false, 9}}, "GAP raised");
+  around(w, reg::kGap, 48, {{1, 0, true, 3}, {3, 2, false, 10}}, "GAP raised");
   bench.expect_info(leaf, 8, -1, 8, "GAP raised");
   return env.finish("skew_writes");
 }
@@ -1440,11 +1440,11 @@ bool test_skew_unpicked(Env& env) {
     const uint32_t g = adaptive_gap(40, static_cast<uint32_t>(6 + window), 0, 4, 0);
     bench.send(t0, 2, key, reported);
     bench.send(t0 + g * kQuantum, 2, key, reported);
-    bench.send(t0 + (2 * g + 1) * kQuantum, 2, key, reported);
-    bench.run_until(t0 + (2 * g + 1) * kQuantum + 24);
+    bench.send(t0 + (2 * g + 2) * kQuantum, 2, key, reported);
+    bench.run_until(t0 + (2 * g + 2) * kQuantum + 24);
     bench.expect_hit(t0 + g * kQuantum, 2, true, t0, "window " + num(window) + ", idle G");
-    bench.expect_hit(t0 + (2 * g + 1) * kQuantum, 2, false, t0 + g * kQuantum,
-                     "window " + num(window) + ", idle G+1");
+    bench.expect_hit(t0 + (2 * g + 2) * kQuantum, 2, false, t0 + g * kQuantum,
+                     "window " + num(window) + ", idle G+2");
     bench.expect_info(reported, 6 + window, 7, static_cast<int>(g), "window " + num(window));
   }
   env.run(100);

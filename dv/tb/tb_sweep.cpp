@@ -30,9 +30,10 @@ constexpr uint32_t kPeriodFast  = 128u << 16;  // two quanta a cycle
 constexpr uint32_t kGapSlow     = 16;
 constexpr uint32_t kGapFast     = 64;
 constexpr int      kWrap        = 4096;
-constexpr uint32_t kGapRestart  = 2049;  // L = 1023, one less than the changes of an idle pass
+constexpr uint32_t kGapRestart  = 2048;  // L = 1023, one less than the changes of an idle pass
 constexpr int      kIdlePass    = 4097;  // restart to restart with no bank taken (section 5.8)
 constexpr uint32_t kBitFltPerr  = 1u << asl::kIrqFltPerr;
+static_assert(asl::sweep_limit(kGapRestart) == 1023, "restart trials need a pass limit of 1023");
 
 // -------------------------------------------------------------- flowlet words
 // Entry layout of section 5.1, with even parity over bits 38:0
@@ -729,7 +730,9 @@ const char* variant_name(int variant) {
 }
 
 // GAP value whose limit is exactly limit, for limits up to 1024
-uint32_t gap_for_limit(int limit) { return static_cast<uint32_t>(4095 - 2 * limit); }
+constexpr uint32_t gap_for_limit(int limit) { return static_cast<uint32_t>(4094 - 2 * limit); }
+static_assert(asl::sweep_limit(gap_for_limit(1024)) == 1024 && asl::sweep_limit(gap_for_limit(511)) == 511,
+              "GAP for a pass limit out of step with the clear age");
 
 // Passes of one lane over their time from cycle restart+1 to cycle to, by
 // the pass rules of section 5.8 applied to the recorded timestamps and GAP
