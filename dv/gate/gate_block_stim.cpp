@@ -630,11 +630,12 @@ void Writer::note_decisions(int64_t c) {
 }
 
 // Entry ages of the followed flows. The entry of a flow holds the timestamp
-// of its last hit or write, so its age at a later descriptor of the flow is
-// the difference of their timestamps. A start whose age lies above its
-// adapted gap G and at most GAP would have been a hit under GAP, and a hit
-// with ADAPT_EN clear whose age lies above the gap that the fresh report
-// would give would have been a start with ADAPT_EN set.
+// of its last write, so its age at a later descriptor of the flow is the
+// difference of their timestamps. An entry is fresh up to G + 1 and held up
+// to GAP + 1. A start whose age lies above G + 1 and at most GAP + 1 would
+// have been a hit under GAP, and a hit with ADAPT_EN clear whose age lies
+// above one more than the gap that the fresh report would give would have
+// been a start with ADAPT_EN set.
 void Writer::note_probe(const asl::DescTrace& trace, const asl::Decision& decision) {
   if (!trace.tracked || !trace.committed) return;
   const ProbeKey key = probe_key(trace.lane, trace.key);
@@ -645,7 +646,7 @@ void Writer::note_probe(const asl::DescTrace& trace, const asl::Decision& decisi
     auto owner = probes_.find(rival->second);
     if (owner == probes_.end() || !owner->second.entry) return;
     const int64_t age = trace.tq - owner->second.tq;
-    if (trace.cls == asl::kClassCollision && trace.adapted && age > trace.gap && age <= trace.gap_reg)
+    if (trace.cls == asl::kClassCollision && trace.adapted && age > trace.gap + 1 && age <= trace.gap_reg + 1)
       counts.rival_collisions++;
     return;
   }
@@ -656,35 +657,35 @@ void Writer::note_probe(const asl::DescTrace& trace, const asl::Decision& decisi
   const int64_t age = trace.tq - state.tq;
   const bool live   = state.entry && ((trace.snap & trace.members) >> state.path & 1);
 
-  // A bit of G is decisive when flipping it moves G across the age. Only
+  // A bit of G is decisive when flipping it moves G + 1 across the age. Only
   // classes that agree with the age are counted.
   if (trace.adapted && !state.entry) counts.adapt_new[trace.lane]++;
-  if (trace.adapted && live && trace.cls == (age <= trace.gap ? asl::kClassHit : asl::kClassStart)) {
+  if (trace.adapted && live && trace.cls == (age <= trace.gap + 1 ? asl::kClassHit : asl::kClassStart)) {
     for (int bit = 0; bit < kGapBits; bit++) {
       const int64_t flipped = trace.gap ^ (1u << bit);
-      if ((age <= trace.gap) == (age <= flipped)) continue;
+      if ((age <= trace.gap + 1) == (age <= flipped + 1)) continue;
       if ((trace.gap >> bit) & 1)
         counts.decisive_set[bit][trace.lane]++;
       else
         counts.decisive_clear[bit][trace.lane]++;
     }
   }
-  if (live && age <= trace.gap_reg) {
-    if (trace.adapted && age > trace.gap && trace.cls == asl::kClassStart) counts.adapt_starts++;
-    if (trace.adapted && trace.gap < trace.gap_reg && age <= trace.gap && trace.cls == asl::kClassHit)
+  if (live && age <= trace.gap_reg + 1) {
+    if (trace.adapted && age > trace.gap + 1 && trace.cls == asl::kClassStart) counts.adapt_starts++;
+    if (trace.adapted && trace.gap < trace.gap_reg && age <= trace.gap + 1 && trace.cls == asl::kClassHit)
       counts.adapt_hits++;
     const uint32_t would = asl::adapted_gap(trace.gap_reg, trace.report, model_.stamp_shift(),
                                             model_.reg_value(asl::reg::kGapMin),
                                             model_.reg_value(asl::reg::kGapMargin));
-    if (!trace.adapted && !model_.adapt_en() && model_.report_fresh(trace.leaf) && age > would &&
+    if (!trace.adapted && !model_.adapt_en() && model_.report_fresh(trace.leaf) && age > would + 1 &&
         trace.cls == asl::kClassHit)
       counts.clear_hits++;
   }
   if (trace.cls == asl::kClassHit || trace.wrote) {
     state.entry = true;
-    state.tq    = trace.tq;
     state.path  = decision.uplink;
   }
+  if (trace.wrote) state.tq = trace.tq;
 }
 
 // SKEW_INFO reads under the full mask, fresh with a gap below GAP, stale
@@ -1507,8 +1508,8 @@ int main(int argc, char** argv) {
   // ---------------------------------------------------------------- gap bits
   // With GAP_MARGIN 1900 and GAP_MIN 1950 the reports give G of 2047 and
   // 2048, which hold every bit of G set in one and clear in the other, and
-  // 1950, 1985 and 2155. A flow idle for exactly G quanta hits and one idle
-  // for G + 1 starts, and each would change class with any set bit of G
+  // 1950, 1985 and 2155. A flow idle for exactly G + 1 quanta hits and one
+  // idle for G + 2 starts, and each would change class with any set bit of G
   // stuck at 0 or any clear bit stuck at 1.
   //
   // Such ages take about 42,000 cycles at the reset clock period, so
@@ -1534,14 +1535,14 @@ int main(int argc, char** argv) {
   for (const auto& [leaf, skew] : gap_leaves) skew_info(leaf);
   writer.write(reg::kClkPeriod, kSlowPeriod);
 
-  // Four new flows a leaf on every lane, idle for G, G + 1, a little less
-  // than G and a little more than G + 1, then for three quanta
+  // Four new flows a leaf on every lane, idle for G + 1, G + 2, a little
+  // less than G + 1 and a little more than G + 2, then for three quanta
   int index = 0;
   for (int lane = 0; lane < kLanes; lane++) {
     for (const auto& [leaf, skew] : gap_leaves) {
       const int64_t gap = writer.model().gap_of(leaf);
-      const int64_t ages[] = {gap, gap + 1, gap - 1 - writer.skew_below(kNearAges),
-                              gap + 2 + writer.skew_below(kNearAges)};
+      const int64_t ages[] = {gap + 1, gap + 2, gap - writer.skew_below(kNearAges),
+                              gap + 3 + writer.skew_below(kNearAges)};
       for (int64_t age : ages) {
         Scene::Timed timed;
         timed.lane       = lane;
