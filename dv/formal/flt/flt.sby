@@ -14,13 +14,14 @@
 #           exactly when an older tracked descriptor with the same index
 #           entered 1 to 8 cycles before. An entry whose valid bit the
 #           sweeper cleared is accepted only while it is stale, older than
-#           the sweeper's clear age, the larger of GAP and 2047.
+#           the sweeper's clear age, the larger of GAP + 1 and 2047.
 #           The class of section 5.3, with a free gap G of each descriptor
 #           up to GAP, its own timestamp T and tag and free member, live
 #           and status vectors, is the same on each of those four views as
-#           on the reference entry: a matching tag judged against G, another
-#           tag against GAP, and the early class of the tile request. So a
-#           sweep write never changes a class for any G up to GAP.
+#           on the reference entry: a matching tag judged against G + 1,
+#           another tag against GAP + 1, and the early class of the tile
+#           request. So a sweep write never changes a class for any G up
+#           to GAP.
 #   inv_*   strengthening invariants in the order t a c w d m s l g; each
 #           task assumes all groups in the previous cycle and the earlier
 #           groups in the current cycle, and prop assumes them all:
@@ -49,12 +50,15 @@
 #   - the lane writes only for a tracked descriptor at s15, with timestamp
 #     equal to age_now_q;
 #   - age_now_q moves by 0 or 1 per cycle and csr_gap is constant, 1 to
-#     2015. The harness judges staleness at the current timestamp, which a
-#     descriptor in flight may trail by up to 16 quanta, so the class checks
-#     need the clear age (2047 for these gaps) well above GAP. GAP 2016 to
-#     3072, where the clear age equals GAP, is not proved here; there the
-#     sweeper ages an entry from the timestamp of its read cycle, which no
-#     later reader of the cleared entry trails (section 5.8);
+#     2030. The harness judges staleness at the current timestamp, which a
+#     descriptor in flight may trail by up to 16 quanta. An entry stale at
+#     the current timestamp is then at least 2048 - 16 = 2032 quanta old
+#     for every descriptor in flight, and the class checks need that to
+#     exceed the held limit GAP + 1, so GAP is at most 2030. GAP 2031 to
+#     3072, which includes every gap whose clear age is GAP + 1 rather
+#     than 2047, is not proved here; there the sweeper ages an entry from
+#     the timestamp of its read cycle, which no later reader of the
+#     cleared entry trails (section 5.8);
 #   - at s3 a descriptor's G is at most csr_gap and its T lags age_now_q
 #     by 0 to 3 quanta (cycle t is three cycles before s3);
 #   - no valid reference entry reaches age 4095, so no timestamp wraps.

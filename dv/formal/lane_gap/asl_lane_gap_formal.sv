@@ -248,8 +248,9 @@ module asl_lane_gap_formal (
   end
 
   // ---------------------------------------------------------------- class model
-  // Section 5.3: a = (T - E.ts) mod 4096, fresh when E.valid and a <= G,
-  // held when E.valid and a <= GAP.
+  // Section 5.3: a = (T - E.ts) mod 4096, fresh when E.valid and
+  // a <= G + 1, held when E.valid and a <= GAP + 1. The extra quantum is
+  // the lag of a stored timestamp behind its flow's last hit.
   function automatic [ASL_TS_W-1:0] entry_age;
     input [ASL_ENT_DATA_W-1:0] entry;
     input [ASL_TS_W-1:0] ts;
@@ -260,7 +261,7 @@ module asl_lane_gap_formal (
     input [ASL_ENT_DATA_W-1:0] entry;
     input [ASL_TS_W-1:0] ts;
     input [ASL_TS_W-1:0] gap;
-    young = entry[ASL_ENT_VALID_BIT] && entry_age(entry, ts) <= gap;
+    young = entry[ASL_ENT_VALID_BIT] && {1'b0, entry_age(entry, ts)} <= {1'b0, gap} + 1'b1;
   endfunction
 
   function automatic same_tag;
@@ -375,10 +376,11 @@ module asl_lane_gap_formal (
     end
   end
 
-  // Section 5.4 writes
+  // Section 5.4 writes. A hit, fallback hits included, rewrites its
+  // timestamp only from an age of two quanta.
+  wire [ASL_TS_W-1:0] age15 = entry_age(want15, h_ts[15]);
   wire wr15 = classed15 && kind15 != ASL_KIND_NOPATH
-      && ((hit15 && want15[ASL_ENT_TS_LSB+:ASL_TS_W] != h_ts[15])
-      || (coll15 && !want15[ASL_ENT_CON_BIT]) || start15);
+      && ((hit15 && age15 >= 2) || (coll15 && !want15[ASL_ENT_CON_BIT]) || start15);
 
   reg [ASL_ENT_DATA_W-1:0] entry15;
 
@@ -469,16 +471,19 @@ module asl_lane_gap_formal (
 
   // ---------------------------------------------------------------- reachability
 `ifdef LANE_GAP_COVER
-  wire [ASL_TS_W-1:0] age15 = entry_age(want15, h_ts[15]);
   wire narrow15 = h_own[15] < h_gap[15];
   reg cv_hit_edge, cv_own_start, cv_other_coll, cv_coll_edge, cv_forward, cv_cong;
-  reg cv_fb_hit, cv_fb_coll;
+  reg cv_fb_hit, cv_fb_coll, cv_hit_lag, cv_hit_step;
 
   always @(posedge clk) begin
-    cv_hit_edge <= classed15 && hit15 && narrow15 && age15 == h_own[15];
-    cv_own_start <= classed15 && same15 && held15 && !fresh15 && member15 && h_snap[15][path15];
+    cv_hit_edge <= classed15 && !fb15 && hit15 && narrow15 && age15 == h_own[15] + 1'b1;
+    cv_own_start <= classed15 && same15 && held15 && member15 && h_snap[15][path15]
+        && age15 == h_own[15] + 2'd2;
     cv_other_coll <= classed15 && !same15 && held15 && !young(want15, h_ts[15], h_own[15]);
-    cv_coll_edge  <= classed15 && !same15 && narrow15 && age15 == h_gap[15] && want15[ASL_ENT_VALID_BIT];
+    cv_coll_edge <= classed15 && !same15 && narrow15 && age15 == h_gap[15] + 1'b1
+        && want15[ASL_ENT_VALID_BIT];
+    cv_hit_lag <= classed15 && !fb15 && hit15 && age15 == 1;
+    cv_hit_step <= classed15 && !fb15 && hit15 && age15 == 2;
     cv_forward <= h_look[15] && bc15 && wr16 && classed15 && hit15;
     cv_cong <= cong_used15 && h_own[15] < h_gap[15];
     cv_fb_hit <= classed15 && fb15 && hit15 && !held15;
@@ -491,6 +496,8 @@ module asl_lane_gap_formal (
       cover (cv_own_start && lane_events[ASL_LEV_START]);
       cover (cv_other_coll && lane_events[ASL_LEV_COLLISION]);
       cover (cv_coll_edge && lane_events[ASL_LEV_COLLISION]);
+      cover (cv_hit_lag && lane_events[ASL_LEV_HIT] && !lane_wr_v_s16);
+      cover (cv_hit_step && lane_events[ASL_LEV_HIT] && lane_wr_v_s16);
       cover (cv_forward && lane_events[ASL_LEV_HIT]);
       cover (cv_cong && dec_kind == ASL_KIND_CONG);
       cover (cv_fb_hit && dec_kind == ASL_KIND_KEEP);
