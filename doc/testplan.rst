@@ -29,10 +29,11 @@ any APB access. Register writes take effect from the cycle after their access
 phase, as the specification states.
 
 The model computes both hashes with zlib's ``crc32`` and processes the
-descriptors of each lane one at a time in cycle order. Freshness and the
-timestamp compare of a hit use the 12-bit timestamp modulo 4096, as the
-entries hold it, so an entry that the sweeper did not clear in time reads
-fresh again after the wrap.
+descriptors of each lane one at a time in cycle order. The age of an entry,
+which decides its freshness and whether a hit rewrites its timestamp, is
+taken from the 12-bit timestamp modulo 4096, as the entries hold it, so an
+entry that the sweeper did not clear in time reads fresh again after the
+wrap.
 
 Each lane's write buffer is modelled slot by slot as section 5.10 of the
 specification gives it: the lookup in cycle t+3, the push in t+16 with its
@@ -65,7 +66,7 @@ drain since the read holds the index. A pass restarts with the clear and
 when all eight engines are done, counts the timestamp changes since its
 start, and is counted once in SWEEP_OVR in the cycle after the count first
 exceeds the pass limit L = (4095 - A) / 2, where the clear age A is the
-larger of GAP and 2047. An entry is expired when it is older than A.
+larger of GAP + 1 and 2047. An entry is expired when it is older than A.
 FLT_WRITES adds the drains, the sweep writes and
 eight a cycle of the clear for each lane, counted in the cycle after the
 write, so the drain cycles of the write buffer are now checked through it.
@@ -163,9 +164,11 @@ t1                     full                 20,000 cycles of a new flow on every
                                             arrivals. The decision rate, congestion
                                             decisions and tile overflows are printed
 gap_edge               full, hash_flowlet   pairs of packets of one flow spaced from
-                                            gap - 1 to gap + 1 quanta at every phase
+                                            gap - 1 to gap + 3 quanta at every phase
                                             of the quantum, at 64 ns with gap 4 and
-                                            at 1.024 us with gap 10 (DR9)
+                                            at 1.024 us with gap 10, so that the
+                                            second packet finds ages on both sides of
+                                            the fresh limit gap + 1 (DR9)
 wrap                   full                 quantum 64 ns and gap 3072 under 90%
                                             load, with 64 flows idle for about one
                                             timestamp wrap (DR8)
@@ -187,8 +190,27 @@ gap_phase              full, hash_flowlet   at 64 ns with gap 3 and at 1.024 us 
                                             init ends and on both sides of the
                                             post-init window clear, STATUS is read in
                                             those cycles, and pairs of packets spaced
-                                            gap - 1 to gap + 1 quanta (and 9.3 us)
-                                            are sent at 16 phases (DR9)
+                                            gap - 1 to gap + 2 quanta, give or take
+                                            two cycles, so that ages reach gap + 3
+                                            (and 9.3 us), are sent at 16 phases (DR9)
+ts_lag                 full, hash_flowlet   at 64 ns quanta and GAP 6, one flow sends
+                                            five hits that find its entry 0, 1, 2, 1
+                                            and 2 quanta old. Each must keep the
+                                            start's path, and FLT_WRITES, read after
+                                            each, must grow only for the hits at age
+                                            2. At GAP 6, and at GAP 3072 after a
+                                            flush, a flow back at age G + 1 must hit
+                                            and write, one back at G + 2 must start,
+                                            a flow of another tag on a held entry at
+                                            GAP + 1 must collide and leave the owner
+                                            its path, and one at GAP + 2 must start
+                                            and take the entry over, with STARTS,
+                                            HITS and COLLISIONS checked. At GAP 3072
+                                            (A = 3073) two entries of lane 3 are
+                                            timed from the model's engine to be
+                                            visited at ages 3073 and 3074. The first
+                                            must stay valid and the second must be
+                                            cleared, with one count in FLT_WRITES
 seed_flush             full, hash_flowlet   new seeds and a new quantum are written
                                             under full traffic of 192 flows, every
                                             decision is checked against the slot
@@ -227,19 +249,26 @@ cong_cases             full                 feedback arrivals set remote metrics
                                             bank, and ties of equal metrics are
                                             checked against the tile arbitration, the
                                             tile choice and TILE_OVF (DR6)
-t3                     full                 30,000 cycles at full rate with four
-                                            flows a lane in turn and exactly one new
-                                            flow in 20 descriptors of each lane,
-                                            transmit events and feedback arrivals.
+t3                     full                 four flows a lane in turn at full rate
+                                            and exactly one new flow in 20
+                                            descriptors of each lane, transmit events
+                                            and feedback arrivals. The counters are
+                                            cleared after a warm-up of A + L + 1
+                                            quanta of the workload (3,072 quanta at
+                                            the GAP reset value of 16), by which time
+                                            the sweeper clears ended flows as fast as
+                                            the workload ends them, and the figures
+                                            are counted over the next 30,000 cycles.
                                             Row reads and flowlet writes per packet
                                             must be at most 0.08 and 0.25 and
                                             selector use at most 10% of cycles, the
                                             T3 targets, compared in whole counts
                                             without a tolerance. They are printed
-                                            with the continuation and the tile
-                                            cycles per start, and TILE_USE and
-                                            ROW_READS must equal the starts granted
-                                            by the model (DR12, R3.3)
+                                            with the continuation, the tile cycles
+                                            per start and the shares of descriptor
+                                            and sweep writes in FLT_WRITES, and
+                                            TILE_USE and ROW_READS must equal the
+                                            starts granted by the model (DR12, R3.3)
 t3_load10              full                 the t3 workload with descriptors on 10% of
                                             lane cycles (+load=10), transmit events and
                                             feedback arrivals in those cycles only,
@@ -524,7 +553,11 @@ fwd_spacing            full, hash_flowlet   two packets of one flow in one lane 
                                             with the first packet a start on an
                                             empty entry, a hit exactly G quanta
                                             after a priming packet (the next one
-                                            G + 1), a collision of a flow with the
+                                            G + 1, which hits with or without the
+                                            first packet's write because of the
+                                            timestamp lag of section 5.3, so that
+                                            write is seen only through FLT_WRITES),
+                                            a collision of a flow with the
                                             same index and another tag, a hit on a
                                             path that is down in its snapshot, and
                                             that case with the new path down for the
@@ -644,7 +677,7 @@ sweep_restart          full, hash_flowlet   with CONG_EN clear and traffic on la
                                             the pass that started after the last
                                             clear cycle R, on all four lanes. In
                                             end, at four cycles a quantum and gap
-                                            2049 (L = 1023), lanes 1 to 3 carry no
+                                            2048 (L = 1023), lanes 1 to 3 carry no
                                             descriptor for eight passes of exactly
                                             4,097 cycles, one in four of which
                                             reaches L+1 changes only in its restart
@@ -906,7 +939,12 @@ skew_random            full                 150,000 cycles with SKEW_EN and ADAP
 skew_reduced           hash_flowlet,        feature registers read as zero and
                        hash_only            ignore writes, ``dec_stamp`` checked
 skew_collide           full                 two flows of one index with a short
-                                            adaptive gap and GAP (AG1)
+                                            adaptive gap and GAP (AG1). The short-gap
+                                            flow must hit after an idle time of its
+                                            gap and start after two quanta more, and
+                                            it must collide with the long-gap flow's
+                                            entry inside GAP, which the owner then
+                                            keeps
 skew_windows           full                 one path class, windows below and at
                                             SKEW_CLASSES, a window two back, a
                                             window entry parity error, a flush with
@@ -939,7 +977,9 @@ skew_writes            full                 ADAPT_EN and GAP written under traff
 skew_fresh             full                 freshness running out, writes at window
                                             boundaries, SKEW_INFO reads
 skew_unpicked          full                 a report for a leaf never picked and
-                                            stamps from a leaf never picked
+                                            stamps from a leaf never picked. A flow
+                                            to the reported leaf must hit after an
+                                            idle time of G and start after G + 2
 skew_reset             full                 reset in mid-traffic with the feature
                                             on, then an APB write, a stamp and a
                                             report in cycle 0
@@ -1056,17 +1096,28 @@ flt_unit                asl_flt         lookups, forwarding at every spacing of 
                                         s7 and s14 look-ahead views and the
                                         forward select in every cycle (L1, L2)
 flt_sweep               asl_flt         sweeper writes against drains and lookups
-                                        in its window, at 2 rows a bank
+                                        in its window, at 2 rows a bank, then a
+                                        lookup of every entry at its clear age,
+                                        where it must be valid, and one quantum
+                                        later, where it must be cleared, at GAP
+                                        16, 2046, 2047 and 3072
 hash                    asl_hash        H0 and H1 against zlib's ``crc32``
                                         around seed loads and a reset (DR10)
 lane_flt                asl_lane and    one lane with its store: classes, tile
                         asl_flt         requests, decisions and events against a
                                         one-at-a-time cycle model, with the gap,
-                                        status and group state changing at
-                                        random (L1 to L4), then after an init
-                                        the same phases with the adaptive value
-                                        of each descriptor not in use, below,
-                                        equal to or above GAP (AG1)
+                                        status and group state changing at random
+                                        (L1 to L4), then after an init the same
+                                        phases with the adaptive value of each
+                                        descriptor not in use, below, equal to or
+                                        above GAP (AG1), and last the flows of one
+                                        bank that fill the write buffer. Every
+                                        series crosses the timestamp wrap, and
+                                        hits that leave the timestamp one quantum
+                                        behind, own flows at ages G + 1 and G + 2,
+                                        windows that reach below 0 and held
+                                        entries written before the wrap must all
+                                        occur
 latency_<build>         asl_top         decision latency and reset behaviour,
                                         with a descriptor and an ID read in
                                         cycle 0, in each build
