@@ -436,9 +436,10 @@ be modelled, and software should not rely on them. A pass takes at least
 cycle of each bank for every row and every sweep write, so heavy lookup
 traffic on one bank can hold a pass beyond its time. The top-level test
 ``top_idle_wrap`` checks that SWEEP_OVR stays at zero under hashed traffic
-on all four lanes at 64 ns quanta and a gap of 3072 (L = 511). When the gap
-is raised above the clear age of the old gap, an entry whose idle time lies
-between the two may already have been cleared and then reads as a start.
+on all four lanes at 64 ns quanta and a gap of 3072 (L = 511). When GAP is
+raised to the clear age of the old value or above, an entry older than that
+clear age and not older than the new GAP + 1 may already have been cleared
+and then reads as a start.
 
 5.9 Errors
 ----------
@@ -1572,8 +1573,10 @@ in quanta, where GAP is the value of cycle t, and ADAPT_EN, the freshness
 and report value R of D, s = STAMP_SHIFT, GAP_MIN and GAP_MARGIN are the
 values of cycle t+1. The shifted report saturates before the margin is added,
 so a large skew cannot wrap to a small gap. G never exceeds GAP, so the
-sweeper, the timestamp wrap and the post-init window keep using GAP. In the
-builds without congestion G is GAP.
+rules that must cover the gap of every flow use GAP: the clear age of
+section 5.8, which is at least GAP + 1, the post-init window of section 5.7
+and the drop marks of section 5.11. In the builds without congestion G is
+GAP.
 
 G enters the classification of section 5.3 only for the descriptor's own
 flow: a matching tag is judged against G, and another flow's entry against
