@@ -91,18 +91,18 @@ Each figure was measured by the make target in its row, on the design named in i
 | --- | --- | --- | --- | --- |
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | RTL | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | RTL | `make test` |
-| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.068 | RTL, full build | `make test-top_t2_full` |
-| T2 max/mean, hashing only | none, for comparison | 2.974 | RTL, hash-only build | `make test-top_t2_hash_only` |
-| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL, full build | `make test-top_t2w_full` |
-| T2W max/mean, hashing only | none, for comparison | 1.624 | RTL, hash-only build | `make test-top_t2w_hash_only` |
-| T5 out-of-order deliveries, T2's fabric with spine base delays 0 to 8 us, idle times 1 to 64 us, 70% load, quantum 128 ns, adaptive gap with GAP_MIN 2 us and GAP 200 us | at most 0.1% of packets | 0.0147% (110 of 748,987 packets in a 2 ms window, 799,432 cycles in all), gaps in use 68 to 172 quanta at the window's end | RTL, full build | `make test-top_t5_full` |
-| T5 max/mean normalized uplink utilization, same run | at most 1.15 | 1.023 | RTL, full build | `make test-top_t5_full` |
-| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | printed by the targets (out-of-order share and max/mean of each) | RTL, full build | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
+| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.073 | RTL, full build | `make test-top_t2_full` |
+| T2 max/mean, hashing only | none, for comparison | 2.974 | RTL before the timestamp lag rules of section 5.3, hash-only build, not run since | `make test-top_t2_hash_only` |
+| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL before the timestamp lag rules of section 5.3, full build, not run since | `make test-top_t2w_full` |
+| T2W max/mean, hashing only | none, for comparison | 1.624 | RTL before the timestamp lag rules of section 5.3, hash-only build, not run since | `make test-top_t2w_hash_only` |
+| T5 out-of-order deliveries, T2's fabric with spine base delays 0 to 8 us, idle times 1 to 64 us, 70% load, quantum 128 ns, adaptive gap with GAP_MIN 2 us and GAP 200 us | at most 0.1% of packets | 0.0123% (92 of 748,987 packets in a 2 ms window, 798,432 cycles in all), gaps in use 68 to 156 quanta at the window's end | RTL, full build | `make test-top_t5_full` |
+| T5 max/mean normalized uplink utilization, same run | at most 1.15 | 1.021 | RTL, full build | `make test-top_t5_full` |
+| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | printed by the targets (out-of-order share and max/mean of each) | RTL before the timestamp lag rules of section 5.3, full build, not run since | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
 | Tie choices of one group with a constant tied set, weights 1, 2, 4 and 8, other groups interleaved in the tile | exactly the weight shares over whole turns | 20, 40, 80 and 160 of 300, alone and interleaved | RTL, full build | `make test-top_weight_ties_full` |
 | Tie choices with congestion narrowing the tied set to a part of the live members, weights 2 to 7, two groups in tile 0 | every choice in the tied set, the weight shares over whole turns, a single minimum leaving the tie state | met, 4,800 choices in tile 0 over 336 whole turns and 18 tied sets, 1,153 single minima followed by 877 tied choices | RTL, full build | `make test-top_wedge_cong_full` |
-| T3 row reads per packet, four flows a lane in turn at full rate with one new flow in 20 descriptors of each lane (95% continuation), 64 ns quantum | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
-| T3 flowlet writes per packet, same workload | at most 0.25 | 0.239 | RTL | `make test-top_t3_full` |
-| T3 flowlet writes per packet, same workload at 10% load | none, T3 runs at full rate | 0.99 (see known issues) | RTL | `make test-top_t3_load10_full` |
+| T3 row reads per packet, four flows a lane in turn at full rate with one new flow in 20 descriptors of each lane (95% continuation), 64 ns quantum, counted over 30,000 cycles after a warm-up of A + L + 1 quanta (3,072 quanta, 62,912 cycles), so that the sweeper clears ended flows at the rate the workload ends them | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
+| T3 flowlet writes per packet, same workload | at most 0.25 | 0.189, of which 0.139 descriptor writes and 0.050 sweeper clears of ended flows | RTL | `make test-top_t3_full` |
+| T3 flowlet writes per packet, same workload at 10% load | none, T3 runs at full rate | 0.98 (see known issues) | RTL | `make test-top_t3_load10_full` |
 | T3 selector use, same workload | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | RTL | `make test-top_t3_full` |
 | T4 failover, uplink status | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | T4 failover, ADMIN_DOWN | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
@@ -155,7 +155,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - T5 does not separate the feature from a fixed gap, because with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets (`make test-top_t5_gap200_full`), as congestion choices at flowlet starts keep the balance without re-pathing, while the 2 us fixed gap reorders packets (`make test-top_t5_gap2_full`).
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle before an init start or before the cycle of a write that changes STAMP_SHIFT is lost without a GAP_DROP count, while one that arrives in that cycle is kept (section 12.5).
 - `make formal-lane_gap` proves the class rule for the two gaps on the lane alone at four store slots, assuming the store behaviour that `make formal-flt` proves with GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
-- `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. They keep GAP at 20 quanta or less and timestamps below 2,048 quanta after each init, so neither reaches the sweeper's clear or the timestamp wrap with an adaptive gap.
+- `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. Every series crosses the timestamp wrap (in `lane_flt` 143 windows reach below 0 and 284 lookups find an entry written before the wrap, 32 of them held; in `lane_gap` 30 and 60, none held), but no entry grows older than 2,047 quanta after an init, so neither bench reaches the sweeper's clear. GAP stays at 40 quanta or less, and at 20 or less with an adaptive value.
 - `asl_flt` misses hold at BC by 11.9 ps after its post-route repair (`make pnr-flt pnr-eco-flt`), because after routing its RAM macro clock pins are about 53 ps later than the register clock pins, which the estimate after clock tree synthesis does not show. A larger hold margin at those pins missed by more (`doc/implementation.rst` section 2.7).
 - `asl_chg_lane` misses hold at BC by 1.7 ps after its post-route repair (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL), because extraction after routing moves its register clocks 115.7 ps earlier than the estimate after clock tree synthesis and the clock pin of bank 0 only 52.7 ps earlier, more than a 40 ps hold target at the bank inputs covers (`doc/implementation.rst` section 2.7).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
@@ -173,7 +173,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, and its harness opens pick reads from cycle 1, so the full table, the reads before cycle 136 after reset and other cases are covered by simulation and the bound assertions only.
 - The 285 RAM macros take 465 mW at both T3 loads, because the platform's stand-in Liberty views charge the clock pin's internal power in every cycle whatever the chip enable does.
 - 2,601 register bits (mainly the `asl_fbtx` tables, idle in T3) take propagated activity in `make power`, because the mapper does not follow their arrays, and the mapping has not been checked against a gate-level simulation.
-- At 10% load T3 writes 0.99 flowlet entries a packet (`make test-top_t3_load10_full`, model 0.993), because the packets of a flow are then 40 cycles (125 ns) apart, more than the 64 ns quantum.
+- At 10% load T3 writes 0.98 flowlet entries a packet (`make test-top_t3_load10_full`, 0.93 from descriptors and 0.05 from the sweeper), because the packets of a flow are then 40 cycles (125 ns) apart, nearly two 64 ns quanta, so most hits find their entry two quanta old and rewrite its timestamp.
 - The 40% uplink of the T2 fabric must be given a SPEED code at or below its capacity (200G), because with 400G the saturated link reads as lightly loaded and draws traffic (max/mean 17.2, `make test-top_t2_speed400_full`).
 - The T3 selector figure sits at the 10% limit by construction, because at exactly 95% continuation four lanes start 0.2 flowlets a cycle, which fill two tiles 10% of the time.
 - A commit stays busy for up to 23 cycles at line rate (section 6.2 of the specification, 23 measured by `make test-top_commit_line_rate_full`), because a lane that reads a different word of one member-table macro in every cycle holds it off.
@@ -192,6 +192,5 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The five repairs of `doc/design_review.rst` section 10 have no layout. `asl_flt`, `asl_lane`, `asl_fbtx`, `asl_csr` and `asl_top` changed, every unit run now takes `rst_n` with input delays, and the existing layout reports have no recovery and removal record, which `syn/pnr_table.py` now requires, so every unit, part and parent must be laid out again. The layout and gate-level rows above are of the RTL before the repairs, with the reset false-pathed, and the routed `asl_fbtx` parent still answers picks before cycle 136 from power-up rows.
 - A dropped write keeps its mark for more than GAP quanta over 64 indices of a lane (index bits [10:3]), and the sweeper leaves marked rows, so drops that keep one mark set over several passes can let an entry outlast the clear age and read fresh again after the mark is gone. This was found by reasoning and is not tested.
 - Starts that are not covered or are marked take the hash path instead of a congestion choice, so traffic that fills a lane's write buffer on one bank loses congestion choices on that lane. The effect on T2 and T5 traffic, which does not fill the buffer, was not measured apart from those tests passing.
-- T3 counts FLT_WRITES over 30,000 cycles, less than the sweeper's clear age of 2,047 quanta at 64 ns, so no ended flow is cleared in its window. In a longer run each ended flow adds one sweeper write, about 0.05 a packet, which would take the write figure to about 0.29 against 0.25. This was found by reasoning and not measured.
 - Placed timing with the reset release timed misses setup by 67.0 ps at 23 data endpoints (`make timing-quick` on 706d229, `doc/implementation.rst` section 1.3), on paths that met by 121.6 ps in the run before the reset stages, so the coarse placement moved the units. It is one run, without the flowlet store repair, and was not repeated on this tree's RTL.
 - `make gate-xstart-top` and `make gate-block` were not run on a netlist with the three release cycles, and the block test's stimulus writer now keeps stamp arrivals out of the cycle of a STAMP_SHIFT write, so its stimulus differs from the one behind the `gate-block` row (`make gate-block-rtl` passes on the RTL).
