@@ -1187,11 +1187,12 @@ formal-flt          at 16 entries (2 rows a bank) and a 16-entry   unbounded pro
 formal-lane_gap     asl_lane alone, with the store contract that   unbounded proof,
                     formal-flt proves, four store slots and free   k-induction at
                     initial entries: the class of section 5.3      depth 20 in both
-                    (a matching tag against G, another against     builds with
-                    GAP), G of section 12.6 from the adaptive      flowlets, a cover
-                    inputs of t+3 and GAP of t, the tile request,  task, and three
-                    the events, the decision and the write (AG1)   negative controls
-                                                                   that must fail
+                    (a matching tag against G + 1, another         builds with
+                    against GAP + 1), G of section 12.6 from the   flowlets, a cover
+                    adaptive inputs of t+3 and GAP of t, the tile  task, and three
+                    request, the events, the decision and the      negative controls
+                    write, a hit writing only from an age of 2     that must fail
+                    (AG1)
 formal-pend         at 1 bank of two leaves, with no init and no   bounded, 16
                     arrivals, a skew result's pending bit is       cycles from
                     written 0 only by the pointer write of the     reset
@@ -1236,8 +1237,10 @@ formal-age_equiv    asl_age against its revision of the release    unbounded pro
 
 The flowlet-store proof assumes no init clear, no write-buffer drop, lane
 writes stamped with the current timestamp, a timestamp that moves at most one
-quantum a cycle, a constant gap and no timestamp wrap. The pick proof assumes no init clear, a cleared table at reset, at most
-one arrival a cycle and no parity error.
+quantum a cycle, a constant gap of 1 to 2030 quanta and no timestamp wrap.
+GAP 2031 to 3072, a range that contains every GAP whose clear age is GAP + 1,
+is not proved. The pick proof assumes no init clear, a cleared table at reset,
+at most one arrival a cycle and no parity error.
 
 2.4 Coverage
 ------------
