@@ -91,18 +91,18 @@ Each figure was measured by the make target in its row, on the design named in i
 | --- | --- | --- | --- | --- |
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | RTL | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | RTL | `make test` |
-| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.068 | RTL, full build | `make test-top_t2_full` |
-| T2 max/mean, hashing only | none, for comparison | 2.974 | RTL, hash-only build | `make test-top_t2_hash_only` |
-| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL, full build | `make test-top_t2w_full` |
-| T2W max/mean, hashing only | none, for comparison | 1.624 | RTL, hash-only build | `make test-top_t2w_hash_only` |
-| T5 out-of-order deliveries, T2's fabric with spine base delays 0 to 8 us, idle times 1 to 64 us, 70% load, quantum 128 ns, adaptive gap with GAP_MIN 2 us and GAP 200 us | at most 0.1% of packets | 0.0147% (110 of 748,987 packets in a 2 ms window, 799,432 cycles in all), gaps in use 68 to 172 quanta at the window's end | RTL, full build | `make test-top_t5_full` |
-| T5 max/mean normalized uplink utilization, same run | at most 1.15 | 1.023 | RTL, full build | `make test-top_t5_full` |
-| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | printed by the targets (out-of-order share and max/mean of each) | RTL, full build | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
+| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.073 | RTL, full build | `make test-top_t2_full` |
+| T2 max/mean, hashing only | none, for comparison | 2.974 | RTL before the timestamp lag rules of section 5.3, hash-only build, not run since | `make test-top_t2_hash_only` |
+| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL before the timestamp lag rules of section 5.3, full build, not run since | `make test-top_t2w_full` |
+| T2W max/mean, hashing only | none, for comparison | 1.624 | RTL before the timestamp lag rules of section 5.3, hash-only build, not run since | `make test-top_t2w_hash_only` |
+| T5 out-of-order deliveries, T2's fabric with spine base delays 0 to 8 us, idle times 1 to 64 us, 70% load, quantum 128 ns, adaptive gap with GAP_MIN 2 us and GAP 200 us | at most 0.1% of packets | 0.0123% (92 of 748,987 packets in a 2 ms window, 798,432 cycles in all), gaps in use 68 to 156 quanta at the window's end | RTL, full build | `make test-top_t5_full` |
+| T5 max/mean normalized uplink utilization, same run | at most 1.15 | 1.021 | RTL, full build | `make test-top_t5_full` |
+| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | printed by the targets (out-of-order share and max/mean of each) | RTL before the timestamp lag rules of section 5.3, full build, not run since | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
 | Tie choices of one group with a constant tied set, weights 1, 2, 4 and 8, other groups interleaved in the tile | exactly the weight shares over whole turns | 20, 40, 80 and 160 of 300, alone and interleaved | RTL, full build | `make test-top_weight_ties_full` |
 | Tie choices with congestion narrowing the tied set to a part of the live members, weights 2 to 7, two groups in tile 0 | every choice in the tied set, the weight shares over whole turns, a single minimum leaving the tie state | met, 4,800 choices in tile 0 over 336 whole turns and 18 tied sets, 1,153 single minima followed by 877 tied choices | RTL, full build | `make test-top_wedge_cong_full` |
-| T3 row reads per packet, four flows a lane in turn at full rate with one new flow in 20 descriptors of each lane (95% continuation), 64 ns quantum | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
-| T3 flowlet writes per packet, same workload | at most 0.25 | 0.239 | RTL | `make test-top_t3_full` |
-| T3 flowlet writes per packet, same workload at 10% load | none, T3 runs at full rate | 0.99 (see known issues) | RTL | `make test-top_t3_load10_full` |
+| T3 row reads per packet, four flows a lane in turn at full rate with one new flow in 20 descriptors of each lane (95% continuation), 64 ns quantum, counted over 30,000 cycles after a warm-up of A + L + 1 quanta (3,072 quanta, 62,912 cycles), so that the sweeper clears ended flows at the rate the workload ends them | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
+| T3 flowlet writes per packet, same workload | at most 0.25 | 0.189, of which 0.139 descriptor writes and 0.050 sweeper clears of ended flows | RTL | `make test-top_t3_full` |
+| T3 flowlet writes per packet, same workload at 10% load | none, T3 runs at full rate | 0.98 (see known issues) | RTL | `make test-top_t3_load10_full` |
 | T3 selector use, same workload | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | RTL | `make test-top_t3_full` |
 | T4 failover, uplink status | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | T4 failover, ADMIN_DOWN | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
@@ -111,13 +111,13 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 2,127 lines, 774 of 775 branches (99.9%), 7 exclusions with reasons; the branch left is the implicit else at line 213 of `asl_ctb_queue.v` | RTL | `make coverage` |
-| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 79 rows, 74 killed, 2 waived with reasons, 3 proved equivalent; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; M32, M79 and M75 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, and the delayed clear of IRQ_STATUS bits 11 to 13) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59`) | RTL | `make mutants` |
+| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 81 rows, 76 killed, 2 waived with reasons, 3 proved equivalent; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; M88 and M89 on the timestamp lag of `asl_lane` (a hit that writes at one quantum of age, and the own-gap window without the lag quantum) and M08, M12, M13 and M87, whose lines moved, killed on this RTL (`make mutant-M88 mutant-M89 mutant-M08 mutant-M12 mutant-M13 mutant-M87`), the other rows not run again since the timestamp lag; M32, M79 and M75 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, and the delayed clear of IRQ_STATUS bits 11 to 13) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59`) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
-| Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded) for GAP 1 to 2015 with no dropped write, assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
+| Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded) for GAP 1 to 2030 with no dropped write, the class of each view with the timestamp lag; GAP 2031 to 3072 not proved (see known issues), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
 | A flow keeps its path through dropped flowlet writes: 40 new flows of one bank on lane 0 one a cycle and then again, and 60 at line rate (14 in 15 cycles) | every second packet on the uplink of the first | met, 0 of 40 flows moved with 22 writes dropped and 12 second packets taken by the fallback; 0 of 60 moved at line rate with 57 dropped; 0 of 8 continuing flows moved at GAP 3 with 49 timestamp writes of hits dropped | RTL, full build | `make test-top_keep_drop_full test-top_keep_drop_line_full` |
 | An entry visited just under the clear age early in one pass and late in the next, both passes within the limit, 64 ns quanta, GAP 1000 | cleared before its timestamp wraps | met, the flow's next packet starts; a marked entry past the clear age is left | RTL, builds with flowlets | `make test-top_sweep_wrap_pass_full test-top_sweep_wrap_pass_hash_flowlet` |
-| Lane class rule with two gaps (hit within G, collision within GAP), against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
+| Lane class rule with two gaps (hit within G + 1, collision within GAP + 1) and the hit write from an age of 2, against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
 | Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL before the weighted remap (39e0cb8 against d856c1a) | `make equiv-chg_lane` |
 | Write buffer against its revision before the drain picks were made with and without the pushed entry | proved equal | proved by k-induction (unbounded), every output and register; a copy with one pick's push select inverted fails | RTL | `make formal-wbuf_equiv` |
 | `asl_age` against its revision of the release 1.2 netlist (b2a2a9c), before the window tick count was held plus one | proved equal | proved by k-induction (unbounded), every output and register, SKEW_WINDOW 1 to 65535, the stamp delay line from equal power-up and from the 16th edge; a copy whose count restarts at 0 fails | RTL | `make formal-age_equiv` |
@@ -155,7 +155,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - T5 does not separate the feature from a fixed gap, because with ADAPT_EN clear and GAP 200 us the same fabric also meets both T5 targets (`make test-top_t5_gap200_full`), as congestion choices at flowlet starts keep the balance without re-pathing, while the 2 us fixed gap reorders packets (`make test-top_t5_gap2_full`).
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle before an init start or before the cycle of a write that changes STAMP_SHIFT is lost without a GAP_DROP count, while one that arrives in that cycle is kept (section 12.5).
 - `make formal-lane_gap` proves the class rule for the two gaps on the lane alone at four store slots, assuming the store behaviour that `make formal-flt` proves with GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
-- `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. They keep GAP at 20 quanta or less and timestamps below 2,048 quanta after each init, so neither reaches the sweeper's clear or the timestamp wrap with an adaptive gap.
+- `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. Every series crosses the timestamp wrap (in `lane_flt` 143 windows reach below 0 and 284 lookups find an entry written before the wrap, 32 of them held; in `lane_gap` 30 and 60, none held), but no entry grows older than 2,047 quanta after an init, so neither bench reaches the sweeper's clear. GAP stays at 40 quanta or less, and at 20 or less with an adaptive value.
 - `asl_flt` misses hold at BC by 11.9 ps after its post-route repair (`make pnr-flt pnr-eco-flt`), because after routing its RAM macro clock pins are about 53 ps later than the register clock pins, which the estimate after clock tree synthesis does not show. A larger hold margin at those pins missed by more (`doc/implementation.rst` section 2.7).
 - `asl_chg_lane` misses hold at BC by 1.7 ps after its post-route repair (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL), because extraction after routing moves its register clocks 115.7 ps earlier than the estimate after clock tree synthesis and the clock pin of bank 0 only 52.7 ps earlier, more than a 40 ps hold target at the bank inputs covers (`doc/implementation.rst` section 2.7).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
@@ -169,11 +169,11 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_sel` with its tie tables (`make pnr-sel`, 28,892 cells after synthesis) and `asl_gap` (`make pnr-gap`, 44,866 in its unit synthesis) are past the 20,000 cells at which units are laid out in parts and were laid out whole, so their detailed routings need 16.2 and 13.2 GB at six threads and finished only with no other large layout beside them (`doc/implementation.rst` section 2.7).
 - A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) has not been run to the block test's batch for the bits of G (`make gate-block`), because both runs were stopped for memory before row 9,341, where that batch starts (`doc/implementation.rst` section 3.2).
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
-- The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap of 1 to 2015 quanta and no wrap, so those cases, the cover rule and the drop marks are covered by simulation and the bound assertions only. `make formal-lane_gap` takes the cover and mark flags as free inputs.
+- The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap of 1 to 2030 quanta and no wrap, so those cases, the cover rule and the drop marks are covered by simulation and the bound assertions only. GAP 2031 to 3072, which holds every GAP whose clear age is GAP + 1 rather than 2047, is left out because the harness judges staleness at the current timestamp, which a descriptor in flight may trail by up to 16 quanta. `make formal-lane_gap` takes the cover and mark flags as free inputs.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, and its harness opens pick reads from cycle 1, so the full table, the reads before cycle 136 after reset and other cases are covered by simulation and the bound assertions only.
 - The 285 RAM macros take 465 mW at both T3 loads, because the platform's stand-in Liberty views charge the clock pin's internal power in every cycle whatever the chip enable does.
 - 2,601 register bits (mainly the `asl_fbtx` tables, idle in T3) take propagated activity in `make power`, because the mapper does not follow their arrays, and the mapping has not been checked against a gate-level simulation.
-- At 10% load T3 writes 0.99 flowlet entries a packet (`make test-top_t3_load10_full`, model 0.993), because the packets of a flow are then 40 cycles (125 ns) apart, more than the 64 ns quantum.
+- At 10% load T3 writes 0.98 flowlet entries a packet (`make test-top_t3_load10_full`, 0.93 from descriptors and 0.05 from the sweeper), because the packets of a flow are then 40 cycles (125 ns) apart, nearly two 64 ns quanta, so most hits find their entry two quanta old and rewrite its timestamp.
 - The 40% uplink of the T2 fabric must be given a SPEED code at or below its capacity (200G), because with 400G the saturated link reads as lightly loaded and draws traffic (max/mean 17.2, `make test-top_t2_speed400_full`).
 - The T3 selector figure sits at the 10% limit by construction, because at exactly 95% continuation four lanes start 0.2 flowlets a cycle, which fill two tiles 10% of the time.
 - A commit stays busy for up to 23 cycles at line rate (section 6.2 of the specification, 23 measured by `make test-top_commit_line_rate_full`), because a lane that reads a different word of one member-table macro in every cycle holds it off.
@@ -192,6 +192,5 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The five repairs of `doc/design_review.rst` section 10 have no layout. `asl_flt`, `asl_lane`, `asl_fbtx`, `asl_csr` and `asl_top` changed, every unit run now takes `rst_n` with input delays, and the existing layout reports have no recovery and removal record, which `syn/pnr_table.py` now requires, so every unit, part and parent must be laid out again. The layout and gate-level rows above are of the RTL before the repairs, with the reset false-pathed, and the routed `asl_fbtx` parent still answers picks before cycle 136 from power-up rows.
 - A dropped write keeps its mark for more than GAP quanta over 64 indices of a lane (index bits [10:3]), and the sweeper leaves marked rows, so drops that keep one mark set over several passes can let an entry outlast the clear age and read fresh again after the mark is gone. This was found by reasoning and is not tested.
 - Starts that are not covered or are marked take the hash path instead of a congestion choice, so traffic that fills a lane's write buffer on one bank loses congestion choices on that lane. The effect on T2 and T5 traffic, which does not fill the buffer, was not measured apart from those tests passing.
-- T3 counts FLT_WRITES over 30,000 cycles, less than the sweeper's clear age of 2,047 quanta at 64 ns, so no ended flow is cleared in its window. In a longer run each ended flow adds one sweeper write, about 0.05 a packet, which would take the write figure to about 0.29 against 0.25. This was found by reasoning and not measured.
 - Placed timing with the reset release timed misses setup by 67.0 ps at 23 data endpoints (`make timing-quick` on 706d229, `doc/implementation.rst` section 1.3), on paths that met by 121.6 ps in the run before the reset stages, so the coarse placement moved the units. It is one run, without the flowlet store repair, and was not repeated on this tree's RTL.
 - `make gate-xstart-top` and `make gate-block` were not run on a netlist with the three release cycles, and the block test's stimulus writer now keeps stamp arrivals out of the cycle of a STAMP_SHIFT write, so its stimulus differs from the one behind the `gate-block` row (`make gate-block-rtl` passes on the RTL).
