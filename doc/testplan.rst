@@ -551,12 +551,11 @@ fwd_spacing            full, hash_flowlet   two packets of one flow in one lane 
                                             every spacing of 1 to 14 cycles, and
                                             runs of 3 to 5 at spacings of 1 and 2,
                                             with the first packet a start on an
-                                            empty entry, a hit exactly G quanta
-                                            after a priming packet (the next one
-                                            G + 1, which hits with or without the
-                                            first packet's write because of the
-                                            timestamp lag of section 5.3, so that
-                                            write is seen only through FLT_WRITES),
+                                            empty entry, a hit exactly G + 1 quanta
+                                            after a priming packet, which rewrites
+                                            the timestamp (the next one G + 2
+                                            after it, which hits only through that
+                                            write),
                                             a collision of a flow with the
                                             same index and another tag, a hit on a
                                             path that is down in its snapshot, and
