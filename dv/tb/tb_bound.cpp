@@ -528,7 +528,7 @@ bool test_bound_drops(Env& env) {
 
 namespace {
 
-enum ProbeKind { kChain = 0, kCross = 1, kPair = 2, kSleeper = 3 };
+enum ProbeKind { kChain = 0, kCross = 1, kPair = 2, kSleeper = 3, kLapse = 4 };
 
 struct Planned {
   asl::DescIn desc;
@@ -573,7 +573,7 @@ struct FlowletBench {
   std::array<uint64_t, kMaxDistance + 1> across{};
   uint64_t sleeper_packets = 0;
   uint64_t lane_writes = 0;
-  int probes[4] = {0, 0, 0, 0};
+  int probes[5] = {0, 0, 0, 0, 0};
 
   uint32_t index_of(const Key& key) const { return asl::hash_h0(env.model().active_seed(0), key) & 0x3FFF; }
   uint32_t tag_of(const Key& key) const { return (asl::hash_h0(env.model().active_seed(0), key) >> 14) & 0x1FFFF; }
@@ -750,6 +750,19 @@ struct FlowletBench {
     return place(slots, keys, std::vector<uint8_t>(static_cast<size_t>(count), probe_group), kPair, x);
   }
 
+  // A flow, then another flow of its index at age GAP + 1, then one of the
+  // two a cycle later. The collision keeps the timestamp, so at one quantum a
+  // cycle the last packet finds the entry GAP + 2 old and starts one cycle
+  // after a write.
+  int64_t lapse(int lane, uint32_t gap, int64_t x) {
+    Key owner = probe_key({lane});
+    Key other = partner_key(owner);
+    Key last  = env.chance(0.5) ? owner : other;
+    const int64_t held = static_cast<int64_t>(gap) + 1;
+    return place({{x, lane}, {x + held, lane}, {x + held + 1, lane}}, {owner, other, last},
+                 std::vector<uint8_t>(3, probe_group), kLapse, x);
+  }
+
   // a flow idle past the sweep age returns with a short chain
   int64_t wake(int lane, int distance, int64_t x) {
     Sleeper sleeper = sleepers[lane].front();
@@ -762,12 +775,12 @@ struct FlowletBench {
                  std::vector<uint8_t>(static_cast<size_t>(count), sleeper.flow.group), kSleeper, x);
   }
 
-  // sleepers whose entries are past the sweep age
+  // sleepers whose entries are past the clear age
   bool sleeper_due(int lane, uint32_t gap) const {
     if (sleepers[lane].empty()) return false;
     int64_t age   = env.model().quanta() - sleepers[lane].front().quanta;
-    int64_t sweep = 4095 - (4095 - static_cast<int64_t>(gap)) / 2;
-    return age > sweep + 2;
+    int64_t clear = std::max<int64_t>(static_cast<int64_t>(gap) + 1, 2047);
+    return age > clear + 2;
   }
 
   void run_until(int64_t c) {
@@ -781,9 +794,12 @@ struct FlowletBench {
 // Packets of one flow, and of two flows sharing an index, at every distance
 // of 1 to 20 cycles on one lane and across lanes, with every lane busy in
 // every cycle and the sweeper clearing entries of flows left idle past the
-// sweep age. In fast windows a quantum lasts one cycle and the gap equals the
-// distance, so a hit at that distance is fresh only through the write one
-// distance before. Every decision is checked by the model.
+// clear age. In fast windows a quantum lasts one cycle and the gap equals the
+// distance, so a hit at that distance comes exactly one gap after the packet
+// before it. An entry can be stale one cycle after a write only when that
+// write was a collision, which keeps the timestamp, so the lapse probe sends
+// another flow at age GAP + 1 and one of the two flows a cycle later. Every
+// decision is checked by the model.
 bool test_bound_flowlet(Env& env) {
   FlowletBench bench(env);
   if (!env.flowlet()) {
@@ -859,7 +875,8 @@ bool test_bound_flowlet(Env& env) {
       last = std::max(last, bench.chain(lane, d, length, x + lane));
       last = std::max(last, bench.pair(lane, d, length, x + lane + 1));
       last = std::max(last, bench.cross(lane, d, 6, x + lane + 2));
-      if (bench.sleeper_due(lane, static_cast<uint32_t>(d))) last = std::max(last, bench.wake(lane, d, x + lane + 3));
+      last = std::max(last, bench.lapse(lane, static_cast<uint32_t>(d), x + lane + 3));
+      if (bench.sleeper_due(lane, static_cast<uint32_t>(d))) last = std::max(last, bench.wake(lane, d, x + lane + 4));
     }
     bench.run_until(last + 1);
     env.apb_write(reg::kClkPeriod, kPeriodSlow);
@@ -870,9 +887,10 @@ bool test_bound_flowlet(Env& env) {
   env.run(40);
 
   // coverage of the write distances, counted from the model's traces
-  printf("bound_flowlet: %zu sleepers made, %llu sleeper packets, probes chain %d cross %d pair %d sleeper %d\n",
+  printf("bound_flowlet: %zu sleepers made, %llu sleeper packets, probes chain %d cross %d pair %d sleeper %d "
+         "lapse %d\n",
          sleepers_made, static_cast<unsigned long long>(bench.sleeper_packets), bench.probes[kChain],
-         bench.probes[kCross], bench.probes[kPair], bench.probes[kSleeper]);
+         bench.probes[kCross], bench.probes[kPair], bench.probes[kSleeper], bench.probes[kLapse]);
   printf("bound_flowlet: distance  hit  start  collision  hit-at-gap  other-lane\n");
   for (int d = 1; d <= kMaxDistance; d++) {
     const auto& row = bench.after_write[static_cast<size_t>(d)];
