@@ -816,10 +816,11 @@ bool test_bound_flowlet(Env& env) {
   env.wait_init_done();
   bench.attach();
 
-  // Time runs eight times faster from here, and 20 times in the fast
-  // windows. A sweep pass under load then still ends within its time, so
-  // SWEEP_OVR stays zero. The pass that starts with the init counts from
-  // there, so the period is raised only once the init is done.
+  // A quantum lasts eight cycles from here and one in the fast windows, so
+  // the warm-up's flows reach the clear age within the test. The pass that
+  // starts with the init counts from there, so the period is raised only once
+  // the init is done. The passes that clear the warm-up's flows under full
+  // load can run over their time, and SWEEP_OVR then counts them.
   env.apb_write(reg::kClkPeriod, kPeriodSlow);
 
   // warm-up: new flows at half load, one in ten left idle as a sleeper
