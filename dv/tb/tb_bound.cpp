@@ -763,7 +763,7 @@ struct FlowletBench {
                  std::vector<uint8_t>(3, probe_group), kLapse, x);
   }
 
-  // a flow idle past the sweep age returns with a short chain
+  // a flow idle past the clear age returns with a short chain
   int64_t wake(int lane, int distance, int64_t x) {
     Sleeper sleeper = sleepers[lane].front();
     sleepers[lane].pop_front();
