@@ -480,17 +480,21 @@ bound_drops            full                 72 trials fill a from-leaf or to-lea
                                             and the set must win
 bound_flowlet          full, hash_flowlet   every lane carries a descriptor in
                                             every cycle while flows left idle past
-                                            the sweep age return, and one flow, or
+                                            the clear age return, and one flow, or
                                             two flows of one index, send packets
                                             1 to 20 cycles apart on one lane and
                                             alternating across lanes, with probe
                                             members taken down now and then. In
                                             one window per distance a quantum
                                             lasts one cycle and the gap equals the
-                                            distance. Each distance must show a
-                                            hit, a start, a collision and a hit at
-                                            the gap after a write, and a first
-                                            packet on another lane
+                                            distance, and in each window a flow of
+                                            another tag collides at age GAP + 1,
+                                            whose write keeps the timestamp, so a
+                                            packet of either flow one cycle later
+                                            starts at age GAP + 2. Each distance
+                                            must show a hit, a start, a collision
+                                            and a hit at the gap after a write,
+                                            and a first packet on another lane
 incast                 full                 at AGE_PERIOD 2, all four lanes send a
                                             new flow to one leaf of bank 3 in every
                                             cycle, so both tiles read that bank in
