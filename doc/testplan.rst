@@ -995,8 +995,9 @@ t5_gap2, t5_gap200     full                 the same fabric with ADAPT_EN clear 
 =====================  ===================  =========================================
 
 The t2w test fails in the full build, so it is listed in
-``dv/known_failures.txt``. Its max/mean is 1.213 against the 1.15 of T2W on
-its fixed seed (``make test-top_t2w_full``), and 1.202 and 1.210 on two other
+``dv/known_failures.txt``. Its max/mean is 1.187 against the 1.15 of T2W on
+its fixed seed (``make test-top_t2w_full``). Before the timestamp lag of
+section 5.3 it was 1.213 on that seed, and 1.202 and 1.210 on two other
 seeds. The worst uplinks are 100G members, whose extra load comes from flows
 kept inside their flowlets and not from the congestion choices, which are
 shared nearly evenly by weight. A second design kept a member's tie run across

@@ -92,12 +92,12 @@ Each figure was measured by the make target in its row, on the design named in i
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | RTL | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | RTL | `make test` |
 | T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.073 | RTL, full build | `make test-top_t2_full` |
-| T2 max/mean, hashing only | none, for comparison | 2.974 | RTL before the timestamp lag rules of section 5.3, hash-only build, not run since | `make test-top_t2_hash_only` |
-| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL before the timestamp lag rules of section 5.3, full build, not run since | `make test-top_t2w_full` |
-| T2W max/mean, hashing only | none, for comparison | 1.624 | RTL before the timestamp lag rules of section 5.3, hash-only build, not run since | `make test-top_t2w_hash_only` |
+| T2 max/mean, hashing only | none, for comparison | 2.974 | RTL, hash-only build | `make test-top_t2_hash_only` |
+| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.187, missed (see known issues) | RTL, full build | `make test-top_t2w_full` |
+| T2W max/mean, hashing only | none, for comparison | 1.624 | RTL, hash-only build | `make test-top_t2w_hash_only` |
 | T5 out-of-order deliveries, T2's fabric with spine base delays 0 to 8 us, idle times 1 to 64 us, 70% load, quantum 128 ns, adaptive gap with GAP_MIN 2 us and GAP 200 us | at most 0.1% of packets | 0.0123% (92 of 748,987 packets in a 2 ms window, 798,432 cycles in all), gaps in use 68 to 156 quanta at the window's end | RTL, full build | `make test-top_t5_full` |
 | T5 max/mean normalized uplink utilization, same run | at most 1.15 | 1.021 | RTL, full build | `make test-top_t5_full` |
-| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | printed by the targets (out-of-order share and max/mean of each) | RTL before the timestamp lag rules of section 5.3, full build, not run since | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
+| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | 3.306% out of order and max/mean 1.070 at 2 us, 0.0000% and 1.046 at 200 us | RTL, full build | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
 | Tie choices of one group with a constant tied set, weights 1, 2, 4 and 8, other groups interleaved in the tile | exactly the weight shares over whole turns | 20, 40, 80 and 160 of 300, alone and interleaved | RTL, full build | `make test-top_weight_ties_full` |
 | Tie choices with congestion narrowing the tied set to a part of the live members, weights 2 to 7, two groups in tile 0 | every choice in the tied set, the weight shares over whole turns, a single minimum leaving the tie state | met, 4,800 choices in tile 0 over 336 whole turns and 18 tied sets, 1,153 single minima followed by 877 tied choices | RTL, full build | `make test-top_wedge_cong_full` |
 | T3 row reads per packet, four flows a lane in turn at full rate with one new flow in 20 descriptors of each lane (95% continuation), 64 ns quantum, counted over 30,000 cycles after a warm-up of A + L + 1 quanta (3,072 quanta, 62,912 cycles), so that the sweeper clears ended flows at the rate the workload ends them | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
@@ -148,7 +148,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 ## Known issues
 
 - The single minima of the block test on the release 1.1 netlist (`make gate-block`) come from leaf-to-leaf feedback, with the local estimators only raising the loaded uplinks, so no gate-level choice has a single minimum set by the local estimators alone.
-- T2W misses its target with max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), because the worst uplinks are 100G members loaded by flows kept inside their flowlets, while the congestion choices are shared nearly evenly by weight (other seeds and the designs tried in `doc/testplan.rst` section 2.1).
+- T2W misses its target with max/mean 1.187 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), because the worst uplinks are 100G members loaded by flows kept inside their flowlets, while the congestion choices are shared nearly evenly by weight (other seeds and the designs tried in `doc/testplan.rst` section 2.1).
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7 and the adaptive gap events, which the earlier revision of `asl_csr` does not have. Those registers and the set and clear of IRQ_STATUS bits 11 to 13 are checked by the unit tests and the bound assertions only.
 - `make timing` (full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040) and was not run on the release 1.2 netlist, so every placed figure comes from the coarse placement of `make timing-quick` (`doc/implementation.rst` section 1.1).
 - The adaptive gap misses the plan's cell budget with 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, mostly because the freshness state of `asl_gap` is held in flops, while its 13 macros are within the budget (`doc/implementation.rst` section 1.2).
