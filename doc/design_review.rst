@@ -917,7 +917,10 @@ gives the case, the fix and the test that fails on the design before the fix.
        limit (4095 - A) / 2, so that two passes and the clear age fit in
        the timestamp range. Marked entries are left for the next pass.
      - ``top_sweep_wrap_pass`` (both builds with flowlets), the sweeper
-       tests with the new limit
+       tests with the new limit, ``top_t3`` with the clears of ended flows
+       counted after a warm-up past the clear age, which the timestamp lag
+       of section 5.3 of the specification keeps within the T3 write
+       target, and ``top_ts_lag``
    * - K3
      - Power-up with random memory, four pick requests a cycle in cycles
        0 to 6. All 28 responses are feedback pairs read from rows that
@@ -942,5 +945,8 @@ gives the case, the fix and the test that fails on the design before the fix.
      - Only the chip pin into the synchronizer stays false-pathed. Every
        unit run takes ``rst_n`` with minimum and maximum input delays,
        and the reports give recovery and removal slack beside setup and
-       hold.
-     - ``make timing-quick`` (block), the unit layouts of ``make pnr``
+       hold. A registered reset stage in front of each unit instance
+       keeps each unit's reset tree within the unit.
+     - ``make timing-quick`` (block, every reset check met), the unit
+       layouts of ``make pnr-UNIT`` made since (section 2.6 of
+       ``doc/implementation.rst``)

@@ -198,67 +198,71 @@ net unbuffered, so its recovery and clock-gate enable figures show only what
 the reset trees must make up, and it also prints the worst setup endpoint
 whose worst path starts elsewhere, as the estimate of the data paths.
 
-The first run with the release timed was ``make timing-quick`` on the
-constraints and reports of commit 800d677, with the RTL of commit 7132328
-(the release 1.2 RTL with the ``asl_age`` window counter of section 1.1),
-before the reset stages, when ``rst_sync_n`` was the ``rst_n`` of every unit
-and reached about 20,000 flops. Its figures at the slow corner, with
-placement parasitics and an ideal clock, are given in the table below.
+The release was first timed with ``make timing-quick`` on the RTL of commit
+7132328 (the release 1.2 RTL with the ``asl_age`` window counter of section
+1.1), when ``rst_sync_n`` was the ``rst_n`` of every unit and reached about
+20,000 flops. ``repair_design`` buffered that net as chains of up to about 60
+buffers, the release reached the tie tables of tile 1 in ``asl_sel`` 3,394.6
+ps after the clock edge, and 1,297 endpoints on the reset failed (recovery
+-297.8 ps, setup -416.3 ps at the clock-gate enables and the ``pick_ready``
+outputs), while the other endpoints met with 89.0 ps. The reset stages above
+replace that single net.
 
-====================================  ===========  =======  ===========  =====================
-Check                                 Worst slack  Failing  TNS          Make target
-====================================  ===========  =======  ===========  =====================
-Setup, every endpoint                 -416.3 ps    276      -39,347 ps   ``make timing-quick``
-Setup, other endpoints                89.0 ps      0        0            ``make timing-quick``
-Hold, before any hold repair          -0.3 ps      10       -1.2 ps      ``make timing-quick``
-Recovery, 20,020 endpoints            -297.8 ps    1,021    -123,168 ps  ``make timing-quick``
-Removal, 20,020 endpoints             184.1 ps     0        0            ``make timing-quick``
-====================================  ===========  =======  ===========  =====================
+The runs with the reset stages are given in the table below, each ``make
+synth`` followed by ``make timing-quick`` at the slow corner, with placement
+parasitics and an ideal clock. Each column names the commit of its RTL,
+constraints and reports. Commit 706d229 holds every repair of section 10 of
+the design review but the flowlet store's, and a9a922d holds all of them.
+Commit 24d0a3b holds the RTL of this tree, with the timestamp lag of
+section 5.3 of the specification and the write buffer's push selected after
+its drain read-outs.
 
-Every failing setup and recovery endpoint is reached from ``u_rst_sync``,
-and the other endpoints are those whose worst path starts elsewhere.
-1,293 are in ``asl_sel`` (the tie-table flops of tile 1 and the enables of
-their clock gates, -416.3 ps worst), and the other four are the
-``pick_ready`` outputs (-248.7 ps). ``repair_design`` (74,595 buffers in
-all) buffers the reset net, one inverter after the synchronizer driving
-20,066 loads, as chains of up to about 60 buffers, so the release reaches
-the tie tables of tile 1 3,394.6 ps after the clock edge. The reset release
-did not meet timing at 320 MHz with that single net, and the reset stages
-above replace it.
+=====================================  ====================  ======================  ======================
+Figure                                 706d229               a9a922d                 24d0a3b
+=====================================  ====================  ======================  ======================
+Cells after synthesis                  666,061               694,773                 702,641
+Buffers from ``repair_design``         76,555                84,149                  83,819
+Setup, worst slack                     -67.0 ps              -158.9 ps               -270.5 ps
+Setup, TNS                             -818.4 ps             -32,786.6 ps            -54,650.9 ps
+Setup, failing endpoints               23                    487                     744
+Setup from the stages (592 endpoints)  760.3 ps              1,447.6 ps              1,372.6 ps
+Hold before any hold repair            -11.7 ps, 16 failing  -11.5 ps, 5 failing     -11.0 ps, 4 failing
+Recovery, worst slack                  900.6 ps over 20,041  1,236.7 ps over 22,165  1,718.8 ps over 22,165
+Removal, worst slack                   62.1 ps               73.6 ps                 63.1 ps
+Recovery, the 19 stages                2,220.3 ps            2,310.1 ps              2,310.1 ps
+=====================================  ====================  ======================  ======================
 
-With the reset stages, ``make synth`` followed by ``make timing-quick`` ran
-on the RTL, constraints and reports of commit 706d229. The netlist keeps 19
-stage modules and has 666,061 cells, and ``repair_design`` inserted 76,555
-buffers. Its figures at the slow corner, with placement parasitics and an
-ideal clock, are given in the table below.
+Every reset check is met in each run. The worst recovery endpoints are the
+tie-table flops of ``asl_sel`` or the bank flags of ``asl_ctb``, which the
+release reaches about 1.8 to 2.2 ns after the clock edge through an inverter
+and about 20 buffers from the unit's stage. The setup endpoints from the
+stages include the clock-gate enables and the ``pick_ready`` outputs.
 
-=======================================  ===========  =======  ===========  =====================
-Check                                    Worst slack  Failing  TNS          Make target
-=======================================  ===========  =======  ===========  =====================
-Setup, every endpoint                    -67.0 ps     23       -818.4 ps    ``make timing-quick``
-Setup, from the stages (592 endpoints)   760.3 ps     0        0            ``make timing-quick``
-Hold, before any hold repair             -11.7 ps     16       -128.6 ps    ``make timing-quick``
-Recovery, 20,041 endpoints               900.6 ps     0        0            ``make timing-quick``
-Removal, 20,041 endpoints                62.1 ps      0        0            ``make timing-quick``
-Recovery, the 19 stages                  2,220.3 ps   0        0            ``make timing-quick``
-=======================================  ===========  =======  ===========  =====================
-
-Every reset check is met. The worst recovery endpoints are again the
-tie-table flops of tile 1 in ``asl_sel``, which the release now reaches
-2,198.9 ps after the clock edge through an inverter and 22 buffers from
-``u_rst_pipe_sel``. The 592 setup endpoints from the stages include the
-clock-gate enables and the ``pick_ready`` outputs that failed before. The
-worst removal endpoints are the ``csr_gap_lane`` flops of ``asl_csr``. The
-23 failing setup endpoints are data paths, none reached from the reset: 11
-from ``asl_lane`` into the flowlet RAM addresses of ``asl_flt`` (-67.0 ps,
-from ``lane_wr_v_s16`` through seven wire buffers in the lane), 11 from
-``csr_flush`` in ``asl_csr`` into the sweep engines of ``asl_flt`` (-25.0
-ps) and one from ``asl_fbtx`` into ``asl_ctb`` (-9.3 ps). The RTL of these
-units did not change, and in the run before the stages the paths from
-``asl_lane`` into ``asl_flt`` passed by 121.6 ps. The loss is therefore put
-down to the coarse placement of this run, whose unit positions were not
-examined. The synthesis estimate of the same netlist (``make synth``) gives
--115.1 ps for the worst data path, from ``asl_fbrx`` into ``asl_ctb``.
+No run meets setup, and the failing endpoints are data paths between units,
+none reached from the reset. Which paths fail changes from run to run with
+the coarse placement of the unit instances, which was not examined. At
+706d229 they were 11 paths from ``lane_wr_v_s16`` of ``asl_lane`` into the
+flowlet RAM addresses of ``asl_flt`` (-67.0 ps), 11 from ``csr_flush`` of
+``asl_csr`` into the sweep engines (-25.0 ps) and one from ``asl_fbtx`` into
+``asl_ctb`` (-9.3 ps). At a9a922d they were 446 paths from the APB input
+``penable`` (800 ps input delay) through the write decode of ``asl_csr`` and
+the STAMP_SHIFT change into the age counters of ``asl_gap`` (-158.9 ps), 18
+from the tag stage of ``asl_fbtx`` into the to-leaf RAM macros of
+``asl_ctb_tol`` (-142.2 ps), 12 from the quantum register of ``asl_age``
+through the timestamp select into the drop-mark roll-over of ``asl_flt``
+(-98.8 ps) and 11 from the lane's push into the flowlet RAM addresses (-63.9
+ps). At 24d0a3b they were 75 paths from the tag stage of
+``asl_fbtx`` into the to-leaf RAM macros (-270.5 ps), 571 from ``penable``
+into the age counters of ``asl_gap`` (-159.3 ps) and 98 from the quantum
+register of ``asl_age`` into the drop-mark roll-over (-125.9 ps), and no
+path from the lane into the flowlet RAM addresses failed. The unit layouts of section 2 time these
+paths against the port budgets of section 2.3, which assume that the units
+they join are placed next to each other. The remedies that would close them in the flat placement are
+RTL changes at the unit boundaries: the age counters cleared from a flop one
+cycle after the STAMP_SHIFT write, with the freshness test masked in that
+cycle, a register stage in front of the to-leaf macros, and the mark
+roll-over compare fed from a registered timestamp, each with the cycle rule
+of the specification kept or restated. They have not been made.
 
 2 Layout
 ========
@@ -516,13 +520,10 @@ The two repairs are given in the table below.
 ============  =================  ==================  ============  ==================  ===================
 Unit          First margin, ps   Second margin, ps   Hold buffers  Routed BC hold, ps  Make target
 ============  =================  ==================  ============  ==================  ===================
-``asl_lane``  1                  10                  1,991         3.9                 ``make pnr-lane``
-``asl_sel``   5                  20                  4,166         0.1                 ``make pnr-sel``
-``asl_flt``   5                  20                  2,275         -46.3, then -11.9   ``make pnr-flt``,
-                                                                   after the repair    ``make pnr-eco-flt``
-                                                                   on the routed
-                                                                   layout (section
-                                                                   2.7)
+``asl_lane``  1                  10                  2,055         6.1                 ``make pnr-lane``
+``asl_flt``   5                  20                  3,729         -36.9               ``make pnr-flt``
+``asl_sel``   5                  20                  4,166         0.1, release 1.1    ``make pnr-sel``
+                                                                   RTL (section 2.6)
 ============  =================  ==================  ============  ==================  ===================
 
 ``make pnr-eco-UNIT`` repairs hold on the routed database with extracted
@@ -553,125 +554,77 @@ inputs). Run time and peak memory cover the flow's steps at two cores on a
 machine shared with other runs, so times are up to three times those of an
 idle machine.
 
-The size, routing and run figures of each run are given in the table below.
+The release of the reset is timed in every run (section 1.3), so a layout
+counts as signed off only with the recovery and removal record of both
+corners. The runs in the two tables below were made with ``rst_n`` under
+the input delays of its port budget (section 2.3), on the RTL of this tree,
+and ``syn/pnr_table.py`` prints each of them as current. Their size, routing
+and run figures are given in the table below.
 
-========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
-Unit                      Cells   Macros  Cell      Routed  Unrouted  DRC  Run time  Peak GB  Make target
-                                          area um2  nets                   h:mm
-========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
-``asl_hash``              13,024  0       2,062.7   13,549  0         0    0:18      4.6      ``make pnr-hash``
-``asl_fbrx``              922     0       110.7     1,044   0         0    0:03      1.1      ``make pnr-fbrx``
-``asl_age``               2,455   0       317.2     2,517   0         0    0:07      1.6      ``make pnr-age``
-``asl_lane``              9,176   0       1,245.9   9,739   0         0    0:19      2.9      ``make pnr-lane``
-``asl_sel``               41,475  0       5,995.7   42,229  0         0    1:01      15.8     ``make pnr-sel``
-``asl_csr``               25,800  0       3,106.0   26,218  0         0    1:47      8.3      ``make pnr-csr pnr-eco-csr``
-``asl_dre``               22,113  0       3,043.7   22,440  0         0    1:08      8.7      ``make pnr-dre``
-``asl_flt``               26,403  8       30,484.0  26,698  0         0    1:03      19.1     ``make pnr-flt pnr-eco-flt``
-``asl_fbtx_pick``         6,578   0       704.0     6,653   0         0    0:31      1.7      ``make pnr-fbtx_pick``
-``asl_fbtx``              37,009  4       12,237.9  41,699  0         0    3:02      22.1     ``make pnr-fbtx pnr-eco-fbtx``
-``asl_ctb_queue``         1,066   0       139.3     1,141   0         0    0:22      1.2      ``make pnr-ctb_queue``
-``asl_ctb_tol_queue``     994     0       126.9     1,053   0         0    0:34      1.3      ``make pnr-ctb_tol_queue``
-``asl_ctb_decode``        4,799   0       512.6     5,315   0         0    0:04      1.3      ``make pnr-ctb_decode``
-``asl_ctb_arrival``       10,692  0       1,333.4   10,767  0         0    0:25      3.8      ``make pnr-ctb_arrival``
-``asl_ctb_tol_arrival``   9,089   0       1,155.2   9,153   0         0    0:32      3.2      ``make pnr-ctb_tol_arrival``
-``asl_ctb_scrub_bank``    4,874   0       516.7     5,991   0         0    0:08      2.1      ``make pnr-ctb_scrub_bank``
-``asl_chg_bank``          5,785   4       11,635.5  7,668   0         0    0:12      8.7      ``make part-budget-chg_bank pnr-chg_bank``
-``asl_chg_lane``          21,737  2       56,897.6  24,662  0         0    1:16      13.6     ``make pnr-chg_lane pnr-eco-chg_lane``
-``asl_skew``              4,120   8       2,688.0   4,950   0         0    0:38      3.8      ``make pnr-skew``
-``asl_gap``               45,235  5       6,428.7   45,551  0         0    1:53      13.2     ``make pnr-gap``
-========================  ======  ======  ========  ======  ========  ===  ========  =======  ==============================
+======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
+Unit                    Cells   Macros  Area um2  Routed nets  Unrouted  DRC  Run time h:mm  Peak GB  Make target
+======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
+``asl_hash``            13,024  0       2,061.9   13,554       0         0    0:29           4.4      ``make pnr-hash``
+``asl_fbrx``            925     0       110.9     1,047        0         0    0:11           1.2      ``make pnr-fbrx``
+``asl_age``             2,456   0       317.4     2,519        0         0    0:10           1.4      ``make pnr-age``
+``asl_lane``            9,614   0       1,308.4   10,174       0         0    0:22           3.0      ``make pnr-lane``
+``asl_csr``             25,710  0       3,106.0   26,124       0         0    0:55           7.8      ``make pnr-csr``
+``asl_flt``             34,399  8       31,447.0  34,673       0         0    2:18           18.8     ``make pnr-flt``
+``asl_fbtx_pick``       6,578   0       704.0     6,653        0         0    0:14           1.8      ``make pnr-fbtx_pick``
+``asl_ctb_decode``      4,799   0       512.6     5,315        0         0    0:05           1.3      ``make pnr-ctb_decode``
+``asl_ctb_scrub_bank``  4,884   0       518.2     6,000        0         0    0:10           2.9      ``make pnr-ctb_scrub_bank``
+======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
 
-The timing and power figures of the same runs are given in the table below
-(slack, TNS and power at the corner named).
+Their timing and power figures are given in the table below (slack and TNS
+in ps at the corner named, power in mW). ``asl_fbtx_pick`` and
+``asl_ctb_decode`` have no register, so they have no recovery or removal
+check.
 
-========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
-Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  Power  Result                           Make target
-                          ps        ps      ps       ps        ps      ps       WC mW
-========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
-``asl_hash``              248.5     0.0     44.9     328.3     0.0     3.9      4.00   met                              ``make pnr-hash``
-``asl_fbrx``              255.6     0.0     28.9     334.2     0.0     12.5     0.10   met                              ``make pnr-fbrx``
-``asl_age``               40.4      0.0     49.5     302.6     0.0     7.3      0.53   met                              ``make pnr-age``
-``asl_lane``              132.1     0.0     31.9     278.4     0.0     3.9      1.47   met                              ``make pnr-lane``
-``asl_sel``               85.2      0.0     52.2     328.5     0.0     0.1      11.53  met                              ``make pnr-sel``
-``asl_csr``               64.6      0.0     47.6     250.0     0.0     3.2      3.81   met                              ``make pnr-csr pnr-eco-csr``
-``asl_dre``               689.5     0.0     63.9     1123.7    0.0     6.3      1.93   met                              ``make pnr-dre``
-``asl_flt``               181.9     0.0     25.8     283.8     0.0     -11.9    10.42  not met: hold -11.9 ps at BC     ``make pnr-flt pnr-eco-flt``
-``asl_fbtx_pick``         227.0     0.0     88.3     1364.0    0.0     16.6     0.38   met                              ``make pnr-fbtx_pick``
-``asl_fbtx``              115.3     0.0     26.6     234.6     0.0     3.2      5.37   met                              ``make pnr-fbtx pnr-eco-fbtx``
-``asl_ctb_queue``         618.7     0.0     23.6     1089.4    0.0     9.0      0.24   met                              ``make pnr-ctb_queue``
-``asl_ctb_tol_queue``     758.8     0.0     25.2     1150.6    0.0     9.0      0.23   met                              ``make pnr-ctb_tol_queue``
-``asl_ctb_decode``        671.8     0.0     67.3     1104.1    0.0     4.2      0.26   met                              ``make pnr-ctb_decode``
-``asl_ctb_arrival``       921.4     0.0     43.1     1274.1    0.0     7.4      0.75   met                              ``make pnr-ctb_arrival``
-``asl_ctb_tol_arrival``   1042.7    0.0     68.7     1263.1    0.0     4.7      0.46   met                              ``make pnr-ctb_tol_arrival``
-``asl_ctb_scrub_bank``    1127.6    0.0     34.4     1307.3    0.0     5.4      0.68   met                              ``make pnr-ctb_scrub_bank``
-``asl_chg_bank``          59.0      0.0     76.5     250.7     0.0     16.3     4.22   met                              ``make part-budget-chg_bank pnr-chg_bank``
-``asl_chg_lane``          170.1     0.0     6.7      693.6     0.0     -1.7     4.24   not met: hold -1.7 ps at BC      ``make pnr-chg_lane pnr-eco-chg_lane``
-``asl_skew``              195.8     0.0     47.0     311.4     0.0     6.2      15.73  met                              ``make pnr-skew``
-``asl_gap``               60.6      0.0     41.5     315.3     0.0     5.7      12.31  met                              ``make pnr-gap``
-========================  ========  ======  =======  ========  ======  =======  =====  ===============================  ==============================
+======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
+Unit                    WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC recovery  WC removal  BC recovery  BC removal  Power  Result
+======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
+``asl_hash``            245.8     0.0     43.4     327.0     0.0     0.6      1361.6       66.9        1634.0       16.7        3.99   met
+``asl_fbrx``            255.6     0.0     29.0     334.7     0.0     12.5     1733.6       58.0        1811.8       15.9        0.10   met
+``asl_age``             39.9      0.0     50.0     303.7     0.0     6.0      1566.3       60.6        1735.8       21.1        0.53   met
+``asl_lane``            166.8     0.0     31.1     295.4     0.0     6.1      1432.7       44.4        1687.0       10.1        1.58   met
+``asl_csr``             84.2      0.0     42.8     262.4     0.0     4.0      1104.6       98.9        1470.5       28.6        3.77   met
+``asl_flt``             91.6      0.0     -9.3     307.6     0.0     -36.9    1257.8       84.2        1561.8       19.8        11.48  not met
+``asl_fbtx_pick``       227.0     0.0     88.3     1364.0    0.0     16.6     none         none        none         none        0.38   met
+``asl_ctb_decode``      671.8     0.0     67.3     1104.1    0.0     4.2      none         none        none         none        0.26   met
+``asl_ctb_scrub_bank``  1129.0    0.0     27.2     1312.8    0.0     4.8      1714.9       44.6        1793.6       8.2         0.68   met
+======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
 
-The ``asl_skew``, ``asl_gap``, ``asl_fbrx``, ``asl_age``, ``asl_lane``,
-``asl_fbtx_pick``, ``asl_csr`` and ``asl_ctb_tol_arrival`` rows were run on
-the release 1.2 RTL (``asl_age`` and ``asl_gap`` at commit 7132328, after
-the window counter change of section 1.1, ``asl_ctb_tol_arrival`` at
-d810330, and the others at 408e01b, whose files of those units are those of
-this tree), and ``syn/pnr_table.py`` prints their RTL as current.
-``asl_fbtx_pick`` took the maximum port delays of
-``syn/budgets/asl_fbtx_pick.sdc``, which come from the ``asl_fbtx`` parent of the release 1.0 RTL. ``asl_csr`` missed hold at BC
-by 2.1 ps after ``make pnr-csr`` (setup met with 64.6 ps at WC) and met after
-the post-route repair of ``make pnr-eco-csr``, whose figures are given. The ``asl_sel``, ``asl_chg_bank`` and
-``asl_chg_lane`` rows were run on the release 1.1 RTL (``asl_sel`` at
-da11f8f, the lane parent at 4a08a51 and ``asl_chg_bank`` at 438e7ef), whose
-sources, include files and flow settings are those of this tree. The stamp
-of the lane parent predates the script hash (``current, scripts not
-stamped``), and ``asl_sel`` prints "scripts changed", because
-``syn/pnr_corners.tcl`` has since gained the macro clock records, which a
-run without macros does not write. The ``asl_fbtx`` parent row was run on
-the release 1.2 RTL at commit 7132328, with the ``asl_fbtx_pick`` layout of
-this table as its macros, and its figures are those after the post-route
-repair of ``make pnr-eco-fbtx``. The ``asl_flt`` row was run on the release
-1.0 RTL, and ``asl_flt`` has changed since (the write buffer of section 7 of
-the design review, proved equal by ``make formal-wbuf_equiv``). The ``asl_ctb_tol_arrival`` run repeated the cells and
-slacks of its run on the release 1.0 RTL. No run
-folder of the other rows is left, so each of
-them is dated by the commit that last changed its figures, in this file or
-in the README that held the table before it. The run was made on the RTL of
-that commit or earlier. The RTL it synthesized (the unit's own file, the
-modules it instantiates, ``rtl/include/asl_defs.vh`` and ``rtl/lib/asl_cg.v``
-where used) and its entries in ``syn/config.mk``, ``syn/constraints.sdc`` and
-``syn/port_budget.tcl`` were compared with those of commit 2c93f6d. Since
-those commits, ``asl_defs.vh`` has only gained localparams that none of these
-units reads, the SDC and the budget file have changed only lane and flowlet
-entries, and ``config.mk`` has changed only the settings of other runs. A
-dating is sure where the RTL last changed before a setting that the run
-needed was committed, or where the README of the row's commit names the RTL
-of the run.
+``asl_flt`` routed with no violation and met setup and every reset check,
+but missed hold at both corners, which section 2.7 describes. No other run
+needed the post-route repair of ``make pnr-eco-UNIT``. Run time and peak
+memory cover the flow's steps at two cores on a machine shared with other
+runs, so times are up to three times those of an idle machine.
 
-The result for each row is given in the table below.
+The layouts in the table below were not made again since the release of
+the reset is timed. Their figures are those of their last run, on the RTL
+named, with ``rst_n`` a false path, so they have no recovery or removal
+figure and are not signed off for this tree (section 2.7).
 
-=========================  ============  =============  ================  ===========  ======================================================
-Row                        Figures from  RTL since      Constraints       Dating       Remarks
-                                                        since
-=========================  ============  =============  ================  ===========  ======================================================
-``asl_hash``               31659c0       unchanged      unchanged         sure         RTL last changed before the unit budgets of the run
-``asl_dre``                4d84d25       unchanged      unchanged         sure         RTL last changed before the die settings of the run
-``asl_ctb_queue``          7dd5436       logic changed  delays unchanged  not settled  run on the queue of 647ebe7 or an older one, and
-                                                                                       41f647f and 4b2e79e then moved the flush onto the
-                                                                                       register writes and took the drop and the count from
-                                                                                       the new lanes without slot ranks
-``asl_ctb_tol_queue``      7dd5436       logic changed  delays unchanged  not settled  as ``asl_ctb_queue``, at VALUE_W 3
-``asl_ctb_decode``         2d8a02d       unchanged      unchanged         sure         the figures of 7dd5436, repeated on the epoch rename of
-                                                                                       64bc7e7, its last RTL change
-``asl_ctb_arrival``        2d8a02d       unchanged      unchanged         likely       RTL last changed in 4b2e79e, and the part had not been
-                                                                                       laid out at 0f4cff4, an hour later
-``asl_ctb_scrub_bank``     4d84d25       unchanged      unchanged         sure         module unchanged since it was split out in fc10228
-=========================  ============  =============  ================  ===========  ======================================================
+=======================  ========  =======  ===================  ===================================================================  ==========================================
+Unit                     WC setup  BC hold  Result               RTL of the run                                                       Make target
+=======================  ========  =======  ===================  ===================================================================  ==========================================
+``asl_sel``              85.2      0.1      met                  release 1.1 RTL (da11f8f)                                            ``make pnr-sel``
+``asl_dre``              689.5     6.3      met                  RTL of 4d84d25, unchanged since                                      ``make pnr-dre``
+``asl_gap``              60.6      5.7      met                  release 1.2 RTL (7132328)                                            ``make pnr-gap``
+``asl_skew``             195.8     6.2      met                  release 1.2 RTL (408e01b), unchanged since                           ``make pnr-skew``
+``asl_ctb_arrival``      921.4     7.4      met                  RTL of 2d8a02d, unchanged since                                      ``make pnr-ctb_arrival``
+``asl_ctb_tol_arrival``  1042.7    4.7      met                  release 1.2 RTL (d810330), unchanged since                           ``make pnr-ctb_tol_arrival``
+``asl_chg_bank``         59.0      16.3     met                  release 1.1 RTL (438e7ef)                                            ``make part-budget-chg_bank pnr-chg_bank``
+``asl_chg_lane``         170.1     -1.7     not met, hold at BC  release 1.1 RTL (4a08a51)                                            ``make pnr-chg_lane pnr-eco-chg_lane``
+``asl_fbtx`` parent      115.3     3.2      met                  release 1.2 RTL (7132328), before the pick reads closed after reset  ``make pnr-fbtx pnr-eco-fbtx``
+=======================  ========  =======  ===================  ===================================================================  ==========================================
 
 The rows differ in the port delays they were measured under:
 
-- ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_sel``,
-  ``asl_csr``, ``asl_dre``, ``asl_flt`` and the ``asl_fbtx`` parent were
-  measured under the unit port budgets of section 2.3.
+- ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_csr`` and
+  ``asl_flt`` take the unit port budgets of section 2.3, ``rst_n``
+  included, and so did the earlier ``asl_sel``, ``asl_dre``, ``asl_gap``
+  and ``asl_fbtx`` parent runs, without ``rst_n``.
 - the ``asl_chg_lane`` parent takes 800 ps input and 400 ps output delays
   (``ASL_PORT_DELAY_asl_chg_lane``).
 - the parts take the block's 800 ps port delays, referred to a register
@@ -682,47 +635,20 @@ The rows differ in the port delays they were measured under:
   from the routed ``asl_chg_lane`` parent of the release 1.1 RTL after its
   post-route repair (section 2.3). Its worst WC setup path runs from
   ``chg_rd_en_s8`` to ``chg_wr_done``, which the parent leaves 470 to
-  534 ps (528 to 590 ps in the parent of the release 1.0 RTL, under whose
-  delays the bank had 79.6 ps of WC setup and 11.9 ps of BC hold slack).
-  The lane parent of the tables was laid out with the bank of those earlier
-  delays and has not been run again with this one. Under the block's delays (5,619 cells) it had 668.6 ps of WC
-  setup slack and 14.0 ps of BC hold slack.
+  534 ps. The lane parent was laid out with the bank of earlier delays and
+  has not been run again with this one.
 - ``asl_fbtx_pick`` takes the maximum delays of
   ``syn/budgets/asl_fbtx_pick.sdc`` from the routed ``asl_fbtx`` of the
-  release 1.0 RTL, referred
-  to the parent's clock source (section 2.3). Its path from ``pick_ptr`` to
-  ``pick_end`` (31 levels) starts and ends at flops of ``asl_fbtx``.
-  ``pick_ptr`` arrives 791.0 to 821.7 ps after the clock edge, and
-  ``pick_end`` takes output delays of -242.2 to -237.1 ps, which leaves that
-  path at least 2,490 ps. The worst WC setup path now runs from ``pick_ptr``
-  to ``pick_tag`` (output delays -150.1 to -69.9 ps), which leaves 2,323 ps.
-  Under the earlier fixed delays of 400 ps in and 100 ps out (2,575 ps on
-  every path), the part had 6,699 cells, 524.4 ps of WC setup slack and
-  19.8 ps of BC hold slack. At the block's 800 ps the ``pick_end`` path
-  missed setup by 215 ps.
+  release 1.0 RTL, referred to the parent's clock source (section 2.3). Its
+  path from ``pick_ptr`` to ``pick_end`` (31 levels) starts and ends at
+  flops of ``asl_fbtx``. ``pick_ptr`` arrives 791.0 to 821.7 ps after the
+  clock edge, and ``pick_end`` takes output delays of -242.2 to -237.1 ps,
+  which leaves that path at least 2,490 ps. The worst WC setup path runs
+  from ``pick_ptr`` to ``pick_tag`` (output delays -150.1 to -69.9 ps),
+  which leaves 2,323 ps.
 
-Every row was measured while ``rst_n`` was a false path in the unit, part
-and parent runs, so no row has a recovery or removal figure, and
-``syn/pnr_table.py`` cannot read their reports, which have no reset record,
-until the runs are repeated.
-
-The ``asl_ctb_queue`` and ``asl_ctb_tol_queue`` rows are the merge queues
-alone, which were the parts before the arrival bank module took them in. The
-current ``config.mk`` no longer sets up either run, so neither row can be
-repeated as it was measured. The ``asl_ctb_arrival`` and
-``asl_ctb_tol_arrival`` rows are the arrival bank parts with those queues
-inside.
-
-The ``asl_sel`` run ran to global routing at three cores, and its detailed
-routing, stopped twice (section 2.7), was run again from the saved global
-route at six cores with no other layout beside it. Its run time counts the
-last start of each step. ``asl_flt`` and
-``asl_dre`` were run at six and four cores. The ``asl_fbtx`` parent ran at
-two cores up to global routing and at four from detailed routing on, which
-took 46 minutes and set the peak of 20.0 GB.
-
-The RTL column tells whether a run was made on the sources and scripts of
-this tree. ``make pnr-UNIT`` writes a stamp (``rtl_stamp.txt``) into the run
+The RTL column that ``syn/pnr_table.py`` prints tells whether a run was
+made on the sources and scripts of this tree. ``make pnr-UNIT`` writes a stamp (``rtl_stamp.txt``) into the run
 folder when it starts, and the stamp holds two hashes. The RTL hash covers
 the files of the unit's module hierarchy (parts left out), the include
 files, the SDC, the port budgets and the lines of ``config.mk`` that the
@@ -808,221 +734,67 @@ Bank 1 less the register mean      -107.1          -82.3           24.8
 2.7 Open layout work
 --------------------
 
-The layout of the block is not complete. The runs below miss their target,
-have not finished, or met only after several attempts.
+The layout of the block is not complete for this tree. The units, parts and
+parents below have no signed-off layout.
 
-``asl_sel`` with its tie tables (``make pnr-sel``, 28,892 cells and 4,536 um2
-after synthesis, against 13,482 cells before them) is past the 20,000 cells
-at which units are laid out in parts, and it was laid out whole under the
-unit budgets. The first attempt, at 30%, met after clock tree synthesis
-(hold repair added 1,558 buffers for 979 endpoints, and 80.5 ps of WC
-setup slack was left on estimated parasitics) and routed globally without overflow at 14% of the
-routing resources. Detailed routing left 12,117 violations after its first
-pass (36.6 minutes at three threads, 12.6 GB), mostly end-of-line keep-out,
-shorts and spacing on M2 and M3 among the tie table's 5,120 flops, their 512
-clock gates and the read select, and was stopped in its second pass at 9,048
-violations, because the memory was needed for the ``asl_chg_lane`` parent.
+The layouts of the last table of section 2.6 were not made again since the
+reset is timed. ``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and
+44,866 cells after their unit synthesis, past the 20,000 at which units are
+laid out in parts), and their detailed routings took 16.2 and 13.2 GB at six
+threads. The ``asl_chg_lane`` parent took 13.6 GB, ``asl_dre`` 8.7 GB and
+the ``asl_fbtx`` parent 20.0 GB at three threads. None of them finishes
+beside another large run in the 24 GB of the build machine, and they were
+left for lack of time.
+``asl_ctb_arrival``, ``asl_ctb_tol_arrival`` and ``asl_skew`` are small and
+were left for the same reason.
 
-The second attempt takes the remedy of ``asl_dre``, 25% and a placement
-density of 0.40 (``ASL_UTIL_asl_sel``, ``ASL_DENSITY_asl_sel``). Clock tree
-synthesis met (4,166 hold buffers from the two repairs, 19.9 ps of hold and
-47.3 ps of WC setup slack on estimated parasitics), and global routing
-finished without overflow at 13% of the resources. Detailed routing was
-stopped twice beside other runs, once by the machine's memory and once at
-6,295 violations at 90% of its first pass (7,731 at that point in the first
-attempt) for lack of time. Run again from the saved global route at six
-threads with no other layout beside it, it converged in five iterations
-(10,385, 1,407, 679, 19 and 0 violations) in 44.7 minutes at 16.2 GB, and
-the unit met (section 2.6). Extraction took 19.8 ps of the hold slack, so
-0.1 ps is left at BC. The tie tables would take about 16,000 fewer cells in
-one 128 by 64 two-port register file a tile (``asl_ram_rf``, four groups a
-row written through the bit mask), which has not been tried.
+The ``asl_fbtx`` parent of this tree, with the pick reads closed before the
+first clear after reset (row K3 of the design review), was taken through
+global routing (the flow's ``grt`` step under ``make pnr-fbtx``), with the
+pick part of section 2.6 as its macros. Global routing finished without
+overflow, with 69.7 ps of WC setup slack and no TNS on estimated parasitics.
+Its detailed routing was not run.
 
-``asl_flt`` (``make pnr-flt``, eight macros, 40%) is routed with no DRC
-violation and meets setup at both corners, but misses hold at BC. After
-``make pnr-flt`` it missed by 46.3 ps at BC and 35.9 ps at WC. The failing
-endpoints were the address and write data inputs of the RAM macros, driven
-from the sweeper and the write buffer through two or three gates. After
-routing, the macro clock pins are about 53 ps later than the register clock
-pins at BC, while the second hold repair after clock tree synthesis (section
-2.5) had left them 20 ps of slack on estimated parasitics. ``make
-pnr-eco-flt`` then repaired hold on the routed layout with extracted
-parasitics at a 3 ps margin (354 endpoints, 661 buffers, +3.1 ps before the
-incremental route) and routed again with 0 violations, which left WC hold at
-25.8 ps and BC hold at -11.9 ps, so the incremental route lost about 15 ps.
-The table of section 2.6 gives the figures
-after that repair, with a run time and peak memory that cover both targets'
-last steps. A later ``make pnr-flt`` added 110 ps of hold uncertainty at the
-eight macro clock pins for the second repair after clock tree synthesis
-(``ASL_HOLD_REPAIR_asl_flt`` = 20 50 110, the SDC's 50 ps plus 60 ps for
-the measured shift), which inserted 2,186 hold buffers and left 20 ps of
-estimated slack. It routed with no violation in 1 h 28 min at 17.9 GB and
-met setup (159.1 ps WC), but missed hold by 40.7 ps at BC (TNS -3,702.7 ps)
-and 34.2 ps at WC, worst from the sweeper's write data to the bank 7 macro,
-whose clock pin was 54 ps later than the register's. The unit keeps the
-repair of its best figure. On the RTL before the lane and flowlet change, one repair at
-10 ps missed by 1.154 ps on one port input.
+``asl_flt`` (``make pnr-flt``, eight macros, 40%) routed with no
+violation in eight passes at two threads (13,042, 2,910, 2,438, 60, 8, 3,
+3 and 0 violations, 1 h 49 min and 18.8 GB at peak) and met setup (91.6 ps at WC) and every
+recovery and removal check, but misses hold by 36.9 ps at BC (TNS
+-5,210.3 ps) and 9.3 ps at WC. Hold repair after clock tree synthesis added
+1,114 and 2,615 buffers at the margins of section 2.5. After routing, the
+clock pins of six of the eight macros are 19.1 to 37.3 ps later than the
+mean of the register clock pins at BC, while the estimate after clock tree
+synthesis that hold repair works on does not show that shift, so the macro
+address and write data inputs lose their hold margin. The post-route repair
+of ``make pnr-eco-flt`` was not run on this layout.
 
-``asl_chg_lane`` was first laid out whole, with its eight macros in the
-columns of section 2.4. Hold repair after clock tree synthesis met hold, and
-global routing finished without overflow (23,607 nets), but detailed routing
-ran out of memory twice (stopped at 15 GB at two cores, and at 19.7 GB at
-four cores early in its second pass). About 1,200 endpoints led by
-``chg_slot_s9`` missed hold by up to 102 ps before repair in those runs, and
-their cause was not found.
+The ``asl_chg_lane`` parent (release 1.1 RTL) misses BC hold by 1.7 ps
+after its post-route repair (``make pnr-chg_lane pnr-eco-chg_lane``).
+Extraction after routing puts its register clocks 115.7 ps earlier than the
+estimate after clock tree synthesis, and the clock pins of banks 0 and 1
+only 52.7 and 91.7 ps earlier, so bank 0 is clocked 63.0 ps later against
+the registers than clock tree synthesis saw. ``syn/asl_chg_lane_cts.tcl``
+gives the bank inputs a hold target of 40 ps, which does not cover that
+shift. The clock tree already takes the insertion delay of the bank macros
+from the abstract's Liberty (73.8 to 79.8 ps at BC). The parent's routed
+netlist passed ``make gate-smoke-chg_lane`` (four instances, 12,000
+decisions) and ``make gate-random-chg_lane`` (204,019 decisions), with the
+banks inside it as RTL.
 
-The lane is now a parent of two ``asl_chg_bank`` parts (section 2.1). The
-first bank run routed with two M4 spacing violations, where ``rd_out[0]`` of
-each upper macro sits 0.048 um above the abutment, and missed BC hold by
-5.1 ps after a hold repair at 10 ps. With the upper macros turned over and
-the repair at 25 ps (2,279 hold buffers), the bank met. The parent
-(``make pnr-chg_lane``, the two banks in one column on a 200 by 492 um die)
-met hold after clock tree synthesis with no clock buffer in front of the
-register tree and 2,263 hold buffers, routed globally without overflow and
-in detail with no violation at 11.5 GB, and missed BC hold by 18.8 ps.
-``make pnr-eco-chg_lane`` then repaired hold on the extracted parasitics and
-routed again with no violation, which left BC hold at -2.3 ps (the figure in
-the best of the two attempts on the release 1.0 RTL) at 13.8 GB. The bank was then laid
-out again under port delays taken from this parent (section 2.3).
-
-The parent was laid out again with the weighted remap (``make pnr-chg_bank``,
-``make pnr-abstract-chg_bank``, then ``make pnr-chg_lane``, section 2.6),
-with one attempt at its hold miss different in kind from the repairs after
-routing. ``syn/asl_chg_lane_cts.tcl`` gives the bank inputs a hold target of
-40 ps (0 before), so that clock buffers in front of the register tree clock
-the registers later than the banks, in place of hold buffers on every bank
-input. The target covers the 28.8 ps that the worst path lost from clock
-tree synthesis to routing in the earlier run. The chain took three buffers
-(bank inputs +52.4 ps after clock tree synthesis), repair added 2,973 hold
-buffers, and the parent routed with no violation at 12.5 GB but missed BC
-hold by 7.9 ps, from the ports ``chg_buf_mask_q`` and ``chg_buf_slots_q`` to
-bank 0. At BC, extraction after routing puts the register clocks 115.7 ps
-earlier on average than the estimate after clock tree synthesis, and the
-clock pins of banks 0 and 1 only 52.7 and 91.7 ps earlier, so bank 0 is
-clocked 63.0 ps later against the registers than clock tree synthesis saw,
-more than the target covers. A clock tree that accounts for the insertion
-delay of the bank macros was already in effect, because the abstract's
-Liberty carries it (73.8 to 79.8 ps at BC) and the installed clock tree
-synthesis uses it. ``syn/pnr_corners.tcl`` now reports this shift on every
-run with macros (section 2.6). ``make pnr-eco-chg_lane`` then
-repaired hold on the extracted parasitics (67 hold buffers) and routed again
-with no violation at 13.6 GB, which left BC hold at -1.7 ps (section 2.6),
-the unit's best figure. The bank's port
-delays (``syn/budgets/asl_chg_bank.sdc``) still come from the earlier parent
-and have not been taken again from this one. The parent's routed netlist
-passed ``make gate-smoke-chg_lane`` (four instances, 12,000 decisions) and
-``make gate-random-chg_lane`` (204,019 decisions), with the banks inside it
-as RTL.
-
-``make pnr-fbtx`` (27,293 cells after synthesis, four of them the pick macros
-from ``make pnr-abstract-fbtx_pick``) met only after the runs below. With the macros in
-a square at the die centre (40%), hold repair after clock tree synthesis
-stopped at its buffer cap with -268.9 ps left on a flop-to-flop path with no
-logic (``fbtx_metric_q``), so the clock tree was skewed around the macros.
-The same square with a 12 um channel through its centre stopped at the cap at
--41.8 ps. With the macro placer's own placement, global routing ended in
-congestion (GRT-0116) over the macros.
-
-The current run stands the macros in a column against the left edge, so the
-cells fill one rectangle. Hold repair after clock tree synthesis met hold
-(-99.1 ps on 1,739 endpoints before repair, +10.0 ps after 4,272 buffers) with
-61.4 ps of WC setup slack on estimated parasitics. Global routing then ended
-in congestion (GRT-0116, total overflow 29,643, all of it over the macros),
-because 67 of the 152 signal pins of the pick abstract are on its left edge,
-1.1 um from the die edge, and 14 are on its top and bottom edges, 0.1 um from
-the next macro.
-
-The pick part was then laid out again with its pins held to its right edge,
-which faces the parent's cells (``make pnr-fbtx_pick``, met). The next parent
-run met hold after clock tree synthesis with 3,413 buffers, but global
-routing still ended in congestion (GRT-0116, overflow 4,451), nearly all of
-it over the bottom pick macro, crossed by the nets of the ports on the bottom
-edge below the column. With the ports also kept off the top and bottom edges
-in front of the column, hold repair met hold with 4,537 buffers and global
-routing finished without overflow. Setup slack after clock tree synthesis
-fell to 1.6 ps, on the path from ``fbtx_tag_s4`` to the output port
-``fbtx_tl_clr_tag``, because the ports moved away from the logic. Detailed
-routing of that run was stopped twice in its first pass, when the machine ran
-short of memory beside other runs (at 3.9 GB, and at 15.6 GB at four
-threads). Started again from the global route with no other run beside it,
-detailed routing reached 0 violations after eight iterations at a 20.0 GB peak, and
-the parent met (section 2.6), with 42.7 ps of WC setup slack on the same path
-and 2.6 ps of BC hold slack on the output port ``rsp_shim``. The port delays
-of ``asl_fbtx_pick`` were then taken from this parent (section 2.3), and the
-part was laid out again under them. That parent was not run again with the
-part, and the release 1.2 parent below was laid out with its release 1.2
-layout, whose delays still come from the release 1.0 parent.
-
-The part ``asl_ctb_tol_arrival`` was laid out again on the release RTL with
-the figures of section 2.6 unchanged, and its abstract was written. The
-parent (``make pnr-ctb_tol``, 30%) then stopped in detailed placement
-(DPL-0036) on a wire buffer that repair had put inside a block of 40
-register-file macros, which the macro placer had packed with their 2 um
-halos touching, so the block held no row. With a 5 um halo, which leaves a
-strip of rows between neighbouring macros, placement passed and hold repair
-after clock tree synthesis met hold with 5,843 buffers, with 0.1 ps of WC
-setup slack left. Global routing then overflowed over a block of six arrival
-part macros, whose abstract blocks every routing layer, and the run was
-stopped after 20 of its 30 extra iterations, so the parent has no routed
-layout and no figures.
-
-A third run on the release 1.2 RTL places the macros by script
-(``syn/asl_ctb_tol_macros.tcl``). Each of the eight banks takes a band of a
-330 by 624 um die, with its arrival part at the left end and its nine
-register files in one row to the right, each file with an 18 um channel in
-front of its pin edge, so the parts stand about 25 um apart. The part was
-laid out again first (``make pnr-ctb_tol_arrival``, the figures of section
-2.6 unchanged). The parent passed floorplan, macro placement, power grid and
-pin placement, with the macros at 21% of the core, but global placement
-estimated 5,067, 5,010 and 4,949 routing overflow over 12% of the tiles in
-its three routability passes, with the top 2% of tiles at 1.15, without
-improving. Most of the port wire is the 4,096 read-data bits, which cross
-the files on M5 to M7 to reach the right edge. The run was stopped in its
-fourth routability pass for the landing time, and global routing was not
-reached. A smaller die with the files nearer their ports, or an abstract
-that leaves the upper layers (M5 to M7) to the parent, has not been tried.
-After these three runs the parent is not run again for release 1.2. Its best
-figures are those of the second run, hold met after clock tree synthesis with
-5,843 buffers and 0.1 ps of WC setup slack on estimated parasitics, with no
-global route.
-
-``asl_gap`` (``make pnr-gap``, five register-file macros, 45%) has 44,866
-cells after its unit synthesis, of which 24,491 are the age flops and their
-reads in ``asl_gap_age`` (26,573 in the block netlist of ``make synth``,
-section 1.2), so it is past the 20,000 cells at which units are
-laid out in parts. It was laid out whole. The macro placer raised the
-utilization to 63% to fit the macros, hold repair after clock tree synthesis
-added 1,490 buffers, and global routing finished without overflow at 19% of
-the routing resources with 26.6 ps of WC setup slack on estimated
-parasitics. The first detailed routing, at two threads, left 16,140
-violations after its first pass (46.7 minutes, 11.8 GB) and was stopped in
-its second pass for memory. It was then run again from the saved global
-route, with the RTL stamp unchanged, at six threads with no other large
-layout beside it. The violations fell to 2,978, 2,283 and 77 in the next
-three passes, mostly end-of-line keep-out on M2, and to none in the eighth pass,
-63 minutes and 13.2 GB at peak. The routed unit met at both corners with
-the figures of section 2.6, whose run time counts the last start of each
-step.
-
-The ``asl_fbtx`` parent was laid out on the release 1.2 RTL (``make
-pnr-fbtx``), with the pick part of section 2.6 as its macros. Global routing
-finished without overflow at 23% of the routing resources, with 37,003 cells
-and 92.0 ps of WC setup slack on estimated parasitics. The first detailed
-routing, at three threads, was stopped in its second pass, because the
-memory was needed for the continuous-integration run. Started again from
-the saved global route with the RTL stamp unchanged and no other large
-layout beside it, detailed routing went from 12,973 violations after its
-first pass (mostly end-of-line keep-out on M2) to 2,358, 1,695, 56, 2, 2
-and 0 in the seventh pass, in 83 minutes at three threads and 20.0 GB at
-peak. The routed parent met setup at both corners
-with 115.0 ps at WC and missed hold at BC by 0.3 ps on the output port
-``rsp_shim[7]``, from a flop of the response shim of lane 0. The post-route
-repair of ``make pnr-eco-fbtx`` added 6 hold buffers on extracted parasitics
-and left no routing violation, and the parent then met with 3.2 ps of BC
-hold slack and 115.3 ps of WC setup slack (section 2.6). Its peak memory of
-22.1 GB came from the repair's detailed route, which ran at four threads.
 The ``asl_ctb_tol`` parent, which holds the pointer words and result slots
-of the adaptive gap, has no layout on any RTL, as above.
+of the adaptive gap, has no routed layout on any RTL. Its runs stopped in
+detailed placement, in global routing over the arrival part macros, whose
+abstract blocks every routing layer, and, with the macros placed by
+``syn/asl_ctb_tol_macros.tcl`` in one band a bank, in global placement at
+about 5,000 estimated routing overflow, most of it the 4,096 read-data bits
+crossing the register files on M5 to M7. Its best figures are hold met
+after clock tree synthesis with 5,843 buffers and 0.1 ps of WC setup slack
+on estimated parasitics, with no global route. A smaller die with the files
+nearer their ports, or an abstract that leaves M5 to M7 to the parent, has
+not been tried.
+
+The tie tables of ``asl_sel`` would take about 16,000 fewer cells in one 128
+by 64 two-port register file a tile (``asl_ram_rf``, four groups a row
+written through the bit mask), which has not been tried.
 
 ``asl_ctb`` and ``asl_chg`` have no parent run, so their logic outside the
 parts has no layout, and the port delays that their parts take from
@@ -1059,8 +831,10 @@ wrappers' RTL models behave. The block netlist is taken from
 
 ``make gate-xstart`` simulates synthesized netlists in Icarus from unknown
 state. It checks that every control output (``dec_valid``, ``pick_ready``,
-``rsp_valid``, PREADY, PSLVERR, ``irq``) is low in reset and in the two
-cycles after, and known in every cycle. The block run (``make
+``rsp_valid``, PREADY, PSLVERR, ``irq``) is low in reset and in the cycles
+after it until the unit reset stages release, and known in every cycle. The
+netlist of this tree takes three clock edges to release (section 1.3) and
+the earlier netlists two. The block run (``make
 gate-xstart-top``) then reads ID, STATUS and IRQ_STATUS, sends 16 cycles of
 descriptors on every lane and counts the decisions. ``asl_csr`` is checked
 the same way on its own synthesis netlist (``make gate-xstart-csr``) and on
@@ -1071,6 +845,7 @@ The results are given in the table below.
 ==============================================  ====================================  ======  ===================================
 Netlist                                         Run                                   Result  Make target
 ==============================================  ====================================  ======  ===================================
+Block, this tree (24d0a3b), 702,641 cells       2,279 cycles, 64 decisions            pass    ``make gate-xstart-top``
 Block, release 1.2 netlist, 664,552 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
 Block, release 1.1 netlist, 599,347 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
 Block, release 1.0 netlist, 562,539 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
@@ -1131,7 +906,7 @@ uplink 44 through ADMIN_DOWN (ADMIN_HI), and turns CTRL.CONG_EN off for
 bursts of 60 cycles in which every lane carries a new flow to a leaf of one
 from-leaf bank (bank 5, bank 2, then both again with 15% of the leaves in
 other banks), so that both tiles read that bank until the reservation refuses
-tile 1. Of the 29 reserved cycles, 28 refuse a request and 1 grants tile 1 on
+tile 1. Of the 28 reserved cycles, 24 refuse a request and 4 grant tile 1 on
 another bank.
 
 The weighted groups come next. WEIGHT0, 1, 2, 5 and 6 are written under
@@ -1216,44 +991,47 @@ The content of the stimulus is given in the table below.
 ==========================  ==============================================================
 Item                        Count
 ==========================  ==============================================================
-Cycles                      10,475 rows
-Decisions                   21,089 (keep 14,168, congestion 3,045, hash 2,936, remap 167,
-                            no path 773)
-Flowlets                    5,751 starts, 236 collisions, 2,706 inherited installs
-Tile requests               5,192, of which 1,586 get no tile and 28 of those are refused
+Cycles                      10,477 rows
+Decisions                   20,910 (keep 14,122, congestion 2,752, hash 2,847, remap 164,
+                            no path 1,025)
+Flowlets                    5,379 starts, 237 collisions, 2,627 inherited installs
+Tile requests               5,044, of which 1,550 get no tile and 24 of those are refused
                             by the tile reservation
 Commits                     3 (two during the init, one under traffic)
 WEIGHT transfers            10 writes (9 leave a value other than the reset, 4 hold a
                             field of 0, 4 with a partial PSTRB), 7 reads, all checked
-Weighted decisions          149 remaps among live members of unequal weight, 2,390 tied
-                            choices of which 1,245 among unequal weights, 922 held by
-                            the run count and 250 runs ended, 256 decisions whose weight
+Weighted decisions          142 remaps among live members of unequal weight, 2,137 tied
+                            choices of which 1,163 among unequal weights, 867 held by
+                            the run count and 229 runs ended, 247 decisions whose weight
                             vector differs from that of their first or last cycle
-Single minima               655 congestion choices with a single minimum, 236 tied
+Single minima               615 congestion choices with a single minimum, 221 tied
                             choices that follow one in the same group and tile, of which
-                            143 would take another uplink had it moved the tie state
-Transmit events             27,695
-Fabric arrivals             11,449 (303 with a bad version), of the others 1,375 without
-                            a payload, 7,993 feedback pairs, 1,764 stamps and 14 skew
-                            reports, with 125 cycles of two stamps
-Pick responses              3,236 (2,724 feedback pairs, 482 stamps, 30 skew reports),
-                            427 lane cycles held by ``pick_ready``
+                            142 would take another uplink had it moved the tie state
+Transmit events             27,678
+Fabric arrivals             11,553 (305 with a bad version), of the others 1,328 without
+                            a payload, 8,097 feedback pairs, 1,809 stamps and 14 skew
+                            reports, with 155 cycles of two stamps
+Pick responses              3,253 (2,734 feedback pairs, 489 stamps, 30 skew reports),
+                            471 lane cycles held by ``pick_ready``
 Adaptive gap                30 results stored, 328 decisions at an adaptive gap (312 below
                             GAP, 84 at GAP_MIN, 16 clamped, 32 at a non-zero
-                            STAMP_SHIFT, 100 first packets of new flows), 57 starts and
-                            137 hits decided by the adaptive gap, 8 collisions judged by
+                            STAMP_SHIFT, 100 first packets of new flows), 59 starts and
+                            145 hits decided by the adaptive gap, 8 collisions judged by
                             GAP beyond it, 8 hits with ADAPT_EN clear beyond it,
                             SKEW_INFO read 9 times fresh, twice stale and once unreported
-Bits of G                   each of bits 0 to 11 decisive on every lane, 10 to 26
-                            decisions in all with the bit at 1 and 11 to 40 with it at 0
-APB transfers               320 (94 reads, 88 of them compared, 226 writes)
+Bits of G                   each of bits 0 to 11 decisive on every lane, 8 to 27
+                            decisions in all with the bit at 1 and 12 to 41 with it at 0
+APB transfers               320 (94 reads, 89 of them compared, 226 writes)
 ==========================  ==============================================================
 
-The test passed on the ``make synth`` netlist of the release 1.2 RTL
-(664,552 cells) with 0 mismatches over 10,475 cycles (``make gate-block``).
-The Icarus build took 88 s at 7.3 GB and the run 65 minutes at 2.7 GB
-(largest process, in GB of 2^30 bytes as in section 2.6), and
-``make gate-block-rtl`` passed on the same files in 18 minutes. A copy of
+The test passed on the ``make synth`` netlist of this tree (commit 24d0a3b,
+702,641 cells) with 0 mismatches over 10,488 rows (``make gate-block``).
+The Icarus build took 84 s at 7.8 GB and the run 66 minutes at 2.9 GB
+(largest process, in GB of 2^30 bytes as in section 2.6), and ``make
+gate-block-rtl`` passed on the same files in 14 minutes. On the
+release 1.2 netlist (664,552 cells) an earlier stimulus, which judged the
+gaps without the timestamp lag, passed with 0 mismatches over 10,475 cycles,
+and ``make gate-block-rtl`` passed on those files in 18 minutes. A copy of
 the netlist with the D input of ``gap_value_s3[0]`` in the lane 1 read of
 ``asl_gap`` tied low (a deliberate test fault, bit 0 of lane 1's G) was not
 run to the batch for the bits of G, which starts at row 9,341. Both runs
@@ -1314,6 +1092,11 @@ groups of weights up to 15, requires exact tie shares over whole turns, and
 makes no remap.
 ``make gate-smoke-block`` builds the whole block netlist in Verilator and has
 not been run.
+
+On the layouts of this tree (section 2.6), the smoke test (12,000 decisions)
+and the random test (66,255 cycles, 204,608 decisions) passed on the routed
+``asl_lane``, ``asl_csr`` and ``asl_flt`` (``make gate-smoke-UNIT
+gate-random-UNIT``). The runs below are of earlier layouts.
 
 The weight runs are given in the table below. The netlists are the routed
 layouts of the release 1.1 RTL, ``asl_csr``, ``asl_sel`` with its tie tables

@@ -44,7 +44,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries five repairs of the built design (`doc/design_review.rst` section 10), among them a registered reset stage for each unit, since the release of the reset is now timed in every run. With those stages and the other repairs except the flowlet store's, `make timing-quick` meets every recovery, removal and reset path but misses setup on 23 data endpoints by up to 67.0 ps (the release 1.2 netlist met with WNS 58.5 ps while the reset was not timed), and the repairs have no unit layout yet. T5, the adaptive gap's traffic figure, meets both its targets (0.0147% out-of-order deliveries against 0.1%, max/mean 1.023 against 1.15). T2W, the weighted traffic figure, misses its target (1.213 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
+This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries five repairs of the built design (`doc/design_review.rst` section 10), among them a registered reset stage for each unit, since the release of the reset is now timed in every run, and a class rule that lets a stored timestamp lag its flow by one quantum, which halves the timestamp writes so that T3 is met with the sweeper's writes counted at steady state. Every recovery, removal and reset path of the block meets, but `make timing-quick` misses setup on data paths between units, `asl_flt` misses hold in its layout, and several layouts have not been made again since the reset is timed. T5, the adaptive gap's traffic figure, meets both its targets (0.0123% out-of-order deliveries against 0.1%, max/mean 1.021 against 1.15). T2W, the weighted traffic figure, misses its target (1.187 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -78,14 +78,14 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 | `make equiv-chg_lane` | no | Yosys equivalence of the banked lane with the lane before the split, and its negative control (needs the git history) |
 | `make synth` | no | flow synthesis and an unplaced slow-corner estimate |
 | `make timing`, `make timing-quick` | no | placement, `repair_design` and slow-corner timing, with full or coarse global placement |
-| `make pnr`, `make pnr-UNIT`, `make pnr-eco-UNIT` | no | layout of every unit, or of one unit, part or parent, and a hold repair after routing |
+| `make pnr`, `make pnr-UNIT`, `make pnr-eco-UNIT` | no | layout of every unit, or of one unit, part or parent, and a hold repair after routing (`syn/pnr_hold_eco.tcl`), which no layout of this tree has used; it ran on the earlier layouts of `asl_csr` at 408e01b, the `asl_fbtx` parent at 7132328 and the `asl_chg_lane` parent at 4a08a51 |
 | `make part-budget-PART` | no | port delays of a part from its routed parent, written to `syn/budgets/` |
 | `make gate-*` | no | gate-level reset checks, block test and unit netlist tests (`gate-xstart`, `gate-block`, `gate-smoke`) |
 | `make power` | no | T3 power of the block netlist at 10% and 100% load |
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the five repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, and a registered reset stage for each unit), which no netlist or layout figure below includes apart from the rows that name the commit they ran on. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), in the five repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, and a registered reset stage for each unit), and in the timestamp lag of the class rule (section 5.3 of the specification). "This tree's netlist" is the `make synth` netlist of this tree's RTL (702,641 cells, 366,480 um2, 285 RAM macros). "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -124,20 +124,24 @@ Each figure was measured by the make target in its row, on the design named in i
 | `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
 | A skew result's pending bit is cleared only by the pick group that carried its report, and is set again by a newer result | proved | bounded, 16 cycles, one bank of two leaves, no init and no arrivals, assumptions in `dv/formal/pend/pend.sby` | RTL | `make formal-pend` |
-| Synthesis cells and area, full build | none | 664,552 cells, 361,799 um2, 285 RAM macros (599,347 cells and 272 macros on the release 1.1 netlist) | release 1.2 netlist | `make synth` |
+| Synthesis cells and area, full build | none | 702,641 cells, 366,480 um2, 285 RAM macros (664,552 cells and 361,799 um2 on the release 1.2 netlist, 599,347 cells and 272 macros on the release 1.1 netlist) | this tree's netlist | `make synth` |
 | Cells and macros of the adaptive gap | about 3% more cells, up to 13 more macros (plan budget) | 13 more macros, met; 10.9% more cells, missed (see known issues) | release 1.2 netlist | `make synth` |
 | Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -120.5 ps, on a fan-out of 396 (`u_fbrx` into `u_ctb`) that `repair_design` buffers | release 1.2 netlist | `make synth` |
+| Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -270.5 ps, TNS -54,650.9 ps, 744 failing data endpoints (`asl_fbtx` into the to-leaf macros, APB `penable` through `asl_csr` into the age counters of `asl_gap`, the timestamp of `asl_age` into the drop-mark roll-over of `asl_flt`), missed (see known issues); recovery 1,718.8 ps and removal 63.1 ps over 22,165 endpoints, no reset path failing; 83,819 buffers from `repair_design` | this tree's netlist | `make synth timing-quick` |
+| Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -158.9 ps, TNS -32,786.6 ps, 487 failing data endpoints (APB `penable` through `asl_csr` into the age counters of `asl_gap`, `asl_fbtx` into the to-leaf macros, the timestamp of `asl_age` into the drop-mark roll-over of `asl_flt`, the lane into the flowlet RAM addresses), missed (see known issues); recovery 1,236.7 ps and removal 73.6 ps over 22,165 endpoints, no reset path failing; 694,773 cells, 84,149 buffers from `repair_design` | RTL at a9a922d (all five repairs, before the timestamp lag) | `make synth timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -67.0 ps, TNS -818.4 ps, 23 failing data endpoints (lane to flowlet RAM address, `csr_flush` to the sweep engines, `asl_fbtx` to `asl_ctb`); recovery 900.6 ps and removal 62.1 ps over 20,041 endpoints, no reset path failing; 666,061 cells, 76,555 buffers from `repair_design` | RTL at 706d229 (every repair but the flowlet store's) | `make synth timing-quick` |
-| Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -416.3 ps and recovery -297.8 ps, 1,297 failing endpoints, every one on the reset from the synchronizer; 89.0 ps on the other endpoints | RTL at 7132328 (release 1.2 RTL before the repairs) | `make synth timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement, reset false-pathed | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
-| Layout runs routed | every net routed, no DRC violation | 20 runs, 0 unrouted nets, 0 DRC | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst setup slack, WC | no negative slack at 320 MHz | 40.4 ps (`asl_age`) | unit, part and parent layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC | no negative slack | -11.9 ps (`asl_flt`) and -1.7 ps (`asl_chg_lane` parent), each after a post-route repair, 0.1 ps worst of the 18 other runs (`asl_sel`); `asl_csr` of the release 1.2 RTL met at 3.2 ps after its post-route repair (-2.1 ps before), the `asl_fbtx` parent at 3.2 ps after its post-route repair (-0.3 ps before), `asl_gap` met at 5.7 ps | unit, part and parent layouts; `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick`, the `asl_fbtx` parent, `asl_csr` and `asl_ctb_tol_arrival` from the release 1.2 RTL, `asl_sel`, `asl_chg_bank` and `asl_chg_lane` from the release 1.1 RTL, the others earlier (`doc/implementation.rst` section 2.6) | `make pnr-UNIT pnr-eco-UNIT` |
-| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,278 cycles, 64 decisions, with the two release cycles of that netlist | release 1.2 netlist | `make gate-xstart-top` |
+| Layout runs routed, reset release timed | every net routed, no DRC violation | 9 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_scrub_bank`) | unit and part layouts of this tree's RTL | `make pnr-UNIT` |
+| Layout worst setup slack, WC, reset release timed | no negative slack at 320 MHz | 39.9 ps (`asl_age`) | the same layouts | `make pnr-UNIT` |
+| Layout worst hold slack, BC, reset release timed | no negative slack | -36.9 ps (`asl_flt`, -9.3 ps at WC), missed (see known issues); 0.6 ps worst of the other runs (`asl_hash`), none of them with a post-route repair | the same layouts | `make pnr-UNIT` |
+| Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 1,104.6 ps (`asl_csr`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
+| Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_arrival`, `asl_ctb_tol_arrival`, `asl_skew`, `asl_chg_bank` and the `asl_fbtx` parent met and the `asl_chg_lane` parent missed BC hold by 1.7 ps after its post-route repair, each with `rst_n` a false path and no recovery or removal figure, so none is signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
+| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,279 cycles, 64 decisions, with the three release cycles of the unit reset stages (2,278 with the two of the release 1.2 netlist) | this tree's netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 10,475 cycles, 21,089 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 57 starts after an idle time above G within GAP, 137 hits inside G, 8 collisions of another flow held by GAP, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,236 pick responses (482 stamps, 30 skew reports), 11,449 arrivals (1,764 stamps, 14 skew reports), 88 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept. A copy with bit 4 of lane 1's adaptive gap G held low in `asl_gap` (a deliberate test fault) failed at cycle 8,756 with 8 mismatches on the stimulus before the batch for the bits of G; the copy with bit 0 held low was not run to that batch (see known issues) | release 1.2 netlist | `make gate-block` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 10,488 rows, 20,910 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 59 starts after an idle time above G + 1 within GAP + 1, 145 hits within G + 1, 8 collisions of another flow held by GAP + 1, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,253 pick responses (489 stamps, 30 skew reports), 11,553 arrivals (1,809 stamps, 14 skew reports), 89 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept, from unknown state through the three release cycles of the unit reset stages | this tree's netlist | `make gate-block` |
+| Top-level tests on unit layout netlists of this tree | reference model checks every decision | smoke (12,000 decisions) and random tests (204,608 decisions) passed on the routed `asl_lane`, `asl_csr` and `asl_flt` | unit layouts of this tree's RTL | `make gate-smoke-UNIT gate-random-UNIT` |
 | Top-level tests on unit layout netlists, release 1.2 | reference model checks every decision | smoke, random and adaptive gap random test (`skew_random`, 510,516 decisions, stamps, reports and RAM faults) passed on the routed `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick`, `asl_csr` and `asl_fbtx` parent (each after its hold repair, the parent with its pick parts as RTL); a copy of the routed `asl_gap` with bit 2 of lane 0's G held low (a deliberate test fault) failed `skew_random` at cycle 4,813, and a copy of the `asl_fbtx` parent with bit 2 of lane 0's pick stamp held low at cycle 4,513 | unit layouts of the release 1.2 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-UNIT` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 487 mW, of which 465 mW RAM macros (461 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
@@ -156,7 +160,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle before an init start or before the cycle of a write that changes STAMP_SHIFT is lost without a GAP_DROP count, while one that arrives in that cycle is kept (section 12.5).
 - `make formal-lane_gap` proves the class rule for the two gaps on the lane alone at four store slots, assuming the store behaviour that `make formal-flt` proves with GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
 - `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. Every series crosses the timestamp wrap (in `lane_flt` 143 windows reach below 0 and 284 lookups find an entry written before the wrap, 32 of them held; in `lane_gap` 30 and 60, none held), but no entry grows older than 2,047 quanta after an init, so neither bench reaches the sweeper's clear. GAP stays at 40 quanta or less, and at 20 or less with an adaptive value.
-- `asl_flt` misses hold at BC by 11.9 ps after its post-route repair (`make pnr-flt pnr-eco-flt`), because after routing its RAM macro clock pins are about 53 ps later than the register clock pins, which the estimate after clock tree synthesis does not show. A larger hold margin at those pins missed by more (`doc/implementation.rst` section 2.7).
+- `asl_flt` misses hold by 36.9 ps at BC and 9.3 ps at WC (`make pnr-flt`), because after routing the clock pins of six of its eight RAM macros are 19 to 37 ps later than its register clock pins at BC, which the estimate after clock tree synthesis that hold repair works on does not show. The post-route repair of `make pnr-eco-flt`, which took the layout of an earlier RTL from -46.3 to -11.9 ps, has not been run on this one, and a larger hold margin at the macro pins missed by more on that earlier RTL (`doc/implementation.rst` section 2.7).
 - `asl_chg_lane` misses hold at BC by 1.7 ps after its post-route repair (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL), because extraction after routing moves its register clocks 115.7 ps earlier than the estimate after clock tree synthesis and the clock pin of bank 0 only 52.7 ps earlier, more than a 40 ps hold target at the bank inputs covers (`doc/implementation.rst` section 2.7).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that writes no WEIGHT register and leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so every weight stays 1, `asl_skew` and `asl_gap` are idle apart from the decision stamps, and the power of the weighted groups and of the adaptive gap in use is not measured.
@@ -165,7 +169,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL (`make part-budget-chg_bank pnr-chg_bank`, met) but keeps the block's minimum delays, because the release 1.0 parent left it 174.7 ps short of hold. The parent was laid out with the bank of the earlier delays and not again with this one (`doc/implementation.rst` sections 2.3 and 2.6).
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent of the release 1.0 RTL (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 227.0 ps of WC setup and 16.6 ps of BC hold slack) and keeps the block's minimum delays, because the release 1.2 parent (`make pnr-fbtx pnr-eco-fbtx`, met) was laid out with that part and its delays were not taken again from it.
 - The other parts take the block's 800 ps port delays, because only `asl_chg_bank` and `asl_fbtx_pick` have a routed parent.
-- `asl_lane` and `asl_sel` keep only 3.9 ps and 0.1 ps of routed BC hold slack after a second hold repair (`make pnr-lane pnr-sel`), because the 50 ps clock uncertainty of the SDC also applies to hold (`doc/implementation.rst` section 2.5).
+- `asl_hash` and `asl_sel` keep only 0.6 ps and 0.1 ps of routed BC hold slack (`make pnr-hash pnr-sel`, `asl_sel` on the release 1.1 RTL), because the 50 ps clock uncertainty of the SDC also applies to hold (`doc/implementation.rst` section 2.5).
 - `asl_sel` with its tie tables (`make pnr-sel`, 28,892 cells after synthesis) and `asl_gap` (`make pnr-gap`, 44,866 in its unit synthesis) are past the 20,000 cells at which units are laid out in parts and were laid out whole, so their detailed routings need 16.2 and 13.2 GB at six threads and finished only with no other large layout beside them (`doc/implementation.rst` section 2.7).
 - A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) has not been run to the block test's batch for the bits of G (`make gate-block`), because both runs were stopped for memory before row 9,341, where that batch starts (`doc/implementation.rst` section 3.2).
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
@@ -189,8 +193,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
-- The five repairs of `doc/design_review.rst` section 10 have no layout. `asl_flt`, `asl_lane`, `asl_fbtx`, `asl_csr` and `asl_top` changed, every unit run now takes `rst_n` with input delays, and the existing layout reports have no recovery and removal record, which `syn/pnr_table.py` now requires, so every unit, part and parent must be laid out again. The layout and gate-level rows above are of the RTL before the repairs, with the reset false-pathed, and the routed `asl_fbtx` parent still answers picks before cycle 136 from power-up rows.
+- The layouts of `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_arrival`, `asl_ctb_tol_arrival`, `asl_skew` and the `asl_chg_lane` parent with its `asl_chg_bank` parts have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7). The `asl_fbtx` parent of this tree went through global routing with 69.7 ps of WC setup slack on estimated parasitics, but its detailed routing, which takes about 20 GB, was not run, so its last routed layout is that of the release 1.2 RTL, which answers picks before cycle 136 from power-up rows.
 - A dropped write keeps its mark for more than GAP quanta over 64 indices of a lane (index bits [10:3]), and the sweeper leaves marked rows, so drops that keep one mark set over several passes can let an entry outlast the clear age and read fresh again after the mark is gone. This was found by reasoning and is not tested.
 - Starts that are not covered or are marked take the hash path instead of a congestion choice, so traffic that fills a lane's write buffer on one bank loses congestion choices on that lane. The effect on T2 and T5 traffic, which does not fill the buffer, was not measured apart from those tests passing.
-- Placed timing with the reset release timed misses setup by 67.0 ps at 23 data endpoints (`make timing-quick` on 706d229, `doc/implementation.rst` section 1.3), on paths that met by 121.6 ps in the run before the reset stages, so the coarse placement moved the units. It is one run, without the flowlet store repair, and was not repeated on this tree's RTL.
-- `make gate-xstart-top` and `make gate-block` were not run on a netlist with the three release cycles, and the block test's stimulus writer now keeps stamp arrivals out of the cycle of a STAMP_SHIFT write, so its stimulus differs from the one behind the `gate-block` row (`make gate-block-rtl` passes on the RTL).
+- Placed timing of the block misses setup in all three runs with the reset release timed (`make synth timing-quick`): by 67.0 ps at 23 endpoints on 706d229, by 158.9 ps at 487 endpoints on a9a922d and by 270.5 ps at 744 endpoints on this tree's RTL (24d0a3b). Every failing endpoint is a data path between units and none is on the reset: APB `penable` through `asl_csr` into the age counters of `asl_gap`, the tag stage of `asl_fbtx` into the to-leaf macros, the quantum register of `asl_age` into the drop-mark roll-over of `asl_flt`, and on the earlier RTL the lane's push into the flowlet RAM addresses. Which paths fail changes with the coarse placement of the units. The RTL changes at the unit boundaries that would close them have not been made (`doc/implementation.rst` section 1.3).
