@@ -21,9 +21,11 @@ define GATE_XSTART
 	@mkdir -p $(BUILD)/gate
 	@test -f $(2) || { echo "gate: no netlist $(2)"; exit 1; }
 	rm -f $(BUILD)/gate/xstart_$(or $(3),$(1)).vvp $(BUILD)/gate/xstart_$(or $(3),$(1)).log
-	set -o pipefail; $(IVERILOG) -g2012 -Irtl/include -Idv/gate -o $(BUILD)/gate/xstart_$(or $(3),$(1)).vvp \
+	set -o pipefail; $(IVERILOG) -Wportbind -g2012 -Irtl/include -Idv/gate -o $(BUILD)/gate/xstart_$(or $(3),$(1)).vvp \
 	  -s gate_xstart_$(1) dv/gate/gate_xstart_$(1).v $(2) $(GATE_MACROS) $(GATE_CELLS) 2>&1 | \
 	  { grep -v 'sorry: ifnone with an edge-sensitive path' || true; } | tee $(BUILD)/gate/xstart_$(or $(3),$(1)).build.log
+	@! grep 'gate_xstart_$(1)\.v:.*dangling input port' $(BUILD)/gate/xstart_$(or $(3),$(1)).build.log || \
+	  { echo "gate-xstart-$(1): a unit input is left unconnected in the harness"; exit 1; }
 	set -o pipefail; $(VVP) -n $(BUILD)/gate/xstart_$(or $(3),$(1)).vvp | tee $(BUILD)/gate/xstart_$(or $(3),$(1)).log
 	@grep -q '^XSTART PASS' $(BUILD)/gate/xstart_$(or $(3),$(1)).log
 endef

@@ -13,7 +13,7 @@ module gate_xstart_csr;
   localparam HALF_PERIOD = 1600;
   localparam RESET_CYCLES = 8;
   localparam RUN_CYCLES = 64;
-  localparam CONTROL_W = 7;
+  localparam CONTROL_W = 9;
 
   // ---------------------------------------------------------------- ports
   reg                       clk;
@@ -32,6 +32,8 @@ module gate_xstart_csr;
   wire                      csr_win_req;
   wire                      csr_commit_req;
   wire                      csr_weight_wr;
+  wire                      csr_shift_change;
+  wire                      csr_info_rd;
 
   // Unit inputs from the rest of the block are held idle.
   asl_csr u_dut (
@@ -97,7 +99,32 @@ module gate_xstart_csr;
       .fbtx_ev_changed   ({ASL_LANES{1'b0}}),
       .fbtx_ev_refresh   ({ASL_LANES{1'b0}}),
       .fbtx_ev_perr      ({ASL_LANES{1'b0}}),
-      .ctb_tl_drop_count (3'd0)
+      .ctb_tl_drop_count (3'd0),
+      .csr_skew_en       (),
+      .csr_adapt_en      (),
+      .csr_stamp_shift   (),
+      .csr_shift_change  (csr_shift_change),
+      .csr_stamp_every   (),
+      .csr_skew_window   (),
+      .csr_skew_classes  (),
+      .csr_skew_age      (),
+      .csr_gap_min       (),
+      .csr_gap_margin    (),
+      .csr_path_class    (),
+      .csr_skew_leaf     (),
+      .csr_info_rd       (csr_info_rd),
+      .gap_info          (32'd0),
+      .sel_tile_rsv      (1'b0),
+      .skew_ev_sample    (1'b0),
+      .skew_ev_skip      (3'd0),
+      .skew_ev_result    (1'b0),
+      .skew_ev_perr      (1'b0),
+      .ctb_ev_lost       (1'b0),
+      .fbtx_ev_stamp     ({ASL_LANES{1'b0}}),
+      .fbtx_ev_report    ({ASL_LANES{1'b0}}),
+      .fbtx_ev_rperr     ({ASL_LANES{1'b0}}),
+      .fbrx_rp_valid     ({ASL_LANES{1'b0}}),
+      .gap_ev_drop       (3'd0)
   );
 
   // ---------------------------------------------------------------- clock
@@ -109,7 +136,7 @@ module gate_xstart_csr;
 
   // ---------------------------------------------------------------- control checks
   wire [CONTROL_W-1:0] control = {
-    pready, pslverr, irq, csr_flush, csr_win_req, csr_commit_req, csr_weight_wr
+    pready, pslverr, irq, csr_flush, csr_win_req, csr_commit_req, csr_weight_wr, csr_shift_change, csr_info_rd
   };
   integer cycle;
   integer errors;
@@ -125,7 +152,7 @@ module gate_xstart_csr;
       errors = errors + 1;
       if (errors <= 10)
         $display(
-            "ERROR cycle %0d: unknown control pready=%b pslverr=%b irq=%b flush=%b win_req=%b commit_req=%b weight_wr=%b",
+            "ERROR cycle %0d: unknown control pready=%b pslverr=%b irq=%b flush=%b win_req=%b commit_req=%b weight_wr=%b shift_change=%b info_rd=%b",
             cycle,
             pready,
             pslverr,
@@ -133,7 +160,9 @@ module gate_xstart_csr;
             csr_flush,
             csr_win_req,
             csr_commit_req,
-            csr_weight_wr
+            csr_weight_wr,
+            csr_shift_change,
+            csr_info_rd
         );
     end else if (!rst_n && control != {CONTROL_W{1'b0}}) begin
       errors = errors + 1;
