@@ -849,8 +849,8 @@ Block, this tree (24d0a3b), 702,641 cells       2,279 cycles, 64 decisions      
 Block, release 1.2 netlist, 664,552 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
 Block, release 1.1 netlist, 599,347 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
 Block, release 1.0 netlist, 562,539 cells       2,278 cycles, 64 decisions            pass    ``make gate-xstart-top``
-``asl_csr`` synthesis, 15,586 cells             reset check, 83 cycles                pass    ``make gate-xstart-csr``
-``asl_csr`` routed, 20,808 cells                reset check, 83 cycles                pass    ``make gate-xstart-csr-final``
+``asl_csr`` synthesis, this tree, 19,538 cells  reset check, 83 cycles                pass    ``make gate-xstart-csr``
+``asl_csr`` routed, this tree, 25,710 cells     reset check, 83 cycles                pass    ``make gate-xstart-csr-final``
 ==============================================  ====================================  ======  ===================================
 
 3.2 Block test

@@ -139,7 +139,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 1,104.6 ps (`asl_csr`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
 | Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_arrival`, `asl_ctb_tol_arrival`, `asl_skew`, `asl_chg_bank` and the `asl_fbtx` parent met and the `asl_chg_lane` parent missed BC hold by 1.7 ps after its post-route repair, each with `rst_n` a false path and no recovery or removal figure, so none is signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,279 cycles, 64 decisions, with the three release cycles of the unit reset stages (2,278 with the two of the release 1.2 netlist) | this tree's netlist | `make gate-xstart-top` |
-| Reset from unknown state, `asl_csr` | as above | met | synthesis (15,586 cells) and routed (20,808 cells) netlists of `asl_csr`, release 1.1 RTL | `make gate-xstart-csr gate-xstart-csr-final` |
+| Reset from unknown state, `asl_csr` | as above | met, 83 cycles | synthesis (19,538 cells) and routed (25,710 cells) netlists of `asl_csr` of this tree | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 10,488 rows, 20,910 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 59 starts after an idle time above G + 1 within GAP + 1, 145 hits within G + 1, 8 collisions of another flow held by GAP + 1, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,253 pick responses (489 stamps, 30 skew reports), 11,553 arrivals (1,809 stamps, 14 skew reports), 89 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept, from unknown state through the three release cycles of the unit reset stages | this tree's netlist | `make gate-block` |
 | Top-level tests on unit layout netlists of this tree | reference model checks every decision | smoke (12,000 decisions) and random tests (204,608 decisions) passed on the routed `asl_lane`, `asl_csr` and `asl_flt` | unit layouts of this tree's RTL | `make gate-smoke-UNIT gate-random-UNIT` |
 | Top-level tests on unit layout netlists, release 1.2 | reference model checks every decision | smoke, random and adaptive gap random test (`skew_random`, 510,516 decisions, stamps, reports and RAM faults) passed on the routed `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick`, `asl_csr` and `asl_fbtx` parent (each after its hold repair, the parent with its pick parts as RTL); a copy of the routed `asl_gap` with bit 2 of lane 0's G held low (a deliberate test fault) failed `skew_random` at cycle 4,813, and a copy of the `asl_fbtx` parent with bit 2 of lane 0's pick stamp held low at cycle 4,513 | unit layouts of the release 1.2 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-UNIT` |
