@@ -571,6 +571,7 @@ Unit                    Cells   Macros  Area um2  Routed nets  Unrouted  DRC  Ru
 ``asl_csr``             25,710  0       3,106.0   26,124       0         0    0:55           7.8      ``make pnr-csr``
 ``asl_flt``             34,399  8       31,447.0  34,673       0         0    2:18           18.8     ``make pnr-flt``
 ``asl_fbtx_pick``       6,578   0       704.0     6,653        0         0    0:14           1.8      ``make pnr-fbtx_pick``
+``asl_fbtx`` parent     37,269  4       12,257.6  41,958       0         0    2:01           20.1     ``make pnr-fbtx``
 ``asl_ctb_decode``      4,799   0       512.6     5,315        0         0    0:05           1.3      ``make pnr-ctb_decode``
 ``asl_ctb_scrub_bank``  4,884   0       518.2     6,000        0         0    0:10           2.9      ``make pnr-ctb_scrub_bank``
 ======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
@@ -590,13 +591,20 @@ Unit                    WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC
 ``asl_csr``             84.2      0.0     42.8     262.4     0.0     4.0      1104.6       98.9        1470.5       28.6        3.77   met
 ``asl_flt``             91.6      0.0     -9.3     307.6     0.0     -36.9    1257.8       84.2        1561.8       19.8        11.48  not met
 ``asl_fbtx_pick``       227.0     0.0     88.3     1364.0    0.0     16.6     none         none        none         none        0.38   met
+``asl_fbtx`` parent     90.5      0.0     31.9     236.4     0.0     4.7      1396.5       116.9       1625.6       46.2        5.41   met
 ``asl_ctb_decode``      671.8     0.0     67.3     1104.1    0.0     4.2      none         none        none         none        0.26   met
 ``asl_ctb_scrub_bank``  1129.0    0.0     27.2     1312.8    0.0     4.8      1714.9       44.6        1793.6       8.2         0.68   met
 ======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
 
 ``asl_flt`` routed with no violation and met setup and every reset check,
 but missed hold at both corners, which section 2.7 describes. No other run
-needed the post-route repair of ``make pnr-eco-UNIT``. Run time and peak
+needed the post-route repair of ``make pnr-eco-UNIT``. The ``asl_fbtx``
+parent, with the pick reads closed before the first clear after reset (row
+K3 of the design review), takes the pick part of the first table as its
+macros. Its global routing finished without overflow with 69.7 ps of WC
+setup slack on estimated parasitics, and detailed routing went from 12,490
+violations after its first pass to 2,374, 1,773, 73, 7, 4, 4 and 0 at three
+threads. Run time and peak
 memory cover the flow's steps at two cores on a machine shared with other
 runs, so times are up to three times those of an idle machine.
 
@@ -616,15 +624,14 @@ Unit                     WC setup  BC hold  Result               RTL of the run 
 ``asl_ctb_tol_arrival``  1042.7    4.7      met                  release 1.2 RTL (d810330), unchanged since                           ``make pnr-ctb_tol_arrival``
 ``asl_chg_bank``         59.0      16.3     met                  release 1.1 RTL (438e7ef)                                            ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``         170.1     -1.7     not met, hold at BC  release 1.1 RTL (4a08a51)                                            ``make pnr-chg_lane pnr-eco-chg_lane``
-``asl_fbtx`` parent      115.3     3.2      met                  release 1.2 RTL (7132328), before the pick reads closed after reset  ``make pnr-fbtx pnr-eco-fbtx``
 =======================  ========  =======  ===================  ===================================================================  ==========================================
 
 The rows differ in the port delays they were measured under:
 
-- ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_csr`` and
-  ``asl_flt`` take the unit port budgets of section 2.3, ``rst_n``
-  included, and so did the earlier ``asl_sel``, ``asl_dre``, ``asl_gap``
-  and ``asl_fbtx`` parent runs, without ``rst_n``.
+- ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_csr``,
+  ``asl_flt`` and the ``asl_fbtx`` parent take the unit port budgets of
+  section 2.3, ``rst_n`` included, and so did the earlier ``asl_sel``,
+  ``asl_dre`` and ``asl_gap`` runs, without ``rst_n``.
 - the ``asl_chg_lane`` parent takes 800 ps input and 400 ps output delays
   (``ASL_PORT_DELAY_asl_chg_lane``).
 - the parts take the block's 800 ps port delays, referred to a register
@@ -741,19 +748,12 @@ The layouts of the last table of section 2.6 were not made again since the
 reset is timed. ``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and
 44,866 cells after their unit synthesis, past the 20,000 at which units are
 laid out in parts), and their detailed routings took 16.2 and 13.2 GB at six
-threads. The ``asl_chg_lane`` parent took 13.6 GB, ``asl_dre`` 8.7 GB and
-the ``asl_fbtx`` parent 20.0 GB at three threads. None of them finishes
+threads. The ``asl_chg_lane`` parent took 13.6 GB and ``asl_dre`` 8.7 GB.
+None of them finishes
 beside another large run in the 24 GB of the build machine, and they were
 left for lack of time.
 ``asl_ctb_arrival``, ``asl_ctb_tol_arrival`` and ``asl_skew`` are small and
 were left for the same reason.
-
-The ``asl_fbtx`` parent of this tree, with the pick reads closed before the
-first clear after reset (row K3 of the design review), was taken through
-global routing (the flow's ``grt`` step under ``make pnr-fbtx``), with the
-pick part of section 2.6 as its macros. Global routing finished without
-overflow, with 69.7 ps of WC setup slack and no TNS on estimated parasitics.
-Its detailed routing was not run.
 
 ``asl_flt`` (``make pnr-flt``, eight macros, 40%) routed with no
 violation in eight passes at two threads (13,042, 2,910, 2,438, 60, 8, 3,
