@@ -1095,8 +1095,10 @@ not been run.
 
 On the layouts of this tree (section 2.6), the smoke test (12,000 decisions)
 and the random test (66,255 cycles, 204,608 decisions) passed on the routed
-``asl_lane``, ``asl_csr`` and ``asl_flt`` (``make gate-smoke-UNIT
-gate-random-UNIT``). The runs below are of earlier layouts.
+``asl_lane``, ``asl_csr``, ``asl_flt`` and ``asl_fbtx`` parent, the parent
+with its pick parts as RTL (``make gate-smoke-UNIT gate-random-UNIT``), and
+``skew_random`` (155,187 cycles, 510,969 decisions) passed on the parent
+(``make gate-skew-fbtx``). The runs below are of earlier layouts.
 
 The weight runs are given in the table below. The netlists are the routed
 layouts of the release 1.1 RTL, ``asl_csr``, ``asl_sel`` with its tie tables
