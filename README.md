@@ -196,6 +196,6 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The layouts of `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_tol_arrival`, `asl_skew` and the `asl_chg_lane` parent with its `asl_chg_bank` parts have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
 - A dropped write keeps its mark for more than GAP quanta over 64 indices of a lane (index bits [10:3]), and the sweeper leaves marked rows, so drops that keep one mark set over several passes can let an entry outlast the clear age and read fresh again after the mark is gone. This was found by reasoning and is not tested.
 - `make power` was not run on this tree's netlist, so the T3 power rows are those of the release 1.2 netlist with the earlier T3 workload, whose window followed a 3,000-cycle warm-up. The power target now runs `t3` with its warm-up of 62,912 cycles before the window.
-- A formal task list that fails can hold `make formal-lane_gap` until its wall-clock guard: after two tasks failed on a copy with the old class rule, SymbiYosys kept a finished solver process and did not start the other tasks, so that run was stopped by hand. It still reports a failure, never a pass.
+- A formal task list that fails can hold `make formal-lane_gap` until its wall-clock guard: after two tasks failed on a copy with the old class rule, SymbiYosys waited on a solver process that had ended and started none of the other four tasks, so that run was stopped by hand. It still reports a failure, never a pass.
 - Starts that are not covered or are marked take the hash path instead of a congestion choice, so traffic that fills a lane's write buffer on one bank loses congestion choices on that lane. The effect on T2 and T5 traffic, which does not fill the buffer, was not measured apart from those tests passing.
 - Placed timing of the block misses setup in all three runs with the reset release timed (`make synth timing-quick`): by 67.0 ps at 23 endpoints on 706d229, by 158.9 ps at 487 endpoints on a9a922d and by 270.5 ps at 744 endpoints on this tree's RTL (24d0a3b). Every failing endpoint is a data path between units and none is on the reset: APB `penable` through `asl_csr` into the age counters of `asl_gap`, the tag stage of `asl_fbtx` into the to-leaf macros, the quantum register of `asl_age` into the drop-mark roll-over of `asl_flt`, and on the earlier RTL the lane's push into the flowlet RAM addresses. Which paths fail changes with the coarse placement of the units. The RTL changes at the unit boundaries that would close them have not been made (`doc/implementation.rst` section 1.3).
