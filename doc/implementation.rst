@@ -574,6 +574,7 @@ Unit                    Cells   Macros  Area um2  Routed nets  Unrouted  DRC  Ru
 ``asl_fbtx`` parent     37,269  4       12,257.6  41,958       0         0    2:01           20.1     ``make pnr-fbtx``
 ``asl_ctb_decode``      4,799   0       512.6     5,315        0         0    0:05           1.3      ``make pnr-ctb_decode``
 ``asl_ctb_scrub_bank``  4,884   0       518.2     6,000        0         0    0:10           2.9      ``make pnr-ctb_scrub_bank``
+``asl_skew``            4,148   8       2,689.2   4,980        0         0    0:13           3.0      ``make pnr-skew``
 ``asl_ctb_arrival``     10,702  0       1,333.7   10,775       0         0    0:37           3.8      ``make pnr-ctb_arrival``
 ======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
 
@@ -595,6 +596,7 @@ Unit                    WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC
 ``asl_fbtx`` parent     90.5      0.0     31.9     236.4     0.0     4.7      1396.5       116.9       1625.6       46.2        5.41   met
 ``asl_ctb_decode``      671.8     0.0     67.3     1104.1    0.0     4.2      none         none        none         none        0.26   met
 ``asl_ctb_scrub_bank``  1129.0    0.0     27.2     1312.8    0.0     4.8      1714.9       44.6        1793.6       8.2         0.68   met
+``asl_skew``            166.7     0.0     40.6     306.6     0.0     9.5      1614.8       50.5        1755.4       12.6        15.73  met
 ``asl_ctb_arrival``     937.8     0.0     36.7     1324.6    0.0     6.4      1663.6       36.7        1764.8       8.7         0.75   met
 ======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
 
@@ -621,7 +623,6 @@ Unit                     WC setup  BC hold  Result               RTL of the run 
 ``asl_sel``              85.2      0.1      met                  release 1.1 RTL (da11f8f)                                            ``make pnr-sel``
 ``asl_dre``              689.5     6.3      met                  RTL of 4d84d25, unchanged since                                      ``make pnr-dre``
 ``asl_gap``              60.6      5.7      met                  release 1.2 RTL (7132328)                                            ``make pnr-gap``
-``asl_skew``             195.8     6.2      met                  release 1.2 RTL (408e01b), unchanged since                           ``make pnr-skew``
 ``asl_ctb_tol_arrival``  1042.7    4.7      met                  release 1.2 RTL (d810330), unchanged since                           ``make pnr-ctb_tol_arrival``
 ``asl_chg_bank``         59.0      16.3     met                  release 1.1 RTL (438e7ef)                                            ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``         170.1     -1.7     not met, hold at BC  release 1.1 RTL (4a08a51)                                            ``make pnr-chg_lane pnr-eco-chg_lane``
@@ -630,7 +631,8 @@ Unit                     WC setup  BC hold  Result               RTL of the run 
 The rows differ in the port delays they were measured under:
 
 - ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_csr``,
-  ``asl_flt`` and the ``asl_fbtx`` parent take the unit port budgets of
+  ``asl_flt``, ``asl_skew`` and the ``asl_fbtx`` parent take the unit port
+  budgets of
   section 2.3, ``rst_n`` included, and so did the earlier ``asl_sel``,
   ``asl_dre`` and ``asl_gap`` runs, without ``rst_n``.
 - the ``asl_chg_lane`` parent takes 800 ps input and 400 ps output delays
@@ -753,8 +755,7 @@ threads. The ``asl_chg_lane`` parent took 13.6 GB and ``asl_dre`` 8.7 GB.
 None of them finishes
 beside another large run in the 24 GB of the build machine, and they were
 left for lack of time.
-``asl_ctb_tol_arrival`` and ``asl_skew`` are small and were left for the
-same reason.
+``asl_ctb_tol_arrival`` is small and was left for the same reason.
 
 ``asl_flt`` (``make pnr-flt``, eight macros, 40%) routed with no
 violation in eight passes at two threads (13,042, 2,910, 2,438, 60, 8, 3,

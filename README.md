@@ -133,11 +133,11 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement, reset false-pathed | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
-| Layout runs routed, reset release timed | every net routed, no DRC violation | 11 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank` and the `asl_fbtx` parent) | unit, part and parent layouts of this tree's RTL | `make pnr-UNIT` |
+| Layout runs routed, reset release timed | every net routed, no DRC violation | 12 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank` and the `asl_fbtx` parent) | unit, part and parent layouts of this tree's RTL | `make pnr-UNIT` |
 | Layout worst setup slack, WC, reset release timed | no negative slack at 320 MHz | 39.9 ps (`asl_age`) | the same layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC, reset release timed | no negative slack | -36.9 ps (`asl_flt`, -9.3 ps at WC), missed (see known issues); 0.6 ps worst of the other runs (`asl_hash`), none of them with a post-route repair | the same layouts | `make pnr-UNIT` |
 | Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 1,104.6 ps (`asl_csr`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
-| Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_tol_arrival`, `asl_skew` and `asl_chg_bank` met and the `asl_chg_lane` parent missed BC hold by 1.7 ps after its post-route repair, each with `rst_n` a false path and no recovery or removal figure, so none is signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
+| Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_tol_arrival` and `asl_chg_bank` met and the `asl_chg_lane` parent missed BC hold by 1.7 ps after its post-route repair, each with `rst_n` a false path and no recovery or removal figure, so none is signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,279 cycles, 64 decisions, with the three release cycles of the unit reset stages (2,278 with the two of the release 1.2 netlist) | this tree's netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met, 83 cycles | synthesis (19,538 cells) and routed (25,710 cells) netlists of `asl_csr` of this tree | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 10,488 rows, 20,910 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 59 starts after an idle time above G + 1 within GAP + 1, 145 hits within G + 1, 8 collisions of another flow held by GAP + 1, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,253 pick responses (489 stamps, 30 skew reports), 11,553 arrivals (1,809 stamps, 14 skew reports), 89 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept, from unknown state through the three release cycles of the unit reset stages | this tree's netlist | `make gate-block` |
@@ -193,7 +193,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
-- The layouts of `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_tol_arrival`, `asl_skew` and the `asl_chg_lane` parent with its `asl_chg_bank` parts have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
+- The layouts of `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_tol_arrival` and the `asl_chg_lane` parent with its `asl_chg_bank` parts have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
 - A dropped write keeps its mark for more than GAP quanta over 64 indices of a lane (index bits [10:3]), and the sweeper leaves marked rows, so drops that keep one mark set over several passes can let an entry outlast the clear age and read fresh again after the mark is gone. This was found by reasoning and is not tested.
 - `make power` was not run on this tree's netlist, so the T3 power rows are those of the release 1.2 netlist with the earlier T3 workload, whose window followed a 3,000-cycle warm-up. The power target now runs `t3` with its warm-up of 62,912 cycles before the window.
 - A formal task list that fails can hold `make formal-lane_gap` until its wall-clock guard: after two tasks failed on a copy with the old class rule, SymbiYosys waited on a solver process that had ended and started none of the other four tasks, so that run was stopped by hand. It still reports a failure, never a pass.
