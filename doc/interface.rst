@@ -187,15 +187,15 @@ The tracked descriptors of one lane behave as if processed one at a time in
 cycle order. Each is classified against the entry as left by every older
 tracked descriptor of the lane. Lanes never share entries. A write dropped at
 a full write buffer is the only exception (section 5.10), and section 5.11
-keeps the path of its flow.
+gives what it does to the path of its flow.
 
 5.3 Classification
 ------------------
 
 For a tracked descriptor with timestamp T, gap G (section 12.6), snapshot S,
 tag and live vector L (section 6.3), let a = (T - E.ts) mod 4096 be the age of
-the entry E. E is *fresh* when E.valid is set and a <= G + 1, and *held*
-when E.valid is set and a <= GAP + 1. The class is then:
+the entry E. E is *fresh* when E.valid is set and a <= G, and *held* when
+E.valid is set and a <= GAP. The class is then:
 
 * *hit* when E is fresh, E.tag equals the tag, E.path is a member of the
   group and S[E.path] is set;
@@ -216,13 +216,9 @@ the same 31 bits of H0, so it is treated as a collision and the packet takes
 its own group's hash path.
 
 The timestamp and the gap are in quanta and both times are rounded down. A
-hit rewrites the timestamp only when the entry is two or more quanta old
-(section 5.4), so the timestamp of an entry lags the last packet of its flow
-by at most one quantum, and the tests above allow for that quantum. A packet
-less than G quanta behind the previous one of its flow therefore always
-finds the entry fresh, where G is the gap of the later packet, and a packet
-more than G + 2 quanta behind finds it stale. The lag halves the timestamp
-writes of a flow whose packets are less than a quantum apart.
+packet less than G quanta behind the previous one of its flow therefore
+always finds the entry fresh, where G is the gap of the later packet, and a
+packet more than G + 1 quanta behind finds it stale.
 
 A start that is not covered by the write buffer, or whose index is marked by
 a dropped write, is classified once more by the rules of section 5.11.
@@ -238,7 +234,7 @@ is visible to every younger descriptor of the lane, unless it is dropped
 =========  ===============================  =================================
 Class      Decision                         Write
 =========  ===============================  =================================
-hit        E.path, kind keep                ts = T, only when a >= 2
+hit        E.path, kind keep                ts = T, only when E.ts differs
 collision  hash path (section 6.3)          contended = 1, only when clear
 start      tile result, kind congestion,    {valid, tag, path, ts = T},
            when the congestion choice       contended = 0, inherited = 0
@@ -267,9 +263,9 @@ is refused. The group tables are not touched by a flush. The member shadow is
 cleared after reset only.
 
 A flush, a commit and a parity error in the flow's entry are the only events
-that may move a flow to another path inside its gap while its path stays up.
-A dropped write moves no flow (section 5.11). Raising the gap adds one more
-case: a flow whose last packet came before the
+that may move a flow to another path inside its gap while its path stays up,
+apart from the dropped writes of section 5.11 in the cases given at its end.
+Raising the gap adds one more case: a flow whose last packet came before the
 raise and more than the old gap before its next one is started afresh.
 
 5.6 Timebase
@@ -299,20 +295,18 @@ Timestamps wrap every 4096 quanta, so an entry left idle long enough would
 read fresh again. Each lane has a sweeper that visits the lane's entries in
 bank cycles that the lane does not use and clears the valid bit of every
 stale entry that has reached the clear age. For the GAP value of a cycle the
-clear age A is the larger of GAP + 1 and 2047, and the pass limit L is
+clear age A is the larger of GAP and 2047, and the pass limit L is
 (4095 - A) / 2 rounded down, both in quanta. An entry older than A quanta is
-cleared, and such an entry is stale because A is at least GAP + 1 (section
-5.3). Two visits of
+cleared, and such an entry is stale because A is at least GAP, also for the
+fallback of section 5.11, which keeps no entry older than A. Two visits of
 one row are at most two passes apart, so while every pass ends within L
 quanta an entry that was not older than A at one visit is at most
 A + 2L <= 4095 quanta old at the next, and no entry wraps. The clear age
 stays at 2047 or more for small gaps because every clear is a bank write and
 younger stale entries are found stale by a lookup anyway. A sweep write is
 cancelled when the lane looks up, writes or drains the entry after the
-sweeper read it, so the sweeper changes no decision of the class rule of
-section 5.3. The fallback of section 5.11 judges the valid bit without the
-age, so a fallback start keeps the path of its own entry when the sweeper
-has not cleared it yet and takes the hash path when it has.
+sweeper read it, so the sweeper changes no decision of sections 5.3 and
+5.11.
 
 The rules below are given for one lane. They are exact for SWEEP_OVR and,
 with section 5.10, for FLT_WRITES. Each lane's sweeper depends only on the
@@ -362,8 +356,7 @@ when all of these hold:
 * E.valid is set;
 * (T(c-1) - E.ts) mod 4096 > A(c), where T(c-1) is the timestamp of the
   read cycle c-1 (section 5.6) and A(c) the clear age for the GAP value in
-  cycle c;
-* the index of E is not marked in cycle c (section 5.11).
+  cycle c.
 
 The age is taken at the read cycle because the first tracked descriptor
 that can read the cleared entry from the bank is the one of cycle c-1 (see
@@ -372,8 +365,8 @@ the entry stale either way, even when the timestamp changes between cycles
 c-1 and c.
 
 An entry with a parity error is therefore never written by the sweeper,
-and a later lookup still finds the error. An entry whose index is marked is
-left for the next pass, because its flow may still depend on it. The sweep write replaces E with
+and a later lookup still finds the error. The drop marks of section 5.11 do
+not hold back a clear. The sweep write replaces E with
 the same entry with the valid bit cleared and the parity bit recomputed.
 Every other field, the contended bit included, is kept.
 
@@ -437,8 +430,8 @@ cycle of each bank for every row and every sweep write, so heavy lookup
 traffic on one bank can hold a pass beyond its time. The top-level test
 ``top_idle_wrap`` checks that SWEEP_OVR stays at zero under hashed traffic
 on all four lanes at 64 ns quanta and a gap of 3072 (L = 511). When GAP is
-raised to the clear age of the old value or above, an entry older than that
-clear age and not older than the new GAP + 1 may already have been cleared
+raised above the clear age of the old value, an entry older than that
+clear age and not older than the new GAP may already have been cleared
 and then reads as a start.
 
 5.9 Errors
@@ -544,8 +537,9 @@ F looks up in cycle F+2 and the first one after the init in cycle F+2051.
 Not guaranteed. The slot numbering, the drain order and the depth describe
 this implementation so that WB_DROP can be modelled, and software should not
 rely on them. The cycle in which an entry reaches its bank shows only in
-FLT_WRITES, together with the sweeper's writes (section 5.8). No traffic is guaranteed
-to be free of drops, but section 5.11 keeps every flow on its path through them. The buffer fills only when lookups keep reading the
+FLT_WRITES, together with the sweeper's writes (section 5.8). No traffic is
+guaranteed to be free of drops, and section 5.11 gives which flows keep
+their path through them. The buffer fills only when lookups keep reading the
 banks of the buffered entries for many cycles, as many flows of one bank can.
 In the unit test
 (``make test-flt_unit``) 100,000 cycles of a lookup and a write at a random
@@ -559,8 +553,8 @@ so traffic aimed at one bank fills the write buffer and drops writes. Two
 rules keep a flow on its path when its write is lost. A start takes a path
 that the table may lose only when the entry that its next packet will read
 gives that path again, and every dropped write marks its index, so that the
-next packet of the flow takes the path from that entry. The rules are given
-for one lane.
+next packet of the flow takes the path from that entry while its age no
+longer shows the flow's last packet. The rules are given for one lane.
 
 Cover. The tracked descriptor of cycle t is *covered* when H + P <= 15,
 where H is the number of slots held at the start of cycle t+7 and P the
@@ -577,27 +571,52 @@ current, after a roll-over in cycle c. In every cycle c of the clear (F+3
 to F+2050 of an init) both vectors are cleared and R becomes T(c), and after
 reset both are clear and R is 0. A roll-over, a drop or a clear in cycle c
 changes the vectors from cycle c+1. An index is *marked* in cycle c when its
-bit is set in either vector as they stand in that cycle. A mark therefore stays for
-more than GAP quanta after the drop that set it.
+bit is set in either vector as they stand in that cycle. A mark therefore
+stays for more than GAP quanta after the drop that set it.
+
+Run time. Each bit m also holds a run time M[m]. A write dropped in cycle c
+whose index is not marked in cycle c sets M[m] to T(c-16), the timestamp of
+the descriptor that made the write, from cycle c+1. A drop whose index is
+marked leaves M[m] as it is. While a bit stays marked, M[m] is therefore the
+timestamp of the descriptor of the first drop of that unbroken run. M[m] is
+not cleared, and a bit that is not marked has no run time.
 
 Fallback. The tracked descriptor of cycle t whose class in section 5.3 is
 start, and that is not covered or whose index is marked in cycle t+3, takes
-the class below instead, against the same entry E and without its age:
+the class below instead, against the same entry E, with a the age of E of
+section 5.3 and A the clear age of section 5.8 for the GAP value of cycle t.
+When the index is marked in cycle t+3, let r = (T - M[m]) mod 4096, with
+M[m] as it stands in cycle t+3. The own limit is then min(r + G, A) and the
+other limit min(r + GAP, A). When it is not marked, they are G and GAP.
 
-* *hit* when E.valid is set, E.tag equals the tag, E.path is a member of the
-  group and S[E.path] is set;
-* *collision* when E.valid is set and E.tag differs from the tag;
+* *hit* when E.valid is set, a is at most the own limit, E.tag equals the
+  tag, E.path is a member of the group and S[E.path] is set;
+* *collision* when E.valid is set, a is at most the other limit and E.tag
+  differs from the tag;
 * *start* in every other case, with the hash path.
 
 The decision, the write and the counters then follow sections 5.4 and 7 for
 that class. Such a descriptor never requests a tile (section 8.1).
 
 The writes that can be dropped are therefore those of hits, collisions and
-fallback starts. Each one takes the path that the fallback finds in the
-entry left behind, whether or not its write lands, and the mark makes the
-next packet of the flow use the fallback while its previous packet is less
-than GAP quanta behind. A flow on a hash path that is not stored follows the
-hash path of section 6.3 as it changes with the live vector.
+fallback starts. A flow whose write is dropped found its entry within its
+gap when the first drop of the run was made, so while the run lasts its
+entry is at most r + G quanta old at its next packet and the fallback keeps
+its path. An entry that shares the mark and was idle for more than its gap
+when the run began is judged as before. An entry is never kept past the
+clear age, so the sweeper of section 5.8 clears marked rows like any other.
+
+The rules keep the path of a stored entry, but not every path. These cases
+can still move a flow whose path stays up:
+
+* a flow on a hash path that is not stored follows the hash path of
+  section 6.3 as it changes with the live vector, so a flow whose install of
+  a remap path (section 6.4) is dropped moves when another member of its
+  group falls or returns;
+* a flow whose writes are dropped for so long that its entry passes the
+  clear age takes the hash path;
+* the own limit takes the gap G of the later packet, so a flow whose gap
+  falls during a run can be started afresh.
 
 6 Groups and consistent hashing
 ===============================
@@ -1574,7 +1593,7 @@ and report value R of D, s = STAMP_SHIFT, GAP_MIN and GAP_MARGIN are the
 values of cycle t+1. The shifted report saturates before the margin is added,
 so a large skew cannot wrap to a small gap. G never exceeds GAP, so the
 rules that must cover the gap of every flow use GAP: the clear age of
-section 5.8, which is at least GAP + 1, the post-init window of section 5.7
+section 5.8, which is at least GAP, the post-init window of section 5.7
 and the drop marks of section 5.11. In the builds without congestion G is
 GAP.
 
