@@ -95,9 +95,9 @@ high where a flow is reordered or a decision is wrong in normal traffic.
        not visited again before its age wrapped, so a flow idle for 262 us
        kept its path.
      - medium
-     - Every entry older than the clear age, the larger of the gap plus
-       one and 2047 quanta, is cleared, and each pass must end within half
-       of 4095 less the clear age, because two visits of one row can be two
+     - Every entry older than the clear age, the larger of the gap and
+       2047 quanta, is cleared, and each pass must end within half of
+       4095 less the clear age, because two visits of one row can be two
        passes apart. An overrun is counted and raised.
      - ``flt_unit`` wrap case, ``top_idle_wrap`` (idle past the wrap at
        64 ns and gap 3072 under full traffic), ``top_wrap``
@@ -105,12 +105,10 @@ high where a flow is reordered or a decision is wrong in normal traffic.
      - At a 1.024 us quantum and a gap of 10, a packet 9.3 us behind the
        previous one computed age 10 and started a new flowlet.
      - medium
-     - A hit needs age <= gap + 1, where the extra quantum is the lag that
-       a hit may leave in the stored timestamp (section 5.3). The sweeper
-       clears only entries that could wrap before its next visit, and
-       those are stale under any gap.
-     - ``top_gap_phase`` (gap - 1 to gap + 2 quanta at 16 phases),
-       ``top_gap_edge`` (gap - 1 to gap + 3 quanta), ``top_ts_lag``
+     - A hit needs age <= gap. The sweeper clears only entries that could
+       wrap before its next visit, and those are stale under any gap.
+     - ``top_gap_phase`` (gap - 1 to gap + 1 quanta at 16 phases),
+       ``top_gap_edge``
    * - DR10
      - A seed write under traffic changed every flow's index and slot. A
        flush moves flows too.
@@ -392,11 +390,10 @@ checked and found consistent.
 The lane now makes its freshness, tag and timestamp compares one cycle
 early, against views of the flowlet store that give the value a stage
 register will load at the next edge (``flt_entry_s7`` and
-``flt_entry_s14``), and tests freshness against a window low end T-G-1
-(T-GAP-1 for an entry of another flow) and a wrap flag formed over t+1 and
-t+2. Each restructured stage was worked through cycle by cycle with the
-cases in the table below, and each case was shown to fail on a scratch copy
-with the stage moved by one cycle.
+``flt_entry_s14``), and tests freshness against a window low end T-G and a
+wrap flag formed over t+1 and t+2. Each restructured stage was worked
+through cycle by cycle with the cases in the table below, and each case was
+shown to fail on a scratch copy with the stage moved by one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -441,8 +438,8 @@ with the stage moved by one cycle.
        ``top_cong_cases``
    * - L3
      - A packet at the edge of its gap. The gap is applied as a window low
-       end T-G-1 and a wrap flag, formed over t+1 and t+2 from the T and G
-       of the packet's own cycle. A low end formed from the next cycle's
+       end T-G and a wrap flag, formed over t+1 and t+2 from the T and G of
+       the packet's own cycle. A low end formed from the next cycle's
        timestamp moves the edge by one quantum whenever the timestamp
        steps.
      - high
@@ -781,10 +778,9 @@ STAMP_SHIFT 0, GAP_MIN 16 and GAP_MARGIN 8 quanta, and spine base delays of
        f1's next packet at T = 1040 collides and takes the hash path with
        its path still up.
      - serious
-     - A matching tag is a hit when the entry is at most G + 1 quanta old,
-       with G the descriptor's own gap, and another tag a collision when it
-       is at most GAP + 1 quanta old (section 5.3). Collisions last as in
-       release 1.1.
+     - A matching tag is a hit when the entry is younger than the
+       descriptor's G, and another tag a collision when it is younger than
+       GAP (section 5.3). Collisions last as in release 1.1.
      - ``top_skew_collide``, ``formal-flt`` (a free gap up to GAP for each
        descriptor), ``formal-lane_gap`` (the lane's class rule for the two
        gaps), ``lane_gap``, ``lane_flt`` and the flowlet invariant checker of every
@@ -913,9 +909,9 @@ gives the case, the fix and the test that fails on the design before the fix.
        with each pass within its limit of 1547 quanta. It has wrapped to
        age 302 by then and its flow keeps its path after 4,398 quanta.
      - high
-     - The clear age A is the larger of GAP + 1 and 2047, and the pass
-       limit (4095 - A) / 2, so that two passes and the clear age fit in
-       the timestamp range. Marked entries are left for the next pass.
+     - The clear age A is the larger of GAP and 2047, and the pass limit
+       (4095 - A) / 2, so that two passes and the clear age fit in the
+       timestamp range. Marked entries are left for the next pass.
      - ``top_sweep_wrap_pass`` (both builds with flowlets), the sweeper
        tests with the new limit, ``top_t3`` with the clears of ended flows
        counted after a warm-up past the clear age, which the timestamp lag

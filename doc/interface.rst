@@ -615,6 +615,8 @@ can still move a flow whose path stays up:
   group falls or returns;
 * a flow whose writes are dropped for so long that its entry passes the
   clear age takes the hash path;
+* a run that lasts more than 4096 quanta wraps r, so a flow whose write is
+  dropped late in such a run can be started afresh;
 * the own limit takes the gap G of the later packet, so a flow whose gap
   falls during a run can be started afresh.
 
