@@ -167,12 +167,14 @@ module asl_top (
   wire [ASL_LANES-1:0] flt_dep_s8;
   wire [ASL_LANES-1:0] flt_cover_s8;
   wire [ASL_LANES-1:0] flt_mark_s8;
+  wire [ASL_LANES*ASL_TS_W-1:0] flt_mark_ts_s8;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire [ASL_LANES-1:0] flt_match_s14;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s15;
   wire [ASL_LANES-1:0] flt_match_s15;
   wire [ASL_LANES-1:0] lane_wr_v_s16;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
+  wire [ASL_LANES*ASL_TS_W-1:0] lane_wr_ts_s16;
   wire [ASL_LANES*ASL_FEV_W-1:0] flt_events;
   wire [ASL_LANES*ASL_FLT_WCNT_W-1:0] flt_wr_count;
 
@@ -531,12 +533,14 @@ module asl_top (
           .flt_dep_s8       (flt_dep_s8[lane]),
           .flt_cover_s8     (flt_cover_s8[lane]),
           .flt_mark_s8      (flt_mark_s8[lane]),
+          .flt_mark_ts_s8   (flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]),
           .flt_entry_s14    (flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
           .flt_match_s14    (flt_match_s14[lane]),
           .flt_entry_s15    (flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
           .flt_match_s15    (flt_match_s15[lane]),
           .lane_wr_v_s16    (lane_wr_v_s16[lane]),
           .lane_wr_entry_s16(lane_wr_entry_s16[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
+          .lane_wr_ts_s16   (lane_wr_ts_s16[lane*ASL_TS_W+:ASL_TS_W]),
           .lane_mem_valid_s8(lane_mem_valid_s8[lane]),
           .lane_group_s8    (lane_group_s8[lane*ASL_GROUP_W+:ASL_GROUP_W]),
           .lane_slot_s8     (lane_slot_s8[lane*ASL_SLOT_W+:ASL_SLOT_W]),
@@ -578,12 +582,14 @@ module asl_top (
             .flt_dep_s8       (flt_dep_s8[lane]),
             .flt_cover_s8     (flt_cover_s8[lane]),
             .flt_mark_s8      (flt_mark_s8[lane]),
+            .flt_mark_ts_s8   (flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]),
             .flt_entry_s14    (flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .flt_match_s14    (flt_match_s14[lane]),
             .flt_entry_s15    (flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .flt_match_s15    (flt_match_s15[lane]),
             .lane_wr_v_s16    (lane_wr_v_s16[lane]),
             .lane_wr_entry_s16(lane_wr_entry_s16[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
+            .lane_wr_ts_s16   (lane_wr_ts_s16[lane*ASL_TS_W+:ASL_TS_W]),
             .age_now_q        (age_now_q),
             .csr_gap          (csr_gap_lane[lane*ASL_TS_W+:ASL_TS_W]),
             .age_clr_en       (age_clr_lane[lane]),
@@ -597,7 +603,8 @@ module asl_top (
           lane_flt_valid_s3[lane],
           lane_index_s3[lane*ASL_FLT_INDEX_W+:ASL_FLT_INDEX_W],
           lane_wr_v_s16[lane],
-          lane_wr_entry_s16[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]
+          lane_wr_entry_s16[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W],
+          lane_wr_ts_s16[lane*ASL_TS_W+:ASL_TS_W]
         };
 
         assign flt_entry_s7[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]  = {ASL_ENT_DATA_W{1'b0}};
@@ -606,6 +613,7 @@ module asl_top (
         assign flt_dep_s8[lane]                                   = 1'b0;
         assign flt_cover_s8[lane]                                 = 1'b1;
         assign flt_mark_s8[lane]                                  = 1'b0;
+        assign flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]            = {ASL_TS_W{1'b0}};
         assign flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W] = {ASL_ENT_DATA_W{1'b0}};
         assign flt_match_s14[lane]                                = 1'b0;
         assign flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W] = {ASL_ENT_DATA_W{1'b0}};

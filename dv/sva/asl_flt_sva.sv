@@ -39,6 +39,9 @@ module asl_flt_sva (
     flt_cover_s8,
     flt_mark_q,
     flt_marked,
+    flt_mark_ts_s8,
+    lane_wr_ts_s16,
+    mark_run,
     csr_gap,
     sw_clear_age,
     sw_limit
@@ -93,6 +96,9 @@ module asl_flt_sva (
   input logic flt_cover_s8;
   input logic [8:4] flt_mark_q;
   input logic [MARKS-1:0] flt_marked;
+  input logic [ASL_TS_W-1:0] flt_mark_ts_s8;
+  input logic [ASL_TS_W-1:0] lane_wr_ts_s16;
+  input logic [MARKS*ASL_TS_W-1:0] mark_run;
   input logic [ASL_TS_W-1:0] csr_gap;
   input logic [ASL_TS_W-1:0] sw_clear_age;
   input logic [ASL_TS_W-1:0] sw_limit;
@@ -230,14 +236,49 @@ module asl_flt_sva (
   a_mark_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (flt_mark_q & ~flt_v_q[8:4]) == '0);
 
+  // ---------------------------------------------------------------- run times
+  // A drop to an unmarked bit writes the descriptor's T as the run time. No
+  // other event changes a run time.
+  logic sva_run_set_q;
+  logic [ASL_TS_W-1:0] sva_drop_ts_q;
+
+  always_ff @(posedge clk) begin
+    sva_run_set_q <= flt_drop && !flt_marked[flt_wr_idx_s16[ASL_FLT_BANK_W+:MARK_W]];
+    sva_drop_ts_q <= lane_wr_ts_s16;
+  end
+
+  a_run_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_run_set_q |-> mark_run[sva_drop_mark_q*ASL_TS_W+:ASL_TS_W] == sva_drop_ts_q);
+
+  a_run_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !sva_run_set_q |-> mark_run == $past(
+      mark_run
+  ));
+
+  // The run time reaching s8 is the one of the lookup index as it stood in
+  // the mark read cycle, whenever the mark is set.
+  logic [ASL_TS_W-1:0] sva_look_run_q[4:8];
+
+  always_ff @(posedge clk) begin
+    sva_look_run_q[4] <= mark_run[lane_index_s3[ASL_FLT_BANK_W+:MARK_W]*ASL_TS_W+:ASL_TS_W];
+    for (int stage = 5; stage <= 8; stage++) sva_look_run_q[stage] <= sva_look_run_q[stage-1];
+  end
+
+  a_run_read_s8 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_mark_q[8] |-> flt_mark_ts_s8 == sva_look_run_q[8]);
+
   // ---------------------------------------------------------------- sweeper age
-  // The clear age is max(GAP + 1, 2047) and the pass limit (4095 - A) / 2,
+  // The clear age is max(GAP, 2047) and the pass limit (4095 - A) / 2,
   // formed here one bit wider than in the sweeper.
-  logic [ASL_TS_W:0] sva_gap_next;
+  logic [ASL_TS_W:0] sva_gap;
   logic [ASL_TS_W:0] sva_clear_age;
 
-  assign sva_gap_next  = {1'b0, csr_gap} + 1'b1;
-  assign sva_clear_age = sva_gap_next > CLEAR_MIN ? sva_gap_next : CLEAR_MIN;
+  assign sva_gap       = {1'b0, csr_gap};
+  assign sva_clear_age = sva_gap > CLEAR_MIN ? sva_gap : CLEAR_MIN;
 
   a_clear_age :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, sw_clear_age} == sva_clear_age);
@@ -290,6 +331,9 @@ bind asl_flt asl_flt_sva #(
     .flt_cover_s8     (flt_cover_s8),
     .flt_mark_q       (flt_mark_q),
     .flt_marked       (flt_marked),
+    .flt_mark_ts_s8   (flt_mark_ts_s8),
+    .lane_wr_ts_s16   (lane_wr_ts_s16),
+    .mark_run         (u_mark.mark_run_q),
     .csr_gap          (csr_gap),
     .sw_clear_age     (u_sweep.sw_clear_age),
     .sw_limit         (u_sweep.sw_limit)

@@ -24,6 +24,8 @@ module asl_lane_sva #(
     input logic        lane_wrap_g_s8,
     input logic [16:0] lane_tag_s8,
     input logic [37:0] flt_entry_s8,
+    input logic        flt_mark_s8,
+    input logic [11:0] flt_mark_ts_s8,
     input logic        lane_fresh_s8,
     input logic        lane_held_s8,
     input logic        lane_tag_hit_s8,
@@ -31,6 +33,7 @@ module asl_lane_sva #(
     input logic [16:0] lane_tag_s15,
     input logic [37:0] lane_ent_s15,
     input logic        lane_fresh_s15,
+    input logic        lane_keep_s15,
     input logic        lane_held_s15,
     input logic        lane_tag_hit_s15,
     input logic        lane_ts_new_s15,
@@ -39,8 +42,6 @@ module asl_lane_sva #(
     input logic        lane_mem_valid_s8,
     input logic        lane_tile_req_s8,
     input logic        flt_cover_s8,
-    input logic        flt_mark_s8,
-    input logic        lane_fallback_s15,
     input logic        lane_tile_req_s9,
     input logic        sel_grant_s9,
     input logic        sel_found_s15,
@@ -49,6 +50,7 @@ module asl_lane_sva #(
     input logic [37:0] lane_wr_entry_s15,
     input logic        lane_wr_v_s16,
     input logic [37:0] lane_wr_entry_s16,
+    input logic [11:0] lane_wr_ts_s16,
     input logic        dec_valid,
     input logic [ 5:0] dec_uplink,
     input logic [ 2:0] dec_kind,
@@ -106,10 +108,6 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_tile_req_s8 |-> flt_cover_s8 && !flt_mark_s8);
 
-  a_fallback_not_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s15 && lane_fallback_s15 |-> !lane_granted_s15);
-
   a_req_registered :
   assert property (@(posedge clk) disable iff (!rst_n) lane_tile_req_s8 |=> lane_tile_req_s9);
 
@@ -152,30 +150,75 @@ module asl_lane_sva #(
   assign sva_gap_s15 = sva_gap_q[LAST];
   assign sva_own_s15 = own_gap(sva_use_q[LAST], sva_value_q[LAST], sva_gap_q[LAST]);
 
+  // ---------------------------------------------------------------- fallback limits
+  // Mark, run time and cover of s8 carried to s15. A marked index takes the
+  // own limit min(r + G, A) and the other limit min(r + GAP, A), with
+  // r = T - M and A = max(GAP, 2047). An unmarked one takes G and GAP.
+  logic        sva_mark_q       [9:LAST];
+  logic [11:0] sva_run_q        [9:LAST];
+  logic        sva_fb_q         [9:LAST];
+  logic        sva_fallback_s15;
+  logic [11:0] sva_keep_limit_s15, sva_held_limit_s15;
+
+  always_ff @(posedge clk) begin
+    sva_mark_q[9] <= flt_mark_s8;
+    sva_run_q[9]  <= flt_mark_ts_s8;
+    sva_fb_q[9]   <= !flt_cover_s8 || flt_mark_s8;
+    for (int stage = 10; stage <= LAST; stage++) begin
+      sva_mark_q[stage] <= sva_mark_q[stage-1];
+      sva_run_q[stage]  <= sva_run_q[stage-1];
+      sva_fb_q[stage]   <= sva_fb_q[stage-1];
+    end
+  end
+
+  function automatic logic [11:0] limit(input logic marked, input logic [11:0] run,
+                                        input logic [11:0] now, input logic [11:0] gap,
+                                        input logic [11:0] full_gap);
+    logic [12:0] clear_age;
+    logic [12:0] sum;
+    clear_age = full_gap > 12'd2047 ? {1'b0, full_gap} : 13'd2047;
+    sum = {1'b0, 12'(now - run)} + {1'b0, gap};
+    if (!marked) return gap;
+    return sum > clear_age ? clear_age[11:0] : sum[11:0];
+  endfunction
+
+  assign sva_fallback_s15 = sva_fb_q[LAST];
+  assign sva_keep_limit_s15 = limit(
+      sva_mark_q[LAST], sva_run_q[LAST], lane_ts_s15, sva_own_s15, sva_gap_s15
+  );
+  assign sva_held_limit_s15 = limit(
+      sva_mark_q[LAST], sva_run_q[LAST], lane_ts_s15, sva_gap_s15, sva_gap_s15
+  );
+
+  // An uncovered or marked start takes no tile.
+  a_fallback_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && sva_fallback_s15 |-> !lane_granted_s15);
+
   // ---------------------------------------------------------------- windows
-  // The windows reach one quantum past the gap, for the timestamp lag that
-  // a hit may leave. A window wraps when it reaches below 0.
+  // A window wraps when it reaches below 0.
   a_window_s8 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s8 |-> lane_ts_s8 - lane_low_s8 == sva_gap_s8 + 12'd1
-      && lane_ts_s8 - lane_low_g_s8 == sva_own_s8 + 12'd1);
+      lane_valid_s8 |-> lane_ts_s8 - lane_low_s8 == sva_gap_s8
+      && lane_ts_s8 - lane_low_g_s8 == sva_own_s8);
 
   a_wrap_s8 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s8 |-> lane_wrap_s8 == ({1'b0, sva_gap_s8} + 13'd1 > {1'b0, lane_ts_s8})
-      && lane_wrap_g_s8 == ({1'b0, sva_own_s8} + 13'd1 > {1'b0, lane_ts_s8}));
+      lane_valid_s8 |-> lane_wrap_s8 == (sva_gap_s8 > lane_ts_s8)
+      && lane_wrap_g_s8 == (sva_own_s8 > lane_ts_s8));
 
   // ---------------------------------------------------------------- class compares
-  // The class bits worked out a cycle ahead match the rule of section 5.3
-  // applied to the entry the stage holds: fresh when the age is at most
-  // G + 1, held when it is at most GAP + 1.
+  // The class bits worked out a cycle ahead match the rules of sections 5.3
+  // and 5.11 applied to the entry the stage holds: fresh when the age is at
+  // most G, held when it is at most GAP, or the other limit in s15, and keep
+  // when it is at most the own limit.
   function automatic logic [11:0] age(input logic [37:0] ent, input logic [11:0] now);
     return now - ent[ASL_ENT_TS_LSB+:ASL_TS_W];
   endfunction
 
   function automatic logic fresh(input logic [37:0] ent, input logic [11:0] now,
                                  input logic [11:0] gap);
-    return ent[ASL_ENT_VALID_BIT] && {1'b0, age(ent, now)} <= {1'b0, gap} + 13'd1;
+    return ent[ASL_ENT_VALID_BIT] && age(ent, now) <= gap;
   endfunction
 
   a_fresh_s8 :
@@ -201,25 +244,38 @@ module asl_lane_sva #(
       lane_ent_s15, lane_ts_s15, sva_own_s15
   ));
 
+  a_keep_s15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && lane_tracked_s15 |-> lane_keep_s15 == fresh(
+      lane_ent_s15, lane_ts_s15, sva_keep_limit_s15
+  ));
+
   a_held_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |-> lane_held_s15 == fresh(
-      lane_ent_s15, lane_ts_s15, sva_gap_s15
+      lane_ent_s15, lane_ts_s15, sva_held_limit_s15
   ));
+
+  // The limits never fall below G and GAP, and never pass the clear age.
+  a_limits_s15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && lane_tracked_s15 |-> sva_keep_limit_s15 >= sva_own_s15
+      && sva_held_limit_s15 >= sva_gap_s15 && sva_keep_limit_s15 <= sva_held_limit_s15
+      && (sva_mark_q[LAST] || sva_held_limit_s15 == sva_gap_s15));
 
   a_tag_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |->
       lane_tag_hit_s15 == (lane_ent_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s15));
 
-  // A hit rewrites the timestamp only at an age of two quanta or more.
+  // A hit rewrites the timestamp whenever the entry does not hold T.
   logic [11:0] sva_age_s15;
 
   assign sva_age_s15 = age(lane_ent_s15, lane_ts_s15);
 
   a_ts_new_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s15 && lane_tracked_s15 |-> lane_ts_new_s15 == (sva_age_s15 >= 12'd2));
+      lane_valid_s15 && lane_tracked_s15 |-> lane_ts_new_s15 == (sva_age_s15 != 12'd0));
 
   // ---------------------------------------------------------------- flowlet writes
   a_write_tracked :
@@ -237,6 +293,13 @@ module asl_lane_sva #(
   ) && (lane_wr_v_s16 -> lane_wr_entry_s16 == $past(
       lane_wr_entry_s15
   )));
+
+  // The write carries the descriptor's T, which a hit and a start also
+  // store in the entry.
+  a_write_ts_s16 :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_v_s16 |-> lane_wr_ts_s16 == $past(
+      lane_ts_s15
+  ));
 
   // ---------------------------------------------------------------- decision and events
   a_event_decision :
@@ -302,6 +365,8 @@ bind asl_lane asl_lane_sva #(
     .lane_wrap_g_s8   (lane_wrap_g_s8),
     .lane_tag_s8      (lane_tag_s8),
     .flt_entry_s8     (flt_entry_s8),
+    .flt_mark_s8      (flt_mark_s8),
+    .flt_mark_ts_s8   (flt_mark_ts_s8),
     .lane_fresh_s8    (lane_fresh_s8),
     .lane_held_s8     (lane_held_s8),
     .lane_tag_hit_s8  (lane_tag_hit_s8),
@@ -309,6 +374,7 @@ bind asl_lane asl_lane_sva #(
     .lane_tag_s15     (lane_tag_s15),
     .lane_ent_s15     (lane_ent_s15),
     .lane_fresh_s15   (lane_fresh_s15),
+    .lane_keep_s15    (lane_keep_s15),
     .lane_held_s15    (lane_held_s15),
     .lane_tag_hit_s15 (lane_tag_hit_s15),
     .lane_ts_new_s15  (lane_ts_new_s15),
@@ -317,8 +383,6 @@ bind asl_lane asl_lane_sva #(
     .lane_mem_valid_s8(lane_mem_valid_s8),
     .lane_tile_req_s8 (lane_tile_req_s8),
     .flt_cover_s8     (flt_cover_s8),
-    .flt_mark_s8      (flt_mark_s8),
-    .lane_fallback_s15(lane_fallback_s15),
     .lane_tile_req_s9 (lane_tile_req_s9),
     .sel_grant_s9     (sel_grant_s9),
     .sel_found_s15    (sel_found_s15),
@@ -327,6 +391,7 @@ bind asl_lane asl_lane_sva #(
     .lane_wr_entry_s15(lane_wr_entry_s15),
     .lane_wr_v_s16    (lane_wr_v_s16),
     .lane_wr_entry_s16(lane_wr_entry_s16),
+    .lane_wr_ts_s16   (lane_wr_ts_s16),
     .dec_valid        (dec_valid),
     .dec_uplink       (dec_uplink),
     .dec_kind         (dec_kind),

@@ -13,12 +13,14 @@ module asl_flt (
     flt_dep_s8,
     flt_cover_s8,
     flt_mark_s8,
+    flt_mark_ts_s8,
     flt_entry_s14,
     flt_match_s14,
     flt_entry_s15,
     flt_match_s15,
     lane_wr_v_s16,
     lane_wr_entry_s16,
+    lane_wr_ts_s16,
     age_now_q,
     csr_gap,
     age_clr_en,
@@ -66,12 +68,14 @@ module asl_flt (
   output wire flt_dep_s8;
   output wire flt_cover_s8;
   output wire flt_mark_s8;
+  output wire [ASL_TS_W-1:0] flt_mark_ts_s8;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   output wire flt_match_s14;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
   output wire flt_match_s15;
   input wire lane_wr_v_s16;
   input wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
+  input wire [ASL_TS_W-1:0] lane_wr_ts_s16;
   input wire [ASL_TS_W-1:0] age_now_q;
   input wire [ASL_TS_W-1:0] csr_gap;
   input wire age_clr_en;
@@ -313,6 +317,9 @@ module asl_flt (
   wire [MARKS-1:0] flt_marked;
   wire [MARK_W-1:0] flt_wr_mark_s16 = flt_wr_idx_s16[BANK_W+:MARK_W];
   wire flt_mark_s3 = flt_marked[flt_row_s3[MARK_W-1:0]];
+  wire [MARK_W-1:0] flt_look_mark_s4 = flt_idx_q[FIRST][BANK_W+:MARK_W];
+  wire [ASL_TS_W-1:0] flt_run_s4;
+  reg [ASL_TS_W-1:0] flt_run_q[FIRST+1:OUT8];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,8 +339,22 @@ module asl_flt (
       .csr_gap  (csr_gap),
       .drop     (flt_drop),
       .drop_row (flt_wr_mark_s16),
+      .drop_ts  (lane_wr_ts_s16),
+      .look_row (flt_look_mark_s4),
+      .look_run (flt_run_s4),
       .marked   (flt_marked)
   );
+
+  // The run time is read a cycle after the mark bit, from the registered
+  // index. Only a drop to an unmarked bit changes a run time, so the value
+  // is the one of the mark read whenever the mark is set, and the lane
+  // reads it only then.
+  always @(posedge clk) begin
+    if (flt_mark_q[FIRST]) flt_run_q[FIRST+1] <= flt_run_s4;
+    for (k = FIRST + 1; k < OUT8; k = k + 1) begin
+      if (flt_mark_q[k]) flt_run_q[k+1] <= flt_run_q[k];
+    end
+  end
 
   // ---------------------------------------------------------------- cover s7
   // Slots held in s7 plus the pushes still to come before s16. Both counts
@@ -381,8 +402,7 @@ module asl_flt (
       .ROWS    (ROWS),
       .ROW_W   (ROW_W),
       .WB_DEPTH(WB_DEPTH),
-      .FLIGHT  (FLIGHT),
-      .MARK_W  (MARK_W)
+      .FLIGHT  (FLIGHT)
   ) u_sweep (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -400,7 +420,6 @@ module asl_flt (
       .wr_idx      (flt_wr_idx_s16),
       .wb_v        (flt_wb_v),
       .wb_idx      (flt_wb_idx),
-      .marked      (flt_marked),
       .sw_ce       (flt_sw_ce),
       .sw_we       (flt_sw_we),
       .sw_row      (flt_sw_row),
@@ -451,16 +470,17 @@ module asl_flt (
     end
   end
 
-  assign flt_entry_s7  = flt_st_q[AHEAD8];
-  assign flt_match_s7  = flt_match_s7_q;
-  assign flt_entry_s8  = flt_st_q[OUT8];
-  assign flt_dep_s8    = flt_dep_q[OUT8];
-  assign flt_cover_s8  = flt_cover_q;
-  assign flt_mark_s8   = flt_mark_q[OUT8];
-  assign flt_entry_s14 = flt_st_q[AHEAD15];
-  assign flt_match_s14 = flt_match_s14_q;
-  assign flt_entry_s15 = flt_st_q[LAST];
-  assign flt_match_s15 = flt_match_s15_q;
+  assign flt_entry_s7   = flt_st_q[AHEAD8];
+  assign flt_match_s7   = flt_match_s7_q;
+  assign flt_entry_s8   = flt_st_q[OUT8];
+  assign flt_dep_s8     = flt_dep_q[OUT8];
+  assign flt_cover_s8   = flt_cover_q;
+  assign flt_mark_s8    = flt_mark_q[OUT8];
+  assign flt_mark_ts_s8 = flt_run_q[OUT8];
+  assign flt_entry_s14  = flt_st_q[AHEAD15];
+  assign flt_match_s14  = flt_match_s14_q;
+  assign flt_entry_s15  = flt_st_q[LAST];
+  assign flt_match_s15  = flt_match_s15_q;
 
   // ---------------------------------------------------------------- events
   // The bank write enables are registered as they are and counted after the

@@ -1,5 +1,5 @@
 // ============================================================================
-// asl_flt_mark.v : drop marks of one lane's flowlet store
+// asl_flt_mark.v : drop marks and run times of one lane's flowlet store
 // ============================================================================
 
 module asl_flt_mark (
@@ -10,6 +10,9 @@ module asl_flt_mark (
     csr_gap,
     drop,
     drop_row,
+    drop_ts,
+    look_row,
+    look_run,
     marked
 );
 
@@ -26,6 +29,9 @@ module asl_flt_mark (
   input wire [ASL_TS_W-1:0] csr_gap;
   input wire drop;
   input wire [MARK_W-1:0] drop_row;
+  input wire [ASL_TS_W-1:0] drop_ts;
+  input wire [MARK_W-1:0] look_row;
+  output wire [ASL_TS_W-1:0] look_run;
   output wire [MARKS-1:0] marked;
 
   // ---------------------------------------------------------------- roll-over
@@ -57,5 +63,21 @@ module asl_flt_mark (
   end
 
   assign marked = mark_current_q | mark_previous_q;
+
+  // ---------------------------------------------------------------- run times
+  // Run times have no reset. A run time is read only while its bit is marked,
+  // and the drop that sets an unmarked bit also writes its run time.
+  reg [MARKS*ASL_TS_W-1:0] mark_run_q;
+
+  genvar m;
+  generate
+    for (m = 0; m < MARKS; m = m + 1) begin : g_run
+      always @(posedge clk) begin
+        if (mark_set[m] & ~marked[m]) mark_run_q[m*ASL_TS_W+:ASL_TS_W] <= drop_ts;
+      end
+    end
+  endgenerate
+
+  assign look_run = mark_run_q[look_row*ASL_TS_W+:ASL_TS_W];
 
 endmodule

@@ -19,7 +19,6 @@ module asl_flt_sweep (
     wr_idx,
     wb_v,
     wb_idx,
-    marked,
     sw_ce,
     sw_we,
     sw_row,
@@ -33,11 +32,9 @@ module asl_flt_sweep (
   parameter ROW_W = ASL_FLT_ROW_W;
   parameter WB_DEPTH = ASL_FLT_WB_DEPTH;
   parameter FLIGHT = 12;
-  parameter MARK_W = ASL_FLT_MARK_W;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam HALF = ASL_FLT_BANKS / 2;
-  localparam MARKS = 1 << MARK_W;
 
   localparam [1:0] SW_READ = 2'd0;
   localparam [1:0] SW_WAIT = 2'd1;
@@ -71,9 +68,6 @@ module asl_flt_sweep (
   input wire [WB_DEPTH-1:0] wb_v;
   input wire [WB_DEPTH*IDX_W-1:0] wb_idx;
 
-  // drop marks, one bit per row group
-  input wire [MARKS-1:0] marked;
-
   // bank requests
   output wire [ASL_FLT_BANKS-1:0] sw_ce;
   output wire [ASL_FLT_BANKS-1:0] sw_we;
@@ -91,10 +85,8 @@ module asl_flt_sweep (
   reg                      sw_over_q;
 
   // clear age and pass limit
-  // The clear age is one quantum above GAP because a held entry may be
-  // GAP + 1 old. GAP tops out at 3072, so the increment cannot wrap.
-  wire                     sw_gap_large = csr_gap >= CLEAR_MIN;
-  wire [     ASL_TS_W-1:0] sw_clear_age = sw_gap_large ? csr_gap + 1'b1 : CLEAR_MIN;
+  wire                     sw_gap_large = csr_gap > CLEAR_MIN;
+  wire [     ASL_TS_W-1:0] sw_clear_age = sw_gap_large ? csr_gap : CLEAR_MIN;
   wire [     ASL_TS_W-1:0] sw_limit = (TS_MAX - sw_clear_age) >> 1;
   wire                     sw_tick = age_now_q != sw_prev_q;
   wire                     sw_over = sw_quanta_q > sw_limit;
@@ -134,8 +126,7 @@ module asl_flt_sweep (
       // Aged from the timestamp of the read cycle. The first descriptor that
       // can read the cleared entry is of that cycle, so its age is as large.
       wire [ASL_TS_W-1:0] sw_age = sw_prev_q - sw_rd[ASL_ENT_TS_LSB+:ASL_TS_W];
-      wire sw_marked = marked[sw_row_q[MARK_W-1:0]];
-      wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > sw_clear_age) & ~sw_marked;
+      wire sw_stale = ~(^sw_rd) & sw_rd[ASL_ENT_VALID_BIT] & (sw_age > sw_clear_age);
       wire [ROW_W-1:0] sw_drain_row = (b < HALF) ? drain_row_lo : drain_row_hi;
 
       // staled entry, valid cleared and parity redone

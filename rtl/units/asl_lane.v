@@ -32,12 +32,14 @@ module asl_lane (
     flt_dep_s8,
     flt_cover_s8,
     flt_mark_s8,
+    flt_mark_ts_s8,
     flt_entry_s14,
     flt_match_s14,
     flt_entry_s15,
     flt_match_s15,
     lane_wr_v_s16,
     lane_wr_entry_s16,
+    lane_wr_ts_s16,
     lane_mem_valid_s8,
     lane_group_s8,
     lane_slot_s8,
@@ -101,12 +103,14 @@ module asl_lane (
   input wire flt_dep_s8;
   input wire flt_cover_s8;
   input wire flt_mark_s8;
+  input wire [ASL_TS_W-1:0] flt_mark_ts_s8;
   input wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   input wire flt_match_s14;
   input wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
   input wire flt_match_s15;
   output wire lane_wr_v_s16;
   output wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
+  output wire [ASL_TS_W-1:0] lane_wr_ts_s16;
 
   // member tables
   output wire lane_mem_valid_s8;
@@ -148,10 +152,9 @@ module asl_lane (
   wire lane_valid_s15 = lane_stage_valid[15];
 
   // ---------------------------------------------------------------- freshness
-  // An entry is fresh when its timestamp lies in the window now - gap - 1 to
-  // now, taken mod 4096. The extra quantum is the lag that a hit may leave
-  // in the stored timestamp. The window's low end and whether it wraps past
-  // 0 are worked out in s2 and s3, so each test is two compares of the
+  // An entry is fresh when its timestamp lies in the window now - limit to
+  // now, taken mod 4096. The window's low end and whether it wraps past 0
+  // are worked out in earlier stages, so each test is two compares of the
   // entry's timestamp and no subtract.
   function lane_fresh;
     input valid;
@@ -165,17 +168,6 @@ module asl_lane (
       above = ts >= low;
       below = ts <= now;
       lane_fresh = valid & (wrap ? above | below : above & below);
-    end
-  endfunction
-
-  // A hit rewrites the timestamp only when the entry is two or more quanta
-  // old, which is neither now nor the quantum before it.
-  function lane_aged;
-    input [ASL_TS_W-1:0] now;
-    input [ASL_TS_W-1:0] prev;
-    input [ASL_TS_W-1:0] ts;
-    begin
-      lane_aged = (ts != now) & (ts != prev);
     end
   endfunction
 
@@ -225,7 +217,7 @@ module asl_lane (
   assign lane_leaf_s1  = lane_dest_q;
 
   // ---------------------------------------------------------------- stages s1 to s3
-  // The window's low end is now - GAP - 1, split over two stages at bit 6 to
+  // The window's low end is now - GAP, split over two stages at bit 6 to
   // keep each borrow chain short. The borrow out of the top half is the
   // wrap flag. GAP itself goes on to s4 for the descriptor's own gap G.
   localparam LANE_HALF_W = ASL_TS_W / 2;
@@ -234,10 +226,8 @@ module asl_lane (
   localparam LANE_FIRST_W = LANE_FIELDS_W + 2 * ASL_TS_W + LANE_HALF_W + 1 + 3;
   localparam LANE_EARLY_W = LANE_FIELDS_W + 3 * ASL_TS_W + 1 + 3;
 
-  localparam [LANE_HALF_W:0] LANE_LAG = 1;
-
   wire [LANE_HALF_W:0] lane_low_lo_s1 = {1'b0, lane_ts_s1[LANE_HALF_W-1:0]}
-      - {1'b0, lane_gap_s1[LANE_HALF_W-1:0]} - LANE_LAG;
+      - {1'b0, lane_gap_s1[LANE_HALF_W-1:0]};
 
   wire [LANE_FIRST_W-1:0] lane_first_s1 = {
     lane_group_s1,
@@ -338,7 +328,7 @@ module asl_lane (
   localparam LANE_OWN_W = 1 + 1 + LANE_TOP_W + LANE_TOP_W + LANE_HALF_W + 1;
 
   wire [LANE_HALF_W:0] lane_own_lo_s3 = {1'b0, lane_ts_s3[LANE_HALF_W-1:0]}
-      - {1'b0, gap_value_s3[LANE_HALF_W-1:0]} - LANE_LAG;
+      - {1'b0, gap_value_s3[LANE_HALF_W-1:0]};
   wire lane_below_lo_s3 = gap_value_s3[LANE_HALF_W-1:0] < lane_gap_s3[LANE_HALF_W-1:0];
 
   wire [LANE_OWN_W-1:0] lane_own_s3 = {
@@ -448,6 +438,7 @@ module asl_lane (
 
   reg lane_wr_v_q;
   reg [ASL_ENT_DATA_W-1:0] lane_wr_entry_q;
+  reg [ASL_TS_W-1:0] lane_wr_ts_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lane_wr_v_q <= 1'b0;
@@ -460,6 +451,7 @@ module asl_lane (
 
   assign lane_wr_v_s16     = lane_wr_v_q;
   assign lane_wr_entry_s16 = lane_wr_entry_q;
+  assign lane_wr_ts_s16    = lane_wr_ts_q;
 
   wire lane_fwd_s7 = flt_match_s7 & lane_wr_v_q;
   wire lane_fwd_s14 = flt_match_s14 & lane_wr_v_q;
@@ -541,7 +533,7 @@ module asl_lane (
   wire lane_early_start_s8 = ~lane_judged_s8 | (lane_tag_hit_s8 & ~lane_path_up_s8);
 
   // A start that the write buffer may drop, or whose index lost a write,
-  // falls back to the entry without its age and takes no tile.
+  // takes the fallback class of s15 and no tile.
   wire lane_fallback_s8 = ~flt_cover_s8 | flt_mark_s8;
 
   wire lane_tile_req_s8 = lane_valid_s8 & lane_tracked_s8 & lane_cong_s8 & ~lane_window_s8
@@ -552,7 +544,6 @@ module asl_lane (
   // class and the tile arbitration fall in different cycles.
   reg lane_tile_req_q;
   reg [ASL_LEAF_W-1:0] lane_leaf_q;
-  reg lane_fallback_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lane_tile_req_q <= 1'b0;
@@ -563,21 +554,17 @@ module asl_lane (
     if (lane_tile_req_s8) lane_leaf_q <= lane_dest_s8;
   end
 
-  always @(posedge clk) begin
-    if (lane_valid_s8) lane_fallback_s9 <= lane_fallback_s8;
-  end
-
   assign lane_tile_req_s9 = lane_tile_req_q;
   assign lane_leaf_s9     = lane_leaf_q;
 
   wire lane_granted_s9 = lane_tile_req_q & sel_grant_s9;
   wire lane_tile_ovf_s9 = lane_tile_req_q & ~sel_grant_s9;
 
-  wire [2:0] lane_tile_s9 = {lane_granted_s9, lane_tile_ovf_s9, lane_fallback_s9};
-  wire [2:0] lane_tile_s15;
+  wire [1:0] lane_tile_s9 = {lane_granted_s9, lane_tile_ovf_s9};
+  wire [1:0] lane_tile_s15;
 
   asl_lane_delay #(
-      .WIDTH (3),
+      .WIDTH (2),
       .STAGES(6)
   ) u_delay_tile_s15 (
       .clk     (clk),
@@ -587,60 +574,67 @@ module asl_lane (
   );
 
   // ---------------------------------------------------------------- stages s8 to s15
-  // T - 1 rides beside T, so the s14 hit write test has no subtract.
-  localparam LANE_LATE_W = ASL_LEN_W + 4 * ASL_TS_W + 2 + ASL_FLT_TAG_W + 1;
+  // The G window rides on to s14. The GAP window stops at s9, where the
+  // limit pipeline below takes it, and the held test of s14 uses the other
+  // limit in its place.
+  localparam LANE_LATE_W = ASL_LEN_W + ASL_TS_W + ASL_TS_W + 1 + ASL_FLT_TAG_W + 1;
+  localparam LANE_LATE_TS_LSB = LANE_LATE_W - ASL_LEN_W - ASL_TS_W;
+  localparam LANE_LATE_LOW_LSB = LANE_LATE_TS_LSB - ASL_TS_W;
 
-  wire [ASL_TS_W-1:0] lane_prev_s8 = lane_ts_s8 - {{(ASL_TS_W - 1) {1'b0}}, 1'b1};
+  wire [ASL_TS_W-1:0] lane_low_own_s8 = LANE_ADAPT ? lane_low_g_s8 : lane_low_s8;
+  wire lane_wrap_own_s8 = LANE_ADAPT ? lane_wrap_g_s8 : lane_wrap_s8;
 
   wire [LANE_LATE_W-1:0] lane_late_s8 = {
-    lane_len_s8,
-    lane_ts_s8,
-    lane_prev_s8,
-    lane_low_s8,
-    lane_wrap_s8,
-    lane_low_g_s8,
-    lane_wrap_g_s8,
-    lane_tag_s8,
-    lane_tracked_s8
+    lane_len_s8, lane_ts_s8, lane_low_own_s8, lane_wrap_own_s8, lane_tag_s8, lane_tracked_s8
   };
+  wire [LANE_LATE_W-1:0] lane_late_s9;
+  wire [LANE_LATE_W-1:0] lane_late_s13;
   wire [LANE_LATE_W-1:0] lane_late_s14;
 
   asl_lane_delay #(
       .WIDTH (LANE_LATE_W),
-      .STAGES(6)
+      .STAGES(1)
+  ) u_delay_s9 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[8]),
+      .data_in (lane_late_s8),
+      .data_out(lane_late_s9)
+  );
+
+  asl_lane_delay #(
+      .WIDTH (LANE_LATE_W),
+      .STAGES(4)
+  ) u_delay_s13 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[12:9]),
+      .data_in (lane_late_s9),
+      .data_out(lane_late_s13)
+  );
+
+  asl_lane_delay #(
+      .WIDTH (LANE_LATE_W),
+      .STAGES(1)
   ) u_delay_s14 (
       .clk     (clk),
-      .stage_en(lane_stage_valid[13:8]),
-      .data_in (lane_late_s8),
+      .stage_en(lane_stage_valid[13]),
+      .data_in (lane_late_s13),
       .data_out(lane_late_s14)
   );
 
+  wire [ASL_TS_W-1:0] lane_ts_s9 = lane_late_s9[LANE_LATE_TS_LSB+:ASL_TS_W];
+  wire [ASL_TS_W-1:0] lane_low_g_s9 = lane_late_s9[LANE_LATE_LOW_LSB+:ASL_TS_W];
+  wire [ASL_TS_W-1:0] lane_ts_s13 = lane_late_s13[LANE_LATE_TS_LSB+:ASL_TS_W];
+
   wire [ASL_LEN_W-1:0] lane_len_s14;
   wire [ASL_TS_W-1:0] lane_ts_s14;
-  wire [ASL_TS_W-1:0] lane_prev_s14;
-  wire [ASL_TS_W-1:0] lane_low_s14;
-  wire lane_wrap_s14;
-  wire [ASL_TS_W-1:0] lane_low_late_s14;
-  wire lane_wrap_late_s14;
-  wire [ASL_FLT_TAG_W-1:0] lane_tag_s14;
-  wire lane_tracked_s14;
   wire [ASL_TS_W-1:0] lane_low_g_s14;
   wire lane_wrap_g_s14;
+  wire [ASL_FLT_TAG_W-1:0] lane_tag_s14;
+  wire lane_tracked_s14;
 
   assign {
-    lane_len_s14,
-    lane_ts_s14,
-    lane_prev_s14,
-    lane_low_s14,
-    lane_wrap_s14,
-    lane_low_late_s14,
-    lane_wrap_late_s14,
-    lane_tag_s14,
-    lane_tracked_s14
+    lane_len_s14, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_tag_s14, lane_tracked_s14
   } = lane_late_s14;
-
-  assign lane_low_g_s14 = LANE_ADAPT ? lane_low_late_s14 : lane_low_s14;
-  assign lane_wrap_g_s14 = LANE_ADAPT ? lane_wrap_late_s14 : lane_wrap_s14;
 
   // the windows are last used in s14
   localparam LANE_LAST_W = ASL_LEN_W + ASL_TS_W + ASL_FLT_TAG_W + 1;
@@ -667,12 +661,108 @@ module asl_lane (
 
   assign {lane_len_s15, lane_ts_s15, lane_tag_s15, lane_tracked_s15} = lane_last_s15;
 
-  wire lane_granted_s15 = lane_tile_s15[2];
-  wire lane_tile_ovf_s15 = lane_tile_s15[1];
-  wire lane_fallback_s15 = lane_tile_s15[0];
+  wire lane_granted_s15 = lane_tile_s15[1];
+  wire lane_tile_ovf_s15 = lane_tile_s15[0];
+
+  // ---------------------------------------------------------------- stages s8 to s14 limits
+  // The own and the other limit of the fallback, one step a stage: the run
+  // age r in s9, r + G and r + GAP in s10, the cap at the clear age in s11
+  // and the window's low end and wrap flag in s13. An unmarked index takes
+  // r = 0, which leaves the limits at G and GAP, so the limits serve every
+  // descriptor and s14 only compares. G and GAP are taken back from their
+  // window low ends in s9, so they need not ride from s4. The run time
+  // crosses from the flowlet unit into a register before any logic.
+  localparam LANE_SUM_W = ASL_TS_W + 1;
+  localparam [ASL_TS_W-1:0] LANE_CLEAR_MIN = ASL_FLT_CLEAR_MIN;
+
+  reg lane_marked_s9;
+  reg [ASL_TS_W-1:0] lane_run_ts_s9;
+  reg [ASL_TS_W-1:0] lane_low_s9;
+
+  always @(posedge clk) begin
+    if (lane_valid_s8) begin
+      lane_marked_s9 <= flt_mark_s8;
+      lane_run_ts_s9 <= flt_mark_ts_s8;
+      lane_low_s9    <= lane_low_s8;
+    end
+  end
+
+  wire [ASL_TS_W-1:0] lane_run_age_s9 = lane_marked_s9
+      ? lane_ts_s9 - lane_run_ts_s9 : {ASL_TS_W{1'b0}};
+  wire [ASL_TS_W-1:0] lane_gap_s9 = lane_ts_s9 - lane_low_s9;
+  wire [ASL_TS_W-1:0] lane_own_gap_s9 = LANE_ADAPT ? lane_ts_s9 - lane_low_g_s9 : lane_gap_s9;
+
+  reg [ASL_TS_W-1:0] lane_run_age_s10;
+  reg [ASL_TS_W-1:0] lane_gap_s10;
+  reg [ASL_TS_W-1:0] lane_own_gap_s10;
+
+  always @(posedge clk) begin
+    if (lane_stage_valid[9]) begin
+      lane_run_age_s10 <= lane_run_age_s9;
+      lane_gap_s10     <= lane_gap_s9;
+      lane_own_gap_s10 <= lane_own_gap_s9;
+    end
+  end
+
+  wire [LANE_SUM_W-1:0] lane_sum_keep_s10 = {1'b0, lane_run_age_s10} + {1'b0, lane_own_gap_s10};
+  wire [LANE_SUM_W-1:0] lane_sum_held_s10 = {1'b0, lane_run_age_s10} + {1'b0, lane_gap_s10};
+  wire [ASL_TS_W-1:0] lane_clear_age_s10 = lane_gap_s10 > LANE_CLEAR_MIN
+      ? lane_gap_s10 : LANE_CLEAR_MIN;
+
+  reg [LANE_SUM_W-1:0] lane_sum_keep_s11;
+  reg [LANE_SUM_W-1:0] lane_sum_held_s11;
+  reg [ASL_TS_W-1:0] lane_clear_age_s11;
+
+  always @(posedge clk) begin
+    if (lane_stage_valid[10]) begin
+      lane_sum_keep_s11  <= lane_sum_keep_s10;
+      lane_sum_held_s11  <= lane_sum_held_s10;
+      lane_clear_age_s11 <= lane_clear_age_s10;
+    end
+  end
+
+  wire [ASL_TS_W-1:0] lane_limit_keep_s11 = lane_sum_keep_s11 > {1'b0, lane_clear_age_s11}
+      ? lane_clear_age_s11 : lane_sum_keep_s11[ASL_TS_W-1:0];
+  wire [ASL_TS_W-1:0] lane_limit_held_s11 = lane_sum_held_s11 > {1'b0, lane_clear_age_s11}
+      ? lane_clear_age_s11 : lane_sum_held_s11[ASL_TS_W-1:0];
+
+  wire [2*ASL_TS_W-1:0] lane_limits_s11 = {lane_limit_keep_s11, lane_limit_held_s11};
+  wire [2*ASL_TS_W-1:0] lane_limits_s13;
+
+  asl_lane_delay #(
+      .WIDTH (2 * ASL_TS_W),
+      .STAGES(2)
+  ) u_delay_limits_s13 (
+      .clk     (clk),
+      .stage_en(lane_stage_valid[12:11]),
+      .data_in (lane_limits_s11),
+      .data_out(lane_limits_s13)
+  );
+
+  wire [ASL_TS_W-1:0] lane_limit_keep_s13;
+  wire [ASL_TS_W-1:0] lane_limit_held_s13;
+
+  assign {lane_limit_keep_s13, lane_limit_held_s13} = lane_limits_s13;
+
+  // The borrow out of now - limit is the wrap flag.
+  wire [ASL_TS_W:0] lane_low_keep_s13 = {1'b0, lane_ts_s13} - {1'b0, lane_limit_keep_s13};
+  wire [ASL_TS_W:0] lane_low_held_s13 = {1'b0, lane_ts_s13} - {1'b0, lane_limit_held_s13};
+
+  reg [ASL_TS_W-1:0] lane_low_keep_s14;
+  reg lane_wrap_keep_s14;
+  reg [ASL_TS_W-1:0] lane_low_held_s14;
+  reg lane_wrap_held_s14;
+
+  always @(posedge clk) begin
+    if (lane_stage_valid[13]) begin
+      lane_low_keep_s14  <= lane_low_keep_s13[ASL_TS_W-1:0];
+      lane_wrap_keep_s14 <= lane_low_keep_s13[ASL_TS_W];
+      lane_low_held_s14  <= lane_low_held_s13[ASL_TS_W-1:0];
+      lane_wrap_held_s14 <= lane_low_held_s13[ASL_TS_W];
+    end
+  end
 
   // ---------------------------------------------------------------- stage s15 entry
-  wire lane_e15_valid = lane_ent_s15[ASL_ENT_VALID_BIT];
   wire lane_e15_contended = lane_ent_s15[ASL_ENT_CON_BIT];
   wire [ASL_TS_W-1:0] lane_e15_ts = lane_ent_s15[ASL_ENT_TS_LSB+:ASL_TS_W];
   wire [ASL_UPLINK_W-1:0] lane_e15_path = lane_ent_s15[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
@@ -680,15 +770,15 @@ module asl_lane (
 
   // ---------------------------------------------------------------- stage s14 compares
   // The s15 entry is either the one s15 loads from the flowlet unit or the
-  // lane's own write of the descriptor ahead. Freshness against G and GAP,
-  // tag and timestamp are compared against both a cycle early and chosen in
-  // s15 by the forward select, so the one-cycle write loop holds no subtract.
+  // lane's own write of the descriptor ahead. The tests against G, the own
+  // limit and the other limit, the tag and the timestamp are made against
+  // both a cycle early and chosen in s15 by the forward select, so the
+  // one-cycle write loop holds no subtract.
   //
   // The forwarded write holds T and the tag of the descriptor ahead after a
   // start or a hit, and its entry's own fields after a collision. It is
   // always valid, because a hit and a collision both need a valid entry. A
-  // hit that leaves the timestamp one quantum behind makes no write and is
-  // not forwarded.
+  // hit whose entry already holds T makes no write and is not forwarded.
   wire lane_hit_s15;
   wire lane_start_s15;
   wire lane_own_s15 = lane_start_s15 | lane_hit_s15;
@@ -699,30 +789,45 @@ module asl_lane (
   wire lane_fresh_st_s14 = lane_fresh(
       lane_e14_valid, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e14_ts
   );
+  wire lane_keep_st_s14 = lane_fresh(
+      lane_e14_valid, lane_ts_s14, lane_low_keep_s14, lane_wrap_keep_s14, lane_e14_ts
+  );
   wire lane_held_st_s14 = lane_fresh(
-      lane_e14_valid, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e14_ts
+      lane_e14_valid, lane_ts_s14, lane_low_held_s14, lane_wrap_held_s14, lane_e14_ts
   );
   wire lane_tag_st_s14 = lane_ent_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
-  wire lane_new_st_s14 = lane_aged(lane_ts_s14, lane_prev_s14, lane_e14_ts);
+  wire lane_new_st_s14 = lane_e14_ts != lane_ts_s14;
 
   wire lane_fresh_own_s14 = lane_fresh(
       1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_ts_s15
   );
-  wire lane_held_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_ts_s15);
+  wire lane_keep_own_s14 = lane_fresh(
+      1'b1, lane_ts_s14, lane_low_keep_s14, lane_wrap_keep_s14, lane_ts_s15
+  );
+  wire lane_held_own_s14 = lane_fresh(
+      1'b1, lane_ts_s14, lane_low_held_s14, lane_wrap_held_s14, lane_ts_s15
+  );
   wire lane_fresh_old_s14 = lane_fresh(
       1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e15_ts
   );
-  wire lane_held_old_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e15_ts);
+  wire lane_keep_old_s14 = lane_fresh(
+      1'b1, lane_ts_s14, lane_low_keep_s14, lane_wrap_keep_s14, lane_e15_ts
+  );
+  wire lane_held_old_s14 = lane_fresh(
+      1'b1, lane_ts_s14, lane_low_held_s14, lane_wrap_held_s14, lane_e15_ts
+  );
   wire lane_tag_own_s14 = lane_tag_s15 == lane_tag_s14;
   wire lane_tag_old_s14 = lane_e15_tag == lane_tag_s14;
-  wire lane_new_own_s14 = lane_aged(lane_ts_s14, lane_prev_s14, lane_ts_s15);
-  wire lane_new_old_s14 = lane_aged(lane_ts_s14, lane_prev_s14, lane_e15_ts);
+  wire lane_new_own_s14 = lane_ts_s15 != lane_ts_s14;
+  wire lane_new_old_s14 = lane_e15_ts != lane_ts_s14;
 
   reg lane_fresh_st_s15;
+  reg lane_keep_st_s15;
   reg lane_held_st_s15;
   reg lane_tag_st_s15;
   reg lane_new_st_s15;
   reg lane_fresh_fw_s15;
+  reg lane_keep_fw_s15;
   reg lane_held_fw_s15;
   reg lane_tag_fw_s15;
   reg lane_new_fw_s15;
@@ -730,10 +835,12 @@ module asl_lane (
   always @(posedge clk) begin
     if (lane_valid_s14) begin
       lane_fresh_st_s15 <= lane_fresh_st_s14;
+      lane_keep_st_s15  <= lane_keep_st_s14;
       lane_held_st_s15  <= lane_held_st_s14;
       lane_tag_st_s15   <= lane_tag_st_s14;
       lane_new_st_s15   <= lane_new_st_s14;
       lane_fresh_fw_s15 <= lane_own_s15 ? lane_fresh_own_s14 : lane_fresh_old_s14;
+      lane_keep_fw_s15  <= lane_own_s15 ? lane_keep_own_s14 : lane_keep_old_s14;
       lane_held_fw_s15  <= lane_own_s15 ? lane_held_own_s14 : lane_held_old_s14;
       lane_tag_fw_s15   <= lane_own_s15 ? lane_tag_own_s14 : lane_tag_old_s14;
       lane_new_fw_s15   <= lane_own_s15 ? lane_new_own_s14 : lane_new_old_s14;
@@ -741,24 +848,22 @@ module asl_lane (
   end
 
   // ---------------------------------------------------------------- stage s15 class
-  // Fresh is the test against G and held the one against GAP. The tag
-  // match picks the one that judges the entry.
+  // Fresh is the test against G, keep the one against the own limit and
+  // held the one against the other limit. Both limits are at least G and
+  // GAP and equal them when the index is not marked, so one rule gives the
+  // class of section 5.3 and the fallback of an uncovered or marked start.
+  // A matching tag whose path is no member is a collision only when fresh.
   wire lane_fresh_s15 = lane_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
+  wire lane_keep_s15 = lane_fwd_s15 ? lane_keep_fw_s15 : lane_keep_st_s15;
   wire lane_held_s15 = lane_fwd_s15 ? lane_held_fw_s15 : lane_held_st_s15;
   wire lane_tag_hit_s15 = lane_fwd_s15 ? lane_tag_fw_s15 : lane_tag_st_s15;
   wire lane_ts_new_s15 = lane_fwd_s15 ? lane_new_fw_s15 : lane_new_st_s15;
   wire lane_member_s15 = chg_mask_s15[lane_e15_path];
   wire lane_path_live_s15 = chg_live_s15[lane_e15_path];
 
-  wire lane_judged_s15 = lane_tag_hit_s15 ? lane_fresh_s15 : lane_held_s15;
-
-  // The fallback judges the entry by its valid bit alone. A matching tag
-  // whose path is no member still starts, on the hash path.
-  wire lane_kept_s15 = lane_judged_s15 | (lane_fallback_s15 & lane_e15_valid);
-
-  assign lane_hit_s15 = lane_kept_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
-  wire lane_collision_s15 = (lane_kept_s15 & ~lane_tag_hit_s15)
-      | (lane_judged_s15 & ~lane_member_s15);
+  assign lane_hit_s15 = lane_keep_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
+  wire lane_collision_s15 = (lane_held_s15 & ~lane_tag_hit_s15)
+      | (lane_fresh_s15 & lane_tag_hit_s15 & ~lane_member_s15);
   assign lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;
   // ---------------------------------------------------------------- stage s15 decision
   wire lane_hash_none_s15 = chg_hash_kind_s15 == ASL_KIND_NOPATH;
@@ -817,6 +922,12 @@ module asl_lane (
   end
 
   assign lane_wr_entry_s15 = lane_entry_s15;
+
+  // The descriptor's own T rides beside the entry for the run time of a
+  // drop, because a collision write keeps the entry's older timestamp.
+  always @(posedge clk) begin
+    if (lane_valid_s15) lane_wr_ts_q <= lane_ts_s15;
+  end
 
   // ---------------------------------------------------------------- stage s15 events
   reg [ASL_LEV_W-1:0] lane_events_s15;
