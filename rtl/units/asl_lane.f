@@ -1,2 +1,3 @@
 rtl/units/asl_lane.v
 rtl/units/asl_lane_delay.v
+rtl/units/asl_lane_limit.v

@@ -574,18 +574,17 @@ module asl_lane (
   );
 
   // ---------------------------------------------------------------- stages s8 to s15
-  // The G window rides on to s14. The GAP window stops at s9, where the
-  // limit pipeline below takes it, and the held test of s14 uses the other
-  // limit in its place.
+  // The G window rides on to s14 and T is tapped in s9 and s13 for the
+  // limit pipeline below.
   localparam LANE_LATE_W = ASL_LEN_W + ASL_TS_W + ASL_TS_W + 1 + ASL_FLT_TAG_W + 1;
   localparam LANE_LATE_TS_LSB = LANE_LATE_W - ASL_LEN_W - ASL_TS_W;
   localparam LANE_LATE_LOW_LSB = LANE_LATE_TS_LSB - ASL_TS_W;
 
-  wire [ASL_TS_W-1:0] lane_low_own_s8 = LANE_ADAPT ? lane_low_g_s8 : lane_low_s8;
-  wire lane_wrap_own_s8 = LANE_ADAPT ? lane_wrap_g_s8 : lane_wrap_s8;
+  wire [ASL_TS_W-1:0] lane_low_late_s8 = LANE_ADAPT ? lane_low_g_s8 : lane_low_s8;
+  wire lane_wrap_late_s8 = LANE_ADAPT ? lane_wrap_g_s8 : lane_wrap_s8;
 
   wire [LANE_LATE_W-1:0] lane_late_s8 = {
-    lane_len_s8, lane_ts_s8, lane_low_own_s8, lane_wrap_own_s8, lane_tag_s8, lane_tracked_s8
+    lane_len_s8, lane_ts_s8, lane_low_late_s8, lane_wrap_late_s8, lane_tag_s8, lane_tracked_s8
   };
   wire [LANE_LATE_W-1:0] lane_late_s9;
   wire [LANE_LATE_W-1:0] lane_late_s13;
@@ -665,102 +664,30 @@ module asl_lane (
   wire lane_tile_ovf_s15 = lane_tile_s15[0];
 
   // ---------------------------------------------------------------- stages s8 to s14 limits
-  // The own and the other limit of the fallback, one step a stage: the run
-  // age r in s9, r + G and r + GAP in s10, the cap at the clear age in s11
-  // and the window's low end and wrap flag in s13. An unmarked index takes
-  // r = 0, which leaves the limits at G and GAP, so the limits serve every
-  // descriptor and s14 only compares. G and GAP are taken back from their
-  // window low ends in s9, so they need not ride from s4. The run time
-  // crosses from the flowlet unit into a register before any logic.
-  localparam LANE_SUM_W = ASL_TS_W + 1;
-  localparam [ASL_TS_W-1:0] LANE_CLEAR_MIN = ASL_FLT_CLEAR_MIN;
+  // Windows of the own limit and the other limit of section 5.11. Both are
+  // G and GAP when the index is not marked, so s14 tests every descriptor
+  // against them and needs no GAP window of its own.
+  wire [ASL_TS_W-1:0] lane_low_keep_s14;
+  wire lane_wrap_keep_s14;
+  wire [ASL_TS_W-1:0] lane_low_held_s14;
+  wire lane_wrap_held_s14;
 
-  reg lane_marked_s9;
-  reg [ASL_TS_W-1:0] lane_run_ts_s9;
-  reg [ASL_TS_W-1:0] lane_low_s9;
-
-  always @(posedge clk) begin
-    if (lane_valid_s8) begin
-      lane_marked_s9 <= flt_mark_s8;
-      lane_run_ts_s9 <= flt_mark_ts_s8;
-      lane_low_s9    <= lane_low_s8;
-    end
-  end
-
-  wire [ASL_TS_W-1:0] lane_run_age_s9 = lane_marked_s9
-      ? lane_ts_s9 - lane_run_ts_s9 : {ASL_TS_W{1'b0}};
-  wire [ASL_TS_W-1:0] lane_gap_s9 = lane_ts_s9 - lane_low_s9;
-  wire [ASL_TS_W-1:0] lane_own_gap_s9 = LANE_ADAPT ? lane_ts_s9 - lane_low_g_s9 : lane_gap_s9;
-
-  reg [ASL_TS_W-1:0] lane_run_age_s10;
-  reg [ASL_TS_W-1:0] lane_gap_s10;
-  reg [ASL_TS_W-1:0] lane_own_gap_s10;
-
-  always @(posedge clk) begin
-    if (lane_stage_valid[9]) begin
-      lane_run_age_s10 <= lane_run_age_s9;
-      lane_gap_s10     <= lane_gap_s9;
-      lane_own_gap_s10 <= lane_own_gap_s9;
-    end
-  end
-
-  wire [LANE_SUM_W-1:0] lane_sum_keep_s10 = {1'b0, lane_run_age_s10} + {1'b0, lane_own_gap_s10};
-  wire [LANE_SUM_W-1:0] lane_sum_held_s10 = {1'b0, lane_run_age_s10} + {1'b0, lane_gap_s10};
-  wire [ASL_TS_W-1:0] lane_clear_age_s10 = lane_gap_s10 > LANE_CLEAR_MIN
-      ? lane_gap_s10 : LANE_CLEAR_MIN;
-
-  reg [LANE_SUM_W-1:0] lane_sum_keep_s11;
-  reg [LANE_SUM_W-1:0] lane_sum_held_s11;
-  reg [ASL_TS_W-1:0] lane_clear_age_s11;
-
-  always @(posedge clk) begin
-    if (lane_stage_valid[10]) begin
-      lane_sum_keep_s11  <= lane_sum_keep_s10;
-      lane_sum_held_s11  <= lane_sum_held_s10;
-      lane_clear_age_s11 <= lane_clear_age_s10;
-    end
-  end
-
-  wire [ASL_TS_W-1:0] lane_limit_keep_s11 = lane_sum_keep_s11 > {1'b0, lane_clear_age_s11}
-      ? lane_clear_age_s11 : lane_sum_keep_s11[ASL_TS_W-1:0];
-  wire [ASL_TS_W-1:0] lane_limit_held_s11 = lane_sum_held_s11 > {1'b0, lane_clear_age_s11}
-      ? lane_clear_age_s11 : lane_sum_held_s11[ASL_TS_W-1:0];
-
-  wire [2*ASL_TS_W-1:0] lane_limits_s11 = {lane_limit_keep_s11, lane_limit_held_s11};
-  wire [2*ASL_TS_W-1:0] lane_limits_s13;
-
-  asl_lane_delay #(
-      .WIDTH (2 * ASL_TS_W),
-      .STAGES(2)
-  ) u_delay_limits_s13 (
-      .clk     (clk),
-      .stage_en(lane_stage_valid[12:11]),
-      .data_in (lane_limits_s11),
-      .data_out(lane_limits_s13)
+  asl_lane_limit #(
+      .ADAPT(LANE_ADAPT)
+  ) u_limit (
+      .clk          (clk),
+      .stage_en     (lane_stage_valid[13:8]),
+      .marked_s8    (flt_mark_s8),
+      .run_ts_s8    (flt_mark_ts_s8),
+      .low_s8       (lane_low_s8),
+      .ts_s9        (lane_ts_s9),
+      .low_g_s9     (lane_low_g_s9),
+      .ts_s13       (lane_ts_s13),
+      .low_keep_s14 (lane_low_keep_s14),
+      .wrap_keep_s14(lane_wrap_keep_s14),
+      .low_held_s14 (lane_low_held_s14),
+      .wrap_held_s14(lane_wrap_held_s14)
   );
-
-  wire [ASL_TS_W-1:0] lane_limit_keep_s13;
-  wire [ASL_TS_W-1:0] lane_limit_held_s13;
-
-  assign {lane_limit_keep_s13, lane_limit_held_s13} = lane_limits_s13;
-
-  // The borrow out of now - limit is the wrap flag.
-  wire [ASL_TS_W:0] lane_low_keep_s13 = {1'b0, lane_ts_s13} - {1'b0, lane_limit_keep_s13};
-  wire [ASL_TS_W:0] lane_low_held_s13 = {1'b0, lane_ts_s13} - {1'b0, lane_limit_held_s13};
-
-  reg [ASL_TS_W-1:0] lane_low_keep_s14;
-  reg lane_wrap_keep_s14;
-  reg [ASL_TS_W-1:0] lane_low_held_s14;
-  reg lane_wrap_held_s14;
-
-  always @(posedge clk) begin
-    if (lane_stage_valid[13]) begin
-      lane_low_keep_s14  <= lane_low_keep_s13[ASL_TS_W-1:0];
-      lane_wrap_keep_s14 <= lane_low_keep_s13[ASL_TS_W];
-      lane_low_held_s14  <= lane_low_held_s13[ASL_TS_W-1:0];
-      lane_wrap_held_s14 <= lane_low_held_s13[ASL_TS_W];
-    end
-  end
 
   // ---------------------------------------------------------------- stage s15 entry
   wire lane_e15_contended = lane_ent_s15[ASL_ENT_CON_BIT];
