@@ -1,5 +1,5 @@
 // ============================================================================
-// asl_flt_mark.v : drop marks and run times of one lane's flowlet store
+// asl_flt_mark.v : drop marks and run times of one lane's store
 // ============================================================================
 
 module asl_flt_mark (

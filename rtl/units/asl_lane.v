@@ -776,10 +776,11 @@ module asl_lane (
 
   // ---------------------------------------------------------------- stage s15 class
   // Fresh is the test against G, keep the one against the own limit and
-  // held the one against the other limit. Both limits are at least G and
-  // GAP and equal them when the index is not marked, so one rule gives the
-  // class of section 5.3 and the fallback of an uncovered or marked start.
-  // A matching tag whose path is no member is a collision only when fresh.
+  // held the one against the other limit. The own limit is never below G
+  // and the other never below GAP, and they are G and GAP when the index is
+  // not marked, so one rule gives both the class of section 5.3 and the
+  // fallback of an uncovered or marked start. A matching tag whose path is
+  // no member is a collision only when fresh.
   wire lane_fresh_s15 = lane_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
   wire lane_keep_s15 = lane_fwd_s15 ? lane_keep_fw_s15 : lane_keep_st_s15;
   wire lane_held_s15 = lane_fwd_s15 ? lane_held_fw_s15 : lane_held_st_s15;
@@ -792,6 +793,7 @@ module asl_lane (
   wire lane_collision_s15 = (lane_held_s15 & ~lane_tag_hit_s15)
       | (lane_fresh_s15 & lane_tag_hit_s15 & ~lane_member_s15);
   assign lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;
+
   // ---------------------------------------------------------------- stage s15 decision
   wire lane_hash_none_s15 = chg_hash_kind_s15 == ASL_KIND_NOPATH;
   wire [ASL_UPLINK_W-1:0] lane_hash_path_s15 =
