@@ -56,6 +56,11 @@ std::string describe(const DescTrace& trace) {
   if (trace.tracked && used > 0 && used < static_cast<int>(sizeof(text)))
     used += snprintf(text + used, sizeof(text) - used, " held=%d older=%d covered=%d marked=%d fallback=%d",
                      trace.held, trace.older, trace.covered, trace.marked, trace.fallback);
+  if (trace.tracked && trace.marked && used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used, " M=%u r=%u", trace.run_time, trace.run_age);
+  if (trace.tracked && trace.fallback && used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used, " own_limit=%u other_limit=%u", trace.own_limit,
+                     trace.other_limit);
   if (used > 0 && used < static_cast<int>(sizeof(text)))
     snprintf(text + used, sizeof(text) - used, " -> uplink=%u kind=%s", trace.result.uplink,
              kinds[trace.result.kind & 7]);
@@ -528,12 +533,11 @@ void Model::classify_descriptors(int64_t t) {
     }
     const Entry& entry = flight.before;
 
-    // the flow's own entry is judged by G, another flow's by GAP, each with
-    // one quantum more for the timestamp that a hit leaves behind (section 5.3)
+    // the flow's own entry is judged by G, another flow's by GAP (section 5.3)
     const int64_t age = (trace.tq - entry.ts) & 0xFFF;
     trace.age    = static_cast<uint32_t>(age);
-    bool fresh   = entry.valid && age <= static_cast<int64_t>(trace.gap) + 1;
-    bool held    = entry.valid && age <= static_cast<int64_t>(trace.gap_reg) + 1;
+    bool fresh   = entry.valid && age <= static_cast<int64_t>(trace.gap);
+    bool held    = entry.valid && age <= static_cast<int64_t>(trace.gap_reg);
     bool tag_eq  = entry.tag == flight.tag;
     bool up      = (trace.snap >> entry.path) & 1;
     bool member  = (trace.members >> entry.path) & 1;
@@ -548,7 +552,8 @@ void Model::classify_descriptors(int64_t t) {
                                             : kClassStart;
 
     // cover and marks; a start whose write may be lost takes the path its
-    // entry gives without the age, so the flow's next packet finds it again
+    // entry gives, aged from the first drop of the mark's run, so the flow's
+    // next packet finds it again (section 5.11)
     trace.older = 0;
     for (int back = 1; back <= kCoverSpan; back++) {
       const Flight& older = flight_[slot(t - back)][lane];
@@ -556,10 +561,14 @@ void Model::classify_descriptors(int64_t t) {
     }
     trace.covered = trace.held + trace.older <= kWbufDepth - 1;
     if (trace.cls == kClassStart && (!trace.covered || trace.marked)) {
-      trace.fallback = true;
-      if (entry.valid && tag_eq && member && up)
+      const uint32_t clear_age = sweep_clear_age(trace.gap_reg);
+      const uint32_t run       = trace.marked ? trace.run_age : 0;
+      trace.fallback    = true;
+      trace.own_limit   = std::min(run + trace.gap, clear_age);
+      trace.other_limit = std::min(run + trace.gap_reg, clear_age);
+      if (entry.valid && age <= trace.own_limit && tag_eq && member && up)
         trace.cls = kClassHit;
-      else if (entry.valid && !tag_eq)
+      else if (entry.valid && age <= trace.other_limit && !tag_eq)
         trace.cls = kClassCollision;
     }
 
@@ -687,7 +696,7 @@ void Model::finish_descriptors(int64_t t) {
       Entry entry = flight.before;
       bool write  = false;
       if (trace.cls == kClassHit) {
-        if (trace.age >= kHitWriteAge) {
+        if (((entry.ts ^ trace.tq) & 0xFFF) != 0) {
           entry.ts = trace.tq;
           write    = true;
         }
@@ -787,6 +796,10 @@ void Model::run_wbuf() {
     Flight& look      = flight_[slot(t)][lane];
     if (t >= 0 && look.valid && look.trace.t == t && look.trace.tracked) {
       look.trace.marked = marked(lane, look.index);
+      if (look.trace.marked) {
+        look.trace.run_time = run_time(lane, look.index);
+        look.trace.run_age  = (static_cast<uint32_t>(look.trace.tq) - look.trace.run_time) & 0xFFF;
+      }
       bool forwarded = false;
       for (int back = 1; back <= kForwardSpan; back++) {
         const Flight& older = flight_[slot(t - back)][lane];
@@ -819,7 +832,8 @@ void Model::run_wbuf() {
       if (merge < 0 && take < 0) {
         push = false;
         wbuf_drops_due_++;
-        marks_[lane].dropped.push_back(done.index);
+        marks_[lane].dropped.push_back(
+            Marks::Drop{done.index, static_cast<uint32_t>(done.trace.tq) & 0xFFF, marked(lane, done.index)});
         dropped_.push_back({w, lane});
         if (dropped_.size() > 65536) dropped_.pop_front();
       }
@@ -912,11 +926,10 @@ void Model::run_sweeper() {
           // the power-up row of cycle 1 is unknown, and its write lands before the first clear
           bool old_enough = c >= kClearFirst && engine.entry.valid &&
                             ((engine.read_stamp - static_cast<uint32_t>(engine.entry.ts)) & 0xFFF) > age_max;
-          bool kept_mark  = marked(lane, index);
-          bool expired    = old_enough && !engine.bad && !kept_mark;
+          bool expired    = old_enough && !engine.bad;
           if (old_enough && engine.bad) sweeper.bad_skips.push_back({c, static_cast<uint32_t>(index)});
-          if (old_enough && !engine.bad && kept_mark)
-            sweeper.mark_skips.push_back({c, static_cast<uint32_t>(index)});
+          if (expired && marked(lane, index))
+            sweeper.marked_expiries.push_back({c, static_cast<uint32_t>(index)});
           if (expired)
             engine.state = kSweepWrite;
           else
@@ -964,9 +977,11 @@ void Model::run_marks() {
       lane.current.fill(0);
       lane.rolled = now;
     }
-    for (uint32_t index : lane.dropped) {
-      const uint32_t bit = (index >> 3) & (kMarkBits - 1);
+    // only the first drop of a run sets the run time
+    for (const Marks::Drop& drop : lane.dropped) {
+      const uint32_t bit = (drop.index >> 3) & (kMarkBits - 1);
       lane.current[bit / 64] |= 1ull << (bit % 64);
+      if (!drop.marked) lane.run[bit] = static_cast<uint16_t>(drop.stamp);
     }
     lane.dropped.clear();
   }

@@ -26,7 +26,6 @@ constexpr int kLatency     = 16;
 constexpr int kPickLatency = 6;
 constexpr int kInitCycles  = 2048;
 constexpr int kFltEntries  = 16384;
-constexpr int kHitWriteAge = 2;  // a hit rewrites ts only at this age or more (section 5.4)
 constexpr int kCtbQueues   = 64;
 constexpr int kCtbQueueMax = 4;
 constexpr int kCtbScrubSpacing = 8;  // cycle c is a scrub cycle when c mod 8 is 7
@@ -72,7 +71,7 @@ constexpr int kResetSweepWrites = kLanes * kBanks;
 constexpr int kClearAgeMin      = 2047;
 
 // clear age A and pass limit L of a GAP value, in quanta
-constexpr uint32_t sweep_clear_age(uint32_t gap) { return gap + 1 > kClearAgeMin ? gap + 1 : kClearAgeMin; }
+constexpr uint32_t sweep_clear_age(uint32_t gap) { return gap > kClearAgeMin ? gap : kClearAgeMin; }
 constexpr int sweep_limit(uint32_t gap) { return static_cast<int>((4095 - sweep_clear_age(gap)) / 2); }
 
 // -------------------------------------------------------------- cover and drop marks
@@ -389,7 +388,11 @@ struct DescTrace {
   int      older    = 0;      // tracked descriptors of the lane in t-9 to t-1
   bool     covered  = true;
   bool     marked   = false;  // in cycle t+3
+  uint32_t run_time = 0;      // M[m] in cycle t+3, when marked
+  uint32_t run_age  = 0;      // r = (T - M[m]) mod 4096, when marked
   bool     fallback = false;  // classified again by the fallback rules
+  uint32_t own_limit   = 0;   // fallback age limits, when fallback
+  uint32_t other_limit = 0;
 
   // weight vector of cycle t+7, remap and tie state
   WeightRegs weight{};
@@ -527,15 +530,24 @@ class Model {
   const std::vector<std::pair<int64_t, uint32_t>>& sweep_bad_skips(int lane) const {
     return sweep_[lane].bad_skips;
   }
-  // Check cycles that found an entry expired but for its mark, with its index
+  // Check cycles that found an entry expired while its index was marked,
+  // with the index; marks do not hold back the clear
+  const std::vector<std::pair<int64_t, uint32_t>>& sweep_marked_expiries(int lane) const {
+    return sweep_[lane].marked_expiries;
+  }
+  // older name of sweep_marked_expiries, still read by the sweep_wrap_pass test
   const std::vector<std::pair<int64_t, uint32_t>>& sweep_mark_skips(int lane) const {
-    return sweep_[lane].mark_skips;
+    return sweep_marked_expiries(lane);
   }
 
-  // drop marks (section 5.11): whether an index is marked in this cycle, and
-  // the timestamp of the last roll-over
+  // drop marks (section 5.11): whether an index is marked in this cycle, the
+  // timestamp of the last roll-over, and the run time M[m] of an index's bit,
+  // which has a meaning only while the index is marked
   bool     marked(int lane, uint32_t index) const;
   uint32_t mark_rollover(int lane) const { return marks_[lane].rolled; }
+  uint32_t run_time(int lane, uint32_t index) const {
+    return marks_[lane].run[(index >> 3) & (kMarkBits - 1)];
+  }
 
   // uplink weights (section 6.5): the registers now, and the vector in
   // cycle c, for c from the last reset on
@@ -642,14 +654,22 @@ class Model {
     int64_t overs   = 0;
     int64_t restart_overs = 0;
     std::vector<std::pair<int64_t, uint32_t>> bad_skips;   // Check cycle and index
-    std::vector<std::pair<int64_t, uint32_t>> mark_skips;  // likewise
+    std::vector<std::pair<int64_t, uint32_t>> marked_expiries;  // likewise
   };
 
   struct Marks {
     std::array<uint64_t, kMarkBits / 64> current{};
     std::array<uint64_t, kMarkBits / 64> previous{};
-    uint32_t rolled = 0;               // R
-    std::vector<uint32_t> dropped;     // indices dropped this cycle
+    std::array<uint16_t, kMarkBits> run{};  // M, never cleared
+    uint32_t rolled = 0;                    // R
+    // index and descriptor timestamp of the drops of this cycle, and whether
+    // the index was marked in this cycle
+    struct Drop {
+      uint32_t index  = 0;
+      uint32_t stamp  = 0;
+      bool     marked = false;
+    };
+    std::vector<Drop> dropped;
   };
 
   struct WbufSlot {
