@@ -653,7 +653,7 @@ class Model {
     int64_t writes  = 0;
     int64_t overs   = 0;
     int64_t restart_overs = 0;
-    std::vector<std::pair<int64_t, uint32_t>> bad_skips;   // Check cycle and index
+    std::vector<std::pair<int64_t, uint32_t>> bad_skips;        // Check cycle and index
     std::vector<std::pair<int64_t, uint32_t>> marked_expiries;  // likewise
   };
 
