@@ -959,9 +959,9 @@ void Model::run_sweeper() {
 }
 
 // -------------------------------------------------------------- drop marks
-// Roll-over and the marks of this cycle's drops take effect from the next
-// cycle, after the lookups and the sweeper have tested the marks of this one
-// (section 5.11).
+// Roll-over, the marks of this cycle's drops and their run times take effect
+// from the next cycle, after the lookups, the drops and the sweeper have
+// tested the marks of this one (section 5.11).
 void Model::run_marks() {
   const int64_t c = cycle_;
   if (!flowlet_) return;
