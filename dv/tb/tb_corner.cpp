@@ -1406,13 +1406,13 @@ bool test_cong_cases(Env& env) {
   return bench.finish();
 }
 
-// -------------------------------------------------------------- timestamp lag
+// -------------------------------------------------------------- class edges
 // Phase writes: one flow of lane 0 at ages 0, 1, 2, 1 and 2 of its stored
 // timestamp, with FLT_WRITES read between the packets. Phases GAP 6 and GAP
-// 3072: a flow back at age G + 1 keeps its path and one at G + 2 starts, and
-// a flow of the same index and another tag at age GAP + 1 collides and at
-// GAP + 2 starts. At GAP 3072 the sweeper of lane 3 reads one entry at age
-// 3073, which it leaves, and another at age 3074, which it clears.
+// 3072: a flow back at age G keeps its path and one at G + 1 starts, and a
+// flow of the same index and another tag at age GAP collides and at GAP + 1
+// starts. At GAP 3072 the sweeper of lane 3 reads one entry at age 3072,
+// which it leaves, and another at age 3073, which it clears.
 namespace {
 
 constexpr int kLagQuantum = ASL_QUANTUM_MIN;
@@ -1440,8 +1440,8 @@ LagCounts lag_counts(Bench& bench) {
   return {bench.counter(asl::kCntStarts), bench.counter(asl::kCntHits), bench.counter(asl::kCntCollisions)};
 }
 
-// A flow back at G + 1 and G + 2, and a second flow of the same index at
-// GAP + 1 and GAP + 2, on lanes 0 to 2. other_starts counts the starts of
+// A flow back at G and G + 1, and a second flow of the same index at GAP
+// and GAP + 1, on lanes 0 to 2. other_starts counts the starts of
 // packets planned elsewhere in the span. Returns the next free flow id.
 int lag_edges(Bench& bench, uint32_t gap, int flow_id, uint32_t other_starts) {
   Env& env = bench.env;
@@ -1471,12 +1471,12 @@ int lag_edges(Bench& bench, uint32_t gap, int flow_id, uint32_t other_starts) {
   bench.send(far_first, 0, owner_far_key, 1, 5, owner_far);
 
   // returns at the edges; the owners follow their partners in the same quantum
-  bench.send(at_age(keep_first, gap + 1), 0, keep_key, 1, 5, keep);
-  bench.send(at_age(late_first, gap + 2), 1, late_key, 1, 5, late);
-  const int64_t near_back = at_age(near_first, gap + 1) - 4;
+  bench.send(at_age(keep_first, gap), 0, keep_key, 1, 5, keep);
+  bench.send(at_age(late_first, gap + 1), 1, late_key, 1, 5, late);
+  const int64_t near_back = at_age(near_first, gap) - 4;
   bench.send(near_back, 2, partner_near_key, 1, 5, partner_near);
   bench.send(near_back + 6, 2, owner_near_key, 1, 5, owner_near);
-  const int64_t far_back = at_age(far_first, gap + 2) - 4;
+  const int64_t far_back = at_age(far_first, gap + 1) - 4;
   bench.send(far_back, 0, partner_far_key, 1, 5, partner_far);
   bench.send(far_back + 6, 0, owner_far_key, 1, 5, owner_far);
   bench.send(far_back + 11, 0, partner_far_key, 1, 5, partner_far);
@@ -1501,39 +1501,39 @@ int lag_edges(Bench& bench, uint32_t gap, int flow_id, uint32_t other_starts) {
                 label + " " + what + ": model class " + class_text(seen) + ", expected " + names[cls & 3]);
   };
 
-  // G + 1: kept, and the hit rewrites the timestamp
+  // G: kept, and the hit rewrites the timestamp
   const Seen* keep_one = bench.nth(keep, 0);
   const Seen* keep_two = bench.nth(keep, 1);
   bench.expect_start(keep_one, bench.members[1], label + " first packet of the kept flow");
-  if (keep_one) bench.expect_keep(keep_two, keep_one->uplink, label + " flow back at age G + 1");
-  expect_class(keep_two, asl::kClassHit, "flow back at age G + 1");
-  expect_age(keep_two, gap + 1, "flow back at age G + 1");
-  expect_gap(keep_two, "flow back at age G + 1");
-  bench.check(keep_two && keep_two->trace.wrote, label + " hit at age G + 1 wrote no timestamp in the model");
+  if (keep_one) bench.expect_keep(keep_two, keep_one->uplink, label + " flow back at age G");
+  expect_class(keep_two, asl::kClassHit, "flow back at age G");
+  expect_age(keep_two, gap, "flow back at age G");
+  expect_gap(keep_two, "flow back at age G");
+  bench.check(keep_two && keep_two->trace.wrote, label + " hit at age G wrote no timestamp in the model");
 
-  // G + 2: a new flowlet
+  // G + 1: a new flowlet
   const Seen* late_two = bench.nth(late, 1);
-  bench.expect_start(late_two, bench.members[1], label + " flow back at age G + 2");
-  expect_class(late_two, asl::kClassStart, "flow back at age G + 2");
-  expect_age(late_two, gap + 2, "flow back at age G + 2");
-  expect_gap(late_two, "flow back at age G + 2");
+  bench.expect_start(late_two, bench.members[1], label + " flow back at age G + 1");
+  expect_class(late_two, asl::kClassStart, "flow back at age G + 1");
+  expect_age(late_two, gap + 1, "flow back at age G + 1");
+  expect_gap(late_two, "flow back at age G + 1");
 
-  // GAP + 1, another tag: a collision on the hash path, the owner keeps its entry
+  // GAP, another tag: a collision on the hash path, the owner keeps its entry
   const Seen* near_owner   = bench.nth(owner_near, 0);
   const Seen* near_partner = bench.nth(partner_near, 0);
   bench.expect_path(near_partner, bench.expected_hash(1, bench.hash(partner_near_key), ~0ull),
-                    label + " other flow of the index at age GAP + 1 takes its hash path");
-  expect_class(near_partner, asl::kClassCollision, "other flow of the index at age GAP + 1");
-  expect_age(near_partner, gap + 1, "other flow of the index at age GAP + 1");
+                    label + " other flow of the index at age GAP takes its hash path");
+  expect_class(near_partner, asl::kClassCollision, "other flow of the index at age GAP");
+  expect_age(near_partner, gap, "other flow of the index at age GAP");
   if (near_owner)
     bench.expect_keep(bench.nth(owner_near, 1), near_owner->uplink, label + " owner back after the collision");
 
-  // GAP + 2, another tag: a start that takes the entry over
+  // GAP + 1, another tag: a start that takes the entry over
   const Seen* far_owner   = bench.nth(owner_far, 1);
   const Seen* far_partner = bench.nth(partner_far, 0);
-  bench.expect_start(far_partner, bench.members[1], label + " other flow of the index at age GAP + 2");
-  expect_class(far_partner, asl::kClassStart, "other flow of the index at age GAP + 2");
-  expect_age(far_partner, gap + 2, "other flow of the index at age GAP + 2");
+  bench.expect_start(far_partner, bench.members[1], label + " other flow of the index at age GAP + 1");
+  expect_class(far_partner, asl::kClassStart, "other flow of the index at age GAP + 1");
+  expect_age(far_partner, gap + 1, "other flow of the index at age GAP + 1");
   bench.expect_path(far_owner, bench.expected_hash(1, bench.hash(owner_far_key), ~0ull),
                     label + " owner back after the takeover collides");
   expect_class(far_owner, asl::kClassCollision, "owner back after the takeover");
@@ -1547,7 +1547,7 @@ int lag_edges(Bench& bench, uint32_t gap, int flow_id, uint32_t other_starts) {
   bench.check(starts == 6 && hits == 3 && collisions == 2,
               label + " STARTS +" + std::to_string(starts) + ", HITS +" + std::to_string(hits) + ", COLLISIONS +" +
                   std::to_string(collisions) + ", expected +6, +3 and +2");
-  printf("ts_lag GAP %u: G + 1 %s, G + 2 %s, other tag at GAP + 1 %s then owner %s, at GAP + 2 %s then owner %s\n",
+  printf("class_edge GAP %u: G %s, G + 1 %s, other tag at GAP %s then owner %s, at GAP + 1 %s then owner %s\n",
          gap, bench.describe(keep_two).c_str(), bench.describe(late_two).c_str(),
          bench.describe(near_partner).c_str(), bench.describe(bench.nth(owner_near, 1)).c_str(),
          bench.describe(far_partner).c_str(), bench.describe(far_owner).c_str());
@@ -1567,7 +1567,7 @@ int64_t next_row_read(Env& env, int lane, uint32_t index, int64_t limit) {
     if (before && !now && env.model().sweep_row(lane, bank) == row) return env.cycle() - 1;
     before = now;
   }
-  env.fail("ts_lag: no sweeper read of lane " + std::to_string(lane) + " index " + std::to_string(index) +
+  env.fail("class_edge: no sweeper read of lane " + std::to_string(lane) + " index " + std::to_string(index) +
            " by cycle " + std::to_string(limit));
   return -1;
 }
@@ -1583,8 +1583,8 @@ bool entry_valid(Bench& bench, int lane, uint32_t index) {
 
 }  // namespace
 
-bool test_ts_lag(Env& env) {
-  Bench bench(env, "ts_lag");
+bool test_class_edge(Env& env) {
+  Bench bench(env, "class_edge");
   bring_up(bench);
   if (!need_flowlet(bench)) return bench.finish();
 
@@ -1602,15 +1602,13 @@ bool test_ts_lag(Env& env) {
     const Key key  = bench.new_key(0);
     const int64_t first = first_cycle_with_quanta(env.cycle() + 40, kLagQuantum,
                                                   quanta_at(env.cycle() + 40, kLagQuantum) + 1) + 1;
+    // every hit in a new quantum writes, so each age is taken from the packet before
     const std::array<uint32_t, 5> ages{0, 1, 2, 1, 2};
-    const std::array<bool, 5> writes{false, false, true, false, true};
+    const std::array<bool, 5> writes{false, true, true, true, true};
     std::array<int64_t, 6> sent{};
     sent[0] = first;
     sent[1] = first + 2;
-    sent[2] = at_age(first, 1) - 2;
-    sent[3] = at_age(first, 2) - 2;
-    sent[4] = at_age(sent[3], 1) - 2;
-    sent[5] = at_age(sent[3], 2) - 2;
+    for (int i = 1; i < 5; i++) sent[i + 1] = at_age(sent[i], ages[i]) - 2;
     for (int64_t t : sent) bench.send(t, 0, key, 1, 3, flow);
 
     // FLT_WRITES before the flow and after each hit. A write of a packet
@@ -1642,7 +1640,7 @@ bool test_ts_lag(Env& env) {
                       ", expected " + std::to_string(writes[i]));
       row += " " + std::to_string(ages[i]) + (seen_packet && seen_packet->trace.wrote ? "w" : "-");
     }
-    const std::array<uint32_t, 5> want{1, 1, 2, 2, 3};
+    const std::array<uint32_t, 5> want{1, 2, 3, 4, 5};
     std::string counts;
     for (int i = 0; i < 5; i++) {
       counts += " " + std::to_string(seen[i] - base);
@@ -1650,7 +1648,7 @@ bool test_ts_lag(Env& env) {
                                                  " after the hit at age " + std::to_string(ages[i]) + " (t=" +
                                                  std::to_string(sent[i + 1]) + "), expected +" + std::to_string(want[i]));
     }
-    printf("ts_lag writes: ages of the hits (w a write in the model):%s, FLT_WRITES after each hit:%s\n",
+    printf("class_edge writes: ages of the hits (w a write in the model):%s, FLT_WRITES after each hit:%s\n",
            row.c_str(), counts.c_str());
   }
 
@@ -1665,7 +1663,8 @@ bool test_ts_lag(Env& env) {
 
   // sweeper rows of lane 3, read every pass at a fixed cycle while the lane is quiet
   const int lane = 3;
-  const uint32_t clear_age = asl::sweep_clear_age(ASL_GAP_MAX);
+  // A = max(GAP, 2047) from section 5.8, not from the model
+  const uint32_t clear_age = std::max<uint32_t>(ASL_GAP_MAX, asl::kClearAgeMin);
   struct Planted {
     uint32_t index;
     uint32_t age;
@@ -1723,7 +1722,7 @@ bool test_ts_lag(Env& env) {
     const bool valid    = entry_valid(bench, lane, entry.index);
     const uint32_t writes = read_in_cycle(env, writes_addr, read + 12) - writes_before;
     const bool cleared  = entry.age > clear_age;
-    printf("ts_lag sweeper: index %u written at t=%lld, read in cycle %lld (planned %lld) at age %u, clear age %u, "
+    printf("class_edge sweeper: index %u written at t=%lld, read in cycle %lld (planned %lld) at age %u, clear age %u, "
            "valid after the visit %d, FLT_WRITES +%u\n",
            entry.index, static_cast<long long>(sent ? sent->t : -1), static_cast<long long>(read),
            static_cast<long long>(entry.read), age, clear_age, valid, writes);

@@ -10,7 +10,7 @@ class Env;
 bool test_review_cases(Env& env);
 bool test_idle_wrap(Env& env);
 bool test_gap_phase(Env& env);
-bool test_ts_lag(Env& env);
+bool test_class_edge(Env& env);
 bool test_seed_flush(Env& env);
 bool test_shadow_flush(Env& env);
 bool test_member_loss(Env& env);

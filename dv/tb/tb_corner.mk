@@ -8,7 +8,7 @@ FLOWLET_BUILDS := full hash_flowlet
 $(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,review_cases,$(b),120,23)))
 $(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,idle_wrap,$(b),300,31)))
 $(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,gap_phase,$(b),120,43)))
-$(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,ts_lag,$(b),300,337)))
+$(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,class_edge,$(b),300,337)))
 $(foreach b,$(FLOWLET_BUILDS),$(eval $(call TB_TEST,seed_flush,$(b),120,47)))
 $(foreach b,$(BUILDS),$(eval $(call TB_TEST,shadow_flush,$(b),120,53)))
 $(foreach b,$(BUILDS),$(eval $(call TB_TEST,member_loss,$(b),120,67)))

@@ -306,12 +306,15 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
     uint64_t limit = static_cast<uint64_t>(trace->gap) << q_hist_[t % kHist];
     if (usable && ns - prev.ns < limit && uplink != prev.uplink) {
       stats_.flow_pairs++;
-      // A remapped flow is spread by the total weight of the live members,
-      // so a new status or weight vector may move it (section 6.4).
+      // A remap divides by the total weight of the live members, so a new
+      // status or weight vector may move a flow that no entry holds: an
+      // untracked one or a collision (section 6.4). A tracked start keeps
+      // its path in its entry.
+      const bool unstored = prev.kind == asl::kRemap && (!prev.tracked || prev.cls == asl::kClassCollision);
       bool excused = init_between || commit_between || raised_between ||
                      uplink_down_between(prev.uplink, prev.t + 7, t + 7) ||
-                     (prev.kind == asl::kRemap && status_change_between(prev.t + 7, t + 7)) ||
-                     (prev.kind == asl::kRemap && weight_change_between(prev.t + 7, t + 7));
+                     (unstored && status_change_between(prev.t + 7, t + 7)) ||
+                     (unstored && weight_change_between(prev.t + 7, t + 7));
       if (excused)
         stats_.flow_pairs_excused++;
       else
@@ -319,7 +322,8 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
              std::to_string(prev.uplink) + " (t=" + std::to_string(prev.t) + ") to " +
              std::to_string(uplink) + " within the gap with its path up (" +
              std::to_string(ns - prev.ns) + " ns apart, gap " + std::to_string(limit) +
-             " ns, previous kind " + std::to_string(prev.kind) + ") | " + asl::describe(*trace));
+             " ns, previous kind " + std::to_string(prev.kind) + " class " + std::to_string(prev.cls) +
+             (prev.tracked ? "" : " untracked") + ") | " + asl::describe(*trace));
     } else if (usable && ns - prev.ns < limit) {
       stats_.flow_pairs++;
     }
@@ -331,7 +335,7 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
       fail("member loss: flow on live slot member " + std::to_string(prev.uplink) +
            " moved to " + std::to_string(uplink) + " | " + asl::describe(*trace));
   }
-  flows_[flow] = LastDecision{t, ns, uplink, kind, trace->group, trace->tracked};
+  flows_[flow] = LastDecision{t, ns, uplink, kind, trace->group, trace->tracked, trace->cls};
 }
 
 void Env::record_cycle(const CycleIn& in) {

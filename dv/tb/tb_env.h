@@ -248,6 +248,7 @@ class Env {
     uint8_t kind;
     uint8_t group;
     bool tracked;
+    uint8_t cls;
   };
   std::map<FlowKey, LastDecision> flows_;
 };

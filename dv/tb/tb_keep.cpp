@@ -311,7 +311,8 @@ int64_t plant_after_read(VisitWatch& watch, int lane, const Key& key) {
 }
 
 // A dropped write of another index with the same bits [10:3] would mark the
-// planted entry and hold back its clear, so the load keeps off those indices.
+// planted entry and send its next packet through the fallback, so the load
+// keeps off those indices.
 void reserve_mark_aliases(sweep::SweepBench& bench, int lane, uint32_t index) {
   const uint32_t bits = index & 0x7F8;
   for (uint32_t high = 0; high < 8; high++)
@@ -357,8 +358,9 @@ bool wait_last_rows(sweep::SweepBench& bench, int lane, int bank) {
 // about 950 quanta by a load on another bank, and the next pass holds Y's
 // bank for 750 quanta, so the next visit falls late in that pass, near
 // A + 2L, and must clear Y. Phase mark: entry Z on lane 2 is visited past
-// the clear age while its index is marked by a dropped write, and must stay
-// valid, so its next packet keeps its path. The design's bank words are read
+// the clear age while its index is marked by a dropped write, and must be
+// cleared all the same, so its next packet starts on the hash path by the
+// fallback. The design's bank words are read
 // after each visit, and every decision, SWEEP_OVR and FLT_WRITES are
 // compared with the model.
 bool test_sweep_wrap_pass(Env& env) {
@@ -511,27 +513,33 @@ bool test_sweep_wrap_pass(Env& env) {
       else
         bench.send(burst + i, lane, bench.key_on(lane, other));
     }
-    const size_t skips = env.model().sweep_mark_skips(lane).size();
-    const Visit next   = watch.visit();
+    const size_t expiries = env.model().sweep_mark_skips(lane).size();
+    const Visit next      = watch.visit();
     if (next.read < 0) return env.finish(name);
+    const bool marked  = env.model().marked(lane, index);
     const int64_t back = bench.send(next.read + kReturn, lane, key);
     bench.settle();
-    bool skipped = false;
-    for (size_t i = skips; i < env.model().sweep_mark_skips(lane).size(); i++)
-      if (env.model().sweep_mark_skips(lane)[i].second == index) skipped = true;
+    bool expired = false;
+    for (size_t i = expiries; i < env.model().sweep_mark_skips(lane).size(); i++)
+      if (env.model().sweep_mark_skips(lane)[i].second == index) expired = true;
     const asl::DescTrace* trace = bench.trace_of(back, lane);
-    printf("sweep_wrap_pass mark: marker dropped %d, Z visited at age %u in cycle %lld, model skip %d, valid after "
-           "the visit %d, Z back at t=%lld class %d fallback %d kind %d, model kind %d\n",
-           env.model().write_dropped(marked_t, lane), next.age, static_cast<long long>(next.read), skipped,
+    printf("sweep_wrap_pass mark: marker dropped %d, Z visited at age %u in cycle %lld, model expiry while marked "
+           "%d, valid after the visit %d, Z back at t=%lld class %d fallback %d kind %d, model kind %d\n",
+           env.model().write_dropped(marked_t, lane), next.age, static_cast<long long>(next.read), expired,
            next.valid, static_cast<long long>(back), bench.class_of(back, lane), trace ? trace->fallback : -1,
            bench.kind_of(back, lane), trace ? trace->result.kind : -1);
     if (!env.model().write_dropped(marked_t, lane))
       env.fail("mark: the model keeps the marker's write, so the plan missed its case");
-    if (next.age <= clear_age || !skipped)
+    if (next.age <= clear_age || !expired || !marked)
       env.fail("mark: the model did not find Z expired and marked at the visit, so the plan missed its case");
-    if (!next.valid) env.fail("mark: Z cleared by the visit in cycle " + std::to_string(next.read) + " while marked");
-    if (!trace || trace->cls != asl::kClassHit || trace->result.kind != asl::kKeep)
-      env.fail("mark: Z's return at t=" + std::to_string(back) + " is not a kept hit in the model");
+    if (next.valid)
+      env.fail("mark: Z still valid after the visit in cycle " + std::to_string(next.read) + " at age " +
+               std::to_string(next.age) + ", past the clear age, because its index is marked");
+    if (!trace || trace->cls != asl::kClassStart || !trace->fallback)
+      env.fail("mark: Z's return at t=" + std::to_string(back) + " is not a start by the fallback in the model");
+    if (bench.kind_of(back, lane) != asl::kHash)
+      env.fail("mark: Z's return at t=" + std::to_string(back) + " took kind " +
+               std::to_string(bench.kind_of(back, lane)) + ", expected a start on the hash path");
   }
 
   const uint32_t overruns = bench.read_overruns("end");

@@ -20,6 +20,7 @@
 #include "tb_incast.h"
 #include "tb_irqpick.h"
 #include "tb_keep.h"
+#include "tb_mark.h"
 #include "tb_review.h"
 #include "tb_pick.h"
 #include "tb_tile.h"
@@ -72,7 +73,7 @@ int main(int argc, char** argv) {
       {"review_cases", tb::test_review_cases},
       {"idle_wrap", tb::test_idle_wrap},
       {"gap_phase", tb::test_gap_phase},
-      {"ts_lag", tb::test_ts_lag},
+      {"class_edge", tb::test_class_edge},
       {"seed_flush", tb::test_seed_flush},
       {"shadow_flush", tb::test_shadow_flush},
       {"member_loss", tb::test_member_loss},
@@ -117,6 +118,10 @@ int main(int argc, char** argv) {
       {"keep_drop", tb::test_keep_drop},
       {"keep_drop_line", tb::test_keep_drop_line},
       {"sweep_wrap_pass", tb::test_sweep_wrap_pass},
+      {"mark_idle", tb::test_mark_idle},
+      {"mark_wrap", tb::test_mark_wrap},
+      {"gap_rule", tb::test_gap_rule},
+      {"remap_drop", tb::test_remap_drop},
       {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
       {"incast_scrub_edge", tb::test_incast_scrub_edge},
