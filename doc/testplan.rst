@@ -193,24 +193,25 @@ gap_phase              full, hash_flowlet   at 64 ns with gap 3 and at 1.024 us 
                                             gap - 1 to gap + 2 quanta, give or take
                                             two cycles, so that ages reach gap + 3
                                             (and 9.3 us), are sent at 16 phases (DR9)
-ts_lag                 full, hash_flowlet   at 64 ns quanta and GAP 6, one flow sends
+class_edge             full, hash_flowlet   at 64 ns quanta and GAP 6, one flow sends
                                             five hits that find its entry 0, 1, 2, 1
                                             and 2 quanta old. Each must keep the
                                             start's path, and FLT_WRITES, read after
-                                            each, must grow only for the hits at age
-                                            2. At GAP 6, and at GAP 3072 after a
-                                            flush, a flow back at age G + 1 must hit
-                                            and write, one back at G + 2 must start,
+                                            each, must grow for every hit but the one
+                                            at age 0. At GAP 6, and at GAP 3072 after
+                                            a flush, a flow back at age G must hit
+                                            and write, one back at G + 1 must start,
                                             a flow of another tag on a held entry at
-                                            GAP + 1 must collide and leave the owner
-                                            its path, and one at GAP + 2 must start
-                                            and take the entry over, with STARTS,
-                                            HITS and COLLISIONS checked. At GAP 3072
-                                            (A = 3073) two entries of lane 3 are
-                                            timed from the model's engine to be
-                                            visited at ages 3073 and 3074. The first
-                                            must stay valid and the second must be
-                                            cleared, with one count in FLT_WRITES
+                                            GAP must collide and leave the owner its
+                                            path, and one at GAP + 1 must start and
+                                            take the entry over, with STARTS, HITS
+                                            and COLLISIONS checked. At GAP 3072 (A =
+                                            3072, from section 5.8 and not from the
+                                            model) two entries of lane 3 are timed
+                                            from the model's engine to be visited at
+                                            ages 3072 and 3073. The first must stay
+                                            valid and the second must be cleared,
+                                            with one count in FLT_WRITES
 seed_flush             full, hash_flowlet   new seeds and a new quantum are written
                                             under full traffic of 192 flows, every
                                             decision is checked against the slot
@@ -768,14 +769,65 @@ sweep_wrap_pass        full, hash_flowlet   CLK_PERIOD 3.125 ns, 64 ns quanta an
                                             load on Y's bank from the next restart
                                             moves the next visit to age 3702, which
                                             must clear Y with neither pass over L.
-                                            In mark, entry Z of lane 2 is marked by
-                                            a dropped write of another index with
-                                            the same bits [10:3] and visited at age
-                                            2204. Its bank word must stay valid,
-                                            the model must skip it, and Z's next
-                                            packet must keep its path by the
-                                            fallback. Every decision, SWEEP_OVR and
-                                            FLT_WRITES is checked by the model
+                                            In mark, entry Z of lane 2 is marked by a
+                                            dropped write of another index with the
+                                            same bits [10:3] and visited at age 2204.
+                                            The mark must not hold back the clear, so
+                                            its bank word must be cleared, the model
+                                            must find it expired while marked, and
+                                            Z's next packet must start on the hash
+                                            path by the fallback. Every decision,
+                                            SWEEP_OVR and FLT_WRITES is checked by
+                                            the model
+mark_idle              full, hash_flowlet   CLK_PERIOD 3.125 ns, 64 ns quanta, GAP
+                                            400 and CONG_EN set, after the post-init
+                                            window. Flow X at index 0 of lane 0,
+                                            found with the model's H0, sends once and
+                                            idles. About 1,200 quanta later lane 0
+                                            takes 66 new flows of bank 1 in 66
+                                            cycles, of which descriptors 35 to 42 are
+                                            on rows 0, 256, ..., 1792, the mark bit
+                                            of X, and the model must drop their
+                                            writes. X's packet 1,300 quanta after its
+                                            first is marked, and the fallback must
+                                            judge its age against r + G, so it must
+                                            start on the hash path (kind hash), where
+                                            the fallback without the age kept its
+                                            uplink
+mark_wrap              full, hash_flowlet   mark_idle at GAP 1000 (A = 2047, L =
+                                            1024), with the burst at X's ages of
+                                            about 1,900, 2,750 and 3,600 quanta, so
+                                            that X's index stays marked from before
+                                            its clear age to past the wrap. X's bank
+                                            word, read at age 4,090, must be cleared,
+                                            X's packet at age 4,246 must start on the
+                                            hash path, and SWEEP_OVR must stay zero
+gap_rule               full, hash_flowlet   CONG_EN clear, 64 ns quanta, at GAP 1 and
+                                            at GAP 4. Each of 24 new flows of lane 0
+                                            sends in the first cycle of a quantum T1
+                                            and again in the last cycle of T1 + GAP +
+                                            1, and the second packet must start on
+                                            the hash path at age GAP + 1 and not keep
+                                            the path. Then each of 24 new flows sends
+                                            twice one quantum apart, every second
+                                            packet must hit at age 1, and FLT_WRITES
+                                            must grow by exactly 48, because a hit
+                                            rewrites a timestamp that differs
+remap_drop             full, hash_flowlet   GAP 400, CONG_EN set, group 0 with member
+                                            m on slots 32m to 32m+31 and uplink 0
+                                            down from the start. Lane 0 takes 40 new
+                                            flows of bank 2 whose slots lie on member
+                                            0, found with the model's hashes, in 40
+                                            cycles, so they start off uplink 0 and
+                                            the later installs are dropped. Uplink 6
+                                            falls in cycle t+45 and the same 40 flows
+                                            follow from t+60. No flow whose first
+                                            uplink stayed up may move, by the test's
+                                            own count and by the reorder check. It
+                                            fails in both builds, because a dropped
+                                            install of a remap path lets the flow
+                                            move (section 5.11), and is listed in
+                                            dv/known_failures.txt
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with

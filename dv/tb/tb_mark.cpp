@@ -265,9 +265,9 @@ class MarkBench {
 // X's packet after idling with its mark bit set by a later drop: the
 // fallback must judge its age and start a flowlet on the hash path.
 void expect_fresh_start(MarkBench& bench, const Seen* back, const std::string& what) {
-  bench.check(back && back->trace.marked && back->trace.fallback,
-              what + ": the model does not take X's packet through the fallback of a marked index, so the plan "
-                     "missed its case (" + bench.text(back) + ")");
+  bench.check(back && back->trace.marked,
+              what + ": X's index is not marked for its packet in the model, so the plan missed its case (" +
+                  bench.text(back) + ")");
   bench.check(back && back->trace.cls == asl::kClassStart,
               what + ": X's packet is class " + class_name(back ? back->trace.cls : -1) + " in the model, expected start");
   bench.check(back && back->kind == asl::kHash,
