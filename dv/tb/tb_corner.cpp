@@ -1702,7 +1702,11 @@ bool test_class_edge(Env& env) {
     bench.send(planted[i].sent, lane, planted_key[i], 1, 3, planted[i].flow);
   flow_id = lag_edges(bench, ASL_GAP_MAX, flow_id, pass > 0 ? static_cast<uint32_t>(planted.size()) : 0u);
 
-  for (size_t i = 0; i < planted.size() && pass > 0; i++) {
+  // visits in the order of their planned reads
+  std::array<size_t, 2> order{0, 1};
+  if (planted[1].read < planted[0].read) std::swap(order[0], order[1]);
+  for (size_t i : order) {
+    if (pass <= 0) break;
     Planted& entry   = planted[i];
     const Seen* sent = bench.nth(entry.flow, 0);
     bench.check(sent && sent->trace.wrote && sent->trace.cls == asl::kClassStart,
