@@ -192,7 +192,10 @@ gap_phase              full, hash_flowlet   at 64 ns with gap 3 and at 1.024 us 
                                             those cycles, and pairs of packets spaced
                                             gap - 1 to gap + 2 quanta, give or take
                                             two cycles, so that ages reach gap + 3
-                                            (and 9.3 us), are sent at 16 phases (DR9)
+                                            (and 9.3 us), are sent at 16 phases. The
+                                            second packet must keep the path exactly
+                                            when it finds the entry at most gap
+                                            quanta old (DR9)
 class_edge             full, hash_flowlet   at 64 ns quanta and GAP 6, one flow sends
                                             five hits that find its entry 0, 1, 2, 1
                                             and 2 quanta old. Each must keep the
@@ -556,9 +559,9 @@ fwd_spacing            full, hash_flowlet   two packets of one flow in one lane 
                                             every spacing of 1 to 14 cycles, and
                                             runs of 3 to 5 at spacings of 1 and 2,
                                             with the first packet a start on an
-                                            empty entry, a hit exactly G + 1 quanta
+                                            empty entry, a hit exactly G quanta
                                             after a priming packet, which rewrites
-                                            the timestamp (the next one G + 2
+                                            the timestamp (the next one G + 1
                                             after it, which hits only through that
                                             write),
                                             a collision of a flow with the

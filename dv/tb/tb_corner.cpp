@@ -868,7 +868,7 @@ bool test_gap_phase(Env& env) {
         bench.send(first, lane, key, 1, 2, flow);
         bench.send(first + spacing, lane, key, 1, 2, flow);
         uint32_t age = (stamp_at(first + spacing, q) - stamp_at(first, q)) & 0xFFF;
-        trials.push_back(Trial{flow, first, first + spacing, spacing, age <= static_cast<uint32_t>(gap) + 1});
+        trials.push_back(Trial{flow, first, first + spacing, spacing, age <= static_cast<uint32_t>(gap)});
         i++;
       }
     }

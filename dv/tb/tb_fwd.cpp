@@ -51,7 +51,7 @@ uint32_t tag_of(uint32_t h0) { return (h0 >> 14) & 0x1FFFF; }
 // of the flow is classified against the entry that the one before it left.
 enum FirstClass : int {
   kFirstStart = 0,  // empty entry, the next packet hits the installed path
-  kFirstHit,        // hit exactly G + 1 quanta after the priming packet, the next one is G + 2 after it
+  kFirstHit,        // hit exactly G quanta after the priming packet, the next one is G + 1 after it
   kFirstCollision,  // a second flow with the same index and another tag
   kFirstDown,       // hit on a path that is down, so a start on the other member
   kFirstSwap,       // as kFirstDown, and the new path is down for the next packet
@@ -155,9 +155,9 @@ bool test_fwd_spacing(Env& env) {
   }
 
   // Rounds of one case a lane. A hit case starts in the last cycle of a
-  // quantum and is primed in the quantum G + 1 before it, so its first
-  // packet rewrites the timestamp, and its second packet is G + 2 quanta
-  // after the priming one and hits only through that write.
+  // quantum and is primed in the quantum G before it, so its first packet
+  // rewrites the timestamp, and its second packet is G + 1 quanta after the
+  // priming one and hits only through that write.
   const int64_t round_cycles = 520;
   const int64_t lead         = 380;
   int64_t base               = env.cycle() + 40;
@@ -169,7 +169,7 @@ bool test_fwd_spacing(Env& env) {
     if (item.first == kFirstHit) {
       while (quanta_at(start + 1) == quanta_at(start)) start++;
       int64_t prime = base;
-      while (quanta_at(prime) < quanta_at(start) - kGap - 1) prime++;
+      while (quanta_at(prime) < quanta_at(start) - kGap) prime++;
       item.prime = prime;
     } else if (item.primed) {
       item.prime = start - 40;
@@ -264,10 +264,10 @@ bool test_fwd_spacing(Env& env) {
     if (got[0].cls != first_class[item.first])
       env.fail(std::string(name) + ": " + label + ": first packet is a " + class_name(got[0].cls));
     if (item.first == kFirstHit &&
-        (((got[0].tq - primes[i].tq) & 0xFFF) != kGap + 1 || ((got[1].tq - primes[i].tq) & 0xFFF) != kGap + 2))
+        (((got[0].tq - primes[i].tq) & 0xFFF) != kGap || ((got[1].tq - primes[i].tq) & 0xFFF) != kGap + 1))
       env.fail(std::string(name) + ": " + label + ": packets " + std::to_string((got[0].tq - primes[i].tq) & 0xFFF) +
                " and " + std::to_string((got[1].tq - primes[i].tq) & 0xFFF) + " quanta after the priming one, " +
-               std::to_string(kGap + 1) + " and " + std::to_string(kGap + 2) + " planned");
+               std::to_string(kGap) + " and " + std::to_string(kGap + 1) + " planned");
     if ((item.first == kFirstDown || item.first == kFirstSwap) && got[0].uplink == primes[i].uplink)
       env.fail(std::string(name) + ": " + label + ": first packet stayed on its down path " +
                std::to_string(got[0].uplink));
