@@ -535,10 +535,6 @@ class Model {
   const std::vector<std::pair<int64_t, uint32_t>>& sweep_marked_expiries(int lane) const {
     return sweep_[lane].marked_expiries;
   }
-  // older name of sweep_marked_expiries, still read by the sweep_wrap_pass test
-  const std::vector<std::pair<int64_t, uint32_t>>& sweep_mark_skips(int lane) const {
-    return sweep_marked_expiries(lane);
-  }
 
   // drop marks (section 5.11): whether an index is marked in this cycle, the
   // timestamp of the last roll-over, and the run time M[m] of an index's bit,

@@ -513,15 +513,15 @@ bool test_sweep_wrap_pass(Env& env) {
       else
         bench.send(burst + i, lane, bench.key_on(lane, other));
     }
-    const size_t expiries = env.model().sweep_mark_skips(lane).size();
+    const size_t expiries = env.model().sweep_marked_expiries(lane).size();
     const Visit next      = watch.visit();
     if (next.read < 0) return env.finish(name);
     const bool marked  = env.model().marked(lane, index);
     const int64_t back = bench.send(next.read + kReturn, lane, key);
     bench.settle();
     bool expired = false;
-    for (size_t i = expiries; i < env.model().sweep_mark_skips(lane).size(); i++)
-      if (env.model().sweep_mark_skips(lane)[i].second == index) expired = true;
+    for (size_t i = expiries; i < env.model().sweep_marked_expiries(lane).size(); i++)
+      if (env.model().sweep_marked_expiries(lane)[i].second == index) expired = true;
     const asl::DescTrace* trace = bench.trace_of(back, lane);
     printf("sweep_wrap_pass mark: marker dropped %d, Z visited at age %u in cycle %lld, model expiry while marked "
            "%d, valid after the visit %d, Z back at t=%lld class %d fallback %d kind %d, model kind %d\n",
