@@ -105,10 +105,10 @@ high where a flow is reordered or a decision is wrong in normal traffic.
      - At a 1.024 us quantum and a gap of 10, a packet 9.3 us behind the
        previous one computed age 10 and started a new flowlet.
      - medium
-     - A hit needs age <= gap. The sweeper clears only entries that could
-       wrap before its next visit, and those are stale under any gap.
+     - A hit needs age <= gap. The sweeper clears only entries older than
+       the clear age, and those are stale under any gap.
      - ``top_gap_phase`` (gap - 1 to gap + 1 quanta at 16 phases),
-       ``top_gap_edge``
+       ``top_gap_edge``, ``top_class_edge``
    * - DR10
      - A seed write under traffic changed every flow's index and slot. A
        flush moves flows too.
@@ -877,7 +877,8 @@ never exceeds it.
 
 The faults below were shown on the built design of release 1.2 by directed
 cases at the top level and by a reading of the timing constraints. Each row
-gives the case, the fix and the test that fails on the design before the fix.
+gives the case, the fix or the reason for none, and the test that fails on
+the design before the fix.
 
 .. list-table::
    :header-rows: 1
@@ -898,8 +899,8 @@ gives the case, the fix and the test that fails on the design before the fix.
      - A start takes the congestion choice only when its write is covered
        by a free slot, and every dropped write marks its index for more
        than GAP quanta. Uncovered and marked starts fall back to the path
-       that the stored entry gives without its age, or to the hash path
-       (section 5.11 of the specification).
+       that the stored entry gives, within the age limits of K7, or to the
+       hash path (section 5.11 of the specification).
      - ``top_keep_drop``, ``top_keep_drop_line`` (also refresh writes
        dropped at GAP 3), ``top_wbuf_drop_cong`` with the reorder check
        that no longer excuses a dropped write
@@ -911,12 +912,11 @@ gives the case, the fix and the test that fails on the design before the fix.
      - high
      - The clear age A is the larger of GAP and 2047, and the pass limit
        (4095 - A) / 2, so that two passes and the clear age fit in the
-       timestamp range. Marked entries are left for the next pass.
+       timestamp range.
      - ``top_sweep_wrap_pass`` (both builds with flowlets), the sweeper
-       tests with the new limit, ``top_t3`` with the clears of ended flows
-       counted after a warm-up past the clear age, which the timestamp lag
-       of section 5.3 of the specification keeps within the T3 write
-       target, and ``top_ts_lag``
+       tests with the new limit, ``top_class_edge`` (visits at the clear
+       age and one quantum past it), and ``top_t3`` with the clears of
+       ended flows counted after a warm-up past the clear age
    * - K3
      - Power-up with random memory, four pick requests a cycle in cycles
        0 to 6. All 28 responses are feedback pairs read from rows that
@@ -946,3 +946,49 @@ gives the case, the fix and the test that fails on the design before the fix.
      - ``make timing-quick`` (block, every reset check met), the unit
        layouts of ``make pnr-UNIT`` made since (section 2.6 of
        ``doc/implementation.rst``)
+   * - K6
+     - CONG_EN set, GAP 400, member 0 of group 0 down. Lane 0 takes 40 new
+       flows of flowlet bank 2 on slots of member 0, so each takes its
+       remap path, uplink 6 falls five cycles later, and the same 40 flows
+       come again. 12 installs are dropped and 9 flows whose first uplink
+       stayed up take another remap member.
+     - high
+     - Not fixed. A flow whose install is dropped has no entry, and its
+       remap path divides by the live members, so it follows any change of
+       them. Section 5.11 of the specification lists the case.
+     - ``top_remap_drop`` (both builds with flowlets), which fails and is
+       a known failure
+   * - K7
+     - GAP 400. Flow X is idle for 1,200 quanta, then a burst of new flows
+       of another bank drops writes at X's mark, and X's packet 1,300
+       quanta after its last one keeps its path. At GAP 1000 the same
+       bursts keep the mark set, the sweeper leaves X's row at every visit
+       and X keeps its path past the wrap.
+     - high
+     - Each mark holds the timestamp of the first drop of its run. A
+       fallback keeps an entry only within min(r + G, A) quanta, or
+       min(r + GAP, A) for another flow, where r is the age of the run,
+       and the sweeper clears marked rows (sections 5.8 and 5.11 of the
+       specification).
+     - ``top_mark_idle``, ``top_mark_wrap`` (both builds with flowlets),
+       ``top_sweep_wrap_pass``, ``lane_flt`` (run times and limits),
+       ``formal-lane_gap``
+   * - K8
+     - GAP 1, 64 ns quanta. A flow's second packet almost three quanta
+       behind its first kept its path, because fresh allowed one quantum
+       of lag in the stored timestamp.
+     - medium
+     - Fresh is a <= G and held a <= GAP again, and a hit writes whenever
+       its quantum changed. T3 then misses its write target (0.2886
+       flowlet writes a packet against 0.25).
+     - ``top_gap_rule``, ``top_class_edge``, ``top_gap_phase``,
+       ``top_fwd_spacing``, ``formal-lane_gap``, ``formal-flt``,
+       ``top_t3`` (fails on the write target, a known failure)
+   * - K9
+     - The reorder check excused every move of a flow whose previous
+       decision was a remap when the status or a weight changed between
+       its packets, which hid K6.
+     - medium
+     - A move is excused that way only when no entry holds the previous
+       decision: it was not tracked or was a collision.
+     - the reorder check of every top-level test, ``top_remap_drop``

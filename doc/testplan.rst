@@ -48,10 +48,12 @@ lookups that read the bank.
 The cover and mark rules of section 5.11 are modelled per lane. The slots
 held at the start of cycle t+7 and the tracked descriptors of cycles t-9 to
 t-1 decide whether a descriptor is covered, and each dropped write sets the
-bit of its index bits [10:3] in the current mark vector from the next cycle.
+bit of its index bits [10:3] in the current mark vector from the next cycle,
+and the bit's run time when the bit was not marked.
 The two vectors roll over after the lookups and the sweeper of the cycle have
 tested them. A start that is not covered or whose index is marked in cycle
-t+3 is classified again without the age and requests no tile. The trace of
+t+3 is classified again against the age limits of the fallback, taken from
+the run time of its mark, and requests no tile. The trace of
 each decision names the slot count, the older descriptors, and whether the
 descriptor was covered, marked and classified again.
 
@@ -59,14 +61,13 @@ Each lane's sweeper is modelled engine by engine as section 5.8 of the
 specification gives it. The engine of a bank reads its next row in a cycle
 in which no lookup, drain or clear uses the bank, tests the entry in the next
 cycle against the timestamp and gap of that cycle, and writes it back with
-the valid bit clear in the first free cycle after, unless its index is
-marked in the Check cycle or a tracked
+the valid bit clear in the first free cycle after, unless a tracked
 descriptor of cycles c-15 to c-4, the push of cycle c, a waiting slot or a
 drain since the read holds the index. A pass restarts with the clear and
 when all eight engines are done, counts the timestamp changes since its
 start, and is counted once in SWEEP_OVR in the cycle after the count first
 exceeds the pass limit L = (4095 - A) / 2, where the clear age A is the
-larger of GAP + 1 and 2047. An entry is expired when it is older than A.
+larger of GAP and 2047. An entry is expired when it is older than A.
 FLT_WRITES adds the drains, the sweep writes and
 eight a cycle of the clear for each lane, counted in the cycle after the
 write, so the drain cycles of the write buffer are now checked through it.
@@ -88,7 +89,9 @@ snapshot               no decision names an uplink that was down, or
 reorder                two packets of one flow less than the gap apart take
                        one path unless that path went down, a flush or a
                        commit of the group came between, the first was a
-                       remap and some status changed, or the gap was raised
+                       remap that no entry holds (not tracked, or a
+                       collision) and the status or a weight changed, or
+                       the gap was raised
                        between them when the idle time had already reached
                        the old gap (specification section 5.5). A dropped
                        write of the flow is no excuse. The gap is
@@ -795,8 +798,8 @@ mark_idle              full, hash_flowlet   CLK_PERIOD 3.125 ns, 64 ns quanta, G
                                             first is marked, and the fallback must
                                             judge its age against r + G, so it must
                                             start on the hash path (kind hash), where
-                                            the fallback without the age kept its
-                                            uplink
+                                            the fallback without an age limit kept
+                                            its uplink
 mark_wrap              full, hash_flowlet   mark_idle at GAP 1000 (A = 2047, L =
                                             1024), with the burst at X's ages of
                                             about 1,900, 2,750 and 3,600 quanta, so
@@ -1050,10 +1053,9 @@ t5_gap2, t5_gap200     full                 the same fabric with ADAPT_EN clear 
 =====================  ===================  =========================================
 
 The t2w test fails in the full build, so it is listed in
-``dv/known_failures.txt``. Its max/mean is 1.187 against the 1.15 of T2W on
-its fixed seed (``make test-top_t2w_full``). Before the timestamp lag of
-section 5.3 it was 1.213 on that seed, and 1.202 and 1.210 on two other
-seeds. The worst uplinks are 100G members, whose extra load comes from flows
+``dv/known_failures.txt``. Its max/mean is 1.213 against the 1.15 of T2W on
+its fixed seed (``make test-top_t2w_full``), and it was 1.202 and 1.210 on
+two other seeds of an earlier revision. The worst uplinks are 100G members, whose extra load comes from flows
 kept inside their flowlets and not from the congestion choices, which are
 shared nearly evenly by weight. A second design kept a member's tie run across
 changes of the tied set, and a variant of it also counted single minima at the

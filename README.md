@@ -28,7 +28,7 @@ Verilog-2005 for the ASAP7 flow at 320 MHz.
 ## Features
 
 - Four lanes, one decision per lane per cycle, fixed 16-cycle latency, no stall and no drop.
-- 16K flowlet entries per lane in eight 2048x39 single-port banks, with a write buffer, in-flight forwarding and a sweeper that keeps timestamps from wrapping. Packets of one lane behave as if processed one at a time. A start takes the congestion choice only when the write buffer is sure to take its write, and a dropped write marks its index, so a flow keeps its path through writes that the banks cannot take.
+- 16K flowlet entries per lane in eight 2048x39 single-port banks, with a write buffer, in-flight forwarding and a sweeper that keeps timestamps from wrapping. Packets of one lane behave as if processed one at a time. A start takes the congestion choice only when the write buffer is sure to take its write, and a dropped write marks its index with the time of its run of drops, so a flow keeps the path of its stored entry through writes that the banks cannot take, with the exceptions listed in section 5.11 of the specification.
 - Programmable gap (1 to 3072 quanta) and quantum (64 ns to 4.096 us).
 - 256 groups of 256 slots, atomic per-group commit from a shadow copy, and a weighted live member select for slots whose member is down.
 - A weight of 1 to 15 for each uplink (WEIGHT0..7), taken by each descriptor with its status snapshot. The remap of a down slot member divides by the total weight of the live members, and the tiles share ties by weight with a pointer and run count for each group.
@@ -44,7 +44,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries five repairs of the built design (`doc/design_review.rst` section 10), among them a registered reset stage for each unit, since the release of the reset is now timed in every run, and a class rule that lets a stored timestamp lag its flow by one quantum, which halves the timestamp writes so that T3 is met with the sweeper's writes counted at steady state. Every recovery, removal and reset path of the block meets, but `make timing-quick` misses setup on data paths between units, `asl_flt` misses hold in its layout, and several layouts have not been made again since the reset is timed. T5, the adaptive gap's traffic figure, meets both its targets (0.0123% out-of-order deliveries against 0.1%, max/mean 1.021 against 1.15). T2W, the weighted traffic figure, misses its target (1.187 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
+This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries the repairs of the built design in `doc/design_review.rst` section 10, among them a registered reset stage for each unit, since the release of the reset is now timed in every run, and drop marks that hold the time of their run of drops. A dropped install of a remap path still lets its flow move when another member of the group changes state, T3 misses its write target at steady state (0.2886 flowlet writes a packet against 0.25), `make timing-quick` misses setup on data paths between units, and `asl_lane` and `asl_flt` have not been laid out with this RTL. T5, the adaptive gap's traffic figure, meets both its targets (0.0123% out-of-order deliveries against 0.1%, max/mean 1.021 against 1.15). T2W, the weighted traffic figure, misses its target (1.187 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
