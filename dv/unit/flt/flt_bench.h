@@ -41,7 +41,7 @@ inline bool is_valid(uint64_t ent) { return (ent >> kValidBit) & 1; }
 inline uint64_t swept(uint64_t ent) { return ent & kDataMask & ~(1ull << kValidBit); }
 
 // sweeper clear age of a GAP value
-inline int clear_age(int gap) { return gap + 1 > kClearMin ? gap + 1 : kClearMin; }
+inline int clear_age(int gap) { return gap > kClearMin ? gap : kClearMin; }
 
 // ---------------------------------------------------------------- bench core
 // One lane into the store, checked against an in-order model: lookups at s3,

@@ -4,6 +4,7 @@
 #pragma once
 
 #include <cstdint>
+#include <set>
 #include <vector>
 
 // ---------------------------------------------------------------- write buffer
@@ -77,12 +78,16 @@ class WbufModel {
 };
 
 // ---------------------------------------------------------------- drop marks
-// Current and previous mark vectors with their roll-over.
+// Current and previous mark vectors with their roll-over, and the run time
+// of each bit.
 class MarkModel {
  public:
   explicit MarkModel(int mark_w) : mask_((1u << mark_w) - 1) {
     current_.assign(mask_ + 1, false);
     previous_.assign(mask_ + 1, false);
+    run_.assign(mask_ + 1, 0);
+    last_drop_.assign(mask_ + 1, 0);
+    prior_run_.assign(mask_ + 1, -1);
   }
 
   static uint32_t mark_of(uint32_t idx, uint32_t mask) { return (idx / WbufModel::kBanks) & mask; }
@@ -92,29 +97,67 @@ class MarkModel {
     return current_[m] || previous_[m];
   }
 
-  // State for the next cycle from timestamp, GAP, clear and drop of this one.
-  void step(int now, int gap, bool clear, bool drop, uint32_t drop_idx) {
+  // Run time of the bit, the timestamp of the first drop of its run.
+  int run_time(uint32_t idx) const { return run_[mark_of(idx, mask_)]; }
+  // Timestamp of the newest drop of the bit.
+  int last_drop(uint32_t idx) const { return last_drop_[mark_of(idx, mask_)]; }
+  // Run time of the run before the current one, -1 when there was none.
+  int prior_run(uint32_t idx) const { return prior_run_[mark_of(idx, mask_)]; }
+
+  // State for the next cycle from timestamp, GAP, clear and drop of this
+  // one. drop_ts is the timestamp of the descriptor whose write is dropped.
+  void step(int now, int gap, bool clear, bool drop, uint32_t drop_idx, int drop_ts = 0) {
     if (clear) {
       current_.assign(mask_ + 1, false);
       previous_.assign(mask_ + 1, false);
       roll_ts_ = now;
       return;
     }
+
+    // The run time is judged against the vectors before the roll-over.
+    bool was_marked = drop && marked(drop_idx);
     if (((now - roll_ts_) & 4095) > gap) {
       previous_ = current_;
       current_.assign(mask_ + 1, false);
       roll_ts_ = now;
       ++rolls_;
     }
-    if (drop) current_[mark_of(drop_idx, mask_)] = true;
+    if (!drop) return;
+
+    uint32_t m = mark_of(drop_idx, mask_);
+    current_[m] = true;
+    last_drop_[m] = drop_ts;
+    if (was_marked) {
+      ++run_keeps_;
+      return;
+    }
+    if (seen_.count(m)) {
+      prior_run_[m] = run_[m];
+      ++run_restarts_;
+    }
+    seen_.insert(m);
+    run_[m] = drop_ts;
+    ++run_starts_;
   }
 
   int rolls() const { return rolls_; }
+  // Drops that started a run, restarted a bit after an earlier run rolled
+  // out, and kept the run time of a marked bit.
+  int run_starts() const { return run_starts_; }
+  int run_restarts() const { return run_restarts_; }
+  int run_keeps() const { return run_keeps_; }
 
  private:
   uint32_t mask_;
   std::vector<bool> current_;
   std::vector<bool> previous_;
+  std::vector<int> run_;
+  std::vector<int> last_drop_;
+  std::vector<int> prior_run_;
+  std::set<uint32_t> seen_;
   int roll_ts_ = 0;
   int rolls_ = 0;
+  int run_starts_ = 0;
+  int run_restarts_ = 0;
+  int run_keeps_ = 0;
 };

@@ -105,6 +105,34 @@ class Bench : public FltBench {
   // Entries written from now on must be swept before their timestamp wraps.
   void require_sweep(bool on) { must_from_ = on ? now_ : -1; }
 
+  // Forced lookups, one a cycle, then the pipeline drained. With sweep set,
+  // every valid entry among them must read swept.
+  void look_each(const std::vector<uint32_t>& indices, bool sweep) {
+    forced_.assign(indices.begin(), indices.end());
+    force_sweep_ = sweep;
+    run(static_cast<int>(indices.size()) + 24);
+    force_sweep_ = false;
+  }
+
+  // Idle lane until the timestamp reaches an absolute quantum count.
+  void idle_until(int64_t when) {
+    while (now_ < when) {
+      forced_.assign(1, kSlotIdle);
+      tick();
+    }
+  }
+
+  // Timestamp held from the next cycle, or moving again.
+  void freeze(bool on) { held_ = on; }
+
+  // Idle lane for a number of cycles with the timestamp held.
+  void hold(int cycles) {
+    held_ = true;
+    forced_.assign(cycles, kSlotIdle);
+    run(cycles);
+    held_ = false;
+  }
+
   void set_mode(const Mode& mode) {
     mode_ = mode;
     gaps_.push_back({now_, mode.gap});
@@ -124,6 +152,10 @@ class Bench : public FltBench {
   int perr_hi() const { return perr_hi_; }
   int injected() const { return injected_; }
   int must_checks() const { return must_checks_; }
+  int64_t now() const { return now_; }
+  int64_t wtime(uint32_t idx) const { return wtime_[idx]; }
+  bool valid(uint32_t idx) const { return known_[idx] && is_valid(model_[idx]); }
+  bool marked(uint32_t idx) const { return marks_.marked(idx); }
 
  private:
   // ---------------------------------------------------------------- ram access
@@ -156,7 +188,7 @@ class Bench : public FltBench {
 
   // ---------------------------------------------------------------- cycle hooks
   void begin_cycle() override {
-    if (cycle_ % mode_.quantum_cycles == 0 && cycle_ > 0) ++now_;
+    if (cycle_ % mode_.quantum_cycles == 0 && cycle_ > 0 && !held_) ++now_;
     if (clear_start_ >= 0 && cycle_ - clear_start_ == kClearCycles) {
       std::fill(model_.begin(), model_.end(), 0);
       std::fill(wtime_.begin(), wtime_.end(), now_);
@@ -232,6 +264,10 @@ class Bench : public FltBench {
       d.must_sweep = true;
       ++must_checks_;
     }
+    if (force_sweep_ && known_[idx] && is_valid(model_[idx])) {
+      d.must_sweep = true;
+      ++must_checks_;
+    }
     lastlook_[idx] = now_;
     touch_[idx] = cycle_;
     if (corrupt_[idx]) {
@@ -259,6 +295,8 @@ class Bench : public FltBench {
 
   int64_t clear_start_ = -1;
   int64_t must_from_ = -1;
+  bool force_sweep_ = false;
+  bool held_ = false;
   int64_t clear_writes_ = 0;
 
   int64_t hammer_first_ = -1;
@@ -413,6 +451,56 @@ int main(int argc, char** argv) {
   std::printf("wrap: %d lookups past the wrap checked\n", bench.must_checks());
   checks.expect(bench.must_checks() > 0, "entries idle past the wrap were looked up");
   checks.expect(bench.ovr() == ovr_before, "no sweep pass over its time");
+
+  // Marked rows are swept like any other. Entries of banks 1 to 7 are
+  // written, a run of drops in bank 0 marks every row while they are close
+  // to the clear age, and the sweeper must keep them at the clear age and
+  // clear them one quantum later, with time held for two passes at each.
+  Mode aging = base;
+  aging.look_rate = 0.0;
+  aging.write_rate = 1.0;
+  aging.gap = 3000;
+  bench.set_mode(aging);
+  bench.run(200);
+  std::vector<uint32_t> aged;
+  for (int i = 0; i < 96; ++i) {
+    uint32_t idx = (rng() % kRows) * kBanks + 1 + rng() % (kBanks - 1);
+    if (std::find(aged.begin(), aged.end(), idx) == aged.end()) aged.push_back(idx);
+  }
+  bench.freeze(true);
+  bench.look_each(aged, false);
+  bench.freeze(false);
+  int64_t written = bench.now();
+  bench.idle_until(written + aging.gap - 40);
+  bench.hammer(320);
+  bench.idle_until(written + aging.gap);
+  bench.hold(2 * (kRows * 2 + 1) + 200);
+  Mode reading = aging;
+  reading.write_rate = 0.0;
+  bench.set_mode(reading);
+  bench.freeze(true);
+  bench.look_each(aged, false);
+  bench.freeze(false);
+  bench.idle_until(written + aging.gap + 1);
+  bench.hold(2 * (kRows * 2 + 1) + 200);
+  int aged_valid = 0;
+  int aged_marked = 0;
+  for (uint32_t idx : aged) {
+    aged_valid += bench.valid(idx) && bench.wtime(idx) == written;
+    aged_marked += bench.marked(idx);
+  }
+  int must_before = bench.must_checks();
+  int errors_before = bench.errors();
+  bench.freeze(true);
+  bench.look_each(aged, true);
+  bench.freeze(false);
+  std::printf("marked rows: %zu entries, %d valid at age %d, %d marked, %d read swept at %d\n",
+              aged.size(), aged_valid, aging.gap, aged_marked, bench.must_checks() - must_before,
+              aging.gap + 1);
+  checks.expect(aged_valid > 60 && aged_marked == static_cast<int>(aged.size()) &&
+                    bench.must_checks() - must_before == aged_valid &&
+                    bench.errors() == errors_before,
+                "marked rows cleared one quantum past the clear age");
 
   // init clear under traffic
   bench.set_mode(base);

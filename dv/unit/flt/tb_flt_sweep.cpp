@@ -326,9 +326,10 @@ int main(int argc, char** argv) {
               static_cast<long long>(bench.cycle()), bench.look_hits());
   checks.expect(bench.look_hits() > 0, "lookups landed between sweep read and write");
 
-  // clear age boundary, 2047 up to GAP 2046 and GAP + 1 above
-  const int edge_gaps[] = {16, 2046, 2047, 3072};
+  // clear age boundary, 2047 up to GAP 2047 and GAP above
+  const int edge_gaps[] = {16, 2046, 2047, 2048, 3072};
   int sweeps_before = bench.sweeps();
+  int errors_before = bench.errors();
   for (int gap : edge_gaps) {
     bench.set_gap(gap);
     for (uint32_t target = 0; target < kEntries; ++target) edge_trial(bench, target);
@@ -336,7 +337,7 @@ int main(int argc, char** argv) {
   }
   std::printf("edge trials done at cycle %lld, %d swept reads\n",
               static_cast<long long>(bench.cycle()), bench.sweeps() - sweeps_before);
-  checks.expect(bench.sweeps() - sweeps_before >= 4 * kEntries,
+  checks.expect(bench.sweeps() - sweeps_before >= 5 * kEntries && bench.errors() == errors_before,
                 "entries cleared one quantum past the clear age");
 
   checks.expect(bench.sweeps() > 0, "stale entries were read swept");
