@@ -36,7 +36,9 @@ module asl_lane_flt_pair (
     dec_valid,
     dec_uplink,
     dec_kind,
-    lane_events
+    lane_events,
+    lane_wr_v_s16,
+    lane_wr_entry_s16
 );
 
   `include "asl_defs.vh"
@@ -75,6 +77,8 @@ module asl_lane_flt_pair (
   output logic [ASL_UPLINK_W-1:0] dec_uplink;
   output logic [ASL_KIND_W-1:0] dec_kind;
   output logic [ASL_LEV_W-1:0] lane_events;
+  output logic lane_wr_v_s16;
+  output logic [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
 
   // ---------------------------------------------------------------- lane to store
   logic                       lane_flt_valid_s3;
@@ -89,8 +93,6 @@ module asl_lane_flt_pair (
   logic                       flt_match_s14;
   logic [ ASL_ENT_DATA_W-1:0] flt_entry_s15;
   logic                       flt_match_s15;
-  logic                       lane_wr_v_s16;
-  logic [ ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
 
   // ---------------------------------------------------------------- unused outputs
   logic [      ASL_KEY_W-1:0] lane_key_s1;

@@ -2,9 +2,11 @@
 // tb_lane_flt.cpp : one lane with its store against a cycle model
 // ============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <map>
 #include <memory>
 #include <random>
@@ -25,6 +27,8 @@ static const int kIndexMask = (1 << 14) - 1;
 static const int kTagMask = (1 << 17) - 1;
 static const int kBanks = 8;
 static const int kMarkW = 8;
+static const int kClearMin = 2047;
+static const int kNoClass = -1;
 
 static const int kTsLsb = 0;
 static const int kPathLsb = 12;
@@ -93,10 +97,16 @@ struct Desc {
   uint64_t snap = 0;
   bool req = false;
   bool granted = false;
-  // store side: entry of the bank or buffer at t+3, mark of t+3, cover of
-  // t+7, and the entry as the descriptor leaves it
+  // grant of the lane's own request, which a tile result may follow
+  bool tile = false;
+  // store side: entry of the bank or buffer at t+3, mark of t+3 with the
+  // run time, newest drop and earlier run time of its bit, cover of t+7,
+  // and the entry as the descriptor leaves it
   Entry look;
   bool mark = false;
+  int run = 0;
+  int last_drop = 0;
+  int prior_run = -1;
   bool cover = false;
   bool fallback = false;
   bool wrote = false;
@@ -105,6 +115,28 @@ struct Desc {
   int uplink = 0;
   int kind = 0;
   uint32_t events = 0;
+  // class event that a directed case requires, kNoClass for none
+  int expect = kNoClass;
+};
+
+// ---------------------------------------------------------------- directed descriptor
+struct Planned {
+  uint32_t index = 0;
+  uint32_t tag = 0;
+  int expect = kNoClass;
+};
+
+// Fallback cases, counted for classified descriptors.
+enum FallbackCase {
+  kFbRunHit,         // own flow past G, kept by the run time
+  kFbRunStart,       // own flow past min(r + G, A)
+  kFbCapped,         // own flow inside r + G but past A
+  kFbRunCollision,   // other flow past GAP, held by the run time
+  kFbRunOther,       // other flow past min(r + GAP, A)
+  kFbStaleUncover,   // own flow past G, uncovered and not marked
+  kFbKeptMatters,    // class differs with the newest drop as run time
+  kFbRestartMatters, // class differs with the earlier run's time
+  kFbCases
 };
 
 // ---------------------------------------------------------------- bench
@@ -136,21 +168,32 @@ class Bench {
   int uncovered() const { return uncovered_; }
   int marked() const { return marked_; }
   int fallback_count(int ev) const { return fallback_counts_[ev]; }
-  // Hits that leave the timestamp one quantum behind, own flow fresh at
-  // exactly G + 1 and stale at G + 2, windows that reach below 0, and
-  // entries stamped before the timestamp wrapped, fresh or not.
-  int lag_hits() const { return lag_hits_; }
+  int fallback_case(int c) const { return fallback_cases_[c]; }
+  const MarkModel& marks() const { return marks_; }
+  // Hits one quantum old, which write, own flow fresh at exactly G and
+  // stale at G + 1, other flow held at GAP and stale at GAP + 1, writes
+  // checked at s16, windows that reach below 0, and entries stamped before
+  // the timestamp wrapped, fresh or not.
+  int age1_hits() const { return age1_hits_; }
   int edge_fresh() const { return edge_fresh_; }
   int edge_stale() const { return edge_stale_; }
+  int edge_held() const { return edge_held_; }
+  int edge_other_stale() const { return edge_other_stale_; }
+  int write_checks() const { return write_checks_; }
   int wrap_windows() const { return wrap_windows_; }
   int wrap_entries() const { return wrap_entries_; }
   int wrap_fresh() const { return wrap_fresh_; }
 
-  // Flows of one bank, each on its own row, sent in turn so that every
-  // lookup reads the bank and the buffer cannot drain it.
+  // Flows of one bank, sent in turn so that every lookup reads the bank and
+  // the buffer cannot drain it. About one in eight shares the row of an earlier
+  // flow under another tag.
   void set_bank_flows(int count, int bank) {
     flows_.clear();
     for (int i = 0; i < count; ++i) {
+      if (i > 0 && rng_() % 8 == 0) {
+        flows_.push_back({flows_[rng_() % i].first, rng_() & kTagMask});
+        continue;
+      }
       uint32_t row = rng_() % 2048;
       uint32_t index = (row * kBanks + bank) & kIndexMask;
       bool dup = false;
@@ -206,6 +249,35 @@ class Bench {
     rate_ = 0.0;
     for (int i = 0; i < cycles; ++i) step(true, -1);
   }
+
+  // ---------------------------------------------------------------- directed cases
+  // Steady inputs for directed cases: every uplink up and a member, group
+  // committed, hash kind, no congestion or window, a fixed GAP and every
+  // descriptor with the same adaptive value.
+  void steady(int gap, int value, int quantum) {
+    steady_ = true;
+    gap_ = gap;
+    steady_value_ = value;
+    quantum_ = quantum;
+    snap_ = ~0ull;
+  }
+
+  // One descriptor a cycle, then the pipeline drained.
+  void send(const std::vector<Planned>& list) {
+    script_.insert(script_.end(), list.begin(), list.end());
+    while (!script_.empty()) step(true, -1);
+    idle(kLatency + 4);
+  }
+
+  // Idle lane until the timestamp reaches an absolute quantum count.
+  void wait_until(int64_t when) {
+    rate_ = 0.0;
+    while (now_ < when) step(true, -1);
+  }
+
+  int64_t now() const { return now_; }
+  int directed_checks() const { return directed_checks_; }
+  int directed_errors() const { return directed_errors_; }
 
  private:
   void zero_inputs() {
@@ -276,14 +348,42 @@ class Bench {
 
   static int age(const Entry& e, int now) { return (now - e.ts) & kTsMask; }
 
-  // A hit may leave the timestamp one quantum behind, so the tests allow
-  // one quantum more than the gap.
-  static bool fresh(const Entry& e, int now, int gap) { return e.valid && age(e, now) <= gap + 1; }
+  static bool fresh(const Entry& e, int now, int gap) { return e.valid && age(e, now) <= gap; }
+
+  static int clear_age(int gap) { return std::max(gap, kClearMin); }
+
+  static uint64_t bits(const Entry& e) {
+    return static_cast<uint64_t>(e.ts) << kTsLsb | static_cast<uint64_t>(e.path) << kPathLsb |
+           static_cast<uint64_t>(e.tag) << kTagLsb | static_cast<uint64_t>(e.inh) << kInhBit |
+           static_cast<uint64_t>(e.con) << kConBit | static_cast<uint64_t>(e.valid) << kValidBit;
+  }
+
+  // Fallback class of a start, 0 start, 1 hit, 2 collision, for a run time.
+  static int fallback_class(const Desc& d, const Entry& e, bool member, bool up, int run) {
+    int a = age(e, d.ts);
+    int own_limit = d.own;
+    int other_limit = d.gap;
+    if (d.mark) {
+      int r = (d.ts - run) & kTsMask;
+      own_limit = std::min(r + d.own, clear_age(d.gap));
+      other_limit = std::min(r + d.gap, clear_age(d.gap));
+    }
+    bool tag_hit = e.tag == d.tag;
+    if (e.valid && a <= own_limit && tag_hit && member && up) return 1;
+    if (e.valid && a <= other_limit && !tag_hit) return 2;
+    return 0;
+  }
 
   // ---------------------------------------------------------------- new descriptor
   void new_descriptor(bool traffic) {
     Desc& d = at(cycle_);
     d = Desc();
+    if (steady_) {
+      if (!traffic || script_.empty()) return;
+      planned(d, script_.front());
+      script_.pop_front();
+      return;
+    }
     if (!traffic || !coin(rate_)) return;
     d.v = true;
     d.tracked = true;
@@ -304,6 +404,21 @@ class Bench {
       d.index = rng_() & kIndexMask;
       d.tag = rng_() & kTagMask;
     }
+    d.h0 = d.index | (d.tag << 14) | ((rng_() & 1u) << 31);
+    d.h1 = rng_();
+  }
+
+  void planned(Desc& d, const Planned& p) {
+    d.v = true;
+    d.tracked = true;
+    d.ts = now_ & kTsMask;
+    d.gap = gap_;
+    d.use = true;
+    d.value = steady_value_;
+    d.own = std::min(d.value, d.gap);
+    d.index = p.index;
+    d.tag = p.tag;
+    d.expect = p.expect;
     d.h0 = d.index | (d.tag << 14) | ((rng_() & 1u) << 31);
     d.h1 = rng_();
   }
@@ -339,6 +454,9 @@ class Bench {
       if (!newer) read_bank = static_cast<int>(d3.index % kBanks);
       d3.look = landed_[d3.index];
       d3.mark = marks_.marked(d3.index);
+      d3.run = marks_.run_time(d3.index);
+      d3.last_drop = marks_.last_drop(d3.index);
+      d3.prior_run = marks_.prior_run(d3.index);
       marked_ += d3.mark;
     }
 
@@ -358,7 +476,7 @@ class Bench {
     bool drop = wbuf_.step(read_bank, push, d16.index, clear);
     if (push && !clear && !drop) landed_[d16.index] = d16.after;
     drops_ += drop;
-    marks_.step(now_ & kTsMask, gap_, clear, drop, d16.index);
+    marks_.step(now_ & kTsMask, gap_, clear, drop, d16.index, d16.ts);
   }
 
   // ---------------------------------------------------------------- early class in t+8
@@ -394,13 +512,17 @@ class Bench {
     bool start = !hit && !collision;
     bool classed = d.tracked && grp_ok;
 
-    // fallback of an uncovered or marked start, against the entry without
-    // its age
+    // fallback of an uncovered or marked start, with the age limits of the
+    // run time
     if (start && d.fallback) {
-      hit = e.valid && tag_hit && member && up;
-      collision = e.valid && !tag_hit;
-      start = !hit && !collision;
-      if (classed) ++fallback_counts_[hit ? kEvHit : collision ? kEvCollision : kEvStart];
+      int fb = fallback_class(d, e, member, up, d.run);
+      hit = fb == 1;
+      collision = fb == 2;
+      start = fb == 0;
+      if (classed) {
+        ++fallback_counts_[hit ? kEvHit : collision ? kEvCollision : kEvStart];
+        count_fallback(d, e, member, up, fb);
+      }
     }
     if (classed && tag_hit && held && !f) {
       ++own_starts_;
@@ -414,8 +536,12 @@ class Bench {
       ++band_counts_[d.band][hit ? kEvHit : collision ? kEvCollision : kEvStart];
     }
     if (classed && tag_hit && e.valid) {
-      edge_fresh_ += age(e, d.ts) == d.own + 1;
-      edge_stale_ += age(e, d.ts) == d.own + 2;
+      edge_fresh_ += age(e, d.ts) == d.own;
+      edge_stale_ += age(e, d.ts) == d.own + 1;
+    }
+    if (classed && !tag_hit && e.valid) {
+      edge_held_ += age(e, d.ts) == d.gap;
+      edge_other_stale_ += age(e, d.ts) == d.gap + 1;
     }
     if (classed && d.ts <= d.gap) ++wrap_windows_;
     if (classed && e.valid && e.ts > d.ts) {
@@ -440,8 +566,8 @@ class Bench {
     }
 
     bool write = classed && d.kind != kKindNopath &&
-                 ((hit && age(e, d.ts) >= 2) || (collision && !e.con) || start);
-    if (classed && d.kind != kKindNopath && hit && age(e, d.ts) == 1) ++lag_hits_;
+                 ((hit && e.ts != d.ts) || (collision && !e.con) || start);
+    if (classed && d.kind != kKindNopath && hit && age(e, d.ts) == 1) ++age1_hits_;
     uint32_t ev = 1u << kEvDecision;
     if (classed && start) ev |= 1u << kEvStart;
     if (classed && hit) ev |= 1u << kEvHit;
@@ -471,6 +597,49 @@ class Bench {
     d.after = e;
   }
 
+  // Cases of the fallback limits. The counterfactual run times show that
+  // the run time kept by a later drop, and the one set after a roll-out,
+  // decided the class.
+  void count_fallback(const Desc& d, const Entry& e, bool member, bool up, int fb) {
+    int a = age(e, d.ts);
+    bool own = e.valid && e.tag == d.tag && member && up;
+    bool other = e.valid && e.tag != d.tag;
+    int r = (d.ts - d.run) & kTsMask;
+    int top = clear_age(d.gap);
+    if (d.mark && own) {
+      if (fb == 1 && a > d.own) ++fallback_cases_[kFbRunHit];
+      if (fb == 0) ++fallback_cases_[kFbRunStart];
+      if (fb == 0 && a > top && a <= r + d.own) ++fallback_cases_[kFbCapped];
+    }
+    if (d.mark && other) {
+      if (fb == 2 && a > d.gap) ++fallback_cases_[kFbRunCollision];
+      if (fb == 0) ++fallback_cases_[kFbRunOther];
+    }
+    if (!d.mark && own && a > d.own) ++fallback_cases_[kFbStaleUncover];
+    if (d.mark && d.last_drop != d.run && fallback_class(d, e, member, up, d.last_drop) != fb) {
+      ++fallback_cases_[kFbKeptMatters];
+    }
+    if (d.mark && d.prior_run >= 0 && fallback_class(d, e, member, up, d.prior_run) != fb) {
+      ++fallback_cases_[kFbRestartMatters];
+    }
+  }
+
+  // The lane's write at s16 against the class of section 5.4, dropped or not.
+  void check_write() {
+    const Desc& d = at(cycle_ - 16);
+    bool want = d.v && d.tracked && d.wrote;
+    bool got = dut_->lane_wr_v_s16;
+    if (got != want) {
+      error("lane_wr_v_s16", cycle_ - 16, got, want);
+      return;
+    }
+    if (!want) return;
+    ++write_checks_;
+    if (dut_->lane_wr_entry_s16 != bits(d.after)) {
+      error("lane_wr_entry_s16", cycle_ - 16, dut_->lane_wr_entry_s16, bits(d.after));
+    }
+  }
+
   // ---------------------------------------------------------------- one cycle
   void step(bool traffic, int clear_row) {
     // time, gap and status of this cycle
@@ -478,8 +647,8 @@ class Bench {
       quantum_count_ = 0;
       ++now_;
     }
-    if (traffic && coin(0.02)) gap_ = draw_gap();
-    if (coin(0.01)) snap_ ^= 1ull << (rng_() % 64);
+    if (traffic && !steady_ && coin(0.02)) gap_ = draw_gap();
+    if (!steady_ && coin(0.01)) snap_ ^= 1ull << (rng_() % 64);
 
     dut_->age_now_q = now_ & kTsMask;
     dut_->csr_gap = gap_;
@@ -519,6 +688,7 @@ class Bench {
     bool grant = req9 && coin(0.7);
     dut_->sel_grant_s9 = grant;
     d9.granted = d9.v && d9.req && grant;
+    d9.tile = grant;
 
     // group state and tile result in t+15
     uint64_t mask = (static_cast<uint64_t>(rng_()) << 32) | rng_();
@@ -529,7 +699,13 @@ class Bench {
     int hash_kind = coin(0.05) ? kKindNopath : (coin(0.2) ? kKindRemap : kKindHash);
     bool grp_ok = !coin(0.03);
     const Desc& d15 = at(cycle_ - 15);
-    bool found = d15.v && d15.granted && coin(0.8);
+    bool found = d15.tile && coin(0.8);
+    if (steady_) {
+      mask = ~0ull;
+      live = snap_;
+      hash_kind = kKindHash;
+      grp_ok = true;
+    }
     int sel_path = rng_() % 64;
     dut_->chg_mask_s15 = mask;
     dut_->chg_live_s15 = live;
@@ -550,6 +726,7 @@ class Bench {
 
     // clock edge
     dut_->eval();
+    check_write();
     dut_->clk = 1;
     dut_->eval();
     dut_->clk = 0;
@@ -570,6 +747,14 @@ class Bench {
       if (ev != 0) error("lane_events without a decision", t, ev, 0);
       return;
     }
+    if (d.expect != kNoClass) {
+      ++directed_checks_;
+      if (!((d.events >> d.expect) & 1)) {
+        ++directed_errors_;
+        error("directed case, model events against the planned class", t, d.events,
+              1u << d.expect);
+      }
+    }
     if (dut_->dec_uplink != d.uplink) error("dec_uplink", t, dut_->dec_uplink, d.uplink);
     if (dut_->dec_kind != d.kind) error("dec_kind", t, dut_->dec_kind, d.kind);
     if (ev != d.events) error("lane_events", t, ev, d.events);
@@ -589,13 +774,22 @@ class Bench {
   MarkModel marks_;
   std::vector<std::pair<uint32_t, uint32_t>> flows_;
   size_t next_flow_ = 0;
+  std::deque<Planned> script_;
+  bool steady_ = false;
+  int steady_value_ = 0;
+  int directed_checks_ = 0;
+  int directed_errors_ = 0;
   int drops_ = 0;
   int uncovered_ = 0;
   int marked_ = 0;
   int fallback_counts_[9] = {};
-  int lag_hits_ = 0;
+  int fallback_cases_[kFbCases] = {};
+  int age1_hits_ = 0;
   int edge_fresh_ = 0;
   int edge_stale_ = 0;
+  int edge_held_ = 0;
+  int edge_other_stale_ = 0;
+  int write_checks_ = 0;
   int wrap_windows_ = 0;
   int wrap_entries_ = 0;
   int wrap_fresh_ = 0;
@@ -630,8 +824,11 @@ static void print_counts(const Bench& bench) {
   std::printf("congestion %d, tile overflows %d\n", bench.count(kEvCong), bench.count(kEvTileOvf));
   std::printf("same index at spacing 1, 2 and 9: %d, %d, %d\n", bench.forwards(0), bench.forwards(1),
               bench.forwards(2));
-  std::printf("hits one quantum behind %d, own flow at G + 1 %d and at G + 2 %d\n",
-              bench.lag_hits(), bench.edge_fresh(), bench.edge_stale());
+  std::printf("hits one quantum old %d, own flow at G %d and at G + 1 %d, other flow at GAP %d and "
+              "at GAP + 1 %d\n",
+              bench.age1_hits(), bench.edge_fresh(), bench.edge_stale(), bench.edge_held(),
+              bench.edge_other_stale());
+  std::printf("lane writes checked %d\n", bench.write_checks());
 }
 
 static void print_wrap(const Bench& bench) {
@@ -643,11 +840,43 @@ static bool wrap_mix(const Bench& bench) {
   return bench.wrap_windows() > 50 && bench.wrap_entries() > 50 && bench.wrap_fresh() > 20;
 }
 
+// ---------------------------------------------------------------- fallback summary
+static void print_fallback(const Bench& bench) {
+  std::printf("one bank: %d drops, %d uncovered, %d marked lookups, fallback starts %d, hits %d, "
+              "collisions %d\n",
+              bench.drops(), bench.uncovered(), bench.marked(), bench.fallback_count(kEvStart),
+              bench.fallback_count(kEvHit), bench.fallback_count(kEvCollision));
+  std::printf("runs started %d, restarted after a roll-out %d, kept by a marked drop %d\n",
+              bench.marks().run_starts(), bench.marks().run_restarts(), bench.marks().run_keeps());
+  std::printf("marked, own flow past G kept %d, past min(r + G, A) %d, of them inside r + G %d\n",
+              bench.fallback_case(kFbRunHit), bench.fallback_case(kFbRunStart),
+              bench.fallback_case(kFbCapped));
+  std::printf("marked, other flow past GAP held %d, past min(r + GAP, A) %d\n",
+              bench.fallback_case(kFbRunCollision), bench.fallback_case(kFbRunOther));
+  std::printf("uncovered and not marked, own flow past G %d\n", bench.fallback_case(kFbStaleUncover));
+  std::printf("class decided by the kept run time %d, by the run time set again %d\n",
+              bench.fallback_case(kFbKeptMatters), bench.fallback_case(kFbRestartMatters));
+}
+
+// Random one-bank traffic reaches every case of the fallback limits but the
+// cap at A, which needs a run longer than 2,047 quanta.
+static bool fallback_mix(const Bench& bench) {
+  print_fallback(bench);
+  return bench.drops() > 0 && bench.uncovered() > 0 && bench.marked() > 0 &&
+         bench.fallback_count(kEvHit) > 0 && bench.fallback_count(kEvStart) > 0 &&
+         bench.marks().run_keeps() > 0 && bench.marks().run_restarts() > 0 &&
+         bench.fallback_case(kFbRunHit) > 0 && bench.fallback_case(kFbRunStart) > 0 &&
+         bench.fallback_case(kFbRunCollision) > 0 && bench.fallback_case(kFbRunOther) > 0 &&
+         bench.fallback_case(kFbStaleUncover) > 0 && bench.fallback_case(kFbKeptMatters) > 0 &&
+         bench.fallback_case(kFbRestartMatters) > 0;
+}
+
 static bool release_mix(const Bench& bench) {
   return bench.count(kEvHit) > 100 && bench.count(kEvStart) > 100 &&
          bench.count(kEvCollision) > 20 && bench.count(kEvCong) > 20 && bench.forwards(0) > 100 &&
-         bench.forwards(1) > 20 && bench.forwards(2) > 20 && bench.lag_hits() > 100 &&
-         bench.edge_fresh() > 20 && bench.edge_stale() > 20;
+         bench.forwards(1) > 20 && bench.forwards(2) > 20 && bench.age1_hits() > 100 &&
+         bench.edge_fresh() > 20 && bench.edge_stale() > 20 && bench.edge_held() > 20 &&
+         bench.edge_other_stale() > 20;
 }
 
 // ---------------------------------------------------------------- timestamp wrap
@@ -656,12 +885,131 @@ static bool release_mix(const Bench& bench) {
 static const int kWrapSecondPhase = 4000 / 8 + 4000 / 4 / 2;
 static const int kWrapBankPhase = 2000 / 8 / 2;
 
+// ---------------------------------------------------------------- drop mark runs
+// Directed cases of the fallback limits on one mark bit m, with GAP 60, G 10
+// and A 2047. Bursts of 40 new flows of bank 2 fill the write buffer, and
+// eight of them, on rows of mark m, are dropped. Flows of other banks on
+// rows of mark m are then looked up against the run time of m. Each burst
+// spans five quanta, so every planned age keeps four quanta or more from
+// its limit. The timestamp wraps during the long run.
+static const int kRunGap = 60;
+static const int kRunG = 10;
+static const int kRunQuantum = 8;
+static const int kRunWrap = 1000;
+
+static uint32_t index_of(int bank, int row) { return static_cast<uint32_t>(row * kBanks + bank); }
+
+static std::vector<Planned> burst(std::mt19937& rng, int m, const std::vector<uint32_t>& tags) {
+  std::vector<Planned> list;
+  std::vector<int> rows;
+  for (int i = 0; i < 40; ++i) {
+    Planned p;
+    if (i >= 18 && i < 26) {
+      p.index = index_of(2, m + 256 * (i - 18));
+      p.tag = tags[i - 18];
+    } else {
+      int row = 0;
+      do {
+        row = static_cast<int>(rng() % 2048);
+      } while ((row & 255) == m || std::find(rows.begin(), rows.end(), row) != rows.end());
+      rows.push_back(row);
+      p.index = index_of(2, row);
+      p.tag = rng() & kTagMask;
+    }
+    list.push_back(p);
+  }
+  return list;
+}
+
+static bool run_marks(Bench& bench, uint32_t seed) {
+  std::mt19937 rng(seed ^ 0x3A5Cu);
+  bench.clear(kRunWrap);
+  bench.steady(kRunGap, kRunG, kRunQuantum);
+  const int m = static_cast<int>(rng() % 256);
+  std::vector<uint32_t> tags;
+  for (int i = 0; i < 24; ++i) tags.push_back(rng() & kTagMask);
+  auto flow = [&](int bank, int k, int n, int expect) {
+    Planned p;
+    p.index = index_of(bank, m + 256 * k);
+    p.tag = tags[8 + n];
+    p.expect = expect;
+    return p;
+  };
+  const int64_t s = bench.now() + 2;
+  const uint32_t bit = index_of(2, m);
+  // run time of bit m inside a window of quanta after a burst start
+  auto run_near = [&](int64_t from) {
+    int r = (bench.marks().run_time(bit) - static_cast<int>(from & kTsMask)) & kTsMask;
+    return bench.marks().marked(bit) && r <= 5;
+  };
+
+  // run 1 from s + 27: Z stale at its start, X and W fresh
+  bench.wait_until(s);
+  bench.send({flow(5, 1, 0, kEvStart)});
+  bench.wait_until(s + 24);
+  bench.send({flow(5, 0, 1, kEvStart), flow(6, 0, 2, kEvStart)});
+  bench.wait_until(s + 25);
+  bench.send(burst(rng, m, tags));
+  bool first_run = run_near(s + 25);
+
+  // X inside r + G, Z past it
+  bench.wait_until(s + 45);
+  bench.send({flow(5, 0, 1, kEvHit), flow(5, 1, 0, kEvStart)});
+
+  // a second drop keeps the run time, so W is inside r + G only with it
+  bench.wait_until(s + 70);
+  bench.send(burst(rng, m, tags));
+  bool kept = run_near(s + 25) && bench.marks().last_drop(bit) != bench.marks().run_time(bit);
+  bench.wait_until(s + 95);
+  bench.send({flow(6, 0, 2, kEvHit)});
+
+  // The mark rolls out, and run 2 from s + 286 sets the run time again: U
+  // is past r + G and V inside. Flows of other tags on the entries of P and
+  // Q find P past r + GAP and Q inside it.
+  bench.wait_until(s + 200);
+  bool rolled = !bench.marks().marked(bit);
+  bench.send({flow(5, 2, 7, kEvStart)});
+  bench.wait_until(s + 250);
+  bench.send({flow(6, 1, 3, kEvStart)});
+  bench.wait_until(s + 280);
+  bench.send({flow(7, 1, 4, kEvStart), flow(7, 0, 5, kEvStart), flow(4, 0, 6, kEvStart),
+              flow(5, 3, 8, kEvStart)});
+  bench.wait_until(s + 284);
+  bench.send(burst(rng, m, tags));
+  bool restarted = run_near(s + 284);
+  bench.wait_until(s + 310);
+  bench.send({flow(6, 1, 3, kEvStart), flow(7, 1, 4, kEvHit), flow(5, 2, 9, kEvStart)});
+  bench.wait_until(s + 350);
+  bench.send({flow(5, 3, 10, kEvCollision)});
+
+  // One run of more than 2,047 quanta, a burst every 50. C2 at age 2040 is
+  // inside min(r + G, A), C at age 2049 inside r + G but past A.
+  bool long_run = true;
+  for (int64_t at = s + 334; at < s + 2320; at += 50) {
+    bench.wait_until(at);
+    bench.send(burst(rng, m, tags));
+    long_run = long_run && run_near(s + 284);
+  }
+  bench.wait_until(s + 2320);
+  bench.send({flow(4, 0, 6, kEvHit)});
+  bench.wait_until(s + 2329);
+  bench.send({flow(7, 0, 5, kEvStart)});
+  long_run = long_run && run_near(s + 284);
+
+  std::printf("mark runs on bit %d: first run %d, kept %d, rolled out %d, set again %d, long run %d, "
+              "%d directed decisions, %d against the plan\n",
+              m, first_run, kept, rolled, restarted, long_run, bench.directed_checks(),
+              bench.directed_errors());
+  return first_run && kept && rolled && restarted && long_run && bench.directed_checks() == 18 &&
+         bench.directed_errors() == 0;
+}
+
 // ---------------------------------------------------------------- lane_flt
 // The release 1.1 phases with the adaptive inputs low, then an init and the
 // same phases with every descriptor in one band of the adaptive value.
 // Every series crosses the timestamp wrap. No entry grows older than 2,047
 // quanta after a clear, so none ages into the sweeper's clear.
-static bool run_flt(Bench& bench) {
+static bool run_flt(Bench& bench, uint32_t seed) {
   bench.run(4000, 0.9, 8, 8, GapMix::kOff);
   bench.run(4000, 0.6, 4, 20, GapMix::kOff);
   bench.run(4000, 1.0, 16, 2, GapMix::kOff);
@@ -694,14 +1042,13 @@ static bool run_flt(Bench& bench) {
   bench.run(2000, 14.0 / 15.0, 8, 40, GapMix::kOff);
   bench.clear_bank_flows();
   bench.idle(kLatency + 4);
-  std::printf("one bank: %d drops, %d uncovered, %d marked lookups, fallback starts %d, hits %d, "
-              "collisions %d\n",
-              bench.drops(), bench.uncovered(), bench.marked(), bench.fallback_count(kEvStart),
-              bench.fallback_count(kEvHit), bench.fallback_count(kEvCollision));
-  mix = mix && bench.drops() > 0 && bench.uncovered() > 0 && bench.marked() > 0 &&
-        bench.fallback_count(kEvHit) > 0 && bench.fallback_count(kEvStart) > 0;
+  mix = mix && fallback_mix(bench);
   print_wrap(bench);
-  return mix && wrap_mix(bench);
+  mix = mix && wrap_mix(bench);
+
+  bool marks = run_marks(bench, seed);
+  print_fallback(bench);
+  return mix && marks && bench.fallback_case(kFbCapped) > 0;
 }
 
 // ---------------------------------------------------------------- lane_gap
@@ -715,11 +1062,23 @@ static bool run_gap(Bench& bench) {
   std::printf("own flow held but past its own gap %d, other flow inside GAP past the own gap %d\n",
               bench.own_starts(), bench.other_collisions());
   print_wrap(bench);
-  return release_mix(bench) && bench.own_starts() > 20 && bench.other_collisions() > 20;
+  bool mix = release_mix(bench) && bench.own_starts() > 20 && bench.other_collisions() > 20;
+
+  // flows of one bank, so that the fallback limits take the own gap
+  bench.clear(kWrapBankPhase);
+  bench.set_bank_flows(40, 2);
+  bench.run(2000, 1.0, 8, 40, GapMix::kFree);
+  bench.set_bank_flows(60, 5);
+  bench.run(2000, 14.0 / 15.0, 8, 40, GapMix::kFree);
+  bench.clear_bank_flows();
+  bench.idle(kLatency + 4);
+  return mix && fallback_mix(bench);
 }
 
 // ---------------------------------------------------------------- main
 int main(int argc, char** argv) {
+  // Line buffered, so that the errors before an assertion stop reach the log.
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   const char* arg = Verilated::commandArgsPlusMatch("seed=");
@@ -738,7 +1097,7 @@ int main(int argc, char** argv) {
     Bench bench(seed, mode == "flt" ? GapMix::kOff : GapMix::kFree);
     bench.reset();
     bench.clear(kWrapSecondPhase);
-    mix = mode == "flt" ? run_flt(bench) : run_gap(bench);
+    mix = mode == "flt" ? run_flt(bench, seed) : run_gap(bench);
     errors = bench.errors();
   }
 
