@@ -154,6 +154,9 @@ class Bench {
 
   int errors() const { return errors_; }
   int64_t cycle() const { return cycle_; }
+  void print_errors() const {
+    for (const auto& kind : error_kinds_) std::printf("errors of %s: %d\n", kind.first.c_str(), kind.second);
+  }
   int count(int ev) const { return counts_[ev]; }
   // Same index as the descriptor 1, 2 and 9 cycles ahead, the spacings at
   // which the lane forwards its write to s15, s14 and s7.
@@ -342,6 +345,7 @@ class Bench {
                   static_cast<unsigned long long>(got), static_cast<unsigned long long>(want));
     }
     ++errors_;
+    ++error_kinds_[what];
   }
 
   Desc& at(int64_t t) { return ring_[t & (kRing - 1)]; }
@@ -807,6 +811,7 @@ class Bench {
   uint64_t snap_ = ~0ull;
 
   int errors_ = 0;
+  std::map<std::string, int> error_kinds_;
   int counts_[9] = {};
   int forwards_[3] = {};
   int own_starts_ = 0;
@@ -1099,6 +1104,7 @@ int main(int argc, char** argv) {
     bench.clear(kWrapSecondPhase);
     mix = mode == "flt" ? run_flt(bench, seed) : run_gap(bench);
     errors = bench.errors();
+    bench.print_errors();
   }
 
   if (!mix) std::printf("ERROR traffic mix too thin\n");
