@@ -38,7 +38,10 @@ module asl_lane_flt_pair (
     dec_kind,
     lane_events,
     lane_wr_v_s16,
-    lane_wr_entry_s16
+    lane_wr_entry_s16,
+    lane_wr_ts_s16,
+    flt_mark_s8,
+    flt_mark_ts_s8
 );
 
   `include "asl_defs.vh"
@@ -79,6 +82,9 @@ module asl_lane_flt_pair (
   output logic [ASL_LEV_W-1:0] lane_events;
   output logic lane_wr_v_s16;
   output logic [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
+  output logic [ASL_TS_W-1:0] lane_wr_ts_s16;
+  output logic flt_mark_s8;
+  output logic [ASL_TS_W-1:0] flt_mark_ts_s8;
 
   // ---------------------------------------------------------------- lane to store
   logic                       lane_flt_valid_s3;
@@ -88,7 +94,6 @@ module asl_lane_flt_pair (
   logic [ ASL_ENT_DATA_W-1:0] flt_entry_s8;
   logic                       flt_dep_s8;
   logic                       flt_cover_s8;
-  logic                       flt_mark_s8;
   logic [ ASL_ENT_DATA_W-1:0] flt_entry_s14;
   logic                       flt_match_s14;
   logic [ ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -136,12 +141,14 @@ module asl_lane_flt_pair (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
+      .flt_mark_ts_s8   (flt_mark_ts_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
       .flt_match_s15    (flt_match_s15),
       .lane_wr_v_s16    (lane_wr_v_s16),
       .lane_wr_entry_s16(lane_wr_entry_s16),
+      .lane_wr_ts_s16   (lane_wr_ts_s16),
       .lane_mem_valid_s8(lane_mem_valid_s8),
       .lane_group_s8    (lane_group_s8),
       .lane_slot_s8     (lane_slot_s8),
@@ -174,12 +181,14 @@ module asl_lane_flt_pair (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
+      .flt_mark_ts_s8   (flt_mark_ts_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
       .flt_match_s15    (flt_match_s15),
       .lane_wr_v_s16    (lane_wr_v_s16),
       .lane_wr_entry_s16(lane_wr_entry_s16),
+      .lane_wr_ts_s16   (lane_wr_ts_s16),
       .age_now_q        (age_now_q),
       .csr_gap          (csr_gap),
       .age_clr_en       (age_clr_en),

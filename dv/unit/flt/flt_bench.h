@@ -65,6 +65,7 @@ class FltBench {
     dut_->lane_index_s3 = 0;
     dut_->lane_wr_v_s16 = 0;
     dut_->lane_wr_entry_s16 = 0;
+    dut_->lane_wr_ts_s16 = 0;
     dut_->age_now_q = 0;
     dut_->csr_gap = gap();
     dut_->age_clr_en = 0;
@@ -88,6 +89,11 @@ class FltBench {
   int uncovered() const { return uncovered_; }
   int marked_looks() const { return marked_looks_; }
   int mark_rolls() const { return marks_.rolls(); }
+  const MarkModel& marks() const { return marks_; }
+  // Run times checked at s8, and of them those where a later drop of the
+  // run had another timestamp.
+  int run_checks() const { return run_checks_; }
+  int run_kept_checks() const { return run_kept_checks_; }
   // Views that took the lane write, for s7, s14 and s15.
   int forwards(int view) const { return forwards_[view]; }
 
@@ -111,6 +117,8 @@ class FltBench {
     bool wrote = false;
     bool cover = false;
     bool mark = false;
+    int run = 0;
+    bool run_kept = false;
   };
 
   // Mark bits are the row bits 7:0, fewer on a smaller store.
@@ -189,8 +197,10 @@ class FltBench {
     bool wr_v = bc_v_;
     uint64_t wr_ent = bc_ent_;
     uint32_t wr_idx = bc_idx_;
+    int wr_ts = bc_ts_;
     dut_->lane_wr_v_s16 = wr_v;
     dut_->lane_wr_entry_s16 = wr_ent;
+    dut_->lane_wr_ts_s16 = static_cast<uint16_t>(wr_ts);
 
     // registered events of the previous cycle
     uint8_t ev = dut_->flt_events;
@@ -208,6 +218,11 @@ class FltBench {
       check("flt_entry_s8", d8, dut_->flt_entry_s8);
       if (dut_->flt_cover_s8 != d8.cover) error("flt_cover_s8", d8.idx, dut_->flt_cover_s8, d8.cover);
       if (dut_->flt_mark_s8 != d8.mark) error("flt_mark_s8", d8.idx, dut_->flt_mark_s8, d8.mark);
+      if (d8.mark) {
+        ++run_checks_;
+        run_kept_checks_ += d8.run_kept;
+        if (dut_->flt_mark_ts_s8 != d8.run) error("flt_mark_ts_s8", d8.idx, dut_->flt_mark_ts_s8, d8.run);
+      }
     }
 
     // broadcast of the write decided last cycle
@@ -259,10 +274,12 @@ class FltBench {
         bc_idx_ = d15.idx;
         bc_ent_ = data & kDataMask;
         bc_time_ = now_;
+        bc_ts_ = static_cast<int>(d15.seen % kTsMod);
       } else {
         // The lane loads its entry register for every s15 descriptor, so
         // the store must ignore it without the valid.
         bc_ent_ = ((static_cast<uint64_t>(rng_()) << 32) | rng_()) & kDataMask;
+        bc_ts_ = static_cast<int>(rng_() % kTsMod);
       }
     }
 
@@ -294,6 +311,8 @@ class FltBench {
       if (d16.v && d16.wrote && d16.idx == d3.idx) newer = true;
       if (!newer) read_bank = static_cast<int>(d3.idx % kBanks);
       d3.mark = marks_.marked(d3.idx);
+      d3.run = marks_.run_time(d3.idx);
+      d3.run_kept = marks_.last_drop(d3.idx) != d3.run;
       marked_looks_ += d3.mark;
     }
 
@@ -308,7 +327,7 @@ class FltBench {
 
     // slots and marks for the next cycle
     model_drop_ = wbuf_.step(read_bank, wr_v, wr_idx, clr);
-    marks_.step(static_cast<int>(now_ % kTsMod), gap(), clr, model_drop_, wr_idx);
+    marks_.step(static_cast<int>(now_ % kTsMod), gap(), clr, model_drop_, wr_idx, wr_ts);
 
     // clock edge
     dut_->eval();
@@ -333,6 +352,8 @@ class FltBench {
   bool model_drop_ = false;
   int uncovered_ = 0;
   int marked_looks_ = 0;
+  int run_checks_ = 0;
+  int run_kept_checks_ = 0;
 
   int64_t cycle_ = 0;
   int64_t now_ = 0;
@@ -341,6 +362,7 @@ class FltBench {
   uint32_t bc_idx_ = 0;
   uint64_t bc_ent_ = 0;
   int64_t bc_time_ = 0;
+  int bc_ts_ = 0;
   uint32_t last_push_idx_ = 0;
 
   int errors_ = 0;

@@ -642,6 +642,17 @@ class Bench {
     if (dut_->lane_wr_entry_s16 != bits(d.after)) {
       error("lane_wr_entry_s16", cycle_ - 16, dut_->lane_wr_entry_s16, bits(d.after));
     }
+    if (dut_->lane_wr_ts_s16 != d.ts) error("lane_wr_ts_s16", cycle_ - 16, dut_->lane_wr_ts_s16, d.ts);
+  }
+
+  // Mark and run time of t+3, as the store hands them to the lane at s8.
+  void check_mark() {
+    const Desc& d = at(cycle_ - 8);
+    if (!d.v || !d.tracked) return;
+    if (dut_->flt_mark_s8 != d.mark) error("flt_mark_s8", cycle_ - 8, dut_->flt_mark_s8, d.mark);
+    if (d.mark && dut_->flt_mark_ts_s8 != d.run) {
+      error("flt_mark_ts_s8", cycle_ - 8, dut_->flt_mark_ts_s8, d.run);
+    }
   }
 
   // ---------------------------------------------------------------- one cycle
@@ -721,6 +732,7 @@ class Bench {
 
     // decisions of the descriptor classified last cycle
     check_decision(at(cycle_ - kLatency), cycle_ - kLatency);
+    check_mark();
 
     // model: requests of t+8 see the table before this cycle's class
     request(cycle_ - 8);
