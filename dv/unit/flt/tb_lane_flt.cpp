@@ -188,12 +188,12 @@ class Bench {
   int wrap_fresh() const { return wrap_fresh_; }
 
   // Flows of one bank, sent in turn so that every lookup reads the bank and
-  // the buffer cannot drain it. About one in eight shares the row of an earlier
-  // flow under another tag.
-  void set_bank_flows(int count, int bank) {
+  // the buffer cannot drain it. About one in `share` takes the row of an
+  // earlier flow under another tag.
+  void set_bank_flows(int count, int bank, int share = 8) {
     flows_.clear();
     for (int i = 0; i < count; ++i) {
-      if (i > 0 && rng_() % 8 == 0) {
+      if (i > 0 && rng_() % share == 0) {
         flows_.push_back({flows_[rng_() % i].first, rng_() & kTagMask});
         continue;
       }
@@ -1051,12 +1051,16 @@ static bool run_flt(Bench& bench, uint32_t seed) {
   mix = mix && bench.band_own_starts(kBandBelow) > 20 && bench.band_other_collisions(kBandBelow) > 20;
 
   // Flows of one bank back to back, 40 of bank 2 at full rate and 60 of
-  // bank 5 at 14 in 15 cycles, each sent again and again.
+  // bank 5 at 14 in 15 cycles, each sent again and again, then 60 of bank 3,
+  // a quarter of them sharing a row, with gaps near the 7.5 quanta between
+  // two packets of a flow.
   bench.clear(kWrapBankPhase);
   bench.set_bank_flows(40, 2);
   bench.run(2000, 1.0, 8, 40, GapMix::kOff);
   bench.set_bank_flows(60, 5);
   bench.run(2000, 14.0 / 15.0, 8, 40, GapMix::kOff);
+  bench.set_bank_flows(60, 3, 4);
+  bench.run(2000, 1.0, 8, 6, GapMix::kOff);
   bench.clear_bank_flows();
   bench.idle(kLatency + 4);
   mix = mix && fallback_mix(bench);
@@ -1087,6 +1091,8 @@ static bool run_gap(Bench& bench) {
   bench.run(2000, 1.0, 8, 40, GapMix::kFree);
   bench.set_bank_flows(60, 5);
   bench.run(2000, 14.0 / 15.0, 8, 40, GapMix::kFree);
+  bench.set_bank_flows(60, 3, 4);
+  bench.run(2000, 1.0, 8, 6, GapMix::kFree);
   bench.clear_bank_flows();
   bench.idle(kLatency + 4);
   return mix && fallback_mix(bench);
