@@ -265,11 +265,10 @@ class Bench {
     snap_ = ~0ull;
   }
 
-  // One descriptor a cycle, then the pipeline drained.
+  // One descriptor a cycle.
   void send(const std::vector<Planned>& list) {
     script_.insert(script_.end(), list.begin(), list.end());
     while (!script_.empty()) step(true, -1);
-    idle(kLatency + 4);
   }
 
   // Idle lane until the timestamp reaches an absolute quantum count.
@@ -904,121 +903,156 @@ static const int kWrapBankPhase = 2000 / 8 / 2;
 
 // ---------------------------------------------------------------- drop mark runs
 // Directed cases of the fallback limits on one mark bit m, with GAP 60, G 10
-// and A 2047. Bursts of 40 new flows of bank 2 fill the write buffer, and
-// eight of them, on rows of mark m, are dropped. Flows of other banks on
-// rows of mark m are then looked up against the run time of m. Each burst
-// spans five quanta, so every planned age keeps four quanta or more from
-// its limit. The timestamp wraps during the long run.
+// and A 2047, eight cycles a quantum. A burst of 40 flows of bank 2 fills
+// the write buffer, and the writes of positions 16 to 27 are dropped, so the
+// flows of rows of mark m at positions 18 to 25 start or keep a run two
+// quanta after the burst starts. Flows of banks 4 to 7 on rows of mark m are
+// then looked up against the run time of m. The other rows of a burst are
+// the same in every burst, so that no entry of bank 2 idles past the clear
+// age. The timestamp wraps during the long run.
 static const int kRunGap = 60;
 static const int kRunG = 10;
 static const int kRunQuantum = 8;
 static const int kRunWrap = 1000;
+static const int kRunDropDelay = 2;
+static const int kRunBurstEvery = 50;
 
 static uint32_t index_of(int bank, int row) { return static_cast<uint32_t>(row * kBanks + bank); }
 
-static std::vector<Planned> burst(std::mt19937& rng, int m, const std::vector<uint32_t>& tags) {
-  std::vector<Planned> list;
-  std::vector<int> rows;
-  for (int i = 0; i < 40; ++i) {
-    Planned p;
-    if (i >= 18 && i < 26) {
-      p.index = index_of(2, m + 256 * (i - 18));
-      p.tag = tags[i - 18];
-    } else {
-      int row = 0;
-      do {
-        row = static_cast<int>(rng() % 2048);
-      } while ((row & 255) == m || std::find(rows.begin(), rows.end(), row) != rows.end());
-      rows.push_back(row);
-      p.index = index_of(2, row);
-      p.tag = rng() & kTagMask;
+class MarkRuns {
+ public:
+  MarkRuns(Bench& bench, uint32_t seed) : bench_(bench), rng_(seed ^ 0x3A5Cu) {
+    m_ = static_cast<int>(rng_() % 256);
+    for (int i = 0; i < 40; ++i) tags_.push_back(rng_() & kTagMask);
+    std::vector<int> rows;
+    for (int i = 0; i < 40; ++i) {
+      Planned p;
+      if (i >= 18 && i < 26) {
+        p.index = index_of(2, m_ + 256 * (i - 18));
+      } else {
+        int row = 0;
+        do {
+          row = static_cast<int>(rng_() % 2048);
+        } while ((row & 255) == m_ || std::find(rows.begin(), rows.end(), row) != rows.end());
+        rows.push_back(row);
+        p.index = index_of(2, row);
+      }
+      p.tag = rng_() & kTagMask;
+      burst_.push_back(p);
     }
-    list.push_back(p);
   }
-  return list;
-}
 
-static bool run_marks(Bench& bench, uint32_t seed) {
-  std::mt19937 rng(seed ^ 0x3A5Cu);
-  bench.clear(kRunWrap);
-  bench.steady(kRunGap, kRunG, kRunQuantum);
-  const int m = static_cast<int>(rng() % 256);
-  std::vector<uint32_t> tags;
-  for (int i = 0; i < 24; ++i) tags.push_back(rng() & kTagMask);
-  auto flow = [&](int bank, int k, int n, int expect) {
+  // Flow n on row m + 256 k of a bank, with the class it must take.
+  Planned flow(int bank, int k, int n, int expect) {
     Planned p;
-    p.index = index_of(bank, m + 256 * k);
-    p.tag = tags[8 + n];
+    p.index = index_of(bank, m_ + 256 * k);
+    p.tag = tags_[n];
     p.expect = expect;
+    planned_ += 1;
     return p;
-  };
-  const int64_t s = bench.now() + 2;
-  const uint32_t bit = index_of(2, m);
-  // run time of bit m inside a window of quanta after a burst start
-  auto run_near = [&](int64_t from) {
-    int r = (bench.marks().run_time(bit) - static_cast<int>(from & kTsMask)) & kTsMask;
-    return bench.marks().marked(bit) && r <= 5;
-  };
-
-  // run 1 from s + 27: Z stale at its start, X and W fresh
-  bench.wait_until(s);
-  bench.send({flow(5, 1, 0, kEvStart)});
-  bench.wait_until(s + 24);
-  bench.send({flow(5, 0, 1, kEvStart), flow(6, 0, 2, kEvStart)});
-  bench.wait_until(s + 25);
-  bench.send(burst(rng, m, tags));
-  bool first_run = run_near(s + 25);
-
-  // X inside r + G, Z past it
-  bench.wait_until(s + 45);
-  bench.send({flow(5, 0, 1, kEvHit), flow(5, 1, 0, kEvStart)});
-
-  // a second drop keeps the run time, so W is inside r + G only with it
-  bench.wait_until(s + 70);
-  bench.send(burst(rng, m, tags));
-  bool kept = run_near(s + 25) && bench.marks().last_drop(bit) != bench.marks().run_time(bit);
-  bench.wait_until(s + 95);
-  bench.send({flow(6, 0, 2, kEvHit)});
-
-  // The mark rolls out, and run 2 from s + 286 sets the run time again: U
-  // is past r + G and V inside. Flows of other tags on the entries of P and
-  // Q find P past r + GAP and Q inside it.
-  bench.wait_until(s + 200);
-  bool rolled = !bench.marks().marked(bit);
-  bench.send({flow(5, 2, 7, kEvStart)});
-  bench.wait_until(s + 250);
-  bench.send({flow(6, 1, 3, kEvStart)});
-  bench.wait_until(s + 280);
-  bench.send({flow(7, 1, 4, kEvStart), flow(7, 0, 5, kEvStart), flow(4, 0, 6, kEvStart),
-              flow(5, 3, 8, kEvStart)});
-  bench.wait_until(s + 284);
-  bench.send(burst(rng, m, tags));
-  bool restarted = run_near(s + 284);
-  bench.wait_until(s + 310);
-  bench.send({flow(6, 1, 3, kEvStart), flow(7, 1, 4, kEvHit), flow(5, 2, 9, kEvStart)});
-  bench.wait_until(s + 350);
-  bench.send({flow(5, 3, 10, kEvCollision)});
-
-  // One run of more than 2,047 quanta, a burst every 50. C2 at age 2040 is
-  // inside min(r + G, A), C at age 2049 inside r + G but past A.
-  bool long_run = true;
-  for (int64_t at = s + 334; at < s + 2320; at += 50) {
-    bench.wait_until(at);
-    bench.send(burst(rng, m, tags));
-    long_run = long_run && run_near(s + 284);
   }
-  bench.wait_until(s + 2320);
-  bench.send({flow(4, 0, 6, kEvHit)});
-  bench.wait_until(s + 2329);
-  bench.send({flow(7, 0, 5, kEvStart)});
-  long_run = long_run && run_near(s + 284);
 
+  // Descriptors sent at a quantum relative to s, all in that quantum.
+  void send_at(int64_t when, const std::vector<Planned>& list) {
+    bench_.wait_until(s_ + when);
+    bench_.send(list);
+  }
+
+  void burst_at(int64_t when) { send_at(when, burst_); }
+
+  // The bit is marked with the run time of the burst at `from`.
+  bool run_from(int64_t from) const {
+    int want = static_cast<int>((s_ + from + kRunDropDelay) & kTsMask);
+    return bench_.marks().marked(bit()) && bench_.marks().run_time(bit()) == want;
+  }
+
+  bool run();
+
+ private:
+  uint32_t bit() const { return index_of(2, m_); }
+
+  Bench& bench_;
+  std::mt19937 rng_;
+  int m_ = 0;
+  std::vector<uint32_t> tags_;
+  std::vector<Planned> burst_;
+  int64_t s_ = 0;
+  int planned_ = 0;
+};
+
+// Rows of mark m: bank 4 holds C2, X2, D and E, bank 5 X, Z, P and Q, bank 6
+// W, U, Y2 and Y1, bank 7 C, V and X1. Flow numbers 0 to 18 give the tags.
+bool MarkRuns::run() {
+  bench_.clear(kRunWrap);
+  bench_.steady(kRunGap, kRunG, kRunQuantum);
+  s_ = bench_.now() + 40;
+  const int checks_before = bench_.directed_checks();
+
+  // Run 1 from s + 27. Y1 and Y2 are 60 and 61 quanta old at its start, X1
+  // and X2 10 and 11, X and W 3, Z 27.
+  send_at(-34, {flow(6, 2, 11, kEvStart)});
+  send_at(-33, {flow(6, 3, 12, kEvStart)});
+  send_at(0, {flow(5, 1, 0, kEvStart)});
+  send_at(16, {flow(4, 1, 13, kEvStart)});
+  send_at(17, {flow(7, 2, 14, kEvStart)});
+  send_at(24, {flow(5, 0, 1, kEvStart), flow(6, 0, 2, kEvStart)});
+  burst_at(25);
+  bool first_run = run_from(25);
+
+  // At r = 18: X inside r + G, X1 on it and X2 one past it, Z past it. Other
+  // tags find Y1 on r + GAP and Y2 one past it.
+  send_at(45, {flow(5, 0, 1, kEvHit), flow(7, 2, 14, kEvHit), flow(4, 1, 13, kEvStart),
+               flow(5, 1, 0, kEvStart), flow(6, 3, 15, kEvCollision),
+               flow(6, 2, 16, kEvStart)});
+
+  // A second drop keeps the run time, so W is inside r + G only with it.
+  burst_at(70);
+  bool kept = run_from(25) && bench_.marks().last_drop(bit()) != bench_.marks().run_time(bit());
+  send_at(95, {flow(6, 0, 2, kEvHit)});
+
+  // The mark rolls out, and run 2 from s + 286 sets the run time again. U
+  // is past r + G and V inside, and other tags find P past r + GAP and Q
+  // inside it.
+  bench_.wait_until(s_ + 200);
+  bool rolled = !bench_.marks().marked(bit());
+  send_at(200, {flow(5, 2, 7, kEvStart)});
+  send_at(250, {flow(6, 1, 3, kEvStart)});
+  send_at(280, {flow(7, 1, 4, kEvStart), flow(7, 0, 5, kEvStart), flow(4, 0, 6, kEvStart),
+                flow(5, 3, 8, kEvStart)});
+  burst_at(284);
+  bool restarted = run_from(284);
+  send_at(310, {flow(6, 1, 3, kEvStart), flow(7, 1, 4, kEvHit), flow(5, 2, 9, kEvStart)});
+
+  // Run 2 goes on with a burst every 50 quanta. C2 at age 2047 is on the
+  // cap of min(r + G, A) and C at 2048 one past it, both inside r + G. At
+  // r = 4090, r + G and r + GAP pass 4095, and D and E at age 100 are
+  // inside A.
+  std::vector<std::pair<int64_t, std::vector<Planned>>> plan = {
+      {350, {flow(5, 3, 10, kEvCollision)}},
+      {2327, {flow(4, 0, 6, kEvHit)}},
+      {2328, {flow(7, 0, 5, kEvStart)}},
+      {4276, {flow(4, 2, 17, kEvStart), flow(4, 3, 18, kEvStart)}},
+      {4376, {flow(4, 2, 17, kEvHit), flow(4, 3, 19, kEvCollision)}},
+  };
+  bool long_run = true;
+  size_t next = 0;
+  for (int64_t at = 284 + kRunBurstEvery; next < plan.size(); at += kRunBurstEvery) {
+    while (next < plan.size() && plan[next].first < at) {
+      send_at(plan[next].first, plan[next].second);
+      ++next;
+    }
+    burst_at(at);
+    long_run = long_run && run_from(284);
+  }
+  bench_.idle(kLatency + 4);
+
+  int checks = bench_.directed_checks() - checks_before;
   std::printf("mark runs on bit %d: first run %d, kept %d, rolled out %d, set again %d, long run %d, "
-              "%d directed decisions, %d against the plan\n",
-              m, first_run, kept, rolled, restarted, long_run, bench.directed_checks(),
-              bench.directed_errors());
-  return first_run && kept && rolled && restarted && long_run && bench.directed_checks() == 18 &&
-         bench.directed_errors() == 0;
+              "%d directed decisions of %d, %d against the plan\n",
+              m_, first_run, kept, rolled, restarted, long_run, checks, planned_,
+              bench_.directed_errors());
+  return first_run && kept && rolled && restarted && long_run && checks == planned_ &&
+         bench_.directed_errors() == 0;
 }
 
 // ---------------------------------------------------------------- lane_flt
@@ -1067,7 +1101,7 @@ static bool run_flt(Bench& bench, uint32_t seed) {
   print_wrap(bench);
   mix = mix && wrap_mix(bench);
 
-  bool marks = run_marks(bench, seed);
+  bool marks = MarkRuns(bench, seed).run();
   print_fallback(bench);
   return mix && marks && bench.fallback_case(kFbCapped) > 0;
 }
