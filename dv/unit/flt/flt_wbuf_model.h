@@ -116,7 +116,9 @@ class MarkModel {
 
     // The run time is judged against the vectors before the roll-over.
     bool was_marked = drop && marked(drop_idx);
+    bool previous_only = was_marked && !current_[mark_of(drop_idx, mask_)];
     if (((now - roll_ts_) & 4095) > gap) {
+      run_keeps_rolled_ += previous_only;
       previous_ = current_;
       current_.assign(mask_ + 1, false);
       roll_ts_ = now;
@@ -146,6 +148,9 @@ class MarkModel {
   int run_starts() const { return run_starts_; }
   int run_restarts() const { return run_restarts_; }
   int run_keeps() const { return run_keeps_; }
+  // Drops that kept the run time of a bit marked only by the previous
+  // vector, in the cycle where that vector rolls out.
+  int run_keeps_rolled() const { return run_keeps_rolled_; }
 
  private:
   uint32_t mask_;
@@ -160,4 +165,5 @@ class MarkModel {
   int run_starts_ = 0;
   int run_restarts_ = 0;
   int run_keeps_ = 0;
+  int run_keeps_rolled_ = 0;
 };

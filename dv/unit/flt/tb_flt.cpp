@@ -497,10 +497,10 @@ int main(int argc, char** argv) {
   std::printf("marked rows: %zu entries, %d valid at age %d, %d marked, %d read swept at %d\n",
               aged.size(), aged_valid, aging.gap, aged_marked, bench.must_checks() - must_before,
               aging.gap + 1);
-  std::printf("run times: %d set, %d set again after a roll-out, %d kept by a marked drop, %d "
-              "checked at s8, %d of them with a later drop\n",
+  std::printf("run times: %d set, %d set again after a roll-out, %d kept by a marked drop (%d as "
+              "the previous vector rolls out), %d checked at s8, %d of them with a later drop\n",
               bench.marks().run_starts(), bench.marks().run_restarts(), bench.marks().run_keeps(),
-              bench.run_checks(), bench.run_kept_checks());
+              bench.marks().run_keeps_rolled(), bench.run_checks(), bench.run_kept_checks());
   checks.expect(bench.marks().run_restarts() > 0 && bench.run_kept_checks() > 0,
                 "run times set again and kept, checked at s8");
   checks.expect(aged_valid > 60 && aged_marked == static_cast<int>(aged.size()) &&

@@ -862,8 +862,10 @@ static void print_fallback(const Bench& bench) {
               "collisions %d\n",
               bench.drops(), bench.uncovered(), bench.marked(), bench.fallback_count(kEvStart),
               bench.fallback_count(kEvHit), bench.fallback_count(kEvCollision));
-  std::printf("runs started %d, restarted after a roll-out %d, kept by a marked drop %d\n",
-              bench.marks().run_starts(), bench.marks().run_restarts(), bench.marks().run_keeps());
+  std::printf("runs started %d, restarted after a roll-out %d, kept by a marked drop %d, of them "
+              "as the previous vector rolls out %d\n",
+              bench.marks().run_starts(), bench.marks().run_restarts(), bench.marks().run_keeps(),
+              bench.marks().run_keeps_rolled());
   std::printf("marked, own flow past G kept %d, past min(r + G, A) %d, of them inside r + G %d\n",
               bench.fallback_case(kFbRunHit), bench.fallback_case(kFbRunStart),
               bench.fallback_case(kFbCapped));
