@@ -911,8 +911,10 @@ static const int kWrapBankPhase = 2000 / 8 / 2;
 // quanta after the burst starts. Flows of banks 4 to 7 on rows of mark m are
 // then looked up against the run time of m. The other rows of a burst are
 // the same in every burst, so that no entry of bank 2 idles past the clear
-// age. The timestamp wraps during the long run.
+// age. The timestamp wraps during the long run. A last run at GAP 3000
+// takes A from GAP.
 static const int kRunGap = 60;
+static const int kRunWideGap = 3000;
 static const int kRunG = 10;
 static const int kRunQuantum = 8;
 static const int kRunWrap = 1000;
@@ -1048,12 +1050,25 @@ bool MarkRuns::run() {
   }
   bench_.idle(kLatency + 4);
 
+  // Run 3 with GAP 3000, so A is GAP. C3 at age 3000 is on the cap of
+  // min(r + G, A) and C4 at 3001 one past it, both inside r + G.
+  bench_.clear(kRunWrap);
+  bench_.steady(kRunWideGap, kRunG, kRunQuantum);
+  s_ = bench_.now() + 40;
+  send_at(2, {flow(5, 0, 20, kEvStart), flow(6, 0, 21, kEvStart)});
+  burst_at(5);
+  bool wide_run = run_from(5);
+  send_at(3002, {flow(5, 0, 20, kEvHit)});
+  send_at(3003, {flow(6, 0, 21, kEvStart)});
+  wide_run = wide_run && run_from(5);
+  bench_.idle(kLatency + 4);
+
   int checks = bench_.directed_checks() - checks_before;
   std::printf("mark runs on bit %d: first run %d, kept %d, rolled out %d, set again %d, long run %d, "
-              "%d directed decisions of %d, %d against the plan\n",
-              m_, first_run, kept, rolled, restarted, long_run, checks, planned_,
-              bench_.directed_errors());
-  return first_run && kept && rolled && restarted && long_run && checks == planned_ &&
+              "run at GAP %d %d, %d directed decisions of %d, %d against the plan\n",
+              m_, first_run, kept, rolled, restarted, long_run, kRunWideGap, wide_run, checks,
+              planned_, bench_.directed_errors());
+  return first_run && kept && rolled && restarted && long_run && wide_run && checks == planned_ &&
          bench_.directed_errors() == 0;
 }
 
