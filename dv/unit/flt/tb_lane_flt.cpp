@@ -280,6 +280,7 @@ class Bench {
   int64_t now() const { return now_; }
   int directed_checks() const { return directed_checks_; }
   int directed_errors() const { return directed_errors_; }
+  int directed_misses() const { return directed_misses_; }
 
  private:
   void zero_inputs() {
@@ -769,6 +770,13 @@ class Bench {
         error("directed case, model events against the planned class", t, d.events,
               1u << d.expect);
       }
+      if (dut_->dec_kind != d.kind || ev != d.events) {
+        ++directed_misses_;
+        std::printf("directed case of cycle %lld, index %u, timestamp %d: kind %d events %x, "
+                    "planned kind %d events %x\n",
+                    static_cast<long long>(t), d.index, d.ts, dut_->dec_kind, ev, d.kind,
+                    d.events);
+      }
     }
     if (dut_->dec_uplink != d.uplink) error("dec_uplink", t, dut_->dec_uplink, d.uplink);
     if (dut_->dec_kind != d.kind) error("dec_kind", t, dut_->dec_kind, d.kind);
@@ -794,6 +802,7 @@ class Bench {
   int steady_value_ = 0;
   int directed_checks_ = 0;
   int directed_errors_ = 0;
+  int directed_misses_ = 0;
   int drops_ = 0;
   int uncovered_ = 0;
   int marked_ = 0;
@@ -1065,9 +1074,10 @@ bool MarkRuns::run() {
 
   int checks = bench_.directed_checks() - checks_before;
   std::printf("mark runs on bit %d: first run %d, kept %d, rolled out %d, set again %d, long run %d, "
-              "run at GAP %d %d, %d directed decisions of %d, %d against the plan\n",
+              "run at GAP %d %d, %d directed decisions of %d, %d against the plan, %d of the "
+              "design against the model\n",
               m_, first_run, kept, rolled, restarted, long_run, kRunWideGap, wide_run, checks,
-              planned_, bench_.directed_errors());
+              planned_, bench_.directed_errors(), bench_.directed_misses());
   return first_run && kept && rolled && restarted && long_run && wide_run && checks == planned_ &&
          bench_.directed_errors() == 0;
 }
