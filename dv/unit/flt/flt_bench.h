@@ -221,7 +221,9 @@ class FltBench {
       if (d8.mark) {
         ++run_checks_;
         run_kept_checks_ += d8.run_kept;
-        if (dut_->flt_mark_ts_s8 != d8.run) error("flt_mark_ts_s8", d8.idx, dut_->flt_mark_ts_s8, d8.run);
+        if (dut_->flt_mark_ts_s8 != d8.run) {
+          error("flt_mark_ts_s8", d8.idx, dut_->flt_mark_ts_s8, d8.run);
+        }
       }
     }
 

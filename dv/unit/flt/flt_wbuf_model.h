@@ -106,7 +106,7 @@ class MarkModel {
 
   // State for the next cycle from timestamp, GAP, clear and drop of this
   // one. drop_ts is the timestamp of the descriptor whose write is dropped.
-  void step(int now, int gap, bool clear, bool drop, uint32_t drop_idx, int drop_ts = 0) {
+  void step(int now, int gap, bool clear, bool drop, uint32_t drop_idx, int drop_ts) {
     if (clear) {
       current_.assign(mask_ + 1, false);
       previous_.assign(mask_ + 1, false);

@@ -155,7 +155,9 @@ class Bench {
   int errors() const { return errors_; }
   int64_t cycle() const { return cycle_; }
   void print_errors() const {
-    for (const auto& kind : error_kinds_) std::printf("errors of %s: %d\n", kind.first.c_str(), kind.second);
+    for (const auto& kind : error_kinds_) {
+      std::printf("errors of %s: %d\n", kind.first.c_str(), kind.second);
+    }
   }
   int count(int ev) const { return counts_[ev]; }
   // Same index as the descriptor 1, 2 and 9 cycles ahead, the spacings at
@@ -642,7 +644,9 @@ class Bench {
     if (dut_->lane_wr_entry_s16 != bits(d.after)) {
       error("lane_wr_entry_s16", cycle_ - 16, dut_->lane_wr_entry_s16, bits(d.after));
     }
-    if (dut_->lane_wr_ts_s16 != d.ts) error("lane_wr_ts_s16", cycle_ - 16, dut_->lane_wr_ts_s16, d.ts);
+    if (dut_->lane_wr_ts_s16 != d.ts) {
+      error("lane_wr_ts_s16", cycle_ - 16, dut_->lane_wr_ts_s16, d.ts);
+    }
   }
 
   // Mark and run time of t+3, as the store hands them to the lane at s8.
@@ -880,7 +884,8 @@ static void print_fallback(const Bench& bench) {
               bench.fallback_case(kFbCapped));
   std::printf("marked, other flow past GAP held %d, past min(r + GAP, A) %d\n",
               bench.fallback_case(kFbRunCollision), bench.fallback_case(kFbRunOther));
-  std::printf("uncovered and not marked, own flow past G %d\n", bench.fallback_case(kFbStaleUncover));
+  std::printf("uncovered and not marked, own flow past G %d\n",
+              bench.fallback_case(kFbStaleUncover));
   std::printf("class decided by the kept run time %d, by the run time set again %d\n",
               bench.fallback_case(kFbKeptMatters), bench.fallback_case(kFbRestartMatters));
 }
@@ -994,7 +999,8 @@ class MarkRuns {
 };
 
 // Rows of mark m: bank 4 holds C2, X2, D and E, bank 5 X, Z, P and Q, bank 6
-// W, U, Y2 and Y1, bank 7 C, V and X1. Flow numbers 0 to 18 give the tags.
+// W, U, Y2 and Y1, bank 7 C, V and X1, and after a clear C3 and C4 take the
+// rows of X and W. Flow numbers 0 to 21 give the tags.
 bool MarkRuns::run() {
   bench_.clear(kRunWrap);
   bench_.steady(kRunGap, kRunG, kRunQuantum);
@@ -1073,8 +1079,8 @@ bool MarkRuns::run() {
   bench_.idle(kLatency + 4);
 
   int checks = bench_.directed_checks() - checks_before;
-  std::printf("mark runs on bit %d: first run %d, kept %d, rolled out %d, set again %d, long run %d, "
-              "run at GAP %d %d, %d directed decisions of %d, %d against the plan, %d of the "
+  std::printf("mark runs on bit %d: first run %d, kept %d, rolled out %d, set again %d, long run "
+              "%d, run at GAP %d %d, %d directed decisions of %d, %d against the plan, %d of the "
               "design against the model\n",
               m_, first_run, kept, rolled, restarted, long_run, kRunWideGap, wide_run, checks,
               planned_, bench_.directed_errors(), bench_.directed_misses());
