@@ -925,10 +925,11 @@ static const int kWrapBankPhase = 2000 / 8 / 2;
 // quanta after the burst starts. Flows of banks 4 to 7 on rows of mark m are
 // then looked up against the run time of m. The other rows of a burst are
 // the same in every burst, so that no entry of bank 2 idles past the clear
-// age. The timestamp wraps during the long run. A last run at GAP 3000
-// takes A from GAP.
+// age. The timestamp wraps during the long run. The last two runs take A
+// from GAP.
 static const int kRunGap = 60;
 static const int kRunWideGap = 3000;
+static const int kRunRaisedGap = 2100;
 static const int kRunG = 10;
 static const int kRunQuantum = 8;
 static const int kRunWrap = 1000;
@@ -999,8 +1000,9 @@ class MarkRuns {
 };
 
 // Rows of mark m: bank 4 holds C2, X2, D and E, bank 5 X, Z, P and Q, bank 6
-// W, U, Y2 and Y1, bank 7 C, V and X1, and after a clear C3 and C4 take the
-// rows of X and W. Flow numbers 0 to 21 give the tags.
+// W, U, Y2 and Y1, bank 7 C, V and X1. After a clear C3 and C4 take the rows
+// of X and W, and after the next C5 and C6 those of C and W. Flow numbers 0
+// to 23 give the tags.
 bool MarkRuns::run() {
   bench_.clear(kRunWrap);
   bench_.steady(kRunGap, kRunG, kRunQuantum);
@@ -1065,7 +1067,7 @@ bool MarkRuns::run() {
   }
   bench_.idle(kLatency + 4);
 
-  // Run 3 with GAP 3000, so A is GAP. C3 at age 3000 is on the cap of
+  // Run 3 with GAP 3000, so that A is GAP. C3 at age 3000 is on the cap of
   // min(r + G, A) and C4 at 3001 one past it, both inside r + G.
   bench_.clear(kRunWrap);
   bench_.steady(kRunWideGap, kRunG, kRunQuantum);
@@ -1078,11 +1080,27 @@ bool MarkRuns::run() {
   wide_run = wide_run && run_from(5);
   bench_.idle(kLatency + 4);
 
+  // Run 4 with GAP 2100, raised to 3000 in the cycle after the lookup of C5.
+  // A is taken from the GAP of the descriptor's own cycle, so C6 at age
+  // 2100 keeps its path and C5 at 2101 starts, both inside r + G.
+  bench_.clear(kRunWrap);
+  bench_.steady(kRunRaisedGap, kRunG, kRunQuantum);
+  s_ = bench_.now() + 40;
+  send_at(2, {flow(7, 0, 22, kEvStart), flow(6, 0, 23, kEvStart)});
+  burst_at(5);
+  wide_run = wide_run && run_from(5);
+  send_at(2102, {flow(6, 0, 23, kEvHit)});
+  send_at(2103, {flow(7, 0, 22, kEvStart)});
+  bench_.steady(kRunWideGap, kRunG, kRunQuantum);
+  wide_run = wide_run && run_from(5);
+  bench_.idle(kLatency + 4);
+
   int checks = bench_.directed_checks() - checks_before;
   std::printf("mark runs on bit %d: first run %d, kept %d, rolled out %d, set again %d, long run "
-              "%d, run at GAP %d %d, %d directed decisions of %d, %d against the plan, %d of the "
+              "%d, runs at GAP %d and %d %d, %d directed decisions of %d, %d against the plan, %d of the "
               "design against the model\n",
-              m_, first_run, kept, rolled, restarted, long_run, kRunWideGap, wide_run, checks,
+              m_, first_run, kept, rolled, restarted, long_run, kRunWideGap, kRunRaisedGap,
+              wide_run, checks,
               planned_, bench_.directed_errors(), bench_.directed_misses());
   return first_run && kept && rolled && restarted && long_run && wide_run && checks == planned_ &&
          bench_.directed_errors() == 0;
