@@ -1155,13 +1155,17 @@ flt_unit                asl_flt         lookups, forwarding at every spacing of 
                                         errors and the init clear against a
                                         one-at-a-time model (DR1, DR8), and the
                                         s7 and s14 look-ahead views and the
-                                        forward select in every cycle (L1, L2)
+                                        forward select in every cycle (L1, L2),
+                                        the run time of every marked lookup,
+                                        and rows marked by a run of drops, which
+                                        must be valid at the clear age and
+                                        cleared one quantum later (K7)
 flt_sweep               asl_flt         sweeper writes against drains and lookups
                                         in its window, at 2 rows a bank, then a
                                         lookup of every entry at its clear age,
                                         where it must be valid, and one quantum
                                         later, where it must be cleared, at GAP
-                                        16, 2046, 2047 and 3072
+                                        16, 2046, 2047, 2048 and 3072
 hash                    asl_hash        H0 and H1 against zlib's ``crc32``
                                         around seed loads and a reset (DR10)
 lane_flt                asl_lane and    one lane with its store: classes, tile
@@ -1172,10 +1176,17 @@ lane_flt                asl_lane and    one lane with its store: classes, tile
                                         phases with the adaptive value of each
                                         descriptor not in use, below, equal to or
                                         above GAP (AG1), and last the flows of one
-                                        bank that fill the write buffer. Every
-                                        series crosses the timestamp wrap, and
-                                        hits that leave the timestamp one quantum
-                                        behind, own flows at ages G + 1 and G + 2,
+                                        bank that fill the write buffer. The
+                                        lane's write with its timestamp, and the
+                                        mark and run time at s8, are checked in
+                                        every cycle, and 38 directed decisions put
+                                        entries on and one past min(r + G, A) and
+                                        min(r + GAP, A), with a run time kept by
+                                        a second drop and set again after its
+                                        mark rolled out (K7). Every series
+                                        crosses the timestamp wrap, and hits one
+                                        quantum old, own flows at ages G and
+                                        G + 1, other flows at GAP and GAP + 1,
                                         windows that reach below 0 and held
                                         entries written before the wrap must all
                                         occur
@@ -1201,7 +1212,9 @@ gap_random              asl_gap         200,000 random cycles against a model of
                                         the queue, ages, clamp and SKEW_INFO
 lane_gap                asl_lane and    the lane_flt build and model with a
                         asl_flt         free adaptive value, up to twice GAP,
-                                        for 70% of descriptors (AG1)
+                                        for 70% of descriptors (AG1), and flows
+                                        of one bank, whose fallback limits take
+                                        the own gap
 fbtx_pend               asl_fbtx        results at -2 to +5 cycles of a pick
                                         that carries a report
 ctb_slot                asl_ctb_tol     result slots, merges, cancels and lost
