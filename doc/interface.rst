@@ -306,7 +306,9 @@ stays at 2047 or more for small gaps because every clear is a bank write and
 younger stale entries are found stale by a lookup anyway. A sweep write is
 cancelled when the lane looks up, writes or drains the entry after the
 sweeper read it, so the sweeper changes no decision of sections 5.3 and
-5.11.
+5.11 while GAP does not fall. A descriptor in flight when GAP falls below
+2047 can find an entry cleared under the new clear age that its own GAP
+still holds, and then starts a flowlet.
 
 The rules below are given for one lane. They are exact for SWEEP_OVR and,
 with section 5.10, for FLT_WRITES. Each lane's sweeper depends only on the
