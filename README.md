@@ -85,24 +85,24 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), in the five repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, and a registered reset stage for each unit), and in the timestamp lag of the class rule (section 5.3 of the specification). "This tree's netlist" is the `make synth` netlist of this tree's RTL (702,641 cells, 366,480 um2, 285 RAM macros). "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store with the run times of their drops, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, and a registered reset stage for each unit). "The 24d0a3b netlist" is the `make synth` netlist of the RTL at commit 24d0a3b (702,641 cells, 366,480 um2, 285 RAM macros), which differs from this tree's RTL only in `asl_lane` and the flowlet store: it has the drop marks without run times, a fallback that ignores the age, a sweeper that leaves marked rows, and a class rule that let a stored timestamp lag its flow by one quantum. No netlist of this tree's RTL has been made. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
 | T1 decisions per cycle, every packet a new flow | 4 | 4.000 | RTL | `make test-top_t1_full` |
 | Latency | exactly 16 cycles | 16 on every decision of every test | RTL | `make test` |
-| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.073 | RTL, full build | `make test-top_t2_full` |
+| T2 max/mean normalized uplink utilization, one link at 40%, 70% load | at most 1.15 | 1.068 | RTL, full build | `make test-top_t2_full` |
 | T2 max/mean, hashing only | none, for comparison | 2.974 | RTL, hash-only build | `make test-top_t2_hash_only` |
-| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.187, missed (see known issues) | RTL, full build | `make test-top_t2w_full` |
+| T2W max/mean, members at 100G to 800G with weights 1, 2, 4 and 8, 70% load | at most 1.15 | 1.213, missed (see known issues) | RTL, full build | `make test-top_t2w_full` |
 | T2W max/mean, hashing only | none, for comparison | 1.624 | RTL, hash-only build | `make test-top_t2w_hash_only` |
-| T5 out-of-order deliveries, T2's fabric with spine base delays 0 to 8 us, idle times 1 to 64 us, 70% load, quantum 128 ns, adaptive gap with GAP_MIN 2 us and GAP 200 us | at most 0.1% of packets | 0.0123% (92 of 748,987 packets in a 2 ms window, 798,432 cycles in all), gaps in use 68 to 156 quanta at the window's end | RTL, full build | `make test-top_t5_full` |
-| T5 max/mean normalized uplink utilization, same run | at most 1.15 | 1.021 | RTL, full build | `make test-top_t5_full` |
-| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | 3.306% out of order and max/mean 1.070 at 2 us, 0.0000% and 1.046 at 200 us | RTL, full build | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
+| T5 out-of-order deliveries, T2's fabric with spine base delays 0 to 8 us, idle times 1 to 64 us, 70% load, quantum 128 ns, adaptive gap with GAP_MIN 2 us and GAP 200 us | at most 0.1% of packets | 0.0147% (110 of 748,987 packets in a 2 ms window, 799,432 cycles in all), gaps in use 68 to 172 quanta at the window's end | RTL, full build | `make test-top_t5_full` |
+| T5 max/mean normalized uplink utilization, same run | at most 1.15 | 1.023 | RTL, full build | `make test-top_t5_full` |
+| T5 with ADAPT_EN clear, GAP 2 us and GAP 200 us | none, for comparison | 3.488% out of order and max/mean 1.066 at 2 us, 0.0000% and 1.043 at 200 us | RTL, full build | `make test-top_t5_gap2_full test-top_t5_gap200_full` |
 | Tie choices of one group with a constant tied set, weights 1, 2, 4 and 8, other groups interleaved in the tile | exactly the weight shares over whole turns | 20, 40, 80 and 160 of 300, alone and interleaved | RTL, full build | `make test-top_weight_ties_full` |
 | Tie choices with congestion narrowing the tied set to a part of the live members, weights 2 to 7, two groups in tile 0 | every choice in the tied set, the weight shares over whole turns, a single minimum leaving the tie state | met, 4,800 choices in tile 0 over 336 whole turns and 18 tied sets, 1,153 single minima followed by 877 tied choices | RTL, full build | `make test-top_wedge_cong_full` |
 | T3 row reads per packet, four flows a lane in turn at full rate with one new flow in 20 descriptors of each lane (95% continuation), 64 ns quantum, counted over 30,000 cycles after a warm-up of A + L + 1 quanta (3,072 quanta, 62,912 cycles), so that the sweeper clears ended flows at the rate the workload ends them | at most 0.08 | 0.050 | RTL | `make test-top_t3_full` |
-| T3 flowlet writes per packet, same workload | at most 0.25 | 0.189, of which 0.139 descriptor writes and 0.050 sweeper clears of ended flows | RTL | `make test-top_t3_full` |
-| T3 flowlet writes per packet, same workload at 10% load | none, T3 runs at full rate | 0.98 (see known issues) | RTL | `make test-top_t3_load10_full` |
+| T3 flowlet writes per packet, same workload | at most 0.25 | 0.2886, missed (see known issues), of which 0.2393 descriptor writes and 0.0493 sweeper clears of ended flows | RTL | `make test-top_t3_full` |
+| T3 flowlet writes per packet, same workload at 10% load | none, T3 runs at full rate | 1.04 (see known issues) | RTL | `make test-top_t3_load10_full` |
 | T3 selector use, same workload | at most 10% of cycles | 10.00% (continuation 0.9500, 1.000 tile cycles a start) | RTL | `make test-top_t3_full` |
 | T4 failover, uplink status | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
 | T4 failover, ADMIN_DOWN | at most 8 cycles | 8 | RTL | `make test-top_commit_traffic_full` |
@@ -116,7 +116,10 @@ Each figure was measured by the make target in its row, on the design named in i
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded) for GAP 1 to 2030 with no dropped write, the class of each view with the timestamp lag; GAP 2031 to 3072 not proved (see known issues), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
 | A flow keeps its path through dropped flowlet writes: 40 new flows of one bank on lane 0 one a cycle and then again, and 60 at line rate (14 in 15 cycles) | every second packet on the uplink of the first | met, 0 of 40 flows moved with 22 writes dropped and 12 second packets taken by the fallback; 0 of 60 moved at line rate with 57 dropped; 0 of 8 continuing flows moved at GAP 3 with 49 timestamp writes of hits dropped | RTL, full build | `make test-top_keep_drop_full test-top_keep_drop_line_full` |
-| An entry visited just under the clear age early in one pass and late in the next, both passes within the limit, 64 ns quanta, GAP 1000 | cleared before its timestamp wraps | met, the flow's next packet starts; a marked entry past the clear age is left | RTL, builds with flowlets | `make test-top_sweep_wrap_pass_full test-top_sweep_wrap_pass_hash_flowlet` |
+| An entry visited just under the clear age early in one pass and late in the next, both passes within the limit, 64 ns quanta, GAP 1000 | cleared before its timestamp wraps | met, the flow's next packet starts, and an entry past the clear age is cleared while its index is marked | RTL, builds with flowlets | `make test-top_sweep_wrap_pass_full test-top_sweep_wrap_pass_hash_flowlet` |
+| An idle entry whose mark is set by other flows' dropped writes: GAP 400 with the flow back 1,300 quanta after its last packet, and GAP 1000 with the mark held past the wrap | the flow starts a flowlet, and its entry is cleared before the wrap | met, kind hash after a 66-flow burst on another bank that dropped the writes of its mark; entry cleared by age 4,090 and SWEEP_OVR 0 with three bursts | RTL, builds with flowlets | `make test-top_mark_idle_full test-top_mark_wrap_full` (and `_hash_flowlet`) |
+| Class rule at the gap's edge: a flow back almost G + 2 quanta after its start at GAP 1 and GAP 4, and hits one quantum apart | a start, kind hash; every hit in a new quantum writes | met, 24 of 24 starts at each gap, FLT_WRITES up by 48 for 24 starts and 24 hits | RTL, builds with flowlets | `make test-top_gap_rule_full test-top_gap_rule_hash_flowlet` |
+| A flow whose install of a remap path is dropped, when another member of the group falls: 40 new flows on slots of a down member, uplink 6 down five cycles later, the same flows again | every flow whose first uplink stays up keeps it | missed, 9 of 33 flows moved (9 of 32 in the build without congestion), see known issues | RTL, builds with flowlets | `make test-top_remap_drop_full test-top_remap_drop_hash_flowlet` |
 | Lane class rule with two gaps (hit within G + 1, collision within GAP + 1) and the hit write from an age of 2, against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
 | Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL before the weighted remap (39e0cb8 against d856c1a) | `make equiv-chg_lane` |
 | Write buffer against its revision before the drain picks were made with and without the pushed entry | proved equal | proved by k-induction (unbounded), every output and register; a copy with one pick's push select inverted fails | RTL | `make formal-wbuf_equiv` |
@@ -124,10 +127,10 @@ Each figure was measured by the make target in its row, on the design named in i
 | `asl_csr` against its revision before the read select and window clean-up | proved equal | proved by k-induction (unbounded), window data compared while a request is pending; two planted faults fail | RTL | `make formal-csr_equiv` |
 | A to-leaf change is cleared only by a pick that reports its metric or a later one | proved | bounded, 12 cycles, 1 bank of 2 rows by 16 tags, assumptions in `dv/formal/pick/pick.sby` | RTL | `make formal-pick` |
 | A skew result's pending bit is cleared only by the pick group that carried its report, and is set again by a newer result | proved | bounded, 16 cycles, one bank of two leaves, no init and no arrivals, assumptions in `dv/formal/pend/pend.sby` | RTL | `make formal-pend` |
-| Synthesis cells and area, full build | none | 702,641 cells, 366,480 um2, 285 RAM macros (664,552 cells and 361,799 um2 on the release 1.2 netlist, 599,347 cells and 272 macros on the release 1.1 netlist) | this tree's netlist | `make synth` |
+| Synthesis cells and area, full build | none | 702,641 cells, 366,480 um2, 285 RAM macros (664,552 cells and 361,799 um2 on the release 1.2 netlist, 599,347 cells and 272 macros on the release 1.1 netlist) | 24d0a3b netlist | `make synth` |
 | Cells and macros of the adaptive gap | about 3% more cells, up to 13 more macros (plan budget) | 13 more macros, met; 10.9% more cells, missed (see known issues) | release 1.2 netlist | `make synth` |
 | Synthesis unplaced WNS, slow corner | none, an estimate before buffering | -120.5 ps, on a fan-out of 396 (`u_fbrx` into `u_ctb`) that `repair_design` buffers | release 1.2 netlist | `make synth` |
-| Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -270.5 ps, TNS -54,650.9 ps, 744 failing data endpoints (`asl_fbtx` into the to-leaf macros, APB `penable` through `asl_csr` into the age counters of `asl_gap`, the timestamp of `asl_age` into the drop-mark roll-over of `asl_flt`), missed (see known issues); recovery 1,718.8 ps and removal 63.1 ps over 22,165 endpoints, no reset path failing; 83,819 buffers from `repair_design` | this tree's netlist | `make synth timing-quick` |
+| Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -270.5 ps, TNS -54,650.9 ps, 744 failing data endpoints (`asl_fbtx` into the to-leaf macros, APB `penable` through `asl_csr` into the age counters of `asl_gap`, the timestamp of `asl_age` into the drop-mark roll-over of `asl_flt`), missed (see known issues); recovery 1,718.8 ps and removal 63.1 ps over 22,165 endpoints, no reset path failing; 83,819 buffers from `repair_design` | 24d0a3b netlist | `make synth timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -158.9 ps, TNS -32,786.6 ps, 487 failing data endpoints (APB `penable` through `asl_csr` into the age counters of `asl_gap`, `asl_fbtx` into the to-leaf macros, the timestamp of `asl_age` into the drop-mark roll-over of `asl_flt`, the lane into the flowlet RAM addresses), missed (see known issues); recovery 1,236.7 ps and removal 73.6 ps over 22,165 endpoints, no reset path failing; 694,773 cells, 84,149 buffers from `repair_design` | RTL at a9a922d (all five repairs, before the timestamp lag) | `make synth timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement, reset release timed | timing met at 320 MHz | setup WNS -67.0 ps, TNS -818.4 ps, 23 failing data endpoints (lane to flowlet RAM address, `csr_flush` to the sweep engines, `asl_fbtx` to `asl_ctb`); recovery 900.6 ps and removal 62.1 ps over 20,041 endpoints, no reset path failing; 666,061 cells, 76,555 buffers from `repair_design` | RTL at 706d229 (every repair but the flowlet store's) | `make synth timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement, reset false-pathed | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
@@ -138,9 +141,9 @@ Each figure was measured by the make target in its row, on the design named in i
 | Layout worst hold slack, BC, reset release timed | no negative slack | -36.9 ps (`asl_flt`, -9.3 ps at WC), missed (see known issues); 0.6 ps worst of the other runs (`asl_hash`), none of them with a post-route repair | the same layouts | `make pnr-UNIT` |
 | Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 1,104.6 ps (`asl_csr`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
 | Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_tol_arrival` and `asl_chg_bank` met and the `asl_chg_lane` parent missed BC hold by 1.7 ps after its post-route repair, each with `rst_n` a false path and no recovery or removal figure, so none is signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
-| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,279 cycles, 64 decisions, with the three release cycles of the unit reset stages (2,278 with the two of the release 1.2 netlist) | this tree's netlist | `make gate-xstart-top` |
+| Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,279 cycles, 64 decisions, with the three release cycles of the unit reset stages (2,278 with the two of the release 1.2 netlist) | 24d0a3b netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met, 83 cycles | synthesis (19,538 cells) and routed (25,710 cells) netlists of `asl_csr` of this tree | `make gate-xstart-csr gate-xstart-csr-final` |
-| Block netlist top-level test | one top-level test passes | 0 mismatches over 10,488 rows, 20,910 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 59 starts after an idle time above G + 1 within GAP + 1, 145 hits within G + 1, 8 collisions of another flow held by GAP + 1, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,253 pick responses (489 stamps, 30 skew reports), 11,553 arrivals (1,809 stamps, 14 skew reports), 89 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept, from unknown state through the three release cycles of the unit reset stages | this tree's netlist | `make gate-block` |
+| Block netlist top-level test | one top-level test passes | 0 mismatches over 10,488 rows, 20,910 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 59 starts after an idle time above G + 1 within GAP + 1, 145 hits within G + 1, 8 collisions of another flow held by GAP + 1, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,253 pick responses (489 stamps, 30 skew reports), 11,553 arrivals (1,809 stamps, 14 skew reports), 89 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept, from unknown state through the three release cycles of the unit reset stages | 24d0a3b netlist | `make gate-block` |
 | Top-level tests on unit layout netlists of this tree | reference model checks every decision | smoke (12,000 decisions) and random tests (204,608 decisions) passed on the routed `asl_lane`, `asl_csr`, `asl_flt` and `asl_fbtx` parent (its pick parts as RTL), and the adaptive gap random test (`skew_random`, 510,969 decisions) on the `asl_fbtx` parent | unit layouts of this tree's RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-fbtx` |
 | Top-level tests on unit layout netlists, release 1.2 | reference model checks every decision | smoke, random and adaptive gap random test (`skew_random`, 510,516 decisions, stamps, reports and RAM faults) passed on the routed `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick`, `asl_csr` and `asl_fbtx` parent (each after its hold repair, the parent with its pick parts as RTL); a copy of the routed `asl_gap` with bit 2 of lane 0's G held low (a deliberate test fault) failed `skew_random` at cycle 4,813, and a copy of the `asl_fbtx` parent with bit 2 of lane 0's pick stamp held low at cycle 4,513 | unit layouts of the release 1.2 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-UNIT` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
@@ -152,7 +155,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 ## Known issues
 
 - The single minima of the block test on the release 1.1 netlist (`make gate-block`) come from leaf-to-leaf feedback, with the local estimators only raising the loaded uplinks, so no gate-level choice has a single minimum set by the local estimators alone.
-- T2W misses its target with max/mean 1.187 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), because the worst uplinks are 100G members loaded by flows kept inside their flowlets, while the congestion choices are shared nearly evenly by weight (other seeds and the designs tried in `doc/testplan.rst` section 2.1).
+- T2W misses its target with max/mean 1.213 against 1.15 (`make test-top_t2w_full`, listed in `dv/known_failures.txt`), because the worst uplinks are 100G members loaded by flows kept inside their flowlets, while the congestion choices are shared nearly evenly by weight (other seeds and the designs tried in `doc/testplan.rst` section 2.1).
 - `make formal-csr_equiv` leaves out transfers to WEIGHT0..7 and the adaptive gap events, which the earlier revision of `asl_csr` does not have. Those registers and the set and clear of IRQ_STATUS bits 11 to 13 are checked by the unit tests and the bound assertions only.
 - `make timing` (full global placement) stopped twice in the flow's macro placement on the release 1.1 netlist (MPL-0040) and was not run on the release 1.2 netlist, so every placed figure comes from the coarse placement of `make timing-quick` (`doc/implementation.rst` section 1.1).
 - The adaptive gap misses the plan's cell budget with 10.9% more cells than the release 1.1 netlist (664,552 against 599,347, `make synth`) against about 3%, mostly because the freshness state of `asl_gap` is held in flops, while its 13 macros are within the budget (`doc/implementation.rst` section 1.2).
@@ -177,8 +180,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, and its harness opens pick reads from cycle 1, so the full table, the reads before cycle 136 after reset and other cases are covered by simulation and the bound assertions only.
 - The 285 RAM macros take 465 mW at both T3 loads, because the platform's stand-in Liberty views charge the clock pin's internal power in every cycle whatever the chip enable does.
 - 2,601 register bits (mainly the `asl_fbtx` tables, idle in T3) take propagated activity in `make power`, because the mapper does not follow their arrays, and the mapping has not been checked against a gate-level simulation.
-- At 10% load T3 writes 0.98 flowlet entries a packet (`make test-top_t3_load10_full`, 0.93 from descriptors and 0.05 from the sweeper), because the packets of a flow are then 40 cycles (125 ns) apart, nearly two 64 ns quanta, so most hits find their entry two quanta old and rewrite its timestamp.
-- The 40% uplink of the T2 fabric must be given a SPEED code at or below its capacity (200G), because with 400G the saturated link reads as lightly loaded and draws traffic (max/mean 17.2, `make test-top_t2_speed400_full`).
+- At 10% load T3 writes 1.04 flowlet entries a packet (`make test-top_t3_load10_full`, 0.99 from descriptors and 0.05 from the sweeper), because the packets of a flow are then 40 cycles (125 ns) apart, nearly two 64 ns quanta, so nearly every hit finds a new quantum and rewrites its timestamp.
+- The 40% uplink of the T2 fabric must be given a SPEED code at or below its capacity (200G), because with 400G the saturated link reads as lightly loaded and draws traffic (max/mean 18.7, `make test-top_t2_speed400_full`).
 - The T3 selector figure sits at the 10% limit by construction, because at exactly 95% continuation four lanes start 0.2 flowlets a cycle, which fill two tiles 10% of the time.
 - A commit stays busy for up to 23 cycles at line rate (section 6.2 of the specification, 23 measured by `make test-top_commit_line_rate_full`), because a lane that reads a different word of one member-table macro in every cycle holds it off.
 - Commit busy time is not covered for descriptors delivered faster than their frames' wire time, because its bound relies on a cycle without a member-table read at least once in 15 cycles.
@@ -194,8 +197,11 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
 - The layouts of `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_tol_arrival` and the `asl_chg_lane` parent with its `asl_chg_bank` parts have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
-- A dropped write keeps its mark for more than GAP quanta over 64 indices of a lane (index bits [10:3]), and the sweeper leaves marked rows, so drops that keep one mark set over several passes can let an entry outlast the clear age and read fresh again after the mark is gone. This was found by reasoning and is not tested.
-- `make power` was not run on this tree's netlist, so the T3 power rows are those of the release 1.2 netlist with the earlier T3 workload, whose window followed a 3,000-cycle warm-up. The power target now runs `t3` with its warm-up of 62,912 cycles before the window.
+- T3 misses its write target at steady state with 0.2886 flowlet writes a packet against 0.25 (`make test-top_t3_full`, listed in `dv/known_failures.txt`), of which 0.2393 are descriptor writes and 0.0493 sweeper clears of ended flows. With four flows a lane in turn at full rate, the packets of a flow are 12.5 ns apart, so about one packet in five of a continuing flow finds a new 64 ns quantum and rewrites its timestamp, as the class rule requires, and every ended flow's entry is cleared once before its timestamp wraps. A class rule that lets the stored timestamp lag by one quantum meets the target (0.189 on the same workload) but keeps paths almost two quanta past the gap, against requirement 2 of the customer's requirements.
+- A flow whose install of a remap path is dropped moves when another member of its group falls or returns (`make test-top_remap_drop_full test-top_remap_drop_hash_flowlet`, 9 of 33 and 9 of 32 flows moved, listed in `dv/known_failures.txt`), because it has no entry and its remap path divides by the live members (section 5.11 of the specification). The reorder check no longer excuses it. A repair needs the path of such a flow kept where the banks cannot take it, which is not designed.
+- The drop marks keep the path of a flow whose writes are dropped only within the limits of section 5.11: a flow whose writes are dropped until its entry passes the clear age, a run of drops longer than 4096 quanta, and a gap that falls during a run can still move a flow. An idle entry that was fresh when the run of its mark began is kept for the run's age beyond its gap. These were found by reasoning, and only the limits themselves are tested (`make test-lane_flt`).
+- A descriptor in flight when GAP falls below 2047 can find an entry cleared by the sweeper under the new clear age that its own GAP still holds (section 5.8). This was found by reasoning and is not tested.
+- `make power` was not run on the 24d0a3b netlist or on this tree's RTL, so the T3 power rows are those of the release 1.2 netlist with the earlier T3 workload, whose window followed a 3,000-cycle warm-up. The power target now runs `t3` with its warm-up of 62,912 cycles before the window.
 - A formal task list that fails can hold `make formal-lane_gap` until its wall-clock guard: after two tasks failed on a copy with the old class rule, SymbiYosys waited on a solver process that had ended and started none of the other four tasks, so that run was stopped by hand. It still reports a failure, never a pass.
 - Starts that are not covered or are marked take the hash path instead of a congestion choice, so traffic that fills a lane's write buffer on one bank loses congestion choices on that lane. The effect on T2 and T5 traffic, which does not fill the buffer, was not measured apart from those tests passing.
-- Placed timing of the block misses setup in all three runs with the reset release timed (`make synth timing-quick`): by 67.0 ps at 23 endpoints on 706d229, by 158.9 ps at 487 endpoints on a9a922d and by 270.5 ps at 744 endpoints on this tree's RTL (24d0a3b). Every failing endpoint is a data path between units and none is on the reset: APB `penable` through `asl_csr` into the age counters of `asl_gap`, the tag stage of `asl_fbtx` into the to-leaf macros, the quantum register of `asl_age` into the drop-mark roll-over of `asl_flt`, and on the earlier RTL the lane's push into the flowlet RAM addresses. Which paths fail changes with the coarse placement of the units. The RTL changes at the unit boundaries that would close them have not been made (`doc/implementation.rst` section 1.3).
+- Placed timing of the block misses setup in all three runs with the reset release timed (`make synth timing-quick`): by 67.0 ps at 23 endpoints on 706d229, by 158.9 ps at 487 endpoints on a9a922d and by 270.5 ps at 744 endpoints on the RTL at 24d0a3b. Every failing endpoint is a data path between units and none is on the reset: APB `penable` through `asl_csr` into the age counters of `asl_gap`, the tag stage of `asl_fbtx` into the to-leaf macros, the quantum register of `asl_age` into the drop-mark roll-over of `asl_flt`, and on the earlier RTL the lane's push into the flowlet RAM addresses. Which paths fail changes with the coarse placement of the units. The RTL changes at the unit boundaries that would close them have not been made (`doc/implementation.rst` section 1.3).
