@@ -197,7 +197,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
 - The layouts of `asl_sel`, `asl_dre`, `asl_gap`, `asl_ctb_tol_arrival` and the `asl_chg_lane` parent with its `asl_chg_bank` parts have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
-- T3 misses its write target at steady state with 0.2886 flowlet writes a packet against 0.25 (`make test-top_t3_full`, listed in `dv/known_failures.txt`), of which 0.2393 are descriptor writes and 0.0493 sweeper clears of ended flows. With four flows a lane in turn at full rate, the packets of a flow are 12.5 ns apart, so about one packet in five of a continuing flow finds a new 64 ns quantum and rewrites its timestamp, as the class rule requires, and every ended flow's entry is cleared once before its timestamp wraps. A class rule that lets the stored timestamp lag by one quantum meets the target (0.189 on the same workload) but keeps paths almost two quanta past the gap, against requirement 2 of the customer's requirements.
+- T3 misses its write target at steady state with 0.2886 flowlet writes a packet against 0.25 (`make test-top_t3_full`, listed in `dv/known_failures.txt`), of which 0.2393 are descriptor writes and 0.0493 sweeper clears of ended flows. With four flows a lane in turn at full rate, the packets of a flow are 12.5 ns apart, so about one packet in five of a continuing flow finds a new 64 ns quantum and rewrites its timestamp, as the class rule requires, and every ended flow's entry is cleared once before its timestamp wraps. A class rule that lets the stored timestamp lag by one quantum meets the target (0.189 on the same workload) but keeps paths almost two quanta past the gap, against the flowlet rule.
 - A flow whose install of a remap path is dropped moves when another member of its group falls or returns (`make test-top_remap_drop_full test-top_remap_drop_hash_flowlet`, 9 of 33 and 9 of 32 flows moved, listed in `dv/known_failures.txt`), because it has no entry and its remap path divides by the live members (section 5.11 of the specification). The reorder check no longer excuses it. A repair needs the path of such a flow kept where the banks cannot take it, which is not designed.
 - The drop marks keep the path of a flow whose writes are dropped only within the limits of section 5.11: a flow whose writes are dropped until its entry passes the clear age, a run of drops longer than 4096 quanta, and a gap that falls during a run can still move a flow. An idle entry that was fresh when the run of its mark began is kept for the run's age beyond its gap. These were found by reasoning, and only the limits themselves are tested (`make test-lane_flt`).
 - A descriptor in flight when GAP falls below 2047 can find an entry cleared by the sweeper under the new clear age that its own GAP still holds (section 5.8). This was found by reasoning and is not tested.
