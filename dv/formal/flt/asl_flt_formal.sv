@@ -186,10 +186,10 @@ module asl_flt_formal (
   endfunction
 
   // An entry is stale when the sweeper may clear it, older than the clear
-  // age, the larger of GAP + 1 and 2047 (section 5.8).
+  // age, the larger of GAP and 2047 (section 5.8).
   localparam [ASL_TS_W-1:0] CLEAR_MIN = ASL_FLT_CLEAR_MIN;
   localparam [ASL_TS_W-1:0] GAP_PROVED_MAX = CLEAR_MIN - 12'd17;
-  wire [ASL_TS_W-1:0] clear_age = csr_gap >= CLEAR_MIN ? csr_gap + 1'b1 : CLEAR_MIN;
+  wire [ASL_TS_W-1:0] clear_age = csr_gap > CLEAR_MIN ? csr_gap : CLEAR_MIN;
 
   function automatic stale;
     input [ASL_ENT_DATA_W-1:0] data;
@@ -255,8 +255,9 @@ module asl_flt_formal (
     end
     // The harness takes staleness from the timestamp of the current cycle,
     // and a descriptor at s16 may be 16 quanta behind it. A cleared entry
-    // must still be older than GAP + 1 for that descriptor, so GAP stays
-    // 17 below the smallest clear age.
+    // is then at least 2032 quanta old for that descriptor and must be
+    // older than GAP, which allows GAP up to 2031. The proved range stops
+    // at 2030, one quantum short of that.
     assume (csr_gap >= 1 && csr_gap <= GAP_PROVED_MAX);
     if (lane_flt_valid_s3) begin
       assume (desc_gap_s3 <= csr_gap);
@@ -276,9 +277,9 @@ module asl_flt_formal (
 
   // ---------------------------------------------------------------- class rule
   // Section 5.3 with the descriptor's own gap G: a matching tag is judged
-  // against G + 1 (fresh) and another tag against GAP + 1 (held). The
-  // class is 1 hit, 2 collision and 0 start, and bit 2 is the early start
-  // of the tile request, which leaves out the member check.
+  // against G (fresh) and another tag against GAP (held). The class is
+  // 1 hit, 2 collision and 0 start, and bit 2 is the early start of the
+  // tile request, which leaves out the member check.
   function automatic [ASL_TS_W-1:0] ts_lag;
     input [ASL_TS_W-1:0] ts;
     ts_lag = age_now_q - ts;
@@ -299,8 +300,8 @@ module asl_flt_formal (
     begin
       entry_age = ts - data[ASL_ENT_TS_LSB+:ASL_TS_W];
       path = data[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
-      fresh = data[ASL_ENT_VALID_BIT] && {1'b0, entry_age} <= {1'b0, own_gap} + 1'b1;
-      held = data[ASL_ENT_VALID_BIT] && {1'b0, entry_age} <= {1'b0, csr_gap} + 1'b1;
+      fresh = data[ASL_ENT_VALID_BIT] && entry_age <= own_gap;
+      held = data[ASL_ENT_VALID_BIT] && entry_age <= csr_gap;
       same = data[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == tag;
       hit = same && fresh && chg_mask[path] && chg_live[path];
       collision = (!same && held) || (same && fresh && !chg_mask[path]);

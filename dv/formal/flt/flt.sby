@@ -14,14 +14,14 @@
 #           exactly when an older tracked descriptor with the same index
 #           entered 1 to 8 cycles before. An entry whose valid bit the
 #           sweeper cleared is accepted only while it is stale, older than
-#           the sweeper's clear age, the larger of GAP + 1 and 2047.
+#           the sweeper's clear age, the larger of GAP and 2047.
 #           The class of section 5.3, with a free gap G of each descriptor
 #           up to GAP, its own timestamp T and tag and free member, live
 #           and status vectors, is the same on each of those four views as
-#           on the reference entry: a matching tag judged against G + 1,
-#           another tag against GAP + 1, and the early class of the tile
-#           request. So a sweep write never changes a class for any G up
-#           to GAP.
+#           on the reference entry: a matching tag judged against G (fresh
+#           when a <= G), another tag against GAP (held when a <= GAP),
+#           and the early class of the tile request. So a sweep write
+#           never changes a class for any G up to GAP.
 #   inv_*   strengthening invariants in the order t a c w d m s l g; each
 #           task assumes all groups in the previous cycle and the earlier
 #           groups in the current cycle, and prop assumes them all:
@@ -44,9 +44,9 @@
 #     buffer holds every index (one slot per entry, group w), so a push
 #     always merges and no drop can occur; drop handling and WB_DROP
 #     accounting are therefore not exercised or proved;
-#   - the drop marks, the cover flag and the mark of each lookup are not
-#     checked. The marks are free in the induction step and only keep the
-#     sweeper from clearing a marked row, which the proof allows;
+#   - the drop marks, their run times, the cover flag and the mark of
+#     each lookup are not checked. The marks and run times are free in the
+#     induction step, and the sweeper does not read them (section 5.8);
 #   - the lane writes only for a tracked descriptor at s15, with timestamp
 #     equal to age_now_q;
 #   - age_now_q moves by 0 or 1 per cycle and csr_gap is constant, 1 to
@@ -54,11 +54,12 @@
 #     descriptor in flight may trail by up to 16 quanta. An entry stale at
 #     the current timestamp is then at least 2048 - 16 = 2032 quanta old
 #     for every descriptor in flight, and the class checks need that to
-#     exceed the held limit GAP + 1, so GAP is at most 2030. GAP 2031 to
-#     3072, which includes every gap whose clear age is GAP + 1 rather
-#     than 2047, is not proved here; there the sweeper ages an entry from
-#     the timestamp of its read cycle, which no later reader of the
-#     cleared entry trails (section 5.8);
+#     exceed the held limit GAP, which holds up to GAP 2031. The proved
+#     range stops at 2030, one quantum inside that. GAP 2031 to 3072,
+#     which includes every gap whose clear age is GAP rather than 2047
+#     (GAP 2048 and up), is not proved here; there the sweeper ages an
+#     entry from the timestamp of its read cycle, which no later reader
+#     of the cleared entry trails (section 5.8);
 #   - at s3 a descriptor's G is at most csr_gap and its T lags age_now_q
 #     by 0 to 3 quanta (cycle t is three cycles before s3);
 #   - no valid reference entry reaches age 4095, so no timestamp wraps.
