@@ -25,6 +25,7 @@ module asl_lane_gap_formal (
     any_dep_s8,
     any_cover_s8,
     any_mark_s8,
+    any_mark_ts_s8,
     any_entry_s14,
     any_match_s14,
     any_entry_s15,
@@ -51,6 +52,7 @@ module asl_lane_gap_formal (
   localparam SLOT_W = 2;
   localparam SLOTS = 1 << SLOT_W;
   localparam LAST = ASL_LATENCY;
+  localparam [ASL_TS_W-1:0] CLEAR_MIN = ASL_FLT_CLEAR_MIN;
 
   input wire clk;
   input wire desc_valid;
@@ -76,6 +78,7 @@ module asl_lane_gap_formal (
   input wire any_dep_s8;
   input wire any_cover_s8;
   input wire any_mark_s8;
+  input wire [ASL_TS_W-1:0] any_mark_ts_s8;
   input wire [ASL_ENT_DATA_W-1:0] any_entry_s14;
   input wire any_match_s14;
   input wire [ASL_ENT_DATA_W-1:0] any_entry_s15;
@@ -156,6 +159,7 @@ module asl_lane_gap_formal (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (any_cover_s8),
       .flt_mark_s8      (any_mark_s8),
+      .flt_mark_ts_s8   (any_mark_ts_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
@@ -187,7 +191,8 @@ module asl_lane_gap_formal (
   // Stage k holds the descriptor of cycle t in cycle t+k. The values of
   // cycle t (T, GAP, tracked, congestion enable, window) enter stage 1, the
   // index, tag and gap G of t+3 enter stage 4, the snapshot of t+7 stage 8,
-  // the request and fallback of t+8 stage 9 and the grant of t+9 stage 10.
+  // the request, fallback, mark and run time of t+8 stage 9 and the grant
+  // of t+9 stage 10.
   reg [LAST:1] h_v = {LAST{1'b0}};
   reg [LAST:1] h_tr;
   reg [LAST:1] h_cong;
@@ -195,6 +200,8 @@ module asl_lane_gap_formal (
   reg [LAST:1] h_req;
   reg [LAST:1] h_grant;
   reg [LAST:1] h_fb;
+  reg [LAST:1] h_mark;
+  reg [ASL_TS_W-1:0] h_run[1:LAST];
   reg [ASL_TS_W-1:0] h_ts[1:LAST];
   reg [ASL_TS_W-1:0] h_gap[1:LAST];
   reg [ASL_TS_W-1:0] h_own[1:LAST];
@@ -213,7 +220,8 @@ module asl_lane_gap_formal (
   wire [ASL_UPLINKS-1:0] s7_snap = uplink_up & ~csr_admin_down;
   wire s8_req;
 
-  // Section 5.11: the cover and mark of each descriptor are free.
+  // Section 5.11: the cover, the mark and the run time M[m] of each
+  // descriptor are free.
   wire s8_fallback = !any_cover_s8 || any_mark_s8;
 
   always @(posedge clk) begin
@@ -237,6 +245,8 @@ module asl_lane_gap_formal (
       h_req[k+1]  <= h_req[k];
       h_grant[k+1] <= h_grant[k];
       h_fb[k+1]   <= h_fb[k];
+      h_mark[k+1] <= h_mark[k];
+      h_run[k+1]  <= h_run[k];
     end
     h_own[4]    <= s3_own;
     h_idx[4]    <= hash_h0_s3[ASL_FLT_INDEX_W-1:0];
@@ -244,13 +254,14 @@ module asl_lane_gap_formal (
     h_snap[8]   <= s7_snap;
     h_req[9]    <= s8_req;
     h_fb[9]     <= s8_fallback;
+    h_mark[9]   <= any_mark_s8;
+    h_run[9]    <= any_mark_ts_s8;
     h_grant[10] <= sel_grant_s9;
   end
 
   // ---------------------------------------------------------------- class model
-  // Section 5.3: a = (T - E.ts) mod 4096, fresh when E.valid and
-  // a <= G + 1, held when E.valid and a <= GAP + 1. The extra quantum is
-  // the lag of a stored timestamp behind its flow's last hit.
+  // Section 5.3: a = (T - E.ts) mod 4096, fresh when E.valid and a <= G,
+  // held when E.valid and a <= GAP.
   function automatic [ASL_TS_W-1:0] entry_age;
     input [ASL_ENT_DATA_W-1:0] entry;
     input [ASL_TS_W-1:0] ts;
@@ -261,7 +272,7 @@ module asl_lane_gap_formal (
     input [ASL_ENT_DATA_W-1:0] entry;
     input [ASL_TS_W-1:0] ts;
     input [ASL_TS_W-1:0] gap;
-    young = entry[ASL_ENT_VALID_BIT] && {1'b0, entry_age(entry, ts)} <= {1'b0, gap} + 1'b1;
+    young = entry[ASL_ENT_VALID_BIT] && entry_age(entry, ts) <= gap;
   endfunction
 
   function automatic same_tag;
@@ -348,11 +359,25 @@ module asl_lane_gap_formal (
   wire class_coll15 = (!same15 && held15) || (same15 && fresh15 && !member15);
   wire class_start15 = !class_hit15 && !class_coll15;
 
-  // Section 5.11 fallback of a start, against E without its age
+  // Section 5.11 fallback of a start. A marked index has the limits
+  // min(r + G, A) and min(r + GAP, A) with r = (T - M[m]) mod 4096 and
+  // A = max(GAP, 2047) for the GAP of cycle t; an index that is only
+  // uncovered has G and GAP. The sums are kept one bit wider.
+  wire [ASL_TS_W-1:0] age15 = entry_age(want15, h_ts[15]);
+  wire [ASL_TS_W-1:0] clear15 = h_gap[15] > CLEAR_MIN ? h_gap[15] : CLEAR_MIN;
+  wire [ASL_TS_W-1:0] run15 = h_ts[15] - h_run[15];
+  wire [ASL_TS_W:0] own_sum15 = {1'b0, run15} + {1'b0, h_own[15]};
+  wire [ASL_TS_W:0] other_sum15 = {1'b0, run15} + {1'b0, h_gap[15]};
+  wire [ASL_TS_W:0] own_cap15 = own_sum15 < {1'b0, clear15} ? own_sum15 : {1'b0, clear15};
+  wire [ASL_TS_W:0] other_cap15 = other_sum15 < {1'b0, clear15} ? other_sum15 : {1'b0, clear15};
+  wire [ASL_TS_W:0] own_lim15 = h_mark[15] ? own_cap15 : {1'b0, h_own[15]};
+  wire [ASL_TS_W:0] other_lim15 = h_mark[15] ? other_cap15 : {1'b0, h_gap[15]};
   wire valid15 = want15[ASL_ENT_VALID_BIT];
+  wire fb_own15 = valid15 && {1'b0, age15} <= own_lim15;
+  wire fb_other15 = valid15 && {1'b0, age15} <= other_lim15;
   wire fb15 = class_start15 && h_fb[15];
-  wire hit15 = fb15 ? valid15 && same15 && member15 && h_snap[15][path15] : class_hit15;
-  wire coll15 = fb15 ? valid15 && !same15 : class_coll15;
+  wire hit15 = fb15 ? fb_own15 && same15 && member15 && h_snap[15][path15] : class_hit15;
+  wire coll15 = fb15 ? fb_other15 && !same15 : class_coll15;
   wire start15 = !hit15 && !coll15;
   wire classed15 = h_tr[15] && chg_grp_ok_s15;
   wire cong_used15 = h_tr[15] && start15 && h_grant[15] && sel_found_s15;
@@ -377,10 +402,9 @@ module asl_lane_gap_formal (
   end
 
   // Section 5.4 writes. A hit, fallback hits included, rewrites its
-  // timestamp only from an age of two quanta.
-  wire [ASL_TS_W-1:0] age15 = entry_age(want15, h_ts[15]);
+  // timestamp whenever E.ts differs from T.
   wire wr15 = classed15 && kind15 != ASL_KIND_NOPATH
-      && ((hit15 && age15 >= 2) || (coll15 && !want15[ASL_ENT_CON_BIT]) || start15);
+      && ((hit15 && age15 != 0) || (coll15 && !want15[ASL_ENT_CON_BIT]) || start15);
 
   reg [ASL_ENT_DATA_W-1:0] entry15;
 
@@ -472,22 +496,29 @@ module asl_lane_gap_formal (
   // ---------------------------------------------------------------- reachability
 `ifdef LANE_GAP_COVER
   wire narrow15 = h_own[15] < h_gap[15];
+  wire own_flow15 = valid15 && same15 && member15 && h_snap[15][path15];
   reg cv_hit_edge, cv_own_start, cv_other_coll, cv_coll_edge, cv_forward, cv_cong;
-  reg cv_fb_hit, cv_fb_coll, cv_hit_lag, cv_hit_step;
+  reg cv_fb_hit, cv_fb_coll, cv_hit_same, cv_hit_step;
+  reg cv_fb_edge, cv_fb_over, cv_fb_cap, cv_fb_plain;
 
   always @(posedge clk) begin
-    cv_hit_edge <= classed15 && !fb15 && hit15 && narrow15 && age15 == h_own[15] + 1'b1;
-    cv_own_start <= classed15 && same15 && held15 && member15 && h_snap[15][path15]
-        && age15 == h_own[15] + 2'd2;
+    cv_hit_edge <= classed15 && !fb15 && hit15 && narrow15 && age15 == h_own[15];
+    cv_own_start <= classed15 && !fb15 && own_flow15 && held15 && age15 == h_own[15] + 1'b1;
     cv_other_coll <= classed15 && !same15 && held15 && !young(want15, h_ts[15], h_own[15]);
-    cv_coll_edge <= classed15 && !same15 && narrow15 && age15 == h_gap[15] + 1'b1
-        && want15[ASL_ENT_VALID_BIT];
-    cv_hit_lag <= classed15 && !fb15 && hit15 && age15 == 1;
-    cv_hit_step <= classed15 && !fb15 && hit15 && age15 == 2;
+    cv_coll_edge <= classed15 && !same15 && narrow15 && age15 == h_gap[15] && valid15;
+    cv_hit_same <= classed15 && !fb15 && hit15 && age15 == 0;
+    cv_hit_step <= classed15 && !fb15 && hit15 && age15 == 1;
     cv_forward <= h_look[15] && bc15 && wr16 && classed15 && hit15;
     cv_cong <= cong_used15 && h_own[15] < h_gap[15];
     cv_fb_hit <= classed15 && fb15 && hit15 && !held15;
     cv_fb_coll <= classed15 && fb15 && coll15 && !held15;
+    cv_fb_edge <= classed15 && fb15 && h_mark[15] && hit15 && narrow15
+        && {1'b0, age15} == own_lim15 && own_sum15 < {1'b0, clear15};
+    cv_fb_over <= classed15 && fb15 && h_mark[15] && own_flow15 && narrow15
+        && {1'b0, age15} == own_lim15 + 1'b1 && own_sum15 < {1'b0, clear15};
+    cv_fb_cap <= classed15 && fb15 && h_mark[15] && own_flow15
+        && age15 == clear15 + 1'b1 && own_sum15 > {1'b0, clear15};
+    cv_fb_plain <= classed15 && fb15 && !h_mark[15] && own_flow15 && !fresh15;
   end
 
   always @(*) begin
@@ -496,12 +527,16 @@ module asl_lane_gap_formal (
       cover (cv_own_start && lane_events[ASL_LEV_START]);
       cover (cv_other_coll && lane_events[ASL_LEV_COLLISION]);
       cover (cv_coll_edge && lane_events[ASL_LEV_COLLISION]);
-      cover (cv_hit_lag && lane_events[ASL_LEV_HIT] && !lane_wr_v_s16);
+      cover (cv_hit_same && lane_events[ASL_LEV_HIT] && !lane_wr_v_s16);
       cover (cv_hit_step && lane_events[ASL_LEV_HIT] && lane_wr_v_s16);
       cover (cv_forward && lane_events[ASL_LEV_HIT]);
       cover (cv_cong && dec_kind == ASL_KIND_CONG);
       cover (cv_fb_hit && dec_kind == ASL_KIND_KEEP);
       cover (cv_fb_coll && lane_events[ASL_LEV_COLLISION]);
+      cover (cv_fb_edge && dec_kind == ASL_KIND_KEEP);
+      cover (cv_fb_over && lane_events[ASL_LEV_START]);
+      cover (cv_fb_cap && lane_events[ASL_LEV_START]);
+      cover (cv_fb_plain && lane_events[ASL_LEV_START]);
     end
   end
 `endif

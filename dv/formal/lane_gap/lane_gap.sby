@@ -11,21 +11,26 @@
 # Checked in every cycle after reset, against the model:
 #   - the class of section 5.3 in the decision's events. For the descriptor
 #     of cycle t with timestamp T, tag and entry E, a = (T - E.ts) mod 4096,
-#     the class is hit when E.valid, the tags match, a <= G + 1, E.path is
-#     a member and S[E.path] is set; collision when E.valid, the tags
-#     differ and a <= GAP + 1, or when the tags match, a <= G + 1 and
-#     E.path is not a member; start otherwise. GAP is the value of cycle t, and G that of
+#     the class is hit when E.valid, the tags match, a <= G, E.path is a
+#     member and S[E.path] is set; collision when E.valid, the tags differ
+#     and a <= GAP, or when the tags match, a <= G and E.path is not a
+#     member; start otherwise. GAP is the value of cycle t, and G that of
 #     section 12.6 from the adaptive inputs of t+3 (gap_use_s3 and
 #     gap_value_s3, which asl_gap forms from the values of t+1), that is
 #     the adaptive value when it is in use and below GAP, and GAP otherwise.
 #     In the build without congestion G is GAP;
 #   - the other event bits, the decision of section 7 and the write of
 #     section 5.4 (lane_wr_v_s16 and the whole entry), where a hit writes
-#     ts = T only when a >= 2;
+#     ts = T whenever E.ts differs from T (a >= 1);
 #   - the fallback of section 5.11: a start whose descriptor is not covered
-#     or is marked is classed again against E.valid, the tag, the member
-#     check and S[E.path], without the age, and its hit writes by the same
-#     rule as any other hit;
+#     or is marked is classed again. With A = max(GAP, 2047) for the GAP of
+#     cycle t, a marked descriptor has the own limit min(r + G, A) and the
+#     other limit min(r + GAP, A), where r = (T - M) mod 4096 and M is the
+#     run time that comes with the mark; one that is only uncovered has G
+#     and GAP. Fallback hit when E.valid, a <= own limit, the tags match,
+#     E.path is a member and S[E.path] is set; fallback collision when
+#     E.valid, a <= other limit and the tags differ; start with the hash
+#     path otherwise. Its hit writes by the same rule as any other hit;
 #   - the tile request of t+8 (section 8.1): the class without the member
 #     check, with the same two gaps, the snapshot of t+7, no contended bit,
 #     congestion enabled and the window clear in t, no tracked descriptor
@@ -35,13 +40,15 @@
 # descriptor, and the initial entries are free, so every stored tag, age,
 # path and flag is reached.
 #
-# Task cover reaches, from reset, a hit at a == G + 1 <= GAP, a start of
-# the own flow at a == G + 2 <= GAP + 1, a collision with
-# G + 1 < a <= GAP + 1 and one at a == GAP + 1 with G < GAP, a hit at
-# a == 1 that does not write and one at a == 2 that does, a hit on the
-# write of the descriptor one cycle ahead, a congestion decision with G
-# below GAP, and a fallback hit and a fallback collision on an entry older
-# than GAP + 1.
+# Task cover reaches, from reset, a hit at a == G < GAP, a start of the own
+# flow at a == G + 1 <= GAP, a collision with G < a <= GAP and one at
+# a == GAP with G < GAP, a hit at a == 0 that does not write and one at
+# a == 1 that does, a hit on the write of the descriptor one cycle ahead,
+# a congestion decision with G below GAP, a fallback hit and a fallback
+# collision on an entry older than GAP, a marked fallback hit at a equal
+# to the own limit r + G below A and a start one quantum above it, both
+# with G < GAP, a marked start at a == A + 1 with r + G above A, and a
+# start of the own flow with a > G on an index that is only uncovered.
 #
 # Negative controls, each a bounded check over 20 steps that must fail on a
 # copy of asl_lane written by formal.mk: neg_swap swaps GAP and the adaptive
@@ -56,8 +63,11 @@
 #     otherwise, and flt_dep_s8 is the dependence of section 8.1. The store
 #     entry under a taken match is free. The store never returns an entry
 #     cleared by the sweeper, whose class formal-flt proves unchanged. The
-#     cover and mark flags of s8 are free in every cycle, and no write is
-#     dropped, so the entries after a drop are not in this proof;
+#     cover and mark flags and the run time of s8 (flt_mark_ts_s8) are free
+#     in every cycle, so any run time, also one newer than the entry, is
+#     taken. No write is dropped, so the entries after a drop are not in
+#     this proof, and the run times that the store keeps (section 5.11) are
+#     not checked here;
 #   - four store slots on the low index bits, and two tracked descriptors in
 #     flight together with the same low bits have the same index;
 #   - chg_live_s15 is chg_mask_s15 & S (section 6.3), the hash kind is hash,
