@@ -71,9 +71,11 @@ module asl_flt_formal (
 
   // ---------------------------------------------------------------- lane write register
   // The lane's s15 write is free at the ports and held here for s16, as the
-  // lane holds it.
+  // lane holds it. The write carries the timestamp T of its descriptor for
+  // the run time of a drop mark.
   reg                      lane_wr_v_s16 = 1'b0;
   reg [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
+  reg [      ASL_TS_W-1:0] lane_wr_ts_s16;
 
   always @(posedge clk) begin
     lane_wr_v_s16     <= rst_n & lane_wr_en_s15;
@@ -87,6 +89,7 @@ module asl_flt_formal (
   wire                      flt_dep_s8;
   wire                      flt_cover_s8;
   wire                      flt_mark_s8;
+  wire [      ASL_TS_W-1:0] flt_mark_ts_s8;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire                      flt_match_s14;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -109,12 +112,14 @@ module asl_flt_formal (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
+      .flt_mark_ts_s8   (flt_mark_ts_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
       .flt_match_s15    (flt_match_s15),
       .lane_wr_v_s16    (lane_wr_v_s16),
       .lane_wr_entry_s16(lane_wr_entry_s16),
+      .lane_wr_ts_s16   (lane_wr_ts_s16),
       .age_now_q        (age_now_q),
       .csr_gap          (csr_gap),
       .age_clr_en       (age_clr_en),
@@ -125,7 +130,8 @@ module asl_flt_formal (
   );
 
   // ---------------------------------------------------------------- descriptor history
-  // Stage k holds the descriptor that was at s3 k-3 cycles ago.
+  // Stage k holds the descriptor that was at s3 k-3 cycles ago. The s16
+  // write timestamp is that of the descriptor of s15 a cycle earlier.
   reg [16:4] h_v = 13'd0;
   reg [IDX_W-1:0] h_idx[4:16];
   reg [ASL_TS_W-1:0] h_ts[4:16];
@@ -139,6 +145,7 @@ module asl_flt_formal (
     h_ts[4]  <= desc_ts_s3;
     h_gap[4] <= desc_gap_s3;
     h_tag[4] <= desc_tag_s3;
+    lane_wr_ts_s16 <= h_ts[15];
     for (k = 4; k < 16; k = k + 1) begin
       h_v[k+1]   <= h_v[k];
       h_idx[k+1] <= h_idx[k];

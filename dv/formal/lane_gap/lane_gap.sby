@@ -3,10 +3,11 @@
 # ============================================================================
 # Result: unbounded for tasks prove (ASL_CONG = 1) and prove_nocong
 # (ASL_CONG = 0). Each is a k-induction proof at depth 20 (smtbmc with
-# bitwuzla), with a basecase from reset over the same depth. asl_lane is the
-# design, with ASL_FLOWLET = 1. The harness stands in for the store and the
-# other units and keeps its own model of the entries and of every
-# descriptor in flight.
+# bitwuzla), with a basecase from reset over the same depth. asl_lane, with
+# its delay lines and age limit pipeline (asl_lane_limit), is the design,
+# with ASL_FLOWLET = 1. The harness stands in for the store and the other
+# units and keeps its own model of the entries and of every descriptor in
+# flight.
 #
 # Checked in every cycle after reset, against the model:
 #   - the class of section 5.3 in the decision's events. For the descriptor
@@ -64,10 +65,10 @@
 #     entry under a taken match is free. The store never returns an entry
 #     cleared by the sweeper, whose class formal-flt proves unchanged. The
 #     cover and mark flags and the run time of s8 (flt_mark_ts_s8) are free
-#     in every cycle, so any run time, also one newer than the entry, is
-#     taken. No write is dropped, so the entries after a drop are not in
-#     this proof, and the run times that the store keeps (section 5.11) are
-#     not checked here;
+#     in every cycle, so the run time takes every 12-bit value, newer than
+#     the entry or older. No write is dropped, so the entries after a drop
+#     are not in this proof, and the run times that the store keeps
+#     (section 5.11) are not checked here;
 #   - four store slots on the low index bits, and two tracked descriptors in
 #     flight together with the same low bits have the same index;
 #   - chg_live_s15 is chg_mask_s15 & S (section 6.3), the hash kind is hash,
@@ -103,17 +104,18 @@ neg_fixed_class: depth 20
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . asl_lane_delay.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-prove_nocong: read_slang -D LANE_GAP_CONG=0 -I . asl_lane_delay.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-cover: read_slang -D LANE_GAP_COVER -I . asl_lane_delay.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_swap: read_slang -I . asl_lane_delay.v asl_lane_swap.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_fixed: read_slang -I . asl_lane_delay.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_fixed_class: read_slang -D LANE_GAP_NO_REQ -I . asl_lane_delay.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+prove: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+prove_nocong: read_slang -D LANE_GAP_CONG=0 -I . asl_lane_delay.v asl_lane_limit.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+cover: read_slang -D LANE_GAP_COVER -I . asl_lane_delay.v asl_lane_limit.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_swap: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_swap.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fixed: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fixed_class: read_slang -D LANE_GAP_NO_REQ -I . asl_lane_delay.v asl_lane_limit.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
 prep -top asl_lane_gap_formal
 
 [files]
 asl_defs.vh rtl/include/asl_defs.vh
 asl_lane_delay.v rtl/units/asl_lane_delay.v
+asl_lane_limit.v rtl/units/asl_lane_limit.v
 asl_lane.v rtl/units/asl_lane.v
 asl_lane_swap.v $LANE_GAP_SRC/asl_lane_swap.v
 asl_lane_fixed.v $LANE_GAP_SRC/asl_lane_fixed.v
