@@ -5,9 +5,9 @@
 SBY ?= sby
 FLT_JOBS ?= $(JOBS)
 # The proof is unbounded: every task is a k-induction proof at depth 1.
-# With the per-descriptor gap and class check, the 25 tasks took 5 min 0 s
-# of wall-clock time at three jobs. The wall-clock guard stays at an hour
-# for a loaded machine.
+# With the per-descriptor gap and class check, the 25 tasks took 6 min 35 s
+# of wall-clock time at two jobs on a shared machine. The wall-clock guard
+# stays at an hour for a loaded machine.
 FLT_TIMEOUT ?= 3600
 FLT_PROOF_DIR = $(BUILD)/formal_flt2
 

@@ -17,7 +17,7 @@ LANE_GAP_BODY  := /^ *output wire \[ASL_LEN_W-1:0\] lane_bytes;/,$$
 LANE_GAP_SWAP  := s/\<csr_gap\>/@GAP@/g; s/\<gap_value_s3\>/csr_gap/g; s/@GAP@/gap_value_s3/g
 LANE_GAP_FIXED := s/\<gap_use_s3\>/1'"'"'b0/g
 
-# All six tasks took 8 min 8 s of wall-clock time with two jobs on a shared
+# All six tasks took 9 min 12 s of wall-clock time with two jobs on a shared
 # machine, so the run is part of make formal.
 FORMAL_TARGETS += formal-lane_gap
 .PHONY: formal-lane_gap
