@@ -71,9 +71,11 @@ module asl_flt_formal (
 
   // ---------------------------------------------------------------- lane write register
   // The lane's s15 write is free at the ports and held here for s16, as the
-  // lane holds it.
+  // lane holds it. The write carries the timestamp T of its descriptor for
+  // the run time of a drop mark.
   reg                      lane_wr_v_s16 = 1'b0;
   reg [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
+  reg [      ASL_TS_W-1:0] lane_wr_ts_s16;
 
   always @(posedge clk) begin
     lane_wr_v_s16     <= rst_n & lane_wr_en_s15;
@@ -87,6 +89,7 @@ module asl_flt_formal (
   wire                      flt_dep_s8;
   wire                      flt_cover_s8;
   wire                      flt_mark_s8;
+  wire [      ASL_TS_W-1:0] flt_mark_ts_s8;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire                      flt_match_s14;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -109,12 +112,14 @@ module asl_flt_formal (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
+      .flt_mark_ts_s8   (flt_mark_ts_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
       .flt_match_s15    (flt_match_s15),
       .lane_wr_v_s16    (lane_wr_v_s16),
       .lane_wr_entry_s16(lane_wr_entry_s16),
+      .lane_wr_ts_s16   (lane_wr_ts_s16),
       .age_now_q        (age_now_q),
       .csr_gap          (csr_gap),
       .age_clr_en       (age_clr_en),
@@ -125,7 +130,8 @@ module asl_flt_formal (
   );
 
   // ---------------------------------------------------------------- descriptor history
-  // Stage k holds the descriptor that was at s3 k-3 cycles ago.
+  // Stage k holds the descriptor that was at s3 k-3 cycles ago. The s16
+  // write timestamp is that of the descriptor of s15 a cycle earlier.
   reg [16:4] h_v = 13'd0;
   reg [IDX_W-1:0] h_idx[4:16];
   reg [ASL_TS_W-1:0] h_ts[4:16];
@@ -139,6 +145,7 @@ module asl_flt_formal (
     h_ts[4]  <= desc_ts_s3;
     h_gap[4] <= desc_gap_s3;
     h_tag[4] <= desc_tag_s3;
+    lane_wr_ts_s16 <= h_ts[15];
     for (k = 4; k < 16; k = k + 1) begin
       h_v[k+1]   <= h_v[k];
       h_idx[k+1] <= h_idx[k];
@@ -186,10 +193,10 @@ module asl_flt_formal (
   endfunction
 
   // An entry is stale when the sweeper may clear it, older than the clear
-  // age, the larger of GAP + 1 and 2047 (section 5.8).
+  // age, the larger of GAP and 2047 (section 5.8).
   localparam [ASL_TS_W-1:0] CLEAR_MIN = ASL_FLT_CLEAR_MIN;
   localparam [ASL_TS_W-1:0] GAP_PROVED_MAX = CLEAR_MIN - 12'd17;
-  wire [ASL_TS_W-1:0] clear_age = csr_gap >= CLEAR_MIN ? csr_gap + 1'b1 : CLEAR_MIN;
+  wire [ASL_TS_W-1:0] clear_age = csr_gap > CLEAR_MIN ? csr_gap : CLEAR_MIN;
 
   function automatic stale;
     input [ASL_ENT_DATA_W-1:0] data;
@@ -255,8 +262,9 @@ module asl_flt_formal (
     end
     // The harness takes staleness from the timestamp of the current cycle,
     // and a descriptor at s16 may be 16 quanta behind it. A cleared entry
-    // must still be older than GAP + 1 for that descriptor, so GAP stays
-    // 17 below the smallest clear age.
+    // is then at least 2032 quanta old for that descriptor and must be
+    // older than GAP, which allows GAP up to 2031. The proved range stops
+    // at 2030, one quantum short of that.
     assume (csr_gap >= 1 && csr_gap <= GAP_PROVED_MAX);
     if (lane_flt_valid_s3) begin
       assume (desc_gap_s3 <= csr_gap);
@@ -276,9 +284,9 @@ module asl_flt_formal (
 
   // ---------------------------------------------------------------- class rule
   // Section 5.3 with the descriptor's own gap G: a matching tag is judged
-  // against G + 1 (fresh) and another tag against GAP + 1 (held). The
-  // class is 1 hit, 2 collision and 0 start, and bit 2 is the early start
-  // of the tile request, which leaves out the member check.
+  // against G (fresh) and another tag against GAP (held). The class is
+  // 1 hit, 2 collision and 0 start, and bit 2 is the early start of the
+  // tile request, which leaves out the member check.
   function automatic [ASL_TS_W-1:0] ts_lag;
     input [ASL_TS_W-1:0] ts;
     ts_lag = age_now_q - ts;
@@ -299,8 +307,8 @@ module asl_flt_formal (
     begin
       entry_age = ts - data[ASL_ENT_TS_LSB+:ASL_TS_W];
       path = data[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
-      fresh = data[ASL_ENT_VALID_BIT] && {1'b0, entry_age} <= {1'b0, own_gap} + 1'b1;
-      held = data[ASL_ENT_VALID_BIT] && {1'b0, entry_age} <= {1'b0, csr_gap} + 1'b1;
+      fresh = data[ASL_ENT_VALID_BIT] && entry_age <= own_gap;
+      held = data[ASL_ENT_VALID_BIT] && entry_age <= csr_gap;
       same = data[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == tag;
       hit = same && fresh && chg_mask[path] && chg_live[path];
       collision = (!same && held) || (same && fresh && !chg_mask[path]);
