@@ -111,16 +111,16 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 2,136 lines, 786 of 787 branches (99.9%), 7 exclusions with reasons; the branch left is the implicit else at line 213 of `asl_ctb_queue.v` | RTL | `make coverage` |
-| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 81 rows, 76 killed, 2 waived with reasons, 3 proved equivalent; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; M88 and M89 on the timestamp lag of `asl_lane` (a hit that writes at one quantum of age, and the own-gap window without the lag quantum) and M08, M12, M13 and M87, whose lines moved, killed on this RTL (`make mutant-M88 mutant-M89 mutant-M08 mutant-M12 mutant-M13 mutant-M87`), the other rows not run again since the timestamp lag; M32, M79 and M75 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, and the delayed clear of IRQ_STATUS bits 11 to 13) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59`) | RTL | `make mutants` |
+| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 79 rows, 74 killed, 2 waived with reasons, 3 proved equivalent; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; the eight rows on `asl_lane` and the flowlet store (M06, M08, M12, M13, M16, M18, M20 and M87) killed on this RTL; M32, M79, M75, M88 and M89 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, the delayed clear of IRQ_STATUS bits 11 to 13, and the two lines of the timestamp lag of `asl_lane`) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59` for the equivalent rows) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
-| Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded) for GAP 1 to 2030 with no dropped write, the class of each view with the timestamp lag; GAP 2031 to 3072 not proved (see known issues), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
+| Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded) for GAP 1 to 2030 with no dropped write, the class of each view by the rule of section 5.3; GAP 2031 to 3072 not proved (see known issues), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
 | A flow keeps its path through dropped flowlet writes: 40 new flows of one bank on lane 0 one a cycle and then again, and 60 at line rate (14 in 15 cycles) | every second packet on the uplink of the first | met, 0 of 40 flows moved with 22 writes dropped and 12 second packets taken by the fallback; 0 of 60 moved at line rate with 57 dropped; 0 of 8 continuing flows moved at GAP 3 with 49 timestamp writes of hits dropped | RTL, full build | `make test-top_keep_drop_full test-top_keep_drop_line_full` |
 | An entry visited just under the clear age early in one pass and late in the next, both passes within the limit, 64 ns quanta, GAP 1000 | cleared before its timestamp wraps | met, the flow's next packet starts, and an entry past the clear age is cleared while its index is marked | RTL, builds with flowlets | `make test-top_sweep_wrap_pass_full test-top_sweep_wrap_pass_hash_flowlet` |
 | An idle entry whose mark is set by other flows' dropped writes: GAP 400 with the flow back 1,300 quanta after its last packet, and GAP 1000 with the mark held past the wrap | the flow starts a flowlet, and its entry is cleared before the wrap | met, kind hash after a 66-flow burst on another bank that dropped the writes of its mark; entry cleared by age 4,090 and SWEEP_OVR 0 with three bursts | RTL, builds with flowlets | `make test-top_mark_idle_full test-top_mark_wrap_full` (and `_hash_flowlet`) |
 | Class rule at the gap's edge: a flow back almost G + 2 quanta after its start at GAP 1 and GAP 4, and hits one quantum apart | a start, kind hash; every hit in a new quantum writes | met, 24 of 24 starts at each gap, FLT_WRITES up by 48 for 24 starts and 24 hits | RTL, builds with flowlets | `make test-top_gap_rule_full test-top_gap_rule_hash_flowlet` |
 | A flow whose install of a remap path is dropped, when another member of the group falls: 40 new flows on slots of a down member, uplink 6 down five cycles later, the same flows again | every flow whose first uplink stays up keeps it | missed, 9 of 33 flows moved (9 of 32 in the build without congestion), see known issues | RTL, builds with flowlets | `make test-top_remap_drop_full test-top_remap_drop_hash_flowlet` |
-| Lane class rule with two gaps (hit within G + 1, collision within GAP + 1) and the hit write from an age of 2, against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
+| Lane class rule with two gaps (hit within G, collision within GAP), the hit write when the quantum changed, and the fallback limits of section 5.11 with a free mark and run time, against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
 | Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL before the weighted remap (39e0cb8 against d856c1a) | `make equiv-chg_lane` |
 | Write buffer against its revision before the drain picks were made with and without the pushed entry | proved equal | proved by k-induction (unbounded), every output and register; a copy with one pick's push select inverted fails | RTL | `make formal-wbuf_equiv` |
 | `asl_age` against its revision of the release 1.2 netlist (b2a2a9c), before the window tick count was held plus one | proved equal | proved by k-induction (unbounded), every output and register, SKEW_WINDOW 1 to 65535, the stamp delay line from equal power-up and from the 16th edge; a copy whose count restarts at 0 fails | RTL | `make formal-age_equiv` |
@@ -176,7 +176,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_sel` with its tie tables (`make pnr-sel`, 28,892 cells after synthesis) and `asl_gap` (`make pnr-gap`, 44,866 in its unit synthesis) are past the 20,000 cells at which units are laid out in parts and were laid out whole, so their detailed routings need 16.2 and 13.2 GB at six threads and finished only with no other large layout beside them (`doc/implementation.rst` section 2.7).
 - A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) has not been run to the block test's batch for the bits of G (`make gate-block`), because both runs were stopped for memory before row 9,341, where that batch starts (`doc/implementation.rst` section 3.2).
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
-- The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap of 1 to 2030 quanta and no wrap, so those cases, the cover rule and the drop marks are covered by simulation and the bound assertions only. GAP 2031 to 3072, which holds every GAP whose clear age is GAP + 1 rather than 2047, is left out because the harness judges staleness at the current timestamp, which a descriptor in flight may trail by up to 16 quanta. `make formal-lane_gap` takes the cover and mark flags as free inputs.
+- The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap of 1 to 2030 quanta and no wrap, so those cases, the cover rule and the drop marks are covered by simulation and the bound assertions only. GAP 2031 to 3072, which holds every GAP whose clear age is GAP rather than 2047, is left out because the harness judges staleness at the current timestamp, which a descriptor in flight may trail by up to 16 quanta. The proof also takes every lane write as stamped with the current timestamp. `make formal-lane_gap` takes the cover flag, the mark flag and the mark's run time as free inputs, so the run times of `asl_flt_mark` are covered by simulation only (`make test-flt_unit test-lane_flt`).
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, and its harness opens pick reads from cycle 1, so the full table, the reads before cycle 136 after reset and other cases are covered by simulation and the bound assertions only.
 - The 285 RAM macros take 465 mW at both T3 loads, because the platform's stand-in Liberty views charge the clock pin's internal power in every cycle whatever the chip enable does.
 - 2,601 register bits (mainly the `asl_fbtx` tables, idle in T3) take propagated activity in `make power`, because the mapper does not follow their arrays, and the mapping has not been checked against a gate-level simulation.
