@@ -1261,12 +1261,13 @@ formal-flt          at 16 entries (2 rows a bank) and a 16-entry   unbounded pro
 formal-lane_gap     asl_lane alone, with the store contract that   unbounded proof,
                     formal-flt proves, four store slots and free   k-induction at
                     initial entries: the class of section 5.3      depth 20 in both
-                    (a matching tag against G + 1, another         builds with
-                    against GAP + 1), G of section 12.6 from the   flowlets, a cover
-                    adaptive inputs of t+3 and GAP of t, the tile  task, and three
-                    request, the events, the decision and the      negative controls
-                    write, a hit writing only from an age of 2     that must fail
-                    (AG1)
+                    (a matching tag against G, another against     builds with
+                    GAP), G of section 12.6 from the adaptive      flowlets, a cover
+                    inputs of t+3 and GAP of t, the fallback       task, and three
+                    limits of section 5.11 with a free mark and    negative controls
+                    run time, the tile request, the events, the    that must fail
+                    decision and the write, a hit writing when
+                    its quantum changed (AG1, K7, K8)
 formal-pend         at 1 bank of two leaves, with no init and no   bounded, 16
                     arrivals, a skew result's pending bit is       cycles from
                     written 0 only by the pointer write of the     reset
@@ -1312,7 +1313,7 @@ formal-age_equiv    asl_age against its revision of the release    unbounded pro
 The flowlet-store proof assumes no init clear, no write-buffer drop, lane
 writes stamped with the current timestamp, a timestamp that moves at most one
 quantum a cycle, a constant gap of 1 to 2030 quanta and no timestamp wrap.
-GAP 2031 to 3072, a range that contains every GAP whose clear age is GAP + 1,
+GAP 2031 to 3072, a range that contains every GAP whose clear age is GAP,
 is not proved. The pick proof assumes no init clear, a cleared table at reset,
 at most one arrival a cycle and no parity error.
 
