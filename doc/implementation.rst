@@ -213,9 +213,11 @@ synth`` followed by ``make timing-quick`` at the slow corner, with placement
 parasitics and an ideal clock. Each column names the commit of its RTL,
 constraints and reports. Commit 706d229 holds every repair of section 10 of
 the design review but the flowlet store's, and a9a922d holds all of them.
-Commit 24d0a3b holds the RTL of this tree, with the timestamp lag of
-section 5.3 of the specification and the write buffer's push selected after
-its drain read-outs.
+Commit 24d0a3b holds the RTL of this tree apart from ``asl_lane`` and the
+flowlet store, which this tree changes by the run times of the drop marks,
+the fallback's age limits, a sweeper that clears marked rows and the class
+rule without a timestamp lag. No block run has been made of this tree's
+RTL.
 
 =====================================  ====================  ======================  ======================
 Figure                                 706d229               a9a922d                 24d0a3b
@@ -558,7 +560,9 @@ The release of the reset is timed in every run (section 1.3), so a layout
 counts as signed off only with the recovery and removal record of both
 corners. The runs in the two tables below were made with ``rst_n`` under
 the input delays of its port budget (section 2.3), on the RTL of this tree,
-and ``syn/pnr_table.py`` prints each of them as current. Their size, routing
+apart from ``asl_lane`` and ``asl_flt``, which were laid out from the RTL of
+24d0a3b (section 1.3) and have not been laid out with this tree's RTL.
+``syn/pnr_table.py`` printed each of them as current when it was made. Their size, routing
 and run figures are given in the table below.
 
 ======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
@@ -576,12 +580,15 @@ Unit                    Cells   Macros  Area um2  Routed nets  Unrouted  DRC  Ru
 ``asl_ctb_scrub_bank``  4,884   0       518.2     6,000        0         0    0:10           2.9      ``make pnr-ctb_scrub_bank``
 ``asl_skew``            4,148   8       2,689.2   4,980        0         0    0:13           3.0      ``make pnr-skew``
 ``asl_ctb_arrival``     10,702  0       1,333.7   10,775       0         0    0:37           3.8      ``make pnr-ctb_arrival``
+``asl_dre``             22,116  0       3,044.9   22,442       0         0    1:46           8.7      ``make pnr-dre``
+``asl_ctb_tol_arrival`` 9,083   0       1,156.4   9,145        0         0    0:47           3.3      ``make pnr-ctb_tol_arrival``
+``asl_chg_bank``        5,785   4       11,635.5  7,668        0         0    0:28           8.3      ``make pnr-chg_bank``
 ======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
 
 Their timing and power figures are given in the table below (slack and TNS
 in ps at the corner named, power in mW). ``asl_fbtx_pick`` and
-``asl_ctb_decode`` have no register, so they have no recovery or removal
-check.
+``asl_ctb_decode`` have no register and ``asl_chg_bank`` no register with an
+asynchronous reset, so they have no recovery or removal check.
 
 ======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
 Unit                    WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC recovery  WC removal  BC recovery  BC removal  Power  Result
@@ -598,6 +605,9 @@ Unit                    WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC
 ``asl_ctb_scrub_bank``  1129.0    0.0     27.2     1312.8    0.0     4.8      1714.9       44.6        1793.6       8.2         0.68   met
 ``asl_skew``            166.7     0.0     40.6     306.6     0.0     9.5      1614.8       50.5        1755.4       12.6        15.73  met
 ``asl_ctb_arrival``     937.8     0.0     36.7     1324.6    0.0     6.4      1663.6       36.7        1764.8       8.7         0.75   met
+``asl_dre``             674.3     0.0     68.7     1107.6    0.0     3.0      1100.0       79.7        1494.8       25.8        1.93   met
+``asl_ctb_tol_arrival`` 1055.1    0.0     53.8     1276.5    0.0     7.6      1511.1       53.8        1710.4       11.5        0.47   met
+``asl_chg_bank``        59.0      0.0     76.5     250.7     0.0     16.3     none         none        none         none        4.22   met
 ======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
 
 ``asl_flt`` routed with no violation and met setup and every reset check,
@@ -621,20 +631,16 @@ figure and are not signed off for this tree (section 2.7).
 Unit                     WC setup  BC hold  Result               RTL of the run                                                       Make target
 =======================  ========  =======  ===================  ===================================================================  ==========================================
 ``asl_sel``              85.2      0.1      met                  release 1.1 RTL (da11f8f)                                            ``make pnr-sel``
-``asl_dre``              689.5     6.3      met                  RTL of 4d84d25, unchanged since                                      ``make pnr-dre``
 ``asl_gap``              60.6      5.7      met                  release 1.2 RTL (7132328)                                            ``make pnr-gap``
-``asl_ctb_tol_arrival``  1042.7    4.7      met                  release 1.2 RTL (d810330), unchanged since                           ``make pnr-ctb_tol_arrival``
-``asl_chg_bank``         59.0      16.3     met                  release 1.1 RTL (438e7ef)                                            ``make part-budget-chg_bank pnr-chg_bank``
 ``asl_chg_lane``         170.1     -1.7     not met, hold at BC  release 1.1 RTL (4a08a51)                                            ``make pnr-chg_lane pnr-eco-chg_lane``
 =======================  ========  =======  ===================  ===================================================================  ==========================================
 
 The rows differ in the port delays they were measured under:
 
 - ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_csr``,
-  ``asl_flt``, ``asl_skew`` and the ``asl_fbtx`` parent take the unit port
-  budgets of
-  section 2.3, ``rst_n`` included, and so did the earlier ``asl_sel``,
-  ``asl_dre`` and ``asl_gap`` runs, without ``rst_n``.
+  ``asl_flt``, ``asl_skew``, ``asl_dre`` and the ``asl_fbtx`` parent take
+  the unit port budgets of section 2.3, ``rst_n`` included, and so did the
+  earlier ``asl_sel`` and ``asl_gap`` runs, without ``rst_n``.
 - the ``asl_chg_lane`` parent takes 800 ps input and 400 ps output delays
   (``ASL_PORT_DELAY_asl_chg_lane``).
 - the parts take the block's 800 ps port delays, referred to a register
@@ -747,17 +753,20 @@ Bank 1 less the register mean      -107.1          -82.3           24.8
 The layout of the block is not complete for this tree. The units, parts and
 parents below have no signed-off layout.
 
+``asl_lane`` and ``asl_flt`` have not been laid out with this tree's RTL,
+which adds the run times of the drop marks (3,072 flops a lane in
+``asl_flt_mark``) and the fallback's limit stages (``asl_lane_limit``). Their
+layouts of section 2.6 are of the RTL of 24d0a3b.
+
 The layouts of the last table of section 2.6 were not made again since the
 reset is timed. ``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and
 44,866 cells after their unit synthesis, past the 20,000 at which units are
 laid out in parts), and their detailed routings took 16.2 and 13.2 GB at six
-threads. The ``asl_chg_lane`` parent took 13.6 GB and ``asl_dre`` 8.7 GB.
-None of them finishes
+threads. The ``asl_chg_lane`` parent took 13.6 GB. None of them finishes
 beside another large run in the 24 GB of the build machine, and they were
 left for lack of time.
-``asl_ctb_tol_arrival`` is small and was left for the same reason.
 
-``asl_flt`` (``make pnr-flt``, eight macros, 40%) routed with no
+``asl_flt`` of the RTL of 24d0a3b (``make pnr-flt``, eight macros, 40%) routed with no
 violation in eight passes at two threads (13,042, 2,910, 2,438, 60, 8, 3,
 3 and 0 violations, 1 h 49 min and 18.8 GB at peak) and met setup (91.6 ps at WC) and every
 recovery and removal check, but misses hold by 36.9 ps at BC (TNS
