@@ -560,8 +560,8 @@ The release of the reset is timed in every run (section 1.3), so a layout
 counts as signed off only with the recovery and removal record of both
 corners. The runs in the two tables below were made with ``rst_n`` under
 the input delays of its port budget (section 2.3), on the RTL of this tree,
-apart from ``asl_lane`` and ``asl_flt``, which were laid out from the RTL of
-24d0a3b (section 1.3) and have not been laid out with this tree's RTL.
+apart from ``asl_flt``, which was laid out from the RTL of 24d0a3b (section
+1.3) and has not been laid out with this tree's RTL.
 ``syn/pnr_table.py`` printed each of them as current when it was made. Their size, routing
 and run figures are given in the table below.
 
@@ -571,7 +571,7 @@ Unit                    Cells   Macros  Area um2  Routed nets  Unrouted  DRC  Ru
 ``asl_hash``            13,024  0       2,061.9   13,554       0         0    0:29           4.4      ``make pnr-hash``
 ``asl_fbrx``            925     0       110.9     1,047        0         0    0:11           1.2      ``make pnr-fbrx``
 ``asl_age``             2,456   0       317.4     2,519        0         0    0:10           1.4      ``make pnr-age``
-``asl_lane``            9,614   0       1,308.4   10,174       0         0    0:22           3.0      ``make pnr-lane``
+``asl_lane``            10,473  0       1,413.1   11,041       0         0    0:33           3.1      ``make pnr-lane``
 ``asl_csr``             25,710  0       3,106.0   26,124       0         0    0:55           7.8      ``make pnr-csr``
 ``asl_flt``             34,399  8       31,447.0  34,673       0         0    2:18           18.8     ``make pnr-flt``
 ``asl_fbtx_pick``       6,578   0       704.0     6,653        0         0    0:14           1.8      ``make pnr-fbtx_pick``
@@ -596,7 +596,7 @@ Unit                    WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC
 ``asl_hash``            245.8     0.0     43.4     327.0     0.0     0.6      1361.6       66.9        1634.0       16.7        3.99   met
 ``asl_fbrx``            255.6     0.0     29.0     334.7     0.0     12.5     1733.6       58.0        1811.8       15.9        0.10   met
 ``asl_age``             39.9      0.0     50.0     303.7     0.0     6.0      1566.3       60.6        1735.8       21.1        0.53   met
-``asl_lane``            166.8     0.0     31.1     295.4     0.0     6.1      1432.7       44.4        1687.0       10.1        1.58   met
+``asl_lane``            134.6     0.0     31.1     271.9     0.0     1.6      1551.5       49.0        1733.5       14.5        1.84   met
 ``asl_csr``             84.2      0.0     42.8     262.4     0.0     4.0      1104.6       98.9        1470.5       28.6        3.77   met
 ``asl_flt``             91.6      0.0     -9.3     307.6     0.0     -36.9    1257.8       84.2        1561.8       19.8        11.48  not met
 ``asl_fbtx_pick``       227.0     0.0     88.3     1364.0    0.0     16.6     none         none        none         none        0.38   met
@@ -753,10 +753,10 @@ Bank 1 less the register mean      -107.1          -82.3           24.8
 The layout of the block is not complete for this tree. The units, parts and
 parents below have no signed-off layout.
 
-``asl_lane`` and ``asl_flt`` have not been laid out with this tree's RTL,
-which adds the run times of the drop marks (3,072 flops a lane in
-``asl_flt_mark``) and the fallback's limit stages (``asl_lane_limit``). Their
-layouts of section 2.6 are of the RTL of 24d0a3b.
+``asl_flt`` has not been laid out with this tree's RTL, which adds the run
+times of the drop marks (3,072 flops a lane in ``asl_flt_mark``). Its layout
+of section 2.6 is of the RTL of 24d0a3b, and a new run needs about 19 GB
+with no other large run beside it.
 
 The layouts of the last table of section 2.6 were not made again since the
 reset is timed. ``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and

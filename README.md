@@ -44,7 +44,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries the repairs of the built design in `doc/design_review.rst` section 10, among them a registered reset stage for each unit, since the release of the reset is now timed in every run, and drop marks that hold the time of their run of drops. A dropped install of a remap path still lets its flow move when another member of the group changes state, T3 misses its write target at steady state (0.2886 flowlet writes a packet against 0.25), `make timing-quick` misses setup on data paths between units, and `asl_lane` and `asl_flt` have not been laid out with this RTL. T5, the adaptive gap's traffic figure, meets both its targets (0.0123% out-of-order deliveries against 0.1%, max/mean 1.021 against 1.15). T2W, the weighted traffic figure, misses its target (1.187 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
+This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries the repairs of the built design in `doc/design_review.rst` section 10, among them a registered reset stage for each unit, since the release of the reset is now timed in every run, and drop marks that hold the time of their run of drops. A dropped install of a remap path still lets its flow move when another member of the group changes state, T3 misses its write target at steady state (0.2886 flowlet writes a packet against 0.25), `make timing-quick` misses setup on data paths between units, and `asl_flt` has not been laid out with this RTL. T5, the adaptive gap's traffic figure, meets both its targets (0.0123% out-of-order deliveries against 0.1%, max/mean 1.021 against 1.15). T2W, the weighted traffic figure, misses its target (1.187 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -136,7 +136,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement, reset false-pathed | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
-| Layout runs routed, reset release timed | every net routed, no DRC violation | 15 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_dre`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank`, `asl_ctb_tol_arrival`, `asl_chg_bank` and the `asl_fbtx` parent) | unit, part and parent layouts of this tree's RTL, those of `asl_lane` and `asl_flt` of the RTL at 24d0a3b | `make pnr-UNIT` |
+| Layout runs routed, reset release timed | every net routed, no DRC violation | 15 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_dre`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank`, `asl_ctb_tol_arrival`, `asl_chg_bank` and the `asl_fbtx` parent) | unit, part and parent layouts of this tree's RTL, that of `asl_flt` of the RTL at 24d0a3b | `make pnr-UNIT` |
 | Layout worst setup slack, WC, reset release timed | no negative slack at 320 MHz | 39.9 ps (`asl_age`) | the same layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC, reset release timed | no negative slack | -36.9 ps (`asl_flt`, -9.3 ps at WC), missed (see known issues); 0.6 ps worst of the other runs (`asl_hash`), none of them with a post-route repair | the same layouts | `make pnr-UNIT` |
 | Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 1,100.0 ps (`asl_dre`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
@@ -163,7 +163,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle before an init start or before the cycle of a write that changes STAMP_SHIFT is lost without a GAP_DROP count, while one that arrives in that cycle is kept (section 12.5).
 - `make formal-lane_gap` proves the class rule for the two gaps on the lane alone at four store slots, assuming the store behaviour that `make formal-flt` proves with GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
 - `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. Every series crosses the timestamp wrap (in `lane_flt` 143 windows reach below 0 and 284 lookups find an entry written before the wrap, 32 of them held; in `lane_gap` 30 and 60, none held), but no entry grows older than 2,047 quanta after an init, so neither bench reaches the sweeper's clear. GAP stays at 40 quanta or less, and at 20 or less with an adaptive value.
-- `asl_lane` and `asl_flt` have not been laid out with this tree's RTL, which adds 3,072 flops of drop-mark run times a lane to `asl_flt` and the fallback's limit stages to `asl_lane` (`doc/implementation.rst` section 2.7). The layout of `asl_flt` of the RTL at 24d0a3b misses hold by 36.9 ps at BC and 9.3 ps at WC (`make pnr-flt`), because after routing the clock pins of six of its eight RAM macros are 19 to 37 ps later than its register clock pins at BC, which the estimate after clock tree synthesis that hold repair works on does not show. The post-route repair of `make pnr-eco-flt`, which took the layout of an earlier RTL from -46.3 to -11.9 ps, has not been run on this one, and a larger hold margin at the macro pins missed by more on that earlier RTL (`doc/implementation.rst` section 2.7).
+- `asl_flt` has not been laid out with this tree's RTL, which adds 3,072 flops of drop-mark run times a lane (`doc/implementation.rst` section 2.7). Its layout of the RTL at 24d0a3b misses hold by 36.9 ps at BC and 9.3 ps at WC (`make pnr-flt`), because after routing the clock pins of six of its eight RAM macros are 19 to 37 ps later than its register clock pins at BC, which the estimate after clock tree synthesis that hold repair works on does not show. The post-route repair of `make pnr-eco-flt`, which took the layout of an earlier RTL from -46.3 to -11.9 ps, has not been run on this one, and a larger hold margin at the macro pins missed by more on that earlier RTL (`doc/implementation.rst` section 2.7).
 - `asl_chg_lane` misses hold at BC by 1.7 ps after its post-route repair (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL), because extraction after routing moves its register clocks 115.7 ps earlier than the estimate after clock tree synthesis and the clock pin of bank 0 only 52.7 ps earlier, more than a 40 ps hold target at the bank inputs covers (`doc/implementation.rst` section 2.7).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that writes no WEIGHT register and leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so every weight stays 1, `asl_skew` and `asl_gap` are idle apart from the decision stamps, and the power of the weighted groups and of the adaptive gap in use is not measured.
