@@ -583,6 +583,7 @@ Unit                    Cells   Macros  Area um2  Routed nets  Unrouted  DRC  Ru
 ``asl_dre``             22,116  0       3,044.9   22,442       0         0    1:46           8.7      ``make pnr-dre``
 ``asl_ctb_tol_arrival`` 9,083   0       1,156.4   9,145        0         0    0:47           3.3      ``make pnr-ctb_tol_arrival``
 ``asl_chg_bank``        5,785   4       11,635.5  7,668        0         0    0:28           8.3      ``make pnr-chg_bank``
+``asl_chg_lane`` parent 21,833  2       56,901.2  24,760       0         0    1:37           14.0     ``make pnr-chg_lane pnr-eco-chg_lane``
 ======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
 
 Their timing and power figures are given in the table below (slack and TNS
@@ -608,11 +609,15 @@ Unit                    WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC
 ``asl_dre``             674.3     0.0     68.7     1107.6    0.0     3.0      1100.0       79.7        1494.8       25.8        1.93   met
 ``asl_ctb_tol_arrival`` 1055.1    0.0     53.8     1276.5    0.0     7.6      1511.1       53.8        1710.4       11.5        0.47   met
 ``asl_chg_bank``        59.0      0.0     76.5     250.7     0.0     16.3     none         none        none         none        4.22   met
+``asl_chg_lane`` parent 179.8     0.0     37.4     684.6     0.0     3.9      1349.9       199.4       1604.5       63.3        4.24   met
 ======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
 
 ``asl_flt`` routed with no violation and met setup and every reset check,
-but missed hold at both corners, which section 2.7 describes. No other run
-needed the post-route repair of ``make pnr-eco-UNIT``. The ``asl_fbtx``
+but missed hold at both corners, which section 2.7 describes. The
+``asl_chg_lane`` parent, with its two ``asl_chg_bank`` parts of the first
+table as macros, missed BC hold by 1.1 ps after routing and met with 3.9 ps
+after the post-route repair of ``make pnr-eco-chg_lane``, which added seven
+hold buffers. No other run needed that repair. The ``asl_fbtx``
 parent, with the pick reads closed before the first clear after reset (row
 K3 of the design review), takes the pick part of the first table as its
 macros. Its global routing finished without overflow with 69.7 ps of WC
@@ -632,7 +637,6 @@ Unit                     WC setup  BC hold  Result               RTL of the run 
 =======================  ========  =======  ===================  ===================================================================  ==========================================
 ``asl_sel``              85.2      0.1      met                  release 1.1 RTL (da11f8f)                                            ``make pnr-sel``
 ``asl_gap``              60.6      5.7      met                  release 1.2 RTL (7132328)                                            ``make pnr-gap``
-``asl_chg_lane``         170.1     -1.7     not met, hold at BC  release 1.1 RTL (4a08a51)                                            ``make pnr-chg_lane pnr-eco-chg_lane``
 =======================  ========  =======  ===================  ===================================================================  ==========================================
 
 The rows differ in the port delays they were measured under:
@@ -651,8 +655,8 @@ The rows differ in the port delays they were measured under:
   from the routed ``asl_chg_lane`` parent of the release 1.1 RTL after its
   post-route repair (section 2.3). Its worst WC setup path runs from
   ``chg_rd_en_s8`` to ``chg_wr_done``, which the parent leaves 470 to
-  534 ps. The lane parent was laid out with the bank of earlier delays and
-  has not been run again with this one.
+  534 ps. The lane parent of the tables above was laid out with this bank,
+  and the budget was not taken again from it.
 - ``asl_fbtx_pick`` takes the maximum delays of
   ``syn/budgets/asl_fbtx_pick.sdc`` from the routed ``asl_fbtx`` of the
   release 1.0 RTL, referred to the parent's clock source (section 2.3). Its
@@ -727,7 +731,8 @@ Record                                                                  Content
 ``clock_bc macro INSTANCE no_clock_pin``                                the macro has no clock pin (the pick parts)
 ======================================================================  ==================================================
 
-The records for the ``asl_chg_lane`` parent of the tables above are given in
+The records for the ``asl_chg_lane`` parent of the release 1.1 RTL, whose
+layout missed BC hold by 1.7 ps after its post-route repair, are given in
 the table below, against the estimate that ``syn/asl_chg_lane_cts.tcl``
 prints after its repair. The estimate comes from ``make pnr-chg_lane``. The
 routed figures come from the corner step of ``make pnr-eco-chg_lane`` run
@@ -762,7 +767,7 @@ The layouts of the last table of section 2.6 were not made again since the
 reset is timed. ``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and
 44,866 cells after their unit synthesis, past the 20,000 at which units are
 laid out in parts), and their detailed routings took 16.2 and 13.2 GB at six
-threads. The ``asl_chg_lane`` parent took 13.6 GB. None of them finishes
+threads. Neither finishes
 beside another large run in the 24 GB of the build machine, and they were
 left for lack of time.
 
@@ -777,19 +782,6 @@ mean of the register clock pins at BC, while the estimate after clock tree
 synthesis that hold repair works on does not show that shift, so the macro
 address and write data inputs lose their hold margin. The post-route repair
 of ``make pnr-eco-flt`` was not run on this layout.
-
-The ``asl_chg_lane`` parent (release 1.1 RTL) misses BC hold by 1.7 ps
-after its post-route repair (``make pnr-chg_lane pnr-eco-chg_lane``).
-Extraction after routing puts its register clocks 115.7 ps earlier than the
-estimate after clock tree synthesis, and the clock pins of banks 0 and 1
-only 52.7 and 91.7 ps earlier, so bank 0 is clocked 63.0 ps later against
-the registers than clock tree synthesis saw. ``syn/asl_chg_lane_cts.tcl``
-gives the bank inputs a hold target of 40 ps, which does not cover that
-shift. The clock tree already takes the insertion delay of the bank macros
-from the abstract's Liberty (73.8 to 79.8 ps at BC). The parent's routed
-netlist passed ``make gate-smoke-chg_lane`` (four instances, 12,000
-decisions) and ``make gate-random-chg_lane`` (204,019 decisions), with the
-banks inside it as RTL.
 
 The ``asl_ctb_tol`` parent, which holds the pointer words and result slots
 of the adaptive gap, has no routed layout on any RTL. Its runs stopped in

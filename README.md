@@ -78,7 +78,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 | `make equiv-chg_lane` | no | Yosys equivalence of the banked lane with the lane before the split, and its negative control (needs the git history) |
 | `make synth` | no | flow synthesis and an unplaced slow-corner estimate |
 | `make timing`, `make timing-quick` | no | placement, `repair_design` and slow-corner timing, with full or coarse global placement |
-| `make pnr`, `make pnr-UNIT`, `make pnr-eco-UNIT` | no | layout of every unit, or of one unit, part or parent, and a hold repair after routing (`syn/pnr_hold_eco.tcl`), which no layout of this tree has used; it ran on the earlier layouts of `asl_csr` at 408e01b, the `asl_fbtx` parent at 7132328 and the `asl_chg_lane` parent at 4a08a51 |
+| `make pnr`, `make pnr-UNIT`, `make pnr-eco-UNIT` | no | layout of every unit, or of one unit, part or parent, and a hold repair after routing (`syn/pnr_hold_eco.tcl`), which of the layouts of this tree only the `asl_chg_lane` parent used; it ran on the earlier layouts of `asl_csr` at 408e01b, the `asl_fbtx` parent at 7132328 and the `asl_chg_lane` parent at 4a08a51 |
 | `make part-budget-PART` | no | port delays of a part from its routed parent, written to `syn/budgets/` |
 | `make gate-*` | no | gate-level reset checks, block test and unit netlist tests (`gate-xstart`, `gate-block`, `gate-smoke`) |
 | `make power` | no | T3 power of the block netlist at 10% and 100% load |
@@ -136,11 +136,11 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement, reset false-pathed | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
-| Layout runs routed, reset release timed | every net routed, no DRC violation | 15 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_dre`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank`, `asl_ctb_tol_arrival`, `asl_chg_bank` and the `asl_fbtx` parent) | unit, part and parent layouts of this tree's RTL, that of `asl_flt` of the RTL at 24d0a3b | `make pnr-UNIT` |
+| Layout runs routed, reset release timed | every net routed, no DRC violation | 16 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_dre`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank`, `asl_ctb_tol_arrival`, `asl_chg_bank` and the `asl_fbtx` and `asl_chg_lane` parents) | unit, part and parent layouts of this tree's RTL, that of `asl_flt` of the RTL at 24d0a3b | `make pnr-UNIT` |
 | Layout worst setup slack, WC, reset release timed | no negative slack at 320 MHz | 39.9 ps (`asl_age`) | the same layouts | `make pnr-UNIT` |
-| Layout worst hold slack, BC, reset release timed | no negative slack | -36.9 ps (`asl_flt`, -9.3 ps at WC), missed (see known issues); 0.6 ps worst of the other runs (`asl_hash`), none of them with a post-route repair | the same layouts | `make pnr-UNIT` |
+| Layout worst hold slack, BC, reset release timed | no negative slack | -36.9 ps (`asl_flt`, -9.3 ps at WC), missed (see known issues); 0.6 ps worst of the other runs (`asl_hash`); the `asl_chg_lane` parent met with 3.9 ps after its post-route repair (-1.1 ps before it, `make pnr-eco-chg_lane`), and no other run needed one | the same layouts | `make pnr-UNIT` |
 | Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 1,100.0 ps (`asl_dre`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
-| Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_sel` and `asl_gap` met and the `asl_chg_lane` parent missed BC hold by 1.7 ps after its post-route repair, each with `rst_n` a false path and no recovery or removal figure, so none is signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
+| Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_sel` and `asl_gap` met, each with `rst_n` a false path and no recovery or removal figure, so none is signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,279 cycles, 64 decisions, with the three release cycles of the unit reset stages (2,278 with the two of the release 1.2 netlist) | 24d0a3b netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met, 83 cycles | synthesis (19,538 cells) and routed (25,710 cells) netlists of `asl_csr` of this tree | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 10,488 rows, 20,910 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 59 starts after an idle time above G + 1 within GAP + 1, 145 hits within G + 1, 8 collisions of another flow held by GAP + 1, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,253 pick responses (489 stamps, 30 skew reports), 11,553 arrivals (1,809 stamps, 14 skew reports), 89 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept, from unknown state through the three release cycles of the unit reset stages | 24d0a3b netlist | `make gate-block` |
@@ -164,12 +164,11 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `make formal-lane_gap` proves the class rule for the two gaps on the lane alone at four store slots, assuming the store behaviour that `make formal-flt` proves with GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
 - `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. Every series crosses the timestamp wrap (in `lane_flt` 143 windows reach below 0 and 284 lookups find an entry written before the wrap, 32 of them held; in `lane_gap` 30 and 60, none held), but no entry grows older than 2,047 quanta after an init, so neither bench reaches the sweeper's clear. GAP stays at 40 quanta or less, and at 20 or less with an adaptive value.
 - `asl_flt` has not been laid out with this tree's RTL, which adds 3,072 flops of drop-mark run times a lane (`doc/implementation.rst` section 2.7). Its layout of the RTL at 24d0a3b misses hold by 36.9 ps at BC and 9.3 ps at WC (`make pnr-flt`), because after routing the clock pins of six of its eight RAM macros are 19 to 37 ps later than its register clock pins at BC, which the estimate after clock tree synthesis that hold repair works on does not show. The post-route repair of `make pnr-eco-flt`, which took the layout of an earlier RTL from -46.3 to -11.9 ps, has not been run on this one, and a larger hold margin at the macro pins missed by more on that earlier RTL (`doc/implementation.rst` section 2.7).
-- `asl_chg_lane` misses hold at BC by 1.7 ps after its post-route repair (`make pnr-chg_lane pnr-eco-chg_lane`, release 1.1 RTL), because extraction after routing moves its register clocks 115.7 ps earlier than the estimate after clock tree synthesis and the clock pin of bank 0 only 52.7 ps earlier, more than a 40 ps hold target at the bank inputs covers (`doc/implementation.rst` section 2.7).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that writes no WEIGHT register and leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so every weight stays 1, `asl_skew` and `asl_gap` are idle apart from the decision stamps, and the power of the weighted groups and of the adaptive gap in use is not measured.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no routed layout and is not run again for release 1.2, because its three runs stopped in detailed placement, global routing and global placement around its macros. Its best figures, from the second run, are hold met after clock tree synthesis with 0.1 ps of WC setup slack and no global route (`doc/implementation.rst` section 2.7).
 - The logic of `asl_ctb` and `asl_chg` outside their parts has no layout, because neither has a parent run (`asl_ctb` 10,952 cells, 281 flops, 33 ports; `asl_chg` 27,872 cells, 2,213 flops, 29 ports, `make outside-ctb outside-chg`), so the port delays of their parts are not checked against a parent.
-- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL (`make part-budget-chg_bank pnr-chg_bank`, met) but keeps the block's minimum delays, because the release 1.0 parent left it 174.7 ps short of hold. The parent was laid out with the bank of the earlier delays and not again with this one (`doc/implementation.rst` sections 2.3 and 2.6).
+- `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL (`make part-budget-chg_bank pnr-chg_bank`, met) but keeps the block's minimum delays, because the release 1.0 parent left it 174.7 ps short of hold. The parent of this tree was laid out with this bank (`make pnr-chg_lane pnr-eco-chg_lane`, met), and the budget was not taken again from it (`doc/implementation.rst` sections 2.3 and 2.6).
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent of the release 1.0 RTL (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 227.0 ps of WC setup and 16.6 ps of BC hold slack) and keeps the block's minimum delays, because the parent of this tree (`make pnr-fbtx`, met) was laid out with that part and its delays were not taken again from it.
 - The other parts take the block's 800 ps port delays, because only `asl_chg_bank` and `asl_fbtx_pick` have a routed parent.
 - `asl_hash` and `asl_sel` keep only 0.6 ps and 0.1 ps of routed BC hold slack (`make pnr-hash pnr-sel`, `asl_sel` on the release 1.1 RTL), because the 50 ps clock uncertainty of the SDC also applies to hold (`doc/implementation.rst` section 2.5).
@@ -196,7 +195,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
-- The layouts of `asl_sel`, `asl_gap` and the `asl_chg_lane` parent have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
+- The layouts of `asl_sel` and `asl_gap` have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
 - T3 misses its write target at steady state with 0.2886 flowlet writes a packet against 0.25 (`make test-top_t3_full`, listed in `dv/known_failures.txt`), of which 0.2393 are descriptor writes and 0.0493 sweeper clears of ended flows. With four flows a lane in turn at full rate, the packets of a flow are 12.5 ns apart, so about one packet in five of a continuing flow finds a new 64 ns quantum and rewrites its timestamp, as the class rule requires, and every ended flow's entry is cleared once before its timestamp wraps. A class rule that lets the stored timestamp lag by one quantum meets the target (0.189 on the same workload) but keeps paths almost two quanta past the gap, against the flowlet rule.
 - A flow whose install of a remap path is dropped moves when another member of its group falls or returns (`make test-top_remap_drop_full test-top_remap_drop_hash_flowlet`, 9 of 33 and 9 of 32 flows moved, listed in `dv/known_failures.txt`), because it has no entry and its remap path divides by the live members (section 5.11 of the specification). The reorder check no longer excuses it. A repair needs the path of such a flow kept where the banks cannot take it, which is not designed.
 - The drop marks keep the path of a flow whose writes are dropped only within the limits of section 5.11: a flow whose writes are dropped until its entry passes the clear age, a run of drops longer than 4096 quanta, and a gap that falls during a run can still move a flow. An idle entry that was fresh when the run of its mark began is kept for the run's age beyond its gap. These were found by reasoning, and only the limits themselves are tested (`make test-lane_flt`).
