@@ -565,52 +565,52 @@ apart from ``asl_flt``, which was laid out from the RTL of 24d0a3b (section
 ``syn/pnr_table.py`` printed each of them as current when it was made. Their size, routing
 and run figures are given in the table below.
 
-======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
-Unit                    Cells   Macros  Area um2  Routed nets  Unrouted  DRC  Run time h:mm  Peak GB  Make target
-======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
-``asl_hash``            13,024  0       2,061.9   13,554       0         0    0:29           4.4      ``make pnr-hash``
-``asl_fbrx``            925     0       110.9     1,047        0         0    0:11           1.2      ``make pnr-fbrx``
-``asl_age``             2,456   0       317.4     2,519        0         0    0:10           1.4      ``make pnr-age``
-``asl_lane``            10,473  0       1,413.1   11,041       0         0    0:33           3.1      ``make pnr-lane``
-``asl_csr``             25,710  0       3,106.0   26,124       0         0    0:55           7.8      ``make pnr-csr``
-``asl_flt``             34,399  8       31,447.0  34,673       0         0    2:18           18.8     ``make pnr-flt``
-``asl_fbtx_pick``       6,578   0       704.0     6,653        0         0    0:14           1.8      ``make pnr-fbtx_pick``
-``asl_fbtx`` parent     37,269  4       12,257.6  41,958       0         0    2:01           20.1     ``make pnr-fbtx``
-``asl_ctb_decode``      4,799   0       512.6     5,315        0         0    0:05           1.3      ``make pnr-ctb_decode``
-``asl_ctb_scrub_bank``  4,884   0       518.2     6,000        0         0    0:10           2.9      ``make pnr-ctb_scrub_bank``
-``asl_skew``            4,148   8       2,689.2   4,980        0         0    0:13           3.0      ``make pnr-skew``
-``asl_ctb_arrival``     10,702  0       1,333.7   10,775       0         0    0:37           3.8      ``make pnr-ctb_arrival``
-``asl_dre``             22,116  0       3,044.9   22,442       0         0    1:46           8.7      ``make pnr-dre``
-``asl_ctb_tol_arrival`` 9,083   0       1,156.4   9,145        0         0    0:47           3.3      ``make pnr-ctb_tol_arrival``
-``asl_chg_bank``        5,785   4       11,635.5  7,668        0         0    0:28           8.3      ``make pnr-chg_bank``
-``asl_chg_lane`` parent 21,833  2       56,901.2  24,760       0         0    1:37           14.0     ``make pnr-chg_lane pnr-eco-chg_lane``
-======================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
+========================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
+Unit                      Cells   Macros  Area um2  Routed nets  Unrouted  DRC  Run time h:mm  Peak GB  Make target
+========================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
+``asl_hash``              13,024  0       2,061.9   13,554       0         0    0:29           4.4      ``make pnr-hash``
+``asl_fbrx``              925     0       110.9     1,047        0         0    0:11           1.2      ``make pnr-fbrx``
+``asl_age``               2,456   0       317.4     2,519        0         0    0:10           1.4      ``make pnr-age``
+``asl_lane``              10,473  0       1,413.1   11,041       0         0    0:33           3.1      ``make pnr-lane``
+``asl_csr``               25,710  0       3,106.0   26,124       0         0    0:55           7.8      ``make pnr-csr``
+``asl_flt``               34,399  8       31,447.0  34,673       0         0    2:18           18.8     ``make pnr-flt``
+``asl_fbtx_pick``         6,578   0       704.0     6,653        0         0    0:14           1.8      ``make pnr-fbtx_pick``
+``asl_fbtx`` parent       37,269  4       12,257.6  41,958       0         0    2:01           20.1     ``make pnr-fbtx``
+``asl_ctb_decode``        4,799   0       512.6     5,315        0         0    0:05           1.3      ``make pnr-ctb_decode``
+``asl_ctb_scrub_bank``    4,884   0       518.2     6,000        0         0    0:10           2.9      ``make pnr-ctb_scrub_bank``
+``asl_skew``              4,148   8       2,689.2   4,980        0         0    0:13           3.0      ``make pnr-skew``
+``asl_ctb_arrival``       10,702  0       1,333.7   10,775       0         0    0:37           3.8      ``make pnr-ctb_arrival``
+``asl_dre``               22,116  0       3,044.9   22,442       0         0    1:46           8.7      ``make pnr-dre``
+``asl_ctb_tol_arrival``   9,083   0       1,156.4   9,145        0         0    0:47           3.3      ``make pnr-ctb_tol_arrival``
+``asl_chg_bank``          5,785   4       11,635.5  7,668        0         0    0:28           8.3      ``make pnr-chg_bank``
+``asl_chg_lane`` parent   21,833  2       56,901.2  24,760       0         0    1:37           14.0     ``make pnr-chg_lane pnr-eco-chg_lane``
+========================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
 
 Their timing and power figures are given in the table below (slack and TNS
 in ps at the corner named, power in mW). ``asl_fbtx_pick`` and
 ``asl_ctb_decode`` have no register and ``asl_chg_bank`` no register with an
 asynchronous reset, so they have no recovery or removal check.
 
-======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
-Unit                    WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC recovery  WC removal  BC recovery  BC removal  Power  Result
-======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
-``asl_hash``            245.8     0.0     43.4     327.0     0.0     0.6      1361.6       66.9        1634.0       16.7        3.99   met
-``asl_fbrx``            255.6     0.0     29.0     334.7     0.0     12.5     1733.6       58.0        1811.8       15.9        0.10   met
-``asl_age``             39.9      0.0     50.0     303.7     0.0     6.0      1566.3       60.6        1735.8       21.1        0.53   met
-``asl_lane``            134.6     0.0     31.1     271.9     0.0     1.6      1551.5       49.0        1733.5       14.5        1.84   met
-``asl_csr``             84.2      0.0     42.8     262.4     0.0     4.0      1104.6       98.9        1470.5       28.6        3.77   met
-``asl_flt``             91.6      0.0     -9.3     307.6     0.0     -36.9    1257.8       84.2        1561.8       19.8        11.48  not met
-``asl_fbtx_pick``       227.0     0.0     88.3     1364.0    0.0     16.6     none         none        none         none        0.38   met
-``asl_fbtx`` parent     90.5      0.0     31.9     236.4     0.0     4.7      1396.5       116.9       1625.6       46.2        5.41   met
-``asl_ctb_decode``      671.8     0.0     67.3     1104.1    0.0     4.2      none         none        none         none        0.26   met
-``asl_ctb_scrub_bank``  1129.0    0.0     27.2     1312.8    0.0     4.8      1714.9       44.6        1793.6       8.2         0.68   met
-``asl_skew``            166.7     0.0     40.6     306.6     0.0     9.5      1614.8       50.5        1755.4       12.6        15.73  met
-``asl_ctb_arrival``     937.8     0.0     36.7     1324.6    0.0     6.4      1663.6       36.7        1764.8       8.7         0.75   met
-``asl_dre``             674.3     0.0     68.7     1107.6    0.0     3.0      1100.0       79.7        1494.8       25.8        1.93   met
-``asl_ctb_tol_arrival`` 1055.1    0.0     53.8     1276.5    0.0     7.6      1511.1       53.8        1710.4       11.5        0.47   met
-``asl_chg_bank``        59.0      0.0     76.5     250.7     0.0     16.3     none         none        none         none        4.22   met
-``asl_chg_lane`` parent 179.8     0.0     37.4     684.6     0.0     3.9      1349.9       199.4       1604.5       63.3        4.24   met
-======================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
+========================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
+Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  WC recovery  WC removal  BC recovery  BC removal  Power  Result
+========================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
+``asl_hash``              245.8     0.0     43.4     327.0     0.0     0.6      1361.6       66.9        1634.0       16.7        3.99   met
+``asl_fbrx``              255.6     0.0     29.0     334.7     0.0     12.5     1733.6       58.0        1811.8       15.9        0.10   met
+``asl_age``               39.9      0.0     50.0     303.7     0.0     6.0      1566.3       60.6        1735.8       21.1        0.53   met
+``asl_lane``              134.6     0.0     31.1     271.9     0.0     1.6      1551.5       49.0        1733.5       14.5        1.84   met
+``asl_csr``               84.2      0.0     42.8     262.4     0.0     4.0      1104.6       98.9        1470.5       28.6        3.77   met
+``asl_flt``               91.6      0.0     -9.3     307.6     0.0     -36.9    1257.8       84.2        1561.8       19.8        11.48  not met
+``asl_fbtx_pick``         227.0     0.0     88.3     1364.0    0.0     16.6     none         none        none         none        0.38   met
+``asl_fbtx`` parent       90.5      0.0     31.9     236.4     0.0     4.7      1396.5       116.9       1625.6       46.2        5.41   met
+``asl_ctb_decode``        671.8     0.0     67.3     1104.1    0.0     4.2      none         none        none         none        0.26   met
+``asl_ctb_scrub_bank``    1129.0    0.0     27.2     1312.8    0.0     4.8      1714.9       44.6        1793.6       8.2         0.68   met
+``asl_skew``              166.7     0.0     40.6     306.6     0.0     9.5      1614.8       50.5        1755.4       12.6        15.73  met
+``asl_ctb_arrival``       937.8     0.0     36.7     1324.6    0.0     6.4      1663.6       36.7        1764.8       8.7         0.75   met
+``asl_dre``               674.3     0.0     68.7     1107.6    0.0     3.0      1100.0       79.7        1494.8       25.8        1.93   met
+``asl_ctb_tol_arrival``   1055.1    0.0     53.8     1276.5    0.0     7.6      1511.1       53.8        1710.4       11.5        0.47   met
+``asl_chg_bank``          59.0      0.0     76.5     250.7     0.0     16.3     none         none        none         none        4.22   met
+``asl_chg_lane`` parent   179.8     0.0     37.4     684.6     0.0     3.9      1349.9       199.4       1604.5       63.3        4.24   met
+========================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
 
 ``asl_flt`` routed with no violation and met setup and every reset check,
 but missed hold at both corners, which section 2.7 describes. The
