@@ -168,6 +168,7 @@ module asl_top (
   wire [ASL_LANES-1:0] flt_cover_s8;
   wire [ASL_LANES-1:0] flt_mark_s8;
   wire [ASL_LANES*ASL_TS_W-1:0] flt_mark_ts_s8;
+  wire [ASL_LANES-1:0] flt_settled;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire [ASL_LANES-1:0] flt_match_s14;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -184,6 +185,7 @@ module asl_top (
   wire [ASL_LANES*ASL_DIV_W-1:0] lane_div_s8;
   wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
   wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s15;
+  wire [ASL_LANES*ASL_UPLINKS-1:0] chg_walk_s15;
   wire [ASL_LANES*ASL_UPLINKS-1:0] chg_mask_s15;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] chg_hash_path_s15;
   wire [ASL_LANES*ASL_KIND_W-1:0] chg_hash_kind_s15;
@@ -471,6 +473,8 @@ module asl_top (
       .chg_hash_path_s15(chg_hash_path_s15),
       .chg_hash_kind_s15(chg_hash_kind_s15),
       .chg_grp_ok_s15   (chg_grp_ok_s15),
+      .chg_walk_s15     (chg_walk_s15),
+      .flt_settled      (flt_settled),
       .csr_win_req      (csr_win_req),
       .csr_win_write    (csr_win_write),
       .csr_win_group    (csr_win_group),
@@ -546,6 +550,7 @@ module asl_top (
           .lane_slot_s8     (lane_slot_s8[lane*ASL_SLOT_W+:ASL_SLOT_W]),
           .lane_div_s8      (lane_div_s8[lane*ASL_DIV_W+:ASL_DIV_W]),
           .chg_live_s15     (chg_live_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
+          .chg_walk_s15     (chg_walk_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_mask_s15     (chg_mask_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_hash_path_s15(chg_hash_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
           .chg_hash_kind_s15(chg_hash_kind_s15[lane*ASL_KIND_W+:ASL_KIND_W]),
@@ -595,6 +600,7 @@ module asl_top (
             .age_clr_en       (age_clr_lane[lane]),
             .age_clr_bank     (age_clr_bank[lane*ASL_FLT_BANKS+:ASL_FLT_BANKS]),
             .age_clr_row      (age_clr_lane_row[lane*ASL_FLT_ROW_W+:ASL_FLT_ROW_W]),
+            .flt_settled      (flt_settled[lane]),
             .flt_events       (flt_events[lane*ASL_FEV_W+:ASL_FEV_W]),
             .flt_wr_count     (flt_wr_count[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W])
         );
@@ -618,6 +624,7 @@ module asl_top (
         assign flt_match_s14[lane]                                = 1'b0;
         assign flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W] = {ASL_ENT_DATA_W{1'b0}};
         assign flt_match_s15[lane]                                = 1'b0;
+        assign flt_settled[lane]                                  = 1'b1;
         assign flt_events[lane*ASL_FEV_W+:ASL_FEV_W]              = {ASL_FEV_W{1'b0}};
         assign flt_wr_count[lane*ASL_FLT_WCNT_W+:ASL_FLT_WCNT_W]  = {ASL_FLT_WCNT_W{1'b0}};
       end

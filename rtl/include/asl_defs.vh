@@ -63,6 +63,10 @@ localparam ASL_ENT_DATA_W    = 38;
 localparam ASL_FLT_MARK_W    = 8;
 localparam ASL_FLT_WB_DEPTH  = 16;
 localparam ASL_FLT_CLEAR_MIN = 2047;
+// a lane settles 8 cycles after its last mark and 17 after an uncovered s7
+localparam ASL_FLT_SETTLE_MARK = 8;
+localparam ASL_FLT_SETTLE_SPAN = 17;
+localparam ASL_FLT_SETTLE_W    = 5;
 
 // ---------------------------------------------------------------- member word
 // word {group, m} holds slots 32m to 32m+31 and the group's member mask

@@ -20,6 +20,8 @@ module asl_chg (
     chg_hash_path_s15,
     chg_hash_kind_s15,
     chg_grp_ok_s15,
+    chg_walk_s15,
+    flt_settled,
     csr_win_req,
     csr_win_write,
     csr_win_group,
@@ -63,6 +65,8 @@ module asl_chg (
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] chg_hash_path_s15;
   output wire [ASL_LANES*ASL_KIND_W-1:0] chg_hash_kind_s15;
   output wire [ASL_LANES-1:0] chg_grp_ok_s15;
+  output wire [ASL_LANES*ASL_UPLINKS-1:0] chg_walk_s15;
+  input wire [ASL_LANES-1:0] flt_settled;
 
   // shadow window
   input wire csr_win_req;
@@ -430,7 +434,9 @@ module asl_chg (
           .chg_mask_s15(chg_mask_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_hash_path_s15(chg_hash_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
           .chg_hash_kind_s15(chg_hash_kind_s15[lane*ASL_KIND_W+:ASL_KIND_W]),
-          .chg_grp_ok_s15(chg_grp_ok_s15[lane])
+          .chg_grp_ok_s15(chg_grp_ok_s15[lane]),
+          .chg_walk_s15(chg_walk_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
+          .flt_settled(flt_settled[lane])
       );
     end
   endgenerate

@@ -24,7 +24,9 @@ module asl_chg_lane (
     chg_mask_s15,
     chg_hash_path_s15,
     chg_hash_kind_s15,
-    chg_grp_ok_s15
+    chg_grp_ok_s15,
+    chg_walk_s15,
+    flt_settled
 );
 
   `include "asl_defs.vh"
@@ -63,6 +65,8 @@ module asl_chg_lane (
   output reg [ASL_UPLINK_W-1:0] chg_hash_path_s15;
   output reg [ASL_KIND_W-1:0] chg_hash_kind_s15;
   output reg chg_grp_ok_s15;
+  output reg [ASL_UPLINKS-1:0] chg_walk_s15;
+  input wire flt_settled;
 
   // ---------------------------------------------------------------- replica access
   // A read of the group held in the commit buffer is served from the buffer,
@@ -116,12 +120,33 @@ module asl_chg_lane (
     end
   endgenerate
 
+  // ---------------------------------------------------------------- base and standing vectors
+  // While the lane is not settled the remap divides over the base taken at
+  // the last settled cycle, and an uplink stands only while it has stayed up
+  // since then, so a flow whose install was dropped finds its path again.
+  reg  [ASL_UPLINKS-1:0] chg_base_q;
+  reg  [ASL_UPLINKS-1:0] chg_stand_q;
+  wire [ASL_UPLINKS-1:0] chg_base = flt_settled ? chg_snap : chg_base_q;
+  wire [ASL_UPLINKS-1:0] chg_stand = flt_settled ? chg_snap : chg_stand_q & chg_snap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_base_q  <= {ASL_UPLINKS{1'b0}};
+      chg_stand_q <= {ASL_UPLINKS{1'b0}};
+    end else begin
+      chg_base_q  <= chg_base;
+      chg_stand_q <= chg_stand;
+    end
+  end
+
   // ---------------------------------------------------------------- s9 member word
   reg                   chg_ok_s9;
   reg                   chg_hit_s9;
   reg                   chg_reuse_s9;
   reg [  ASL_DIV_W-1:0] chg_div_s9;
   reg [ASL_UPLINKS-1:0] chg_snap_s9;
+  reg [ASL_UPLINKS-1:0] chg_base_s9;
+  reg [ASL_UPLINKS-1:0] chg_stand_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,6 +167,8 @@ module asl_chg_lane (
     chg_group_s9 <= lane_group_s8;
     chg_div_s9   <= lane_div_s8;
     chg_snap_s9  <= chg_snap;
+    chg_base_s9  <= chg_base;
+    chg_stand_s9 <= chg_stand;
   end
 
   // held word
@@ -169,6 +196,8 @@ module asl_chg_lane (
       !chg_ok_s9 ? {ASL_UPLINK_W{1'b0}} : chg_hit_s9 ? chg_buf_member_s9 : chg_rep_member_s9;
 
   // ---------------------------------------------------------------- s10 live vector
+  reg [ASL_UPLINKS-1:0] chg_base_s10;
+  reg [ASL_UPLINKS-1:0] chg_stand_s10;
   reg [ASL_UPLINKS-1:0] chg_mask_s10;
   reg [ASL_UPLINK_W-1:0] chg_member_s10;
   reg [ASL_DIV_W-1:0] chg_div_s10;
@@ -181,6 +210,8 @@ module asl_chg_lane (
 
   always @(posedge clk) begin
     chg_live_s10   <= chg_snap_s9 & chg_mask_s9;
+    chg_base_s10   <= chg_base_s9 & chg_mask_s9;
+    chg_stand_s10  <= chg_stand_s9 & chg_mask_s9;
     chg_mask_s10   <= chg_mask_s9;
     chg_member_s10 <= chg_member_s9;
     chg_div_s10    <= chg_div_s9;
@@ -194,7 +225,7 @@ module asl_chg_lane (
       .PATHS(ASL_UPLINKS)
   ) u_wsum (
       .clk           (clk),
-      .chg_live_s10  (chg_live_s10),
+      .chg_live_s10  (chg_base_s10),
       .chg_weight_s10(chg_weight_s10),
       .chg_wsum_s11  (chg_wsum_s11),
       .chg_bsum_s11  (chg_bsum_s11)
@@ -205,6 +236,14 @@ module asl_chg_lane (
   reg [ASL_UPLINKS-1:0] chg_live_s12;
   reg [ASL_UPLINKS-1:0] chg_live_s13;
   reg [ASL_UPLINKS-1:0] chg_live_s14;
+  reg [ASL_UPLINKS-1:0] chg_base_s11;
+  reg [ASL_UPLINKS-1:0] chg_base_s12;
+  reg [ASL_UPLINKS-1:0] chg_base_s13;
+  reg [ASL_UPLINKS-1:0] chg_base_s14;
+  reg [ASL_UPLINKS-1:0] chg_stand_s11;
+  reg [ASL_UPLINKS-1:0] chg_stand_s12;
+  reg [ASL_UPLINKS-1:0] chg_stand_s13;
+  reg [ASL_UPLINKS-1:0] chg_stand_s14;
   reg [ASL_UPLINKS-1:0] chg_mask_s11;
   reg [ASL_UPLINKS-1:0] chg_mask_s12;
   reg [ASL_UPLINKS-1:0] chg_mask_s13;
@@ -216,14 +255,20 @@ module asl_chg_lane (
   reg [ASL_DIV_W-1:0] chg_div_s11;
   reg [3:0] chg_ok_pipe;
   reg [3:0] chg_slive_pipe;
+  reg [3:0] chg_any_live_pipe;
+  reg [3:0] chg_any_stand_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chg_ok_pipe    <= 4'd0;
-      chg_slive_pipe <= 4'd0;
+      chg_ok_pipe        <= 4'd0;
+      chg_slive_pipe     <= 4'd0;
+      chg_any_live_pipe  <= 4'd0;
+      chg_any_stand_pipe <= 4'd0;
     end else begin
-      chg_ok_pipe    <= {chg_ok_pipe[2:0], chg_ok_s10};
-      chg_slive_pipe <= {chg_slive_pipe[2:0], chg_live_s10[chg_member_s10]};
+      chg_ok_pipe        <= {chg_ok_pipe[2:0], chg_ok_s10};
+      chg_slive_pipe     <= {chg_slive_pipe[2:0], chg_stand_s10[chg_member_s10]};
+      chg_any_live_pipe  <= {chg_any_live_pipe[2:0], |chg_live_s10};
+      chg_any_stand_pipe <= {chg_any_stand_pipe[2:0], |chg_stand_s10};
     end
   end
 
@@ -232,6 +277,14 @@ module asl_chg_lane (
     chg_live_s12   <= chg_live_s11;
     chg_live_s13   <= chg_live_s12;
     chg_live_s14   <= chg_live_s13;
+    chg_base_s11   <= chg_base_s10;
+    chg_base_s12   <= chg_base_s11;
+    chg_base_s13   <= chg_base_s12;
+    chg_base_s14   <= chg_base_s13;
+    chg_stand_s11  <= chg_stand_s10;
+    chg_stand_s12  <= chg_stand_s11;
+    chg_stand_s13  <= chg_stand_s12;
+    chg_stand_s14  <= chg_stand_s13;
     chg_mask_s11   <= chg_mask_s10;
     chg_mask_s12   <= chg_mask_s11;
     chg_mask_s13   <= chg_mask_s12;
@@ -265,7 +318,7 @@ module asl_chg_lane (
       .clk           (clk),
       .chg_bsum_s11  (chg_bsum_s11),
       .chg_wsum_s11  (chg_wsum_s11),
-      .chg_live_s14  (chg_live_s14),
+      .chg_live_s14  (chg_base_s14),
       .chg_weight_s14(chg_weight_s14),
       .chg_part_s14  (chg_part_s14),
       .chg_path_s14  (chg_path_s14),
@@ -276,6 +329,8 @@ module asl_chg_lane (
   // bit 0 of each pipe is s11, bit 3 is s14
   wire chg_ok_s14 = chg_ok_pipe[3];
   wire chg_slive_s14 = chg_slive_pipe[3];
+  wire chg_any_live_s14 = chg_any_live_pipe[3];
+  wire chg_any_stand_s14 = chg_any_stand_pipe[3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,9 +342,9 @@ module asl_chg_lane (
       if (chg_slive_s14) begin
         chg_hash_kind_s15 <= ASL_KIND_HASH;
         chg_hash_path_s15 <= chg_member_s14;
-      end else if (chg_found_s14) begin
+      end else if (chg_any_live_s14) begin
         chg_hash_kind_s15 <= ASL_KIND_REMAP;
-        chg_hash_path_s15 <= chg_path_s14;
+        chg_hash_path_s15 <= chg_found_s14 ? chg_path_s14 : chg_member_s14;
       end else begin
         chg_hash_kind_s15 <= ASL_KIND_NOPATH;
         chg_hash_path_s15 <= {ASL_UPLINK_W{1'b0}};
@@ -300,6 +355,7 @@ module asl_chg_lane (
   always @(posedge clk) begin
     chg_live_s15 <= chg_live_s14;
     chg_mask_s15 <= chg_mask_s14;
+    chg_walk_s15 <= chg_any_stand_s14 ? chg_stand_s14 : chg_live_s14;
   end
 
 endmodule

@@ -26,6 +26,7 @@ module asl_flt (
     age_clr_en,
     age_clr_bank,
     age_clr_row,
+    flt_settled,
     flt_events,
     flt_wr_count
 );
@@ -81,6 +82,7 @@ module asl_flt (
   input wire age_clr_en;
   input wire [ASL_FLT_BANKS-1:0] age_clr_bank;
   input wire [ASL_FLT_ROW_W-1:0] age_clr_row;
+  output wire flt_settled;
   output wire [ASL_FEV_W-1:0] flt_events;
   output wire [ASL_FLT_WCNT_W-1:0] flt_wr_count;
 
@@ -380,6 +382,39 @@ module asl_flt (
       flt_cover_q <= flt_cover_sum <= COVER_MAX;
     end
   end
+
+  // ---------------------------------------------------------------- settled
+  // The lane is settled while no mark was set in the last 8 cycles and no
+  // uncovered lookup passed s7 in the last 17. The flag is registered once
+  // more so that it lines up with the status snapshot that s8 samples.
+  localparam [ASL_FLT_SETTLE_W-1:0] SETTLE_MARK = ASL_FLT_SETTLE_MARK;
+  localparam [ASL_FLT_SETTLE_W-1:0] SETTLE_SPAN = ASL_FLT_SETTLE_SPAN;
+
+  wire flt_uncovered_s7 = flt_v_q[AHEAD8] & (flt_cover_sum > COVER_MAX);
+  reg [ASL_FLT_SETTLE_W-1:0] flt_mark_hold_q;
+  reg [ASL_FLT_SETTLE_W-1:0] flt_span_hold_q;
+  reg flt_settled_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_mark_hold_q <= {ASL_FLT_SETTLE_W{1'b0}};
+      flt_span_hold_q <= {ASL_FLT_SETTLE_W{1'b0}};
+      flt_settled_q   <= 1'b1;
+    end else begin
+      if (|flt_marked) flt_mark_hold_q <= SETTLE_MARK;
+      else if (flt_mark_hold_q != {ASL_FLT_SETTLE_W{1'b0}})
+        flt_mark_hold_q <= flt_mark_hold_q - 1'b1;
+
+      if (flt_uncovered_s7) flt_span_hold_q <= SETTLE_SPAN;
+      else if (flt_span_hold_q != {ASL_FLT_SETTLE_W{1'b0}})
+        flt_span_hold_q <= flt_span_hold_q - 1'b1;
+
+      flt_settled_q <= (flt_mark_hold_q == {ASL_FLT_SETTLE_W{1'b0}})
+          & (flt_span_hold_q == {ASL_FLT_SETTLE_W{1'b0}});
+    end
+  end
+
+  assign flt_settled = flt_settled_q;
 
   // ---------------------------------------------------------------- sweeper
   // Free banks for both outcomes of the lane read, chosen by it last.

@@ -45,6 +45,7 @@ module asl_lane (
     lane_slot_s8,
     lane_div_s8,
     chg_live_s15,
+    chg_walk_s15,
     chg_mask_s15,
     chg_hash_path_s15,
     chg_hash_kind_s15,
@@ -118,6 +119,7 @@ module asl_lane (
   output wire [ASL_SLOT_W-1:0] lane_slot_s8;
   output wire [ASL_DIV_W-1:0] lane_div_s8;
   input wire [ASL_UPLINKS-1:0] chg_live_s15;
+  input wire [ASL_UPLINKS-1:0] chg_walk_s15;
   input wire [ASL_UPLINKS-1:0] chg_mask_s15;
   input wire [ASL_UPLINK_W-1:0] chg_hash_path_s15;
   input wire [ASL_KIND_W-1:0] chg_hash_kind_s15;
@@ -795,9 +797,21 @@ module asl_lane (
   assign lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;
 
   // ---------------------------------------------------------------- stage s15 decision
+  // A remap path starts at the member that the base gives and takes the
+  // first standing member from there, wrapping at uplink 63.
+  wire [ASL_UPLINK_W-1:0] lane_walk_path_s15;
+
+  asl_lane_walk u_walk (
+      .walk_from(chg_hash_path_s15),
+      .walk_vec (chg_walk_s15),
+      .walk_path(lane_walk_path_s15)
+  );
+
   wire lane_hash_none_s15 = chg_hash_kind_s15 == ASL_KIND_NOPATH;
+  wire lane_hash_remap_s15 = chg_hash_kind_s15 == ASL_KIND_REMAP;
   wire [ASL_UPLINK_W-1:0] lane_hash_path_s15 =
-      lane_hash_none_s15 ? {ASL_UPLINK_W{1'b0}} : chg_hash_path_s15;
+      lane_hash_none_s15 ? {ASL_UPLINK_W{1'b0}} :
+      lane_hash_remap_s15 ? lane_walk_path_s15 : chg_hash_path_s15;
   wire lane_cong_used_s15 = lane_start_s15 & lane_granted_s15 & sel_found_s15;
 
   reg [ASL_UPLINK_W-1:0] lane_uplink_s15;
