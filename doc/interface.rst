@@ -121,14 +121,16 @@ congestion enable      t        CTRL.CONG_EN and ``ASL_CONG = 1``
 seeds                  t        active seeds (section 4)
 group contents         t        committed state (section 6.2)
 status snapshot S      t+7      ``uplink_up & ~ADMIN_DOWN``
+base B, standing U     t+7      the lane's base and standing vectors
+                                (section 6.4)
 weights w              t+7      WEIGHT registers (section 6.5)
 local metrics          t+9      estimator metric vector (section 8.3)
 remote metrics         t+9      from-leaf row read (section 8.4)
 =====================  =======  ============================================
 
-The snapshot S is the only uplink status that the descriptor uses. An uplink
-whose status bit falls in cycle f is therefore never chosen by a decision
-valid after cycle f+8. Likewise the weight vector w is the only one that the
+The snapshot S is the only uplink status of its own cycle that the descriptor
+uses, and U is never set where S is clear. An uplink whose status bit falls in
+cycle f is therefore never chosen by a decision valid after cycle f+8. Likewise the weight vector w is the only one that the
 descriptor uses, for its remap and for the tie rule of its tile.
 
 4 Hashes
@@ -583,6 +585,16 @@ marked leaves M[m] as it is. While a bit stays marked, M[m] is therefore the
 timestamp of the descriptor of the first drop of that unbroken run. M[m] is
 not cleared, and a bit that is not marked has no run time.
 
+Settled. The lane is settled in cycle c when no index of the lane is marked
+in any of cycles c-8 to c-1 and every tracked descriptor of the lane in
+cycles c-24 to c-8 is covered. The lane is settled in every cycle from reset
+until its first uncovered descriptor. A write can be dropped only if its
+descriptor is not covered, and its mark shows from cycle t+17 until at least
+the lookup of the flow's next packet inside its gap (see Marks above). The
+lane is therefore not settled in any cycle from t+8 to t'+7, where t' is the
+cycle of that next packet, and both packets take their hash path from the
+same base (section 6.4).
+
 Fallback. The tracked descriptor of cycle t whose class in section 5.3 is
 start, and that is not covered or whose index is marked in cycle t+3, takes
 the class below instead, against the same entry E, with a the age of E of
@@ -608,13 +620,16 @@ its path. An entry that shares the mark and was idle for more than its gap
 when the run began is judged as before. An entry is never kept past the
 clear age, so the sweeper of section 5.8 clears marked rows like any other.
 
-The rules keep the path of a stored entry, but not every path. These cases
-can still move a flow whose path stays up:
+A flow whose start or fallback start is dropped takes its next packet's path
+from the same base and standing vectors, so it keeps its hash path when
+another member of its group falls or comes back up (section 6.4). The rules
+keep the path of a stored entry and of a dropped install, but not every
+path. These cases can still move a flow whose path stays up:
 
-* a flow on a hash path that is not stored follows the hash path of
-  section 6.3 as it changes with the live vector, so a flow whose install of
-  a remap path (section 6.4) is dropped moves when another member of its
-  group falls or returns;
+* a flow whose install of a remap path is dropped moves when a WEIGHT write
+  changes its start, or when every member of its group in U has gone down
+  since the lane last settled, so that its path is taken from the live
+  vector;
 * a flow whose writes are dropped for so long that its entry passes the
   clear age takes the hash path;
 * a run that lasts more than 4096 quanta wraps r, so a flow whose write is
@@ -692,35 +707,62 @@ not covered by the line-rate bound.
 -------------
 
 The live vector of a descriptor is L = S & members, and w[m] is the weight of
-uplink m in the descriptor's weight vector (section 6.5). The hash path is:
+uplink m in the descriptor's weight vector (section 6.5). The descriptor also
+takes the base vector B and the standing vector U of its lane (section 6.4),
+with BM = B & members and UM = U & members. The hash path is:
 
-* the slot member s = slots[H1[7:0]] with kind hash when S[s] is set;
+* the slot member s = slots[H1[7:0]] with kind hash when U[s] is set;
 * otherwise, when L is not empty, the remap member with kind remap;
 * no path, kind no-path, when L is empty.
 
-The remap member is found from the total weight W of the live members, the
-sum of w[m] over the uplinks m of L. W is at most 945 (63 live members of
-weight 15), because the slot member is down. With
-k = H1[31:16] mod W and P(m) the sum of w[j] over the uplinks j of L below m,
-it is the uplink m of L with P(m) <= k < P(m) + w[m]. Each live member thus
-takes w[m] of every W consecutive dividends. With every weight 1, W is
-popcount(L) and the remap member is the k-th set bit of L counted from bit 0.
+The remap member is found in two steps. The first gives the start o from the
+total weight W of BM, the sum of w[m] over the uplinks m of BM. With
+k = H1[31:16] mod W and P(m) the sum of w[j] over the uplinks j of BM below
+m, o is the uplink m of BM with P(m) <= k < P(m) + w[m], and o is s when BM
+is empty. W is at most 960 (64 members of weight 15). The second step takes
+the vector V, which is UM when UM is not empty and L otherwise, and gives the
+lowest uplink of V at or above o, or the lowest uplink of V when V has none
+at or above o.
+
+In a cycle in which the lane is settled, B and U equal S (section 6.4). The
+slot member is then taken exactly when it is up, o is a live member and the
+remap member is o. Each live member thus takes w[m] of every W consecutive
+dividends. With every weight 1, W is popcount(L) and the remap member is the
+k-th set bit of L counted from bit 0.
 
 A descriptor of an uncommitted group gets a no-path decision.
 
 6.4 Member loss
 ---------------
 
-A flow whose slot member is live keeps it whatever other member is lost. A
-flow whose slot member is down and that has no flowlet entry of its own (every
-flow of the hash-only build, and a flow that collides) is spread by the live
-count, so it can move again when another member of its group goes down. This
-follows from the live select and is a limit of the design. Because the
-remap divides by the total weight W, such a flow can also move when another
-member comes back up or when the weight of a live member is written. It
-returns to its slot member when that member comes back up. A tracked flow
-keeps its flowlet path while that path is up, and a flow whose slot member is
-live never moves for a weight write.
+Each lane keeps a base vector B and a standing vector U of 64 bits. In a
+cycle in which the lane is settled (section 5.11) both take the status
+snapshot S of that cycle. In any other cycle B keeps its value and U takes
+U & S, so U holds the uplinks of the last settled cycle's snapshot that have
+been up in every cycle since. Both are zero after reset. In the build
+without flowlets every cycle is settled.
+
+While a lane stays unsettled, its hash paths depend on the status only
+through B, which does not change, and U, which only loses uplinks. A hash
+path of kind hash stays while its slot member stays up. A remap path depends
+on UM only at and below the path, counted from o, so it stays while the path
+stays up, UM does not become empty and no weight is written. A member that
+falls moves only the flows on it, to the next standing member above, and a
+member that comes back up is not used by a hash path of the lane until the
+lane settles. This is what keeps the path of a flow whose install was dropped
+(section 5.11).
+
+In a settled cycle the hash path follows the live vector. A flow whose slot
+member is live keeps it whatever other member is lost. A flow whose slot
+member is down and that has no flowlet entry of its own (every flow of the
+hash-only build, and a flow that collides) is spread by the live members, so
+it can move again when another member of its group goes down. This follows
+from the live select and is a limit of the design. Because the remap divides
+by the total weight W, such a flow can also move when another member comes
+back up or when the weight of a live member is written. It returns to its
+slot member when that member comes back up and the lane is settled. A
+tracked flow keeps its flowlet path while that path is up, and a flow whose
+slot member is standing never moves for a weight write.
 
 6.5 Weights
 -----------
@@ -763,7 +805,7 @@ Code   Kind        Meaning
 0      keep        the flowlet path
 1      congestion  the congestion choice of a selector tile
 2      hash        the slot member
-3      remap       the remap member of the live vector (section 6.3)
+3      remap       the remap member (section 6.3)
 4      no path     uncommitted group or no live member; the uplink field is 0
 =====  ==========  ============================================================
 
