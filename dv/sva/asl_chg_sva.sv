@@ -177,10 +177,14 @@ module asl_chg_lane_sva (
     input wire [  7:0] chg_wr_done,
     input wire [  7:0] chg_buf_group_q,
     input wire         chg_serve_q,
-    input wire [ 63:0] chg_live_s10,
+    input wire [ 63:0] chg_snap,
+    input wire         flt_settled,
+    input wire [ 63:0] chg_base_q,
+    input wire [ 63:0] chg_stand_q,
+    input wire [ 63:0] chg_base_s10,
     input wire [255:0] chg_weight_s10,
     input wire [ 15:0] chg_div_s10,
-    input wire [ 63:0] chg_live_s14,
+    input wire [ 63:0] chg_base_s14,
     input wire [255:0] chg_weight_s14,
     input wire [  5:0] chg_path_s14,
     input wire         chg_ok_s14,
@@ -190,7 +194,8 @@ module asl_chg_lane_sva (
     input wire [ 63:0] chg_mask_s15,
     input wire [  5:0] chg_hash_path_s15,
     input wire [  2:0] chg_hash_kind_s15,
-    input wire         chg_grp_ok_s15
+    input wire         chg_grp_ok_s15,
+    input wire [ 63:0] chg_walk_s15
 );
 
   localparam [2:0] KIND_HASH = 3'd2;
@@ -270,9 +275,24 @@ module asl_chg_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       chg_hash_kind_s15 == KIND_NOPATH |-> chg_hash_path_s15 == 6'd0);
 
+  // The slot member is live when it stands. A remap start is a member of
+  // the base and may be down, so only the vector that the lane walks must
+  // be live.
   a_path_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chg_grp_ok_s15 && chg_hash_kind_s15 != KIND_NOPATH |-> chg_live_s15[chg_hash_path_s15]);
+      chg_grp_ok_s15 && chg_hash_kind_s15 == KIND_HASH |-> chg_live_s15[chg_hash_path_s15]);
+
+  a_walk_hash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_grp_ok_s15 && chg_hash_kind_s15 == KIND_HASH |-> chg_walk_s15[chg_hash_path_s15]);
+
+  a_walk_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_grp_ok_s15 |-> (chg_walk_s15 & ~chg_live_s15) == 64'd0);
+
+  a_walk_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_grp_ok_s15 && chg_hash_kind_s15 != KIND_NOPATH |-> chg_walk_s15 != 64'd0);
 
   a_nopath_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -283,23 +303,46 @@ module asl_chg_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       chg_grp_ok_s15 |-> (chg_live_s15 & ~chg_mask_s15) == 64'd0);
 
+  // ---------------------------------------------------------------- base and standing vectors
+  // In a settled cycle both vectors take the snapshot. Otherwise the base
+  // holds and the standing vector only loses uplinks, so it stays inside the
+  // snapshot it was last combined with and inside the base.
+  a_stand_in_snap :
+  assert property (@(posedge clk) disable iff (!rst_n) (chg_stand_q & ~$past(
+      chg_snap
+  )) == 64'd0);
+
+  a_stand_in_base :
+  assert property (@(posedge clk) disable iff (!rst_n) (chg_stand_q & ~chg_base_q) == 64'd0);
+
+  a_settled_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_settled |=> chg_base_q == $past(chg_snap) && chg_stand_q == $past(chg_snap));
+
+  a_unsettled_base :
+  assert property (@(posedge clk) disable iff (!rst_n) !flt_settled |=> $stable(chg_base_q));
+
+  a_unsettled_stand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flt_settled |=> (chg_stand_q & ~$past(chg_stand_q)) == 64'd0);
+
   // ---------------------------------------------------------------- weighted remap
-  // The checker keeps each descriptor's live vector, weights and dividend
-  // from s10 and works out the remap member as the specification states it.
+  // The checker keeps each descriptor's base members, weights and dividend
+  // from s10 and works out the remap start as the specification states it.
   // Only descriptors of committed groups are checked, because the datapath
-  // flops hold no reset and idle cycles carry an empty live vector.
-  reg [ 63:0] remap_live_q  [0:3];
+  // flops hold no reset and idle cycles carry an empty vector.
+  reg [ 63:0] remap_base_q  [0:3];
   reg [255:0] remap_weight_q[0:3];
   reg [ 15:0] remap_div_q   [0:3];
 
   integer d;
 
   always @(posedge clk) begin
-    remap_live_q[0]   <= chg_live_s10;
+    remap_base_q[0]   <= chg_base_s10;
     remap_weight_q[0] <= chg_weight_s10;
     remap_div_q[0]    <= chg_div_s10;
     for (d = 1; d < 4; d = d + 1) begin
-      remap_live_q[d]   <= remap_live_q[d-1];
+      remap_base_q[d]   <= remap_base_q[d-1];
       remap_weight_q[d] <= remap_weight_q[d-1];
       remap_div_q[d]    <= remap_div_q[d-1];
     end
@@ -334,18 +377,18 @@ module asl_chg_lane_sva (
     end
   endfunction
 
-  wire [ 63:0] remap_live = remap_live_q[3];
+  wire [ 63:0] remap_base = remap_base_q[3];
   wire [255:0] remap_weight = remap_weight_q[3];
 
   // A select that sees other vectors than the sums chooses nothing, so the
   // vectors at s14 must be those of s10.
   a_remap_same_vectors :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chg_ok_s14 |-> chg_live_s14 == remap_live && chg_weight_s14 == remap_weight);
+      chg_ok_s14 |-> chg_base_s14 == remap_base && chg_weight_s14 == remap_weight);
 
   a_remap_found :
   assert property (@(posedge clk) disable iff (!rst_n) chg_ok_s14 |-> chg_found_s14 == (remap_total(
-      remap_live, remap_weight
+      remap_base, remap_weight
   ) != 0));
 
   a_remap_member_found :
@@ -353,15 +396,15 @@ module asl_chg_lane_sva (
       chg_msel_s14
   ));
 
-  a_remap_member_live :
+  a_remap_member_base :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chg_ok_s14 && chg_found_s14 |-> chg_live_s14[chg_path_s14]);
+      chg_ok_s14 && chg_found_s14 |-> chg_base_s14[chg_path_s14]);
 
   a_remap_member :
   assert property (@(posedge clk) disable iff (!rst_n)
       chg_ok_s14 && chg_found_s14 |->
       int'(chg_path_s14) == remap_member(
-      remap_live, remap_weight, remap_div_q[3]
+      remap_base, remap_weight, remap_div_q[3]
   ));
 
 endmodule
@@ -587,10 +630,14 @@ bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .chg_wr_done      (chg_wr_done),
     .chg_buf_group_q  (chg_buf_group_q),
     .chg_serve_q      (chg_serve_q),
-    .chg_live_s10     (chg_live_s10),
+    .chg_snap         (chg_snap),
+    .flt_settled      (flt_settled),
+    .chg_base_q       (chg_base_q),
+    .chg_stand_q      (chg_stand_q),
+    .chg_base_s10     (chg_base_s10),
     .chg_weight_s10   (chg_weight_s10),
     .chg_div_s10      (chg_div_s10),
-    .chg_live_s14     (chg_live_s14),
+    .chg_base_s14     (chg_base_s14),
     .chg_weight_s14   (chg_weight_s14),
     .chg_path_s14     (chg_path_s14),
     .chg_ok_s14       (chg_ok_s14),
@@ -600,7 +647,8 @@ bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .chg_mask_s15     (chg_mask_s15),
     .chg_hash_path_s15(chg_hash_path_s15),
     .chg_hash_kind_s15(chg_hash_kind_s15),
-    .chg_grp_ok_s15   (chg_grp_ok_s15)
+    .chg_grp_ok_s15   (chg_grp_ok_s15),
+    .chg_walk_s15     (chg_walk_s15)
 );
 
 bind asl_chg_wsum asl_chg_wsum_sva #(
