@@ -39,6 +39,7 @@ module asl_flt_sva (
     flt_cover_s8,
     flt_mark_q,
     flt_marked,
+    flt_settled,
     flt_mark_ts_s8,
     lane_wr_ts_s16,
     mark_run,
@@ -96,6 +97,7 @@ module asl_flt_sva (
   input logic flt_cover_s8;
   input logic [8:4] flt_mark_q;
   input logic [MARKS-1:0] flt_marked;
+  input logic flt_settled;
   input logic [ASL_TS_W-1:0] flt_mark_ts_s8;
   input logic [ASL_TS_W-1:0] lane_wr_ts_s16;
   input logic [MARKS*ASL_TS_W-1:0] mark_run;
@@ -287,6 +289,13 @@ module asl_flt_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       {1'b0, sw_limit} == (TS_MAX - sva_clear_age) >> 1);
 
+  // ---------------------------------------------------------------- settled
+  // A mark shown in cycle m keeps the lane unsettled in cycles m+1 to m+8.
+  // The flag is that of the previous cycle, so it is low from m+2 to m+9.
+  a_marked_unsettled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_marked != '0 |-> ##2 !flt_settled [* 8]);
+
 endmodule
 
 bind asl_flt asl_flt_sva #(
@@ -331,6 +340,7 @@ bind asl_flt asl_flt_sva #(
     .flt_cover_s8     (flt_cover_s8),
     .flt_mark_q       (flt_mark_q),
     .flt_marked       (flt_marked),
+    .flt_settled      (flt_settled),
     .flt_mark_ts_s8   (flt_mark_ts_s8),
     .lane_wr_ts_s16   (lane_wr_ts_s16),
     .mark_run         (u_mark.mark_run_q),

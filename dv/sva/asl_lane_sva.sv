@@ -46,6 +46,10 @@ module asl_lane_sva #(
     input logic        sel_grant_s9,
     input logic        sel_found_s15,
     input logic        chg_grp_ok_s15,
+    input logic [63:0] chg_walk_s15,
+    input logic [ 5:0] chg_hash_path_s15,
+    input logic [ 5:0] lane_uplink_s15,
+    input logic [ 2:0] lane_kind_s15,
     input logic        lane_wr_en_s15,
     input logic [37:0] lane_wr_entry_s15,
     input logic        lane_wr_v_s16,
@@ -337,6 +341,30 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_valid && dec_kind == ASL_KIND_KEEP |-> lane_events[ASL_LEV_HIT]);
 
+  // ---------------------------------------------------------------- remap walk
+  // A remap decision takes an uplink of the walk vector, and no uplink of
+  // that vector lies from the start up to it, counting past uplink 63.
+  function automatic logic walk_skips(input logic [63:0] vec, input logic [5:0] from,
+                                      input logic [5:0] path);
+    logic [5:0] m;
+    walk_skips = 1'b0;
+    for (int step = 0; step < 64; step++) begin
+      m = from + 6'(step);
+      if (m == path) break;
+      if (vec[m]) walk_skips = 1'b1;
+    end
+  endfunction
+
+  a_remap_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && chg_grp_ok_s15 && lane_kind_s15 == ASL_KIND_REMAP
+      |-> chg_walk_s15[lane_uplink_s15]);
+
+  a_remap_first_from_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_s15 && chg_grp_ok_s15 && lane_kind_s15 == ASL_KIND_REMAP
+      |-> !walk_skips(chg_walk_s15, chg_hash_path_s15, lane_uplink_s15));
+
   a_cong_build :
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_valid && dec_kind == ASL_KIND_CONG |-> ASL_CONG != 0 && lane_events[ASL_LEV_START]);
@@ -387,6 +415,10 @@ bind asl_lane asl_lane_sva #(
     .sel_grant_s9     (sel_grant_s9),
     .sel_found_s15    (sel_found_s15),
     .chg_grp_ok_s15   (chg_grp_ok_s15),
+    .chg_walk_s15     (chg_walk_s15),
+    .chg_hash_path_s15(chg_hash_path_s15),
+    .lane_uplink_s15  (lane_uplink_s15),
+    .lane_kind_s15    (lane_kind_s15),
     .lane_wr_en_s15   (lane_wr_en_s15),
     .lane_wr_entry_s15(lane_wr_entry_s15),
     .lane_wr_v_s16    (lane_wr_v_s16),
