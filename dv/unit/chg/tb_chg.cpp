@@ -216,6 +216,7 @@ class Bench {
     dut_->eval();
     for (int i = 0; i < kResetCycles; ++i) Edge();
     dut_->rst_n = 1;
+    dut_->flt_settled = 0xf;
     dut_->eval();
 
     std::memset(shadow_, 0, sizeof(shadow_));
