@@ -30,7 +30,7 @@ const char* counter_name(int index) {
 std::string describe(const DescTrace& trace) {
   static const char* const classes[] = {"untracked", "hit", "start", "collision"};
   static const char* const kinds[]   = {"keep", "cong", "hash", "remap", "nopath", "?", "?", "?"};
-  char text[1280];
+  char text[1536];
   int used = snprintf(
       text, sizeof(text),
       "t=%lld lane=%d key=%08x%08x%08x%08x group=%u leaf=%u h0=%08x h1=%08x "
@@ -53,6 +53,13 @@ std::string describe(const DescTrace& trace) {
                      static_cast<unsigned long long>(trace.tied), trace.tie_p_before,
                      trace.tie_c_before, trace.choice, trace.weight_of(trace.choice),
                      trace.tie_p_after, trace.tie_c_after);
+  if (used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used, " settled=%d B=%016llx U=%016llx", trace.settled,
+                     static_cast<unsigned long long>(trace.base),
+                     static_cast<unsigned long long>(trace.standing));
+  if (trace.start >= 0 && used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used, " o=%d W(BM)=%u k(BM)=%u", trace.start, trace.base_weight,
+                     trace.base_k);
   if (trace.tracked && used > 0 && used < static_cast<int>(sizeof(text)))
     used += snprintf(text + used, sizeof(text) - used, " held=%d older=%d covered=%d marked=%d fallback=%d",
                      trace.held, trace.older, trace.covered, trace.marked, trace.fallback);
@@ -163,6 +170,36 @@ Decision Model::hash_path(uint64_t live, uint8_t slot_member, uint32_t h1, const
   return decision;
 }
 
+// Section 6.3: the start o divides the base over its weights, and the walk
+// goes up from o to the first standing member, or to the first live member
+// when no member stands.
+uint8_t Model::remap_walk(uint64_t walk, int start) {
+  const uint64_t above = start > 0 ? walk & (~0ull << start) : walk;
+  return static_cast<uint8_t>(__builtin_ctzll(above ? above : walk));
+}
+
+Decision Model::hash_path(uint64_t live, uint64_t base, uint64_t standing, uint8_t slot_member, uint32_t h1,
+                          const Weights& weight, int* start) {
+  Decision decision;
+  decision.valid = true;
+  if (start) *start = -1;
+  if ((standing >> slot_member) & 1) {
+    decision.uplink = slot_member;
+    decision.kind   = kHash;
+    return decision;
+  }
+  if (live == 0) {
+    decision.uplink = 0;
+    decision.kind   = kNoPath;
+    return decision;
+  }
+  const int from  = base ? remap_member(base, h1, weight) : slot_member;
+  decision.uplink = remap_walk(standing ? standing : live, from);
+  decision.kind   = kRemap;
+  if (start) *start = from;
+  return decision;
+}
+
 Decision Model::hash_path(uint64_t live, uint8_t slot_member, uint32_t h1) {
   Weights ones;
   ones.fill(1);
@@ -197,6 +234,9 @@ Model::Model(bool cong, bool flowlet)
   irq_hist_cycle_.fill(-1);
   weight_regs_.fill(kWeightReset);
   weight_hist_.push_back({0, weight_regs_});
+  settled_.fill(true);
+  last_marked_.fill(-1000);
+  last_uncovered_.fill(-1000);
   tol_clear_all();
 }
 
@@ -348,7 +388,8 @@ ApbExpect Model::step(const CycleIn& in) {
   finish_descriptors(c - kFinishCycle);
   classify_descriptors(c - kTileRequestCycle);
   tile_stages(c, kTileRequestCycle);
-  snapshot_descriptors(c - 7, in.uplink_up);
+  run_bases(in.uplink_up & ~admin_);
+  snapshot_descriptors(c - kBaseCycle, in.uplink_up);
   accept_descriptors(in);
   commit_macros(in);
 
@@ -490,11 +531,32 @@ void Model::commit_macros(const CycleIn& in) {
   macro_prev_ = now;
 }
 
+// Settled rule of section 5.11 and the vectors of section 6.4 for this
+// cycle. The cover of the descriptor of c-8 is known from this cycle's
+// classification, and this cycle's marks count from the next cycle.
+void Model::run_bases(uint64_t snap) {
+  const int64_t c = cycle_;
+  for (int lane = 0; lane < kLanes; lane++) {
+    settled_[lane] = !flowlet_ || (last_marked_[lane] < c - kSettleMarks &&
+                                   last_uncovered_[lane] < c - kSettleCoverFirst);
+    if (settled_[lane]) {
+      base_[lane]     = snap;
+      standing_[lane] = snap;
+    } else {
+      standing_[lane] &= snap;
+    }
+    if (marked_now_[lane]) last_marked_[lane] = c;
+  }
+}
+
 void Model::snapshot_descriptors(int64_t t, uint64_t uplink_up) {
   if (t < 0) return;
   for (int lane = 0; lane < kLanes; lane++) {
     Flight& flight = flight_[slot(t)][lane];
     if (!flight.valid || flight.trace.t != t) continue;
+    flight.trace.base     = base_[lane];
+    flight.trace.standing = standing_[lane];
+    flight.trace.settled  = settled_[lane];
     flight.trace.snap   = uplink_up & ~admin_;
     flight.trace.weight = weight_regs_;
     flight.weight       = weights_of(weight_regs_);
@@ -560,6 +622,7 @@ void Model::classify_descriptors(int64_t t) {
       if (older.valid && older.trace.t == t - back && older.trace.tracked) trace.older++;
     }
     trace.covered = trace.held + trace.older <= kWbufDepth - 1;
+    if (!trace.covered) last_uncovered_[lane] = t;
     if (trace.cls == kClassStart && (!trace.covered || trace.marked)) {
       const uint32_t clear_age = sweep_clear_age(trace.gap_reg);
       const uint32_t run       = trace.marked ? trace.run_age : 0;
@@ -658,10 +721,13 @@ void Model::finish_descriptors(int64_t t) {
     if (!flight.valid || flight.trace.t != t) continue;
     DescTrace& trace = flight.trace;
 
-    uint64_t live     = trace.snap & trace.members;
-    Decision hash     = hash_path(live, trace.slot_member, trace.h1, flight.weight);
+    const uint64_t live     = trace.snap & trace.members;
+    const uint64_t base     = trace.base & trace.members;
+    const uint64_t standing = trace.standing & trace.members;
+    Decision hash     = hash_path(live, base, standing, trace.slot_member, trace.h1, flight.weight, &trace.start);
     Decision decision = hash;
     if (live != 0) remap_member(live, trace.h1, flight.weight, &trace.total_weight, &trace.dividend_k);
+    if (base != 0) remap_member(base, trace.h1, flight.weight, &trace.base_weight, &trace.base_k);
 
     // tile choice, whether or not the class uses it
     bool found  = false;
@@ -967,6 +1033,11 @@ void Model::run_marks() {
   if (!flowlet_) return;
   const uint32_t now      = stamp();
   const bool     clearing = c >= init_start_ + kClearFirst && c <= init_start_ + kClearLast;
+  for (int lane = 0; lane < kLanes; lane++) {
+    uint64_t any = 0;
+    for (int word = 0; word < kMarkBits / 64; word++) any |= marks_[lane].current[word] | marks_[lane].previous[word];
+    marked_now_[lane] = any != 0;
+  }
   for (Marks& lane : marks_) {
     if (clearing) {
       lane.current.fill(0);

@@ -81,6 +81,14 @@ constexpr int kCoverCycle = 7;
 constexpr int kCoverSpan  = 9;
 constexpr int kMarkBits   = 256;
 static_assert(kCoverCycle + kCoverSpan == kPushCycle, "cover count out of step with the pushes");
+
+// the lane is settled in cycle c with no mark in c-8 to c-1 and every tracked
+// descriptor of c-24 to c-8 covered, and a descriptor takes B and U of t+7
+constexpr int kSettleMarks      = 8;
+constexpr int kSettleCoverFirst = 24;
+constexpr int kSettleCoverLast  = 8;
+constexpr int kBaseCycle        = 7;
+static_assert(kSettleCoverLast == kCoverCycle + 1, "settled rule reads a cover not yet known");
 static_assert(kCancelFirst == kPushCycle - 1, "sweeper cancel window out of step");
 
 // -------------------------------------------------------------- tile stages
@@ -367,6 +375,12 @@ struct DescTrace {
   uint64_t members = 0;
   uint8_t  slot_member = 0;
   uint64_t snap    = 0;
+  uint64_t base     = 0;     // B of cycle t+7 (section 6.4)
+  uint64_t standing = 0;     // U of cycle t+7
+  bool     settled  = true;  // the lane was settled in cycle t+7
+  int      start    = -1;    // remap start o, or -1 without a remap
+  uint16_t base_weight = 0;  // W over B & members, 0 when it is empty
+  uint16_t base_k      = 0;  // H1[31:16] mod that W
   uint8_t  cls     = kClassNone;
   bool     request = false;
   bool     dependent = false;
@@ -396,6 +410,8 @@ struct DescTrace {
 
   // weight vector of cycle t+7, remap and tie state
   WeightRegs weight{};
+  // W and k over the live vector, which the remap divides in a settled
+  // cycle; base_weight and base_k are those of the remap start
   uint16_t total_weight = 0;   // W over the live vector, 0 when it is empty
   uint16_t dividend_k   = 0;   // H1[31:16] mod W
   uint64_t tied         = 0;   // M, the live uplinks of the smallest value
@@ -602,6 +618,18 @@ class Model {
   // remap member of a non-empty live vector, with W and k when asked
   static uint8_t remap_member(uint64_t live, uint32_t h1, const Weights& weight,
                               uint16_t* total = nullptr, uint16_t* k = nullptr);
+  // hash path of section 6.3 from the live vector and the base and standing
+  // vectors, all three masked by the members, with the remap start o when asked
+  static Decision hash_path(uint64_t live, uint64_t base, uint64_t standing, uint8_t slot_member,
+                            uint32_t h1, const Weights& weight, int* start = nullptr);
+  // remap member from a start and the walk vector, non-empty
+  static uint8_t remap_walk(uint64_t walk, int start);
+
+  // base and standing vectors of a lane as left by the last step, and
+  // whether that step's cycle was settled (sections 5.11 and 6.4)
+  uint64_t lane_base(int lane) const { return base_[lane & 3]; }
+  uint64_t lane_standing(int lane) const { return standing_[lane & 3]; }
+  bool     lane_settled(int lane) const { return settled_[lane & 3]; }
 
  private:
   struct Entry {
@@ -742,6 +770,7 @@ class Model {
   void grant_descriptors(int64_t t);
   void read_remote(int64_t t);
   void tile_stages(int64_t c, int after);
+  void run_bases(uint64_t snap);
   void snapshot_descriptors(int64_t t, uint64_t uplink_up);
   void accept_descriptors(const CycleIn& in);
   void commit_macros(const CycleIn& in);
@@ -849,6 +878,14 @@ class Model {
   std::array<std::array<int32_t, kWbufDepth>, kLanes> held_start_{};  // slot indices at the cycle start, or -1
   std::array<Sweeper, kLanes> sweep_{};
   std::array<Marks, kLanes> marks_{};
+
+  // settled rule and the base and standing vectors (sections 5.11 and 6.4)
+  std::array<uint64_t, kLanes> base_{};
+  std::array<uint64_t, kLanes> standing_{};
+  std::array<bool, kLanes> settled_{};
+  std::array<bool, kLanes> marked_now_{};          // any index of the lane marked in this cycle
+  std::array<int64_t, kLanes> last_marked_{};      // last cycle with an index of the lane marked
+  std::array<int64_t, kLanes> last_uncovered_{};   // last tracked descriptor not covered
   uint32_t prev_stamp_ = 0;
   uint32_t sweep_over_due_ = 0;                  // counted in the next cycle
   uint32_t flt_writes_due_ = 0;                  // counted in the next cycle
