@@ -3,17 +3,20 @@
 # ============================================================================
 
 SBY ?= sby
-WALK_FORMAL_TIMEOUT ?= 3600
+# The three tasks take a few seconds together, so a run that reaches the
+# time-out is stuck and fails.
+WALK_FORMAL_TIMEOUT ?= 300
 WALK_PROOF_DIR = $(BUILD)/formal_walk
 WALK_SBY   := dv/formal/walk/walk.sby
-WALK_TASKS := prove neg_live neg_divide
+WALK_TASKS := walk neg_lowest neg_superset
 
 FORMAL_TARGETS += formal-walk
 .PHONY: formal-walk
 
-# Passes only when the prove task reports PASS from a k-induction proof and
-# both negative controls report FAIL from an assertion. A task list that
-# differs, an undecided task or a time-out fails the target.
+# Passes only when the walk task reports PASS from a k-induction proof and
+# each negative control reports FAIL on its own assertion (neg_lowest on
+# a_first, neg_superset on a_subset). A task list that differs, an
+# undecided task or a time-out fails the target.
 formal-walk:
 	@mkdir -p $(BUILD)/results $(WALK_PROOF_DIR)
 	@rm -rf $(WALK_PROOF_DIR)/walk_*
@@ -22,10 +25,12 @@ formal-walk:
 	@timeout $(WALK_FORMAL_TIMEOUT) $(SBY) -f -j $(JOBS) --prefix $(WALK_PROOF_DIR)/walk $(WALK_SBY) \
 	  >$(BUILD)/results/formal_walk.log 2>&1; \
 	  d=$(WALK_PROOF_DIR)/walk; bad=""; \
-	  { [ -f $${d}_prove/PASS ] && grep -q "successful proof by k-induction" $${d}_prove/logfile.txt; } || \
-	    bad="$$bad prove"; \
-	  for t in neg_live neg_divide; do \
-	    { [ -f $${d}_$$t/FAIL ] && grep -q "Assert failed" $${d}_$$t/logfile.txt; } || bad="$$bad $$t"; \
+	  { [ -f $${d}_walk/PASS ] && grep -q "successful proof by k-induction" $${d}_walk/logfile.txt; } || \
+	    bad="$$bad walk"; \
+	  for c in neg_lowest:a_first neg_superset:a_subset; do \
+	    t=$${c%%:*}; a=$${c#*:}; \
+	    { [ -f $${d}_$$t/FAIL ] && \
+	      grep -q "failed assertion asl_walk_formal\.$$a at" $${d}_$$t/logfile.txt; } || bad="$$bad $$t"; \
 	  done; \
 	  if [ -z "$$bad" ]; then echo PASS; else echo "FAIL not as expected:$$bad"; fi \
 	  >$(BUILD)/results/formal_walk.result; \

@@ -1,58 +1,66 @@
 # ============================================================================
-# walk.sby : remap path of a flow held while the lane is not settled
+# walk.sby : remap walk rule over two nested vectors
 # ============================================================================
-# Result: undecided. No task has finished: the prove task was still at the
-# basecase of step 7, the first checked step, after 7 minutes with bitwuzla,
-# and runs of the same task with yices and with abc pdr were stopped after 3
-# and 4 minutes without a result. The solver must show that the select chain
-# gives the same start for two descriptors of equal inputs, which it does not
-# manage at this size. Until a task finishes, formal-walk fails on its
-# time-out. A pass would be unbounded (k-induction, depth 10). The harness runs asl_chg_wsum, asl_chg_mod and
-# asl_chg_wsel at PATHS = 16 and asl_lane_walk (64 uplinks, the upper 48 bits
-# of its vector held at 0), with the base B and standing vector U updated by
-# the rule of specification section 6.4 from a free snapshot and a free
-# settled flag, both from any start value. Every cycle carries one flow whose
-# members, slot member, dividend and weights are free constants.
+# Result: proved for every input (smtbmc with bitwuzla, mode prove at depth
+# 1). The harness holds no state, so the basecase of step 0 covers every
+# value and the k-induction step adds nothing. Two instances of
+# asl_lane_walk at the full 64 uplinks take the same free start o and free
+# vectors V1 and V2, with V2 assumed to hold no uplink that V1 lacks. The
+# paths are p1 and p2.
 #
-# prove       a_path_held: a descriptor of a cycle that is not settled, whose
-#             predecessor (one cycle earlier) found a path p that is up in the
-#             descriptor's snapshot and whose UM is not empty, takes p with
-#             the same kind. a_walk_in_range: the walk stays below PATHS.
-# neg_live    the walk over L in place of UM, which must fail.
-# neg_divide  the walk over L and the start divided over L in place of BM,
-#             the rule before the base was kept, which must fail.
+# walk          must pass:
+#   a_in_vec      p1 is in V1 when V1 is not empty (a_in_vec_two: p2, V2)
+#   a_first       no uplink of V1 lies cyclically from o (inclusive) to p1
+#                 (exclusive), the rule of specification section 6.3
+#                 (a_first_two: the same for V2 and p2)
+#   a_subset      when V1 is not empty and p1 is in V2, p2 equals p1
+# neg_lowest    the walk replaced by the lowest uplink of V, whatever o is,
+#               which must fail on a_first.
+# neg_superset  V2 allowed to hold uplinks outside V1, which must fail on
+#               a_subset.
 #
-# Two descriptors of the flow at c1 < c2 with no settled cycle in (c1, c2],
-# p1 up in every cycle from c1 to c2 and UM not empty at c2 also have UM not
-# empty in every cycle between (U only loses uplinks), so a_path_held applied
-# once per cycle gives p2 = p1. The step from one cycle to the next is what
-# is proved. The chain is a pure pipeline of each descriptor's own values, so
-# descriptors of other flows between c1 and c2 do not change the result, but
-# the harness does not prove that. Only PATHS = 16 is proved, and the weights
-# are assumed to be 1 to 15.
+# With V1 = UM of a descriptor and V2 = UM of a later descriptor of the same
+# lane with no settled cycle in between, V2 is a subset of V1 (section 6.4),
+# so a remap path that is still standing is kept when both take the same
+# start o. The case in which UM is empty and the walk runs over L is not
+# covered, because L of the two descriptors need not be nested.
+#
+# Not proved here:
+#   - that both descriptors take the same start o. The start depends only on
+#     B, which holds while the lane is unsettled, the weights and the
+#     dividend, but that the select chain (asl_chg_wsum, asl_chg_mod and
+#     asl_chg_wsel) gives equal starts for equal inputs is not proved. A
+#     task with two copies of the chain, fed each cycle with free inputs
+#     that are assumed equal for one tracked descriptor, was tried and left
+#     out because it did not close: at PATHS = 16 smtbmc with bitwuzla was
+#     still on the basecase of step 4, the first checked step, after 5
+#     minutes, at PATHS = 8 the same after 4 minutes, and abc pdr at
+#     PATHS = 16 timed out on frame 4 after 4 minutes. The start itself is
+#     proved against the specification by formal-chg_select at PATHS = 16.
+#   - the updates of B and U (section 6.4) and the choice of kind and of V
+#     (section 6.3). These are checked in simulation by the bound assertions
+#     of asl_chg_sva (a_settled_take, a_unsettled_base, a_unsettled_stand,
+#     a_stand_in_base and the kind and walk checks), not by a proof.
 
 [tasks]
-prove
-neg_live
-neg_divide
+walk
+neg_lowest
+neg_superset
 
 [options]
 mode prove
-depth 10
+depth 1
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read -formal asl_chg_wsum.v asl_chg_mod.v asl_chg_wsel.v asl_lane_walk.v asl_walk_formal.sv
-neg_live: chparam -set CONTROL 1 asl_walk_formal
-neg_divide: chparam -set CONTROL 2 asl_walk_formal
+read -formal asl_lane_walk.v asl_walk_formal.sv
+neg_lowest: chparam -set CONTROL 1 asl_walk_formal
+neg_superset: chparam -set CONTROL 2 asl_walk_formal
 prep -top asl_walk_formal
 
 [files]
 rtl/include/asl_defs.vh
-rtl/units/asl_chg_wsum.v
-rtl/units/asl_chg_mod.v
-rtl/units/asl_chg_wsel.v
 rtl/units/asl_lane_walk.v
 dv/formal/walk/asl_walk_formal.sv
