@@ -194,15 +194,15 @@ gives what it does to the path of its flow.
 5.3 Classification
 ------------------
 
-For a tracked descriptor with timestamp T, gap G (section 12.6), snapshot S,
-tag and live vector L (section 6.3), let a = (T - E.ts) mod 4096 be the age of
+For a tracked descriptor with timestamp T, gap G (section 12.6), tag and
+standing set V (section 6.3), let a = (T - E.ts) mod 4096 be the age of
 the entry E. E is *fresh* when E.valid is set and a <= G, and *held* when
 E.valid is set and a <= GAP. The class is then:
 
 * *hit* when E is fresh, E.tag equals the tag, E.path is a member of the
-  group and S[E.path] is set;
+  group and V[E.path] is set;
 * *start* when E is fresh, E.tag equals the tag, E.path is a member of the
-  group and S[E.path] is clear;
+  group and V[E.path] is clear;
 * *collision* when E is held and E.tag differs from the tag, or E is fresh
   and E.tag equals the tag but E.path is not a member of the group;
 * *start* in every other case.
@@ -604,7 +604,7 @@ M[m] as it stands in cycle t+3. The own limit is then min(r + G, A) and the
 other limit min(r + GAP, A). When it is not marked, they are G and GAP.
 
 * *hit* when E.valid is set, a is at most the own limit, E.tag equals the
-  tag, E.path is a member of the group and S[E.path] is set;
+  tag, E.path is a member of the group and V[E.path] is set;
 * *collision* when E.valid is set, a is at most the other limit and E.tag
   differs from the tag;
 * *start* in every other case, with the hash path.
@@ -709,7 +709,9 @@ not covered by the line-rate bound.
 The live vector of a descriptor is L = S & members, and w[m] is the weight of
 uplink m in the descriptor's weight vector (section 6.5). The descriptor also
 takes the base vector B and the standing vector U of its lane (section 6.4),
-with BM = B & members and UM = U & members. The hash path is:
+with BM = B & members and UM = U & members. Its standing set V is UM when UM
+is not empty and L otherwise, so V never holds an uplink that is down. A
+flowlet path is kept only while it is in V (section 5.3). The hash path is:
 
 * the slot member s = slots[H1[7:0]] with kind hash when U[s] is set;
 * otherwise, when L is not empty, the remap member with kind remap;
@@ -719,14 +721,13 @@ The remap member is found in two steps. The first gives the start o from the
 total weight W of BM, the sum of w[m] over the uplinks m of BM. With
 k = H1[31:16] mod W and P(m) the sum of w[j] over the uplinks j of BM below
 m, o is the uplink m of BM with P(m) <= k < P(m) + w[m], and o is s when BM
-is empty. W is at most 960 (64 members of weight 15). The second step takes
-the vector V, which is UM when UM is not empty and L otherwise, and gives the
-lowest uplink of V at or above o, or the lowest uplink of V when V has none
-at or above o.
+is empty. W is at most 960 (64 members of weight 15). The second step gives
+the lowest uplink of V at or above o, or the lowest uplink of V when V has
+none at or above o.
 
-In a cycle in which the lane is settled, B and U equal S (section 6.4). The
-slot member is then taken exactly when it is up, o is a live member and the
-remap member is o. Each live member thus takes w[m] of every W consecutive
+In a cycle in which the lane is settled, B and U equal S (section 6.4). V is
+then L, the slot member is taken exactly when it is up, o is a live member
+and the remap member is o. Each live member thus takes w[m] of every W consecutive
 dividends. With every weight 1, W is popcount(L) and the remap member is the
 k-th set bit of L counted from bit 0.
 
@@ -750,7 +751,10 @@ stays up, UM does not become empty and no weight is written. A member that
 falls moves only the flows on it, to the next standing member above, and a
 member that comes back up is not used by a hash path of the lane until the
 lane settles. This is what keeps the path of a flow whose install was dropped
-(section 5.11).
+(section 5.11). For the same reason a flowlet entry is kept only while its
+path is in V, so an entry whose path went down and came back while the lane
+was unsettled does not take back a flow that has moved on and whose later
+write was dropped.
 
 In a settled cycle the hash path follows the live vector. A flow whose slot
 member is live keeps it whatever other member is lost. A flow whose slot
@@ -761,7 +765,7 @@ from the live select and is a limit of the design. Because the remap divides
 by the total weight W, such a flow can also move when another member comes
 back up or when the weight of a live member is written. It returns to its
 slot member when that member comes back up and the lane is settled. A
-tracked flow keeps its flowlet path while that path is up, and a flow whose
+tracked flow keeps its flowlet path while that path stands, and a flow whose
 slot member is standing never moves for a weight write.
 
 6.5 Weights

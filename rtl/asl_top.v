@@ -184,7 +184,6 @@ module asl_top (
   wire [ASL_LANES*ASL_SLOT_W-1:0] lane_slot_s8;
   wire [ASL_LANES*ASL_DIV_W-1:0] lane_div_s8;
   wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
-  wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s15;
   wire [ASL_LANES*ASL_UPLINKS-1:0] chg_walk_s15;
   wire [ASL_LANES*ASL_UPLINKS-1:0] chg_mask_s15;
   wire [ASL_LANES*ASL_UPLINK_W-1:0] chg_hash_path_s15;
@@ -468,7 +467,6 @@ module asl_top (
       .lane_slot_s8     (lane_slot_s8),
       .lane_div_s8      (lane_div_s8),
       .chg_live_s10     (chg_live_s10),
-      .chg_live_s15     (chg_live_s15),
       .chg_mask_s15     (chg_mask_s15),
       .chg_hash_path_s15(chg_hash_path_s15),
       .chg_hash_kind_s15(chg_hash_kind_s15),
@@ -549,7 +547,6 @@ module asl_top (
           .lane_group_s8    (lane_group_s8[lane*ASL_GROUP_W+:ASL_GROUP_W]),
           .lane_slot_s8     (lane_slot_s8[lane*ASL_SLOT_W+:ASL_SLOT_W]),
           .lane_div_s8      (lane_div_s8[lane*ASL_DIV_W+:ASL_DIV_W]),
-          .chg_live_s15     (chg_live_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_walk_s15     (chg_walk_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_mask_s15     (chg_mask_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_hash_path_s15(chg_hash_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),

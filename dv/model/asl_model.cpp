@@ -601,7 +601,10 @@ void Model::classify_descriptors(int64_t t) {
     bool fresh   = entry.valid && age <= static_cast<int64_t>(trace.gap);
     bool held    = entry.valid && age <= static_cast<int64_t>(trace.gap_reg);
     bool tag_eq  = entry.tag == flight.tag;
-    bool up      = (trace.snap >> entry.path) & 1;
+    // the entry's path must stand (sections 5.3 and 6.3)
+    const uint64_t stand_members = trace.standing & trace.members;
+    const uint64_t stand_set     = stand_members ? stand_members : trace.snap & trace.members;
+    bool up      = (stand_set >> entry.path) & 1;
     bool member  = (trace.members >> entry.path) & 1;
     if (fresh && tag_eq && member)
       trace.cls = up ? kClassHit : kClassStart;

@@ -190,7 +190,7 @@ module asl_chg_lane_sva (
     input wire         chg_ok_s14,
     input wire         chg_found_s14,
     input wire [  7:0] chg_msel_s14,
-    input wire [ 63:0] chg_live_s15,
+    input wire [ 63:0] chg_live_s14,
     input wire [ 63:0] chg_mask_s15,
     input wire [  5:0] chg_hash_path_s15,
     input wire [  2:0] chg_hash_kind_s15,
@@ -274,6 +274,11 @@ module asl_chg_lane_sva (
   a_nopath_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       chg_hash_kind_s15 == KIND_NOPATH |-> chg_hash_path_s15 == 6'd0);
+
+  // live vector of the s15 descriptor, which the lane no longer takes
+  reg [63:0] chg_live_s15;
+
+  always @(posedge clk) chg_live_s15 <= chg_live_s14;
 
   // The slot member is live when it stands. A remap start is a member of
   // the base and may be down, so only the vector that the lane walks must
@@ -643,7 +648,7 @@ bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .chg_ok_s14       (chg_ok_s14),
     .chg_found_s14    (chg_found_s14),
     .chg_msel_s14     (u_wsel.chg_msel_s14),
-    .chg_live_s15     (chg_live_s15),
+    .chg_live_s14     (chg_live_s14),
     .chg_mask_s15     (chg_mask_s15),
     .chg_hash_path_s15(chg_hash_path_s15),
     .chg_hash_kind_s15(chg_hash_kind_s15),

@@ -865,7 +865,9 @@ bool test_weight_random(Env& env) {
     if (asl::weight_regs_of(weights) != trace.weight) fail("weight vector is not the one of cycle t+7");
     if (e.model().weights_at(trace.t + asl::kWeightCycle - 1) != weights) after_change++;
     const uint64_t live = trace.snap & trace.members;
-    if (trace.result.kind == asl::kRemap) {
+    // The expanded remap divides over the live vector, which is the rule of
+    // a settled lane only.
+    if (trace.result.kind == asl::kRemap && trace.settled) {
       remaps++;
       if (static_cast<int>(trace.total_weight) != __builtin_popcountll(live)) weighted_remaps++;
       int want = expanded_remap(live, trace.h1, weights);
@@ -948,7 +950,7 @@ bool test_weight_random(Env& env) {
          static_cast<unsigned long long>(writer->zeros), static_cast<unsigned long long>(writer->reads),
          static_cast<unsigned long long>(writer->bursts), static_cast<unsigned long long>(readbacks),
          env.model().weight_history().size() - 1);
-  printf("%s: remaps %llu (%llu with W above the live count), decisions right after a weight change %llu, "
+  printf("%s: remaps of a settled lane %llu (%llu with W above the live count), decisions right after a weight change %llu, "
          "tile choices %llu, ties %llu (u of weight above 1: %llu, pointer held %llu, moved %llu)\n",
          name, static_cast<unsigned long long>(remaps), static_cast<unsigned long long>(weighted_remaps),
          static_cast<unsigned long long>(after_change), static_cast<unsigned long long>(choices),

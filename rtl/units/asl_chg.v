@@ -15,7 +15,6 @@ module asl_chg (
     lane_slot_s8,
     lane_div_s8,
     chg_live_s10,
-    chg_live_s15,
     chg_mask_s15,
     chg_hash_path_s15,
     chg_hash_kind_s15,
@@ -60,7 +59,6 @@ module asl_chg (
   input wire [ASL_LANES*ASL_SLOT_W-1:0] lane_slot_s8;
   input wire [ASL_LANES*ASL_DIV_W-1:0] lane_div_s8;
   output wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s10;
-  output wire [ASL_LANES*ASL_UPLINKS-1:0] chg_live_s15;
   output wire [ASL_LANES*ASL_UPLINKS-1:0] chg_mask_s15;
   output wire [ASL_LANES*ASL_UPLINK_W-1:0] chg_hash_path_s15;
   output wire [ASL_LANES*ASL_KIND_W-1:0] chg_hash_kind_s15;
@@ -430,7 +428,6 @@ module asl_chg (
           .chg_wr_pend(chg_wr_pend[lane*ASL_MEM_MACROS+:ASL_MEM_MACROS]),
           .chg_wr_done(chg_wr_done[lane*ASL_MEM_MACROS+:ASL_MEM_MACROS]),
           .chg_live_s10(chg_live_s10[lane*ASL_UPLINKS+:ASL_UPLINKS]),
-          .chg_live_s15(chg_live_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_mask_s15(chg_mask_s15[lane*ASL_UPLINKS+:ASL_UPLINKS]),
           .chg_hash_path_s15(chg_hash_path_s15[lane*ASL_UPLINK_W+:ASL_UPLINK_W]),
           .chg_hash_kind_s15(chg_hash_kind_s15[lane*ASL_KIND_W+:ASL_KIND_W]),

@@ -20,7 +20,6 @@ module asl_chg_lane (
     chg_wr_pend,
     chg_wr_done,
     chg_live_s10,
-    chg_live_s15,
     chg_mask_s15,
     chg_hash_path_s15,
     chg_hash_kind_s15,
@@ -60,7 +59,6 @@ module asl_chg_lane (
   output wire [ASL_MEM_MACROS-1:0] chg_wr_done;
 
   output reg [ASL_UPLINKS-1:0] chg_live_s10;
-  output reg [ASL_UPLINKS-1:0] chg_live_s15;
   output reg [ASL_UPLINKS-1:0] chg_mask_s15;
   output reg [ASL_UPLINK_W-1:0] chg_hash_path_s15;
   output reg [ASL_KIND_W-1:0] chg_hash_kind_s15;
@@ -353,7 +351,6 @@ module asl_chg_lane (
   end
 
   always @(posedge clk) begin
-    chg_live_s15 <= chg_live_s14;
     chg_mask_s15 <= chg_mask_s14;
     chg_walk_s15 <= chg_any_stand_s14 ? chg_stand_s14 : chg_live_s14;
   end

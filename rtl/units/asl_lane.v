@@ -44,7 +44,6 @@ module asl_lane (
     lane_group_s8,
     lane_slot_s8,
     lane_div_s8,
-    chg_live_s15,
     chg_walk_s15,
     chg_mask_s15,
     chg_hash_path_s15,
@@ -118,7 +117,6 @@ module asl_lane (
   output wire [ASL_GROUP_W-1:0] lane_group_s8;
   output wire [ASL_SLOT_W-1:0] lane_slot_s8;
   output wire [ASL_DIV_W-1:0] lane_div_s8;
-  input wire [ASL_UPLINKS-1:0] chg_live_s15;
   input wire [ASL_UPLINKS-1:0] chg_walk_s15;
   input wire [ASL_UPLINKS-1:0] chg_mask_s15;
   input wire [ASL_UPLINK_W-1:0] chg_hash_path_s15;
@@ -789,9 +787,9 @@ module asl_lane (
   wire lane_tag_hit_s15 = lane_fwd_s15 ? lane_tag_fw_s15 : lane_tag_st_s15;
   wire lane_ts_new_s15 = lane_fwd_s15 ? lane_new_fw_s15 : lane_new_st_s15;
   wire lane_member_s15 = chg_mask_s15[lane_e15_path];
-  wire lane_path_live_s15 = chg_live_s15[lane_e15_path];
+  wire lane_path_stand_s15 = chg_walk_s15[lane_e15_path];
 
-  assign lane_hit_s15 = lane_keep_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_live_s15;
+  assign lane_hit_s15 = lane_keep_s15 & lane_tag_hit_s15 & lane_member_s15 & lane_path_stand_s15;
   wire lane_collision_s15 = (lane_held_s15 & ~lane_tag_hit_s15)
       | (lane_fresh_s15 & lane_tag_hit_s15 & ~lane_member_s15);
   assign lane_start_s15 = ~lane_hit_s15 & ~lane_collision_s15;

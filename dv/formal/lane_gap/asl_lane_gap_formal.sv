@@ -170,10 +170,10 @@ module asl_lane_gap_formal (
       .lane_group_s8    (lane_group_s8),
       .lane_slot_s8     (lane_slot_s8),
       .lane_div_s8      (lane_div_s8),
-      .chg_live_s15     (chg_live_s15),
       .chg_mask_s15     (chg_mask_s15),
       .chg_hash_path_s15(chg_hash_path_s15),
       .chg_hash_kind_s15(chg_hash_kind_s15),
+      .chg_walk_s15     (chg_live_s15),
       .chg_grp_ok_s15   (chg_grp_ok_s15),
       .lane_tile_req_s9 (lane_tile_req_s9),
       .lane_leaf_s9     (lane_leaf_s9),
@@ -460,6 +460,8 @@ module asl_lane_gap_formal (
     assume (chg_hash_kind_s15 == ASL_KIND_HASH || chg_hash_kind_s15 == ASL_KIND_REMAP
         || chg_hash_kind_s15 == ASL_KIND_NOPATH);
     if (chg_hash_kind_s15 == ASL_KIND_NOPATH) assume (chg_hash_path_s15 == {ASL_UPLINK_W{1'b0}});
+    // The walk is proved on its own, so a remap start here is live itself.
+    if (chg_hash_kind_s15 == ASL_KIND_REMAP) assume (chg_live_s15[chg_hash_path_s15]);
     if (sel_grant_s9) assume (lane_tile_req_s9);
     if (sel_found_s15) assume (h_v[15] && h_grant[15]);
     // Two indices share a slot only when they are never in flight together.

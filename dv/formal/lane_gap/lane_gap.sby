@@ -71,9 +71,11 @@
 #     (section 5.11) are not checked here;
 #   - four store slots on the low index bits, and two tracked descriptors in
 #     flight together with the same low bits have the same index;
-#   - chg_live_s15 is chg_mask_s15 & S (section 6.3), the hash kind is hash,
-#     remap or no path with uplink 0 for no path, a grant answers a request
-#     and sel_found_s15 comes only with a granted descriptor;
+#   - the standing vector chg_walk_s15 is chg_mask_s15 & S, as in a settled
+#     lane (section 6.3), a remap start is in it, so the walk keeps it (the
+#     walk is proved by formal-walk), the hash kind is hash, remap or no path
+#     with uplink 0 for no path, a grant answers a request and sel_found_s15
+#     comes only with a granted descriptor;
 #   - GAP is 1 to 3072 in every cycle; the timestamp, GAP and the adaptive
 #     inputs are otherwise free and may change in any cycle;
 #   - the flow key is zero, because the lane only passes it to the hash.
@@ -104,18 +106,19 @@ neg_fixed_class: depth 20
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-prove_nocong: read_slang -D LANE_GAP_CONG=0 -I . asl_lane_delay.v asl_lane_limit.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-cover: read_slang -D LANE_GAP_COVER -I . asl_lane_delay.v asl_lane_limit.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_swap: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_swap.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_fixed: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_fixed_class: read_slang -D LANE_GAP_NO_REQ -I . asl_lane_delay.v asl_lane_limit.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+prove: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+prove_nocong: read_slang -D LANE_GAP_CONG=0 -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+cover: read_slang -D LANE_GAP_COVER -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_swap: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_swap.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fixed: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fixed_class: read_slang -D LANE_GAP_NO_REQ -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
 prep -top asl_lane_gap_formal
 
 [files]
 asl_defs.vh rtl/include/asl_defs.vh
 asl_lane_delay.v rtl/units/asl_lane_delay.v
 asl_lane_limit.v rtl/units/asl_lane_limit.v
+asl_lane_walk.v rtl/units/asl_lane_walk.v
 asl_lane.v rtl/units/asl_lane.v
 asl_lane_swap.v $LANE_GAP_SRC/asl_lane_swap.v
 asl_lane_fixed.v $LANE_GAP_SRC/asl_lane_fixed.v

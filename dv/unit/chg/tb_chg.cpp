@@ -427,7 +427,7 @@ class Bench {
         continue;
       }
       const Expect& e = due_s15_[lane].front().second;
-      const uint64_t live = LaneWord(dut_->chg_live_s15, lane);
+      const uint64_t live = LaneWord(dut_->chg_walk_s15, lane);
       const uint64_t mask = LaneWord(dut_->chg_mask_s15, lane);
       const int path = (dut_->chg_hash_path_s15 >> (6 * lane)) & 0x3f;
       const int kind = (dut_->chg_hash_kind_s15 >> (3 * lane)) & 0x7;

@@ -24,7 +24,7 @@ module asl_lane_flt_pair (
     csr_admin_down,
     age_clr_en,
     age_clr_row,
-    chg_live_s15,
+    chg_walk_s15,
     chg_mask_s15,
     chg_hash_path_s15,
     chg_hash_kind_s15,
@@ -67,7 +67,7 @@ module asl_lane_flt_pair (
   input logic [ASL_UPLINKS-1:0] csr_admin_down;
   input logic age_clr_en;
   input logic [ASL_FLT_ROW_W-1:0] age_clr_row;
-  input logic [ASL_UPLINKS-1:0] chg_live_s15;
+  input logic [ASL_UPLINKS-1:0] chg_walk_s15;
   input logic [ASL_UPLINKS-1:0] chg_mask_s15;
   input logic [ASL_UPLINK_W-1:0] chg_hash_path_s15;
   input logic [ASL_KIND_W-1:0] chg_hash_kind_s15;
@@ -153,7 +153,7 @@ module asl_lane_flt_pair (
       .lane_group_s8    (lane_group_s8),
       .lane_slot_s8     (lane_slot_s8),
       .lane_div_s8      (lane_div_s8),
-      .chg_live_s15     (chg_live_s15),
+      .chg_walk_s15     (chg_walk_s15),
       .chg_mask_s15     (chg_mask_s15),
       .chg_hash_path_s15(chg_hash_path_s15),
       .chg_hash_kind_s15(chg_hash_kind_s15),

@@ -304,10 +304,10 @@ class Bench {
     dut_->csr_admin_down = 0;
     dut_->age_clr_en = 0;
     dut_->age_clr_row = 0;
-    dut_->chg_live_s15 = 0;
     dut_->chg_mask_s15 = 0;
     dut_->chg_hash_path_s15 = 0;
     dut_->chg_hash_kind_s15 = kKindHash;
+    dut_->chg_walk_s15 = 0;
     dut_->chg_grp_ok_s15 = 0;
     dut_->sel_grant_s9 = 0;
     dut_->sel_found_s15 = 0;
@@ -503,7 +503,7 @@ class Bench {
   }
 
   // ---------------------------------------------------------------- class in t+15
-  void classify(int64_t t, uint64_t mask, uint64_t live, int hash_path, int hash_kind,
+  void classify(int64_t t, uint64_t mask, uint64_t stand, int hash_path, int hash_kind,
                 bool grp_ok, bool found, int sel_path) {
     Desc& d = at(t);
     if (!d.v) return;
@@ -512,7 +512,7 @@ class Bench {
     bool held = fresh(e, d.ts, d.gap);
     bool tag_hit = e.tag == d.tag;
     bool member = (mask >> e.path) & 1;
-    bool up = (live >> e.path) & 1;
+    bool up = (stand >> e.path) & 1;
     bool hit = f && tag_hit && member && up;
     bool collision = (!tag_hit && held) || (tag_hit && f && !member);
     bool start = !hit && !collision;
@@ -727,9 +727,14 @@ class Bench {
     }
     int sel_path = rng_() % 64;
     dut_->chg_mask_s15 = mask;
-    dut_->chg_live_s15 = live;
+    // The standing vector is the live one, less an uplink now and then.
+    uint64_t walk_vec = live;
+    if (coin(0.1)) walk_vec &= ~(1ull << (rng_() % 64));
+    if (hash_kind == kKindRemap && walk_vec == 0) walk_vec = 1ull << hash_path;
+    int take_path = hash_kind == kKindRemap ? walk_from(hash_path, walk_vec) : hash_path;
     dut_->chg_hash_path_s15 = hash_none_path(hash_kind, hash_path);
     dut_->chg_hash_kind_s15 = hash_kind;
+    dut_->chg_walk_s15 = walk_vec;
     dut_->chg_grp_ok_s15 = grp_ok;
     dut_->sel_found_s15 = found;
     dut_->sel_path_s15 = sel_path;
@@ -740,7 +745,7 @@ class Bench {
 
     // model: requests of t+8 see the table before this cycle's class
     request(cycle_ - 8);
-    classify(cycle_ - 15, mask, live, hash_none_path(hash_kind, hash_path), hash_kind, grp_ok,
+    classify(cycle_ - 15, mask, walk_vec, hash_none_path(hash_kind, take_path), hash_kind, grp_ok,
              found, sel_path);
     store(clear_row >= 0);
 
@@ -755,6 +760,15 @@ class Bench {
   }
 
   static int hash_none_path(int kind, int path) { return kind == kKindNopath ? 0 : path; }
+
+  // lowest uplink of the vector at or above the start, else its lowest
+  static int walk_from(int start, uint64_t vec) {
+    for (int m = start; m < 64; ++m)
+      if ((vec >> m) & 1) return m;
+    for (int m = 0; m < start; ++m)
+      if ((vec >> m) & 1) return m;
+    return 0;
+  }
 
   void check_decision(const Desc& d, int64_t t) {
     bool v = dut_->dec_valid;
