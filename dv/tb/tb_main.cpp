@@ -21,6 +21,7 @@
 #include "tb_irqpick.h"
 #include "tb_keep.h"
 #include "tb_mark.h"
+#include "tb_remap.h"
 #include "tb_review.h"
 #include "tb_pick.h"
 #include "tb_tile.h"
@@ -122,6 +123,10 @@ int main(int argc, char** argv) {
       {"mark_wrap", tb::test_mark_wrap},
       {"gap_rule", tb::test_gap_rule},
       {"remap_drop", tb::test_remap_drop},
+      {"remap_return", tb::test_remap_return},
+      {"remap_back", tb::test_remap_back},
+      {"remap_settle", tb::test_remap_settle},
+      {"remap_flap", tb::test_remap_flap},
       {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
       {"incast_scrub_edge", tb::test_incast_scrub_edge},
