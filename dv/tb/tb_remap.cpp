@@ -256,8 +256,8 @@ void send_round(RemapBench& bench, const Round& round, const std::vector<Key>& k
   for (int f = 0; f < kFlows; f++) bench.send(round.cycle[f], 0, keys[f]);
 }
 
-// Status steps of a variant: the snapshot of round r + 1 is applied five
-// cycles after the last descriptor of round r.
+// Status steps of a variant: the snapshot of round r + 1 is applied ten
+// cycles after the last descriptor of round r, past its snapshot.
 struct Variant {
   const char* label;
   uint64_t initial;
@@ -300,7 +300,7 @@ void run_variant(RemapBench& bench, Env& env, const Variant& variant, uint32_t g
   }
   for (const Round& round : rounds) send_round(bench, round, keys);
   for (size_t r = 1; r < rounds.size(); r++) {
-    bench.run_until(rounds[r - 1].start + kFlows + 5);
+    bench.run_until(rounds[r - 1].start + kFlows + 10);
     env.uplink_up = rounds[r].snapshot;
   }
   bench.settle();
@@ -389,7 +389,7 @@ void run_variant(RemapBench& bench, Env& env, const Variant& variant, uint32_t g
 // Group 0 with member m on slots 32m to 32m+31, GAP 400 and CONG_EN clear.
 // Lane 0 takes 40 new flows of bank 2 whose slot member is uplink 0, one a
 // cycle, so each starts on its remap path and the later installs are
-// dropped. Five cycles after the round the status changes and the same 40
+// dropped. Ten cycles after the round the status changes and the same 40
 // flows follow. In each variant a flow whose uplink is still up must keep
 // it, and no flow may take an uplink that came back up.
 bool test_remap_return(Env& env) {
@@ -402,10 +402,7 @@ bool test_remap_return(Env& env) {
       {"member off every path falls", up, {up & ~(1ull << 7)}, 7, false},
       {"member on a path falls and returns", up, {up & ~(1ull << 3), up}, -1, false},
   };
-  for (const Variant& variant : variants) {
-    if (bench.failed) break;
-    run_variant(bench, env, variant, 400);
-  }
+  for (const Variant& variant : variants) run_variant(bench, env, variant, 400);
   return bench.finish();
 }
 
@@ -611,7 +608,7 @@ bool test_remap_flap(Env& env) {
   };
   std::map<FlowKey, Last> last;
   int64_t decisions = 0, remaps = 0, unsettled_remaps = 0, drop_pairs = 0, remap_drop_pairs = 0;
-  int64_t kept = 0, moved = 0, moved_keep = 0;
+  int64_t kept = 0, moved = 0, moved_keep = 0, slot_returns = 0;
   auto snapshot_at = [&](int64_t c) { return c < begin ? ~0ull : snapshots[static_cast<size_t>(c - begin)]; };
   auto changed_between = [&](int64_t from, int64_t to) {
     auto it = std::upper_bound(changes.begin(), changes.end(), from);
@@ -639,6 +636,15 @@ bool test_remap_flap(Env& env) {
       const bool usable      = prev.kind != asl::kNoPath && kind != asl::kNoPath;
       const bool path_up     = ((snapshot_at(trace.t + 7) >> prev.uplink) & 1) &&
                            !fell_between(prev.uplink, prev.t + 7, trace.t + 7);
+      // A slot member that fell and came back is not standing until the
+      // lane settles, so its flows take the remap path (section 6.4).
+      if (usable && within && prev.kind == asl::kHash && kind == asl::kRemap &&
+          ((snapshot_at(trace.t + 7) >> prev.uplink) & 1)) {
+        slot_returns++;
+        bench.check(fell_between(prev.uplink, prev.t + 7, trace.t + 7),
+                    "flow left its slot member " + std::to_string(prev.uplink) +
+                        " for a remap path with the member up throughout | " + asl::describe(trace));
+      }
       if (usable && within && path_up && e.model().write_dropped(prev.t, 0) &&
           changed_between(prev.t + 7, trace.t + 7)) {
         drop_pairs++;
@@ -672,6 +678,9 @@ bool test_remap_flap(Env& env) {
          "with the path up (%lld after a remap), %lld kept the path, %lld moved (%lld of them kind keep)\n",
          static_cast<long long>(drop_pairs), static_cast<long long>(remap_drop_pairs), static_cast<long long>(kept),
          static_cast<long long>(moved), static_cast<long long>(moved_keep));
+  printf("remap_flap: %lld packets inside the gap left their slot member for a remap path after it fell and came "
+         "back\n",
+         static_cast<long long>(slot_returns));
   bench.check(drops > 0, "the model drops no write, so the plan missed its case");
   bench.check(remap_drop_pairs >= 20, "only " + std::to_string(remap_drop_pairs) +
                                           " remap flows crossed a status change after a dropped write, so the plan "
