@@ -478,6 +478,10 @@ bool test_remap_settle(Env& env) {
     const bool settled  = probe.first >= first_hash;
     const Path want     = settled ? Path{0, asl::kHash} : hash_path(h1, up, up, ~0ull, kGroupMembers);
     bench.check(one->trace.covered, "probe " + bench.text(one) + " is not covered, so the plan missed its case");
+    bench.check(one->trace.settled == settled, "probe " + bench.text(one) + ": the model has the lane " +
+                                                   (one->trace.settled ? "settled" : "not settled") + " in cycle " +
+                                                   std::to_string(probe.first + 7) + ", planned " +
+                                                   (settled ? "settled" : "not settled"));
     for (int v = 0; v < 2; v++) {
       const Path got = one->view(v == 1);
       if (v == 0 && got.kind == want.kind && got.uplink == want.uplink) (settled ? after_hash : before_remap)++;
@@ -607,7 +611,7 @@ bool test_remap_flap(Env& env) {
     uint8_t kind;
   };
   std::map<FlowKey, Last> last;
-  int64_t decisions = 0, remaps = 0, unsettled_remaps = 0, drop_pairs = 0, remap_drop_pairs = 0;
+  int64_t decisions = 0, remaps = 0, unsettled_remaps = 0, model_unsettled = 0, drop_pairs = 0, remap_drop_pairs = 0;
   int64_t kept = 0, moved = 0, moved_keep = 0, slot_returns = 0;
   auto snapshot_at = [&](int64_t c) { return c < begin ? ~0ull : snapshots[static_cast<size_t>(c - begin)]; };
   auto changed_between = [&](int64_t from, int64_t to) {
@@ -626,6 +630,7 @@ bool test_remap_flap(Env& env) {
     if (kind == asl::kRemap) {
       remaps++;
       if ((trace.snap >> trace.slot_member) & 1) unsettled_remaps++;
+      if (!trace.settled) model_unsettled++;
     }
     const FlowKey flow{0, trace.key};
     auto found = last.find(flow);
@@ -638,7 +643,7 @@ bool test_remap_flap(Env& env) {
                            !fell_between(prev.uplink, prev.t + 7, trace.t + 7);
       // A slot member that fell and came back is not standing until the
       // lane settles, so its flows take the remap path (section 6.4).
-      if (usable && within && prev.kind == asl::kHash && kind == asl::kRemap &&
+      if (usable && prev.kind == asl::kHash && kind == asl::kRemap &&
           ((snapshot_at(trace.t + 7) >> prev.uplink) & 1)) {
         slot_returns++;
         bench.check(fell_between(prev.uplink, prev.t + 7, trace.t + 7),
@@ -678,8 +683,9 @@ bool test_remap_flap(Env& env) {
          "with the path up (%lld after a remap), %lld kept the path, %lld moved (%lld of them kind keep)\n",
          static_cast<long long>(drop_pairs), static_cast<long long>(remap_drop_pairs), static_cast<long long>(kept),
          static_cast<long long>(moved), static_cast<long long>(moved_keep));
-  printf("remap_flap: %lld packets inside the gap left their slot member for a remap path after it fell and came "
-         "back\n",
+  printf("remap_flap: %lld remap decisions of lane 0 on an unsettled lane in the model\n",
+         static_cast<long long>(model_unsettled));
+  printf("remap_flap: %lld packets left their slot member for a remap path after it fell and came back\n",
          static_cast<long long>(slot_returns));
   bench.check(drops > 0, "the model drops no write, so the plan missed its case");
   bench.check(remap_drop_pairs >= 20, "only " + std::to_string(remap_drop_pairs) +
