@@ -235,6 +235,10 @@ class RemapBench {
 // One round is the 40 flows of lane 0 in 40 cycles, in the given order.
 constexpr int kFlows = 40;
 
+// Round 1 drops the writes of positions 16 to 27, and round 2 in reverse
+// order drops some of positions 4 to 11, which are flows 28 to 35.
+constexpr int kLeadFirst = 28;
+
 struct Round {
   int64_t start = 0;
   std::vector<int> order;
@@ -264,6 +268,7 @@ struct Variant {
   std::vector<uint64_t> later;  // snapshot of rounds 2, 3, ...
   int avoid_start = -1;         // a first path that no flow may take
   bool reverse_second = false;  // round 2 in reverse order
+  int lead_start = -1;          // the first path of flows 28 to 35
 };
 
 struct Tally {
@@ -283,10 +288,11 @@ void run_variant(RemapBench& bench, Env& env, const Variant& variant, uint32_t g
 
   std::vector<Key> keys;
   for (int i = 0; i < kFlows; i++)
-    keys.push_back(bench.key_where([&variant](uint32_t a, uint32_t b) {
+    keys.push_back(bench.key_where([&variant, i](uint32_t a, uint32_t b) {
       if ((a & 7) != 2 || slot_member(b) != 0) return false;
-      if (variant.avoid_start < 0) return true;
       const Path first = hash_path(b, variant.initial, variant.initial, variant.initial, kGroupMembers);
+      if (i >= kLeadFirst && i < kLeadFirst + 8 && variant.lead_start >= 0 && first.uplink != variant.lead_start)
+        return false;
       return first.uplink != variant.avoid_start;
     }));
 
@@ -378,6 +384,23 @@ void run_variant(RemapBench& bench, Env& env, const Variant& variant, uint32_t g
     bench.check(tally[1].dropped > 0, label + " round " + std::to_string(r) +
                                           ": the model drops no write of the round, so the plan missed its case");
   }
+  for (size_t r = 0; r < rounds.size(); r++) {
+    std::string positions;
+    for (int i = 0; i < kFlows; i++)
+      if (env.model().write_dropped(rounds[r].start + i, 0)) positions += " " + std::to_string(i);
+    printf("%s: %s round %zu writes dropped at positions%s\n", bench.name, label.c_str(), r + 1, positions.c_str());
+  }
+
+  // the lead flows kept round 1 and lost round 2
+  if (variant.lead_start >= 0) {
+    int stale = 0;
+    for (int f = kLeadFirst; f < kLeadFirst + 8; f++)
+      stale += !env.model().write_dropped(rounds[0].cycle[f], 0) && env.model().write_dropped(rounds[1].cycle[f], 0);
+    printf("%s: %s, %d of the 8 flows first on uplink %d kept their round 1 install and lost their round 2 one\n",
+           bench.name, label.c_str(), stale, variant.lead_start);
+    bench.check(stale > 0, label + ": no flow kept its round 1 install and lost its round 2 one in the model, so the "
+                                   "plan missed its case");
+  }
   const uint32_t drops = env.model().counter(asl::kCntWbDrop) - drops_before;
   printf("%s: %s WB_DROP +%u in the model\n", bench.name, label.c_str(), drops);
   env.uplink_up = ~0ull;
@@ -407,15 +430,16 @@ bool test_remap_return(Env& env) {
 }
 
 // -------------------------------------------------------------- remap_back
-// As the last case of remap_return, with the second round in reverse order:
-// the flows that installed uplink 3 in round 1 now send late, so their
-// move to uplink 4 is dropped, and uplink 3 returns before round 3. Each
-// flow must keep its round 2 uplink in round 3 (sections 5.5 and 5.11).
+// As the last case of remap_return, with flows 28 to 35 on uplink 3 and
+// the second round in reverse order: those flows install uplink 3 in round
+// 1 and send early in round 2, where their move to uplink 4 is dropped,
+// and uplink 3 returns before round 3. Each flow must keep its round 2
+// uplink in round 3 (sections 5.5 and 5.11).
 bool test_remap_back(Env& env) {
   RemapBench bench(env, "remap_back");
   env.watchdog = 200000;
   const uint64_t up = ~1ull;
-  run_variant(bench, env, {"member on a path falls and returns", up, {up & ~(1ull << 3), up}, -1, true}, 400);
+  run_variant(bench, env, {"member on a path falls and returns", up, {up & ~(1ull << 3), up}, -1, true, 3}, 400);
   return bench.finish();
 }
 
