@@ -235,8 +235,9 @@ class RemapBench {
 // One round is the 40 flows of lane 0 in 40 cycles, in the given order.
 constexpr int kFlows = 40;
 
-// Round 1 drops the writes of positions 16 to 27, and round 2 in reverse
-// order drops some of positions 4 to 11, which are flows 28 to 35.
+// Round 1 drops the writes at positions 16 to 27 and round 2, in reverse
+// order, those at positions 8 to 11 and 20 to 23. Flows 28 to 31 therefore
+// keep their round 1 install and lose their round 2 one.
 constexpr int kLeadFirst = 28;
 
 struct Round {
@@ -246,7 +247,7 @@ struct Round {
   uint64_t snapshot = 0;       // S of every descriptor of the round
 };
 
-Round plan_round(RemapBench& bench, int64_t start, bool reverse, uint64_t snapshot) {
+Round plan_round(int64_t start, bool reverse, uint64_t snapshot) {
   Round round;
   round.start    = start;
   round.snapshot = snapshot;
@@ -296,13 +297,13 @@ void run_variant(RemapBench& bench, Env& env, const Variant& variant, uint32_t g
       return first.uplink != variant.avoid_start;
     }));
 
-  // rounds 60 cycles apart, each status step 5 cycles after a round
+  // rounds 60 cycles apart
   std::vector<Round> rounds;
   int64_t start = bench.next_cycle();
-  rounds.push_back(plan_round(bench, start, false, variant.initial));
+  rounds.push_back(plan_round(start, false, variant.initial));
   for (size_t r = 0; r < variant.later.size(); r++) {
     start += 60;
-    rounds.push_back(plan_round(bench, start, r == 0 && variant.reverse_second, variant.later[r]));
+    rounds.push_back(plan_round(start, r == 0 && variant.reverse_second, variant.later[r]));
   }
   for (const Round& round : rounds) send_round(bench, round, keys);
   for (size_t r = 1; r < rounds.size(); r++) {
@@ -340,6 +341,9 @@ void run_variant(RemapBench& bench, Env& env, const Variant& variant, uint32_t g
       const bool lost   = env.model().write_dropped(rounds[r - 1].cycle[f], 0);
       const uint32_t h1 = bench.h1(keys[f]);
       const Path path   = hash_path(h1, variant.initial, standing, live, kGroupMembers);
+      bench.check(!now->trace.settled, label + " round " + std::to_string(r + 1) + " flow " + std::to_string(f) +
+                                           ": " + bench.text(now) + ", the model has the lane settled, so the plan "
+                                           "missed its case");
       for (int v = 0; v < 2; v++) {
         Tally& t          = tally[v];
         const Path prev   = before->view(v == 1);
