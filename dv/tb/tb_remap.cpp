@@ -461,7 +461,6 @@ bool test_remap_settle(Env& env) {
   const uint64_t up  = ~1ull;
   const Variant variant{"slot member returns", up, {~0ull}, -1, false};
   run_variant(bench, env, variant, gap);
-  if (bench.failed) return bench.finish();
 
   // last drop of lane 0, from the model's write buffer
   int64_t last_drop = -1;
