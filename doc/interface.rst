@@ -826,14 +826,17 @@ hold:
 * it is not *dependent*, which means that no tracked descriptor of the same
   lane with the same index was in any of the cycles t-8 to t-1;
 * its class is start and the entry is not contended, where the class is taken
-  from section 5.3 without the group member check;
+  from section 5.3 without the group member check and with the snapshot S
+  in place of the standing set V;
 * it is covered and its index is not marked in cycle t+3 (section 5.11).
 
 A dependent descriptor is still classified exactly (section 5.2), but it
 never requests a tile, so when it starts it takes the hash path. The member
 check is left out of the request because the member word is read in the same
 cycle, so a request can come from a descriptor that ends as a collision, and
-its tile result is then unused.
+its tile result is then unused. The standing set is not known in cycle t+8
+either, so a descriptor whose entry's path is up but not standing ends as a
+start without a request and takes the hash path.
 
 The congestion choice applies to a start when its request was granted. Two
 tiles serve the four lanes. The requests of cycle t+8 are arbitrated in cycle
@@ -861,10 +864,13 @@ the scrub or the table contents.
 8.2 Tile choice
 ---------------
 
-For a granted descriptor with destination leaf D, group g and live vector L
-the tile forms, for every uplink m in L, v[m] = max(local[m], remote[D][m]).
-The tied set M holds the uplinks of L with the smallest v. When L is empty the
-tile finds nothing.
+For a granted descriptor with destination leaf D, group g and standing set V
+(section 6.3) the tile forms, for every uplink m in V, v[m] = max(local[m],
+remote[D][m]). The tied set M holds the uplinks of V with the smallest v.
+When V is empty the tile finds nothing. V is the live vector L in a settled
+lane. On an unsettled lane it leaves out members that came back up since the
+lane last settled, so that every path a descriptor takes is one that a later
+hit keeps while it stays up.
 
 Each tile keeps a tie pointer P[g] of 6 bits and a run count C[g] of 4 bits
 for every group g. Both are 0 after reset, and a flush, a commit or a
@@ -878,9 +884,9 @@ changes, with the weight w[u] of the descriptor's weight vector (section
 * when C' >= w[u], P[g] becomes (u + 1) mod 64 and C[g] becomes 0;
 * otherwise P[g] becomes u and C[g] becomes C'.
 
-A choice with a single uplink in M, and a descriptor whose L is empty, leave
+A choice with a single uplink in M, and a descriptor whose V is empty, leave
 P[g] and C[g] as they are. A descriptor of an uncommitted group still
-requests a tile (section 8.1), but its L is formed from members that are not
+requests a tile (section 8.1), but its V is formed from members that are not
 defined, so P[g] and C[g] are free after its choice. Each tile makes its
 choices in the order of its grants, and each choice sees the state left by
 every earlier grant of the same tile, a grant in the cycle before included.

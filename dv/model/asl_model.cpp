@@ -612,7 +612,9 @@ void Model::classify_descriptors(int64_t t) {
       trace.cls = kClassCollision;
     else
       trace.cls = kClassStart;
-    uint8_t unchecked = (fresh && tag_eq) ? (up ? kClassHit : kClassStart)
+    // the request is judged on the snapshot, before the standing set is known
+    const bool snap_up  = (trace.snap >> entry.path) & 1;
+    uint8_t unchecked = (fresh && tag_eq) ? (snap_up ? kClassHit : kClassStart)
                         : (held && !tag_eq) ? kClassCollision
                                             : kClassStart;
 
@@ -732,11 +734,13 @@ void Model::finish_descriptors(int64_t t) {
     if (live != 0) remap_member(live, trace.h1, flight.weight, &trace.total_weight, &trace.dividend_k);
     if (base != 0) remap_member(base, trace.h1, flight.weight, &trace.base_weight, &trace.base_k);
 
-    // tile choice, whether or not the class uses it
+    // tile choice over the standing set, whether or not the class uses it
+    // (section 8.2)
+    const uint64_t stand_set = standing ? standing : live;
     bool found  = false;
     uint8_t choice = 0;
     if (trace.granted && live != 0) {
-      choice = tile_choose(trace.tile, live, flight);
+      choice = tile_choose(trace.tile, stand_set, flight);
       found  = true;
     }
 

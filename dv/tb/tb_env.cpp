@@ -328,8 +328,11 @@ void Env::check_decision_invariants(int lane, int64_t t, uint8_t uplink, uint8_t
       stats_.flow_pairs++;
     }
 
-    // member loss, scoped to flows on their slot member
+    // member loss, scoped to flows on their slot member. A slot member that
+    // went down and came back may no longer stand on an unsettled lane
+    // (section 6.4), so its flows may take the remap path.
     if (usable && !init_between && !commit_between && prev.kind == asl::kHash &&
+        !uplink_down_between(prev.uplink, prev.t + 7, t + 7) &&
         (kind == asl::kHash || kind == asl::kRemap) && ((snapshot_at(t + 7) >> prev.uplink) & 1) &&
         (kind != asl::kHash || uplink != prev.uplink))
       fail("member loss: flow on live slot member " + std::to_string(prev.uplink) +

@@ -193,7 +193,12 @@ module asl_chg_lane (
   wire [ASL_UPLINK_W-1:0] chg_member_s9 =
       !chg_ok_s9 ? {ASL_UPLINK_W{1'b0}} : chg_hit_s9 ? chg_buf_member_s9 : chg_rep_member_s9;
 
-  // ---------------------------------------------------------------- s10 live vector
+  // ---------------------------------------------------------------- s10 standing set
+  // chg_live_s10 carries the standing set, the members that stood since the
+  // lane last settled, or the live members when none did. The tiles choose
+  // from it, so no new path goes to a member that a later hit would not keep.
+  wire [ASL_UPLINKS-1:0] chg_stand_mask_s9 = chg_stand_s9 & chg_mask_s9;
+
   reg [ASL_UPLINKS-1:0] chg_base_s10;
   reg [ASL_UPLINKS-1:0] chg_stand_s10;
   reg [ASL_UPLINKS-1:0] chg_mask_s10;
@@ -207,9 +212,9 @@ module asl_chg_lane (
   end
 
   always @(posedge clk) begin
-    chg_live_s10   <= chg_snap_s9 & chg_mask_s9;
+    chg_live_s10   <= |chg_stand_mask_s9 ? chg_stand_mask_s9 : chg_snap_s9 & chg_mask_s9;
     chg_base_s10   <= chg_base_s9 & chg_mask_s9;
-    chg_stand_s10  <= chg_stand_s9 & chg_mask_s9;
+    chg_stand_s10  <= chg_stand_mask_s9;
     chg_mask_s10   <= chg_mask_s9;
     chg_member_s10 <= chg_member_s9;
     chg_div_s10    <= chg_div_s9;
@@ -238,10 +243,6 @@ module asl_chg_lane (
   reg [ASL_UPLINKS-1:0] chg_base_s12;
   reg [ASL_UPLINKS-1:0] chg_base_s13;
   reg [ASL_UPLINKS-1:0] chg_base_s14;
-  reg [ASL_UPLINKS-1:0] chg_stand_s11;
-  reg [ASL_UPLINKS-1:0] chg_stand_s12;
-  reg [ASL_UPLINKS-1:0] chg_stand_s13;
-  reg [ASL_UPLINKS-1:0] chg_stand_s14;
   reg [ASL_UPLINKS-1:0] chg_mask_s11;
   reg [ASL_UPLINKS-1:0] chg_mask_s12;
   reg [ASL_UPLINKS-1:0] chg_mask_s13;
@@ -254,19 +255,16 @@ module asl_chg_lane (
   reg [3:0] chg_ok_pipe;
   reg [3:0] chg_slive_pipe;
   reg [3:0] chg_any_live_pipe;
-  reg [3:0] chg_any_stand_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chg_ok_pipe        <= 4'd0;
       chg_slive_pipe     <= 4'd0;
       chg_any_live_pipe  <= 4'd0;
-      chg_any_stand_pipe <= 4'd0;
     end else begin
       chg_ok_pipe        <= {chg_ok_pipe[2:0], chg_ok_s10};
       chg_slive_pipe     <= {chg_slive_pipe[2:0], chg_stand_s10[chg_member_s10]};
       chg_any_live_pipe  <= {chg_any_live_pipe[2:0], |chg_live_s10};
-      chg_any_stand_pipe <= {chg_any_stand_pipe[2:0], |chg_stand_s10};
     end
   end
 
@@ -279,10 +277,6 @@ module asl_chg_lane (
     chg_base_s12   <= chg_base_s11;
     chg_base_s13   <= chg_base_s12;
     chg_base_s14   <= chg_base_s13;
-    chg_stand_s11  <= chg_stand_s10;
-    chg_stand_s12  <= chg_stand_s11;
-    chg_stand_s13  <= chg_stand_s12;
-    chg_stand_s14  <= chg_stand_s13;
     chg_mask_s11   <= chg_mask_s10;
     chg_mask_s12   <= chg_mask_s11;
     chg_mask_s13   <= chg_mask_s12;
@@ -328,7 +322,6 @@ module asl_chg_lane (
   wire chg_ok_s14 = chg_ok_pipe[3];
   wire chg_slive_s14 = chg_slive_pipe[3];
   wire chg_any_live_s14 = chg_any_live_pipe[3];
-  wire chg_any_stand_s14 = chg_any_stand_pipe[3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,7 +345,7 @@ module asl_chg_lane (
 
   always @(posedge clk) begin
     chg_mask_s15 <= chg_mask_s14;
-    chg_walk_s15 <= chg_any_stand_s14 ? chg_stand_s14 : chg_live_s14;
+    chg_walk_s15 <= chg_live_s14;
   end
 
 endmodule
