@@ -953,11 +953,17 @@ the design before the fix.
        come again. 12 installs are dropped and 9 flows whose first uplink
        stayed up take another remap member.
      - high
-     - Not fixed. A flow whose install is dropped has no entry, and its
-       remap path divides by the live members, so it follows any change of
-       them. Section 5.11 of the specification lists the case.
-     - ``top_remap_drop`` (both builds with flowlets), which fails and is
-       a known failure
+     - Each lane keeps a base and a standing vector. They follow the
+       status only while the lane is settled, that is, no mark in the last
+       8 cycles and no uncovered descriptor in the 17 cycles before the
+       snapshot. Otherwise the remap divides over the base and walks up to
+       the first member that has stood since the lane settled, and a
+       member that returns is not used (sections 5.11, 6.3 and 6.4 of the
+       specification).
+     - ``top_remap_drop``, ``top_remap_return`` (slot member and other
+       members returning and falling), ``top_remap_settle`` (the settle
+       point), ``top_remap_flap`` (all with both builds with flowlets),
+       ``chg_base``, ``lane_walk``, ``formal-walk``
    * - K7
      - GAP 400. Flow X is idle for 1,200 quanta, then a burst of new flows
        of another bank drops writes at X's mark, and X's packet 1,300
@@ -992,3 +998,14 @@ the design before the fix.
      - A move is excused that way only when no entry holds the previous
        decision: it was not tracked or was a collision.
      - the reorder check of every top-level test, ``top_remap_drop``
+   * - K10
+     - As K6, with the flows stored on uplink 3 first. Uplink 3 falls, the
+       flows' remap starts to uplink 4 are dropped, uplink 3 returns, and
+       the next packets find their first entries fresh on uplink 3 and move
+       back to it.
+     - high
+     - A flowlet entry is kept only while its path is in the standing set,
+       so an entry whose path fell and came back on an unsettled lane is a
+       start, which takes the same remap path again (sections 5.3 and 6.4
+       of the specification).
+     - ``top_remap_back``, ``top_remap_flap`` (both builds with flowlets)

@@ -213,11 +213,12 @@ synth`` followed by ``make timing-quick`` at the slow corner, with placement
 parasitics and an ideal clock. Each column names the commit of its RTL,
 constraints and reports. Commit 706d229 holds every repair of section 10 of
 the design review but the flowlet store's, and a9a922d holds all of them.
-Commit 24d0a3b holds the RTL of this tree apart from ``asl_lane`` and the
-flowlet store, which this tree changes by the run times of the drop marks,
-the fallback's age limits, a sweeper that clears marked rows and the class
-rule without a timestamp lag. No block run has been made of this tree's
-RTL.
+Commit 24d0a3b holds the RTL of this tree apart from ``asl_lane``,
+``asl_chg_lane`` and the flowlet store, which this tree changes by the run
+times of the drop marks, the fallback's age limits, a sweeper that clears
+marked rows, the class rule without a timestamp lag, and the base and
+standing vectors of each lane with its settled flag and remap walk. No
+block run has been made of this tree's RTL.
 
 =====================================  ====================  ======================  ======================
 Figure                                 706d229               a9a922d                 24d0a3b
@@ -561,7 +562,10 @@ counts as signed off only with the recovery and removal record of both
 corners. The runs in the two tables below were made with ``rst_n`` under
 the input delays of its port budget (section 2.3), on the RTL of this tree,
 apart from ``asl_flt``, which was laid out from the RTL of 24d0a3b (section
-1.3) and has not been laid out with this tree's RTL.
+1.3) and has no routed layout of this tree's RTL (section 2.7), and the
+``asl_chg_lane`` parent, whose run of section 2.6 is of the RTL at 8f3d541,
+before the base and standing vectors of each lane. ``asl_lane`` was laid
+out at 84af4a5, whose lane is that of this tree.
 ``syn/pnr_table.py`` printed each of them as current when it was made. Their size, routing
 and run figures are given in the table below.
 
@@ -571,7 +575,7 @@ Unit                      Cells   Macros  Area um2  Routed nets  Unrouted  DRC  
 ``asl_hash``              13,024  0       2,061.9   13,554       0         0    0:29           4.4      ``make pnr-hash``
 ``asl_fbrx``              925     0       110.9     1,047        0         0    0:11           1.2      ``make pnr-fbrx``
 ``asl_age``               2,456   0       317.4     2,519        0         0    0:10           1.4      ``make pnr-age``
-``asl_lane``              10,473  0       1,413.1   11,041       0         0    0:33           3.1      ``make pnr-lane``
+``asl_lane``              10,976  0       1,461.8   11,548       0         0    0:18           5.4      ``make pnr-lane``
 ``asl_csr``               25,710  0       3,106.0   26,124       0         0    0:55           7.8      ``make pnr-csr``
 ``asl_flt``               34,399  8       31,447.0  34,673       0         0    2:18           18.8     ``make pnr-flt``
 ``asl_fbtx_pick``         6,578   0       704.0     6,653        0         0    0:14           1.8      ``make pnr-fbtx_pick``
@@ -597,7 +601,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_hash``              245.8     0.0     43.4     327.0     0.0     0.6      1361.6       66.9        1634.0       16.7        3.99   met
 ``asl_fbrx``              255.6     0.0     29.0     334.7     0.0     12.5     1733.6       58.0        1811.8       15.9        0.10   met
 ``asl_age``               39.9      0.0     50.0     303.7     0.0     6.0      1566.3       60.6        1735.8       21.1        0.53   met
-``asl_lane``              134.6     0.0     31.1     271.9     0.0     1.6      1551.5       49.0        1733.5       14.5        1.84   met
+``asl_lane``              154.2     0.0     31.0     289.1     0.0     2.3      1563.9       64.6        1733.7       21.0        1.84   met
 ``asl_csr``               84.2      0.0     42.8     262.4     0.0     4.0      1104.6       98.9        1470.5       28.6        3.77   met
 ``asl_flt``               91.6      0.0     -9.3     307.6     0.0     -36.9    1257.8       84.2        1561.8       19.8        11.48  not met
 ``asl_fbtx_pick``         227.0     0.0     88.3     1364.0    0.0     16.6     none         none        none         none        0.38   met
@@ -758,10 +762,27 @@ Bank 1 less the register mean      -107.1          -82.3           24.8
 The layout of the block is not complete for this tree. The units, parts and
 parents below have no signed-off layout.
 
-``asl_flt`` has not been laid out with this tree's RTL, which adds the run
-times of the drop marks (3,072 flops a lane in ``asl_flt_mark``). Its layout
-of section 2.6 is of the RTL of 24d0a3b, and a new run needs about 19 GB
-with no other large run beside it.
+``asl_flt`` has no routed layout of this tree's RTL, which adds the run
+times of the drop marks (3,072 flops a lane in ``asl_flt_mark``) and the
+settled flag. Its layout of section 2.6 is of the RTL of 24d0a3b. The run of
+this RTL (``make pnr-flt`` at ed7c00c, whose ``asl_flt`` is that of this
+tree) reached detailed routing twice and was stopped there both times for
+memory. At four threads the router grew from 5.7 to 17.2 GB within three
+minutes of its first pass, and the first attempt was killed by the kernel
+at 18.2 GB beside test builds. The second, alone, reached 22.4 GB in its
+second pass with 11,843 violations left, and was stopped to leave memory
+for the tests. Its best figures are those after global routing, on
+estimated parasitics: 90.7 ps of WC setup slack (TNS 0), 4.6 ps of BC hold
+slack, 41.3 ps of removal slack at BC and 1,120.0 ps of recovery slack at
+WC. The earlier routing of the RTL of 24d0a3b peaked at 18.8 GB at two
+threads, so a third run needs two threads and no other job on the
+machine.
+
+The ``asl_chg_lane`` parent of section 2.6 is of the RTL at 8f3d541. This
+tree adds the base and standing vectors of each lane (128 flops and their
+pipeline to s14) and the select of the standing set in s9, between the
+member macros and the tiles, and the parent has not been laid out with
+them.
 
 The layouts of the last table of section 2.6 were not made again since the
 reset is timed. ``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and

@@ -829,11 +829,45 @@ remap_drop             full, hash_flowlet   GAP 400, CONG_EN set, group 0 with m
                                             falls in cycle t+45 and the same 40 flows
                                             follow from t+60. No flow whose first
                                             uplink stayed up may move, by the test's
-                                            own count and by the reorder check. It
-                                            fails in both builds, because a dropped
-                                            install of a remap path lets the flow
-                                            move (section 5.11), and is listed in
-                                            dv/known_failures.txt
+                                            own count and by the reorder check
+                                            (K6)
+remap_return           full, hash_flowlet   remap_drop with four changes between the
+                                            rounds: uplink 0, the flows' slot
+                                            member, comes back up; uplink 5, down
+                                            from the start, comes back up; uplink
+                                            7 falls; uplink 3, which carries flows,
+                                            falls and returns. No flow may move but
+                                            those on uplink 3, which must stay on
+                                            uplink 4, and no flow may go back to a
+                                            member that returned while the lane is
+                                            unsettled. Each decision is also checked
+                                            against the hash path of section 6.3
+                                            computed in the test (K6)
+remap_back             full, hash_flowlet   the flows are stored on uplink 3 first,
+                                            uplink 3 falls, their remap starts to
+                                            uplink 4 are dropped and uplink 3
+                                            returns. Their next packets must stay on
+                                            uplink 4, because the old entries'
+                                            path no longer stands (K10)
+remap_settle           full, hash_flowlet   after a remap_drop round the lane idles
+                                            until its marks have rolled out, and
+                                            probes two cycles apart take new flows
+                                            whose slot member is uplink 0, which
+                                            came back during the round. Probes up
+                                            to the settle cycle must take the remap
+                                            path and later ones kind hash on uplink
+                                            0, at the cycle that the model gives
+remap_flap             full, hash_flowlet   40,000 cycles of new and continuing
+                                            flows crowded on one or two flowlet
+                                            banks of lane 0, light traffic on the
+                                            other lanes, and the members of group 0
+                                            falling and returning several times a
+                                            thousand cycles (uplinks 6 and 7 stay
+                                            up). Every decision against the model
+                                            and the reorder check, with counts of
+                                            unsettled remaps and of flows kept
+                                            across status changes after a dropped
+                                            write (K6, K10)
 commit_line_rate       full                 48 commits, mostly of a third group and
                                             some of the two alternating groups,
                                             while lane 0 alternates two groups with
@@ -1104,7 +1138,22 @@ chg_wsel                asl_chg_wsum,   the weight sums, modulo and weighted
                                         computed in the test
 chg_tables              asl_chg         group tables, window accesses, commits
                                         and the hash path against a model, with
-                                        reads racing a commit
+                                        reads racing a commit, on a lane that is
+                                        settled in every cycle
+chg_base                asl_chg_lane    400,000 cycles of descriptors served from
+                                        the commit buffer with a free snapshot,
+                                        settled flag and weights: kind, remap
+                                        start, standing set and mask at s15
+                                        against sections 6.3 and 6.4 computed in
+                                        the test, with every remap case (start
+                                        down, walked, wrapped, BM empty, UM
+                                        empty), and later packets of a flow
+                                        checked to keep their path while no
+                                        cycle between was settled (K6)
+lane_walk               asl_lane_walk   every start against 12.8 million vectors
+                                        (empty, one bit, all ones, bits only
+                                        below or above the start), against the
+                                        first uplink at or above the start
 csr                     asl_csr         registers, APB responses, commands, busy
                                         refusals, counters and ``irq`` against a
                                         register model in the full build
@@ -1268,6 +1317,12 @@ formal-lane_gap     asl_lane alone, with the store contract that   unbounded pro
                     run time, the tile request, the events, the    that must fail
                     decision and the write, a hit writing when
                     its quantum changed (AG1, K7, K8)
+formal-walk         two walks of asl_lane_walk at 64 uplinks with   unbounded proof
+                    one free start: the result is in V when V is   (stateless, depth
+                    not empty, no uplink of V lies between the     1), and two
+                    start and the result, and a walk over a        negative controls
+                    subset of V that still holds the first walk's  that must fail
+                    result gives the same result (K6)
 formal-pend         at 1 bank of two leaves, with no init and no   bounded, 16
                     arrivals, a skew result's pending bit is       cycles from
                     written 0 only by the pointer write of the     reset

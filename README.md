@@ -28,7 +28,7 @@ Verilog-2005 for the ASAP7 flow at 320 MHz.
 ## Features
 
 - Four lanes, one decision per lane per cycle, fixed 16-cycle latency, no stall and no drop.
-- 16K flowlet entries per lane in eight 2048x39 single-port banks, with a write buffer, in-flight forwarding and a sweeper that keeps timestamps from wrapping. Packets of one lane behave as if processed one at a time. A start takes the congestion choice only when the write buffer is sure to take its write, and a dropped write marks its index with the time of its run of drops, so a flow keeps the path of its stored entry through writes that the banks cannot take, with the exceptions listed in section 5.11 of the specification.
+- 16K flowlet entries per lane in eight 2048x39 single-port banks, with a write buffer, in-flight forwarding and a sweeper that keeps timestamps from wrapping. Packets of one lane behave as if processed one at a time. A start takes the congestion choice only when the write buffer is sure to take its write, and a dropped write marks its index with the time of its run of drops, so a flow keeps the path of its stored entry through writes that the banks cannot take. A lane with dropped writes is not settled, and until it settles its hash paths and tile choices keep to a base of the uplink status taken when it last was, walking past members that have fallen since, so a flow whose install was dropped keeps its path when other members fall or return. The exceptions are listed in section 5.11 of the specification.
 - Programmable gap (1 to 3072 quanta) and quantum (64 ns to 4.096 us).
 - 256 groups of 256 slots, atomic per-group commit from a shadow copy, and a weighted live member select for slots whose member is down.
 - A weight of 1 to 15 for each uplink (WEIGHT0..7), taken by each descriptor with its status snapshot. The remap of a down slot member divides by the total weight of the live members, and the tiles share ties by weight with a pointer and run count for each group.
@@ -44,7 +44,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries the repairs of the built design in `doc/design_review.rst` section 10, among them a registered reset stage for each unit, since the release of the reset is now timed in every run, and drop marks that hold the time of their run of drops. A dropped install of a remap path still lets its flow move when another member of the group changes state, T3 misses its write target at steady state (0.2886 flowlet writes a packet against 0.25), `make timing-quick` misses setup on data paths between units, and `asl_flt` has not been laid out with this RTL. T5, the adaptive gap's traffic figure, meets both its targets (0.0123% out-of-order deliveries against 0.1%, max/mean 1.021 against 1.15). T2W, the weighted traffic figure, misses its target (1.187 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
+This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries the repairs of the built design in `doc/design_review.rst` section 10, among them a registered reset stage for each unit, since the release of the reset is now timed in every run, and drop marks that hold the time of their run of drops. A flow whose install of a remap path is dropped now keeps its path when other members of its group fall or return (base and standing vectors of each lane). T3 misses its write target at steady state (0.2886 flowlet writes a packet against 0.25), `make timing-quick` misses setup on data paths between units and has not been run on this RTL, and `asl_flt` and the `asl_chg_lane` parent have no signed-off layout of this RTL. T5, the adaptive gap's traffic figure, meets both its targets (0.0147% out-of-order deliveries against 0.1%, max/mean 1.023 against 1.15). T2W, the weighted traffic figure, misses its target (1.213 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -85,7 +85,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store with the run times of their drops, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, and a registered reset stage for each unit). "The 24d0a3b netlist" is the `make synth` netlist of the RTL at commit 24d0a3b (702,641 cells, 366,480 um2, 285 RAM macros), which differs from this tree's RTL only in `asl_lane` and the flowlet store: it has the drop marks without run times, a fallback that ignores the age, a sweeper that leaves marked rows, and a class rule that let a stored timestamp lag its flow by one quantum. No netlist of this tree's RTL has been made. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store with the run times of their drops, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, a registered reset stage for each unit, and the base and standing vectors of each lane with the walk of the remap path). "The 24d0a3b netlist" is the `make synth` netlist of the RTL at commit 24d0a3b (702,641 cells, 366,480 um2, 285 RAM macros), which differs from this tree's RTL only in `asl_lane`, `asl_chg_lane` and the flowlet store: it has no base or standing vectors, it has the drop marks without run times, a fallback that ignores the age, a sweeper that leaves marked rows, and a class rule that let a stored timestamp lag its flow by one quantum. No netlist of this tree's RTL has been made. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -111,7 +111,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 2,174 lines, 816 of 817 branches (99.9%), 7 exclusions with reasons; the branch left is the implicit else at line 213 of `asl_ctb_queue.v` | RTL | `make coverage` |
-| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 79 rows, 74 killed, 2 waived with reasons, 3 proved equivalent; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; the eight rows on `asl_lane` and the flowlet store (M06, M08, M12, M13, M16, M18, M20 and M87) killed on this RTL; M32, M79, M75, M88 and M89 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, the delayed clear of IRQ_STATUS bits 11 to 13, and the two lines of the timestamp lag of `asl_lane`) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59` for the equivalent rows) | RTL | `make mutants` |
+| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 89 rows, 84 killed, 2 waived with reasons, 3 proved equivalent; the ten rows on the settled flag, the base and standing vectors, the standing set, the walk and the hit test (M90 to M99) killed; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; the eight rows on `asl_lane` and the flowlet store (M06, M08, M12, M13, M16, M18, M20 and M87) killed on this RTL; M32, M79, M75, M88 and M89 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, the delayed clear of IRQ_STATUS bits 11 to 13, and the two lines of the timestamp lag of `asl_lane`) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59` for the equivalent rows) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded) for GAP 1 to 2030 with no dropped write, the class of each view by the rule of section 5.3; GAP 2031 to 3072 not proved (see known issues), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
@@ -119,7 +119,12 @@ Each figure was measured by the make target in its row, on the design named in i
 | An entry visited just under the clear age early in one pass and late in the next, both passes within the limit, 64 ns quanta, GAP 1000 | cleared before its timestamp wraps | met, the flow's next packet starts, and an entry past the clear age is cleared while its index is marked | RTL, builds with flowlets | `make test-top_sweep_wrap_pass_full test-top_sweep_wrap_pass_hash_flowlet` |
 | An idle entry whose mark is set by other flows' dropped writes: GAP 400 with the flow back 1,300 quanta after its last packet, and GAP 1000 with the mark held past the wrap | the flow starts a flowlet, and its entry is cleared before the wrap | met, kind hash after a 66-flow burst on another bank that dropped the writes of its mark; entry cleared by age 4,090 and SWEEP_OVR 0 with three bursts | RTL, builds with flowlets | `make test-top_mark_idle_full test-top_mark_wrap_full` (and `_hash_flowlet`) |
 | Class rule at the gap's edge: a flow back almost G + 2 quanta after its start at GAP 1 and GAP 4, and hits one quantum apart | a start, kind hash; every hit in a new quantum writes | met, 24 of 24 starts at each gap, FLT_WRITES up by 48 for 24 starts and 24 hits | RTL, builds with flowlets | `make test-top_gap_rule_full test-top_gap_rule_hash_flowlet` |
-| A flow whose install of a remap path is dropped, when another member of the group falls: 40 new flows on slots of a down member, uplink 6 down five cycles later, the same flows again | every flow whose first uplink stays up keeps it | missed, 9 of 33 flows moved (9 of 32 in the build without congestion), see known issues | RTL, builds with flowlets | `make test-top_remap_drop_full test-top_remap_drop_hash_flowlet` |
+| A flow whose install of a remap path is dropped, when another member of the group falls: 40 new flows on slots of a down member, uplink 6 down five cycles later, the same flows again | every flow whose first uplink stays up keeps it | met, 0 of 33 flows moved with 12 installs dropped (0 of 32 in the build without congestion) | RTL, builds with flowlets | `make test-top_remap_drop_full test-top_remap_drop_hash_flowlet` |
+| The same with the slot member returning, a member off every path returning, a member falling, and a member on a path falling and returning; and with the flows first stored on a member that falls and returns while their remap installs are dropped | no flow moves but those whose path fell, none back to a member that returned while the lane is unsettled | met, 0 moved in every variant, both builds with flowlets; 4 flows kept uplink 4 whose round 1 entries on uplink 3 were still fresh | RTL, builds with flowlets | `make test-top_remap_return_full test-top_remap_back_full` (and `_hash_flowlet`) |
+| The lane settles after its marks roll out: probes of new flows whose slot member came back | remap path before the settle cycle, the slot member after it, as the model | met, settled in cycle 26,695, 20 probes before on their remap path and 21 after on uplink 0 (kind hash) | RTL, builds with flowlets | `make test-top_remap_settle_full test-top_remap_settle_hash_flowlet` |
+| Traffic crowded on one or two flowlet banks with the members of group 0 falling and returning, 40,000 cycles | every decision as the model, reorder check | met, 188 status changes, 1,322 writes dropped, 279 packets after a dropped write of their flow across a status change all kept their path (278 of 278 without congestion) | RTL, builds with flowlets | `make test-top_remap_flap_full test-top_remap_flap_hash_flowlet` |
+| Lane hash path with the base and standing vectors, and the remap walk | as sections 6.3 and 6.4 | met, 339,666 descriptors of `asl_chg_lane` and 12,817,528 walks, no error | RTL | `make test-chg_base test-lane_walk` |
+| Remap walk: result in the standing set and first at or above the start, and the same result over a subset that still holds it | proved | proved (stateless, every input), two negative controls fail; the select chain's equal result for equal inputs is not proved | RTL | `make formal-walk` |
 | Lane class rule with two gaps (hit within G, collision within GAP), the hit write when the quantum changed, and the fallback limits of section 5.11 with a free mark and run time, against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
 | Lane with its replicas in two banks, against the lane before the split | proved equal | proved (Yosys equivalence, RAM wrapper and unchanged submodules as black boxes); a copy with the bank select inverted fails | RTL before the weighted remap (39e0cb8 against d856c1a) | `make equiv-chg_lane` |
 | Write buffer against its revision before the drain picks were made with and without the pushed entry | proved equal | proved by k-induction (unbounded), every output and register; a copy with one pick's push select inverted fails | RTL | `make formal-wbuf_equiv` |
@@ -136,7 +141,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement, reset false-pathed | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
-| Layout runs routed, reset release timed | every net routed, no DRC violation | 16 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_dre`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank`, `asl_ctb_tol_arrival`, `asl_chg_bank` and the `asl_fbtx` and `asl_chg_lane` parents) | unit, part and parent layouts of this tree's RTL, that of `asl_flt` of the RTL at 24d0a3b | `make pnr-UNIT` |
+| Layout runs routed, reset release timed | every net routed, no DRC violation | 16 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_dre`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank`, `asl_ctb_tol_arrival`, `asl_chg_bank` and the `asl_fbtx` and `asl_chg_lane` parents) | unit, part and parent layouts of this tree's RTL, that of `asl_flt` of the RTL at 24d0a3b and that of the `asl_chg_lane` parent of the RTL at 8f3d541 | `make pnr-UNIT` |
 | Layout worst setup slack, WC, reset release timed | no negative slack at 320 MHz | 39.9 ps (`asl_age`) | the same layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC, reset release timed | no negative slack | -36.9 ps (`asl_flt`, -9.3 ps at WC), missed (see known issues); 0.6 ps worst of the other runs (`asl_hash`); the `asl_chg_lane` parent met with 3.9 ps after its post-route repair (-1.1 ps before it, `make pnr-eco-chg_lane`), and no other run needed one | the same layouts | `make pnr-UNIT` |
 | Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 1,100.0 ps (`asl_dre`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
@@ -163,7 +168,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle before an init start or before the cycle of a write that changes STAMP_SHIFT is lost without a GAP_DROP count, while one that arrives in that cycle is kept (section 12.5).
 - `make formal-lane_gap` proves the class rule for the two gaps on the lane alone at four store slots, assuming the store behaviour that `make formal-flt` proves with GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
 - `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. Every series crosses the timestamp wrap (in `lane_flt` 143 windows reach below 0 and 284 lookups find an entry written before the wrap, 32 of them held; in `lane_gap` 30 and 60, none held), but no entry grows older than 2,047 quanta after an init, so neither bench reaches the sweeper's clear. GAP stays at 40 quanta or less, and at 20 or less with an adaptive value.
-- `asl_flt` has not been laid out with this tree's RTL, which adds 3,072 flops of drop-mark run times a lane (`doc/implementation.rst` section 2.7). Its layout of the RTL at 24d0a3b misses hold by 36.9 ps at BC and 9.3 ps at WC (`make pnr-flt`), because after routing the clock pins of six of its eight RAM macros are 19 to 37 ps later than its register clock pins at BC, which the estimate after clock tree synthesis that hold repair works on does not show. The post-route repair of `make pnr-eco-flt`, which took the layout of an earlier RTL from -46.3 to -11.9 ps, has not been run on this one, and a larger hold margin at the macro pins missed by more on that earlier RTL (`doc/implementation.rst` section 2.7).
+- `asl_flt` has no routed layout of this tree's RTL, which adds 3,072 flops of drop-mark run times a lane and the settled flag. Two runs (`make pnr-flt` at ed7c00c) were stopped in detailed routing for memory, killed at 18.2 GB beside test builds and stopped by hand at 22.4 GB at four threads, and their best figures are those after global routing on estimated parasitics, 90.7 ps of WC setup and 4.6 ps of BC hold slack (`doc/implementation.rst` section 2.7). Its layout of the RTL at 24d0a3b misses hold by 36.9 ps at BC and 9.3 ps at WC (`make pnr-flt`), because after routing the clock pins of six of its eight RAM macros are 19 to 37 ps later than its register clock pins at BC, which the estimate after clock tree synthesis that hold repair works on does not show. The post-route repair of `make pnr-eco-flt`, which took the layout of an earlier RTL from -46.3 to -11.9 ps, has not been run on this one, and a larger hold margin at the macro pins missed by more on that earlier RTL (`doc/implementation.rst` section 2.7).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that writes no WEIGHT register and leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so every weight stays 1, `asl_skew` and `asl_gap` are idle apart from the decision stamps, and the power of the weighted groups and of the adaptive gap in use is not measured.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no routed layout and is not run again for release 1.2, because its three runs stopped in detailed placement, global routing and global placement around its macros. Its best figures, from the second run, are hold met after clock tree synthesis with 0.1 ps of WC setup slack and no global route (`doc/implementation.rst` section 2.7).
@@ -195,9 +200,13 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
+- The `asl_chg_lane` parent has no signed-off layout of this tree's RTL, which adds the base and standing vectors of each lane. Its layout in the tables is of the RTL at 8f3d541 (`make pnr-chg_lane pnr-eco-chg_lane`, met), and `make timing-quick` has not been run with the new select of the standing set, which lies on the path from the member macros to the tiles.
 - The layouts of `asl_sel` and `asl_gap` have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
 - T3 misses its write target at steady state with 0.2886 flowlet writes a packet against 0.25 (`make test-top_t3_full`, listed in `dv/known_failures.txt`), of which 0.2393 are descriptor writes and 0.0493 sweeper clears of ended flows. With four flows a lane in turn at full rate, the packets of a flow are 12.5 ns apart, so about one packet in five of a continuing flow finds a new 64 ns quantum and rewrites its timestamp, as the class rule requires, and every ended flow's entry is cleared once before its timestamp wraps. A class rule that lets the stored timestamp lag by one quantum meets the target (0.189 on the same workload) but keeps paths almost two quanta past the gap, against the flowlet rule.
-- A flow whose install of a remap path is dropped moves when another member of its group falls or returns (`make test-top_remap_drop_full test-top_remap_drop_hash_flowlet`, 9 of 33 and 9 of 32 flows moved, listed in `dv/known_failures.txt`), because it has no entry and its remap path divides by the live members (section 5.11 of the specification). The reorder check no longer excuses it. A repair needs the path of such a flow kept where the banks cannot take it, which is not designed.
+- A flow whose install of a remap path is dropped still moves when a WEIGHT write changes its remap start, or when every member of its group that stood at the lane's last settled cycle has fallen, because its path is then taken from the live vector (section 5.11 of the specification). Both were found by reasoning and are not tested.
+- While a lane is unsettled, a member that comes back up takes no new hash path or tile choice of that lane until the lane settles, more than twice GAP after its last dropped write, and a flow whose path fell and came back is started afresh. The effect on load balance was not measured: T2 and T5 traffic drops no write, and `make test-top_remap_flap_full` counts moves, not balance.
+- The checks of `tb_corner.cpp` and `tb_wedge.cpp` compute the hash path from the live vector, which is the rule of a settled lane only. Their tests pass, and they check nothing on an unsettled lane. The expanded remap check of `weight_random` counts settled remaps only.
+- `make formal-walk` proves the walk alone. That the select chain gives one start for equal inputs did not close in five minutes at 8 or 16 paths and is not proved, and the update of the base and standing vectors is checked by the bound assertions of `dv/sva/asl_chg_sva.sv` in simulation only.
 - The drop marks keep the path of a flow whose writes are dropped only within the limits of section 5.11: a flow whose writes are dropped until its entry passes the clear age, a run of drops longer than 4096 quanta, and a gap that falls during a run can still move a flow. An idle entry that was fresh when the run of its mark began is kept for the run's age beyond its gap. These were found by reasoning, and only the limits themselves are tested (`make test-lane_flt`).
 - A descriptor in flight when GAP falls below 2047 can find an entry cleared by the sweeper under the new clear age that its own GAP still holds (section 5.8). This was found by reasoning and is not tested.
 - `make power` was not run on the 24d0a3b netlist or on this tree's RTL, so the T3 power rows are those of the release 1.2 netlist with the earlier T3 workload, whose window followed a 3,000-cycle warm-up. The power target now runs `t3` with its warm-up of 62,912 cycles before the window.
