@@ -1117,10 +1117,11 @@ makes no remap.
 ``make gate-smoke-block`` builds the whole block netlist in Verilator and has
 not been run.
 
-On the layouts of this tree (section 2.6), the smoke test (12,000 decisions)
-and the random test (66,255 cycles, 204,608 decisions) passed on the routed
-``asl_lane``, ``asl_csr``, ``asl_flt`` and ``asl_fbtx`` parent, the parent
-with its pick parts as RTL (``make gate-smoke-UNIT gate-random-UNIT``), and
+On the layouts of section 2.6, the smoke test (12,000 decisions) and the
+random test (66,255 cycles, 204,608 decisions) passed on the routed
+``asl_lane`` (of this tree's RTL, at 84af4a5), ``asl_csr``, ``asl_flt`` (of
+the RTL at 24d0a3b) and ``asl_fbtx`` parent, the parent with its pick parts
+as RTL (``make gate-smoke-UNIT gate-random-UNIT``), and
 ``skew_random`` (155,187 cycles, 510,969 decisions) passed on the parent
 (``make gate-skew-fbtx``). The runs below are of earlier layouts.
 

@@ -149,7 +149,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,279 cycles, 64 decisions, with the three release cycles of the unit reset stages (2,278 with the two of the release 1.2 netlist) | 24d0a3b netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met, 83 cycles | synthesis (19,538 cells) and routed (25,710 cells) netlists of `asl_csr` of this tree | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 10,488 rows, 20,910 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 59 starts after an idle time above G + 1 within GAP + 1, 145 hits within G + 1, 8 collisions of another flow held by GAP + 1, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,253 pick responses (489 stamps, 30 skew reports), 11,553 arrivals (1,809 stamps, 14 skew reports), 89 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept, from unknown state through the three release cycles of the unit reset stages | 24d0a3b netlist | `make gate-block` |
-| Top-level tests on unit layout netlists of this tree | reference model checks every decision | smoke (12,000 decisions) and random tests (204,608 decisions) passed on the routed `asl_csr` and `asl_fbtx` parent (its pick parts as RTL) of this tree and the routed `asl_lane` and `asl_flt` of the RTL at 24d0a3b, and the adaptive gap random test (`skew_random`, 510,969 decisions) on the `asl_fbtx` parent | unit layouts of this tree's RTL and of 24d0a3b | `make gate-smoke-UNIT gate-random-UNIT gate-skew-fbtx` |
+| Top-level tests on unit layout netlists of this tree | reference model checks every decision | smoke (12,000 decisions) and random tests (204,608 decisions) passed on the routed `asl_csr`, `asl_lane` and `asl_fbtx` parent (its pick parts as RTL) of this tree and the routed `asl_flt` of the RTL at 24d0a3b, and the adaptive gap random test (`skew_random`, 510,969 decisions) on the `asl_fbtx` parent | unit layouts of this tree's RTL and of 24d0a3b | `make gate-smoke-UNIT gate-random-UNIT gate-skew-fbtx` |
 | Top-level tests on unit layout netlists, release 1.2 | reference model checks every decision | smoke, random and adaptive gap random test (`skew_random`, 510,516 decisions, stamps, reports and RAM faults) passed on the routed `asl_skew`, `asl_gap`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_fbtx_pick`, `asl_csr` and `asl_fbtx` parent (each after its hold repair, the parent with its pick parts as RTL); a copy of the routed `asl_gap` with bit 2 of lane 0's G held low (a deliberate test fault) failed `skew_random` at cycle 4,813, and a copy of the `asl_fbtx` parent with bit 2 of lane 0's pick stamp held low at cycle 4,513 | unit layouts of the release 1.2 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-skew-UNIT` |
 | Top-level tests on unit layout netlists | reference model checks every decision | smoke test passed on 12 unit netlists, random test on 8 of them. The weight tests (`weight_random` and `weight_ties`) passed on the routed `asl_csr`, `asl_sel` and `asl_chg_lane` parent of the release 1.1 RTL, with 411,491 decisions over 131,357 cycles on each | unit layouts, those of `asl_csr`, `asl_sel` (with its tie tables) and the `asl_chg_lane` parent (its banks as RTL) from the release 1.1 RTL, those of `asl_lane` and `asl_flt` from the release 1.0 RTL | `make gate-smoke-UNIT gate-random-UNIT gate-weight-UNIT` |
 | T3 power at 10% load, TT corner, unplaced | printed | 487 mW, of which 465 mW RAM macros (461 mW on the release 1.1 netlist) | release 1.2 netlist | `make power` |
