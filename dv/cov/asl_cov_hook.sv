@@ -31,5 +31,6 @@ bind asl_fbrx     asl_cov_hook u_asl_cov_hook ();
 bind asl_flt      asl_cov_hook u_asl_cov_hook ();
 bind asl_gap      asl_cov_hook u_asl_cov_hook ();
 bind asl_hash     asl_cov_hook u_asl_cov_hook ();
+bind asl_lane_walk asl_cov_hook u_asl_cov_hook ();
 bind asl_sel      asl_cov_hook u_asl_cov_hook ();
 bind asl_skew     asl_cov_hook u_asl_cov_hook ();
