@@ -110,7 +110,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 2,174 lines, 816 of 817 branches (99.9%), 7 exclusions with reasons; the branch left is the implicit else at line 213 of `asl_ctb_queue.v` | RTL | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 2,215 lines, 842 of 843 branches (99.9%), 7 exclusions with reasons; the branch left is the implicit else at line 213 of `asl_ctb_queue.v` | RTL | `make coverage` |
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 89 rows, 84 killed, 2 waived with reasons, 3 proved equivalent; the ten rows on the settled flag, the base and standing vectors, the standing set, the walk and the hit test (M90 to M99) killed; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; the eight rows on `asl_lane` and the flowlet store (M06, M08, M12, M13, M16, M18, M20 and M87) killed on this RTL; M32, M79, M75, M88 and M89 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, the delayed clear of IRQ_STATUS bits 11 to 13, and the two lines of the timestamp lag of `asl_lane`) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59` for the equivalent rows) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
