@@ -123,15 +123,18 @@ group contents         t        committed state (section 6.2)
 status snapshot S      t+7      ``uplink_up & ~ADMIN_DOWN``
 base B, standing U     t+7      the lane's base and standing vectors
                                 (section 6.4)
+base weights wB        t+7      the lane's base weight vector (section 6.5)
+reserve R              t+8      the lane's reserve vector (section 6.4)
 weights w              t+7      WEIGHT registers (section 6.5)
 local metrics          t+9      estimator metric vector (section 8.3)
 remote metrics         t+9      from-leaf row read (section 8.4)
 =====================  =======  ============================================
 
 The snapshot S is the only uplink status of its own cycle that the descriptor
-uses, and U is never set where S is clear. An uplink whose status bit falls in
-cycle f is therefore never chosen by a decision valid after cycle f+8. Likewise the weight vector w is the only one that the
-descriptor uses, for its remap and for the tie rule of its tile.
+uses, and every vector that it takes is used only together with S, so an
+uplink whose status bit falls in cycle f is never chosen by a decision valid
+after cycle f+8. The remap uses the base weights wB and the tie rule of the
+tile uses w, and the two are equal in a settled cycle.
 
 4 Hashes
 ========
@@ -380,14 +383,15 @@ write is cancelled in a cycle c in Write when any of these holds:
 * a tracked descriptor of the lane in cycles c-15 to c-4 has index i;
 * the tracked descriptor of cycle c-16 has index i and writes (section 5.4),
   so its push falls in cycle c;
-* a slot holds index i at the start of cycle c;
 * a slot with index i drained in a cycle from d+1 to c-1.
 
 The cancel test is made in every Write cycle, before the bank is tested, so
-a write that waits for its bank can still be cancelled. A lookup of index i
-either reads bank b, which is then not free, or finds a newer copy that one
-of the first three conditions already covers. A cancelled entry is next
-visited in the following pass.
+a write that waits for its bank can still be cancelled. A sweep write is not
+cancelled by a slot that holds index i. That slot is newer than the bank's
+entry, so it either drains later and replaces the sweep write, or is
+discarded as expired (section 5.10), and then the bank holds no entry that a
+lookup could take for fresh. A cancelled entry is next visited in the
+following pass.
 
 Pass. A pass restarts in every restart cycle. These are the cycles of the
 clear, F+3 to F+2050 for an init that starts in cycle F, and every cycle in
@@ -477,21 +481,38 @@ cycle t+3 unless one of these holds:
 * the descriptor of cycle t-13 has the same index and writes;
 * a slot holds the index at the start of cycle t+3.
 
+Expiry. A held slot is *expired* at the start of cycle c when no push
+filled or merged into it in cycle c-1 and (T(c-1) - ts) mod 4096 > GAP(c-1),
+where ts is the timestamp field of the entry that the slot held at the start
+of cycle c-1. An expired entry is older than any gap, so no lookup finds it
+fresh or held except through the run of section 5.11.
+
 Push. The write of the descriptor of cycle t is pushed in cycle c = t+16.
-The outcome depends only on the slots as they stand at the start of cycle c,
-as given in the table below.
+The outcome depends only on the slots as they stand at the start of cycle c
+and on whether the write is the write of a hit (section 5.4), as given in the
+table below, whose first matching row applies.
 
 ===================================  =========================================
 Slots at the start of cycle c        Outcome
 ===================================  =========================================
 a slot holds the same index          merge, the slot takes the new entry and
                                      no slot is added
-no slot holds the index, and at      the write takes the free slot with the
-least one slot is free               lowest number
-no slot holds the index, and all     drop, the write is lost, counted in
-16 slots are held                    WB_DROP, raises its interrupt and
-                                     marks its index (section 5.11)
+at least one slot is free            the write takes the free slot with the
+                                     lowest number
+the write is a hit's, and at least   the write replaces the expired slot with
+one slot is expired                  the lowest number, and the entry that
+                                     the slot held is discarded without a
+                                     count
+otherwise                            drop, the write is lost, counted in
+                                     WB_DROP, raises its interrupt and marks
+                                     its index (section 5.11)
 ===================================  =========================================
+
+Only a hit's write replaces an expired slot. A start or a collision whose
+write is dropped keeps its path through the mark of section 5.11, so the
+slots that expire are left to the flows that hold a path, and a burst of new
+flows cannot take them. A discarded entry never reaches its bank, and the
+bank keeps the older entry of that index, or the sweeper's clear of it.
 
 A write is dropped even when a slot drains in the same cycle, because a slot
 that drains in cycle c is free only from cycle c+1. A merge is never dropped.
@@ -521,13 +542,14 @@ against is, in this order of precedence:
    write whether or not it is dropped;
 2. the write of the descriptor of cycle t-13, when it has the same index and
    writes, whether or not it is dropped;
-3. otherwise the newest write of the index that was pushed, and not dropped,
-   after the lane's last clear and before cycle t+3, or the bank's entry when
-   there is no such write.
+3. otherwise the entry that a slot holds for the index at the start of cycle
+   t+3, or, when no slot holds it, the bank's entry, which holds every drain,
+   sweep write and clear made before cycle t+3.
 
-When no write is dropped, this is the order of section 5.2. After a drop, a
-descriptor that falls under rule 3 sees the entry as if the dropped write had
-never been made.
+When no write is dropped or discarded, this is the order of section 5.2,
+because a sweep write only clears an entry that every rule finds stale. After
+a drop, a descriptor that falls under rule 3 sees the entry as if the dropped
+write had never been made.
 
 Init. The clear of an init that starts in cycle F runs on every lane in
 cycles F+3 to F+2050. In those cycles a write due to be pushed is discarded
@@ -553,12 +575,14 @@ index in every cycle held at most 4 slots and dropped no write.
 -------------------------
 
 A bank with one port cannot take a lookup and a write for every descriptor,
-so traffic aimed at one bank fills the write buffer and drops writes. Two
+so traffic aimed at one bank fills the write buffer and drops writes. Three
 rules keep a flow on its path when its write is lost. A start takes a path
 that the table may lose only when the entry that its next packet will read
-gives that path again, and every dropped write marks its index, so that the
-next packet of the flow takes the path from that entry while its age no
-longer shows the flow's last packet. The rules are given for one lane.
+gives that path again. Every dropped write marks its index, so that the next
+packet of the flow takes no new congestion choice. A dropped hit write also
+starts a run, in which the flow keeps its path from its stored entry while
+the age of that entry no longer shows the flow's last packet. The rules are
+given for one lane.
 
 Cover. The tracked descriptor of cycle t is *covered* when H + P <= 15,
 where H is the number of slots held at the start of cycle t+7 and P the
@@ -578,12 +602,19 @@ changes the vectors from cycle c+1. An index is *marked* in cycle c when its
 bit is set in either vector as they stand in that cycle. A mark therefore
 stays for more than GAP quanta after the drop that set it.
 
-Run time. Each bit m also holds a run time M[m]. A write dropped in cycle c
-whose index is not marked in cycle c sets M[m] to T(c-16), the timestamp of
-the descriptor that made the write, from cycle c+1. A drop whose index is
-marked leaves M[m] as it is. While a bit stays marked, M[m] is therefore the
-timestamp of the descriptor of the first drop of that unbroken run. M[m] is
-not cleared, and a bit that is not marked has no run time.
+Runs. The lane also has two run vectors of 256 bits, current and previous,
+with the same bits as the marks. They roll over in the same cycles as the
+mark vectors and are cleared with them. A hit's write (section 5.4) dropped
+in cycle c also sets the bit of its index in the current run vector, after a
+roll-over in cycle c, and the writes of starts and collisions set no run
+bit. An index is *in a run* in cycle c when its bit is set in either run
+vector as they stand in that cycle. Each bit m also holds a run time M[m]. A
+hit's write dropped in cycle c whose index is not in a run in cycle c sets
+M[m] to T(c-16), the timestamp of the descriptor that made the write, from
+cycle c+1, and a later one leaves M[m] as it is. While a bit stays in a run,
+M[m] is therefore the timestamp of the first dropped hit write of that
+unbroken run. M[m] is not cleared, and a bit that is not in a run has no run
+time.
 
 Settled. The lane is settled in cycle c when no index of the lane is marked
 in any of cycles c-8 to c-1 and every tracked descriptor of the lane in
@@ -599,9 +630,9 @@ Fallback. The tracked descriptor of cycle t whose class in section 5.3 is
 start, and that is not covered or whose index is marked in cycle t+3, takes
 the class below instead, against the same entry E, with a the age of E of
 section 5.3 and A the clear age of section 5.8 for the GAP value of cycle t.
-When the index is marked in cycle t+3, let r = (T - M[m]) mod 4096, with
+When the index is in a run in cycle t+3, let r = (T - M[m]) mod 4096, with
 M[m] as it stands in cycle t+3. The own limit is then min(r + G, A) and the
-other limit min(r + GAP, A). When it is not marked, they are G and GAP.
+other limit min(r + GAP, A). Otherwise they are G and GAP.
 
 * *hit* when E.valid is set, a is at most the own limit, E.tag equals the
   tag, E.path is a member of the group and V[E.path] is set;
@@ -613,29 +644,35 @@ The decision, the write and the counters then follow sections 5.4 and 7 for
 that class. Such a descriptor never requests a tile (section 8.1).
 
 The writes that can be dropped are therefore those of hits, collisions and
-fallback starts. A flow whose write is dropped found its entry within its
-gap when the first drop of the run was made, so while the run lasts its
-entry is at most r + G quanta old at its next packet and the fallback keeps
-its path. An entry that shares the mark and was idle for more than its gap
-when the run began is judged as before. An entry is never kept past the
-clear age, so the sweeper of section 5.8 clears marked rows like any other.
+fallback starts. A start or a collision whose write is dropped keeps its path
+through its mark alone: its next packet finds the same entry class and takes
+its hash path from the same base (section 6.4). A hit's write is dropped only
+when every slot is held and none is expired. The flow then found its entry
+within its gap when the first hit write of the run was dropped, so while the
+run lasts its entry is at most r + G quanta old at its next packet and the
+fallback keeps its path. A slot that its flow stops writing expires GAP
+quanta after its last write, and the next hit write of the lane then takes
+it, so the entry of a flow whose hit writes were dropped is stored again.
+Starts and collisions set no run, so a burst of new flows whose writes are
+dropped keeps no idle entry past its gap. An entry that shares a run and was
+idle for more than its gap when the run began is judged as before. An entry
+is never kept past the clear age, so the sweeper of section 5.8 clears the
+rows of a run like any other.
 
-A flow whose start or fallback start is dropped takes its next packet's path
-from the same base and standing vectors, so it keeps its hash path when
-another member of its group falls or comes back up (section 6.4). The rules
-keep the path of a stored entry and of a dropped install, but not every
-path. These cases can still move a flow whose path stays up:
+These cases can still move a flow whose path stays up, or keep an idle one:
 
-* a flow whose install of a remap path is dropped moves when a WEIGHT write
-  changes its start, or when every member of its group in U has gone down
-  since the lane last settled, so that its path is taken from the live
-  vector;
-* a flow whose writes are dropped for so long that its entry passes the
-  clear age takes the hash path;
-* a run that lasts more than 4096 quanta wraps r, so a flow whose write is
-  dropped late in such a run can be started afresh;
-* the own limit takes the gap G of the later packet, so a flow whose gap
-  falls during a run can be started afresh.
+* a flow whose install of a remap path is dropped moves when every member of
+  its group in U and in the reserve R (section 6.4) has gone down since the
+  lane last settled, so that its path is taken from the live vector, and
+  another member of the group then comes up or falls;
+* a hit's write is dropped for as long as every slot holds an entry that is
+  not expired, for example while 16 other flows keep writing entries whose
+  banks the lane reads in every cycle. A flow whose hit writes are dropped
+  for so long that its entry passes the clear age, or whose run passes 4096
+  quanta so that r wraps, or whose gap G falls during the run, is then
+  started afresh;
+* an idle entry that was fresh when a run of dropped hit writes at its bit
+  began is kept for the age of that run beyond its gap.
 
 6 Groups and consistent hashing
 ===============================
@@ -706,30 +743,33 @@ not covered by the line-rate bound.
 6.3 Hash path
 -------------
 
-The live vector of a descriptor is L = S & members, and w[m] is the weight of
-uplink m in the descriptor's weight vector (section 6.5). The descriptor also
-takes the base vector B and the standing vector U of its lane (section 6.4),
-with BM = B & members and UM = U & members. Its standing set V is UM when UM
-is not empty and L otherwise, so V never holds an uplink that is down. A
-flowlet path is kept only while it is in V (section 5.3). The hash path is:
+The live vector of a descriptor is L = S & members, and wB[m] is the weight
+of uplink m in the descriptor's base weight vector (section 6.5). The
+descriptor also takes the base vector B, the standing vector U and the
+reserve R of its lane (section 6.4), with BM = B & members, UM = U & members
+and RM = R & S & members. Its standing set V is UM when UM is not empty, RM
+when UM is empty and RM is not, and L otherwise, so V never holds an uplink
+that is down. A flowlet path is kept only while it is in V (section 5.3). The
+hash path is:
 
 * the slot member s = slots[H1[7:0]] with kind hash when U[s] is set;
 * otherwise, when L is not empty, the remap member with kind remap;
 * no path, kind no-path, when L is empty.
 
 The remap member is found in two steps. The first gives the start o from the
-total weight W of BM, the sum of w[m] over the uplinks m of BM. With
-k = H1[31:16] mod W and P(m) the sum of w[j] over the uplinks j of BM below
-m, o is the uplink m of BM with P(m) <= k < P(m) + w[m], and o is s when BM
+total weight W of BM, the sum of wB[m] over the uplinks m of BM. With
+k = H1[31:16] mod W and P(m) the sum of wB[j] over the uplinks j of BM below
+m, o is the uplink m of BM with P(m) <= k < P(m) + wB[m], and o is s when BM
 is empty. W is at most 960 (64 members of weight 15). The second step gives
 the lowest uplink of V at or above o, or the lowest uplink of V when V has
 none at or above o.
 
-In a cycle in which the lane is settled, B and U equal S (section 6.4). V is
-then L, the slot member is taken exactly when it is up, o is a live member
-and the remap member is o. Each live member thus takes w[m] of every W consecutive
-dividends. With every weight 1, W is popcount(L) and the remap member is the
-k-th set bit of L counted from bit 0.
+In a cycle in which the lane is settled, B and U equal S and wB equals the
+weight vector w (sections 6.4 and 6.5). V is then L, the slot member is taken
+exactly when it is up, o is a live member and the remap member is o. Each
+live member thus takes w[m] of every W consecutive dividends. With every
+weight 1, W is popcount(L) and the remap member is the k-th set bit of L
+counted from bit 0.
 
 A descriptor of an uncommitted group gets a no-path decision.
 
@@ -747,14 +787,40 @@ While a lane stays unsettled, its hash paths depend on the status only
 through B, which does not change, and U, which only loses uplinks. A hash
 path of kind hash stays while its slot member stays up. A remap path depends
 on UM only at and below the path, counted from o, so it stays while the path
-stays up, UM does not become empty and no weight is written. A member that
-falls moves only the flows on it, to the next standing member above, and a
-member that comes back up is not used by a hash path of the lane until the
-lane settles. This is what keeps the path of a flow whose install was dropped
-(section 5.11). For the same reason a flowlet entry is kept only while its
-path is in V, so an entry whose path went down and came back while the lane
-was unsettled does not take back a flow that has moved on and whose later
-write was dropped.
+stays up and UM does not become empty. The base weights keep o when a WEIGHT
+register is written (section 6.5). A member that falls moves only the flows
+on it, to the next standing member above, and a member that comes back up is
+not used by a hash path of the lane while UM is not empty. This is what
+keeps the path of a flow whose install was dropped (section 5.11). For the
+same reason a flowlet entry is kept only while its path is in V, so an entry
+whose path went down and came back while the lane was unsettled does not take
+back a flow that has moved on and whose later write was dropped.
+
+Reserve. When every member of a group in U has gone down, its standing set
+is taken from the lane's reserve vector R of 64 bits and its open flag. R
+holds the uplinks that have come up since the lane settled until a
+descriptor first uses it, and from then on only loses uplinks. The
+descriptor of cycle t *uses* R when it is valid, its group is committed, UM
+is empty and RM, with R as it stands in cycle t+8, is not empty. R and the
+flag change from cycle c to cycle c+1 by the first row of the table below
+that applies.
+
+===================================  =========================================
+Cycle c                              R and flag in cycle c+1
+===================================  =========================================
+the lane is settled                  S(c), open
+open, and the descriptor of cycle    R & S(c), closed
+c-8 uses R
+open                                 S(c), open
+closed, and R & S(c) is not empty    R & S(c), closed
+closed, and R & S(c) is empty        S(c), open
+===================================  =========================================
+
+R is zero and open after reset. A descriptor that uses R closes it in the
+same cycle, so R never gains an uplink while a flow may hold a path taken
+from it, and a closed R that has no uplink up left is used by no group and
+opens again. While UM is empty and RM is not, a remap path therefore stays
+while it stays up, as with U.
 
 In a settled cycle the hash path follows the live vector. A flow whose slot
 member is live keeps it whatever other member is lost. A flow whose slot
@@ -778,10 +844,15 @@ traffic of its groups. It is normally set in proportion to the uplink's speed
 code, so an uplink behind a degraded spine can be given less. Weights apply
 in every build and may be written under traffic.
 
-A descriptor takes the weight vector in cycle t+7, with its status snapshot,
-and uses that one vector for its remap (section 6.3) and for the tie rule of
-its selector tile (section 8.2). A WEIGHT write therefore never gives one
-descriptor two vectors, even when it lands between the steps of a decision.
+A descriptor takes the weight vector w in cycle t+7, with its status
+snapshot, and uses it for the tie rule of its selector tile (section 8.2).
+Its remap (section 6.3) uses the lane's base weight vector wB, taken in the
+same cycle. In a cycle in which the lane is settled (section 5.11) wB takes
+the weight vector of that cycle, and in any other cycle it keeps its value,
+so wB and B always come from the same settled cycle. After reset wB holds
+the reset weights. A WEIGHT write therefore never gives one descriptor two
+vectors, even when it lands between the steps of a decision, and it changes
+no remap start of a lane until the lane settles.
 
 The slot path does not look at the weights. To spread the flows of a weighted
 group whose members are all up, software gives member m about
