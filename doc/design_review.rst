@@ -971,11 +971,10 @@ the design before the fix.
        bursts keep the mark set, the sweeper leaves X's row at every visit
        and X keeps its path past the wrap.
      - high
-     - Each mark holds the timestamp of the first drop of its run. A
-       fallback keeps an entry only within min(r + G, A) quanta, or
-       min(r + GAP, A) for another flow, where r is the age of the run,
-       and the sweeper clears marked rows (sections 5.8 and 5.11 of the
-       specification).
+     - A fallback keeps an entry only within min(r + G, A) quanta, or
+       min(r + GAP, A) for another flow, where r is the age of the run of
+       dropped hit writes at its mark (K14), and the sweeper clears marked
+       rows (sections 5.8 and 5.11 of the specification).
      - ``top_mark_idle``, ``top_mark_wrap`` (both builds with flowlets),
        ``top_sweep_wrap_pass``, ``lane_flt`` (run times and limits),
        ``formal-lane_gap``
@@ -1009,3 +1008,49 @@ the design before the fix.
        start, which takes the same remap path again (sections 5.3 and 6.4
        of the specification).
      - ``top_remap_back``, ``top_remap_flap`` (both builds with flowlets)
+   * - K11
+     - As K6 with every uplink but 0 up, weights 1, and a WEIGHT0 write of
+       0x14111111 five cycles after the 40 flows instead of a fall. 22
+       installs are dropped and 11 flows take another remap member, because
+       the remap start divided by the weights of the later cycle.
+     - high
+     - Each lane keeps base weights from its last settled cycle, and the
+       remap start divides over the base by them (sections 6.3 and 6.5 of
+       the specification).
+     - ``top_remap_weight`` (both builds with flowlets), ``chg_base``
+   * - K12
+     - Group 0 with only uplinks 0 and 1 up when lane 0 last settled.
+       Uplinks 4 and 6 come up, 0 and 1 fall, 40 flows take uplink 4 by
+       their remap paths with 24 installs dropped, and uplink 2 comes up.
+       12 flows move to uplink 2, because with no standing member the walk
+       ran over the live vector.
+     - high
+     - With no standing member the standing set comes from a reserve
+       vector that follows the status until a descriptor uses it and then
+       only loses uplinks, and that opens again when none of its uplinks
+       is up (section 6.4 of the specification).
+     - ``top_remap_reserve`` (both builds with flowlets), ``chg_base``
+   * - K13
+     - GAP 400. Flow X's install lands, then lane 0 reads bank 2 in every
+       cycle with new flows. X's packets 100 quanta apart are kept while
+       its entry is under the clear age, and its packet 2,100 quanta after
+       the install takes the hash path, because every later write of X was
+       dropped and the fallback stops at the clear age.
+     - high
+     - A slot that no push has written for more than GAP quanta is
+       expired, and a hit's write that finds the buffer full replaces the
+       first expired slot, so the flow's entry is stored again. The
+       sweeper no longer spares a row because a slot holds it (sections
+       5.8 and 5.10 of the specification).
+     - ``top_mark_refresh``, ``flt_unit``, ``flt_sweep``, ``lane_flt``
+   * - K14
+     - GAP 400. Flow X takes one packet and idles. From 10 quanta later
+       lane 0 drops writes of new flows at X's mark in every cycle, and X's
+       packet 1,300 quanta later keeps its path, because the run of that
+       mark began while X's entry was fresh.
+     - high
+     - Only a dropped hit write starts a run and its run time. The writes
+       of starts and collisions only mark their index, which still makes
+       the next start take its hash path (section 5.11 of the
+       specification).
+     - ``top_mark_stale`` (both builds with flowlets), ``lane_flt``

@@ -511,8 +511,12 @@ otherwise                            drop, the write is lost, counted in
 Only a hit's write replaces an expired slot. A start or a collision whose
 write is dropped keeps its path through the mark of section 5.11, so the
 slots that expire are left to the flows that hold a path, and a burst of new
-flows cannot take them. A discarded entry never reaches its bank, and the
-bank keeps the older entry of that index, or the sweeper's clear of it.
+flows cannot take them. The slot holds the new entry from cycle c+1. The
+discarded entry still reaches its bank when the slot drains in cycle c
+(below), because the drain is chosen from the slots as they stand at the
+start of the cycle. Otherwise it never does, and the bank keeps the older
+entry of that index, or the sweeper's clear of it. Either way the bank then
+holds no entry of that index younger than GAP quanta.
 
 A write is dropped even when a slot drains in the same cycle, because a slot
 that drains in cycle c is free only from cycle c+1. A merge is never dropped.
@@ -524,7 +528,8 @@ c when all of these hold:
 
 * it is held at the start of cycle c;
 * the lane does not read the slot's bank in cycle c;
-* the push of cycle c does not merge into it;
+* the push of cycle c does not merge into it (a push that replaces it does
+  not stop it);
 * the lane's clear (below) is not running in cycle c.
 
 In each half of the banks the eligible slot with the lowest number drains.
