@@ -181,11 +181,23 @@ module asl_chg_lane_sva (
     input wire         flt_settled,
     input wire [ 63:0] chg_base_q,
     input wire [ 63:0] chg_stand_q,
-    input wire [ 63:0] chg_base_s10,
+    input wire         chg_ok_s9,
+    input wire [ 63:0] chg_snap_s9,
+    input wire [ 63:0] chg_stand_s9,
+    input wire [ 63:0] chg_mask_s9,
+    input wire [ 63:0] chg_reserve_q,
+    input wire         chg_reserve_open_q,
+    input wire         chg_ok_s10,
+    input wire [ 63:0] chg_live_s10,
+    input wire         chg_settled_s10,
+    input wire         chg_settled_s14,
     input wire [255:0] chg_weight_s10,
+    input wire [255:0] chg_weight_s14,
+    input wire [255:0] chg_base_weight_s10,
+    input wire [255:0] chg_base_weight_s14,
+    input wire [ 63:0] chg_base_s10,
     input wire [ 15:0] chg_div_s10,
     input wire [ 63:0] chg_base_s14,
-    input wire [255:0] chg_weight_s14,
     input wire [  5:0] chg_path_s14,
     input wire         chg_ok_s14,
     input wire         chg_found_s14,
@@ -201,6 +213,15 @@ module asl_chg_lane_sva (
   localparam [2:0] KIND_HASH = 3'd2;
   localparam [2:0] KIND_REMAP = 3'd3;
   localparam [2:0] KIND_NOPATH = 3'd4;
+  localparam [255:0] WEIGHT_RESET = {8{32'h11111111}};
+
+  // cycles since reset, up to 7
+  reg [2:0] age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age_q <= 3'd0;
+    else if (age_q != 3'd7) age_q <= age_q + 3'd1;
+  end
 
   // ---------------------------------------------------------------- replica ports
   a_one_read :
@@ -331,9 +352,114 @@ module asl_chg_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !flt_settled |=> (chg_stand_q & ~$past(chg_stand_q)) == 64'd0);
 
+  // ---------------------------------------------------------------- reserve vector
+  // The checker works out from the s9 vectors whether the descriptor uses
+  // the reserve, and each row of the update table is checked on its own.
+  wire [63:0] reserve_keep = chg_reserve_q & chg_snap;
+  wire reserve_use = chg_ok_s9 && (chg_stand_s9 & chg_mask_s9) == 64'd0
+      && (chg_reserve_q & chg_snap_s9 & chg_mask_s9) != 64'd0;
+
+  a_reserve_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q == 3'd0 |-> chg_reserve_q == 64'd0 && chg_reserve_open_q);
+
+  a_reserve_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_settled |=> chg_reserve_q == $past(chg_snap) && chg_reserve_open_q);
+
+  a_reserve_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flt_settled && chg_reserve_open_q && reserve_use |=>
+      chg_reserve_q == $past(reserve_keep) && !chg_reserve_open_q);
+
+  a_reserve_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flt_settled && chg_reserve_open_q && !reserve_use |=>
+      chg_reserve_q == $past(chg_snap) && chg_reserve_open_q);
+
+  a_reserve_narrow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flt_settled && !chg_reserve_open_q && reserve_keep != 64'd0 |=>
+      chg_reserve_q == $past(reserve_keep) && !chg_reserve_open_q);
+
+  a_reserve_reopen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flt_settled && !chg_reserve_open_q && reserve_keep == 64'd0 |=>
+      chg_reserve_q == $past(chg_snap) && chg_reserve_open_q);
+
+  // A use closes the reserve at the end of its own cycle, unless none of its
+  // uplinks is up by then, and a closed reserve only loses uplinks.
+  a_reserve_close_on_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_use && !flt_settled |=> !chg_reserve_open_q || $past(reserve_keep) == 64'd0);
+
+  a_reserve_no_gain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chg_reserve_open_q |=>
+      chg_reserve_open_q || (chg_reserve_q & ~$past(chg_reserve_q)) == 64'd0);
+
+  // ---------------------------------------------------------------- standing set
+  // V is UM, else RM, else L, all within the descriptor's snapshot.
+  reg [63:0] stand_members_q;
+  reg [63:0] reserve_members_q;
+  reg [63:0] live_members_q;
+  reg [63:0] snap_s10_q;
+
+  always @(posedge clk) begin
+    stand_members_q   <= chg_stand_s9 & chg_mask_s9;
+    reserve_members_q <= chg_reserve_q & chg_snap_s9 & chg_mask_s9;
+    live_members_q    <= chg_snap_s9 & chg_mask_s9;
+    snap_s10_q        <= chg_snap_s9;
+  end
+
+  a_standing_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_ok_s10 |-> chg_live_s10 == (stand_members_q != 64'd0 ? stand_members_q :
+      reserve_members_q != 64'd0 ? reserve_members_q : live_members_q));
+
+  a_standing_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_ok_s10 |-> (chg_live_s10 & ~snap_s10_q) == 64'd0);
+
+  a_standing_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_ok_s10 |-> (chg_live_s10 == 64'd0) == (live_members_q == 64'd0));
+
+  // ---------------------------------------------------------------- base weights
+  // The settled flag at each weight tap is the one of the tap's cycle. A
+  // settled cycle takes the tap and any other cycle keeps the last value.
+  a_settled_s10 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q >= 3'd2 |-> chg_settled_s10 == $past(flt_settled, 2));
+
+  a_settled_s14 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q >= 3'd6 |-> chg_settled_s14 == $past(flt_settled, 6));
+
+  a_base_weight_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q == 3'd0 |-> chg_base_weight_s10 == WEIGHT_RESET && chg_base_weight_s14 == WEIGHT_RESET);
+
+  a_base_weight_load_s10 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_settled_s10 |-> chg_base_weight_s10 == chg_weight_s10);
+
+  a_base_weight_hold_s10 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q != 3'd0 && !chg_settled_s10 |-> $stable(chg_base_weight_s10));
+
+  a_base_weight_load_s14 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_settled_s14 |-> chg_base_weight_s14 == chg_weight_s14);
+
+  a_base_weight_hold_s14 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q != 3'd0 && !chg_settled_s14 |-> $stable(chg_base_weight_s14));
+
   // ---------------------------------------------------------------- weighted remap
-  // The checker keeps each descriptor's base members, weights and dividend
-  // from s10 and works out the remap start as the specification states it.
+  // The checker keeps each descriptor's base members, base weights and
+  // dividend from s10 and works out the remap start as the specification
+  // states it.
   // Only descriptors of committed groups are checked, because the datapath
   // flops hold no reset and idle cycles carry an empty vector.
   reg [ 63:0] remap_base_q  [0:3];
@@ -344,7 +470,7 @@ module asl_chg_lane_sva (
 
   always @(posedge clk) begin
     remap_base_q[0]   <= chg_base_s10;
-    remap_weight_q[0] <= chg_weight_s10;
+    remap_weight_q[0] <= chg_base_weight_s10;
     remap_div_q[0]    <= chg_div_s10;
     for (d = 1; d < 4; d = d + 1) begin
       remap_base_q[d]   <= remap_base_q[d-1];
@@ -389,7 +515,7 @@ module asl_chg_lane_sva (
   // vectors at s14 must be those of s10.
   a_remap_same_vectors :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chg_ok_s14 |-> chg_base_s14 == remap_base && chg_weight_s14 == remap_weight);
+      chg_ok_s14 |-> chg_base_s14 == remap_base && chg_base_weight_s14 == remap_weight);
 
   a_remap_found :
   assert property (@(posedge clk) disable iff (!rst_n) chg_ok_s14 |-> chg_found_s14 == (remap_total(
@@ -622,38 +748,50 @@ bind asl_chg asl_chg_sva u_chg_sva (
 );
 
 bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .lane_group_s8    (lane_group_s8),
-    .chg_macro_s8     (chg_macro_s8),
-    .chg_reuse_s8     (chg_reuse_s8),
-    .chg_reuse_s9     (chg_reuse_s9),
-    .chg_rd_en_s8     (chg_rd_en_s8),
-    .chg_bank_word_s9 (chg_bank_word_s9),
-    .chg_word_s9      (chg_word_s9),
-    .chg_wr_pend      (chg_wr_pend),
-    .chg_wr_done      (chg_wr_done),
-    .chg_buf_group_q  (chg_buf_group_q),
-    .chg_serve_q      (chg_serve_q),
-    .chg_snap         (chg_snap),
-    .flt_settled      (flt_settled),
-    .chg_base_q       (chg_base_q),
-    .chg_stand_q      (chg_stand_q),
-    .chg_base_s10     (chg_base_s10),
-    .chg_weight_s10   (chg_weight_s10),
-    .chg_div_s10      (chg_div_s10),
-    .chg_base_s14     (chg_base_s14),
-    .chg_weight_s14   (chg_weight_s14),
-    .chg_path_s14     (chg_path_s14),
-    .chg_ok_s14       (chg_ok_s14),
-    .chg_found_s14    (chg_found_s14),
-    .chg_msel_s14     (u_wsel.chg_msel_s14),
-    .chg_live_s14     (chg_live_s14),
-    .chg_mask_s15     (chg_mask_s15),
-    .chg_hash_path_s15(chg_hash_path_s15),
-    .chg_hash_kind_s15(chg_hash_kind_s15),
-    .chg_grp_ok_s15   (chg_grp_ok_s15),
-    .chg_walk_s15     (chg_walk_s15)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lane_group_s8      (lane_group_s8),
+    .chg_macro_s8       (chg_macro_s8),
+    .chg_reuse_s8       (chg_reuse_s8),
+    .chg_reuse_s9       (chg_reuse_s9),
+    .chg_rd_en_s8       (chg_rd_en_s8),
+    .chg_bank_word_s9   (chg_bank_word_s9),
+    .chg_word_s9        (chg_word_s9),
+    .chg_wr_pend        (chg_wr_pend),
+    .chg_wr_done        (chg_wr_done),
+    .chg_buf_group_q    (chg_buf_group_q),
+    .chg_serve_q        (chg_serve_q),
+    .chg_snap           (chg_snap),
+    .flt_settled        (flt_settled),
+    .chg_base_q         (chg_base_q),
+    .chg_stand_q        (chg_stand_q),
+    .chg_ok_s9          (chg_ok_s9),
+    .chg_snap_s9        (chg_snap_s9),
+    .chg_stand_s9       (chg_stand_s9),
+    .chg_mask_s9        (chg_mask_s9),
+    .chg_reserve_q      (chg_reserve_q),
+    .chg_reserve_open_q (chg_reserve_open_q),
+    .chg_ok_s10         (chg_ok_s10),
+    .chg_live_s10       (chg_live_s10),
+    .chg_settled_s10    (chg_settled_s10),
+    .chg_settled_s14    (chg_settled_s14),
+    .chg_weight_s10     (chg_weight_s10),
+    .chg_weight_s14     (chg_weight_s14),
+    .chg_base_weight_s10(chg_base_weight_s10),
+    .chg_base_weight_s14(chg_base_weight_s14),
+    .chg_base_s10       (chg_base_s10),
+    .chg_div_s10        (chg_div_s10),
+    .chg_base_s14       (chg_base_s14),
+    .chg_path_s14       (chg_path_s14),
+    .chg_ok_s14         (chg_ok_s14),
+    .chg_found_s14      (chg_found_s14),
+    .chg_msel_s14       (u_wsel.chg_msel_s14),
+    .chg_live_s14       (chg_live_s14),
+    .chg_mask_s15       (chg_mask_s15),
+    .chg_hash_path_s15  (chg_hash_path_s15),
+    .chg_hash_kind_s15  (chg_hash_kind_s15),
+    .chg_grp_ok_s15     (chg_grp_ok_s15),
+    .chg_walk_s15       (chg_walk_s15)
 );
 
 bind asl_chg_wsum asl_chg_wsum_sva #(

@@ -29,6 +29,7 @@ module asl_chg_lane (
 );
 
   `include "asl_defs.vh"
+  `include "asl_regs.vh"
 
   localparam MACRO_W = ASL_MEM_MACRO_W;
   localparam SLOT_IN_W = ASL_SLOT_W - MACRO_W;
@@ -37,6 +38,7 @@ module asl_chg_lane (
   localparam BLOCK = ASL_UPLINKS >= 8 ? 8 : ASL_UPLINKS;
   localparam BLOCKS = ASL_UPLINKS / BLOCK;
   localparam BSUM_W = $clog2(BLOCK * ASL_WEIGHT_MAX + 1);
+  localparam [ASL_WEIGHT_VEC_W-1:0] WEIGHT_RESET = {ASL_WEIGHT_REGS{ASL_WEIGHT_RESET}};
 
   input wire clk;
   input wire rst_n;
@@ -139,6 +141,7 @@ module asl_chg_lane (
 
   // ---------------------------------------------------------------- s9 member word
   reg                   chg_ok_s9;
+  reg                   chg_settled_s9;
   reg                   chg_hit_s9;
   reg                   chg_reuse_s9;
   reg [  ASL_DIV_W-1:0] chg_div_s9;
@@ -148,15 +151,17 @@ module asl_chg_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chg_ok_s9    <= 1'b0;
-      chg_hit_s9   <= 1'b0;
-      chg_read_s9  <= 1'b0;
-      chg_reuse_s9 <= 1'b0;
+      chg_ok_s9      <= 1'b0;
+      chg_settled_s9 <= 1'b0;
+      chg_hit_s9     <= 1'b0;
+      chg_read_s9    <= 1'b0;
+      chg_reuse_s9   <= 1'b0;
     end else begin
-      chg_ok_s9    <= lane_mem_valid_s8 & chg_grp_valid[lane_group_s8];
-      chg_hit_s9   <= chg_hit_s8;
-      chg_read_s9  <= chg_read_s8;
-      chg_reuse_s9 <= chg_reuse_s8;
+      chg_ok_s9      <= lane_mem_valid_s8 & chg_grp_valid[lane_group_s8];
+      chg_settled_s9 <= flt_settled;
+      chg_hit_s9     <= chg_hit_s8;
+      chg_read_s9    <= chg_read_s8;
+      chg_reuse_s9   <= chg_reuse_s8;
     end
   end
 
@@ -193,11 +198,45 @@ module asl_chg_lane (
   wire [ASL_UPLINK_W-1:0] chg_member_s9 =
       !chg_ok_s9 ? {ASL_UPLINK_W{1'b0}} : chg_hit_s9 ? chg_buf_member_s9 : chg_rep_member_s9;
 
-  // ---------------------------------------------------------------- s10 standing set
-  // chg_live_s10 carries the standing set, the members that stood since the
-  // lane last settled, or the live members when none did. The tiles choose
-  // from it, so no new path goes to a member that a later hit would not keep.
+  // ---------------------------------------------------------------- reserve vector
+  // When no member of the group stands, the standing set comes from the
+  // reserve, the uplinks that came up since the lane settled. A descriptor
+  // that takes it closes it in its own cycle, and a closed reserve only loses
+  // uplinks, so a remap path taken from it stays while it stays up. A closed
+  // reserve with no uplink left up opens again.
+  reg [ASL_UPLINKS-1:0] chg_reserve_q;
+  reg chg_reserve_open_q;
+
   wire [ASL_UPLINKS-1:0] chg_stand_mask_s9 = chg_stand_s9 & chg_mask_s9;
+  wire [ASL_UPLINKS-1:0] chg_reserve_snap_s9 = chg_reserve_q & chg_snap_s9;
+  wire [ASL_UPLINKS-1:0] chg_reserve_mask_s9 = chg_reserve_snap_s9 & chg_mask_s9;
+  wire chg_stand_any_s9 = |chg_stand_mask_s9;
+  wire chg_reserve_any_s9 = |chg_reserve_mask_s9;
+  wire chg_reserve_use_s9 = ~chg_stand_any_s9 & chg_reserve_any_s9;
+
+  wire [ASL_UPLINKS-1:0] chg_reserve_keep = chg_reserve_q & chg_snap;
+  wire chg_reserve_narrow = ~flt_settled
+      & (chg_reserve_open_q ? chg_reserve_use_s9 : |chg_reserve_keep);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_reserve_q      <= {ASL_UPLINKS{1'b0}};
+      chg_reserve_open_q <= 1'b1;
+    end else begin
+      chg_reserve_q      <= chg_reserve_narrow ? chg_reserve_keep : chg_snap;
+      chg_reserve_open_q <= ~chg_reserve_narrow;
+    end
+  end
+
+  // ---------------------------------------------------------------- s10 standing set
+  // chg_live_s10 carries the standing set: the members that stood since the
+  // lane last settled, else the members in the reserve, else the live
+  // members. The tiles choose from it, so no new path goes to a member that
+  // a later hit would not keep. The choice is made on the unmasked vectors
+  // and the member mask applied last, because the mask is the late arrival
+  // from the replica macros.
+  wire [ASL_UPLINKS-1:0] chg_source_s9 =
+      chg_stand_any_s9 ? chg_stand_s9 : chg_reserve_any_s9 ? chg_reserve_snap_s9 : chg_snap_s9;
 
   reg [ASL_UPLINKS-1:0] chg_base_s10;
   reg [ASL_UPLINKS-1:0] chg_stand_s10;
@@ -205,20 +244,42 @@ module asl_chg_lane (
   reg [ASL_UPLINK_W-1:0] chg_member_s10;
   reg [ASL_DIV_W-1:0] chg_div_s10;
   reg chg_ok_s10;
+  reg chg_settled_s10;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) chg_ok_s10 <= 1'b0;
-    else chg_ok_s10 <= chg_ok_s9;
+    if (!rst_n) begin
+      chg_ok_s10      <= 1'b0;
+      chg_settled_s10 <= 1'b0;
+    end else begin
+      chg_ok_s10      <= chg_ok_s9;
+      chg_settled_s10 <= chg_settled_s9;
+    end
   end
 
   always @(posedge clk) begin
-    chg_live_s10   <= |chg_stand_mask_s9 ? chg_stand_mask_s9 : chg_snap_s9 & chg_mask_s9;
+    chg_live_s10   <= chg_source_s9 & chg_mask_s9;
     chg_base_s10   <= chg_base_s9 & chg_mask_s9;
     chg_stand_s10  <= chg_stand_mask_s9;
     chg_mask_s10   <= chg_mask_s9;
     chg_member_s10 <= chg_member_s9;
     chg_div_s10    <= chg_div_s9;
   end
+
+  // ---------------------------------------------------------------- s10 base weights
+  // The remap divides by the weights of the lane's last settled cycle. A
+  // settled descriptor takes the tap itself, so the copy needs to load only
+  // at the end of a settled run. Its one enable is the settled flag of this
+  // tap with the flag one stage behind clear, which a clock gate can take.
+  wire chg_base_weight_load_s10 = chg_settled_s10 & ~chg_settled_s9;
+  reg [ASL_WEIGHT_VEC_W-1:0] chg_base_weight_hold_s10;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chg_base_weight_hold_s10 <= WEIGHT_RESET;
+    else if (chg_base_weight_load_s10) chg_base_weight_hold_s10 <= chg_weight_s10;
+  end
+
+  wire [ASL_WEIGHT_VEC_W-1:0] chg_base_weight_s10 =
+      chg_settled_s10 ? chg_weight_s10 : chg_base_weight_hold_s10;
 
   // ---------------------------------------------------------------- s10 weight sums
   wire [ASL_WSUM_W-1:0] chg_wsum_s11;
@@ -229,7 +290,7 @@ module asl_chg_lane (
   ) u_wsum (
       .clk           (clk),
       .chg_live_s10  (chg_base_s10),
-      .chg_weight_s10(chg_weight_s10),
+      .chg_weight_s10(chg_base_weight_s10),
       .chg_wsum_s11  (chg_wsum_s11),
       .chg_bsum_s11  (chg_bsum_s11)
   );
@@ -255,16 +316,19 @@ module asl_chg_lane (
   reg [3:0] chg_ok_pipe;
   reg [3:0] chg_slive_pipe;
   reg [3:0] chg_any_live_pipe;
+  reg [3:0] chg_settled_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chg_ok_pipe        <= 4'd0;
-      chg_slive_pipe     <= 4'd0;
-      chg_any_live_pipe  <= 4'd0;
+      chg_ok_pipe       <= 4'd0;
+      chg_slive_pipe    <= 4'd0;
+      chg_any_live_pipe <= 4'd0;
+      chg_settled_pipe  <= 4'd0;
     end else begin
-      chg_ok_pipe        <= {chg_ok_pipe[2:0], chg_ok_s10};
-      chg_slive_pipe     <= {chg_slive_pipe[2:0], chg_stand_s10[chg_member_s10]};
-      chg_any_live_pipe  <= {chg_any_live_pipe[2:0], |chg_live_s10};
+      chg_ok_pipe       <= {chg_ok_pipe[2:0], chg_ok_s10};
+      chg_slive_pipe    <= {chg_slive_pipe[2:0], chg_stand_s10[chg_member_s10]};
+      chg_any_live_pipe <= {chg_any_live_pipe[2:0], |chg_live_s10};
+      chg_settled_pipe  <= {chg_settled_pipe[2:0], chg_settled_s10};
     end
   end
 
@@ -300,9 +364,25 @@ module asl_chg_lane (
       .chg_part_s14(chg_part_s14)
   );
 
+  // ---------------------------------------------------------------- s14 base weights
+  wire chg_settled_s13 = chg_settled_pipe[2];
+  wire chg_settled_s14 = chg_settled_pipe[3];
+
+  // second copy, loaded as the one at s10
+  wire chg_base_weight_load_s14 = chg_settled_s14 & ~chg_settled_s13;
+  reg [ASL_WEIGHT_VEC_W-1:0] chg_base_weight_hold_s14;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chg_base_weight_hold_s14 <= WEIGHT_RESET;
+    else if (chg_base_weight_load_s14) chg_base_weight_hold_s14 <= chg_weight_s14;
+  end
+
+  wire [ASL_WEIGHT_VEC_W-1:0] chg_base_weight_s14 =
+      chg_settled_s14 ? chg_weight_s14 : chg_base_weight_hold_s14;
+
   // ---------------------------------------------------------------- s14 weighted select
   wire [ASL_UPLINK_W-1:0] chg_path_s14;
-  wire                    chg_found_s14;
+  wire chg_found_s14;
 
   asl_chg_wsel #(
       .PATHS(ASL_UPLINKS)
@@ -311,7 +391,7 @@ module asl_chg_lane (
       .chg_bsum_s11  (chg_bsum_s11),
       .chg_wsum_s11  (chg_wsum_s11),
       .chg_live_s14  (chg_base_s14),
-      .chg_weight_s14(chg_weight_s14),
+      .chg_weight_s14(chg_base_weight_s14),
       .chg_part_s14  (chg_part_s14),
       .chg_path_s14  (chg_path_s14),
       .chg_found_s14 (chg_found_s14)
