@@ -168,12 +168,14 @@ module asl_top (
   wire [ASL_LANES-1:0] flt_cover_s8;
   wire [ASL_LANES-1:0] flt_mark_s8;
   wire [ASL_LANES*ASL_TS_W-1:0] flt_mark_ts_s8;
+  wire [ASL_LANES-1:0] flt_run_s8;
   wire [ASL_LANES-1:0] flt_settled;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire [ASL_LANES-1:0] flt_match_s14;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s15;
   wire [ASL_LANES-1:0] flt_match_s15;
   wire [ASL_LANES-1:0] lane_wr_v_s16;
+  wire [ASL_LANES-1:0] lane_wr_hit_s16;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
   wire [ASL_LANES*ASL_TS_W-1:0] lane_wr_ts_s16;
   wire [ASL_LANES*ASL_FEV_W-1:0] flt_events;
@@ -536,11 +538,13 @@ module asl_top (
           .flt_cover_s8     (flt_cover_s8[lane]),
           .flt_mark_s8      (flt_mark_s8[lane]),
           .flt_mark_ts_s8   (flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]),
+          .flt_run_s8       (flt_run_s8[lane]),
           .flt_entry_s14    (flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
           .flt_match_s14    (flt_match_s14[lane]),
           .flt_entry_s15    (flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
           .flt_match_s15    (flt_match_s15[lane]),
           .lane_wr_v_s16    (lane_wr_v_s16[lane]),
+          .lane_wr_hit_s16  (lane_wr_hit_s16[lane]),
           .lane_wr_entry_s16(lane_wr_entry_s16[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
           .lane_wr_ts_s16   (lane_wr_ts_s16[lane*ASL_TS_W+:ASL_TS_W]),
           .lane_mem_valid_s8(lane_mem_valid_s8[lane]),
@@ -585,11 +589,13 @@ module asl_top (
             .flt_cover_s8     (flt_cover_s8[lane]),
             .flt_mark_s8      (flt_mark_s8[lane]),
             .flt_mark_ts_s8   (flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]),
+            .flt_run_s8       (flt_run_s8[lane]),
             .flt_entry_s14    (flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .flt_match_s14    (flt_match_s14[lane]),
             .flt_entry_s15    (flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .flt_match_s15    (flt_match_s15[lane]),
             .lane_wr_v_s16    (lane_wr_v_s16[lane]),
+            .lane_wr_hit_s16  (lane_wr_hit_s16[lane]),
             .lane_wr_entry_s16(lane_wr_entry_s16[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .lane_wr_ts_s16   (lane_wr_ts_s16[lane*ASL_TS_W+:ASL_TS_W]),
             .age_now_q        (age_now_q),
@@ -606,6 +612,7 @@ module asl_top (
           lane_flt_valid_s3[lane],
           lane_index_s3[lane*ASL_FLT_INDEX_W+:ASL_FLT_INDEX_W],
           lane_wr_v_s16[lane],
+          lane_wr_hit_s16[lane],
           lane_wr_entry_s16[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W],
           lane_wr_ts_s16[lane*ASL_TS_W+:ASL_TS_W]
         };
@@ -617,6 +624,7 @@ module asl_top (
         assign flt_cover_s8[lane]                                 = 1'b1;
         assign flt_mark_s8[lane]                                  = 1'b0;
         assign flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]            = {ASL_TS_W{1'b0}};
+        assign flt_run_s8[lane]                                   = 1'b0;
         assign flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W] = {ASL_ENT_DATA_W{1'b0}};
         assign flt_match_s14[lane]                                = 1'b0;
         assign flt_entry_s15[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W] = {ASL_ENT_DATA_W{1'b0}};

@@ -19,7 +19,6 @@ module asl_flt_sva (
     flt_sw_row,
     flt_bank_we,
     flt_wb_v,
-    flt_wb_idx,
     flt_drop,
     flt_wr_v_s16,
     flt_wr_idx_s16,
@@ -39,8 +38,12 @@ module asl_flt_sva (
     flt_cover_s8,
     flt_mark_q,
     flt_marked,
+    flt_running,
+    flt_run_bit_q,
     flt_settled,
     flt_mark_ts_s8,
+    flt_run_s8,
+    lane_wr_hit_s16,
     lane_wr_ts_s16,
     mark_run,
     csr_gap,
@@ -82,7 +85,6 @@ module asl_flt_sva (
   input logic [BANKS*ROW_W-1:0] flt_sw_row;
   input logic [BANKS-1:0] flt_bank_we;
   input logic [WB_DEPTH-1:0] flt_wb_v;
-  input logic [WB_DEPTH*IDX_W-1:0] flt_wb_idx;
   input logic flt_drop;
   input logic flt_wr_v_s16;
   input logic [IDX_W-1:0] flt_wr_idx_s16;
@@ -97,8 +99,12 @@ module asl_flt_sva (
   input logic flt_cover_s8;
   input logic [8:4] flt_mark_q;
   input logic [MARKS-1:0] flt_marked;
+  input logic [MARKS-1:0] flt_running;
+  input logic [8:4] flt_run_bit_q;
   input logic flt_settled;
   input logic [ASL_TS_W-1:0] flt_mark_ts_s8;
+  input logic flt_run_s8;
+  input logic lane_wr_hit_s16;
   input logic [ASL_TS_W-1:0] lane_wr_ts_s16;
   input logic [MARKS*ASL_TS_W-1:0] mark_run;
   input logic [ASL_TS_W-1:0] csr_gap;
@@ -106,24 +112,11 @@ module asl_flt_sva (
   input logic [ASL_TS_W-1:0] sw_limit;
 
   // ---------------------------------------------------------------- helpers
-  function automatic logic wb_dup();
-    logic dup;
-    dup = 1'b0;
-    for (int i = 0; i < WB_DEPTH; i++) begin
-      for (int j = i + 1; j < WB_DEPTH; j++) begin
-        if (flt_wb_v[i] && flt_wb_v[j] && flt_wb_idx[i*IDX_W+:IDX_W] == flt_wb_idx[j*IDX_W+:IDX_W])
-          dup = 1'b1;
-      end
-    end
-    return dup;
-  endfunction
-
+  // A slot may hold the index of a sweep write, so only the descriptors in
+  // flight and the write register count here.
   function automatic logic pending(input logic [IDX_W-1:0] idx);
     logic hit;
     hit = flt_wr_v_s16 && flt_wr_idx_s16 == idx;
-    for (int i = 0; i < WB_DEPTH; i++) begin
-      if (flt_wb_v[i] && flt_wb_idx[i*IDX_W+:IDX_W] == idx) hit = 1'b1;
-    end
     for (int k = 0; k < FLIGHT; k++) begin
       if (flt_v_q[k+4] && flt_fl_idx[k*IDX_W+:IDX_W] == idx) hit = 1'b1;
     end
@@ -181,7 +174,8 @@ module asl_flt_sva (
           {age_clr_en, flt_lane_rd[b], flt_drain_go[b], flt_sw_ce[b]}
       ));
 
-      // A sweep write never lands on an entry that the lane still holds.
+      // A sweep write never lands on an entry that a descriptor in flight or
+      // the write register still holds.
       a_sweep_not_pending :
       assert property (@(posedge clk) disable iff (!rst_n) flt_sw_we[b] |-> !pending(
           {flt_sw_row[b*ROW_W+:ROW_W], 3'(b)}
@@ -193,9 +187,6 @@ module asl_flt_sva (
   assert property (@(posedge clk) disable iff (!rst_n) age_clr_en |-> &flt_bank_we);
 
   // ---------------------------------------------------------------- write buffer
-  a_wb_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !wb_dup());
-
   // in-flight state out of reset: no descriptor and no dependence
   a_flight_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> flt_v_q == '0 && flt_dep_q == '0);
@@ -205,6 +196,9 @@ module asl_flt_sva (
 
   a_wb_drop_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) flt_drop |-> &flt_wb_v);
+
+  a_wr_hit_needs_write :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_hit_s16 |-> lane_wr_v_s16);
 
   a_wb_empty_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) $past(age_clr_en) |-> flt_wb_v == '0);
@@ -238,30 +232,72 @@ module asl_flt_sva (
   a_mark_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (flt_mark_q & ~flt_v_q[8:4]) == '0);
 
+  // ---------------------------------------------------------------- runs
+  // A hit's drop sets the run bit of its index. Run bits set nothing else,
+  // roll over with the marks, and so never stand without their mark.
+  logic [MARKS-1:0] sva_run_set_vec_q;
+  logic sva_look_running_q;
+
+  always_ff @(posedge clk) begin
+    sva_run_set_vec_q <= MARKS'(flt_drop && lane_wr_hit_s16) << flt_wr_idx_s16[ASL_FLT_BANK_W+:MARK_W];
+    sva_look_running_q <= flt_running[lane_index_s3[ASL_FLT_BANK_W+:MARK_W]];
+  end
+
+  a_run_implies_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) (flt_running & ~flt_marked) == '0);
+
+  a_hit_drop_sets_run :
+  assert property (@(posedge clk) disable iff (!rst_n) (sva_run_set_vec_q & ~flt_running) == '0);
+
+  a_run_only_by_hit_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (flt_running & ~$past(
+      flt_running
+  ) & ~sva_run_set_vec_q) == '0);
+
+  a_runs_empty_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(age_clr_en) |-> flt_running == '0);
+
+  a_run_read_s4 :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      lane_flt_valid_s3
+  ) |-> flt_run_bit_q[4] == sva_look_running_q);
+
+  a_run_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (flt_run_bit_q & ~flt_v_q[8:4]) == '0);
+
+  a_run_s8 :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_run_s8 == flt_run_bit_q[8]);
+
+  a_run_s8_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_run_s8 |-> flt_mark_q[8]);
+
   // ---------------------------------------------------------------- run times
-  // A drop to an unmarked bit writes the descriptor's T as the run time. No
-  // other event changes a run time.
-  logic sva_run_set_q;
+  // The first dropped hit write of a run writes the descriptor's T as the
+  // run time. No other event changes a run time.
+  logic sva_run_start_q;
   logic [ASL_TS_W-1:0] sva_drop_ts_q;
 
   always_ff @(posedge clk) begin
-    sva_run_set_q <= flt_drop && !flt_marked[flt_wr_idx_s16[ASL_FLT_BANK_W+:MARK_W]];
+    sva_run_start_q <= flt_drop && lane_wr_hit_s16
+        && !flt_running[flt_wr_idx_s16[ASL_FLT_BANK_W+:MARK_W]];
     sva_drop_ts_q <= lane_wr_ts_s16;
   end
 
   a_run_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_run_set_q |-> mark_run[sva_drop_mark_q*ASL_TS_W+:ASL_TS_W] == sva_drop_ts_q);
+      sva_run_start_q |-> mark_run[sva_drop_mark_q*ASL_TS_W+:ASL_TS_W] == sva_drop_ts_q);
 
   a_run_kept :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) && !sva_run_set_q |-> mark_run == $past(
+  ) && !sva_run_start_q |-> mark_run == $past(
       mark_run
   ));
 
   // The run time reaching s8 is the one of the lookup index as it stood in
-  // the mark read cycle, whenever the mark is set.
+  // the run read cycle, whenever the index is in a run.
   logic [ASL_TS_W-1:0] sva_look_run_q[4:8];
 
   always_ff @(posedge clk) begin
@@ -271,7 +307,7 @@ module asl_flt_sva (
 
   a_run_read_s8 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flt_mark_q[8] |-> flt_mark_ts_s8 == sva_look_run_q[8]);
+      flt_run_s8 |-> flt_mark_ts_s8 == sva_look_run_q[8]);
 
   // ---------------------------------------------------------------- sweeper age
   // The clear age is max(GAP, 2047) and the pass limit (4095 - A) / 2,
@@ -325,7 +361,6 @@ bind asl_flt asl_flt_sva #(
     .flt_sw_row       (flt_sw_row),
     .flt_bank_we      (flt_bank_we),
     .flt_wb_v         (flt_wb_v),
-    .flt_wb_idx       (flt_wb_idx),
     .flt_drop         (flt_drop),
     .flt_wr_v_s16     (flt_wr_v_s16),
     .flt_wr_idx_s16   (flt_wr_idx_s16),
@@ -340,11 +375,152 @@ bind asl_flt asl_flt_sva #(
     .flt_cover_s8     (flt_cover_s8),
     .flt_mark_q       (flt_mark_q),
     .flt_marked       (flt_marked),
+    .flt_running      (flt_running),
+    .flt_run_bit_q    (flt_run_bit_q),
     .flt_settled      (flt_settled),
     .flt_mark_ts_s8   (flt_mark_ts_s8),
+    .flt_run_s8       (flt_run_s8),
+    .lane_wr_hit_s16  (lane_wr_hit_s16),
     .lane_wr_ts_s16   (lane_wr_ts_s16),
     .mark_run         (u_mark.mark_run_q),
     .csr_gap          (csr_gap),
     .sw_clear_age     (u_sweep.sw_clear_age),
     .sw_limit         (u_sweep.sw_limit)
+);
+
+// ============================================================================
+// Write buffer slots, expiry and replacement
+// ============================================================================
+
+module asl_flt_wbuf_sva (
+    clk,
+    rst_n,
+    flush,
+    push_v,
+    push_hit,
+    push_idx,
+    push_drop,
+    age_now_q,
+    csr_gap,
+    wb_v_q,
+    wb_idx_q,
+    wb_ent_q,
+    wb_expired_q,
+    wb_push_match,
+    wb_fill
+);
+
+  `include "asl_defs.vh"
+
+  parameter ROW_W = ASL_FLT_ROW_W;
+  parameter DEPTH = 16;
+
+  localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic flush;
+  input logic push_v;
+  input logic push_hit;
+  input logic [IDX_W-1:0] push_idx;
+  input logic push_drop;
+  input logic [ASL_TS_W-1:0] age_now_q;
+  input logic [ASL_TS_W-1:0] csr_gap;
+  input logic [DEPTH-1:0] wb_v_q;
+  input logic [IDX_W-1:0] wb_idx_q[0:DEPTH-1];
+  input logic [ASL_ENT_W-1:0] wb_ent_q[0:DEPTH-1];
+  input logic [DEPTH-1:0] wb_expired_q;
+  input logic [DEPTH-1:0] wb_push_match;
+  input logic [DEPTH-1:0] wb_fill;
+
+  // ---------------------------------------------------------------- slots
+  function automatic logic shared_index();
+    logic shared;
+    shared = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = i + 1; j < DEPTH; j++) begin
+        if (wb_v_q[i] && wb_v_q[j] && wb_idx_q[i] == wb_idx_q[j]) shared = 1'b1;
+      end
+    end
+    return shared;
+  endfunction
+
+  a_slots_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !shared_index());
+
+  // ---------------------------------------------------------------- replacement
+  // A held slot that a push fills is replaced. Only a hit's write with a new
+  // index at a full buffer replaces, and it takes the lowest expired slot.
+  logic [DEPTH-1:0] sva_expired;
+  logic [DEPTH-1:0] sva_replaced;
+
+  assign sva_expired  = wb_v_q & wb_expired_q;
+  assign sva_replaced = wb_fill & wb_v_q;
+
+  a_replace_only_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_replaced != '0 |-> push_v && push_hit);
+
+  a_replace_full_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_replaced != '0 |-> &wb_v_q && wb_push_match == '0);
+
+  a_replace_expired :
+  assert property (@(posedge clk) disable iff (!rst_n) (sva_replaced & ~sva_expired) == '0);
+
+  a_replace_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_replaced != '0 |-> sva_replaced == (sva_expired & (~sva_expired + 1'b1)));
+
+  a_hit_takes_expired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_v && push_hit && sva_expired != '0 |-> !push_drop);
+
+  // ---------------------------------------------------------------- expiry
+  // A held slot is expired when it was held in the cycle before, no push
+  // merged into it or replaced it then, and its entry was older than GAP.
+  generate
+    for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
+      logic sva_old_q;
+      logic sva_held_q;
+      logic sva_merged_q;
+      logic sva_flush_q;
+      logic [IDX_W-1:0] sva_idx_q;
+
+      always_ff @(posedge clk) begin
+        sva_old_q    <= 12'(age_now_q - wb_ent_q[slot][ASL_ENT_TS_LSB+:ASL_TS_W]) > csr_gap;
+        sva_held_q   <= wb_v_q[slot];
+        sva_merged_q <= push_v && wb_v_q[slot] && wb_idx_q[slot] == push_idx;
+        sva_flush_q  <= flush;
+        sva_idx_q    <= wb_idx_q[slot];
+      end
+
+      a_expiry :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && wb_v_q[slot] |-> wb_expired_q[slot] == (sva_held_q && !sva_merged_q && !sva_flush_q &&
+                                                   wb_idx_q[slot] == sva_idx_q && sva_old_q));
+    end
+  endgenerate
+
+endmodule
+
+bind asl_flt_wbuf asl_flt_wbuf_sva #(
+    .ROW_W(ROW_W),
+    .DEPTH(DEPTH)
+) u_wbuf_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .push_v       (push_v),
+    .push_hit     (push_hit),
+    .push_idx     (push_idx),
+    .push_drop    (push_drop),
+    .age_now_q    (age_now_q),
+    .csr_gap      (csr_gap),
+    .wb_v_q       (wb_v_q),
+    .wb_idx_q     (wb_idx_q),
+    .wb_ent_q     (wb_ent_q),
+    .wb_expired_q (wb_expired_q),
+    .wb_push_match(wb_push_match),
+    .wb_fill      (wb_fill)
 );

@@ -26,6 +26,7 @@ module asl_lane_sva #(
     input logic [37:0] flt_entry_s8,
     input logic        flt_mark_s8,
     input logic [11:0] flt_mark_ts_s8,
+    input logic        flt_run_s8,
     input logic        lane_fresh_s8,
     input logic        lane_held_s8,
     input logic        lane_tag_hit_s8,
@@ -53,6 +54,7 @@ module asl_lane_sva #(
     input logic        lane_wr_en_s15,
     input logic [37:0] lane_wr_entry_s15,
     input logic        lane_wr_v_s16,
+    input logic        lane_wr_hit_s16,
     input logic [37:0] lane_wr_entry_s16,
     input logic [11:0] lane_wr_ts_s16,
     input logic        dec_valid,
@@ -112,6 +114,11 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_tile_req_s8 |-> flt_cover_s8 && !flt_mark_s8);
 
+  // The store sets a run bit only beside its mark, so an index in a run is
+  // always a fallback start.
+  a_run_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid_s8 && flt_run_s8 |-> flt_mark_s8);
+
   a_req_registered :
   assert property (@(posedge clk) disable iff (!rst_n) lane_tile_req_s8 |=> lane_tile_req_s9);
 
@@ -155,43 +162,44 @@ module asl_lane_sva #(
   assign sva_own_s15 = own_gap(sva_use_q[LAST], sva_value_q[LAST], sva_gap_q[LAST]);
 
   // ---------------------------------------------------------------- fallback limits
-  // Mark, run time and cover of s8 carried to s15. A marked index takes the
-  // own limit min(r + G, A) and the other limit min(r + GAP, A), with
-  // r = T - M and A = max(GAP, 2047). An unmarked one takes G and GAP.
-  logic        sva_mark_q       [9:LAST];
+  // Run flag, run time, mark and cover of s8 carried to s15. An index in a
+  // run takes the own limit min(r + G, A) and the other limit
+  // min(r + GAP, A), with r = T - M and A = max(GAP, 2047). Any other index
+  // takes G and GAP.
+  logic        sva_run_bit_q    [9:LAST];
   logic [11:0] sva_run_q        [9:LAST];
   logic        sva_fb_q         [9:LAST];
   logic        sva_fallback_s15;
   logic [11:0] sva_keep_limit_s15, sva_held_limit_s15;
 
   always_ff @(posedge clk) begin
-    sva_mark_q[9] <= flt_mark_s8;
-    sva_run_q[9]  <= flt_mark_ts_s8;
-    sva_fb_q[9]   <= !flt_cover_s8 || flt_mark_s8;
+    sva_run_bit_q[9] <= flt_run_s8;
+    sva_run_q[9]     <= flt_mark_ts_s8;
+    sva_fb_q[9]      <= !flt_cover_s8 || flt_mark_s8;
     for (int stage = 10; stage <= LAST; stage++) begin
-      sva_mark_q[stage] <= sva_mark_q[stage-1];
-      sva_run_q[stage]  <= sva_run_q[stage-1];
-      sva_fb_q[stage]   <= sva_fb_q[stage-1];
+      sva_run_bit_q[stage] <= sva_run_bit_q[stage-1];
+      sva_run_q[stage]     <= sva_run_q[stage-1];
+      sva_fb_q[stage]      <= sva_fb_q[stage-1];
     end
   end
 
-  function automatic logic [11:0] limit(input logic marked, input logic [11:0] run,
+  function automatic logic [11:0] limit(input logic running, input logic [11:0] run,
                                         input logic [11:0] now, input logic [11:0] gap,
                                         input logic [11:0] full_gap);
     logic [12:0] clear_age;
     logic [12:0] sum;
     clear_age = full_gap > 12'd2047 ? {1'b0, full_gap} : 13'd2047;
     sum = {1'b0, 12'(now - run)} + {1'b0, gap};
-    if (!marked) return gap;
+    if (!running) return gap;
     return sum > clear_age ? clear_age[11:0] : sum[11:0];
   endfunction
 
   assign sva_fallback_s15 = sva_fb_q[LAST];
   assign sva_keep_limit_s15 = limit(
-      sva_mark_q[LAST], sva_run_q[LAST], lane_ts_s15, sva_own_s15, sva_gap_s15
+      sva_run_bit_q[LAST], sva_run_q[LAST], lane_ts_s15, sva_own_s15, sva_gap_s15
   );
   assign sva_held_limit_s15 = limit(
-      sva_mark_q[LAST], sva_run_q[LAST], lane_ts_s15, sva_gap_s15, sva_gap_s15
+      sva_run_bit_q[LAST], sva_run_q[LAST], lane_ts_s15, sva_gap_s15, sva_gap_s15
   );
 
   // An uncovered or marked start takes no tile.
@@ -265,7 +273,7 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |-> sva_keep_limit_s15 >= sva_own_s15
       && sva_held_limit_s15 >= sva_gap_s15 && sva_keep_limit_s15 <= sva_held_limit_s15
-      && (sva_mark_q[LAST] || sva_held_limit_s15 == sva_gap_s15));
+      && (sva_run_bit_q[LAST] || sva_held_limit_s15 == sva_gap_s15));
 
   a_tag_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -297,6 +305,12 @@ module asl_lane_sva #(
   ) && (lane_wr_v_s16 -> lane_wr_entry_s16 == $past(
       lane_wr_entry_s15
   )));
+
+  // The hit flag rides with the write of every hit, fallback hits
+  // included, and with no other write.
+  a_write_hit_s16 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_wr_hit_s16 == (lane_wr_v_s16 && lane_events[ASL_LEV_HIT]));
 
   // The write carries the descriptor's T, which a hit and a start also
   // store in the entry.
@@ -395,6 +409,7 @@ bind asl_lane asl_lane_sva #(
     .flt_entry_s8     (flt_entry_s8),
     .flt_mark_s8      (flt_mark_s8),
     .flt_mark_ts_s8   (flt_mark_ts_s8),
+    .flt_run_s8       (flt_run_s8),
     .lane_fresh_s8    (lane_fresh_s8),
     .lane_held_s8     (lane_held_s8),
     .lane_tag_hit_s8  (lane_tag_hit_s8),
@@ -422,6 +437,7 @@ bind asl_lane asl_lane_sva #(
     .lane_wr_en_s15   (lane_wr_en_s15),
     .lane_wr_entry_s15(lane_wr_entry_s15),
     .lane_wr_v_s16    (lane_wr_v_s16),
+    .lane_wr_hit_s16  (lane_wr_hit_s16),
     .lane_wr_entry_s16(lane_wr_entry_s16),
     .lane_wr_ts_s16   (lane_wr_ts_s16),
     .dec_valid        (dec_valid),

@@ -14,11 +14,13 @@ module asl_flt (
     flt_cover_s8,
     flt_mark_s8,
     flt_mark_ts_s8,
+    flt_run_s8,
     flt_entry_s14,
     flt_match_s14,
     flt_entry_s15,
     flt_match_s15,
     lane_wr_v_s16,
+    lane_wr_hit_s16,
     lane_wr_entry_s16,
     lane_wr_ts_s16,
     age_now_q,
@@ -70,11 +72,13 @@ module asl_flt (
   output wire flt_cover_s8;
   output wire flt_mark_s8;
   output wire [ASL_TS_W-1:0] flt_mark_ts_s8;
+  output wire flt_run_s8;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   output wire flt_match_s14;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
   output wire flt_match_s15;
   input wire lane_wr_v_s16;
+  input wire lane_wr_hit_s16;
   input wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
   input wire [ASL_TS_W-1:0] lane_wr_ts_s16;
   input wire [ASL_TS_W-1:0] age_now_q;
@@ -94,6 +98,7 @@ module asl_flt (
   reg [IDX_W-1:0] flt_idx_q[LAST:FIRST];
   reg [OUT8:FIRST] flt_dep_q;
   reg [OUT8:FIRST] flt_mark_q;
+  reg [OUT8:FIRST] flt_run_bit_q;
   reg flt_v_s16;
 
   always @(posedge clk or negedge rst_n) begin
@@ -285,7 +290,6 @@ module asl_flt (
   wire flt_push_v = flt_wr_v_s16 & ~age_clr_en;
   wire flt_drop;
   wire [WB_DEPTH-1:0] flt_wb_v;
-  wire [WB_DEPTH*IDX_W-1:0] flt_wb_idx;
 
   asl_flt_wbuf #(
       .ROW_W(ROW_W),
@@ -295,9 +299,12 @@ module asl_flt (
       .rst_n        (rst_n),
       .flush        (age_clr_en),
       .push_v       (flt_push_v),
+      .push_hit     (lane_wr_hit_s16),
       .push_idx     (flt_wr_idx_s16),
       .push_ent     (flt_wr_ent_s16),
       .push_drop    (flt_drop),
+      .age_now_q    (age_now_q),
+      .csr_gap      (csr_gap),
       .look_idx     (lane_index_s3),
       .look_hit     (flt_wb_hit_s3),
       .look_ent     (flt_wb_ent_s3),
@@ -309,25 +316,28 @@ module asl_flt (
       .drain_ent_lo (flt_drain_ent_lo),
       .drain_row_hi (flt_drain_row_hi),
       .drain_ent_hi (flt_drain_ent_hi),
-      .wb_v         (flt_wb_v),
-      .wb_idx       (flt_wb_idx)
+      .wb_v         (flt_wb_v)
   );
 
   // ---------------------------------------------------------------- drop marks
-  // The mark of the lookup index is read beside the bank read and only
-  // registered here, so it never gates the s3 read.
+  // The mark and run bits of the lookup index are read beside the bank read
+  // and only registered here, so they never gate the s3 read.
   wire [MARKS-1:0] flt_marked;
+  wire [MARKS-1:0] flt_running;
   wire [MARK_W-1:0] flt_wr_mark_s16 = flt_wr_idx_s16[BANK_W+:MARK_W];
   wire flt_mark_s3 = flt_marked[flt_row_s3[MARK_W-1:0]];
+  wire flt_run_bit_s3 = flt_running[flt_row_s3[MARK_W-1:0]];
   wire [MARK_W-1:0] flt_look_mark_s4 = flt_idx_q[FIRST][BANK_W+:MARK_W];
   wire [ASL_TS_W-1:0] flt_run_s4;
   reg [ASL_TS_W-1:0] flt_run_q[FIRST+1:OUT8];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flt_mark_q <= {(OUT8 - FIRST + 1) {1'b0}};
+      flt_mark_q    <= {(OUT8 - FIRST + 1) {1'b0}};
+      flt_run_bit_q <= {(OUT8 - FIRST + 1) {1'b0}};
     end else begin
-      flt_mark_q <= {flt_mark_q[OUT8-1:FIRST], lane_flt_valid_s3 & flt_mark_s3};
+      flt_mark_q    <= {flt_mark_q[OUT8-1:FIRST], lane_flt_valid_s3 & flt_mark_s3};
+      flt_run_bit_q <= {flt_run_bit_q[OUT8-1:FIRST], lane_flt_valid_s3 & flt_run_bit_s3};
     end
   end
 
@@ -340,21 +350,23 @@ module asl_flt (
       .age_now_q(age_now_q),
       .csr_gap  (csr_gap),
       .drop     (flt_drop),
+      .drop_hit (lane_wr_hit_s16),
       .drop_row (flt_wr_mark_s16),
       .drop_ts  (lane_wr_ts_s16),
       .look_row (flt_look_mark_s4),
       .look_run (flt_run_s4),
-      .marked   (flt_marked)
+      .marked   (flt_marked),
+      .running  (flt_running)
   );
 
-  // The run time is read a cycle after the mark bit, from the registered
-  // index. Only a drop to an unmarked bit changes a run time, so the value
-  // is the one of the mark read whenever the mark is set, and the lane
-  // reads it only then.
+  // The run time is read a cycle after the run bit, from the registered
+  // index. Only a drop to a bit that is not in a run changes a run time, so
+  // the value is the one of the run bit's cycle whenever that bit is set,
+  // and the lane reads it only then.
   always @(posedge clk) begin
-    if (flt_mark_q[FIRST]) flt_run_q[FIRST+1] <= flt_run_s4;
+    if (flt_run_bit_q[FIRST]) flt_run_q[FIRST+1] <= flt_run_s4;
     for (k = FIRST + 1; k < OUT8; k = k + 1) begin
-      if (flt_mark_q[k]) flt_run_q[k+1] <= flt_run_q[k];
+      if (flt_run_bit_q[k]) flt_run_q[k+1] <= flt_run_q[k];
     end
   end
 
@@ -434,10 +446,9 @@ module asl_flt (
   endgenerate
 
   asl_flt_sweep #(
-      .ROWS    (ROWS),
-      .ROW_W   (ROW_W),
-      .WB_DEPTH(WB_DEPTH),
-      .FLIGHT  (FLIGHT)
+      .ROWS  (ROWS),
+      .ROW_W (ROW_W),
+      .FLIGHT(FLIGHT)
   ) u_sweep (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -453,8 +464,6 @@ module asl_flt (
       .fl_idx      (flt_fl_idx),
       .wr_v        (flt_wr_v_s16),
       .wr_idx      (flt_wr_idx_s16),
-      .wb_v        (flt_wb_v),
-      .wb_idx      (flt_wb_idx),
       .sw_ce       (flt_sw_ce),
       .sw_we       (flt_sw_we),
       .sw_row      (flt_sw_row),
@@ -512,6 +521,7 @@ module asl_flt (
   assign flt_cover_s8   = flt_cover_q;
   assign flt_mark_s8    = flt_mark_q[OUT8];
   assign flt_mark_ts_s8 = flt_run_q[OUT8];
+  assign flt_run_s8     = flt_run_bit_q[OUT8];
   assign flt_entry_s14  = flt_st_q[AHEAD15];
   assign flt_match_s14  = flt_match_s14_q;
   assign flt_entry_s15  = flt_st_q[LAST];

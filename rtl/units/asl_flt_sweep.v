@@ -17,8 +17,6 @@ module asl_flt_sweep (
     fl_idx,
     wr_v,
     wr_idx,
-    wb_v,
-    wb_idx,
     sw_ce,
     sw_we,
     sw_row,
@@ -30,7 +28,6 @@ module asl_flt_sweep (
 
   parameter ROWS = ASL_FLT_ROWS;
   parameter ROW_W = ASL_FLT_ROW_W;
-  parameter WB_DEPTH = ASL_FLT_WB_DEPTH;
   parameter FLIGHT = 12;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
@@ -60,13 +57,11 @@ module asl_flt_sweep (
   input wire [ROW_W-1:0] drain_row_lo;
   input wire [ROW_W-1:0] drain_row_hi;
 
-  // pending entries: descriptors in flight, write register, write buffer
+  // pending entries: descriptors in flight and the write register
   input wire [FLIGHT-1:0] fl_v;
   input wire [FLIGHT*IDX_W-1:0] fl_idx;
   input wire wr_v;
   input wire [IDX_W-1:0] wr_idx;
-  input wire [WB_DEPTH-1:0] wb_v;
-  input wire [WB_DEPTH*IDX_W-1:0] wb_idx;
 
   // bank requests
   output wire [ASL_FLT_BANKS-1:0] sw_ce;
@@ -133,20 +128,19 @@ module asl_flt_sweep (
       wire [ASL_ENT_DATA_W-1:0] sw_clean = sw_rd[ASL_ENT_DATA_W-1:0]
           & ~({{(ASL_ENT_DATA_W - 1) {1'b0}}, 1'b1} << ASL_ENT_VALID_BIT);
 
-      // pending anywhere in the lane
+      // Pending in flight or in the write register. A slot that holds the
+      // index does not cancel the write, because its entry is newer than the
+      // bank's and either drains over the sweep write or is discarded as
+      // expired.
       reg [FLIGHT-1:0] sw_fl_hit;
-      reg [WB_DEPTH-1:0] sw_wb_hit;
       integer k;
       always @(*) begin
         for (k = 0; k < FLIGHT; k = k + 1) begin
           sw_fl_hit[k] = fl_v[k] & (fl_idx[k*IDX_W+:IDX_W] == sw_idx);
         end
-        for (k = 0; k < WB_DEPTH; k = k + 1) begin
-          sw_wb_hit[k] = wb_v[k] & (wb_idx[k*IDX_W+:IDX_W] == sw_idx);
-        end
       end
 
-      wire sw_pending = (wr_v & (wr_idx == sw_idx)) | (|sw_fl_hit) | (|sw_wb_hit);
+      wire sw_pending = (wr_v & (wr_idx == sw_idx)) | (|sw_fl_hit);
 
       wire sw_drain = drain_go[b] & (sw_drain_row == sw_row_q);
       wire sw_write_ok = ~sw_touch_q & ~sw_pending;

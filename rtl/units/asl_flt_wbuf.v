@@ -7,9 +7,12 @@ module asl_flt_wbuf (
     rst_n,
     flush,
     push_v,
+    push_hit,
     push_idx,
     push_ent,
     push_drop,
+    age_now_q,
+    csr_gap,
     look_idx,
     look_hit,
     look_ent,
@@ -21,8 +24,7 @@ module asl_flt_wbuf (
     drain_ent_lo,
     drain_row_hi,
     drain_ent_hi,
-    wb_v,
-    wb_idx
+    wb_v
 );
 
   `include "asl_defs.vh"
@@ -40,9 +42,14 @@ module asl_flt_wbuf (
 
   // push from the write register
   input wire push_v;
+  input wire push_hit;
   input wire [IDX_W-1:0] push_idx;
   input wire [ASL_ENT_W-1:0] push_ent;
   output wire push_drop;
+
+  // slot expiry
+  input wire [ASL_TS_W-1:0] age_now_q;
+  input wire [ASL_TS_W-1:0] csr_gap;
 
   // lookup
   input wire [IDX_W-1:0] look_idx;
@@ -61,9 +68,8 @@ module asl_flt_wbuf (
   output reg [ROW_W-1:0] drain_row_hi;
   output reg [ASL_ENT_W-1:0] drain_ent_hi;
 
-  // contents for the sweeper
+  // held slots for the cover count
   output wire [DEPTH-1:0] wb_v;
-  output wire [DEPTH*IDX_W-1:0] wb_idx;
 
   // ---------------------------------------------------------------- storage
   reg     [    DEPTH-1:0] wb_v_q;
@@ -87,8 +93,22 @@ module asl_flt_wbuf (
 
   assign wb_push_hit = |wb_push_match;
   assign wb_full     = &wb_v_q;
-  assign push_drop   = push_v & ~wb_push_hit & wb_full;
   assign look_hit    = |wb_look_match;
+
+  // ---------------------------------------------------------------- expiry
+  // A held slot expires when its entry was older than GAP in the cycle
+  // before and no push wrote it then.
+  reg  [   DEPTH-1:0] wb_expired_q;
+  reg  [   DEPTH-1:0] wb_old;
+  reg  [ASL_TS_W-1:0] wb_age;
+  wire [   DEPTH-1:0] wb_expired = wb_v_q & wb_expired_q;
+
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      wb_age = age_now_q - wb_ent_q[e][ASL_ENT_TS_LSB+:ASL_TS_W];
+      wb_old[e] = wb_age > csr_gap;
+    end
+  end
 
   // An entry updated by this cycle's push is held back from draining, so
   // the bank never receives the value that the push replaces. An entry in
@@ -125,8 +145,8 @@ module asl_flt_wbuf (
 
   // ---------------------------------------------------------------- drain select
   // first eligible entry of each half, with and without the lane's bank,
-  // each with and without the entry at the push index, and the first free
-  // entry
+  // each with and without the entry at the push index, the first free
+  // entry and the first expired one
   wire [DEPTH-1:0] wb_keep_idle_lo;
   wire [DEPTH-1:0] wb_keep_idle_hi;
   wire [DEPTH-1:0] wb_keep_read_lo;
@@ -136,12 +156,14 @@ module asl_flt_wbuf (
   wire [DEPTH-1:0] wb_skip_read_lo;
   wire [DEPTH-1:0] wb_skip_read_hi;
   wire [DEPTH-1:0] wb_alloc;
+  wire [DEPTH-1:0] wb_replace;
 
   asl_flt_first #(
       .WIDTH(DEPTH),
-      .COUNT(9)
+      .COUNT(10)
   ) u_first (
       .request({
+        wb_expired,
         ~wb_v_q,
         wb_avoid_hi & ~wb_push_match,
         wb_avoid_lo & ~wb_push_match,
@@ -153,6 +175,7 @@ module asl_flt_wbuf (
         wb_free_lo
       }),
       .first({
+        wb_replace,
         wb_alloc,
         wb_skip_read_hi,
         wb_skip_read_lo,
@@ -244,37 +267,43 @@ module asl_flt_wbuf (
   assign drain_go_read = wb_go_read;
   assign drain_go      = look_rd ? wb_go_read : wb_go_idle;
 
-  // ---------------------------------------------------------------- update
-  wire wb_alloc_en = push_v & ~wb_push_hit;
+  // ---------------------------------------------------------------- push
+  // A new index takes the first free slot or, in a full buffer, the first
+  // expired one, which only a hit's write may take. Both choices come from
+  // flops, and the push and its class select last.
+  wire [DEPTH-1:0] wb_take = wb_full ? wb_replace : wb_alloc;
+  wire wb_take_en = push_v & ~wb_push_hit & (~wb_full | push_hit);
+  wire [DEPTH-1:0] wb_fill = {DEPTH{wb_take_en}} & wb_take;
+  wire [DEPTH-1:0] wb_written = ({DEPTH{push_v}} & wb_push_match) | wb_fill;
 
+  assign push_drop = push_v & ~wb_push_hit & wb_full & ~(push_hit & (|wb_expired));
+
+  // ---------------------------------------------------------------- update
+  // A replaced slot may drain in the same cycle. The drain takes the old
+  // entry from the flops, and the slot stays held with the new one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_v_q <= {DEPTH{1'b0}};
+      wb_v_q       <= {DEPTH{1'b0}};
+      wb_expired_q <= {DEPTH{1'b0}};
     end else if (flush) begin
-      wb_v_q <= {DEPTH{1'b0}};
+      wb_v_q       <= {DEPTH{1'b0}};
+      wb_expired_q <= {DEPTH{1'b0}};
     end else begin
-      wb_v_q <= (wb_v_q & ~wb_sel_lo & ~wb_sel_hi) | ({DEPTH{wb_alloc_en}} & wb_alloc);
+      wb_v_q       <= (wb_v_q & ~wb_sel_lo & ~wb_sel_hi) | wb_fill;
+      wb_expired_q <= wb_v_q & wb_old & ~wb_written;
     end
   end
 
   always @(posedge clk) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      if (wb_alloc_en & wb_alloc[e]) begin
+      if (wb_fill[e]) begin
         wb_idx_q[e] <= push_idx;
       end
-      if (push_v & (wb_push_match[e] | (~wb_push_hit & wb_alloc[e]))) begin
+      if (wb_written[e]) begin
         wb_ent_q[e] <= push_ent;
       end
     end
   end
-
-  // ---------------------------------------------------------------- sweeper view
-  genvar s;
-  generate
-    for (s = 0; s < DEPTH; s = s + 1) begin : g_view
-      assign wb_idx[s*IDX_W+:IDX_W] = wb_idx_q[s];
-    end
-  endgenerate
 
   assign wb_v = wb_v_q;
 

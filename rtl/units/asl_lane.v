@@ -33,11 +33,13 @@ module asl_lane (
     flt_cover_s8,
     flt_mark_s8,
     flt_mark_ts_s8,
+    flt_run_s8,
     flt_entry_s14,
     flt_match_s14,
     flt_entry_s15,
     flt_match_s15,
     lane_wr_v_s16,
+    lane_wr_hit_s16,
     lane_wr_entry_s16,
     lane_wr_ts_s16,
     lane_mem_valid_s8,
@@ -104,11 +106,13 @@ module asl_lane (
   input wire flt_cover_s8;
   input wire flt_mark_s8;
   input wire [ASL_TS_W-1:0] flt_mark_ts_s8;
+  input wire flt_run_s8;
   input wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   input wire flt_match_s14;
   input wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
   input wire flt_match_s15;
   output wire lane_wr_v_s16;
+  output wire lane_wr_hit_s16;
   output wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
   output wire [ASL_TS_W-1:0] lane_wr_ts_s16;
 
@@ -436,13 +440,21 @@ module asl_lane (
   wire lane_wr_en_s15;
   wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
 
+  wire lane_wr_hit_en_s15;
+
   reg lane_wr_v_q;
+  reg lane_wr_hit_q;
   reg [ASL_ENT_DATA_W-1:0] lane_wr_entry_q;
   reg [ASL_TS_W-1:0] lane_wr_ts_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lane_wr_v_q <= 1'b0;
-    else lane_wr_v_q <= lane_wr_en_s15;
+    if (!rst_n) begin
+      lane_wr_v_q   <= 1'b0;
+      lane_wr_hit_q <= 1'b0;
+    end else begin
+      lane_wr_v_q   <= lane_wr_en_s15;
+      lane_wr_hit_q <= lane_wr_hit_en_s15;
+    end
   end
 
   always @(posedge clk) begin
@@ -450,6 +462,7 @@ module asl_lane (
   end
 
   assign lane_wr_v_s16     = lane_wr_v_q;
+  assign lane_wr_hit_s16   = lane_wr_hit_q;
   assign lane_wr_entry_s16 = lane_wr_entry_q;
   assign lane_wr_ts_s16    = lane_wr_ts_q;
 
@@ -665,7 +678,7 @@ module asl_lane (
 
   // ---------------------------------------------------------------- stages s8 to s14 limits
   // Windows of the own limit and the other limit of section 5.11. Both are
-  // G and GAP when the index is not marked, so s14 tests every descriptor
+  // G and GAP when the index is not in a run, so s14 tests every descriptor
   // against them and needs no GAP window of its own.
   wire [ASL_TS_W-1:0] lane_low_keep_s14;
   wire lane_wrap_keep_s14;
@@ -677,7 +690,7 @@ module asl_lane (
   ) u_limit (
       .clk          (clk),
       .stage_en     (lane_stage_valid[13:8]),
-      .marked_s8    (flt_mark_s8),
+      .run_s8       (flt_run_s8),
       .run_ts_s8    (flt_mark_ts_s8),
       .low_s8       (lane_low_s8),
       .ts_s9        (lane_ts_s9),
@@ -778,7 +791,7 @@ module asl_lane (
   // Fresh is the test against G, keep the one against the own limit and
   // held the one against the other limit. The own limit is never below G
   // and the other never below GAP, and they are G and GAP when the index is
-  // not marked, so one rule gives both the class of section 5.3 and the
+  // not in a run, so one rule gives both the class of section 5.3 and the
   // fallback of an uncovered or marked start. A matching tag whose path is
   // no member is a collision only when fresh.
   wire lane_fresh_s15 = lane_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
@@ -843,6 +856,7 @@ module asl_lane (
 
   assign lane_wr_en_s15 = lane_classed_s15
       & (lane_wr_hit_s15 | lane_wr_collision_s15 | lane_wr_start_s15);
+  assign lane_wr_hit_en_s15 = lane_classed_s15 & lane_wr_hit_s15;
 
   reg [ASL_ENT_DATA_W-1:0] lane_entry_s15;
 

@@ -5,7 +5,7 @@
 module asl_lane_limit (
     clk,
     stage_en,
-    marked_s8,
+    run_s8,
     run_ts_s8,
     low_s8,
     ts_s9,
@@ -27,8 +27,8 @@ module asl_lane_limit (
   input wire clk;
   input wire [13:8] stage_en;
 
-  // mark and run time of the lookup index, GAP window low end
-  input wire marked_s8;
+  // run flag and run time of the lookup index, GAP window low end
+  input wire run_s8;
   input wire [ASL_TS_W-1:0] run_ts_s8;
   input wire [ASL_TS_W-1:0] low_s8;
 
@@ -45,30 +45,30 @@ module asl_lane_limit (
 
   // ---------------------------------------------------------------- stage s9 run age
   // The run time crosses from the flowlet unit into a register before any
-  // logic. An unmarked index takes a run age of zero, which leaves the limits
-  // at G and GAP, and its run time is never used. G and GAP are taken back
-  // from their window low ends, so they need not ride from s4.
-  reg limit_marked_s9;
+  // logic. An index that is not in a run takes a run age of zero, which
+  // leaves the limits at G and GAP, and its run time is never used. G and
+  // GAP are taken back from their window low ends, so they need not ride
+  // from s4.
+  reg limit_run_s9;
   reg [ASL_TS_W-1:0] limit_run_ts_s9;
   reg [ASL_TS_W-1:0] limit_low_s9;
 
   always @(posedge clk) begin
     if (stage_en[8]) begin
-      limit_marked_s9 <= marked_s8;
+      limit_run_s9    <= run_s8;
       limit_run_ts_s9 <= run_ts_s8;
       limit_low_s9    <= low_s8;
     end
   end
 
-  wire [ASL_TS_W-1:0] limit_run_age_s9 = limit_marked_s9
-      ? ts_s9 - limit_run_ts_s9 : {ASL_TS_W{1'b0}};
+  wire [ASL_TS_W-1:0] limit_run_age_s9 = limit_run_s9 ? ts_s9 - limit_run_ts_s9 : {ASL_TS_W{1'b0}};
   wire [ASL_TS_W-1:0] limit_gap_s9 = ts_s9 - limit_low_s9;
   wire [ASL_TS_W-1:0] limit_own_gap_s9 = ADAPT ? ts_s9 - low_g_s9 : limit_gap_s9;
 
   // ---------------------------------------------------------------- stage s10 sums
-  reg [ASL_TS_W-1:0] limit_run_age_s10;
-  reg [ASL_TS_W-1:0] limit_gap_s10;
-  reg [ASL_TS_W-1:0] limit_own_gap_s10;
+  reg  [ASL_TS_W-1:0] limit_run_age_s10;
+  reg  [ASL_TS_W-1:0] limit_gap_s10;
+  reg  [ASL_TS_W-1:0] limit_own_gap_s10;
 
   always @(posedge clk) begin
     if (stage_en[9]) begin

@@ -7,6 +7,7 @@ module asl_flt_formal (
     lane_flt_valid_s3,
     lane_index_s3,
     lane_wr_en_s15,
+    lane_wr_hit_s15,
     lane_wr_entry_s15,
     age_now_q,
     csr_gap,
@@ -45,6 +46,7 @@ module asl_flt_formal (
   input wire lane_flt_valid_s3;
   input wire [IDX_W-1:0] lane_index_s3;
   input wire lane_wr_en_s15;
+  input wire lane_wr_hit_s15;
   input wire [ASL_ENT_DATA_W-1:0] lane_wr_entry_s15;
   input wire [ASL_TS_W-1:0] age_now_q;
   input wire [ASL_TS_W-1:0] csr_gap;
@@ -72,13 +74,15 @@ module asl_flt_formal (
   // ---------------------------------------------------------------- lane write register
   // The lane's s15 write is free at the ports and held here for s16, as the
   // lane holds it. The write carries the timestamp T of its descriptor for
-  // the run time of a drop mark.
+  // the run time of a drop mark, and a free hit flag.
   reg                      lane_wr_v_s16 = 1'b0;
+  reg                      lane_wr_hit_s16 = 1'b0;
   reg [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
   reg [      ASL_TS_W-1:0] lane_wr_ts_s16;
 
   always @(posedge clk) begin
     lane_wr_v_s16     <= rst_n & lane_wr_en_s15;
+    lane_wr_hit_s16   <= rst_n & lane_wr_en_s15 & lane_wr_hit_s15;
     lane_wr_entry_s16 <= lane_wr_entry_s15;
   end
 
@@ -90,6 +94,7 @@ module asl_flt_formal (
   wire                      flt_cover_s8;
   wire                      flt_mark_s8;
   wire [      ASL_TS_W-1:0] flt_mark_ts_s8;
+  wire                      flt_run_s8;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire                      flt_match_s14;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -113,11 +118,13 @@ module asl_flt_formal (
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
       .flt_mark_ts_s8   (flt_mark_ts_s8),
+      .flt_run_s8       (flt_run_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
       .flt_match_s15    (flt_match_s15),
       .lane_wr_v_s16    (lane_wr_v_s16),
+      .lane_wr_hit_s16  (lane_wr_hit_s16),
       .lane_wr_entry_s16(lane_wr_entry_s16),
       .lane_wr_ts_s16   (lane_wr_ts_s16),
       .age_now_q        (age_now_q),
@@ -253,6 +260,7 @@ module asl_flt_formal (
   always @(*) begin
     assume (!age_clr_en);
     assume (!flt_events[ASL_FEV_WB_DROP]);
+    assume ((u_dut.u_wbuf.wb_fill & u_dut.u_wbuf.wb_v_q) == {WB_DEPTH{1'b0}});
     if (!rst_n) assume (!lane_flt_valid_s3);
     if (lane_wr_en_s15) assume (h_v[15]);
     if (lane_wr_en_s15) assume (lane_wr_entry_s15[ASL_ENT_TS_LSB+:ASL_TS_W] == age_now_q);

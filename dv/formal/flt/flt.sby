@@ -35,18 +35,23 @@
 #           timestamp.
 # The write buffer path (s16 register, buffer, drain to the bank, later read
 # from the bank or from the buffer) and the sweeper lie inside the proof for
-# any number of cycles.
+# any number of cycles. The sweeper's cancel has no term for a slot that
+# holds the index (section 5.8), so a sweep write may land while a slot
+# holds a newer entry, which then drains over it.
 #
 # Assumptions (environment):
 #   - no init clear (age_clr_en low): the clear, the discarded writes after
 #     F and the buffer flush are not proved;
-#   - no write-buffer drop (flt_events WB_DROP low). At 16 entries a full
-#     buffer holds every index (one slot per entry, group w), so a push
-#     always merges and no drop can occur; drop handling and WB_DROP
-#     accounting are therefore not exercised or proved;
-#   - the drop marks, their run times, the cover flag and the mark of
-#     each lookup are not checked. The marks and run times are free in the
-#     induction step, and the sweeper does not read them (section 5.8);
+#   - no write-buffer drop (flt_events WB_DROP low) and no replacement of
+#     an expired slot (no held slot is filled by a push). At 16 entries a
+#     full buffer holds every index (one slot per entry, group w), so a
+#     push always merges and neither can occur. Drop handling, WB_DROP
+#     accounting, slot expiry and the replacement by a hit's write
+#     (section 5.10) are therefore not exercised or proved here. The hit
+#     flag of the lane write (lane_wr_hit_s16) is free;
+#   - the drop marks, the runs, their run times, the cover flag and the
+#     mark and run flags of each lookup are not checked. They are free in
+#     the induction step, and the sweeper does not read them (section 5.8);
 #   - the lane writes only for a tracked descriptor at s15, with timestamp
 #     equal to age_now_q;
 #   - age_now_q moves by 0 or 1 per cycle and csr_gap is constant, 1 to

@@ -26,6 +26,7 @@ module asl_lane_gap_formal (
     any_cover_s8,
     any_mark_s8,
     any_mark_ts_s8,
+    any_run_s8,
     any_entry_s14,
     any_match_s14,
     any_entry_s15,
@@ -79,6 +80,7 @@ module asl_lane_gap_formal (
   input wire any_cover_s8;
   input wire any_mark_s8;
   input wire [ASL_TS_W-1:0] any_mark_ts_s8;
+  input wire any_run_s8;
   input wire [ASL_ENT_DATA_W-1:0] any_entry_s14;
   input wire any_match_s14;
   input wire [ASL_ENT_DATA_W-1:0] any_entry_s15;
@@ -103,6 +105,7 @@ module asl_lane_gap_formal (
   wire                       lane_flt_valid_s3;
   wire [ASL_FLT_INDEX_W-1:0] lane_index_s3;
   wire                       lane_wr_v_s16;
+  wire                       lane_wr_hit_s16;
   wire [ ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
   wire                       lane_mem_valid_s8;
   wire [    ASL_GROUP_W-1:0] lane_group_s8;
@@ -160,11 +163,13 @@ module asl_lane_gap_formal (
       .flt_cover_s8     (any_cover_s8),
       .flt_mark_s8      (any_mark_s8),
       .flt_mark_ts_s8   (any_mark_ts_s8),
+      .flt_run_s8       (any_run_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
       .flt_match_s15    (flt_match_s15),
       .lane_wr_v_s16    (lane_wr_v_s16),
+      .lane_wr_hit_s16  (lane_wr_hit_s16),
       .lane_wr_entry_s16(lane_wr_entry_s16),
       .lane_mem_valid_s8(lane_mem_valid_s8),
       .lane_group_s8    (lane_group_s8),
@@ -191,8 +196,8 @@ module asl_lane_gap_formal (
   // Stage k holds the descriptor of cycle t in cycle t+k. The values of
   // cycle t (T, GAP, tracked, congestion enable, window) enter stage 1, the
   // index, tag and gap G of t+3 enter stage 4, the snapshot of t+7 stage 8,
-  // the request, fallback, mark and run time of t+8 stage 9 and the grant
-  // of t+9 stage 10.
+  // the request, fallback, mark, run flag and run time of t+8 stage 9 and
+  // the grant of t+9 stage 10.
   reg [LAST:1] h_v = {LAST{1'b0}};
   reg [LAST:1] h_tr;
   reg [LAST:1] h_cong;
@@ -201,6 +206,7 @@ module asl_lane_gap_formal (
   reg [LAST:1] h_grant;
   reg [LAST:1] h_fb;
   reg [LAST:1] h_mark;
+  reg [LAST:1] h_inrun;
   reg [ASL_TS_W-1:0] h_run[1:LAST];
   reg [ASL_TS_W-1:0] h_ts[1:LAST];
   reg [ASL_TS_W-1:0] h_gap[1:LAST];
@@ -220,8 +226,9 @@ module asl_lane_gap_formal (
   wire [ASL_UPLINKS-1:0] s7_snap = uplink_up & ~csr_admin_down;
   wire s8_req;
 
-  // Section 5.11: the cover, the mark and the run time M[m] of each
-  // descriptor are free.
+  // Section 5.11: the cover, the mark, the run flag and the run time M[m]
+  // of each descriptor are free, except that a run flag comes only with its
+  // mark.
   wire s8_fallback = !any_cover_s8 || any_mark_s8;
 
   always @(posedge clk) begin
@@ -246,6 +253,7 @@ module asl_lane_gap_formal (
       h_grant[k+1] <= h_grant[k];
       h_fb[k+1]   <= h_fb[k];
       h_mark[k+1] <= h_mark[k];
+      h_inrun[k+1] <= h_inrun[k];
       h_run[k+1]  <= h_run[k];
     end
     h_own[4]    <= s3_own;
@@ -255,6 +263,7 @@ module asl_lane_gap_formal (
     h_req[9]    <= s8_req;
     h_fb[9]     <= s8_fallback;
     h_mark[9]   <= any_mark_s8;
+    h_inrun[9]  <= any_run_s8;
     h_run[9]    <= any_mark_ts_s8;
     h_grant[10] <= sel_grant_s9;
   end
@@ -359,10 +368,10 @@ module asl_lane_gap_formal (
   wire class_coll15 = (!same15 && held15) || (same15 && fresh15 && !member15);
   wire class_start15 = !class_hit15 && !class_coll15;
 
-  // Section 5.11 fallback of a start. A marked index has the limits
+  // Section 5.11 fallback of a start. An index in a run has the limits
   // min(r + G, A) and min(r + GAP, A) with r = (T - M[m]) mod 4096 and
-  // A = max(GAP, 2047) for the GAP of cycle t; an index that is only
-  // uncovered has G and GAP. The sums are kept one bit wider.
+  // A = max(GAP, 2047) for the GAP of cycle t. An index that is only marked
+  // or uncovered has G and GAP. The sums are kept one bit wider.
   wire [ASL_TS_W-1:0] age15 = entry_age(want15, h_ts[15]);
   wire [ASL_TS_W-1:0] clear15 = h_gap[15] > CLEAR_MIN ? h_gap[15] : CLEAR_MIN;
   wire [ASL_TS_W-1:0] run15 = h_ts[15] - h_run[15];
@@ -370,8 +379,8 @@ module asl_lane_gap_formal (
   wire [ASL_TS_W:0] other_sum15 = {1'b0, run15} + {1'b0, h_gap[15]};
   wire [ASL_TS_W:0] own_cap15 = own_sum15 < {1'b0, clear15} ? own_sum15 : {1'b0, clear15};
   wire [ASL_TS_W:0] other_cap15 = other_sum15 < {1'b0, clear15} ? other_sum15 : {1'b0, clear15};
-  wire [ASL_TS_W:0] own_lim15 = h_mark[15] ? own_cap15 : {1'b0, h_own[15]};
-  wire [ASL_TS_W:0] other_lim15 = h_mark[15] ? other_cap15 : {1'b0, h_gap[15]};
+  wire [ASL_TS_W:0] own_lim15 = h_inrun[15] ? own_cap15 : {1'b0, h_own[15]};
+  wire [ASL_TS_W:0] other_lim15 = h_inrun[15] ? other_cap15 : {1'b0, h_gap[15]};
   wire valid15 = want15[ASL_ENT_VALID_BIT];
   wire fb_own15 = valid15 && {1'b0, age15} <= own_lim15;
   wire fb_other15 = valid15 && {1'b0, age15} <= other_lim15;
@@ -442,8 +451,10 @@ module asl_lane_gap_formal (
   reg [ASL_KIND_W-1:0] exp_kind_s16;
   reg [ASL_UPLINK_W-1:0] exp_uplink_s16;
   reg [ASL_LEV_W-1:0] exp_events_s16;
+  reg exp_wr_hit_s16;
 
   always @(posedge clk) begin
+    exp_wr_hit_s16 <= h_look[15] && wr15 && hit15;
     exp_kind_s16   <= kind15;
     exp_uplink_s16 <= uplink15;
     exp_events_s16 <= events15;
@@ -457,6 +468,7 @@ module asl_lane_gap_formal (
   always @(*) begin
     idx3 = hash_h0_s3[ASL_FLT_INDEX_W-1:0];
     assume (csr_gap >= 1 && csr_gap <= ASL_GAP_MAX);
+    if (any_run_s8) assume (any_mark_s8);
     assume (chg_hash_kind_s15 == ASL_KIND_HASH || chg_hash_kind_s15 == ASL_KIND_REMAP
         || chg_hash_kind_s15 == ASL_KIND_NOPATH);
     if (chg_hash_kind_s15 == ASL_KIND_NOPATH) assume (chg_hash_path_s15 == {ASL_UPLINK_W{1'b0}});
@@ -481,7 +493,9 @@ module asl_lane_gap_formal (
       assert (lane_tile_req_s9 == (h_v[9] && h_req[9]));
 `endif
       assert (dec_valid == h_v[LAST]);
-      if (!h_v[LAST]) assert (lane_events == {ASL_LEV_W{1'b0}} && !lane_wr_v_s16);
+      if (!h_v[LAST]) begin
+        assert (lane_events == {ASL_LEV_W{1'b0}} && !lane_wr_v_s16 && !lane_wr_hit_s16);
+      end
       if (h_v[LAST]) begin
         assert (lane_events[ASL_LEV_HIT] == exp_events_s16[ASL_LEV_HIT]);
         assert (lane_events[ASL_LEV_COLLISION] == exp_events_s16[ASL_LEV_COLLISION]);
@@ -490,6 +504,7 @@ module asl_lane_gap_formal (
         assert (dec_kind == exp_kind_s16);
         assert (dec_uplink == exp_uplink_s16);
         assert (lane_wr_v_s16 == (h_look[LAST] && exp_wr_s16));
+        assert (lane_wr_hit_s16 == (h_look[LAST] && exp_wr_hit_s16));
         if (lane_wr_v_s16) assert (lane_wr_entry_s16 == exp_entry_s16);
       end
     end
@@ -501,7 +516,7 @@ module asl_lane_gap_formal (
   wire own_flow15 = valid15 && same15 && member15 && h_snap[15][path15];
   reg cv_hit_edge, cv_own_start, cv_other_coll, cv_coll_edge, cv_forward, cv_cong;
   reg cv_fb_hit, cv_fb_coll, cv_hit_same, cv_hit_step;
-  reg cv_fb_edge, cv_fb_over, cv_fb_cap, cv_fb_plain;
+  reg cv_fb_edge, cv_fb_over, cv_fb_cap, cv_fb_plain, cv_fb_mark;
 
   always @(posedge clk) begin
     cv_hit_edge <= classed15 && !fb15 && hit15 && narrow15 && age15 == h_own[15];
@@ -514,13 +529,15 @@ module asl_lane_gap_formal (
     cv_cong <= cong_used15 && h_own[15] < h_gap[15];
     cv_fb_hit <= classed15 && fb15 && hit15 && !held15;
     cv_fb_coll <= classed15 && fb15 && coll15 && !held15;
-    cv_fb_edge <= classed15 && fb15 && h_mark[15] && hit15 && narrow15
+    cv_fb_edge <= classed15 && fb15 && h_inrun[15] && hit15 && narrow15
         && {1'b0, age15} == own_lim15 && own_sum15 < {1'b0, clear15};
-    cv_fb_over <= classed15 && fb15 && h_mark[15] && own_flow15 && narrow15
+    cv_fb_over <= classed15 && fb15 && h_inrun[15] && own_flow15 && narrow15
         && {1'b0, age15} == own_lim15 + 1'b1 && own_sum15 < {1'b0, clear15};
-    cv_fb_cap <= classed15 && fb15 && h_mark[15] && own_flow15
+    cv_fb_cap <= classed15 && fb15 && h_inrun[15] && own_flow15
         && age15 == clear15 + 1'b1 && own_sum15 > {1'b0, clear15};
     cv_fb_plain <= classed15 && fb15 && !h_mark[15] && own_flow15 && !fresh15;
+    cv_fb_mark <= classed15 && fb15 && h_mark[15] && !h_inrun[15] && own_flow15 && !fresh15
+        && {1'b0, age15} <= own_cap15;
   end
 
   always @(*) begin
@@ -539,6 +556,8 @@ module asl_lane_gap_formal (
       cover (cv_fb_over && lane_events[ASL_LEV_START]);
       cover (cv_fb_cap && lane_events[ASL_LEV_START]);
       cover (cv_fb_plain && lane_events[ASL_LEV_START]);
+      cover (cv_fb_mark && lane_events[ASL_LEV_START]);
+      cover (cv_fb_hit && lane_wr_hit_s16);
     end
   end
 `endif

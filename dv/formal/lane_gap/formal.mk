@@ -6,18 +6,20 @@ SBY ?= sby
 LANE_GAP_TIMEOUT ?= 3600
 LANE_GAP_DIR = $(BUILD)/formal_lane_gap
 LANE_GAP_SBY := dv/formal/lane_gap/lane_gap.sby
-LANE_GAP_TASKS := prove prove_nocong cover neg_swap neg_fixed neg_fixed_class
+LANE_GAP_TASKS := prove prove_nocong cover neg_swap neg_fixed neg_fixed_class neg_mark
 
 # Deliberate faults for the negative controls, as sed expressions applied
 # below the lane's port declarations only, so the ports keep their names and
 # only the logic changes. The swap hands the adaptive value to every use of
 # GAP and GAP to every use of the adaptive value. The fixed copy never takes
-# the adaptive gap, so G is GAP as in release 1.1.
+# the adaptive gap, so G is GAP as in release 1.1. The mark copy widens the
+# limits on every marked index, as the lane did before runs.
 LANE_GAP_BODY  := /^ *output wire \[ASL_LEN_W-1:0\] lane_bytes;/,$$
 LANE_GAP_SWAP  := s/\<csr_gap\>/@GAP@/g; s/\<gap_value_s3\>/csr_gap/g; s/@GAP@/gap_value_s3/g
 LANE_GAP_FIXED := s/\<gap_use_s3\>/1'"'"'b0/g
+LANE_GAP_MARK  := s/\(flt_run_s8\)/(flt_mark_s8)/
 
-# All six tasks took 9 min 12 s of wall-clock time with two jobs on a shared
+# All seven tasks took 9 min 5 s of wall-clock time with two jobs on a shared
 # machine, so the run is part of make formal.
 FORMAL_TARGETS += formal-lane_gap
 .PHONY: formal-lane_gap
@@ -32,7 +34,8 @@ formal-lane_gap:
 	@set -e; src=$(LANE_GAP_DIR)/src; \
 	  sed -E '$(LANE_GAP_BODY) { $(LANE_GAP_SWAP) }' rtl/units/asl_lane.v >$$src/asl_lane_swap.v; \
 	  sed -E '$(LANE_GAP_BODY) { $(LANE_GAP_FIXED) }' rtl/units/asl_lane.v >$$src/asl_lane_fixed.v; \
-	  for f in swap fixed; do \
+	  sed -E '$(LANE_GAP_BODY) { $(LANE_GAP_MARK) }' rtl/units/asl_lane.v >$$src/asl_lane_mark.v; \
+	  for f in swap fixed mark; do \
 	    [ $$(diff rtl/units/asl_lane.v $$src/asl_lane_$$f.v | grep -c '^>') -gt 0 ] || \
 	      { echo "formal-lane_gap: fault $$f changes no line"; exit 1; }; \
 	  done; \
@@ -43,7 +46,7 @@ formal-lane_gap:
 	  >$(BUILD)/results/formal_lane_gap.log 2>&1; \
 	  d=$(LANE_GAP_DIR)/lane_gap; bad=""; \
 	  for t in prove prove_nocong cover; do [ -f $${d}_$$t/PASS ] || bad="$$bad $$t"; done; \
-	  for t in neg_swap neg_fixed neg_fixed_class; do \
+	  for t in neg_swap neg_fixed neg_fixed_class neg_mark; do \
 	    { [ -f $${d}_$$t/FAIL ] && grep -q "Assert failed" $${d}_$$t/logfile.txt; } || bad="$$bad $$t"; \
 	  done; \
 	  if [ -z "$$bad" ]; then echo PASS; else echo "FAIL not as expected:$$bad"; fi \

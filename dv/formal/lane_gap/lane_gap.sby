@@ -22,13 +22,15 @@
 #     In the build without congestion G is GAP;
 #   - the other event bits, the decision of section 7 and the write of
 #     section 5.4 (lane_wr_v_s16 and the whole entry), where a hit writes
-#     ts = T whenever E.ts differs from T (a >= 1);
+#     ts = T whenever E.ts differs from T (a >= 1), and lane_wr_hit_s16,
+#     set exactly with the write of a hit, fallback hits included;
 #   - the fallback of section 5.11: a start whose descriptor is not covered
 #     or is marked is classed again. With A = max(GAP, 2047) for the GAP of
-#     cycle t, a marked descriptor has the own limit min(r + G, A) and the
-#     other limit min(r + GAP, A), where r = (T - M) mod 4096 and M is the
-#     run time that comes with the mark; one that is only uncovered has G
-#     and GAP. Fallback hit when E.valid, a <= own limit, the tags match,
+#     cycle t, a descriptor whose index is in a run (flt_run_s8) has the own
+#     limit min(r + G, A) and the other limit min(r + GAP, A), where
+#     r = (T - M) mod 4096 and M is the run time that comes with the run
+#     flag; one that is only marked or only uncovered has G and GAP.
+#     Fallback hit when E.valid, a <= own limit, the tags match,
 #     E.path is a member and S[E.path] is set; fallback collision when
 #     E.valid, a <= other limit and the tags differ; start with the hash
 #     path otherwise. Its hit writes by the same rule as any other hit;
@@ -46,16 +48,19 @@
 # a == GAP with G < GAP, a hit at a == 0 that does not write and one at
 # a == 1 that does, a hit on the write of the descriptor one cycle ahead,
 # a congestion decision with G below GAP, a fallback hit and a fallback
-# collision on an entry older than GAP, a marked fallback hit at a equal
-# to the own limit r + G below A and a start one quantum above it, both
-# with G < GAP, a marked start at a == A + 1 with r + G above A, and a
-# start of the own flow with a > G on an index that is only uncovered.
+# collision on an entry older than GAP, a fallback hit with lane_wr_hit_s16
+# set, a fallback hit in a run at a equal to the own limit r + G below A
+# and a start one quantum above it, both with G < GAP, a start in a run at
+# a == A + 1 with r + G above A, a start of the own flow with a > G on an
+# index that is only uncovered, and one on an index that is marked and not
+# in a run, with a within the limit that its run time would have given.
 #
 # Negative controls, each a bounded check over 20 steps that must fail on a
 # copy of asl_lane written by formal.mk: neg_swap swaps GAP and the adaptive
 # value in the lane's logic, and neg_fixed never takes the adaptive gap.
 # neg_fixed_class runs the fixed copy without the tile request check, so a
-# class, decision or write check must fail.
+# class, decision or write check must fail. neg_mark feeds the mark in
+# place of the run flag to the limit pipeline, as the lane did before runs.
 #
 # Assumptions (environment):
 #   - the store contract that make formal-flt proves: the entry of s8 and
@@ -64,11 +69,14 @@
 #     otherwise, and flt_dep_s8 is the dependence of section 8.1. The store
 #     entry under a taken match is free. The store never returns an entry
 #     cleared by the sweeper, whose class formal-flt proves unchanged. The
-#     cover and mark flags and the run time of s8 (flt_mark_ts_s8) are free
-#     in every cycle, so the run time takes every 12-bit value, newer than
-#     the entry or older. No write is dropped, so the entries after a drop
-#     are not in this proof, and the run times that the store keeps
-#     (section 5.11) are not checked here;
+#     cover, mark and run flags and the run time of s8 (flt_mark_ts_s8) are
+#     free in every cycle, except that the run flag is set only with the
+#     mark flag, as the store keeps it (asl_flt_sva, a_run_implies_mark and
+#     a_run_s8_marked, checked in simulation only). The run time takes every
+#     12-bit value, newer than the entry or older. No write is dropped, so
+#     the entries after a drop are not in this proof, and the marks, runs
+#     and run times that the store keeps (section 5.11) are not checked
+#     here;
 #   - four store slots on the low index bits, and two tracked descriptors in
 #     flight together with the same low bits have the same index;
 #   - the standing vector chg_walk_s15 is chg_mask_s15 & S, as in a settled
@@ -87,6 +95,7 @@ cover
 neg_swap
 neg_fixed
 neg_fixed_class
+neg_mark
 
 [options]
 prove: mode prove
@@ -101,6 +110,8 @@ neg_fixed: mode bmc
 neg_fixed: depth 20
 neg_fixed_class: mode bmc
 neg_fixed_class: depth 20
+neg_mark: mode bmc
+neg_mark: depth 20
 
 [engines]
 smtbmc bitwuzla
@@ -112,6 +123,7 @@ cover: read_slang -D LANE_GAP_COVER -I . asl_lane_delay.v asl_lane_limit.v asl_l
 neg_swap: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_swap.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
 neg_fixed: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
 neg_fixed_class: read_slang -D LANE_GAP_NO_REQ -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_mark: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_mark.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
 prep -top asl_lane_gap_formal
 
 [files]
@@ -122,4 +134,5 @@ asl_lane_walk.v rtl/units/asl_lane_walk.v
 asl_lane.v rtl/units/asl_lane.v
 asl_lane_swap.v $LANE_GAP_SRC/asl_lane_swap.v
 asl_lane_fixed.v $LANE_GAP_SRC/asl_lane_fixed.v
+asl_lane_mark.v $LANE_GAP_SRC/asl_lane_mark.v
 asl_lane_gap_formal.sv dv/formal/lane_gap/asl_lane_gap_formal.sv

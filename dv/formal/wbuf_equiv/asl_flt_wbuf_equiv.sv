@@ -7,8 +7,11 @@ module asl_flt_wbuf_equiv (
     rst_n,
     flush,
     push_v,
+    push_hit,
     push_idx,
     push_ent,
+    age_now_q,
+    csr_gap,
     look_idx,
     look_rd
 );
@@ -20,13 +23,17 @@ module asl_flt_wbuf_equiv (
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
 
   genvar entry;
+  integer e;
 
   input wire clk;
   input wire rst_n;
   input wire flush;
   input wire push_v;
+  input wire push_hit;
   input wire [IDX_W-1:0] push_idx;
   input wire [ASL_ENT_W-1:0] push_ent;
+  input wire [ASL_TS_W-1:0] age_now_q;
+  input wire [ASL_TS_W-1:0] csr_gap;
   input wire [IDX_W-1:0] look_idx;
   input wire look_rd;
 
@@ -66,7 +73,6 @@ module asl_flt_wbuf_equiv (
   wire [ROW_W-1:0] new_drain_row_hi;
   wire [ASL_ENT_W-1:0] new_drain_ent_hi;
   wire [DEPTH-1:0] new_wb_v;
-  wire [DEPTH*IDX_W-1:0] new_wb_idx;
 
   // ---------------------------------------------------------------- reference revision
   asl_flt_wbuf_ref #(
@@ -104,9 +110,12 @@ module asl_flt_wbuf_equiv (
       .rst_n        (rst_n),
       .flush        (flush),
       .push_v       (push_v),
+      .push_hit     (push_hit),
       .push_idx     (push_idx),
       .push_ent     (push_ent),
       .push_drop    (new_push_drop),
+      .age_now_q    (age_now_q),
+      .csr_gap      (csr_gap),
       .look_idx     (look_idx),
       .look_hit     (new_look_hit),
       .look_ent     (new_look_ent),
@@ -118,9 +127,23 @@ module asl_flt_wbuf_equiv (
       .drain_ent_lo (new_drain_ent_lo),
       .drain_row_hi (new_drain_row_hi),
       .drain_ent_hi (new_drain_ent_hi),
-      .wb_v         (new_wb_v),
-      .wb_idx       (new_wb_idx)
+      .wb_v         (new_wb_v)
   );
+
+  // ---------------------------------------------------------------- no replacement
+  // The revised unit lets a hit's write with a new index take an expired
+  // slot of a full buffer, where the reference drops it. That case is
+  // assumed away, so the proof covers every other push, hit or not, with
+  // free timestamps and gaps. The expiry flags are the revised unit's own.
+  reg [DEPTH-1:0] ref_at_push;
+
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      ref_at_push[e] = u_ref.wb_v_q[e] && u_ref.wb_idx_q[e] == push_idx;
+    end
+    assume (!(push_v && push_hit && ref_at_push == {DEPTH{1'b0}} && &u_ref.wb_v_q
+        && |(u_new.wb_v_q & u_new.wb_expired_q)));
+  end
 
   // ---------------------------------------------------------------- power-up storage
   // The index and entry storage has no reset. With WBUF_EQUIV_SAME_INIT the
@@ -156,14 +179,16 @@ module asl_flt_wbuf_equiv (
     assert (new_wb_v == ref_wb_v);
   end
 
+  // The reference's index view has no port in the revised unit, so it is
+  // compared against the revised index storage.
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_view
       always @(*) begin
 `ifdef WBUF_EQUIV_SAME_INIT
-        assert (new_wb_idx[entry*IDX_W+:IDX_W] == ref_wb_idx[entry*IDX_W+:IDX_W]);
+        assert (u_new.wb_idx_q[entry] == ref_wb_idx[entry*IDX_W+:IDX_W]);
 `else
         if (ref_wb_v[entry]) begin
-          assert (new_wb_idx[entry*IDX_W+:IDX_W] == ref_wb_idx[entry*IDX_W+:IDX_W]);
+          assert (u_new.wb_idx_q[entry] == ref_wb_idx[entry*IDX_W+:IDX_W]);
         end
 `endif
       end

@@ -17,7 +17,7 @@ WBUF_EQUIV_REF := a593679
 # when there is none.
 WBUF_EQUIV_NEG := s/wb_pick_idle_lo = push_v ?/wb_pick_idle_lo = ~push_v ?/
 
-# All three tasks finished in 55 s with two jobs, so the run is part of
+# All three tasks finished in 67 s with two jobs, so the run is part of
 # make formal.
 FORMAL_TARGETS += formal-wbuf_equiv
 .PHONY: formal-wbuf_equiv
