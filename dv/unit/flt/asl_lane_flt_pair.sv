@@ -38,10 +38,13 @@ module asl_lane_flt_pair (
     dec_kind,
     lane_events,
     lane_wr_v_s16,
+    lane_wr_hit_s16,
     lane_wr_entry_s16,
     lane_wr_ts_s16,
     flt_mark_s8,
-    flt_mark_ts_s8
+    flt_run_s8,
+    flt_mark_ts_s8,
+    flt_events
 );
 
   `include "asl_defs.vh"
@@ -81,10 +84,13 @@ module asl_lane_flt_pair (
   output logic [ASL_KIND_W-1:0] dec_kind;
   output logic [ASL_LEV_W-1:0] lane_events;
   output logic lane_wr_v_s16;
+  output logic lane_wr_hit_s16;
   output logic [ASL_ENT_DATA_W-1:0] lane_wr_entry_s16;
   output logic [ASL_TS_W-1:0] lane_wr_ts_s16;
   output logic flt_mark_s8;
+  output logic flt_run_s8;
   output logic [ASL_TS_W-1:0] flt_mark_ts_s8;
+  output logic [ASL_FEV_W-1:0] flt_events;
 
   // ---------------------------------------------------------------- lane to store
   logic                       lane_flt_valid_s3;
@@ -108,7 +114,6 @@ module asl_lane_flt_pair (
   logic [      ASL_DIV_W-1:0] lane_div_s8;
   logic [     ASL_LEAF_W-1:0] lane_leaf_s9;
   logic [      ASL_LEN_W-1:0] lane_bytes;
-  logic [      ASL_FEV_W-1:0] flt_events;
   logic [ ASL_FLT_WCNT_W-1:0] flt_wr_count;
 
   asl_lane u_lane (
@@ -141,12 +146,14 @@ module asl_lane_flt_pair (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
+      .flt_run_s8       (flt_run_s8),
       .flt_mark_ts_s8   (flt_mark_ts_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
       .flt_match_s15    (flt_match_s15),
       .lane_wr_v_s16    (lane_wr_v_s16),
+      .lane_wr_hit_s16  (lane_wr_hit_s16),
       .lane_wr_entry_s16(lane_wr_entry_s16),
       .lane_wr_ts_s16   (lane_wr_ts_s16),
       .lane_mem_valid_s8(lane_mem_valid_s8),
@@ -181,12 +188,14 @@ module asl_lane_flt_pair (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
+      .flt_run_s8       (flt_run_s8),
       .flt_mark_ts_s8   (flt_mark_ts_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
       .flt_match_s15    (flt_match_s15),
       .lane_wr_v_s16    (lane_wr_v_s16),
+      .lane_wr_hit_s16  (lane_wr_hit_s16),
       .lane_wr_entry_s16(lane_wr_entry_s16),
       .lane_wr_ts_s16   (lane_wr_ts_s16),
       .age_now_q        (age_now_q),

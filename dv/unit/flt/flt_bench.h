@@ -6,8 +6,11 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <memory>
 #include <random>
+#include <set>
+#include <string>
 #include <utility>
 #include <vector>
 
@@ -19,7 +22,7 @@
 static const int kBanks = 8;
 static const int kClearCycles = 2048;
 static const int kTsMod = 4096;
-static const int kClearMin = 2047;
+static const int kClearMin = kModelClearMin;
 
 static const int kTsLsb = 0;
 static const int kPathLsb = 12;
@@ -47,14 +50,19 @@ inline int clear_age(int gap) { return gap > kClearMin ? gap : kClearMin; }
 // One lane into the store, checked against an in-order model: lookups at s3,
 // the entry out at s8, the match flags, and the views of s7, s14 and s15
 // that the lane forms with its own write register. The stand-in write is
-// decided at s15 and held in that register for s16.
+// decided at s15 and held in that register for s16. The model holds the
+// slots, the banks and the sweeper, so every entry, drop, bank write count
+// and late pass is exact.
 class FltBench {
  public:
-  FltBench(uint32_t seed, int entries) : rng_(seed), marks_(mark_width(entries / kBanks)) {
+  FltBench(uint32_t seed, int entries)
+      : rng_(seed),
+        rows_(entries / kBanks),
+        bank_(entries),
+        marks_(mark_width(entries / kBanks)),
+        sweep_(entries / kBanks) {
     dut_.reset(new Vasl_flt);
-    model_.assign(entries, 0);
-    wtime_.assign(entries, 0);
-    known_.assign(entries, true);
+    last_push_.assign(entries, Pushed());
   }
   virtual ~FltBench() = default;
 
@@ -64,6 +72,7 @@ class FltBench {
     dut_->lane_flt_valid_s3 = 0;
     dut_->lane_index_s3 = 0;
     dut_->lane_wr_v_s16 = 0;
+    dut_->lane_wr_hit_s16 = 0;
     dut_->lane_wr_entry_s16 = 0;
     dut_->lane_wr_ts_s16 = 0;
     dut_->age_now_q = 0;
@@ -88,22 +97,43 @@ class FltBench {
   int sweeps() const { return sweeps_; }
   int uncovered() const { return uncovered_; }
   int marked_looks() const { return marked_looks_; }
+  // Lookups of a marked index that is in no run.
+  int mark_only_looks() const { return mark_only_looks_; }
   int mark_rolls() const { return marks_.rolls(); }
   const MarkModel& marks() const { return marks_; }
-  // Run times checked at s8, and of them those where a later drop of the
-  // run had another timestamp.
+  const SweepModel& sweeper() const { return sweep_; }
+  // Run times checked at s8, and of them those where a later hit drop of
+  // the run had another timestamp.
   int run_checks() const { return run_checks_; }
   int run_kept_checks() const { return run_kept_checks_; }
   // Views that took the lane write, for s7, s14 and s15.
   int forwards(int view) const { return forwards_[view]; }
+  // Write buffer: hit pushes that replaced an expired slot, pushes at a
+  // full buffer with an expired slot that were dropped, replaced slots
+  // that were the lowest eligible of their half, lookups served by a slot
+  // in the cycle of its replacement, lookups of an index whose slot was
+  // discarded, and bank write counts checked.
+  int replaces() const { return replaces_; }
+  int expired_drops() const { return expired_drops_; }
+  int replace_lowest() const { return replace_lowest_; }
+  int same_cycle_looks() const { return same_cycle_looks_; }
+  int discard_looks() const { return discard_looks_; }
+  int64_t write_checks() const { return write_checks_; }
 
   void error(const char* what, uint32_t idx, uint64_t got, uint64_t want) {
-    if (errors_ < 20) {
+    if (error_kinds_[what] < 10) {
       std::printf("ERROR cycle %lld %s idx %u got %010llx want %010llx\n",
                   static_cast<long long>(cycle_), what, idx, static_cast<unsigned long long>(got),
                   static_cast<unsigned long long>(want));
     }
     ++errors_;
+    ++error_kinds_[what];
+  }
+
+  void print_errors() const {
+    for (const auto& kind : error_kinds_) {
+      std::printf("errors of %s: %d\n", kind.first.c_str(), kind.second);
+    }
   }
 
  protected:
@@ -111,14 +141,29 @@ class FltBench {
     bool v = false;
     uint32_t idx = 0;
     bool write = false;
+    int hit = -1;  // forced hit flag of the write, -1 for a random one
+    int probe = -1;
     bool dep = false;
     bool must_sweep = false;
     int64_t seen = 0;
     bool wrote = false;
+    bool hit_write = false;
     bool cover = false;
     bool mark = false;
-    int run = 0;
+    bool run = false;
+    int run_ts = 0;
     bool run_kept = false;
+    // Slot or bank entry at the start of the lookup cycle, or that of the
+    // youngest lookup of the index in the 12 cycles before, whose view the
+    // store takes over, and the cycle from which pushes replace it.
+    int64_t base = 0;
+    uint64_t stored = 0;
+    bool stored_swept = false;
+  };
+
+  struct Pushed {
+    int64_t cycle = -1;
+    uint64_t entry = 0;
   };
 
   // Mark bits are the row bits 7:0, fewer on a smaller store.
@@ -135,7 +180,17 @@ class FltBench {
   virtual int64_t clear_row() const = 0;
   virtual void on_events(uint8_t) {}
   virtual void on_broadcast(uint32_t, bool) {}
+  virtual void on_push(const WbufModel::Push&, const WbufModel::Outcome&) {}
+  virtual void on_s8(const Desc&) {}
+  virtual void on_bank_read(uint32_t) {}
   virtual bool write_now(const Desc& d) = 0;
+  virtual bool write_hit(const Desc& d) {
+    if (d.hit >= 0) return d.hit != 0;
+    return rng_() % 2 == 0;
+  }
+  // The write keeps the timestamp field of the entry it replaces, as a
+  // collision does.
+  virtual bool keep_ts(const Desc&) { return false; }
   // Tag, flag and valid bits of the stand-in write.
   virtual uint64_t write_fields(uint64_t data, const Desc& d) = 0;
   // Index (and write intent) of a new lookup; false for an idle lane.
@@ -143,21 +198,26 @@ class FltBench {
   virtual void before_edge() {}
   virtual void after_edge() {}
 
-  // ---------------------------------------------------------------- sweep rules
-  // An entry may read swept when its age passed the clear age under the gap
-  // of that time, at some time from its write to the lookup that reads it.
-  // The sweeper ages an entry at its bank read, which comes before any
-  // lookup that can see the cleared copy.
-  bool may_sweep(uint32_t idx, int64_t seen) const {
-    if (!is_valid(model_[idx])) return false;
-    int64_t w = wtime_[idx];
-    for (size_t i = 0; i < gaps_.size(); ++i) {
-      int64_t end = (i + 1 < gaps_.size()) ? gaps_[i + 1].first : now_;
-      if (end > seen) end = seen;
-      if (end < w) continue;
-      if (end - w > clear_age(gaps_[i].second)) return true;
+  // ---------------------------------------------------------------- stored entry
+  // The entry that a slot holds for the index at the start of this cycle,
+  // or else the bank's entry, which reads as zero with a parity error.
+  uint64_t stored_now(uint32_t idx, int64_t* when = nullptr, bool* swept = nullptr) const {
+    int s = wbuf_.slot_of(idx);
+    if (s >= 0) {
+      if (when) *when = wbuf_.time(s);
+      if (swept) *swept = false;
+      return wbuf_.entry(s);
     }
-    return false;
+    if (when) *when = bank_.time(idx);
+    if (swept) *swept = bank_.swept(idx) && !bank_.corrupt(idx);
+    return bank_.corrupt(idx) ? 0 : bank_.entry(idx);
+  }
+
+  // The newest write pushed since the base cycle, dropped or not, else the
+  // stored entry of that cycle.
+  uint64_t expect(const Desc& d) const {
+    const Pushed& p = last_push_[d.idx];
+    return p.cycle >= d.base ? p.entry : d.stored;
   }
 
   // The flag is set when the stage holds the index of the s16 descriptor.
@@ -168,17 +228,11 @@ class FltBench {
   }
 
   void check(const char* what, const Desc& d, uint64_t got) {
-    uint32_t idx = d.idx;
-    if (!known_[idx]) return;
-    uint64_t want = model_[idx];
-    if (d.must_sweep && is_valid(got)) error("entry kept past its clear age", idx, got, swept(want));
-    if (got == want) return;
-    if (may_sweep(idx, d.seen) && got == swept(want)) {
-      model_[idx] = got;
-      ++sweeps_;
-      return;
+    uint64_t want = expect(d);
+    if (d.must_sweep && is_valid(got)) {
+      error("entry kept past its clear age", d.idx, got, swept(want));
     }
-    error(what, idx, got, want);
+    if (got != want) error(what, d.idx, got, want);
   }
 
   // ---------------------------------------------------------------- one cycle
@@ -187,28 +241,40 @@ class FltBench {
     begin_cycle();
     int64_t row = clear_row();
     bool clr = row >= 0;
-    dut_->age_now_q = static_cast<uint16_t>(now_ % kTsMod);
+    int now_ts = static_cast<int>(now_ % kTsMod);
+    dut_->age_now_q = static_cast<uint16_t>(now_ts);
     dut_->csr_gap = static_cast<uint16_t>(gap());
     dut_->age_clr_en = clr;
     dut_->age_clr_bank = clr ? 0xFF : 0;
     dut_->age_clr_row = clr ? static_cast<uint16_t>(row) : 0;
 
     // lane write register, loaded at s15 last cycle
-    bool wr_v = bc_v_;
-    uint64_t wr_ent = bc_ent_;
-    uint32_t wr_idx = bc_idx_;
-    int wr_ts = bc_ts_;
-    dut_->lane_wr_v_s16 = wr_v;
-    dut_->lane_wr_entry_s16 = wr_ent;
-    dut_->lane_wr_ts_s16 = static_cast<uint16_t>(wr_ts);
+    WbufModel::Push push;
+    push.v = bc_v_;
+    push.idx = bc_idx_;
+    push.entry = bc_ent_;
+    push.time = bc_time_;
+    push.hit = bc_hit_;
+    int push_ts = bc_ts_;
+    dut_->lane_wr_v_s16 = push.v;
+    dut_->lane_wr_hit_s16 = push.hit;
+    dut_->lane_wr_entry_s16 = push.entry;
+    dut_->lane_wr_ts_s16 = static_cast<uint16_t>(push_ts);
 
-    // registered events of the previous cycle
+    // registered events and bank writes of the previous cycle
     uint8_t ev = dut_->flt_events;
-    if ((ev >> kEvDrop) & 1) {
-      ++drops_;
-      known_[last_push_idx_] = false;
+    bool got_drop = (ev >> kEvDrop) & 1;
+    drops_ += got_drop;
+    if (got_drop != model_drop_) error("WB_DROP against the slot model", 0, got_drop, model_drop_);
+    if (model_valid_) {
+      ++write_checks_;
+      if (dut_->flt_wr_count != model_writes_) {
+        error("FLT_WRITES against the drain and sweeper model", 0, dut_->flt_wr_count,
+              model_writes_);
+      }
+      bool got_ovr = (ev >> kEvOvr) & 1;
+      if (got_ovr != model_ovr_) error("SWEEP_OVR against the pass model", 0, got_ovr, model_ovr_);
     }
-    if (((ev >> kEvDrop) & 1) != model_drop_) error("WB_DROP against the slot model", 0, ev, model_drop_);
     on_events(ev);
 
     // s8 output, before this cycle's broadcast
@@ -216,23 +282,24 @@ class FltBench {
     if (d8.v) {
       if (dut_->flt_dep_s8 != d8.dep) error("flt_dep_s8", d8.idx, dut_->flt_dep_s8, d8.dep);
       check("flt_entry_s8", d8, dut_->flt_entry_s8);
+      if (last_push_[d8.idx].cycle < d8.base && d8.stored_swept) ++sweeps_;
       if (dut_->flt_cover_s8 != d8.cover) error("flt_cover_s8", d8.idx, dut_->flt_cover_s8, d8.cover);
       if (dut_->flt_mark_s8 != d8.mark) error("flt_mark_s8", d8.idx, dut_->flt_mark_s8, d8.mark);
-      if (d8.mark) {
+      if (dut_->flt_run_s8 != d8.run) error("flt_run_s8", d8.idx, dut_->flt_run_s8, d8.run);
+      if (d8.run) {
         ++run_checks_;
         run_kept_checks_ += d8.run_kept;
-        if (dut_->flt_mark_ts_s8 != d8.run) {
-          error("flt_mark_ts_s8", d8.idx, dut_->flt_mark_ts_s8, d8.run);
+        if (dut_->flt_mark_ts_s8 != d8.run_ts) {
+          error("flt_mark_ts_s8", d8.idx, dut_->flt_mark_ts_s8, d8.run_ts);
         }
       }
+      on_s8(d8);
     }
 
     // broadcast of the write decided last cycle
     if (bc_v_) {
-      model_[bc_idx_] = bc_ent_;
-      wtime_[bc_idx_] = bc_time_;
-      known_[bc_idx_] = true;
-      if (!clr) last_push_idx_ = bc_idx_;
+      last_push_[bc_idx_].cycle = cycle_;
+      last_push_[bc_idx_].entry = bc_ent_;
       on_broadcast(bc_idx_, clr);
     }
     bc_v_ = false;
@@ -248,12 +315,12 @@ class FltBench {
 
     // lane views, the entries that s8 and s15 load at this edge and the s15
     // entry, with the lane's own write forwarded
-    bool fwd7 = dut_->flt_match_s7 && wr_v;
-    bool fwd14 = dut_->flt_match_s14 && wr_v;
-    bool fwd15 = dut_->flt_match_s15 && wr_v;
-    uint64_t view7 = fwd7 ? wr_ent : dut_->flt_entry_s7;
-    uint64_t view14 = fwd14 ? wr_ent : dut_->flt_entry_s14;
-    uint64_t view15 = fwd15 ? wr_ent : dut_->flt_entry_s15;
+    bool fwd7 = dut_->flt_match_s7 && push.v;
+    bool fwd14 = dut_->flt_match_s14 && push.v;
+    bool fwd15 = dut_->flt_match_s15 && push.v;
+    uint64_t view7 = fwd7 ? push.entry : dut_->flt_entry_s7;
+    uint64_t view14 = fwd14 ? push.entry : dut_->flt_entry_s14;
+    uint64_t view15 = fwd15 ? push.entry : dut_->flt_entry_s15;
     forwards_[0] += d7.v && fwd7;
     forwards_[1] += d14.v && fwd14;
     forwards_[2] += d15.v && fwd15;
@@ -265,23 +332,29 @@ class FltBench {
       check("lane view s15", d15, view15);
       d15.wrote = write_now(d15);
       if (d15.wrote) {
-        uint64_t data = view15 & kDataMask;
+        uint64_t data = expect(d15) & kDataMask;
         uint64_t path = ((data >> kPathLsb) + 1) & 63;
         data &= ~(63ull << kPathLsb);
         data |= path << kPathLsb;
+        int ts = now_ts;
+        int kept = entry_ts(data);
+        if (keep_ts(d15) && ((now_ts - kept) & (kTsMod - 1)) <= gap()) ts = kept;
         data &= ~0xFFFull;
-        data |= static_cast<uint64_t>(now_ % kTsMod) << kTsLsb;
+        data |= static_cast<uint64_t>(ts) << kTsLsb;
         data = write_fields(data, d15);
+        d15.hit_write = write_hit(d15);
         bc_v_ = true;
         bc_idx_ = d15.idx;
         bc_ent_ = data & kDataMask;
-        bc_time_ = now_;
+        bc_time_ = now_ - ((now_ts - ts) & (kTsMod - 1));
         bc_ts_ = static_cast<int>(d15.seen % kTsMod);
+        bc_hit_ = d15.hit_write;
       } else {
         // The lane loads its entry register for every s15 descriptor, so
         // the store must ignore it without the valid.
         bc_ent_ = ((static_cast<uint64_t>(rng_()) << 32) | rng_()) & kDataMask;
         bc_ts_ = static_cast<int>(rng_() % kTsMod);
+        bc_hit_ = rng_() % 2 == 0;
       }
     }
 
@@ -304,18 +377,34 @@ class FltBench {
     // bank read of the lookup, unless a newer copy is in flight or buffered
     int read_bank = -1;
     if (d3.v) {
-      bool newer = wbuf_.holds(d3.idx);
-      for (int back = 1; back <= 12; ++back) {
+      int slot = wbuf_.slot_of(d3.idx);
+      const Desc* youngest = nullptr;
+      for (int back = 12; back >= 1; --back) {
         const Desc& older = pipe_[(cycle_ - back) & 31];
-        if (older.v && older.idx == d3.idx) newer = true;
+        if (older.v && older.idx == d3.idx) youngest = &older;
       }
-      const Desc& d16 = pipe_[(cycle_ - 13) & 31];
-      if (d16.v && d16.wrote && d16.idx == d3.idx) newer = true;
-      if (!newer) read_bank = static_cast<int>(d3.idx % kBanks);
+      bool newer = slot >= 0 || youngest != nullptr || (d16.v && d16.wrote && d16.idx == d3.idx);
+      if (!newer) {
+        read_bank = static_cast<int>(d3.idx % kBanks);
+        on_bank_read(d3.idx);
+      }
+      if (youngest != nullptr) {
+        d3.base = youngest->base;
+        d3.stored = youngest->stored;
+        d3.stored_swept = youngest->stored_swept;
+      } else {
+        d3.base = cycle_;
+        d3.stored = stored_now(d3.idx, nullptr, &d3.stored_swept);
+      }
+      discard_looks_ += slot < 0 && discarded_.count(d3.idx) != 0;
+      discarded_.erase(d3.idx);
       d3.mark = marks_.marked(d3.idx);
-      d3.run = marks_.run_time(d3.idx);
-      d3.run_kept = marks_.last_drop(d3.idx) != d3.run;
+      d3.run = marks_.in_run(d3.idx);
+      d3.run_ts = marks_.run_time(d3.idx);
+      d3.run_kept = marks_.last_drop(d3.idx) != d3.run_ts;
       marked_looks_ += d3.mark;
+      mark_only_looks_ += d3.mark && !d3.run;
+      look_slot_ = slot;
     }
 
     // cover of the descriptor of s7: slots held now and pushes to come
@@ -327,9 +416,33 @@ class FltBench {
       uncovered_ += !d7c.cover;
     }
 
-    // slots and marks for the next cycle
-    model_drop_ = wbuf_.step(read_bank, wr_v, wr_idx, clr);
-    marks_.step(static_cast<int>(now_ % kTsMod), gap(), clr, model_drop_, wr_idx, wr_ts);
+    // slots, sweeper, banks and marks for the next cycle
+    WbufModel::Outcome out = wbuf_.step(read_bank, push, clr, now_ts, gap());
+    int64_t look_idx = d3.v ? static_cast<int64_t>(d3.idx) : -1;
+    int sweeps = sweep_.step(clr, now_ts, gap(), read_bank, look_idx, push.v, push.idx, wbuf_, out,
+                             bank_);
+    for (int i = 0; i < out.drains; ++i) {
+      const WbufModel::Drain& d = out.drained[i];
+      bank_.write(d.idx, d.entry, d.time, false);
+    }
+    if (clr) {
+      for (int b = 0; b < kBanks; ++b) {
+        bank_.write(static_cast<uint32_t>((row % rows_) * kBanks + b), 0, now_, false);
+      }
+    }
+    marks_.step(now_ts, gap(), clr, out.drop, push.hit, push.idx, push_ts);
+    if (out.replace) {
+      ++replaces_;
+      replace_lowest_ += out.replace_lowest;
+      discarded_.insert(out.discard_idx);
+      same_cycle_looks_ += d3.v && d3.idx == out.discard_idx && look_slot_ >= 0;
+    }
+    expired_drops_ += out.drop && out.expired > 0;
+    if (push.v) on_push(push, out);
+    model_drop_ = out.drop;
+    model_writes_ = out.drains + sweeps + (clr ? kBanks : 0);
+    model_ovr_ = sweep_.ovr();
+    model_valid_ = sweep_.started();
 
     // clock edge
     dut_->eval();
@@ -344,30 +457,43 @@ class FltBench {
 
   std::unique_ptr<Vasl_flt> dut_;
   std::mt19937 rng_;
-  std::vector<std::pair<int64_t, int>> gaps_{{0, 16}};
-  std::vector<uint64_t> model_;
-  std::vector<int64_t> wtime_;
-  std::vector<bool> known_;
+  int rows_;
+  std::vector<Pushed> last_push_;
+  std::set<uint32_t> discarded_;
   Desc pipe_[32];
+  BankModel bank_;
   WbufModel wbuf_;
   MarkModel marks_;
+  SweepModel sweep_;
   bool model_drop_ = false;
+  bool model_ovr_ = false;
+  bool model_valid_ = false;
+  int model_writes_ = 0;
+  int look_slot_ = -1;
   int uncovered_ = 0;
   int marked_looks_ = 0;
+  int mark_only_looks_ = 0;
   int run_checks_ = 0;
   int run_kept_checks_ = 0;
+  int replaces_ = 0;
+  int replace_lowest_ = 0;
+  int expired_drops_ = 0;
+  int same_cycle_looks_ = 0;
+  int discard_looks_ = 0;
+  int64_t write_checks_ = 0;
 
   int64_t cycle_ = 0;
   int64_t now_ = 0;
 
   bool bc_v_ = false;
+  bool bc_hit_ = false;
   uint32_t bc_idx_ = 0;
   uint64_t bc_ent_ = 0;
   int64_t bc_time_ = 0;
   int bc_ts_ = 0;
-  uint32_t last_push_idx_ = 0;
 
   int errors_ = 0;
+  std::map<std::string, int> error_kinds_;
   int drops_ = 0;
   int sweeps_ = 0;
   int forwards_[3] = {0, 0, 0};

@@ -5,6 +5,8 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
+#include <map>
 #include <random>
 #include <vector>
 
@@ -27,6 +29,47 @@ struct Mode {
   std::vector<uint32_t> pool;       // indices to draw from, empty for all
   int gap = 16;                     // csr_gap
   int quantum_cycles = 20;          // cycles per timestamp quantum
+  double hit_rate = 0.5;            // writes pushed as a hit's write
+  double keep_rate = 0.25;          // writes that keep the entry's timestamp
+};
+
+// ---------------------------------------------------------------- forced lookups
+// One cycle of a script: an index or idle, with its write and hit flags,
+// -1 for a random draw. A probe number names the lookup or push for the
+// directed checks.
+struct Forced {
+  uint32_t idx = 0;
+  int write = -1;
+  int hit = -1;
+  int probe = -1;
+};
+
+static Forced forced(uint32_t idx, int write = -1, int hit = -1, int probe = -1) {
+  Forced f;
+  f.idx = idx;
+  f.write = write;
+  f.hit = hit;
+  f.probe = probe;
+  return f;
+}
+
+// What a directed probe saw: the model's push outcome and the design's
+// WB_DROP for a push, the entry, mark, run and run time at s8 for a lookup.
+struct Probe {
+  bool pushed = false;
+  uint64_t push_entry = 0;
+  WbufModel::Outcome out;
+  bool got_drop = false;
+  bool looked = false;
+  uint64_t entry = 0;
+  uint64_t want = 0;
+  bool mark = false;
+  bool run = false;
+  int run_ts = 0;
+  bool want_mark = false;
+  bool want_run = false;
+  int want_run_ts = 0;
+  int seen_ts = 0;
 };
 
 // ---------------------------------------------------------------- testbench
@@ -34,7 +77,6 @@ class Bench : public FltBench {
  public:
   explicit Bench(uint32_t seed) : FltBench(seed, kEntries) {
     lastlook_.assign(kEntries, -1);
-    corrupt_.assign(kEntries, false);
     touch_.assign(kEntries, -100000);
   }
 
@@ -51,12 +93,13 @@ class Bench : public FltBench {
     for (int i = 0; i < cycles; ++i) tick();
   }
 
-  // Hammer bank 0 with reads of fresh rows so the buffer cannot drain.
+  // Hammer bank 0 with reads of fresh rows so the buffer cannot drain, each
+  // read writing as a start.
   void hammer(int cycles) {
-    forced_.assign(24, kSlotIdle);
+    forced_.assign(24, forced(kSlotIdle));
     for (int i = 0; i < cycles; ++i) {
       uint32_t row = 1 + (hammer_row_++ % (kRows - 1));
-      forced_.push_back(row * kBanks);
+      forced_.push_back(forced(row * kBanks, 1, 0));
     }
     Mode saved = mode_;
     mode_.write_rate = 1.0;
@@ -80,7 +123,9 @@ class Bench : public FltBench {
         if (rep % 3 == 0) slot[sp + 1 + rng_() % 15] = idx;
         if (rep % 4 == 1) slot[1 + rng_() % 8] = idx ^ 8;  // same bank, other row
         forced_.clear();
-        for (int s : slot) forced_.push_back(s < 0 ? kSlotRandom : static_cast<uint32_t>(s));
+        for (int s : slot) {
+          forced_.push_back(forced(s < 0 ? kSlotRandom : static_cast<uint32_t>(s)));
+        }
         run(static_cast<int>(slot.size()));
       }
     }
@@ -91,12 +136,13 @@ class Bench : public FltBench {
     int done = 0;
     for (int tries = 0; done < count && tries < 100000; ++tries) {
       uint32_t idx = pick_index();
-      if (cycle_ - touch_[idx] < 256 || corrupt_[idx] || !known_[idx]) continue;
-      bool fresh = is_valid(model_[idx]) && now_ - wtime_[idx] + 8 < static_cast<int64_t>(mode_.gap);
-      if (is_valid(model_[idx]) && !fresh) continue;
+      if (cycle_ - touch_[idx] < 256 || bank_.corrupt(idx) || wbuf_.holds(idx)) continue;
+      int64_t when = 0;
+      uint64_t ent = stored_now(idx, &when);
+      bool fresh = is_valid(ent) && now_ - when + 8 < static_cast<int64_t>(mode_.gap);
+      if (is_valid(ent) && !fresh) continue;
       flip_ram_bit(idx, rng_() % 39);
-      corrupt_[idx] = true;
-      model_[idx] = 0;
+      bank_.set_corrupt(idx);
       ++injected_;
       ++done;
     }
@@ -108,7 +154,8 @@ class Bench : public FltBench {
   // Forced lookups, one a cycle, then the pipeline drained. With sweep set,
   // every valid entry among them must read swept.
   void look_each(const std::vector<uint32_t>& indices, bool sweep) {
-    forced_.assign(indices.begin(), indices.end());
+    forced_.clear();
+    for (uint32_t idx : indices) forced_.push_back(forced(idx));
     force_sweep_ = sweep;
     run(static_cast<int>(indices.size()) + 24);
     force_sweep_ = false;
@@ -117,7 +164,7 @@ class Bench : public FltBench {
   // Idle lane until the timestamp reaches an absolute quantum count.
   void idle_until(int64_t when) {
     while (now_ < when) {
-      forced_.assign(1, kSlotIdle);
+      forced_.assign(1, forced(kSlotIdle));
       tick();
     }
   }
@@ -128,15 +175,20 @@ class Bench : public FltBench {
   // Idle lane for a number of cycles with the timestamp held.
   void hold(int cycles) {
     held_ = true;
-    forced_.assign(cycles, kSlotIdle);
+    forced_.assign(cycles, forced(kSlotIdle));
     run(cycles);
     held_ = false;
   }
 
-  void set_mode(const Mode& mode) {
-    mode_ = mode;
-    gaps_.push_back({now_, mode.gap});
+  void set_mode(const Mode& mode) { mode_ = mode; }
+
+  // A script of forced cycles.
+  void script(const std::vector<Forced>& cycles) {
+    forced_.assign(cycles.begin(), cycles.end());
+    run(static_cast<int>(cycles.size()));
   }
+
+  const Probe& probe(int n) { return probes_[n]; }
 
   int gap() const override { return mode_.gap; }
 
@@ -150,11 +202,20 @@ class Bench : public FltBench {
   int first_drop_push() const { return first_drop_push_; }
   int perr_lo() const { return perr_lo_; }
   int perr_hi() const { return perr_hi_; }
+  int perr_model() const { return perr_model_; }
   int injected() const { return injected_; }
   int must_checks() const { return must_checks_; }
   int64_t now() const { return now_; }
-  int64_t wtime(uint32_t idx) const { return wtime_[idx]; }
-  bool valid(uint32_t idx) const { return known_[idx] && is_valid(model_[idx]); }
+  int64_t wtime(uint32_t idx) const {
+    int64_t when = 0;
+    stored_now(idx, &when);
+    return when;
+  }
+  // Valid as last written, whether or not the sweeper has cleared it since.
+  bool valid(uint32_t idx) const {
+    bool swept = false;
+    return is_valid(stored_now(idx, nullptr, &swept)) || swept;
+  }
   bool marked(uint32_t idx) const { return marks_.marked(idx); }
 
  private:
@@ -190,10 +251,6 @@ class Bench : public FltBench {
   void begin_cycle() override {
     if (cycle_ % mode_.quantum_cycles == 0 && cycle_ > 0 && !held_) ++now_;
     if (clear_start_ >= 0 && cycle_ - clear_start_ == kClearCycles) {
-      std::fill(model_.begin(), model_.end(), 0);
-      std::fill(wtime_.begin(), wtime_.end(), now_);
-      std::fill(known_.begin(), known_.end(), true);
-      std::fill(corrupt_.begin(), corrupt_.end(), false);
       std::fill(lastlook_.begin(), lastlook_.end(), -1);
     }
   }
@@ -201,6 +258,8 @@ class Bench : public FltBench {
   int64_t clear_row() const override { return clearing() ? cycle_ - clear_start_ : -1; }
 
   void on_events(uint8_t ev) override {
+    if (pending_probe_ >= 0) probes_[pending_probe_].got_drop = (ev >> kEvDrop) & 1;
+    pending_probe_ = -1;
     if (((ev >> kEvDrop) & 1) && first_drop_push_ < 0 && hammer_first_ >= 0) {
       first_drop_push_ = pushes_in_hammer_;
     }
@@ -213,14 +272,49 @@ class Bench : public FltBench {
   }
 
   void on_broadcast(uint32_t idx, bool clr) override {
-    corrupt_[idx] = false;
     touch_[idx] = cycle_;
     bool in_hammer = cycle_ >= hammer_first_ && cycle_ < hammer_first_ + hammer_len_;
     if (!clr && in_hammer) ++pushes_in_hammer_;
   }
 
-  bool write_now(const Desc&) override {
-    return std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.write_rate;
+  bool write_now(const Desc& d) override { return d.write; }
+
+  bool write_hit(const Desc& d) override {
+    if (d.hit >= 0) return d.hit != 0;
+    return std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.hit_rate;
+  }
+
+  bool keep_ts(const Desc& d) override {
+    if (d.hit >= 0) return false;
+    return std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.keep_rate;
+  }
+
+  // probes: the push outcome now, the design's WB_DROP in the next cycle
+  void on_push(const WbufModel::Push& push, const WbufModel::Outcome& out) override {
+    pending_probe_ = -1;
+    auto it = push_probe_.find(push.idx);
+    if (it == push_probe_.end()) return;
+    Probe& p = probes_[it->second];
+    p.pushed = true;
+    p.push_entry = push.entry;
+    p.out = out;
+    pending_probe_ = it->second;
+    push_probe_.erase(it);
+  }
+
+  void on_s8(const Desc& d) override {
+    if (d.probe < 0) return;
+    Probe& p = probes_[d.probe];
+    p.looked = true;
+    p.entry = dut_->flt_entry_s8;
+    p.want = expect(d);
+    p.mark = dut_->flt_mark_s8;
+    p.run = dut_->flt_run_s8;
+    p.run_ts = dut_->flt_mark_ts_s8;
+    p.want_mark = d.mark;
+    p.want_run = d.run;
+    p.want_run_ts = d.run_ts;
+    p.seen_ts = static_cast<int>(d.seen % kTsMod);
   }
 
   uint64_t write_fields(uint64_t data, const Desc&) override {
@@ -240,15 +334,14 @@ class Bench : public FltBench {
 
   bool next_lookup(bool clr, Desc& d) override {
     bool want = false;
-    uint32_t idx = 0;
-    uint32_t slot = kSlotRandom;
+    Forced slot = forced(kSlotRandom);
     if (!forced_.empty()) {
       slot = forced_.front();
-      forced_.erase(forced_.begin());
+      forced_.pop_front();
     }
-    if (slot != kSlotRandom) {
-      want = slot != kSlotIdle;
-      idx = slot;
+    uint32_t idx = slot.idx;
+    if (slot.idx != kSlotRandom) {
+      want = slot.idx != kSlotIdle;
     } else if (std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.look_rate) {
       want = true;
       idx = pick_index();
@@ -256,27 +349,37 @@ class Bench : public FltBench {
     if (clr) want = false;
     if (!want) return false;
     d.idx = idx;
+    bool draw = std::uniform_real_distribution<double>(0, 1)(rng_) < mode_.write_rate;
+    d.write = slot.write >= 0 ? slot.write != 0 : draw;
+    d.hit = slot.hit;
+    d.probe = slot.probe;
+    if (slot.probe >= 0 && d.write) push_probe_[idx] = slot.probe;
+
     // must read swept: valid, past the wrap, and not looked up once stale
-    int64_t age = now_ - wtime_[idx];
-    if (must_from_ >= 0 && wtime_[idx] >= must_from_ && known_[idx] &&
-        is_valid(model_[idx]) && age >= kTsMod + 2 &&
-        lastlook_[idx] <= wtime_[idx] + mode_.gap) {
+    int64_t when = 0;
+    bool swept = false;
+    bool written = is_valid(stored_now(idx, &when, &swept)) || swept;
+    int64_t age = now_ - when;
+    if (must_from_ >= 0 && when >= must_from_ && written && age >= kTsMod + 2 &&
+        lastlook_[idx] <= when + mode_.gap) {
       d.must_sweep = true;
       ++must_checks_;
     }
-    if (force_sweep_ && known_[idx] && is_valid(model_[idx])) {
+    if (force_sweep_ && written) {
       d.must_sweep = true;
       ++must_checks_;
     }
     lastlook_[idx] = now_;
     touch_[idx] = cycle_;
-    if (corrupt_[idx]) {
+    if (bank_.corrupt(idx)) {
       if (!corrupt_seen_[idx]) ++perr_lo_;
       corrupt_seen_[idx] = true;
       ++perr_hi_;
     }
     return true;
   }
+
+  void on_bank_read(uint32_t idx) override { perr_model_ += bank_.corrupt(idx); }
 
   void after_edge() override {
     int used = wb_used();
@@ -289,9 +392,12 @@ class Bench : public FltBench {
  private:
   Mode mode_;
   std::vector<int64_t> lastlook_;
-  std::vector<bool> corrupt_;
   std::vector<int64_t> touch_;
-  std::vector<uint32_t> forced_;
+  std::deque<Forced> forced_;
+  std::map<int, Probe> probes_;
+  std::map<uint32_t, int> push_probe_;
+  int pending_probe_ = -1;
+  int perr_model_ = 0;
 
   int64_t clear_start_ = -1;
   int64_t must_from_ = -1;
@@ -398,12 +504,144 @@ int main(int argc, char** argv) {
   checks.expect(bench.hammer_drops() >= 1, "full write buffer drops and pulses WB_DROP");
   checks.expect(bench.first_drop_push() == kWbDepth + 1,
                 "first drop is the write after a full buffer");
-  std::printf("cover and marks: %d uncovered descriptors, %d marked lookups, %d roll-overs\n",
-              bench.uncovered(), bench.marked_looks(), bench.mark_rolls());
+  std::printf("cover and marks: %d uncovered descriptors, %d marked lookups (%d in no run), %d "
+              "roll-overs\n",
+              bench.uncovered(), bench.marked_looks(), bench.mark_only_looks(), bench.mark_rolls());
   checks.expect(bench.uncovered() > 0, "full buffer leaves descriptors uncovered");
   checks.expect(bench.marked_looks() > 0, "lookups of marked indices");
   bench.set_mode(base);
   bench.run(20000);
+
+  // ---------------------------------------------------------------- slot expiry
+  // Bank 0 is read in every cycle, so that 16 writes fill the buffer for
+  // good. A start and a hit write are dropped at once, and once the slots
+  // are older than GAP a start is still dropped while two hits take slots 0
+  // and 1. X was stored in its bank before the hammer, so the lookup after
+  // its slot is replaced must read that older entry.
+  Mode expiry = base;
+  expiry.look_rate = 0.0;
+  expiry.gap = 4;
+  bench.set_mode(expiry);
+  bench.run(200);
+  const uint32_t x = 600 * kBanks;
+  const uint32_t start1 = 700 * kBanks;
+  const uint32_t hit1 = 720 * kBanks;
+  const uint32_t start2 = 740 * kBanks;
+  const uint32_t hit2 = 760 * kBanks;
+  const uint32_t hit3 = 780 * kBanks;
+  const uint32_t fill1 = 601 * kBanks;
+  auto reader = [](int k) { return forced((1100 + k) * kBanks, 0, 0); };
+  bench.script({forced(x, 1, 0, 10)});
+  bench.run(60);
+  std::vector<Forced> plan;
+  for (int k = 0; k < 16; ++k) plan.push_back(forced(x + k * kBanks, 1, 0, k == 0 ? 11 : -1));
+  plan.push_back(forced(start1, 1, 0, 1));
+  plan.push_back(forced(hit1, 1, 1, 2));
+  while (plan.size() < 40) plan.push_back(reader(static_cast<int>(plan.size())));
+  plan.push_back(forced((700 + 256) * kBanks, 0, 0, 3));
+  plan.push_back(forced((720 + 256) * kBanks, 0, 0, 4));
+  while (plan.size() < 150) plan.push_back(reader(static_cast<int>(plan.size())));
+  plan.push_back(forced(start2, 1, 0, 5));
+  plan.push_back(forced(hit2, 1, 1, 6));
+  while (plan.size() < 165) plan.push_back(reader(static_cast<int>(plan.size())));
+  plan.push_back(forced(x, 0, 0, 7));
+  plan.push_back(reader(166));
+  plan.push_back(forced(hit3, 1, 1, 9));
+  while (plan.size() < 190) plan.push_back(reader(static_cast<int>(plan.size())));
+  int expiry_errors = bench.errors();
+  bench.script(plan);
+  bench.run(80);
+  bench.script({forced(hit2, 0, 0, 8), forced(fill1, 0, 0, 12), forced(x, 0, 0, 13)});
+  bench.run(40);
+  expiry_errors = bench.errors() - expiry_errors;
+  {
+    const Probe& p1 = bench.probe(1);
+    const Probe& p2 = bench.probe(2);
+    const Probe& p3 = bench.probe(3);
+    const Probe& p4 = bench.probe(4);
+    const Probe& p5 = bench.probe(5);
+    const Probe& p6 = bench.probe(6);
+    const Probe& p7 = bench.probe(7);
+    const Probe& p8 = bench.probe(8);
+    const Probe& p9 = bench.probe(9);
+    const Probe& p10 = bench.probe(10);
+    const Probe& p11 = bench.probe(11);
+    const Probe& p12 = bench.probe(12);
+    const Probe& p13 = bench.probe(13);
+    std::printf("expiry: %d errors in the window; start drop %d/%d, hit drop %d/%d, run %d/%d ts "
+                "%d/%d (hit at %d), mark only %d/%d run %d\n",
+                expiry_errors, p1.out.drop, p1.got_drop, p2.out.drop, p2.got_drop, p4.want_run,
+                p4.run, p4.want_run_ts, p4.run_ts, p2.seen_ts, p3.mark, p3.want_mark, p3.run);
+    std::printf("expiry: late start drop %d/%d with %d expired, hit replace %d slot %d/%d, "
+                "second hit replace %d slot %d\n",
+                p5.out.drop, p5.got_drop, p5.out.expired, p6.out.replace, p6.out.slot, p6.got_drop,
+                p9.out.replace, p9.out.slot);
+    std::printf("expiry: X after its slot went %010llx, older entry %010llx, discarded %010llx\n",
+                static_cast<unsigned long long>(p7.entry),
+                static_cast<unsigned long long>(p10.push_entry),
+                static_cast<unsigned long long>(p11.push_entry));
+    checks.expect(p1.pushed && p1.out.full && p1.out.expired == 0 && p1.out.drop && p1.got_drop,
+                  "full buffer of read banks drops a start write");
+    checks.expect(p2.pushed && p2.out.full && p2.out.expired == 0 && p2.out.drop && p2.got_drop,
+                  "hit write dropped while no slot is expired");
+    checks.expect(p3.looked && p3.want_mark && !p3.want_run && p3.mark && !p3.run,
+                  "start drop marks its bit and starts no run");
+    checks.expect(p4.looked && p4.want_run && p4.want_run_ts == p2.seen_ts && p4.run &&
+                      p4.run_ts == p2.seen_ts,
+                  "hit drop starts a run at its descriptor's timestamp");
+    checks.expect(p5.pushed && p5.out.expired == 16 && p5.out.drop && p5.got_drop,
+                  "start write dropped beside expired slots");
+    checks.expect(p6.pushed && p6.out.replace && p6.out.slot == 0 && p6.out.discard_idx == x &&
+                      !p6.out.drop && !p6.got_drop,
+                  "hit write takes the lowest expired slot");
+    checks.expect(p9.pushed && p9.out.replace && p9.out.slot == 1 && p9.out.discard_idx == fill1 &&
+                      !p9.got_drop,
+                  "next hit write takes the next expired slot");
+    checks.expect(p7.looked && p10.pushed && p11.pushed && p10.push_entry != p11.push_entry &&
+                      p7.want == p10.push_entry && p7.entry == p10.push_entry,
+                  "replaced slot leaves its older bank entry");
+    checks.expect(p12.looked && p12.entry == p12.want && p12.want != p9.out.discard_entry &&
+                      p13.looked && p13.entry == p10.push_entry,
+                  "discarded entries never reach their banks");
+    checks.expect(p8.looked && p8.entry == p6.push_entry && p8.want == p6.push_entry,
+                  "replacing hit write reaches its bank");
+    checks.expect(expiry_errors == 0, "expiry window matches the model in every check");
+  }
+
+  // Random hits and starts on one or two banks with a small gap, so that
+  // slots expire in a full buffer and hit writes take them.
+  Mode churn = base;
+  churn.look_rate = 1.0;
+  churn.write_rate = 0.7;
+  churn.gap = 3;
+  churn.quantum_cycles = 4;
+  churn.pool = make_pool(rng, 600, 1);
+  bench.set_mode(churn);
+  int replaces_before = bench.replaces();
+  int expired_drops_before = bench.expired_drops();
+  int hit_drops_before = bench.marks().hit_drops();
+  bench.run(10000);
+  churn.gap = 40;
+  bench.set_mode(churn);
+  bench.run(10000);
+  churn.pool = make_pool(rng, 600, 2);
+  churn.gap = 6;
+  bench.set_mode(churn);
+  bench.run(10000);
+  bench.set_mode(base);
+  bench.run(2000);
+  std::printf("churn: %d replaced slots (%d the lowest eligible of their half), %d drops beside "
+              "expired slots, %d hit drops, %d lookups of a discarded index, %d in the cycle of "
+              "the replace\n",
+              bench.replaces() - replaces_before, bench.replace_lowest(),
+              bench.expired_drops() - expired_drops_before,
+              bench.marks().hit_drops() - hit_drops_before, bench.discard_looks(),
+              bench.same_cycle_looks());
+  checks.expect(bench.replaces() - replaces_before > 100 &&
+                    bench.expired_drops() - expired_drops_before > 100 &&
+                    bench.marks().hit_drops() - hit_drops_before > 100 &&
+                    bench.discard_looks() > 20,
+                "random hits replace expired slots, others drop");
 
   // parity errors on idle entries
   bench.run(2000);
@@ -415,11 +653,12 @@ int main(int argc, char** argv) {
   bench.run(6000);
   bench.inject_parity(120);
   bench.run(30000);
-  std::printf("parity: injected %d, events %d, expected %d to %d\n", bench.injected(),
-              bench.perr(), bench.perr_lo(), bench.perr_hi());
+  std::printf("parity: injected %d, events %d, bank reads of a corrupted entry %d, lookups %d to "
+              "%d\n",
+              bench.injected(), bench.perr(), bench.perr_model(), bench.perr_lo(), bench.perr_hi());
   checks.expect(bench.perr_lo() > 0, "injected entries were looked up");
-  checks.expect(bench.perr() >= bench.perr_lo() && bench.perr() <= bench.perr_hi(),
-                "FLT_PERR events match the corrupted reads");
+  checks.expect(bench.perr() == bench.perr_model(),
+                "FLT_PERR events match the corrupted bank reads");
 
   // sweeper against pending writes
   Mode sweep = base;
@@ -441,6 +680,7 @@ int main(int argc, char** argv) {
   wrap.write_rate = 0.6;
   wrap.gap = 16;
   wrap.quantum_cycles = 8;
+  wrap.keep_rate = 0.0;
   wrap.pool = make_pool(rng, 1024, 8);
   bench.set_mode(wrap);
   bench.run(12000);
@@ -460,6 +700,7 @@ int main(int argc, char** argv) {
   aging.look_rate = 0.0;
   aging.write_rate = 1.0;
   aging.gap = 3000;
+  aging.keep_rate = 0.0;
   bench.set_mode(aging);
   bench.run(200);
   std::vector<uint32_t> aged;
@@ -531,6 +772,10 @@ int main(int argc, char** argv) {
 
   std::printf("cycles %lld, check errors %d\n", static_cast<long long>(bench.cycle()),
               bench.errors());
-  checks.expect(bench.errors() == 0, "every delivered entry matches the model");
+  bench.print_errors();
+  std::printf("bank write counts checked in %lld cycles, %d sweep writes while a slot held the "
+              "index\n",
+              static_cast<long long>(bench.write_checks()), bench.sweeper().held_writes());
+  checks.expect(bench.errors() == 0, "every entry, flag and count matches the model");
   return checks.finish("flt_unit");
 }

@@ -61,9 +61,6 @@ class Bench : public FltBench {
       step(Slot());
     }
     clear_row_ = -1;
-    std::fill(model_.begin(), model_.end(), 0);
-    std::fill(wtime_.begin(), wtime_.end(), now_);
-    std::fill(known_.begin(), known_.end(), true);
   }
 
   void idle(int cycles) {
@@ -93,7 +90,6 @@ class Bench : public FltBench {
   void set_gap(int gap) {
     idle(16);
     gap_ = gap;
-    gaps_.push_back({now_, gap});
   }
 
   // Lookups of every entry, none writing.
@@ -105,8 +101,11 @@ class Bench : public FltBench {
   // ---------------------------------------------------------------- results
   int64_t now() const { return now_; }
   int gap() const override { return gap_; }
-  int64_t wtime(uint32_t idx) const { return wtime_[idx]; }
-  uint64_t entry(uint32_t idx) const { return model_[idx]; }
+  int64_t wtime(uint32_t idx) const {
+    int64_t when = 0;
+    stored_now(idx, &when);
+    return when;
+  }
   int drain_hits() const { return drain_hits_; }
   int look_hits() const { return look_hits_; }
   std::mt19937& rng() { return rng_; }
@@ -286,6 +285,34 @@ static void look_trial(Bench& bench, uint32_t target, int excess) {
   bench.idle(20);
 }
 
+// A write of the target reaches a slot while the entry in its bank is
+// stale, and a write of another bank of the same half sits in a lower slot
+// because a lookup reads that bank in the cycle of the target's push. In
+// the next cycle the lower slot drains and the target's bank is free while
+// its slot still holds the index, which no longer cancels a sweep write.
+// The start is shifted over the engine's visit of the row.
+static void held_trial(Bench& bench, uint32_t target, int shift) {
+  std::mt19937& rng = bench.rng();
+  uint32_t bank = target % kBanks;
+  uint32_t half = bank / (kBanks / 2);
+  uint32_t other_bank = half * (kBanks / 2) + (bank + 1 + rng() % 3) % (kBanks / 2);
+  uint32_t other = (rng() % kRows) * kBanks + other_bank;
+  bench.run({look(target, true)});
+  bench.idle(24);
+
+  int64_t start = bench.wtime(target) + clear_age(bench.gap()) - 12;
+  bench.idle_until(start);
+  bench.idle(shift);
+
+  std::vector<Slot> slots(40);
+  slots[0] = look(other, true);
+  slots[1] = look(target, true);
+  slots[14] = look(other ^ kBanks, false);
+  bench.run(slots);
+  bench.run({look(target, false), Slot(), Slot(), look(target, true)});
+  bench.idle(20);
+}
+
 // ---------------------------------------------------------------- main
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -326,10 +353,27 @@ int main(int argc, char** argv) {
               static_cast<long long>(bench.cycle()), bench.look_hits());
   checks.expect(bench.look_hits() > 0, "lookups landed between sweep read and write");
 
+  // sweep writes beside a slot that holds the index
+  int held_before = bench.sweeper().held_writes();
+  int errors_before = bench.errors();
+  for (int gap : gaps) {
+    bench.set_gap(gap);
+    for (uint32_t target = 0; target < kEntries; ++target) {
+      for (int shift = 0; shift < 8; ++shift) held_trial(bench, target, shift);
+    }
+    bench.read_all();
+  }
+  std::printf("held trials done at cycle %lld, %d sweep writes while a slot held the index, %d "
+              "in all phases, %d sweep writes cancelled\n",
+              static_cast<long long>(bench.cycle()), bench.sweeper().held_writes() - held_before,
+              bench.sweeper().held_writes(), bench.sweeper().cancels());
+  checks.expect(bench.sweeper().held_writes() - held_before > 20 && bench.errors() == errors_before,
+                "a slot holding the index does not cancel a sweep write");
+
   // clear age boundary, 2047 up to GAP 2047 and GAP above
   const int edge_gaps[] = {16, 2046, 2047, 2048, 3072};
   int sweeps_before = bench.sweeps();
-  int errors_before = bench.errors();
+  errors_before = bench.errors();
   for (int gap : edge_gaps) {
     bench.set_gap(gap);
     for (uint32_t target = 0; target < kEntries; ++target) edge_trial(bench, target);
@@ -346,9 +390,12 @@ int main(int argc, char** argv) {
   checks.expect(bench.forwards(0) > 0 && bench.forwards(1) > 0 && bench.forwards(2) > 0,
                 "lane write forwarded at s7, s14 and s15");
   checks.expect(bench.drops() == 0, "no write-buffer drop");
+  std::printf("bank write counts checked in %lld cycles, %d pass restarts\n",
+              static_cast<long long>(bench.write_checks()), bench.sweeper().restarts());
 
   std::printf("cycles %lld, swept reads %d, check errors %d\n",
               static_cast<long long>(bench.cycle()), bench.sweeps(), bench.errors());
-  checks.expect(bench.errors() == 0, "every delivered entry matches the model");
+  bench.print_errors();
+  checks.expect(bench.errors() == 0, "every entry, flag and count matches the model");
   return checks.finish("flt_sweep");
 }

@@ -10,6 +10,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -52,6 +53,8 @@ static const int kEvTileOvf = 5;
 static const int kEvNopath = 6;
 static const int kEvCong = 7;
 static const int kEvRemap = 8;
+
+static const int kFevDrop = 1;
 
 // ---------------------------------------------------------------- adaptive gap stimulus
 // Off leaves the adaptive inputs low, as in release 1.1. Free draws a value
@@ -99,17 +102,20 @@ struct Desc {
   bool granted = false;
   // grant of the lane's own request, which a tile result may follow
   bool tile = false;
-  // store side: entry of the bank or buffer at t+3, mark of t+3 with the
-  // run time, newest drop and earlier run time of its bit, cover of t+7,
-  // and the entry as the descriptor leaves it
+  // store side: entry of the bank or buffer at t+3, mark and run flags of
+  // t+3 with the run time, newest hit drop and earlier run time of its bit,
+  // cover of t+7, and the entry as the descriptor leaves it
   Entry look;
+  bool look_bank = false;
   bool mark = false;
+  bool in_run = false;
   int run = 0;
   int last_drop = 0;
   int prior_run = -1;
   bool cover = false;
   bool fallback = false;
   bool wrote = false;
+  bool hit_write = false;
   Entry after;
   // expected outputs, one cycle after s15
   int uplink = 0;
@@ -134,8 +140,9 @@ enum FallbackCase {
   kFbRunCollision,   // other flow past GAP, held by the run time
   kFbRunOther,       // other flow past min(r + GAP, A)
   kFbStaleUncover,   // own flow past G, uncovered and not marked
-  kFbKeptMatters,    // class differs with the newest drop as run time
+  kFbKeptMatters,    // class differs with the newest hit drop as run time
   kFbRestartMatters, // class differs with the earlier run's time
+  kFbMarkOnly,       // own flow past G, marked but in no run
   kFbCases
 };
 
@@ -170,6 +177,16 @@ class Bench {
   int band_own_starts(int band) const { return band_own_starts_[band]; }
   int band_other_collisions(int band) const { return band_other_collisions_[band]; }
   int drops() const { return drops_; }
+  // Write buffer: hit drops, starts and collisions dropped beside an
+  // expired slot, hit writes that replaced an expired slot, cycles that
+  // began with a full buffer holding an expired slot, and lookups of an
+  // index whose slot was discarded.
+  int hit_drops() const { return marks_.hit_drops(); }
+  int expired_drops() const { return expired_drops_; }
+  int replaces() const { return replaces_; }
+  int full_expired() const { return full_expired_; }
+  int discard_looks() const { return discard_looks_; }
+  int drop_checks() const { return drop_checks_; }
   int uncovered() const { return uncovered_; }
   int marked() const { return marked_; }
   int fallback_count(int ev) const { return fallback_counts_[ev]; }
@@ -210,8 +227,26 @@ class Bench {
       flows_.push_back({index, rng_() & kTagMask});
     }
     next_flow_ = 0;
+    cold_.clear();
   }
-  void clear_bank_flows() { flows_.clear(); }
+
+  // Rare flows on other rows of the mark bits of the first `rows` flows, two
+  // tags to a row, each cycle taken with probability `rate` in place of the
+  // next flow. They find the bits of busy flows in a run with old entries.
+  void add_cold_flows(int rows, double rate) {
+    cold_rate_ = rate;
+    for (int i = 0; i < rows && i < static_cast<int>(flows_.size()); ++i) {
+      uint32_t row = (flows_[i].first / kBanks) ^ (256u * (1 + rng_() % 7));
+      uint32_t index = (row * kBanks + flows_[i].first % kBanks) & kIndexMask;
+      cold_.push_back({index, rng_() & kTagMask});
+      cold_.push_back({index, rng_() & kTagMask});
+    }
+  }
+
+  void clear_bank_flows() {
+    flows_.clear();
+    cold_.clear();
+  }
 
   void reset() {
     zero_inputs();
@@ -237,7 +272,6 @@ class Bench {
     quantum_count_ = 0;
     for (int row = 0; row < kClearCycles; ++row) step(false, row);
     for (int i = 0; i < 4; ++i) step(false, -1);
-    landed_.clear();
   }
 
   void run(int cycles, double rate, int quantum, int max_gap, GapMix mix) {
@@ -341,7 +375,7 @@ class Bench {
   }
 
   void error(const char* what, int64_t t, uint64_t got, uint64_t want) {
-    if (errors_ < 20) {
+    if (error_kinds_[what] < 10) {
       std::printf("ERROR cycle %lld %s (descriptor of cycle %lld) got %llx want %llx\n",
                   static_cast<long long>(cycle_), what, static_cast<long long>(t),
                   static_cast<unsigned long long>(got), static_cast<unsigned long long>(want));
@@ -358,18 +392,31 @@ class Bench {
 
   static int clear_age(int gap) { return std::max(gap, kClearMin); }
 
+  static Entry entry_of_bits(uint64_t b) {
+    Entry e;
+    e.ts = static_cast<int>((b >> kTsLsb) & kTsMask);
+    e.path = static_cast<int>((b >> kPathLsb) & 63);
+    e.tag = static_cast<uint32_t>((b >> kTagLsb) & kTagMask);
+    e.inh = (b >> kInhBit) & 1;
+    e.con = (b >> kConBit) & 1;
+    e.valid = (b >> kValidBit) & 1;
+    return e;
+  }
+
   static uint64_t bits(const Entry& e) {
     return static_cast<uint64_t>(e.ts) << kTsLsb | static_cast<uint64_t>(e.path) << kPathLsb |
            static_cast<uint64_t>(e.tag) << kTagLsb | static_cast<uint64_t>(e.inh) << kInhBit |
            static_cast<uint64_t>(e.con) << kConBit | static_cast<uint64_t>(e.valid) << kValidBit;
   }
 
-  // Fallback class of a start, 0 start, 1 hit, 2 collision, for a run time.
-  static int fallback_class(const Desc& d, const Entry& e, bool member, bool up, int run) {
+  // Fallback class of a start, 0 start, 1 hit, 2 collision, for a run flag
+  // and run time.
+  static int fallback_class(const Desc& d, const Entry& e, bool member, bool up, bool in_run,
+                            int run) {
     int a = age(e, d.ts);
     int own_limit = d.own;
     int other_limit = d.gap;
-    if (d.mark) {
+    if (in_run) {
       int r = (d.ts - run) & kTsMask;
       own_limit = std::min(r + d.own, clear_age(d.gap));
       other_limit = std::min(r + d.gap, clear_age(d.gap));
@@ -398,7 +445,11 @@ class Bench {
     d.ts = now_ & kTsMask;
     d.gap = gap_;
     draw_adaptive(d);
-    if (!flows_.empty()) {
+    if (!cold_.empty() && coin(cold_rate_)) {
+      const auto& c = cold_[rng_() % cold_.size()];
+      d.index = c.first;
+      d.tag = c.second;
+    } else if (!flows_.empty()) {
       d.index = flows_[next_flow_].first;
       d.tag = flows_[next_flow_].second;
       next_flow_ = (next_flow_ + 1) % flows_.size();
@@ -450,7 +501,8 @@ class Bench {
     Desc& d3 = at(cycle_ - 3);
     int read_bank = -1;
     if (d3.v && d3.tracked) {
-      bool newer = wbuf_.holds(d3.index);
+      int slot = wbuf_.slot_of(d3.index);
+      bool newer = slot >= 0;
       for (int back = 1; back <= 12; ++back) {
         const Desc& o = at(cycle_ - 3 - back);
         if (o.v && o.tracked && o.index == d3.index) newer = true;
@@ -458,8 +510,12 @@ class Bench {
       const Desc& o = at(cycle_ - 16);
       if (o.v && o.tracked && o.wrote && o.index == d3.index) newer = true;
       if (!newer) read_bank = static_cast<int>(d3.index % kBanks);
-      d3.look = landed_[d3.index];
+      d3.look_bank = slot < 0;
+      d3.look = slot >= 0 ? entry_of_bits(wbuf_.entry(slot)) : bank_[d3.index];
+      if (slot < 0 && discarded_.count(d3.index)) ++discard_looks_;
+      discarded_.erase(d3.index);
       d3.mark = marks_.marked(d3.index);
+      d3.in_run = marks_.in_run(d3.index);
       d3.run = marks_.run_time(d3.index);
       d3.last_drop = marks_.last_drop(d3.index);
       d3.prior_run = marks_.prior_run(d3.index);
@@ -478,11 +534,25 @@ class Bench {
     }
 
     const Desc& d16 = at(cycle_ - 16);
-    bool push = d16.v && d16.tracked && d16.wrote;
-    bool drop = wbuf_.step(read_bank, push, d16.index, clear);
-    if (push && !clear && !drop) landed_[d16.index] = d16.after;
-    drops_ += drop;
-    marks_.step(now_ & kTsMask, gap_, clear, drop, d16.index, d16.ts);
+    WbufModel::Push push;
+    push.v = d16.v && d16.tracked && d16.wrote;
+    push.idx = d16.index;
+    push.entry = bits(d16.after);
+    push.hit = d16.hit_write;
+    WbufModel::Outcome out = wbuf_.step(read_bank, push, clear, now_ & kTsMask, gap_);
+    for (int i = 0; i < out.drains; ++i) {
+      bank_[out.drained[i].idx] = entry_of_bits(out.drained[i].entry);
+    }
+    if (clear) bank_.clear();
+    drops_ += out.drop;
+    expired_drops_ += out.drop && out.expired > 0;
+    full_expired_ += out.full && out.expired > 0;
+    if (out.replace) {
+      ++replaces_;
+      discarded_.insert(out.discard_idx);
+    }
+    model_drop_ = out.drop;
+    marks_.step(now_ & kTsMask, gap_, clear, out.drop, push.hit, d16.index, d16.ts);
   }
 
   // ---------------------------------------------------------------- early class in t+8
@@ -521,7 +591,7 @@ class Bench {
     // fallback of an uncovered or marked start, with the age limits of the
     // run time
     if (start && d.fallback) {
-      int fb = fallback_class(d, e, member, up, d.run);
+      int fb = fallback_class(d, e, member, up, d.in_run, d.run);
       hit = fb == 1;
       collision = fb == 2;
       start = fb == 0;
@@ -586,6 +656,7 @@ class Bench {
     d.events = ev;
 
     d.wrote = write;
+    d.hit_write = write && hit;
     if (write) {
       if (start) {
         e.valid = true;
@@ -612,20 +683,22 @@ class Bench {
     bool other = e.valid && e.tag != d.tag;
     int r = (d.ts - d.run) & kTsMask;
     int top = clear_age(d.gap);
-    if (d.mark && own) {
+    if (d.in_run && own) {
       if (fb == 1 && a > d.own) ++fallback_cases_[kFbRunHit];
       if (fb == 0) ++fallback_cases_[kFbRunStart];
       if (fb == 0 && a > top && a <= r + d.own) ++fallback_cases_[kFbCapped];
     }
-    if (d.mark && other) {
+    if (d.in_run && other) {
       if (fb == 2 && a > d.gap) ++fallback_cases_[kFbRunCollision];
       if (fb == 0) ++fallback_cases_[kFbRunOther];
     }
     if (!d.mark && own && a > d.own) ++fallback_cases_[kFbStaleUncover];
-    if (d.mark && d.last_drop != d.run && fallback_class(d, e, member, up, d.last_drop) != fb) {
+    if (d.mark && !d.in_run && own && a > d.own) ++fallback_cases_[kFbMarkOnly];
+    if (d.in_run && d.last_drop != d.run &&
+        fallback_class(d, e, member, up, true, d.last_drop) != fb) {
       ++fallback_cases_[kFbKeptMatters];
     }
-    if (d.mark && d.prior_run >= 0 && fallback_class(d, e, member, up, d.prior_run) != fb) {
+    if (d.in_run && d.prior_run >= 0 && fallback_class(d, e, member, up, true, d.prior_run) != fb) {
       ++fallback_cases_[kFbRestartMatters];
     }
   }
@@ -641,6 +714,9 @@ class Bench {
     }
     if (!want) return;
     ++write_checks_;
+    if (dut_->lane_wr_hit_s16 != d.hit_write) {
+      error("lane_wr_hit_s16", cycle_ - 16, dut_->lane_wr_hit_s16, d.hit_write);
+    }
     if (dut_->lane_wr_entry_s16 != bits(d.after)) {
       error("lane_wr_entry_s16", cycle_ - 16, dut_->lane_wr_entry_s16, bits(d.after));
     }
@@ -649,12 +725,17 @@ class Bench {
     }
   }
 
-  // Mark and run time of t+3, as the store hands them to the lane at s8.
+  // Mark, run flag and run time of t+3, as the store hands them to the
+  // lane at s8, and the store's WB_DROP for the push of the last cycle.
   void check_mark() {
+    bool got_drop = (dut_->flt_events >> kFevDrop) & 1;
+    if (got_drop != model_drop_) error("WB_DROP", cycle_ - 17, got_drop, model_drop_);
+    ++drop_checks_;
     const Desc& d = at(cycle_ - 8);
     if (!d.v || !d.tracked) return;
     if (dut_->flt_mark_s8 != d.mark) error("flt_mark_s8", cycle_ - 8, dut_->flt_mark_s8, d.mark);
-    if (d.mark && dut_->flt_mark_ts_s8 != d.run) {
+    if (dut_->flt_run_s8 != d.in_run) error("flt_run_s8", cycle_ - 8, dut_->flt_run_s8, d.in_run);
+    if (d.in_run && dut_->flt_mark_ts_s8 != d.run) {
       error("flt_mark_ts_s8", cycle_ - 8, dut_->flt_mark_ts_s8, d.run);
     }
   }
@@ -729,7 +810,7 @@ class Bench {
     dut_->chg_mask_s15 = mask;
     // The standing vector is the live one, less an uplink now and then.
     uint64_t walk_vec = live;
-    if (coin(0.1)) walk_vec &= ~(1ull << (rng_() % 64));
+    if (!steady_ && coin(0.1)) walk_vec &= ~(1ull << (rng_() % 64));
     if (hash_kind == kKindRemap && walk_vec == 0) walk_vec = 1ull << hash_path;
     int take_path = hash_kind == kKindRemap ? walk_from(hash_path, walk_vec) : hash_path;
     dut_->chg_hash_path_s15 = hash_none_path(hash_kind, hash_path);
@@ -810,11 +891,14 @@ class Bench {
   std::unique_ptr<Vasl_lane_flt_pair> dut_;
   std::mt19937 rng_;
   GapMix mix_;
-  std::map<uint32_t, Entry> landed_;
+  std::map<uint32_t, Entry> bank_;
+  std::set<uint32_t> discarded_;
   WbufModel wbuf_;
   MarkModel marks_;
   std::vector<std::pair<uint32_t, uint32_t>> flows_;
   size_t next_flow_ = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> cold_;
+  double cold_rate_ = 0.0;
   std::deque<Planned> script_;
   bool steady_ = false;
   int steady_value_ = 0;
@@ -822,6 +906,12 @@ class Bench {
   int directed_errors_ = 0;
   int directed_misses_ = 0;
   int drops_ = 0;
+  bool model_drop_ = false;
+  int expired_drops_ = 0;
+  int replaces_ = 0;
+  int full_expired_ = 0;
+  int discard_looks_ = 0;
+  int drop_checks_ = 0;
   int uncovered_ = 0;
   int marked_ = 0;
   int fallback_counts_[9] = {};
@@ -889,26 +979,36 @@ static void print_fallback(const Bench& bench) {
               "collisions %d\n",
               bench.drops(), bench.uncovered(), bench.marked(), bench.fallback_count(kEvStart),
               bench.fallback_count(kEvHit), bench.fallback_count(kEvCollision));
-  std::printf("runs started %d, restarted after a roll-out %d, kept by a marked drop %d, of them "
+  std::printf("write buffer: %d hit drops, %d other drops (%d beside an expired slot), %d "
+              "cycles full with an expired slot, %d expired slots replaced, %d lookups of a "
+              "discarded index\n",
+              bench.hit_drops(), bench.marks().start_drops(), bench.expired_drops(),
+              bench.full_expired(), bench.replaces(), bench.discard_looks());
+  std::printf("runs started %d, restarted after a roll-out %d, kept by a hit drop %d, of them "
               "as the previous vector rolls out %d\n",
               bench.marks().run_starts(), bench.marks().run_restarts(), bench.marks().run_keeps(),
               bench.marks().run_keeps_rolled());
-  std::printf("marked, own flow past G kept %d, past min(r + G, A) %d, of them inside r + G %d\n",
+  std::printf("in a run, own flow past G kept %d, past min(r + G, A) %d, of them inside r + G %d\n",
               bench.fallback_case(kFbRunHit), bench.fallback_case(kFbRunStart),
               bench.fallback_case(kFbCapped));
-  std::printf("marked, other flow past GAP held %d, past min(r + GAP, A) %d\n",
+  std::printf("in a run, other flow past GAP held %d, past min(r + GAP, A) %d\n",
               bench.fallback_case(kFbRunCollision), bench.fallback_case(kFbRunOther));
-  std::printf("uncovered and not marked, own flow past G %d\n",
-              bench.fallback_case(kFbStaleUncover));
+  std::printf("uncovered and not marked, own flow past G %d; marked in no run, own flow past G "
+              "%d\n",
+              bench.fallback_case(kFbStaleUncover), bench.fallback_case(kFbMarkOnly));
   std::printf("class decided by the kept run time %d, by the run time set again %d\n",
               bench.fallback_case(kFbKeptMatters), bench.fallback_case(kFbRestartMatters));
 }
 
 // Random one-bank traffic reaches every case of the fallback limits but the
-// cap at A, which needs a run longer than 2,047 quanta.
+// cap at A, which needs a run longer than 2,047 quanta, and fills the write
+// buffer with expired slots that hit writes take.
 static bool fallback_mix(const Bench& bench) {
   print_fallback(bench);
   return bench.drops() > 0 && bench.uncovered() > 0 && bench.marked() > 0 &&
+         bench.hit_drops() > 0 && bench.expired_drops() > 0 && bench.full_expired() > 0 &&
+         bench.replaces() > 0 && bench.discard_looks() > 0 &&
+         bench.fallback_case(kFbMarkOnly) > 0 &&
          bench.fallback_count(kEvHit) > 0 && bench.fallback_count(kEvStart) > 0 &&
          bench.marks().run_keeps() > 0 && bench.marks().run_restarts() > 0 &&
          bench.fallback_case(kFbRunHit) > 0 && bench.fallback_case(kFbRunStart) > 0 &&
@@ -934,13 +1034,15 @@ static const int kWrapBankPhase = 2000 / 8 / 2;
 // ---------------------------------------------------------------- drop mark runs
 // Directed cases of the fallback limits on one mark bit m, with GAP 60, G 10
 // and A 2047, eight cycles a quantum. A burst of 40 flows of bank 2 fills
-// the write buffer, and the writes of positions 16 to 27 are dropped, so the
-// flows of rows of mark m at positions 18 to 25 start or keep a run two
-// quanta after the burst starts. Flows of banks 4 to 7 on rows of mark m are
-// then looked up against the run time of m. The other rows of a burst are
-// the same in every burst, so that no entry of bank 2 idles past the clear
-// age. The timestamp wraps during the long run. The last two runs take A
-// from GAP.
+// the write buffer, and the writes of positions 16 to 27 are dropped. The
+// flows at positions 18 to 25 sit on the eight rows of bit m. When they were
+// sent a few quanta before, or are kept by a run, they are hits, and their
+// dropped hit writes start or keep a run two quanta after the burst starts.
+// When they are new, their dropped writes mark the bit without a run. Flows
+// of banks 4 to 7 on rows of bit m are then looked up against the run time
+// of m. The other rows of a burst are the same in every burst, so that no
+// entry of bank 2 idles past the clear age. The timestamp wraps during the
+// long run. The last two runs take A from GAP.
 static const int kRunGap = 60;
 static const int kRunWideGap = 3000;
 static const int kRunRaisedGap = 2100;
@@ -949,6 +1051,7 @@ static const int kRunQuantum = 8;
 static const int kRunWrap = 1000;
 static const int kRunDropDelay = 2;
 static const int kRunBurstEvery = 50;
+static const int kRunRefresh = 25;
 
 static uint32_t index_of(int bank, int row) { return static_cast<uint32_t>(row * kBanks + bank); }
 
@@ -985,18 +1088,32 @@ class MarkRuns {
     return p;
   }
 
-  // Descriptors sent at a quantum relative to s, all in that quantum.
+  // Descriptors sent at a quantum relative to s, from its second cycle on.
   void send_at(int64_t when, const std::vector<Planned>& list) {
     bench_.wait_until(s_ + when);
     bench_.send(list);
   }
 
-  void burst_at(int64_t when) { send_at(when, burst_); }
+  // The burst, with its flows of bit m planned as hits when they must start
+  // or keep a run.
+  void burst_at(int64_t when, bool hits) {
+    std::vector<Planned> list = burst_;
+    if (hits) {
+      for (int i = 18; i < 26; ++i) list[i].expect = kEvHit;
+      planned_ += 8;
+    }
+    send_at(when, list);
+  }
 
-  // The bit is marked with the run time of the burst at `from`.
+  // The flows of bit m of the burst alone, so that their entries are stored.
+  void prime_at(int64_t when) {
+    send_at(when, std::vector<Planned>(burst_.begin() + 18, burst_.begin() + 26));
+  }
+
+  // The bit is in a run with the run time of the burst at `from`.
   bool run_from(int64_t from) const {
     int want = static_cast<int>((s_ + from + kRunDropDelay) & kTsMask);
-    return bench_.marks().marked(bit()) && bench_.marks().run_time(bit()) == want;
+    return bench_.marks().in_run(bit()) && bench_.marks().run_time(bit()) == want;
   }
 
   bool run();
@@ -1013,25 +1130,41 @@ class MarkRuns {
   int planned_ = 0;
 };
 
-// Rows of mark m: bank 4 holds C2, X2, D and E, bank 5 X, Z, P and Q, bank 6
+// Rows of bit m: bank 4 holds C2, X2, D and E, bank 5 X, Z, P and Q, bank 6
 // W, U, Y2 and Y1, bank 7 C, V and X1. After a clear C3 and C4 take the rows
-// of X and W, and after the next C5 and C6 those of C and W. Flow numbers 0
-// to 23 give the tags.
+// of X and W, and after the next C5 and C6 those of C and W. In the phase
+// without a run K and L take the rows of X and C. Flow numbers 0 to 26 give
+// the tags.
 bool MarkRuns::run() {
+  const int checks_before = bench_.directed_checks();
+
+  // Marks without a run, from a burst whose flows of bit m are new. K is 20
+  // quanta old at s + 25, past G and inside r + G of a run from the burst,
+  // and L 70 under another tag, past GAP and inside r + GAP.
   bench_.clear(kRunWrap);
   bench_.steady(kRunGap, kRunG, kRunQuantum);
-  s_ = bench_.now() + 40;
-  const int checks_before = bench_.directed_checks();
+  s_ = bench_.now() + 60;
+  send_at(-45, {flow(7, 0, 24, kEvStart)});
+  send_at(5, {flow(5, 0, 25, kEvStart)});
+  burst_at(10, false);
+  bench_.wait_until(s_ + 20);
+  bool mark_only = bench_.marks().marked(bit()) && !bench_.marks().in_run(bit());
+  send_at(25, {flow(5, 0, 25, kEvStart), flow(7, 0, 26, kEvStart)});
+  bench_.idle(kLatency + 4);
 
   // Run 1 from s + 27. Y1 and Y2 are 60 and 61 quanta old at its start, X1
   // and X2 10 and 11, X and W 3, Z 27.
+  bench_.clear(kRunWrap);
+  bench_.steady(kRunGap, kRunG, kRunQuantum);
+  s_ = bench_.now() + 40;
   send_at(-34, {flow(6, 2, 11, kEvStart)});
   send_at(-33, {flow(6, 3, 12, kEvStart)});
   send_at(0, {flow(5, 1, 0, kEvStart)});
   send_at(16, {flow(4, 1, 13, kEvStart)});
   send_at(17, {flow(7, 2, 14, kEvStart)});
+  prime_at(20);
   send_at(24, {flow(5, 0, 1, kEvStart), flow(6, 0, 2, kEvStart)});
-  burst_at(25);
+  burst_at(25, true);
   bool first_run = run_from(25);
 
   // At r = 18: X inside r + G, X1 on it and X2 one past it, Z past it. Other
@@ -1040,28 +1173,32 @@ bool MarkRuns::run() {
                flow(5, 1, 0, kEvStart), flow(6, 3, 15, kEvCollision),
                flow(6, 2, 16, kEvStart)});
 
-  // A second drop keeps the run time, so W is inside r + G only with it.
-  burst_at(70);
+  // The flows of bit m are kept by the run, and their second hit drops keep
+  // the run time, so W is inside r + G only with it.
+  burst_at(70, true);
   bool kept = run_from(25) && bench_.marks().last_drop(bit()) != bench_.marks().run_time(bit());
   send_at(95, {flow(6, 0, 2, kEvHit)});
 
-  // The mark rolls out, and run 2 from s + 286 sets the run time again. U
+  // The run rolls out, and run 2 from s + 286 sets the run time again. U
   // is past r + G and V inside, and other tags find P past r + GAP and Q
   // inside it.
   bench_.wait_until(s_ + 200);
-  bool rolled = !bench_.marks().marked(bit());
+  bool rolled = !bench_.marks().marked(bit()) && !bench_.marks().in_run(bit());
   send_at(200, {flow(5, 2, 7, kEvStart)});
   send_at(250, {flow(6, 1, 3, kEvStart)});
+  prime_at(278);
   send_at(280, {flow(7, 1, 4, kEvStart), flow(7, 0, 5, kEvStart), flow(4, 0, 6, kEvStart),
                 flow(5, 3, 8, kEvStart)});
-  burst_at(284);
+  burst_at(284, true);
   bool restarted = run_from(284);
   send_at(310, {flow(6, 1, 3, kEvStart), flow(7, 1, 4, kEvHit), flow(5, 2, 9, kEvStart)});
 
-  // Run 2 goes on with a burst every 50 quanta. C2 at age 2047 is on the
-  // cap of min(r + G, A) and C at 2048 one past it, both inside r + G. At
-  // r = 4090, r + G and r + GAP pass 4095, and D and E at age 100 are
-  // inside A.
+  // Run 2 goes on with a burst every 50 quanta, and the flows of bit m are
+  // sent alone between bursts, so that a run keeps their entries inside
+  // r + G. C2 at age 2047 is on the cap of min(r + G, A) and C at 2048 one
+  // past it, both inside r + G. At r = 4090, r + G and r + GAP pass 4095,
+  // and D and E at age 100 are inside A. In the last burst r has wrapped,
+  // so the flows of bit m start.
   std::vector<std::pair<int64_t, std::vector<Planned>>> plan = {
       {350, {flow(5, 3, 10, kEvCollision)}},
       {2327, {flow(4, 0, 6, kEvHit)}},
@@ -1072,11 +1209,17 @@ bool MarkRuns::run() {
   bool long_run = true;
   size_t next = 0;
   for (int64_t at = 284 + kRunBurstEvery; next < plan.size(); at += kRunBurstEvery) {
+    int64_t refresh = at - kRunBurstEvery + kRunRefresh;
+    while (next < plan.size() && plan[next].first < refresh) {
+      send_at(plan[next].first, plan[next].second);
+      ++next;
+    }
+    if (refresh > 310) prime_at(refresh);
     while (next < plan.size() && plan[next].first < at) {
       send_at(plan[next].first, plan[next].second);
       ++next;
     }
-    burst_at(at);
+    burst_at(at, at - 284 <= kTsMask);
     long_run = long_run && run_from(284);
   }
   bench_.idle(kLatency + 4);
@@ -1086,8 +1229,9 @@ bool MarkRuns::run() {
   bench_.clear(kRunWrap);
   bench_.steady(kRunWideGap, kRunG, kRunQuantum);
   s_ = bench_.now() + 40;
+  prime_at(0);
   send_at(2, {flow(5, 0, 20, kEvStart), flow(6, 0, 21, kEvStart)});
-  burst_at(5);
+  burst_at(5, true);
   bool wide_run = run_from(5);
   send_at(3002, {flow(5, 0, 20, kEvHit)});
   send_at(3003, {flow(6, 0, 21, kEvStart)});
@@ -1100,8 +1244,9 @@ bool MarkRuns::run() {
   bench_.clear(kRunWrap);
   bench_.steady(kRunRaisedGap, kRunG, kRunQuantum);
   s_ = bench_.now() + 40;
+  prime_at(0);
   send_at(2, {flow(7, 0, 22, kEvStart), flow(6, 0, 23, kEvStart)});
-  burst_at(5);
+  burst_at(5, true);
   wide_run = wide_run && run_from(5);
   send_at(2102, {flow(6, 0, 23, kEvHit)});
   send_at(2103, {flow(7, 0, 22, kEvStart)});
@@ -1110,14 +1255,95 @@ bool MarkRuns::run() {
   bench_.idle(kLatency + 4);
 
   int checks = bench_.directed_checks() - checks_before;
-  std::printf("mark runs on bit %d: first run %d, kept %d, rolled out %d, set again %d, long run "
-              "%d, runs at GAP %d and %d %d, %d directed decisions of %d, %d against the plan, %d of the "
-              "design against the model\n",
-              m_, first_run, kept, rolled, restarted, long_run, kRunWideGap, kRunRaisedGap,
-              wide_run, checks,
-              planned_, bench_.directed_errors(), bench_.directed_misses());
-  return first_run && kept && rolled && restarted && long_run && wide_run && checks == planned_ &&
-         bench_.directed_errors() == 0;
+  std::printf("mark runs on bit %d: marked in no run %d, first run %d, kept %d, rolled out %d, set "
+              "again %d, long run %d, runs at GAP %d and %d %d, %d directed decisions of %d, %d "
+              "against the plan, %d of the design against the model\n",
+              m_, mark_only, first_run, kept, rolled, restarted, long_run, kRunWideGap,
+              kRunRaisedGap, wide_run, checks, planned_, bench_.directed_errors(),
+              bench_.directed_misses());
+  return mark_only && first_run && kept && rolled && restarted && long_run && wide_run &&
+         checks == planned_ && bench_.directed_errors() == 0;
+}
+
+// ---------------------------------------------------------------- expired slots
+// A hit write takes an expired slot of a full buffer, with GAP 20, G 10 and
+// eight cycles a quantum. A and F share a mark bit in bank 2. A is stored 12
+// quanta and F 3 quanta before the script, which sends one descriptor a
+// cycle: A starts again into slot 0 and 15 new flows fill the others, then
+// new flows of bank 2 keep the bank read, so no slot drains and their start
+// writes are dropped. F's hit write of q4 is dropped and starts a run at
+// q4, and the run keeps F's entry at q14, whose hit write is dropped too.
+// At q24 the slots are 24 quanta old and expired, so F's hit write takes
+// slot 0 and A's slot entry of q0 is discarded. A at q27 then reads its
+// entry of q-12, 39 quanta old and past r + G = 33, and starts, where the
+// discarded entry would have kept it. F at q28 hits its new entry.
+static const int kSlotGap = 20;
+
+static bool expiry_case(Bench& bench, uint32_t seed) {
+  std::mt19937 rng(seed ^ 0x51A7u);
+  std::vector<int> rows;
+  auto new_row = [&]() {
+    int row = 0;
+    do {
+      row = static_cast<int>(rng() % 2048);
+    } while (std::find(rows.begin(), rows.end(), row) != rows.end() ||
+             std::find(rows.begin(), rows.end(), row ^ 256) != rows.end());
+    rows.push_back(row);
+    return row;
+  };
+  int f_row = new_row();
+  rows.push_back(f_row ^ 256);
+  auto planned = [&](int row, int expect) {
+    Planned p;
+    p.index = index_of(2, row);
+    p.tag = rng() & kTagMask;
+    p.expect = expect;
+    return p;
+  };
+  Planned a = planned(f_row ^ 256, kNoClass);
+  Planned f = planned(f_row, kNoClass);
+  auto as = [](Planned p, int expect) {
+    p.expect = expect;
+    return p;
+  };
+
+  bench.clear(kRunWrap);
+  bench.steady(kSlotGap, kRunG, kRunQuantum);
+  int checks_before = bench.directed_checks();
+  int64_t q0 = bench.now() + 20;
+  bench.wait_until(q0 - 12);
+  bench.send({as(a, kEvStart)});
+  bench.wait_until(q0 - 3);
+  bench.send({as(f, kEvStart)});
+
+  std::vector<Planned> script;
+  script.push_back(as(a, kEvStart));
+  while (script.size() < 225) script.push_back(planned(new_row(), kNoClass));
+  script[32] = as(f, kEvHit);
+  script[112] = as(f, kEvHit);
+  script[192] = as(f, kEvHit);
+  script[216] = as(a, kEvStart);
+  script[224] = as(f, kEvHit);
+  int replaces_before = bench.replaces();
+  int expired_before = bench.expired_drops();
+  int hit_drops_before = bench.hit_drops();
+  int discards_before = bench.discard_looks();
+  bench.wait_until(q0);
+  bench.send(script);
+  bench.idle(kLatency + 4);
+
+  int checks = bench.directed_checks() - checks_before;
+  int replaces = bench.replaces() - replaces_before;
+  int expired = bench.expired_drops() - expired_before;
+  int hit_drops = bench.hit_drops() - hit_drops_before;
+  int discards = bench.discard_looks() - discards_before;
+  std::printf("expired slots: %d replaced, %d drops beside them, %d hit drops, %d lookups of the "
+              "discarded index, %d directed decisions, %d against the plan, %d of the design "
+              "against the model\n",
+              replaces, expired, hit_drops, discards, checks, bench.directed_errors(),
+              bench.directed_misses());
+  return replaces == 1 && expired > 0 && hit_drops == 2 && discards == 1 && checks == 8 &&
+         bench.directed_errors() == 0;
 }
 
 // ---------------------------------------------------------------- lane_flt
@@ -1152,7 +1378,8 @@ static bool run_flt(Bench& bench, uint32_t seed) {
   // Flows of one bank back to back, 40 of bank 2 at full rate and 60 of
   // bank 5 at 14 in 15 cycles, each sent again and again, then 60 of bank 3,
   // a quarter of them sharing a row, with gaps near the 7.5 quanta between
-  // two packets of a flow.
+  // two packets of a flow, and 40 of bank 6 among rare pairs of flows on
+  // other rows of their mark bits.
   bench.clear(kWrapBankPhase);
   bench.set_bank_flows(40, 2);
   bench.run(2000, 1.0, 8, 40, GapMix::kOff);
@@ -1160,6 +1387,9 @@ static bool run_flt(Bench& bench, uint32_t seed) {
   bench.run(2000, 14.0 / 15.0, 8, 40, GapMix::kOff);
   bench.set_bank_flows(60, 3, 4);
   bench.run(2000, 1.0, 8, 6, GapMix::kOff);
+  bench.set_bank_flows(40, 6);
+  bench.add_cold_flows(20, 0.05);
+  bench.run(4000, 1.0, 8, 40, GapMix::kOff);
   bench.clear_bank_flows();
   bench.idle(kLatency + 4);
   mix = mix && fallback_mix(bench);
@@ -1167,8 +1397,9 @@ static bool run_flt(Bench& bench, uint32_t seed) {
   mix = mix && wrap_mix(bench);
 
   bool marks = MarkRuns(bench, seed).run();
+  bool slots = expiry_case(bench, seed);
   print_fallback(bench);
-  return mix && marks && bench.fallback_case(kFbCapped) > 0;
+  return mix && marks && slots && bench.fallback_case(kFbCapped) > 0;
 }
 
 // ---------------------------------------------------------------- lane_gap
@@ -1192,6 +1423,9 @@ static bool run_gap(Bench& bench) {
   bench.run(2000, 14.0 / 15.0, 8, 40, GapMix::kFree);
   bench.set_bank_flows(60, 3, 4);
   bench.run(2000, 1.0, 8, 6, GapMix::kFree);
+  bench.set_bank_flows(40, 6);
+  bench.add_cold_flows(20, 0.05);
+  bench.run(4000, 1.0, 8, 40, GapMix::kFree);
   bench.clear_bank_flows();
   bench.idle(kLatency + 4);
   return mix && fallback_mix(bench);

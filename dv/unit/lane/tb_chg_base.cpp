@@ -59,16 +59,31 @@ struct Table {
 };
 
 // ---------------------------------------------------------------- reference
-// Hash path of sections 6.3 and 6.4 from the descriptor's own S, B, U,
-// weights and member table.
+// Hash path of sections 6.3 and 6.4 from the descriptor's own S, B, U, R,
+// base weights and member table.
 struct Expect {
   bool committed;
   int kind;
   int start;    // slot member for hash, remap start o, 0 for no path
-  uint64_t vec; // UM when UM is not empty, else L
+  uint64_t vec; // UM when UM is not empty, else RM when it is not, else L
   uint64_t live;
   uint64_t mask;
 };
+
+// Standing set chosen for a committed descriptor.
+constexpr int kFromStand = 0;
+constexpr int kFromReserve = 1;
+constexpr int kFromLive = 2;
+
+// Rows of the reserve table.
+constexpr int kRowSettled = 0;
+constexpr int kRowClose = 1;
+constexpr int kRowOpen = 2;
+constexpr int kRowKeep = 3;
+constexpr int kRowReopen = 4;
+constexpr int kRows = 5;
+const char* const kRowName[kRows] = {"settled", "closed by use", "open", "closed, kept",
+                                     "reopened"};
 
 int WalkReference(uint64_t vec, int from) {
   for (int m = from; m < kUplinks; ++m)
@@ -107,7 +122,12 @@ struct Descriptor {
   uint64_t snap = 0;
   uint64_t base = 0;
   uint64_t stand = 0;
+  uint64_t reserve = 0;  // R as it stands in cycle t+8
+  long reserve_epoch = 0;
+  bool uses = false;     // takes its standing set from R, and closes it
   Weights weight{};
+  Weights base_weight{};
+  Weights prior_base_weight{};
   Table table;
 };
 
@@ -123,15 +143,16 @@ Expect Reference(const Descriptor& d) {
   const uint64_t live = d.snap & members;
   const uint64_t bm = d.base & members;
   const uint64_t um = d.stand & members;
+  const uint64_t rm = d.reserve & d.snap & members;
   e.live = live;
   e.mask = members;
-  e.vec = um != 0 ? um : live;
+  e.vec = um != 0 ? um : rm != 0 ? rm : live;
   if ((d.stand >> s) & 1) {
     e.kind = kKindHash;
     e.start = s;
   } else if (live != 0) {
     e.kind = kKindRemap;
-    e.start = RemapStart(bm, d.weight, d.dividend, s);
+    e.start = RemapStart(bm, d.base_weight, d.dividend, s);
   } else {
     e.kind = kKindNoPath;
     e.start = 0;
@@ -156,6 +177,13 @@ struct Counts {
   uint64_t weighted = 0;      // remap with a weight other than 1 in BM
   uint64_t kept = 0;          // second packet of a flow held to its first path
   uint64_t kept_moved = 0;    // of those, with some other member lost or back
+  uint64_t kept_reweighted = 0;  // of those, with a WEIGHT write in between
+  uint64_t kept_reserve = 0;  // of those, both with their standing set from R
+  uint64_t base_held = 0;     // remap whose start differs with w in place of wB
+  uint64_t base_loaded = 0;   // remap whose start differs with the wB before the last load
+  uint64_t from[3] = {};      // committed descriptors by the source of V
+  uint64_t reserve_narrow = 0;  // V taken from R and unlike L
+  uint64_t rows[kRows] = {};  // cycles by the row of the reserve table
   uint64_t errors = 0;
 };
 
@@ -228,26 +256,40 @@ int main(int argc, char** argv) {
   next_table = table;
 
   // ---------------------------------------------------------------- reference state
-  // B and U as section 6.4 states them, in the cycles of the snapshot that
-  // the RTL sees. The snapshot and settled flag given in RTL cycle x are S and
-  // settled of cycle x-1, and a descriptor at s8 in cycle x takes them.
+  // B, U, wB and R as sections 6.4 and 6.5 state them, in the cycles of the
+  // snapshot that the RTL sees. The snapshot and settled flag given in RTL
+  // cycle x are S and settled of cycle x-1, and a descriptor at s8 in cycle
+  // x takes them with the R of cycle x. The weights of cycle x reach the
+  // s10 pins two cycles later and the s14 pins six cycles later.
   uint64_t ref_base = 0;
   uint64_t ref_stand = 0;
+  Weights ones;
+  ones.fill(1);
+  Weights ref_base_weight = ones;
+  Weights prior_base_weight = ones;
+  uint64_t ref_reserve = 0;
+  bool reserve_open = true;
+  long reserve_epoch = 0;
   long last_settled = -1;
   std::array<long, kUplinks> last_down{};
   last_down.fill(-1);
+  std::array<Weights, kRing> weight_at{};
+  for (auto& w : weight_at) w = weight;
 
   Descriptor pipe[kRing];
   Counts counts;
 
-  // first path of each flow since its table or weights last changed
+  // first path of each flow since its table last changed
   struct First {
     int path;
     int kind;
     long cycle;
     uint64_t snap;
+    int weight_version;
+    bool uses;
+    long epoch;
   };
-  std::map<std::tuple<int, int, int>, First> first;
+  std::map<std::pair<int, int>, First> first;
 
   // ---------------------------------------------------------------- pins
   auto drive_table = [&](const Table& t) {
@@ -296,6 +338,11 @@ int main(int argc, char** argv) {
     dut->eval();
     ref_base = 0;
     ref_stand = 0;
+    ref_base_weight = ones;
+    prior_base_weight = ones;
+    ref_reserve = 0;
+    reserve_open = true;
+    ++reserve_epoch;
     for (auto& d : pipe) d.valid = false;
     first.clear();
     settled = false;
@@ -346,9 +393,37 @@ int main(int argc, char** argv) {
       ref_base = snap;
       ref_stand = snap;
       last_settled = x;
+      if (ref_base_weight != weight) {
+        prior_base_weight = ref_base_weight;
+        ref_base_weight = weight;
+      }
     } else {
       ref_stand &= snap;
     }
+    weight_at[x % kRing] = weight;
+
+    // R and its flag for the descriptor of this cycle, by the first row of
+    // the reserve table that applies in the cycle before
+    const Descriptor& before = pipe[(x + kRing - 1) % kRing];
+    int row = kRowKeep;
+    if (settled) {
+      row = kRowSettled;
+    } else if (reserve_open && before.valid && before.uses) {
+      row = kRowClose;
+    } else if (reserve_open) {
+      row = kRowOpen;
+    } else if ((ref_reserve & snap) == 0) {
+      row = kRowReopen;
+    }
+    if (row == kRowClose || row == kRowKeep) {
+      ref_reserve &= snap;
+      reserve_open = false;
+    } else {
+      ref_reserve = snap;
+      reserve_open = true;
+      ++reserve_epoch;
+    }
+    ++counts.rows[row];
     for (int m = 0; m < kUplinks; ++m)
       if (!((snap >> m) & 1)) last_down[m] = x;
 
@@ -373,9 +448,15 @@ int main(int argc, char** argv) {
       d.snap = snap;
       d.base = ref_base;
       d.stand = ref_stand;
+      d.reserve = ref_reserve;
+      d.reserve_epoch = reserve_epoch;
       d.weight = weight;
+      d.base_weight = ref_base_weight;
+      d.prior_base_weight = prior_base_weight;
       d.weight_version = weight_version;
       d.table = next_table;
+      const uint64_t members = d.table.mask;
+      d.uses = d.committed && (d.stand & members) == 0 && (d.reserve & d.snap & members) != 0;
     }
 
     // pins of cycle x
@@ -386,10 +467,8 @@ int main(int argc, char** argv) {
     dut->lane_slot_s8 = d.valid ? d.slot : uint8_t(rng());
     dut->lane_div_s8 = d.valid ? d.dividend : uint16_t(rng());
     drive_table(table);
-    const Descriptor& at_s10 = pipe[(x + kRing - 2) % kRing];
-    const Descriptor& at_s14 = pipe[(x + kRing - 6) % kRing];
-    drive_weights_s10(x >= 2 && at_s10.valid ? at_s10.weight : weight);
-    drive_weights_s14(x >= 6 && at_s14.valid ? at_s14.weight : weight);
+    drive_weights_s10(weight_at[(x + kRing - 2) % kRing]);
+    drive_weights_s14(weight_at[(x + kRing - 6) % kRing]);
     tick();
 
     // ---------------------------------------------------------------- check s15
@@ -403,17 +482,36 @@ int main(int argc, char** argv) {
     const uint64_t vec = dut->chg_walk_s15;
     const uint64_t mask = dut->chg_mask_s15;
 
+    // cases of the reference, counted whatever the design gives
+    const uint64_t members = c.table.mask;
+    const uint64_t bm = c.base & members;
+    const uint64_t um = c.stand & members;
+    const uint64_t rm = c.reserve & c.snap & members;
+    if (e.committed && um != 0) {
+      ++counts.from[kFromStand];
+    } else if (e.committed && rm != 0) {
+      ++counts.from[kFromReserve];
+      if (rm != e.live) ++counts.reserve_narrow;
+    } else if (e.committed && e.live != 0) {
+      ++counts.from[kFromLive];
+    }
+    if (e.committed && e.kind == kKindRemap) {
+      const int s = c.table.slots[c.slot];
+      if (RemapStart(bm, c.weight, c.dividend, s) != e.start) ++counts.base_held;
+      if (RemapStart(bm, c.prior_base_weight, c.dividend, s) != e.start) ++counts.base_loaded;
+    }
+
     bool good = grp_ok == e.committed && kind == e.kind && start == e.start;
     if (e.committed) good = good && vec == e.vec && mask == e.mask;
     ++counts.checked;
     if (!good) {
       if (counts.errors < 10)
-        std::printf("ERROR cycle %ld slot %u div %u: ok %d kind %d start %d vec %s live %s, "
-                    "expected ok %d kind %d start %d vec %s live %s (S %s B %s U %s members %s)\n",
+        std::printf("ERROR cycle %ld slot %u div %u: ok %d kind %d start %d vec %s, expected ok "
+                    "%d kind %d start %d vec %s live %s (S %s B %s U %s R %s members %s)\n",
                     c.snap_cycle, c.slot, c.dividend, grp_ok, kind, start, Hex(vec).c_str(),
-                    Hex(vec).c_str(), e.committed, e.kind, e.start, Hex(e.vec).c_str(),
-                    Hex(e.live).c_str(), Hex(c.snap).c_str(), Hex(c.base).c_str(),
-                    Hex(c.stand).c_str(), Hex(c.table.mask).c_str());
+                    e.committed, e.kind, e.start, Hex(e.vec).c_str(), Hex(e.live).c_str(),
+                    Hex(c.snap).c_str(), Hex(c.base).c_str(), Hex(c.stand).c_str(),
+                    Hex(c.reserve).c_str(), Hex(c.table.mask).c_str());
       ++counts.errors;
       continue;
     }
@@ -423,9 +521,6 @@ int main(int argc, char** argv) {
       continue;
     }
     if (c.base != c.snap || c.stand != c.snap) ++counts.unsettled;
-    const uint64_t members = c.table.mask;
-    const uint64_t bm = c.base & members;
-    const uint64_t um = c.stand & members;
     int path = start;
     if (kind == kKindHash) ++counts.hash;
     if (kind == kKindNoPath) ++counts.nopath;
@@ -439,25 +534,31 @@ int main(int argc, char** argv) {
       if (bm == 0) ++counts.base_empty;
       if (um == 0) ++counts.stand_empty;
       for (int m = 0; m < kUplinks; ++m)
-        if (((bm >> m) & 1) && c.weight[m] != 1) {
+        if (((bm >> m) & 1) && c.base_weight[m] != 1) {
           ++counts.weighted;
           break;
         }
     }
 
     // ---------------------------------------------------------------- flow stability
-    // A flow's later packet with the same table, weights and hash keeps the
-    // first path when no cycle in between was settled, the path stayed up
-    // throughout and UM is not empty.
+    // A flow's later packet with the same table and hash keeps the first
+    // path when no cycle in between was settled and the path stayed up
+    // throughout, whatever WEIGHT writes came between, while UM is not
+    // empty, or while both packets take their standing set from one R that
+    // has not opened again since the first.
     if (c.flow < 0 || kind == kKindNoPath) continue;
-    const auto key = std::make_tuple(c.table.id, c.weight_version, int(c.slot) << 16 | c.dividend);
+    const auto key = std::make_pair(c.table.id, int(c.slot) << 16 | c.dividend);
     const auto it = first.find(key);
     if (it != first.end()) {
       const First& f = it->second;
-      const bool held = c.last_settled <= f.cycle && c.last_down[f.path] < f.cycle && um != 0;
+      const bool reserve = um == 0 && f.uses && c.uses && c.reserve_epoch == f.epoch;
+      const bool held = c.last_settled <= f.cycle && c.last_down[f.path] < f.cycle &&
+                        (um != 0 || reserve);
       if (held) {
         ++counts.kept;
         if (((c.snap ^ f.snap) & members) != 0) ++counts.kept_moved;
+        if (c.weight_version != f.weight_version) ++counts.kept_reweighted;
+        if (reserve) ++counts.kept_reserve;
         if (path != f.path || kind != f.kind) {
           if (counts.errors < 10)
             std::printf("ERROR cycle %ld slot %u div %u: path %d kind %d, first path %d kind %d "
@@ -467,7 +568,7 @@ int main(int argc, char** argv) {
         }
       }
     }
-    first[key] = First{path, kind, c.snap_cycle, c.snap};
+    first[key] = First{path, kind, c.snap_cycle, c.snap, c.weight_version, c.uses, c.reserve_epoch};
   }
   dut->final();
 
@@ -483,14 +584,33 @@ int main(int argc, char** argv) {
               (unsigned long long)counts.walked, (unsigned long long)counts.wrapped,
               (unsigned long long)counts.base_empty, (unsigned long long)counts.stand_empty,
               (unsigned long long)counts.weighted);
+  std::printf("base weights: %llu remaps whose start differs under w, %llu under the wB before "
+              "the last load\n",
+              (unsigned long long)counts.base_held, (unsigned long long)counts.base_loaded);
+  std::printf("standing set from U %llu, from R %llu (%llu unlike L), from L %llu\n",
+              (unsigned long long)counts.from[kFromStand],
+              (unsigned long long)counts.from[kFromReserve],
+              (unsigned long long)counts.reserve_narrow,
+              (unsigned long long)counts.from[kFromLive]);
+  std::printf("reserve rows:");
+  for (int r = 0; r < kRows; ++r)
+    std::printf(" %s %llu%s", kRowName[r], (unsigned long long)counts.rows[r],
+                r + 1 < kRows ? "," : "\n");
   std::printf("flows: %llu later packets held to their first path, %llu of them after a member "
-              "of the group fell or came back; %llu errors\n",
+              "of the group fell or came back, %llu across a WEIGHT write, %llu through R; %llu "
+              "errors\n",
               (unsigned long long)counts.kept, (unsigned long long)counts.kept_moved,
+              (unsigned long long)counts.kept_reweighted, (unsigned long long)counts.kept_reserve,
               (unsigned long long)counts.errors);
+  bool rows_reached = true;
+  for (int r = 0; r < kRows; ++r) rows_reached = rows_reached && counts.rows[r] > 0;
   const bool reached = counts.uncommitted && counts.hash && counts.remap && counts.nopath &&
                        counts.base_differs && counts.start_down && counts.walked &&
                        counts.wrapped && counts.base_empty && counts.stand_empty &&
-                       counts.weighted && counts.kept_moved;
+                       counts.weighted && counts.kept_moved && counts.kept_reweighted &&
+                       counts.kept_reserve && counts.base_held && counts.base_loaded &&
+                       counts.from[kFromReserve] && counts.reserve_narrow &&
+                       counts.from[kFromLive] && rows_reached;
   if (!reached) std::printf("ERROR a counted case was never reached\n");
   if (counts.errors != 0 || !reached) {
     std::printf("TEST FAIL\n");
