@@ -303,6 +303,7 @@ class FltBench {
       on_broadcast(bc_idx_, clr);
     }
     bc_v_ = false;
+    bc_hit_ = false;
 
     // match flags, against the descriptor of s16 whether it writes or not
     const Desc& d16 = pipe_[(cycle_ - 13) & 31];
@@ -351,10 +352,11 @@ class FltBench {
         bc_hit_ = d15.hit_write;
       } else {
         // The lane loads its entry register for every s15 descriptor, so
-        // the store must ignore it without the valid.
+        // the store must ignore it without the valid. The hit flag is low
+        // without the valid, as the store's checker requires.
         bc_ent_ = ((static_cast<uint64_t>(rng_()) << 32) | rng_()) & kDataMask;
         bc_ts_ = static_cast<int>(rng_() % kTsMod);
-        bc_hit_ = rng_() % 2 == 0;
+        bc_hit_ = false;
       }
     }
 

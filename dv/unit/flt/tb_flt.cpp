@@ -608,6 +608,53 @@ int main(int argc, char** argv) {
     checks.expect(expiry_errors == 0, "expiry window matches the model in every check");
   }
 
+  // The same with no lookup in the cycle of the replacing push, so that
+  // bank 0 is free and Y's expired slot 0 is the lowest slot that could
+  // drain. Y's entry is discarded, so slot 1 drains in its place and Y
+  // reads its older entry afterwards.
+  const uint32_t y = 1300 * kBanks;
+  const uint32_t hit4 = 1400 * kBanks;
+  auto reader2 = [](int k) { return forced((1500 + k) * kBanks, 0, 0); };
+  bench.script({forced(y, 1, 0, 20)});
+  bench.run(60);
+  plan.clear();
+  for (int k = 0; k < 16; ++k) plan.push_back(forced(y + k * kBanks, 1, 0, k == 0 ? 21 : -1));
+  while (plan.size() < 150) plan.push_back(reader2(static_cast<int>(plan.size())));
+  plan.push_back(forced(hit4, 1, 1, 22));
+  while (plan.size() < 163) plan.push_back(reader2(static_cast<int>(plan.size())));
+  plan.push_back(forced(kSlotIdle));
+  plan.push_back(forced(y, 0, 0, 23));
+  while (plan.size() < 180) plan.push_back(reader2(static_cast<int>(plan.size())));
+  expiry_errors = bench.errors();
+  bench.script(plan);
+  bench.run(80);
+  bench.script({forced(y + kBanks, 0, 0, 24), forced(y, 0, 0, 25)});
+  bench.run(40);
+  expiry_errors = bench.errors() - expiry_errors;
+  {
+    const Probe& p20 = bench.probe(20);
+    const Probe& p21 = bench.probe(21);
+    const Probe& p22 = bench.probe(22);
+    const Probe& p23 = bench.probe(23);
+    const Probe& p24 = bench.probe(24);
+    const Probe& p25 = bench.probe(25);
+    std::printf("free bank: replace %d slot %d, %d drains, first %u; Y read %010llx, older entry "
+                "%010llx, discarded %010llx; %d errors in the window\n",
+                p22.out.replace, p22.out.slot, p22.out.drains, p22.out.drained[0].idx,
+                static_cast<unsigned long long>(p23.entry),
+                static_cast<unsigned long long>(p20.push_entry),
+                static_cast<unsigned long long>(p21.push_entry), expiry_errors);
+    checks.expect(p22.pushed && p22.out.replace && p22.out.slot == 0 && p22.out.replace_lowest &&
+                      p22.out.drains == 1 && p22.out.drained[0].idx == y + kBanks && !p22.got_drop,
+                  "replaced slot does not drain, the next one does");
+    checks.expect(p20.pushed && p21.pushed && p20.push_entry != p21.push_entry && p23.looked &&
+                      p23.want == p20.push_entry && p23.entry == p20.push_entry &&
+                      p25.looked && p25.entry == p20.push_entry,
+                  "discarded entry stays out of a free bank");
+    checks.expect(p24.looked && p24.entry == p24.want && expiry_errors == 0,
+                  "free bank window matches the model in every check");
+  }
+
   // Random hits and starts on one or two banks with a small gap, so that
   // slots expire in a full buffer and hit writes take them.
   Mode churn = base;

@@ -106,7 +106,6 @@ struct Desc {
   // t+3 with the run time, newest hit drop and earlier run time of its bit,
   // cover of t+7, and the entry as the descriptor leaves it
   Entry look;
-  bool look_bank = false;
   bool mark = false;
   bool in_run = false;
   int run = 0;
@@ -510,7 +509,6 @@ class Bench {
       const Desc& o = at(cycle_ - 16);
       if (o.v && o.tracked && o.wrote && o.index == d3.index) newer = true;
       if (!newer) read_bank = static_cast<int>(d3.index % kBanks);
-      d3.look_bank = slot < 0;
       d3.look = slot >= 0 ? entry_of_bits(wbuf_.entry(slot)) : bank_[d3.index];
       if (slot < 0 && discarded_.count(d3.index)) ++discard_looks_;
       discarded_.erase(d3.index);
@@ -961,7 +959,8 @@ static void print_counts(const Bench& bench) {
               "at GAP + 1 %d\n",
               bench.age1_hits(), bench.edge_fresh(), bench.edge_stale(), bench.edge_held(),
               bench.edge_other_stale());
-  std::printf("lane writes checked %d\n", bench.write_checks());
+  std::printf("lane writes checked %d, WB_DROP checked in %d cycles\n", bench.write_checks(),
+              bench.drop_checks());
 }
 
 static void print_wrap(const Bench& bench) {
