@@ -486,4 +486,190 @@ bool test_remap_drop(Env& env) {
   return bench.finish();
 }
 
+// -------------------------------------------------------------- mark_refresh
+// GAP 400 and CONG_EN set. Flow X of bank 2 on slot member 7 starts on lane
+// 0 and its install lands. From 40 cycles later lane 0 takes a new flow of
+// bank 2 in every cycle, over the other rows of the bank in turn and then
+// again with new keys, and X comes back in place of one of them every 100
+// quanta, 24 times. The first 16 writes of the new flows fill the write
+// buffer. Their rows, and 16 more, are not visited again, so every lookup
+// of a new flow reads bank 2 and no new flow drains or refreshes those
+// slots. X's hit writes are dropped until those slots expire, and a later
+// one then takes an expired slot (section 5.10), so X must keep its first
+// path as a hit every time, up to 2,400 quanta after its start.
+bool test_mark_refresh(Env& env) {
+  MarkBench bench(env, "mark_refresh");
+  env.watchdog = 400000;
+  if (!bench.open(400, true, ~0ull, in_turn(8))) return bench.finish();
+  const int lane    = 0;
+  const int member  = 7;
+  const int returns = 24;
+  const int every   = 2048;  // 100 quanta of 64 ns
+  const int lead    = 40;
+  const int parked  = 32;
+
+  const Key x = bench.key_where(lane, [member](uint32_t a, uint32_t b) {
+    return (a & 7) == 2 && static_cast<int>((b & 0xFF) % 8) == member;
+  });
+  const uint32_t x_row        = (bench.h0(x) & 0x3FFF) >> 3;
+  const uint32_t drops_before = bench.settled(asl::kCntWbDrop);
+  const int64_t t             = bench.next_cycle();
+  const int64_t end           = t + static_cast<int64_t>(returns) * every + lead;
+
+  // rows of the new flows, the first sweep over every row but X's and the
+  // later ones without the parked rows
+  std::vector<uint32_t> rows;
+  for (uint32_t r = 0; r < asl::kBankRows; r++)
+    if (r != x_row) rows.push_back(r);
+  const std::vector<uint32_t> later(rows.begin() + parked, rows.end());
+  std::vector<std::pair<int64_t, uint32_t>> visits;
+  std::vector<size_t> need(asl::kBankRows, 0);
+  size_t position = 0;
+  bool first_sweep = true;
+  for (int64_t c = t + lead; c <= end; c++) {
+    if ((c - t) % every == 0) continue;
+    const std::vector<uint32_t>& sweep = first_sweep ? rows : later;
+    const uint32_t row = sweep[position];
+    if (++position == sweep.size()) {
+      position    = 0;
+      first_sweep = false;
+    }
+    visits.push_back({c, row});
+    need[row]++;
+  }
+
+  // a new key for every visit, with a tag of its own in its row
+  std::vector<std::vector<Key>> pool(asl::kBankRows);
+  std::set<uint32_t> taken;
+  size_t missing = visits.size();
+  while (missing > 0) {
+    const Key key      = env.random_key();
+    const uint32_t a   = bench.h0(key);
+    const uint32_t row = (a & 0x3FFF) >> 3;
+    if ((a & 7) != 2 || pool[row].size() >= need[row] || !taken.insert(a & 0x7FFFFFFF).second) continue;
+    pool[row].push_back(key);
+    missing--;
+  }
+  for (const auto& visit : visits) {
+    bench.send(visit.first, lane, pool[visit.second].back());
+    pool[visit.second].pop_back();
+  }
+  std::vector<int64_t> back;
+  bench.send(t, lane, x);
+  for (int j = 1; j <= returns; j++) {
+    back.push_back(t + static_cast<int64_t>(j) * every);
+    bench.send(back.back(), lane, x);
+  }
+  bench.settle();
+  const uint32_t drops = bench.settled(asl::kCntWbDrop) - drops_before;
+
+  // X's start
+  const int64_t tx = quanta_at(t);
+  const Seen* one  = bench.seen(t, lane);
+  if (env.cong())
+    bench.check(one && one->kind == asl::kCong,
+                "X's first packet: " + bench.text(one) + ", expected the congestion choice");
+  else
+    bench.check(one && one->kind == asl::kHash && one->uplink == member,
+                "X's first packet: " + bench.text(one) + ", expected its hash path on uplink " +
+                    std::to_string(member));
+  bench.check(one && one->trace.wrote && !env.model().write_dropped(t, lane),
+              "X's install did not land in the model, so the plan missed its case");
+  const int path = one ? one->uplink : -1;
+
+  // X's returns
+  int kept = 0, early_drops = 0, hit_drops = 0;
+  int64_t first_lost = -1;
+  for (int j = 1; j <= returns; j++) {
+    const Seen* two    = bench.seen(back[j - 1], lane);
+    const int64_t age  = quanta_at(back[j - 1]) - tx;
+    const bool dropped = env.model().write_dropped(back[j - 1], lane);
+    hit_drops += dropped ? 1 : 0;
+    early_drops += (dropped && j <= 4) ? 1 : 0;
+    bench.expect_quanta(two, tx + 100 * j, "X's return " + std::to_string(j));
+    const bool ok = two && two->kind == asl::kKeep && two->uplink == path;
+    kept += ok ? 1 : 0;
+    if (!ok && first_lost < 0) first_lost = age;
+    bench.check(ok, "X's return " + std::to_string(j) + " at age " + std::to_string(age) + ": " +
+                        bench.text(two) + ", expected a hit on its first uplink " + std::to_string(path) +
+                        (dropped ? " (its write dropped in the model)" : ""));
+  }
+  printf("mark_refresh: X first %s, %d of %d returns kept uplink %d as keep, first lost at age %lld, %d of X's "
+         "hit writes dropped in the model, WB_DROP +%u\n",
+         bench.text(one).c_str(), kept, returns, path, static_cast<long long>(first_lost), hit_drops, drops);
+  bench.check(early_drops > 0, "the model drops none of X's hit writes before the slots expire, so the plan "
+                               "missed its case");
+  return bench.finish();
+}
+
+// -------------------------------------------------------------- mark_stale
+// GAP 400 and CONG_EN set. Flow X at index 0 of lane 0 sends once and
+// idles. From 10 quanta later lane 0 takes a new flow of bank 1 in every
+// cycle at random rows, so writes are dropped, those of rows whose index
+// bits [10:3] are 0 among them. X comes back during that traffic 1,300
+// quanta after its packet. Those drops are of starts and collisions, which
+// set no run (section 5.11), so the fallback judges X by G and GAP and X
+// must start a flowlet on its hash path.
+bool test_mark_stale(Env& env) {
+  MarkBench bench(env, "mark_stale");
+  env.watchdog = 400000;
+  if (!bench.open(400, true, ~0ull, in_turn(8))) return bench.finish();
+  const int lane = 0;
+
+  const Key x         = bench.key_at(lane, 0);
+  const int member    = static_cast<int>((bench.h1(x) & 0xFF) % 8);
+  const int64_t first = bench.next_cycle();
+  const int64_t tx    = quanta_at(first);
+  const int64_t from  = first_cycle_of(tx + 10);
+  const int64_t back  = first_cycle_of(tx + 1300) + 5;
+  const int64_t end   = back + 200;
+  bench.send(first, lane, x);
+
+  // new flows of bank 1, no two with the same index and tag
+  std::set<uint32_t> taken;
+  std::vector<int64_t> aliases;
+  for (int64_t c = from; c <= end; c++) {
+    if (c == back) {
+      bench.send(c, lane, x);
+      continue;
+    }
+    const Key key = bench.key_where(
+        lane, [&taken](uint32_t a, uint32_t) { return (a & 7) == 1 && taken.insert(a & 0x7FFFFFFF).second; }, true);
+    if (((bench.h0(key) >> 3) & 0xFF) == 0) aliases.push_back(c);
+    bench.send(c, lane, key);
+  }
+  bench.settle();
+
+  const Seen* one = bench.seen(first, lane);
+  const Seen* two = bench.seen(back, lane);
+  bench.check(one && (one->kind == asl::kCong || one->kind == asl::kHash),
+              "X's first packet: " + bench.text(one) + ", expected a start");
+  bench.check(one && one->trace.wrote && !env.model().write_dropped(first, lane),
+              "X's install did not land in the model, so the plan missed its case");
+
+  // drops of X's mark bit, the first while X's entry was fresh
+  int dropped = 0;
+  int64_t first_drop = -1, last_drop = -1;
+  for (int64_t c : aliases) {
+    if (!env.model().write_dropped(c, lane)) continue;
+    dropped++;
+    if (first_drop < 0) first_drop = c;
+    last_drop = c;
+  }
+  printf("mark_stale: %zu new flows on X's mark bit, %d of their writes dropped in the model, the first at X's "
+         "age %lld and the last at %lld\n",
+         aliases.size(), dropped, static_cast<long long>(first_drop < 0 ? -1 : quanta_at(first_drop) - tx),
+         static_cast<long long>(last_drop < 0 ? -1 : quanta_at(last_drop) - tx));
+  bench.check(dropped > 0 && quanta_at(first_drop) - tx < 400,
+              "no write on X's mark bit dropped in the model while X's entry was fresh, so the plan missed its "
+              "case");
+
+  bench.expect_quanta(two, tx + 1300, "X's return");
+  expect_fresh_start(bench, two, "X back at age 1300");
+  bench.check(two && two->uplink == member, "X back at age 1300: " + bench.text(two) +
+                                                ", expected its slot member, uplink " + std::to_string(member));
+  printf("mark_stale: X first %s, back %s\n", bench.text(one).c_str(), bench.text(two).c_str());
+  return bench.finish();
+}
+
 }  // namespace tb

@@ -11,5 +11,7 @@ bool test_mark_idle(Env& env);
 bool test_mark_wrap(Env& env);
 bool test_gap_rule(Env& env);
 bool test_remap_drop(Env& env);
+bool test_mark_refresh(Env& env);
+bool test_mark_stale(Env& env);
 
 }  // namespace tb

@@ -218,6 +218,12 @@ class RemapBench {
 
   int64_t next_cycle() const { return std::max(env.cycle(), last_planned_) + 20; }
 
+  // a counter once its last event is old enough for every read to show it
+  uint32_t settled_counter(int index) {
+    while (env.cycle() - env.model().counter_event(index) <= 48) env.tick();
+    return env.apb_read(static_cast<uint16_t>(reg::kCounters + 4 * index));
+  }
+
   bool finish() {
     env.traffic     = nullptr;
     env.on_decision = nullptr;
@@ -719,6 +725,163 @@ bool test_remap_flap(Env& env) {
                                           " remap flows crossed a status change after a dropped write, so the plan "
                                           "missed its case");
   bench.check(unsettled_remaps > 0, "no remap decision with its slot member up, so no lane was left unsettled");
+  return bench.finish();
+}
+
+// -------------------------------------------------------------- remap_weight
+// Group 0 with member m on slots 32m to 32m+31, uplink 0 down from the
+// start, GAP 400 and CONG_EN set. Lane 0 takes 40 new flows of bank 2 whose
+// slot member is uplink 0, one a cycle, and the later installs are dropped.
+// WEIGHT0 then gives uplink 6 a weight of 4 while the lane is unsettled, and
+// the same 40 flows follow in the same order. The remap start takes the
+// base weights of the last settled cycle (section 6.5), so every flow must
+// keep its uplink.
+bool test_remap_weight(Env& env) {
+  RemapBench bench(env, "remap_weight");
+  env.watchdog          = 200000;
+  const uint64_t up     = ~1ull;
+  const uint32_t weight = 0x14111111;
+  if (!bench.open(400, true, up)) return bench.finish();
+
+  std::vector<Key> keys;
+  for (int i = 0; i < kFlows; i++)
+    keys.push_back(bench.key_where([](uint32_t a, uint32_t b) { return (a & 7) == 2 && slot_member(b) == 0; }));
+  const uint32_t drops_before = bench.settled_counter(asl::kCntWbDrop);
+  const int64_t t    = bench.next_cycle();
+  const Round first  = plan_round(t, false, up);
+  const Round second = plan_round(t + 62, false, up);
+  send_round(bench, first, keys);
+  send_round(bench, second, keys);
+
+  // WEIGHT0 between the weight vectors of the two visits
+  bench.run_until(t + 45);
+  env.apb_write(reg::kWeight0, weight);
+  const int64_t weighted = env.cycle();
+  bench.check(weighted > first.cycle[kFlows - 1] + asl::kWeightCycle && weighted <= second.start + asl::kWeightCycle,
+              "WEIGHT0 holds its new value from cycle " + std::to_string(weighted) + ", outside cycles " +
+                  std::to_string(first.cycle[kFlows - 1] + asl::kWeightCycle + 1) + " to " +
+                  std::to_string(second.start + asl::kWeightCycle) + ", so the plan missed its case");
+  bench.settle();
+  const uint32_t drops = bench.settled_counter(asl::kCntWbDrop) - drops_before;
+  bench.check(drops > 0, "WB_DROP +0 over both visits, expected dropped installs");
+
+  int moved = 0, lost = 0, lost_moved = 0, unsettled = 0;
+  int kinds[8] = {};
+  for (int f = 0; f < kFlows; f++) {
+    const Seen* one = bench.seen(first.cycle[f]);
+    const Seen* two = bench.seen(second.cycle[f]);
+    if (!one || !two) continue;
+    const Path want    = hash_path(bench.h1(keys[f]), up, up, up, kGroupMembers);
+    const bool dropped = env.model().write_dropped(first.cycle[f], 0);
+    const std::string what = "flow " + std::to_string(f);
+    lost += dropped ? 1 : 0;
+    unsettled += two->trace.settled ? 0 : 1;
+    const bool cong_ok = env.cong() && one->kind == asl::kCong && (((up & kGroupMembers) >> one->uplink) & 1);
+    bench.check((one->kind == asl::kRemap && one->uplink == want.uplink) || cong_ok,
+                what + " first packet: " + bench.text(one) + ", expected remap on uplink " +
+                    std::to_string(want.uplink) + (env.cong() ? " or a congestion choice of a live member" : ""));
+    kinds[two->kind & 7]++;
+    if (two->uplink != one->uplink) {
+      moved++;
+      lost_moved += dropped ? 1 : 0;
+    }
+    bench.check(two->uplink == one->uplink && (two->kind == asl::kKeep || two->kind == asl::kRemap),
+                what + " after the WEIGHT write: " + bench.text(two) + ", expected to keep uplink " +
+                    std::to_string(one->uplink) + " as keep or remap" +
+                    (dropped ? " (its install was dropped in the model)" : ""));
+  }
+  printf("remap_weight: WEIGHT0 %s from cycle %lld, WB_DROP +%u, %d of %d installs dropped in the model, "
+         "%d flows moved (%d after a dropped install), kinds after the write keep %d remap %d hash %d cong %d\n",
+         hex(weight).c_str(), static_cast<long long>(weighted), drops, lost, kFlows, moved, lost_moved,
+         kinds[asl::kKeep], kinds[asl::kRemap], kinds[asl::kHash], kinds[asl::kCong]);
+  bench.check(lost > 0, "the model drops no install of the 40 flows, so the plan missed its case");
+  bench.check(unsettled == kFlows, std::to_string(kFlows - unsettled) +
+                                       " packets after the write on a settled lane in the model, so the plan missed "
+                                       "its case");
+  return bench.finish();
+}
+
+// -------------------------------------------------------------- remap_reserve
+// Group 0 as in remap_weight, GAP 400 and CONG_EN set, with only uplinks 0
+// and 1 of its members up while the lane settles. 40 new flows of bank 2
+// leave lane 0 unsettled with B and U of {0, 1}. Uplinks 4 and 6 rise, then
+// 0 and 1 fall, so U holds no member, and 40 new flows of bank 2 on slot
+// member 0 take the reserve {4, 6} as standing set and remap to uplink 4.
+// Uplink 2 rises and the same 40 flows come again. The reserve closed at
+// its first use (section 6.4), so every flow must keep uplink 4.
+bool test_remap_reserve(Env& env) {
+  RemapBench bench(env, "remap_reserve");
+  env.watchdog      = 200000;
+  const uint64_t up = ~(kGroupMembers & ~3ull);
+  const int target  = 4;
+  const int other   = 6;
+  const int late    = 2;
+  if (!bench.open(400, true, up)) return bench.finish();
+
+  std::vector<Key> unsettle, keys;
+  for (int i = 0; i < kFlows; i++)
+    unsettle.push_back(bench.key_where([](uint32_t a, uint32_t) { return (a & 7) == 2; }));
+  for (int i = 0; i < kFlows; i++)
+    keys.push_back(bench.key_where([](uint32_t a, uint32_t b) { return (a & 7) == 2 && slot_member(b) == 0; }));
+  const int64_t t      = bench.next_cycle();
+  const Round early    = plan_round(t, false, up);
+  const Round stranded = plan_round(t + 100, false, up);
+  const Round again    = plan_round(t + 180, false, up);
+  send_round(bench, early, unsettle);
+  send_round(bench, stranded, keys);
+  send_round(bench, again, keys);
+
+  // status steps
+  bench.run_until(t + 60);
+  env.uplink_up |= (1ull << target) | (1ull << other);
+  bench.run_until(t + 80);
+  env.uplink_up &= ~3ull;
+  bench.run_until(t + 160);
+  env.uplink_up |= 1ull << late;
+  bench.settle();
+  env.uplink_up = ~0ull;
+
+  int unsettling = 0;
+  for (int f = 0; f < kFlows; f++) unsettling += env.model().write_dropped(early.cycle[f], 0) ? 1 : 0;
+
+  int remapped = 0, chosen = 0, lost = 0, unsettled = 0, moved = 0, moved_late = 0;
+  int kinds[8] = {};
+  for (int f = 0; f < kFlows; f++) {
+    const Seen* one = bench.seen(stranded.cycle[f]);
+    const Seen* two = bench.seen(again.cycle[f]);
+    if (!one || !two) continue;
+    const bool dropped = env.model().write_dropped(stranded.cycle[f], 0);
+    const std::string what = "flow " + std::to_string(f);
+    lost += dropped ? 1 : 0;
+    unsettled += one->trace.settled ? 0 : 1;
+    const bool remap_ok = one->kind == asl::kRemap && one->uplink == target;
+    const bool cong_ok  = env.cong() && one->kind == asl::kCong && (one->uplink == target || one->uplink == other);
+    remapped += remap_ok ? 1 : 0;
+    chosen += cong_ok ? 1 : 0;
+    bench.check(remap_ok || cong_ok, what + " with no standing member: " + bench.text(one) +
+                                         ", expected remap on uplink " + std::to_string(target) +
+                                         (env.cong() ? " or a congestion choice of uplink 4 or 6" : ""));
+    kinds[two->kind & 7]++;
+    if (two->uplink != one->uplink) {
+      moved++;
+      moved_late += two->uplink == late ? 1 : 0;
+    }
+    bench.check(two->uplink == one->uplink && (two->kind == asl::kKeep || two->kind == asl::kRemap),
+                what + " after uplink 2 rose: " + bench.text(two) + ", expected to keep uplink " +
+                    std::to_string(one->uplink) + " as keep or remap" +
+                    (dropped ? " (its install was dropped in the model)" : ""));
+  }
+  printf("remap_reserve: %d of %d writes of the first flows dropped in the model; with no standing member %d remap "
+         "on uplink %d, %d congestion choices, %d installs dropped in the model; after uplink %d rose %d moved "
+         "(%d to uplink %d), kinds keep %d remap %d hash %d cong %d\n",
+         unsettling, kFlows, remapped, target, chosen, lost, late, moved, moved_late, late, kinds[asl::kKeep],
+         kinds[asl::kRemap], kinds[asl::kHash], kinds[asl::kCong]);
+  bench.check(unsettling > 0, "the model drops no write of the first 40 flows, so the plan missed its case");
+  bench.check(lost > 0, "the model drops no install of the flows without a standing member, so the plan "
+                        "missed its case");
+  bench.check(unsettled == kFlows, std::to_string(kFlows - unsettled) +
+                                       " packets without a standing member on a settled lane in the model, so "
+                                       "the plan missed its case");
   return bench.finish();
 }
 

@@ -11,5 +11,7 @@ bool test_remap_return(Env& env);
 bool test_remap_back(Env& env);
 bool test_remap_settle(Env& env);
 bool test_remap_flap(Env& env);
+bool test_remap_weight(Env& env);
+bool test_remap_reserve(Env& env);
 
 }  // namespace tb
