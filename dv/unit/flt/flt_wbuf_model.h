@@ -131,8 +131,8 @@ class WbufModel {
     }
 
     // Drain, the lowest eligible slot of each half. A slot that the push
-    // merges into or replaces does not drain, so a discarded entry never
-    // reaches its bank.
+    // merges into does not drain. A slot that the push replaces still
+    // drains its old entry, and holds the new one from the next cycle.
     bool drained[kDepth] = {};
     for (int half = 0; half < 2; ++half) {
       bool lowest_seen = false;
@@ -142,7 +142,7 @@ class WbufModel {
         if (!candidate) continue;
         if (out.replace && s == taken && !lowest_seen) out.replace_lowest = true;
         lowest_seen = true;
-        if (s == taken && (out.merge || out.replace)) continue;
+        if (s == taken && out.merge) continue;
         Drain& d = out.drained[out.drains++];
         d.idx = idx_[s];
         d.entry = entry_[s];

@@ -610,8 +610,9 @@ int main(int argc, char** argv) {
 
   // The same with no lookup in the cycle of the replacing push, so that
   // bank 0 is free and Y's expired slot 0 is the lowest slot that could
-  // drain. Y's entry is discarded, so slot 1 drains in its place and Y
-  // reads its older entry afterwards.
+  // drain. The drain is chosen from the slots at the start of the cycle, so
+  // slot 0 drains Y's discarded entry in the cycle it is replaced, and Y
+  // reads that entry from its bank afterwards.
   const uint32_t y = 1300 * kBanks;
   const uint32_t hit4 = 1400 * kBanks;
   auto reader2 = [](int k) { return forced((1500 + k) * kBanks, 0, 0); };
@@ -645,12 +646,12 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(p20.push_entry),
                 static_cast<unsigned long long>(p21.push_entry), expiry_errors);
     checks.expect(p22.pushed && p22.out.replace && p22.out.slot == 0 && p22.out.replace_lowest &&
-                      p22.out.drains == 1 && p22.out.drained[0].idx == y + kBanks && !p22.got_drop,
-                  "replaced slot does not drain, the next one does");
+                      p22.out.drains == 1 && p22.out.drained[0].idx == y && !p22.got_drop,
+                  "replaced slot drains its old entry in the cycle it is replaced");
     checks.expect(p20.pushed && p21.pushed && p20.push_entry != p21.push_entry && p23.looked &&
-                      p23.want == p20.push_entry && p23.entry == p20.push_entry &&
-                      p25.looked && p25.entry == p20.push_entry,
-                  "discarded entry stays out of a free bank");
+                      p23.want == p21.push_entry && p23.entry == p21.push_entry &&
+                      p25.looked && p25.entry == p21.push_entry,
+                  "discarded entry drained to its free bank");
     checks.expect(p24.looked && p24.entry == p24.want && expiry_errors == 0,
                   "free bank window matches the model in every check");
   }
