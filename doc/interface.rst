@@ -597,12 +597,14 @@ descriptor always finds a slot and is never dropped.
 
 Marks. The lane has two mark vectors, current and previous, of 256 bits
 each. Bit m stands for every index whose bits [10:3] equal m. The vectors
-roll over in every cycle c with (T(c) - R) mod 4096 > GAP(c), where R is the
-timestamp of the last roll-over: previous takes current, current is cleared,
-and R becomes T(c). A write dropped in cycle c sets the bit of its index in
-current, after a roll-over in cycle c. In every cycle c of the clear (F+3
-to F+2050 of an init) both vectors are cleared and R becomes T(c), and after
-reset both are clear and R is 0. A roll-over, a drop or a clear in cycle c
+have a roll time R and roll over in every cycle c from cycle 1 on, outside
+the clear, with (T(c-1) - R) mod 4096 > GAP(c-1), where R is the value that
+it holds in cycle c. At a roll-over previous takes current, current is
+cleared, and R becomes T(c-1). The test is thus made on the timestamp and
+GAP of the cycle before. A write dropped in cycle c sets the bit of its
+index in current, after a roll-over in cycle c. In every cycle c of the
+clear (F+3 to F+2050 of an init) both vectors are cleared and R becomes
+T(c), and after reset both are clear and R is 0. A roll-over, a drop or a clear in cycle c
 changes the vectors from cycle c+1. An index is *marked* in cycle c when its
 bit is set in either vector as they stand in that cycle. A mark therefore
 stays for more than GAP quanta after the drop that set it.

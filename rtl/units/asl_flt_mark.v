@@ -39,9 +39,25 @@ module asl_flt_mark (
   output wire [MARKS-1:0] running;
 
   // ---------------------------------------------------------------- roll-over
+  // The roll-over is decided a cycle ahead, against the roll time that the
+  // next cycle holds, so that the vectors load from a flag rather than from
+  // the timestamp compare. The timestamp comes from across the block.
+  reg                 mark_roll_q;
   reg  [ASL_TS_W-1:0] mark_roll_ts_q;
-  wire [ASL_TS_W-1:0] mark_age = age_now_q - mark_roll_ts_q;
-  wire                mark_roll = mark_age > csr_gap;
+  reg  [ASL_TS_W-1:0] mark_now_last_q;
+  wire [ASL_TS_W-1:0] mark_roll_ts_next = mark_roll_q ? mark_now_last_q : mark_roll_ts_q;
+  wire [ASL_TS_W-1:0] mark_age = age_now_q - mark_roll_ts_next;
+  wire                mark_roll_next = ~clr & (mark_age > csr_gap);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_roll_q     <= 1'b0;
+      mark_now_last_q <= {ASL_TS_W{1'b0}};
+    end else begin
+      mark_roll_q     <= mark_roll_next;
+      mark_now_last_q <= age_now_q;
+    end
+  end
 
   // ---------------------------------------------------------------- vectors
   // Every drop sets a mark, and a hit's drop also sets a run bit. The run
@@ -66,8 +82,8 @@ module asl_flt_mark (
       mark_previous_q     <= {MARKS{1'b0}};
       mark_run_current_q  <= {MARKS{1'b0}};
       mark_run_previous_q <= {MARKS{1'b0}};
-    end else if (mark_roll) begin
-      mark_roll_ts_q      <= age_now_q;
+    end else if (mark_roll_q) begin
+      mark_roll_ts_q      <= mark_now_last_q;
       mark_current_q      <= mark_set;
       mark_previous_q     <= mark_current_q;
       mark_run_current_q  <= mark_run_set;

@@ -223,22 +223,28 @@ class MarkModel {
       run_current_.assign(mask_ + 1, false);
       run_previous_.assign(mask_ + 1, false);
       roll_ts_ = now;
+      roll_next_ = false;
+      last_now_ = now;
       return;
     }
 
-    // The run time is judged against the vectors before the roll-over.
+    // The run time is judged against the vectors before the roll-over. The
+    // roll-over of this cycle was decided in the previous one, from its
+    // timestamp and GAP against the roll time that this cycle holds.
     uint32_t m = mark_of(drop_idx, mask_);
     bool was_run = drop && hit && in_run(drop_idx);
     bool previous_only = was_run && !run_current_[m];
-    if (((now - roll_ts_) & (kModelTsMod - 1)) > gap) {
+    if (roll_next_) {
       run_keeps_rolled_ += previous_only;
       previous_ = current_;
       run_previous_ = run_current_;
       current_.assign(mask_ + 1, false);
       run_current_.assign(mask_ + 1, false);
-      roll_ts_ = now;
+      roll_ts_ = last_now_;
       ++rolls_;
     }
+    roll_next_ = ((now - roll_ts_) & (kModelTsMod - 1)) > gap;
+    last_now_ = now;
     if (!drop) return;
 
     current_[m] = true;
@@ -288,6 +294,8 @@ class MarkModel {
   std::vector<int> prior_run_;
   std::set<uint32_t> seen_;
   int roll_ts_ = 0;
+  bool roll_next_ = false;
+  int last_now_ = 0;
   int rolls_ = 0;
   int run_starts_ = 0;
   int run_restarts_ = 0;
