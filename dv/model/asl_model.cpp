@@ -30,7 +30,7 @@ const char* counter_name(int index) {
 std::string describe(const DescTrace& trace) {
   static const char* const classes[] = {"untracked", "hit", "start", "collision"};
   static const char* const kinds[]   = {"keep", "cong", "hash", "remap", "nopath", "?", "?", "?"};
-  char text[1536];
+  char text[2048];
   int used = snprintf(
       text, sizeof(text),
       "t=%lld lane=%d key=%08x%08x%08x%08x group=%u leaf=%u h0=%08x h1=%08x "
@@ -54,16 +54,22 @@ std::string describe(const DescTrace& trace) {
                      trace.tie_c_before, trace.choice, trace.weight_of(trace.choice),
                      trace.tie_p_after, trace.tie_c_after);
   if (used > 0 && used < static_cast<int>(sizeof(text)))
-    used += snprintf(text + used, sizeof(text) - used, " settled=%d B=%016llx U=%016llx", trace.settled,
-                     static_cast<unsigned long long>(trace.base),
-                     static_cast<unsigned long long>(trace.standing));
+    used += snprintf(text + used, sizeof(text) - used, " settled=%d B=%016llx U=%016llx R=%016llx uses_R=%d V=%016llx",
+                     trace.settled, static_cast<unsigned long long>(trace.base),
+                     static_cast<unsigned long long>(trace.standing),
+                     static_cast<unsigned long long>(trace.reserve), trace.uses_reserve,
+                     static_cast<unsigned long long>(trace.stand_set));
+  if (trace.base_weights != trace.weight && used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used, " wB=%08x%08x%08x%08x%08x%08x%08x%08x",
+                     trace.base_weights[7], trace.base_weights[6], trace.base_weights[5], trace.base_weights[4],
+                     trace.base_weights[3], trace.base_weights[2], trace.base_weights[1], trace.base_weights[0]);
   if (trace.start >= 0 && used > 0 && used < static_cast<int>(sizeof(text)))
     used += snprintf(text + used, sizeof(text) - used, " o=%d W(BM)=%u k(BM)=%u", trace.start, trace.base_weight,
                      trace.base_k);
   if (trace.tracked && used > 0 && used < static_cast<int>(sizeof(text)))
-    used += snprintf(text + used, sizeof(text) - used, " held=%d older=%d covered=%d marked=%d fallback=%d",
-                     trace.held, trace.older, trace.covered, trace.marked, trace.fallback);
-  if (trace.tracked && trace.marked && used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used, " held=%d older=%d covered=%d marked=%d run=%d fallback=%d",
+                     trace.held, trace.older, trace.covered, trace.marked, trace.in_run, trace.fallback);
+  if (trace.tracked && trace.in_run && used > 0 && used < static_cast<int>(sizeof(text)))
     used += snprintf(text + used, sizeof(text) - used, " M=%u r=%u", trace.run_time, trace.run_age);
   if (trace.tracked && trace.fallback && used > 0 && used < static_cast<int>(sizeof(text)))
     used += snprintf(text + used, sizeof(text) - used, " own_limit=%u other_limit=%u", trace.own_limit,
@@ -170,16 +176,15 @@ Decision Model::hash_path(uint64_t live, uint8_t slot_member, uint32_t h1, const
   return decision;
 }
 
-// Section 6.3: the start o divides the base over its weights, and the walk
-// goes up from o to the first standing member, or to the first live member
-// when no member stands.
+// Section 6.3: the start o divides the base over the base weights, and the
+// walk goes up from o to the first member of the standing set V.
 uint8_t Model::remap_walk(uint64_t walk, int start) {
   const uint64_t above = start > 0 ? walk & (~0ull << start) : walk;
   return static_cast<uint8_t>(__builtin_ctzll(above ? above : walk));
 }
 
-Decision Model::hash_path(uint64_t live, uint64_t base, uint64_t standing, uint8_t slot_member, uint32_t h1,
-                          const Weights& weight, int* start) {
+Decision Model::hash_path(uint64_t live, uint64_t base, uint64_t standing, uint64_t stand_set,
+                          uint8_t slot_member, uint32_t h1, const Weights& weight, int* start) {
   Decision decision;
   decision.valid = true;
   if (start) *start = -1;
@@ -194,7 +199,7 @@ Decision Model::hash_path(uint64_t live, uint64_t base, uint64_t standing, uint8
     return decision;
   }
   const int from  = base ? remap_member(base, h1, weight) : slot_member;
-  decision.uplink = remap_walk(standing ? standing : live, from);
+  decision.uplink = remap_walk(stand_set, from);
   decision.kind   = kRemap;
   if (start) *start = from;
   return decision;
@@ -234,6 +239,8 @@ Model::Model(bool cong, bool flowlet)
   irq_hist_cycle_.fill(-1);
   weight_regs_.fill(kWeightReset);
   weight_hist_.push_back({0, weight_regs_});
+  base_weights_.fill(weight_regs_);
+  reserve_open_.fill(true);
   settled_.fill(true);
   last_marked_.fill(-1000);
   last_uncovered_.fill(-1000);
@@ -386,6 +393,7 @@ ApbExpect Model::step(const CycleIn& in) {
   run_marks();
   tile_stages(c, kFinishCycle);
   finish_descriptors(c - kFinishCycle);
+  reserve_descriptors(c - kReserveCycle);
   classify_descriptors(c - kTileRequestCycle);
   tile_stages(c, kTileRequestCycle);
   run_bases(in.uplink_up & ~admin_);
@@ -531,21 +539,42 @@ void Model::commit_macros(const CycleIn& in) {
   macro_prev_ = now;
 }
 
-// Settled rule of section 5.11 and the vectors of section 6.4 for this
-// cycle. The cover of the descriptor of c-8 is known from this cycle's
-// classification, and this cycle's marks count from the next cycle.
+// Settled rule of section 5.11, the vectors of section 6.4 and the base
+// weights of section 6.5 for this cycle, and the reserve for the next. The
+// cover and the reserve use of the descriptor of c-8 are known from this
+// cycle's classification, and this cycle's marks count from the next cycle.
 void Model::run_bases(uint64_t snap) {
   const int64_t c = cycle_;
   for (int lane = 0; lane < kLanes; lane++) {
     settled_[lane] = !flowlet_ || (last_marked_[lane] < c - kSettleMarks &&
                                    last_uncovered_[lane] < c - kSettleCoverFirst);
     if (settled_[lane]) {
-      base_[lane]     = snap;
-      standing_[lane] = snap;
+      base_[lane]         = snap;
+      standing_[lane]     = snap;
+      base_weights_[lane] = weight_regs_;
     } else {
       standing_[lane] &= snap;
     }
     if (marked_now_[lane]) last_marked_[lane] = c;
+
+    // reserve, first row of the table that applies
+    uint64_t& reserve = reserve_[lane];
+    bool&     open    = reserve_open_[lane];
+    if (settled_[lane]) {
+      reserve = snap;
+      open    = true;
+    } else if (open && reserve_used_[lane]) {
+      reserve &= snap;
+      open = false;
+    } else if (open) {
+      reserve = snap;
+    } else if (reserve & snap) {
+      reserve &= snap;
+    } else {
+      reserve = snap;
+      open    = true;
+    }
+    reserve_used_[lane] = false;
   }
 }
 
@@ -560,6 +589,26 @@ void Model::snapshot_descriptors(int64_t t, uint64_t uplink_up) {
     flight.trace.snap   = uplink_up & ~admin_;
     flight.trace.weight = weight_regs_;
     flight.weight       = weights_of(weight_regs_);
+    flight.trace.base_weights = base_weights_[lane];
+    flight.base_weight        = weights_of(base_weights_[lane]);
+  }
+}
+
+// Standing set of every valid descriptor of t, with R as it stands in this
+// cycle, t+8. A use closes R in the same cycle (section 6.4).
+void Model::reserve_descriptors(int64_t t) {
+  if (t < 0) return;
+  for (int lane = 0; lane < kLanes; lane++) {
+    Flight& flight = flight_[slot(t)][lane];
+    if (!flight.valid || flight.trace.t != t) continue;
+    DescTrace& trace       = flight.trace;
+    const uint64_t live    = trace.snap & trace.members;
+    const uint64_t stand   = trace.standing & trace.members;
+    const uint64_t reserve = reserve_[lane] & trace.snap & trace.members;
+    trace.reserve      = reserve_[lane];
+    trace.uses_reserve = trace.committed && stand == 0 && reserve != 0;
+    trace.stand_set    = stand ? stand : reserve ? reserve : live;
+    if (trace.uses_reserve) reserve_used_[lane] = true;
   }
 }
 
@@ -602,9 +651,7 @@ void Model::classify_descriptors(int64_t t) {
     bool held    = entry.valid && age <= static_cast<int64_t>(trace.gap_reg);
     bool tag_eq  = entry.tag == flight.tag;
     // the entry's path must stand (sections 5.3 and 6.3)
-    const uint64_t stand_members = trace.standing & trace.members;
-    const uint64_t stand_set     = stand_members ? stand_members : trace.snap & trace.members;
-    bool up      = (stand_set >> entry.path) & 1;
+    bool up      = (trace.stand_set >> entry.path) & 1;
     bool member  = (trace.members >> entry.path) & 1;
     if (fresh && tag_eq && member)
       trace.cls = up ? kClassHit : kClassStart;
@@ -618,9 +665,9 @@ void Model::classify_descriptors(int64_t t) {
                         : (held && !tag_eq) ? kClassCollision
                                             : kClassStart;
 
-    // cover and marks; a start whose write may be lost takes the path its
-    // entry gives, aged from the first drop of the mark's run, so the flow's
-    // next packet finds it again (section 5.11)
+    // cover, marks and runs; a start whose write may be lost takes the path
+    // its entry gives, aged from the first dropped hit write of a run, so the
+    // flow's next packet finds it again (section 5.11)
     trace.older = 0;
     for (int back = 1; back <= kCoverSpan; back++) {
       const Flight& older = flight_[slot(t - back)][lane];
@@ -630,7 +677,7 @@ void Model::classify_descriptors(int64_t t) {
     if (!trace.covered) last_uncovered_[lane] = t;
     if (trace.cls == kClassStart && (!trace.covered || trace.marked)) {
       const uint32_t clear_age = sweep_clear_age(trace.gap_reg);
-      const uint32_t run       = trace.marked ? trace.run_age : 0;
+      const uint32_t run       = trace.in_run ? trace.run_age : 0;
       trace.fallback    = true;
       trace.own_limit   = std::min(run + trace.gap, clear_age);
       trace.other_limit = std::min(run + trace.gap_reg, clear_age);
@@ -729,18 +776,18 @@ void Model::finish_descriptors(int64_t t) {
     const uint64_t live     = trace.snap & trace.members;
     const uint64_t base     = trace.base & trace.members;
     const uint64_t standing = trace.standing & trace.members;
-    Decision hash     = hash_path(live, base, standing, trace.slot_member, trace.h1, flight.weight, &trace.start);
+    Decision hash     = hash_path(live, base, standing, trace.stand_set, trace.slot_member, trace.h1,
+                                  flight.base_weight, &trace.start);
     Decision decision = hash;
     if (live != 0) remap_member(live, trace.h1, flight.weight, &trace.total_weight, &trace.dividend_k);
-    if (base != 0) remap_member(base, trace.h1, flight.weight, &trace.base_weight, &trace.base_k);
+    if (base != 0) remap_member(base, trace.h1, flight.base_weight, &trace.base_weight, &trace.base_k);
 
-    // tile choice over the standing set, whether or not the class uses it
-    // (section 8.2)
-    const uint64_t stand_set = standing ? standing : live;
+    // tile choice over the standing set, whether or not the class uses it,
+    // with the tie rule on w (section 8.2)
     bool found  = false;
     uint8_t choice = 0;
     if (trace.granted && live != 0) {
-      choice = tile_choose(trace.tile, stand_set, flight);
+      choice = tile_choose(trace.tile, trace.stand_set, flight);
       found  = true;
     }
 
@@ -815,7 +862,8 @@ void Model::inject_flt_error(int lane, uint32_t index) {
 // -------------------------------------------------------------- write buffer
 // One cycle of every lane's buffer (section 5.10): the lookup of the
 // descriptor of c-3, the push of the write of c-16 and the drains, all
-// judged on the slots as they stand at the start of the cycle.
+// judged on the slots as they stand at the start of the cycle, and the
+// expiry of each slot for the start of the next.
 void Model::run_wbuf() {
   const int64_t c = cycle_;
 
@@ -847,10 +895,7 @@ void Model::run_wbuf() {
   for (int lane = 0; lane < kLanes; lane++) {
     auto& slots = wbuf_[lane];
     int held_count = 0;
-    for (int i = 0; i < kWbufDepth; i++) {
-      held_start_[lane][i] = slots[i].held ? static_cast<int32_t>(slots[i].index) : -1;
-      held_count += slots[i].held ? 1 : 0;
-    }
+    for (int i = 0; i < kWbufDepth; i++) held_count += slots[i].held ? 1 : 0;
     auto held_at = [&slots](uint32_t index) {
       for (int i = 0; i < kWbufDepth; i++)
         if (slots[i].held && slots[i].index == index) return i;
@@ -869,7 +914,8 @@ void Model::run_wbuf() {
     Flight& look      = flight_[slot(t)][lane];
     if (t >= 0 && look.valid && look.trace.t == t && look.trace.tracked) {
       look.trace.marked = marked(lane, look.index);
-      if (look.trace.marked) {
+      look.trace.in_run = in_run(lane, look.index);
+      if (look.trace.in_run) {
         look.trace.run_time = run_time(lane, look.index);
         look.trace.run_age  = (static_cast<uint32_t>(look.trace.tq) - look.trace.run_time) & 0xFFF;
       }
@@ -893,26 +939,31 @@ void Model::run_wbuf() {
       }
     }
 
-    // push
-    int merge = -1, take = -1;
+    // push; only a hit's write may take an expired slot
+    int merge = -1, take = -1, replace = -1;
     const int64_t w = c - kPushCycle;
     Flight& done    = flight_[slot(w)][lane];
     bool push       = w >= 0 && done.valid && done.trace.t == w && done.writes && !clearing;
     if (push) {
+      const bool hit = done.trace.cls == kClassHit;
       merge = held_at(done.index);
       for (int i = 0; i < kWbufDepth && merge < 0 && take < 0; i++)
         if (!slots[i].held) take = i;
-      if (merge < 0 && take < 0) {
+      for (int i = 0; i < kWbufDepth && hit && merge < 0 && take < 0 && replace < 0; i++)
+        if (slots[i].expired) replace = i;
+      if (merge < 0 && take < 0 && replace < 0) {
         push = false;
         wbuf_drops_due_++;
-        marks_[lane].dropped.push_back(
-            Marks::Drop{done.index, static_cast<uint32_t>(done.trace.tq) & 0xFFF, marked(lane, done.index)});
+        marks_[lane].dropped.push_back(Marks::Drop{done.index, static_cast<uint32_t>(done.trace.tq) & 0xFFF,
+                                                   hit, in_run(lane, done.index)});
         dropped_.push_back({w, lane});
         if (dropped_.size() > 65536) dropped_.pop_front();
       }
     }
 
-    // drains, one for banks 0 to 3 and one for banks 4 to 7
+    // Drains, one for banks 0 to 3 and one for banks 4 to 7. A slot that the
+    // push replaces does not drain, as for a merge, so its discarded entry
+    // never reaches the bank.
     int drains = 0;
     uint8_t& used = bank_use_[lane];
     used          = clearing ? 0xFF : 0;
@@ -921,7 +972,7 @@ void Model::run_wbuf() {
       for (int i = 0; i < kWbufDepth; i++) {
         WbufSlot& one = slots[i];
         int bank      = static_cast<int>(one.index & 7);
-        if (!one.held || bank / 4 != half || bank == read_bank || i == merge) continue;
+        if (!one.held || bank / 4 != half || bank == read_bank || i == merge || i == replace) continue;
         table_[lane][one.index]   = one.entry;
         flt_bad_[lane][one.index] = false;
         one.held                  = false;
@@ -937,7 +988,16 @@ void Model::run_wbuf() {
     if (push && merge >= 0) wbuf_merges_[lane]++;
     if (push && merge >= 0) slots[merge].entry = done.after;
     if (push && take >= 0) slots[take] = WbufSlot{true, done.index, done.after};
+    if (push && replace >= 0) slots[replace] = WbufSlot{true, done.index, done.after};
+    if (push && replace >= 0) wbuf_replaced_[lane]++;
     wbuf_most_[lane] = std::max(wbuf_most_[lane], wbuf_held(lane));
+
+    // expiry at the start of the next cycle, on T and GAP of this one
+    for (int i = 0; i < kWbufDepth; i++) {
+      const bool pushed = push && (i == merge || i == take || i == replace);
+      slots[i].expired  = slots[i].held && !pushed &&
+                         static_cast<uint32_t>((quanta() - slots[i].entry.ts) & 0xFFF) > gap_;
+    }
   }
 
   // slots held at the start of the first clear cycle are free from the next
@@ -1032,9 +1092,9 @@ void Model::run_sweeper() {
 }
 
 // -------------------------------------------------------------- drop marks
-// Roll-over, the marks of this cycle's drops and their run times take effect
-// from the next cycle, after the lookups, the drops and the sweeper have
-// tested the marks of this one (section 5.11).
+// Roll-over, the marks and runs of this cycle's drops and their run times
+// take effect from the next cycle, after the lookups, the drops and the
+// sweeper have tested the vectors of this one (section 5.11).
 void Model::run_marks() {
   const int64_t c = cycle_;
   if (!flowlet_) return;
@@ -1049,17 +1109,24 @@ void Model::run_marks() {
     if (clearing) {
       lane.current.fill(0);
       lane.previous.fill(0);
+      lane.run_current.fill(0);
+      lane.run_previous.fill(0);
       lane.rolled = now;
     } else if (((now - lane.rolled) & 0xFFF) > gap_) {
-      lane.previous = lane.current;
+      lane.previous     = lane.current;
+      lane.run_previous = lane.run_current;
       lane.current.fill(0);
+      lane.run_current.fill(0);
       lane.rolled = now;
     }
-    // only the first drop of a run sets the run time
+    // every drop marks, a dropped hit write also runs, and only the first
+    // dropped hit write of a run sets the run time
     for (const Marks::Drop& drop : lane.dropped) {
-      const uint32_t bit = (drop.index >> 3) & (kMarkBits - 1);
-      lane.current[bit / 64] |= 1ull << (bit % 64);
-      if (!drop.marked) lane.run[bit] = static_cast<uint16_t>(drop.stamp);
+      const uint32_t bit  = (drop.index >> 3) & (kMarkBits - 1);
+      const uint64_t mask = 1ull << (bit % 64);
+      lane.current[bit / 64] |= mask;
+      if (drop.hit) lane.run_current[bit / 64] |= mask;
+      if (drop.hit && !drop.in_run) lane.run[bit] = static_cast<uint16_t>(drop.stamp);
     }
     lane.dropped.clear();
   }
@@ -1071,8 +1138,15 @@ bool Model::marked(int lane, uint32_t index) const {
   return ((marks.current[bit / 64] | marks.previous[bit / 64]) >> (bit % 64)) & 1;
 }
 
-// A write waits on the entry as read, so any newer copy of the index in the
-// lane cancels it (section 5.8).
+bool Model::in_run(int lane, uint32_t index) const {
+  const uint32_t bit = (index >> 3) & (kMarkBits - 1);
+  const Marks& marks = marks_[lane];
+  return ((marks.run_current[bit / 64] | marks.run_previous[bit / 64]) >> (bit % 64)) & 1;
+}
+
+// A write waits on the entry as read, so a lookup, a push or a drain of the
+// index after the read cancels it (section 5.8). A slot that only holds the
+// index does not.
 bool Model::sweep_cancelled(int lane, uint32_t index, const SweepEngine& engine) const {
   const int64_t c = cycle_;
   for (int64_t t = c - kCancelFirst; t <= c - kCancelLast; t++) {
@@ -1084,8 +1158,6 @@ bool Model::sweep_cancelled(int lane, uint32_t index, const SweepEngine& engine)
   if (c >= kPushCycle && pushed.valid && pushed.trace.t == c - kPushCycle && pushed.trace.tracked &&
       pushed.writes && pushed.index == index)
     return true;
-  for (int32_t held : held_start_[lane])
-    if (held == static_cast<int32_t>(index)) return true;
   return engine.drained_at > engine.read_at && engine.drained_at < c;
 }
 

@@ -88,7 +88,9 @@ constexpr int kSettleMarks      = 8;
 constexpr int kSettleCoverFirst = 24;
 constexpr int kSettleCoverLast  = 8;
 constexpr int kBaseCycle        = 7;
+constexpr int kReserveCycle     = 8;  // a descriptor takes R of t+8
 static_assert(kSettleCoverLast == kCoverCycle + 1, "settled rule reads a cover not yet known");
+static_assert(kReserveCycle == kBaseCycle + 1, "reserve taken out of step with the snapshot");
 static_assert(kCancelFirst == kPushCycle - 1, "sweeper cancel window out of step");
 
 // -------------------------------------------------------------- tile stages
@@ -377,10 +379,14 @@ struct DescTrace {
   uint64_t snap    = 0;
   uint64_t base     = 0;     // B of cycle t+7 (section 6.4)
   uint64_t standing = 0;     // U of cycle t+7
+  uint64_t reserve  = 0;     // R of cycle t+8
+  bool     uses_reserve = false;  // closes R in cycle t+8
+  uint64_t stand_set = 0;    // V, the standing set of section 6.3
   bool     settled  = true;  // the lane was settled in cycle t+7
   int      start    = -1;    // remap start o, or -1 without a remap
-  uint16_t base_weight = 0;  // W over B & members, 0 when it is empty
+  uint16_t base_weight = 0;  // W over B & members with wB, 0 when it is empty
   uint16_t base_k      = 0;  // H1[31:16] mod that W
+  WeightRegs base_weights{};  // wB of cycle t+7 (section 6.5)
   uint8_t  cls     = kClassNone;
   bool     request = false;
   bool     dependent = false;
@@ -402,8 +408,9 @@ struct DescTrace {
   int      older    = 0;      // tracked descriptors of the lane in t-9 to t-1
   bool     covered  = true;
   bool     marked   = false;  // in cycle t+3
-  uint32_t run_time = 0;      // M[m] in cycle t+3, when marked
-  uint32_t run_age  = 0;      // r = (T - M[m]) mod 4096, when marked
+  bool     in_run   = false;  // in cycle t+3
+  uint32_t run_time = 0;      // M[m] in cycle t+3, when in a run
+  uint32_t run_age  = 0;      // r = (T - M[m]) mod 4096, when in a run
   bool     fallback = false;  // classified again by the fallback rules
   uint32_t own_limit   = 0;   // fallback age limits, when fallback
   uint32_t other_limit = 0;
@@ -528,6 +535,10 @@ class Model {
   int      wbuf_most(int lane) const { return wbuf_most_[lane]; }
   uint64_t wbuf_merges(int lane) const { return wbuf_merges_[lane]; }
   uint64_t wbuf_double_drains(int lane) const { return wbuf_double_[lane]; }
+  // hit writes that took an expired slot, and whether slot i is expired at
+  // the start of the next cycle
+  uint64_t wbuf_replaced(int lane) const { return wbuf_replaced_[lane]; }
+  bool     wbuf_expired(int lane, int i) const { return wbuf_[lane][i & (kWbufDepth - 1)].expired; }
 
   // sweeper (section 5.8): passes started after the first clear, passes over
   // their time, and sweep writes, per lane
@@ -552,10 +563,11 @@ class Model {
     return sweep_[lane].marked_expiries;
   }
 
-  // drop marks (section 5.11): whether an index is marked in this cycle, the
-  // timestamp of the last roll-over, and the run time M[m] of an index's bit,
-  // which has a meaning only while the index is marked
+  // drop marks and runs (section 5.11): whether an index is marked or in a
+  // run in this cycle, the timestamp of the last roll-over, and the run time
+  // M[m] of an index's bit, which has a meaning only while it is in a run
   bool     marked(int lane, uint32_t index) const;
+  bool     in_run(int lane, uint32_t index) const;
   uint32_t mark_rollover(int lane) const { return marks_[lane].rolled; }
   uint32_t run_time(int lane, uint32_t index) const {
     return marks_[lane].run[(index >> 3) & (kMarkBits - 1)];
@@ -618,18 +630,23 @@ class Model {
   // remap member of a non-empty live vector, with W and k when asked
   static uint8_t remap_member(uint64_t live, uint32_t h1, const Weights& weight,
                               uint16_t* total = nullptr, uint16_t* k = nullptr);
-  // hash path of section 6.3 from the live vector and the base and standing
-  // vectors, all three masked by the members, with the remap start o when asked
-  static Decision hash_path(uint64_t live, uint64_t base, uint64_t standing, uint8_t slot_member,
-                            uint32_t h1, const Weights& weight, int* start = nullptr);
+  // hash path of section 6.3 from the live vector, the base and standing
+  // vectors and the standing set V, all four masked by the members, with
+  // the base weights and the remap start o when asked
+  static Decision hash_path(uint64_t live, uint64_t base, uint64_t standing, uint64_t stand_set,
+                            uint8_t slot_member, uint32_t h1, const Weights& weight, int* start = nullptr);
   // remap member from a start and the walk vector, non-empty
   static uint8_t remap_walk(uint64_t walk, int start);
 
-  // base and standing vectors of a lane as left by the last step, and
-  // whether that step's cycle was settled (sections 5.11 and 6.4)
+  // base and standing vectors and base weights of a lane as left by the
+  // last step, and whether that step's cycle was settled (sections 5.11,
+  // 6.4 and 6.5); the reserve and its flag are those of the next cycle
   uint64_t lane_base(int lane) const { return base_[lane & 3]; }
   uint64_t lane_standing(int lane) const { return standing_[lane & 3]; }
   bool     lane_settled(int lane) const { return settled_[lane & 3]; }
+  const WeightRegs& lane_base_weights(int lane) const { return base_weights_[lane & 3]; }
+  uint64_t lane_reserve(int lane) const { return reserve_[lane & 3]; }
+  bool     lane_reserve_open(int lane) const { return reserve_open_[lane & 3]; }
 
  private:
   struct Entry {
@@ -654,6 +671,7 @@ class Model {
     Entry     looked_up;          // slot or bank entry seen in cycle t+3
     std::array<uint8_t, kUplinks> remote{};
     Weights   weight{};
+    Weights   base_weight{};
     DescTrace trace;
   };
 
@@ -684,22 +702,26 @@ class Model {
   struct Marks {
     std::array<uint64_t, kMarkBits / 64> current{};
     std::array<uint64_t, kMarkBits / 64> previous{};
+    std::array<uint64_t, kMarkBits / 64> run_current{};
+    std::array<uint64_t, kMarkBits / 64> run_previous{};
     std::array<uint16_t, kMarkBits> run{};  // M, never cleared
     uint32_t rolled = 0;                    // R
-    // index and descriptor timestamp of the drops of this cycle, and whether
-    // the index was marked in this cycle
+    // index and descriptor timestamp of the drops of this cycle, whether the
+    // write was a hit's and whether the index was in a run in this cycle
     struct Drop {
       uint32_t index  = 0;
       uint32_t stamp  = 0;
-      bool     marked = false;
+      bool     hit    = false;
+      bool     in_run = false;
     };
     std::vector<Drop> dropped;
   };
 
   struct WbufSlot {
-    bool     held  = false;
-    uint32_t index = 0;
+    bool     held    = false;
+    uint32_t index   = 0;
     Entry    entry;
+    bool     expired = false;  // at the start of the next cycle (section 5.10)
   };
 
   struct CtbEntry {
@@ -765,6 +787,7 @@ class Model {
   void run_marks();
   void sweep_drained(int lane, uint32_t index);
   bool sweep_cancelled(int lane, uint32_t index, const SweepEngine& engine) const;
+  void reserve_descriptors(int64_t t);
   void finish_descriptors(int64_t t);
   void classify_descriptors(int64_t t);
   void grant_descriptors(int64_t t);
@@ -874,8 +897,8 @@ class Model {
   std::array<int, kLanes> wbuf_most_{};
   std::array<uint64_t, kLanes> wbuf_merges_{};
   std::array<uint64_t, kLanes> wbuf_double_{};  // cycles with a drain in each half
+  std::array<uint64_t, kLanes> wbuf_replaced_{};  // expired slots taken by hit writes
   std::array<uint8_t, kLanes> bank_use_{};       // banks read or written this cycle
-  std::array<std::array<int32_t, kWbufDepth>, kLanes> held_start_{};  // slot indices at the cycle start, or -1
   std::array<Sweeper, kLanes> sweep_{};
   std::array<Marks, kLanes> marks_{};
 
@@ -883,6 +906,10 @@ class Model {
   std::array<uint64_t, kLanes> base_{};
   std::array<uint64_t, kLanes> standing_{};
   std::array<bool, kLanes> settled_{};
+  std::array<WeightRegs, kLanes> base_weights_{};
+  std::array<uint64_t, kLanes> reserve_{};      // R of the next cycle
+  std::array<bool, kLanes> reserve_open_{};
+  std::array<bool, kLanes> reserve_used_{};     // by the descriptor of c-8
   std::array<bool, kLanes> marked_now_{};          // any index of the lane marked in this cycle
   std::array<int64_t, kLanes> last_marked_{};      // last cycle with an index of the lane marked
   std::array<int64_t, kLanes> last_uncovered_{};   // last tracked descriptor not covered
