@@ -961,9 +961,9 @@ void Model::run_wbuf() {
       }
     }
 
-    // Drains, one for banks 0 to 3 and one for banks 4 to 7. A slot that the
-    // push replaces does not drain, as for a merge, so its discarded entry
-    // never reaches the bank.
+    // Drains, one for banks 0 to 3 and one for banks 4 to 7, chosen from the
+    // slots at the start of the cycle. A slot that the push merges into does
+    // not drain. A slot that the push replaces still drains its old entry.
     int drains = 0;
     uint8_t& used = bank_use_[lane];
     used          = clearing ? 0xFF : 0;
@@ -972,7 +972,7 @@ void Model::run_wbuf() {
       for (int i = 0; i < kWbufDepth; i++) {
         WbufSlot& one = slots[i];
         int bank      = static_cast<int>(one.index & 7);
-        if (!one.held || bank / 4 != half || bank == read_bank || i == merge || i == replace) continue;
+        if (!one.held || bank / 4 != half || bank == read_bank || i == merge) continue;
         table_[lane][one.index]   = one.entry;
         flt_bad_[lane][one.index] = false;
         one.held                  = false;
@@ -1112,13 +1112,17 @@ void Model::run_marks() {
       lane.run_current.fill(0);
       lane.run_previous.fill(0);
       lane.rolled = now;
-    } else if (((now - lane.rolled) & 0xFFF) > gap_) {
+    } else if (lane.roll_next) {
       lane.previous     = lane.current;
       lane.run_previous = lane.run_current;
       lane.current.fill(0);
       lane.run_current.fill(0);
-      lane.rolled = now;
+      lane.rolled = lane.last_now;
     }
+    // the roll-over of the next cycle, on this cycle's T and GAP against
+    // the roll time that the next cycle holds
+    lane.roll_next = !clearing && ((now - lane.rolled) & 0xFFF) > gap_;
+    lane.last_now  = now;
     // every drop marks, a dropped hit write also runs, and only the first
     // dropped hit write of a run sets the run time
     for (const Marks::Drop& drop : lane.dropped) {

@@ -705,7 +705,9 @@ class Model {
     std::array<uint64_t, kMarkBits / 64> run_current{};
     std::array<uint64_t, kMarkBits / 64> run_previous{};
     std::array<uint16_t, kMarkBits> run{};  // M, never cleared
-    uint32_t rolled = 0;                    // R
+    uint32_t rolled    = 0;                 // R
+    bool     roll_next = false;             // roll-over decided for the next cycle
+    uint32_t last_now  = 0;                 // T of the cycle before
     // index and descriptor timestamp of the drops of this cycle, whether the
     // write was a hit's and whether the index was in a run in this cycle
     struct Drop {
