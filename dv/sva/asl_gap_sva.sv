@@ -6,6 +6,7 @@ module asl_gap_sva (
     clk,
     rst_n,
     gap_clear,
+    gap_clear_q,
     fbrx_rp_valid,
     queue_first,
     queue_count,
@@ -14,11 +15,13 @@ module asl_gap_sva (
     key2,
     key3,
     gap_wr_valid,
+    gap_wen,
     gap_wr_col,
     gap_wmask,
     gap_lane_drop,
     gap_ev_drop,
     gap_fresh,
+    lane_valid_s1,
     read_valid_s2,
     read_min_s2,
     read_margin_s2,
@@ -38,6 +41,7 @@ module asl_gap_sva (
   input logic clk;
   input logic rst_n;
   input logic gap_clear;
+  input logic gap_clear_q;
   input logic [ASL_LANES-1:0] fbrx_rp_valid;
   input logic [1:0] queue_first;
   input logic [2:0] queue_count;
@@ -46,11 +50,13 @@ module asl_gap_sva (
   input logic [KEY_W-1:0] key2;
   input logic [KEY_W-1:0] key3;
   input logic gap_wr_valid;
+  input logic gap_wen;
   input logic [2:0] gap_wr_col;
   input logic [63:0] gap_wmask;
   input logic [ASL_LANES-1:0] gap_lane_drop;
   input logic [2:0] gap_ev_drop;
   input logic [ASL_LEAVES-1:0] gap_fresh;
+  input logic [ASL_LANES-1:0] lane_valid_s1;
   input logic [ASL_LANES-1:0] read_valid_s2;
   input logic [ASL_LANES*ASL_TS_W-1:0] read_min_s2;
   input logic [ASL_LANES*ASL_TS_W-1:0] read_margin_s2;
@@ -72,7 +78,7 @@ module asl_gap_sva (
     keys[3] = key3;
     for (int slot = 0; slot < QUEUE; slot++) begin
       offset[slot]  = 2'(slot) - queue_first;
-      waiting[slot] = {1'b0, offset[slot]} < queue_count;
+      waiting[slot] = !gap_clear_q && {1'b0, offset[slot]} < queue_count;
     end
   end
 
@@ -84,6 +90,7 @@ module asl_gap_sva (
   logic [ASL_LANES-1:0] report_q;
   logic [2:0] count_q;
   logic clear_q;
+  logic held_q;
   logic write_q;
   logic live_q;
 
@@ -94,35 +101,44 @@ module asl_gap_sva (
     report_q <= fbrx_rp_valid;
     count_q  <= queue_count;
     clear_q  <= gap_clear;
+    held_q   <= gap_clear_q;
     write_q  <= gap_wr_valid;
     live_q   <= rst_n;
   end
 
   // ---------------------------------------------------------------- occupancy
+  // The clear of a cycle acts from the flop in the next one, where the queue
+  // reads as empty and takes only that cycle's reports.
+  a_clear_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> gap_clear_q == clear_q);
+
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'(QUEUE));
 
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_q |-> queue_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_q && held_q |-> queue_first == '0 && queue_count <= 3'($countones(
+      report_q
+  )));
 
   a_clear_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_clear |-> !gap_wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) gap_clear_q |-> !gap_wr_valid);
 
   // The queue never holds, so a waiting report is written in every cycle
-  // that is not a clear.
+  // that does not follow a clear.
   a_write_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gap_wr_valid == (queue_count != '0 && !gap_clear));
+      gap_wr_valid == (queue_count != '0 && !gap_clear_q));
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live_q && !clear_q |-> queue_count <= count_q - 3'(write_q) + 3'($countones(
+      live_q && !held_q |-> queue_count <= count_q - 3'(write_q) + 3'($countones(
       report_q
   )));
 
   a_drop_only_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !gap_clear && gap_lane_drop != '0 |=> queue_count == 3'(QUEUE));
+      gap_lane_drop != '0 |=> queue_count == 3'(QUEUE));
 
   a_drop_only_report :
   assert property (@(posedge clk) disable iff (!rst_n) (gap_lane_drop & ~fbrx_rp_valid) == '0);
@@ -152,13 +168,17 @@ module asl_gap_sva (
   endgenerate
 
   // ---------------------------------------------------------------- table writes
+  // A head write in a clear cycle leaves the tables as they were.
+  a_table_write :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_wen == (gap_wr_valid && !gap_clear));
+
   a_write_one_byte :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gap_wr_valid |-> gap_wmask == 64'hFF << (8 * gap_wr_col));
+      gap_wen |-> gap_wmask == 64'hFF << (8 * gap_wr_col));
 
   // ---------------------------------------------------------------- freshness
   a_clear_stale :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_q |-> gap_fresh == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) live_q && held_q |-> gap_fresh == '0);
 
   // ---------------------------------------------------------------- gap values
   // The adaptive value is at least GAP_MIN, or the margin when larger. The
@@ -185,6 +205,11 @@ module asl_gap_sva (
             floor_q
         );
 
+      // Every leaf reads as stale in the cycle after a clear.
+      a_clear_read_stale :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_valid_s1[lane] && gap_clear_q |=> ##1 !gap_use_s3[lane]);
+
       a_use_needs_adapt :
       assert property (@(posedge clk) disable iff (!rst_n)
           read_valid_s2[lane] && !read_adapt_s2[lane] |=> !gap_use_s3[lane]);
@@ -203,19 +228,22 @@ bind asl_gap asl_gap_sva u_gap_sva (
     .clk(clk),
     .rst_n(rst_n),
     .gap_clear(gap_clear),
+    .gap_clear_q(gap_clear_q),
     .fbrx_rp_valid(fbrx_rp_valid),
-    .queue_first(u_queue.ctb_first_q),
-    .queue_count(u_queue.ctb_count_q),
-    .key0(u_queue.ctb_key_q[0]),
-    .key1(u_queue.ctb_key_q[1]),
-    .key2(u_queue.ctb_key_q[2]),
-    .key3(u_queue.ctb_key_q[3]),
+    .queue_first(u_queue.gap_first_q),
+    .queue_count(u_queue.gap_count_q),
+    .key0(u_queue.gap_key_q[0]),
+    .key1(u_queue.gap_key_q[1]),
+    .key2(u_queue.gap_key_q[2]),
+    .key3(u_queue.gap_key_q[3]),
     .gap_wr_valid(gap_wr_valid),
+    .gap_wen(gap_wen),
     .gap_wr_col(gap_wr_col),
     .gap_wmask(gap_wmask),
     .gap_lane_drop(gap_lane_drop),
     .gap_ev_drop(gap_ev_drop),
     .gap_fresh(gap_fresh),
+    .lane_valid_s1(lane_valid_s1),
     .read_valid_s2({
       g_lane[3].u_read.gap_valid_s2,
       g_lane[2].u_read.gap_valid_s2,

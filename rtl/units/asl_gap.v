@@ -72,23 +72,24 @@ module asl_gap (
   localparam INFO_TABLE = ASL_LANES;
   localparam PAIRS = ASL_LANES * (ASL_LANES - 1) / 2;
 
-  // The from-leaf queue is reused with the leaf as its key, row and path
-  // fields standing for leaf bits 9:3 and 2:0.
-  generate
-    if (ASL_CTB_QUEUE != ASL_GAP_QUEUE || ASL_CTB_ROW_W != ROW_W) begin : g_bad_queue
-      initial $fatal(1, "asl_gap: the report queue does not fit asl_ctb_queue");
-    end
-  endgenerate
-
   // ---------------------------------------------------------------- clear
   // An init start or a STAMP_SHIFT change empties the queue and the age
-  // counters at the end of the cycle, and the queue neither writes nor takes
-  // a report in it.
+  // counters at the end of its cycle. The STAMP_SHIFT change comes late from
+  // the register write decode, so the clear is taken into a flop and acts in
+  // the next cycle instead. In that cycle every leaf reads as stale, the
+  // queue reads as empty and the drops of the clear cycle are discarded, and
+  // the counters are emptied at its end. The ports then show what a clear
+  // at the end of the clear cycle would have left. Only the table write
+  // enable still takes the clear of its own cycle.
   wire gap_clear = age_seed_load | csr_shift_change;
+  reg  gap_clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gap_clear_q <= 1'b0;
+    else gap_clear_q <= gap_clear;
+  end
 
   // ---------------------------------------------------------------- report fields
-  wire [ASL_LANES*ROW_W-1:0] gap_lane_row;
-  wire [ASL_LANES*COL_W-1:0] gap_lane_col;
   wire [ASL_LANES*ASL_SKEW_W-1:0] gap_lane_value;
   wire [PAIRS-1:0] gap_lane_same;
 
@@ -96,19 +97,16 @@ module asl_gap (
   genvar other;
   generate
     for (lane = 0; lane < ASL_LANES; lane = lane + 1) begin : g_report
-      wire [ASL_LEAF_W-1:0] gap_leaf = fbrx_tl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W];
       wire [ASL_SHIM_PAY_W-1:0] gap_payload = fbrx_payload[lane*ASL_SHIM_PAY_W+:ASL_SHIM_PAY_W];
       wire gap_over = |gap_payload[ASL_SHIM_PAY_W-1:ASL_SKEW_W];
 
-      assign gap_lane_row[lane*ROW_W+:ROW_W] = gap_leaf[ASL_LEAF_W-1:COL_W];
-      assign gap_lane_col[lane*COL_W+:COL_W] = gap_leaf[COL_W-1:0];
       assign gap_lane_value[lane*ASL_SKEW_W+:ASL_SKEW_W] =
           gap_over ? {ASL_SKEW_W{1'b1}} : gap_payload[ASL_SKEW_W-1:0];
 
       // same leaf as an earlier lane
       for (other = 0; other < lane; other = other + 1) begin : g_pair
         assign gap_lane_same[lane*(lane-1)/2+other] =
-            gap_leaf == fbrx_tl_leaf[other*ASL_LEAF_W+:ASL_LEAF_W];
+            fbrx_tl_leaf[lane*ASL_LEAF_W+:ASL_LEAF_W] == fbrx_tl_leaf[other*ASL_LEAF_W+:ASL_LEAF_W];
       end
     end
   endgenerate
@@ -116,36 +114,23 @@ module asl_gap (
   // ---------------------------------------------------------------- report queue
   // The head is written in every cycle, so the queue never holds.
   wire gap_wr_valid;
-  wire [ROW_W-1:0] gap_wr_row;
-  wire [COL_W-1:0] gap_wr_col;
+  wire [ASL_LEAF_W-1:0] gap_wr_leaf;
   wire [ASL_SKEW_W-1:0] gap_wr_value;
   wire [ASL_LANES-1:0] gap_lane_drop;
-  wire [ASL_GAP_QUEUE-1:0] gap_wait_valid;
-  wire [ASL_GAP_QUEUE*ASL_LEAF_W-1:0] gap_wait_leaf;
 
-  asl_ctb_queue #(
-      .VALUE_W(ASL_SKEW_W)
-  ) u_queue (
+  asl_gap_queue u_queue (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ctb_flush_q   (gap_clear),
-      .ctb_hold      (1'b0),
-      .ctb_lane_hit  (fbrx_rp_valid),
-      .ctb_lane_row  (gap_lane_row),
-      .ctb_lane_path (gap_lane_col),
-      .ctb_lane_value(gap_lane_value),
-      .ctb_lane_same (gap_lane_same),
-      .ctb_head_valid(gap_wr_valid),
-      .ctb_head_row  (gap_wr_row),
-      .ctb_head_path (gap_wr_col),
-      .ctb_head_value(gap_wr_value),
-      .ctb_lane_drop (gap_lane_drop),
-      .ctb_wait_valid(gap_wait_valid),
-      .ctb_wait_key  (gap_wait_leaf)
+      .gap_clear_q   (gap_clear_q),
+      .gap_lane_hit  (fbrx_rp_valid),
+      .gap_lane_leaf (fbrx_tl_leaf),
+      .gap_lane_value(gap_lane_value),
+      .gap_lane_same (gap_lane_same),
+      .gap_head_valid(gap_wr_valid),
+      .gap_head_leaf (gap_wr_leaf),
+      .gap_head_value(gap_wr_value),
+      .gap_lane_drop (gap_lane_drop)
   );
-
-  // waiting slots, not needed here
-  wire unused_wait = ^{gap_wait_valid, gap_wait_leaf};
 
   // ---------------------------------------------------------------- drops
   // Reports that meet a clear are discarded, not counted.
@@ -155,13 +140,15 @@ module asl_gap (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) gap_drop_q <= {ASL_LANES{1'b0}};
-    else gap_drop_q <= gap_lane_drop & {ASL_LANES{~gap_clear}};
+    else gap_drop_q <= gap_lane_drop;
   end
+
+  wire [ASL_LANES-1:0] gap_drop_kept = gap_drop_q & {ASL_LANES{~gap_clear_q}};
 
   always @(*) begin
     gap_drop_count = 3'd0;
     for (drop_lane = 0; drop_lane < ASL_LANES; drop_lane = drop_lane + 1) begin
-      gap_drop_count = gap_drop_count + {2'd0, gap_drop_q[drop_lane]};
+      gap_drop_count = gap_drop_count + {2'd0, gap_drop_kept[drop_lane]};
     end
   end
 
@@ -174,9 +161,9 @@ module asl_gap (
   asl_gap_age u_age (
       .clk          (clk),
       .rst_n        (rst_n),
-      .gap_clear    (gap_clear),
+      .gap_clear    (gap_clear_q),
       .gap_set_valid(gap_wr_valid),
-      .gap_set_leaf ({gap_wr_row, gap_wr_col}),
+      .gap_set_leaf (gap_wr_leaf),
       .csr_skew_age (csr_skew_age),
       .age_win_step (age_win_step),
       .gap_fresh    (gap_fresh),
@@ -186,10 +173,19 @@ module asl_gap (
   // ---------------------------------------------------------------- gap tables
   // One copy for each lane and one for register reads, all written alike.
   // A report writes one byte of its leaf's row through the bit mask.
+  //
+  // The write enable is gated by the clear of its own cycle. A report
+  // written in the clear cycle would change the value that lane reads return
+  // for its leaf while the leaf is stale, and a write held over to the next
+  // cycle would be lost to a reset that starts there. The path ends at the
+  // five write enables.
   wire [TABLES-1:0] gap_ren;
   wire [TABLES*ROW_W-1:0] gap_raddr;
   wire [TABLES*TABLE_W-1:0] gap_rdata;
 
+  wire gap_wen = gap_wr_valid & ~gap_clear;
+  wire [ROW_W-1:0] gap_wr_row = gap_wr_leaf[ASL_LEAF_W-1:COL_W];
+  wire [COL_W-1:0] gap_wr_col = gap_wr_leaf[COL_W-1:0];
   wire [TABLE_W-1:0] gap_wdata = {COLS{gap_wr_value}};
   wire [TABLE_W-1:0] gap_wmask = {{(TABLE_W - ASL_SKEW_W) {1'b0}}, {ASL_SKEW_W{1'b1}}}
       << (gap_wr_col * ASL_SKEW_W);
@@ -206,7 +202,7 @@ module asl_gap (
           .ren  (gap_ren[table_id]),
           .raddr(gap_raddr[table_id*ROW_W+:ROW_W]),
           .rdata(gap_rdata[table_id*TABLE_W+:TABLE_W]),
-          .wen  (gap_wr_valid),
+          .wen  (gap_wen),
           .waddr(gap_wr_row),
           .wdata(gap_wdata),
           .wmask(gap_wmask)
@@ -223,6 +219,7 @@ module asl_gap (
           .lane_valid_s1  (lane_valid_s1[lane]),
           .lane_leaf_s1   (lane_leaf_s1[lane*ASL_LEAF_W+:ASL_LEAF_W]),
           .gap_fresh      (gap_fresh),
+          .gap_clear_q    (gap_clear_q),
           .csr_adapt_en   (csr_adapt_en),
           .csr_stamp_shift(csr_stamp_shift),
           .csr_gap_min    (csr_gap_min),
@@ -242,6 +239,7 @@ module asl_gap (
       .csr_info_rd    (csr_info_rd),
       .csr_skew_leaf  (csr_skew_leaf),
       .gap_age        (gap_age),
+      .gap_clear_q    (gap_clear_q),
       .csr_adapt_en   (csr_adapt_en),
       .csr_stamp_shift(csr_stamp_shift),
       .csr_gap        (csr_gap),

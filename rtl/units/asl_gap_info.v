@@ -7,6 +7,7 @@ module asl_gap_info (
     csr_info_rd,
     csr_skew_leaf,
     gap_age,
+    gap_clear_q,
     csr_adapt_en,
     csr_stamp_shift,
     csr_gap,
@@ -34,6 +35,7 @@ module asl_gap_info (
 
   // counters and configuration of that cycle
   input wire [ASL_LEAVES*ASL_SKEW_AGE_W-1:0] gap_age;
+  input wire gap_clear_q;
   input wire csr_adapt_en;
   input wire [ASL_STAMP_SHIFT_W-1:0] csr_stamp_shift;
   input wire [ASL_TS_W-1:0] csr_gap;
@@ -52,7 +54,9 @@ module asl_gap_info (
   assign gap_ren_s1   = csr_info_rd;
   assign gap_raddr_s1 = csr_skew_leaf[ASL_LEAF_W-1:COL_W];
 
-  wire [ASL_SKEW_AGE_W-1:0] gap_age_s1 = gap_age[csr_skew_leaf*ASL_SKEW_AGE_W+:ASL_SKEW_AGE_W];
+  // Every age reads 0 in the cycle after a clear.
+  wire [ASL_SKEW_AGE_W-1:0] gap_age_s1 =
+      gap_age[csr_skew_leaf*ASL_SKEW_AGE_W+:ASL_SKEW_AGE_W] & {ASL_SKEW_AGE_W{~gap_clear_q}};
 
   // The request's values are held until the next one, like the table's read
   // data, so the result below does not toggle between reads.

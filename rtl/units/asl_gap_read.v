@@ -8,6 +8,7 @@ module asl_gap_read (
     lane_valid_s1,
     lane_leaf_s1,
     gap_fresh,
+    gap_clear_q,
     csr_adapt_en,
     csr_stamp_shift,
     csr_gap_min,
@@ -35,6 +36,7 @@ module asl_gap_read (
 
   // freshness and configuration of cycle t+1
   input wire [ASL_LEAVES-1:0] gap_fresh;
+  input wire gap_clear_q;
   input wire csr_adapt_en;
   input wire [ASL_STAMP_SHIFT_W-1:0] csr_stamp_shift;
   input wire [ASL_TS_W-1:0] csr_gap_min;
@@ -52,8 +54,9 @@ module asl_gap_read (
   // ---------------------------------------------------------------- stage s1
   // The freshness of the leaf's row is picked here and its column in s2, so
   // the 1,024-to-1 select is split over the two cycles of the table read.
+  // No leaf is fresh in the cycle after a clear.
   wire [ROW_W-1:0] gap_row_s1 = lane_leaf_s1[ASL_LEAF_W-1:COL_W];
-  wire [ COLS-1:0] gap_row_fresh_s1 = gap_fresh[gap_row_s1*COLS+:COLS];
+  wire [ COLS-1:0] gap_row_fresh_s1 = gap_fresh[gap_row_s1*COLS+:COLS] & {COLS{~gap_clear_q}};
 
   assign gap_ren_s1   = lane_valid_s1;
   assign gap_raddr_s1 = gap_row_s1;
