@@ -261,11 +261,17 @@ register of ``asl_age`` into the drop-mark roll-over (-125.9 ps), and no
 path from the lane into the flowlet RAM addresses failed. The unit layouts of section 2 time these
 paths against the port budgets of section 2.3, which assume that the units
 they join are placed next to each other. The remedies that would close them in the flat placement are
-RTL changes at the unit boundaries: the age counters cleared from a flop one
-cycle after the STAMP_SHIFT write, with the freshness test masked in that
-cycle, a register stage in front of the to-leaf macros, and the mark
-roll-over compare fed from a registered timestamp, each with the cycle rule
-of the specification kept or restated. They have not been made.
+RTL changes at the unit boundaries. Two of them are made in this tree. The
+clear of ``asl_gap`` after an init start or a STAMP_SHIFT write is taken
+from a flop, and in the cycle after it every leaf reads stale, every age 0
+and the report queue empty, so the unit's outputs are those of the earlier
+revision in every cycle (``make formal-gap_equiv``). The APB write decode
+now reaches one flop and the five gap-table write enables in ``asl_gap``.
+The roll-over of the drop marks is decided a cycle ahead against the roll
+time of the next cycle, so the timestamp compare ends in one flop rather
+than in the 512 roll-over enables of each lane, and section 5.11 of the
+specification states the roll-over on the timestamp and GAP of the cycle
+before. No block run has been made with them.
 
 2 Layout
 ========

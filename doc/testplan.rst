@@ -795,11 +795,11 @@ mark_idle              full, hash_flowlet   CLK_PERIOD 3.125 ns, 64 ns quanta, G
                                             on rows 0, 256, ..., 1792, the mark bit
                                             of X, and the model must drop their
                                             writes. X's packet 1,300 quanta after its
-                                            first is marked, and the fallback must
-                                            judge its age against r + G, so it must
-                                            start on the hash path (kind hash), where
-                                            the fallback without an age limit kept
-                                            its uplink
+                                            first is marked but in no run, and the
+                                            fallback must judge its age against G, so
+                                            it must start on the hash path (kind
+                                            hash), where the fallback without an age
+                                            limit kept its uplink
 mark_wrap              full, hash_flowlet   mark_idle at GAP 1000 (A = 2047, L =
                                             1024), with the burst at X's ages of
                                             about 1,900, 2,750 and 3,600 quanta, so
@@ -808,6 +808,23 @@ mark_wrap              full, hash_flowlet   mark_idle at GAP 1000 (A = 2047, L =
                                             word, read at age 4,090, must be cleared,
                                             X's packet at age 4,246 must start on the
                                             hash path, and SWEEP_OVR must stay zero
+mark_refresh           full, hash_flowlet   GAP 400, CONG_EN set in the full build.
+                                            Flow X of bank 2 starts and its install
+                                            lands, then lane 0 takes a new flow of
+                                            bank 2 in every cycle, so the bank is
+                                            read in every cycle and the buffer stays
+                                            full. X comes again every 100 quanta, 24
+                                            times, and every return must keep X's
+                                            first uplink with kind keep, past the
+                                            clear age, as its hit write takes an
+                                            expired slot (K13)
+mark_stale             full, hash_flowlet   GAP 400. Flow X at index 0 sends once and
+                                            idles, and from 10 quanta later lane 0
+                                            takes a new flow of bank 1 in every cycle,
+                                            dropping writes at X's mark bit. X's
+                                            packet 1,300 quanta after its first must
+                                            start on the hash path, not keep its
+                                            uplink (K14)
 gap_rule               full, hash_flowlet   CONG_EN clear, 64 ns quanta, at GAP 1 and
                                             at GAP 4. Each of 24 new flows of lane 0
                                             sends in the first cycle of a quantum T1
@@ -857,6 +874,20 @@ remap_settle           full, hash_flowlet   after a remap_drop round the lane id
                                             to the settle cycle must take the remap
                                             path and later ones kind hash on uplink
                                             0, at the cycle that the model gives
+remap_weight           full, hash_flowlet   remap_drop with every uplink but 0 up
+                                            and a WEIGHT0 write of 0x14111111 (uplink
+                                            6 at weight 4) in place of the fall.
+                                            WB_DROP must grow and every flow must
+                                            keep its uplink, by kind keep, remap or a
+                                            congestion choice of the same uplink
+                                            (K11)
+remap_reserve          full, hash_flowlet   group 0 with only uplinks 0 and 1 up at
+                                            the lane's last settled cycle. 40 new
+                                            flows of bank 2 unsettle it, uplinks 4
+                                            and 6 come up, 0 and 1 fall, and 40 new
+                                            flows with slot member 0 take uplink 4.
+                                            Uplink 2 then comes up, and the same 40
+                                            flows must keep uplink 4 (K12)
 remap_flap             full, hash_flowlet   40,000 cycles of new and continuing
                                             flows crowded on one or two flowlet
                                             banks of lane 0, light traffic on the
@@ -1149,7 +1180,12 @@ chg_base                asl_chg_lane    400,000 cycles of descriptors served fro
                                         down, walked, wrapped, BM empty, UM
                                         empty), and later packets of a flow
                                         checked to keep their path while no
-                                        cycle between was settled (K6)
+                                        cycle between was settled (K6). The
+                                        base weights and every row of the
+                                        reserve table are modelled, with flows
+                                        kept across WEIGHT writes on an
+                                        unsettled lane and through a closed
+                                        reserve (K11, K12)
 lane_walk               asl_lane_walk   every start against 12.8 million vectors
                                         (empty, one bit, all ones, bits only
                                         below or above the start), against the
@@ -1205,16 +1241,29 @@ flt_unit                asl_flt         lookups, forwarding at every spacing of 
                                         one-at-a-time model (DR1, DR8), and the
                                         s7 and s14 look-ahead views and the
                                         forward select in every cycle (L1, L2),
-                                        the run time of every marked lookup,
+                                        the run time of every lookup in a run,
                                         and rows marked by a run of drops, which
                                         must be valid at the clear age and
-                                        cleared one quantum later (K7)
+                                        cleared one quantum later (K7). Slots,
+                                        banks, WB_DROP, FLT_WRITES and SWEEP_OVR
+                                        are checked in every cycle, with 14
+                                        directed checks of expiry, of a hit's
+                                        write replacing the first expired slot
+                                        (also when that slot drains in the same
+                                        cycle), of other writes dropping beside
+                                        it and of runs set by dropped hit writes
+                                        only, and random hits on one or two
+                                        banks that replace about 4,000 slots
+                                        (K13, K14)
 flt_sweep               asl_flt         sweeper writes against drains and lookups
                                         in its window, at 2 rows a bank, then a
                                         lookup of every entry at its clear age,
                                         where it must be valid, and one quantum
                                         later, where it must be cleared, at GAP
-                                        16, 2046, 2047, 2048 and 3072
+                                        16, 2046, 2047, 2048 and 3072, and
+                                        FLT_WRITES in every cycle with sweep
+                                        writes made while a slot holds the
+                                        index (K13)
 hash                    asl_hash        H0 and H1 against zlib's ``crc32``
                                         around seed loads and a reset (DR10)
 lane_flt                asl_lane and    one lane with its store: classes, tile
@@ -1226,13 +1275,18 @@ lane_flt                asl_lane and    one lane with its store: classes, tile
                                         descriptor not in use, below, equal to or
                                         above GAP (AG1), and last the flows of one
                                         bank that fill the write buffer. The
-                                        lane's write with its timestamp, and the
-                                        mark and run time at s8, are checked in
-                                        every cycle, and 38 directed decisions put
-                                        entries on and one past min(r + G, A) and
-                                        min(r + GAP, A), with a run time kept by
-                                        a second drop and set again after its
-                                        mark rolled out (K7). Every series
+                                        lane's write with its timestamp and hit
+                                        flag, and the mark, run flag and run time
+                                        at s8, are checked in every cycle, and
+                                        directed decisions put entries on and one
+                                        past min(r + G, A) and min(r + GAP, A)
+                                        in runs of dropped hit writes, with a run
+                                        time kept by a second drop and set again
+                                        after its run rolled out, entries of an
+                                        index marked in no run judged against G
+                                        and GAP, and a full buffer in which a hit
+                                        write takes an expired slot (K7, K13,
+                                        K14). Every series
                                         crosses the timestamp wrap, and hits one
                                         quantum old, own flows at ages G and
                                         G + 1, other flows at GAP and GAP + 1,
@@ -1312,11 +1366,12 @@ formal-lane_gap     asl_lane alone, with the store contract that   unbounded pro
                     initial entries: the class of section 5.3      depth 20 in both
                     (a matching tag against G, another against     builds with
                     GAP), G of section 12.6 from the adaptive      flowlets, a cover
-                    inputs of t+3 and GAP of t, the fallback       task, and three
-                    limits of section 5.11 with a free mark and    negative controls
-                    run time, the tile request, the events, the    that must fail
-                    decision and the write, a hit writing when
-                    its quantum changed (AG1, K7, K8)
+                    inputs of t+3 and GAP of t, the fallback       task, and four
+                    limits of section 5.11 with a free mark, run   negative controls
+                    flag and run time, the tile request, the       that must fail
+                    events, the decision and the write with its
+                    hit flag, a hit writing when its quantum
+                    changed (AG1, K7, K8, K14)
 formal-walk         two walks of asl_lane_walk at 64 uplinks with   unbounded proof
                     one free start: the result is in V when V is   (stateless, depth
                     not empty, no uplink of V lies between the     1), and two
@@ -1354,9 +1409,16 @@ formal-csr_equiv    asl_csr against its revision before the read   unbounded pro
 formal-wbuf_equiv   the write buffer against its revision before   unbounded proof,
                     the drain picks were made with and without     k-induction, also
                     the pushed entry (a593679), every output and   without equal
-                    register                                       power-up contents,
-                                                                   with a negative
-                                                                   control
+                    register, for every push but a hit's write     power-up contents,
+                    of a new index into a full buffer with an      with a negative
+                    expired slot, which the older revision drops   control
+                    and which is assumed away (K13)
+formal-gap_equiv    asl_gap against its revision before the clear  unbounded proof,
+                    was taken from a flop (9cc54b3), every output  k-induction at
+                    in every cycle, at 32 leaves and four table    depth 4, with two
+                    rows with every other size as built, with      negative controls
+                    equal power-up contents of the tables and      that must fail
+                    their read stages
 formal-age_equiv    asl_age against its revision of the release    unbounded proof,
                     1.2 netlist (b2a2a9c), every output and        k-induction, also
                     register, SKEW_WINDOW 1 to 65535, the stamp    without equal
@@ -1365,7 +1427,9 @@ formal-age_equiv    asl_age against its revision of the release    unbounded pro
                                                                    control
 ==================  =============================================  ==================
 
-The flowlet-store proof assumes no init clear, no write-buffer drop, lane
+The flowlet-store proof assumes no init clear, no write-buffer drop, no
+replacement of an expired slot (neither can occur at 16 entries with a
+16-slot buffer), lane
 writes stamped with the current timestamp, a timestamp that moves at most one
 quantum a cycle, a constant gap of 1 to 2030 quanta and no timestamp wrap.
 GAP 2031 to 3072, a range that contains every GAP whose clear age is GAP,

@@ -123,6 +123,10 @@ Each figure was measured by the make target in its row, on the design named in i
 | The same with the slot member returning, a member off every path returning, a member falling, and a member on a path falling and returning; and with the flows first stored on a member that falls and returns while their remap installs are dropped | no flow moves but those whose path fell, none back to a member that returned while the lane is unsettled | met, 0 moved in every variant, both builds with flowlets; 4 flows kept uplink 4 whose round 1 entries on uplink 3 were still fresh | RTL, builds with flowlets | `make test-top_remap_return_full test-top_remap_back_full` (and `_hash_flowlet`) |
 | The lane settles after its marks roll out: probes of new flows whose slot member came back | remap path before the settle cycle, the slot member after it, as the model | met, settled in cycle 26,695, 20 probes before on their remap path and 21 after on uplink 0 (kind hash) | RTL, builds with flowlets | `make test-top_remap_settle_full test-top_remap_settle_hash_flowlet` |
 | Traffic crowded on one or two flowlet banks with the members of group 0 falling and returning, 40,000 cycles | every decision as the model, reorder check | met, 188 status changes, 1,322 writes dropped, 279 packets after a dropped write of their flow across a status change all kept their path (278 of 278 without congestion) | RTL, builds with flowlets | `make test-top_remap_flap_full test-top_remap_flap_hash_flowlet` |
+| A flow whose install of a remap path is dropped, when a WEIGHT write lands on the unsettled lane: 40 new flows on slots of a down member, WEIGHT0 0x14111111 five cycles later, the same flows again | every flow keeps its uplink | met, 0 of 40 moved with 22 writes dropped, 12 of them installs | RTL, builds with flowlets | `make test-top_remap_weight_full test-top_remap_weight_hash_flowlet` |
+| The same when every member that stood at the lane's last settled cycle has fallen and another comes up: uplinks 4 and 6 up, 0 and 1 down, 40 flows on uplink 4, then uplink 2 up | every flow keeps uplink 4 | met, 0 of 40 moved, none to uplink 2, 12 installs dropped | RTL, builds with flowlets | `make test-top_remap_reserve_full test-top_remap_reserve_hash_flowlet` |
+| A continuing flow on a bank that new flows read in every cycle, back every 100 quanta 24 times, GAP 400 | every packet on the first uplink, kind keep | met, 24 of 24 kept, also past the clear age; 4 of its hit writes dropped before one took an expired slot, 49,068 writes dropped in all | RTL, builds with flowlets | `make test-top_mark_refresh_full test-top_mark_refresh_hash_flowlet` |
+| An idle flow whose mark bit other flows' dropped writes keep set from 19 quanta after its packet, back after 1,300 quanta, GAP 400 | a start | met, kind hash on its slot member (uplink 3), 102 writes dropped at its mark bit | RTL, builds with flowlets | `make test-top_mark_stale_full test-top_mark_stale_hash_flowlet` |
 | Lane hash path with the base and standing vectors, and the remap walk | as sections 6.3 and 6.4 | met, 339,666 descriptors of `asl_chg_lane` and 12,817,528 walks, no error | RTL | `make test-chg_base test-lane_walk` |
 | Remap walk: result in the standing set and first at or above the start, and the same result over a subset that still holds it | proved | proved (stateless, every input), two negative controls fail; the select chain's equal result for equal inputs is not proved | RTL | `make formal-walk` |
 | Lane class rule with two gaps (hit within G, collision within GAP), the hit write when the quantum changed, and the fallback limits of section 5.11 with a free mark and run time, against an abstract model | proved | proved by k-induction at depth 20 with congestion on and off; copies with G and GAP swapped and with G unused fail | RTL | `make formal-lane_gap` |
@@ -168,7 +172,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The gap tables and the skew result slots are not cleared by reset, and a report that arrives in the cycle before an init start or before the cycle of a write that changes STAMP_SHIFT is lost without a GAP_DROP count, while one that arrives in that cycle is kept (section 12.5).
 - `make formal-lane_gap` proves the class rule for the two gaps on the lane alone at four store slots, assuming the store behaviour that `make formal-flt` proves with GAP constant, so lane and store are not proved together for a changing GAP, and the build without flowlets and entries cleared by the sweeper are not in the lane proof.
 - `make test-lane_flt` and `make test-lane_gap` share one build of the lane and flowlet store. Every series crosses the timestamp wrap (in `lane_flt` 143 windows reach below 0 and 284 lookups find an entry written before the wrap, 32 of them held; in `lane_gap` 30 and 60, none held), but no entry grows older than 2,047 quanta after an init, so neither bench reaches the sweeper's clear. GAP stays at 40 quanta or less, and at 20 or less with an adaptive value.
-- `asl_flt` has no routed layout of this tree's RTL, which adds 3,072 flops of drop-mark run times a lane and the settled flag. Two runs (`make pnr-flt` at ed7c00c) were stopped in detailed routing for memory, killed at 18.2 GB beside test builds and stopped by hand at 22.4 GB at four threads, and their best figures are those after global routing on estimated parasitics, 90.7 ps of WC setup and 4.6 ps of BC hold slack (`doc/implementation.rst` section 2.7). Its layout of the RTL at 24d0a3b misses hold by 36.9 ps at BC and 9.3 ps at WC (`make pnr-flt`), because after routing the clock pins of six of its eight RAM macros are 19 to 37 ps later than its register clock pins at BC, which the estimate after clock tree synthesis that hold repair works on does not show. The post-route repair of `make pnr-eco-flt`, which took the layout of an earlier RTL from -46.3 to -11.9 ps, has not been run on this one, and a larger hold margin at the macro pins missed by more on that earlier RTL (`doc/implementation.rst` section 2.7).
+- `asl_flt` has no routed layout of this tree's RTL, which adds the run times and run vectors of the drop marks, the expiry flags of the write-buffer slots, the registered roll-over and the settled flag. Two runs (`make pnr-flt` at ed7c00c) were stopped in detailed routing for memory, killed at 18.2 GB beside test builds and stopped by hand at 22.4 GB at four threads, and their best figures are those after global routing on estimated parasitics, 90.7 ps of WC setup and 4.6 ps of BC hold slack (`doc/implementation.rst` section 2.7). Its layout of the RTL at 24d0a3b misses hold by 36.9 ps at BC and 9.3 ps at WC (`make pnr-flt`), because after routing the clock pins of six of its eight RAM macros are 19 to 37 ps later than its register clock pins at BC, which the estimate after clock tree synthesis that hold repair works on does not show. The post-route repair of `make pnr-eco-flt`, which took the layout of an earlier RTL from -46.3 to -11.9 ps, has not been run on this one, and a larger hold margin at the macro pins missed by more on that earlier RTL (`doc/implementation.rst` section 2.7).
 - `PNR_WORK` is formed from `BUILD` relative to the tree, so a make call with an absolute `BUILD` must give `PNR_WORK` as well for the layout and gate-level rules.
 - The T3 power figures (`make power`) come from a test that writes no WEIGHT register and leaves CTRL.SKEW_EN and CTRL.ADAPT_EN clear, so every weight stays 1, `asl_skew` and `asl_gap` are idle apart from the decision stamps, and the power of the weighted groups and of the adaptive gap in use is not measured.
 - The `asl_ctb_tol` parent (`make pnr-ctb_tol`) has no routed layout and is not run again for release 1.2, because its three runs stopped in detailed placement, global routing and global placement around its macros. Its best figures, from the second run, are hold met after clock tree synthesis with 0.1 ps of WC setup slack and no global route (`doc/implementation.rst` section 2.7).
@@ -180,7 +184,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_sel` with its tie tables (`make pnr-sel`, 28,892 cells after synthesis) and `asl_gap` (`make pnr-gap`, 44,866 in its unit synthesis) are past the 20,000 cells at which units are laid out in parts and were laid out whole, so their detailed routings need 16.2 and 13.2 GB at six threads and finished only with no other large layout beside them (`doc/implementation.rst` section 2.7).
 - A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) has not been run to the block test's batch for the bits of G (`make gate-block`), because both runs were stopped for memory before row 9,341, where that batch starts (`doc/implementation.rst` section 3.2).
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
-- The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap of 1 to 2030 quanta and no wrap, so those cases, the cover rule and the drop marks are covered by simulation and the bound assertions only. GAP 2031 to 3072, which holds every GAP whose clear age is GAP rather than 2047, is left out because the harness judges staleness at the current timestamp, which a descriptor in flight may trail by up to 16 quanta. The proof also takes every lane write as stamped with the current timestamp. `make formal-lane_gap` takes the cover flag, the mark flag and the mark's run time as free inputs, so the run times of `asl_flt_mark` are covered by simulation only (`make test-flt_unit test-lane_flt`).
+- The flowlet-store proof runs at 16 entries and assumes no init clear, no write-buffer drop, a timestamp that moves at most one quantum a cycle, a constant gap of 1 to 2030 quanta and no wrap, so those cases, the cover rule and the drop marks are covered by simulation and the bound assertions only. GAP 2031 to 3072, which holds every GAP whose clear age is GAP rather than 2047, is left out because the harness judges staleness at the current timestamp, which a descriptor in flight may trail by up to 16 quanta. The proof also takes every lane write as stamped with the current timestamp, and assumes that no push replaces an expired slot, which cannot happen at 16 entries. `make formal-wbuf_equiv` assumes away the one push that the older revision drops and the current one stores, a hit's write of a new index into a full buffer with an expired slot, so slot expiry and replacement are covered by simulation and the bound assertions only (`make test-flt_unit test-lane_flt`). `make formal-lane_gap` takes the cover flag, the mark flag, the run flag and the run time as free inputs, so the runs of `asl_flt_mark` are covered by simulation only.
 - The pick proof is bounded at 12 cycles on a reduced table with at most one arrival a cycle, no init clear and no parity errors, and its harness opens pick reads from cycle 1, so the full table, the reads before cycle 136 after reset and other cases are covered by simulation and the bound assertions only.
 - The 285 RAM macros take 465 mW at both T3 loads, because the platform's stand-in Liberty views charge the clock pin's internal power in every cycle whatever the chip enable does.
 - 2,601 register bits (mainly the `asl_fbtx` tables, idle in T3) take propagated activity in `make power`, because the mapper does not follow their arrays, and the mapping has not been checked against a gate-level simulation.
@@ -200,16 +204,16 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
-- The `asl_chg_lane` parent has no signed-off layout of this tree's RTL, which adds the base and standing vectors of each lane. Its layout in the tables is of the RTL at 8f3d541 (`make pnr-chg_lane pnr-eco-chg_lane`, met), and `make timing-quick` has not been run with the new select of the standing set, which lies on the path from the member macros to the tiles.
+- The `asl_chg_lane` parent has no signed-off layout of this tree's RTL, which adds the base and standing vectors, the base weights and the reserve vector of each lane. Its layout in the tables is of the RTL at 8f3d541 (`make pnr-chg_lane pnr-eco-chg_lane`, met), and `make timing-quick` has not been run with the new select of the standing set, which lies on the path from the member macros to the tiles.
 - The layouts of `asl_sel` and `asl_gap` have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
 - T3 misses its write target at steady state with 0.2886 flowlet writes a packet against 0.25 (`make test-top_t3_full`, listed in `dv/known_failures.txt`), of which 0.2393 are descriptor writes and 0.0493 sweeper clears of ended flows. With four flows a lane in turn at full rate, the packets of a flow are 12.5 ns apart, so about one packet in five of a continuing flow finds a new 64 ns quantum and rewrites its timestamp, as the class rule requires, and every ended flow's entry is cleared once before its timestamp wraps. A class rule that lets the stored timestamp lag by one quantum meets the target (0.189 on the same workload) but keeps paths almost two quanta past the gap, against the flowlet rule.
-- A flow whose install of a remap path is dropped still moves when a WEIGHT write changes its remap start, or when every member of its group that stood at the lane's last settled cycle has fallen, because its path is then taken from the live vector (section 5.11 of the specification). Both were found by reasoning and are not tested.
-- While a lane is unsettled, a member that comes back up takes no new hash path or tile choice of that lane until the lane settles, more than twice GAP after its last dropped write, and a flow whose path fell and came back is started afresh. The effect on load balance was not measured: T2 and T5 traffic drops no write, and `make test-top_remap_flap_full` counts moves, not balance.
+- A flow whose install of a remap path is dropped still moves when every member of its group in the standing vector and in the reserve has fallen since the lane last settled and another member then comes up or falls, because its path is then taken from the live vector (section 5.11 of the specification). A closed reserve opens again only when none of its uplinks is up, so a group whose reserve members have all fallen can reach this while other groups' reserve members stand. This was found by reasoning and is not tested.
+- While a lane is unsettled, a member that comes back up takes no new hash path or tile choice of that lane while another member of its group still stands (or, once the reserve is in use, while a reserve member stands) until the lane settles, more than twice GAP after its last dropped write, and a flow whose path fell and came back is started afresh. A WEIGHT write changes no remap start of an unsettled lane until it settles. The effect on load balance was not measured: T2 and T5 traffic drops no write, and `make test-top_remap_flap_full` counts moves, not balance.
 - The checks of `tb_corner.cpp` and `tb_wedge.cpp` compute the hash path from the live vector, which is the rule of a settled lane only. Their tests pass, and they check nothing on an unsettled lane. The expanded remap check of `weight_random` counts settled remaps only.
 - `make formal-walk` proves the walk alone. That the select chain gives one start for equal inputs did not close in five minutes at 8 or 16 paths and is not proved, and the update of the base and standing vectors is checked by the bound assertions of `dv/sva/asl_chg_sva.sv` in simulation only.
-- The drop marks keep the path of a flow whose writes are dropped only within the limits of section 5.11: a flow whose writes are dropped until its entry passes the clear age, a run of drops longer than 4096 quanta, and a gap that falls during a run can still move a flow. An idle entry that was fresh when the run of its mark began is kept for the run's age beyond its gap. These were found by reasoning, and only the limits themselves are tested (`make test-lane_flt`).
+- A hit's write is dropped while every write-buffer slot holds an entry that is not expired, for example while 16 other flows keep writing entries on banks that the lane reads in every cycle. A flow whose hit writes are dropped that long, until its entry passes the clear age, its run passes 4096 quanta or its gap falls during the run, is started afresh, and an idle entry that was fresh when a run of dropped hit writes at its mark bit began is kept for that run's age beyond its gap (section 5.11 of the specification). These were found by reasoning, and only the limits themselves are tested (`make test-lane_flt`).
 - A descriptor in flight when GAP falls below 2047 can find an entry cleared by the sweeper under the new clear age that its own GAP still holds (section 5.8). This was found by reasoning and is not tested.
 - `make power` was not run on the 24d0a3b netlist or on this tree's RTL, so the T3 power rows are those of the release 1.2 netlist with the earlier T3 workload, whose window followed a 3,000-cycle warm-up. The power target now runs `t3` with its warm-up of 62,912 cycles before the window.
 - A formal task list that fails can hold `make formal-lane_gap` until its wall-clock guard: after two tasks failed on a copy with the old class rule, SymbiYosys waited on a solver process that had ended and started none of the other four tasks, so that run was stopped by hand. It still reports a failure, never a pass.
 - Starts that are not covered or are marked take the hash path instead of a congestion choice, so traffic that fills a lane's write buffer on one bank loses congestion choices on that lane. The effect on T2 and T5 traffic, which does not fill the buffer, was not measured apart from those tests passing.
-- Placed timing of the block misses setup in all three runs with the reset release timed (`make synth timing-quick`): by 67.0 ps at 23 endpoints on 706d229, by 158.9 ps at 487 endpoints on a9a922d and by 270.5 ps at 744 endpoints on the RTL at 24d0a3b. Every failing endpoint is a data path between units and none is on the reset: APB `penable` through `asl_csr` into the age counters of `asl_gap`, the tag stage of `asl_fbtx` into the to-leaf macros, the quantum register of `asl_age` into the drop-mark roll-over of `asl_flt`, and on the earlier RTL the lane's push into the flowlet RAM addresses. Which paths fail changes with the coarse placement of the units. The RTL changes at the unit boundaries that would close them have not been made (`doc/implementation.rst` section 1.3).
+- Placed timing of the block misses setup in all three runs with the reset release timed (`make synth timing-quick`): by 67.0 ps at 23 endpoints on 706d229, by 158.9 ps at 487 endpoints on a9a922d and by 270.5 ps at 744 endpoints on the RTL at 24d0a3b. Every failing endpoint is a data path between units and none is on the reset: APB `penable` through `asl_csr` into the age counters of `asl_gap`, the tag stage of `asl_fbtx` into the to-leaf macros, the quantum register of `asl_age` into the drop-mark roll-over of `asl_flt`, and on the earlier RTL the lane's push into the flowlet RAM addresses. Which paths fail changes with the coarse placement of the units. Of the RTL changes at the unit boundaries that would close them, the clear of `asl_gap` taken from a flop (proved equal on every output, `make formal-gap_equiv`) and the drop-mark roll-over decided a cycle ahead are made, the register stage in front of the to-leaf macros is not, and no block run has been made with them (`doc/implementation.rst` section 1.3).
