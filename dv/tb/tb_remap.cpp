@@ -474,12 +474,14 @@ bool test_remap_settle(Env& env) {
     if (env.model().write_dropped(t, 0)) last_drop = t + kLatency;
   bench.check(last_drop > 0, "the model drops no write, so the plan missed its case");
 
-  // roll-overs, by section 5.11 with GAP constant since the window closed
+  // roll-overs, by section 5.11 with GAP constant since the window closed:
+  // the test holds in the first cycle of quantum R + GAP + 1, the roll-over
+  // follows in the next cycle and takes that cycle's timestamp as R
   const int64_t now_q = quanta_at(env.cycle());
   int64_t rolled      = now_q - ((now_q - env.model().mark_rollover(0)) & 0xFFF);
-  while (first_cycle_of(rolled) > last_drop) rolled -= gap + 1;
-  const int64_t r1 = first_cycle_of(rolled + gap + 1);
-  const int64_t r2 = first_cycle_of(rolled + 2 * (gap + 1));
+  while (first_cycle_of(rolled) + 1 > last_drop) rolled -= gap + 1;
+  const int64_t r1 = first_cycle_of(rolled + gap + 1) + 1;
+  const int64_t r2 = first_cycle_of(rolled + 2 * (gap + 1)) + 1;
   const int64_t first_hash = r2 + 2;
   printf("remap_settle: last drop in cycle %lld, roll-overs in cycles %lld and %lld, settled from cycle %lld, "
          "first descriptor on the settled vectors %lld\n",
@@ -496,11 +498,11 @@ bool test_remap_settle(Env& env) {
   const uint32_t seen_r1 = env.model().mark_rollover(0);
   bench.run_until(r2 + 1);
   const uint32_t seen_r2 = env.model().mark_rollover(0);
-  bench.check(seen_r1 == static_cast<uint32_t>(quanta_at(r1) & 0xFFF) &&
-                  seen_r2 == static_cast<uint32_t>(quanta_at(r2) & 0xFFF),
+  bench.check(seen_r1 == static_cast<uint32_t>(quanta_at(r1 - 1) & 0xFFF) &&
+                  seen_r2 == static_cast<uint32_t>(quanta_at(r2 - 1) & 0xFFF),
               "model roll-over timestamps " + std::to_string(seen_r1) + " and " + std::to_string(seen_r2) +
-                  ", planned " + std::to_string(quanta_at(r1) & 0xFFF) + " and " +
-                  std::to_string(quanta_at(r2) & 0xFFF));
+                  ", planned " + std::to_string(quanta_at(r1 - 1) & 0xFFF) + " and " +
+                  std::to_string(quanta_at(r2 - 1) & 0xFFF));
   bench.settle();
 
   int before_remap = 0, after_hash = 0;
