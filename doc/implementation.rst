@@ -594,6 +594,7 @@ Unit                      Cells   Macros  Area um2  Routed nets  Unrouted  DRC  
 ``asl_ctb_tol_arrival``   9,083   0       1,156.4   9,145        0         0    0:47           3.3      ``make pnr-ctb_tol_arrival``
 ``asl_chg_bank``          5,785   4       11,635.5  7,668        0         0    0:28           8.3      ``make pnr-chg_bank``
 ``asl_chg_lane`` parent   21,833  2       56,901.2  24,760       0         0    1:37           14.0     ``make pnr-chg_lane pnr-eco-chg_lane``
+``asl_sel``               41,041  0       5,966.9   41,787       0         0    1:49           15.1     ``make pnr-sel``
 ========================  ======  ======  ========  ===========  ========  ===  =============  =======  ===========================
 
 Their timing and power figures are given in the table below (slack and TNS
@@ -620,6 +621,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_ctb_tol_arrival``   1055.1    0.0     53.8     1276.5    0.0     7.6      1511.1       53.8        1710.4       11.5        0.47   met
 ``asl_chg_bank``          59.0      0.0     76.5     250.7     0.0     16.3     none         none        none         none        4.22   met
 ``asl_chg_lane`` parent   179.8     0.0     37.4     684.6     0.0     3.9      1349.9       199.4       1604.5       63.3        4.24   met
+``asl_sel``               156.9     0.0     49.2     325.7     0.0     5.4      930.6        71.1        1390.8       23.9        11.54  met
 ========================  ========  ======  =======  ========  ======  =======  ===========  ==========  ===========  ==========  =====  =======
 
 ``asl_flt`` routed with no violation and met setup and every reset check,
@@ -645,16 +647,15 @@ figure and are not signed off for this tree (section 2.7).
 =======================  ========  =======  ===================  ===================================================================  ==========================================
 Unit                     WC setup  BC hold  Result               RTL of the run                                                       Make target
 =======================  ========  =======  ===================  ===================================================================  ==========================================
-``asl_sel``              85.2      0.1      met                  release 1.1 RTL (da11f8f)                                            ``make pnr-sel``
 ``asl_gap``              60.6      5.7      met                  release 1.2 RTL (7132328)                                            ``make pnr-gap``
 =======================  ========  =======  ===================  ===================================================================  ==========================================
 
 The rows differ in the port delays they were measured under:
 
 - ``asl_hash``, ``asl_fbrx``, ``asl_age``, ``asl_lane``, ``asl_csr``,
-  ``asl_flt``, ``asl_skew``, ``asl_dre`` and the ``asl_fbtx`` parent take
-  the unit port budgets of section 2.3, ``rst_n`` included, and so did the
-  earlier ``asl_sel`` and ``asl_gap`` runs, without ``rst_n``.
+  ``asl_flt``, ``asl_skew``, ``asl_dre``, ``asl_sel`` and the ``asl_fbtx``
+  parent take the unit port budgets of section 2.3, ``rst_n`` included, and
+  so did the earlier ``asl_gap`` run, without ``rst_n``.
 - the ``asl_chg_lane`` parent takes 800 ps input and 400 ps output delays
   (``ASL_PORT_DELAY_asl_chg_lane``).
 - the parts take the block's 800 ps port delays, referred to a register
@@ -790,13 +791,12 @@ pipeline to s14) and the select of the standing set in s9, between the
 member macros and the tiles, and the parent has not been laid out with
 them.
 
-The layouts of the last table of section 2.6 were not made again since the
-reset is timed. ``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and
-44,866 cells after their unit synthesis, past the 20,000 at which units are
-laid out in parts), and their detailed routings took 16.2 and 13.2 GB at six
-threads. Neither finishes
-beside another large run in the 24 GB of the build machine, and they were
-left for lack of time.
+``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and 44,866 cells
+after their unit synthesis, past the 20,000 at which units are laid out in
+parts). Their earlier detailed routings took 16.2 and 13.2 GB at six
+threads and finished only with no other large run beside them. ``asl_sel``
+was laid out again with the reset release timed at four threads, with test
+builds beside it, and its detailed routing peaked at 15.1 GB.
 
 ``asl_flt`` of the RTL of 24d0a3b (``make pnr-flt``, eight macros, 40%) routed with no
 violation in eight passes at two threads (13,042, 2,910, 2,438, 60, 8, 3,
