@@ -44,7 +44,7 @@ The specification is `doc/interface.rst`, the test plan `doc/testplan.rst`, the 
 
 ## Release
 
-This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries the repairs of the built design in `doc/design_review.rst` section 10, among them a registered reset stage for each unit, since the release of the reset is now timed in every run, and drop marks that hold the time of their run of drops. A flow whose install of a remap path is dropped now keeps its path when other members of its group fall or return (base and standing vectors of each lane). T3 misses its write target at steady state (0.2886 flowlet writes a packet against 0.25), `make timing-quick` misses setup on data paths between units and has not been run on this RTL, and `asl_flt` and the `asl_chg_lane` parent have no signed-off layout of this RTL. T5, the adaptive gap's traffic figure, meets both its targets (0.0147% out-of-order deliveries against 0.1%, max/mean 1.023 against 1.15). T2W, the weighted traffic figure, misses its target (1.213 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
+This tree is release 1.2: release 1.1 (release 1.0 with the weighted multi-speed groups) with the adaptive gap from measured path-delay skew. The VERSION register (0x078) reads 0x00010002 (major version 1, minor version 2). The tree also carries the repairs of the built design in `doc/design_review.rst` section 10, among them a registered reset stage for each unit, since the release of the reset is now timed in every run, drop marks whose runs of dropped hit writes hold the time of their first drop, and write-buffer slots that a hit's write takes once they are older than GAP. A flow whose install of a remap path is dropped keeps its path when other members of its group fall or return or a WEIGHT register is written (base vectors, base weights, standing and reserve vectors of each lane). T3 misses its write target at steady state (0.2886 flowlet writes a packet against 0.25), `make timing-quick` misses setup on data paths between units and has not been run on this RTL, and `asl_flt` and the `asl_chg_lane` parent have no signed-off layout of this RTL. T5, the adaptive gap's traffic figure, meets both its targets (0.0147% out-of-order deliveries against 0.1%, max/mean 1.023 against 1.15). T2W, the weighted traffic figure, misses its target (1.213 against 1.15), the adaptive gap takes 10.9% more cells against the plan's 3%, and the layout figures that miss, each with its best value, and the other open points are listed under known issues.
 
 ## Repository
 
@@ -85,7 +85,7 @@ It runs the targets marked CI below. Every target takes `BUILD=DIR` for its buil
 
 ## Measured results
 
-Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store with the run times of their drops, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, a registered reset stage for each unit, and the base and standing vectors of each lane with the walk of the remap path). "The 24d0a3b netlist" is the `make synth` netlist of the RTL at commit 24d0a3b (702,641 cells, 366,480 um2, 285 RAM macros), which differs from this tree's RTL only in `asl_lane`, `asl_chg_lane` and the flowlet store: it has no base or standing vectors, it has the drop marks without run times, a fallback that ignores the age, a sweeper that leaves marked rows, and a class rule that let a stored timestamp lag its flow by one quantum. No netlist of this tree's RTL has been made. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
+Each figure was measured by the make target in its row, on the design named in its row. "Release 1.2 netlist" is the `make synth` netlist of the release 1.2 RTL at commit b2a2a9c (664,552 cells, 285 RAM macros). The RTL of this tree differs from it in the skew window counter of `asl_age`, changed for the unit layout and proved equal on every output (`make formal-age_equiv`), and in the repairs of `doc/design_review.rst` section 10 (cover and drop marks of the flowlet store with runs of dropped hit writes and expired write-buffer slots, the sweeper's clear age, pick reads before the first clear, the interrupt clear of IRQ_STATUS bits 11 to 13, a registered reset stage for each unit, the base vectors, base weights, standing and reserve vectors of each lane with the walk of the remap path, and the registered clear of `asl_gap` and roll-over of the drop marks). "The 24d0a3b netlist" is the `make synth` netlist of the RTL at commit 24d0a3b (702,641 cells, 366,480 um2, 285 RAM macros), which differs from this tree's RTL only in `asl_lane`, `asl_chg_lane`, the flowlet store and the clear of `asl_gap`: it has no base vectors, base weights, standing or reserve vectors, it has the drop marks without run times or slot expiry, a fallback that ignores the age, a sweeper that leaves marked rows, a class rule that let a stored timestamp lag its flow by one quantum, and the clear of `asl_gap` from the APB write decode. No netlist of this tree's RTL has been made. "Release 1.1 netlist" is the `make synth` netlist of the release 1.1 RTL, without the adaptive gap (commit 4a08a51, 599,347 cells). "Release 1.0 netlist" is the `make synth` netlist of the release 1.0 RTL, without the weighted groups (562,539 cells). "Earlier netlist" is the `make synth` netlist of the RTL before two changes that are each proved equal to the RTL before them (563,787 cells): the member replicas of a lane in two banks (`make equiv-chg_lane`) and the `asl_csr` read select and window data taken from the held access (`make formal-csr_equiv`). Each top-level figure comes from one fixed seed.
 
 | Figure | Requirement | Measured | Measured on | Make target |
 | --- | --- | --- | --- | --- |
@@ -111,7 +111,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
 | Line and branch coverage of `rtl/` | 90% | 100% of 2,215 lines, 842 of 843 branches (99.9%), 7 exclusions with reasons; the branch left is the implicit else at line 213 of `asl_ctb_queue.v` | RTL | `make coverage` |
-| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 89 rows, 84 killed, 2 waived with reasons, 3 proved equivalent; the ten rows on the settled flag, the base and standing vectors, the standing set, the walk and the hit test (M90 to M99) killed; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; the eight rows on `asl_lane` and the flowlet store (M06, M08, M12, M13, M16, M18, M20 and M87) killed on this RTL; M32, M79, M75, M88 and M89 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, the delayed clear of IRQ_STATUS bits 11 to 13, and the two lines of the timestamp lag of `asl_lane`) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59` for the equivalent rows) | RTL | `make mutants` |
+| Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 100 rows, 95 killed, 2 waived with reasons, 3 proved equivalent; twelve rows drawn on the lines changed for the base weights, the reserve, slot expiry, runs of dropped hit writes, the registered mark roll-over and the registered clear of `asl_gap` (M100 to M111) killed, seven of them in the queue of `asl_gap`; the ten rows on the settled flag, the base and standing vectors, the standing set, the walk and the hit test (M90 to M99) killed, M95 left the table because the select of the standing set that it changed was rewritten, and M06 and M94 were given the text of their reformatted lines; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; the eight rows on `asl_lane` and the flowlet store (M06, M08, M12, M13, M16, M18, M20 and M87) killed on this RTL; M32, M79, M75, M88 and M89 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, the delayed clear of IRQ_STATUS bits 11 to 13, and the two lines of the timestamp lag of `asl_lane`) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59` for the equivalent rows) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
 | Flowlet store forwarding through the write buffer and the lane's write register, 16 entries | proved | proved by k-induction (unbounded) for GAP 1 to 2030 with no dropped write, the class of each view by the rule of section 5.3; GAP 2031 to 3072 not proved (see known issues), assumptions in `dv/formal/flt/flt.sby` | RTL | `make formal-flt` |
