@@ -570,8 +570,9 @@ the input delays of its port budget (section 2.3), on the RTL of this tree,
 apart from ``asl_flt``, which was laid out from the RTL of 24d0a3b (section
 1.3) and has no routed layout of this tree's RTL (section 2.7), and the
 ``asl_chg_lane`` parent, whose run of section 2.6 is of the RTL at 8f3d541,
-before the base and standing vectors of each lane. ``asl_lane`` was laid
-out at 84af4a5, whose lane is that of this tree.
+before the base and standing vectors of each lane. ``asl_lane`` and
+``asl_sel`` were laid out at 40ac859, whose lane and selector are those of
+this tree.
 ``syn/pnr_table.py`` printed each of them as current when it was made. Their size, routing
 and run figures are given in the table below.
 
@@ -581,7 +582,7 @@ Unit                      Cells   Macros  Area um2  Routed nets  Unrouted  DRC  
 ``asl_hash``              13,024  0       2,061.9   13,554       0         0    0:29           4.4      ``make pnr-hash``
 ``asl_fbrx``              925     0       110.9     1,047        0         0    0:11           1.2      ``make pnr-fbrx``
 ``asl_age``               2,456   0       317.4     2,519        0         0    0:10           1.4      ``make pnr-age``
-``asl_lane``              10,976  0       1,461.8   11,548       0         0    0:18           5.4      ``make pnr-lane``
+``asl_lane``              11,209  0       1,476.1   11,782       0         0    0:15           3.5      ``make pnr-lane``
 ``asl_csr``               25,710  0       3,106.0   26,124       0         0    0:55           7.8      ``make pnr-csr``
 ``asl_flt``               34,399  8       31,447.0  34,673       0         0    2:18           18.8     ``make pnr-flt``
 ``asl_fbtx_pick``         6,578   0       704.0     6,653        0         0    0:14           1.8      ``make pnr-fbtx_pick``
@@ -608,7 +609,7 @@ Unit                      WC setup  WC TNS  WC hold  BC setup  BC TNS  BC hold  
 ``asl_hash``              245.8     0.0     43.4     327.0     0.0     0.6      1361.6       66.9        1634.0       16.7        3.99   met
 ``asl_fbrx``              255.6     0.0     29.0     334.7     0.0     12.5     1733.6       58.0        1811.8       15.9        0.10   met
 ``asl_age``               39.9      0.0     50.0     303.7     0.0     6.0      1566.3       60.6        1735.8       21.1        0.53   met
-``asl_lane``              154.2     0.0     31.0     289.1     0.0     2.3      1563.9       64.6        1733.7       21.0        1.84   met
+``asl_lane``              138.8     0.0     31.0     282.6     0.0     6.2      1699.8       56.9        1794.7       14.0        1.83   met
 ``asl_csr``               84.2      0.0     42.8     262.4     0.0     4.0      1104.6       98.9        1470.5       28.6        3.77   met
 ``asl_flt``               91.6      0.0     -9.3     307.6     0.0     -36.9    1257.8       84.2        1561.8       19.8        11.48  not met
 ``asl_fbtx_pick``         227.0     0.0     88.3     1364.0    0.0     16.6     none         none        none         none        0.38   met
@@ -1125,7 +1126,7 @@ not been run.
 
 On the layouts of section 2.6, the smoke test (12,000 decisions) and the
 random test (66,255 cycles, 204,608 decisions) passed on the routed
-``asl_lane`` (of this tree's RTL, at 84af4a5), ``asl_csr``, ``asl_flt`` (of
+``asl_lane`` (of this tree's RTL, at 40ac859), ``asl_csr``, ``asl_flt`` (of
 the RTL at 24d0a3b) and ``asl_fbtx`` parent, the parent with its pick parts
 as RTL (``make gate-smoke-UNIT gate-random-UNIT``), and
 ``skew_random`` (155,187 cycles, 510,969 decisions) passed on the parent

@@ -145,11 +145,11 @@ Each figure was measured by the make target in its row, on the design named in i
 | Placed WNS and TNS, slow corner, coarse placement, reset false-pathed | timing met at 320 MHz | WNS 58.5 ps, TNS 0, no failing endpoint, 74,958 buffers from `repair_design` | release 1.2 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 53.7 ps, TNS 0, no failing endpoint | release 1.1 netlist | `make timing-quick` |
 | Placed WNS and TNS, slow corner, coarse placement | timing met at 320 MHz | WNS 80.8 ps, TNS 0, no failing endpoint | release 1.0 netlist | `make timing-quick` |
-| Layout runs routed, reset release timed | every net routed, no DRC violation | 16 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_dre`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank`, `asl_ctb_tol_arrival`, `asl_chg_bank` and the `asl_fbtx` and `asl_chg_lane` parents) | unit, part and parent layouts of this tree's RTL, that of `asl_flt` of the RTL at 24d0a3b and that of the `asl_chg_lane` parent of the RTL at 8f3d541 | `make pnr-UNIT` |
+| Layout runs routed, reset release timed | every net routed, no DRC violation | 17 runs, 0 unrouted nets, 0 DRC (`asl_hash`, `asl_fbrx`, `asl_age`, `asl_lane`, `asl_csr`, `asl_flt`, `asl_skew`, `asl_dre`, `asl_sel`, `asl_fbtx_pick`, `asl_ctb_decode`, `asl_ctb_arrival`, `asl_ctb_scrub_bank`, `asl_ctb_tol_arrival`, `asl_chg_bank` and the `asl_fbtx` and `asl_chg_lane` parents) | unit, part and parent layouts of this tree's RTL, that of `asl_flt` of the RTL at 24d0a3b and that of the `asl_chg_lane` parent of the RTL at 8f3d541 | `make pnr-UNIT` |
 | Layout worst setup slack, WC, reset release timed | no negative slack at 320 MHz | 39.9 ps (`asl_age`) | the same layouts | `make pnr-UNIT` |
 | Layout worst hold slack, BC, reset release timed | no negative slack | -36.9 ps (`asl_flt`, -9.3 ps at WC), missed (see known issues); 0.6 ps worst of the other runs (`asl_hash`); the `asl_chg_lane` parent met with 3.9 ps after its post-route repair (-1.1 ps before it, `make pnr-eco-chg_lane`), and no other run needed one | the same layouts | `make pnr-UNIT` |
-| Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 1,100.0 ps (`asl_dre`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
-| Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_sel` and `asl_gap` met, each with `rst_n` a false path and no recovery or removal figure, so none is signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
+| Layout recovery and removal slack, reset release timed | no negative slack | worst recovery 930.6 ps (`asl_sel`, WC), worst removal 8.2 ps (`asl_ctb_scrub_bank`, BC) | the same layouts | `make pnr-UNIT` |
+| Layouts not made again since the reset release is timed | every net routed, no negative slack | `asl_gap` met, with `rst_n` a false path and no recovery or removal figure, so it is not signed off for this tree; the `asl_ctb_tol` parent has no routed layout | earlier RTL, named in `doc/implementation.rst` section 2.6 | `make pnr-UNIT pnr-eco-UNIT` |
 | Reset from unknown state, block | control outputs low in reset and known in every cycle | met, 2,279 cycles, 64 decisions, with the three release cycles of the unit reset stages (2,278 with the two of the release 1.2 netlist) | 24d0a3b netlist | `make gate-xstart-top` |
 | Reset from unknown state, `asl_csr` | as above | met, 83 cycles | synthesis (19,538 cells) and routed (25,710 cells) netlists of `asl_csr` of this tree | `make gate-xstart-csr gate-xstart-csr-final` |
 | Block netlist top-level test | one top-level test passes | 0 mismatches over 10,488 rows, 20,910 decisions with their stamps (328 at an adaptive gap, 312 of them below GAP: 59 starts after an idle time above G + 1 within GAP + 1, 145 hits within G + 1, 8 collisions of another flow held by GAP + 1, 8 hits with ADAPT_EN clear after the same idle time, and 100 first packets of new flows; each of bits 0 to 11 of G decides a decision on every lane both at 1 and at 0), 3,253 pick responses (489 stamps, 30 skew reports), 11,553 arrivals (1,809 stamps, 14 skew reports), 89 register reads checked (SKEW_INFO among them), the release 1.1 cases of weights, ties and remaps kept, from unknown state through the three release cycles of the unit reset stages | 24d0a3b netlist | `make gate-block` |
@@ -180,7 +180,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - `asl_chg_bank` takes its maximum port delays from the routed `asl_chg_lane` parent of the release 1.1 RTL (`make part-budget-chg_bank pnr-chg_bank`, met) but keeps the block's minimum delays, because the release 1.0 parent left it 174.7 ps short of hold. The parent of this tree was laid out with this bank (`make pnr-chg_lane pnr-eco-chg_lane`, met), and the budget was not taken again from it (`doc/implementation.rst` sections 2.3 and 2.6).
 - `asl_fbtx_pick` takes its maximum port delays from the routed `asl_fbtx` parent of the release 1.0 RTL (`make part-budget-fbtx_pick pnr-fbtx_pick`, met with 227.0 ps of WC setup and 16.6 ps of BC hold slack) and keeps the block's minimum delays, because the parent of this tree (`make pnr-fbtx`, met) was laid out with that part and its delays were not taken again from it.
 - The other parts take the block's 800 ps port delays, because only `asl_chg_bank` and `asl_fbtx_pick` have a routed parent.
-- `asl_hash` and `asl_sel` keep only 0.6 ps and 0.1 ps of routed BC hold slack (`make pnr-hash pnr-sel`, `asl_sel` on the release 1.1 RTL), because the 50 ps clock uncertainty of the SDC also applies to hold (`doc/implementation.rst` section 2.5).
+- `asl_hash` and `asl_sel` keep only 0.6 ps and 0.1 ps of routed BC hold slack (`make pnr-hash`, and `make pnr-sel` on the release 1.1 RTL; its layout of this tree keeps 5.4 ps), because the 50 ps clock uncertainty of the SDC also applies to hold (`doc/implementation.rst` section 2.5).
 - `asl_sel` with its tie tables (`make pnr-sel`, 28,892 cells after synthesis) and `asl_gap` (`make pnr-gap`, 44,866 in its unit synthesis) are past the 20,000 cells at which units are laid out in parts and were laid out whole, so their detailed routings need 16.2 and 13.2 GB at six threads and finished only with no other large layout beside them (`doc/implementation.rst` section 2.7).
 - A planted fault in bit 0 of lane 1's adaptive gap G (a deliberate test fault on a copy of the release 1.2 netlist) has not been run to the block test's batch for the bits of G (`make gate-block`), because both runs were stopped for memory before row 9,341, where that batch starts (`doc/implementation.rst` section 3.2).
 - The block netlist has passed one top-level test in Icarus (`make gate-block`) and none of the tests of `make test`, because its Verilator build takes hours here.
@@ -205,7 +205,7 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
 - The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
 - The `asl_chg_lane` parent has no signed-off layout of this tree's RTL, which adds the base and standing vectors, the base weights and the reserve vector of each lane. Its layout in the tables is of the RTL at 8f3d541 (`make pnr-chg_lane pnr-eco-chg_lane`, met), and `make timing-quick` has not been run with the new select of the standing set, which lies on the path from the member macros to the tiles.
-- The layouts of `asl_sel` and `asl_gap` have not been made again since the release of the reset is timed, for the time and memory of their runs, so they have no recovery or removal figure and are not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
+- The layout of `asl_gap` has not been made again since the release of the reset is timed, so it has no recovery or removal figure and is not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
 - T3 misses its write target at steady state with 0.2886 flowlet writes a packet against 0.25 (`make test-top_t3_full`, listed in `dv/known_failures.txt`), of which 0.2393 are descriptor writes and 0.0493 sweeper clears of ended flows. With four flows a lane in turn at full rate, the packets of a flow are 12.5 ns apart, so about one packet in five of a continuing flow finds a new 64 ns quantum and rewrites its timestamp, as the class rule requires, and every ended flow's entry is cleared once before its timestamp wraps. A class rule that lets the stored timestamp lag by one quantum meets the target (0.189 on the same workload) but keeps paths almost two quanta past the gap, against the flowlet rule.
 - A flow whose install of a remap path is dropped still moves when every member of its group in the standing vector and in the reserve has fallen since the lane last settled and another member then comes up or falls, because its path is then taken from the live vector (section 5.11 of the specification). A closed reserve opens again only when none of its uplinks is up, so a group whose reserve members have all fallen can reach this while other groups' reserve members stand. This was found by reasoning and is not tested.
 - While a lane is unsettled, a member that comes back up takes no new hash path or tile choice of that lane while another member of its group still stands (or, once the reserve is in use, while a reserve member stands) until the lane settles, more than twice GAP after its last dropped write, and a flow whose path fell and came back is started afresh. A WEIGHT write changes no remap start of an unsettled lane until it settles. The effect on load balance was not measured: T2 and T5 traffic drops no write, and `make test-top_remap_flap_full` counts moves, not balance.
