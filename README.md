@@ -110,7 +110,7 @@ Each figure was measured by the make target in its row, on the design named in i
 | Incast at AGE_PERIOD written as 1 | reads back 2, SCRUB_OVR zero, decisions and counters as the reference model | met over at least 40 epochs | RTL | `make test-top_incast_age1_full` |
 | Incast with three saturated columns, three age periods spanning 1,048 cycles | SCRUB_OVR zero | met, 0, decisions and counters as the reference model | RTL | `make test-top_incast_scrub_edge_full` |
 | Commit busy time at line rate, two groups alternating in one member macro | at most N+8 cycles, N = 15 at 200 Gb/s a lane (section 6.2) | last busy read at C+23, first free cycle at most C+15, over 48 commits | RTL | `make test-top_commit_line_rate_full` |
-| Line and branch coverage of `rtl/` | 90% | 100% of 2,215 lines, 842 of 843 branches (99.9%), 7 exclusions with reasons; the branch left is the implicit else at line 213 of `asl_ctb_queue.v` | RTL | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 100% of 2,355 lines, 881 of 883 branches (99.8%), 7 exclusions with reasons; the two branches left are the implicit else at line 213 of `asl_ctb_queue.v` and at line 208 of `asl_gap_queue.v` | RTL | `make coverage` |
 | Mutant table (deliberate test faults) | 30 faults killed, at most 2 waived | 100 rows, 95 killed, 2 waived with reasons, 3 proved equivalent; twelve rows drawn on the lines changed for the base weights, the reserve, slot expiry, runs of dropped hit writes, the registered mark roll-over and the registered clear of `asl_gap` (M100 to M111) killed, seven of them in the queue of `asl_gap`; the ten rows on the settled flag, the base and standing vectors, the standing set, the walk and the hit test (M90 to M99) killed, M95 left the table because the select of the standing set that it changed was rewritten, and M06 and M94 were given the text of their reformatted lines; 24 rows drawn on the adaptive gap lines, 23 of them still in the table; the eight rows on `asl_lane` and the flowlet store (M06, M08, M12, M13, M16, M18, M20 and M87) killed on this RTL; M32, M79, M75, M88 and M89 left the table because their lines are gone (the feedback valid tie-off of the build without congestion, the reset of the decision stamp delay line, which holds data only, the delayed clear of IRQ_STATUS bits 11 to 13, and the two lines of the timestamp lag of `asl_lane`) (`make formal-mutant_m49 formal-mutant_m56 formal-mutant_m59` for the equivalent rows) | RTL | `make mutants` |
 | Weighted select at 16 paths (chosen member live, P(m) <= k < P(m) + w[m]) and remap modulo at 4 paths | proved | proved by k-induction (unbounded), 18 tasks | RTL | `make formal-chg_select` |
 | Remap modulo for every dividend and every total weight 1 to 960, weighted select chain for every total weight | every result as section 6.3 | 62,980,096 and 703,120 checked, no error | RTL | `make test-chg_mod test-chg_wsel` |
@@ -203,7 +203,8 @@ The layout, gate-level and power figures are broken down in `doc/implementation.
 - The sweeper's skip of an expired entry with a parity error is tested only on a lane without other traffic and with flips of bits other than valid and ts (`make test-top_sweep_parity_full`).
 - SCRUB_OVR and its interrupt bit are compared only with zero, while every three age periods span more than 1,040 cycles (section 8.4), because the specification bounds the scrub's cycles without fixing them. No top-level test makes a pass overrun, and most tests end before a fourth epoch advance.
 - CTB_DROP and TL_DROP meet the read rule of section 9.2 (data taken four cycles after the drop) with no cycle to spare (`make test-top_bound_drops_full`), so their path through `asl_csr` cannot take another register.
-- The one coverage branch left, the else of a loop bound in `asl_ctb_queue.v`, is not reached, because four lanes and a four-entry queue never get there, and it is not excluded.
+- The two coverage branches left, the else of a loop bound in `asl_ctb_queue.v` and the same else in `asl_gap_queue.v`, are not reached, because four lanes and a four-entry queue never get there, and they are not excluded.
+- `asl_gap_queue.v` repeats the logic of `asl_ctb_queue.v` with one more input, which empties the queue for the cycle after a registered clear, instead of both units sharing one queue module with that input.
 - The `asl_chg_lane` parent has no signed-off layout of this tree's RTL, which adds the base and standing vectors, the base weights and the reserve vector of each lane. Its layout in the tables is of the RTL at 8f3d541 (`make pnr-chg_lane pnr-eco-chg_lane`, met), and `make timing-quick` has not been run with the new select of the standing set, which lies on the path from the member macros to the tiles.
 - The layout of `asl_gap` has not been made again since the release of the reset is timed, so it has no recovery or removal figure and is not signed off for this tree (`doc/implementation.rst` sections 2.6 and 2.7).
 - T3 misses its write target at steady state with 0.2886 flowlet writes a packet against 0.25 (`make test-top_t3_full`, listed in `dv/known_failures.txt`), of which 0.2393 are descriptor writes and 0.0493 sweeper clears of ended flows. With four flows a lane in turn at full rate, the packets of a flow are 12.5 ns apart, so about one packet in five of a continuing flow finds a new 64 ns quantum and rewrites its timestamp, as the class rule requires, and every ended flow's entry is cleared once before its timestamp wraps. A class rule that lets the stored timestamp lag by one quantum meets the target (0.189 on the same workload) but keeps paths almost two quanta past the gap, against the flowlet rule.
