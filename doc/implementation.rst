@@ -788,9 +788,11 @@ machine.
 
 The ``asl_chg_lane`` parent of section 2.6 is of the RTL at 8f3d541. This
 tree adds the base and standing vectors of each lane (128 flops and their
-pipeline to s14) and the select of the standing set in s9, between the
-member macros and the tiles, and the parent has not been laid out with
-them.
+pipeline to s14), the reserve vector (65 flops), the base weights (two
+256-bit hold registers, at the s10 and s14 weight taps, loaded once at the
+end of each settled run) and the three-way select of the standing set in
+s9, between the member macros and the tiles, and the parent has not been
+laid out with them.
 
 ``asl_sel`` and ``asl_gap`` are laid out whole (28,892 and 44,866 cells
 after their unit synthesis, past the 20,000 at which units are laid out in
