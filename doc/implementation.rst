@@ -771,10 +771,13 @@ The layout of the block is not complete for this tree. The units, parts and
 parents below have no signed-off layout.
 
 ``asl_flt`` has no routed layout of this tree's RTL, which adds the run
-times of the drop marks (3,072 flops a lane in ``asl_flt_mark``) and the
-settled flag. Its layout of section 2.6 is of the RTL of 24d0a3b. The run of
-this RTL (``make pnr-flt`` at ed7c00c, whose ``asl_flt`` is that of this
-tree) reached detailed routing twice and was stopped there both times for
+times of the drop marks (3,072 flops a lane in ``asl_flt_mark``), the two
+run vectors (512 flops), the registered roll-over, the expiry flags of the
+16 write-buffer slots and the settled flag, and drops the slot compares of
+the sweeper. Its layout of section 2.6 is of the RTL of 24d0a3b. The runs
+of the RTL at ed7c00c (``make pnr-flt``), which had the run times and the
+settled flag but not the run vectors, expiry or registered roll-over,
+reached detailed routing twice and were stopped there both times for
 memory. At four threads the router grew from 5.7 to 17.2 GB within three
 minutes of its first pass, and the first attempt was killed by the kernel
 at 18.2 GB beside test builds. The second, alone, reached 22.4 GB in its
