@@ -124,7 +124,8 @@ status snapshot S      t+7      ``uplink_up & ~ADMIN_DOWN``
 base B, standing U     t+7      the lane's base and standing vectors
                                 (section 6.4)
 base weights wB        t+7      the lane's base weight vector (section 6.5)
-reserve R              t+8      the lane's reserve vector (section 6.4)
+reserve levels         t+8      the lane's closed reserve levels
+                                (section 6.4)
 weights w              t+7      WEIGHT registers (section 6.5)
 local metrics          t+9      estimator metric vector (section 8.3)
 remote metrics         t+9      from-leaf row read (section 8.4)
@@ -239,7 +240,8 @@ is visible to every younger descriptor of the lane, unless it is dropped
 =========  ===============================  =================================
 Class      Decision                         Write
 =========  ===============================  =================================
-hit        E.path, kind keep                ts = T, only when E.ts differs
+hit        E.path, kind keep                ts = T and valid = 1, only when
+                                            E.ts differs or E.valid is clear
 collision  hash path (section 6.3)          contended = 1, only when clear
 start      tile result, kind congestion,    {valid, tag, path, ts = T},
            when the congestion choice       contended = 0, inherited = 0
@@ -302,8 +304,9 @@ bank cycles that the lane does not use and clears the valid bit of every
 stale entry that has reached the clear age. For the GAP value of a cycle the
 clear age A is the larger of GAP and 2047, and the pass limit L is
 (4095 - A) / 2 rounded down, both in quanta. An entry older than A quanta is
-cleared, and such an entry is stale because A is at least GAP, also for the
-fallback of section 5.11, which keeps no entry older than A. Two visits of
+cleared, and such an entry is stale because A is at least GAP. The fallback
+of section 5.11 keeps an entry through its run whatever its age and valid
+bit, so a clear changes none of its decisions either. Two visits of
 one row are at most two passes apart, so while every pass ends within L
 quanta an entry that was not older than A at one visit is at most
 A + 2L <= 4095 quanta old at the next, and no entry wraps. The clear age
@@ -481,11 +484,21 @@ cycle t+3 unless one of these holds:
 * the descriptor of cycle t-13 has the same index and writes;
 * a slot holds the index at the start of cycle t+3.
 
-Expiry. A held slot is *expired* at the start of cycle c when no push
-filled or merged into it in cycle c-1 and (T(c-1) - ts) mod 4096 > GAP(c-1),
-where ts is the timestamp field of the entry that the slot held at the start
-of cycle c-1. An expired entry is older than any gap, so no lookup finds it
-fresh or held except through the run of section 5.11.
+Expiry. A held slot is *expired* at the start of cycle c when all of these
+hold:
+
+* no push filled or merged into it in cycle c-1;
+* (T(c-1) - ts) mod 4096 > GAP(c-1), where ts is the timestamp field of the
+  entry that the slot held at the start of cycle c-1;
+* no tracked descriptor of the lane in cycles c-16 to c-3 has the slot's
+  index.
+
+The descriptors of the last condition have looked up the index by cycle c
+and have not yet pushed their writes. One of them may have found the entry
+fresh at its own, earlier timestamp, and its write then still needs the
+entry, of which the slot holds the only copy. A slot is therefore never
+replaced under a descriptor that read it, and every lookup after the
+replacement reads the bank's older entry instead.
 
 Push. The write of the descriptor of cycle t is pushed in cycle c = t+16.
 The outcome depends only on the slots as they stand at the start of cycle c
@@ -609,19 +622,27 @@ changes the vectors from cycle c+1. An index is *marked* in cycle c when its
 bit is set in either vector as they stand in that cycle. A mark therefore
 stays for more than GAP quanta after the drop that set it.
 
-Runs. The lane also has two run vectors of 256 bits, current and previous,
-with the same bits as the marks. They roll over in the same cycles as the
-mark vectors and are cleared with them. A hit's write (section 5.4) dropped
-in cycle c also sets the bit of its index in the current run vector, after a
-roll-over in cycle c, and the writes of starts and collisions set no run
-bit. An index is *in a run* in cycle c when its bit is set in either run
-vector as they stand in that cycle. Each bit m also holds a run time M[m]. A
-hit's write dropped in cycle c whose index is not in a run in cycle c sets
-M[m] to T(c-16), the timestamp of the descriptor that made the write, from
-cycle c+1, and a later one leaves M[m] as it is. While a bit stays in a run,
-M[m] is therefore the timestamp of the first dropped hit write of that
-unbroken run. M[m] is not cleared, and a bit that is not in a run has no run
-time.
+Runs. Each flow has a run key k of 8 bits, the XOR of H0[7:0], H0[15:8],
+H0[23:16] and H0[30:24], so the key depends on the flow's index and tag.
+The run key of an entry is the one formed from its index and E.tag. The lane
+has two run vectors of 256 bits, current and previous, with one bit per key,
+and a run time D[k] for each key. The run vectors roll over in the same
+cycles as the mark vectors and are cleared with them. A hit's write (section
+5.4) dropped in cycle c sets the bit of its entry's key in the current run
+vector, after a roll-over in cycle c, and sets D[k] to T(c-16), the
+timestamp of the descriptor that made the write, both from cycle c+1. The
+writes of starts and collisions set no run bit and no run time. A key is *in
+a run* in cycle c when its bit is set in either run vector as they stand in
+that cycle, and D[k] is then the timestamp of the latest dropped hit write
+with that key. D[k] is not cleared, and a key that is not in a run has no
+run time.
+
+For the tracked descriptor of cycle t and its entry E, the run age r is the
+number of quanta from D[k] to the descriptor's timestamp T, where k is the
+run key of E, and the run bits and D[k] are taken as they stand in cycle
+t+5. A key leaves a run at the second roll-over after its last drop, so r is
+below 8192 quanta, and it is taken as a true difference without the wrap at
+4096 of section 5.3.
 
 Settled. The lane is settled in cycle c when no index of the lane is marked
 in any of cycles c-8 to c-1 and every tracked descriptor of the lane in
@@ -635,51 +656,47 @@ same base (section 6.4).
 
 Fallback. The tracked descriptor of cycle t whose class in section 5.3 is
 start, and that is not covered or whose index is marked in cycle t+3, takes
-the class below instead, against the same entry E, with a the age of E of
-section 5.3 and A the clear age of section 5.8 for the GAP value of cycle t.
-When the index is in a run in cycle t+3, let r = (T - M[m]) mod 4096, with
-M[m] as it stands in cycle t+3. The own limit is then min(r + G, A) and the
-other limit min(r + GAP, A). Otherwise they are G and GAP.
+the class below instead, against the same entry E, with r its run age:
 
-* *hit* when E.valid is set, a is at most the own limit, E.tag equals the
-  tag, E.path is a member of the group and V[E.path] is set;
-* *collision* when E.valid is set, a is at most the other limit and E.tag
-  differs from the tag;
+* *hit* when E.tag equals the tag, E.path is a member of the group, V[E.path]
+  is set, and the run key of E is in a run in cycle t+5 with r <= G;
+* *collision* when E.tag differs from the tag, and E is held or the run key
+  of E is in a run in cycle t+5 with r <= GAP;
 * *start* in every other case, with the hash path.
 
 The decision, the write and the counters then follow sections 5.4 and 7 for
-that class. Such a descriptor never requests a tile (section 8.1).
+that class. Such a descriptor never requests a tile (section 8.1). Neither
+run test looks at E.ts or E.valid, so an entry that the sweeper has cleared
+(section 5.8) is still kept through its run, and the hit's write then sets
+it valid again.
 
 The writes that can be dropped are therefore those of hits, collisions and
 fallback starts. A start or a collision whose write is dropped keeps its path
 through its mark alone: its next packet finds the same entry class and takes
 its hash path from the same base (section 6.4). A hit's write is dropped only
-when every slot is held and none is expired. The flow then found its entry
-within its gap when the first hit write of the run was dropped, so while the
-run lasts its entry is at most r + G quanta old at its next packet and the
-fallback keeps its path. A slot that its flow stops writing expires GAP
+when every slot is held and none is expired. Each packet of the flow that
+comes less than G after the one before then finds its key in a run with
+r <= G and keeps the path of its stored entry, however long its writes are
+dropped and however its gap changes, because r counts from the flow's own
+last packet. Another flow at its index finds the entry held through the same
+run and collides instead of replacing it. The key holds the tag, so the
+dropped writes of other flows at the same mark bit keep no idle entry, and
+starts and collisions set no run, so a burst of new flows whose writes are
+dropped keeps none either. A slot that its flow stops writing expires GAP
 quanta after its last write, and the next hit write of the lane then takes
-it, so the entry of a flow whose hit writes were dropped is stored again.
-Starts and collisions set no run, so a burst of new flows whose writes are
-dropped keeps no idle entry past its gap. An entry that shares a run and was
-idle for more than its gap when the run began is judged as before. An entry
-is never kept past the clear age, so the sweeper of section 5.8 clears the
-rows of a run like any other.
+it, so the entry of a flow whose hit writes were dropped is stored again
+once the buffer has room.
 
 These cases can still move a flow whose path stays up, or keep an idle one:
 
-* a flow whose install of a remap path is dropped moves when every member of
-  its group in U and in the reserve R (section 6.4) has gone down since the
-  lane last settled, so that its path is taken from the live vector, and
-  another member of the group then comes up or falls;
-* a hit's write is dropped for as long as every slot holds an entry that is
-  not expired, for example while 16 other flows keep writing entries whose
-  banks the lane reads in every cycle. A flow whose hit writes are dropped
-  for so long that its entry passes the clear age, or whose run passes 4096
-  quanta so that r wraps, or whose gap G falls during the run, is then
-  started afresh;
-* an idle entry that was fresh when a run of dropped hit writes at its bit
-  began is kept for the age of that run beyond its gap.
+* a flow whose install of a remap path is dropped moves when its path was
+  taken from the open reserve level while the lane held four closed levels
+  (section 6.4), and another member of its group then comes up;
+* an idle flow whose start takes the fallback is kept past its gap while
+  another flow with the same run key has a hit write dropped less than G
+  before it, because the run vectors hold one bit and one run time per key.
+  This needs two flows whose H0[30:0] fold to the same 8 bits, and the same
+  holds for the collision of another flow with such an idle entry.
 
 6 Groups and consistent hashing
 ===============================
@@ -753,10 +770,10 @@ not covered by the line-rate bound.
 The live vector of a descriptor is L = S & members, and wB[m] is the weight
 of uplink m in the descriptor's base weight vector (section 6.5). The
 descriptor also takes the base vector B, the standing vector U and the
-reserve R of its lane (section 6.4), with BM = B & members, UM = U & members
-and RM = R & S & members. Its standing set V is UM when UM is not empty, RM
-when UM is empty and RM is not, and L otherwise, so V never holds an uplink
-that is down. A flowlet path is kept only while it is in V (section 5.3). The
+reserve levels of its lane (section 6.4), with BM = B & members and UM = U &
+members. Its standing set V is UM when UM is not empty, and otherwise the
+members that are up in the first reserve level that holds one. V never holds
+an uplink that is down, and it is empty only when L is. A flowlet path is kept only while it is in V (section 5.3). The
 hash path is:
 
 * the slot member s = slots[H1[7:0]] with kind hash when U[s] is set;
@@ -803,31 +820,35 @@ same reason a flowlet entry is kept only while its path is in V, so an entry
 whose path went down and came back while the lane was unsettled does not take
 back a flow that has moved on and whose later write was dropped.
 
-Reserve. When every member of a group in U has gone down, its standing set
-is taken from the lane's reserve vector R of 64 bits and its open flag. R
-holds the uplinks that have come up since the lane settled until a
-descriptor first uses it, and from then on only loses uplinks. The
-descriptor of cycle t *uses* R when it is valid, its group is committed, UM
-is empty and RM, with R as it stands in cycle t+8, is not empty. R and the
-flag change from cycle c to cycle c+1 by the first row of the table below
-that applies.
+Reserve levels. When every member of a group in U has gone down, its
+standing set is taken from the lane's reserve levels. A lane holds up to
+four closed levels C1 to Cn of 64 bits, in the order in which they were
+closed. For a descriptor, the open level O = S & ~U & ~(C1 | ... | Cn) holds
+the uplinks that are up and lie neither in U nor in a closed level, so an
+uplink that comes up while the lane is unsettled stays in O until a level
+that holds it is closed. The descriptor of cycle t takes the closed levels
+as they stand in cycle t+8, with its own S and U. Its standing set V is the
+first of these that is not empty: UM, then Ci & S & members for i = 1 to n
+in order, then O & members. It *uses* O when it is valid, its group is
+committed and V is taken from O.
 
-===================================  =========================================
-Cycle c                              R and flag in cycle c+1
-===================================  =========================================
-the lane is settled                  S(c), open
-open, and the descriptor of cycle    R & S(c), closed
-c-8 uses R
-open                                 S(c), open
-closed, and R & S(c) is not empty    R & S(c), closed
-closed, and R & S(c) is empty        S(c), open
-===================================  =========================================
+In a cycle c in which the lane is settled, n becomes 0 from cycle c+1. In
+any other cycle the levels change in two steps. First every closed level
+takes Ci & S(c), and a level left empty is removed, the later ones moving
+down in order. Then, when the descriptor of cycle c-8 used O and fewer than
+four levels remain, O & S(c), with O as that descriptor took it, is added as
+the last level unless it is empty. The levels are empty after reset.
 
-R is zero and open after reset. A descriptor that uses R closes it in the
-same cycle, so R never gains an uplink while a flow may hold a path taken
-from it, and a closed R that has no uplink up left is used by no group and
-opens again. While UM is empty and RM is not, a remap path therefore stays
-while it stays up, as with U.
+A descriptor that uses O closes it in its own cycle, and a closed level only
+loses uplinks, so a remap path taken from a level stays while it stays up,
+as with U. A group moves to a later level or to O only when every member
+that it had up in the earlier ones has gone down, which moves only flows
+whose path went down. A level whose uplinks have all gone down is removed,
+so the levels hold only uplinks that are up, and a level held up by the
+members of other groups does not keep a group from closing O. When four
+levels are held and a descriptor uses O, no level is added, and O can then
+gain an uplink that comes up while flows hold paths taken from it (section
+5.11).
 
 In a settled cycle the hash path follows the live vector. A flow whose slot
 member is live keeps it whatever other member is lost. A flow whose slot

@@ -67,6 +67,11 @@ localparam ASL_FLT_CLEAR_MIN = 2047;
 localparam ASL_FLT_SETTLE_MARK = 8;
 localparam ASL_FLT_SETTLE_SPAN = 17;
 localparam ASL_FLT_SETTLE_W    = 5;
+// run ages count past the 4096 wrap, below 8192 quanta
+localparam ASL_FLT_RUN_AGE_W   = 13;
+
+// ---------------------------------------------------------------- reserve levels
+localparam ASL_CHG_LEVELS      = 4;
 
 // ---------------------------------------------------------------- member word
 // word {group, m} holds slots 32m to 32m+31 and the group's member mask
