@@ -13,8 +13,8 @@ module asl_flt (
     flt_dep_s8,
     flt_cover_s8,
     flt_mark_s8,
-    flt_mark_ts_s8,
     flt_run_s8,
+    flt_run_age_s8,
     flt_entry_s14,
     flt_match_s14,
     flt_entry_s15,
@@ -47,6 +47,7 @@ module asl_flt (
   localparam FIRST = 4;
   localparam LAST = 15;
   localparam FLIGHT = LAST - FIRST + 1;
+  localparam LOOK_RUN = 5;
   localparam DEP_LAST = 11;
   localparam OUT8 = 8;
   localparam AHEAD8 = 7;
@@ -61,6 +62,10 @@ module asl_flt (
   localparam MARKS = 1 << MARK_W;
   localparam [COVER_W-1:0] COVER_MAX = WB_DEPTH - 1;
 
+  // a lookup pins its slot from s4 to s16
+  localparam PIN_W = $clog2(FLIGHT + 2);
+  localparam [PIN_W-1:0] PIN_SPAN = FLIGHT + 1;
+
   input wire clk;
   input wire rst_n;
   input wire lane_flt_valid_s3;
@@ -71,8 +76,8 @@ module asl_flt (
   output wire flt_dep_s8;
   output wire flt_cover_s8;
   output wire flt_mark_s8;
-  output wire [ASL_TS_W-1:0] flt_mark_ts_s8;
   output wire flt_run_s8;
+  output wire [ASL_TS_W-1:0] flt_run_age_s8;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   output wire flt_match_s14;
   output wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -98,8 +103,8 @@ module asl_flt (
   reg [IDX_W-1:0] flt_idx_q[LAST:FIRST];
   reg [OUT8:FIRST] flt_dep_q;
   reg [OUT8:FIRST] flt_mark_q;
-  reg [OUT8:FIRST] flt_run_bit_q;
   reg flt_v_s16;
+  reg [ASL_ENT_DATA_W-1:0] flt_st_q[FIRST+1:LAST+1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,9 +296,39 @@ module asl_flt (
   wire flt_drop;
   wire [WB_DEPTH-1:0] flt_wb_v;
 
+  // Pin count of a filled slot from the youngest lookup of the pushed index
+  // between s4 and s15, which stays in flight for 16 - s more cycles.
+  wire [LAST:FIRST] flt_pin_hit = flt_bc_hit & flt_v_q;
+  wire [LAST:FIRST] flt_pin_first;
+  wire [FLIGHT*PIN_W-1:0] flt_pin_term;
+  reg [PIN_W-1:0] flt_push_pin;
+
+  asl_flt_first #(
+      .WIDTH(FLIGHT)
+  ) u_pin_first (
+      .request(flt_pin_hit),
+      .first  (flt_pin_first)
+  );
+
+  generate
+    for (b = FIRST; b <= LAST; b = b + 1) begin : g_pin
+      localparam [PIN_W-1:0] LEFT = LAST + 1 - b;
+      assign flt_pin_term[(b-FIRST)*PIN_W+:PIN_W] = {PIN_W{flt_pin_first[b]}} & LEFT;
+    end
+  endgenerate
+
+  always @(*) begin
+    flt_push_pin = {PIN_W{1'b0}};
+    for (k = 0; k < FLIGHT; k = k + 1) begin
+      flt_push_pin = flt_push_pin | flt_pin_term[k*PIN_W+:PIN_W];
+    end
+  end
+
   asl_flt_wbuf #(
-      .ROW_W(ROW_W),
-      .DEPTH(WB_DEPTH)
+      .ROW_W   (ROW_W),
+      .DEPTH   (WB_DEPTH),
+      .PIN_W   (PIN_W),
+      .PIN_SPAN(PIN_SPAN)
   ) u_wbuf (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -302,9 +337,11 @@ module asl_flt (
       .push_hit     (lane_wr_hit_s16),
       .push_idx     (flt_wr_idx_s16),
       .push_ent     (flt_wr_ent_s16),
+      .push_pin     (flt_push_pin),
       .push_drop    (flt_drop),
       .age_now_q    (age_now_q),
       .csr_gap      (csr_gap),
+      .look_v       (lane_flt_valid_s3),
       .look_idx     (lane_index_s3),
       .look_hit     (flt_wb_hit_s3),
       .look_ent     (flt_wb_ent_s3),
@@ -320,55 +357,41 @@ module asl_flt (
   );
 
   // ---------------------------------------------------------------- drop marks
-  // The mark and run bits of the lookup index are read beside the bank read
-  // and only registered here, so they never gate the s3 read.
+  // The mark bit of the lookup index is read beside the bank read and only
+  // registered here, so it never gates the s3 read. Runs are looked up at
+  // s5 by the run key of the entry state.
   wire [MARKS-1:0] flt_marked;
-  wire [MARKS-1:0] flt_running;
-  wire [MARK_W-1:0] flt_wr_mark_s16 = flt_wr_idx_s16[BANK_W+:MARK_W];
   wire flt_mark_s3 = flt_marked[flt_row_s3[MARK_W-1:0]];
-  wire flt_run_bit_s3 = flt_running[flt_row_s3[MARK_W-1:0]];
-  wire [MARK_W-1:0] flt_look_mark_s4 = flt_idx_q[FIRST][BANK_W+:MARK_W];
-  wire [ASL_TS_W-1:0] flt_run_s4;
-  reg [ASL_TS_W-1:0] flt_run_q[FIRST+1:OUT8];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flt_mark_q    <= {(OUT8 - FIRST + 1) {1'b0}};
-      flt_run_bit_q <= {(OUT8 - FIRST + 1) {1'b0}};
+      flt_mark_q <= {(OUT8 - FIRST + 1) {1'b0}};
     end else begin
-      flt_mark_q    <= {flt_mark_q[OUT8-1:FIRST], lane_flt_valid_s3 & flt_mark_s3};
-      flt_run_bit_q <= {flt_run_bit_q[OUT8-1:FIRST], lane_flt_valid_s3 & flt_run_bit_s3};
+      flt_mark_q <= {flt_mark_q[OUT8-1:FIRST], lane_flt_valid_s3 & flt_mark_s3};
     end
   end
 
   asl_flt_mark #(
+      .IDX_W (IDX_W),
       .MARK_W(MARK_W)
   ) u_mark (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (age_clr_en),
-      .age_now_q(age_now_q),
-      .csr_gap  (csr_gap),
-      .drop     (flt_drop),
-      .drop_hit (lane_wr_hit_s16),
-      .drop_row (flt_wr_mark_s16),
-      .drop_ts  (lane_wr_ts_s16),
-      .look_row (flt_look_mark_s4),
-      .look_run (flt_run_s4),
-      .marked   (flt_marked),
-      .running  (flt_running)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (age_clr_en),
+      .age_now_q  (age_now_q),
+      .csr_gap    (csr_gap),
+      .drop       (flt_drop),
+      .drop_hit   (lane_wr_hit_s16),
+      .drop_idx   (flt_wr_idx_s16),
+      .drop_tag   (flt_wr_data_s16[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W]),
+      .drop_ts    (lane_wr_ts_s16),
+      .look_v_s5  (flt_v_q[LOOK_RUN]),
+      .look_idx_s5(flt_idx_q[LOOK_RUN]),
+      .look_tag_s5(flt_st_q[LOOK_RUN][ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W]),
+      .marked     (flt_marked),
+      .run_s8     (flt_run_s8),
+      .run_age_s8 (flt_run_age_s8)
   );
-
-  // The run time is read a cycle after the run bit, from the registered
-  // index. Only a drop to a bit that is not in a run changes a run time, so
-  // the value is the one of the run bit's cycle whenever that bit is set,
-  // and the lane reads it only then.
-  always @(posedge clk) begin
-    if (flt_run_bit_q[FIRST]) flt_run_q[FIRST+1] <= flt_run_s4;
-    for (k = FIRST + 1; k < OUT8; k = k + 1) begin
-      if (flt_run_bit_q[k]) flt_run_q[k+1] <= flt_run_q[k];
-    end
-  end
 
   // ---------------------------------------------------------------- cover s7
   // Slots held in s7 plus the pushes still to come before s16. Both counts
@@ -487,7 +510,6 @@ module asl_flt (
 
   // Parity is checked here and formed again on every write, so the entry
   // state in flight carries the data bits only.
-  reg [ASL_ENT_DATA_W-1:0] flt_st_q[FIRST+1:LAST+1];
   reg [ASL_ENT_DATA_W-1:0] flt_fwd_s4;
 
   always @(*) begin
@@ -514,18 +536,16 @@ module asl_flt (
     end
   end
 
-  assign flt_entry_s7   = flt_st_q[AHEAD8];
-  assign flt_match_s7   = flt_match_s7_q;
-  assign flt_entry_s8   = flt_st_q[OUT8];
-  assign flt_dep_s8     = flt_dep_q[OUT8];
-  assign flt_cover_s8   = flt_cover_q;
-  assign flt_mark_s8    = flt_mark_q[OUT8];
-  assign flt_mark_ts_s8 = flt_run_q[OUT8];
-  assign flt_run_s8     = flt_run_bit_q[OUT8];
-  assign flt_entry_s14  = flt_st_q[AHEAD15];
-  assign flt_match_s14  = flt_match_s14_q;
-  assign flt_entry_s15  = flt_st_q[LAST];
-  assign flt_match_s15  = flt_match_s15_q;
+  assign flt_entry_s7  = flt_st_q[AHEAD8];
+  assign flt_match_s7  = flt_match_s7_q;
+  assign flt_entry_s8  = flt_st_q[OUT8];
+  assign flt_dep_s8    = flt_dep_q[OUT8];
+  assign flt_cover_s8  = flt_cover_q;
+  assign flt_mark_s8   = flt_mark_q[OUT8];
+  assign flt_entry_s14 = flt_st_q[AHEAD15];
+  assign flt_match_s14 = flt_match_s14_q;
+  assign flt_entry_s15 = flt_st_q[LAST];
+  assign flt_match_s15 = flt_match_s15_q;
 
   // ---------------------------------------------------------------- events
   // The bank write enables are registered as they are and counted after the

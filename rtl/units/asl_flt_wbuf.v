@@ -10,9 +10,11 @@ module asl_flt_wbuf (
     push_hit,
     push_idx,
     push_ent,
+    push_pin,
     push_drop,
     age_now_q,
     csr_gap,
+    look_v,
     look_idx,
     look_hit,
     look_ent,
@@ -31,6 +33,8 @@ module asl_flt_wbuf (
 
   parameter ROW_W = ASL_FLT_ROW_W;
   parameter DEPTH = 16;
+  parameter PIN_W = 4;
+  parameter [PIN_W-1:0] PIN_SPAN = 4'd13;
 
   localparam IDX_W = ROW_W + ASL_FLT_BANK_W;
   localparam DRAIN_W = ROW_W + ASL_ENT_W;
@@ -45,6 +49,7 @@ module asl_flt_wbuf (
   input wire push_hit;
   input wire [IDX_W-1:0] push_idx;
   input wire [ASL_ENT_W-1:0] push_ent;
+  input wire [PIN_W-1:0] push_pin;
   output wire push_drop;
 
   // slot expiry
@@ -52,6 +57,7 @@ module asl_flt_wbuf (
   input wire [ASL_TS_W-1:0] csr_gap;
 
   // lookup
+  input wire look_v;
   input wire [IDX_W-1:0] look_idx;
   output wire look_hit;
   output reg [ASL_ENT_W-1:0] look_ent;
@@ -97,11 +103,10 @@ module asl_flt_wbuf (
 
   // ---------------------------------------------------------------- expiry
   // A held slot expires when its entry was older than GAP in the cycle
-  // before and no push wrote it then.
+  // before, no push wrote it then and no lookup in flight pins it.
   reg  [   DEPTH-1:0] wb_expired_q;
   reg  [   DEPTH-1:0] wb_old;
   reg  [ASL_TS_W-1:0] wb_age;
-  wire [   DEPTH-1:0] wb_expired = wb_v_q & wb_expired_q;
 
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
@@ -109,6 +114,24 @@ module asl_flt_wbuf (
       wb_old[e] = wb_age > csr_gap;
     end
   end
+
+  // ---------------------------------------------------------------- pins
+  // A slot is pinned, and does not expire, while a lookup of its index is
+  // between s3 and its push at s16. The count holds the cycles left to the
+  // youngest such lookup. The lookup of this cycle pins its slot at once,
+  // and a fill takes the count of the pushed index from the stages in
+  // flight.
+  reg  [DEPTH*PIN_W-1:0] wb_pin_q;
+  reg  [      DEPTH-1:0] wb_pinned;
+  wire [      DEPTH-1:0] wb_look_pin = {DEPTH{look_v}} & wb_look_match;
+
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      wb_pinned[e] = |wb_pin_q[e*PIN_W+:PIN_W];
+    end
+  end
+
+  wire [DEPTH-1:0] wb_stale = wb_v_q & wb_expired_q & ~wb_pinned;
 
   // An entry updated by this cycle's push is held back from draining, so
   // the bank never receives the value that the push replaces. An entry in
@@ -156,14 +179,15 @@ module asl_flt_wbuf (
   wire [DEPTH-1:0] wb_skip_read_lo;
   wire [DEPTH-1:0] wb_skip_read_hi;
   wire [DEPTH-1:0] wb_alloc;
-  wire [DEPTH-1:0] wb_replace;
+  wire [DEPTH-1:0] wb_replace_low;
+  wire [DEPTH-1:0] wb_replace_next;
 
   asl_flt_first #(
       .WIDTH(DEPTH),
       .COUNT(10)
   ) u_first (
       .request({
-        wb_expired,
+        wb_stale,
         ~wb_v_q,
         wb_avoid_hi & ~wb_push_match,
         wb_avoid_lo & ~wb_push_match,
@@ -175,7 +199,7 @@ module asl_flt_wbuf (
         wb_free_lo
       }),
       .first({
-        wb_replace,
+        wb_replace_low,
         wb_alloc,
         wb_skip_read_hi,
         wb_skip_read_lo,
@@ -269,14 +293,35 @@ module asl_flt_wbuf (
 
   // ---------------------------------------------------------------- push
   // A new index takes the first free slot or, in a full buffer, the first
-  // expired one, which only a hit's write may take. Both choices come from
-  // flops, and the push and its class select last.
-  wire [DEPTH-1:0] wb_take = wb_full ? wb_replace : wb_alloc;
-  wire wb_take_en = push_v & ~wb_push_hit & (~wb_full | push_hit);
-  wire [DEPTH-1:0] wb_fill = {DEPTH{wb_take_en}} & wb_take;
+  // expired one, which only a hit's write may take. The lookup of this cycle
+  // pins at most one slot, so the expired slot after the lowest is also
+  // found from flops. Both choices are formed with the push, and the lookup
+  // chooses between them last.
+  asl_flt_first #(
+      .WIDTH(DEPTH)
+  ) u_next (
+      .request(wb_stale & ~wb_replace_low),
+      .first  (wb_replace_next)
+  );
+
+  wire wb_look_low = look_v & (|(wb_replace_low & wb_look_match));
+  wire wb_new = push_v & ~wb_push_hit;
+  wire wb_take_en = wb_new & (~wb_full | push_hit);
+  wire [DEPTH-1:0] wb_take_low = wb_full ? wb_replace_low : wb_alloc;
+  wire [DEPTH-1:0] wb_take_next = wb_full ? wb_replace_next : wb_alloc;
+  wire [DEPTH-1:0] wb_fill_low = {DEPTH{wb_take_en}} & wb_take_low;
+  wire [DEPTH-1:0] wb_fill_next = {DEPTH{wb_take_en}} & wb_take_next;
+  wire [DEPTH-1:0] wb_fill = wb_look_low ? wb_fill_next : wb_fill_low;
   wire [DEPTH-1:0] wb_written = ({DEPTH{push_v}} & wb_push_match) | wb_fill;
 
-  assign push_drop = push_v & ~wb_push_hit & wb_full & ~(push_hit & (|wb_expired));
+  wire wb_drop_low = wb_new & wb_full & ~(push_hit & (|wb_replace_low));
+  wire wb_drop_next = wb_new & wb_full & ~(push_hit & (|wb_replace_next));
+
+  assign push_drop = wb_look_low ? wb_drop_next : wb_drop_low;
+
+  // A lookup at the pushed index pins the filled slot for the full span.
+  wire wb_look_push = look_v & (look_idx == push_idx);
+  wire [PIN_W-1:0] wb_fill_pin = wb_look_push ? PIN_SPAN : push_pin;
 
   // ---------------------------------------------------------------- update
   // A replaced slot may drain in the same cycle. The drain takes the old
@@ -291,6 +336,18 @@ module asl_flt_wbuf (
     end else begin
       wb_v_q       <= (wb_v_q & ~wb_sel_lo & ~wb_sel_hi) | wb_fill;
       wb_expired_q <= wb_v_q & wb_old & ~wb_written;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_pin_q <= {(DEPTH * PIN_W) {1'b0}};
+    end else begin
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        if (wb_fill[e]) wb_pin_q[e*PIN_W+:PIN_W] <= wb_fill_pin;
+        else if (wb_look_pin[e]) wb_pin_q[e*PIN_W+:PIN_W] <= PIN_SPAN;
+        else if (wb_pinned[e]) wb_pin_q[e*PIN_W+:PIN_W] <= wb_pin_q[e*PIN_W+:PIN_W] - 1'b1;
+      end
     end
   end
 
