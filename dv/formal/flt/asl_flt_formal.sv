@@ -93,8 +93,8 @@ module asl_flt_formal (
   wire                      flt_dep_s8;
   wire                      flt_cover_s8;
   wire                      flt_mark_s8;
-  wire [      ASL_TS_W-1:0] flt_mark_ts_s8;
   wire                      flt_run_s8;
+  wire [      ASL_TS_W-1:0] flt_run_age_s8;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   wire                      flt_match_s14;
   wire [ASL_ENT_DATA_W-1:0] flt_entry_s15;
@@ -117,8 +117,8 @@ module asl_flt_formal (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
-      .flt_mark_ts_s8   (flt_mark_ts_s8),
       .flt_run_s8       (flt_run_s8),
+      .flt_run_age_s8   (flt_run_age_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
@@ -507,13 +507,23 @@ module asl_flt_formal (
   end
   assign ok_c = c_ok;
 
-  // group w, per slot: one slot per entry, holding the latest write
+  // group w, per slot: one slot per entry, holding the latest write, and
+  // the pin count of a held slot is the cycles left to the youngest lookup
+  // of its index in flight from s4 to s16 (17 - s)
+  localparam PIN_W = 4;
+
   generate
     for (gi = 0; gi < WB_DEPTH; gi = gi + 1) begin : g_wb
       reg ok;
+      reg [PIN_W-1:0] pin_want;
       integer f;
       always @(*) begin
         ok = 1'b1;
+        pin_want = {PIN_W{1'b0}};
+        for (f = 16; f >= 4; f = f - 1) begin
+          if (h_v[f] && h_idx[f] == wb_idx[gi]) pin_want = 17 - f;
+        end
+        if (wb_v[gi] && u_dut.u_wbuf.wb_pin_q[gi*PIN_W+:PIN_W] != pin_want) ok = 1'b0;
         for (f = gi + 1; f < WB_DEPTH; f = f + 1) begin
           if (wb_v[gi] && wb_v[f] && wb_idx[f] == wb_idx[gi]) ok = 1'b0;
         end

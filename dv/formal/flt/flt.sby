@@ -28,7 +28,10 @@
 #           t old entries stay stale, a stage and s16 registers and the
 #           match flags track the descriptors, whose T and G stay in
 #           range, c the s4 source, w one buffer slot per entry holding the
-#           latest write, d drains and buffer lookups return the reference,
+#           latest write, with the pin count of each held slot equal to
+#           17 - s for the youngest tracked lookup of its index at stage s
+#           (s4 to s16) and zero without one, d drains and buffer lookups
+#           return the reference,
 #           m bank words and buffered s4 data, s the entry state of every
 #           descriptor in flight (one task per entry), l the s4 entry, g
 #           bank read data, the sweep engines and the sweeper's registered
@@ -46,12 +49,15 @@
 #     an expired slot (no held slot is filled by a push). At 16 entries a
 #     full buffer holds every index (one slot per entry, group w), so a
 #     push always merges and neither can occur. Drop handling, WB_DROP
-#     accounting, slot expiry and the replacement by a hit's write
-#     (section 5.10) are therefore not exercised or proved here. The hit
-#     flag of the lane write (lane_wr_hit_s16) is free;
-#   - the drop marks, the runs, their run times, the cover flag and the
-#     mark and run flags of each lookup are not checked. They are free in
-#     the induction step, and the sweeper does not read them (section 5.8);
+#     accounting, the expiry flags and the replacement by a hit's write
+#     (section 5.10) are therefore not exercised or proved here. Only the
+#     pin counts behind the expiry rule are proved (group w), under fills
+#     of free slots, merges and lookups. The hit flag of the lane write
+#     (lane_wr_hit_s16) is free;
+#   - the drop marks, the run vectors and run times, the cover flag and the
+#     mark, run and run age outputs of each lookup are not checked. They
+#     are free in the induction step, and the sweeper does not read them
+#     (section 5.8);
 #   - the lane writes only for a tracked descriptor at s15, with timestamp
 #     equal to age_now_q;
 #   - age_now_q moves by 0 or 1 per cycle and csr_gap is constant, 1 to

@@ -5,8 +5,8 @@
 SBY ?= sby
 FLT_JOBS ?= $(JOBS)
 # The proof is unbounded: every task is a k-induction proof at depth 1.
-# With the per-descriptor gap and class check, the 25 tasks took 5 min 30 s
-# of wall-clock time at two jobs on a shared machine. The wall-clock guard
+# With the slot pin counts in group w, the 25 tasks took 9 min 40 s of
+# wall-clock time at two jobs on a shared machine. The wall-clock guard
 # stays at an hour for a loaded machine.
 FLT_TIMEOUT ?= 3600
 FLT_PROOF_DIR = $(BUILD)/formal_flt2
