@@ -43,7 +43,7 @@ module asl_lane_flt_pair (
     lane_wr_ts_s16,
     flt_mark_s8,
     flt_run_s8,
-    flt_mark_ts_s8,
+    flt_run_age_s8,
     flt_events
 );
 
@@ -89,7 +89,7 @@ module asl_lane_flt_pair (
   output logic [ASL_TS_W-1:0] lane_wr_ts_s16;
   output logic flt_mark_s8;
   output logic flt_run_s8;
-  output logic [ASL_TS_W-1:0] flt_mark_ts_s8;
+  output logic [ASL_TS_W-1:0] flt_run_age_s8;
   output logic [ASL_FEV_W-1:0] flt_events;
 
   // ---------------------------------------------------------------- lane to store
@@ -147,7 +147,7 @@ module asl_lane_flt_pair (
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
       .flt_run_s8       (flt_run_s8),
-      .flt_mark_ts_s8   (flt_mark_ts_s8),
+      .flt_run_age_s8   (flt_run_age_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),
@@ -189,7 +189,7 @@ module asl_lane_flt_pair (
       .flt_cover_s8     (flt_cover_s8),
       .flt_mark_s8      (flt_mark_s8),
       .flt_run_s8       (flt_run_s8),
-      .flt_mark_ts_s8   (flt_mark_ts_s8),
+      .flt_run_age_s8   (flt_run_age_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
       .flt_entry_s15    (flt_entry_s15),

@@ -23,6 +23,8 @@ static const int kBanks = 8;
 static const int kClearCycles = 2048;
 static const int kTsMod = 4096;
 static const int kClearMin = kModelClearMin;
+static const int kRunAgeMax = 4095;
+static const uint32_t kTagMask = 0x1FFFF;
 
 static const int kTsLsb = 0;
 static const int kPathLsb = 12;
@@ -43,16 +45,22 @@ inline bool is_valid(uint64_t ent) { return (ent >> kValidBit) & 1; }
 
 inline uint64_t swept(uint64_t ent) { return ent & kDataMask & ~(1ull << kValidBit); }
 
+inline uint32_t tag_of(uint64_t ent) { return static_cast<uint32_t>(ent >> kTagLsb) & kTagMask; }
+
 // sweeper clear age of a GAP value
 inline int clear_age(int gap) { return gap > kClearMin ? gap : kClearMin; }
 
 // ---------------------------------------------------------------- bench core
 // One lane into the store, checked against an in-order model: lookups at s3,
-// the entry out at s8, the match flags, and the views of s7, s14 and s15
-// that the lane forms with its own write register. The stand-in write is
-// decided at s15 and held in that register for s16. The model holds the
-// slots, the banks and the sweeper, so every entry, drop, bank write count
-// and late pass is exact.
+// the entry out at s8 with its mark, run flag and run age, the match flags,
+// and the views of s7, s14 and s15 that the lane forms with its own write
+// register. The stand-in write is decided at s15 and held in that register
+// for s16. The model holds the slots, the banks, the runs and the sweeper,
+// so every entry, drop, bank write count and late pass is exact.
+//
+// A lookup at s3 in cycle L stands for the descriptor of cycle L-3, whose
+// timestamp is the one of that cycle. Its run flag and age are those of the
+// key of the entry that s8 hands out, with the run state of cycle L+2.
 class FltBench {
  public:
   FltBench(uint32_t seed, int entries)
@@ -97,15 +105,13 @@ class FltBench {
   int sweeps() const { return sweeps_; }
   int uncovered() const { return uncovered_; }
   int marked_looks() const { return marked_looks_; }
-  // Lookups of a marked index that is in no run.
-  int mark_only_looks() const { return mark_only_looks_; }
   int mark_rolls() const { return marks_.rolls(); }
+  // Lookups in a run, of them with a run age above 0 and saturated.
+  int run_looks() const { return run_looks_; }
+  int run_aged() const { return run_aged_; }
+  int run_saturated() const { return run_saturated_; }
   const MarkModel& marks() const { return marks_; }
   const SweepModel& sweeper() const { return sweep_; }
-  // Run times checked at s8, and of them those where a later hit drop of
-  // the run had another timestamp.
-  int run_checks() const { return run_checks_; }
-  int run_kept_checks() const { return run_kept_checks_; }
   // Views that took the lane write, for s7, s14 and s15.
   int forwards(int view) const { return forwards_[view]; }
   // Write buffer: hit pushes that replaced an expired slot, pushes at a
@@ -118,6 +124,8 @@ class FltBench {
   int replace_lowest() const { return replace_lowest_; }
   int same_cycle_looks() const { return same_cycle_looks_; }
   int discard_looks() const { return discard_looks_; }
+  // Hit pushes that passed over a slot held back by a lookup in flight.
+  int held_back_skips() const { return held_back_skips_; }
   int64_t write_checks() const { return write_checks_; }
 
   void error(const char* what, uint32_t idx, uint64_t got, uint64_t want) {
@@ -142,6 +150,7 @@ class FltBench {
     uint32_t idx = 0;
     bool write = false;
     int hit = -1;  // forced hit flag of the write, -1 for a random one
+    int64_t tag = -1;  // forced tag of a write that is not a hit's
     int probe = -1;
     bool dep = false;
     bool must_sweep = false;
@@ -150,15 +159,19 @@ class FltBench {
     bool hit_write = false;
     bool cover = false;
     bool mark = false;
-    bool run = false;
-    int run_ts = 0;
-    bool run_kept = false;
+    int64_t ts_time = 0;  // bench time of the descriptor's timestamp
     // Slot or bank entry at the start of the lookup cycle, or that of the
     // youngest lookup of the index in the 12 cycles before, whose view the
     // store takes over, and the cycle from which pushes replace it.
     int64_t base = 0;
     uint64_t stored = 0;
     bool stored_swept = false;
+  };
+
+  // Run flag and age of a lookup at s8.
+  struct RunWant {
+    bool run = false;
+    int age = 0;
   };
 
   struct Pushed {
@@ -180,6 +193,7 @@ class FltBench {
   virtual int64_t clear_row() const = 0;
   virtual void on_events(uint8_t) {}
   virtual void on_broadcast(uint32_t, bool) {}
+  // The push's descriptor has the bench time push_ts_time_.
   virtual void on_push(const WbufModel::Push&, const WbufModel::Outcome&) {}
   virtual void on_s8(const Desc&) {}
   virtual void on_bank_read(uint32_t) {}
@@ -220,6 +234,17 @@ class FltBench {
     return p.cycle >= d.base ? p.entry : d.stored;
   }
 
+  // Key of the entry that s8 hands out, with the run state of t+5.
+  RunWant run_want(const Desc& d) const {
+    RunWant w;
+    const RunState& state = runs_[(cycle_ - 3) & 7];
+    uint32_t key = run_key(d.idx, tag_of(expect(d)));
+    w.run = state.in_run(key);
+    int64_t age = state.age(key, d.ts_time);
+    w.age = static_cast<int>(age < kRunAgeMax ? age : kRunAgeMax);
+    return w;
+  }
+
   // The flag is set when the stage holds the index of the s16 descriptor.
   void check_match(const char* what, const Desc& d, const Desc& d16, bool got) {
     if (!d.v) return;
@@ -242,6 +267,7 @@ class FltBench {
     int64_t row = clear_row();
     bool clr = row >= 0;
     int now_ts = static_cast<int>(now_ % kTsMod);
+    now_hist_[cycle_ & 7] = now_;
     dut_->age_now_q = static_cast<uint16_t>(now_ts);
     dut_->csr_gap = static_cast<uint16_t>(gap());
     dut_->age_clr_en = clr;
@@ -256,6 +282,8 @@ class FltBench {
     push.time = bc_time_;
     push.hit = bc_hit_;
     int push_ts = bc_ts_;
+    int64_t push_ts_time = bc_ts_time_;
+    push_ts_time_ = push_ts_time;
     dut_->lane_wr_v_s16 = push.v;
     dut_->lane_wr_hit_s16 = push.hit;
     dut_->lane_wr_entry_s16 = push.entry;
@@ -285,12 +313,14 @@ class FltBench {
       if (last_push_[d8.idx].cycle < d8.base && d8.stored_swept) ++sweeps_;
       if (dut_->flt_cover_s8 != d8.cover) error("flt_cover_s8", d8.idx, dut_->flt_cover_s8, d8.cover);
       if (dut_->flt_mark_s8 != d8.mark) error("flt_mark_s8", d8.idx, dut_->flt_mark_s8, d8.mark);
-      if (dut_->flt_run_s8 != d8.run) error("flt_run_s8", d8.idx, dut_->flt_run_s8, d8.run);
-      if (d8.run) {
-        ++run_checks_;
-        run_kept_checks_ += d8.run_kept;
-        if (dut_->flt_mark_ts_s8 != d8.run_ts) {
-          error("flt_mark_ts_s8", d8.idx, dut_->flt_mark_ts_s8, d8.run_ts);
+      RunWant rw = run_want(d8);
+      if (dut_->flt_run_s8 != rw.run) error("flt_run_s8", d8.idx, dut_->flt_run_s8, rw.run);
+      if (rw.run) {
+        ++run_looks_;
+        run_aged_ += rw.age > 0;
+        run_saturated_ += rw.age == kRunAgeMax;
+        if (dut_->flt_run_age_s8 != rw.age) {
+          error("flt_run_age_s8", d8.idx, dut_->flt_run_age_s8, rw.age);
         }
       }
       on_s8(d8);
@@ -344,11 +374,19 @@ class FltBench {
         data |= static_cast<uint64_t>(ts) << kTsLsb;
         data = write_fields(data, d15);
         d15.hit_write = write_hit(d15);
+        // A hit keeps its entry's tag and sets the valid bit.
+        int64_t tag = d15.hit_write ? tag_of(expect(d15)) : d15.tag;
+        if (tag >= 0) {
+          data &= ~(static_cast<uint64_t>(kTagMask) << kTagLsb);
+          data |= static_cast<uint64_t>(tag) << kTagLsb;
+        }
+        if (d15.hit_write) data |= 1ull << kValidBit;
         bc_v_ = true;
         bc_idx_ = d15.idx;
         bc_ent_ = data & kDataMask;
         bc_time_ = now_ - ((now_ts - ts) & (kTsMod - 1));
-        bc_ts_ = static_cast<int>(d15.seen % kTsMod);
+        bc_ts_ = static_cast<int>(d15.ts_time % kTsMod);
+        bc_ts_time_ = d15.ts_time;
         bc_hit_ = d15.hit_write;
       } else {
         // The lane loads its entry register for every s15 descriptor, so
@@ -368,6 +406,7 @@ class FltBench {
       d3 = next;
       d3.v = true;
       d3.seen = now_;
+      d3.ts_time = cycle_ >= 3 ? now_hist_[(cycle_ - 3) & 7] : 0;
       for (int back = 1; back <= 8; ++back) {
         const Desc& older = pipe_[(cycle_ - back) & 31];
         if (older.v && older.idx == d3.idx) d3.dep = true;
@@ -401,11 +440,7 @@ class FltBench {
       discard_looks_ += slot < 0 && discarded_.count(d3.idx) != 0;
       discarded_.erase(d3.idx);
       d3.mark = marks_.marked(d3.idx);
-      d3.run = marks_.in_run(d3.idx);
-      d3.run_ts = marks_.run_time(d3.idx);
-      d3.run_kept = marks_.last_drop(d3.idx) != d3.run_ts;
       marked_looks_ += d3.mark;
-      mark_only_looks_ += d3.mark && !d3.run;
       look_slot_ = slot;
     }
 
@@ -419,8 +454,8 @@ class FltBench {
     }
 
     // slots, sweeper, banks and marks for the next cycle
-    WbufModel::Outcome out = wbuf_.step(read_bank, push, clr, now_ts, gap());
     int64_t look_idx = d3.v ? static_cast<int64_t>(d3.idx) : -1;
+    WbufModel::Outcome out = wbuf_.step(read_bank, look_idx, push, clr, now_ts, gap());
     int sweeps = sweep_.step(clr, now_ts, gap(), read_bank, look_idx, push.v, push.idx, wbuf_, out,
                              bank_);
     for (int i = 0; i < out.drains; ++i) {
@@ -432,7 +467,11 @@ class FltBench {
         bank_.write(static_cast<uint32_t>((row % rows_) * kBanks + b), 0, now_, false);
       }
     }
-    marks_.step(now_ts, gap(), clr, out.drop, push.hit, push.idx, push_ts);
+    marks_.snapshot(runs_[cycle_ & 7]);
+    uint32_t push_tag = tag_of(push.entry);
+    marks_.step(now_ts, gap(), clr, out.drop, push.hit, push.idx, run_key(push.idx, push_tag),
+                push_ts_time, push_tag);
+    held_back_skips_ += out.skipped;
     if (out.replace) {
       ++replaces_;
       replace_lowest_ += out.replace_lowest;
@@ -474,9 +513,12 @@ class FltBench {
   int look_slot_ = -1;
   int uncovered_ = 0;
   int marked_looks_ = 0;
-  int mark_only_looks_ = 0;
-  int run_checks_ = 0;
-  int run_kept_checks_ = 0;
+  int run_looks_ = 0;
+  int run_aged_ = 0;
+  int run_saturated_ = 0;
+  int held_back_skips_ = 0;
+  RunState runs_[8];
+  int64_t now_hist_[8] = {};
   int replaces_ = 0;
   int replace_lowest_ = 0;
   int expired_drops_ = 0;
@@ -493,6 +535,8 @@ class FltBench {
   uint64_t bc_ent_ = 0;
   int64_t bc_time_ = 0;
   int bc_ts_ = 0;
+  int64_t bc_ts_time_ = 0;
+  int64_t push_ts_time_ = 0;
 
   int errors_ = 0;
   std::map<std::string, int> error_kinds_;

@@ -3,6 +3,8 @@
 // ============================================================================
 #pragma once
 
+#include <array>
+#include <bitset>
 #include <cstdint>
 #include <set>
 #include <vector>
@@ -16,11 +18,13 @@ inline int entry_ts(uint64_t ent) { return static_cast<int>(ent & (kModelTsMod -
 // ---------------------------------------------------------------- write buffer
 // Slots of one lane by the push, expiry, drain and clear rules of the write
 // buffer. Each slot keeps its entry, so that expiry and a discarded entry
-// can be followed.
+// can be followed. A slot past GAP is held back from expiry while a lookup
+// of cycles c-13 to c (the descriptors of c-16 to c-3) had its index.
 class WbufModel {
  public:
   static const int kDepth = 16;
   static const int kBanks = 8;
+  static const int kInFlight = 14;
 
   struct Push {
     bool v = false;
@@ -44,8 +48,11 @@ class WbufModel {
     int slot = -1;
     uint32_t discard_idx = 0;
     uint64_t discard_entry = 0;
-    bool full = false;          // every slot held at the start of the cycle
-    int expired = 0;            // slots expired at the start of the cycle
+    bool full = false;            // every slot held at the start of the cycle
+    int expired = 0;              // slots expired at the start of the cycle
+    int held_back = 0;            // past GAP, but held by a lookup in flight
+    int first_held_back = -1;     // lowest such slot
+    bool skipped = false;         // a hit push passed over a held-back slot
     bool replace_lowest = false;  // the replaced slot was the lowest eligible of its half
     int drains = 0;
     Drain drained[2];
@@ -76,13 +83,18 @@ class WbufModel {
 
   uint64_t entry(int s) const { return entry_[s]; }
   int64_t time(int s) const { return time_[s]; }
-  bool expired(int s) const { return held_[s] && expired_[s]; }
+  uint32_t index(int s) const { return idx_[s]; }
+  bool held(int s) const { return held_[s]; }
+  // Past GAP for the next cycle, before the in-flight test.
+  bool aged(int s) const { return held_[s] && aged_[s]; }
 
-  // One cycle. read_bank is the bank that the lane reads, -1 for none; now
-  // and gap are the timestamp and GAP of the cycle, for the expiry of the
-  // next one.
-  Outcome step(int read_bank, const Push& push, bool clear, int now, int gap) {
+  // One cycle. read_bank is the bank that the lane reads and look the
+  // index of its tracked lookup, -1 for none; now and gap are the
+  // timestamp and GAP of the cycle, for the expiry of the next one.
+  Outcome step(int read_bank, int64_t look, const Push& push, bool clear, int now, int gap) {
     Outcome out;
+    looks_[cycle_ % kInFlight] = look;
+    ++cycle_;
     for (int s = 0; s < kDepth; ++s) {
       start_held_[s] = held_[s];
       start_idx_[s] = idx_[s];
@@ -90,14 +102,19 @@ class WbufModel {
     if (clear) {
       for (int s = 0; s < kDepth; ++s) {
         held_[s] = false;
-        expired_[s] = false;
+        aged_[s] = false;
       }
       return out;
     }
     bool start[kDepth];
+    bool expired[kDepth];
     for (int s = 0; s < kDepth; ++s) {
       start[s] = held_[s];
-      out.expired += held_[s] && expired_[s];
+      bool back = held_[s] && aged_[s] && in_flight(idx_[s]);
+      expired[s] = held_[s] && aged_[s] && !back;
+      out.expired += expired[s];
+      out.held_back += back;
+      if (back && out.first_held_back < 0) out.first_held_back = s;
     }
     out.full = count() == kDepth;
 
@@ -117,13 +134,14 @@ class WbufModel {
           out.fill = true;
         } else if (push.hit) {
           for (int s = kDepth - 1; s >= 0; --s) {
-            if (start[s] && expired_[s]) taken = s;
+            if (expired[s]) taken = s;
           }
           if (taken >= 0) {
             out.replace = true;
             out.discard_idx = idx_[taken];
             out.discard_entry = entry_[taken];
           }
+          out.skipped = out.first_held_back >= 0 && (taken < 0 || out.first_held_back < taken);
         }
         if (taken < 0) out.drop = true;
       }
@@ -164,35 +182,64 @@ class WbufModel {
     }
     for (int s = 0; s < kDepth; ++s) {
       int age = (now - entry_ts(entry_[s])) & (kModelTsMod - 1);
-      expired_[s] = held_[s] && s != taken && age > gap;
+      aged_[s] = held_[s] && s != taken && age > gap;
     }
     return out;
   }
 
  private:
+  // A lookup of this cycle or of the 13 before had the index.
+  bool in_flight(uint32_t idx) const {
+    for (int i = 0; i < kInFlight; ++i) {
+      if (looks_[i] == static_cast<int64_t>(idx)) return true;
+    }
+    return false;
+  }
+
   bool held_[kDepth] = {};
-  bool expired_[kDepth] = {};
+  bool aged_[kDepth] = {};
   bool start_held_[kDepth] = {};
   uint32_t start_idx_[kDepth] = {};
   uint32_t idx_[kDepth] = {};
   uint64_t entry_[kDepth] = {};
   int64_t time_[kDepth] = {};
+  int64_t looks_[kInFlight] = {-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1};
+  int64_t cycle_ = 0;
+};
+
+// ---------------------------------------------------------------- run keys
+// H0[7:0] ^ H0[15:8] ^ H0[23:16] ^ {1'b0, H0[30:24]} with the index in
+// H0[13:0] and the tag in H0[30:14].
+static const int kRunKeys = 256;
+
+inline uint32_t run_key(uint32_t idx, uint32_t tag) {
+  uint32_t h = (idx & 0x3FFFu) | ((tag & 0x1FFFFu) << 14);
+  return (h ^ (h >> 8) ^ (h >> 16) ^ ((h >> 24) & 0x7Fu)) & 0xFFu;
+}
+
+// Run bits and run times of one cycle, as a lookup takes them, and the
+// flow (index and tag) of the latest dropped hit write of each key.
+struct RunState {
+  std::bitset<kRunKeys> run;
+  std::array<int64_t, kRunKeys> time{};
+  std::array<int64_t, kRunKeys> writer{};
+
+  bool in_run(uint32_t key) const { return run[key]; }
+  // run age of a descriptor timestamp, a true difference in quanta
+  int64_t age(uint32_t key, int64_t when) const { return when - time[key]; }
 };
 
 // ---------------------------------------------------------------- marks and runs
-// Current and previous mark and run vectors with their common roll-over, and
-// the run time of each bit. Every drop marks its bit, and only a hit's drop
-// puts it in a run.
+// Current and previous mark vectors over index bits, run vectors over run
+// keys, their common roll-over, and the run time of each key. Every drop
+// marks its index, and only a hit's drop puts its entry's key in a run.
+// Run times are bench times, so that the run age is a true difference.
 class MarkModel {
  public:
   explicit MarkModel(int mark_w) : mask_((1u << mark_w) - 1) {
     current_.assign(mask_ + 1, false);
     previous_.assign(mask_ + 1, false);
-    run_current_.assign(mask_ + 1, false);
-    run_previous_.assign(mask_ + 1, false);
-    run_.assign(mask_ + 1, 0);
-    last_drop_.assign(mask_ + 1, 0);
-    prior_run_.assign(mask_ + 1, -1);
+    writer_.fill(-1);
   }
 
   static uint32_t mark_of(uint32_t idx, uint32_t mask) { return (idx / WbufModel::kBanks) & mask; }
@@ -202,44 +249,40 @@ class MarkModel {
     return current_[m] || previous_[m];
   }
 
-  bool in_run(uint32_t idx) const {
-    uint32_t m = mark_of(idx, mask_);
-    return run_current_[m] || run_previous_[m];
+  bool in_run(uint32_t key) const { return run_current_[key] || run_previous_[key]; }
+  int64_t run_time(uint32_t key) const { return time_[key]; }
+
+  // Run bits and times as they stand in this cycle.
+  void snapshot(RunState& state) const {
+    state.run = run_current_ | run_previous_;
+    state.time = time_;
+    state.writer = writer_;
   }
 
-  // Run time of the bit, the timestamp of the first hit drop of its run.
-  int run_time(uint32_t idx) const { return run_[mark_of(idx, mask_)]; }
-  // Timestamp of the newest hit drop of the bit.
-  int last_drop(uint32_t idx) const { return last_drop_[mark_of(idx, mask_)]; }
-  // Run time of the run before the current one, -1 when there was none.
-  int prior_run(uint32_t idx) const { return prior_run_[mark_of(idx, mask_)]; }
-
   // State for the next cycle from timestamp, GAP, clear and drop of this
-  // one. drop_ts is the timestamp of the descriptor whose write is dropped.
-  void step(int now, int gap, bool clear, bool drop, bool hit, uint32_t drop_idx, int drop_ts) {
+  // one. The dropped write has its index, the key of its entry and the
+  // bench time of its descriptor's timestamp.
+  void step(int now, int gap, bool clear, bool drop, bool hit, uint32_t drop_idx, uint32_t drop_key,
+            int64_t drop_time, uint32_t drop_tag) {
     if (clear) {
       current_.assign(mask_ + 1, false);
       previous_.assign(mask_ + 1, false);
-      run_current_.assign(mask_ + 1, false);
-      run_previous_.assign(mask_ + 1, false);
+      run_current_.reset();
+      run_previous_.reset();
       roll_ts_ = now;
       roll_next_ = false;
       last_now_ = now;
       return;
     }
 
-    // The run time is judged against the vectors before the roll-over. The
-    // roll-over of this cycle was decided in the previous one, from its
-    // timestamp and GAP against the roll time that this cycle holds.
-    uint32_t m = mark_of(drop_idx, mask_);
-    bool was_run = drop && hit && in_run(drop_idx);
-    bool previous_only = was_run && !run_current_[m];
+    // The roll-over of this cycle was decided in the previous one, from
+    // its timestamp and GAP against the roll time that this cycle holds.
+    bool was_run = drop && hit && in_run(drop_key);
     if (roll_next_) {
-      run_keeps_rolled_ += previous_only;
       previous_ = current_;
       run_previous_ = run_current_;
       current_.assign(mask_ + 1, false);
-      run_current_.assign(mask_ + 1, false);
+      run_current_.reset();
       roll_ts_ = last_now_;
       ++rolls_;
     }
@@ -247,63 +290,50 @@ class MarkModel {
     last_now_ = now;
     if (!drop) return;
 
-    current_[m] = true;
+    current_[mark_of(drop_idx, mask_)] = true;
     if (!hit) {
       ++start_drops_;
-      start_drops_outside_ += !in_run(drop_idx);
       return;
     }
     ++hit_drops_;
-    run_current_[m] = true;
-    last_drop_[m] = drop_ts;
+    int64_t writer = static_cast<int64_t>(drop_idx) << 17 | (drop_tag & 0x1FFFFu);
     if (was_run) {
       ++run_keeps_;
-      return;
+      run_shared_ += writer_[drop_key] != writer;
+    } else {
+      ++run_starts_;
     }
-    if (seen_.count(m)) {
-      prior_run_[m] = run_[m];
-      ++run_restarts_;
-    }
-    seen_.insert(m);
-    run_[m] = drop_ts;
-    ++run_starts_;
+    run_current_[drop_key] = true;
+    time_[drop_key] = drop_time;
+    writer_[drop_key] = writer;
   }
 
   int rolls() const { return rolls_; }
-  // Hit drops that started a run, restarted a bit after an earlier run
-  // rolled out, and kept the run time of a bit in a run.
+  // Hit drops that put a key in a run, that kept a key in a run, and of
+  // those the ones of another flow than the key's last dropped writer.
   int run_starts() const { return run_starts_; }
-  int run_restarts() const { return run_restarts_; }
   int run_keeps() const { return run_keeps_; }
-  // Hit drops that kept the run time of a bit in the previous run vector
-  // only, in the cycle where that vector rolls out.
-  int run_keeps_rolled() const { return run_keeps_rolled_; }
+  int run_shared() const { return run_shared_; }
   int hit_drops() const { return hit_drops_; }
-  // Drops of other writes, and of them those on a bit that is in no run.
   int start_drops() const { return start_drops_; }
-  int start_drops_outside() const { return start_drops_outside_; }
 
  private:
   uint32_t mask_;
   std::vector<bool> current_;
   std::vector<bool> previous_;
-  std::vector<bool> run_current_;
-  std::vector<bool> run_previous_;
-  std::vector<int> run_;
-  std::vector<int> last_drop_;
-  std::vector<int> prior_run_;
-  std::set<uint32_t> seen_;
+  std::bitset<kRunKeys> run_current_;
+  std::bitset<kRunKeys> run_previous_;
+  std::array<int64_t, kRunKeys> time_{};
+  std::array<int64_t, kRunKeys> writer_{};
   int roll_ts_ = 0;
   bool roll_next_ = false;
   int last_now_ = 0;
   int rolls_ = 0;
   int run_starts_ = 0;
-  int run_restarts_ = 0;
   int run_keeps_ = 0;
-  int run_keeps_rolled_ = 0;
+  int run_shared_ = 0;
   int hit_drops_ = 0;
   int start_drops_ = 0;
-  int start_drops_outside_ = 0;
 };
 
 // ---------------------------------------------------------------- banks

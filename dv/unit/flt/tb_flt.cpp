@@ -42,22 +42,27 @@ struct Forced {
   int write = -1;
   int hit = -1;
   int probe = -1;
+  int64_t tag = -1;
 };
 
-static Forced forced(uint32_t idx, int write = -1, int hit = -1, int probe = -1) {
+static Forced forced(uint32_t idx, int write = -1, int hit = -1, int probe = -1,
+                     int64_t tag = -1) {
   Forced f;
   f.idx = idx;
   f.write = write;
   f.hit = hit;
   f.probe = probe;
+  f.tag = tag;
   return f;
 }
 
 // What a directed probe saw: the model's push outcome and the design's
-// WB_DROP for a push, the entry, mark, run and run time at s8 for a lookup.
+// WB_DROP for a push, the entry, mark, run flag and run age at s8 for a
+// lookup.
 struct Probe {
   bool pushed = false;
   uint64_t push_entry = 0;
+  int64_t push_ts_time = 0;
   WbufModel::Outcome out;
   bool got_drop = false;
   bool looked = false;
@@ -65,11 +70,11 @@ struct Probe {
   uint64_t want = 0;
   bool mark = false;
   bool run = false;
-  int run_ts = 0;
+  int run_age = 0;
   bool want_mark = false;
   bool want_run = false;
-  int want_run_ts = 0;
-  int seen_ts = 0;
+  int want_run_age = 0;
+  int64_t ts_time = 0;
 };
 
 // ---------------------------------------------------------------- testbench
@@ -190,6 +195,41 @@ class Bench : public FltBench {
 
   const Probe& probe(int n) { return probes_[n]; }
 
+  // Sixteen start writes of new rows of bank 0 fill the buffer while every
+  // lookup reads bank 0, so that the hit write of idx, pushed next, finds
+  // every slot held and none expired and is dropped. The buffer then
+  // drains. idx is in bank 0 and neither buffered nor in flight.
+  void drop_hit(uint32_t idx, int probe) {
+    std::vector<Forced> plan;
+    for (int k = 0; k < 16; ++k) plan.push_back(forced(filler(), 1, 0));
+    plan.push_back(forced(idx, 1, 1, probe));
+    while (plan.size() < 32) plan.push_back(forced(filler(), 0, 0));
+    script(plan);
+    forced_.assign(40, forced(kSlotIdle));
+    run(40);
+  }
+
+  // Idle until the mark and run vectors roll over.
+  void wait_roll() {
+    int rolls = marks_.rolls();
+    while (marks_.rolls() == rolls) {
+      forced_.assign(1, forced(kSlotIdle));
+      tick();
+    }
+  }
+
+  // Lookups of idx without a write, one a cycle, the first at the cycle
+  // whose descriptor has the timestamp `when`. Time moves one quantum a
+  // cycle.
+  void look_at(uint32_t idx, int64_t when, const std::vector<int>& probes) {
+    idle_until(when + 2);
+    std::vector<Forced> plan;
+    for (int p : probes) plan.push_back(forced(idx, 0, 0, p));
+    script(plan);
+    forced_.assign(12, forced(kSlotIdle));
+    run(12);
+  }
+
   int gap() const override { return mode_.gap; }
 
   // ---------------------------------------------------------------- results
@@ -240,6 +280,13 @@ class Bench : public FltBench {
 
   int wb_used() const {
     return __builtin_popcount(dut_->rootp->asl_flt__DOT__u_wbuf__DOT__wb_v_q);
+  }
+
+  // Rows 1970 to 2047 of bank 0 in turn, for the writes and reads that
+  // hold the buffer full.
+  uint32_t filler() {
+    uint32_t row = 1970 + filler_row_++ % 78;
+    return row * kBanks;
   }
 
   uint32_t pick_index() {
@@ -297,6 +344,7 @@ class Bench : public FltBench {
     Probe& p = probes_[it->second];
     p.pushed = true;
     p.push_entry = push.entry;
+    p.push_ts_time = push_ts_time_;
     p.out = out;
     pending_probe_ = it->second;
     push_probe_.erase(it);
@@ -310,11 +358,12 @@ class Bench : public FltBench {
     p.want = expect(d);
     p.mark = dut_->flt_mark_s8;
     p.run = dut_->flt_run_s8;
-    p.run_ts = dut_->flt_mark_ts_s8;
+    p.run_age = dut_->flt_run_age_s8;
+    RunWant rw = run_want(d);
     p.want_mark = d.mark;
-    p.want_run = d.run;
-    p.want_run_ts = d.run_ts;
-    p.seen_ts = static_cast<int>(d.seen % kTsMod);
+    p.want_run = rw.run;
+    p.want_run_age = rw.age;
+    p.ts_time = d.ts_time;
   }
 
   uint64_t write_fields(uint64_t data, const Desc&) override {
@@ -353,6 +402,7 @@ class Bench : public FltBench {
     d.write = slot.write >= 0 ? slot.write != 0 : draw;
     d.hit = slot.hit;
     d.probe = slot.probe;
+    d.tag = slot.tag;
     if (slot.probe >= 0 && d.write) push_probe_[idx] = slot.probe;
 
     // must read swept: valid, past the wrap, and not looked up once stale
@@ -408,6 +458,7 @@ class Bench : public FltBench {
   int64_t hammer_first_ = -1;
   int hammer_len_ = 0;
   uint32_t hammer_row_ = 0;
+  uint32_t filler_row_ = 0;
   int pushes_in_hammer_ = 0;
   int first_drop_push_ = -1;
   int drops_window_start_ = 0;
@@ -430,6 +481,13 @@ static std::vector<uint32_t> make_pool(std::mt19937& rng, int count, int banks) 
     pool.push_back(row * kBanks + bank);
   }
   return pool;
+}
+
+// A tag that gives the index the run key.
+static uint32_t tag_with_key(uint32_t idx, uint32_t key, uint32_t from) {
+  uint32_t tag = from & kTagMask;
+  while (run_key(idx, tag) != key) tag = (tag + 1) & kTagMask;
+  return tag;
 }
 
 // ---------------------------------------------------------------- main
@@ -504,9 +562,8 @@ int main(int argc, char** argv) {
   checks.expect(bench.hammer_drops() >= 1, "full write buffer drops and pulses WB_DROP");
   checks.expect(bench.first_drop_push() == kWbDepth + 1,
                 "first drop is the write after a full buffer");
-  std::printf("cover and marks: %d uncovered descriptors, %d marked lookups (%d in no run), %d "
-              "roll-overs\n",
-              bench.uncovered(), bench.marked_looks(), bench.mark_only_looks(), bench.mark_rolls());
+  std::printf("cover and marks: %d uncovered descriptors, %d marked lookups, %d roll-overs\n",
+              bench.uncovered(), bench.marked_looks(), bench.mark_rolls());
   checks.expect(bench.uncovered() > 0, "full buffer leaves descriptors uncovered");
   checks.expect(bench.marked_looks() > 0, "lookups of marked indices");
   bench.set_mode(base);
@@ -517,7 +574,9 @@ int main(int argc, char** argv) {
   // good. A start and a hit write are dropped at once, and once the slots
   // are older than GAP a start is still dropped while two hits take slots 0
   // and 1. X was stored in its bank before the hammer, so the lookup after
-  // its slot is replaced must read that older entry.
+  // its slot is replaced must read that older entry. The hit write keeps
+  // its entry's tag, so a lookup of its index finds the key in a run, while
+  // another index on the start's mark bit is marked in no run.
   Mode expiry = base;
   expiry.look_rate = 0.0;
   expiry.gap = 4;
@@ -539,7 +598,7 @@ int main(int argc, char** argv) {
   plan.push_back(forced(hit1, 1, 1, 2));
   while (plan.size() < 40) plan.push_back(reader(static_cast<int>(plan.size())));
   plan.push_back(forced((700 + 256) * kBanks, 0, 0, 3));
-  plan.push_back(forced((720 + 256) * kBanks, 0, 0, 4));
+  plan.push_back(forced(hit1, 0, 0, 4));
   while (plan.size() < 150) plan.push_back(reader(static_cast<int>(plan.size())));
   plan.push_back(forced(start2, 1, 0, 5));
   plan.push_back(forced(hit2, 1, 1, 6));
@@ -568,10 +627,12 @@ int main(int argc, char** argv) {
     const Probe& p11 = bench.probe(11);
     const Probe& p12 = bench.probe(12);
     const Probe& p13 = bench.probe(13);
-    std::printf("expiry: %d errors in the window; start drop %d/%d, hit drop %d/%d, run %d/%d ts "
-                "%d/%d (hit at %d), mark only %d/%d run %d\n",
+    std::printf("expiry: %d errors in the window; start drop %d/%d, hit drop %d/%d, run %d/%d age "
+                "%d/%d (%lld quanta after the hit), mark only %d/%d run %d\n",
                 expiry_errors, p1.out.drop, p1.got_drop, p2.out.drop, p2.got_drop, p4.want_run,
-                p4.run, p4.want_run_ts, p4.run_ts, p2.seen_ts, p3.mark, p3.want_mark, p3.run);
+                p4.run, p4.want_run_age, p4.run_age,
+                static_cast<long long>(p4.ts_time - p2.push_ts_time), p3.mark, p3.want_mark,
+                p3.run);
     std::printf("expiry: late start drop %d/%d with %d expired, hit replace %d slot %d/%d, "
                 "second hit replace %d slot %d\n",
                 p5.out.drop, p5.got_drop, p5.out.expired, p6.out.replace, p6.out.slot, p6.got_drop,
@@ -586,9 +647,9 @@ int main(int argc, char** argv) {
                   "hit write dropped while no slot is expired");
     checks.expect(p3.looked && p3.want_mark && !p3.want_run && p3.mark && !p3.run,
                   "start drop marks its bit and starts no run");
-    checks.expect(p4.looked && p4.want_run && p4.want_run_ts == p2.seen_ts && p4.run &&
-                      p4.run_ts == p2.seen_ts,
-                  "hit drop starts a run at its descriptor's timestamp");
+    checks.expect(p4.looked && p4.want_run && p4.want_run_age == p4.ts_time - p2.push_ts_time &&
+                      p4.run && p4.run_age == p4.want_run_age,
+                  "hit drop puts its key in a run from its timestamp");
     checks.expect(p5.pushed && p5.out.expired == 16 && p5.out.drop && p5.got_drop,
                   "start write dropped beside expired slots");
     checks.expect(p6.pushed && p6.out.replace && p6.out.slot == 0 && p6.out.discard_idx == x &&
@@ -654,6 +715,80 @@ int main(int argc, char** argv) {
                   "discarded entry drained to its free bank");
     checks.expect(p24.looked && p24.entry == p24.want && expiry_errors == 0,
                   "free bank window matches the model in every check");
+  }
+
+
+  // ---------------------------------------------------------------- slots held by a lookup in flight
+  // The full buffer of bank 0 again, with A in slot 0, X in slot 1 and I2
+  // to I15 in slots 2 to 15, all past GAP by step 150 of the script. The
+  // lookup of I5 in step 160 reads no bank, so slot 0 drains and Y0 fills
+  // it afresh in step 161. The lookup D of X in step 180 also reads no
+  // bank, Y0 drains and Y1 fills slot 0 in step 181. D holds X's slot back
+  // from expiry from step 180 to 193: the hit push of step 180 passes over
+  // it and takes slot 2, the one of step 192 takes slot 3, and the one of
+  // step 194 takes X's slot. I2 in step 186 and I3 in step 196 then read
+  // their banks, and X after the buffer drains reads its older entry.
+  const uint32_t ha = 1700 * kBanks;
+  const uint32_t hx = 1701 * kBanks;
+  auto held_index = [](int k) { return static_cast<uint32_t>((1700 + k) * kBanks); };
+  auto reader3 = [](int k) { return forced((1750 + k) * kBanks, 0, 0); };
+  bench.script({forced(hx, 1, 0, 40)});
+  bench.run(60);
+  plan.clear();
+  plan.push_back(forced(ha, 1, 0));
+  plan.push_back(forced(hx, 1, 0, 41));
+  for (int k = 2; k < 16; ++k) plan.push_back(forced(held_index(k), 1, 0, k == 2 ? 51 : k == 3 ? 52 : -1));
+  while (plan.size() < 216) plan.push_back(reader3(static_cast<int>(plan.size())));
+  plan[148] = forced(1720 * kBanks, 1, 0);
+  plan[160] = forced(held_index(5), 0, 0);
+  plan[167] = forced(1730 * kBanks, 1, 1, 43);
+  plan[168] = forced(1721 * kBanks, 1, 0);
+  plan[179] = forced(1731 * kBanks, 1, 1, 44);
+  plan[180] = forced(hx, 0, 0, 42);
+  plan[181] = forced(1732 * kBanks, 1, 1, 45);
+  plan[186] = forced(held_index(2), 0, 0, 47);
+  plan[196] = forced(held_index(3), 0, 0, 48);
+  plan[197] = forced(hx, 0, 0, 46);
+  expiry_errors = bench.errors();
+  int skips_before = bench.held_back_skips();
+  bench.script(plan);
+  bench.run(80);
+  expiry_errors = bench.errors() - expiry_errors;
+  {
+    const Probe& p40 = bench.probe(40);
+    const Probe& p41 = bench.probe(41);
+    const Probe& p42 = bench.probe(42);
+    const Probe& p43 = bench.probe(43);
+    const Probe& p44 = bench.probe(44);
+    const Probe& p45 = bench.probe(45);
+    const Probe& p46 = bench.probe(46);
+    const Probe& p47 = bench.probe(47);
+    const Probe& p48 = bench.probe(48);
+    const Probe& p51 = bench.probe(51);
+    const Probe& p52 = bench.probe(52);
+    std::printf("held back: hit pushes took slots %d, %d and %d (held back %d, %d and %d, first %d "
+                "and %d); X read %010llx in flight, %010llx after, older %010llx; %d errors in "
+                "the window\n",
+                p43.out.slot, p44.out.slot, p45.out.slot, p43.out.held_back, p44.out.held_back,
+                p45.out.held_back, p43.out.first_held_back, p44.out.first_held_back,
+                static_cast<unsigned long long>(p42.entry),
+                static_cast<unsigned long long>(p46.entry),
+                static_cast<unsigned long long>(p40.push_entry), expiry_errors);
+    checks.expect(p43.pushed && p43.out.replace && p43.out.slot == 2 &&
+                      p43.out.first_held_back == 1 && p43.out.skipped && !p43.got_drop &&
+                      p44.pushed && p44.out.replace && p44.out.slot == 3 &&
+                      p44.out.first_held_back == 1 && p44.out.skipped && !p44.got_drop,
+                  "slot of a lookup in flight is not replaced");
+    checks.expect(p45.pushed && p45.out.replace && p45.out.slot == 1 && p45.out.discard_idx == hx &&
+                      p45.out.held_back == 0 && !p45.got_drop,
+                  "slot replaced once no lookup of it is in flight");
+    checks.expect(p42.looked && p42.entry == p41.push_entry && p46.looked &&
+                      p46.entry == p40.push_entry && p40.push_entry != p41.push_entry &&
+                      p47.looked && p47.entry == p47.want && p47.want != p51.push_entry &&
+                      p48.looked && p48.entry == p48.want && p48.want != p52.push_entry,
+                  "replaced slots leave their older bank entries");
+    checks.expect(expiry_errors == 0 && bench.held_back_skips() - skips_before == 2,
+                  "held-back window matches the model in every check");
   }
 
   // Random hits and starts on one or two banks with a small gap, so that
@@ -786,12 +921,6 @@ int main(int argc, char** argv) {
   std::printf("marked rows: %zu entries, %d valid at age %d, %d marked, %d read swept at %d\n",
               aged.size(), aged_valid, aging.gap, aged_marked, bench.must_checks() - must_before,
               aging.gap + 1);
-  std::printf("run times: %d set, %d set again after a roll-out, %d kept by a marked drop (%d as "
-              "the previous vector rolls out), %d checked at s8, %d of them with a later drop\n",
-              bench.marks().run_starts(), bench.marks().run_restarts(), bench.marks().run_keeps(),
-              bench.marks().run_keeps_rolled(), bench.run_checks(), bench.run_kept_checks());
-  checks.expect(bench.marks().run_restarts() > 0 && bench.run_kept_checks() > 0,
-                "run times set again and kept, checked at s8");
   checks.expect(aged_valid > 60 && aged_marked == static_cast<int>(aged.size()) &&
                     bench.must_checks() - must_before == aged_valid &&
                     bench.errors() == errors_before,
@@ -817,6 +946,109 @@ int main(int argc, char** argv) {
   std::printf("overrun: %d events\n", bench.ovr() - ovr_before);
   checks.expect(bench.ovr() - ovr_before >= 2 && bench.ovr() - ovr_before <= 4,
                 "SWEEP_OVR once for each late pass");
+
+  // ---------------------------------------------------------------- run ages
+  // GAP 3072 and one quantum a cycle. The hit write of R is dropped just
+  // after each of three roll-overs, so that its key stays in a run for
+  // more than 6,000 quanta, and lookups of R read the age from the latest
+  // drop. After the last drop R is read at ages 4094 to 4096, where the age
+  // saturates, at 5000, which is 904 modulo 4096, and at 6600, past the
+  // second roll-over, where the key has left the run.
+  Mode ages = fast;
+  bench.set_mode(ages);
+  bench.run(100);
+  const uint32_t rr = 1966 * kBanks;
+  bench.script({forced(rr, 1, 0)});
+  bench.run(40);
+  int64_t drop_at[3] = {};
+  bool run_kept = true;
+  for (int i = 0; i < 3; ++i) {
+    bench.wait_roll();
+    bench.drop_hit(rr, 60 + i);
+    drop_at[i] = bench.probe(60 + i).push_ts_time;
+    run_kept = run_kept && bench.probe(60 + i).out.drop && bench.probe(60 + i).got_drop;
+    bench.look_at(rr, drop_at[i] + 1500, {70 + i});
+    const Probe& p = bench.probe(70 + i);
+    run_kept = run_kept && p.looked && p.want_run && p.run &&
+               p.want_run_age == p.ts_time - drop_at[i] && p.run_age == p.want_run_age;
+  }
+  const int64_t age_at[5] = {4094, 4095, 4096, 5000, 6600};
+  const int age_want[5] = {4094, 4095, 4095, 4095, 0};
+  bench.look_at(rr, drop_at[2] + age_at[0], {75, 76, 77});
+  bench.look_at(rr, drop_at[2] + age_at[3], {78});
+  bench.look_at(rr, drop_at[2] + age_at[4], {79});
+  bool ages_ok = true;
+  for (int i = 0; i < 5; ++i) {
+    const Probe& p = bench.probe(75 + i);
+    bool in_run = i < 4;
+    ages_ok = ages_ok && p.looked && p.ts_time - drop_at[2] == age_at[i] &&
+              p.want_run == in_run && p.run == in_run &&
+              (!in_run || (p.want_run_age == age_want[i] && p.run_age == age_want[i]));
+    std::printf("run age at %lld quanta: run %d/%d age %d/%d\n",
+                static_cast<long long>(p.ts_time - drop_at[2]), p.run, p.want_run, p.run_age,
+                p.want_run_age);
+  }
+  std::printf("run of %lld quanta from the first drop to the last lookup in it\n",
+              static_cast<long long>(drop_at[2] + age_at[3] - drop_at[0]));
+  checks.expect(run_kept && drop_at[2] - drop_at[0] > 4096,
+                "key kept in a run past 4096 quanta, age from the latest drop");
+  checks.expect(ages_ok, "run age a true difference, saturated at 4095");
+
+  // Two flows with one run key: Q in bank 0 and P in bank 0 on another
+  // mark bit, and U on Q's mark bit with another key. Q's dropped hit write
+  // puts the key in a run, so P finds it in a run with Q's time and U is
+  // marked in no run. P's dropped hit write then keeps the key with its own
+  // time, which Q reads.
+  Mode shared = base;
+  shared.look_rate = 0.0;
+  bench.set_mode(shared);
+  bench.run(400);
+  const uint32_t iq = 1967 * kBanks;
+  const uint32_t ip = 1968 * kBanks;
+  const uint32_t iu = (1967 ^ 256) * kBanks + 5;
+  const uint32_t tq = rng() & kTagMask;
+  const uint32_t kq = run_key(iq, tq);
+  const uint32_t tp = tag_with_key(ip, kq, rng());
+  const uint32_t tu = tag_with_key(iu, (kq + 1 + rng() % 255) & 0xFF, rng());
+  int shared_before = bench.marks().run_shared();
+  bench.script({forced(iq, 1, 0, -1, tq), forced(ip, 1, 0, -1, tp), forced(iu, 1, 0, -1, tu)});
+  bench.run(60);
+  bench.drop_hit(iq, 80);
+  bench.script({forced(ip, 0, 0, 81), forced(kSlotIdle), forced(iu, 0, 0, 82)});
+  bench.run(20);
+  bench.drop_hit(ip, 83);
+  bench.script({forced(iq, 0, 0, 84)});
+  bench.run(20);
+  {
+    const Probe& p80 = bench.probe(80);
+    const Probe& p81 = bench.probe(81);
+    const Probe& p82 = bench.probe(82);
+    const Probe& p83 = bench.probe(83);
+    const Probe& p84 = bench.probe(84);
+    std::printf("shared key %u: P run %d/%d age %d/%d, U mark %d run %d, Q run %d age %d/%d\n", kq,
+                p81.run, p81.want_run, p81.run_age, p81.want_run_age, p82.mark, p82.run, p84.run,
+                p84.run_age, p84.want_run_age);
+    checks.expect(p80.got_drop && p81.looked && p81.want_run && p81.run &&
+                      p81.want_run_age == p81.ts_time - p80.push_ts_time &&
+                      p81.run_age == p81.want_run_age,
+                  "flow finds the run of another flow with its key");
+    checks.expect(p82.looked && p82.want_mark && p82.mark && !p82.want_run && !p82.run,
+                  "other key on a marked index is in no run");
+    checks.expect(p83.got_drop && p84.looked && p84.want_run && p84.run &&
+                      p84.want_run_age == p84.ts_time - p83.push_ts_time &&
+                      p84.run_age == p84.want_run_age &&
+                      bench.marks().run_shared() - shared_before == 1,
+                  "run time from the latest drop of the key, of either flow");
+  }
+  std::printf("runs: %d keys put in a run, %d kept by a later drop (%d of another flow), %d "
+              "lookups in a run, %d with an age above 0, %d saturated, %d hit pushes past a "
+              "held-back slot\n",
+              bench.marks().run_starts(), bench.marks().run_keeps(), bench.marks().run_shared(),
+              bench.run_looks(), bench.run_aged(), bench.run_saturated(),
+              bench.held_back_skips());
+  checks.expect(bench.marks().run_keeps() > 0 && bench.run_looks() > 100 &&
+                    bench.run_aged() > 0 && bench.held_back_skips() > 2,
+                "runs kept and run ages checked at s8 under random traffic");
 
   std::printf("cycles %lld, check errors %d\n", static_cast<long long>(bench.cycle()),
               bench.errors());

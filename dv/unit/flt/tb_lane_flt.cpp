@@ -28,7 +28,10 @@ static const int kIndexMask = (1 << 14) - 1;
 static const int kTagMask = (1 << 17) - 1;
 static const int kBanks = 8;
 static const int kMarkW = 8;
+static const int kRows = 2048;
+static const int kEntries = kRows * kBanks;
 static const int kClearMin = 2047;
+static const int kRunAgeMax = 4095;
 static const int kNoClass = -1;
 
 static const int kTsLsb = 0;
@@ -102,15 +105,12 @@ struct Desc {
   bool granted = false;
   // grant of the lane's own request, which a tile result may follow
   bool tile = false;
-  // store side: entry of the bank or buffer at t+3, mark and run flags of
-  // t+3 with the run time, newest hit drop and earlier run time of its bit,
-  // cover of t+7, and the entry as the descriptor leaves it
+  // store side: bench time of the timestamp, entry of the bank or buffer
+  // at t+3, mark of t+3, cover of t+7, and the entry as the descriptor
+  // leaves it. The run state of t+5 is kept by cycle in the bench.
+  int64_t time = 0;
   Entry look;
   bool mark = false;
-  bool in_run = false;
-  int run = 0;
-  int last_drop = 0;
-  int prior_run = -1;
   bool cover = false;
   bool fallback = false;
   bool wrote = false;
@@ -133,15 +133,15 @@ struct Planned {
 
 // Fallback cases, counted for classified descriptors.
 enum FallbackCase {
-  kFbRunHit,         // own flow past G, kept by the run time
-  kFbRunStart,       // own flow past min(r + G, A)
-  kFbCapped,         // own flow inside r + G but past A
-  kFbRunCollision,   // other flow past GAP, held by the run time
-  kFbRunOther,       // other flow past min(r + GAP, A)
-  kFbStaleUncover,   // own flow past G, uncovered and not marked
-  kFbKeptMatters,    // class differs with the newest hit drop as run time
-  kFbRestartMatters, // class differs with the earlier run's time
-  kFbMarkOnly,       // own flow past G, marked but in no run
+  kFbRunHit,        // own flow not fresh, kept by its key's run
+  kFbRunStart,      // own flow with its key in a run, r past G
+  kFbRunCollision,  // other flow, entry not held, held by the key's run
+  kFbRunOther,      // other flow with the key in a run, r past GAP
+  kFbStaleUncover,  // own flow past G, uncovered and not marked
+  kFbMarkOnly,      // own flow past G, marked with its key in no run
+  kFbSharedKey,     // kept or held by a run whose last drop was another flow's
+  kFbInvalid,       // kept by a run with E.valid clear, the write sets it
+  kFbLongAge,       // key in a run with r of 4096 or more
   kFbCases
 };
 
@@ -181,6 +181,11 @@ class Bench {
   // began with a full buffer holding an expired slot, and lookups of an
   // index whose slot was discarded.
   int hit_drops() const { return marks_.hit_drops(); }
+  // Hit pushes that passed over a slot held back by a lookup in flight.
+  int held_back_skips() const { return held_back_skips_; }
+  // Run flag and age checked at s8, and of them in a run.
+  int run_port_checks() const { return run_port_checks_; }
+  int run_port_runs() const { return run_port_runs_; }
   int expired_drops() const { return expired_drops_; }
   int replaces() const { return replaces_; }
   int full_expired() const { return full_expired_; }
@@ -204,6 +209,9 @@ class Bench {
   int wrap_windows() const { return wrap_windows_; }
   int wrap_entries() const { return wrap_entries_; }
   int wrap_fresh() const { return wrap_fresh_; }
+
+  // Run key of a flow, and the bench time that a directed case needs.
+  static uint32_t key_of(uint32_t index, uint32_t tag) { return run_key(index, tag); }
 
   // Flows of one bank, sent in turn so that every lookup reads the bank and
   // the buffer cannot drain it. About one in `share` takes the row of an
@@ -313,6 +321,10 @@ class Bench {
   }
 
   int64_t now() const { return now_; }
+  // The bank holds a valid entry for the index, which no slot holds.
+  bool bank_valid(uint32_t index) const {
+    return wbuf_.slot_of(index) < 0 && ((bank_.entry(index) >> kValidBit) & 1);
+  }
   int directed_checks() const { return directed_checks_; }
   int directed_errors() const { return directed_errors_; }
   int directed_misses() const { return directed_misses_; }
@@ -408,21 +420,19 @@ class Bench {
            static_cast<uint64_t>(e.con) << kConBit | static_cast<uint64_t>(e.valid) << kValidBit;
   }
 
-  // Fallback class of a start, 0 start, 1 hit, 2 collision, for a run flag
-  // and run time.
-  static int fallback_class(const Desc& d, const Entry& e, bool member, bool up, bool in_run,
-                            int run) {
-    int a = age(e, d.ts);
-    int own_limit = d.own;
-    int other_limit = d.gap;
-    if (in_run) {
-      int r = (d.ts - run) & kTsMask;
-      own_limit = std::min(r + d.own, clear_age(d.gap));
-      other_limit = std::min(r + d.gap, clear_age(d.gap));
-    }
+  // Run state of cycle t+5 for the run key of the entry E.
+  const RunState& run_state(int64_t t) const { return runs_[(t + 5) & (kRing - 1)]; }
+
+  // Fallback class of a start, 0 start, 1 hit, 2 collision. Neither run
+  // test looks at E.ts or E.valid.
+  int fallback_class(const Desc& d, const Entry& e, bool member, bool up, int64_t t) const {
+    uint32_t key = key_of(d.index, e.tag);
+    const RunState& state = run_state(t);
+    bool in_run = state.in_run(key);
+    int64_t r = state.age(key, d.time);
     bool tag_hit = e.tag == d.tag;
-    if (e.valid && a <= own_limit && tag_hit && member && up) return 1;
-    if (e.valid && a <= other_limit && !tag_hit) return 2;
+    if (tag_hit && member && up && in_run && r <= d.own) return 1;
+    if (!tag_hit && (fresh(e, d.ts, d.gap) || (in_run && r <= d.gap))) return 2;
     return 0;
   }
 
@@ -442,6 +452,7 @@ class Bench {
     d.cong = coin(0.9);
     d.window = coin(0.05);
     d.ts = now_ & kTsMask;
+    d.time = now_;
     d.gap = gap_;
     draw_adaptive(d);
     if (!cold_.empty() && coin(cold_rate_)) {
@@ -468,6 +479,7 @@ class Bench {
     d.v = true;
     d.tracked = true;
     d.ts = now_ & kTsMask;
+    d.time = now_;
     d.gap = gap_;
     d.use = true;
     d.value = steady_value_;
@@ -494,9 +506,12 @@ class Bench {
   }
 
   // ---------------------------------------------------------------- store side
-  // Lookup of t+3, cover of t+7 and push of t+16, then the slots and marks
-  // for the next cycle.
-  void store(bool clear) {
+  // Lookup of t+3, cover of t+7 and push of t+16, then the slots, sweeper,
+  // banks and marks for the next cycle. clear_row is the row of the init
+  // clear in this cycle, -1 when none runs.
+  void store(int clear_row) {
+    bool clear = clear_row >= 0;
+    clear_row_ = clear_row;
     Desc& d3 = at(cycle_ - 3);
     int read_bank = -1;
     if (d3.v && d3.tracked) {
@@ -509,14 +524,10 @@ class Bench {
       const Desc& o = at(cycle_ - 16);
       if (o.v && o.tracked && o.wrote && o.index == d3.index) newer = true;
       if (!newer) read_bank = static_cast<int>(d3.index % kBanks);
-      d3.look = slot >= 0 ? entry_of_bits(wbuf_.entry(slot)) : bank_[d3.index];
+      d3.look = entry_of_bits(slot >= 0 ? wbuf_.entry(slot) : bank_.entry(d3.index));
       if (slot < 0 && discarded_.count(d3.index)) ++discard_looks_;
       discarded_.erase(d3.index);
       d3.mark = marks_.marked(d3.index);
-      d3.in_run = marks_.in_run(d3.index);
-      d3.run = marks_.run_time(d3.index);
-      d3.last_drop = marks_.last_drop(d3.index);
-      d3.prior_run = marks_.prior_run(d3.index);
       marked_ += d3.mark;
     }
 
@@ -537,12 +548,18 @@ class Bench {
     push.idx = d16.index;
     push.entry = bits(d16.after);
     push.hit = d16.hit_write;
-    WbufModel::Outcome out = wbuf_.step(read_bank, push, clear, now_ & kTsMask, gap_);
+    int now_ts = static_cast<int>(now_ & kTsMask);
+    int64_t look = d3.v && d3.tracked ? static_cast<int64_t>(d3.index) : -1;
+    WbufModel::Outcome out = wbuf_.step(read_bank, look, push, clear, now_ts, gap_);
+    sweep_.step(clear, now_ts, gap_, read_bank, look, push.v, push.idx, wbuf_, out, bank_);
     for (int i = 0; i < out.drains; ++i) {
-      bank_[out.drained[i].idx] = entry_of_bits(out.drained[i].entry);
+      bank_.write(out.drained[i].idx, out.drained[i].entry, 0, false);
     }
-    if (clear) bank_.clear();
+    if (clear) {
+      for (int b = 0; b < kBanks; ++b) bank_.write(clear_row_ * kBanks + b, 0, 0, false);
+    }
     drops_ += out.drop;
+    held_back_skips_ += out.skipped;
     expired_drops_ += out.drop && out.expired > 0;
     full_expired_ += out.full && out.expired > 0;
     if (out.replace) {
@@ -550,7 +567,9 @@ class Bench {
       discarded_.insert(out.discard_idx);
     }
     model_drop_ = out.drop;
-    marks_.step(now_ & kTsMask, gap_, clear, out.drop, push.hit, d16.index, d16.ts);
+    marks_.snapshot(runs_[cycle_ & (kRing - 1)]);
+    marks_.step(now_ts, gap_, clear, out.drop, push.hit, d16.index, key_of(d16.index, d16.after.tag),
+                d16.time, d16.after.tag);
   }
 
   // ---------------------------------------------------------------- early class in t+8
@@ -586,16 +605,15 @@ class Bench {
     bool start = !hit && !collision;
     bool classed = d.tracked && grp_ok;
 
-    // fallback of an uncovered or marked start, with the age limits of the
-    // run time
+    // fallback of an uncovered or marked start, by the run of E's key
     if (start && d.fallback) {
-      int fb = fallback_class(d, e, member, up, d.in_run, d.run);
+      int fb = fallback_class(d, e, member, up, t);
       hit = fb == 1;
       collision = fb == 2;
       start = fb == 0;
       if (classed) {
         ++fallback_counts_[hit ? kEvHit : collision ? kEvCollision : kEvStart];
-        count_fallback(d, e, member, up, fb);
+        count_fallback(d, e, member, up, fb, t);
       }
     }
     if (classed && tag_hit && held && !f) {
@@ -640,7 +658,7 @@ class Bench {
     }
 
     bool write = classed && d.kind != kKindNopath &&
-                 ((hit && e.ts != d.ts) || (collision && !e.con) || start);
+                 ((hit && (e.ts != d.ts || !e.valid)) || (collision && !e.con) || start);
     if (classed && d.kind != kKindNopath && hit && age(e, d.ts) == 1) ++age1_hits_;
     uint32_t ev = 1u << kEvDecision;
     if (classed && start) ev |= 1u << kEvStart;
@@ -665,6 +683,7 @@ class Bench {
         e.ts = d.ts;
       } else if (hit) {
         e.ts = d.ts;
+        e.valid = true;
       } else {
         e.con = true;
       }
@@ -672,33 +691,30 @@ class Bench {
     d.after = e;
   }
 
-  // Cases of the fallback limits. The counterfactual run times show that
-  // the run time kept by a later drop, and the one set after a roll-out,
-  // decided the class.
-  void count_fallback(const Desc& d, const Entry& e, bool member, bool up, int fb) {
-    int a = age(e, d.ts);
-    bool own = e.valid && e.tag == d.tag && member && up;
-    bool other = e.valid && e.tag != d.tag;
-    int r = (d.ts - d.run) & kTsMask;
-    int top = clear_age(d.gap);
-    if (d.in_run && own) {
-      if (fb == 1 && a > d.own) ++fallback_cases_[kFbRunHit];
+  // Cases of the fallback, with the run of E's key as the descriptor
+  // takes it.
+  void count_fallback(const Desc& d, const Entry& e, bool member, bool up, int fb, int64_t t) {
+    uint32_t key = key_of(d.index, e.tag);
+    const RunState& state = run_state(t);
+    bool in_run = state.in_run(key);
+    int64_t r = state.age(key, d.time);
+    bool own = e.tag == d.tag && member && up;
+    bool other = e.tag != d.tag;
+    if (in_run && own) {
+      if (fb == 1) ++fallback_cases_[kFbRunHit];
       if (fb == 0) ++fallback_cases_[kFbRunStart];
-      if (fb == 0 && a > top && a <= r + d.own) ++fallback_cases_[kFbCapped];
+      if (fb == 1 && !e.valid) ++fallback_cases_[kFbInvalid];
     }
-    if (d.in_run && other) {
-      if (fb == 2 && a > d.gap) ++fallback_cases_[kFbRunCollision];
+    if (in_run && other) {
+      if (fb == 2 && !fresh(e, d.ts, d.gap)) ++fallback_cases_[kFbRunCollision];
       if (fb == 0) ++fallback_cases_[kFbRunOther];
     }
-    if (!d.mark && own && a > d.own) ++fallback_cases_[kFbStaleUncover];
-    if (d.mark && !d.in_run && own && a > d.own) ++fallback_cases_[kFbMarkOnly];
-    if (d.in_run && d.last_drop != d.run &&
-        fallback_class(d, e, member, up, true, d.last_drop) != fb) {
-      ++fallback_cases_[kFbKeptMatters];
-    }
-    if (d.in_run && d.prior_run >= 0 && fallback_class(d, e, member, up, true, d.prior_run) != fb) {
-      ++fallback_cases_[kFbRestartMatters];
-    }
+    if (!d.mark && own && e.valid && age(e, d.ts) > d.own) ++fallback_cases_[kFbStaleUncover];
+    if (d.mark && !in_run && own && e.valid && age(e, d.ts) > d.own) ++fallback_cases_[kFbMarkOnly];
+    int64_t writer = static_cast<int64_t>(d.index) << 17 | e.tag;
+    bool by_run = fb == 1 || (fb == 2 && !fresh(e, d.ts, d.gap));
+    if (in_run && by_run && state.writer[key] != writer) ++fallback_cases_[kFbSharedKey];
+    if (in_run && r > kTsMask) ++fallback_cases_[kFbLongAge];
   }
 
   // The lane's write at s16 against the class of section 5.4, dropped or not.
@@ -723,18 +739,34 @@ class Bench {
     }
   }
 
-  // Mark, run flag and run time of t+3, as the store hands them to the
-  // lane at s8, and the store's WB_DROP for the push of the last cycle.
+  // Mark of t+3, as the store hands it to the lane at s8, and the store's
+  // WB_DROP for the push of the last cycle. The run flag and run age are
+  // checked when no descriptor of t-13 to t-1 has the index, so that the
+  // entry that s8 hands out is E, the one that the lookup found.
   void check_mark() {
     bool got_drop = (dut_->flt_events >> kFevDrop) & 1;
     if (got_drop != model_drop_) error("WB_DROP", cycle_ - 17, got_drop, model_drop_);
     ++drop_checks_;
-    const Desc& d = at(cycle_ - 8);
+    int64_t t = cycle_ - 8;
+    const Desc& d = at(t);
     if (!d.v || !d.tracked) return;
-    if (dut_->flt_mark_s8 != d.mark) error("flt_mark_s8", cycle_ - 8, dut_->flt_mark_s8, d.mark);
-    if (dut_->flt_run_s8 != d.in_run) error("flt_run_s8", cycle_ - 8, dut_->flt_run_s8, d.in_run);
-    if (d.in_run && dut_->flt_mark_ts_s8 != d.run) {
-      error("flt_mark_ts_s8", cycle_ - 8, dut_->flt_mark_ts_s8, d.run);
+    if (dut_->flt_mark_s8 != d.mark) error("flt_mark_s8", t, dut_->flt_mark_s8, d.mark);
+    for (int back = 1; back <= 13; ++back) {
+      const Desc& o = at(t - back);
+      if (o.v && o.tracked && o.index == d.index) return;
+    }
+    uint32_t key = key_of(d.index, d.look.tag);
+    const RunState& state = run_state(t);
+    bool in_run = state.in_run(key);
+    int64_t r = state.age(key, d.time);
+    int want_age = static_cast<int>(r < kRunAgeMax ? r : kRunAgeMax);
+    ++run_port_checks_;
+    if (dut_->flt_run_s8 != in_run) error("flt_run_s8", t, dut_->flt_run_s8, in_run);
+    if (in_run) {
+      ++run_port_runs_;
+      if (dut_->flt_run_age_s8 != want_age) {
+        error("flt_run_age_s8", t, dut_->flt_run_age_s8, want_age);
+      }
     }
   }
 
@@ -826,7 +858,7 @@ class Bench {
     request(cycle_ - 8);
     classify(cycle_ - 15, mask, walk_vec, hash_none_path(hash_kind, take_path), hash_kind, grp_ok,
              found, sel_path);
-    store(clear_row >= 0);
+    store(clear_row);
 
     // clock edge
     dut_->eval();
@@ -889,7 +921,13 @@ class Bench {
   std::unique_ptr<Vasl_lane_flt_pair> dut_;
   std::mt19937 rng_;
   GapMix mix_;
-  std::map<uint32_t, Entry> bank_;
+  BankModel bank_{kEntries};
+  SweepModel sweep_{kRows};
+  RunState runs_[kRing];
+  int clear_row_ = -1;
+  int held_back_skips_ = 0;
+  int run_port_checks_ = 0;
+  int run_port_runs_ = 0;
   std::set<uint32_t> discarded_;
   WbufModel wbuf_;
   MarkModel marks_;
@@ -979,41 +1017,39 @@ static void print_fallback(const Bench& bench) {
               bench.drops(), bench.uncovered(), bench.marked(), bench.fallback_count(kEvStart),
               bench.fallback_count(kEvHit), bench.fallback_count(kEvCollision));
   std::printf("write buffer: %d hit drops, %d other drops (%d beside an expired slot), %d "
-              "cycles full with an expired slot, %d expired slots replaced, %d lookups of a "
-              "discarded index\n",
+              "cycles full with an expired slot, %d expired slots replaced, %d hit pushes past a "
+              "slot held back by a lookup in flight, %d lookups of a discarded index\n",
               bench.hit_drops(), bench.marks().start_drops(), bench.expired_drops(),
-              bench.full_expired(), bench.replaces(), bench.discard_looks());
-  std::printf("runs started %d, restarted after a roll-out %d, kept by a hit drop %d, of them "
-              "as the previous vector rolls out %d\n",
-              bench.marks().run_starts(), bench.marks().run_restarts(), bench.marks().run_keeps(),
-              bench.marks().run_keeps_rolled());
-  std::printf("in a run, own flow past G kept %d, past min(r + G, A) %d, of them inside r + G %d\n",
-              bench.fallback_case(kFbRunHit), bench.fallback_case(kFbRunStart),
-              bench.fallback_case(kFbCapped));
-  std::printf("in a run, other flow past GAP held %d, past min(r + GAP, A) %d\n",
-              bench.fallback_case(kFbRunCollision), bench.fallback_case(kFbRunOther));
-  std::printf("uncovered and not marked, own flow past G %d; marked in no run, own flow past G "
-              "%d\n",
-              bench.fallback_case(kFbStaleUncover), bench.fallback_case(kFbMarkOnly));
-  std::printf("class decided by the kept run time %d, by the run time set again %d\n",
-              bench.fallback_case(kFbKeptMatters), bench.fallback_case(kFbRestartMatters));
+              bench.full_expired(), bench.replaces(), bench.held_back_skips(),
+              bench.discard_looks());
+  std::printf("runs: %d keys put in a run, %d kept by a later hit drop, %d of them by another "
+              "flow; run flag checked at s8 %d times, %d in a run\n",
+              bench.marks().run_starts(), bench.marks().run_keeps(), bench.marks().run_shared(),
+              bench.run_port_checks(), bench.run_port_runs());
+  std::printf("key in a run: own flow kept %d (%d with E.valid clear), own flow past G %d, "
+              "other flow held %d, other flow past GAP %d, r of 4096 or more %d\n",
+              bench.fallback_case(kFbRunHit), bench.fallback_case(kFbInvalid),
+              bench.fallback_case(kFbRunStart), bench.fallback_case(kFbRunCollision),
+              bench.fallback_case(kFbRunOther), bench.fallback_case(kFbLongAge));
+  std::printf("uncovered and not marked, own flow past G %d; marked with its key in no run, own "
+              "flow past G %d; kept or held by another flow's run %d\n",
+              bench.fallback_case(kFbStaleUncover), bench.fallback_case(kFbMarkOnly),
+              bench.fallback_case(kFbSharedKey));
 }
 
-// Random one-bank traffic reaches every case of the fallback limits but the
-// cap at A, which needs a run longer than 2,047 quanta, and fills the write
-// buffer with expired slots that hit writes take.
+// Random one-bank traffic reaches every case of the fallback that does not
+// need a run of more than 4,096 quanta, and fills the write buffer with
+// expired slots that hit writes take.
 static bool fallback_mix(const Bench& bench) {
   print_fallback(bench);
   return bench.drops() > 0 && bench.uncovered() > 0 && bench.marked() > 0 &&
          bench.hit_drops() > 0 && bench.expired_drops() > 0 && bench.full_expired() > 0 &&
          bench.replaces() > 0 && bench.discard_looks() > 0 &&
-         bench.fallback_case(kFbMarkOnly) > 0 &&
-         bench.fallback_count(kEvHit) > 0 && bench.fallback_count(kEvStart) > 0 &&
-         bench.marks().run_keeps() > 0 && bench.marks().run_restarts() > 0 &&
+         bench.fallback_case(kFbMarkOnly) > 0 && bench.fallback_count(kEvHit) > 0 &&
+         bench.fallback_count(kEvStart) > 0 && bench.marks().run_keeps() > 0 &&
          bench.fallback_case(kFbRunHit) > 0 && bench.fallback_case(kFbRunStart) > 0 &&
          bench.fallback_case(kFbRunCollision) > 0 && bench.fallback_case(kFbRunOther) > 0 &&
-         bench.fallback_case(kFbStaleUncover) > 0 && bench.fallback_case(kFbKeptMatters) > 0 &&
-         bench.fallback_case(kFbRestartMatters) > 0;
+         bench.fallback_case(kFbStaleUncover) > 0 && bench.run_port_runs() > 0;
 }
 
 static bool release_mix(const Bench& bench) {
@@ -1030,239 +1066,261 @@ static bool release_mix(const Bench& bench) {
 static const int kWrapSecondPhase = 4000 / 8 + 4000 / 4 / 2;
 static const int kWrapBankPhase = 2000 / 8 / 2;
 
-// ---------------------------------------------------------------- drop mark runs
-// Directed cases of the fallback limits on one mark bit m, with GAP 60, G 10
-// and A 2047, eight cycles a quantum. A burst of 40 flows of bank 2 fills
-// the write buffer, and the writes of positions 16 to 27 are dropped. The
-// flows at positions 18 to 25 sit on the eight rows of bit m. When they were
-// sent a few quanta before, or are kept by a run, they are hits, and their
-// dropped hit writes start or keep a run two quanta after the burst starts.
-// When they are new, their dropped writes mark the bit without a run. Flows
-// of banks 4 to 7 on rows of bit m are then looked up against the run time
-// of m. The other rows of a burst are the same in every burst, so that no
-// entry of bank 2 idles past the clear age. The timestamp wraps during the
-// long run. The last two runs take A from GAP.
+// ---------------------------------------------------------------- run cases
+// Directed cases of the fallback, eight cycles a quantum and G 10. A burst
+// of 40 flows of bank 2 fills the write buffer, and the writes of positions
+// 16 to 27 are dropped. The flows under test sit at positions 16 to 27, and
+// are sent alone a few quanta before their first burst, so that they are
+// hits in it and their dropped hit writes put their keys in a run. The other
+// positions hold the same flows in every burst of a case. Bursts start nine
+// quanta apart or more, so that the buffer is empty at each, and a flow
+// sent alone between them reads its bank after the buffer has drained.
+// Every flow of a case has its own run key unless the case shares one.
 static const int kRunGap = 60;
 static const int kRunWideGap = 3000;
-static const int kRunRaisedGap = 2100;
 static const int kRunG = 10;
 static const int kRunQuantum = 8;
 static const int kRunWrap = 1000;
-static const int kRunDropDelay = 2;
-static const int kRunBurstEvery = 50;
-static const int kRunRefresh = 25;
+static const int kBurstLen = 40;
+static const int kBurstEvery = 9;
+static const int kLongBursts = 470;
 
 static uint32_t index_of(int bank, int row) { return static_cast<uint32_t>(row * kBanks + bank); }
 
-class MarkRuns {
+class RunCases {
  public:
-  MarkRuns(Bench& bench, uint32_t seed) : bench_(bench), rng_(seed ^ 0x3A5Cu) {
-    m_ = static_cast<int>(rng_() % 256);
-    for (int i = 0; i < 40; ++i) tags_.push_back(rng_() & kTagMask);
-    std::vector<int> rows;
-    for (int i = 0; i < 40; ++i) {
-      Planned p;
-      if (i >= 18 && i < 26) {
-        p.index = index_of(2, m_ + 256 * (i - 18));
-      } else {
-        int row = 0;
-        do {
-          row = static_cast<int>(rng_() % 2048);
-        } while ((row & 255) == m_ || std::find(rows.begin(), rows.end(), row) != rows.end());
-        rows.push_back(row);
-        p.index = index_of(2, row);
-      }
-      p.tag = rng_() & kTagMask;
-      burst_.push_back(p);
-    }
+  RunCases(Bench& bench, uint32_t seed) : bench_(bench), rng_(seed ^ 0x3A5Cu) {}
+
+  bool run() {
+    int checks_before = bench_.directed_checks();
+    int errors_before = bench_.directed_errors();
+    bool edges = edges_case();
+    bool keys = keys_case();
+    bool long_run = long_case();
+    bool swept = swept_case();
+    bool true_age = true_age_case();
+    int checks = bench_.directed_checks() - checks_before;
+    int errors = bench_.directed_errors() - errors_before;
+    std::printf("run cases: edges %d, keys %d, long run %d, cleared entry %d, true age %d, %d "
+                "directed decisions of %d, %d against the plan, %d of the design against the "
+                "model\n",
+                edges, keys, long_run, swept, true_age, checks, planned_, errors,
+                bench_.directed_misses());
+    return edges && keys && long_run && swept && true_age && checks == planned_ && errors == 0;
   }
 
-  // Flow n on row m + 256 k of a bank, with the class it must take.
-  Planned flow(int bank, int k, int n, int expect) {
+ private:
+  // ---------------------------------------------------------------- flows
+  // A new row of a bank, or of one mark bit when mark >= 0, from rows low
+  // to high.
+  uint32_t new_index(int bank, int mark = -1, int low = 0, int high = kRows - 1) {
+    uint32_t index = 0;
+    do {
+      int row = low + static_cast<int>(rng_() % (high + 1 - low));
+      if (mark >= 0) row = (row & ~255) | mark;
+      index = index_of(bank, row);
+    } while (used_.count(index));
+    used_.insert(index);
+    return index;
+  }
+
+  // A tag whose run key no other flow of the case has, or the given key.
+  uint32_t new_tag(uint32_t index, int key = -1) {
+    uint32_t tag = rng_() & kTagMask;
+    for (;;) {
+      uint32_t k = Bench::key_of(index, tag);
+      if (key >= 0 ? k == static_cast<uint32_t>(key) : keys_.count(k) == 0) break;
+      tag = (tag + 1) & kTagMask;
+    }
+    keys_.insert(Bench::key_of(index, tag));
+    return tag;
+  }
+
+  Planned flow(int bank, int mark = -1, int key = -1, int low = 0, int high = kRows - 1) {
     Planned p;
-    p.index = index_of(bank, m_ + 256 * k);
-    p.tag = tags_[n];
-    p.expect = expect;
-    planned_ += 1;
+    p.index = new_index(bank, mark, low, high);
+    p.tag = new_tag(p.index, key);
     return p;
   }
 
-  // Descriptors sent at a quantum relative to s, from its second cycle on.
+  Planned as(Planned p, int expect) {
+    p.expect = expect;
+    planned_ += expect != kNoClass;
+    return p;
+  }
+
+  // A new case: an init, the gap, and the flows of a burst.
+  void begin(int gap) {
+    bench_.clear(kRunWrap);
+    bench_.steady(gap, kRunG, kRunQuantum);
+    used_.clear();
+    keys_.clear();
+    burst_.clear();
+    for (int i = 0; i < kBurstLen; ++i) burst_.push_back(flow(2));
+    s_ = bench_.now() + 40;
+  }
+
+  // Descriptors sent at a quantum relative to s, from its first cycle on.
   void send_at(int64_t when, const std::vector<Planned>& list) {
     bench_.wait_until(s_ + when);
     bench_.send(list);
   }
 
-  // The burst, with its flows of bit m planned as hits when they must start
-  // or keep a run.
-  void burst_at(int64_t when, bool hits) {
+  // The burst with flows under test at their positions, planned as hits.
+  void burst_at(int64_t when, const std::vector<std::pair<int, Planned>>& under_test) {
     std::vector<Planned> list = burst_;
-    if (hits) {
-      for (int i = 18; i < 26; ++i) list[i].expect = kEvHit;
-      planned_ += 8;
-    }
+    for (const auto& u : under_test) list[u.first] = u.second;
     send_at(when, list);
   }
 
-  // The flows of bit m of the burst alone, so that their entries are stored.
-  void prime_at(int64_t when) {
-    send_at(when, std::vector<Planned>(burst_.begin() + 18, burst_.begin() + 26));
+  // Run time of a flow's key relative to s, -1 when the key is in no run.
+  int64_t run_at(const Planned& p) const {
+    uint32_t key = Bench::key_of(p.index, p.tag);
+    if (!bench_.marks().in_run(key)) return -1;
+    return bench_.marks().run_time(key) - s_;
   }
 
-  // The bit is in a run with the run time of the burst at `from`.
-  bool run_from(int64_t from) const {
-    int want = static_cast<int>((s_ + from + kRunDropDelay) & kTsMask);
-    return bench_.marks().in_run(bit()) && bench_.marks().run_time(bit()) == want;
+  // ---------------------------------------------------------------- cases
+  // GAP 60. F1 to F4 are hits in the burst at s + 25, and their dropped
+  // writes put their keys in a run from s + 27. F1 at r = G keeps its path
+  // and F2 at r = G + 1 starts, both with entries past G. O3 and O4, under
+  // other tags at the indices of F3 and F4, find entries past GAP and
+  // collide at r = GAP and start at r = GAP + 1.
+  bool edges_case() {
+    begin(kRunGap);
+    Planned f[4];
+    for (auto& x : f) x = flow(2);
+    send_at(20, {as(f[0], kEvStart), as(f[1], kEvStart), as(f[2], kEvStart), as(f[3], kEvStart)});
+    burst_at(25, {{18, as(f[0], kEvHit)}, {19, as(f[1], kEvHit)}, {20, as(f[2], kEvHit)},
+                  {21, as(f[3], kEvHit)}});
+    int64_t d = run_at(f[0]);
+    bool ok = d == 27 && run_at(f[1]) == d && run_at(f[2]) == d && run_at(f[3]) == d;
+    Planned o3 = f[2];
+    o3.tag = new_tag(o3.index);
+    Planned o4 = f[3];
+    o4.tag = new_tag(o4.index);
+    send_at(d + kRunG, {as(f[0], kEvHit)});
+    send_at(d + kRunG + 1, {as(f[1], kEvStart)});
+    send_at(d + kRunGap, {as(o3, kEvCollision)});
+    send_at(d + kRunGap + 1, {as(o4, kEvStart)});
+    bench_.idle(kLatency + 4);
+    return ok;
   }
 
-  bool run();
+  // GAP 60. Q of bank 2 on mark bit m is a hit in the bursts at s + 25 and
+  // s + 34, and its dropped writes put its key in a run with the time
+  // s + 36. P, on bit m of bank 5 with another key and stored at s + 20, is
+  // marked at s + 43 with its key in no run and starts. S, on bit m of bank 6
+  // with Q's key and stored at s + 0, is kept at s + 44 by Q's run. O5, at
+  // the index of S2 on bit m of bank 7 with Q's key and stored at s - 30,
+  // finds that entry past GAP at s + 45 and collides through Q's run.
+  bool keys_case() {
+    begin(kRunGap);
+    Planned q = flow(2);
+    int m = static_cast<int>((q.index / kBanks) & 255);
+    uint32_t key = Bench::key_of(q.index, q.tag);
+    Planned p = flow(5, m);
+    Planned s = flow(6, m, static_cast<int>(key));
+    Planned s2 = flow(7, m, static_cast<int>(key));
+    Planned o5 = s2;
+    o5.tag = new_tag(o5.index);
+    send_at(-30, {as(s2, kEvStart)});
+    send_at(0, {as(s, kEvStart)});
+    send_at(20, {as(q, kEvStart), as(p, kEvStart)});
+    burst_at(25, {{22, as(q, kEvHit)}});
+    burst_at(34, {{22, as(q, kEvHit)}});
+    bool ok = run_at(q) == 36;
+    send_at(43, {as(p, kEvStart)});
+    send_at(44, {as(s, kEvHit)});
+    send_at(45, {as(o5, kEvCollision)});
+    bench_.idle(kLatency + 4);
+    return ok;
+  }
 
- private:
-  uint32_t bit() const { return index_of(2, m_); }
+  // GAP 60. L1 is a hit in 470 bursts nine quanta apart, 4,230 quanta,
+  // with every hit write dropped, so that its entry passes the clear age
+  // and its timestamp wraps. Bank 2's sweep writes wait across the next
+  // burst and are cancelled by L1's lookup in it, so the entry stays valid.
+  // G then falls to 9 for two bursts, where L1 keeps its path at r = 9, and
+  // to 8, where L1 starts.
+  bool long_case() {
+    begin(kRunGap);
+    Planned l1 = flow(2);
+    send_at(20, {as(l1, kEvStart)});
+    int64_t first = -1;
+    bool in_run = true;
+    int64_t at = 25;
+    for (int k = 0; k < kLongBursts; ++k, at += kBurstEvery) {
+      burst_at(at, {{20, as(l1, kEvHit)}});
+      if (k == 0) first = run_at(l1);
+      in_run = in_run && run_at(l1) == at + 2;
+    }
+    int64_t length = at - kBurstEvery + 2 - first;
+    bench_.steady(kRunGap, kRunG - 1, kRunQuantum);
+    for (int k = 0; k < 2; ++k, at += kBurstEvery) burst_at(at, {{20, as(l1, kEvHit)}});
+    bench_.steady(kRunGap, kRunG - 2, kRunQuantum);
+    burst_at(at, {{20, as(l1, kEvStart)}});
+    bench_.idle(kLatency + 4);
+    std::printf("long run: %lld quanta from the first dropped hit write to the last, key in a run "
+                "at every burst %d\n",
+                static_cast<long long>(length), in_run);
+    return in_run && length > kTsMask + 1;
+  }
+
+  // GAP and G 3000, so that A is 3000 and one drop keeps a key in a run for
+  // more than A. The roll-overs fall at s + 2961 and s + 5962. V is stored
+  // at s + 0 and is a hit in the burst at s + 2962, 2,964 quanta old, and
+  // its dropped write puts its key in a run from s + 2964. The idle lane
+  // lets the sweeper clear V's entry past A. At s + 5900 V is kept by the
+  // run at r = 2936 with E.valid clear, and its hit write sets it again.
+  bool swept_case() {
+    begin(kRunWideGap);
+    bench_.steady(kRunWideGap, kRunWideGap, kRunQuantum);
+    Planned v = flow(2);
+    int invalid_before = bench_.fallback_case(kFbInvalid);
+    send_at(0, {as(v, kEvStart)});
+    burst_at(2962, {{20, as(v, kEvHit)}});
+    bool ok = run_at(v) == 2964;
+    bench_.wait_until(s_ + 5899);
+    ok = ok && !bench_.bank_valid(v.index);
+    send_at(5900, {as(v, kEvHit)});
+    bench_.idle(kLatency + 4);
+    ok = ok && bench_.bank_valid(v.index) && bench_.fallback_case(kFbInvalid) == invalid_before + 1;
+    bench_.steady(kRunWideGap, kRunG, kRunQuantum);
+    return ok;
+  }
+
+
+
+  // GAP 3000. F6 and F7 are hits in the burst at s + 25, and their keys
+  // stay in a run until the second roll-over, past s + 5,900. Their entries
+  // are cleared at the clear age. At r = 4098, 2 modulo 4096, F6 starts and
+  // O7, under another tag at the index of F7, starts too.
+  bool true_age_case() {
+    begin(kRunWideGap);
+    Planned f6 = flow(2);
+    Planned f7 = flow(2);
+    Planned o7 = f7;
+    o7.tag = new_tag(o7.index);
+    send_at(20, {as(f6, kEvStart), as(f7, kEvStart)});
+    burst_at(25, {{20, as(f6, kEvHit)}, {21, as(f7, kEvHit)}});
+    int64_t d = run_at(f6);
+    bool ok = d == 27 && run_at(f7) == d;
+    int long_before = bench_.fallback_case(kFbLongAge);
+    send_at(d + kTsMask + 3, {as(f6, kEvStart)});
+    send_at(d + kTsMask + 4, {as(o7, kEvStart)});
+    bench_.idle(kLatency + 4);
+    return ok && bench_.fallback_case(kFbLongAge) - long_before == 2;
+  }
 
   Bench& bench_;
   std::mt19937 rng_;
-  int m_ = 0;
-  std::vector<uint32_t> tags_;
+  std::set<uint32_t> used_;
+  std::set<uint32_t> keys_;
   std::vector<Planned> burst_;
   int64_t s_ = 0;
   int planned_ = 0;
 };
-
-// Rows of bit m: bank 4 holds C2, X2, D and E, bank 5 X, Z, P and Q, bank 6
-// W, U, Y2 and Y1, bank 7 C, V and X1. After a clear C3 and C4 take the rows
-// of X and W, and after the next C5 and C6 those of C and W. In the phase
-// without a run K and L take the rows of X and C. Flow numbers 0 to 26 give
-// the tags.
-bool MarkRuns::run() {
-  const int checks_before = bench_.directed_checks();
-
-  // Marks without a run, from a burst whose flows of bit m are new. K is 20
-  // quanta old at s + 25, past G and inside r + G of a run from the burst,
-  // and L 70 under another tag, past GAP and inside r + GAP.
-  bench_.clear(kRunWrap);
-  bench_.steady(kRunGap, kRunG, kRunQuantum);
-  s_ = bench_.now() + 60;
-  send_at(-45, {flow(7, 0, 24, kEvStart)});
-  send_at(5, {flow(5, 0, 25, kEvStart)});
-  burst_at(10, false);
-  bench_.wait_until(s_ + 20);
-  bool mark_only = bench_.marks().marked(bit()) && !bench_.marks().in_run(bit());
-  send_at(25, {flow(5, 0, 25, kEvStart), flow(7, 0, 26, kEvStart)});
-  bench_.idle(kLatency + 4);
-
-  // Run 1 from s + 27. Y1 and Y2 are 60 and 61 quanta old at its start, X1
-  // and X2 10 and 11, X and W 3, Z 27.
-  bench_.clear(kRunWrap);
-  bench_.steady(kRunGap, kRunG, kRunQuantum);
-  s_ = bench_.now() + 40;
-  send_at(-34, {flow(6, 2, 11, kEvStart)});
-  send_at(-33, {flow(6, 3, 12, kEvStart)});
-  send_at(0, {flow(5, 1, 0, kEvStart)});
-  send_at(16, {flow(4, 1, 13, kEvStart)});
-  send_at(17, {flow(7, 2, 14, kEvStart)});
-  prime_at(20);
-  send_at(24, {flow(5, 0, 1, kEvStart), flow(6, 0, 2, kEvStart)});
-  burst_at(25, true);
-  bool first_run = run_from(25);
-
-  // At r = 18: X inside r + G, X1 on it and X2 one past it, Z past it. Other
-  // tags find Y1 on r + GAP and Y2 one past it.
-  send_at(45, {flow(5, 0, 1, kEvHit), flow(7, 2, 14, kEvHit), flow(4, 1, 13, kEvStart),
-               flow(5, 1, 0, kEvStart), flow(6, 3, 15, kEvCollision),
-               flow(6, 2, 16, kEvStart)});
-
-  // The flows of bit m are kept by the run, and their second hit drops keep
-  // the run time, so W is inside r + G only with it.
-  burst_at(70, true);
-  bool kept = run_from(25) && bench_.marks().last_drop(bit()) != bench_.marks().run_time(bit());
-  send_at(95, {flow(6, 0, 2, kEvHit)});
-
-  // The run rolls out, and run 2 from s + 286 sets the run time again. U
-  // is past r + G and V inside, and other tags find P past r + GAP and Q
-  // inside it.
-  bench_.wait_until(s_ + 200);
-  bool rolled = !bench_.marks().marked(bit()) && !bench_.marks().in_run(bit());
-  send_at(200, {flow(5, 2, 7, kEvStart)});
-  send_at(250, {flow(6, 1, 3, kEvStart)});
-  prime_at(278);
-  send_at(280, {flow(7, 1, 4, kEvStart), flow(7, 0, 5, kEvStart), flow(4, 0, 6, kEvStart),
-                flow(5, 3, 8, kEvStart)});
-  burst_at(284, true);
-  bool restarted = run_from(284);
-  send_at(310, {flow(6, 1, 3, kEvStart), flow(7, 1, 4, kEvHit), flow(5, 2, 9, kEvStart)});
-
-  // Run 2 goes on with a burst every 50 quanta, and the flows of bit m are
-  // sent alone between bursts, so that a run keeps their entries inside
-  // r + G. C2 at age 2047 is on the cap of min(r + G, A) and C at 2048 one
-  // past it, both inside r + G. At r = 4090, r + G and r + GAP pass 4095,
-  // and D and E at age 100 are inside A. In the last burst r has wrapped,
-  // so the flows of bit m start.
-  std::vector<std::pair<int64_t, std::vector<Planned>>> plan = {
-      {350, {flow(5, 3, 10, kEvCollision)}},
-      {2327, {flow(4, 0, 6, kEvHit)}},
-      {2328, {flow(7, 0, 5, kEvStart)}},
-      {4276, {flow(4, 2, 17, kEvStart), flow(4, 3, 18, kEvStart)}},
-      {4376, {flow(4, 2, 17, kEvHit), flow(4, 3, 19, kEvCollision)}},
-  };
-  bool long_run = true;
-  size_t next = 0;
-  for (int64_t at = 284 + kRunBurstEvery; next < plan.size(); at += kRunBurstEvery) {
-    int64_t refresh = at - kRunBurstEvery + kRunRefresh;
-    while (next < plan.size() && plan[next].first < refresh) {
-      send_at(plan[next].first, plan[next].second);
-      ++next;
-    }
-    if (refresh > 310) prime_at(refresh);
-    while (next < plan.size() && plan[next].first < at) {
-      send_at(plan[next].first, plan[next].second);
-      ++next;
-    }
-    burst_at(at, at - 284 <= kTsMask);
-    long_run = long_run && run_from(284);
-  }
-  bench_.idle(kLatency + 4);
-
-  // Run 3 with GAP 3000, so that A is GAP. C3 at age 3000 is on the cap of
-  // min(r + G, A) and C4 at 3001 one past it, both inside r + G.
-  bench_.clear(kRunWrap);
-  bench_.steady(kRunWideGap, kRunG, kRunQuantum);
-  s_ = bench_.now() + 40;
-  prime_at(0);
-  send_at(2, {flow(5, 0, 20, kEvStart), flow(6, 0, 21, kEvStart)});
-  burst_at(5, true);
-  bool wide_run = run_from(5);
-  send_at(3002, {flow(5, 0, 20, kEvHit)});
-  send_at(3003, {flow(6, 0, 21, kEvStart)});
-  wide_run = wide_run && run_from(5);
-  bench_.idle(kLatency + 4);
-
-  // Run 4 with GAP 2100, raised to 3000 in the cycle after the lookup of C5.
-  // A is taken from the GAP of the descriptor's own cycle, so C6 at age
-  // 2100 keeps its path and C5 at 2101 starts, both inside r + G.
-  bench_.clear(kRunWrap);
-  bench_.steady(kRunRaisedGap, kRunG, kRunQuantum);
-  s_ = bench_.now() + 40;
-  prime_at(0);
-  send_at(2, {flow(7, 0, 22, kEvStart), flow(6, 0, 23, kEvStart)});
-  burst_at(5, true);
-  wide_run = wide_run && run_from(5);
-  send_at(2102, {flow(6, 0, 23, kEvHit)});
-  send_at(2103, {flow(7, 0, 22, kEvStart)});
-  bench_.steady(kRunWideGap, kRunG, kRunQuantum);
-  wide_run = wide_run && run_from(5);
-  bench_.idle(kLatency + 4);
-
-  int checks = bench_.directed_checks() - checks_before;
-  std::printf("mark runs on bit %d: marked in no run %d, first run %d, kept %d, rolled out %d, set "
-              "again %d, long run %d, runs at GAP %d and %d %d, %d directed decisions of %d, %d "
-              "against the plan, %d of the design against the model\n",
-              m_, mark_only, first_run, kept, rolled, restarted, long_run, kRunWideGap,
-              kRunRaisedGap, wide_run, checks, planned_, bench_.directed_errors(),
-              bench_.directed_misses());
-  return mark_only && first_run && kept && rolled && restarted && long_run && wide_run &&
-         checks == planned_ && bench_.directed_errors() == 0;
-}
 
 // ---------------------------------------------------------------- expired slots
 // A hit write takes an expired slot of a full buffer, with GAP 20, G 10 and
@@ -1270,12 +1328,12 @@ bool MarkRuns::run() {
 // quanta and F 3 quanta before the script, which sends one descriptor a
 // cycle: A starts again into slot 0 and 15 new flows fill the others, then
 // new flows of bank 2 keep the bank read, so no slot drains and their start
-// writes are dropped. F's hit write of q4 is dropped and starts a run at
-// q4, and the run keeps F's entry at q14, whose hit write is dropped too.
-// At q24 the slots are 24 quanta old and expired, so F's hit write takes
-// slot 0 and A's slot entry of q0 is discarded. A at q27 then reads its
-// entry of q-12, 39 quanta old and past r + G = 33, and starts, where the
-// discarded entry would have kept it. F at q28 hits its new entry.
+// writes are dropped. F's hit write of q4 is dropped and puts F's key in a
+// run, and the run keeps F's entry at q14, whose hit write is dropped too.
+// At q24 the slots are 24 quanta old and expired, and no lookup of A is in
+// flight, so F's hit write takes slot 0 and A's slot entry of q0 is
+// discarded. A at q27 then reads its entry of q-12, 39 quanta old, and
+// starts, since its own key is in no run. F at q28 hits its new entry.
 static const int kSlotGap = 20;
 
 static bool expiry_case(Bench& bench, uint32_t seed) {
@@ -1301,6 +1359,7 @@ static bool expiry_case(Bench& bench, uint32_t seed) {
   };
   Planned a = planned(f_row ^ 256, kNoClass);
   Planned f = planned(f_row, kNoClass);
+  while (Bench::key_of(a.index, a.tag) == Bench::key_of(f.index, f.tag)) a.tag = rng() & kTagMask;
   auto as = [](Planned p, int expect) {
     p.expect = expect;
     return p;
@@ -1395,10 +1454,10 @@ static bool run_flt(Bench& bench, uint32_t seed) {
   print_wrap(bench);
   mix = mix && wrap_mix(bench);
 
-  bool marks = MarkRuns(bench, seed).run();
+  bool marks = RunCases(bench, seed).run();
   bool slots = expiry_case(bench, seed);
   print_fallback(bench);
-  return mix && marks && slots && bench.fallback_case(kFbCapped) > 0;
+  return mix && marks && slots;
 }
 
 // ---------------------------------------------------------------- lane_gap
