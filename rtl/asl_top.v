@@ -167,7 +167,7 @@ module asl_top (
   wire [ASL_LANES-1:0] flt_dep_s8;
   wire [ASL_LANES-1:0] flt_cover_s8;
   wire [ASL_LANES-1:0] flt_mark_s8;
-  wire [ASL_LANES*ASL_TS_W-1:0] flt_mark_ts_s8;
+  wire [ASL_LANES*ASL_TS_W-1:0] flt_run_age_s8;
   wire [ASL_LANES-1:0] flt_run_s8;
   wire [ASL_LANES-1:0] flt_settled;
   wire [ASL_LANES*ASL_ENT_DATA_W-1:0] flt_entry_s14;
@@ -537,7 +537,7 @@ module asl_top (
           .flt_dep_s8       (flt_dep_s8[lane]),
           .flt_cover_s8     (flt_cover_s8[lane]),
           .flt_mark_s8      (flt_mark_s8[lane]),
-          .flt_mark_ts_s8   (flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]),
+          .flt_run_age_s8   (flt_run_age_s8[lane*ASL_TS_W+:ASL_TS_W]),
           .flt_run_s8       (flt_run_s8[lane]),
           .flt_entry_s14    (flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
           .flt_match_s14    (flt_match_s14[lane]),
@@ -588,7 +588,7 @@ module asl_top (
             .flt_dep_s8       (flt_dep_s8[lane]),
             .flt_cover_s8     (flt_cover_s8[lane]),
             .flt_mark_s8      (flt_mark_s8[lane]),
-            .flt_mark_ts_s8   (flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]),
+            .flt_run_age_s8   (flt_run_age_s8[lane*ASL_TS_W+:ASL_TS_W]),
             .flt_run_s8       (flt_run_s8[lane]),
             .flt_entry_s14    (flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W]),
             .flt_match_s14    (flt_match_s14[lane]),
@@ -623,7 +623,7 @@ module asl_top (
         assign flt_dep_s8[lane]                                   = 1'b0;
         assign flt_cover_s8[lane]                                 = 1'b1;
         assign flt_mark_s8[lane]                                  = 1'b0;
-        assign flt_mark_ts_s8[lane*ASL_TS_W+:ASL_TS_W]            = {ASL_TS_W{1'b0}};
+        assign flt_run_age_s8[lane*ASL_TS_W+:ASL_TS_W]            = {ASL_TS_W{1'b0}};
         assign flt_run_s8[lane]                                   = 1'b0;
         assign flt_entry_s14[lane*ASL_ENT_DATA_W+:ASL_ENT_DATA_W] = {ASL_ENT_DATA_W{1'b0}};
         assign flt_match_s14[lane]                                = 1'b0;

@@ -25,7 +25,7 @@ module asl_lane_sva #(
     input logic [16:0] lane_tag_s8,
     input logic [37:0] flt_entry_s8,
     input logic        flt_mark_s8,
-    input logic [11:0] flt_mark_ts_s8,
+    input logic [11:0] flt_run_age_s8,
     input logic        flt_run_s8,
     input logic        lane_fresh_s8,
     input logic        lane_held_s8,
@@ -114,11 +114,6 @@ module asl_lane_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_tile_req_s8 |-> flt_cover_s8 && !flt_mark_s8);
 
-  // The store sets a run bit only beside its mark, so an index in a run is
-  // always a fallback start.
-  a_run_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_valid_s8 && flt_run_s8 |-> flt_mark_s8);
-
   a_req_registered :
   assert property (@(posedge clk) disable iff (!rst_n) lane_tile_req_s8 |=> lane_tile_req_s9);
 
@@ -161,46 +156,33 @@ module asl_lane_sva #(
   assign sva_gap_s15 = sva_gap_q[LAST];
   assign sva_own_s15 = own_gap(sva_use_q[LAST], sva_value_q[LAST], sva_gap_q[LAST]);
 
-  // ---------------------------------------------------------------- fallback limits
-  // Run flag, run time, mark and cover of s8 carried to s15. An index in a
-  // run takes the own limit min(r + G, A) and the other limit
-  // min(r + GAP, A), with r = T - M and A = max(GAP, 2047). Any other index
-  // takes G and GAP.
+  // ---------------------------------------------------------------- fallback runs
+  // Run flag, run age, mark and cover of s8 carried to s15. A fallback start
+  // whose entry's key is in a run is kept when its run age r is at most G
+  // and held when r is at most GAP, whatever the entry's age and valid bit.
   logic        sva_run_bit_q    [9:LAST];
-  logic [11:0] sva_run_q        [9:LAST];
+  logic [11:0] sva_run_age_q    [9:LAST];
   logic        sva_fb_q         [9:LAST];
   logic        sva_fallback_s15;
-  logic [11:0] sva_keep_limit_s15, sva_held_limit_s15;
+  logic        sva_run_keep_s15;
+  logic        sva_run_hold_s15;
 
   always_ff @(posedge clk) begin
     sva_run_bit_q[9] <= flt_run_s8;
-    sva_run_q[9]     <= flt_mark_ts_s8;
+    sva_run_age_q[9] <= flt_run_age_s8;
     sva_fb_q[9]      <= !flt_cover_s8 || flt_mark_s8;
     for (int stage = 10; stage <= LAST; stage++) begin
       sva_run_bit_q[stage] <= sva_run_bit_q[stage-1];
-      sva_run_q[stage]     <= sva_run_q[stage-1];
+      sva_run_age_q[stage] <= sva_run_age_q[stage-1];
       sva_fb_q[stage]      <= sva_fb_q[stage-1];
     end
   end
 
-  function automatic logic [11:0] limit(input logic running, input logic [11:0] run,
-                                        input logic [11:0] now, input logic [11:0] gap,
-                                        input logic [11:0] full_gap);
-    logic [12:0] clear_age;
-    logic [12:0] sum;
-    clear_age = full_gap > 12'd2047 ? {1'b0, full_gap} : 13'd2047;
-    sum = {1'b0, 12'(now - run)} + {1'b0, gap};
-    if (!running) return gap;
-    return sum > clear_age ? clear_age[11:0] : sum[11:0];
-  endfunction
-
   assign sva_fallback_s15 = sva_fb_q[LAST];
-  assign sva_keep_limit_s15 = limit(
-      sva_run_bit_q[LAST], sva_run_q[LAST], lane_ts_s15, sva_own_s15, sva_gap_s15
-  );
-  assign sva_held_limit_s15 = limit(
-      sva_run_bit_q[LAST], sva_run_q[LAST], lane_ts_s15, sva_gap_s15, sva_gap_s15
-  );
+  assign sva_run_keep_s15 = sva_fallback_s15 && sva_run_bit_q[LAST]
+      && sva_run_age_q[LAST] <= sva_own_s15;
+  assign sva_run_hold_s15 = sva_fallback_s15 && sva_run_bit_q[LAST]
+      && sva_run_age_q[LAST] <= sva_gap_s15;
 
   // An uncovered or marked start takes no tile.
   a_fallback_not_granted :
@@ -222,8 +204,8 @@ module asl_lane_sva #(
   // ---------------------------------------------------------------- class compares
   // The class bits worked out a cycle ahead match the rules of sections 5.3
   // and 5.11 applied to the entry the stage holds: fresh when the age is at
-  // most G, held when it is at most GAP, or the other limit in s15, and keep
-  // when it is at most the own limit.
+  // most G and held when it is at most GAP. In s15 keep is fresh or kept
+  // through a run, and held also takes a start held through a run.
   function automatic logic [11:0] age(input logic [37:0] ent, input logic [11:0] now);
     return now - ent[ASL_ENT_TS_LSB+:ASL_TS_W];
   endfunction
@@ -258,45 +240,65 @@ module asl_lane_sva #(
 
   a_keep_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s15 && lane_tracked_s15 |-> lane_keep_s15 == fresh(
-      lane_ent_s15, lane_ts_s15, sva_keep_limit_s15
-  ));
+      lane_valid_s15 && lane_tracked_s15 |-> lane_keep_s15 == (fresh(
+      lane_ent_s15, lane_ts_s15, sva_own_s15
+  ) || sva_run_keep_s15));
 
   a_held_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s15 && lane_tracked_s15 |-> lane_held_s15 == fresh(
-      lane_ent_s15, lane_ts_s15, sva_held_limit_s15
-  ));
-
-  // The limits never fall below G and GAP, and never pass the clear age.
-  a_limits_s15 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s15 && lane_tracked_s15 |-> sva_keep_limit_s15 >= sva_own_s15
-      && sva_held_limit_s15 >= sva_gap_s15 && sva_keep_limit_s15 <= sva_held_limit_s15
-      && (sva_run_bit_q[LAST] || sva_held_limit_s15 == sva_gap_s15));
+      lane_valid_s15 && lane_tracked_s15 |-> lane_held_s15 == (fresh(
+      lane_ent_s15, lane_ts_s15, sva_gap_s15
+  ) || sva_run_hold_s15));
 
   a_tag_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && lane_tracked_s15 |->
       lane_tag_hit_s15 == (lane_ent_s15[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s15));
 
-  // A hit rewrites the timestamp whenever the entry does not hold T.
+  // A hit writes whenever the entry does not hold T or is not valid.
   logic [11:0] sva_age_s15;
 
   assign sva_age_s15 = age(lane_ent_s15, lane_ts_s15);
 
   a_ts_new_s15 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid_s15 && lane_tracked_s15 |-> lane_ts_new_s15 == (sva_age_s15 != 12'd0));
+      lane_valid_s15 && lane_tracked_s15 |->
+      lane_ts_new_s15 == (sva_age_s15 != 12'd0 || !lane_ent_s15[ASL_ENT_VALID_BIT]));
 
   // ---------------------------------------------------------------- flowlet writes
   a_write_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_wr_en_s15 |-> lane_valid_s15 && lane_tracked_s15 && chg_grp_ok_s15);
 
+  // A start or a hit writes a valid entry that holds T. A collision only
+  // sets the contended bit, so its entry can stay invalid when it came
+  // from a run.
+  logic [37:0] sva_ent_s16;
+  logic [37:0] sva_contended_s16;
+
+  always_ff @(posedge clk) sva_ent_s16 <= lane_ent_s15;
+
+  always_comb begin
+    sva_contended_s16 = sva_ent_s16;
+    sva_contended_s16[ASL_ENT_CON_BIT] = 1'b1;
+  end
+
   a_write_valid_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_wr_en_s15 |-> lane_wr_entry_s15[ASL_ENT_VALID_BIT]);
+      lane_wr_v_s16 && !lane_events[ASL_LEV_COLLISION] |-> lane_wr_entry_s16[ASL_ENT_VALID_BIT]
+      && lane_wr_entry_s16[ASL_ENT_TS_LSB+:ASL_TS_W] == lane_wr_ts_s16);
+
+  a_write_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_wr_v_s16 && lane_events[ASL_LEV_COLLISION] |-> lane_wr_entry_s16 == sva_contended_s16
+      && !sva_ent_s16[ASL_ENT_CON_BIT]);
+
+  // A hit's write changes only the timestamp and the valid bit.
+  localparam int KEPT_W = ASL_ENT_VALID_BIT - ASL_TS_W;
+
+  a_write_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_wr_hit_s16 |-> lane_wr_entry_s16[ASL_TS_W+:KEPT_W] == sva_ent_s16[ASL_TS_W+:KEPT_W]);
 
   // The write leaves the lane from its own registers, one cycle after s15.
   a_write_s16 :
@@ -377,7 +379,9 @@ module asl_lane_sva #(
   a_remap_first_from_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_s15 && chg_grp_ok_s15 && lane_kind_s15 == ASL_KIND_REMAP
-      |-> !walk_skips(chg_walk_s15, chg_hash_path_s15, lane_uplink_s15));
+      |-> !walk_skips(
+      chg_walk_s15, chg_hash_path_s15, lane_uplink_s15
+  ));
 
   a_cong_build :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -408,7 +412,7 @@ bind asl_lane asl_lane_sva #(
     .lane_tag_s8      (lane_tag_s8),
     .flt_entry_s8     (flt_entry_s8),
     .flt_mark_s8      (flt_mark_s8),
-    .flt_mark_ts_s8   (flt_mark_ts_s8),
+    .flt_run_age_s8   (flt_run_age_s8),
     .flt_run_s8       (flt_run_s8),
     .lane_fresh_s8    (lane_fresh_s8),
     .lane_held_s8     (lane_held_s8),

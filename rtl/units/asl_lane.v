@@ -32,7 +32,7 @@ module asl_lane (
     flt_dep_s8,
     flt_cover_s8,
     flt_mark_s8,
-    flt_mark_ts_s8,
+    flt_run_age_s8,
     flt_run_s8,
     flt_entry_s14,
     flt_match_s14,
@@ -105,7 +105,7 @@ module asl_lane (
   input wire flt_dep_s8;
   input wire flt_cover_s8;
   input wire flt_mark_s8;
-  input wire [ASL_TS_W-1:0] flt_mark_ts_s8;
+  input wire [ASL_TS_W-1:0] flt_run_age_s8;
   input wire flt_run_s8;
   input wire [ASL_ENT_DATA_W-1:0] flt_entry_s14;
   input wire flt_match_s14;
@@ -156,7 +156,7 @@ module asl_lane (
   wire lane_valid_s15 = lane_stage_valid[15];
 
   // ---------------------------------------------------------------- freshness
-  // An entry is fresh when its timestamp lies in the window now - limit to
+  // An entry is fresh when its timestamp lies in the window now - gap to
   // now, taken mod 4096. The window's low end and whether it wraps past 0
   // are worked out in earlier stages, so each test is two compares of the
   // entry's timestamp and no subtract.
@@ -587,20 +587,27 @@ module asl_lane (
   );
 
   // ---------------------------------------------------------------- stages s8 to s15
-  // The G window rides on to s14 and T is tapped in s9 and s13 for the
-  // limit pipeline below.
-  localparam LANE_LATE_W = ASL_LEN_W + ASL_TS_W + ASL_TS_W + 1 + ASL_FLT_TAG_W + 1;
+  // The G and GAP windows ride on to s14, and T and both low ends are
+  // tapped in s9 for the run tests below.
+  localparam LANE_LATE_W = ASL_LEN_W + ASL_TS_W + 2 * (ASL_TS_W + 1) + ASL_FLT_TAG_W + 1;
   localparam LANE_LATE_TS_LSB = LANE_LATE_W - ASL_LEN_W - ASL_TS_W;
-  localparam LANE_LATE_LOW_LSB = LANE_LATE_TS_LSB - ASL_TS_W;
+  localparam LANE_LATE_LOW_G_LSB = LANE_LATE_TS_LSB - ASL_TS_W;
+  localparam LANE_LATE_LOW_LSB = LANE_LATE_LOW_G_LSB - 1 - ASL_TS_W;
 
   wire [ASL_TS_W-1:0] lane_low_late_s8 = LANE_ADAPT ? lane_low_g_s8 : lane_low_s8;
   wire lane_wrap_late_s8 = LANE_ADAPT ? lane_wrap_g_s8 : lane_wrap_s8;
 
   wire [LANE_LATE_W-1:0] lane_late_s8 = {
-    lane_len_s8, lane_ts_s8, lane_low_late_s8, lane_wrap_late_s8, lane_tag_s8, lane_tracked_s8
+    lane_len_s8,
+    lane_ts_s8,
+    lane_low_late_s8,
+    lane_wrap_late_s8,
+    lane_low_s8,
+    lane_wrap_s8,
+    lane_tag_s8,
+    lane_tracked_s8
   };
   wire [LANE_LATE_W-1:0] lane_late_s9;
-  wire [LANE_LATE_W-1:0] lane_late_s13;
   wire [LANE_LATE_W-1:0] lane_late_s14;
 
   asl_lane_delay #(
@@ -615,37 +622,36 @@ module asl_lane (
 
   asl_lane_delay #(
       .WIDTH (LANE_LATE_W),
-      .STAGES(4)
-  ) u_delay_s13 (
-      .clk     (clk),
-      .stage_en(lane_stage_valid[12:9]),
-      .data_in (lane_late_s9),
-      .data_out(lane_late_s13)
-  );
-
-  asl_lane_delay #(
-      .WIDTH (LANE_LATE_W),
-      .STAGES(1)
+      .STAGES(5)
   ) u_delay_s14 (
       .clk     (clk),
-      .stage_en(lane_stage_valid[13]),
-      .data_in (lane_late_s13),
+      .stage_en(lane_stage_valid[13:9]),
+      .data_in (lane_late_s9),
       .data_out(lane_late_s14)
   );
 
   wire [ASL_TS_W-1:0] lane_ts_s9 = lane_late_s9[LANE_LATE_TS_LSB+:ASL_TS_W];
-  wire [ASL_TS_W-1:0] lane_low_g_s9 = lane_late_s9[LANE_LATE_LOW_LSB+:ASL_TS_W];
-  wire [ASL_TS_W-1:0] lane_ts_s13 = lane_late_s13[LANE_LATE_TS_LSB+:ASL_TS_W];
+  wire [ASL_TS_W-1:0] lane_low_g_s9 = lane_late_s9[LANE_LATE_LOW_G_LSB+:ASL_TS_W];
+  wire [ASL_TS_W-1:0] lane_low_s9 = lane_late_s9[LANE_LATE_LOW_LSB+:ASL_TS_W];
 
   wire [ASL_LEN_W-1:0] lane_len_s14;
   wire [ASL_TS_W-1:0] lane_ts_s14;
   wire [ASL_TS_W-1:0] lane_low_g_s14;
   wire lane_wrap_g_s14;
+  wire [ASL_TS_W-1:0] lane_low_s14;
+  wire lane_wrap_s14;
   wire [ASL_FLT_TAG_W-1:0] lane_tag_s14;
   wire lane_tracked_s14;
 
   assign {
-    lane_len_s14, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_tag_s14, lane_tracked_s14
+    lane_len_s14,
+    lane_ts_s14,
+    lane_low_g_s14,
+    lane_wrap_g_s14,
+    lane_low_s14,
+    lane_wrap_s14,
+    lane_tag_s14,
+    lane_tracked_s14
   } = lane_late_s14;
 
   // the windows are last used in s14
@@ -676,33 +682,29 @@ module asl_lane (
   wire lane_granted_s15 = lane_tile_s15[1];
   wire lane_tile_ovf_s15 = lane_tile_s15[0];
 
-  // ---------------------------------------------------------------- stages s8 to s14 limits
-  // Windows of the own limit and the other limit of section 5.11. Both are
-  // G and GAP when the index is not in a run, so s14 tests every descriptor
-  // against them and needs no GAP window of its own.
-  wire [ASL_TS_W-1:0] lane_low_keep_s14;
-  wire lane_wrap_keep_s14;
-  wire [ASL_TS_W-1:0] lane_low_held_s14;
-  wire lane_wrap_held_s14;
+  // ---------------------------------------------------------------- stages s8 to s14 runs
+  // A fallback start whose entry's key is in a run is kept when the run age
+  // is within G and held when it is within GAP, whatever E.ts and E.valid.
+  wire lane_run_keep_s14;
+  wire lane_run_hold_s14;
 
-  asl_lane_limit #(
+  asl_lane_run #(
       .ADAPT(LANE_ADAPT)
-  ) u_limit (
-      .clk          (clk),
-      .stage_en     (lane_stage_valid[13:8]),
-      .run_s8       (flt_run_s8),
-      .run_ts_s8    (flt_mark_ts_s8),
-      .low_s8       (lane_low_s8),
-      .ts_s9        (lane_ts_s9),
-      .low_g_s9     (lane_low_g_s9),
-      .ts_s13       (lane_ts_s13),
-      .low_keep_s14 (lane_low_keep_s14),
-      .wrap_keep_s14(lane_wrap_keep_s14),
-      .low_held_s14 (lane_low_held_s14),
-      .wrap_held_s14(lane_wrap_held_s14)
+  ) u_run (
+      .clk        (clk),
+      .stage_en   (lane_stage_valid[13:8]),
+      .fallback_s8(lane_fallback_s8),
+      .run_s8     (flt_run_s8),
+      .run_age_s8 (flt_run_age_s8),
+      .ts_s9      (lane_ts_s9),
+      .low_s9     (lane_low_s9),
+      .low_g_s9   (lane_low_g_s9),
+      .keep_s14   (lane_run_keep_s14),
+      .hold_s14   (lane_run_hold_s14)
   );
 
   // ---------------------------------------------------------------- stage s15 entry
+  wire lane_e15_valid = lane_ent_s15[ASL_ENT_VALID_BIT];
   wire lane_e15_contended = lane_ent_s15[ASL_ENT_CON_BIT];
   wire [ASL_TS_W-1:0] lane_e15_ts = lane_ent_s15[ASL_ENT_TS_LSB+:ASL_TS_W];
   wire [ASL_UPLINK_W-1:0] lane_e15_path = lane_ent_s15[ASL_ENT_PATH_LSB+:ASL_UPLINK_W];
@@ -710,15 +712,16 @@ module asl_lane (
 
   // ---------------------------------------------------------------- stage s14 compares
   // The s15 entry is either the one s15 loads from the flowlet unit or the
-  // lane's own write of the descriptor ahead. The tests against G, the own
-  // limit and the other limit, the tag and the timestamp are made against
-  // both a cycle early and chosen in s15 by the forward select, so the
-  // one-cycle write loop holds no subtract.
+  // lane's own write of the descriptor ahead. The tests against G and GAP,
+  // the tag and the timestamp are made against both a cycle early and
+  // chosen in s15 by the forward select, so the one-cycle write loop holds
+  // no subtract. The run bits are ORed in before the late select.
   //
-  // The forwarded write holds T and the tag of the descriptor ahead after a
-  // start or a hit, and its entry's own fields after a collision. It is
-  // always valid, because a hit and a collision both need a valid entry. A
-  // hit whose entry already holds T makes no write and is not forwarded.
+  // The forwarded write holds T, the tag of the descriptor ahead and a set
+  // valid bit after a start or a hit. After a collision it holds its entry's
+  // own fields, and that entry can be invalid when the collision came from
+  // a run. A hit whose entry already holds T and is valid makes no write
+  // and is not forwarded.
   wire lane_hit_s15;
   wire lane_start_s15;
   wire lane_own_s15 = lane_start_s15 | lane_hit_s15;
@@ -729,37 +732,33 @@ module asl_lane (
   wire lane_fresh_st_s14 = lane_fresh(
       lane_e14_valid, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e14_ts
   );
-  wire lane_keep_st_s14 = lane_fresh(
-      lane_e14_valid, lane_ts_s14, lane_low_keep_s14, lane_wrap_keep_s14, lane_e14_ts
-  );
   wire lane_held_st_s14 = lane_fresh(
-      lane_e14_valid, lane_ts_s14, lane_low_held_s14, lane_wrap_held_s14, lane_e14_ts
+      lane_e14_valid, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e14_ts
   );
   wire lane_tag_st_s14 = lane_ent_s14[ASL_ENT_TAG_LSB+:ASL_FLT_TAG_W] == lane_tag_s14;
-  wire lane_new_st_s14 = lane_e14_ts != lane_ts_s14;
+  wire lane_new_st_s14 = (lane_e14_ts != lane_ts_s14) | ~lane_e14_valid;
 
   wire lane_fresh_own_s14 = lane_fresh(
       1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_ts_s15
   );
-  wire lane_keep_own_s14 = lane_fresh(
-      1'b1, lane_ts_s14, lane_low_keep_s14, lane_wrap_keep_s14, lane_ts_s15
-  );
-  wire lane_held_own_s14 = lane_fresh(
-      1'b1, lane_ts_s14, lane_low_held_s14, lane_wrap_held_s14, lane_ts_s15
-  );
+  wire lane_held_own_s14 = lane_fresh(1'b1, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_ts_s15);
   wire lane_fresh_old_s14 = lane_fresh(
-      1'b1, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e15_ts
-  );
-  wire lane_keep_old_s14 = lane_fresh(
-      1'b1, lane_ts_s14, lane_low_keep_s14, lane_wrap_keep_s14, lane_e15_ts
+      lane_e15_valid, lane_ts_s14, lane_low_g_s14, lane_wrap_g_s14, lane_e15_ts
   );
   wire lane_held_old_s14 = lane_fresh(
-      1'b1, lane_ts_s14, lane_low_held_s14, lane_wrap_held_s14, lane_e15_ts
+      lane_e15_valid, lane_ts_s14, lane_low_s14, lane_wrap_s14, lane_e15_ts
   );
   wire lane_tag_own_s14 = lane_tag_s15 == lane_tag_s14;
   wire lane_tag_old_s14 = lane_e15_tag == lane_tag_s14;
   wire lane_new_own_s14 = lane_ts_s15 != lane_ts_s14;
-  wire lane_new_old_s14 = lane_e15_ts != lane_ts_s14;
+  wire lane_new_old_s14 = (lane_e15_ts != lane_ts_s14) | ~lane_e15_valid;
+
+  wire lane_keep_st_s14 = lane_fresh_st_s14 | lane_run_keep_s14;
+  wire lane_keep_own_s14 = lane_fresh_own_s14 | lane_run_keep_s14;
+  wire lane_keep_old_s14 = lane_fresh_old_s14 | lane_run_keep_s14;
+  wire lane_hold_st_s14 = lane_held_st_s14 | lane_run_hold_s14;
+  wire lane_hold_own_s14 = lane_held_own_s14 | lane_run_hold_s14;
+  wire lane_hold_old_s14 = lane_held_old_s14 | lane_run_hold_s14;
 
   reg lane_fresh_st_s15;
   reg lane_keep_st_s15;
@@ -776,24 +775,24 @@ module asl_lane (
     if (lane_valid_s14) begin
       lane_fresh_st_s15 <= lane_fresh_st_s14;
       lane_keep_st_s15  <= lane_keep_st_s14;
-      lane_held_st_s15  <= lane_held_st_s14;
+      lane_held_st_s15  <= lane_hold_st_s14;
       lane_tag_st_s15   <= lane_tag_st_s14;
       lane_new_st_s15   <= lane_new_st_s14;
       lane_fresh_fw_s15 <= lane_own_s15 ? lane_fresh_own_s14 : lane_fresh_old_s14;
       lane_keep_fw_s15  <= lane_own_s15 ? lane_keep_own_s14 : lane_keep_old_s14;
-      lane_held_fw_s15  <= lane_own_s15 ? lane_held_own_s14 : lane_held_old_s14;
+      lane_held_fw_s15  <= lane_own_s15 ? lane_hold_own_s14 : lane_hold_old_s14;
       lane_tag_fw_s15   <= lane_own_s15 ? lane_tag_own_s14 : lane_tag_old_s14;
       lane_new_fw_s15   <= lane_own_s15 ? lane_new_own_s14 : lane_new_old_s14;
     end
   end
 
   // ---------------------------------------------------------------- stage s15 class
-  // Fresh is the test against G, keep the one against the own limit and
-  // held the one against the other limit. The own limit is never below G
-  // and the other never below GAP, and they are G and GAP when the index is
-  // not in a run, so one rule gives both the class of section 5.3 and the
-  // fallback of an uncovered or marked start. A matching tag whose path is
-  // no member is a collision only when fresh.
+  // Fresh is the test against G. Keep adds a fallback start whose run age
+  // is within G, and held, the test against GAP, adds one whose run age is
+  // within GAP. Both run bits are clear for a covered and unmarked
+  // descriptor, and a fresh entry never reaches the fallback, so one rule
+  // gives the class of section 5.3 and the fallback of section 5.11. A
+  // matching tag whose path is no member is a collision only when fresh.
   wire lane_fresh_s15 = lane_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
   wire lane_keep_s15 = lane_fwd_s15 ? lane_keep_fw_s15 : lane_keep_st_s15;
   wire lane_held_s15 = lane_fwd_s15 ? lane_held_fw_s15 : lane_held_st_s15;
@@ -870,6 +869,7 @@ module asl_lane (
       lane_entry_s15[ASL_ENT_PATH_LSB+:ASL_UPLINK_W] = lane_uplink_s15;
       lane_entry_s15[ASL_ENT_TS_LSB+:ASL_TS_W] = lane_ts_s15;
     end else if (lane_hit_s15) begin
+      lane_entry_s15[ASL_ENT_VALID_BIT] = 1'b1;
       lane_entry_s15[ASL_ENT_TS_LSB+:ASL_TS_W] = lane_ts_s15;
     end else begin
       lane_entry_s15[ASL_ENT_CON_BIT] = 1'b1;
@@ -879,7 +879,7 @@ module asl_lane (
   assign lane_wr_entry_s15 = lane_entry_s15;
 
   // The descriptor's own T rides beside the entry for the run time of a
-  // drop, because a collision write keeps the entry's older timestamp.
+  // dropped hit write.
   always @(posedge clk) begin
     if (lane_valid_s15) lane_wr_ts_q <= lane_ts_s15;
   end

@@ -25,7 +25,7 @@ module asl_lane_gap_formal (
     any_dep_s8,
     any_cover_s8,
     any_mark_s8,
-    any_mark_ts_s8,
+    any_run_age_s8,
     any_run_s8,
     any_entry_s14,
     any_match_s14,
@@ -53,7 +53,6 @@ module asl_lane_gap_formal (
   localparam SLOT_W = 2;
   localparam SLOTS = 1 << SLOT_W;
   localparam LAST = ASL_LATENCY;
-  localparam [ASL_TS_W-1:0] CLEAR_MIN = ASL_FLT_CLEAR_MIN;
 
   input wire clk;
   input wire desc_valid;
@@ -79,7 +78,7 @@ module asl_lane_gap_formal (
   input wire any_dep_s8;
   input wire any_cover_s8;
   input wire any_mark_s8;
-  input wire [ASL_TS_W-1:0] any_mark_ts_s8;
+  input wire [ASL_TS_W-1:0] any_run_age_s8;
   input wire any_run_s8;
   input wire [ASL_ENT_DATA_W-1:0] any_entry_s14;
   input wire any_match_s14;
@@ -162,7 +161,7 @@ module asl_lane_gap_formal (
       .flt_dep_s8       (flt_dep_s8),
       .flt_cover_s8     (any_cover_s8),
       .flt_mark_s8      (any_mark_s8),
-      .flt_mark_ts_s8   (any_mark_ts_s8),
+      .flt_run_age_s8   (any_run_age_s8),
       .flt_run_s8       (any_run_s8),
       .flt_entry_s14    (flt_entry_s14),
       .flt_match_s14    (flt_match_s14),
@@ -196,7 +195,7 @@ module asl_lane_gap_formal (
   // Stage k holds the descriptor of cycle t in cycle t+k. The values of
   // cycle t (T, GAP, tracked, congestion enable, window) enter stage 1, the
   // index, tag and gap G of t+3 enter stage 4, the snapshot of t+7 stage 8,
-  // the request, fallback, mark, run flag and run time of t+8 stage 9 and
+  // the request, fallback, mark, run flag and run age of t+8 stage 9 and
   // the grant of t+9 stage 10.
   reg [LAST:1] h_v = {LAST{1'b0}};
   reg [LAST:1] h_tr;
@@ -226,9 +225,8 @@ module asl_lane_gap_formal (
   wire [ASL_UPLINKS-1:0] s7_snap = uplink_up & ~csr_admin_down;
   wire s8_req;
 
-  // Section 5.11: the cover, the mark, the run flag and the run time M[m]
-  // of each descriptor are free, except that a run flag comes only with its
-  // mark.
+  // Section 5.11: the cover, the mark, the run flag and the run age of
+  // each descriptor are free.
   wire s8_fallback = !any_cover_s8 || any_mark_s8;
 
   always @(posedge clk) begin
@@ -264,7 +262,7 @@ module asl_lane_gap_formal (
     h_fb[9]     <= s8_fallback;
     h_mark[9]   <= any_mark_s8;
     h_inrun[9]  <= any_run_s8;
-    h_run[9]    <= any_mark_ts_s8;
+    h_run[9]    <= any_run_age_s8;
     h_grant[10] <= sel_grant_s9;
   end
 
@@ -368,25 +366,16 @@ module asl_lane_gap_formal (
   wire class_coll15 = (!same15 && held15) || (same15 && fresh15 && !member15);
   wire class_start15 = !class_hit15 && !class_coll15;
 
-  // Section 5.11 fallback of a start. An index in a run has the limits
-  // min(r + G, A) and min(r + GAP, A) with r = (T - M[m]) mod 4096 and
-  // A = max(GAP, 2047) for the GAP of cycle t. An index that is only marked
-  // or uncovered has G and GAP. The sums are kept one bit wider.
+  // Section 5.11 fallback of a start that is not covered or is marked.
+  // The run tests take the run age r of E's key and look at neither E.ts
+  // nor E.valid.
   wire [ASL_TS_W-1:0] age15 = entry_age(want15, h_ts[15]);
-  wire [ASL_TS_W-1:0] clear15 = h_gap[15] > CLEAR_MIN ? h_gap[15] : CLEAR_MIN;
-  wire [ASL_TS_W-1:0] run15 = h_ts[15] - h_run[15];
-  wire [ASL_TS_W:0] own_sum15 = {1'b0, run15} + {1'b0, h_own[15]};
-  wire [ASL_TS_W:0] other_sum15 = {1'b0, run15} + {1'b0, h_gap[15]};
-  wire [ASL_TS_W:0] own_cap15 = own_sum15 < {1'b0, clear15} ? own_sum15 : {1'b0, clear15};
-  wire [ASL_TS_W:0] other_cap15 = other_sum15 < {1'b0, clear15} ? other_sum15 : {1'b0, clear15};
-  wire [ASL_TS_W:0] own_lim15 = h_inrun[15] ? own_cap15 : {1'b0, h_own[15]};
-  wire [ASL_TS_W:0] other_lim15 = h_inrun[15] ? other_cap15 : {1'b0, h_gap[15]};
   wire valid15 = want15[ASL_ENT_VALID_BIT];
-  wire fb_own15 = valid15 && {1'b0, age15} <= own_lim15;
-  wire fb_other15 = valid15 && {1'b0, age15} <= other_lim15;
+  wire run_own15 = h_inrun[15] && h_run[15] <= h_own[15];
+  wire run_other15 = h_inrun[15] && h_run[15] <= h_gap[15];
   wire fb15 = class_start15 && h_fb[15];
-  wire hit15 = fb15 ? fb_own15 && same15 && member15 && h_snap[15][path15] : class_hit15;
-  wire coll15 = fb15 ? fb_other15 && !same15 : class_coll15;
+  wire hit15 = fb15 ? same15 && member15 && h_snap[15][path15] && run_own15 : class_hit15;
+  wire coll15 = fb15 ? !same15 && (held15 || run_other15) : class_coll15;
   wire start15 = !hit15 && !coll15;
   wire classed15 = h_tr[15] && chg_grp_ok_s15;
   wire cong_used15 = h_tr[15] && start15 && h_grant[15] && sel_found_s15;
@@ -410,10 +399,10 @@ module asl_lane_gap_formal (
     end
   end
 
-  // Section 5.4 writes. A hit, fallback hits included, rewrites its
-  // timestamp whenever E.ts differs from T.
+  // Section 5.4 writes. A hit, fallback hits included, writes ts = T and
+  // valid = 1 whenever E.ts differs from T or E.valid is clear.
   wire wr15 = classed15 && kind15 != ASL_KIND_NOPATH
-      && ((hit15 && age15 != 0) || (coll15 && !want15[ASL_ENT_CON_BIT]) || start15);
+      && ((hit15 && (age15 != 0 || !valid15)) || (coll15 && !want15[ASL_ENT_CON_BIT]) || start15);
 
   reg [ASL_ENT_DATA_W-1:0] entry15;
 
@@ -427,6 +416,7 @@ module asl_lane_gap_formal (
       entry15[ASL_ENT_PATH_LSB+:ASL_UPLINK_W] = uplink15;
       entry15[ASL_ENT_TS_LSB+:ASL_TS_W] = h_ts[15];
     end else if (hit15) begin
+      entry15[ASL_ENT_VALID_BIT] = 1'b1;
       entry15[ASL_ENT_TS_LSB+:ASL_TS_W] = h_ts[15];
     end else begin
       entry15[ASL_ENT_CON_BIT] = 1'b1;
@@ -468,7 +458,6 @@ module asl_lane_gap_formal (
   always @(*) begin
     idx3 = hash_h0_s3[ASL_FLT_INDEX_W-1:0];
     assume (csr_gap >= 1 && csr_gap <= ASL_GAP_MAX);
-    if (any_run_s8) assume (any_mark_s8);
     assume (chg_hash_kind_s15 == ASL_KIND_HASH || chg_hash_kind_s15 == ASL_KIND_REMAP
         || chg_hash_kind_s15 == ASL_KIND_NOPATH);
     if (chg_hash_kind_s15 == ASL_KIND_NOPATH) assume (chg_hash_path_s15 == {ASL_UPLINK_W{1'b0}});
@@ -513,10 +502,12 @@ module asl_lane_gap_formal (
   // ---------------------------------------------------------------- reachability
 `ifdef LANE_GAP_COVER
   wire narrow15 = h_own[15] < h_gap[15];
-  wire own_flow15 = valid15 && same15 && member15 && h_snap[15][path15];
+  wire stand15 = same15 && member15 && h_snap[15][path15];
+  wire own_flow15 = valid15 && stand15;
   reg cv_hit_edge, cv_own_start, cv_other_coll, cv_coll_edge, cv_forward, cv_cong;
   reg cv_fb_hit, cv_fb_coll, cv_hit_same, cv_hit_step;
-  reg cv_fb_edge, cv_fb_over, cv_fb_cap, cv_fb_plain, cv_fb_mark;
+  reg cv_fb_edge, cv_fb_over, cv_fb_held, cv_fb_free, cv_fb_plain, cv_fb_mark;
+  reg cv_fb_zero, cv_fwd_invalid;
 
   always @(posedge clk) begin
     cv_hit_edge <= classed15 && !fb15 && hit15 && narrow15 && age15 == h_own[15];
@@ -529,15 +520,16 @@ module asl_lane_gap_formal (
     cv_cong <= cong_used15 && h_own[15] < h_gap[15];
     cv_fb_hit <= classed15 && fb15 && hit15 && !held15;
     cv_fb_coll <= classed15 && fb15 && coll15 && !held15;
-    cv_fb_edge <= classed15 && fb15 && h_inrun[15] && hit15 && narrow15
-        && {1'b0, age15} == own_lim15 && own_sum15 < {1'b0, clear15};
-    cv_fb_over <= classed15 && fb15 && h_inrun[15] && own_flow15 && narrow15
-        && {1'b0, age15} == own_lim15 + 1'b1 && own_sum15 < {1'b0, clear15};
-    cv_fb_cap <= classed15 && fb15 && h_inrun[15] && own_flow15
-        && age15 == clear15 + 1'b1 && own_sum15 > {1'b0, clear15};
+    cv_fb_edge <= classed15 && fb15 && hit15 && narrow15 && h_run[15] == h_own[15];
+    cv_fb_over <= classed15 && fb15 && h_inrun[15] && stand15 && narrow15
+        && h_run[15] == h_own[15] + 1'b1;
+    cv_fb_held <= classed15 && fb15 && coll15 && !valid15 && narrow15 && h_run[15] == h_gap[15];
+    cv_fb_free <= classed15 && fb15 && h_inrun[15] && !same15 && h_run[15] == h_gap[15] + 1'b1;
     cv_fb_plain <= classed15 && fb15 && !h_mark[15] && own_flow15 && !fresh15;
-    cv_fb_mark <= classed15 && fb15 && h_mark[15] && !h_inrun[15] && own_flow15 && !fresh15
-        && {1'b0, age15} <= own_cap15;
+    cv_fb_mark <= classed15 && fb15 && h_mark[15] && !h_inrun[15] && own_flow15 && !fresh15;
+    cv_fb_zero <= classed15 && fb15 && hit15 && !valid15 && age15 == 0;
+    cv_fwd_invalid <= h_look[15] && bc15 && wr16 && !exp_entry_s16[ASL_ENT_VALID_BIT]
+        && classed15 && fb15 && !same15;
   end
 
   always @(*) begin
@@ -554,10 +546,13 @@ module asl_lane_gap_formal (
       cover (cv_fb_coll && lane_events[ASL_LEV_COLLISION]);
       cover (cv_fb_edge && dec_kind == ASL_KIND_KEEP);
       cover (cv_fb_over && lane_events[ASL_LEV_START]);
-      cover (cv_fb_cap && lane_events[ASL_LEV_START]);
+      cover (cv_fb_held && lane_events[ASL_LEV_COLLISION]);
+      cover (cv_fb_free && lane_events[ASL_LEV_START]);
       cover (cv_fb_plain && lane_events[ASL_LEV_START]);
       cover (cv_fb_mark && lane_events[ASL_LEV_START]);
       cover (cv_fb_hit && lane_wr_hit_s16);
+      cover (cv_fb_zero && lane_wr_hit_s16 && lane_wr_entry_s16[ASL_ENT_VALID_BIT]);
+      cover (cv_fwd_invalid && lane_events[ASL_LEV_COLLISION]);
     end
   end
 `endif

@@ -96,6 +96,8 @@ neg_swap
 neg_fixed
 neg_fixed_class
 neg_mark
+neg_fwd_valid
+neg_hit_valid
 
 [options]
 prove: mode prove
@@ -112,27 +114,35 @@ neg_fixed_class: mode bmc
 neg_fixed_class: depth 20
 neg_mark: mode bmc
 neg_mark: depth 20
+neg_fwd_valid: mode bmc
+neg_fwd_valid: depth 20
+neg_hit_valid: mode bmc
+neg_hit_valid: depth 20
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-prove_nocong: read_slang -D LANE_GAP_CONG=0 -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-cover: read_slang -D LANE_GAP_COVER -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_swap: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_swap.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_fixed: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_fixed_class: read_slang -D LANE_GAP_NO_REQ -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
-neg_mark: read_slang -I . asl_lane_delay.v asl_lane_limit.v asl_lane_walk.v asl_lane_mark.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+prove: read_slang -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+prove_nocong: read_slang -D LANE_GAP_CONG=0 -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+cover: read_slang -D LANE_GAP_COVER -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_swap: read_slang -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane_swap.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fixed: read_slang -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fixed_class: read_slang -D LANE_GAP_NO_REQ -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane_fixed.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_mark: read_slang -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane_mark.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_fwd_valid: read_slang -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane_fwd_valid.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
+neg_hit_valid: read_slang -I . asl_lane_delay.v asl_lane_run.v asl_lane_walk.v asl_lane_hit_valid.v asl_lane_gap_formal.sv --top asl_lane_gap_formal
 prep -top asl_lane_gap_formal
 
 [files]
 asl_defs.vh rtl/include/asl_defs.vh
 asl_lane_delay.v rtl/units/asl_lane_delay.v
-asl_lane_limit.v rtl/units/asl_lane_limit.v
+asl_lane_run.v rtl/units/asl_lane_run.v
 asl_lane_walk.v rtl/units/asl_lane_walk.v
 asl_lane.v rtl/units/asl_lane.v
 asl_lane_swap.v $LANE_GAP_SRC/asl_lane_swap.v
 asl_lane_fixed.v $LANE_GAP_SRC/asl_lane_fixed.v
 asl_lane_mark.v $LANE_GAP_SRC/asl_lane_mark.v
+asl_lane_fwd_valid.v $LANE_GAP_SRC/asl_lane_fwd_valid.v
+asl_lane_hit_valid.v $LANE_GAP_SRC/asl_lane_hit_valid.v
 asl_lane_gap_formal.sv dv/formal/lane_gap/asl_lane_gap_formal.sv
