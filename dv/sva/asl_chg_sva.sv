@@ -185,8 +185,8 @@ module asl_chg_lane_sva (
     input wire [ 63:0] chg_snap_s9,
     input wire [ 63:0] chg_stand_s9,
     input wire [ 63:0] chg_mask_s9,
-    input wire [ 63:0] chg_reserve_q,
-    input wire         chg_reserve_open_q,
+    input wire [255:0] chg_level_q,
+    input wire         chg_open_use_s9,
     input wire         chg_ok_s10,
     input wire [ 63:0] chg_live_s10,
     input wire         chg_settled_s10,
@@ -352,70 +352,151 @@ module asl_chg_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !flt_settled |=> (chg_stand_q & ~$past(chg_stand_q)) == 64'd0);
 
-  // ---------------------------------------------------------------- reserve vector
-  // The checker works out from the s9 vectors whether the descriptor uses
-  // the reserve, and each row of the update table is checked on its own.
-  wire [63:0] reserve_keep = chg_reserve_q & chg_snap;
-  wire reserve_use = chg_ok_s9 && (chg_stand_s9 & chg_mask_s9) == 64'd0
-      && (chg_reserve_q & chg_snap_s9 & chg_mask_s9) != 64'd0;
+  // ---------------------------------------------------------------- reserve levels
+  // A level is held when it is not empty. The checker works out the use of
+  // the open level and the levels of the next cycle from the s9 vectors.
+  localparam LEVELS = 4;
 
-  a_reserve_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      age_q == 3'd0 |-> chg_reserve_q == 64'd0 && chg_reserve_open_q);
+  reg [63:0] level_union;
+  reg [255:0] level_keep;
+  reg [11:0] level_rank;
+  reg [2:0] level_count;
+  reg level_found;
+  reg [255:0] level_next;
 
-  a_reserve_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flt_settled |=> chg_reserve_q == $past(chg_snap) && chg_reserve_open_q);
+  wire [63:0] open_s9 = chg_snap_s9 & ~chg_stand_s9 & ~level_union;
+  wire [63:0] open_keep = open_s9 & chg_snap;
+  wire open_use = chg_ok_s9 && (chg_stand_s9 & chg_mask_s9) == 64'd0 && !level_found
+      && (open_s9 & chg_mask_s9) != 64'd0;
+  wire level_add = open_use && level_count < 3'(LEVELS);
 
-  a_reserve_close :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !flt_settled && chg_reserve_open_q && reserve_use |=>
-      chg_reserve_q == $past(reserve_keep) && !chg_reserve_open_q);
+  integer i;
 
-  a_reserve_track :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !flt_settled && chg_reserve_open_q && !reserve_use |=>
-      chg_reserve_q == $past(chg_snap) && chg_reserve_open_q);
+  always @(*) begin
+    level_union = 64'd0;
+    level_count = 3'd0;
+    level_found = 1'b0;
+    level_next  = 256'd0;
+    for (i = 0; i < LEVELS; i = i + 1) begin
+      level_union = level_union | chg_level_q[64*i+:64];
+      level_found = level_found || (chg_level_q[64*i+:64] & chg_snap_s9 & chg_mask_s9) != 64'd0;
+      level_keep[64*i+:64] = chg_level_q[64*i+:64] & chg_snap;
+      level_rank[3*i+:3] = level_count;
+      if (level_keep[64*i+:64] != 64'd0) begin
+        level_next[64*level_count+:64] = level_keep[64*i+:64];
+        level_count = level_count + 3'd1;
+      end
+    end
+    if (open_use && level_count < 3'(LEVELS)) level_next[64*level_count+:64] = open_keep;
+  end
 
-  a_reserve_narrow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !flt_settled && !chg_reserve_open_q && reserve_keep != 64'd0 |=>
-      chg_reserve_q == $past(reserve_keep) && !chg_reserve_open_q);
+  // values of the cycle before, for the checks made a cycle later
+  reg [255:0] level_next_q;
+  reg [255:0] level_keep_q;
+  reg [ 11:0] level_rank_q;
+  reg [  2:0] level_count_q;
+  reg [ 63:0] level_union_q;
+  reg [ 63:0] open_keep_q;
 
-  a_reserve_reopen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !flt_settled && !chg_reserve_open_q && reserve_keep == 64'd0 |=>
-      chg_reserve_q == $past(chg_snap) && chg_reserve_open_q);
+  always @(posedge clk) begin
+    level_next_q  <= level_next;
+    level_keep_q  <= level_keep;
+    level_rank_q  <= level_rank;
+    level_count_q <= level_count;
+    level_union_q <= level_union;
+    open_keep_q   <= open_keep;
+  end
 
-  // A use closes the reserve at the end of its own cycle, unless none of its
-  // uplinks is up by then, and a closed reserve only loses uplinks.
-  a_reserve_close_on_use :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reserve_use && !flt_settled |=> !chg_reserve_open_q || $past(reserve_keep) == 64'd0);
+  a_level_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) age_q == 3'd0 |-> chg_level_q == 256'd0);
 
-  a_reserve_no_gain :
+  a_level_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_settled |=> chg_level_q == 256'd0);
+
+  a_level_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !flt_settled |=> chg_level_q == level_next_q);
+
+  a_open_use :
+  assert property (@(posedge clk) disable iff (!rst_n) chg_open_use_s9 == open_use);
+
+  // A use adds the open level, as it stands at the end of the cycle, in the
+  // first free place. With every place taken it adds nothing, and without a
+  // use no uplink joins the levels.
+  a_level_add :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !chg_reserve_open_q |=>
-      chg_reserve_open_q || (chg_reserve_q & ~$past(chg_reserve_q)) == 64'd0);
+      !flt_settled && level_add |=> chg_level_q[64*level_count_q+:64] == open_keep_q);
+
+  a_level_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flt_settled && open_use && !level_add |=> (level_union & ~level_union_q) == 64'd0);
+
+  a_level_no_gain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flt_settled && !open_use |=> (level_union & ~level_union_q) == 64'd0);
+
+  genvar place;
+  genvar other;
+  generate
+    for (place = 0; place < LEVELS; place = place + 1) begin : g_level
+      // a level keeps its order and loses only the uplinks that went down
+      a_level_narrow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !flt_settled && level_keep[64*place+:64] != 64'd0 |=>
+          chg_level_q[64*level_rank_q[3*place+:3]+:64] == level_keep_q[64*place+:64]);
+
+      a_level_off_stand :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (chg_level_q[64*place+:64] & chg_stand_q) == 64'd0);
+
+      if (place > 0) begin : g_packed
+        a_level_packed :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            chg_level_q[64*place+:64] != 64'd0 |-> chg_level_q[64*(place-1)+:64] != 64'd0);
+      end
+
+      for (other = place + 1; other < LEVELS; other = other + 1) begin : g_pair
+        a_level_disjoint :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (chg_level_q[64*place+:64] & chg_level_q[64*other+:64]) == 64'd0);
+      end
+    end
+  endgenerate
 
   // ---------------------------------------------------------------- standing set
-  // V is UM, else RM, else L, all within the descriptor's snapshot.
+  // V is UM, else the members up in the first level that holds one, else
+  // those of the open level, all within the descriptor's snapshot.
   reg [63:0] stand_members_q;
-  reg [63:0] reserve_members_q;
+  reg [63:0] level_members_q[0:LEVELS-1];
+  reg [63:0] open_members_q;
   reg [63:0] live_members_q;
   reg [63:0] snap_s10_q;
 
+  integer held;
+
   always @(posedge clk) begin
-    stand_members_q   <= chg_stand_s9 & chg_mask_s9;
-    reserve_members_q <= chg_reserve_q & chg_snap_s9 & chg_mask_s9;
-    live_members_q    <= chg_snap_s9 & chg_mask_s9;
-    snap_s10_q        <= chg_snap_s9;
+    stand_members_q <= chg_stand_s9 & chg_mask_s9;
+    for (held = 0; held < LEVELS; held = held + 1) begin
+      level_members_q[held] <= chg_level_q[64*held+:64] & chg_snap_s9 & chg_mask_s9;
+    end
+    open_members_q <= open_s9 & chg_mask_s9;
+    live_members_q <= chg_snap_s9 & chg_mask_s9;
+    snap_s10_q     <= chg_snap_s9;
+  end
+
+  reg [63:0] standing_set;
+
+  integer tier;
+
+  always @(*) begin
+    standing_set = open_members_q;
+    for (tier = LEVELS - 1; tier >= 0; tier = tier - 1) begin
+      if (level_members_q[tier] != 64'd0) standing_set = level_members_q[tier];
+    end
+    if (stand_members_q != 64'd0) standing_set = stand_members_q;
   end
 
   a_standing_choice :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chg_ok_s10 |-> chg_live_s10 == (stand_members_q != 64'd0 ? stand_members_q :
-      reserve_members_q != 64'd0 ? reserve_members_q : live_members_q));
+  assert property (@(posedge clk) disable iff (!rst_n) chg_ok_s10 |-> chg_live_s10 == standing_set);
 
   a_standing_up :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -769,8 +850,8 @@ bind asl_chg_lane asl_chg_lane_sva u_lane_sva (
     .chg_snap_s9        (chg_snap_s9),
     .chg_stand_s9       (chg_stand_s9),
     .chg_mask_s9        (chg_mask_s9),
-    .chg_reserve_q      (chg_reserve_q),
-    .chg_reserve_open_q (chg_reserve_open_q),
+    .chg_level_q        (chg_level_q),
+    .chg_open_use_s9    (chg_open_use_s9),
     .chg_ok_s10         (chg_ok_s10),
     .chg_live_s10       (chg_live_s10),
     .chg_settled_s10    (chg_settled_s10),

@@ -198,45 +198,127 @@ module asl_chg_lane (
   wire [ASL_UPLINK_W-1:0] chg_member_s9 =
       !chg_ok_s9 ? {ASL_UPLINK_W{1'b0}} : chg_hit_s9 ? chg_buf_member_s9 : chg_rep_member_s9;
 
-  // ---------------------------------------------------------------- reserve vector
+  // ---------------------------------------------------------------- reserve levels
   // When no member of the group stands, the standing set comes from the
-  // reserve, the uplinks that came up since the lane settled. A descriptor
-  // that takes it closes it in its own cycle, and a closed reserve only loses
-  // uplinks, so a remap path taken from it stays while it stays up. A closed
-  // reserve with no uplink left up opens again.
-  reg [ASL_UPLINKS-1:0] chg_reserve_q;
-  reg chg_reserve_open_q;
+  // closed levels in the order they were closed, else from the open level.
+  // A descriptor that takes the open level closes it in its own cycle. A
+  // level is held exactly when it is not empty and the held levels sit at
+  // the bottom, so no count or valid flag is stored.
+  localparam LEVELS_W = ASL_CHG_LEVELS * ASL_UPLINKS;
+  localparam LEVEL_CNT_W = $clog2(ASL_CHG_LEVELS + 1);
 
-  wire [ASL_UPLINKS-1:0] chg_stand_mask_s9 = chg_stand_s9 & chg_mask_s9;
-  wire [ASL_UPLINKS-1:0] chg_reserve_snap_s9 = chg_reserve_q & chg_snap_s9;
-  wire [ASL_UPLINKS-1:0] chg_reserve_mask_s9 = chg_reserve_snap_s9 & chg_mask_s9;
-  wire chg_stand_any_s9 = |chg_stand_mask_s9;
-  wire chg_reserve_any_s9 = |chg_reserve_mask_s9;
-  wire chg_reserve_use_s9 = ~chg_stand_any_s9 & chg_reserve_any_s9;
+  reg [LEVELS_W-1:0] chg_level_q;
+  reg [ASL_UPLINKS-1:0] chg_level_union;
 
-  wire [ASL_UPLINKS-1:0] chg_reserve_keep = chg_reserve_q & chg_snap;
-  wire chg_reserve_narrow = ~flt_settled
-      & (chg_reserve_open_q ? chg_reserve_use_s9 : |chg_reserve_keep);
+  integer i;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chg_reserve_q      <= {ASL_UPLINKS{1'b0}};
-      chg_reserve_open_q <= 1'b1;
-    end else begin
-      chg_reserve_q      <= chg_reserve_narrow ? chg_reserve_keep : chg_snap;
-      chg_reserve_open_q <= ~chg_reserve_narrow;
+  always @(*) begin
+    chg_level_union = {ASL_UPLINKS{1'b0}};
+    for (i = 0; i < ASL_CHG_LEVELS; i = i + 1) begin
+      chg_level_union = chg_level_union | chg_level_q[i*ASL_UPLINKS+:ASL_UPLINKS];
     end
   end
 
+  // descriptor view at s9
+  wire [ASL_UPLINKS-1:0] chg_open_s9 = chg_snap_s9 & ~chg_stand_s9 & ~chg_level_union;
+  wire [LEVELS_W-1:0] chg_level_snap_s9 = chg_level_q & {ASL_CHG_LEVELS{chg_snap_s9}};
+
+  // Each tier is tested against the mask on its own and the tiers are
+  // picked last, because the mask is the late arrival from the replicas.
+  wire [ASL_UPLINKS-1:0] chg_stand_mask_s9 = chg_stand_s9 & chg_mask_s9;
+  wire chg_stand_any_s9 = |chg_stand_mask_s9;
+  wire chg_open_any_s9 = |(chg_open_s9 & chg_mask_s9);
+  wire [ASL_CHG_LEVELS-1:0] chg_level_any_s9;
+
+  genvar n;
+  generate
+    for (n = 0; n < ASL_CHG_LEVELS; n = n + 1) begin : g_level_any
+      assign chg_level_any_s9[n] = |(chg_level_snap_s9[n*ASL_UPLINKS+:ASL_UPLINKS] & chg_mask_s9);
+    end
+  endgenerate
+
+  // one-hot tier pick
+  wire [ASL_CHG_LEVELS-1:0] chg_level_below_s9;
+  wire [ASL_CHG_LEVELS-1:0] chg_level_pick_s9;
+
+  assign chg_level_below_s9[0] = chg_stand_any_s9;
+
+  generate
+    for (n = 1; n < ASL_CHG_LEVELS; n = n + 1) begin : g_level_below
+      assign chg_level_below_s9[n] = chg_level_below_s9[n-1] | chg_level_any_s9[n-1];
+    end
+  endgenerate
+
+  assign chg_level_pick_s9 = chg_level_any_s9 & ~chg_level_below_s9;
+
+  wire chg_open_use_s9 = chg_open_any_s9 & ~chg_stand_any_s9 & ~|chg_level_any_s9;
+
+  // narrow and compact
+  wire [LEVELS_W-1:0] chg_level_keep = chg_level_q & {ASL_CHG_LEVELS{chg_snap}};
+  wire [ASL_UPLINKS-1:0] chg_open_keep = chg_open_s9 & chg_snap;
+  wire [ASL_CHG_LEVELS-1:0] chg_level_left;
+  wire [(ASL_CHG_LEVELS+1)*LEVEL_CNT_W-1:0] chg_level_rank;
+
+  assign chg_level_rank[LEVEL_CNT_W-1:0] = {LEVEL_CNT_W{1'b0}};
+
+  generate
+    for (n = 0; n < ASL_CHG_LEVELS; n = n + 1) begin : g_level_left
+      assign chg_level_left[n] = |chg_level_keep[n*ASL_UPLINKS+:ASL_UPLINKS];
+      assign chg_level_rank[(n+1)*LEVEL_CNT_W+:LEVEL_CNT_W] =
+          chg_level_rank[n*LEVEL_CNT_W+:LEVEL_CNT_W] + {{LEVEL_CNT_W - 1{1'b0}}, chg_level_left[n]};
+    end
+  endgenerate
+
+  wire [LEVEL_CNT_W-1:0] chg_level_count = chg_level_rank[ASL_CHG_LEVELS*LEVEL_CNT_W+:LEVEL_CNT_W];
+
+  // A removed level is empty, so the compaction needs only an OR of the
+  // levels that move to each place.
+  reg [LEVELS_W-1:0] chg_level_pack;
+
+  integer j;
+
+  always @(*) begin
+    chg_level_pack = {LEVELS_W{1'b0}};
+    for (j = 0; j < ASL_CHG_LEVELS; j = j + 1) begin
+      for (i = j; i < ASL_CHG_LEVELS; i = i + 1) begin
+        if (chg_level_rank[i*LEVEL_CNT_W+:LEVEL_CNT_W] == j[LEVEL_CNT_W-1:0])
+          chg_level_pack[j*ASL_UPLINKS+:ASL_UPLINKS] = chg_level_pack[j*ASL_UPLINKS+:ASL_UPLINKS]
+              | chg_level_keep[i*ASL_UPLINKS+:ASL_UPLINKS];
+      end
+    end
+  end
+
+  // A used open level goes in the first free place, and adds nothing when it
+  // is empty or no place is free. The use arrives last.
+  wire [LEVELS_W-1:0] chg_level_add;
+
+  generate
+    for (n = 0; n < ASL_CHG_LEVELS; n = n + 1) begin : g_level_add
+      assign chg_level_add[n*ASL_UPLINKS+:ASL_UPLINKS] =
+          {ASL_UPLINKS{chg_open_use_s9 & (chg_level_count == n)}} & chg_open_keep;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chg_level_q <= {LEVELS_W{1'b0}};
+    else if (flt_settled) chg_level_q <= {LEVELS_W{1'b0}};
+    else chg_level_q <= chg_level_pack | chg_level_add;
+  end
+
   // ---------------------------------------------------------------- s10 standing set
-  // chg_live_s10 carries the standing set: the members that stood since the
-  // lane last settled, else the members in the reserve, else the live
-  // members. The tiles choose from it, so no new path goes to a member that
-  // a later hit would not keep. The choice is made on the unmasked vectors
-  // and the member mask applied last, because the mask is the late arrival
-  // from the replica macros.
-  wire [ASL_UPLINKS-1:0] chg_source_s9 =
-      chg_stand_any_s9 ? chg_stand_s9 : chg_reserve_any_s9 ? chg_reserve_snap_s9 : chg_snap_s9;
+  // chg_live_s10 carries the standing set, and the tiles choose from it, so
+  // no new path goes to a member that a later hit would not keep. The picks
+  // are one-hot, so the choice is an AND-OR.
+  reg [ASL_UPLINKS-1:0] chg_source_s9;
+
+  always @(*) begin
+    chg_source_s9 = {ASL_UPLINKS{chg_stand_any_s9}} & chg_stand_s9
+        | {ASL_UPLINKS{chg_open_use_s9}} & chg_open_s9;
+    for (i = 0; i < ASL_CHG_LEVELS; i = i + 1) begin
+      chg_source_s9 = chg_source_s9 | {ASL_UPLINKS{chg_level_pick_s9[i]}}
+          & chg_level_snap_s9[i*ASL_UPLINKS+:ASL_UPLINKS];
+    end
+  end
 
   reg [ASL_UPLINKS-1:0] chg_base_s10;
   reg [ASL_UPLINKS-1:0] chg_stand_s10;
