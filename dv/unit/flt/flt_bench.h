@@ -59,8 +59,10 @@ inline int clear_age(int gap) { return gap > kClearMin ? gap : kClearMin; }
 // so every entry, drop, bank write count and late pass is exact.
 //
 // A lookup at s3 in cycle L stands for the descriptor of cycle L-3, whose
-// timestamp is the one of that cycle. Its run flag and age are those of the
-// key of the entry that s8 hands out, with the run state of cycle L+2.
+// timestamp is the one of that cycle. Its run flag and age at s8 are those
+// of the key of its entry as it stands in cycle L+2 (t+5), with the pushes
+// made before that cycle, and of the run state of that cycle. A push in
+// t+5 to t+7 can still change the entry that s8 hands out.
 class FltBench {
  public:
   FltBench(uint32_t seed, int entries)
@@ -160,6 +162,7 @@ class FltBench {
     bool cover = false;
     bool mark = false;
     int64_t ts_time = 0;  // bench time of the descriptor's timestamp
+    uint32_t key = 0;     // run key of the entry as it stands in t+5
     // Slot or bank entry at the start of the lookup cycle, or that of the
     // youngest lookup of the index in the 12 cycles before, whose view the
     // store takes over, and the cycle from which pushes replace it.
@@ -234,13 +237,12 @@ class FltBench {
     return p.cycle >= d.base ? p.entry : d.stored;
   }
 
-  // Key of the entry that s8 hands out, with the run state of t+5.
+  // Key and run state of t+5, seen at s8.
   RunWant run_want(const Desc& d) const {
     RunWant w;
     const RunState& state = runs_[(cycle_ - 3) & 7];
-    uint32_t key = run_key(d.idx, tag_of(expect(d)));
-    w.run = state.in_run(key);
-    int64_t age = state.age(key, d.ts_time);
+    w.run = state.in_run(d.key);
+    int64_t age = state.age(d.key, d.ts_time);
     w.age = static_cast<int>(age < kRunAgeMax ? age : kRunAgeMax);
     return w;
   }
@@ -325,6 +327,10 @@ class FltBench {
       }
       on_s8(d8);
     }
+
+    // run key of the s5 lookup, before this cycle's push
+    Desc& d5 = pipe_[(cycle_ - 2) & 31];
+    if (d5.v) d5.key = run_key(d5.idx, tag_of(expect(d5)));
 
     // broadcast of the write decided last cycle
     if (bc_v_) {

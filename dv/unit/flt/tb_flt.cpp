@@ -1040,6 +1040,41 @@ int main(int argc, char** argv) {
                       bench.marks().run_shared() - shared_before == 1,
                   "run time from the latest drop of the key, of either flow");
   }
+  // The run key is taken from the entry as it stands in t+5. I is stored
+  // with tag A and its hit write is dropped, so A's key is in a run. A
+  // start under tag B, whose key is in no run, is pushed in t+5 of the
+  // next lookup of I, which must still find A's key in a run. Another
+  // under tag A is pushed in t+4 of the lookup after, which must find A's
+  // key from that push.
+  const uint32_t iv = 1969 * kBanks;
+  const uint32_t ta = rng() & kTagMask;
+  const uint32_t ka = run_key(iv, ta);
+  uint32_t tb = rng() & kTagMask;
+  while (run_key(iv, tb) == ka || run_key(iv, tb) == kq) tb = (tb + 1) & kTagMask;
+  bench.script({forced(iv, 1, 0, -1, ta)});
+  bench.run(60);
+  bench.drop_hit(iv, 85);
+  std::vector<Forced> view(12, forced(kSlotIdle));
+  view[0] = forced(iv, 1, 0, -1, tb);
+  view[11] = forced(iv, 0, 0, 86);
+  bench.script(view);
+  bench.run(40);
+  view.assign(13, forced(kSlotIdle));
+  view[0] = forced(iv, 1, 0, -1, ta);
+  view[12] = forced(iv, 0, 0, 87);
+  bench.script(view);
+  bench.run(40);
+  {
+    const Probe& p86 = bench.probe(86);
+    const Probe& p87 = bench.probe(87);
+    bool b_out = !bench.marks().in_run(run_key(iv, tb));
+    std::printf("run key view: push in t+5 run %d/%d, push in t+4 run %d/%d, B's key in no run %d\n",
+                p86.run, p86.want_run, p87.run, p87.want_run, b_out);
+    checks.expect(bench.probe(85).got_drop && p86.looked && p86.want_run && p86.run &&
+                      p87.looked && p87.want_run && p87.run && b_out,
+                  "run key from the entry as it stands in t+5");
+  }
+
   std::printf("runs: %d keys put in a run, %d kept by a later drop (%d of another flow), %d "
               "lookups in a run, %d with an age above 0, %d saturated, %d hit pushes past a "
               "held-back slot\n",
