@@ -790,9 +790,10 @@ module asl_lane (
   // Fresh is the test against G. Keep adds a fallback start whose run age
   // is within G, and held, the test against GAP, adds one whose run age is
   // within GAP. Both run bits are clear for a covered and unmarked
-  // descriptor, and a fresh entry never reaches the fallback, so one rule
-  // gives the class of section 5.3 and the fallback of section 5.11. A
-  // matching tag whose path is no member is a collision only when fresh.
+  // descriptor, and an entry that is fresh with a matching tag or held with
+  // another is never a fallback start, so one rule gives the class of
+  // section 5.3 and the fallback of section 5.11. A matching tag whose path
+  // is no member is a collision only when fresh.
   wire lane_fresh_s15 = lane_fwd_s15 ? lane_fresh_fw_s15 : lane_fresh_st_s15;
   wire lane_keep_s15 = lane_fwd_s15 ? lane_keep_fw_s15 : lane_keep_st_s15;
   wire lane_held_s15 = lane_fwd_s15 ? lane_held_fw_s15 : lane_held_st_s15;
@@ -878,8 +879,7 @@ module asl_lane (
 
   assign lane_wr_entry_s15 = lane_entry_s15;
 
-  // The descriptor's own T rides beside the entry for the run time of a
-  // dropped hit write.
+  // T rides beside the entry for the run time of a dropped hit write
   always @(posedge clk) begin
     if (lane_valid_s15) lane_wr_ts_q <= lane_ts_s15;
   end

@@ -50,9 +50,8 @@ module asl_lane_run (
   end
 
   // ---------------------------------------------------------------- stage s9 compares
-  // G and GAP are taken back from their window low ends. Both lie in 1 to
-  // 3072, so the subtract is exact mod 4096, and the run age saturates at
-  // 4095 above either.
+  // G and GAP are taken back from their window low ends. Neither exceeds
+  // 3072, so a run age saturated at 4095 still compares above both.
   wire [ASL_TS_W-1:0] run_gap_s9 = ts_s9 - low_s9;
   wire [ASL_TS_W-1:0] run_own_s9 = ADAPT ? ts_s9 - low_g_s9 : run_gap_s9;
 

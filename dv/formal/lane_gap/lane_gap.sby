@@ -4,10 +4,9 @@
 # Result: unbounded for tasks prove (ASL_CONG = 1) and prove_nocong
 # (ASL_CONG = 0). Each is a k-induction proof at depth 20 (smtbmc with
 # bitwuzla), with a basecase from reset over the same depth. asl_lane, with
-# its delay lines and age limit pipeline (asl_lane_limit), is the design,
-# with ASL_FLOWLET = 1. The harness stands in for the store and the other
-# units and keeps its own model of the entries and of every descriptor in
-# flight.
+# its delay lines and run tests (asl_lane_run), is the design, with
+# ASL_FLOWLET = 1. The harness stands in for the store and the other units
+# and keeps its own model of the entries and of every descriptor in flight.
 #
 # Checked in every cycle after reset, against the model:
 #   - the class of section 5.3 in the decision's events. For the descriptor
@@ -20,20 +19,22 @@
 #     gap_value_s3, which asl_gap forms from the values of t+1), that is
 #     the adaptive value when it is in use and below GAP, and GAP otherwise.
 #     In the build without congestion G is GAP;
-#   - the other event bits, the decision of section 7 and the write of
-#     section 5.4 (lane_wr_v_s16 and the whole entry), where a hit writes
-#     ts = T whenever E.ts differs from T (a >= 1), and lane_wr_hit_s16,
-#     set exactly with the write of a hit, fallback hits included;
 #   - the fallback of section 5.11: a start whose descriptor is not covered
-#     or is marked is classed again. With A = max(GAP, 2047) for the GAP of
-#     cycle t, a descriptor whose index is in a run (flt_run_s8) has the own
-#     limit min(r + G, A) and the other limit min(r + GAP, A), where
-#     r = (T - M) mod 4096 and M is the run time that comes with the run
-#     flag; one that is only marked or only uncovered has G and GAP.
-#     Fallback hit when E.valid, a <= own limit, the tags match,
-#     E.path is a member and S[E.path] is set; fallback collision when
-#     E.valid, a <= other limit and the tags differ; start with the hash
-#     path otherwise. Its hit writes by the same rule as any other hit;
+#     or is marked is classed again against the same E, with r the run age
+#     that comes with the run flag (flt_run_age_s8). Fallback hit when the
+#     tags match, E.path is a member, S[E.path] is set and the run flag is
+#     set with r <= G; fallback collision when the tags differ and either
+#     E.valid with a <= GAP or the run flag is set with r <= GAP; start with
+#     the hash path otherwise. The run tests look at neither E.ts nor
+#     E.valid;
+#   - the other event bits, the decision of section 7 and the write of
+#     section 5.4 (lane_wr_v_s16 and the whole entry), where a hit, fallback
+#     hits included, writes ts = T and valid = 1 whenever E.ts differs from
+#     T (a >= 1) or E.valid is clear, a collision write keeps E.valid, and
+#     lane_wr_hit_s16 is set exactly with the write of a hit. The entry of a
+#     descriptor includes the lane's write of the descriptor one cycle ahead
+#     at the same index, so the forward of a collision write on an invalid
+#     entry is checked too;
 #   - the tile request of t+8 (section 8.1): the class without the member
 #     check, with the same two gaps, the snapshot of t+7, no contended bit,
 #     congestion enabled and the window clear in t, no tracked descriptor
@@ -41,7 +42,7 @@
 #   - the lookup request of t+3 and the decision latency.
 # The entry E of a descriptor is the one left by every older tracked
 # descriptor, and the initial entries are free, so every stored tag, age,
-# path and flag is reached.
+# path and flag is reached, invalid entries with any other fields included.
 #
 # Task cover reaches, from reset, a hit at a == G < GAP, a start of the own
 # flow at a == G + 1 <= GAP, a collision with G < a <= GAP and one at
@@ -49,34 +50,35 @@
 # a == 1 that does, a hit on the write of the descriptor one cycle ahead,
 # a congestion decision with G below GAP, a fallback hit and a fallback
 # collision on an entry older than GAP, a fallback hit with lane_wr_hit_s16
-# set, a fallback hit in a run at a equal to the own limit r + G below A
-# and a start one quantum above it, both with G < GAP, a start in a run at
-# a == A + 1 with r + G above A, a start of the own flow with a > G on an
-# index that is only uncovered, and one on an index that is marked and not
-# in a run, with a within the limit that its run time would have given.
+# set, a fallback hit at r == G < GAP and a start of the own flow at
+# r == G + 1 <= GAP, a fallback collision with an invalid entry at r == GAP
+# with G < GAP and a start at r == GAP + 1, a start of the own flow with
+# a > G on an index that is only uncovered and one on an index that is
+# marked and not in a run, a fallback hit on an invalid entry at a == 0
+# whose write sets it valid, and a fallback collision on the forwarded
+# collision write of an invalid entry.
 #
 # Negative controls, each a bounded check over 20 steps that must fail on a
 # copy of asl_lane written by formal.mk: neg_swap swaps GAP and the adaptive
 # value in the lane's logic, and neg_fixed never takes the adaptive gap.
 # neg_fixed_class runs the fixed copy without the tile request check, so a
 # class, decision or write check must fail. neg_mark feeds the mark in
-# place of the run flag to the limit pipeline, as the lane did before runs.
+# place of the run flag to the run tests. neg_fwd_valid takes the forwarded
+# write of a collision as valid in the age tests, and neg_hit_valid writes
+# a hit only when E.ts differs from T, whatever E.valid.
 #
 # Assumptions (environment):
 #   - the store contract that make formal-flt proves: the entry of s8 and
 #     the views of s7, s14 and s15 are the in-order entry, a view being the
 #     lane's s16 write under the stage's match flag and the store entry
 #     otherwise, and flt_dep_s8 is the dependence of section 8.1. The store
-#     entry under a taken match is free. The store never returns an entry
-#     cleared by the sweeper, whose class formal-flt proves unchanged. The
-#     cover, mark and run flags and the run time of s8 (flt_mark_ts_s8) are
-#     free in every cycle, except that the run flag is set only with the
-#     mark flag, as the store keeps it (asl_flt_sva, a_run_implies_mark and
-#     a_run_s8_marked, checked in simulation only). The run time takes every
-#     12-bit value, newer than the entry or older. No write is dropped, so
-#     the entries after a drop are not in this proof, and the marks, runs
-#     and run times that the store keeps (section 5.11) are not checked
-#     here;
+#     entry under a taken match is free. Entries change only by the lane's
+#     writes, so the sweeper's clears are not in this proof. The cover, mark
+#     and run flags and the run age of s8 are free in every cycle, and the
+#     run age takes every 12-bit value. Whether the run flag and run age
+#     belong to the run key of E, and the runs that the store keeps
+#     (section 5.11), are not checked here. No write is dropped, so the
+#     entries after a drop are not in this proof;
 #   - four store slots on the low index bits, and two tracked descriptors in
 #     flight together with the same low bits have the same index;
 #   - the standing vector chg_walk_s15 is chg_mask_s15 & S, as in a settled
