@@ -118,13 +118,11 @@ class FltBench {
   int forwards(int view) const { return forwards_[view]; }
   // Write buffer: hit pushes that replaced an expired slot, pushes at a
   // full buffer with an expired slot that were dropped, replaced slots
-  // that were the lowest eligible of their half, lookups served by a slot
-  // in the cycle of its replacement, lookups of an index whose slot was
-  // discarded, and bank write counts checked.
+  // that were the lowest eligible of their half, lookups of an index whose
+  // slot was discarded, and bank write counts checked.
   int replaces() const { return replaces_; }
   int expired_drops() const { return expired_drops_; }
   int replace_lowest() const { return replace_lowest_; }
-  int same_cycle_looks() const { return same_cycle_looks_; }
   int discard_looks() const { return discard_looks_; }
   // Hit pushes that passed over a slot held back by a lookup in flight.
   int held_back_skips() const { return held_back_skips_; }
@@ -447,7 +445,6 @@ class FltBench {
       discarded_.erase(d3.idx);
       d3.mark = marks_.marked(d3.idx);
       marked_looks_ += d3.mark;
-      look_slot_ = slot;
     }
 
     // cover of the descriptor of s7: slots held now and pushes to come
@@ -482,7 +479,6 @@ class FltBench {
       ++replaces_;
       replace_lowest_ += out.replace_lowest;
       discarded_.insert(out.discard_idx);
-      same_cycle_looks_ += d3.v && d3.idx == out.discard_idx && look_slot_ >= 0;
     }
     expired_drops_ += out.drop && out.expired > 0;
     if (push.v) on_push(push, out);
@@ -516,7 +512,6 @@ class FltBench {
   bool model_ovr_ = false;
   bool model_valid_ = false;
   int model_writes_ = 0;
-  int look_slot_ = -1;
   int uncovered_ = 0;
   int marked_looks_ = 0;
   int run_looks_ = 0;
@@ -528,7 +523,6 @@ class FltBench {
   int replaces_ = 0;
   int replace_lowest_ = 0;
   int expired_drops_ = 0;
-  int same_cycle_looks_ = 0;
   int discard_looks_ = 0;
   int64_t write_checks_ = 0;
 

@@ -814,12 +814,10 @@ int main(int argc, char** argv) {
   bench.set_mode(base);
   bench.run(2000);
   std::printf("churn: %d replaced slots (%d the lowest eligible of their half), %d drops beside "
-              "expired slots, %d hit drops, %d lookups of a discarded index, %d in the cycle of "
-              "the replace\n",
+              "expired slots, %d hit drops, %d lookups of a discarded index\n",
               bench.replaces() - replaces_before, bench.replace_lowest(),
               bench.expired_drops() - expired_drops_before,
-              bench.marks().hit_drops() - hit_drops_before, bench.discard_looks(),
-              bench.same_cycle_looks());
+              bench.marks().hit_drops() - hit_drops_before, bench.discard_looks());
   checks.expect(bench.replaces() - replaces_before > 100 &&
                     bench.expired_drops() - expired_drops_before > 100 &&
                     bench.marks().hit_drops() - hit_drops_before > 100 &&
