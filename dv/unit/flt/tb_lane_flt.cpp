@@ -1271,8 +1271,9 @@ class RunCases {
   // more than A. The roll-overs fall at s + 2961 and s + 5962. V is stored
   // at s + 0 and is a hit in the burst at s + 2962, 2,964 quanta old, and
   // its dropped write puts its key in a run from s + 2964. The idle lane
-  // lets the sweeper clear V's entry past A. At s + 5900 V is kept by the
-  // run at r = 2936 with E.valid clear, and its hit write sets it again.
+  // lets the sweeper clear V's entry past A. At s + 4096, where E.ts equals
+  // T, V is kept by the run at r = 1132 with E.valid clear, so its hit
+  // writes and sets E.valid again.
   bool swept_case() {
     begin(kRunWideGap);
     bench_.steady(kRunWideGap, kRunWideGap, kRunQuantum);
@@ -1281,9 +1282,9 @@ class RunCases {
     send_at(0, {as(v, kEvStart)});
     burst_at(2962, {{20, as(v, kEvHit)}});
     bool ok = run_at(v) == 2964;
-    bench_.wait_until(s_ + 5899);
+    bench_.wait_until(s_ + kTsMask);
     ok = ok && !bench_.bank_valid(v.index);
-    send_at(5900, {as(v, kEvHit)});
+    send_at(kTsMask + 1, {as(v, kEvHit)});
     bench_.idle(kLatency + 4);
     ok = ok && bench_.bank_valid(v.index) && bench_.fallback_case(kFbInvalid) == invalid_before + 1;
     bench_.steady(kRunWideGap, kRunG, kRunQuantum);

@@ -731,6 +731,8 @@ int main(int argc, char** argv) {
   settled = true;
   probe();  // 8: cleared, V = UM
   const uint64_t directed_errors = counts.errors - errors_before;
+  uint64_t directed_rows[kRows];
+  for (int r = 0; r < kRows; ++r) directed_rows[r] = counts.rows[r];
   const bool directed =
       probes.size() == 9 && probes[0].count == 1 && probes[0].vec == Bit(0) &&
       probes[1].count == 2 && probes[1].vec == Bit(1) && probes[2].count == 3 &&
@@ -781,6 +783,7 @@ int main(int argc, char** argv) {
     if (chance(1)) up = rng();                          // anything
     if (chance(3)) up &= table.mask & (rng() & rng());  // few standing
     if (chance(2)) up |= ~table.mask & rng();           // other uplinks back
+    if (chance(4)) up &= ~(~table.mask & rng() & rng()); // other uplinks fall
 
     // weights and tables change now and then
     if (chance(3)) new_weights();
@@ -832,10 +835,10 @@ int main(int argc, char** argv) {
               (unsigned long long)counts.from_level[3], (unsigned long long)counts.level_narrow,
               (unsigned long long)counts.later_level, (unsigned long long)counts.from_open,
               (unsigned long long)counts.open_unclosed, counts.most_levels);
-  std::printf("level rules:");
+  std::printf("level rules, directed phase and random run:");
   for (int r = 0; r < kRows; ++r)
-    std::printf(" %s %llu%s", kRowName[r], (unsigned long long)counts.rows[r],
-                r + 1 < kRows ? "," : "\n");
+    std::printf(" %s %llu and %llu%s", kRowName[r], (unsigned long long)directed_rows[r],
+                (unsigned long long)(counts.rows[r] - directed_rows[r]), r + 1 < kRows ? "," : "\n");
   std::printf("flows: %llu later packets held to their first path, %llu of them after a member "
               "of the group fell or came back, %llu across a WEIGHT write, %llu through a closed "
               "level (%llu from the O that the first packet closed); %llu errors\n",
