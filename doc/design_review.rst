@@ -971,10 +971,10 @@ the design before the fix.
        bursts keep the mark set, the sweeper leaves X's row at every visit
        and X keeps its path past the wrap.
      - high
-     - A fallback keeps an entry only within min(r + G, A) quanta, or
-       min(r + GAP, A) for another flow, where r is the age of the run of
-       dropped hit writes at its mark (K14), and the sweeper clears marked
-       rows (sections 5.8 and 5.11 of the specification).
+     - A fallback keeps an entry only through the run of the entry's own
+       run key, within G of the latest dropped hit write with that key
+       (K16, K17), and the sweeper clears marked rows (sections 5.8 and
+       5.11 of the specification).
      - ``top_mark_idle``, ``top_mark_wrap`` (both builds with flowlets),
        ``top_sweep_wrap_pass``, ``lane_flt`` (run times and limits),
        ``formal-lane_gap``
@@ -1025,10 +1025,10 @@ the design before the fix.
        12 flows move to uplink 2, because with no standing member the walk
        ran over the live vector.
      - high
-     - With no standing member the standing set comes from a reserve
-       vector that follows the status until a descriptor uses it and then
-       only loses uplinks, and that opens again when none of its uplinks
-       is up (section 6.4 of the specification).
+     - With no standing member the standing set comes from the uplinks
+       that came up since the lane settled, which a descriptor that uses
+       them closes into a reserve level that then only loses uplinks
+       (section 6.4 of the specification, and K15).
      - ``top_remap_reserve`` (both builds with flowlets), ``chg_base``
    * - K13
      - GAP 400. Flow X's install lands, then lane 0 reads bank 2 in every
@@ -1039,9 +1039,10 @@ the design before the fix.
      - high
      - A slot that no push has written for more than GAP quanta is
        expired, and a hit's write that finds the buffer full replaces the
-       first expired slot, so the flow's entry is stored again. The
+       first expired slot, so the flow's entry is stored again (K18). The
        sweeper no longer spares a row because a slot holds it (sections
-       5.8 and 5.10 of the specification).
+       5.8 and 5.10 of the specification). Runs that outlast the clear age
+       are K16.
      - ``top_mark_refresh``, ``flt_unit``, ``flt_sweep``, ``lane_flt``
    * - K14
      - GAP 400. Flow X takes one packet and idles. From 10 quanta later
@@ -1052,5 +1053,62 @@ the design before the fix.
      - Only a dropped hit write starts a run and its run time. The writes
        of starts and collisions only mark their index, which still makes
        the next start take its hash path (section 5.11 of the
-       specification).
+       specification). Runs of other flows at the same mark are K17.
      - ``top_mark_stale`` (both builds with flowlets), ``lane_flt``
+   * - K15
+     - As K12, with uplinks 8 to 63 up at the settle. The first 40 flows
+       close the reserve with uplinks 4, 6 and 8 to 63. Uplinks 4 and 6
+       fall and 2 and 3 come up, 40 other flows take uplinks 2 and 3 with
+       24 installs dropped, and uplink 0 comes up. 7 of them move to
+       uplink 0, because the reserve, held up by other groups' uplinks,
+       never opened again and the walk ran over the live vector.
+     - high
+     - The reserve is a list of up to four closed levels beside an open
+       level that holds the uplinks up in neither U nor a closed level. A
+       descriptor that takes its standing set from the open level closes
+       it into a new level, and a level is removed when all its uplinks
+       are down, so other groups' uplinks no longer hold a group on the
+       live vector. A lane that holds four levels does not add a fifth,
+       which section 5.11 lists (sections 6.3 and 6.4 of the
+       specification).
+     - ``top_remap_level`` (both builds with flowlets),
+       ``top_remap_reserve``, ``chg_base``
+   * - K16
+     - GAP 400. Flow X's install lands in bank 2, then lane 0 reads bank 2
+       in every cycle with new flows, pausing 48 cycles twice a round so
+       that the buffer drains and fills again with young installs. X comes
+       every 100 quanta and its 20 hit writes are dropped. Its packets from
+       2,100 quanta after the install take the hash path, because the
+       fallback stopped at the clear age. A run longer than 4096 quanta
+       and a gap that falls during a run did the same.
+     - high
+     - The run keeps the timestamp of the latest dropped hit write of its
+       key, and the fallback keeps a flow's own entry while that is no
+       more than G behind, whatever the entry's age and valid bit, with
+       the run age counted past the wrap (section 5.11 of the
+       specification).
+     - ``top_run_long`` (both flood forms, a run past 4096 quanta and a
+       gap that falls during a run), ``lane_flt``, ``flt_unit``,
+       ``formal-lane_gap``
+   * - K17
+     - GAP 400. Flow X (index 0) takes one packet and idles, and four
+       flows Z1 to Z4 of bank 2 at X's mark have every hit write dropped
+       from 19 quanta later while a flood keeps the buffer full. X's packet
+       1,300 quanta later keeps its path, because the run at its mark
+       belonged to other flows.
+     - high
+     - Runs are kept per run key, an 8-bit fold of the flow's index and
+       tag, and an entry is kept by the run of its own key only. Flows
+       whose keys fold to the same 8 bits still share a run, which section
+       5.11 lists.
+     - ``top_run_alias`` (both builds with flowlets), ``lane_flt``
+   * - K18
+     - GAP 16. Flow X's install sits in a slot that does not drain. X comes
+       again at age 16 in the last cycles of a quantum and reads the slot,
+       another flow's hit write then replaces the slot as expired, and X's
+       own hit write is dropped. X's later packets take the hash path.
+     - high
+     - A slot is not expired while a descriptor that has looked up its
+       index has not yet pushed its write (section 5.10 of the
+       specification).
+     - ``top_wbuf_pin``, ``flt_unit``

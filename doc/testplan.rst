@@ -888,6 +888,36 @@ remap_reserve          full, hash_flowlet   group 0 with only uplinks 0 and 1 up
                                             flows with slot member 0 take uplink 4.
                                             Uplink 2 then comes up, and the same 40
                                             flows must keep uplink 4 (K12)
+remap_level            full, hash_flowlet   group 0 with uplinks 0, 1 and 8 to 63 up
+                                            at the lane's last settled cycle. 40 new
+                                            flows of bank 2 unsettle it, uplinks 4
+                                            and 6 come up and 0 and 1 fall, 40 flows
+                                            with slot member 0 take 4 or 6, 4 and 6
+                                            fall and 2 and 3 come up, and 40 other
+                                            flows take 2 or 3 with installs dropped.
+                                            Uplink 0 then comes up, and those 40
+                                            flows must keep their uplinks (K15)
+run_long               full                 GAP 400. Flow X's install lands, then
+                                            new flows read bank 2 in every cycle,
+                                            once with 48-cycle pauses and once as
+                                            2,047 continuing flows, and X comes
+                                            every 100 quanta with its hit writes
+                                            dropped. Every packet of X must keep its
+                                            uplink with kind keep, also over a run
+                                            longer than 4096 quanta and when GAP
+                                            falls during the run (K16)
+run_alias              full, hash_flowlet   GAP 400, CONG_EN clear. Flow X at index 0
+                                            sends once, flows Z1 to Z4 of bank 2 at
+                                            its mark with other run keys have their
+                                            hit writes dropped under a flood, and
+                                            X's packet 1,300 quanta later must start
+                                            (K17)
+wbuf_pin               full                 GAP 16. Flow X's install waits in a slot
+                                            of a bank read in every cycle, X reads
+                                            it at age 16 at the end of a quantum
+                                            while another flow's hit write would
+                                            replace it, and X's later packets two
+                                            quanta apart must keep its uplink (K18)
 remap_flap             full, hash_flowlet   40,000 cycles of new and continuing
                                             flows crowded on one or two flowlet
                                             banks of lane 0, light traffic on the
@@ -1133,14 +1163,14 @@ A test is added by writing a function in one of the test files
 ``tb_errors.cpp``, ``tb_review.cpp``, ``tb_pick.cpp``, ``tb_tile.cpp``,
 ``tb_bound.cpp``, ``tb_incast.cpp``, ``tb_wbuf.cpp``, ``tb_sweep.cpp``,
 ``tb_keep.cpp``, ``tb_fwd.cpp``, ``tb_chg.cpp``, ``tb_weight.cpp``, ``tb_wedge.cpp``,
-``tb_skew.cpp`` or ``tb_cover.cpp``),
+``tb_skew.cpp``, ``tb_repair.cpp`` or ``tb_cover.cpp``),
 declaring it in the header of that file and naming it in the table of
 ``dv/tb/tb_main.cpp``. One ``TB_TEST`` line with its builds, time-out and seed
 is then added to the make fragment of that file (``dv/tb/tb.mk``,
 ``tb_corner.mk``, ``tb_fabric.mk``, ``tb_errors.mk``, ``tb_review.mk``,
 ``tb_pick.mk``, ``tb_bound.mk``, ``tb_incast.mk``, ``tb_wbuf.mk``,
 ``tb_sweep.mk``, ``tb_keep.mk``, ``tb_fwd.mk``, ``tb_chg.mk``, ``tb_weight.mk``,
-``tb_wedge.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
+``tb_wedge.mk``, ``tb_repair.mk`` or ``dv/cov/cov.mk``). A new test file is added to ``TB_SOURCES`` in
 ``dv/tb/tb.mk``.
 
 2.2 Unit tests
