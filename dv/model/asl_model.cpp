@@ -54,10 +54,15 @@ std::string describe(const DescTrace& trace) {
                      trace.tie_c_before, trace.choice, trace.weight_of(trace.choice),
                      trace.tie_p_after, trace.tie_c_after);
   if (used > 0 && used < static_cast<int>(sizeof(text)))
-    used += snprintf(text + used, sizeof(text) - used, " settled=%d B=%016llx U=%016llx R=%016llx uses_R=%d V=%016llx",
+    used += snprintf(text + used, sizeof(text) - used, " settled=%d B=%016llx U=%016llx n=%d",
                      trace.settled, static_cast<unsigned long long>(trace.base),
-                     static_cast<unsigned long long>(trace.standing),
-                     static_cast<unsigned long long>(trace.reserve), trace.uses_reserve,
+                     static_cast<unsigned long long>(trace.standing), trace.level_count);
+  for (int i = 0; i < trace.level_count && i < kReserveLevels && used > 0 && used < static_cast<int>(sizeof(text)); i++)
+    used += snprintf(text + used, sizeof(text) - used, " C%d=%016llx", i + 1,
+                     static_cast<unsigned long long>(trace.levels[i]));
+  if (used > 0 && used < static_cast<int>(sizeof(text)))
+    used += snprintf(text + used, sizeof(text) - used, " O=%016llx uses_O=%d V=%016llx",
+                     static_cast<unsigned long long>(trace.open_level), trace.uses_open,
                      static_cast<unsigned long long>(trace.stand_set));
   if (trace.base_weights != trace.weight && used > 0 && used < static_cast<int>(sizeof(text)))
     used += snprintf(text + used, sizeof(text) - used, " wB=%08x%08x%08x%08x%08x%08x%08x%08x",
@@ -67,13 +72,11 @@ std::string describe(const DescTrace& trace) {
     used += snprintf(text + used, sizeof(text) - used, " o=%d W(BM)=%u k(BM)=%u", trace.start, trace.base_weight,
                      trace.base_k);
   if (trace.tracked && used > 0 && used < static_cast<int>(sizeof(text)))
-    used += snprintf(text + used, sizeof(text) - used, " held=%d older=%d covered=%d marked=%d run=%d fallback=%d",
-                     trace.held, trace.older, trace.covered, trace.marked, trace.in_run, trace.fallback);
+    used += snprintf(text + used, sizeof(text) - used,
+                     " held=%d older=%d covered=%d marked=%d run_key=%02x run=%d fallback=%d", trace.held,
+                     trace.older, trace.covered, trace.marked, trace.run_key, trace.in_run, trace.fallback);
   if (trace.tracked && trace.in_run && used > 0 && used < static_cast<int>(sizeof(text)))
-    used += snprintf(text + used, sizeof(text) - used, " M=%u r=%u", trace.run_time, trace.run_age);
-  if (trace.tracked && trace.fallback && used > 0 && used < static_cast<int>(sizeof(text)))
-    used += snprintf(text + used, sizeof(text) - used, " own_limit=%u other_limit=%u", trace.own_limit,
-                     trace.other_limit);
+    used += snprintf(text + used, sizeof(text) - used, " r=%lld", static_cast<long long>(trace.run_age));
   if (used > 0 && used < static_cast<int>(sizeof(text)))
     snprintf(text + used, sizeof(text) - used, " -> uplink=%u kind=%s", trace.result.uplink,
              kinds[trace.result.kind & 7]);
@@ -240,7 +243,6 @@ Model::Model(bool cong, bool flowlet)
   weight_regs_.fill(kWeightReset);
   weight_hist_.push_back({0, weight_regs_});
   base_weights_.fill(weight_regs_);
-  reserve_open_.fill(true);
   settled_.fill(true);
   last_marked_.fill(-1000);
   last_uncovered_.fill(-1000);
@@ -557,24 +559,21 @@ void Model::run_bases(uint64_t snap) {
     }
     if (marked_now_[lane]) last_marked_[lane] = c;
 
-    // reserve, first row of the table that applies
-    uint64_t& reserve = reserve_[lane];
-    bool&     open    = reserve_open_[lane];
+    // closed levels lose what went down and close up, and a use of O adds
+    // it as the last level
+    Levels& levels = levels_[lane];
     if (settled_[lane]) {
-      reserve = snap;
-      open    = true;
-    } else if (open && reserve_used_[lane]) {
-      reserve &= snap;
-      open = false;
-    } else if (open) {
-      reserve = snap;
-    } else if (reserve & snap) {
-      reserve &= snap;
+      levels = Levels();
     } else {
-      reserve = snap;
-      open    = true;
+      Levels kept;
+      for (int i = 0; i < levels.count; i++)
+        if (levels.level[i] & snap) kept.level[kept.count++] = levels.level[i] & snap;
+      if (open_used_[lane] && kept.count < kReserveLevels && (open_taken_[lane] & snap))
+        kept.level[kept.count++] = open_taken_[lane] & snap;
+      levels = kept;
     }
-    reserve_used_[lane] = false;
+    open_used_[lane]  = false;
+    open_taken_[lane] = 0;
   }
 }
 
@@ -594,21 +593,34 @@ void Model::snapshot_descriptors(int64_t t, uint64_t uplink_up) {
   }
 }
 
-// Standing set of every valid descriptor of t, with R as it stands in this
-// cycle, t+8. A use closes R in the same cycle (section 6.4).
+// Standing set of every valid descriptor of t, with the closed levels as
+// they stand in this cycle, t+8. A use of O closes it in the same cycle
+// (section 6.4).
 void Model::reserve_descriptors(int64_t t) {
   if (t < 0) return;
   for (int lane = 0; lane < kLanes; lane++) {
     Flight& flight = flight_[slot(t)][lane];
     if (!flight.valid || flight.trace.t != t) continue;
-    DescTrace& trace       = flight.trace;
-    const uint64_t live    = trace.snap & trace.members;
-    const uint64_t stand   = trace.standing & trace.members;
-    const uint64_t reserve = reserve_[lane] & trace.snap & trace.members;
-    trace.reserve      = reserve_[lane];
-    trace.uses_reserve = trace.committed && stand == 0 && reserve != 0;
-    trace.stand_set    = stand ? stand : reserve ? reserve : live;
-    if (trace.uses_reserve) reserve_used_[lane] = true;
+    DescTrace& trace     = flight.trace;
+    const Levels& levels = levels_[lane];
+    uint64_t closed      = 0;
+    trace.level_count    = levels.count;
+    for (int i = 0; i < levels.count; i++) {
+      trace.levels[i] = levels.level[i];
+      closed |= levels.level[i];
+    }
+    trace.open_level = trace.snap & ~trace.standing & ~closed;
+
+    // first of UM, Ci & S & members in order, and O & members
+    uint64_t stand = trace.standing & trace.members;
+    for (int i = 0; i < levels.count && stand == 0; i++) stand = levels.level[i] & trace.snap & trace.members;
+    const uint64_t open = trace.open_level & trace.members;
+    trace.uses_open = trace.committed && stand == 0 && open != 0;
+    trace.stand_set = stand ? stand : open;
+    if (trace.uses_open) {
+      open_used_[lane]  = true;
+      open_taken_[lane] = trace.open_level;
+    }
   }
 }
 
@@ -665,9 +677,16 @@ void Model::classify_descriptors(int64_t t) {
                         : (held && !tag_eq) ? kClassCollision
                                             : kClassStart;
 
-    // cover, marks and runs; a start whose write may be lost takes the path
-    // its entry gives, aged from the first dropped hit write of a run, so the
-    // flow's next packet finds it again (section 5.11)
+    // run of the entry's key as it stood in cycle t+5, aged in true quanta
+    // from the latest dropped hit write of that key (section 5.11)
+    trace.run_key = run_key(flight.index, entry.tag);
+    const Runs* runs = run_state(lane, t + kRunCycle);
+    trace.in_run  = runs && runs->in_run(trace.run_key);
+    trace.run_age = trace.in_run ? trace.tq - runs->time[trace.run_key] : 0;
+
+    // cover and marks; a start whose write may be lost takes the path its
+    // entry gives while the entry's key is in a run, so the flow's next
+    // packet finds it again, and neither run test looks at E.ts or E.valid
     trace.older = 0;
     for (int back = 1; back <= kCoverSpan; back++) {
       const Flight& older = flight_[slot(t - back)][lane];
@@ -676,14 +695,12 @@ void Model::classify_descriptors(int64_t t) {
     trace.covered = trace.held + trace.older <= kWbufDepth - 1;
     if (!trace.covered) last_uncovered_[lane] = t;
     if (trace.cls == kClassStart && (!trace.covered || trace.marked)) {
-      const uint32_t clear_age = sweep_clear_age(trace.gap_reg);
-      const uint32_t run       = trace.in_run ? trace.run_age : 0;
-      trace.fallback    = true;
-      trace.own_limit   = std::min(run + trace.gap, clear_age);
-      trace.other_limit = std::min(run + trace.gap_reg, clear_age);
-      if (entry.valid && age <= trace.own_limit && tag_eq && member && up)
+      trace.fallback = true;
+      const bool own_run   = trace.in_run && trace.run_age <= static_cast<int64_t>(trace.gap);
+      const bool other_run = trace.in_run && trace.run_age <= static_cast<int64_t>(trace.gap_reg);
+      if (tag_eq && member && up && own_run)
         trace.cls = kClassHit;
-      else if (entry.valid && age <= trace.other_limit && !tag_eq)
+      else if (!tag_eq && (held || other_run))
         trace.cls = kClassCollision;
     }
 
@@ -816,9 +833,10 @@ void Model::finish_descriptors(int64_t t) {
       Entry entry = flight.before;
       bool write  = false;
       if (trace.cls == kClassHit) {
-        if (((entry.ts ^ trace.tq) & 0xFFF) != 0) {
-          entry.ts = trace.tq;
-          write    = true;
+        if (((entry.ts ^ trace.tq) & 0xFFF) != 0 || !entry.valid) {
+          entry.ts    = trace.tq;
+          entry.valid = true;
+          write       = true;
         }
       } else if (trace.cls == kClassCollision) {
         if (!entry.contended) {
@@ -914,11 +932,6 @@ void Model::run_wbuf() {
     Flight& look      = flight_[slot(t)][lane];
     if (t >= 0 && look.valid && look.trace.t == t && look.trace.tracked) {
       look.trace.marked = marked(lane, look.index);
-      look.trace.in_run = in_run(lane, look.index);
-      if (look.trace.in_run) {
-        look.trace.run_time = run_time(lane, look.index);
-        look.trace.run_age  = (static_cast<uint32_t>(look.trace.tq) - look.trace.run_time) & 0xFFF;
-      }
       bool forwarded = false;
       for (int back = 1; back <= kForwardSpan; back++) {
         const Flight& older = flight_[slot(t - back)][lane];
@@ -954,8 +967,8 @@ void Model::run_wbuf() {
       if (merge < 0 && take < 0 && replace < 0) {
         push = false;
         wbuf_drops_due_++;
-        marks_[lane].dropped.push_back(Marks::Drop{done.index, static_cast<uint32_t>(done.trace.tq) & 0xFFF,
-                                                   hit, in_run(lane, done.index)});
+        marks_[lane].dropped.push_back(
+            Marks::Drop{done.index, hit, run_key(done.index, done.after.tag), done.trace.tq});
         dropped_.push_back({w, lane});
         if (dropped_.size() > 65536) dropped_.pop_front();
       }
@@ -992,10 +1005,18 @@ void Model::run_wbuf() {
     if (push && replace >= 0) wbuf_replaced_[lane]++;
     wbuf_most_[lane] = std::max(wbuf_most_[lane], wbuf_held(lane));
 
-    // expiry at the start of the next cycle, on T and GAP of this one
+    // expiry at the start of the next cycle, on T and GAP of this one; a
+    // slot whose index a tracked descriptor of c-15 to c-2 looked up, or is
+    // about to, is kept for that descriptor's write
     for (int i = 0; i < kWbufDepth; i++) {
       const bool pushed = push && (i == merge || i == take || i == replace);
-      slots[i].expired  = slots[i].held && !pushed &&
+      bool in_flight    = false;
+      for (int64_t back = c + 1 - kPushCycle; back <= c + 1 - kLookupCycle && slots[i].held && !in_flight; back++) {
+        const Flight& older = flight_[slot(back)][lane];
+        in_flight = back >= 0 && older.valid && older.trace.t == back && older.trace.tracked &&
+                    older.index == slots[i].index;
+      }
+      slots[i].expired = slots[i].held && !pushed && !in_flight &&
                          static_cast<uint32_t>((quanta() - slots[i].entry.ts) & 0xFFF) > gap_;
     }
   }
@@ -1094,7 +1115,8 @@ void Model::run_sweeper() {
 // -------------------------------------------------------------- drop marks
 // Roll-over, the marks and runs of this cycle's drops and their run times
 // take effect from the next cycle, after the lookups, the drops and the
-// sweeper have tested the vectors of this one (section 5.11).
+// sweeper have tested the vectors of this one (section 5.11). The run state
+// of this cycle is kept for the classification three cycles on.
 void Model::run_marks() {
   const int64_t c = cycle_;
   if (!flowlet_) return;
@@ -1106,31 +1128,33 @@ void Model::run_marks() {
     marked_now_[lane] = any != 0;
   }
   for (Marks& lane : marks_) {
+    lane.history[c % kRunHistory]       = lane.run;
+    lane.history_cycle[c % kRunHistory] = c;
     if (clearing) {
       lane.current.fill(0);
       lane.previous.fill(0);
-      lane.run_current.fill(0);
-      lane.run_previous.fill(0);
+      lane.run.current.fill(0);
+      lane.run.previous.fill(0);
       lane.rolled = now;
     } else if (lane.roll_next) {
       lane.previous     = lane.current;
-      lane.run_previous = lane.run_current;
+      lane.run.previous = lane.run.current;
       lane.current.fill(0);
-      lane.run_current.fill(0);
+      lane.run.current.fill(0);
       lane.rolled = lane.last_now;
     }
     // the roll-over of the next cycle, on this cycle's T and GAP against
     // the roll time that the next cycle holds
     lane.roll_next = !clearing && ((now - lane.rolled) & 0xFFF) > gap_;
     lane.last_now  = now;
-    // every drop marks, a dropped hit write also runs, and only the first
-    // dropped hit write of a run sets the run time
+    // every drop marks its index, and a dropped hit write puts its key in a
+    // run with its descriptor's timestamp
     for (const Marks::Drop& drop : lane.dropped) {
-      const uint32_t bit  = (drop.index >> 3) & (kMarkBits - 1);
-      const uint64_t mask = 1ull << (bit % 64);
-      lane.current[bit / 64] |= mask;
-      if (drop.hit) lane.run_current[bit / 64] |= mask;
-      if (drop.hit && !drop.in_run) lane.run[bit] = static_cast<uint16_t>(drop.stamp);
+      const uint32_t bit = (drop.index >> 3) & (kMarkBits - 1);
+      lane.current[bit / 64] |= 1ull << (bit % 64);
+      if (!drop.hit) continue;
+      lane.run.current[drop.key / 64] |= 1ull << (drop.key % 64);
+      lane.run.time[drop.key] = drop.stamp;
     }
     lane.dropped.clear();
   }
@@ -1142,10 +1166,12 @@ bool Model::marked(int lane, uint32_t index) const {
   return ((marks.current[bit / 64] | marks.previous[bit / 64]) >> (bit % 64)) & 1;
 }
 
-bool Model::in_run(int lane, uint32_t index) const {
-  const uint32_t bit = (index >> 3) & (kMarkBits - 1);
+bool Model::key_in_run(int lane, uint8_t key) const { return marks_[lane].run.in_run(key); }
+
+const Model::Runs* Model::run_state(int lane, int64_t c) const {
   const Marks& marks = marks_[lane];
-  return ((marks.run_current[bit / 64] | marks.run_previous[bit / 64]) >> (bit % 64)) & 1;
+  const int entry    = static_cast<int>(c % kRunHistory);
+  return c >= 0 && marks.history_cycle[entry] == c ? &marks.history[entry] : nullptr;
 }
 
 // A write waits on the entry as read, so a lookup, a push or a drain of the

@@ -82,15 +82,31 @@ constexpr int kCoverSpan  = 9;
 constexpr int kMarkBits   = 256;
 static_assert(kCoverCycle + kCoverSpan == kPushCycle, "cover count out of step with the pushes");
 
+// run keys: one run bit and run time per key, taken by a descriptor as they
+// stand in cycle t+5, and the run states kept for that look-back
+constexpr int kRunKeys    = 256;
+constexpr int kRunCycle   = 5;
+constexpr int kRunHistory = 8;
+
+// run key of H0[30:0], or of an entry from its index and tag
+constexpr uint8_t run_key(uint32_t h0) {
+  return static_cast<uint8_t>((h0 ^ (h0 >> 8) ^ (h0 >> 16) ^ ((h0 >> 24) & 0x7F)) & 0xFF);
+}
+constexpr uint8_t run_key(uint32_t index, uint32_t tag) {
+  return run_key((index & 0x3FFF) | ((tag & 0x1FFFF) << 14));
+}
+static_assert(run_key(0x7FFFFFFFu) == 0x80, "run key fold");
+
 // the lane is settled in cycle c with no mark in c-8 to c-1 and every tracked
 // descriptor of c-24 to c-8 covered, and a descriptor takes B and U of t+7
 constexpr int kSettleMarks      = 8;
 constexpr int kSettleCoverFirst = 24;
 constexpr int kSettleCoverLast  = 8;
 constexpr int kBaseCycle        = 7;
-constexpr int kReserveCycle     = 8;  // a descriptor takes R of t+8
+constexpr int kReserveCycle     = 8;  // a descriptor takes the closed levels of t+8
+constexpr int kReserveLevels    = 4;
 static_assert(kSettleCoverLast == kCoverCycle + 1, "settled rule reads a cover not yet known");
-static_assert(kReserveCycle == kBaseCycle + 1, "reserve taken out of step with the snapshot");
+static_assert(kReserveCycle == kBaseCycle + 1, "reserve levels taken out of step with the snapshot");
 static_assert(kCancelFirst == kPushCycle - 1, "sweeper cancel window out of step");
 
 // -------------------------------------------------------------- tile stages
@@ -100,6 +116,7 @@ constexpr int kTileGrantCycle   = 9;
 constexpr int kRemoteReadCycle  = 9;
 constexpr int kFinishCycle      = 9;
 static_assert(kFinishCycle == kTileRequestCycle + 1, "tile stages out of order");
+static_assert(kTileRequestCycle - kRunCycle < kRunHistory, "run state history too short");
 static_assert(kTileGrantCycle == kTileRequestCycle || kTileGrantCycle == kFinishCycle,
               "tile stages out of order");
 static_assert(kRemoteReadCycle >= kTileGrantCycle && kRemoteReadCycle <= kFinishCycle,
@@ -379,8 +396,10 @@ struct DescTrace {
   uint64_t snap    = 0;
   uint64_t base     = 0;     // B of cycle t+7 (section 6.4)
   uint64_t standing = 0;     // U of cycle t+7
-  uint64_t reserve  = 0;     // R of cycle t+8
-  bool     uses_reserve = false;  // closes R in cycle t+8
+  std::array<uint64_t, kReserveLevels> levels{};  // C1..Cn of cycle t+8 (section 6.4)
+  int      level_count = 0;  // n
+  uint64_t open_level  = 0;  // O = S & ~U & ~(C1 | .. | Cn)
+  bool     uses_open   = false;  // V taken from O, so O closes in cycle t+8
   uint64_t stand_set = 0;    // V, the standing set of section 6.3
   bool     settled  = true;  // the lane was settled in cycle t+7
   int      start    = -1;    // remap start o, or -1 without a remap
@@ -408,12 +427,10 @@ struct DescTrace {
   int      older    = 0;      // tracked descriptors of the lane in t-9 to t-1
   bool     covered  = true;
   bool     marked   = false;  // in cycle t+3
-  bool     in_run   = false;  // in cycle t+3
-  uint32_t run_time = 0;      // M[m] in cycle t+3, when in a run
-  uint32_t run_age  = 0;      // r = (T - M[m]) mod 4096, when in a run
+  uint8_t  run_key  = 0;      // k of the entry E, from its index and E.tag
+  bool     in_run   = false;  // k in a run in cycle t+5
+  int64_t  run_age  = 0;      // r = T - D[k] in true quanta, when in a run
   bool     fallback = false;  // classified again by the fallback rules
-  uint32_t own_limit   = 0;   // fallback age limits, when fallback
-  uint32_t other_limit = 0;
 
   // weight vector of cycle t+7, remap and tie state
   WeightRegs weight{};
@@ -563,15 +580,14 @@ class Model {
     return sweep_[lane].marked_expiries;
   }
 
-  // drop marks and runs (section 5.11): whether an index is marked or in a
-  // run in this cycle, the timestamp of the last roll-over, and the run time
-  // M[m] of an index's bit, which has a meaning only while it is in a run
+  // drop marks and runs (section 5.11): whether an index is marked or a run
+  // key is in a run in this cycle, the timestamp of the last roll-over, and
+  // the run time D[k] of a key in true quanta, which has a meaning only while
+  // the key is in a run
   bool     marked(int lane, uint32_t index) const;
-  bool     in_run(int lane, uint32_t index) const;
+  bool     key_in_run(int lane, uint8_t key) const;
   uint32_t mark_rollover(int lane) const { return marks_[lane].rolled; }
-  uint32_t run_time(int lane, uint32_t index) const {
-    return marks_[lane].run[(index >> 3) & (kMarkBits - 1)];
-  }
+  int64_t  run_time(int lane, uint8_t key) const { return marks_[lane].run.time[key]; }
 
   // uplink weights (section 6.5): the registers now, and the vector in
   // cycle c, for c from the last reset on
@@ -640,13 +656,13 @@ class Model {
 
   // base and standing vectors and base weights of a lane as left by the
   // last step, and whether that step's cycle was settled (sections 5.11,
-  // 6.4 and 6.5); the reserve and its flag are those of the next cycle
+  // 6.4 and 6.5); the closed reserve levels are those of the next cycle
   uint64_t lane_base(int lane) const { return base_[lane & 3]; }
   uint64_t lane_standing(int lane) const { return standing_[lane & 3]; }
   bool     lane_settled(int lane) const { return settled_[lane & 3]; }
   const WeightRegs& lane_base_weights(int lane) const { return base_weights_[lane & 3]; }
-  uint64_t lane_reserve(int lane) const { return reserve_[lane & 3]; }
-  bool     lane_reserve_open(int lane) const { return reserve_open_[lane & 3]; }
+  int      lane_level_count(int lane) const { return levels_[lane & 3].count; }
+  uint64_t lane_level(int lane, int i) const { return levels_[lane & 3].level[i & (kReserveLevels - 1)]; }
 
  private:
   struct Entry {
@@ -699,24 +715,39 @@ class Model {
     std::vector<std::pair<int64_t, uint32_t>> marked_expiries;  // likewise
   };
 
+  // run vectors, one bit per key, and the run times D in true quanta
+  struct Runs {
+    std::array<uint64_t, kRunKeys / 64> current{};
+    std::array<uint64_t, kRunKeys / 64> previous{};
+    std::array<int64_t, kRunKeys> time{};  // D, never cleared
+    bool in_run(uint8_t key) const { return ((current[key / 64] | previous[key / 64]) >> (key % 64)) & 1; }
+  };
+
   struct Marks {
     std::array<uint64_t, kMarkBits / 64> current{};
     std::array<uint64_t, kMarkBits / 64> previous{};
-    std::array<uint64_t, kMarkBits / 64> run_current{};
-    std::array<uint64_t, kMarkBits / 64> run_previous{};
-    std::array<uint16_t, kMarkBits> run{};  // M, never cleared
+    Runs     run;
     uint32_t rolled    = 0;                 // R
     bool     roll_next = false;             // roll-over decided for the next cycle
     uint32_t last_now  = 0;                 // T of the cycle before
-    // index and descriptor timestamp of the drops of this cycle, whether the
-    // write was a hit's and whether the index was in a run in this cycle
+    // index of the drops of this cycle, and for a hit's write its run key
+    // and the timestamp of its descriptor
     struct Drop {
-      uint32_t index  = 0;
-      uint32_t stamp  = 0;
-      bool     hit    = false;
-      bool     in_run = false;
+      uint32_t index = 0;
+      bool     hit   = false;
+      uint8_t  key   = 0;
+      int64_t  stamp = 0;
     };
     std::vector<Drop> dropped;
+    // run states as they stood in the last cycles, by cycle
+    std::array<Runs, kRunHistory> history{};
+    std::array<int64_t, kRunHistory> history_cycle{};
+  };
+
+  // closed reserve levels of a lane (section 6.4)
+  struct Levels {
+    std::array<uint64_t, kReserveLevels> level{};
+    int count = 0;
   };
 
   struct WbufSlot {
@@ -787,6 +818,8 @@ class Model {
   void run_wbuf();
   void run_sweeper();
   void run_marks();
+  // run state of a lane as it stood in cycle c, for the last kRunHistory cycles
+  const Runs* run_state(int lane, int64_t c) const;
   void sweep_drained(int lane, uint32_t index);
   bool sweep_cancelled(int lane, uint32_t index, const SweepEngine& engine) const;
   void reserve_descriptors(int64_t t);
@@ -909,9 +942,9 @@ class Model {
   std::array<uint64_t, kLanes> standing_{};
   std::array<bool, kLanes> settled_{};
   std::array<WeightRegs, kLanes> base_weights_{};
-  std::array<uint64_t, kLanes> reserve_{};      // R of the next cycle
-  std::array<bool, kLanes> reserve_open_{};
-  std::array<bool, kLanes> reserve_used_{};     // by the descriptor of c-8
+  std::array<Levels, kLanes> levels_{};          // closed levels of the next cycle
+  std::array<bool, kLanes> open_used_{};         // by the descriptor of c-8
+  std::array<uint64_t, kLanes> open_taken_{};    // O as that descriptor took it
   std::array<bool, kLanes> marked_now_{};          // any index of the lane marked in this cycle
   std::array<int64_t, kLanes> last_marked_{};      // last cycle with an index of the lane marked
   std::array<int64_t, kLanes> last_uncovered_{};   // last tracked descriptor not covered
