@@ -587,7 +587,7 @@ class Model {
   bool     marked(int lane, uint32_t index) const;
   bool     key_in_run(int lane, uint8_t key) const;
   uint32_t mark_rollover(int lane) const { return marks_[lane].rolled; }
-  int64_t  run_time(int lane, uint8_t key) const { return marks_[lane].run.time[key]; }
+  int64_t  key_run_time(int lane, uint8_t key) const { return marks_[lane].run.time[key]; }
 
   // uplink weights (section 6.5): the registers now, and the vector in
   // cycle c, for c from the last reset on
