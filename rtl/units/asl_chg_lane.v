@@ -275,15 +275,17 @@ module asl_chg_lane (
   // levels that move to each place.
   reg [LEVELS_W-1:0] chg_level_pack;
 
-  integer j;
+  integer place;
+  integer level;
 
   always @(*) begin
     chg_level_pack = {LEVELS_W{1'b0}};
-    for (j = 0; j < ASL_CHG_LEVELS; j = j + 1) begin
-      for (i = j; i < ASL_CHG_LEVELS; i = i + 1) begin
-        if (chg_level_rank[i*LEVEL_CNT_W+:LEVEL_CNT_W] == j[LEVEL_CNT_W-1:0])
-          chg_level_pack[j*ASL_UPLINKS+:ASL_UPLINKS] = chg_level_pack[j*ASL_UPLINKS+:ASL_UPLINKS]
-              | chg_level_keep[i*ASL_UPLINKS+:ASL_UPLINKS];
+    for (place = 0; place < ASL_CHG_LEVELS; place = place + 1) begin
+      for (level = place; level < ASL_CHG_LEVELS; level = level + 1) begin
+        if (chg_level_rank[level*LEVEL_CNT_W+:LEVEL_CNT_W] == place[LEVEL_CNT_W-1:0])
+          chg_level_pack[place*ASL_UPLINKS+:ASL_UPLINKS] =
+              chg_level_pack[place*ASL_UPLINKS+:ASL_UPLINKS]
+              | chg_level_keep[level*ASL_UPLINKS+:ASL_UPLINKS];
       end
     end
   end
@@ -311,12 +313,14 @@ module asl_chg_lane (
   // are one-hot, so the choice is an AND-OR.
   reg [ASL_UPLINKS-1:0] chg_source_s9;
 
+  integer tier;
+
   always @(*) begin
     chg_source_s9 = {ASL_UPLINKS{chg_stand_any_s9}} & chg_stand_s9
         | {ASL_UPLINKS{chg_open_use_s9}} & chg_open_s9;
-    for (i = 0; i < ASL_CHG_LEVELS; i = i + 1) begin
-      chg_source_s9 = chg_source_s9 | {ASL_UPLINKS{chg_level_pick_s9[i]}}
-          & chg_level_snap_s9[i*ASL_UPLINKS+:ASL_UPLINKS];
+    for (tier = 0; tier < ASL_CHG_LEVELS; tier = tier + 1) begin
+      chg_source_s9 = chg_source_s9 | {ASL_UPLINKS{chg_level_pick_s9[tier]}}
+          & chg_level_snap_s9[tier*ASL_UPLINKS+:ASL_UPLINKS];
     end
   end
 
