@@ -9,6 +9,7 @@ TB_SOURCES  := $(abspath $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_env.cpp $(TB_DIR)/tb
                 $(TB_DIR)/tb_review.cpp $(TB_DIR)/tb_pick.cpp $(TB_DIR)/tb_tile.cpp $(TB_DIR)/tb_bound.cpp \
                 $(TB_DIR)/tb_incast.cpp $(TB_DIR)/tb_wbuf.cpp $(TB_DIR)/tb_sweep.cpp $(TB_DIR)/tb_keep.cpp $(TB_DIR)/tb_fwd.cpp \
                 $(TB_DIR)/tb_chg.cpp $(TB_DIR)/tb_mark.cpp $(TB_DIR)/tb_vpi.cpp $(TB_DIR)/tb_weight.cpp $(TB_DIR)/tb_wedge.cpp $(TB_DIR)/tb_remap.cpp \
+                $(TB_DIR)/tb_repair.cpp \
                 $(TB_MODEL)/asl_model.cpp $(TB_MODEL)/asl_model_pick.cpp $(TB_MODEL)/asl_model_skew.cpp)
 TB_HEADERS  := $(wildcard $(TB_DIR)/*.h $(TB_MODEL)/*.h sw/include/asl_regs.h)
 TB_RTL      := $(wildcard rtl/*.v rtl/*.f rtl/units/*.v rtl/lib/*.v rtl/include/*.vh)
@@ -78,3 +79,5 @@ include $(TB_DIR)/tb_keep.mk
 include $(TB_DIR)/tb_mark.mk
 # remap paths kept while a lane is unsettled, and the settle point
 include $(TB_DIR)/tb_remap.mk
+# paths kept through reserve levels, runs and held slots
+include $(TB_DIR)/tb_repair.mk

@@ -22,6 +22,7 @@
 #include "tb_keep.h"
 #include "tb_mark.h"
 #include "tb_remap.h"
+#include "tb_repair.h"
 #include "tb_review.h"
 #include "tb_pick.h"
 #include "tb_tile.h"
@@ -131,6 +132,10 @@ int main(int argc, char** argv) {
       {"remap_flap", tb::test_remap_flap},
       {"remap_weight", tb::test_remap_weight},
       {"remap_reserve", tb::test_remap_reserve},
+      {"remap_level", tb::test_remap_level},
+      {"run_long", tb::test_run_long},
+      {"run_alias", tb::test_run_alias},
+      {"wbuf_pin", tb::test_wbuf_pin},
       {"fwd_spacing", tb::test_fwd_spacing},
       {"incast_age1", tb::test_incast_age1},
       {"incast_scrub_edge", tb::test_incast_scrub_edge},
