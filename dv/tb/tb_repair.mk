@@ -3,7 +3,7 @@
 # ============================================================================
 
 # name, build, time-out in seconds, seed
-$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,remap_level,$(b),200,673)))
-$(eval $(call TB_TEST,run_long,full,300,677))
-$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,run_alias,$(b),240,683)))
-$(eval $(call TB_TEST,wbuf_pin,full,200,691))
+$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,remap_level,$(b),120,673)))
+$(eval $(call TB_TEST,run_long,full,240,677))
+$(foreach b,full hash_flowlet,$(eval $(call TB_TEST,run_alias,$(b),180,683)))
+$(eval $(call TB_TEST,wbuf_pin,full,120,691))
