@@ -281,13 +281,14 @@ bool test_remap_level(Env& env) {
 
   // F, and F again after uplink 0 came up
   int f_dropped = 0, moved = 0, moved_to_0 = 0, moved_remap = 0, kept = 0;
-  int kinds[8] = {};
+  int kinds[8] = {}, first_kinds[8] = {};
   for (int i = 0; i < kFlows; i++) {
     const Seen* a = bench.one(t + 180 + i);
     const Seen* b = bench.one(t + 260 + i);
     if (!a || !b) continue;
     const bool lost = bench.dropped(t + 180 + i);
     f_dropped += lost ? 1 : 0;
+    first_kinds[a->kind & 7]++;
     kinds[b->kind & 7]++;
     const std::string what = "F flow " + std::to_string(i);
     const bool kind_ok     = a->kind == asl::kRemap || (env.cong() && a->kind == asl::kCong);
@@ -306,11 +307,11 @@ bool test_remap_level(Env& env) {
                     std::to_string(a->uplink) + " as keep or remap" + (lost ? " (install dropped in the model)" : ""));
   }
   bench.check(f_dropped > 0, "no install of F dropped in the model, so the plan missed its case");
-  printf("remap_level: %d of 40 flows on uplink 4 or 6 with no standing member; F: %d installs dropped in the model, "
-         "%d kept, %d moved (%d to uplink 0, %d of kind remap), kinds keep %d remap %d cong %d hash %d; "
-         "WB_DROP +%u\n",
-         on_reserve, f_dropped, kept, moved, moved_to_0, moved_remap, kinds[asl::kKeep], kinds[asl::kRemap],
-         kinds[asl::kCong], kinds[asl::kHash], drops);
+  printf("remap_level: %d of 40 flows on uplink 4 or 6 with no standing member; F: first kinds remap %d cong %d, "
+         "%d installs dropped in the model, %d kept, %d moved (%d to uplink 0, %d of kind remap), later kinds keep %d "
+         "remap %d cong %d hash %d; WB_DROP +%u\n",
+         on_reserve, first_kinds[asl::kRemap], first_kinds[asl::kCong], f_dropped, kept, moved, moved_to_0,
+         moved_remap, kinds[asl::kKeep], kinds[asl::kRemap], kinds[asl::kCong], kinds[asl::kHash], drops);
   return bench.finish();
 }
 
@@ -562,9 +563,12 @@ bool test_run_alias(Env& env) {
                     ", expected a start whose install lands");
   }
 
-  // Z returns: kept, with their hit writes dropped
+  // Z returns: kept, with their hit writes dropped. A Z hit write may take
+  // an expired slot instead, for example one that a flood flow's collision
+  // with a stale entry of a Z run key refilled with that entry (section
+  // 5.11), so only the spacing of the drops is required.
   int z_kept = 0, z_dropped = 0, z_returns = 0;
-  int64_t first_drop = -1;
+  int64_t first_drop = -1, last_drop = -1, widest = 0;
   for (const auto& entry : z_at) {
     const Seen* got = bench.one(entry.first);
     if (!got) continue;
@@ -573,15 +577,19 @@ bool test_run_alias(Env& env) {
     z_returns++;
     z_dropped += lost ? 1 : 0;
     if (lost && first_drop < 0) first_drop = entry.first;
+    if (lost && last_drop >= 0) widest = std::max(widest, quanta_at(entry.first) - quanta_at(last_drop));
+    if (lost) last_drop = entry.first;
     const bool ok = got->kind == asl::kKeep && got->uplink == z_path[k];
     z_kept += ok ? 1 : 0;
     bench.check(ok, "Z" + std::to_string(k + 1) + " again: " + bench.text(got) + ", expected keep on uplink " +
                         std::to_string(z_path[k]));
   }
-  bench.check(z_dropped == z_returns, std::to_string(z_dropped) + " of " + std::to_string(z_returns) +
-                                          " Z hit writes dropped in the model, so the plan missed its case");
   bench.check(first_drop >= 0 && quanta_at(first_drop) - tx < 400,
               "no Z hit write dropped while X's entry was fresh, so the plan missed its case");
+  if (last_drop >= 0 && last_drop < back) widest = std::max(widest, quanta_at(back) - quanta_at(last_drop));
+  bench.check(last_drop >= 0 && widest < 400, "dropped Z hit writes up to X's return are up to " +
+                                                  std::to_string(widest) +
+                                                  " quanta apart, not less than GAP, so the plan missed its case");
 
   // X back
   const Seen* two = bench.one(back);
@@ -591,11 +599,12 @@ bool test_run_alias(Env& env) {
               "X back at age " + std::to_string(two ? quanta_at(back) - tx : -1) + ": " + bench.text(two) +
                   ", expected a start on its hash path, uplink " + std::to_string(x_member));
   printf("run_alias: X run key %u, Z run keys %u %u %u %u; X first %s; %d of %d Z returns kept, %d Z hit writes "
-         "dropped in the model, the first at X's age %lld; %d flood packets; X back %s; WB_DROP +%u\n",
+         "dropped in the model, the first at X's age %lld, at most %lld quanta apart; %d flood packets; X back %s; "
+         "WB_DROP +%u\n",
          x_key, run_key(bench.h0_of(z[0])), run_key(bench.h0_of(z[1])), run_key(bench.h0_of(z[2])),
          run_key(bench.h0_of(z[3])), bench.text(one).c_str(), z_kept, z_returns, z_dropped,
-         static_cast<long long>(first_drop < 0 ? -1 : quanta_at(first_drop) - tx), flood, bench.text(two).c_str(),
-         drops);
+         static_cast<long long>(first_drop < 0 ? -1 : quanta_at(first_drop) - tx), static_cast<long long>(widest),
+         flood, bench.text(two).c_str(), drops);
   return bench.finish();
 }
 
