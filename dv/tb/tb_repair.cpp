@@ -456,11 +456,12 @@ void run_long_variant(Env& env, const RunVariant& variant, RunTally& tally, int&
       bench.check(lowered == variant.returns - 1,
                   std::to_string(lowered) + " of X's packets after the first took GAP " +
                       std::to_string(variant.low_gap) + ", expected " + std::to_string(variant.returns - 1));
-    printf("run_long %s: X first %s; %d of %d packets up to age %lld kept uplink %d as keep, first lost at age %lld, "
-           "%d of X's writes dropped in the model; %zu flood packets, %d of them hits; WB_DROP +%u\n",
+    const std::string lost_at = first_lost < 0 ? "none lost" : "first lost at age " + std::to_string(first_lost);
+    printf("run_long %s: X first %s; %d of %d packets up to age %lld kept uplink %d as keep, %s, %d of X's writes "
+           "dropped in the model; %zu flood packets, %d of them hits; WB_DROP +%u\n",
            variant.label, bench.text(first).c_str(), kept, variant.returns,
-           static_cast<long long>(quanta_at(back.back()) - tx), path, static_cast<long long>(first_lost), x_drops,
-           cycles.size(), flood_hits, drops);
+           static_cast<long long>(quanta_at(back.back()) - tx), path, lost_at.c_str(), x_drops, cycles.size(),
+           flood_hits, drops);
     tally.returns += variant.returns;
     tally.kept += kept;
     tally.x_drops += x_drops;
