@@ -1112,3 +1112,32 @@ the design before the fix.
        index has not yet pushed its write (section 5.10 of the
        specification).
      - ``top_wbuf_pin``, ``flt_unit``
+   * - K19
+     - Lane 0 drops hit writes under a flood. A new flow at an index whose
+       entry was never written finds the key of that index with a zero tag
+       in another flow's run, so its fallback start is a collision and
+       installs nothing.
+     - medium
+     - Not mended. Taking the run tests only for written entries would mend
+       it (section 5.11 of the specification lists the case).
+     - ``top_wbuf_drop`` (both builds with flowlets) and
+       ``top_wbuf_drop_cong``, known failures
+   * - K20
+     - As K19, the collision's write keeps the old timestamp of the empty
+       entry, its slot expires at once and is replaced, and the flow's next
+       packet, covered and unmarked, takes a congestion choice inside its
+       gap with its path up.
+     - high
+     - Not mended. A slot that ages from its last push rather than from the
+       entry's timestamp would keep the contended write (section 5.11).
+     - ``top_remap_flap_full``, a known failure
+   * - K21
+     - A flow's own entry is stale, its fallback start takes the hash path
+       and the install is dropped, a flow with the same run key then has a
+       hit write dropped, and the flow's next packet is kept on the path of
+       its stale entry.
+     - high
+     - Not mended. A floor per key, the earliest timestamp at which the
+       entry of the run's first drop was fresh, would keep a young run from
+       reviving an entry that was stale when it began (section 5.11).
+     - ``top_remap_flap`` (both builds with flowlets), known failures

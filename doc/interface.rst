@@ -697,6 +697,15 @@ These cases can still move a flow whose path stays up, or keep an idle one:
   before it, because the run vectors hold one bit and one run time per key.
   This needs two flows whose H0[30:0] fold to the same 8 bits, and the same
   holds for the collision of another flow with such an idle entry.
+* an entry that was never written holds a zero tag, so it is held through
+  the run of the key of its index with a zero tag, and a new flow at that
+  index collides instead of installing. The collision's write keeps the
+  entry's timestamp, so its slot expires at once and can be replaced, and
+  the flow's next packet then finds no contended entry and can take a
+  congestion choice inside its gap;
+* a flow whose start took the fallback on its own stale entry, and whose
+  install was dropped, takes back the path of that entry at its next packet
+  when a flow with the same run key has a hit write dropped in between.
 
 6 Groups and consistent hashing
 ===============================

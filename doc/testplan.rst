@@ -48,12 +48,15 @@ lookups that read the bank.
 The cover and mark rules of section 5.11 are modelled per lane. The slots
 held at the start of cycle t+7 and the tracked descriptors of cycles t-9 to
 t-1 decide whether a descriptor is covered, and each dropped write sets the
-bit of its index bits [10:3] in the current mark vector from the next cycle,
-and the bit's run time when the bit was not marked.
+bit of its index bits [10:3] in the current mark vector from the next cycle.
+A dropped hit write also sets the run bit of its run key and the key's run
+time. The run state is kept per cycle, so the fallback reads it as it stood
+in cycle t+5, and run ages are true differences of unwrapped timestamps.
 The two vectors roll over after the lookups and the sweeper of the cycle have
 tested them. A start that is not covered or whose index is marked in cycle
-t+3 is classified again against the age limits of the fallback, taken from
-the run time of its mark, and requests no tile. The trace of
+t+3 is classified again by the run of its entry's key, with the run age
+against G and GAP, and requests no tile. The reserve levels of section 6.4
+are modelled per lane. The trace of
 each decision names the slot count, the older descriptors, and whether the
 descriptor was covered, marked and classified again.
 
@@ -1211,8 +1214,10 @@ chg_base                asl_chg_lane    400,000 cycles of descriptors served fro
                                         empty), and later packets of a flow
                                         checked to keep their path while no
                                         cycle between was settled (K6). The
-                                        base weights and every row of the
-                                        reserve table are modelled, with flows
+                                        base weights and every rule of the
+                                        closed reserve levels are modelled, with
+                                        a directed phase for four levels, the
+                                        limit, compaction and the clear, and flows
                                         kept across WEIGHT writes on an
                                         unsettled lane and through a closed
                                         reserve (K11, K12)
@@ -1271,8 +1276,10 @@ flt_unit                asl_flt         lookups, forwarding at every spacing of 
                                         one-at-a-time model (DR1, DR8), and the
                                         s7 and s14 look-ahead views and the
                                         forward select in every cycle (L1, L2),
-                                        the run time of every lookup in a run,
-                                        and rows marked by a run of drops, which
+                                        the run flag and run age of every lookup
+                                        for the run key of its entry as it
+                                        stands in t+5, and rows marked by a run
+                                        of drops, which
                                         must be valid at the clear age and
                                         cleared one quantum later (K7). Slots,
                                         banks, WB_DROP, FLT_WRITES and SWEEP_OVR
@@ -1281,8 +1288,12 @@ flt_unit                asl_flt         lookups, forwarding at every spacing of 
                                         write replacing the first expired slot
                                         (also when that slot drains in the same
                                         cycle), of other writes dropping beside
-                                        it and of runs set by dropped hit writes
-                                        only, and random hits on one or two
+                                        it, of runs set by dropped hit writes
+                                        only, of a slot held back by a lookup in
+                                        flight and replaced once none is left
+                                        (K18), of run ages past 4096 quanta
+                                        saturated at 4095, of two flows sharing
+                                        a run key, and random hits on one or two
                                         banks that replace about 4,000 slots
                                         (K13, K14)
 flt_sweep               asl_flt         sweeper writes against drains and lookups
@@ -1306,17 +1317,17 @@ lane_flt                asl_lane and    one lane with its store: classes, tile
                                         above GAP (AG1), and last the flows of one
                                         bank that fill the write buffer. The
                                         lane's write with its timestamp and hit
-                                        flag, and the mark, run flag and run time
+                                        flag, and the mark, run flag and run age
                                         at s8, are checked in every cycle, and
-                                        directed decisions put entries on and one
-                                        past min(r + G, A) and min(r + GAP, A)
-                                        in runs of dropped hit writes, with a run
-                                        time kept by a second drop and set again
-                                        after its run rolled out, entries of an
-                                        index marked in no run judged against G
-                                        and GAP, and a full buffer in which a hit
-                                        write takes an expired slot (K7, K13,
-                                        K14). Every series
+                                        directed decisions put run ages on and
+                                        one past G and GAP, an idle entry at a
+                                        marked index with another key in a run
+                                        (a start), an idle flow kept by a flow
+                                        with its key, a run of 4,221 quanta with
+                                        G falling after it, a cleared entry kept
+                                        and written valid again, and a full
+                                        buffer in which a hit write takes an
+                                        expired slot (K7, K13, K14, K16, K17). Every series
                                         crosses the timestamp wrap, and hits one
                                         quantum old, own flows at ages G and
                                         G + 1, other flows at GAP and GAP + 1,
@@ -1396,9 +1407,9 @@ formal-lane_gap     asl_lane alone, with the store contract that   unbounded pro
                     initial entries: the class of section 5.3      depth 20 in both
                     (a matching tag against G, another against     builds with
                     GAP), G of section 12.6 from the adaptive      flowlets, a cover
-                    inputs of t+3 and GAP of t, the fallback       task, and four
-                    limits of section 5.11 with a free mark, run   negative controls
-                    flag and run time, the tile request, the       that must fail
+                    inputs of t+3 and GAP of t, the fallback       task, and six
+                    of section 5.11 with a free mark, run flag     negative controls
+                    and run age, the tile request, the             that must fail
                     events, the decision and the write with its
                     hit flag, a hit writing when its quantum
                     changed (AG1, K7, K8, K14)
