@@ -125,6 +125,10 @@ Each figure was measured by the make target in its row, on the design named in i
 | Traffic crowded on one or two flowlet banks with the members of group 0 falling and returning, 40,000 cycles | every decision as the model, reorder check | met, 188 status changes, 1,322 writes dropped, 279 packets after a dropped write of their flow across a status change all kept their path (278 of 278 without congestion) | RTL, builds with flowlets | `make test-top_remap_flap_full test-top_remap_flap_hash_flowlet` |
 | A flow whose install of a remap path is dropped, when a WEIGHT write lands on the unsettled lane: 40 new flows on slots of a down member, WEIGHT0 0x14111111 five cycles later, the same flows again | every flow keeps its uplink | met, 0 of 40 moved with 22 writes dropped, 12 of them installs | RTL, builds with flowlets | `make test-top_remap_weight_full test-top_remap_weight_hash_flowlet` |
 | The same when every member that stood at the lane's last settled cycle has fallen and another comes up: uplinks 4 and 6 up, 0 and 1 down, 40 flows on uplink 4, then uplink 2 up | every flow keeps uplink 4 | met, 0 of 40 moved, none to uplink 2, 12 installs dropped | RTL, builds with flowlets | `make test-top_remap_reserve_full test-top_remap_reserve_hash_flowlet` |
+| The same when the reserve held uplinks of other groups: uplinks 0, 1 and 8 to 63 up at the settle, 4 and 6 up, 0 and 1 down, 40 flows on 4 or 6, then 4 and 6 down, 2 and 3 up, 40 other flows on 2 or 3 with installs dropped, then uplink 0 up | every flow of the second set keeps its uplink | met, 0 of 40 moved, 12 installs dropped, in both builds with flowlets | RTL, builds with flowlets | `make test-top_remap_level_full test-top_remap_level_hash_flowlet` |
+| A flow whose hit writes are dropped for 2,400 quanta under a flood of bank 2, with 48-cycle pauses and as 2,047 continuing flows, then over 4,300 quanta, and with GAP lowered during the run | every packet of the flow, 100 quanta apart, keeps its uplink with kind keep | met, 24 of 24 and 24 of 24 with 21 and 24 of its writes dropped, 43 of 43 past 4096 quanta, 9 of 9 with the gap falling | RTL, full build | `make test-top_run_long_full` |
+| An idle flow at a mark where four flows of other run keys have hit writes dropped under a flood, back 1,300 quanta after its one packet | a start on its hash path | met, kind hash, 22 of 26 returns of the other flows with their hit writes dropped, both builds with flowlets | RTL, builds with flowlets | `make test-top_run_alias_full test-top_run_alias_hash_flowlet` |
+| GAP 16: a flow's slot that a lookup of the flow has read at age 16, with another flow's hit write due to replace it | the later packets of the flow, two quanta apart, keep its uplink | met, 3 of 3 kept, the other flow's write dropped | RTL, full build | `make test-top_wbuf_pin_full` |
 | A continuing flow on a bank that new flows read in every cycle, back every 100 quanta 24 times, GAP 400 | every packet on the first uplink, kind keep | met, 24 of 24 kept, also past the clear age; 4 of its hit writes dropped before one took an expired slot, 49,068 writes dropped in all | RTL, builds with flowlets | `make test-top_mark_refresh_full test-top_mark_refresh_hash_flowlet` |
 | An idle flow whose mark bit other flows' dropped writes keep set from 19 quanta after its packet, back after 1,300 quanta, GAP 400 | a start | met, kind hash on its slot member (uplink 3), 102 writes dropped at its mark bit | RTL, builds with flowlets | `make test-top_mark_stale_full test-top_mark_stale_hash_flowlet` |
 | Lane hash path with the base and standing vectors, and the remap walk | as sections 6.3 and 6.4 | met, 339,666 descriptors of `asl_chg_lane` and 12,817,528 walks, no error | RTL | `make test-chg_base test-lane_walk` |
